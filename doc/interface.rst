@@ -686,7 +686,7 @@ Source codes name the unit whose operation found the event: 1 upstream port
 controller, 6 miss engine and 7 memory-side store. Traffic classes are 0 block
 data, 1 SMT line, 2 stack and 3 SMT clear. List numbers are 0 to 15 for
 the segment free lists of the 16 data banks, 16 to 19 for the node free lists
-of the four link banks and 20 to 23 for the free-run stacks of capacity 1 to 4.
+of the four link banks and 20 to 22 for the free-run stacks of capacity 1 to 3.
 
 Counters
 --------

@@ -1,0 +1,217 @@
+=============
+Design review
+=============
+
+The plan of the slice was reviewed before design work by reviewers who had no
+part in it and were given only the requirements and the plan, and who worked
+concrete cases through it to find faults they could show. Every finding below
+was accepted and its fix is part of the Slice specification. Rows 1 to 16 come
+from the first review of the plan and rows 17 to 22 from a second review of the
+revised plan.
+
+A finding is critical when its case loses or corrupts data, hangs the slice or
+breaks the AXI protocol, and major when it misses a stated target or wastes
+capacity. No test has been written yet, so the last column gives the name of
+the planned test (see the Verification plan).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 9 35 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - 1
+     - Two reads hit one compressed block and each opens a store-back MSHR. A
+       write merges into the first, which installs raw. The second then
+       installs its older image, so the write is lost and the compressed
+       segments are released twice.
+     - critical
+     - A lookup merges into any MSHR that holds its block. A store-back opens
+       only when none does. An install checks that the tag still holds the
+       pointers its MSHR read and releases exactly those.
+     - not yet written: test_storeback_duplicate
+   * - 2
+     - A read misses and a write to the same block merges into its MSHR. The
+       fill merges the write first, so the older read returns the younger
+       write's bytes. A growth MSHR has the same fault.
+     - critical
+     - Targets are performed on the fill buffer in acceptance order, and each
+       read is answered before any younger write is merged.
+     - not yet written: test_mshr_target_order
+   * - 3
+     - A global victim is picked and unlinked. Before its eviction, an install
+       in the same full set takes it as the set-local victim. The eviction
+       then removes the new block, or a refused eviction links the tag a
+       second time and the pool lists lose members until victim picks hang.
+     - critical
+     - Picked victims wait in a pending table that set-local choice and
+       recompression starts skip. Commands by tag ID carry the tag bits and
+       are dropped when the entry holds another block. Removals are reported
+       from the write stage, and a set-local eviction with its install is one
+       engine operation.
+     - not yet written: test_pending_victim_set_local
+   * - 4
+     - An eviction invalidates a dirty block, which reaches the write-back
+       buffer a few cycles later. A miss to the block in between finds no
+       write-back entry and reads the stale memory copy.
+     - critical
+     - The eviction takes its write-back slot and address-table entry in its
+       write stage, or is refused. Misses match the table until the write
+       response.
+     - not yet written: test_evict_then_read
+   * - 5
+     - Eight write-back slots held until the write response move 1 KiB per
+       round trip: 16.5 bytes per cycle at 100 ns and about 5 at 200 cycles,
+       against 32 needed.
+     - major
+     - A slot frees at its last W beat. The address stays in a 32-entry table
+       until the response.
+     - not yet written: test_writeback_bandwidth
+   * - 6
+     - In variant U a write stream whose fills evict dirty blocks needs one
+       compression per fill. Sharing the recompression compressor at 8 cycles
+       a block caps fills at 16 bytes per cycle and starves recompression.
+     - major
+     - A second compressor serves variant U write-backs.
+     - not yet written: test_u_write_stream_bandwidth
+   * - 7
+     - With full 8-node chains a miss reads 8 nodes and its install walks them
+       again, 17 cycles of one link RAM per miss, and a single set RAM needs 5
+       accesses per miss. Both fall short of the miss rate.
+     - critical
+     - The set row holds a valid bit and a partial tag for every chained slot,
+       so misses walk only on a partial match and installs find free slots
+       without a walk. Set and link RAMs are split into four banks, each link
+       bank with its own walker and node list.
+     - not yet written: test_chained_miss_bandwidth
+   * - 8
+     - Four head moves, an insert and a victim pick take about 10 cycles of a
+       single-port pool RAM per miss, while misses arrive every 4 cycles.
+     - major
+     - Pool link RAMs are banked by tag ID and the next two IDs behind every
+       head are held in flops. Backlog is counted.
+     - not yet written: test_tick_backlog
+   * - 9
+     - The lowest non-empty pool holds only busy blocks (growth MSHRs waiting
+       for segments). The rotation bound runs out, idle blocks in higher pools
+       are never tried, and growth waits forever.
+     - major
+     - After its per-pool bound the search moves on to the next pool.
+     - not yet written: test_victim_search_busy_pool
+   * - 10
+     - A double error hides a tag entry's size and valid bit. Pointers past the
+       true size are stale but check clean, and never-written pointer words
+       are arbitrary, so releasing them gives one segment two owners.
+     - critical
+     - The entry is cleared, nothing is released and its storage is counted as
+       leaked.
+     - not yet written: test_tag_entry_double_error
+   * - 11
+     - A double error in a link next pointer cuts off a node holding dirty
+       block A (value v1). A is fetched again, written to v2 and written
+       back. Later the cut-off tag is evicted and writes v1 over v2.
+     - critical
+     - An eviction of a chained tag walks its chain first. A tag no longer on
+       the chain is dropped without write-back, its storage released and
+       counted.
+     - not yet written: test_link_double_error_orphan
+   * - 12
+     - With full MSHRs and a full recompression queue, a write waiting in the
+       request table is performed after the whole-slice walk has passed its
+       set, answered OKAY and erased by the reinitialization. Segments still
+       in the release fence reach the rebuilt free lists twice.
+     - critical
+     - After acceptance stops, the operation waits for the request table,
+       MSHRs, tick backlog, recompression, write-back reads and release fence
+       to empty before it walks and reinitializes.
+     - not yet written: test_flush_full_queues
+   * - 13
+     - In variant U a reset restarts the bump pointer, which hands block X's
+       old run to block Y while the SMT in memory still maps X there. A read
+       of X returns Y's data.
+     - critical
+     - The first enable after reset clears the SMT region and resets the heap
+       before upstream acceptance opens.
+     - not yet written: test_u_reset_mid_traffic
+   * - 14
+     - Per-size free stacks never merge. A block written back at sizes 1, 2, 3
+       and 4 in turn holds 10 heap segments, and write-backs hang on a heap
+       that is mostly free.
+     - critical
+     - A first placement takes a run of exactly its size, a later growth a run
+       of capacity 4, and a shrinking block keeps its run, so no block needs
+       more than 7 segments. Exhaustion waits, logs, raises the interrupt and
+       continues when the heap limit is raised.
+     - not yet written: test_u_heap_growth, test_u_heap_exhausted
+   * - 15
+     - A metadata cache keeping one entry per way reads a 32-byte SMT line for
+       nearly every miss. That alone is 0.25 of an uncompressed block and
+       puts the mixed workload at 0.95 to 1.0 of the uncompressed build.
+     - critical
+     - The metadata cache holds whole SMT lines. The expected ratio of the
+       stated workload is computed with the C++ codec and model before the
+       store RTL is written.
+     - not yet written: test_u_dram_traffic
+   * - 16
+     - A miss stream ends with a full recompression queue and a tick backlog.
+       At 8 cycles a block, SRAM macros are still enabled at idle cycle 64.
+     - critical
+     - Background work pauses after 16 cycles without an upstream request,
+       finishes the operation in flight and resumes with the next request.
+     - not yet written: test_idle_after_miss_stream
+   * - 17
+     - In variant U a 3-segment run bump-allocated at heap bytes 4032 to 4127
+       crosses a 4 KiB boundary, so its burst breaks the AXI rule.
+     - critical
+     - When a bump allocation would cross a boundary, the 1 to 3 segments
+       before it are pushed onto the stack of that capacity and the run starts
+       at the boundary. The heap bound counts these remainders.
+     - not yet written: test_u_run_4k_boundary
+   * - 18
+     - A whole-slice flush stops acceptance, so 16 cycles later background
+       work pauses while the flush waits for the tick backlog and
+       recompression to drain, and the slice hangs. A miss waiting for
+       segments with no further request pauses reclaim the same way.
+     - critical
+     - Background work may pause only when the request table and MSHRs are
+       empty, no reservation is waiting and no maintenance operation is
+       active, in addition to the 16 quiet cycles.
+     - not yet written: test_flush_background_pause,
+       test_reservation_wait_idle
+   * - 19
+     - A double-bit data error turns into valid data: recompression encodes
+       the damaged word into a clean image, a masked write re-encodes it with
+       a fresh code, and a write-back sends it to memory with no error.
+     - critical
+     - Recompression aborts and leaves the block raw. A masked write keeps the
+       word uncorrectable with a poisoned code and answers SLVERR. A write-back
+       with a damaged word is not sent, is logged and raises the interrupt,
+       and memory keeps the older value (a stated limitation).
+     - not yet written: test_data_double_error_paths
+   * - 20
+     - A dirty block is cleaned and its write-back is outstanding. The block is
+       written again and evicted, and the second write-back uses another AXI
+       ID. Memory can apply them out of order and keep the older data.
+     - critical
+     - An eviction or clean of a dirty block whose address is in the
+       write-back address table is refused and retried when that write
+       response arrives.
+     - not yet written: test_writeback_same_block_order
+   * - 21
+     - A 32-bit SMT entry leaves 26 bits for the run base, which limits the
+       heap to 2 GiB.
+     - major
+     - SMT entries are 64 bits with a 40-bit run base, four to a line. The
+       metadata cache holds 128 lines of 4 entries in 32 sets of 4 ways.
+     - not yet written: test_u_heap_high_run_base
+   * - 22
+     - A full set always replaces the first entry of its tail node. One slot
+       thrashes while dead blocks elsewhere in the set never leave.
+     - major
+     - The set row holds a 5-bit victim pointer over the 32 entries. The
+       set-local victim is the first valid, idle entry at or after it that is
+       not a pending victim, and the pointer moves past it.
+     - not yet written: test_set_local_victim_rotation

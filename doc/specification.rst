@@ -1,0 +1,1220 @@
+===================
+Slice specification
+===================
+
+Zofingen-LLC is one slice of a compressed memory-side cache. It sits between
+the cluster L2s and a DDR5 controller and holds 128-byte blocks in a data array
+of 32-byte segments. Every resident block has one tag, and the tag reaches the
+block's 0 to 4 segments through four segment pointers. A set has 16 primary
+tags and can grow by chaining up to eight link nodes of two tags each, so it
+holds up to 32 blocks. Blocks are installed raw and compressed with the
+word-granular code of the Codec format when they leave their replacement pool,
+so the array holds more data than its size while recently touched blocks are
+read without decompression.
+
+The whole slice runs on one clock (575 MHz target) with one synchronous
+active-low reset. Two variants are built from the same RTL. Variant C moves raw
+blocks over the downstream port. Variant U adds a memory-side store that keeps
+a sector mapping table (SMT) in DRAM and moves compressed blocks as segments.
+The ports, the AXI subset and the registers are given in the Interface
+specification. Here you find what happens inside: the units, the storage
+formats, the operations and their order, errors, reset, maintenance and the
+memory-side store. Sizes are given for the full build (``NUM_SETS`` = 1,024)
+and follow from ``NUM_SETS`` as listed in Sizes.
+
+
+Block diagram
+=============
+
+::
+
+      upstream AXI4 slave (256-bit data, 6-bit ID)              APB4
+               |      ^                                           |
+               v      | R, B                                      v
+      +--------------------+    by-address maintenance   +--------------+
+      |     zf_up_port     |<--------------------------->|   zf_ctrl    |
+      | request table,     |                             | registers,   |
+      | read/write buffers |                             | maintenance, |
+      +--------------------+                             | counters,    |
+          | lookups    ^ read data                       | error log    |
+          v            |                                 +--------------+
+  +----------+   +--------------------+  references, ticks,  +-----------+
+  | zf_alloc |<->|    zf_tag_pipe     |  inserts, removals   |  zf_repl  |
+  | segment  |   | set RAM, link RAM, |<-------------------->| 4 pools,  |
+  | and node |   | pointer RAM,       |   global victims     | victims   |
+  | lists    |   | walkers            |                      +-----------+
+  +----------+   +--------------------+                          | pool
+       ^           | hit   ^ installs, evictions,                 | changes
+       |           | data  | recompression start/commit           v
+       |           v       |                               +-------------+
+       |   +--------------------------------+   port C     |  zf_recomp  |
+       |   |         zf_data_array          |<------------>|  queue and  |
+       |   | 16 segment banks, SECDED,      |              |  compressor |
+       |   | ports A hit, B install,        |              +-------------+
+       |   | C recompression, D eviction    |
+       |   +--------------------------------+
+       |     | A              ^ B        | D
+       |     v                |          v
+       |   read-path     +------------------------------------+
+       |   decompressor  |              zf_miss               |
+       |   (to read      | 32 MSHRs, fill buffers, write-back |
+       |    buffer and   | buffer and address table, second   |
+       |    fill buffer) | decompressor, U: second compressor |
+       |                 +------------------------------------+
+       +----------------------------- | block transfers (0..4 segments)
+         reservations, releases       v
+                        variant C: adapter in zf_miss
+                        variant U: zf_mem_store (SMT, metadata cache, heap)
+                                      |
+                      downstream AXI4 master (256-bit data, 6-bit ID)
+
+
+Units and data flow
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Module
+     - Job
+   * - Upstream port
+     - ``zf_up_port``
+     - AXI4 slave, 64-entry request table, per-ID response order, same-block
+       hazards, read and write data buffers (one 64-byte slot per entry)
+   * - Tag pipeline
+     - ``zf_tag_pipe``
+     - Set lookup, chain walks, installs and removals, pointer reads, dirty
+       and size updates, busy and pending-victim checks, data commands
+   * - Allocator
+     - ``zf_alloc``
+     - Free lists of segments (one per bank) and of link nodes (one per link
+       bank), reservations, the release fence, reclaim requests
+   * - Replacement engine
+     - ``zf_repl``
+     - Four pool FIFOs over all tag IDs, reference bits, ticks, global victim
+       search, pending-victim table
+   * - Recompression controller
+     - ``zf_recomp``
+     - 16-entry queue of blocks that changed pool, start, abort and commit
+   * - Compressor
+     - ``zf_compressor``
+     - 16 bytes per cycle in, image and size out. One instance serves
+       recompression, and in variant U a second one serves write-backs
+   * - Decompressor
+     - ``zf_decompressor``
+     - 32 bytes per cycle out, critical sector first. One instance on the
+       read path, one on the downstream side (variant C write-backs,
+       variant U fills)
+   * - Miss engine
+     - ``zf_miss``
+     - 32 MSHRs with up to four targets each, fill buffers, install
+       sequencing, 8 write-back data slots, 32-entry write-back address
+       table, variant C downstream adapter
+   * - Memory-side store
+     - ``zf_mem_store``
+     - Variant U only. SMT with a 512-entry metadata cache, run allocation
+       in the DRAM heap, compressed block transfers
+   * - Data array
+     - ``zf_data_array``
+     - 16 segment banks with SECDED, ports A to D, masked-write
+       read-modify-write, bank enables only on access
+   * - Control
+     - ``zf_ctrl``
+     - APB4 registers, initialization sequencing, maintenance sequencer,
+       counters, error log, interrupt
+
+Every connection between units is a SystemVerilog interface with modports and
+valid/ready handshakes. Sizes, enums and records are in the package ``zf_pkg``.
+
+A read request enters the request table and is looked up in the tag pipeline.
+A raw hit reads its sector from the data array into the read buffer. A
+compressed hit passes the block's segments through the read-path decompressor,
+which writes the requested sector first. A miss opens an MSHR in the miss
+engine, which reads the block downstream into its fill buffer, answers the
+merged requests from there and installs the block raw through the tag pipeline
+and data port B. Write data waits in the write buffer until its request is
+performed on the data array or merged into a fill buffer. Evictions read their
+block through port D into a write-back slot, from which the miss engine writes
+it downstream, directly in variant C and through the memory-side store in
+variant U. The replacement engine and the recompression controller run beside
+this path and reach tag state only through the tag pipeline.
+
+
+Storage
+=======
+
+Address split
+-------------
+
+Addresses are 48-bit byte addresses.
+
+================ ====================== ===================================
+Field            Bits (full)            Use
+================ ====================== ===================================
+Block offset     [6:0]                  bit 6 selects the sector, bits
+                                        [6:5] the segment of a raw block
+Set index        [SET_W+6:7] = [16:7]   selects the set
+Tag              [47:SET_W+7] = [47:17] stored in the tag entry (``TAG_W``
+                                        = 31 bits)
+================ ====================== ===================================
+
+Set rows and link nodes are held in four banks selected by set index bits
+[1:0].
+
+Tag IDs
+-------
+
+Every tag has a ``TAG_ID_W``-bit ID (15 bits at full size), which indexes the
+pointer RAM and the replacement state.
+
+=========== ======================== =======================================
+Kind        ID                       Range
+=========== ======================== =======================================
+Primary     ``{0, set, way[3:0]}``   ``NUM_SETS`` x 16
+Chained     ``{1, node, slot}``      ``NUM_NODES`` x 2, node of ``NODE_W``
+                                     bits
+=========== ======================== =======================================
+
+A chained ID does not contain the set. A command by tag ID on a chained tag
+reads the node first and takes the set from it.
+
+Tag entry
+---------
+
+A tag entry is the same in the set row and in a link node. Its code covers the
+whole entry. An all-zero entry is invalid, so an all-zero row is an empty set.
+
+================= ============== ==============================================
+Bits              Field          Meaning
+================= ============== ==============================================
+[TAG_W-1:0]       tag            address bits [47:SET_W+7]
+[TAG_W]           valid          the entry holds a block
+[TAG_W+1]         dirty          the block differs from memory
+[TAG_W+4:TAG_W+2] size           0 all zero (no segment), 1 to 3 compressed
+                                 segments, 4 raw
+[TAG_W+5]         incompressible the last recompression gave size 4
+================= ============== ==============================================
+
+The entry is 37 data bits with a (44,37) code at full size and 40 bits with a
+(47,40) code at 128 sets.
+
+Set row
+-------
+
+One row of the set RAM holds a whole set. A row is always read and written
+whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Field
+     - Bits (full)
+     - Meaning
+   * - entry[0..15]
+     - 16 x 44
+     - The primary tag entries, each with its own code
+   * - head
+     - 13
+     - Node index of the first node of the chain
+   * - length
+     - 4
+     - Nodes in the chain, 0 to 8
+   * - victim
+     - 5
+     - Rotating victim pointer over the 32 entries (see Set-local victim)
+   * - chain_valid[0..15]
+     - 16
+     - Valid bit of every chained slot, in chain order
+   * - partial[0..15]
+     - 16 x 8
+     - Partial tag of every chained slot, in chain order
+   * - header code
+     - 9
+     - One (175,166) code over head, length, victim, chain_valid and partial
+   * - total
+     - 879
+     -
+
+Chain order numbers the chained slots from the head: node ``k`` of the chain
+(``k`` = 0 at the head) has positions ``2k`` (slot 0) and ``2k+1`` (slot 1).
+When a node is linked at the head or unlinked, the valid bits and partial tags
+move with their nodes. The partial tag is the XOR of the tag's 8-bit groups,
+starting from bit 0 and padding the top group with zeros. The row has no tail
+index, because the length bounds every walk and victim choice does not need
+the tail.
+
+Link node
+---------
+
+The link RAM holds ``NUM_NODES`` nodes in four banks. A set takes nodes only
+from the bank of its own set index, and each link bank has its own walker and
+its own node free list.
+
+============= ============ =================================================
+Field         Bits (full)  Meaning
+============= ============ =================================================
+entry[0..1]   2 x 44       chained tag entries of slots 0 and 1
+set           10           the set this node belongs to
+next          13           next node of the chain, ignored in the last node
+link code     6            (29,23) code over set and next
+total         117
+============= ============ =================================================
+
+The row's ``chain_valid`` and ``partial`` fields mirror the node entries. Every
+operation that writes a node entry writes both in the same pass.
+
+Pointer RAM
+-----------
+
+The pointer RAM has one word per tag ID. A word holds four segment pointers,
+each with its own (22,16) code, so that a double error names one pointer.
+Pointer ``k`` sits in bits ``22k+21 : 22k``. A segment pointer is
+``{row, bank[3:0]}`` with the bank in the low four bits.
+
+Only pointers 0 to size - 1 of a valid tag are meaningful, and only those are
+decoded. An install writes all four pointers and writes zero to the unused
+ones. The pointer RAM is read only after a hit or by a command that needs the
+pointers, never during the lookup itself.
+
+Replacement state
+-----------------
+
+The replacement engine keeps, per tag ID, a next link and a previous link
+(each a tag ID with its own code, in two RAMs of four banks selected by the
+tag ID's low two bits) and a state word {pool[1:0], referenced} with a (7,3)
+code. The heads and tails of the four pools, their occupancies and the next
+two IDs behind every head are held in flops. A tag is in exactly one of three
+places: a pool list, the pending-victim table (8 entries), or nowhere
+(invalid).
+
+Free lists
+----------
+
+Each data bank has a free list of its rows and each link bank a free list of
+its nodes. A free list is a stack in a RAM plus a fill counter. After reset
+every list is empty and a per-list counter hands out the never-used entries in
+ascending order until it reaches the end, so the lists need no initialization.
+Released entries are pushed onto the stack and taken before any never-used
+one. A whole-slice invalidate resets the lists and counters the same way.
+
+Codes
+-----
+
+Every RAM that holds state is protected by a SECDED code in which an all-zero
+word is a valid all-zero codeword, so a cleared RAM reads as clean.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - RAM
+     - Code (full)
+     - Unit of protection
+   * - Data banks
+     - four (72,64) per segment
+     - 64-bit word (block bytes 8i to 8i+7)
+   * - Set RAM
+     - (44,37) per entry, (175,166) header
+     - tag entry, row header
+   * - Link RAM
+     - (44,37) per entry, (29,23) link
+     - tag entry, {set, next}
+   * - Pointer RAM
+     - (22,16) per pointer
+     - one pointer
+   * - Pool next and prev RAMs
+     - (21,15)
+     - one link
+   * - Pool state RAM
+     - (7,3)
+     - {pool, referenced}
+   * - Segment free lists
+     - (18,12)
+     - one row index
+   * - Node free lists
+     - (16,11)
+     - node index within its link bank
+   * - Metadata cache data (U)
+     - four (72,64) per line
+     - 64-bit SMT entry
+   * - Metadata cache tags (U)
+     - (43,36) per way
+     - {tag, valid, dirty}
+
+The request, fill and write-back buffers hold data only for the life of one
+request and carry no code.
+
+
+Operations
+==========
+
+Tag pipeline
+------------
+
+Every operation that reads or changes tag state passes through the tag
+pipeline. It takes one new operation per cycle from these sources, in this
+priority order: replays from its own write stage, the maintenance sequencer,
+installs from the miss engine, evictions, recompression commits and starts,
+and upstream lookups.
+
+An operation is issued only when no other operation on its set is between the
+set read and the write stage, walks included. A younger operation on a busy
+set waits at the issue stage, while operations on other sets pass it. The set
+read returns the row, and the compare stage checks the 16 primary entries and
+the 16 partial tags, computes the syndromes in parallel and matches the block
+address against the MSHRs. A partial match hands the operation to the walker
+of its link bank, which reads one node per cycle and compares the full tags.
+The write stage is the point at which an operation takes effect: it writes the
+row and the node, marks or clears busy, reports removals and inserts to the
+replacement engine and issues data commands. Checks made at the write stage
+(busy, pending victim, tag bits of a command by ID) and the marking of busy are
+done in the same cycle.
+
+An operation that cannot finish leaves the pipeline and is retried by its
+owner on a wake-up event (see Flow control). The pipeline never holds a stage
+for one operation.
+
+Lookup outcomes
+---------------
+
+A lookup whose block is held by an MSHR merges into that MSHR as a new target,
+whatever the tags say. Otherwise the tag compare decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Action
+   * - Read, raw block
+     - Raw read hit
+   * - Read, size 0 to 3
+     - Compressed read hit, store-back when possible
+   * - Write, raw block
+     - Raw write hit
+   * - Write, size 0 to 3
+     - Growth MSHR
+   * - No tag
+     - Primary miss, new MSHR
+   * - Block held by an MSHR
+     - Merge (at most four targets per MSHR)
+
+Every lookup whose tag compare hits sends a reference to the replacement
+engine, merged or not. A read or write hit that reaches the write stage before
+the commit of a recompression of its block aborts that recompression.
+
+Raw read hit
+------------
+
+The pipeline reads the tag's pointers and reads the two segments of the
+requested sector through data port A, the critical 32 bytes first, into the
+read buffer. The block is busy until both segments have been read. For a
+request that finds no other request in flight, the first R beat leaves no more
+than 12 cycles after the AR handshake when the tag is a primary way, plus one
+cycle for every node the walker reads.
+
+Compressed read hit
+-------------------
+
+The pipeline reads all ``size`` segments through port A into the read-path
+decompressor, which returns the requested sector first. A size-0 block reads no
+segment. The first R beat leaves at most 6 cycles later than it would for a raw
+hit on the same tag.
+
+If an MSHR is free, the hit also opens a store-back MSHR for the block. The decompressor then writes the whole block into that MSHR's
+fill buffer as well, and the miss engine installs the block raw (see
+Store-back and growth). If no MSHR is free, the block stays compressed and the
+read is still answered.
+
+Raw write hit
+-------------
+
+The write data goes from the write buffer through port A to the two segments of
+its sector. A 64-bit word whose eight strobes are all set is written directly.
+A word with some strobes low is read, merged and written back inside the data
+array, because the macros have no write mask and the code spans 64 bits. The
+write sets dirty and clears incompressible. Its B response is sent when the
+data array has written both segments.
+
+Store-back and growth
+---------------------
+
+Both bring a compressed block back to raw form through an MSHR. A store-back
+follows a compressed read hit. Growth follows a write hit on a block of size 0
+to 3. The write waits in the MSHR as its first target while the block's
+segments are read through port A and decompressed into the fill buffer.
+
+The MSHR records the pointers it read, reserves four segments and walks its
+targets in acceptance order on the fill buffer, as for a miss. Its install
+goes through the tag pipeline and checks that the tag is still valid, holds
+the same block and holds the recorded pointers. If so it writes the four new
+pointers and size 4, keeps the dirty bit (and sets it when a write target was
+merged), and releases exactly the recorded pointers. If not, the install writes
+nothing to the old tag and installs the fill buffer as a new block, as a miss
+install would. While the MSHR holds the block it is busy, so only a tag entry
+error can cause this. A growth or store-back MSHR does not tick the pools and
+leaves the tag at its place in its pool.
+
+Miss
+----
+
+A primary miss opens an MSHR and ticks the replacement engine. The MSHR reads
+the block downstream into its fill buffer and reserves four segments at the
+same time. If the block address is in the write-back address table, the
+downstream read is held until that write-back has its response.
+
+When the fill data has arrived the MSHR walks its targets in acceptance order:
+a read is answered from the fill buffer, and a write is merged into it. A read
+therefore sees exactly the writes accepted before it. Targets that merge later
+are walked as they arrive. When the reservation is granted the install runs
+(see Install), the data is written through port B, the tag is inserted at the
+tail of pool 0 with its reference bit clear, and the MSHR frees. Write targets
+get their B responses when the install has written the block. A block with a
+merged write is installed dirty.
+
+A write miss fetches the block like a read miss, because a request covers only
+half of the block. A fifth request to a block whose MSHR already has four
+targets replays and is served after the install.
+
+Install
+-------
+
+An install picks a slot in its set in this order:
+
+1. the lowest invalid primary way;
+2. the first empty slot, in chain order, of a node already on the chain;
+3. a new node, linked at the head, while the chain is shorter than eight and
+   the link bank's free list is not empty;
+4. a set-local victim.
+
+A new node's slot 0 takes the block and its slot 1 is written invalid. The
+install writes the tag entry (valid, size 4, dirty as above), the four
+pointers, the row and the node in one write stage.
+
+Set-local victim
+----------------
+
+The row's victim pointer ``v`` ranges over 32 positions: 0 to 15 are the
+primary ways and 16 to 31 the chained slots in chain order. The set-local
+victim is the first position at or after ``v``, wrapping from 31 to 0, that is
+valid, not busy and not a pending global victim. The pointer then moves to the
+position after the victim. If no position qualifies the install replays, and
+the pointer stays.
+
+Checking a chained position needs its tag ID, so when the choice can reach a
+chained position the walker reads the chain, one node per cycle, up to the
+node needed. The victim is evicted by the same write stage that installs the
+new block in its slot. The replacement engine receives this as one operation:
+the victim leaves its pool and the same tag ID enters the tail of pool 0. If
+the victim is dirty it needs a write-back slot and an address-table entry as
+for any eviction, and the install replays when it cannot have them.
+
+Replacement pools and ticks
+---------------------------
+
+The replacement engine keeps every valid tag that is not a pending victim in
+one of four FIFO pools, kept as doubly linked lists. An install enters pool 0
+at the tail. A hit sets the tag's reference bit.
+
+Every primary miss is one tick. A tick takes the heads of the four pools as
+they stand and then moves them in pool order 0 to 3:
+
+=============================== =============================================
+Head                            Move
+=============================== =============================================
+referenced, pool 0 to 2         to the tail of the next higher pool,
+                                reference cleared
+referenced, pool 3              to the tail of pool 3, reference cleared
+not referenced, pool 1 to 3     to the tail of the next lower pool
+not referenced, pool 0          stays
+=============================== =============================================
+
+A block moved by a tick is not moved again by the same tick. Busy blocks move
+like any other. Every block that lands in a different pool is offered to the
+recompression queue. The engine sustains one tick, one insert and one global
+victim every four cycles when the victims are found at the pool heads. Ticks
+that arrive while an earlier one is pending wait in a counter of up to 255 and
+are counted in ``TICK_BACKLOG``.
+
+Global victim search
+--------------------
+
+The allocator asks for a global victim when free segments run low (see
+Segment allocation). A search sweeps the pools from pool 0 up. In each pool it
+looks at the head:
+
+* a busy head is rotated to the tail of its own pool, reference unchanged;
+* else a referenced head is promoted as in a tick (to the next higher pool, or
+  the tail of pool 3), reference cleared, and offered to the recompression
+  queue if its pool changed;
+* else the head is the victim.
+
+A pool is left after 8 promotions or 97 rotations, whichever comes first, or
+when it is empty, and the sweep goes on with the next pool. 97 is one more than
+the number of blocks that can be busy at once (64 request-table entries and 32
+MSHRs), so a pool that still holds an idle block gives it up within the bound.
+A sweep therefore takes at most 420 head steps. If a sweep ends without a
+victim but promoted at least one block, a new sweep starts at once, because
+the promotions changed the heads. Every such sweep has cleared at least one
+reference bit, so the search ends. A sweep that promoted nothing ends the
+search without a victim. The allocator asks again after the next tick or when
+a busy block becomes idle.
+
+A picked victim leaves its pool and waits in the pending-victim table until its
+eviction passes the tag pipeline. Set-local victim choice and recompression
+starts skip pending victims. The eviction carries the victim's tag bits, and
+the write stage drops it if the entry is invalid or holds another block. A
+refused eviction (busy victim, no write-back slot, full table, address in the
+table) returns the victim to the tail of its pool.
+
+Segment allocation
+------------------
+
+An install reserves its four segments before it enters the tag pipeline. The
+allocator grants reservations in the order they were asked for, and only when
+it holds enough free segments, so an install never waits inside the pipeline.
+Segments are taken round-robin from the banks that already hold allocated
+segments. A bank with none is opened only when those banks have no free row.
+
+Released segments pass a fence. They return to their free list only after every
+data-array read issued before the release has completed.
+
+Reclaim runs while the free segments not reserved, plus those in the fence,
+are fewer than 128 (four for each MSHR). It asks the replacement engine for
+global victims, at most 8 pending at once. Recompression takes
+segments without a reservation and only while no reservation is waiting.
+
+Recompression
+-------------
+
+The recompression queue holds 16 tag IDs with their tag bits. A block offered
+while the queue is full stays raw and is counted in ``RECOMP_DROPPED``. While
+``CTRL.COMP_ENABLE`` is 0, or a whole-slice maintenance operation runs,
+nothing is queued and nothing is counted.
+
+The controller pops one entry at a time and sends a start through the tag
+pipeline. The start is skipped (``RECOMP_SKIPPED``) unless the entry still
+holds the same block and the block is valid, raw, not incompressible, not busy
+and not a pending victim. Otherwise the pipeline records the pointers and the
+block is under recompression (``RECOMP_STARTED``).
+
+The controller reads the four raw segments through port C into the compressor.
+For a size of 0 to 3 it takes that many segments from the allocator and writes
+the image through port C. It then sends a commit through the tag pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Commit, size 0 to 3, not aborted
+     - New pointers and size written, the raw segments released
+       (``RECOMP_COMMITTED``)
+   * - Commit, size 4, not aborted
+     - Only incompressible is set, nothing is taken or released
+       (``RECOMP_COMMITTED``)
+   * - A hit, write, eviction or invalidation of the block reached the write
+       stage before the commit
+     - The operation set the abort flag, and the commit releases the new
+       segments instead and leaves the block raw (``RECOMP_ABORTED``)
+   * - No free segments, or a reservation waiting
+     - Aborted, block stays raw (``RECOMP_ABORTED``)
+   * - Uncorrectable word in a raw segment
+     - Aborted, block stays raw, kind 1 logged (``RECOMP_ABORTED``)
+
+An operation that reaches the write stage after the commit sees the compressed
+block. A recompressed block stays in its pool at its place.
+
+Eviction and write-back
+-----------------------
+
+An eviction (global victim, set-local victim or maintenance) reads the victim's
+entry and pointers. An eviction of a chained tag first walks its set's chain.
+If the tag is no longer on the chain (the chain was cut by an error, see
+Errors), the tag is dropped without write-back, its storage is released from
+its intact entry, and it is counted in ``DROPPED_ORPHAN_TAGS``.
+
+At the write stage the eviction invalidates the tag, unlinks and frees its node
+if both slots are now empty (the walk has found the predecessor), and reports
+the removal to the replacement engine. A clean block needs nothing more. A
+dirty block takes a write-back data slot and enters its address in the
+write-back address table in the same write stage. The eviction is refused when
+no slot is free, when the table is full, or when the block's address is
+already in the table. The last case arises when a block was cleaned, written
+again and is now cleaned or evicted before the first write-back has its
+response. The refused eviction is retried when that response arrives, so at
+most one write-back per block is outstanding and two write-backs of one block
+cannot reach DRAM out of order.
+
+The evicted block's segments are read through port D into the slot, and are
+then released through the fence. In variant C a compressed block passes the
+downstream-side decompressor on the way. In variant U a raw block passes the
+write-back compressor. The downstream write starts only when the whole block
+is in the slot and checked. The slot frees when the last W beat is accepted
+(variant U: when the store has sent the block's last W beat, or has taken a
+size-0 block). The address stays in the table until the write response.
+
+The write-back address table has 32 entries. A miss whose address is in the
+table holds its downstream read until that entry's response arrives. The
+table is also the source of the downstream write IDs (see the Interface
+specification, section Downstream transactions).
+
+Order of operations
+-------------------
+
+* Same-block requests are performed in acceptance order. An AR and an AW that
+  handshake in the same cycle count as read first.
+* A younger request to a block waits until the older one has finished its
+  pipeline pass and data commands, or has been parked in an MSHR, in which
+  case the younger one merges.
+* Inside an MSHR, targets are performed in acceptance order, and every read is
+  answered before a younger write is merged.
+* A recompression, an eviction and any touch of a block are ordered by their
+  write stages.
+* A store-back or growth install succeeds only if the tag still holds the
+  pointers its MSHR read.
+
+The outcomes seen at the ports are listed in the Interface specification,
+section Meeting outcomes. The cycle-level ordering rules are checked in the
+Ordering models.
+
+
+Hazards
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Hazard
+     - Rule
+   * - Same block
+     - Tracked per 128-byte block by the upstream port, so the two sectors of
+       a block also meet. A by-address maintenance operation takes part like a
+       request. A miss to a block in the write-back address table waits for
+       the write response.
+   * - Same set
+     - At most one operation per set between set read and write stage, walks
+       included. This prevents lost updates of the row.
+   * - Same ID
+     - R and B leave in acceptance order per ID and direction. Every entry
+       owns a response slot and records its predecessor with the same ID, so
+       no completion blocks another. R bursts are never interleaved.
+   * - Busy
+     - A block is busy while a request that hit it has data commands
+       outstanding, or while an MSHR holds it. Evictions, set-local victims
+       and recompression starts skip or refuse busy blocks.
+   * - Pending victim
+     - A picked global victim is out of every pool. Set-local choice and
+       recompression starts skip it, and its eviction is dropped if its entry
+       has changed.
+
+
+Flow control
+============
+
+The upstream port accepts a request when a request-table entry is free and
+``STATUS.READY`` is set, and W beats only for writes already accepted. R and B
+wait in their response slots while the master holds ready low, without
+blocking other entries. Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
+high: every read has its buffer space reserved before it is issued.
+
+Inside the slice no unit waits in a shared stage. An operation that cannot go
+on leaves the tag pipeline and waits for its wake-up event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Cause
+     - Retried when
+   * - No free MSHR
+     - an MSHR frees
+   * - MSHR has four targets
+     - that MSHR frees
+   * - No write-back slot, or the address table is full
+     - a slot frees, or a response arrives
+   * - Block address in the write-back table (eviction, clean)
+     - that write response arrives
+   * - Set-local choice finds no candidate
+     - a block of the set stops being busy, or a pending victim of the set
+       resolves
+   * - No segments for a reservation
+     - waits in the reservation queue while reclaim runs
+   * - Global victim search found none
+     - the next tick, or a busy block becomes idle
+
+A set busy at the issue stage is not a replay. The operation waits at issue
+for a few cycles while other sets pass.
+
+
+Errors
+======
+
+Upstream
+--------
+
+The supported requests and the SLVERR answers for everything else are given in
+the Interface specification, section Upstream transactions. An unsupported
+request never reaches the tag pipeline. In variant U an address at or above
+``SMT_SIZE`` is unsupported.
+
+Downstream
+----------
+
+A failed fill answers every target of the MSHR with SLVERR, performs none of
+its writes and installs nothing. The reservation is returned. A failed
+write-back is logged. The block has already left the cache, so its memory copy
+is undefined until it is written again. The outcome of every failed transaction
+and the kinds logged are given in the Interface specification, section
+Downstream errors.
+
+Single and double errors
+------------------------
+
+A single-bit error in any protected RAM is corrected on the way and counted in
+``CORRECTED_ERRORS``. The corrected value is written back only when the
+operation writes that word anyway. A double error is never followed. It is
+counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Where
+     - Kind
+     - Outcome
+   * - Data word, read hit on a raw block
+     - 1
+     - Beats holding a byte of the word get SLVERR. The block stays, and the
+       word stays damaged.
+   * - Data word, compressed block (hit, store-back, growth)
+     - 1
+     - Every target gets SLVERR, no write is performed, and the block is
+       dropped: invalidated, segments released, no write-back. A dirty block's
+       data is lost and later reads return the memory copy.
+   * - Data word, masked write
+     - 1
+     - Undamaged words are written. A damaged word written with all strobes
+       set is repaired. A damaged word with some strobes low is written back
+       with its merged data and a poisoned code (check bits 0 and 1 inverted),
+       so it stays uncorrectable, and the write gets SLVERR.
+   * - Data word, recompression
+     - 1
+     - The recompression aborts and the block stays raw.
+   * - Data word, write-back
+     - 8
+     - The block is not written downstream. Its address leaves the table at
+       once and its memory copy keeps the older value. This loss is a stated
+       limitation.
+   * - Decompressor format error
+     - 1 or 8
+     - Handled as a damaged data word found on the same path: kind 1 on a
+       hit, store-back or growth, kind 8 on a write-back.
+   * - Tag entry
+     - 2
+     - Valid and size cannot be trusted. The entry is cleared (and its chain
+       slot in the row), it leaves its pool, nothing is released, and
+       ``LEAKED_SEGMENTS`` grows by 4. The operation that found it replays.
+   * - Segment pointer
+     - 3
+     - The block is dropped, its undamaged pointers are released,
+       ``LEAKED_SEGMENTS`` grows by 1, and the request gets SLVERR.
+   * - Row header, or link {set, next}
+     - 4
+     - The chain is cut at the last good node: length is set to the nodes
+       before it and their row fields are kept. Nodes behind the cut are lost
+       until a whole-slice invalidate, and their tags are dropped as orphans
+       when an eviction finds them. A header error cuts the whole chain.
+   * - Free-list entry
+     - 9
+     - The entry is discarded (its segment or node is leaked).
+   * - Pool link or state
+     - 10
+     - The link is not followed. The pool ends at its last good member.
+       Members behind the break stay resident and are served, but are no
+       longer ticked or picked as global victims until a whole-slice
+       invalidate. Set-local choice can still evict them.
+   * - Metadata cache line (U)
+     - 11
+     - A clean line is dropped and read again. A dirty line is written back
+       with bit 63 set in each of its four entries. Such entries are invalid,
+       so a fill of those blocks gets SLVERR and logs kind 11 until the next
+       reset.
+
+A dirty block lost to a tag entry, pointer or compressed-data error is a stated
+limitation: later reads return the older memory copy. A whole-slice invalidate
+rebuilds the free lists and pools and so recovers everything counted as
+leaked.
+
+
+Reset and initialization
+========================
+
+The slice has one clock domain and one synchronous active-low reset ``rst_n``,
+so a reset always resets the whole slice. While ``rst_n`` is low no port
+accepts or offers a transfer. A reset:
+
+* empties the request table, the MSHRs, the write-back slots and table, the
+  recompression queue, the pending-victim table and the tick counter;
+* empties the pools and the free lists (their never-used counters start at 0);
+* in variant U empties the stack caches and invalidates the metadata cache;
+* clears the registers, counters and error log to their reset values;
+* drops every request in flight without a response, including dirty data
+  not yet written back.
+
+RAM contents are not reset. After ``rst_n`` rises the slice writes zero to every
+set RAM row (an empty set) and, in variant U, every metadata-cache tag. The
+four set RAM banks are cleared in parallel, one row per cycle, and
+``STATUS.INIT_DONE`` then rises. Nothing else needs clearing, because every
+other RAM word is read only after it was written since reset.
+
+During initialization the upstream port accepts nothing. It stays closed until
+``INIT_DONE`` and ``CTRL.ENABLE`` are set and, in variant U, the SMT has been
+cleared. The APB registers, whose logic is out of reset, answer from the first
+cycle after reset. The downstream port issues nothing and only drains
+responses left from before the reset. The bounds on these times, the handling
+of downstream responses that arrive after a reset, and the APB behaviour are
+given in the Interface specification, sections Enable sequence and Reset.
+
+The first request after reset is served normally as soon as it is accepted.
+It finds an empty cache, so it misses.
+
+
+Background work
+===============
+
+Background work is tick processing, recompression and reclaim. It pauses when
+all of these hold:
+
+* no AR or AW handshake for 16 cycles;
+* the request table and the MSHRs are empty;
+* no reservation is waiting;
+* no maintenance operation is active.
+
+Pausing finishes the operation in flight (a tick, a started recompression, the
+eviction of a picked victim) and keeps the backlog in place. A victim search
+in flight stops at its next head step without a victim.
+``STATUS.BACKGROUND_PAUSED`` is then set. Work resumes at the next AR or AW
+handshake or when any condition above stops holding. A slice that waits for segments, for
+MSHRs or for a maintenance drain therefore never pauses the work that frees
+them.
+
+Together with clock gates on every datapath register group and bank enables
+only on access, the pause makes the slice idle: once 64 cycles have passed
+with no upstream request outstanding or offered, no datapath flop toggles and
+no SRAM macro is enabled until the next request. This holds while the
+downstream port takes the write-backs already on their way.
+
+
+Maintenance
+===========
+
+The operations (clean, invalidate, clean-invalidate, by address or whole slice)
+and their registers are given in the Interface specification, section
+Maintenance.
+
+By address
+----------
+
+A by-address operation enters the same-block ordering like a request and
+passes the tag pipeline like an eviction. If an MSHR holds the block, the
+operation waits until the MSHR has freed. A clean of a dirty block writes it
+back and clears dirty, and the block stays where it is in its pool. An
+invalidate removes the block without write-back. A clean-invalidate does both.
+A dirty block whose address is in the write-back table is refused and retried
+after that response. The operation completes when every write-back it issued,
+and any write-back of the block that was outstanding when it started, has its
+response.
+
+Whole slice
+-----------
+
+A whole-slice operation:
+
+1. stops upstream acceptance and discards the recompression queue;
+2. waits until the request table, the MSHRs, the tick backlog, the
+   recompression in flight, the pending victims, the write-back reads and the
+   release fence are all empty, with background work running throughout
+   because the MSHRs may need reclaim to finish;
+3. stops reclaim, then walks every set in ascending order through the tag
+   pipeline, chain included, and for the clean forms writes back every dirty
+   block and clears its dirty bit;
+4. waits for every write-back response;
+5. for the invalidating forms, clears the set RAM, empties the pools, the
+   pending-victim table and the free lists, and resets the pool occupancies;
+6. in variant U, for the clean forms, writes back every dirty metadata-cache
+   line;
+7. completes and reopens acceptance.
+
+The invalidate form writes nothing back, so you lose dirty data with it. The SMT in DRAM
+is never cleared by maintenance.
+
+
+Variant U memory-side store
+===========================
+
+The miss engine talks to a block-transfer interface that carries a block
+address, a size and 0 to 4 segments. In variant C an adapter in the miss engine
+maps it to 4-beat bursts. In variant U the memory-side store serves it: it
+looks up the block's SMT entry, reads or writes the block's run in the heap,
+and updates the entry.
+
+DRAM layout
+-----------
+
+Three regions are placed by registers (Interface specification, section Memory
+layout in variant U).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Region
+     - Place and size
+     - Content
+   * - SMT
+     - ``SMT_BASE``, ``SMT_SIZE / 16`` bytes
+     - One 64-bit entry per covered block at
+       ``SMT_BASE + 8 x (address / 128)``, four entries per 32-byte line
+   * - Heap
+     - ``HEAP_BASE`` up to ``HEAP_LIMIT``
+     - Runs of 1 to 4 consecutive segments
+   * - Free-run stacks
+     - ``STACK_BASE``, ``SMT_SIZE / 4`` bytes
+     - Stacks 1 and 2 share the first half, stack 1 growing up from
+       ``STACK_BASE`` and stack 2 down from ``STACK_BASE + SMT_SIZE / 8``.
+       Stack 3 grows up from ``STACK_BASE + SMT_SIZE / 8``
+
+SMT entry
+---------
+
+====== =========== ============================================================
+Bits   Field       Meaning
+====== =========== ============================================================
+[2:0]  size        0 all zero, 1 to 3 compressed, 4 raw
+[5:3]  capacity    segments of the run, 0 (no run) or 1 to 4
+[47:8] run base    first segment of the run, in 32-byte segments from
+                   ``HEAP_BASE``
+others reserved    zero
+====== =========== ============================================================
+
+An all-zero entry is an all-zero block with no run, so a cleared SMT means
+all-zero memory. A block of size ``n`` occupies the first ``n`` segments of its
+run and moves as one ``n``-beat burst. Size 0 moves no data. An entry with a
+reserved bit set, a size or capacity above 4, or a size above a nonzero
+capacity is invalid: a fill that reads it answers its targets with SLVERR and
+logs kind 11.
+
+Metadata cache
+--------------
+
+The metadata cache holds 128 SMT lines of four entries (512 entries) in 32 sets
+of 4 ways, indexed by SMT line number bits [4:0]. It is write-back and moves
+whole 32-byte lines. Each set replaces the way chosen by a 3-bit tree
+pseudo-LRU. Every fill and every write-back looks up its entry. A miss reads
+the line (one beat) and may first write back a dirty victim line (one beat).
+
+Run allocation
+--------------
+
+* A block of size 0 needs no run. It keeps the run it has, or stays without
+  one.
+* A block placed with data for the first time takes a run of exactly its
+  size.
+* A later write-back that fits the run keeps it, also when the size drops,
+  down to 0.
+* A later write-back that no longer fits frees the run and takes a run of
+  capacity 4, which then always fits.
+
+A block therefore allocates at most two runs and frees at most one, of
+capacity 1 to 3, in its life. Capacity-4 runs are never freed, so the store
+keeps free runs on three LIFO stacks, for capacities 1 to 3. A run of capacity
+``c`` is taken from:
+
+1. the stack of capacity ``c``;
+2. else the bump pointer;
+3. else the smallest larger run on a stack, split: the request takes its first
+   ``c`` segments and the rest is pushed onto the stack of its capacity.
+
+No run crosses a 4 KiB boundary (128 segments). When a bump allocation would
+cross one, the 1 to 3 segments before the boundary are pushed onto the stack of
+that capacity as a free run and the run starts at the boundary. A run of
+capacity 3 taken at bytes 4032 to 4127 of the heap therefore becomes a free run
+of 2 segments at 4032 and a run at 4096.
+
+A stack entry is 64 bits: the run base in bits [39:0], the other bits zero. Each
+stack keeps its top 8 entries in flops. A push that finds 8 cached spills the
+oldest 4 as one beat, and when fewer than 2 are cached and the DRAM part holds
+entries, one beat of 4 is read back. The bump pointer and stack depths are
+flops.
+
+Heap bound
+----------
+
+Every block allocates at most 7 segments in its life, and the bump pointer
+skips at most 3 segments for every 128 it passes. The bump pointer therefore
+never passes ``7 x SMT_SIZE / 128 x 128 / 125`` segments, and a heap of
+``7 x 32 x SMT_SIZE / 128 x 128 / 125`` bytes (about 1.79 times ``SMT_SIZE``)
+never runs out, so a heap of that size needs no limit changes. With a smaller
+heap you raise the limit when the slice asks for it (see below). Free runs never number more than one per covered block plus
+one per 4 KiB the bump pointer has passed. Each half of the stack region has
+room for two entries per covered block, so neither half overflows.
+
+When no run can be had, the write-back waits in the store, ``STATUS.HEAP_WAIT``
+is set, kind 7 is logged, ``IRQ_STATUS.HEAP_EXHAUSTED`` is raised and
+``HEAP_EXHAUSTION_EVENTS`` counts it. Write-backs that fit their run, and
+fills, go on. Allocations are served in order, so later write-backs that need a
+run wait behind it. Raising ``HEAP_LIMIT`` lets the waiting one proceed.
+
+Order in the store
+------------------
+
+* Operations on one block are performed in the order they arrive.
+* A read of a DRAM address waits for the response of every earlier write to
+  it, and a write waits for every earlier read and write of it to complete.
+* A freed run is reused only after its last read has completed.
+* A write-back writes its run first and then updates the entry in the
+  metadata cache.
+
+Enable
+------
+
+The first setting of ``CTRL.ENABLE`` after reset writes zero over the whole SMT
+region, sets the bump pointer to ``HEAP_BASE`` and empties the stacks before
+upstream acceptance opens, so all covered memory then reads as zero. This is
+what makes the SMT agree with the heap after a reset. Later enables do not
+clear.
+
+
+Sizes
+=====
+
+Everything scales with ``NUM_SETS``, which you set with the define
+``ZF_NUM_SETS``. The full build uses 1,024 sets. The layout build uses 128 sets from the same RTL, constraints
+and configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - Item
+     - Formula
+     - 1,024 sets
+     - 128 sets
+   * - ``SET_W``
+     - log2(NUM_SETS)
+     - 10
+     - 7
+   * - ``TAG_W``
+     - 41 - SET_W
+     - 31
+     - 34
+   * - Primary tags
+     - NUM_SETS x 16
+     - 16,384
+     - 2,048
+   * - Link nodes (``NUM_NODES``)
+     - NUM_SETS x 8
+     - 8,192
+     - 1,024
+   * - Chained tags
+     - NUM_NODES x 2
+     - 16,384
+     - 2,048
+   * - ``NODE_W``
+     - SET_W + 3
+     - 13
+     - 10
+   * - ``TAG_ID_W``
+     - SET_W + 5
+     - 15
+     - 12
+   * - Segments (``NUM_SEGS``)
+     - NUM_SETS x 64
+     - 65,536
+     - 8,192
+   * - Data capacity
+     - NUM_SEGS x 32 bytes
+     - 2 MiB
+     - 256 KiB
+   * - ``SEG_PTR_W``
+     - SET_W + 6
+     - 16
+     - 13
+   * - Rows per data bank
+     - NUM_SETS x 4
+     - 4,096
+     - 512
+   * - Sets per set/link bank
+     - NUM_SETS / 4
+     - 256
+     - 32
+   * - Tag entry code
+     - TAG_W + 6 data bits
+     - (44,37)
+     - (47,40)
+   * - Pointer code
+     - SEG_PTR_W data bits
+     - (22,16)
+     - (19,13)
+
+.. list-table:: RAMs
+   :header-rows: 1
+   :widths: 30 25 25 20
+
+   * - RAM
+     - 1,024 sets
+     - 128 sets
+     - Kind
+   * - Data banks
+     - 16 x 4,096 x 288
+     - 16 x 512 x 288
+     - single-port
+   * - Set RAM
+     - 4 x 256 x 879
+     - 4 x 32 x 924
+     - single-port
+   * - Link RAM
+     - 4 x 2,048 x 117
+     - 4 x 256 x 117
+     - single-port
+   * - Pointer RAM
+     - 32,768 x 88
+     - 4,096 x 76
+     - single-port
+   * - Pool next, pool prev
+     - 2 x 4 x 8,192 x 21
+     - 2 x 4 x 1,024 x 18
+     - single-port
+   * - Pool state
+     - 4 x 8,192 x 7
+     - 4 x 1,024 x 7
+     - single-port
+   * - Segment free lists
+     - 16 x 4,096 x 18
+     - 16 x 512 x 14
+     - single-port
+   * - Node free lists
+     - 4 x 2,048 x 16
+     - 4 x 256 x 13
+     - single-port
+   * - Read buffer, write buffer
+     - 128 x 256, 128 x 288
+     - same
+     - 1R1W
+   * - Fill buffers, write-back buffer
+     - 128 x 256, 32 x 256
+     - same
+     - 1R1W
+   * - Metadata cache data, tags (U)
+     - 128 x 288, 32 x 172
+     - same
+     - single-port
+
+The write buffer's 288 bits are 256 data bits and 32 strobes. Arrays of at most
+4,096 bits are built from flops, larger ones from macros.

@@ -1,0 +1,414 @@
+=================
+Verification plan
+=================
+
+The slice is checked against the Slice specification by a C++ transaction
+model and a C++ codec, both written from the specifications by engineers who
+have not read the RTL. Expected values come only from the model, the codec or
+the flat-memory scoreboard, never from the design. When the model and the RTL
+disagree, the specification decides which one is fixed. Only the hardest
+units, and the primitives, get a testbench of their own. Everything else is
+tested at the top level.
+
+Status
+======
+
+Today only the unit tests of the primitives and the codec, and the codec's
+formal job, are being written. No top-level test exists, and no result is
+reported in this document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Status
+   * - SECDED unit test
+     - being written
+   * - RAM wrapper unit test (flop and macro forms)
+     - being written
+   * - Clock gate unit test
+     - being written
+   * - Codec unit test (RTL compressor and decompressor against the C++
+       codec)
+     - being written
+   * - Codec formal job (round trip)
+     - being written
+   * - Register header check
+     - being written
+   * - C++ codec
+     - being written
+   * - C++ transaction model
+     - being written
+   * - Ordering models
+     - see the Ordering models
+   * - Top-level harness and every top-level test below
+     - not yet written
+   * - Coverage, other formal proofs, mutants
+     - not yet written
+
+Harness
+=======
+
+The top-level testbench is a C++ harness around ``zf_slice``. The same sources
+run under Verilator and under the simulator, with a thin adapter for each.
+Every bound checker of the design is compiled in, and an assertion failure
+fails the test. Flops and RAM models start from random values drawn from the
+test's seed, so nothing passes by relying on initial values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Part
+     - Job
+   * - Upstream driver
+     - Issues reads and writes on up to 64 IDs with random gaps, random
+       strobes and random ``rready`` and ``bready`` back-pressure. Presents W
+       before AW on some writes.
+   * - Upstream monitor
+     - Checks the AXI handshake rules, per-ID response order, that R bursts
+       are not interleaved and that every request gets exactly one response.
+       Records acceptance order for the scoreboard and the model.
+   * - DRAM model
+     - Serves the downstream port from a sparse byte memory. Each transaction
+       takes a latency drawn from 60 to 200 cycles, responses return out of
+       order across IDs, and ``arready``, ``awready`` and ``wready`` are
+       randomly low. Errors can be injected per transaction. It checks the
+       downstream rules of the Interface specification (burst shapes, no
+       4 KiB crossing, one transaction per ID, no overlapping read and write
+       outstanding) and drops its in-flight transactions on reset while
+       keeping its memory.
+   * - APB driver
+     - Runs the enable sequence, maintenance, register accesses and the error
+       log, and reads the counters.
+   * - Scoreboard
+     - A flat byte image of memory. Writes are applied in acceptance order
+       per block, and every read must return the image as it stood when the
+       read was accepted. SLVERR beats are checked only for their response.
+   * - Transaction model
+     - Takes the accepted requests in order and predicts every outcome: hit
+       kind, chain position, slot, victims, pools, recompression results,
+       write-backs, counters, error-log entries and, in variant U, the SMT
+       and heap contents. Invalidations of dirty blocks and dropped blocks
+       update the scoreboard from the model.
+   * - C++ codec
+     - Gives the expected image and size of every block, bit-exact.
+   * - Variant U decoder
+     - At checkpoints (after a whole-slice clean and at the end of a test)
+       reads every covered block through the SMT in the DRAM model, decodes
+       it with the C++ codec and compares it with the scoreboard.
+   * - Error injector
+     - Flips one or two bits of a chosen word in the RAM models by back door,
+       to reach every row of the error table of the specification.
+   * - Activity probe
+     - Counts, per cycle, enabled macros (from the macro models) and open
+       clock gates of datapath register groups, for the idle target.
+
+With more than one request outstanding, the order of background work is free,
+so the model checks data, responses, counters that do not depend on timing,
+and the structural invariants at quiet points. With one request outstanding
+the model must also match the pools move by move. There the harness takes
+from a monitor only the moments at which reclaim asks for a victim, because
+their timing is left free by the specification. The model decides every move
+and every victim, and the harness checks that reclaim asks only below its
+watermark.
+
+Every test uses a fixed seed, prints its progress and its seed as it runs, and
+ends with one pass or fail line. The whole ``make test`` target aims at ten
+minutes.
+
+Planned tests
+=============
+
+All tests below are not yet written. Tests that take a variant run in both
+unless their name starts with ``test_u_``.
+
+Directed
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test
+     - Checks
+   * - test_read_miss_fill
+     - Read miss, fill, then hits on both sectors and both WRAP orders
+   * - test_write_miss_allocate
+     - Write miss with full and partial strobes, all-zero strobes
+   * - test_raw_write_hit_masked
+     - Every strobe pattern class on a raw block, read-modify-write words
+   * - test_compressed_read_hit
+     - Hits on sizes 0 to 3, critical sector first, store-back installed
+   * - test_growth_write
+     - Writes to blocks of sizes 0 to 3, B after install, later merges
+   * - test_mshr_merge_limit
+     - Four targets, a fifth request replays and hits after the install
+   * - test_install_slot_order
+     - Invalid way, empty node slot, new node at the head, set-local victim
+   * - test_chain_walk_positions
+     - Hits at every chain position, partial-tag aliases
+   * - test_pool_ticks
+     - Single outstanding misses, pools compared with the model every request
+   * - test_victim_search_bounds
+     - 97 rotations, 8 promotions, move to the next pool, new sweep after
+       promotions, search ending without a victim
+   * - test_recomp_outcomes
+     - Commits of sizes 0 to 3, size 4 marking incompressible, skips, drops
+       on a full queue, started = committed + aborted
+   * - test_recomp_abort_touch
+     - Abort by read hit, write, eviction and invalidation before the commit
+   * - test_writeback_paths
+     - Clean and dirty evictions, raw and compressed, slot and table limits
+   * - test_unsupported_requests
+     - Every unsupported burst form, exclusive accesses answered OKAY
+   * - test_per_id_order
+     - 64 IDs, mixed hits and misses, per-ID and per-direction order
+   * - test_same_block_ar_aw
+     - AR and AW to one block in one cycle, read sees the old value
+   * - test_maint_by_address
+     - Each operation on resident, absent, dirty, clean and MSHR-held blocks
+   * - test_maint_whole
+     - Each operation on a full cache, counters and occupancies after it
+   * - test_enable_and_comp_enable
+     - ENABLE cleared and set with traffic, COMP_ENABLE off and on
+   * - test_counters
+     - Every counter against the model, COUNTER_CLEAR
+   * - test_error_log
+     - Fill to 8 entries, overflow, pop order
+
+Random
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test
+     - Checks
+   * - test_random_mix
+     - Reads and writes over small and large footprints, all back-pressure
+       on, several fixed seeds
+   * - test_random_single_outstanding
+     - Model match of outcomes and pools at one request outstanding
+   * - test_random_hot_set
+     - Requests crowded on few sets and blocks, chains at their limit
+   * - test_random_errors
+     - Random single and double errors in every protected RAM, no damaged
+       data ever returned with OKAY
+   * - test_random_maintenance
+     - Maintenance by address and whole slice mixed into traffic
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test
+     - Checks
+   * - test_chain_limit_no_free_tag
+     - A set at eight nodes whose every entry is busy or pending, the install
+       replaying until one becomes free
+   * - test_growth_empty_pool
+     - A write grows a one-segment block to four while no segment is free
+   * - test_hit_during_recomp
+     - Hits at every point of a recompression in flight
+   * - test_flush_full_queues
+     - Whole-slice clean-invalidate with full MSHRs, a full recompression
+       queue and writes waiting
+   * - test_pointer_double_error
+     - A double error in each pointer position is reported, the block dropped
+       and the pointer never followed
+
+Design review cases
+-------------------
+
+Every row of the Design review has its test. Rows 1 to 22 are covered by
+test_storeback_duplicate, test_mshr_target_order,
+test_pending_victim_set_local, test_evict_then_read,
+test_writeback_bandwidth, test_u_write_stream_bandwidth,
+test_chained_miss_bandwidth, test_tick_backlog,
+test_victim_search_busy_pool, test_tag_entry_double_error,
+test_link_double_error_orphan, test_flush_full_queues,
+test_u_reset_mid_traffic, test_u_heap_growth and test_u_heap_exhausted,
+test_u_dram_traffic, test_idle_after_miss_stream, test_u_run_4k_boundary,
+test_flush_background_pause and test_reservation_wait_idle,
+test_data_double_error_paths, test_writeback_same_block_order,
+test_u_heap_high_run_base and test_set_local_victim_rotation, in row order.
+Each counterexample of the Ordering models also becomes a test named there.
+
+Reset
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test
+     - Checks
+   * - test_reset_mid_traffic
+     - Resets at random cycles under full traffic, during initialization,
+       during a whole-slice operation and in the middle of a write's W beats.
+       No port accepts a transfer while in reset, stale downstream responses
+       are dropped, and traffic afterwards is correct
+   * - test_u_reset_mid_traffic
+     - The same in variant U, including a reset during the SMT clear
+   * - test_access_first_cycle
+     - AR, AW and an APB access presented in the first cycle after reset
+       ends, held until accepted and served normally
+
+The slice has one clock domain and one reset, so these tests cover every
+reset.
+
+Errors and variant U
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Test
+     - Checks
+   * - test_single_errors
+     - A single error in every protected RAM corrected and counted
+   * - test_header_and_list_errors
+     - Double errors in a row header, a free list and a pool link
+   * - test_downstream_errors
+     - Failed fills, write-backs, SMT lines and stack beats
+   * - test_u_run_policy
+     - Exact first run, capacity 4 on growth, run kept on shrink and at size 0
+   * - test_u_stack_spill_refill
+     - Spills and refills of every stack, splits of larger runs
+   * - test_u_metadata_cache
+     - Hits, misses, dirty line write-backs, a damaged line
+   * - test_u_address_limit
+     - Requests at and above SMT_SIZE answered as unsupported
+   * - test_u_smt_decode
+     - Memory decoded through the SMT after random traffic and a clean
+
+Cover points
+============
+
+Coverage must reach 90 % of the RTL lines and branches, every exclusion with a
+reason, and every cover point below. Each cover point is written as an SVA
+``cover`` in the bound checkers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Cover points
+   * - Lookup
+     - Each outcome of the lookup table, hits at chain positions 0 to 15,
+       partial match without full match, merge into each MSHR kind
+   * - Install
+     - Each slot choice, replay with no candidate, victim pointer wrap from
+       31 to 0, chain of 8 nodes, node unlinked in the middle of a chain
+   * - Replacement
+     - Each tick move, tick counter above 1, each way a search leaves a pool,
+       new sweep, search without victim, pending table full
+   * - Recompression
+     - Each outcome row, abort by each touch, queue full, COMP_ENABLE off
+   * - Miss engine
+     - 32 MSHRs busy, four targets, fill held by the write-back table, eviction
+       refused for each reason, 8 slots and 32 table entries in use
+   * - Upstream
+     - 64 entries held, same-block AR and AW in one cycle, every unsupported
+       form, R held by back-pressure with other IDs completing
+   * - Errors
+     - Every row of the error table and every log kind, log overflow
+   * - Reset and background
+     - Reset in each unit's busy state, pause and resume, pause refused for
+       each condition
+   * - Maintenance
+     - Each operation by address and whole slice, START refused
+   * - Variant U
+     - Each run source (stack, bump, split), remainder of 1, 2 and 3
+       segments, spill, refill, heap wait and release by a raised limit,
+       metadata line eviction dirty and clean
+
+Targets
+=======
+
+The targets are measured in ``make test`` on the workloads of the Target
+workloads document. A missed target stays in the Known issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Target
+     - Measurement
+     - Passes when
+   * - Read-hit latency
+     - Cycles from the AR handshake to the first R beat, for single
+       outstanding reads that the model classifies as raw primary, raw at
+       chain position k, or compressed
+     - at most 12, 12 + links, and 6 more for a compressed hit
+   * - Decompression share
+     - Compressed read hits over read hits, with the 1 MiB working set
+     - at most 5 %
+   * - DRAM traffic (U)
+     - DRAM read bytes per upstream read in variant U, over the same for
+       variant C with ``COMP_ENABLE`` = 0, on the mixed workload
+     - at most 0.7
+   * - Idle power
+     - Activity probe after a miss stream that fills the recompression queue
+     - zero enabled macros and zero open datapath clock gates from the 64th
+       idle cycle on
+
+Formal properties
+=================
+
+Proofs run in SymbiYosys on small builds. A bounded proof states its depth.
+Every property is also written as concurrent SVA in a bound checker and runs
+in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Property
+     - Build
+     - Status
+   * - decompress(compress(x)) equals x, and a block that would need more
+       than four segments is stored raw
+     - codec alone
+     - being written
+   * - Every segment belongs to exactly one tag, reservation, fence entry or
+       free list
+     - small build (for example 4 sets, 2 ways, 2 nodes per set, 16
+       segments)
+     - not yet written
+   * - Every chain is acyclic and at most its bound long
+     - small build
+     - not yet written
+   * - A block address resides in at most one tag
+     - small build
+     - not yet written
+   * - Every valid tag is in exactly one pool or the pending table
+     - small build
+     - not yet written
+   * - At most one write-back per block address is outstanding
+     - miss engine
+     - not yet written
+   * - Same-block order, per-ID response order, no request lost or answered
+       twice, every request answered within a stated bound
+     - upstream port and tag pipeline
+     - not yet written
+
+Mutants
+=======
+
+Thirty one-line faults are drawn once with ``shuf`` over the RTL lines of the
+units, half of them in control logic, and each gets its fault from a fixed
+list of operators. They are kept in one table of old text, new text and the
+test that catches each. Each mutant is applied to a copy and run against its
+test. A survivor gets a new test or is proved equivalent, and at most two are
+waived, each with a reason. A unit's share joins CI when its own tests first
+pass. The table is committed before any run, and later draws only add rows.
+No mutant has been drawn yet, because the units do not exist.
