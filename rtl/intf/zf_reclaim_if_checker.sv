@@ -1,0 +1,20 @@
+// Reclaim interface checks
+
+module zf_reclaim_if_checker
+  import zf_pkg::*;
+(
+    zf_reclaim_if.monitor bus
+);
+
+  // Channel handshakes
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_reclaim_t))
+  ) u_reclaim (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.reclaim_valid),
+      .ready(bus.reclaim_ready),
+      .payload(bus.reclaim)
+  );
+
+endmodule

@@ -1,0 +1,54 @@
+// Pool updates and victims, tag pipeline and replacement engine
+
+interface zf_repl_if (
+    input logic clk,
+    input logic rst_n
+);
+  import zf_pkg::*;
+
+  // References, inserts, removals, replaces, ticks and victim results
+  logic        op_valid;
+  logic        op_ready;
+  zf_repl_op_t op;
+
+  // Global victims to evict
+  logic        victim_valid;
+  logic        victim_ready;
+  zf_victim_t  victim;
+
+  // Pending-victim table
+  zf_pending_t pending;
+
+  modport tag_pipe(
+      output op_valid,
+      input op_ready,
+      output op,
+      input victim_valid,
+      output victim_ready,
+      input victim,
+      input pending
+  );
+
+  modport repl(
+      input op_valid,
+      output op_ready,
+      input op,
+      output victim_valid,
+      input victim_ready,
+      output victim,
+      output pending
+  );
+
+  modport monitor(
+      input clk,
+      input rst_n,
+      input op_valid,
+      input op_ready,
+      input op,
+      input victim_valid,
+      input victim_ready,
+      input victim,
+      input pending
+  );
+
+endinterface

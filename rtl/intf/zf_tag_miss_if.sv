@@ -1,0 +1,112 @@
+// MSHR opens and installs, tag pipeline and miss engine
+
+interface zf_tag_miss_if (
+    input logic clk,
+    input logic rst_n
+);
+  import zf_pkg::*;
+
+  // MSHR file and write-back table match
+  logic               query_valid;
+  logic               query_ready;
+  zf_mshr_query_t     query;
+  logic               query_resp_valid;
+  logic               query_resp_ready;
+  zf_mshr_match_t     query_resp;
+
+  // Miss, merge, store-back, growth and write-back opens
+  logic               open_valid;
+  logic               open_ready;
+  zf_mshr_open_t      open;
+  logic               open_resp_valid;
+  logic               open_resp_ready;
+  zf_mshr_open_resp_t open_resp;
+
+  // Decompressed block into the fill buffer
+  logic               block_data_valid;
+  logic               block_data_ready;
+  zf_fill_beat_t      block_data;
+
+  // Tag installs
+  logic               install_valid;
+  logic               install_ready;
+  zf_install_t        install;
+  logic               install_resp_valid;
+  logic               install_resp_ready;
+  zf_install_resp_t   install_resp;
+
+  modport tag_pipe(
+      output query_valid,
+      input query_ready,
+      output query,
+      input query_resp_valid,
+      output query_resp_ready,
+      input query_resp,
+      output open_valid,
+      input open_ready,
+      output open,
+      input open_resp_valid,
+      output open_resp_ready,
+      input open_resp,
+      output block_data_valid,
+      input block_data_ready,
+      output block_data,
+      input install_valid,
+      output install_ready,
+      input install,
+      output install_resp_valid,
+      input install_resp_ready,
+      output install_resp
+  );
+
+  modport miss(
+      input query_valid,
+      output query_ready,
+      input query,
+      output query_resp_valid,
+      input query_resp_ready,
+      output query_resp,
+      input open_valid,
+      output open_ready,
+      input open,
+      output open_resp_valid,
+      input open_resp_ready,
+      output open_resp,
+      input block_data_valid,
+      output block_data_ready,
+      input block_data,
+      output install_valid,
+      input install_ready,
+      output install,
+      input install_resp_valid,
+      output install_resp_ready,
+      input install_resp
+  );
+
+  modport monitor(
+      input clk,
+      input rst_n,
+      input query_valid,
+      input query_ready,
+      input query,
+      input query_resp_valid,
+      input query_resp_ready,
+      input query_resp,
+      input open_valid,
+      input open_ready,
+      input open,
+      input open_resp_valid,
+      input open_resp_ready,
+      input open_resp,
+      input block_data_valid,
+      input block_data_ready,
+      input block_data,
+      input install_valid,
+      input install_ready,
+      input install,
+      input install_resp_valid,
+      input install_resp_ready,
+      input install_resp
+  );
+
+endinterface

@@ -1,0 +1,80 @@
+// MSHR interface checks
+
+module zf_tag_miss_if_checker
+  import zf_pkg::*;
+(
+    zf_tag_miss_if.monitor bus
+);
+
+  // Channel handshakes
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_mshr_query_t))
+  ) u_query (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.query_valid),
+      .ready(bus.query_ready),
+      .payload(bus.query)
+  );
+
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_mshr_match_t))
+  ) u_query_resp (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.query_resp_valid),
+      .ready(bus.query_resp_ready),
+      .payload(bus.query_resp)
+  );
+
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_mshr_open_t))
+  ) u_open (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.open_valid),
+      .ready(bus.open_ready),
+      .payload(bus.open)
+  );
+
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_mshr_open_resp_t))
+  ) u_open_resp (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.open_resp_valid),
+      .ready(bus.open_resp_ready),
+      .payload(bus.open_resp)
+  );
+
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_fill_beat_t))
+  ) u_block_data (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.block_data_valid),
+      .ready(bus.block_data_ready),
+      .payload(bus.block_data)
+  );
+
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_install_t))
+  ) u_install (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.install_valid),
+      .ready(bus.install_ready),
+      .payload(bus.install)
+  );
+
+  zf_handshake_checker #(
+      .PAYLOAD_W($bits(zf_install_resp_t))
+  ) u_install_resp (
+      .clk(bus.clk),
+      .rst_n(bus.rst_n),
+      .valid(bus.install_resp_valid),
+      .ready(bus.install_resp_ready),
+      .payload(bus.install_resp)
+  );
+
+endmodule
