@@ -1,0 +1,2 @@
+rtl/common/zf_clock_gate.sv
+dv/unit/clock_gate/zf_clock_gate_tb.sv
