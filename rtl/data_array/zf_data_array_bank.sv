@@ -1,0 +1,131 @@
+// Data-array segment bank
+
+module zf_data_array_bank
+  import zf_pkg::*;
+#(
+    parameter  int unsigned ROWS       = BANK_ROWS,
+    localparam int unsigned ROW_W      = $clog2(ROWS),
+    localparam int unsigned CODE_ROW_W = ECC_WORDS_PER_SEG * (ECC_WORD_W + DATA_CHK_W),
+    localparam int unsigned PORT_W     = $clog2(DATA_PORTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Requests of the ports that address this bank
+    input  logic [DATA_PORTS-1:0]                 request,
+    input  logic [DATA_PORTS-1:0]                 request_write,
+    input  logic [DATA_PORTS-1:0]                 request_merge,
+    input  logic [DATA_PORTS-1:0][     ROW_W-1:0] request_row,
+    input  logic [DATA_PORTS-1:0][CODE_ROW_W-1:0] request_code,
+    output logic [DATA_PORTS-1:0]                 grant,
+
+    // Merged rows of masked writes
+    input logic [DATA_PORTS-1:0]                 merge_valid,
+    input logic [DATA_PORTS-1:0][CODE_ROW_W-1:0] merge_code,
+
+    output logic                  locked,
+    output logic                  access,
+    output logic                  write_back,
+    output logic [CODE_ROW_W-1:0] rdata
+);
+
+  logic                  locked_q;
+  logic [    PORT_W-1:0] lock_port_q;
+  logic [    PORT_W-1:0] priority_q;
+  logic                  access_q;
+  logic                  write_q;
+  logic [     ROW_W-1:0] row_q;
+  logic [CODE_ROW_W-1:0] wdata_q;
+
+  logic [DATA_PORTS-1:0] eligible;
+  logic                  granted;
+  logic [    PORT_W-1:0] grant_port;
+  logic                  grant_write;
+  logic                  grant_merge;
+  logic [     ROW_W-1:0] grant_row;
+  logic [CODE_ROW_W-1:0] grant_code;
+
+  // Hold off every port while a masked write waits for its write-back
+  assign eligible = request & {DATA_PORTS{!locked_q}};
+
+  // Grant the first eligible port at or after the rotating priority
+  always_comb begin
+    grant = '0;
+    grant_port = '0;
+    for (int unsigned offset = 0; offset < DATA_PORTS; offset++) begin
+      logic [PORT_W-1:0] port;
+      port = priority_q + PORT_W'(offset);
+      if (eligible[port] && grant == '0) begin
+        grant[port] = 1'b1;
+        grant_port  = port;
+      end
+    end
+  end
+
+  assign granted = |grant;
+
+  // Select the granted command
+  always_comb begin
+    grant_write = 1'b0;
+    grant_merge = 1'b0;
+    grant_row   = '0;
+    grant_code  = '0;
+    for (int unsigned port = 0; port < DATA_PORTS; port++) begin
+      grant_write |= grant[port] & request_write[port];
+      grant_merge |= grant[port] & request_merge[port];
+      grant_row |= request_row[port] & {ROW_W{grant[port]}};
+      grant_code |= request_code[port] & {CODE_ROW_W{grant[port]}};
+    end
+  end
+
+  // Take the merged row back from the lock owner
+  assign write_back = locked_q && merge_valid[lock_port_q];
+
+  // Update the lock and the priority
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked_q   <= 1'b0;
+      priority_q <= '0;
+      access_q   <= 1'b0;
+    end else begin
+      access_q <= granted || write_back;
+      if (granted) priority_q <= grant_port + PORT_W'(1);
+      if (granted && grant_merge) locked_q <= 1'b1;
+      else if (write_back) locked_q <= 1'b0;
+    end
+  end
+
+  // Load the access register only for an access
+  always_ff @(posedge clk) begin
+    if (granted) begin
+      row_q   <= grant_row;
+      write_q <= grant_write && !grant_merge;
+    end else if (write_back) begin
+      write_q <= 1'b1;
+    end
+    if (granted && grant_merge) lock_port_q <= grant_port;
+  end
+
+  // Load write data only for a full write or a write-back. The write-back reuses the row
+  // held since its read, because no grant can replace it while the bank is locked.
+  always_ff @(posedge clk) begin
+    if (granted && grant_write && !grant_merge) wdata_q <= grant_code;
+    else if (write_back) wdata_q <= merge_code[lock_port_q];
+  end
+
+  assign locked = locked_q;
+  assign access = access_q;
+
+  zf_ram_sp #(
+      .DEPTH(ROWS),
+      .WIDTH(CODE_ROW_W)
+  ) u_ram (
+      .clk  (clk),
+      .en   (access_q),
+      .we   (write_q),
+      .addr (row_q),
+      .wdata(wdata_q),
+      .rdata(rdata)
+  );
+
+endmodule

@@ -1,0 +1,67 @@
+// Data-array response FIFO
+
+module zf_data_array_rsp_fifo
+  import zf_pkg::*;
+#(
+    parameter  int unsigned DEPTH   = 5,
+    localparam int unsigned INDEX_W = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         push,
+    input zf_data_rsp_t push_rsp,
+
+    output logic         rsp_valid,
+    input  logic         rsp_ready,
+    output zf_data_rsp_t rsp,
+
+    output logic [COUNT_W-1:0] count
+);
+
+  zf_data_rsp_t entry_q[DEPTH];
+  logic [INDEX_W-1:0] head_q;
+  logic [INDEX_W-1:0] tail_q;
+  logic [COUNT_W-1:0] count_q;
+  logic pop;
+
+  assign rsp_valid = count_q != '0;
+  assign pop = rsp_valid && rsp_ready;
+  assign count = count_q;
+
+  // Step an index around the ring
+  function automatic logic [INDEX_W-1:0] next_index(logic [INDEX_W-1:0] index);
+    return (32'(index) == DEPTH - 1) ? '0 : index + INDEX_W'(1);
+  endfunction
+
+  // Move the pointers and the fill level
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) tail_q <= next_index(tail_q);
+      if (pop) head_q <= next_index(head_q);
+      if (push && !pop) count_q <= count_q + COUNT_W'(1);
+      else if (pop && !push) count_q <= count_q - COUNT_W'(1);
+    end
+  end
+
+  // Write only the entry being filled
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      if (push && 32'(tail_q) == index) entry_q[index] <= push_rsp;
+    end
+  end
+
+  // Select the head entry
+  always_comb begin
+    rsp = '0;
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      if (32'(head_q) == index) rsp = entry_q[index];
+    end
+  end
+
+endmodule
