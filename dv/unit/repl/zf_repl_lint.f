@@ -1,0 +1,2 @@
+-f rtl/repl.f
+-f dv/macros.f
