@@ -1,0 +1,29 @@
+// Control unit checker binding
+
+bind zf_ctrl zf_ctrl_checker u_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .psel            (apb_psel),
+    .penable         (apb_penable),
+    .pwrite          (apb_pwrite),
+    .paddr           (apb_paddr),
+    .pwdata          (apb_pwdata),
+    .pstrb           (apb_pstrb),
+    .pready          (apb_pready),
+    .prdata          (apb_prdata),
+    .pslverr         (apb_pslverr),
+    .irq             (irq),
+    .irq_status      (irq_status),
+    .irq_enable      (irq_enable),
+    .ready           (ready),
+    .maint_busy      (maint_busy),
+    .maint_whole     (maint_whole),
+    .fifo_count      (u_errlog.count_q),
+    .fifo_overflow   (u_errlog.overflow_q),
+    .fifo_push       (u_errlog.push_ok),
+    .fifo_pop        (u_errlog.pop_ok),
+    .fifo_drop       (u_errlog.drop),
+    .fifo_offer      (u_errlog.in_valid_q),
+    .fifo_pop_request(errlog_pop),
+    .fifo_head       (u_errlog.head)
+);
