@@ -75,6 +75,7 @@ module zf_alloc_tb;
   int unsigned fence_count;
   int unsigned held[$];
   int unsigned errors[string];
+  int unsigned reported[string];
   int unsigned passed;
   int unsigned failed;
   bit reads_on;
@@ -89,6 +90,30 @@ module zf_alloc_tb;
   int unsigned reclaims;
   longint unsigned cycle;
 
+  // Node reference: nodes out of their lists, free count per bank
+  bit node_out[TAG_BANKS][BANK_NODES];
+  int unsigned node_free_ref[TAG_BANKS];
+  int unsigned node_req_bank;
+  bit node_req_pending;
+  zf_node_t node_held[$];
+  string node_case = "node_lists";
+  bit node_random_on;
+  bit node_random_stop;
+  bit node_req_fire;
+  bit node_free_fire;
+  int unsigned node_grants;
+  int unsigned node_frees;
+  int unsigned node_both;
+  bit node_take_mode;
+
+  // Error-log events and counter sums
+  zf_err_event_t errlog_seen[$];
+  int unsigned corrected_sum;
+  int unsigned uncorrectable_sum;
+  int unsigned leaked_sum;
+  int unsigned reclaim_rises;
+  bit reclaim_valid_d;
+
   function automatic void error(string name);
     if (!errors.exists(name)) errors[name] = 0;
     errors[name]++;
@@ -96,6 +121,7 @@ module zf_alloc_tb;
   endfunction
 
   function automatic void finish_case(string name);
+    reported[name] = errors.exists(name) ? errors[name] : 0;
     if (errors.exists(name) && errors[name] != 0) begin
       $display("FAIL: %s (%0d errors)", name, errors[name]);
       failed++;
@@ -197,6 +223,146 @@ module zf_alloc_tb;
     end
   endtask
 
+  // Wait until every released segment is back in its list
+  task automatic wait_idle();
+    for (int unsigned wait_cycle = 0; wait_cycle < 4000 && fence_count != 0; wait_cycle++) begin
+      @(posedge clk);
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Bit of a segment stack codeword in the bank 0 macros; the paths hold for 128 sets only
+  function automatic logic stack_bit(int unsigned addr, int unsigned bit_index);
+    if (bit_index < 8) begin
+      return u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+          .g_fakeram_512x8.u_macro.u_model.mem[addr][bit_index];
+    end
+    return u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.u_model.mem[addr][bit_index-8];
+  endfunction
+
+  task automatic flip_stack_bit(int unsigned addr, int unsigned bit_index);
+    if (bit_index < 8) begin
+      u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile.g_fakeram_512x8
+          .u_macro.u_model.mem[addr][bit_index] = !stack_bit(addr, bit_index);
+    end else begin
+      u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile.g_fakeram_512x8
+          .u_macro.u_model.mem[addr][bit_index-8] = !stack_bit(addr, bit_index);
+    end
+  endtask
+
+  // Flip bits of one stacked row of bank 0, then take every segment
+  task automatic inject_stack_error(input int unsigned flips, output zf_grant_t grant);
+    string name;
+    int unsigned depth;
+    int unsigned addr;
+    int unsigned free_before;
+    int unsigned corrected_before;
+    int unsigned uncorrectable_before;
+    int unsigned leaked_before;
+    int unsigned events_before;
+    int unsigned expect_free;
+    zf_seg_ptr_t lost;
+    bit granted[int unsigned];
+    name = flips == 1 ? "stack_single_error" : "stack_double_error";
+    wait_idle();
+    free_before = free_segs;
+    expect_free = flips == 1 ? free_before : free_before - 1;
+
+    @(negedge clk);
+    depth = u_alloc.u_segs.g_bank[0].u_stack.depth_q;
+    if (depth < 8) begin
+      $display("alloc: bank 0 stack holds only %0d rows in its RAM", depth);
+      error(name);
+      return;
+    end
+    addr = depth / 2 + flips;
+    lost.bank = '0;
+    for (int unsigned index = 0; index < BANK_ROW_W; index++) begin
+      lost.row[index] = stack_bit(addr, index);
+    end
+    flip_stack_bit(addr, 3);
+    if (flips == 2) flip_stack_bit(addr, 11);
+    corrected_before = corrected_sum;
+    uncorrectable_before = uncorrectable_sum;
+    leaked_before = leaked_sum;
+    events_before = errlog_seen.size();
+    $display("alloc: %0d bits flipped in stack entry %0d of %0d (row %0d)", flips, addr, depth,
+             lost.row);
+
+    // Take every segment that is left
+    for (int unsigned step = 0; step < expect_free / 4; step++) reserve(0, 4, 1'b1, grant);
+    if (expect_free % 4 != 0) reserve(0, expect_free % 4, 1'b1, grant);
+    reserve(1, 1, 1'b0, grant);
+    if (grant.granted) error(name);
+    foreach (held[index]) begin
+      if (granted.exists(held[index])) error(name);
+      granted[held[index]] = 1'b1;
+    end
+    if (held.size() != expect_free || granted.exists(lost) != (flips == 1)) begin
+      $display("alloc: %0d segments taken, row %0d of bank 0 taken %b", held.size(), lost.row,
+               granted.exists(lost));
+      error(name);
+    end
+
+    // Corrected, or dropped, logged and leaked
+    repeat (4) @(posedge clk);
+    if (corrected_sum - corrected_before != (flips == 1 ? 1 : 0)
+        || uncorrectable_sum - uncorrectable_before != (flips == 1 ? 0 : 1)
+        || leaked_sum - leaked_before != (flips == 1 ? 0 : 1)
+        || errlog_seen.size() - events_before != (flips == 1 ? 0 : 1)) begin
+      $display("alloc: counted %0d corrected, %0d uncorrectable, %0d leaked, %0d logged",
+               corrected_sum - corrected_before, uncorrectable_sum - uncorrectable_before,
+               leaked_sum - leaked_before, errlog_seen.size() - events_before);
+      error(name);
+    end
+    if (flips == 2 && errlog_seen.size() > events_before) begin
+      zf_err_event_t logged;
+      logged = errlog_seen[events_before];
+      if (logged.kind != ERR_FREE_LIST_UNCORRECTABLE || logged.source != UNIT_ALLOC
+          || logged.detail != '0) begin
+        $display("alloc: logged kind %0d source %0d detail %0d", logged.kind, logged.source,
+                 logged.detail);
+        error(name);
+      end
+    end
+
+    // Everything but the dropped row comes back
+    release_all();
+    wait_idle();
+    if (free_segs != expect_free) begin
+      $display("alloc: %0d segments free, expected %0d", free_segs, expect_free);
+      error(name);
+    end
+  endtask
+
+  // Hold the free count below the watermark while paused
+  task automatic check_pause(output zf_grant_t grant);
+    int unsigned rises_before;
+    int unsigned wait_cycle;
+    wait_idle();
+    for (wait_cycle = 0; wait_cycle < 200 && u_reclaim.reclaim_valid; wait_cycle++) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    u_ctrl.cmd.pause = 1'b1;
+    rises_before = reclaim_rises;
+    while (free_segs >= WATERMARK - 32) reserve(0, 4, 1'b1, grant);
+    repeat (100) @(posedge clk);
+    if (reclaim_rises != rises_before || u_reclaim.reclaim_valid) begin
+      $display("alloc: %0d reclaim requests while paused", reclaim_rises - rises_before);
+      error("pause");
+    end
+    @(negedge clk);
+    u_ctrl.cmd.pause = 1'b0;
+    for (wait_cycle = 0; wait_cycle < 16 && !u_reclaim.reclaim_valid; wait_cycle++) begin
+      @(posedge clk);
+    end
+    if (!u_reclaim.reclaim_valid) error("pause");
+    release_all();
+    wait_idle();
+  endtask
+
   // Random data-array reads
   always @(posedge clk) begin
     for (int unsigned port = 0; port < DATA_PORTS; port++) begin
@@ -287,22 +453,30 @@ module zf_alloc_tb;
         bank_out[ptr.bank]++;
       end
 
+      // A dropped stack entry stays out of its list
+      for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
+        if (u_alloc.u_segs.bank_dropped[bank]) bank_out[bank]++;
+      end
+
       for (int unsigned port = 0; port < DATA_PORTS; port++) begin
         done_total[port] += int'(u_fence.read_done[port]);
       end
 
       // Watermark requests
-      if (NUM_SEGS - held_count < WATERMARK - 16) low_run++;
+      if (NUM_SEGS - leaked_sum - held_count < WATERMARK - 16) low_run++;
       else low_run = 0;
-      if (NUM_SEGS - held_count > WATERMARK + 32) high_run++;
+      if (NUM_SEGS - leaked_sum - held_count > WATERMARK + 32) high_run++;
       else high_run = 0;
       if (u_reclaim.reclaim_valid) begin
         quiet_cycles = 0;
         if (high_run > 12) error("watermark_quiet");
+      end else if (u_ctrl.cmd.pause) begin
+        // Requests are due only while not paused
+        quiet_cycles = 0;
       end else begin
         quiet_cycles++;
       end
-      if (low_run > 24 && quiet_cycles > 24 && !u_ctrl.cmd.pause) error("watermark_request");
+      if (low_run > 24 && quiet_cycles > 24) error("watermark_request");
       if (u_reclaim.reclaim_valid && u_reclaim.reclaim_ready) begin
         reclaims++;
         if (hold_wait_cycles > 20 && !u_reclaim.reclaim.urgent) error("watermark_urgent");
@@ -319,6 +493,163 @@ module zf_alloc_tb;
           && hold_wait_cycles > 3) begin
         error("no_wait_refused");
       end
+    end
+  end
+
+  // Pop one node from a link bank
+  task automatic node_take(input int unsigned bank, output zf_node_t node);
+    @(negedge clk);
+    u_node.node_req_valid = 1'b1;
+    u_node.node_req.bank  = TAG_BANK_W'(bank);
+    do @(posedge clk); while (!u_node.node_req_ready);
+    @(negedge clk);
+    u_node.node_req_valid   = 1'b0;
+    u_node.node_grant_ready = 1'b1;
+    do @(posedge clk); while (!u_node.node_grant_valid);
+    node = u_node.node_grant.node;
+    @(negedge clk);
+    u_node.node_grant_ready = 1'b0;
+  endtask
+
+  // Push one node back
+  task automatic node_give(input zf_node_t node);
+    @(negedge clk);
+    u_node.node_free_valid = 1'b1;
+    u_node.node_free.node  = node;
+    do @(posedge clk); while (!u_node.node_free_ready);
+    @(negedge clk);
+    u_node.node_free_valid = 1'b0;
+  endtask
+
+  // Take every node of a bank until node_avail falls
+  task automatic node_drain(input int unsigned bank, input int unsigned limit,
+                            output zf_node_t nodes[$]);
+    nodes = {};
+    while (u_node.node_avail[bank] && nodes.size() < limit) begin
+      zf_node_t node;
+      node_take(bank, node);
+      nodes.push_back(node);
+    end
+  endtask
+
+  task automatic node_release_all();
+    while (node_held.size() != 0) begin
+      zf_node_t node;
+      node = node_held.pop_front();
+      node_give(node);
+    end
+  endtask
+
+  // Random node traffic, driven between clock edges
+  always @(negedge clk) begin
+    if (node_random_on) begin
+      int unsigned bank;
+      if (!u_node.node_req_valid || node_req_fire) begin
+        u_node.node_req_valid = 1'b0;
+        bank = $urandom_range(TAG_BANKS - 1, 0);
+        if (!node_random_stop && node_free_ref[bank] != 0 && $urandom_range(
+                7, 0
+            ) < (node_take_mode ? 8 : 2)) begin
+          u_node.node_req_valid = 1'b1;
+          u_node.node_req.bank  = TAG_BANK_W'(bank);
+        end
+      end
+      u_node.node_grant_ready = node_random_stop || $urandom_range(3, 0) != 0;
+      if (!u_node.node_free_valid || node_free_fire) begin
+        u_node.node_free_valid = 1'b0;
+        if (!node_random_stop && node_held.size() != 0 && $urandom_range(
+                7, 0
+            ) < (node_take_mode ? 1 : 6)) begin
+          int unsigned pick;
+          pick = $urandom_range(node_held.size() - 1, 0);
+          u_node.node_free_valid = 1'b1;
+          u_node.node_free.node = node_held[pick];
+          node_held.delete(pick);
+        end
+      end
+    end
+  end
+
+  // Check the node lists against the reference
+  always @(posedge clk) begin
+    node_req_fire  = 1'b0;
+    node_free_fire = 1'b0;
+    if (!rst_n || u_ctrl.cmd.reinit) begin
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        node_free_ref[bank] = BANK_NODES;
+        for (int unsigned row = 0; row < BANK_NODES; row++) node_out[bank][row] = 1'b0;
+      end
+      node_req_pending = 1'b0;
+      node_held = {};
+    end else begin
+      // node_avail follows every earlier handshake
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        if (u_node.node_avail[bank] != (node_free_ref[bank] != 0)) begin
+          if (errors.exists(node_case) && errors[node_case] < 3)
+            $display(
+                "alloc: bank %0d node_avail %b with %0d free",
+                bank,
+                u_node.node_avail[bank],
+                node_free_ref[bank]
+            );
+          error(node_case);
+        end
+      end
+
+      // Grant register hands out the popped node
+      if (u_node.node_grant_valid && u_node.node_grant_ready) begin
+        zf_node_t node;
+        node = u_node.node_grant.node;
+        if (!node_req_pending || node.bank != TAG_BANK_W'(node_req_bank)
+            || node_out[node.bank][node.row]) begin
+          if (errors.exists(node_case) && errors[node_case] < 3)
+            $display(
+                "alloc: node row %0d bank %0d granted for bank %0d, out %b",
+                node.row,
+                node.bank,
+                node_req_bank,
+                node_out[node.bank][node.row]
+            );
+          error(node_case);
+        end
+        node_out[node.bank][node.row] = 1'b1;
+        node_req_pending = 1'b0;
+        node_grants++;
+        node_held.push_back(node);
+      end
+
+      // Pops need a node in the list
+      if (u_node.node_req_valid && u_node.node_req_ready) begin
+        if (node_free_ref[u_node.node_req.bank] == 0) error(node_case);
+        else node_free_ref[u_node.node_req.bank]--;
+        node_req_bank    = u_node.node_req.bank;
+        node_req_pending = 1'b1;
+        node_req_fire    = 1'b1;
+      end
+
+      // Pushes return held nodes only
+      if (u_node.node_free_valid && u_node.node_free_ready) begin
+        zf_node_t node;
+        node = u_node.node_free.node;
+        if (!node_out[node.bank][node.row]) error(node_case);
+        node_out[node.bank][node.row] = 1'b0;
+        node_free_ref[node.bank]++;
+        node_free_fire = 1'b1;
+        node_frees++;
+        if (node_req_fire && u_node.node_req.bank == node.bank) node_both++;
+      end
+    end
+  end
+
+  // Collect error-log events, counter steps and reclaim requests
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_ctrl.errlog_valid && u_ctrl.errlog_ready) errlog_seen.push_back(u_ctrl.errlog);
+      corrected_sum += u_ctrl.count[CNT_CORRECTED_ERRORS];
+      uncorrectable_sum += u_ctrl.count[CNT_UNCORRECTABLE_ERRORS];
+      leaked_sum += u_ctrl.count[CNT_LEAKED_SEGMENTS];
+      if (u_reclaim.reclaim_valid && !reclaim_valid_d) reclaim_rises++;
+      reclaim_valid_d = u_reclaim.reclaim_valid;
     end
   end
 
@@ -427,43 +758,145 @@ module zf_alloc_tb;
     end
     finish_case("all_come_back");
 
-    // Node lists hold exactly their own nodes
+    // Node lists hand out every node of a bank once, then refill from releases
     $display("alloc: node lists");
+    node_case = "node_lists";
     for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
-      bit seen[int unsigned];
-      zf_node_t nodes[$];
-      while (u_node.node_avail[bank]) begin
-        u_node.node_req_valid <= 1'b1;
-        u_node.node_req.bank  <= TAG_BANK_W'(bank);
-        do @(posedge clk); while (!u_node.node_req_ready);
-        u_node.node_req_valid   <= 1'b0;
-        u_node.node_grant_ready <= 1'b1;
-        do @(posedge clk); while (!u_node.node_grant_valid);
-        u_node.node_grant_ready <= 1'b0;
-        if (u_node.node_grant.node.bank != TAG_BANK_W'(bank) || seen.exists(
-                u_node.node_grant.node.row
-            )) begin
-          if (errors.exists("node_lists") && errors["node_lists"] < 3)
-            $display(
-                "alloc: node %p in bank %0d, %0d taken", u_node.node_grant.node, bank, nodes.size()
-            );
+      automatic bit seen[int unsigned];
+      automatic zf_node_t nodes[$];
+      automatic zf_node_t again[$];
+      node_drain(bank, BANK_NODES + 8, nodes);
+      foreach (nodes[index]) begin
+        if (nodes[index].bank != TAG_BANK_W'(bank) || seen.exists(nodes[index].row)) begin
+          $display("alloc: node row %0d bank %0d in bank %0d, %0d taken", nodes[index].row,
+                   nodes[index].bank, bank, index);
           error("node_lists");
         end
-        seen[u_node.node_grant.node.row] = 1'b1;
-        nodes.push_back(u_node.node_grant.node);
-        @(posedge clk);
+        seen[nodes[index].row] = 1'b1;
       end
-      if (nodes.size() != BANK_NODES) error("node_lists");
-      foreach (nodes[index]) begin
-        u_node.node_free_valid <= 1'b1;
-        u_node.node_free.node  <= nodes[index];
-        do @(posedge clk); while (!u_node.node_free_ready);
-        u_node.node_free_valid <= 1'b0;
+      if (nodes.size() != BANK_NODES || u_node.node_avail[bank]) begin
+        $display("alloc: bank %0d gave %0d nodes, node_avail %b", bank, nodes.size(),
+                 u_node.node_avail[bank]);
+        error("node_lists");
       end
+      foreach (nodes[index]) node_give(nodes[index]);
       repeat (4) @(posedge clk);
       if (!u_node.node_avail[bank]) error("node_lists");
+
+      // Fresh nodes are used up, so every grant now is a released one
+      node_drain(bank, BANK_NODES + 8, again);
+      foreach (again[index]) begin
+        if (!seen.exists(again[index].row) || again[index].bank != TAG_BANK_W'(bank)) begin
+          error("node_lists");
+        end
+        seen.delete(again[index].row);
+      end
+      if (again.size() != BANK_NODES || seen.size() != 0 || u_node.node_avail[bank]) begin
+        $display("alloc: bank %0d gave back %0d nodes, %0d missing", bank, again.size(),
+                 seen.size());
+        error("node_lists");
+      end
+      foreach (again[index]) node_give(again[index]);
+      node_held = {};
+      repeat (4) @(posedge clk);
     end
     finish_case("node_lists");
+
+    // Random pops and pushes on all link banks, filling and emptying the stacks
+    $display("alloc: node random traffic");
+    node_case   = "node_random";
+    node_grants = 0;
+    node_frees  = 0;
+    node_both   = 0;
+    @(negedge clk);
+    node_random_on = 1'b1;
+    for (int unsigned phase = 0; phase < 8; phase++) begin
+      node_take_mode = phase % 2 == 0;
+      repeat (1500) @(posedge clk);
+      $display("alloc: node phase %0d, %0d held, free %p", phase, node_held.size(), node_free_ref);
+    end
+    // Let the driver finish its open handshakes before it stops
+    node_random_stop = 1'b1;
+    do
+    @(posedge clk);
+    while (u_node.node_req_valid || u_node.node_free_valid || u_node.node_grant_valid);
+    node_random_on   = 1'b0;
+    node_random_stop = 1'b0;
+    node_release_all();
+    repeat (4) @(posedge clk);
+    for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+      if (node_free_ref[bank] != BANK_NODES) error("node_random");
+    end
+    $display("alloc: %0d node grants, %0d releases, %0d same-bank pop and push", node_grants,
+             node_frees, node_both);
+    if (node_grants < 2000 || node_both == 0) error("node_random");
+    finish_case("node_random");
+
+    // Every bank returns only its own released nodes
+    $display("alloc: node banks");
+    node_case = "node_bank_only";
+    begin
+      automatic zf_node_t all[TAG_BANKS][$];
+      automatic int unsigned released[TAG_BANKS];
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        node_drain(bank, BANK_NODES + 8, all[bank]);
+        if (all[bank].size() != BANK_NODES) error("node_bank_only");
+      end
+      node_held = {};
+
+      // Release a different quarter of the rows in each bank, interleaving the banks
+      for (int unsigned index = 0; index < BANK_NODES; index++) begin
+        for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+          if (all[bank][index].row % TAG_BANKS == bank) begin
+            node_give(all[bank][index]);
+            released[bank]++;
+          end
+        end
+      end
+      repeat (4) @(posedge clk);
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        automatic zf_node_t nodes[$];
+        node_drain(bank, BANK_NODES, nodes);
+        foreach (nodes[index]) begin
+          if (nodes[index].bank != TAG_BANK_W'(bank) || nodes[index].row % TAG_BANKS != bank) begin
+            if (errors.exists("node_bank_only") && errors["node_bank_only"] < 3)
+              $display(
+                  "alloc: bank %0d handed out row %0d bank %0d",
+                  bank,
+                  nodes[index].row,
+                  nodes[index].bank
+              );
+            error("node_bank_only");
+          end
+        end
+        if (nodes.size() != released[bank]) error("node_bank_only");
+      end
+
+      // Return every node
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        foreach (all[bank][index]) node_give(all[bank][index]);
+      end
+      node_held = {};
+      repeat (4) @(posedge clk);
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        if (node_free_ref[bank] != BANK_NODES || !u_node.node_avail[bank]) error("node_bank_only");
+      end
+    end
+    finish_case("node_bank_only");
+
+    // A single error in a stacked segment row is corrected and counted
+    $display("alloc: segment stack errors");
+    inject_stack_error(1, grant);
+    finish_case("stack_single_error");
+
+    // A double error drops the row, logs it and counts it leaked
+    inject_stack_error(2, grant);
+    finish_case("stack_double_error");
+
+    // No reclaim request while paused, one as soon as the pause ends
+    $display("alloc: pause");
+    check_pause(grant);
+    finish_case("pause");
 
     // Reinitialization starts over from never-used rows
     u_ctrl.cmd.reinit <= 1'b1;
@@ -476,6 +909,15 @@ module zf_alloc_tb;
     end
     release_all();
     finish_case("reinit");
+
+    // Monitor errors after their case was reported fail the case again
+    foreach (errors[name]) begin
+      if (!reported.exists(name) || errors[name] != reported[name]) begin
+        $display("FAIL: %s (%0d errors after its report)", name, errors[name] - (reported.exists(
+                 name) ? reported[name] : 0));
+        failed++;
+      end
+    end
 
     $display("alloc: %0d passed, %0d failed", passed, failed);
     $finish;
