@@ -2,24 +2,24 @@
 
 REPL_BUILD := $(BUILD)/repl
 REPL_LINT_LIST := dv/unit/repl/zf_repl_lint.f
-REPL_TB_BIN := $(REPL_BUILD)/obj/Vzf_repl
+REPL_TB_BIN := $(REPL_BUILD)/obj/Vzf_repl_lint_top
 REPL_MODEL := dv/cpp/model/zf_pools.cpp
 REPL_MODEL_HDR := dv/cpp/model/zf_pools.h dv/cpp/model/zf_model_types.h
 
-# The link RAMs are macros above 4,096 bits, so lint reads the macro models too
+# The unit has interface ports and macro RAMs, so it is linted under a plain-port top
 LINT_BUILDS += \
-  $(REPL_LINT_LIST):zf_repl: \
-  $(REPL_LINT_LIST):zf_repl:+define+ZF_NUM_SETS=128
+  $(REPL_LINT_LIST):zf_repl_lint_top: \
+  $(REPL_LINT_LIST):zf_repl_lint_top:+define+ZF_NUM_SETS=128
 
 ELAB_BUILDS += rtl/repl.f:zf_repl
 
 # The C++ driver reads the engine's flops, so the build keeps every signal visible
 $(REPL_TB_BIN): dv/unit/repl/repl_tb.cpp $(REPL_MODEL) $(REPL_MODEL_HDR) $(REPL_LINT_LIST) \
-  rtl/repl.f $(shell cat rtl/repl.f rtl/common.f dv/macros.f 2>/dev/null | grep -E '\.s?v$$')
+  rtl/repl.f $(shell cat $(REPL_LINT_LIST) rtl/repl.f rtl/common.f dv/macros.f 2>/dev/null | grep -E '\.s?v$$')
 	@mkdir -p $(REPL_BUILD)
 	$(VERILATOR) --cc --exe --build -j 4 --assert --public-flat-rw -Wno-fatal -Wno-lint \
-	  -Wno-style +define+ZF_NUM_SETS=128 -f $(REPL_LINT_LIST) --top-module zf_repl \
-	  -Mdir $(REPL_BUILD)/obj -o Vzf_repl \
+	  -Wno-style +define+ZF_NUM_SETS=128 -f $(REPL_LINT_LIST) --top-module zf_repl_lint_top \
+	  -Mdir $(REPL_BUILD)/obj -o Vzf_repl_lint_top \
 	  -CFLAGS "$(CXXFLAGS) -I$(CURDIR)/dv/cpp/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
 	  dv/unit/repl/repl_tb.cpp $(CURDIR)/$(REPL_MODEL) > $(REPL_BUILD)/build.log 2>&1 \
 	  || { tail -30 $(REPL_BUILD)/build.log; exit 1; }

@@ -1,35 +1,43 @@
-// Replacement engine checker binding
+// Replacement engine checker bindings
 
-bind zf_repl zf_repl_checker #(
-    .NEXT_SLOTS(NEXT_SLOTS)
-) u_checker (
+bind zf_repl zf_repl_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .op_valid     (op_valid),
-    .op_ready     (op_ready),
-    .op           (op),
-    .victim_valid (victim_valid),
-    .victim_ready (victim_ready),
-    .victim       (victim),
-    .reclaim_valid(reclaim_valid),
-    .reclaim_ready(reclaim_ready),
-    .offer_valid  (offer_valid),
-    .offer_ready  (offer_ready),
-    .offer        (offer),
-    .errlog_valid (errlog_valid),
-    .errlog_ready (errlog_ready),
-    .errlog       (errlog),
-    .idle         (state_q == ST_IDLE),
-    .fill_pending (fill_q),
-    .fill_pool    (fill_pool_q),
-    .pending_valid(pending_valid_q),
-    .pending_id   (pending_id_q),
-    .head         (head_q),
-    .second       (second_q),
-    .third        (third_q),
-    .tail         (tail_q),
-    .pool_count   (count_q),
-    .backlog      (backlog_q),
-    .next_grant   (next_grant),
-    .next_id      (next_id_q)
+    .reclaim_valid(reclaim.reclaim_valid),
+    .reclaim_ready(reclaim.reclaim_ready),
+    .victim_valid (repl.victim_valid),
+    .victim_id    (repl.victim.tag_id),
+    .victim_index (repl.victim.pending),
+    .pending      (repl.pending),
+    .op_valid     (repl.op_valid),
+    .op_ready     (repl.op_ready),
+    .op_kind      (repl.op.kind),
+    .trailing     (u_seq.trailing_q),
+    .pool_count   (pool_count)
+);
+
+bind zf_repl_lists zf_repl_lists_checker u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .change    (change),
+    .head_ready(head_ready),
+    .ahead     (ahead_q),
+    .filled    (filled_q),
+    .tail      (tail_q),
+    .pool_count(count_q),
+    .slow_busy (slow_busy)
+);
+
+bind zf_repl_ram_group zf_repl_ram_group_checker #(
+    .READS (READS),
+    .DEPTH (DEPTH),
+    .FILL_W(FILL_W)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rd_valid (rd_valid),
+    .rd_grant (rd_grant),
+    .rd_id    (rd_id),
+    .bank_read(bank_read),
+    .fill     (fill_q)
 );

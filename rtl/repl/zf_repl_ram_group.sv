@@ -2,83 +2,158 @@
 
 module zf_repl_ram_group
   import zf_pkg::*;
+  import zf_repl_pkg::*;
 #(
-    parameter  int unsigned SLOTS  = 2,
+    parameter  int unsigned READS  = 1,
     parameter  int unsigned DATA_W = TAG_ID_W,
+    localparam int unsigned WRITES = CHANGES,
+    localparam int unsigned DEPTH  = 6,
+    localparam int unsigned FILL_W = $clog2(DEPTH + 1),
     localparam int unsigned CHK_W  = secded_chk_w(DATA_W),
     localparam int unsigned CODE_W = DATA_W + CHK_W,
     localparam int unsigned ROWS   = NUM_TAG_IDS / TAG_BANKS,
     localparam int unsigned ROW_W  = $clog2(ROWS)
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    // Access slots, lower slot first on a bank conflict
-    input  logic       [SLOTS-1:0]             req_valid,
-    input  logic       [SLOTS-1:0]             req_write,
-    input  zf_tag_id_t [SLOTS-1:0]             req_id,
-    input  logic       [SLOTS-1:0][DATA_W-1:0] req_data,
-    output logic       [SLOTS-1:0]             grant,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                clear,
+    // Writes, in program order by port
+    input  logic       [WRITES-1:0]             wr_valid,
+    input  zf_tag_id_t [WRITES-1:0]             wr_id,
+    input  logic       [WRITES-1:0][DATA_W-1:0] wr_data,
+    output logic                                wr_space,
+    output logic                                wr_empty,
+    // Reads, lower port first on a bank conflict
+    input  logic       [ READS-1:0]             rd_valid,
+    input  zf_tag_id_t [ READS-1:0]             rd_id,
+    output logic       [ READS-1:0]             rd_grant,
     // Read results, two cycles after the grant
-    output logic       [SLOTS-1:0]             rsp_valid,
-    output logic       [SLOTS-1:0][DATA_W-1:0] rsp_data,
-    output logic       [SLOTS-1:0]             rsp_single,
-    output logic       [SLOTS-1:0]             rsp_double
+    output logic       [ READS-1:0]             rsp_valid,
+    output logic       [ READS-1:0][DATA_W-1:0] rsp_data,
+    output logic       [ READS-1:0]             rsp_single,
+    output logic       [ READS-1:0]             rsp_double
 );
 
-  logic [TAG_BANKS-1:0]                 bank_en;
-  logic [TAG_BANKS-1:0]                 bank_we;
-  logic [TAG_BANKS-1:0][     ROW_W-1:0] bank_addr;
-  logic [TAG_BANKS-1:0][    CODE_W-1:0] bank_wdata;
-  logic [TAG_BANKS-1:0][    CODE_W-1:0] bank_rdata;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [TAG_BANK_W-1:0] bank_t;
 
-  logic [    SLOTS-1:0][TAG_BANK_W-1:0] slot_bank;
-  logic [    SLOTS-1:0][    CODE_W-1:0] slot_code;
-  logic [    SLOTS-1:0]                 read_q;
-  logic [    SLOTS-1:0][TAG_BANK_W-1:0] read_bank_q;
-  logic [    SLOTS-1:0][    DATA_W-1:0] decoded;
-  logic [    SLOTS-1:0]                 single;
-  logic [    SLOTS-1:0]                 double;
+  // Write stage and per-bank write queues
+  logic       [   WRITES-1:0]                         stage_valid_q;
+  zf_tag_id_t [   WRITES-1:0]                         stage_id_q;
+  logic       [   WRITES-1:0][DATA_W-1:0]             stage_data_q;
+  row_t       [TAG_BANKS-1:0][ DEPTH-1:0]             queue_row_q;
+  logic       [TAG_BANKS-1:0][ DEPTH-1:0][DATA_W-1:0] queue_data_q;
+  logic       [TAG_BANKS-1:0][FILL_W-1:0]             fill_q;
 
-  // Encode every slot
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-    assign slot_bank[slot] = req_id[slot][TAG_BANK_W-1:0];
+  // Bank ports
+  logic       [TAG_BANKS-1:0]                         bank_en;
+  logic       [TAG_BANKS-1:0]                         bank_we;
+  row_t       [TAG_BANKS-1:0]                         bank_addr;
+  logic       [TAG_BANKS-1:0][DATA_W-1:0]             bank_data;
+  logic       [TAG_BANKS-1:0][CODE_W-1:0]             bank_code;
+  logic       [TAG_BANKS-1:0][CODE_W-1:0]             bank_rdata;
+  logic       [TAG_BANKS-1:0]                         bank_read;
+  logic       [TAG_BANKS-1:0]                         drain;
 
-    zf_secded_enc #(
-        .DATA_W(DATA_W)
-    ) u_enc (
-        .data_i(req_data[slot]),
-        .code_o(slot_code[slot])
-    );
-  end
+  logic       [    READS-1:0]                         rd_blocked;
+  logic       [    READS-1:0]                         read_q;
+  bank_t      [    READS-1:0]                         read_bank_q;
+  logic       [    READS-1:0][DATA_W-1:0]             decoded;
+  logic       [    READS-1:0]                         single;
+  logic       [    READS-1:0]                         double;
 
-  // Grant a slot unless a lower valid slot wants the same bank
+  // Hold a read back while an older write to its word waits
   always_comb begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      grant[slot] = req_valid[slot];
-      for (int unsigned lower = 0; lower < slot; lower++) begin
-        if (req_valid[lower] && slot_bank[lower] == slot_bank[slot]) grant[slot] = 1'b0;
+    for (int unsigned port = 0; port < READS; port++) begin
+      rd_blocked[port] = 1'b0;
+      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+        if (FILL_W'(entry) < fill_q[rd_id[port][TAG_BANK_W-1:0]] &&
+            queue_row_q[rd_id[port][TAG_BANK_W-1:0]][entry] == rd_id[port][TAG_ID_W-1:TAG_BANK_W]) begin
+          rd_blocked[port] = 1'b1;
+        end
+      end
+      for (int unsigned write = 0; write < WRITES; write++) begin
+        if (stage_valid_q[write] && stage_id_q[write] == rd_id[port]) rd_blocked[port] = 1'b1;
       end
     end
   end
 
-  // Steer the granted slots to their banks
+  // Grant one read per bank, else drain the oldest queued write
   always_comb begin
-    bank_en = '0;
-    bank_we = '0;
+    bank_read = '0;
     bank_addr = '0;
-    bank_wdata = '0;
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (grant[slot]) begin
-        bank_en[slot_bank[slot]] = 1'b1;
-        bank_we[slot_bank[slot]] = req_write[slot];
-        bank_addr[slot_bank[slot]] = req_id[slot][TAG_ID_W-1:TAG_BANK_W];
-        bank_wdata[slot_bank[slot]] = slot_code[slot];
+    for (int unsigned port = 0; port < READS; port++) begin
+      rd_grant[port] = 1'b0;
+      if (rd_valid[port] && !rd_blocked[port] && !bank_read[rd_id[port][TAG_BANK_W-1:0]]) begin
+        rd_grant[port] = 1'b1;
+        bank_read[rd_id[port][TAG_BANK_W-1:0]] = 1'b1;
+        bank_addr[rd_id[port][TAG_BANK_W-1:0]] = rd_id[port][TAG_ID_W-1:TAG_BANK_W];
       end
+    end
+    for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+      drain[bank] = !bank_read[bank] && fill_q[bank] != '0;
+      bank_en[bank] = bank_read[bank] || drain[bank];
+      bank_we[bank] = drain[bank];
+      bank_data[bank] = queue_data_q[bank][0];
+      if (drain[bank]) bank_addr[bank] = queue_row_q[bank][0];
+    end
+  end
+
+  // Move the stage into the queues behind the drained entries
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      stage_valid_q <= '0;
+      fill_q <= '0;
+    end else begin
+      logic [TAG_BANKS-1:0][FILL_W-1:0] fill;
+      stage_valid_q <= wr_valid;
+      fill = fill_q;
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        if (drain[bank]) begin
+          for (int unsigned entry = 0; entry + 1 < DEPTH; entry++) begin
+            queue_row_q[bank][entry]  <= queue_row_q[bank][entry+1];
+            queue_data_q[bank][entry] <= queue_data_q[bank][entry+1];
+          end
+          fill[bank] = fill[bank] - 1'b1;
+        end
+      end
+      for (int unsigned write = 0; write < WRITES; write++) begin
+        if (stage_valid_q[write]) begin
+          queue_row_q[stage_id_q[write][TAG_BANK_W-1:0]][fill[stage_id_q[write][TAG_BANK_W-1:0]]] <=
+              stage_id_q[write][TAG_ID_W-1:TAG_BANK_W];
+          queue_data_q[stage_id_q[write][TAG_BANK_W-1:0]][fill[stage_id_q[write][TAG_BANK_W-1:0]]] <=
+              stage_data_q[write];
+          fill[stage_id_q[write][TAG_BANK_W-1:0]] = fill[stage_id_q[write][TAG_BANK_W-1:0]] + 1'b1;
+        end
+      end
+      fill_q <= fill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_id_q   <= wr_id;
+    stage_data_q <= wr_data;
+  end
+
+  // Leave room for the stage and one more cycle of writes
+  always_comb begin
+    wr_space = 1'b1;
+    wr_empty = stage_valid_q == '0;
+    for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+      if (fill_q[bank] > FILL_W'(DEPTH - 2 * WRITES)) wr_space = 1'b0;
+      if (fill_q[bank] != '0) wr_empty = 1'b0;
     end
   end
 
   // Place the banks
   for (genvar bank = 0; bank < TAG_BANKS; bank++) begin : g_bank
+    zf_secded_enc #(
+        .DATA_W(DATA_W)
+    ) u_enc (
+        .data_i(bank_data[bank]),
+        .code_o(bank_code[bank])
+    );
+
     zf_ram_sp #(
         .DEPTH(ROWS),
         .WIDTH(CODE_W)
@@ -87,37 +162,41 @@ module zf_repl_ram_group
         .en   (bank_en[bank]),
         .we   (bank_we[bank]),
         .addr (bank_addr[bank]),
-        .wdata(bank_wdata[bank]),
+        .wdata(bank_code[bank]),
         .rdata(bank_rdata[bank])
     );
   end
 
   // Track the reads in flight
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       read_q <= '0;
-      read_bank_q <= '0;
     end else begin
-      read_q <= grant & ~req_write;
-      read_bank_q <= slot_bank;
+      read_q <= rd_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < READS; port++) begin
+      read_bank_q[port] <= rd_id[port][TAG_BANK_W-1:0];
     end
   end
 
   // Decode the returned words
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_dec
+  for (genvar port = 0; port < READS; port++) begin : g_dec
     zf_secded_dec #(
         .DATA_W(DATA_W)
     ) u_dec (
-        .code_i        (bank_rdata[read_bank_q[slot]]),
-        .data_o        (decoded[slot]),
-        .single_error_o(single[slot]),
-        .double_error_o(double[slot])
+        .code_i        (bank_rdata[read_bank_q[port]]),
+        .data_o        (decoded[port]),
+        .single_error_o(single[port]),
+        .double_error_o(double[port])
     );
   end
 
   // Register the results
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       rsp_valid <= '0;
     end else begin
       rsp_valid <= read_q;
@@ -125,11 +204,11 @@ module zf_repl_ram_group
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (read_q[slot]) begin
-        rsp_data[slot]   <= decoded[slot];
-        rsp_single[slot] <= single[slot];
-        rsp_double[slot] <= double[slot];
+    for (int unsigned port = 0; port < READS; port++) begin
+      if (read_q[port]) begin
+        rsp_data[port]   <= decoded[port];
+        rsp_single[port] <= single[port];
+        rsp_double[port] <= double[port];
       end
     end
   end

@@ -1,15 +1,18 @@
 // Replacement engine unit test against the pool model
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
+#include <functional>
 #include <memory>
 #include <random>
 #include <set>
 #include <string>
 #include <vector>
 
-#include "Vzf_repl.h"
-#include "Vzf_repl___024root.h"
+#include "Vzf_repl_lint_top.h"
+#include "Vzf_repl_lint_top___024root.h"
 #include "verilated.h"
 #include "zf_pools.h"
 
@@ -23,6 +26,20 @@ constexpr uint32_t kIdMask = kIds - 1;
 constexpr unsigned kCountBits = kIdBits + 1;
 constexpr unsigned kPools = 4;
 constexpr unsigned kPending = 8;
+constexpr unsigned kRowBits = kIdBits - 2;
+constexpr unsigned kAhead = 3;
+constexpr unsigned kBacklogCounter = 14;  // CNT_TICK_BACKLOG
+constexpr unsigned kDroppedCounter = 11;  // CNT_RECOMP_DROPPED
+
+#define ENGINE(name) zf_repl_lint_top__DOT__u_repl_unit__DOT__##name
+
+// Bits [lsb + width - 1 : lsb] of a wide Verilator signal
+template <typename Words>
+uint32_t wide_bits(const Words& words, unsigned lsb, unsigned width) {
+  uint64_t both = words[lsb / 32];
+  if (lsb % 32 + width > 32) both |= uint64_t(words[lsb / 32 + 1]) << 32;
+  return uint32_t(both >> (lsb % 32)) & ((1u << width) - 1);
+}
 
 // Operation kinds of the interface
 enum OpKind : unsigned {
@@ -42,10 +59,10 @@ struct Offer {
 
 class Bench {
  public:
-  Bench() : dut_(new Vzf_repl), model_(kIds), next_(kIds, 0), prev_(kIds, 0), state_(kIds, 0) {}
+  Bench() : dut_(new Vzf_repl_lint_top), model_(kIds), next_(kIds, 0), prev_(kIds, 0), state_(kIds, 0) {}
   ~Bench() { dut_->final(); }
 
-  Vzf_repl___024root* root() { return dut_->rootp; }
+  Vzf_repl_lint_top___024root* root() { return dut_->rootp; }
 
   void reset() {
     dut_->rst_n = 0;
@@ -65,38 +82,48 @@ class Bench {
     busy_.clear();
   }
 
-  // One clock, recording link writes, offers and victims at the edge
+  // Record the writes of one RAM group at its banks
+  template <typename Addr, typename Data>
+  static void snoop(uint8_t en, uint8_t we, Addr addr, Data data, unsigned data_bits,
+                    std::vector<uint32_t>& mirror) {
+    for (unsigned bank = 0; bank < 4; ++bank) {
+      if ((en >> bank & 1) && (we >> bank & 1)) {
+        uint32_t row = uint32_t(uint64_t(addr) >> (bank * kRowBits)) & ((1u << kRowBits) - 1);
+        mirror[(row << 2) | bank] =
+            uint32_t(uint64_t(data) >> (bank * data_bits)) & ((1u << data_bits) - 1);
+      }
+    }
+  }
+
+  // One clock, recording RAM writes, offers and victims at the edge
   void cycle() {
     dut_->clk = 0;
     dut_->eval();
     dut_->busy = busy_.count(uint32_t(dut_->busy_id)) ? 1 : 0;
     dut_->eval();
     auto* r = root();
-    for (unsigned s = 0; s < 3; ++s) {
-      if ((r->zf_repl__DOT__next_valid_q >> s & 1) && (r->zf_repl__DOT__next_grant >> s & 1) &&
-          (r->zf_repl__DOT__next_write_q >> s & 1)) {
-        next_[field(r->zf_repl__DOT__next_id_q, s)] = field(r->zf_repl__DOT__next_data_q, s);
-      }
-    }
-    for (unsigned s = 0; s < 2; ++s) {
-      if ((r->zf_repl__DOT__prev_valid_q >> s & 1) && (r->zf_repl__DOT__prev_grant >> s & 1) &&
-          (r->zf_repl__DOT__prev_write_q >> s & 1)) {
-        prev_[field(r->zf_repl__DOT__prev_id_q, s)] = field(r->zf_repl__DOT__prev_data_q, s);
-      }
-    }
-    if ((r->zf_repl__DOT__state_valid_q & 1) && (r->zf_repl__DOT__state_grant & 1) &&
-        (r->zf_repl__DOT__state_write_q & 1)) {
-      state_[r->zf_repl__DOT__state_id_q & kIdMask] = r->zf_repl__DOT__state_data_q & 7;
-    }
+    snoop(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
+          r->ENGINE(u_next__DOT__bank_addr), r->ENGINE(u_next__DOT__bank_data), kIdBits, next_);
+    snoop(r->ENGINE(u_prev__DOT__bank_en), r->ENGINE(u_prev__DOT__bank_we),
+          r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kIdBits, prev_);
+    snoop(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
+          r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 3, state_);
     if (dut_->offer_valid && dut_->offer_ready) {
       offers_.push_back({uint32_t(dut_->offer >> 2) & kIdMask, unsigned(dut_->offer & 3)});
     }
+    if (observer_) observer_();
+    reclaim_taken_ = dut_->reclaim_valid && dut_->reclaim_ready;
     victim_taken_ = dut_->victim_valid && dut_->victim_ready;
     ops_accepted_ += dut_->op_valid && dut_->op_ready;
+    backlog_steps_ += counter(kBacklogCounter);
+    dropped_offers_ += counter(kDroppedCounter);
     dut_->clk = 1;
     dut_->eval();
     ++cycles_;
   }
+
+  // Counter step of this cycle
+  unsigned counter(unsigned index) { return wide_bits(dut_->count, index * 3, 3); }
 
   static uint32_t field(uint64_t word, unsigned index) {
     return uint32_t(word >> (index * kIdBits)) & kIdMask;
@@ -104,9 +131,7 @@ class Bench {
 
   bool idle() {
     auto* r = root();
-    return r->zf_repl__DOT__state_q == 0 && !r->zf_repl__DOT__tick_active_q &&
-           r->zf_repl__DOT__backlog_q == 0 && !r->zf_repl__DOT__search_active_q &&
-           !dut_->offer_valid;
+    return r->ENGINE(engine_idle) && !dut_->offer_valid;
   }
 
   bool wait_idle(unsigned limit = 20000) {
@@ -137,11 +162,12 @@ class Bench {
   // Compare the four lists, the flops and the link words with the model
   bool compare(std::string* why) {
     auto* r = root();
-    uint64_t heads = r->zf_repl__DOT__head_q;
-    uint64_t seconds = r->zf_repl__DOT__second_q;
-    uint64_t thirds = r->zf_repl__DOT__third_q;
-    uint64_t tails = r->zf_repl__DOT__tail_q;
-    uint64_t counts = r->zf_repl__DOT__count_q;
+    const auto& ahead = r->ENGINE(u_lists__DOT__ahead_q);
+    uint32_t filled = r->ENGINE(u_lists__DOT__filled_q);
+    uint32_t known = r->ENGINE(u_lists__DOT__known_q);
+    uint32_t refs = r->ENGINE(u_lists__DOT__ref_q);
+    uint64_t tails = r->ENGINE(u_lists__DOT__tail_q);
+    uint64_t counts = r->ENGINE(u_lists__DOT__count_q);
     std::string model_why;
     if (!model_.check(&model_why)) {
       *why = "model: " + model_why;
@@ -155,9 +181,24 @@ class Bench {
                std::to_string(want.size());
         return false;
       }
+      // The lookahead holds the first three members with their reference bits
+      uint32_t pool_filled = filled >> (2 * p) & 3;
+      if (pool_filled != std::min<uint32_t>(count, kAhead)) {
+        *why = "lookahead of pool " + std::to_string(p) + " holds " +
+               std::to_string(pool_filled) + " entries";
+        return false;
+      }
+      for (uint32_t i = 0; i < pool_filled; ++i) {
+        unsigned bit = p * kAhead + i;
+        if (wide_bits(ahead, bit * kIdBits, kIdBits) != want[i] || !(known >> bit & 1) ||
+            (refs >> bit & 1) != unsigned(model_.referenced(want[i]))) {
+          *why = "lookahead entry " + std::to_string(i) + " of pool " + std::to_string(p);
+          return false;
+        }
+      }
       if (count == 0) continue;
       std::vector<uint32_t> got;
-      uint32_t id = field(heads, p);
+      uint32_t id = want[0];
       for (uint32_t i = 0; i < count; ++i) {
         got.push_back(id);
         id = next_[id];
@@ -178,14 +219,6 @@ class Bench {
           return false;
         }
       }
-      if (count >= 2 && field(seconds, p) != want[1]) {
-        *why = "second flop of pool " + std::to_string(p);
-        return false;
-      }
-      if (count >= 3 && field(thirds, p) != want[2]) {
-        *why = "third flop of pool " + std::to_string(p);
-        return false;
-      }
       if (field(tails, p) != want.back()) {
         *why = "tail flop of pool " + std::to_string(p);
         return false;
@@ -194,8 +227,8 @@ class Bench {
     // Pending table
     std::set<uint32_t> dut_pending;
     for (unsigned e = 0; e < kPending; ++e) {
-      if (r->zf_repl__DOT__pending_valid_q >> e & 1) {
-        dut_pending.insert(uint32_t(pending_word(e)));
+      if (wide_bits(dut_->pending, kPending * kIdBits + e, 1)) {
+        dut_pending.insert(wide_bits(dut_->pending, e * kIdBits, kIdBits));
       }
     }
     std::set<uint32_t> want_pending;
@@ -205,15 +238,6 @@ class Bench {
       return false;
     }
     return true;
-  }
-
-  uint32_t pending_word(unsigned entry) {
-    auto& words = root()->zf_repl__DOT__pending_id_q;
-    unsigned bit = entry * kIdBits;
-    uint64_t low = words[bit / 32];
-    uint64_t high = (bit / 32 + 1 < 3) ? words[bit / 32 + 1] : 0;
-    uint64_t both = low | (high << 32);
-    return uint32_t(both >> (bit % 32)) & kIdMask;
   }
 
   // Run a victim search on both sides
@@ -231,10 +255,8 @@ class Bench {
     dut_->reclaim_valid = 1;
     bool ended = false;
     for (unsigned i = 0; i < 20000 && !ended; ++i) {
-      dut_->clk = 0;
-      dut_->eval();
-      ended = dut_->reclaim_ready;
       cycle();
+      ended = reclaim_taken_;
     }
     dut_->reclaim_valid = 0;
     cycle();
@@ -322,7 +344,7 @@ class Bench {
     return Pools::kNone;
   }
 
-  std::unique_ptr<Vzf_repl> dut_;
+  std::unique_ptr<Vzf_repl_lint_top> dut_;
   Pools model_;
   std::vector<uint32_t> next_;
   std::vector<uint32_t> prev_;
@@ -330,8 +352,12 @@ class Bench {
   std::vector<std::pair<uint32_t, unsigned>> pending_;
   std::set<uint32_t> busy_;
   std::vector<Offer> offers_;
+  std::function<void()> observer_;
   bool victim_taken_ = false;
+  bool reclaim_taken_ = false;
   unsigned ops_accepted_ = 0;
+  uint64_t backlog_steps_ = 0;
+  uint64_t dropped_offers_ = 0;
   uint64_t cycles_ = 0;
 };
 
@@ -473,6 +499,210 @@ int main(int argc, char** argv) {
     std::string why;
     bool ok = bench.search(&why) && bench.compare(&why);
     report("empty_search", ok, why);
+  }
+
+  // Streamed ticks and inserts with victim picks: the model follows the engine's
+  // order of ticks, inserts and searches, and the rate must reach one pair per
+  // four cycles
+  {
+    constexpr unsigned kPairs = 1000;
+    constexpr unsigned kPickEvery = 4;
+    constexpr double kCyclesPerPair = 4.0;
+    Bench bench;
+    bench.reset();
+    std::mt19937 rng(11);
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+
+    // Spread tags over the four pools with victim searches that promote
+    // referenced heads, then leave unreferenced heads in pool 0
+    std::printf("repl: stream setup\n");
+    uint32_t fresh = 0;
+    auto reference_pool = [&](unsigned pool, unsigned percent) {
+      for (uint32_t id : model.contents(pool)) {
+        if (!ok || rng() % 100 >= percent) continue;
+        model.set_referenced(id, true);
+        ok = bench.send(kReference, id);
+        if (!ok) why = "setup reference";
+      }
+    };
+    auto search_and_refuse = [&](unsigned searches) {
+      for (unsigned i = 0; i < searches && ok; ++i) {
+        ok = bench.search(&why);
+        if (!ok || bench.pending_.empty()) continue;
+        auto entry = bench.pending_.back();
+        bench.pending_.pop_back();
+        model.insert_tail(entry.first, entry.second);
+        ok = bench.send(kRefused, entry.first);
+        if (!ok) why = "setup refusal";
+      }
+    };
+    for (; fresh < 2500 && ok; ++fresh) {
+      model.insert_tail(fresh, 0);
+      ok = bench.send(kInsert, fresh);
+      if (!ok) why = "setup insert";
+    }
+    reference_pool(0, 100);
+    search_and_refuse(100);
+    reference_pool(1, 100);
+    search_and_refuse(80);
+    reference_pool(2, 100);
+    search_and_refuse(60);
+    for (unsigned p = 1; p < kPools; ++p) reference_pool(p, 50);
+    for (uint32_t id : model.contents(0)) {
+      if (!ok) break;
+      model.remove(id);
+      model.insert_tail(id, 0);
+      ok = bench.send(kReplace, id);
+      if (!ok) why = "setup replace";
+    }
+    reference_pool(0, 20);
+    if (ok) ok = bench.compare(&why);
+    std::printf("repl: stream starts with pools of %u, %u, %u, %u tags\n", model.size(0),
+                model.size(1), model.size(2), model.size(3));
+
+    // Operations in order; victims are removed as soon as they arrive
+    std::deque<std::pair<unsigned, uint32_t>> stream;
+    for (unsigned i = 0; i < kPairs; ++i) {
+      stream.push_back({kTick, 0});
+      stream.push_back({kInsert, fresh++});
+    }
+    std::deque<std::pair<unsigned, uint32_t>> evictions;
+    std::deque<int64_t> expected_victims;
+    unsigned pairs_sent = 0;
+    unsigned picks_started = 0;
+    unsigned picks_found = 0;
+    unsigned moves = 0;
+    uint64_t ticks_done = 0;
+    std::string stream_why;
+    unsigned list_changes = 0;
+    std::vector<uint64_t> pair_cycles;
+    bool accepted = false;
+    bool reclaim_done = false;
+    auto* r = bench.root();
+    bench.observer_ = [&]() {
+      auto* dut = bench.dut_.get();
+      accepted = dut->op_valid && dut->op_ready;
+      reclaim_done = dut->reclaim_valid && dut->reclaim_ready;
+      uint64_t changes = r->ENGINE(change);
+      list_changes += unsigned(changes >> 19 & 1) + unsigned(changes >> 39 & 1);
+      if (r->ENGINE(u_seq__DOT__search_start)) {
+        std::vector<uint32_t> moved;
+        auto picked = model.pick_victim([](uint32_t) { return false; }, moved);
+        expected_victims.push_back(picked ? int64_t(*picked) : -1);
+        ++picks_started;
+      }
+      if (r->ENGINE(u_seq__DOT__start_tick)) {
+        std::vector<uint32_t> moved;
+        model.tick(moved);
+        moves += unsigned(moved.size());
+        ++ticks_done;
+      }
+      if (r->ENGINE(u_seq__DOT__pop)) {
+        unsigned kind = r->ENGINE(u_seq__DOT__front_kind);
+        uint32_t id = r->ENGINE(u_seq__DOT__front_id);
+        if (kind == kInsert) {
+          model.insert_tail(id, 0);
+        } else if (kind == kRemove) {
+          auto it = bench.pending_.begin();
+          while (it != bench.pending_.end() && it->first != id) ++it;
+          if (it == bench.pending_.end()) stream_why = "removal of a tag that is not pending";
+          else bench.pending_.erase(it);
+        } else {
+          stream_why = "unexpected operation kind " + std::to_string(kind);
+        }
+      }
+      if (dut->victim_valid && dut->victim_ready) {
+        uint32_t got = uint32_t(dut->victim >> (34 + 2 + 3)) & kIdMask;
+        unsigned pool = unsigned(dut->victim >> 3) & 3;
+        while (!expected_victims.empty() && expected_victims.front() < 0) {
+          expected_victims.pop_front();
+        }
+        if (expected_victims.empty() || expected_victims.front() != int64_t(got)) {
+          stream_why = "victim " + std::to_string(got) + " not the model's";
+        } else {
+          expected_victims.pop_front();
+        }
+        bench.pending_.push_back({got, pool});
+        evictions.push_back({kRemove, got});
+        ++picks_found;
+      }
+    };
+
+    // Drive the operations as fast as they are taken
+    uint64_t start = bench.cycles_;
+    uint64_t limit = start + 40ull * kPairs;
+    bool reclaim_wanted = false;
+    bool holding = false;
+    bool from_evictions = false;
+    bench.dut_->victim_ready = 1;
+    while (ok && stream_why.empty() && bench.cycles_ < limit) {
+      auto* dut = bench.dut_.get();
+      // Hold an offered operation until it is taken
+      if (!holding) {
+        from_evictions = !evictions.empty();
+        holding = from_evictions || !stream.empty();
+        if (holding) {
+          auto next = from_evictions ? evictions.front() : stream.front();
+          const unsigned tag_bits = 48 - 7 - 7;
+          dut->op = (uint64_t(next.first) << (kIdBits + tag_bits + 2)) |
+                    (uint64_t(next.second) << (tag_bits + 2));
+        }
+      }
+      dut->op_valid = holding;
+      dut->reclaim_valid = reclaim_wanted;
+      bench.cycle();
+      if (reclaim_done) reclaim_wanted = false;
+      if (accepted) {
+        holding = false;
+        if (from_evictions) {
+          evictions.pop_front();
+        } else {
+          // Ask for a victim after every fourth pair unless one is still asked for
+          if (stream.front().first == kInsert) {
+            ++pairs_sent;
+            pair_cycles.push_back(bench.cycles_);
+            if (pairs_sent % kPickEvery == 0) reclaim_wanted = true;
+          }
+          stream.pop_front();
+        }
+      }
+      if (stream.empty() && evictions.empty() && !reclaim_wanted) {
+        dut->op_valid = 0;
+        dut->reclaim_valid = 0;
+        if (bench.idle()) break;
+      }
+    }
+    uint64_t cycles = bench.cycles_ - start;
+    bench.dut_->op_valid = 0;
+    bench.dut_->reclaim_valid = 0;
+    if (ok && !stream_why.empty()) ok = false, why = stream_why;
+    if (ok && (!stream.empty() || !bench.wait_idle())) ok = false, why = "stream did not finish";
+    if (ok) ok = bench.compare(&why);
+    if (ok && picks_found == 0) ok = false, why = "no victim was picked";
+    bench.observer_ = nullptr;
+    std::printf("repl: stream of %u tick+insert pairs, %u ticks, %u list changes, %u blocks "
+                "changed pool, %u victims, %llu cycles\n",
+                pairs_sent, unsigned(ticks_done), list_changes, moves, picks_found,
+                (unsigned long long)cycles);
+    std::printf("repl: stream ends with pools of %u, %u, %u, %u tags\n", model.size(0),
+                model.size(1), model.size(2), model.size(3));
+    report("stream_model", ok, why);
+
+    // The heaviest window of 100 pairs, while the upper pools still hold tags
+    double window_rate = 0.0;
+    for (size_t i = 100; i < pair_cycles.size(); i += 100) {
+      window_rate = std::max(window_rate, double(pair_cycles[i] - pair_cycles[i - 100]) / 100.0);
+    }
+    std::printf("repl: slowest window of 100 pairs took %.2f cycles per pair\n", window_rate);
+    double rate = double(cycles) / double(kPairs);
+    std::printf("repl: %.2f cycles per tick+insert pair (limit %.1f), %llu tick backlog steps, "
+                "%llu offers dropped\n",
+                rate, kCyclesPerPair, (unsigned long long)bench.backlog_steps_,
+                (unsigned long long)bench.dropped_offers_);
+    report("stream_rate", ok && pairs_sent == kPairs && rate <= kCyclesPerPair,
+           "measured " + std::to_string(rate) + " cycles per pair");
   }
 
   std::printf("repl: %u passed, %u failed\n", passed, failed);

@@ -1,0 +1,461 @@
+// Replacement pool lists
+
+module zf_repl_lists
+  import zf_pkg::*;
+  import zf_repl_pkg::*;
+(
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            clear,
+    // List changes of this cycle, in order
+    input  zf_repl_change_t [     CHANGES-1:0]              change,
+    // Operations that read the links of their tag first
+    input  logic                                            slow_valid,
+    input  zf_repl_slow_e                                   slow_kind,
+    input  zf_tag_id_t                                      slow_id,
+    output logic                                            slow_busy,
+    output logic                                            slow_done,
+    // Heads and occupancy
+    output zf_tag_id_t      [       POOLS-1:0]              head_id,
+    output logic            [       POOLS-1:0]              head_ref,
+    output logic            [       POOLS-1:0]              head_ready,
+    output zf_repl_count_t  [       POOLS-1:0]              count,
+    output logic                                            quiet,
+    // Damaged words
+    output logic            [COUNT_STEP_W-1:0]              corrected,
+    output logic            [COUNT_STEP_W-1:0]              uncorrectable,
+    output zf_tag_id_t                                      damaged_id,
+    // Next links
+    output logic            [     CHANGES-1:0]              next_wr_valid,
+    output zf_tag_id_t      [     CHANGES-1:0]              next_wr_id,
+    output zf_tag_id_t      [     CHANGES-1:0]              next_wr_data,
+    output logic            [  LIST_READS-1:0]              next_rd_valid,
+    output zf_tag_id_t      [  LIST_READS-1:0]              next_rd_id,
+    input  logic            [  LIST_READS-1:0]              next_rd_grant,
+    input  logic            [  LIST_READS-1:0]              next_rsp_valid,
+    input  zf_tag_id_t      [  LIST_READS-1:0]              next_rsp_data,
+    input  logic            [  LIST_READS-1:0]              next_rsp_single,
+    input  logic            [  LIST_READS-1:0]              next_rsp_double,
+    // Previous links
+    output logic            [     CHANGES-1:0]              prev_wr_valid,
+    output zf_tag_id_t      [     CHANGES-1:0]              prev_wr_id,
+    output zf_tag_id_t      [     CHANGES-1:0]              prev_wr_data,
+    output logic                                            prev_rd_valid,
+    output zf_tag_id_t                                      prev_rd_id,
+    input  logic                                            prev_rd_grant,
+    input  logic                                            prev_rsp_valid,
+    input  zf_tag_id_t                                      prev_rsp_data,
+    input  logic                                            prev_rsp_single,
+    input  logic                                            prev_rsp_double,
+    // Pool and reference state
+    output logic            [     CHANGES-1:0]              state_wr_valid,
+    output zf_tag_id_t      [     CHANGES-1:0]              state_wr_id,
+    output logic            [     CHANGES-1:0][STATE_W-1:0] state_wr_data,
+    output logic            [  LIST_READS-1:0]              state_rd_valid,
+    output zf_tag_id_t      [  LIST_READS-1:0]              state_rd_id,
+    input  logic            [  LIST_READS-1:0]              state_rd_grant,
+    input  logic            [  LIST_READS-1:0]              state_rsp_valid,
+    input  logic            [  LIST_READS-1:0][STATE_W-1:0] state_rsp_data,
+    input  logic            [  LIST_READS-1:0]              state_rsp_single,
+    input  logic            [  LIST_READS-1:0]              state_rsp_double
+);
+
+  typedef enum logic [2:0] {
+    SLOW_IDLE,
+    SLOW_WAIT,
+    SLOW_READ,
+    SLOW_RSP,
+    SLOW_APPLY
+  } slow_state_e;
+
+  typedef zf_tag_id_t [AHEAD-1:0] ahead_ids_t;
+
+  // Head lookahead, tail and occupancy per pool
+  ahead_ids_t      [  POOLS-1:0]            ahead_q;
+  logic            [  POOLS-1:0][AHEAD-1:0] ref_q;
+  logic            [  POOLS-1:0][AHEAD-1:0] known_q;
+  zf_repl_ahead_t  [  POOLS-1:0]            filled_q;
+  zf_tag_id_t      [  POOLS-1:0]            tail_q;
+  zf_repl_count_t  [  POOLS-1:0]            count_q;
+
+  // Refill reads in flight
+  logic            [  POOLS-1:0]            next_busy_q;
+  logic            [  POOLS-1:0]            state_busy_q;
+  zf_repl_ahead_t  [  POOLS-1:0]            state_pos_q;
+
+  // Slow operation
+  slow_state_e                              slow_state_q;
+  zf_repl_slow_e                            slow_kind_q;
+  zf_tag_id_t                               slow_id_q;
+  logic            [        2:0]            slow_asked_q;
+  logic            [        2:0]            slow_got_q;
+  zf_tag_id_t                               link_next_q;
+  zf_tag_id_t                               link_prev_q;
+  zf_pool_t                                 link_pool_q;
+  logic                                     slow_damaged_q;
+  logic                                     slow_hold;
+  logic                                     slow_apply;
+
+  // Lists after the read results, then after the changes
+  ahead_ids_t      [  POOLS-1:0]            a_ahead;
+  logic            [  POOLS-1:0][AHEAD-1:0] a_ref;
+  logic            [  POOLS-1:0][AHEAD-1:0] a_known;
+  zf_repl_ahead_t  [  POOLS-1:0]            a_filled;
+  zf_tag_id_t      [  POOLS-1:0]            a_tail;
+  zf_repl_count_t  [  POOLS-1:0]            a_count;
+  logic            [  POOLS-1:0]            a_next_busy;
+  logic            [  POOLS-1:0]            a_state_busy;
+  ahead_ids_t      [  POOLS-1:0]            n_ahead;
+  logic            [  POOLS-1:0][AHEAD-1:0] n_ref;
+  logic            [  POOLS-1:0][AHEAD-1:0] n_known;
+  zf_repl_ahead_t  [  POOLS-1:0]            n_filled;
+  zf_tag_id_t      [  POOLS-1:0]            n_tail;
+  zf_repl_count_t  [  POOLS-1:0]            n_count;
+  zf_repl_ahead_t  [  POOLS-1:0]            n_state_pos;
+  zf_repl_ahead_t  [  POOLS-1:0]            state_issue_pos;
+  zf_repl_change_t [CHANGES-1:0]            work;
+
+  logic            [  POOLS-1:0]            pool_full;
+  logic            [  POOLS-1:0]            cut;
+
+  // Last of the first known entries, or entry 0 when none is known
+  function automatic zf_tag_id_t last_known(ahead_ids_t ids, zf_repl_ahead_t known);
+    unique case (known)
+      2'd2: return ids[1];
+      2'd3: return ids[2];
+      default: return ids[0];
+    endcase
+  endfunction
+
+  // Apply the read results of the lookahead
+  always_comb begin
+    a_ahead = ahead_q;
+    a_ref = ref_q;
+    a_known = known_q;
+    a_filled = filled_q;
+    a_tail = tail_q;
+    a_count = count_q;
+    a_next_busy = next_busy_q;
+    a_state_busy = state_busy_q;
+    cut = '0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (next_rsp_valid[pool] && next_busy_q[pool]) begin
+        a_next_busy[pool] = 1'b0;
+        // End the pool at its last good member on a damaged link
+        if (next_rsp_double[pool]) begin
+          cut[pool] = 1'b1;
+          a_count[pool] = POOL_COUNT_W'(a_filled[pool]);
+          a_tail[pool] = a_filled[pool] != '0 ? last_known(a_ahead[pool], a_filled[pool]) : '0;
+        end else if (POOL_COUNT_W'(a_filled[pool]) < a_count[pool]) begin
+          a_ahead[pool][a_filled[pool]] = next_rsp_data[pool];
+          a_ref[pool][a_filled[pool]] = 1'b0;
+          a_known[pool][a_filled[pool]] = 1'b0;
+          a_filled[pool] = a_filled[pool] + 1'b1;
+        end
+      end
+      if (state_rsp_valid[pool] && state_busy_q[pool]) begin
+        a_state_busy[pool] = 1'b0;
+        if (state_pos_q[pool] < a_filled[pool]) begin
+          if (state_rsp_double[pool]) begin
+            cut[pool] = 1'b1;
+            a_count[pool] = POOL_COUNT_W'(state_pos_q[pool]);
+            a_filled[pool] = state_pos_q[pool];
+            a_tail[pool] = state_pos_q[pool] != '0 ? last_known(a_ahead[pool], state_pos_q[pool]) :
+                '0;
+          end else begin
+            a_ref[pool][state_pos_q[pool]]   = state_rsp_data[pool][0];
+            a_known[pool][state_pos_q[pool]] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Ask for the next ID behind the last known one, and for unknown states
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      next_rd_valid[pool] = !slow_hold && !a_next_busy[pool] && a_filled[pool] != '0 &&
+          a_filled[pool] < AHEAD_W'(AHEAD) && POOL_COUNT_W'(a_filled[pool]) < a_count[pool];
+      next_rd_id[pool] = last_known(a_ahead[pool], a_filled[pool]);
+      state_rd_valid[pool] = 1'b0;
+      state_rd_id[pool] = a_ahead[pool][0];
+      state_issue_pos[pool] = '0;
+      for (int position = AHEAD - 1; position >= 0; position--) begin
+        if (AHEAD_W'(position) < a_filled[pool] && !a_known[pool][position]) begin
+          state_rd_valid[pool] = !slow_hold && !a_state_busy[pool];
+          state_rd_id[pool] = a_ahead[pool][position];
+          state_issue_pos[pool] = AHEAD_W'(position);
+        end
+      end
+    end
+    next_rd_valid[SLOW_PORT] = slow_state_q == SLOW_READ && !slow_asked_q[0];
+    next_rd_id[SLOW_PORT] = slow_id_q;
+    state_rd_valid[SLOW_PORT] = slow_state_q == SLOW_READ && !slow_asked_q[2];
+    state_rd_id[SLOW_PORT] = slow_id_q;
+    prev_rd_valid = slow_state_q == SLOW_READ && !slow_asked_q[1];
+    prev_rd_id = slow_id_q;
+  end
+
+  assign slow_hold  = slow_state_q == SLOW_READ || slow_state_q == SLOW_RSP ||
+      slow_state_q == SLOW_APPLY;
+  assign slow_apply = slow_state_q == SLOW_APPLY && !slow_damaged_q;
+
+  // Add the replace's append behind the removal
+  always_comb begin
+    work = change;
+    if (slow_apply && slow_kind_q == SLOW_REPLACE) begin
+      work[CHANGES-1].valid = 1'b1;
+      work[CHANGES-1].unlink = 1'b0;
+      work[CHANGES-1].append = 1'b1;
+      work[CHANGES-1].source = '0;
+      work[CHANGES-1].dest = '0;
+      work[CHANGES-1].tag_id = slow_id_q;
+      work[CHANGES-1].referenced = 1'b0;
+    end
+  end
+
+  // Apply the slow operation and the changes in order
+  always_comb begin
+    logic hit;
+    logic at_head;
+    logic at_tail;
+    zf_pool_t pool;
+    zf_pool_t dest;
+    zf_pool_t source;
+
+    hit = 1'b0;
+    at_head = 1'b0;
+    at_tail = 1'b0;
+    source = '0;
+    dest = '0;
+    n_ahead = a_ahead;
+    n_ref = a_ref;
+    n_known = a_known;
+    n_filled = a_filled;
+    n_tail = a_tail;
+    n_count = a_count;
+    next_wr_valid = '0;
+    next_wr_id = '0;
+    next_wr_data = '0;
+    prev_wr_valid = '0;
+    prev_wr_id = '0;
+    prev_wr_data = '0;
+    state_wr_valid = '0;
+    state_wr_id = '0;
+    state_wr_data = '0;
+    for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+      n_state_pos[pool_index] = state_rd_grant[pool_index] ? state_issue_pos[pool_index] :
+          state_pos_q[pool_index];
+    end
+
+    // Reference or remove the slow operation's tag
+    pool = link_pool_q;
+    if (slow_apply && slow_kind_q == SLOW_REFERENCE) begin
+      state_wr_valid[0] = 1'b1;
+      state_wr_id[0] = slow_id_q;
+      state_wr_data[0] = {pool, 1'b1};
+      for (int unsigned position = 0; position < AHEAD; position++) begin
+        if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) begin
+          n_ref[pool][position]   = 1'b1;
+          n_known[pool][position] = 1'b1;
+        end
+      end
+    end else if (slow_apply && n_count[pool] != '0) begin
+      at_head = n_ahead[pool][0] == slow_id_q;
+      at_tail = n_tail[pool] == slow_id_q;
+      hit = 1'b0;
+      for (int unsigned position = 0; position < AHEAD; position++) begin
+        if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) hit = 1'b1;
+        if (hit && position + 1 < AHEAD) begin
+          n_ahead[pool][position] = n_ahead[pool][position+1];
+          n_ref[pool][position]   = n_ref[pool][position+1];
+          n_known[pool][position] = n_known[pool][position+1];
+        end
+      end
+      if (hit) n_filled[pool] = n_filled[pool] - 1'b1;
+      if (at_tail) n_tail[pool] = link_prev_q;
+      // Relink the neighbours. A head's previous link and a tail's next link
+      // are never read, so they are left stale.
+      if (!at_head && !at_tail) begin
+        next_wr_valid[0] = 1'b1;
+        next_wr_id[0] = link_prev_q;
+        next_wr_data[0] = link_next_q;
+        prev_wr_valid[0] = 1'b1;
+        prev_wr_id[0] = link_next_q;
+        prev_wr_data[0] = link_prev_q;
+      end
+      n_count[pool] = n_count[pool] - 1'b1;
+    end
+
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      source = work[slot].source;
+      dest   = work[slot].dest;
+      // Unlink the head, which is known
+      if (work[slot].valid && work[slot].unlink) begin
+        for (int unsigned position = 0; position + 1 < AHEAD; position++) begin
+          n_ahead[source][position] = n_ahead[source][position+1];
+          n_ref[source][position]   = n_ref[source][position+1];
+          n_known[source][position] = n_known[source][position+1];
+        end
+        n_filled[source] = n_filled[source] - 1'b1;
+        n_state_pos[source] = n_state_pos[source] - 1'b1;
+        n_count[source] = n_count[source] - 1'b1;
+        if (n_count[source] == '0) n_tail[source] = '0;
+      end
+      // Append at the tail
+      if (work[slot].valid && work[slot].append) begin
+        if (n_count[dest] != '0) begin
+          next_wr_valid[slot] = 1'b1;
+          next_wr_id[slot] = n_tail[dest];
+          next_wr_data[slot] = work[slot].tag_id;
+          prev_wr_valid[slot] = 1'b1;
+          prev_wr_id[slot] = work[slot].tag_id;
+          prev_wr_data[slot] = n_tail[dest];
+        end
+        state_wr_valid[slot] = 1'b1;
+        state_wr_id[slot] = work[slot].tag_id;
+        state_wr_data[slot] = {dest, work[slot].referenced};
+        if (POOL_COUNT_W'(n_filled[dest]) == n_count[dest] &&
+            n_count[dest] < POOL_COUNT_W'(AHEAD)) begin
+          n_ahead[dest][n_filled[dest]] = work[slot].tag_id;
+          n_ref[dest][n_filled[dest]] = work[slot].referenced;
+          n_known[dest][n_filled[dest]] = 1'b1;
+          n_filled[dest] = n_filled[dest] + 1'b1;
+        end
+        n_tail[dest]  = work[slot].tag_id;
+        n_count[dest] = n_count[dest] + 1'b1;
+      end
+    end
+  end
+
+  // Pool lists
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ahead_q <= '0;
+      ref_q <= '0;
+      known_q <= '0;
+      filled_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      next_busy_q <= '0;
+      state_busy_q <= '0;
+      state_pos_q <= '0;
+    end else begin
+      ahead_q <= n_ahead;
+      ref_q <= n_ref;
+      known_q <= n_known;
+      filled_q <= n_filled;
+      tail_q <= n_tail;
+      count_q <= n_count;
+      next_busy_q <= a_next_busy | next_rd_grant[POOLS-1:0];
+      state_busy_q <= a_state_busy | state_rd_grant[POOLS-1:0];
+      state_pos_q <= n_state_pos;
+    end
+  end
+
+  // Slow operation: wait for a full lookahead, read, then apply
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      slow_state_q <= SLOW_IDLE;
+      slow_asked_q <= '0;
+      slow_got_q   <= '0;
+    end else begin
+      unique case (slow_state_q)
+        SLOW_IDLE: begin
+          if (slow_valid) slow_state_q <= SLOW_WAIT;
+        end
+        SLOW_WAIT: begin
+          slow_asked_q <= '0;
+          slow_got_q   <= '0;
+          if (quiet) slow_state_q <= SLOW_READ;
+        end
+        SLOW_READ: begin
+          slow_asked_q <= slow_asked_q |
+              {state_rd_grant[SLOW_PORT], prev_rd_grant, next_rd_grant[SLOW_PORT]};
+          if ((slow_asked_q | {state_rd_grant[SLOW_PORT], prev_rd_grant,
+                               next_rd_grant[SLOW_PORT]}) == '1) begin
+            slow_state_q <= SLOW_RSP;
+          end
+        end
+        SLOW_RSP: begin
+          if ((slow_got_q | {state_rsp_valid[SLOW_PORT], prev_rsp_valid,
+                             next_rsp_valid[SLOW_PORT]}) == '1) begin
+            slow_state_q <= SLOW_APPLY;
+          end
+        end
+        SLOW_APPLY: slow_state_q <= SLOW_IDLE;
+        default: slow_state_q <= SLOW_IDLE;
+      endcase
+      slow_got_q <= slow_got_q |
+          {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]};
+      if (slow_state_q == SLOW_WAIT) slow_got_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slow_state_q == SLOW_IDLE) begin
+      slow_kind_q <= slow_kind;
+      slow_id_q <= slow_id;
+      slow_damaged_q <= 1'b0;
+    end
+    if (next_rsp_valid[SLOW_PORT]) begin
+      link_next_q <= next_rsp_data[SLOW_PORT];
+      if (next_rsp_double[SLOW_PORT]) slow_damaged_q <= 1'b1;
+    end
+    if (prev_rsp_valid) begin
+      link_prev_q <= prev_rsp_data;
+      if (prev_rsp_double) slow_damaged_q <= 1'b1;
+    end
+    if (state_rsp_valid[SLOW_PORT]) begin
+      link_pool_q <= state_rsp_data[SLOW_PORT][STATE_W-1:1];
+      if (state_rsp_double[SLOW_PORT]) slow_damaged_q <= 1'b1;
+    end
+  end
+
+  assign slow_busy = slow_state_q != SLOW_IDLE;
+  assign slow_done = slow_state_q == SLOW_APPLY;
+
+  // Quiet: every lookahead full and no read in flight
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      pool_full[pool] = !next_busy_q[pool] && !state_busy_q[pool] &&
+          (POOL_COUNT_W'(filled_q[pool]) == count_q[pool] || filled_q[pool] == AHEAD_W'(AHEAD));
+      for (int unsigned position = 0; position < AHEAD; position++) begin
+        if (AHEAD_W'(position) < filled_q[pool] && !known_q[pool][position]) pool_full[pool] = 1'b0;
+      end
+    end
+  end
+
+  assign quiet = pool_full == '1;
+
+  // Heads: a head may move when its successor is known or on its way
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      head_id[pool] = ahead_q[pool][0];
+      head_ref[pool] = ref_q[pool][0];
+      head_ready[pool] = filled_q[pool] != '0 && known_q[pool][0] &&
+          (filled_q[pool] >= AHEAD_W'(2) || count_q[pool] == POOL_COUNT_W'(1) || next_busy_q[pool]);
+    end
+  end
+
+  assign count = count_q;
+
+  // Count the corrected and uncorrectable words
+  always_comb begin
+    corrected = '0;
+    uncorrectable = '0;
+    damaged_id = slow_id_q;
+    for (int unsigned port = 0; port < LIST_READS; port++) begin
+      corrected += COUNT_STEP_W'(next_rsp_valid[port] && next_rsp_single[port]);
+      corrected += COUNT_STEP_W'(state_rsp_valid[port] && state_rsp_single[port]);
+      uncorrectable += COUNT_STEP_W'(next_rsp_valid[port] && next_rsp_double[port]);
+      uncorrectable += COUNT_STEP_W'(state_rsp_valid[port] && state_rsp_double[port]);
+    end
+    corrected += COUNT_STEP_W'(prev_rsp_valid && prev_rsp_single);
+    uncorrectable += COUNT_STEP_W'(prev_rsp_valid && prev_rsp_double);
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (cut[pool]) damaged_id = a_tail[pool];
+    end
+  end
+
+endmodule

@@ -1,0 +1,63 @@
+// Replacement pool list checks
+
+module zf_repl_lists_checker
+  import zf_pkg::*;
+  import zf_repl_pkg::*;
+(
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input zf_repl_change_t [CHANGES-1:0]            change,
+    input logic            [  POOLS-1:0]            head_ready,
+    input zf_tag_id_t      [  POOLS-1:0][AHEAD-1:0] ahead,
+    input zf_repl_ahead_t  [  POOLS-1:0]            filled,
+    input zf_tag_id_t      [  POOLS-1:0]            tail,
+    input zf_repl_count_t  [  POOLS-1:0]            pool_count,
+    input logic                                     slow_busy
+);
+
+  // Unlink only a known head, one per pool and cycle
+  for (genvar slot = 0; slot < CHANGES; slot++) begin : g_slot
+    unlink_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        change[slot].valid && change[slot].unlink |-> head_ready[change[slot].source])
+    else $error("%m: unlink of a head that is not ready");
+
+    no_change_in_slow :
+    assert property (@(posedge clk) disable iff (!rst_n) change[slot].valid |-> !slow_busy)
+    else $error("%m: list change during a slow operation");
+
+    for (genvar other = slot + 1; other < CHANGES; other++) begin : g_other
+      one_unlink_per_pool :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          change[slot].valid && change[slot].unlink && change[other].valid &&
+          change[other].unlink |-> change[slot].source != change[other].source)
+      else $error("%m: two unlinks of one pool in a cycle");
+    end
+  end
+
+  // Keep the lookahead inside the list
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    filled_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        POOL_COUNT_W'(filled[pool]) <= pool_count[pool])
+    else $error("%m: lookahead longer than its pool");
+
+    last_is_tail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pool_count[pool] != '0 && POOL_COUNT_W'(filled[pool]) == pool_count[pool]
+        |-> ahead[pool][filled[pool]-1] == tail[pool])
+    else $error("%m: whole pool in the lookahead but its last entry is not the tail");
+
+    second_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        filled[pool] >= AHEAD_W'(2) |-> ahead[pool][0] != ahead[pool][1])
+    else $error("%m: head repeated behind itself");
+
+    third_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        filled[pool] == AHEAD_W'(3)
+        |-> ahead[pool][2] != ahead[pool][0] && ahead[pool][2] != ahead[pool][1])
+    else $error("%m: third entry repeats the head or second");
+  end
+
+endmodule

@@ -1,0 +1,43 @@
+// Replacement engine types
+
+package zf_repl_pkg;
+  import zf_pkg::*;
+
+  // List changes per cycle, and RAM writes per cycle and RAM
+  localparam int unsigned CHANGES = 2;
+
+  // Head and the next two IDs behind it
+  localparam int unsigned AHEAD = 3;
+  localparam int unsigned AHEAD_W = 2;
+
+  localparam int unsigned STATE_W = POOL_W + 1;
+
+  // Read ports: one refill per pool, then the slow operation
+  localparam int unsigned LIST_READS = POOLS + 1;
+  localparam int unsigned SLOW_PORT = POOLS;
+
+  localparam int unsigned BACKLOG_W = 8;
+
+  typedef logic [POOL_COUNT_W-1:0] zf_repl_count_t;
+  typedef logic [AHEAD_W-1:0] zf_repl_ahead_t;
+
+  // One list change: unlink the head of the source pool, append an ID at the
+  // tail of the destination pool, or both
+  typedef struct packed {
+    logic       valid;
+    logic       unlink;
+    logic       append;
+    zf_pool_t   source;
+    zf_pool_t   dest;
+    zf_tag_id_t tag_id;
+    logic       referenced;
+  } zf_repl_change_t;
+
+  // Operations that read the links of their tag first
+  typedef enum logic [1:0] {
+    SLOW_REFERENCE,
+    SLOW_REMOVE,
+    SLOW_REPLACE
+  } zf_repl_slow_e;
+
+endpackage

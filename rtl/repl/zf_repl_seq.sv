@@ -1,0 +1,315 @@
+// Replacement operation sequencer
+
+module zf_repl_seq
+  import zf_pkg::*;
+  import zf_repl_pkg::*;
+#(
+    localparam int unsigned QUEUE   = 2,
+    localparam int unsigned QUEUE_W = $clog2(QUEUE + 1)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          clear,
+    input  logic                          enable,
+    input  logic                          pause,
+    // Operations from the tag pipeline
+    input  logic                          op_valid,
+    output logic                          op_ready,
+    input  zf_repl_op_t                   op,
+    // Pool heads
+    input  zf_tag_id_t      [  POOLS-1:0] head_id,
+    input  logic            [  POOLS-1:0] head_ref,
+    input  logic            [  POOLS-1:0] head_ready,
+    input  zf_repl_count_t  [  POOLS-1:0] count,
+    input  logic                          write_space,
+    // Changes of this cycle
+    output zf_repl_change_t [CHANGES-1:0] change,
+    // Slow operations
+    output logic                          slow_valid,
+    output zf_repl_slow_e                 slow_kind,
+    output zf_tag_id_t                    slow_id,
+    input  logic                          slow_busy,
+    input  logic                          slow_done,
+    // Pending table lookup of the waiting operation
+    output zf_tag_id_t                    lookup_id,
+    input  logic                          pending_hit,
+    input  zf_pool_t                      pending_pool,
+    output logic                          pending_release,
+    // Victim search
+    input  logic                          search_request,
+    input  logic                          search_active,
+    input  zf_repl_change_t               search_change,
+    output logic                          search_start,
+    output logic                          search_run,
+    // Recompression offers
+    output logic                          offer_valid,
+    input  logic                          offer_ready,
+    output zf_offer_t                     offer,
+    // Counter steps and state
+    output logic                          backlog_step,
+    output logic                          idle
+);
+
+  typedef struct packed {
+    logic [BACKLOG_W-1:0] ticks;
+    zf_repl_op_t          op;
+  } entry_t;
+
+  localparam int unsigned OFFERS = 8;
+  localparam int unsigned OFFER_FILL_W = $clog2(OFFERS + 1);
+  localparam int unsigned OWED_W = BACKLOG_W + $clog2(QUEUE + 1);
+
+  // Operation queue, each entry behind the ticks that arrived before it
+  entry_t      [       QUEUE-1:0] queue_q;
+  logic        [     QUEUE_W-1:0] fill_q;
+  logic        [   BACKLOG_W-1:0] trailing_q;
+  logic        [   BACKLOG_W-1:0] front_ticks;
+  logic                           ticks_waiting;
+  logic        [      OWED_W-1:0] ticks_total;
+
+  // Ticks still owed to the oldest victim request
+  logic                           request_seen_q;
+  logic        [      OWED_W-1:0] owed_q;
+  logic        [      OWED_W-1:0] owed;
+
+  // Tick in progress
+  logic                           tick_active_q;
+  logic        [       POOLS-1:0] remaining_q;
+  logic        [       POOLS-1:0] remaining;
+  logic        [       POOLS-1:0] remaining_next;
+  logic                           start_tick;
+  logic                           tick_finish;
+
+  // Decisions of this cycle
+  logic                           run;
+  logic                           accept_tick;
+  logic                           accept_op;
+  logic                           pop;
+  logic                           op_turn;
+  logic                           slow_started_q;
+  zf_repl_op_e                    front_kind;
+  zf_tag_id_t                     front_id;
+
+  // Offer queue
+  zf_offer_t   [      OFFERS-1:0] offers_q;
+  logic        [OFFER_FILL_W-1:0] offer_fill_q;
+
+  // Look at the oldest operation and the ticks ahead of it
+  assign front_kind = queue_q[0].op.kind;
+  assign front_id = queue_q[0].op.tag_id;
+  assign front_ticks = fill_q != '0 ? queue_q[0].ticks : trailing_q;
+
+  // Count every waiting tick
+  always_comb begin
+    ticks_total = OWED_W'(trailing_q);
+    for (int unsigned entry = 0; entry < QUEUE; entry++) begin
+      if (QUEUE_W'(entry) < fill_q) ticks_total += OWED_W'(queue_q[entry].ticks);
+    end
+  end
+
+  assign ticks_waiting = ticks_total != '0;
+
+  // Take ticks into the counter and other operations into the queue
+  assign accept_tick = enable && op_valid && op.kind == REPL_TICK && trailing_q != '1;
+  assign accept_op = enable && op_valid && op.kind != REPL_TICK && (fill_q != QUEUE_W'(QUEUE) || pop);
+  assign op_ready = accept_tick || accept_op;
+  assign backlog_step = accept_tick && (ticks_waiting || tick_active_q);
+
+  // Hold the changes while the offer queue cannot take a full cycle of them
+  assign run = enable && !slow_busy && !slow_started_q && write_space &&
+      offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
+
+  // Start a search only after the ticks that waited when it was asked for
+  assign owed = request_seen_q ? owed_q : ticks_total;
+  assign search_start = run && search_request && !search_active && !tick_active_q &&
+      owed == '0 && !pause;
+  assign search_run = run && search_active;
+
+  // Move the heads of the tick in pool order, two per cycle
+  assign start_tick = run && !search_active && !search_start && !tick_active_q &&
+      front_ticks != '0 && !pause;
+
+  always_comb begin
+    logic blocked;
+    int unsigned slot;
+    zf_pool_t dest;
+
+    change = '0;
+    dest = '0;
+    tick_finish = 1'b0;
+    op_turn = 1'b0;
+    remaining = tick_active_q ? remaining_q : '0;
+    if (start_tick) begin
+      for (int unsigned pool = 0; pool < POOLS; pool++) remaining[pool] = count[pool] != '0;
+    end
+    remaining_next = remaining;
+    blocked = !run || search_active;
+    slot = 0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (remaining[pool] && !blocked) begin
+        if (!head_ready[pool]) begin
+          blocked = 1'b1;
+        end else if (!head_ref[pool] && pool == 0) begin
+          remaining_next[pool] = 1'b0;
+        end else if (slot < CHANGES) begin
+          if (head_ref[pool]) dest = pool == POOLS - 1 ? zf_pool_t'(pool) : zf_pool_t'(pool + 1);
+          else dest = zf_pool_t'(pool - 1);
+          change[slot].valid = 1'b1;
+          change[slot].unlink = 1'b1;
+          change[slot].append = 1'b1;
+          change[slot].source = zf_pool_t'(pool);
+          change[slot].dest = dest;
+          change[slot].tag_id = head_id[pool];
+          change[slot].referenced = 1'b0;
+          remaining_next[pool] = 1'b0;
+          slot++;
+        end else begin
+          blocked = 1'b1;
+        end
+      end
+    end
+    tick_finish = (tick_active_q || start_tick) && remaining_next == '0;
+
+    // Carry out the waiting operation behind the tick
+    op_turn = run && !search_active && !search_start && fill_q != '0 &&
+        (queue_q[0].ticks == '0 || (queue_q[0].ticks == BACKLOG_W'(1) && start_tick)) &&
+        (tick_finish || !(tick_active_q || start_tick));
+    pop = 1'b0;
+    pending_release = 1'b0;
+    slow_valid = 1'b0;
+    slow_kind = SLOW_REFERENCE;
+    if (op_turn) begin
+      unique case (front_kind)
+        REPL_INSERT: begin
+          if (slot < CHANGES) begin
+            change[slot].valid = 1'b1;
+            change[slot].append = 1'b1;
+            change[slot].tag_id = front_id;
+            pop = 1'b1;
+          end
+        end
+        REPL_REFERENCE: begin
+          if (pending_hit) pop = 1'b1;
+          else if (slot == 0) slow_valid = 1'b1;
+        end
+        REPL_REMOVE: begin
+          slow_kind = SLOW_REMOVE;
+          if (pending_hit) begin
+            pending_release = 1'b1;
+            pop = 1'b1;
+          end else if (slot == 0) begin
+            slow_valid = 1'b1;
+          end
+        end
+        REPL_REPLACE: begin
+          slow_kind = SLOW_REPLACE;
+          if (pending_hit && slot < CHANGES) begin
+            change[slot].valid = 1'b1;
+            change[slot].append = 1'b1;
+            change[slot].tag_id = front_id;
+            pending_release = 1'b1;
+            pop = 1'b1;
+          end else if (!pending_hit && slot == 0) begin
+            slow_valid = 1'b1;
+          end
+        end
+        REPL_VICTIM_REFUSED: begin
+          if (!pending_hit) begin
+            pop = 1'b1;
+          end else if (slot < CHANGES) begin
+            change[slot].valid = 1'b1;
+            change[slot].append = 1'b1;
+            change[slot].dest = pending_pool;
+            change[slot].tag_id = front_id;
+            pending_release = 1'b1;
+            pop = 1'b1;
+          end
+        end
+        default: begin
+          pending_release = pending_hit;
+          pop = 1'b1;
+        end
+      endcase
+    end
+    if (slow_started_q && slow_done) pop = 1'b1;
+    if (search_run) change[0] = search_change;
+  end
+
+  assign slow_id   = front_id;
+  assign lookup_id = front_id;
+
+  // Queue and tick counters
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fill_q <= '0;
+      trailing_q <= '0;
+      tick_active_q <= 1'b0;
+      remaining_q <= '0;
+      slow_started_q <= 1'b0;
+      request_seen_q <= 1'b0;
+      owed_q <= '0;
+    end else begin
+      logic [  QUEUE_W-1:0] fill;
+      logic [BACKLOG_W-1:0] trailing;
+      fill = fill_q;
+      trailing = trailing_q + BACKLOG_W'(accept_tick);
+      if (start_tick && fill_q == '0) trailing = trailing - 1'b1;
+      if (start_tick && fill_q != '0) queue_q[0].ticks <= queue_q[0].ticks - 1'b1;
+      if (pop) begin
+        for (int unsigned entry = 0; entry + 1 < QUEUE; entry++) queue_q[entry] <= queue_q[entry+1];
+        fill = fill - 1'b1;
+      end
+      if (accept_op) begin
+        queue_q[fill].ticks <= trailing;
+        queue_q[fill].op <= op;
+        fill = fill + 1'b1;
+        trailing = '0;
+      end
+      fill_q <= fill;
+      trailing_q <= trailing;
+      if (start_tick || tick_active_q) begin
+        tick_active_q <= !tick_finish;
+        remaining_q   <= remaining_next;
+      end
+      if (search_start) begin
+        request_seen_q <= 1'b0;
+      end else if (request_seen_q || search_request) begin
+        request_seen_q <= 1'b1;
+        owed_q <= owed - OWED_W'(start_tick && owed != '0);
+      end
+      if (slow_valid) slow_started_q <= 1'b1;
+      if (slow_done) slow_started_q <= 1'b0;
+    end
+  end
+
+  // Offer every block that lands in another pool
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      offer_fill_q <= '0;
+    end else begin
+      logic [OFFER_FILL_W-1:0] fill;
+      fill = offer_fill_q;
+      if (offer_valid && offer_ready) begin
+        for (int unsigned entry = 0; entry + 1 < OFFERS; entry++)
+        offers_q[entry] <= offers_q[entry+1];
+        fill = fill - 1'b1;
+      end
+      for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+        if (change[slot].valid && change[slot].unlink && change[slot].append &&
+            change[slot].dest != change[slot].source) begin
+          offers_q[fill].tag_id <= change[slot].tag_id;
+          offers_q[fill].pool   <= change[slot].dest;
+          fill = fill + 1'b1;
+        end
+      end
+      offer_fill_q <= fill;
+    end
+  end
+
+  assign offer_valid = offer_fill_q != '0;
+  assign offer = offers_q[0];
+
+  assign idle = fill_q == '0 && !ticks_waiting && !tick_active_q && !slow_busy &&
+      !slow_started_q && offer_fill_q == '0;
+
+endmodule
