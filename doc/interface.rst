@@ -683,7 +683,8 @@ the set index sits at address bits [SET_W+6:7] and the other bits are zero.
 
 Source codes name the unit whose operation found the event: 1 upstream port
 (hit data), 2 tag pipeline, 3 allocator, 4 replacement engine, 5 recompression
-controller, 6 miss engine and 7 memory-side store. Traffic classes are 0 block
+controller, 6 miss engine and 7 memory-side store. Code 0 belongs to the data
+array, which logs no events of its own. Traffic classes are 0 block
 data, 1 SMT line, 2 stack and 3 SMT clear. List numbers are 0 to 15 for
 the segment free lists of the 16 data banks, 16 to 19 for the node free lists
 of the four link banks and 20 to 22 for the free-run stacks of capacity 1 to 3.

@@ -251,7 +251,8 @@ Link node
 
 The link RAM holds ``NUM_NODES`` nodes in four banks. A set takes nodes only
 from the bank of its own set index, and each link bank has its own walker and
-its own node free list.
+its own node free list. A node number is ``{row, bank[1:0]}`` with the link
+bank in the low two bits, so these bits equal bits [1:0] of the node's set.
 
 ============= ============ =================================================
 Field         Bits (full)  Meaning
@@ -366,7 +367,9 @@ set waits at the issue stage, while operations on other sets pass it. The set
 read returns the row, and the compare stage checks the 16 primary entries and
 the 16 partial tags, computes the syndromes in parallel and matches the block
 address against the MSHRs. A partial match hands the operation to the walker
-of its link bank, which reads one node per cycle and compares the full tags.
+of its link bank, which reads one node per cycle from the head and compares the
+full tags. The walk stops at the node with the full match or, when no tag
+matches, after the last node with a partial match.
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
 replacement engine and issues data commands. Checks made at the write stage
@@ -539,11 +542,26 @@ victim every four cycles when the victims are found at the pool heads. Ticks
 that arrive while an earlier one is pending wait in a counter of up to 255 and
 are counted in ``TICK_BACKLOG``.
 
+The engine applies its operations strictly in arrival order, ticks included,
+so an insert, reference or removal waits behind every tick that arrived before
+it. A global victim search waits only for the ticks that were already waiting
+when the allocator asked for it, so the tick of a miss always comes before the
+searches that its own reservation causes, and later ticks wait behind the
+search. Once started, a search runs to its end before any other operation
+continues.
+
+The engine never drops an offer. It holds its list changes while its own offer
+queue is nearly full, so the offers wait instead. Only the recompression queue
+drops offers, and ``RECOMP_DROPPED`` counts those.
+
 Global victim search
 --------------------
 
 The allocator asks for a global victim when free segments run low (see
-Segment allocation). A search sweeps the pools from pool 0 up. In each pool it
+Segment allocation). Its request stays raised for the whole search, and the
+engine ends it when the search ends, with or without a victim. A victim is
+handed to the tag pipeline for eviction. A search sweeps the pools from pool 0
+up. In each pool it
 looks at the head:
 
 * a busy head is rotated to the tail of its own pool, reference unchanged;
@@ -576,8 +594,9 @@ Segment allocation
 An install reserves its four segments before it enters the tag pipeline. The
 allocator grants reservations in the order they were asked for, and only when
 it holds enough free segments, so an install never waits inside the pipeline.
-Segments are taken round-robin from the banks that already hold allocated
-segments. A bank with none is opened only when those banks have no free row.
+Segments are taken one at a time, round-robin from the banks that now hold
+allocated segments, starting at the bank after the one used last. The lowest
+bank with none is opened only when those banks have no free row.
 
 Released segments pass a fence. They return to their free list only after every
 data-array read issued before the release has completed.
@@ -590,16 +609,27 @@ segments without a reservation and only while no reservation is waiting.
 Recompression
 -------------
 
-The recompression queue holds 16 tag IDs with their tag bits. A block offered
-while the queue is full stays raw and is counted in ``RECOMP_DROPPED``. While
+The recompression queue holds 16 tag IDs. The replacement engine keeps no tag
+bits, so an offer names only the tag ID. A block offered while the queue is
+full stays raw and is counted in ``RECOMP_DROPPED``. While
 ``CTRL.COMP_ENABLE`` is 0, or a whole-slice maintenance operation runs,
-nothing is queued and nothing is counted.
+nothing is queued and nothing is counted. Entries popped while
+``COMP_ENABLE`` is 0 are discarded without a start and are not counted.
 
 The controller pops one entry at a time and sends a start through the tag
-pipeline. The start is skipped (``RECOMP_SKIPPED``) unless the entry still
-holds the same block and the block is valid, raw, not incompressible, not busy
-and not a pending victim. Otherwise the pipeline records the pointers and the
+pipeline. The pipeline checks only the current state of the entry: the start
+is skipped (``RECOMP_SKIPPED``) unless the block is valid, raw, not
+incompressible, not busy and not a pending victim. Otherwise the pipeline
+records the pointers, answers with the block address and the pointers, and the
 block is under recompression (``RECOMP_STARTED``).
+
+The entry may hold another block than the one offered, because the offered
+block was evicted and its tag ID reused. The start then recompresses the block
+that the entry holds now. This is still a correct operation: the controller
+reads the pointers and the address given in the answer, the commit carries
+that block's tag and old pointers, and any hit, write, eviction or
+invalidation of the entry between start and commit aborts the commit. The
+cost is at most one recompression that the pool policy did not ask for.
 
 The controller reads the four raw segments through port C into the compressor.
 For a size of 0 to 3 it takes that many segments from the allocator and writes
@@ -899,7 +929,9 @@ all of these hold:
 Pausing finishes the operation in flight (a tick, a started recompression, the
 eviction of a picked victim) and keeps the backlog in place. A victim search
 in flight stops at its next head step without a victim.
-``STATUS.BACKGROUND_PAUSED`` is then set. Work resumes at the next AR or AW
+``STATUS.BACKGROUND_PAUSED`` is set once the replacement engine, the
+recompression controller and the allocator have each reported that their work
+in flight has ended. Work resumes at the next AR or AW
 handshake or when any condition above stops holding. A slice that waits for segments, for
 MSHRs or for a maintenance drain therefore never pauses the work that frees
 them.
@@ -942,8 +974,9 @@ A whole-slice operation:
    release fence are all empty, with background work running throughout
    because the MSHRs may need reclaim to finish;
 3. stops reclaim, then walks every set in ascending order through the tag
-   pipeline, chain included, and for the clean forms writes back every dirty
-   block and clears its dirty bit;
+   pipeline (primary ways 0 to 15, then the chained slots in chain order),
+   and for the clean forms writes back every dirty block and clears its dirty
+   bit;
 4. waits for every write-back response;
 5. for the invalidating forms, clears the set RAM, empties the pools, the
    pending-victim table and the free lists, and resets the pool occupancies;
@@ -1006,18 +1039,25 @@ others reserved    zero
 An all-zero entry is an all-zero block with no run, so a cleared SMT means
 all-zero memory. A block of size ``n`` occupies the first ``n`` segments of its
 run and moves as one ``n``-beat burst. Size 0 moves no data. An entry with a
-reserved bit set, a size or capacity above 4, or a size above a nonzero
-capacity is invalid: a fill that reads it answers its targets with SLVERR and
-logs kind 11.
+reserved bit set, a size or capacity above 4, a size above its capacity, or a
+nonzero run base with capacity 0 is invalid: a fill that reads it answers its
+targets with SLVERR and logs kind 11.
 
 Metadata cache
 --------------
 
 The metadata cache holds 128 SMT lines of four entries (512 entries) in 32 sets
 of 4 ways, indexed by SMT line number bits [4:0]. It is write-back and moves
-whole 32-byte lines. Each set replaces the way chosen by a 3-bit tree
-pseudo-LRU. Every fill and every write-back looks up its entry. A miss reads
+whole 32-byte lines. Every write-back, and every fill that is not answered
+from a waiting write-back (see Heap bound), looks up its entry. A miss reads
 the line (one beat) and may first write back a dirty victim line (one beat).
+
+A miss fills the lowest invalid way of its set. When all four ways are valid,
+it replaces the way chosen by the set's 3-bit tree pseudo-LRU: bit 0 selects
+ways 0 and 1 when clear and ways 2 and 3 when set, bit 1 then selects way 0
+when clear and way 1 when set, and bit 2 likewise way 2 or way 3. Every lookup sets the bits on the path of the way
+it hit or filled so that they point away from that way. The bits are 0 after
+reset.
 
 Run allocation
 --------------
@@ -1032,8 +1072,10 @@ Run allocation
   capacity 4, which then always fits.
 
 A block therefore allocates at most two runs and frees at most one, of
-capacity 1 to 3, in its life. Capacity-4 runs are never freed, so the store
-keeps free runs on three LIFO stacks, for capacities 1 to 3. A run of capacity
+capacity 1 to 3, in its life. On growth the capacity-4 run is taken before the
+old run is freed, so a write-back that finds no run keeps its old one.
+Capacity-4 runs are never freed, so the store keeps free runs on three LIFO
+stacks, for capacities 1 to 3. A run of capacity
 ``c`` is taken from:
 
 1. the stack of capacity ``c``;
@@ -1050,7 +1092,8 @@ of 2 segments at 4032 and a run at 4096.
 A stack entry is 64 bits: the run base in bits [39:0], the other bits zero. Each
 stack keeps its top 8 entries in flops. A push that finds 8 cached spills the
 oldest 4 as one beat, and when fewer than 2 are cached and the DRAM part holds
-entries, one beat of 4 is read back. The bump pointer and stack depths are
+entries, one beat of 4 is read back. A beat holds its entries oldest first,
+entry ``i`` in bits ``64i+63 : 64i``. The bump pointer and stack depths are
 flops.
 
 Heap bound
@@ -1069,7 +1112,11 @@ When no run can be had, the write-back waits in the store, ``STATUS.HEAP_WAIT``
 is set, kind 7 is logged, ``IRQ_STATUS.HEAP_EXHAUSTED`` is raised and
 ``HEAP_EXHAUSTION_EVENTS`` counts it. Write-backs that fit their run, and
 fills, go on. Allocations are served in order, so later write-backs that need a
-run wait behind it. Raising ``HEAP_LIMIT`` lets the waiting one proceed.
+run wait behind it, and so does a later write-back of a block that already has
+one waiting. Raising ``HEAP_LIMIT`` lets the waiting ones proceed in order. A
+raise that still leaves the first of them without a run is a new exhaustion
+event. A fill of a block with a waiting write-back is answered from the newest
+such write-back, with no SMT lookup.
 
 Order in the store
 ------------------

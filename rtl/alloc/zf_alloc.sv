@@ -20,11 +20,7 @@ module zf_alloc
     zf_node_if.alloc    node,
     zf_fence_if.alloc   fence,
     zf_reclaim_if.alloc reclaim,
-    zf_ctrl_if.unit     ctrl,
-
-    // Levels for status
-    output logic [     TOTAL_W-1:0] free_segs,
-    output logic [FENCE_SEGS_W-1:0] fence_segs
+    zf_ctrl_if.unit     ctrl
 );
 
   localparam int unsigned SUM_W = TOTAL_W + 1;
@@ -220,7 +216,8 @@ module zf_alloc
       .count       (ctrl.count)
   );
 
-  // Ask for victims below the low watermark, unless paused
+  // Ask for victims below the low watermark, unless paused. A request stays
+  // valid until the engine ends its search.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       below_q         <= 1'b0;
@@ -247,13 +244,15 @@ module zf_alloc
     else init_done_q <= 1'b1;
   end
 
+  // Acknowledge a pause once no victim search is outstanding
   always_comb begin
     ctrl.status = '0;
     ctrl.status.init_done = init_done_q;
     ctrl.status.drained = fence_empty && resv_idle;
+    ctrl.status.reservation_waiting = hold_waiting;
+    ctrl.status.paused = ctrl.cmd.pause && !reclaim_valid_q;
+    ctrl.status.free_segs = zf_seg_level_t'(free_total);
+    ctrl.status.fenced_segs = zf_seg_level_t'(fence_count);
   end
-
-  assign free_segs  = free_total;
-  assign fence_segs = fence_count;
 
 endmodule

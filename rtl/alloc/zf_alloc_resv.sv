@@ -65,6 +65,7 @@ module zf_alloc_resv
   logic          [SEG_COUNT_W-1:0]                  decide_count;
   zf_seg_ptrs_t                                     decide_ptrs;
   logic                                             accept_hold;
+  zf_reserve_t                                      accept_reserve;
 
   // Accept one reservation per cycle, lowest client first
   for (genvar client = 0; client < CLIENTS; client++) begin : g_idle
@@ -91,21 +92,37 @@ module zf_alloc_resv
     end
   end
 
-  assign accept_hold = accept != '0 && reserve[accept_client].hold;
+  // Select by one-hot masks so that no index passes the last client
+  always_comb begin
+    accept_reserve = '0;
+    for (int unsigned client = 0; client < CLIENTS; client++) begin
+      if (accept[client]) accept_reserve = reserve[client];
+    end
+  end
+
+  assign accept_hold = accept != '0 && accept_reserve.hold;
 
   // Pick the decision of this cycle
   assign head_client = order_q[0];
-  assign head_count = count_q[head_client];
+  always_comb begin
+    head_count = '0;
+    for (int unsigned client = 0; client < CLIENTS; client++) begin
+      if (head_client == CLIENT_W'(client)) head_count = count_q[client];
+    end
+  end
   assign first_no_wait = no_wait & (~no_wait + CLIENTS'(1));
 
   always_comb begin
     no_wait_client = '0;
+    no_wait_count  = '0;
     for (int unsigned client = 0; client < CLIENTS; client++) begin
-      if (first_no_wait[client]) no_wait_client = CLIENT_W'(client);
+      if (first_no_wait[client]) begin
+        no_wait_client = CLIENT_W'(client);
+        no_wait_count  = count_q[client];
+      end
     end
   end
 
-  assign no_wait_count = count_q[no_wait_client];
   assign grant_hold = order_level_q != '0 && STAGE_W'(head_count) <= stage_count;
   assign grant_no_wait = !grant_hold && no_wait != '0 && order_level_q == '0
       && STAGE_W'(no_wait_count) <= stage_count;
@@ -137,14 +154,14 @@ module zf_alloc_resv
         end
       end
       if (accept != '0) begin
-        state_q[accept_client] <= reserve[accept_client].hold ? CLIENT_HOLD : CLIENT_NO_WAIT;
+        state_q[accept_client] <= accept_reserve.hold ? CLIENT_HOLD : CLIENT_NO_WAIT;
       end
       if (decide) begin
         state_q[decide_client] <= CLIENT_GRANTED;
         grant_valid_q[decide_client] <= 1'b1;
       end
       order_level_q <= order_level_q + LEVEL_W'(accept_hold) - LEVEL_W'(grant_hold);
-      waiting_q <= waiting_q + WAIT_W'(accept_hold ? reserve[accept_client].count : '0)
+      waiting_q <= waiting_q + WAIT_W'(accept_hold ? accept_reserve.count : '0)
           - WAIT_W'(grant_hold ? head_count : '0);
     end
   end
@@ -159,7 +176,7 @@ module zf_alloc_resv
         order_q[slot] <= accept_client;
       end
     end
-    if (accept != '0) count_q[accept_client] <= reserve[accept_client].count;
+    if (accept != '0) count_q[accept_client] <= accept_reserve.count;
     if (decide) begin
       grant_q[decide_client].granted <= grant_hold || grant_no_wait;
       grant_q[decide_client].count   <= decide_count;

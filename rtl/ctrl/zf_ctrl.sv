@@ -41,14 +41,19 @@ module zf_ctrl
   logic            [     UNITS-1:0] unit_heap_wait;
   logic            [     UNITS-1:0] unit_errlog_valid;
   logic            [     UNITS-1:0] unit_errlog_ready;
-  zf_err_event_t                    unit_errlog       [UNITS];
-  zf_count_steps_t                  unit_count        [UNITS];
+  zf_err_event_t                    unit_errlog           [UNITS];
+  zf_count_steps_t                  unit_count            [UNITS];
 
   // Registered unit levels
   logic            [     UNITS-1:0] init_done_q;
   logic            [     UNITS-1:0] drained_q;
   logic                             heap_wait_q;
   logic                             request_seen_q;
+  logic                             mshrs_empty_q;
+  logic                             reservation_waiting_q;
+  logic                             paused_ack_q;
+  logic                             store_smt_cleared_q;
+  logic                             store_smt_cleared;
   zf_pool_counts_t                  pool_count_q;
 
   // Register access
@@ -93,6 +98,7 @@ module zf_ctrl
   logic                             ready;
   logic                             store_enable;
   logic                             paused;
+  logic                             background_paused;
   logic                             maint_busy;
   logic                             maint_whole;
   logic                             walking;
@@ -168,6 +174,7 @@ module zf_ctrl
     assign unit_errlog[CU_STORE] = store_ctrl.errlog;
     assign unit_count[CU_STORE] = store_ctrl.count;
     assign store_ctrl.errlog_ready = unit_errlog_ready[CU_STORE];
+    assign store_smt_cleared = store_ctrl.status.smt_cleared;
   end else begin : g_no_store
     assign unit_init_done[CU_STORE] = 1'b1;
     assign unit_drained[CU_STORE] = 1'b1;
@@ -176,6 +183,7 @@ module zf_ctrl
     assign unit_errlog[CU_STORE] = '0;
     assign unit_count[CU_STORE] = '0;
     assign store_ctrl.errlog_ready = 1'b0;
+    assign store_smt_cleared = 1'b0;
   end
 
   // Register the unit levels
@@ -185,12 +193,21 @@ module zf_ctrl
       drained_q <= '0;
       heap_wait_q <= 1'b0;
       request_seen_q <= 1'b0;
+      mshrs_empty_q <= 1'b0;
+      reservation_waiting_q <= 1'b0;
+      paused_ack_q <= 1'b0;
+      store_smt_cleared_q <= 1'b0;
       pool_count_q <= '0;
     end else begin
       init_done_q <= unit_init_done;
       drained_q <= unit_drained;
       heap_wait_q <= |unit_heap_wait;
       request_seen_q <= up_port_ctrl.status.request_seen;
+      mshrs_empty_q <= miss_ctrl.status.mshrs_empty;
+      reservation_waiting_q <= alloc_ctrl.status.reservation_waiting;
+      paused_ack_q <= repl_ctrl.status.paused && recomp_ctrl.status.paused &&
+          alloc_ctrl.status.paused;
+      store_smt_cleared_q <= store_smt_cleared;
       pool_count_q <= repl_ctrl.status.pool_count;
     end
   end
@@ -234,7 +251,7 @@ module zf_ctrl
       .ready            (ready),
       .maint_busy       (maint_busy),
       .heap_wait        (heap_wait_q),
-      .background_paused(paused),
+      .background_paused(background_paused),
       .irq_status       (irq_status),
       .rdata            (regs_rdata),
       .refuse           (refuse),
@@ -298,13 +315,14 @@ module zf_ctrl
   );
 
   // Initialization, enable and pause
-  assign idle_levels = drained_q[CU_UP_PORT] && drained_q[CU_MISS] && drained_q[CU_ALLOC];
+  assign idle_levels = drained_q[CU_UP_PORT] && mshrs_empty_q && !reservation_waiting_q;
 
   zf_ctrl_seq u_seq (
       .clk            (clk),
       .rst_n          (rst_n),
       .all_init_done  (&init_done_q),
       .store_init_done(init_done_q[CU_STORE]),
+      .store_cleared  (store_smt_cleared_q),
       .idle_levels    (idle_levels),
       .request_seen   (request_seen_q),
       .enable_next    (enable_next),
@@ -317,6 +335,9 @@ module zf_ctrl
       .store_enable   (store_enable),
       .paused         (paused)
   );
+
+  // Report an idle pause once every pausing unit has acknowledged it
+  assign background_paused = paused && paused_ack_q;
 
   // Maintenance
   zf_ctrl_maint u_maint (

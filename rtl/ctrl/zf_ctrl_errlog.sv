@@ -56,7 +56,7 @@ module zf_ctrl_errlog
       in_valid_q <= take;
       if (take) begin
         in_entry_q.kind   <= taken.kind;
-        in_entry_q.source <= source_code(taken.source);
+        in_entry_q.source <= taken.source;
         in_entry_q.detail <= taken.detail;
         in_entry_q.addr   <= taken.addr;
       end
@@ -94,7 +94,7 @@ module zf_ctrl_errlog
     if (in_valid_q) begin
       cause[IRQ_UNCORRECTABLE] = kind inside {ERR_DATA_UNCORRECTABLE, ERR_TAG_UNCORRECTABLE,
           ERR_POINTER_UNCORRECTABLE, ERR_LINK_UNCORRECTABLE, ERR_WRITE_BACK_DISCARDED,
-          ERR_FREE_LIST_UNCORRECTABLE, KIND_REPL_LINK, KIND_MDCACHE};
+          ERR_FREE_LIST_UNCORRECTABLE, ERR_REPL_LINK_UNCORRECTABLE, ERR_MDCACHE_UNCORRECTABLE};
       cause[IRQ_DOWNSTREAM_ERROR] = kind inside {ERR_FILL_DOWNSTREAM, ERR_WRITE_BACK_DOWNSTREAM};
       cause[IRQ_HEAP_EXHAUSTED] = kind == ERR_HEAP_EXHAUSTED;
     end

@@ -53,11 +53,9 @@ package zf_ctrl_pkg;
   localparam int unsigned CONFIG_REQ_BIT = 16;
   localparam int unsigned SETS_LOG2_BIAS = 6;
 
-  // Error log, with the kinds that the shared kind list lacks
+  // Error log
   localparam int unsigned ERRLOG_DEPTH = 8;
   localparam int unsigned ERRLOG_COUNT_W = $clog2(ERRLOG_DEPTH + 1);
-  localparam logic [ERR_KIND_W-1:0] KIND_REPL_LINK = 4'd10;
-  localparam logic [ERR_KIND_W-1:0] KIND_MDCACHE = 4'd11;
 
   // Counters
   localparam int unsigned STEP_SUM_W = COUNT_STEP_W + UNIT_W;
@@ -120,22 +118,6 @@ package zf_ctrl_pkg;
       merged[8*i+:8] = strb[i] ? new_value[8*i+:8] : old_value[8*i+:8];
     end
     return merged;
-  endfunction
-
-  // Source code of ERRLOG_INFO for a reporting unit
-  function automatic logic [ERR_SOURCE_W-1:0] source_code(zf_unit_e unit);
-    logic [ERR_SOURCE_W-1:0] code;
-    unique case (unit)
-      UNIT_UP_PORT: code = 4'd1;
-      UNIT_TAG_PIPE: code = 4'd2;
-      UNIT_ALLOC: code = 4'd3;
-      UNIT_REPL: code = 4'd4;
-      UNIT_RECOMP: code = 4'd5;
-      UNIT_MISS: code = 4'd6;
-      UNIT_MEM_STORE: code = 4'd7;
-      default: code = 4'd0;
-    endcase
-    return code;
   endfunction
 
 endpackage

@@ -8,6 +8,7 @@ module zf_ctrl_seq
     input  logic rst_n,
     input  logic all_init_done,
     input  logic store_init_done,
+    input  logic store_cleared,
     input  logic idle_levels,
     input  logic request_seen,
     input  logic enable_next,
@@ -57,14 +58,17 @@ module zf_ctrl_seq
 
     smt_state_e smt_state_q;
 
-    // The store lowers its init_done while it clears and raises it after the last response
+    // The store lowers its init_done while it clears and raises it after the last
+    // response. A store that raises smt_cleared ends the clear at once instead.
     always_ff @(posedge clk) begin
       if (!rst_n) smt_state_q <= SMT_IDLE;
       else begin
         unique case (smt_state_q)
           SMT_IDLE: if (store_enable_q) smt_state_q <= SMT_STARTED;
-          SMT_STARTED: if (!store_init_done) smt_state_q <= SMT_RUNNING;
-          SMT_RUNNING: if (store_init_done) smt_state_q <= SMT_DONE;
+          SMT_STARTED:
+          if (store_cleared) smt_state_q <= SMT_DONE;
+          else if (!store_init_done) smt_state_q <= SMT_RUNNING;
+          SMT_RUNNING: if (store_init_done || store_cleared) smt_state_q <= SMT_DONE;
           default: smt_state_q <= SMT_DONE;
         endcase
       end
@@ -76,7 +80,7 @@ module zf_ctrl_seq
 
     // Variant C has no store
     logic unused;
-    assign unused = store_init_done;
+    assign unused = store_init_done || store_cleared;
   end
 
   // Upstream acceptance closes in the cycle after the write that ends it

@@ -194,11 +194,11 @@ module zf_data_array
     ctrl.count[CNT_CORRECTED_ERRORS] = count_step;
   end
 
-  assign ctrl.status.init_done = init_done_q;
-  assign ctrl.status.drained = lane_busy == '0;
-  assign ctrl.status.heap_wait = 1'b0;
-  assign ctrl.status.request_seen = 1'b0;
-  assign ctrl.status.pool_count = '0;
+  always_comb begin
+    ctrl.status = '0;
+    ctrl.status.init_done = init_done_q;
+    ctrl.status.drained = lane_busy == '0;
+  end
 
   // Leave the error log to the clients, which know the block address
   assign ctrl.errlog_valid = 1'b0;

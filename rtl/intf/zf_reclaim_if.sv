@@ -6,7 +6,9 @@ interface zf_reclaim_if (
 );
   import zf_pkg::*;
 
-  // One global victim per transfer
+  // One victim search per transfer. Valid stays high for the whole search, and
+  // ready ends it, with or without a victim. A victim is delivered on the
+  // victim channel of zf_repl_if.
   logic        reclaim_valid;
   logic        reclaim_ready;
   zf_reclaim_t reclaim;

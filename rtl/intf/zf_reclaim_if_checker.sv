@@ -17,4 +17,9 @@ module zf_reclaim_if_checker
       .payload(bus.reclaim)
   );
 
+  // End only a search that was asked for
+  ready_with_valid :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.reclaim_ready |-> bus.reclaim_valid)
+  else $error("%m: reclaim ready without a request");
+
 endmodule

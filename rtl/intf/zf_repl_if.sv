@@ -19,6 +19,10 @@ interface zf_repl_if (
   // Pending-victim table
   zf_pending_t pending;
 
+  // Busy query of the head that the victim search examines, answered in the same cycle
+  zf_tag_id_t  busy_id;
+  logic        busy;
+
   modport tag_pipe(
       output op_valid,
       input op_ready,
@@ -26,7 +30,9 @@ interface zf_repl_if (
       input victim_valid,
       output victim_ready,
       input victim,
-      input pending
+      input pending,
+      input busy_id,
+      output busy
   );
 
   modport repl(
@@ -36,7 +42,9 @@ interface zf_repl_if (
       output victim_valid,
       input victim_ready,
       output victim,
-      output pending
+      output pending,
+      output busy_id,
+      input busy
   );
 
   modport monitor(
@@ -48,7 +56,9 @@ interface zf_repl_if (
       input victim_valid,
       input victim_ready,
       input victim,
-      input pending
+      input pending,
+      input busy_id,
+      input busy
   );
 
 endinterface

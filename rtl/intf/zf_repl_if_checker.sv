@@ -32,4 +32,8 @@ module zf_repl_if_checker
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(bus.pending))
   else $error("%m: pending unknown");
 
+  busy_known :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown({bus.busy_id, bus.busy}))
+  else $error("%m: busy query unknown");
+
 endmodule

@@ -156,6 +156,7 @@ package zf_pkg;
   localparam int unsigned ERR_DETAIL_W = 16;
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned COUNT_STEP_W = 3;
+  localparam int unsigned FREE_SEGS_W = $clog2(NUM_SEGS + 1);
 
   // Scalar types
 
@@ -286,20 +287,21 @@ package zf_pkg;
     ERR_WRITE_BACK_DOWNSTREAM = 4'd6,
     ERR_HEAP_EXHAUSTED = 4'd7,
     ERR_WRITE_BACK_DISCARDED = 4'd8,
-    ERR_FREE_LIST_UNCORRECTABLE = 4'd9
+    ERR_FREE_LIST_UNCORRECTABLE = 4'd9,
+    ERR_REPL_LINK_UNCORRECTABLE = 4'd10,
+    ERR_MDCACHE_UNCORRECTABLE = 4'd11
   } zf_err_kind_e;
 
-  // Error-log source units
+  // Error-log source units, coded as in ERRLOG_INFO.SOURCE
   typedef enum logic [ERR_SOURCE_W-1:0] {
-    UNIT_UP_PORT = 4'd0,
-    UNIT_TAG_PIPE = 4'd1,
-    UNIT_ALLOC = 4'd2,
-    UNIT_REPL = 4'd3,
-    UNIT_RECOMP = 4'd4,
-    UNIT_MISS = 4'd5,
-    UNIT_MEM_STORE = 4'd6,
-    UNIT_DATA_ARRAY = 4'd7,
-    UNIT_CTRL = 4'd8
+    UNIT_DATA_ARRAY = 4'd0,
+    UNIT_UP_PORT = 4'd1,
+    UNIT_TAG_PIPE = 4'd2,
+    UNIT_ALLOC = 4'd3,
+    UNIT_REPL = 4'd4,
+    UNIT_RECOMP = 4'd5,
+    UNIT_MISS = 4'd6,
+    UNIT_MEM_STORE = 4'd7
   } zf_unit_e;
 
   // Counter indices, in register order from REG_COUNTER_BASE
@@ -519,12 +521,18 @@ package zf_pkg;
 
   // Allocator
 
-  // Segment reservation. With hold clear, the allocator answers at once.
+  // Segment reservation. The allocator serves an array of clients (miss engine,
+  // recompression controller, tag pipeline), and each client has at most one
+  // reservation outstanding. A request with hold set waits, in arrival order
+  // behind the other waiting holds, until enough segments are free and is then
+  // granted. A request with hold clear never waits: the grant follows within a
+  // few cycles, with granted 0 when the segments are not there at once.
   typedef struct packed {
     logic [SEG_COUNT_W-1:0] count;
     logic                   hold;
   } zf_reserve_t;
 
+  // Grant, one per reservation. Pointers 0 to count-1 are valid when granted.
   typedef struct packed {
     logic                   granted;
     logic [SEG_COUNT_W-1:0] count;
@@ -543,7 +551,9 @@ package zf_pkg;
 
   typedef struct packed {zf_node_t node;} zf_node_free_t;
 
-  // Victim request below the low watermark, urgent while a reservation waits
+  // Victim request below the low watermark, urgent while a reservation waits.
+  // The request stays valid for the whole search, ready ends it with or
+  // without a victim, and a victim comes on the victim channel of zf_repl_if.
   typedef struct packed {logic urgent;} zf_reclaim_t;
 
   // Replacement and recompression
@@ -579,7 +589,8 @@ package zf_pkg;
     zf_tag_id_t [PENDING_VICTIMS-1:0] tag_id;
   } zf_pending_t;
 
-  // Block that changed pool
+  // Block that changed pool. The engine keeps no tag bits, so an offer names
+  // only the tag ID, and the start is checked against the entry's state.
   typedef struct packed {
     zf_tag_id_t tag_id;
     zf_pool_t   pool;
@@ -596,10 +607,11 @@ package zf_pkg;
     START_DROPPED  = 2'd2
   } zf_start_status_e;
 
+  // Start answer with the block the entry holds, so chained IDs get their set
   typedef struct packed {
     zf_recomp_slot_t  slot;
     zf_start_status_e status;
-    zf_tag_t          tag;
+    zf_block_addr_t   block;
     zf_seg_ptrs_t     ptrs;
   } zf_recomp_started_t;
 
@@ -716,12 +728,25 @@ package zf_pkg;
 
   typedef logic [POOLS-1:0][POOL_COUNT_W-1:0] zf_pool_counts_t;
 
+  typedef logic [FREE_SEGS_W-1:0] zf_seg_level_t;
+
+  // Unit levels. A unit drives zero in the fields that are not its own. The
+  // units that pause (replacement engine, recompression controller, allocator)
+  // raise paused while pause is requested and their work in flight has ended.
+  // The store keeps the older SMT clear handshake (init_done low during the
+  // clear) and may also raise smt_cleared once the first clear has finished.
   typedef struct packed {
     logic            init_done;
     logic            drained;
-    logic            heap_wait;
-    logic            request_seen;
-    zf_pool_counts_t pool_count;
+    logic            heap_wait;            // memory-side store
+    logic            request_seen;         // upstream port
+    logic            mshrs_empty;          // miss engine
+    logic            reservation_waiting;  // allocator, a hold request waits
+    logic            paused;
+    logic            smt_cleared;          // memory-side store
+    zf_seg_level_t   free_segs;            // allocator, on the free lists
+    zf_seg_level_t   fenced_segs;          // allocator, in the release fence
+    zf_pool_counts_t pool_count;           // replacement engine
   } zf_unit_status_t;
 
   typedef struct packed {

@@ -46,10 +46,8 @@ module zf_recomp
   logic                                aborted;
   logic                                dropped;
   logic                                damaged;
-  zf_tag_id_t                          damaged_tag_id;
-  zf_tag_t                             damaged_tag;
+  zf_block_addr_t                      damaged_block;
   zf_seg_ptr_t                         damaged_ptr;
-  zf_set_t                             damaged_set;
   logic                                errlog_valid_q;
   zf_err_event_t                       errlog_q;
   zf_count_steps_t                     count_q;
@@ -103,8 +101,7 @@ module zf_recomp
       .committed     (committed),
       .aborted       (aborted),
       .damaged       (damaged),
-      .damaged_tag_id(damaged_tag_id),
-      .damaged_tag   (damaged_tag),
+      .damaged_block (damaged_block),
       .damaged_ptr   (damaged_ptr),
       .damage_busy   (errlog_valid_q)
   );
@@ -125,9 +122,7 @@ module zf_recomp
       .out_tag  (comp_out_job)
   );
 
-  // Report damaged raw data. A chained ID does not carry the set, so its address has set bits 0.
-  assign damaged_set = tag_id_is_chained(damaged_tag_id) ? '0 : damaged_tag_id.primary.set;
-
+  // Report damaged raw data
   always_ff @(posedge clk) begin
     if (!rst_n) errlog_valid_q <= 1'b0;
     else if (damaged) errlog_valid_q <= 1'b1;
@@ -139,7 +134,7 @@ module zf_recomp
       errlog_q.kind   <= ERR_DATA_UNCORRECTABLE;
       errlog_q.source <= UNIT_RECOMP;
       errlog_q.detail <= ERR_DETAIL_W'(damaged_ptr);
-      errlog_q.addr   <= block_base(block_of(damaged_tag, damaged_set));
+      errlog_q.addr   <= block_base(damaged_block);
     end
   end
 
@@ -173,6 +168,7 @@ module zf_recomp
     ctrl.status = '0;
     ctrl.status.init_done = init_done_q;
     ctrl.status.drained = queue_empty && job_idle && !errlog_valid_q;
+    ctrl.status.paused = ctrl.cmd.pause && job_idle;
   end
 
 endmodule

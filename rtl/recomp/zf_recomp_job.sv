@@ -33,15 +33,14 @@ module zf_recomp_job
     input  logic          [CODEC_IMAGE_W-1:0] comp_out_image,
 
     // Events
-    output logic        started,
-    output logic        skipped,
-    output logic        committed,
-    output logic        aborted,
-    output logic        damaged,
-    output zf_tag_id_t  damaged_tag_id,
-    output zf_tag_t     damaged_tag,
-    output zf_seg_ptr_t damaged_ptr,
-    input  logic        damage_busy
+    output logic           started,
+    output logic           skipped,
+    output logic           committed,
+    output logic           aborted,
+    output logic           damaged,
+    output zf_block_addr_t damaged_block,
+    output zf_seg_ptr_t    damaged_ptr,
+    input  logic           damage_busy
 );
 
   typedef enum logic [3:0] {
@@ -65,7 +64,7 @@ module zf_recomp_job
   // Job record
   zf_recomp_slot_t                      slot_q;
   zf_tag_id_t                           tag_id_q;
-  zf_tag_t                              tag_q;
+  zf_block_addr_t                       block_q;
   zf_seg_ptrs_t                         old_ptrs_q;
   zf_seg_ptrs_t                         new_ptrs_q;
   zf_size_t                             size_q;
@@ -158,7 +157,7 @@ module zf_recomp_job
       tag_id_q <= queue_tag_id;
     end
     if (state_q == S_START_RESP && start_resp_fire) begin
-      tag_q      <= recomp.start_resp.tag;
+      block_q    <= recomp.start_resp.block;
       old_ptrs_q <= recomp.start_resp.ptrs;
       new_ptrs_q <= '0;
     end
@@ -251,7 +250,7 @@ module zf_recomp_job
   assign recomp.commit_valid = state_q == S_COMMIT;
   assign recomp.commit.slot = slot_q;
   assign recomp.commit.tag_id = tag_id_q;
-  assign recomp.commit.tag = tag_q;
+  assign recomp.commit.tag = block_tag(block_q);
   assign recomp.commit.cancel = cancel_q;
   assign recomp.commit.size = size_q;
   assign recomp.commit.ptrs = new_ptrs_q;
@@ -274,8 +273,7 @@ module zf_recomp_job
   assign committed = commit_resp_fire && !cancel_q && recomp.commit_resp.status == COMMIT_DONE;
   assign aborted = commit_resp_fire && (cancel_q || recomp.commit_resp.status != COMMIT_DONE);
   assign damaged = result_log;
-  assign damaged_tag_id = tag_id_q;
-  assign damaged_tag = tag_q;
+  assign damaged_block = block_q;
   assign damaged_ptr = damaged_ptr_q;
 
 endmodule

@@ -10,15 +10,8 @@ module zf_repl
     zf_repl_if.repl    repl,
     zf_reclaim_if.repl reclaim,
     zf_offer_if.repl   offer,
-    zf_ctrl_if.unit    ctrl,
-
-    // Busy lookup of the head under examination by the victim search
-    output zf_tag_id_t busy_id,
-    input  logic       busy
+    zf_ctrl_if.unit    ctrl
 );
-
-  // Kind 10 has no name in the package yet
-  localparam zf_err_kind_e ERR_POOL_UNCORRECTABLE = zf_err_kind_e'(4'd10);
 
   logic                                            init_done_q;
   logic                                            clear;
@@ -97,6 +90,7 @@ module zf_repl
   logic                                            search_finish;
   logic                                            backlog_step;
   logic                                            seq_idle;
+  logic                                            ticking;
   logic                                            engine_idle;
 
   logic                                            errlog_valid_q;
@@ -139,6 +133,7 @@ module zf_repl
       .offer_ready    (offer.offer_ready),
       .offer          (offer.offer),
       .backlog_step   (backlog_step),
+      .ticking        (ticking),
       .idle           (seq_idle)
   );
 
@@ -156,8 +151,8 @@ module zf_repl
       .head_ref  (head_ref),
       .head_ready(head_ready),
       .count     (pool_count),
-      .busy_id   (busy_id),
-      .busy      (busy),
+      .busy_id   (repl.busy_id),
+      .busy      (repl.busy),
       .change    (search_change),
       .pick      (pick),
       .pick_id   (pick_id),
@@ -312,7 +307,7 @@ module zf_repl
 
   always_ff @(posedge clk) begin
     if (uncorrectable != '0 && !errlog_valid_q) begin
-      errlog_q.kind   <= ERR_POOL_UNCORRECTABLE;
+      errlog_q.kind   <= ERR_REPL_LINK_UNCORRECTABLE;
       errlog_q.source <= UNIT_REPL;
       errlog_q.detail <= ERR_DETAIL_W'(damaged_id);
       errlog_q.addr   <= '0;
@@ -339,10 +334,13 @@ module zf_repl
   assign engine_idle = seq_idle && !search_active && quiet && next_empty && prev_empty &&
       state_empty;
 
-  assign ctrl.status.init_done = init_done_q;
-  assign ctrl.status.drained = engine_idle && pending_empty;
-  assign ctrl.status.heap_wait = 1'b0;
-  assign ctrl.status.request_seen = 1'b0;
-  assign ctrl.status.pool_count = pool_count;
+  // Acknowledge a pause once the tick and the search in flight have ended
+  always_comb begin
+    ctrl.status = '0;
+    ctrl.status.init_done = init_done_q;
+    ctrl.status.drained = engine_idle && pending_empty;
+    ctrl.status.paused = pause && !ticking && !search_active;
+    ctrl.status.pool_count = pool_count;
+  end
 
 endmodule

@@ -47,6 +47,7 @@ module zf_repl_seq
     output zf_offer_t                     offer,
     // Counter steps and state
     output logic                          backlog_step,
+    output logic                          ticking,
     output logic                          idle
 );
 
@@ -308,6 +309,8 @@ module zf_repl_seq
 
   assign offer_valid = offer_fill_q != '0;
   assign offer = offers_q[0];
+
+  assign ticking = tick_active_q;
 
   assign idle = fill_q == '0 && !ticks_waiting && !tick_active_q && !slow_busy &&
       !slow_started_q && offer_fill_q == '0;

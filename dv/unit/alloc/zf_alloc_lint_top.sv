@@ -3,9 +3,7 @@
 module zf_alloc_lint_top
   import zf_pkg::*;
 #(
-    parameter  int unsigned CLIENTS      = 3,
-    localparam int unsigned TOTAL_W      = $clog2(NUM_SEGS + 1),
-    localparam int unsigned FENCE_SEGS_W = $clog2(16 * SEGS_PER_BLOCK + 1)
+    parameter int unsigned CLIENTS = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,10 +42,7 @@ module zf_alloc_lint_top
     output zf_count_steps_t count,
     output logic            errlog_valid,
     input  logic            errlog_ready,
-    output zf_err_event_t   errlog,
-
-    output logic [     TOTAL_W-1:0] free_segs,
-    output logic [FENCE_SEGS_W-1:0] fence_segs
+    output zf_err_event_t   errlog
 );
 
   zf_alloc_if u_client[CLIENTS] (
@@ -130,15 +125,13 @@ module zf_alloc_lint_top
   zf_alloc #(
       .CLIENTS(CLIENTS)
   ) u_alloc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .client    (u_client),
-      .node      (u_node),
-      .fence     (u_fence),
-      .reclaim   (u_reclaim),
-      .ctrl      (u_ctrl),
-      .free_segs (free_segs),
-      .fence_segs(fence_segs)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .client (u_client),
+      .node   (u_node),
+      .fence  (u_fence),
+      .reclaim(u_reclaim),
+      .ctrl   (u_ctrl)
   );
 
 endmodule

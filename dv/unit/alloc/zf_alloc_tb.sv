@@ -47,21 +47,22 @@ module zf_alloc_tb;
   zf_reclaim_if_checker u_reclaim_checker (.bus(u_reclaim));
   zf_ctrl_if_checker u_ctrl_checker (.bus(u_ctrl));
 
-  logic [$clog2(NUM_SEGS+1)-1:0] free_segs;
-  logic [6:0] fence_segs;
+  zf_seg_level_t free_segs;
+  zf_seg_level_t fence_segs;
+
+  assign free_segs  = u_ctrl.status.free_segs;
+  assign fence_segs = u_ctrl.status.fenced_segs;
 
   zf_alloc #(
       .CLIENTS(CLIENTS)
   ) u_alloc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .client    (u_client),
-      .node      (u_node),
-      .fence     (u_fence),
-      .reclaim   (u_reclaim),
-      .ctrl      (u_ctrl),
-      .free_segs (free_segs),
-      .fence_segs(fence_segs)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .client (u_client),
+      .node   (u_node),
+      .fence  (u_fence),
+      .reclaim(u_reclaim),
+      .ctrl   (u_ctrl)
   );
 
   // Reference state
@@ -71,6 +72,8 @@ module zf_alloc_tb;
   int unsigned done_total[DATA_PORTS];
   int unsigned outstanding[DATA_PORTS];
   int unsigned bank_out[DATA_BANKS];
+  int unsigned bank_leaked[DATA_BANKS];
+  int unsigned rr_bank;
   int unsigned held_count;
   int unsigned fence_count;
   int unsigned held[$];
@@ -353,8 +356,11 @@ module zf_alloc_tb;
       $display("alloc: %0d reclaim requests while paused", reclaim_rises - rises_before);
       error("pause");
     end
+    if (!u_ctrl.status.paused) error("pause_acknowledge");
     @(negedge clk);
     u_ctrl.cmd.pause = 1'b0;
+    @(posedge clk);
+    if (u_ctrl.status.paused) error("pause_acknowledge");
     for (wait_cycle = 0; wait_cycle < 16 && !u_reclaim.reclaim_valid; wait_cycle++) begin
       @(posedge clk);
     end
@@ -376,15 +382,23 @@ module zf_alloc_tb;
     end
   end
 
-  // Reclaim answers
-  always @(posedge clk) u_reclaim.reclaim_ready <= $urandom_range(3, 0) == 0;
+  // End a reclaim search only while it is asked for, as the replacement engine does
+  always @(posedge clk) begin
+    bit draw;
+    draw = $urandom_range(3, 0) == 0;
+    u_reclaim.reclaim_ready <= draw && u_reclaim.reclaim_valid && !u_reclaim.reclaim_ready;
+  end
 
   // Monitor against the reference
   always @(posedge clk) begin
     if (!rst_n || u_ctrl.cmd.reinit) begin
       for (int unsigned seg = 0; seg < NUM_SEGS; seg++) state[seg] = SEG_FREE;
-      for (int unsigned bank = 0; bank < DATA_BANKS; bank++) bank_out[bank] = 0;
-      held_count  = 0;
+      for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
+        bank_out[bank] = 0;
+        bank_leaked[bank] = 0;
+      end
+      rr_bank = 0;
+      held_count = 0;
       fence_count = 0;
     end else begin
       cycle++;
@@ -428,6 +442,44 @@ module zf_alloc_tb;
         end
       end
 
+      // Take from the open banks round-robin, open the lowest closed bank only when
+      // no open bank has a free row. Judge the pick by the lists as they stood in its
+      // cycle, because a row returned in the same cycle reaches its list at the edge.
+      if (u_alloc.u_segs.pick_valid) begin
+        zf_seg_ptr_t ptr;
+        int expect_bank;
+        int lowest_closed;
+        ptr = u_alloc.u_segs.pick_ptr;
+        expect_bank = -1;
+        lowest_closed = -1;
+        for (int unsigned step = 0; step < DATA_BANKS; step++) begin
+          int unsigned bank;
+          bank = (rr_bank + step) % DATA_BANKS;
+          if (expect_bank < 0 && bank_out[bank] != 0
+              && bank_out[bank] + bank_leaked[bank] < BANK_ROWS) begin
+            expect_bank = int'(bank);
+          end
+        end
+        for (int bank = DATA_BANKS - 1; bank >= 0; bank--) begin
+          if (bank_out[bank] == 0 && bank_leaked[bank] < BANK_ROWS) lowest_closed = bank;
+        end
+        if (expect_bank < 0) expect_bank = lowest_closed;
+        if (int'(ptr.bank) != expect_bank) begin
+          if (!errors.exists("bank_preference") || errors["bank_preference"] < 3) begin
+            $display("alloc: bank %0d picked, bank %0d expected after bank %0d, out %p", ptr.bank,
+                     expect_bank, (rr_bank + DATA_BANKS - 1) % DATA_BANKS, bank_out);
+          end
+          error("bank_preference");
+        end
+        bank_out[ptr.bank]++;
+        rr_bank = (int'(ptr.bank) + 1) % DATA_BANKS;
+      end
+
+      // A dropped stack entry leaves its list for good
+      for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
+        if (u_alloc.u_segs.bank_dropped[bank]) bank_leaked[bank]++;
+      end
+
       // Returns to the lists must follow every earlier read
       if (u_alloc.return_valid) begin
         zf_seg_ptr_t ptr;
@@ -441,22 +493,6 @@ module zf_alloc_tb;
         bank_out[ptr.bank]--;
       end
 
-      // Open a closed bank only when no open bank has a free row
-      if (u_alloc.u_segs.pick_valid) begin
-        zf_seg_ptr_t ptr;
-        ptr = u_alloc.u_segs.pick_ptr;
-        if (bank_out[ptr.bank] == 0) begin
-          for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
-            if (bank_out[bank] != 0 && bank_out[bank] < BANK_ROWS) error("bank_preference");
-          end
-        end
-        bank_out[ptr.bank]++;
-      end
-
-      // A dropped stack entry stays out of its list
-      for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
-        if (u_alloc.u_segs.bank_dropped[bank]) bank_out[bank]++;
-      end
 
       for (int unsigned port = 0; port < DATA_PORTS; port++) begin
         done_total[port] += int'(u_fence.read_done[port]);
@@ -489,6 +525,7 @@ module zf_alloc_tb;
       if (u_client[0].grant_valid) hold_pending = 1'b0;
       if (hold_pending) hold_wait_cycles++;
       else hold_wait_cycles = 0;
+      if (hold_wait_cycles > 3 && !u_ctrl.status.reservation_waiting) error("reservation_waiting");
       if (u_client[1].grant_valid && u_client[1].grant_ready && u_client[1].grant.granted
           && hold_wait_cycles > 3) begin
         error("no_wait_refused");
@@ -722,6 +759,7 @@ module zf_alloc_tb;
     finish_case("bank_preference");
     finish_case("hold_granted");
     finish_case("no_wait_refused");
+    finish_case("reservation_waiting");
     finish_case("watermark_quiet");
     finish_case("watermark_request");
     finish_case("watermark_urgent");
@@ -897,6 +935,7 @@ module zf_alloc_tb;
     $display("alloc: pause");
     check_pause(grant);
     finish_case("pause");
+    finish_case("pause_acknowledge");
 
     // Reinitialization starts over from never-used rows
     u_ctrl.cmd.reinit <= 1'b1;

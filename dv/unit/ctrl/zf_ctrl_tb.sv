@@ -85,6 +85,8 @@ module zf_ctrl_tb;
   bit                               write_back_auto;
   int unsigned                      last_busy_cycle;
   bit                               pause_seen_in_walk;
+  bit                               smt_level_mode;
+  logic            [     UNITS-1:0] pause_ack_off;
   bit                               paused_status_in_walk;
 
   // Levels seen at the units
@@ -224,13 +226,17 @@ module zf_ctrl_tb;
       if (u == CU_UP_PORT) unit_status[u].request_seen = base_status[u].request_seen;
       else unit_status[u].request_seen = 1'b0;
       if (u != CU_REPL) unit_status[u].pool_count = '0;
+      if (u inside {CU_REPL, CU_RECOMP, CU_ALLOC}) begin
+        unit_status[u].paused = unit_cmd[u].pause && !pause_ack_off[u];
+      end
     end
     if (cycle_q < reinit_low_until) begin
       unit_status[CU_TAG_PIPE].init_done = 1'b0;
       unit_status[CU_ALLOC].init_done = 1'b0;
       unit_status[CU_REPL].init_done = 1'b0;
     end
-    if (cycle_q < smt_low_until) unit_status[CU_STORE].init_done = 1'b0;
+    if (cycle_q < smt_low_until && !smt_level_mode) unit_status[CU_STORE].init_done = 1'b0;
+    unit_status[CU_STORE].smt_cleared = smt_level_mode && smt_seen && cycle_q >= smt_low_until;
     if (cycle_q < write_back_until) unit_status[CU_MISS].drained = 1'b0;
   end
 
@@ -397,6 +403,7 @@ module zf_ctrl_tb;
       base_status[u] = '0;
       base_status[u].init_done = initialized;
       base_status[u].drained = 1'b1;
+      base_status[u].mshrs_empty = 1'b1;
       unit_count[u] = '0;
       err_queue[u].delete();
     end
@@ -406,6 +413,8 @@ module zf_ctrl_tb;
     reinit_cycles.delete();
     maint_stall = 1'b0;
     maint_latency = 1;
+    smt_level_mode = 1'b0;
+    pause_ack_off = '0;
     dones_sent = 0;
     reinit_low_until = 0;
     smt_low_until = 0;
@@ -808,6 +817,20 @@ module zf_ctrl_tb;
     end_case();
   endtask
 
+  // Source codes as listed in the interface document
+  function automatic logic [ERR_SOURCE_W-1:0] documented_source(input zf_unit_e unit);
+    unique case (unit)
+      UNIT_UP_PORT: return 4'd1;
+      UNIT_TAG_PIPE: return 4'd2;
+      UNIT_ALLOC: return 4'd3;
+      UNIT_REPL: return 4'd4;
+      UNIT_RECOMP: return 4'd5;
+      UNIT_MISS: return 4'd6;
+      UNIT_MEM_STORE: return 4'd7;
+      default: return 4'd0;
+    endcase
+  endfunction
+
   // Entries leave in handshake order with the register source codes
   task automatic case_errlog_order();
     logic          [  APB_DATA_W-1:0] info;
@@ -829,7 +852,7 @@ module zf_ctrl_tb;
     expect_read(REG_ERRLOG_STATUS, 32'(accepted.size()), 1'b0, "entries held");
     foreach (accepted[i]) begin
       expected = accepted[i].event_value;
-      code = ERR_SOURCE_W'(int'(expected.source) + 1);
+      code = documented_source(expected.source);
       read_value(REG_ERRLOG_INFO, info);
       read_value(REG_ERRLOG_ADDR_LO, lo);
       read_value(REG_ERRLOG_ADDR_HI, hi);
@@ -1267,12 +1290,18 @@ module zf_ctrl_tb;
     foreach (base_status[u]) begin
       base_status[u].drained = 1'b0;
       step(40);
-      check(unit_cmd[CU_REPL].pause == !(u inside {CU_UP_PORT, CU_MISS, CU_ALLOC}), $sformatf(
+      check(unit_cmd[CU_REPL].pause == (u != CU_UP_PORT), $sformatf(
             "pause %0d with unit %0d busy", unit_cmd[CU_REPL].pause, u));
       base_status[u].drained = 1'b1;
       step(40);
       check(unit_cmd[CU_REPL].pause, "no pause with every unit idle");
     end
+    base_status[CU_MISS].mshrs_empty = 1'b0;
+    step(40);
+    check(!unit_cmd[CU_REPL].pause, "paused with an MSHR in use");
+    base_status[CU_MISS].mshrs_empty = 1'b1;
+    step(40);
+    check(unit_cmd[CU_REPL].pause, "no pause after the MSHRs emptied");
     maint_latency = 100;
     expect_write(REG_MAINT_CTRL, 32'h8000_0001, ALL_BYTES, 1'b0, "by-address clean");
     step(2);
@@ -1283,6 +1312,58 @@ module zf_ctrl_tb;
     end
     step(20);
     check(unit_cmd[CU_REPL].pause, "no pause after maintenance");
+    end_case();
+
+    // A waiting reservation ends the pause and keeps it off until it is granted
+    begin_case("pause_waits_reservation");
+    check(unit_cmd[CU_REPL].pause, "not paused at the start");
+    base_status[CU_ALLOC].reservation_waiting = 1'b1;
+    step(3);
+    check(!unit_cmd[CU_REPL].pause && !unit_cmd[CU_ALLOC].pause, "pause kept with a reservation");
+    for (int unsigned i = 0; i < 40; i++) begin
+      step();
+      check(!unit_cmd[CU_REPL].pause, "paused while a reservation waits");
+    end
+    expect_read(REG_STATUS, 32'h03, 1'b0, "BACKGROUND_PAUSED clear while a reservation waits");
+    base_status[CU_ALLOC].reservation_waiting = 1'b0;
+    step(4);
+    check(unit_cmd[CU_REPL].pause, "no pause after the reservation was granted");
+    end_case();
+
+    // BACKGROUND_PAUSED follows the acknowledgement of every pausing unit
+    begin_case("paused_acknowledge");
+    foreach (pause_ack_off[u]) begin
+      if (u inside {CU_REPL, CU_RECOMP, CU_ALLOC}) begin
+        pause_ack_off[u] = 1'b1;
+        step(3);
+        check(unit_cmd[u].pause, $sformatf("pause withdrawn from unit %0d", u));
+        expect_read(REG_STATUS, 32'h03, 1'b0, $sformatf("unit %0d has not acknowledged", u));
+        pause_ack_off[u] = 1'b0;
+        step(3);
+        expect_read(REG_STATUS, 32'h13, 1'b0, $sformatf("unit %0d acknowledged", u));
+      end
+    end
+    end_case();
+  endtask
+
+  // Variant U: a store that raises smt_cleared and keeps INIT_DONE opens READY as well
+  task automatic case_smt_cleared_level();
+    begin_case("smt_cleared_level");
+    reset_dut(1'b1);
+    smt_level_mode = 1'b1;
+    expect_write(REG_CTRL, 32'h3, ALL_BYTES, 1'b0, "set ENABLE");
+    if (VARIANT == VARIANT_C) begin
+      step(6);
+      check(ready_rise != 0, "READY did not rise without a store");
+    end else begin
+      while (!smt_seen && cycle_q < reset_cycle + 400) step();
+      check(smt_seen, "SMT clear not started");
+      step(SMT_BUSY / 2);
+      check(!unit_cfg[CU_UP_PORT].enable, "READY before smt_cleared");
+      while (cycle_q < smt_low_until + 20) step();
+      check(ready_rise >= smt_low_until && ready_rise - smt_low_until <= 16, $sformatf(
+            "READY at %0d, smt_cleared at %0d", ready_rise, smt_low_until));
+    end
     end_case();
   endtask
 
@@ -1313,6 +1394,7 @@ module zf_ctrl_tb;
     case_maint_whole(MAINT_INVALIDATE);
     case_maint_whole(MAINT_CLEAN_INVALIDATE);
     case_background_pause();
+    case_smt_cleared_level();
 
     begin_case("apb_wait_states");
     check(wait_violations == 0, $sformatf("%0d transfers over the wait bound", wait_violations));

@@ -166,7 +166,31 @@ module zf_intf_tb;
   `ZF_TB_CHANNEL(19, u_node_if, node_req, zf_node_req_t)
   `ZF_TB_CHANNEL(20, u_node_if, node_grant, zf_node_grant_t)
   `ZF_TB_CHANNEL(21, u_node_if, node_free, zf_node_free_t)
-  `ZF_TB_CHANNEL(22, u_reclaim_if, reclaim, zf_reclaim_t)
+  // The reclaim answer ends a waiting request, so its ready follows valid
+  zf_tb_source #(
+      .WIDTH($bits(zf_reclaim_t)),
+      .SEED (23)
+  ) u_source_22 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fault  (channel_fault[22]),
+      .valid  (u_reclaim_if.reclaim_valid),
+      .ready  (u_reclaim_if.reclaim_ready),
+      .payload(u_reclaim_if.reclaim)
+  );
+  zf_tb_sink #(
+      .WIDTH            ($bits(zf_reclaim_t)),
+      .SEED             (23),
+      .READY_NEEDS_VALID(1'b1)
+  ) u_sink_22 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (u_reclaim_if.reclaim_valid),
+      .ready     (u_reclaim_if.reclaim_ready),
+      .payload   (u_reclaim_if.reclaim),
+      .received  (received[22]),
+      .mismatches(mismatches[22])
+  );
   `ZF_TB_CHANNEL(23, u_repl_if, op, zf_repl_op_t)
   `ZF_TB_CHANNEL(24, u_repl_if, victim, zf_victim_t)
   `ZF_TB_CHANNEL(25, u_offer_if, offer, zf_offer_t)
@@ -205,6 +229,8 @@ module zf_intf_tb;
       u_up_miss_if.wake <= '0;
       u_node_if.node_avail <= '0;
       u_repl_if.pending <= '0;
+      u_repl_if.busy_id <= '0;
+      u_repl_if.busy <= 1'b0;
       u_ctrl_if.cfg <= '0;
       u_ctrl_if.cmd <= '0;
       u_ctrl_if.status <= '0;
@@ -218,13 +244,15 @@ module zf_intf_tb;
       u_up_miss_if.wake <= $bits(zf_wake_t)'($urandom);
       u_node_if.node_avail <= TAG_BANKS'($urandom);
       u_repl_if.pending <= $bits(zf_pending_t)'({$urandom, $urandom, $urandom, $urandom});
+      u_repl_if.busy_id <= zf_tag_id_t'($urandom);
+      u_repl_if.busy <= 1'($urandom);
       u_ctrl_if.cfg <= $bits(
           zf_cfg_t
       )'({
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
       });
       u_ctrl_if.cmd <= $bits(zf_ctrl_cmd_t)'($urandom);
-      u_ctrl_if.status <= $bits(zf_unit_status_t)'({$urandom, $urandom, $urandom});
+      u_ctrl_if.status <= $bits(zf_unit_status_t)'({$urandom, $urandom, $urandom, $urandom});
       u_ctrl_if.count <= zf_count_steps_t'({$urandom, $urandom, $urandom});
       u_fence_if.read_issued <= issue;
       u_fence_if.read_done <= done;

@@ -3,8 +3,9 @@
 module zf_tb_sink
   import zf_intf_tb_pkg::*;
 #(
-    parameter int unsigned WIDTH = 1,
-    parameter int unsigned SEED  = 1
+    parameter int unsigned WIDTH             = 1,
+    parameter int unsigned SEED              = 1,
+    parameter bit          READY_NEEDS_VALID = 1'b0
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -35,7 +36,9 @@ module zf_tb_sink
       received <= 0;
       mismatches <= 0;
     end else begin
-      ready <= ($urandom % 2) != 0;
+      // An answering sink raises ready only for a request that is still waiting
+      if (READY_NEEDS_VALID) ready <= ($urandom % 2) != 0 && valid && !ready;
+      else ready <= ($urandom % 2) != 0;
       if (valid && ready) begin
         received <= received + 1;
         if (payload != pattern(received)) begin

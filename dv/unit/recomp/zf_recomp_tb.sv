@@ -93,6 +93,7 @@ module zf_recomp_tb;
   // Tag pipeline stand-in, one start and one commit at a time
   zf_start_status_e start_status_cfg;
   zf_tag_t start_tag_cfg;
+  zf_set_t chained_set_cfg = '0;
   zf_seg_ptrs_t start_ptrs_cfg;
   zf_commit_status_e commit_status_cfg;
   int unsigned starts_seen;
@@ -129,7 +130,11 @@ module zf_recomp_tb;
         u_recomp.start_resp_valid <= 1'b1;
         u_recomp.start_resp.slot <= last_start.slot;
         u_recomp.start_resp.status <= start_status_cfg;
-        u_recomp.start_resp.tag <= start_tag_cfg;
+        u_recomp.start_resp.block <= block_of(
+            start_tag_cfg,
+            tag_id_is_chained(
+                last_start.tag_id) ? chained_set_cfg : last_start.tag_id.primary.set
+        );
         u_recomp.start_resp.ptrs <= start_ptrs_cfg;
       end
       if (u_recomp.start_resp_valid && u_recomp.start_resp_ready) begin
@@ -569,6 +574,26 @@ module zf_recomp_tb;
     end
     damaged_seg.delete();
     end_case("abort_uncorrectable");
+
+    // Uncorrectable word in a chained entry, whose set comes only with the start answer
+    begin_case("abort_uncorrectable_chained");
+    words = example_block("all_equal");
+    place_block(words, zf_tag_t'(77));
+    chained_set_cfg = zf_set_t'(9);
+    damaged_seg[int'(start_ptrs_cfg[1])] = 1'b1;
+    errlog_before = errlog_seen.size();
+    offer_block(tag_id_chained(zf_node_t'(21), zf_slot_t'(1)));
+    wait_answers(commit_answers + 1, timed_out);
+    expect_true(!timed_out, "commit answered");
+    expect_true(last_commit.cancel, "job cancelled");
+    expect_true(last_commit.tag == zf_tag_t'(77), "commit carries the tag of the answer");
+    expect_true(errlog_seen.size() == errlog_before + 1, "one error reported");
+    if (errlog_seen.size() == errlog_before + 1) begin
+      expect_true(errlog_seen[$].addr == block_base(block_of(zf_tag_t'(77), zf_set_t'(9))),
+                  "address has the set of the answer");
+    end
+    damaged_seg.delete();
+    end_case("abort_uncorrectable_chained");
 
     // No free segments
     begin_case("abort_no_segments");

@@ -57,6 +57,8 @@ module zf_repl_lint_top
   assign victim_valid = u_repl.victim_valid;
   assign victim = u_repl.victim;
   assign pending = u_repl.pending;
+  assign busy_id = u_repl.busy_id;
+  assign u_repl.busy = busy;
 
   assign u_reclaim.reclaim_valid = reclaim_valid;
   assign u_reclaim.reclaim = reclaim;
@@ -89,9 +91,7 @@ module zf_repl_lint_top
       .repl   (u_repl),
       .reclaim(u_reclaim),
       .offer  (u_offer),
-      .ctrl   (u_ctrl),
-      .busy_id(busy_id),
-      .busy   (busy)
+      .ctrl   (u_ctrl)
   );
 
 endmodule
