@@ -1,0 +1,52 @@
+# Memory-side store lint builds and unit testbench
+
+MEM_STORE_BUILD := $(BUILD)/mem_store
+MEM_STORE_DIR := dv/unit/mem_store
+MEM_STORE_LIST := $(MEM_STORE_DIR)/zf_mem_store_lint.f
+MEM_STORE_BIN := $(MEM_STORE_BUILD)/obj/zf_mem_store_tb
+MEM_STORE_CPP := $(MEM_STORE_DIR)/mem_store_tb.cpp \
+  dv/harness/zf_bench.cpp dv/harness/zf_dram.cpp dv/harness/zf_errors.cpp \
+  dv/harness/zf_flat_memory.cpp dv/harness/zf_u_decoder.cpp dv/cpp/codec/zf_codec.cpp
+MEM_STORE_INCLUDES := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/cpp/codec -I$(CURDIR)/sw
+MEM_STORE_VERILATOR_MAKE := CXX=$(CXX) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+
+# The unit has interface ports, so it is linted under a plain-port top. The
+# lint list sets ZF_VARIANT=1.
+LINT_BUILDS += \
+  $(MEM_STORE_LIST):zf_mem_store_lint_top: \
+  $(MEM_STORE_LIST):zf_mem_store_lint_top:+define+ZF_NUM_SETS=128
+
+ELAB_BUILDS += rtl/mem_store.f:zf_mem_store
+
+$(MEM_STORE_BIN): $(MEM_STORE_LIST) rtl/mem_store.f $(MEM_STORE_CPP) \
+  $(shell cat $(MEM_STORE_LIST) rtl/mem_store.f 2>/dev/null | grep -E '\.s?v$$') \
+  $(wildcard dv/harness/*.h)
+	@mkdir -p $(MEM_STORE_BUILD)
+	$(VERILATOR) --cc --exe --build --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	  -f $(MEM_STORE_LIST) --top-module zf_mem_store_lint_top \
+	  -CFLAGS "$(CXXFLAGS) $(MEM_STORE_INCLUDES)" \
+	  -Mdir $(MEM_STORE_BUILD)/obj -o zf_mem_store_tb \
+	  -MAKEFLAGS "$(MEM_STORE_VERILATOR_MAKE)" \
+	  $(addprefix $(CURDIR)/,$(MEM_STORE_CPP)) > $(MEM_STORE_BUILD)/build.log 2>&1 \
+	  || { tail -30 $(MEM_STORE_BUILD)/build.log; exit 1; }
+
+.PHONY: mem-store-tb-bin test-mem_store
+mem-store-tb-bin: $(MEM_STORE_BIN)
+
+# A run that stops before its result line counts as one failure
+test-mem_store:
+	@mkdir -p $(MEM_STORE_BUILD)
+	@echo "mem_store: building the unit testbench"
+	@if ! $(MAKE) --no-print-directory mem-store-tb-bin; then \
+	  echo "FAIL: mem_store_build"; echo "mem_store: 0 passed, 1 failed"; exit 1; \
+	fi
+	@echo "mem_store: running"
+	@timeout 120 $(MEM_STORE_BIN) > $(MEM_STORE_BUILD)/unit.log 2>&1; \
+	status=$$?; cat $(MEM_STORE_BUILD)/unit.log; \
+	if ! grep -qE '^mem_store: [0-9]+ passed, [0-9]+ failed$$' $(MEM_STORE_BUILD)/unit.log; then \
+	  echo "FAIL: mem_store_run (exit code $$status)"; echo "mem_store: 0 passed, 1 failed"; \
+	  exit 1; \
+	fi; \
+	exit $$status
+
+TEST_TARGETS += test-mem_store

@@ -1,0 +1,14 @@
+-f rtl/common.f
+rtl/intf/zf_xfer_if.sv
+rtl/intf/zf_ctrl_if.sv
+rtl/intf/zf_maint_if.sv
+rtl/mem_store/zf_mem_store_pkg.sv
+rtl/mem_store/zf_mem_store_mdcache.sv
+rtl/mem_store/zf_mem_store_runs.sv
+rtl/mem_store/zf_mem_store_axi.sv
+rtl/mem_store/zf_mem_store_clear.sv
+rtl/mem_store/zf_mem_store_seq.sv
+rtl/mem_store/zf_mem_store_events.sv
+rtl/mem_store/zf_mem_store.sv
+rtl/mem_store/zf_mem_store_checker.sv
+rtl/mem_store/zf_mem_store_binds.sv

@@ -1,0 +1,396 @@
+// Downstream AXI4 master with address-order tracking
+
+module zf_mem_store_axi
+  import zf_pkg::*;
+  import zf_mem_store_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // Read command; tracked reads are block reads
+    input  logic                                rd_valid,
+    output logic                                rd_ready,
+    input  logic           [     DOWN_ID_W-1:0] rd_id,
+    input  zf_addr_t                            rd_addr,
+    input  logic           [     SEG_IDX_W-1:0] rd_len,
+    input  logic                                rd_track,
+    input  zf_run_t                             rd_base,
+    input  zf_run_t                             rd_end,
+    input  zf_block_addr_t                      rd_block,
+    // Write command with its beats
+    input  logic                                wr_valid,
+    output logic                                wr_ready,
+    input  logic           [     DOWN_ID_W-1:0] wr_id,
+    input  zf_addr_t                            wr_addr,
+    input  logic           [     SEG_IDX_W-1:0] wr_len,
+    input  zf_seg_data_t   [SEGS_PER_BLOCK-1:0] wr_data,
+    input  logic                                wr_track,
+    input  zf_run_t                             wr_base,
+    input  zf_run_t                             wr_end,
+    input  zf_block_addr_t                      wr_block,
+    // Overlap with tracked transfers, one cycle after the check inputs
+    input  zf_run_t                             check_base,
+    input  zf_run_t                             check_end,
+    input  logic                                check_write,
+    output logic                                hazard,
+    output logic                                tracked_any,
+    // Metadata responses
+    output logic                                meta_r_valid,
+    output logic           [     DOWN_ID_W-1:0] meta_r_id,
+    output zf_seg_data_t                        meta_r_data,
+    output logic                                meta_r_error,
+    output logic                                meta_b_valid,
+    output logic           [     DOWN_ID_W-1:0] meta_b_id,
+    output logic                                meta_b_error,
+    // Block answers, from DRAM or local
+    output logic                                xfer_r_valid,
+    input  logic                                xfer_r_ready,
+    output zf_xfer_rdata_t                      xfer_r,
+    output logic                                xfer_b_valid,
+    input  logic                                xfer_b_ready,
+    output zf_xfer_wresp_t                      xfer_b,
+    input  logic                                local_r_valid,
+    output logic                                local_r_ready,
+    input  zf_xfer_rdata_t                      local_r,
+    input  logic                                local_b_valid,
+    output logic                                local_b_ready,
+    input  zf_xfer_wresp_t                      local_b,
+    // Failed block transfers
+    output logic                                read_fail,
+    output zf_block_addr_t                      read_fail_block,
+    output logic                                write_fail,
+    output zf_block_addr_t                      write_fail_block,
+    // AXI4 master
+    output logic           [     DOWN_ID_W-1:0] m_axi_awid,
+    output zf_addr_t                            m_axi_awaddr,
+    output logic           [               7:0] m_axi_awlen,
+    output logic           [               2:0] m_axi_awsize,
+    output logic           [               1:0] m_axi_awburst,
+    output logic                                m_axi_awlock,
+    output logic           [               3:0] m_axi_awcache,
+    output logic           [               2:0] m_axi_awprot,
+    output logic           [               3:0] m_axi_awqos,
+    output logic                                m_axi_awvalid,
+    input  logic                                m_axi_awready,
+    output logic           [    AXI_DATA_W-1:0] m_axi_wdata,
+    output logic           [    AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                                m_axi_wlast,
+    output logic                                m_axi_wvalid,
+    input  logic                                m_axi_wready,
+    input  logic           [     DOWN_ID_W-1:0] m_axi_bid,
+    // The high response bit marks SLVERR and DECERR
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [               1:0] m_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                m_axi_bvalid,
+    output logic                                m_axi_bready,
+    output logic           [     DOWN_ID_W-1:0] m_axi_arid,
+    output zf_addr_t                            m_axi_araddr,
+    output logic           [               7:0] m_axi_arlen,
+    output logic           [               2:0] m_axi_arsize,
+    output logic           [               1:0] m_axi_arburst,
+    output logic                                m_axi_arlock,
+    output logic           [               3:0] m_axi_arcache,
+    output logic           [               2:0] m_axi_arprot,
+    output logic           [               3:0] m_axi_arqos,
+    output logic                                m_axi_arvalid,
+    input  logic                                m_axi_arready,
+    input  logic           [     DOWN_ID_W-1:0] m_axi_rid,
+    input  logic           [    AXI_DATA_W-1:0] m_axi_rdata,
+    // Beats are counted, so rlast is not needed, and the high response bit
+    // marks SLVERR and DECERR
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [               1:0] m_axi_rresp,
+    input  logic                                m_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                m_axi_rvalid,
+    output logic                                m_axi_rready
+);
+
+  typedef logic [TRACK_W-1:0] slot_t;
+
+  // Fixed attributes
+  assign m_axi_awsize  = AXI_SIZE_32;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = AXI_CACHE_NORMAL;
+  assign m_axi_awprot  = '0;
+  assign m_axi_awqos   = '0;
+  assign m_axi_wstrb   = '1;
+  assign m_axi_arsize  = AXI_SIZE_32;
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = AXI_CACHE_NORMAL;
+  assign m_axi_arprot  = '0;
+  assign m_axi_arqos   = '0;
+
+  // Tracked block transfers
+  logic           [TRACK_SLOTS-1:0] slot_valid_q;
+  logic           [TRACK_SLOTS-1:0] slot_write_q;
+  logic           [  DOWN_ID_W-1:0] slot_id_q     [TRACK_SLOTS];
+  zf_run_t                          slot_base_q   [TRACK_SLOTS];
+  zf_run_t                          slot_end_q    [TRACK_SLOTS];
+  zf_block_addr_t                   slot_block_q  [TRACK_SLOTS];
+  logic           [  SEG_IDX_W-1:0] slot_len_q    [TRACK_SLOTS];
+  logic           [  SEG_IDX_W-1:0] slot_beat_q   [TRACK_SLOTS];
+  logic           [TRACK_SLOTS-1:0] slot_failed_q;
+
+  logic                             free_found;
+  slot_t                            free_slot;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int slot = TRACK_SLOTS - 1; slot >= 0; slot--) begin
+      if (!slot_valid_q[slot]) begin
+        free_found = 1'b1;
+        free_slot  = slot_t'(slot);
+      end
+    end
+  end
+
+  // Overlap of the checked run with tracked transfers
+  logic [TRACK_SLOTS-1:0] overlap;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
+      overlap[slot] = slot_valid_q[slot] && (check_write || slot_write_q[slot])
+          && check_base < slot_end_q[slot] && slot_base_q[slot] < check_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hazard <= 1'b1;
+    else hazard <= |overlap || !free_found;
+  end
+
+  assign tracked_any = |slot_valid_q;
+
+  // Read address channel
+  logic rd_fire;
+  logic wr_fire;
+
+  assign rd_ready = !m_axi_arvalid && (!rd_track || free_found);
+  assign rd_fire  = rd_valid && rd_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) m_axi_arvalid <= 1'b0;
+    else if (rd_fire) m_axi_arvalid <= 1'b1;
+    else if (m_axi_arready) m_axi_arvalid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_fire) begin
+      m_axi_arid   <= rd_id;
+      m_axi_araddr <= rd_addr;
+      m_axi_arlen  <= 8'(rd_len);
+    end
+  end
+
+  // Write address and data channels, one burst at a time
+  logic                              w_active_q;
+  logic         [     SEG_IDX_W-1:0] w_beat_q;
+  logic         [     SEG_IDX_W-1:0] w_len_q;
+  zf_seg_data_t [SEGS_PER_BLOCK-1:0] w_data_q;
+
+  logic                              rd_track_fire;
+
+  assign rd_track_fire = rd_fire && rd_track;
+  assign wr_ready = !m_axi_awvalid && !w_active_q && (!wr_track || free_found) && !rd_track_fire;
+  assign wr_fire = wr_valid && wr_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_awvalid <= 1'b0;
+      w_active_q <= 1'b0;
+      w_beat_q <= '0;
+    end else begin
+      if (wr_fire) m_axi_awvalid <= 1'b1;
+      else if (m_axi_awready) m_axi_awvalid <= 1'b0;
+      if (wr_fire) begin
+        w_active_q <= 1'b1;
+        w_beat_q   <= '0;
+      end else if (w_active_q && m_axi_wready) begin
+        w_beat_q <= w_beat_q + 1'b1;
+        if (w_beat_q == w_len_q) w_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_fire) begin
+      m_axi_awid <= wr_id;
+      m_axi_awaddr <= wr_addr;
+      m_axi_awlen <= 8'(wr_len);
+      w_len_q <= wr_len;
+      w_data_q <= wr_data;
+    end
+  end
+
+  assign m_axi_wvalid = w_active_q;
+  assign m_axi_wdata  = w_data_q[w_beat_q];
+  assign m_axi_wlast  = w_beat_q == w_len_q;
+
+  // Read beats wait in one register
+  logic                           r_valid_q;
+  logic         [  DOWN_ID_W-1:0] r_id_q;
+  zf_seg_data_t                   r_data_q;
+  logic                           r_error_q;
+  logic                           r_meta;
+  logic                           r_take;
+  logic         [TRACK_SLOTS-1:0] r_match;
+  slot_t                          r_slot;
+  logic                           burst_open_q;
+
+  assign r_meta = r_id_q[DOWN_ID_W-1];
+  assign r_take = r_valid_q && (r_meta || xfer_r_ready);
+  assign m_axi_rready = !r_valid_q || r_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) r_valid_q <= 1'b0;
+    else if (m_axi_rvalid && m_axi_rready) r_valid_q <= 1'b1;
+    else if (r_take) r_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rvalid && m_axi_rready) begin
+      r_id_q <= m_axi_rid;
+      r_data_q <= m_axi_rdata;
+      r_error_q <= m_axi_rresp[1];
+    end
+  end
+
+  always_comb begin
+    r_slot = '0;
+    for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
+      r_match[slot] = slot_valid_q[slot] && !slot_write_q[slot] && slot_id_q[slot] == r_id_q;
+      if (r_match[slot]) r_slot = slot_t'(slot);
+    end
+  end
+
+  assign meta_r_valid = r_valid_q && r_meta;
+  assign meta_r_id = r_id_q;
+  assign meta_r_data = r_data_q;
+  assign meta_r_error = r_error_q;
+
+  // Block answers: DRAM beats first, local answers between bursts
+  logic r_block;
+  logic r_last;
+
+  assign r_block = r_valid_q && !r_meta;
+  assign r_last = slot_beat_q[r_slot] == slot_len_q[r_slot];
+  assign local_r_ready = xfer_r_ready && !r_block && !burst_open_q;
+
+  always_comb begin
+    xfer_r_valid = r_block || (local_r_valid && !burst_open_q);
+    xfer_r = local_r;
+    if (r_block) begin
+      xfer_r.id   = zf_xfer_id_t'(r_id_q);
+      xfer_r.size = zf_size_t'(slot_len_q[r_slot]) + 1'b1;
+      xfer_r.seg  = slot_beat_q[r_slot];
+      xfer_r.data = r_data_q;
+      xfer_r.last = r_last;
+      xfer_r.resp = r_error_q ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) burst_open_q <= 1'b0;
+    else if (r_block && xfer_r_ready) burst_open_q <= !r_last;
+  end
+
+  // Write responses wait in one register
+  logic                    b_valid_q;
+  logic  [  DOWN_ID_W-1:0] b_id_q;
+  logic                    b_error_q;
+  logic                    b_meta;
+  logic                    b_take;
+  logic  [TRACK_SLOTS-1:0] b_match;
+  slot_t                   b_slot;
+
+  assign b_meta = b_id_q[DOWN_ID_W-1];
+  assign b_take = b_valid_q && (b_meta || xfer_b_ready);
+  assign m_axi_bready = !b_valid_q || b_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b_valid_q <= 1'b0;
+    else if (m_axi_bvalid && m_axi_bready) b_valid_q <= 1'b1;
+    else if (b_take) b_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_bvalid && m_axi_bready) begin
+      b_id_q <= m_axi_bid;
+      b_error_q <= m_axi_bresp[1];
+    end
+  end
+
+  always_comb begin
+    b_slot = '0;
+    for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
+      b_match[slot] = slot_valid_q[slot] && slot_write_q[slot] && slot_id_q[slot] == b_id_q;
+      if (b_match[slot]) b_slot = slot_t'(slot);
+    end
+  end
+
+  assign meta_b_valid = b_valid_q && b_meta;
+  assign meta_b_id = b_id_q;
+  assign meta_b_error = b_error_q;
+
+  assign local_b_ready = xfer_b_ready && !(b_valid_q && !b_meta);
+
+  always_comb begin
+    xfer_b_valid = (b_valid_q && !b_meta) || local_b_valid;
+    xfer_b = local_b;
+    if (b_valid_q && !b_meta) begin
+      xfer_b.id   = zf_xfer_id_t'(b_id_q);
+      xfer_b.resp = b_error_q ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  // Slot updates: allocate at the command, retire at the last beat or the response
+  logic r_retire;
+  logic b_retire;
+
+  assign r_retire = r_block && xfer_r_ready && r_last;
+  assign b_retire = b_valid_q && !b_meta && xfer_b_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_q  <= '0;
+      slot_failed_q <= '0;
+    end else begin
+      if (r_block && xfer_r_ready) begin
+        slot_beat_q[r_slot] <= slot_beat_q[r_slot] + 1'b1;
+        if (r_error_q) slot_failed_q[r_slot] <= 1'b1;
+      end
+      if (r_retire) slot_valid_q[r_slot] <= 1'b0;
+      if (b_retire) slot_valid_q[b_slot] <= 1'b0;
+      if (rd_track_fire || (wr_fire && wr_track)) begin
+        slot_valid_q[free_slot]  <= 1'b1;
+        slot_write_q[free_slot]  <= !rd_track_fire;
+        slot_failed_q[free_slot] <= 1'b0;
+        slot_beat_q[free_slot]   <= '0;
+        if (rd_track_fire) begin
+          slot_id_q[free_slot] <= rd_id;
+          slot_base_q[free_slot] <= rd_base;
+          slot_end_q[free_slot] <= rd_end;
+          slot_block_q[free_slot] <= rd_block;
+          slot_len_q[free_slot] <= rd_len;
+        end else begin
+          slot_id_q[free_slot] <= wr_id;
+          slot_base_q[free_slot] <= wr_base;
+          slot_end_q[free_slot] <= wr_end;
+          slot_block_q[free_slot] <= wr_block;
+          slot_len_q[free_slot] <= wr_len;
+        end
+      end
+    end
+  end
+
+  // One failure report per transfer, at its end
+  assign read_fail = r_retire && (slot_failed_q[r_slot] || r_error_q);
+  assign read_fail_block = slot_block_q[r_slot];
+  assign write_fail = b_retire && b_error_q;
+  assign write_fail_block = slot_block_q[b_slot];
+
+endmodule

@@ -1,0 +1,92 @@
+// Memory-side store error events
+
+module zf_mem_store_events
+  import zf_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           seq_valid,
+    input  zf_err_kind_e   seq_kind,
+    input  zf_addr_t       seq_addr,
+    input  logic           read_fail,
+    input  zf_block_addr_t read_fail_block,
+    input  logic           write_fail,
+    input  zf_block_addr_t write_fail_block,
+    input  logic           clear_error,
+    input  zf_addr_t       smt_base,
+    input  logic           spill_error,
+    input  zf_addr_t       spill_addr,
+    input  logic           refill_error,
+    input  zf_addr_t       refill_addr,
+    output logic           errlog_valid,
+    input  logic           errlog_ready,
+    output zf_err_event_t  errlog
+);
+
+  localparam int unsigned SOURCES = 6;
+  localparam int unsigned SRC_SEQ = 0;
+  localparam int unsigned SRC_READ = 1;
+  localparam int unsigned SRC_WRITE = 2;
+  localparam int unsigned SRC_CLEAR = 3;
+  localparam int unsigned SRC_SPILL = 4;
+  localparam int unsigned SRC_REFILL = 5;
+
+  logic          [SOURCES-1:0] source_valid;
+  zf_err_event_t               source_event   [SOURCES];
+  logic          [SOURCES-1:0] pending_q;
+  zf_err_event_t               pending_event_q[SOURCES];
+  logic          [SOURCES-1:0] pop;
+
+  function automatic zf_err_event_t make_event(zf_err_kind_e kind, zf_addr_t addr);
+    zf_err_event_t event_out;
+    event_out.kind   = kind;
+    event_out.source = UNIT_MEM_STORE;
+    event_out.detail = '0;
+    event_out.addr   = addr;
+    return event_out;
+  endfunction
+
+  always_comb begin
+    source_valid[SRC_SEQ] = seq_valid;
+    source_event[SRC_SEQ] = make_event(seq_kind, seq_addr);
+    source_valid[SRC_READ] = read_fail;
+    source_event[SRC_READ] = make_event(ERR_FILL_DOWNSTREAM, block_base(read_fail_block));
+    source_valid[SRC_WRITE] = write_fail;
+    source_event[SRC_WRITE] = make_event(ERR_WRITE_BACK_DOWNSTREAM, block_base(write_fail_block));
+    source_valid[SRC_CLEAR] = clear_error;
+    source_event[SRC_CLEAR] = make_event(ERR_WRITE_BACK_DOWNSTREAM, smt_base);
+    source_valid[SRC_SPILL] = spill_error;
+    source_event[SRC_SPILL] = make_event(ERR_WRITE_BACK_DOWNSTREAM, spill_addr);
+    source_valid[SRC_REFILL] = refill_error;
+    source_event[SRC_REFILL] = make_event(ERR_FILL_DOWNSTREAM, refill_addr);
+  end
+
+  // The lowest pending source goes first
+  always_comb begin
+    pop = '0;
+    errlog_valid = |pending_q;
+    errlog = pending_event_q[0];
+    for (int source = SOURCES - 1; source >= 0; source--) begin
+      if (pending_q[source]) errlog = pending_event_q[source];
+    end
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (pending_q[source] && (pending_q & ((SOURCES'(1) << source) - 1'b1)) == '0)
+        pop[source] = errlog_ready;
+    end
+  end
+
+  // An event that finds its source's register full is dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending_q <= '0;
+    else begin
+      for (int unsigned source = 0; source < SOURCES; source++) begin
+        if (pop[source]) pending_q[source] <= 1'b0;
+        if (source_valid[source] && (!pending_q[source] || pop[source])) begin
+          pending_q[source] <= 1'b1;
+          pending_event_q[source] <= source_event[source];
+        end
+      end
+    end
+  end
+
+endmodule

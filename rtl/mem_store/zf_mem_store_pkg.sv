@@ -1,0 +1,92 @@
+// Memory-side store definitions
+
+package zf_mem_store_pkg;
+  import zf_pkg::*;
+
+  // SMT lines and entries
+  localparam int unsigned SMT_ENTRY_W = 64;
+  localparam int unsigned ENTRIES_PER_LINE = SEG_W / SMT_ENTRY_W;
+  localparam int unsigned ENTRY_IDX_W = $clog2(ENTRIES_PER_LINE);
+  localparam int unsigned LINE_NUM_W = BLOCK_ADDR_W - ENTRY_IDX_W;
+  localparam int unsigned RUN_W = 40;
+  localparam int unsigned CAP_W = 3;
+  localparam logic [CAP_W-1:0] CAP_GROWTH = 3'd4;
+
+  // Metadata cache geometry
+  localparam int unsigned MD_SETS = 32;
+  localparam int unsigned MD_WAYS = 4;
+  localparam int unsigned MD_SET_W = $clog2(MD_SETS);
+  localparam int unsigned MD_WAY_W = $clog2(MD_WAYS);
+  localparam int unsigned MD_TAG_W = LINE_NUM_W - MD_SET_W;
+  localparam int unsigned MD_LINES = MD_SETS * MD_WAYS;
+  localparam int unsigned MD_LINE_ADDR_W = MD_SET_W + MD_WAY_W;
+  localparam int unsigned MD_ENTRY_CHK_W = secded_chk_w(SMT_ENTRY_W);
+  localparam int unsigned MD_ENTRY_CODE_W = SMT_ENTRY_W + MD_ENTRY_CHK_W;
+
+  // Free-run stacks, capacities 1 to 3
+  localparam int unsigned STACKS = 3;
+  localparam int unsigned STACK_CACHE = 8;
+  localparam int unsigned STACK_COUNT_W = $clog2(STACK_CACHE + 1);
+  localparam int unsigned STACK_BEAT_ENTRIES = 4;
+  localparam int unsigned STACK_REFILL_BELOW = 2;
+  localparam int unsigned STACK_DEPTH_W = 40;
+
+  // Heap pages of 4 KiB, counted in segments
+  localparam int unsigned PAGE_SEGS = 128;
+  localparam int unsigned PAGE_SEG_W = $clog2(PAGE_SEGS);
+
+  // Data transfers tracked for address order
+  localparam int unsigned TRACK_SLOTS = 8;
+  localparam int unsigned TRACK_W = $clog2(TRACK_SLOTS);
+
+  // Downstream IDs: bit 5 set for metadata, then the traffic kind
+  localparam logic [DOWN_ID_W-1:0] ID_SMT_LINE = 6'b10_0000;
+  localparam logic [DOWN_ID_W-1:0] ID_STACK = 6'b10_0001;
+  localparam logic [DOWN_ID_W-1:0] ID_CLEAR_BASE = 6'b11_0000;
+  localparam int unsigned CLEAR_IDS = 16;
+  localparam int unsigned CLEAR_ID_W = $clog2(CLEAR_IDS);
+
+  // AXI attributes
+  localparam logic [2:0] AXI_SIZE_32 = 3'd5;
+  localparam logic [1:0] AXI_BURST_INCR = 2'd1;
+  localparam logic [3:0] AXI_CACHE_NORMAL = 4'h3;
+
+  typedef logic [LINE_NUM_W-1:0] zf_line_num_t;
+  typedef logic [RUN_W-1:0] zf_run_t;
+  typedef logic [CAP_W-1:0] zf_cap_t;
+  typedef logic [MD_SET_W-1:0] zf_md_set_t;
+  typedef logic [MD_WAY_W-1:0] zf_md_way_t;
+  typedef logic [MD_TAG_W-1:0] zf_md_tag_t;
+
+  // SMT entry as stored in DRAM
+  typedef struct packed {
+    logic [15:0] reserved_high;
+    zf_run_t     base;
+    logic [1:0]  reserved_low;
+    zf_cap_t     capacity;
+    zf_size_t    size;
+  } zf_smt_entry_t;
+
+  typedef zf_smt_entry_t [ENTRIES_PER_LINE-1:0] zf_smt_line_t;
+
+  // Metadata-cache tag of one way
+  typedef struct packed {
+    zf_md_tag_t tag;
+    logic       valid;
+    logic       dirty;
+  } zf_md_tag_entry_t;
+
+  localparam int unsigned MD_TAG_ENTRY_W = $bits(zf_md_tag_entry_t);
+  localparam int unsigned MD_TAG_CODE_W = MD_TAG_ENTRY_W + secded_chk_w(MD_TAG_ENTRY_W);
+
+  typedef zf_md_tag_entry_t [MD_WAYS-1:0] zf_md_row_t;
+
+  // An entry a fill refuses: reserved bits, size or capacity above 4, size
+  // above capacity, or a run base without a run
+  function automatic logic smt_invalid(zf_smt_entry_t entry);
+    return entry.reserved_high != '0 || entry.reserved_low != '0 || entry.size > SIZE_RAW
+        || entry.capacity > CAP_GROWTH || CAP_W'(entry.size) > entry.capacity
+        || (entry.capacity == '0 && entry.base != '0);
+  endfunction
+
+endpackage
