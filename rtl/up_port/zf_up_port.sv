@@ -1,0 +1,392 @@
+// Upstream port
+
+module zf_up_port
+  import zf_pkg::*;
+  import zf_up_port_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // Upstream AXI4 slave
+    input  logic                  [   UP_ID_W-1:0] s_axi_awid,
+    input  zf_addr_t                               s_axi_awaddr,
+    input  logic                  [ AXI_LEN_W-1:0] s_axi_awlen,
+    input  logic                  [           2:0] s_axi_awsize,
+    input  logic                  [           1:0] s_axi_awburst,
+    // Exclusive access and attributes have no effect
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                   s_axi_awlock,
+    input  logic                  [           3:0] s_axi_awcache,
+    input  logic                  [           2:0] s_axi_awprot,
+    input  logic                  [           3:0] s_axi_awqos,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   s_axi_awvalid,
+    output logic                                   s_axi_awready,
+    input  logic                  [AXI_DATA_W-1:0] s_axi_wdata,
+    input  logic                  [AXI_STRB_W-1:0] s_axi_wstrb,
+    // Beats are counted by awlen
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                   s_axi_wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   s_axi_wvalid,
+    output logic                                   s_axi_wready,
+    output logic                  [   UP_ID_W-1:0] s_axi_bid,
+    output logic                  [           1:0] s_axi_bresp,
+    output logic                                   s_axi_bvalid,
+    input  logic                                   s_axi_bready,
+    input  logic                  [   UP_ID_W-1:0] s_axi_arid,
+    input  zf_addr_t                               s_axi_araddr,
+    input  logic                  [ AXI_LEN_W-1:0] s_axi_arlen,
+    input  logic                  [           2:0] s_axi_arsize,
+    input  logic                  [           1:0] s_axi_arburst,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                   s_axi_arlock,
+    input  logic                  [           3:0] s_axi_arcache,
+    input  logic                  [           2:0] s_axi_arprot,
+    input  logic                  [           3:0] s_axi_arqos,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   s_axi_arvalid,
+    output logic                                   s_axi_arready,
+    output logic                  [   UP_ID_W-1:0] s_axi_rid,
+    output logic                  [AXI_DATA_W-1:0] s_axi_rdata,
+    output logic                  [           1:0] s_axi_rresp,
+    output logic                                   s_axi_rlast,
+    output logic                                   s_axi_rvalid,
+    input  logic                                   s_axi_rready,
+    // Tag pipeline
+           zf_lookup_if.up_port                    lookup,
+    output logic                                   lookup_whole,
+    output logic                                   lookup_critical,
+           zf_complete_if.up_port                  complete,
+    // Miss engine
+           zf_up_miss_if.up_port                   miss,
+    // Control
+           zf_ctrl_if.unit                         ctrl,
+           zf_maint_if.unit                        maint
+);
+
+  // Acceptance
+  logic                             open;
+  logic           [REQ_ENTRIES-1:0] entry_valid;
+  logic           [REQ_ENTRIES-1:0] free_vec;
+  logic                             any_free;
+  logic                             two_free;
+  zf_req_idx_t                      low_free;
+  zf_req_idx_t                      high_free;
+  logic                             single_turn_q;
+  logic                             arready;
+  logic                             awready;
+  logic                             maint_ready;
+  logic                             ar_fire;
+  logic                             aw_fire;
+  logic                             maint_fire;
+  logic                             ar_supported;
+  logic                             aw_supported;
+  logic                             ar_in_range;
+  logic                             aw_in_range;
+  zf_up_insert_t                    ar_insert;
+  zf_up_insert_t                    aw_insert;
+  zf_up_insert_t                    maint_insert;
+  logic                             ins_a_valid;
+  zf_req_idx_t                      ins_a_entry;
+  zf_up_insert_t                    ins_a;
+  logic                             ins_b_valid;
+  zf_req_idx_t                      ins_b_entry;
+  zf_up_insert_t                    ins_b;
+  logic           [REQ_ENTRIES-1:0] entry_new;
+  zf_up_wjob_t                      wjob;
+
+  // Table state
+  logic           [REQ_ENTRIES-1:0] entry_read;
+  logic           [REQ_ENTRIES-1:0] entry_id_pred;
+  logic           [REQ_ENTRIES-1:0] entry_unsupported;
+  logic           [REQ_ENTRIES-1:0] entry_critical;
+  logic           [REQ_ENTRIES-1:0] entry_done;
+  logic           [REQ_ENTRIES-1:0] entry_done_error;
+  logic           [REQ_ENTRIES-1:0] entry_held;
+  logic           [REQ_ENTRIES-1:0] entry_wdata_done;
+  logic           [REQ_ENTRIES-1:0] entry_wake_wait;
+  logic           [REQ_ENTRIES-1:0] entry_whole;
+  logic           [    UP_ID_W-1:0] entry_id          [REQ_ENTRIES];
+  logic           [  AXI_LEN_W-1:0] entry_len         [REQ_ENTRIES];
+  zf_up_stage_e                     entry_stage       [REQ_ENTRIES];
+  zf_req_kind_e                     entry_kind        [REQ_ENTRIES];
+  zf_block_addr_t                   entry_block       [REQ_ENTRIES];
+  logic                             wdone_valid;
+  zf_req_idx_t                      wdone_entry;
+  logic                             r_free_valid;
+  zf_req_idx_t                      r_free_entry;
+  logic                             b_free_valid;
+  zf_req_idx_t                      b_free_entry;
+  logic                             m_free_valid;
+  zf_req_idx_t                      m_free_entry;
+  logic                             burst_active;
+  zf_req_idx_t                      burst_entry;
+  logic                             writes_owed;
+
+  // Channel outputs before the reset gate
+  logic                             wready;
+  logic                             rvalid;
+  logic                             bvalid;
+
+  // Unit status
+  logic                             init_done_q;
+  logic                             request_seen_q;
+
+  // Pick the lowest and the highest free entry
+  function automatic zf_req_idx_t lowest(logic [REQ_ENTRIES-1:0] bits);
+    zf_req_idx_t index;
+    index = '0;
+    for (int i = REQ_ENTRIES - 1; i >= 0; i--) begin
+      if (bits[i]) index = REQ_W'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic zf_req_idx_t highest(logic [REQ_ENTRIES-1:0] bits);
+    zf_req_idx_t index;
+    index = '0;
+    for (int unsigned i = 0; i < REQ_ENTRIES; i++) begin
+      if (bits[i]) index = REQ_W'(i);
+    end
+    return index;
+  endfunction
+
+  // Supported form: two 32-byte beats, INCR at 64 bytes or WRAP at 32 bytes
+  function automatic logic supported(logic [AXI_LEN_W-1:0] len, logic [2:0] size, logic [1:0] burst,
+                                     logic [SECTOR_BIT-1:0] offset);
+    return len == AXI_LEN_W'(1) && size == SIZE_32_BYTES &&
+        ((burst == BURST_INCR && offset == '0) ||
+         (burst == BURST_WRAP && offset[SECTOR_BIT-2:0] == '0));
+  endfunction
+
+  assign free_vec  = ~entry_valid;
+  assign any_free  = |free_vec;
+  assign low_free  = lowest(free_vec);
+  assign high_free = highest(free_vec);
+  assign two_free  = any_free && low_free != high_free;
+
+  // With one entry left, AR and AW take turns at it
+  always_ff @(posedge clk) begin
+    if (!rst_n) single_turn_q <= 1'b0;
+    else single_turn_q <= !single_turn_q;
+  end
+
+  // Maintenance steps go first, in a cycle of their own
+  assign open = ctrl.cfg.enable && !maint.maint_valid;
+  assign arready = open && any_free && (two_free || !single_turn_q);
+  assign awready = open && any_free && (two_free || single_turn_q);
+  assign maint_ready = any_free;
+
+  assign s_axi_arready = arready && rst_n;
+  assign s_axi_awready = awready && rst_n;
+  assign maint.maint_ready = maint_ready && rst_n;
+
+  assign ar_fire = s_axi_arvalid && s_axi_arready;
+  assign aw_fire = s_axi_awvalid && s_axi_awready;
+  assign maint_fire = maint.maint_valid && maint.maint_ready;
+
+  // Variant U holds only addresses below SMT_SIZE
+  if (VARIANT == VARIANT_U) begin : g_range
+    assign ar_in_range = s_axi_araddr < ctrl.cfg.smt_size;
+    assign aw_in_range = s_axi_awaddr < ctrl.cfg.smt_size;
+  end else begin : g_no_range
+    assign ar_in_range = 1'b1;
+    assign aw_in_range = 1'b1;
+  end
+
+  assign ar_supported = ar_in_range && supported(
+      s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_araddr[SECTOR_BIT-1:0]
+  );
+  assign aw_supported = aw_in_range && supported(
+      s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awaddr[SECTOR_BIT-1:0]
+  );
+
+  // New entries
+  always_comb begin
+    ar_insert = '0;
+    ar_insert.kind = REQ_READ;
+    ar_insert.block = addr_block(s_axi_araddr);
+    ar_insert.sector = addr_sector(s_axi_araddr);
+    ar_insert.critical = s_axi_araddr[SECTOR_BIT-1];
+    ar_insert.id = s_axi_arid;
+    ar_insert.len = s_axi_arlen;
+    ar_insert.unsupported = !ar_supported;
+
+    aw_insert = '0;
+    aw_insert.kind = REQ_WRITE;
+    aw_insert.block = addr_block(s_axi_awaddr);
+    aw_insert.sector = addr_sector(s_axi_awaddr);
+    aw_insert.critical = s_axi_awaddr[SECTOR_BIT-1];
+    aw_insert.id = s_axi_awid;
+    aw_insert.len = s_axi_awlen;
+    aw_insert.unsupported = !aw_supported;
+
+    maint_insert = '0;
+    maint_insert.kind = zf_req_kind_e'({1'b1, maint.maint.op});
+    maint_insert.whole = maint.maint.whole;
+    maint_insert.block = maint.maint.whole ? block_of('0, maint.maint.set) : maint.maint.block;
+  end
+
+  assign ins_a_valid = ar_fire || maint_fire;
+  assign ins_a_entry = low_free;
+  assign ins_a = maint_fire ? maint_insert : ar_insert;
+  assign ins_b_valid = aw_fire;
+  assign ins_b_entry = high_free;
+  assign ins_b = aw_insert;
+
+  always_comb begin
+    entry_new = '0;
+    if (ins_a_valid) entry_new[ins_a_entry] = 1'b1;
+    if (ins_b_valid) entry_new[ins_b_entry] = 1'b1;
+  end
+
+  // Request table
+  zf_up_port_table u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ins_a_valid      (ins_a_valid),
+      .ins_a_entry      (ins_a_entry),
+      .ins_a            (ins_a),
+      .ins_b_valid      (ins_b_valid),
+      .ins_b_entry      (ins_b_entry),
+      .ins_b            (ins_b),
+      .wdone_valid      (wdone_valid),
+      .wdone_entry      (wdone_entry),
+      .lookup_valid     (lookup.lookup_valid),
+      .lookup_ready     (lookup.lookup_ready),
+      .lookup           (lookup.lookup),
+      .lookup_whole     (lookup_whole),
+      .lookup_critical  (lookup_critical),
+      .complete_valid   (complete.complete_valid),
+      .complete         (complete.complete),
+      .target_done_valid(miss.target_done_valid),
+      .target_done      (miss.target_done),
+      .wake             (miss.wake),
+      .r_free_valid     (r_free_valid),
+      .r_free_entry     (r_free_entry),
+      .bvalid           (bvalid),
+      .bready           (s_axi_bready),
+      .bid              (s_axi_bid),
+      .bresp            (s_axi_bresp),
+      .maint_done_valid (maint.maint_done_valid),
+      .maint_done_ready (maint.maint_done_ready),
+      .maint_done       (maint.maint_done),
+      .entry_valid      (entry_valid),
+      .entry_read       (entry_read),
+      .entry_id_pred    (entry_id_pred),
+      .entry_unsupported(entry_unsupported),
+      .entry_critical   (entry_critical),
+      .entry_done       (entry_done),
+      .entry_done_error (entry_done_error),
+      .entry_held       (entry_held),
+      .entry_wdata_done (entry_wdata_done),
+      .entry_wake_wait  (entry_wake_wait),
+      .entry_whole      (entry_whole),
+      .entry_id         (entry_id),
+      .entry_len        (entry_len),
+      .entry_stage      (entry_stage),
+      .entry_kind       (entry_kind),
+      .entry_block      (entry_block),
+      .b_free_valid     (b_free_valid),
+      .b_free_entry     (b_free_entry),
+      .m_free_valid     (m_free_valid),
+      .m_free_entry     (m_free_entry)
+  );
+
+  assign complete.complete_ready = 1'b1;
+  assign miss.target_done_ready  = 1'b1;
+
+  // Write data
+  always_comb begin
+    wjob = '0;
+    wjob.entry = ins_b_entry;
+    wjob.unsupported = !aw_supported;
+    wjob.len = s_axi_awlen;
+    wjob.critical = aw_insert.critical;
+  end
+
+  zf_up_port_wdata u_wdata (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_valid     (aw_fire),
+      .push           (wjob),
+      .wdata          (s_axi_wdata),
+      .wstrb          (s_axi_wstrb),
+      .wvalid         (s_axi_wvalid),
+      .wready         (wready),
+      .wdone_valid    (wdone_valid),
+      .wdone_entry    (wdone_entry),
+      .tag_req_valid  (lookup.wbuf_req_valid),
+      .tag_req_ready  (lookup.wbuf_req_ready),
+      .tag_req        (lookup.wbuf_req),
+      .tag_data_valid (lookup.wbuf_data_valid),
+      .tag_data_ready (lookup.wbuf_data_ready),
+      .tag_data       (lookup.wbuf_data),
+      .miss_req_valid (miss.wbuf_req_valid),
+      .miss_req_ready (miss.wbuf_req_ready),
+      .miss_req       (miss.wbuf_req),
+      .miss_data_valid(miss.wbuf_data_valid),
+      .miss_data_ready(miss.wbuf_data_ready),
+      .miss_data      (miss.wbuf_data),
+      .owed_any       (writes_owed)
+  );
+
+  assign s_axi_wready = wready && rst_n;
+
+  // Read data
+  zf_up_port_rdata u_rdata (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .entry_new        (entry_new),
+      .entry_read       (entry_read),
+      .entry_id_pred    (entry_id_pred),
+      .entry_unsupported(entry_unsupported),
+      .entry_critical   (entry_critical),
+      .entry_done       (entry_done),
+      .entry_done_error (entry_done_error),
+      .entry_id         (entry_id),
+      .entry_len        (entry_len),
+      .hit_valid        (complete.hit_data_valid),
+      .hit_ready        (complete.hit_data_ready),
+      .hit              (complete.hit_data),
+      .fill_valid       (miss.fill_valid),
+      .fill_ready       (miss.fill_ready),
+      .fill             (miss.fill),
+      .rvalid           (rvalid),
+      .rready           (s_axi_rready),
+      .rid              (s_axi_rid),
+      .rdata            (s_axi_rdata),
+      .rresp            (s_axi_rresp),
+      .rlast            (s_axi_rlast),
+      .r_free_valid     (r_free_valid),
+      .r_free_entry     (r_free_entry),
+      .burst_active     (burst_active),
+      .burst_entry      (burst_entry)
+  );
+
+  assign s_axi_rvalid = rvalid && rst_n;
+  assign s_axi_bvalid = bvalid && rst_n;
+
+  // Unit status: the port needs no initialization
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      request_seen_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+      request_seen_q <= ar_fire || aw_fire;
+    end
+  end
+
+  always_comb begin
+    ctrl.status = '0;
+    ctrl.status.init_done = init_done_q;
+    ctrl.status.drained = !(|entry_valid) && !writes_owed;
+    ctrl.status.request_seen = request_seen_q;
+  end
+
+  assign ctrl.count = '0;
+  assign ctrl.errlog_valid = 1'b0;
+  assign ctrl.errlog = '0;
+
+endmodule

@@ -1,0 +1,510 @@
+// Upstream port request table
+
+module zf_up_port_table
+  import zf_pkg::*;
+  import zf_up_port_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    // New entries, A before B in acceptance order
+    input  logic                              ins_a_valid,
+    input  zf_req_idx_t                       ins_a_entry,
+    input  zf_up_insert_t                     ins_a,
+    input  logic                              ins_b_valid,
+    input  zf_req_idx_t                       ins_b_entry,
+    input  zf_up_insert_t                     ins_b,
+    // Last W beat of a write
+    input  logic                              wdone_valid,
+    input  zf_req_idx_t                       wdone_entry,
+    // Lookups to the tag pipeline
+    output logic                              lookup_valid,
+    input  logic                              lookup_ready,
+    output zf_lookup_t                        lookup,
+    output logic                              lookup_whole,
+    output logic                              lookup_critical,
+    // Pipeline passes and miss answers
+    input  logic                              complete_valid,
+    // The MSHR index of a pass is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zf_complete_t                      complete,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              target_done_valid,
+    input  zf_target_done_t                   target_done,
+    input  zf_wake_t                          wake,
+    // Last R beat handshaked
+    input  logic                              r_free_valid,
+    input  zf_req_idx_t                       r_free_entry,
+    // Write responses
+    output logic                              bvalid,
+    input  logic                              bready,
+    output logic            [    UP_ID_W-1:0] bid,
+    output logic            [            1:0] bresp,
+    // Maintenance step answers
+    output logic                              maint_done_valid,
+    input  logic                              maint_done_ready,
+    output zf_maint_done_t                    maint_done,
+    // Entry state for the read data path and the checker
+    output logic            [REQ_ENTRIES-1:0] entry_valid,
+    output logic            [REQ_ENTRIES-1:0] entry_read,
+    output logic            [REQ_ENTRIES-1:0] entry_id_pred,
+    output logic            [REQ_ENTRIES-1:0] entry_unsupported,
+    output logic            [REQ_ENTRIES-1:0] entry_critical,
+    output logic            [REQ_ENTRIES-1:0] entry_done,
+    output logic            [REQ_ENTRIES-1:0] entry_done_error,
+    output logic            [REQ_ENTRIES-1:0] entry_held,
+    output logic            [REQ_ENTRIES-1:0] entry_wdata_done,
+    output logic            [REQ_ENTRIES-1:0] entry_wake_wait,
+    output logic            [REQ_ENTRIES-1:0] entry_whole,
+    output logic            [    UP_ID_W-1:0] entry_id         [REQ_ENTRIES],
+    output logic            [  AXI_LEN_W-1:0] entry_len        [REQ_ENTRIES],
+    output zf_up_stage_e                      entry_stage      [REQ_ENTRIES],
+    output zf_req_kind_e                      entry_kind       [REQ_ENTRIES],
+    output zf_block_addr_t                    entry_block      [REQ_ENTRIES],
+    output logic                              b_free_valid,
+    output zf_req_idx_t                       b_free_entry,
+    output logic                              m_free_valid,
+    output zf_req_idx_t                       m_free_entry
+);
+
+  localparam int unsigned N = REQ_ENTRIES;
+  localparam int unsigned DONE_COUNT_W = REQ_W + 1;
+
+  // Entry control state
+  logic           [           N-1:0] valid_q;
+  zf_up_stage_e                      stage_q          [     N];
+  logic           [           N-1:0] held_q;
+  logic           [           N-1:0] wake_wait_q;
+  zf_retry_e                         retry_q          [     N];
+  zf_wake_t                          seen_wake_q      [     N];
+  logic           [           N-1:0] error_q;
+  logic           [           N-1:0] early_q;
+  logic           [           N-1:0] wdata_done_q;
+  logic           [           N-1:0] b_sent_q;
+  logic           [           N-1:0] id_pred_q;
+  logic           [           N-1:0] id_succ_valid_q;
+  zf_req_idx_t                       id_succ_q        [     N];
+  logic           [           N-1:0] blk_tail_q;
+  logic           [           N-1:0] blk_succ_valid_q;
+  zf_req_idx_t                       blk_succ_q       [     N];
+
+  // Entry fields, written at insertion
+  zf_req_kind_e                      kind_q           [     N];
+  zf_block_addr_t                    block_q          [     N];
+  logic           [           N-1:0] sector_q;
+  logic           [           N-1:0] critical_q;
+  logic           [           N-1:0] unsupported_q;
+  logic           [           N-1:0] whole_q;
+  logic           [     UP_ID_W-1:0] id_q             [     N];
+  logic           [   AXI_LEN_W-1:0] len_q            [     N];
+
+  // Youngest entry per ID and direction
+  logic           [      UP_IDS-1:0] rd_tail_valid_q;
+  zf_req_idx_t                       rd_tail_q        [UP_IDS];
+  logic           [      UP_IDS-1:0] wr_tail_valid_q;
+  zf_req_idx_t                       wr_tail_q        [UP_IDS];
+
+  // Derived entry state
+  logic           [           N-1:0] passed;
+  logic           [           N-1:0] chained;
+  logic           [           N-1:0] is_read;
+  logic           [           N-1:0] is_write;
+  logic           [           N-1:0] eligible;
+  logic           [           N-1:0] b_ready_vec;
+
+  // Insertion links
+  logic                              a_chain;
+  logic                              b_chain;
+  logic                              a_is_read;
+  logic                              b_is_write;
+  logic           [           N-1:0] a_match;
+  logic           [           N-1:0] b_match;
+  logic                              ab_same_block;
+  logic           [           N-1:0] pass_now;
+  logic           [           N-1:0] passed_next;
+  logic                              a_held;
+  logic                              b_held;
+  logic                              a_id_link;
+  logic                              b_id_link;
+  zf_req_idx_t                       a_id_tail;
+  zf_req_idx_t                       b_id_tail;
+
+  // Issue
+  logic                              issue_any;
+  zf_req_idx_t                       issue_pick;
+  logic                              lock_q;
+  zf_req_idx_t                       lock_entry_q;
+  zf_req_idx_t                       issue_entry;
+  logic                              lookup_fire;
+
+  // Completions
+  logic                              pass_valid;
+  zf_req_idx_t                       pass_entry;
+  logic                              retry_woken;
+  logic           [           N-1:0] held_clear;
+  logic           [           N-1:0] id_pred_clear;
+
+  // Write responses
+  logic                              b_any;
+  zf_req_idx_t                       b_pick;
+  logic                              b_load;
+  logic                              bvalid_q;
+  zf_req_idx_t                       b_entry_q;
+  logic           [     UP_ID_W-1:0] bid_q;
+  logic                              berror_q;
+
+  // Maintenance answers
+  logic           [DONE_COUNT_W-1:0] maint_count_q;
+  logic                              maint_error_q;
+  logic                              maint_finish;
+  logic                              maint_take;
+
+  // Entry classes
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      passed[e] = stage_q[e] inside {ST_PARKED, ST_DONE};
+      chained[e] = valid_q[e] && blk_tail_q[e];
+      is_read[e] = kind_q[e] == REQ_READ;
+      is_write[e] = kind_q[e] == REQ_WRITE;
+      eligible[e] = valid_q[e] && stage_q[e] == ST_WAIT && !held_q[e] && !wake_wait_q[e] &&
+          (!is_write[e] || wdata_done_q[e]);
+      b_ready_vec[e] = valid_q[e] && is_write[e] && !id_pred_q[e] && stage_q[e] == ST_DONE &&
+          wdata_done_q[e] && !b_sent_q[e];
+    end
+  end
+
+  // Pass of an entry through the pipeline: done or parked
+  assign pass_valid = complete_valid && complete.outcome inside {OUTCOME_DONE, OUTCOME_PARKED};
+  assign pass_entry = complete.req;
+
+  always_comb begin
+    pass_now = '0;
+    if (pass_valid) pass_now[pass_entry] = 1'b1;
+  end
+
+  assign passed_next = passed | pass_now;
+
+  // Same-block links: each new entry finds the youngest entry of its block
+  assign a_chain = ins_a_valid && !ins_a.unsupported && !ins_a.whole;
+  assign b_chain = ins_b_valid && !ins_b.unsupported && !ins_b.whole;
+  assign ab_same_block = a_chain && b_chain && ins_a.block == ins_b.block;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      a_match[e] = a_chain && chained[e] && block_q[e] == ins_a.block;
+      b_match[e] = b_chain && !ab_same_block && chained[e] && block_q[e] == ins_b.block;
+    end
+  end
+
+  // A new entry waits while the youngest older entry of its block has not passed
+  assign a_held = |(a_match & ~passed_next);
+  assign b_held = ab_same_block || |(b_match & ~passed_next);
+
+  // Same-ID links, reads and writes apart
+  assign a_is_read = ins_a_valid && ins_a.kind == REQ_READ;
+  assign b_is_write = ins_b_valid && ins_b.kind == REQ_WRITE;
+  assign a_id_tail = rd_tail_q[ins_a.id];
+  assign b_id_tail = wr_tail_q[ins_b.id];
+  assign a_id_link = a_is_read && rd_tail_valid_q[ins_a.id] &&
+      !(r_free_valid && r_free_entry == a_id_tail);
+  assign b_id_link = b_is_write && wr_tail_valid_q[ins_b.id] &&
+      !(b_free_valid && b_free_entry == b_id_tail);
+
+  // Wake-ups and link releases
+  assign retry_woken = complete.retry == RETRY_REPLAY || wake[complete.retry] ||
+      seen_wake_q[complete.req][complete.retry];
+
+  always_comb begin
+    held_clear = '0;
+    if (pass_valid && blk_succ_valid_q[pass_entry]) held_clear[blk_succ_q[pass_entry]] = 1'b1;
+    id_pred_clear = '0;
+    if (r_free_valid && id_succ_valid_q[r_free_entry]) begin
+      id_pred_clear[id_succ_q[r_free_entry]] = 1'b1;
+    end
+    if (b_free_valid && id_succ_valid_q[b_free_entry]) begin
+      id_pred_clear[id_succ_q[b_free_entry]] = 1'b1;
+    end
+  end
+
+  // Frees of writes and maintenance steps
+  assign b_free_valid = bvalid_q && bready;
+  assign b_free_entry = b_entry_q;
+  assign maint_finish = complete_valid && complete.outcome == OUTCOME_DONE && is_maint(
+      kind_q[complete.req]
+  );
+  assign m_free_valid = maint_finish;
+  assign m_free_entry = complete.req;
+
+  // Issue in round-robin order; a shown lookup stays until taken
+  zf_up_port_arb #(
+      .N(N)
+  ) u_issue_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible),
+      .advance    (lookup_fire && !lock_q),
+      .grant_valid(issue_any),
+      .grant      (issue_pick)
+  );
+
+  assign issue_entry  = lock_q ? lock_entry_q : issue_pick;
+  assign lookup_valid = lock_q || issue_any;
+  assign lookup_fire  = lookup_valid && lookup_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) lock_q <= 1'b0;
+    else lock_q <= lookup_valid && !lookup_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid && !lookup_ready) lock_entry_q <= issue_entry;
+  end
+
+  always_comb begin
+    lookup = '0;
+    lookup.req = issue_entry;
+    lookup.kind = kind_q[issue_entry];
+    lookup.block = block_q[issue_entry];
+    lookup.sector = sector_q[issue_entry];
+  end
+
+  assign lookup_whole = whole_q[issue_entry];
+  assign lookup_critical = critical_q[issue_entry];
+
+  // Entry state
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < N; e++) begin
+      if (!rst_n) begin
+        valid_q[e] <= 1'b0;
+        stage_q[e] <= ST_WAIT;
+        held_q[e] <= 1'b0;
+        wake_wait_q[e] <= 1'b0;
+        retry_q[e] <= RETRY_NO_MSHR;
+        seen_wake_q[e] <= '0;
+        error_q[e] <= 1'b0;
+        early_q[e] <= 1'b0;
+        wdata_done_q[e] <= 1'b0;
+        b_sent_q[e] <= 1'b0;
+        id_pred_q[e] <= 1'b0;
+        id_succ_valid_q[e] <= 1'b0;
+        blk_tail_q[e] <= 1'b0;
+        blk_succ_valid_q[e] <= 1'b0;
+      end else if ((ins_a_valid && ins_a_entry == REQ_W'(e)) ||
+                   (ins_b_valid && ins_b_entry == REQ_W'(e))) begin
+        // Start a new entry; unsupported requests are answered at once
+        valid_q[e] <= 1'b1;
+        wake_wait_q[e] <= 1'b0;
+        seen_wake_q[e] <= '0;
+        early_q[e] <= 1'b0;
+        wdata_done_q[e] <= 1'b0;
+        b_sent_q[e] <= 1'b0;
+        id_succ_valid_q[e] <= 1'b0;
+        if (ins_a_valid && ins_a_entry == REQ_W'(e)) begin
+          blk_succ_valid_q[e] <= ab_same_block;
+          stage_q[e] <= ins_a.unsupported ? ST_DONE : ST_WAIT;
+          error_q[e] <= ins_a.unsupported;
+          held_q[e] <= a_held;
+          id_pred_q[e] <= a_id_link;
+          blk_tail_q[e] <= a_chain && !ab_same_block;
+        end else begin
+          stage_q[e] <= ins_b.unsupported ? ST_DONE : ST_WAIT;
+          error_q[e] <= ins_b.unsupported;
+          held_q[e] <= b_held;
+          id_pred_q[e] <= b_id_link;
+          blk_tail_q[e] <= b_chain;
+          blk_succ_valid_q[e] <= 1'b0;
+        end
+      end else begin
+        // Issue, pass, retry and answer
+        if (lookup_fire && issue_entry == REQ_W'(e)) begin
+          stage_q[e] <= ST_PIPE;
+          seen_wake_q[e] <= '0;
+        end else if (stage_q[e] == ST_PIPE) begin
+          seen_wake_q[e] <= seen_wake_q[e] | wake;
+        end
+        if (complete_valid && complete.req == REQ_W'(e)) begin
+          unique case (complete.outcome)
+            OUTCOME_DONE: begin
+              stage_q[e] <= ST_DONE;
+              error_q[e] <= complete.resp != RESP_OKAY;
+            end
+            OUTCOME_PARKED: begin
+              if (early_q[e] || (target_done_valid && target_done.req == REQ_W'(e))) begin
+                stage_q[e] <= ST_DONE;
+              end else begin
+                stage_q[e] <= ST_PARKED;
+              end
+            end
+            default: begin
+              stage_q[e] <= ST_WAIT;
+              retry_q[e] <= complete.retry;
+              wake_wait_q[e] <= !retry_woken;
+            end
+          endcase
+        end
+        // The miss engine can answer before the pass reaches the port
+        if (target_done_valid && target_done.req == REQ_W'(e)) begin
+          if (stage_q[e] == ST_PIPE) early_q[e] <= 1'b1;
+          else stage_q[e] <= ST_DONE;
+          error_q[e] <= target_done.resp != RESP_OKAY;
+        end
+
+        // Wake-up of a retried entry
+        if (wake_wait_q[e] && wake[retry_q[e]]) wake_wait_q[e] <= 1'b0;
+
+        // Links
+        if (held_clear[e]) held_q[e] <= 1'b0;
+        if (id_pred_clear[e]) id_pred_q[e] <= 1'b0;
+        if (a_match[e] || b_match[e]) begin
+          blk_tail_q[e] <= 1'b0;
+          blk_succ_valid_q[e] <= 1'b1;
+        end
+        if ((a_id_link && a_id_tail == REQ_W'(e)) || (b_id_link && b_id_tail == REQ_W'(e))) begin
+          id_succ_valid_q[e] <= 1'b1;
+        end
+
+        // Write data and responses
+        if (wdone_valid && wdone_entry == REQ_W'(e)) wdata_done_q[e] <= 1'b1;
+        if (b_load && b_pick == REQ_W'(e)) b_sent_q[e] <= 1'b1;
+
+        // Frees
+        if ((r_free_valid && r_free_entry == REQ_W'(e)) ||
+            (b_free_valid && b_free_entry == REQ_W'(e)) ||
+            (m_free_valid && m_free_entry == REQ_W'(e))) begin
+          valid_q[e] <= 1'b0;
+          blk_tail_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Successor indices and fields
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < N; e++) begin
+      if (a_match[e]) blk_succ_q[e] <= ins_a_entry;
+      if (b_match[e]) blk_succ_q[e] <= ins_b_entry;
+      if (a_id_link && a_id_tail == REQ_W'(e)) id_succ_q[e] <= ins_a_entry;
+      if (b_id_link && b_id_tail == REQ_W'(e)) id_succ_q[e] <= ins_b_entry;
+    end
+    if (ab_same_block) blk_succ_q[ins_a_entry] <= ins_b_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ins_a_valid) begin
+      kind_q[ins_a_entry] <= ins_a.kind;
+      block_q[ins_a_entry] <= ins_a.block;
+      sector_q[ins_a_entry] <= ins_a.sector;
+      critical_q[ins_a_entry] <= ins_a.critical;
+      unsupported_q[ins_a_entry] <= ins_a.unsupported;
+      whole_q[ins_a_entry] <= ins_a.whole;
+      id_q[ins_a_entry] <= ins_a.id;
+      len_q[ins_a_entry] <= ins_a.len;
+    end
+    if (ins_b_valid) begin
+      kind_q[ins_b_entry] <= ins_b.kind;
+      block_q[ins_b_entry] <= ins_b.block;
+      sector_q[ins_b_entry] <= ins_b.sector;
+      critical_q[ins_b_entry] <= ins_b.critical;
+      unsupported_q[ins_b_entry] <= ins_b.unsupported;
+      whole_q[ins_b_entry] <= ins_b.whole;
+      id_q[ins_b_entry] <= ins_b.id;
+      len_q[ins_b_entry] <= ins_b.len;
+    end
+  end
+
+  // Youngest entry per ID; a new entry replaces a freed one of its ID
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_tail_valid_q <= '0;
+      wr_tail_valid_q <= '0;
+    end else begin
+      if (r_free_valid && rd_tail_valid_q[id_q[r_free_entry]] &&
+          rd_tail_q[id_q[r_free_entry]] == r_free_entry) begin
+        rd_tail_valid_q[id_q[r_free_entry]] <= 1'b0;
+      end
+      if (b_free_valid && wr_tail_valid_q[id_q[b_free_entry]] &&
+          wr_tail_q[id_q[b_free_entry]] == b_free_entry) begin
+        wr_tail_valid_q[id_q[b_free_entry]] <= 1'b0;
+      end
+      if (a_is_read) begin
+        rd_tail_valid_q[ins_a.id] <= 1'b1;
+        rd_tail_q[ins_a.id] <= ins_a_entry;
+      end
+      if (b_is_write) begin
+        wr_tail_valid_q[ins_b.id] <= 1'b1;
+        wr_tail_q[ins_b.id] <= ins_b_entry;
+      end
+    end
+  end
+
+  // Write responses in per-ID order, one register
+  zf_up_port_arb #(
+      .N(N)
+  ) u_b_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (b_ready_vec),
+      .advance    (b_load),
+      .grant_valid(b_any),
+      .grant      (b_pick)
+  );
+
+  assign b_load = b_any && (!bvalid_q || bready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bvalid_q <= 1'b0;
+    else if (b_load) bvalid_q <= 1'b1;
+    else if (bready) bvalid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_load) begin
+      b_entry_q <= b_pick;
+      bid_q <= id_q[b_pick];
+      berror_q <= error_q[b_pick];
+    end
+  end
+
+  assign bvalid = bvalid_q;
+  assign bid = bid_q;
+  assign bresp = berror_q ? RESP_SLVERR : RESP_OKAY;
+
+  // Maintenance answers wait in a counter
+  assign maint_take = maint_done_valid && maint_done_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_count_q <= '0;
+      maint_error_q <= 1'b0;
+    end else begin
+      maint_count_q <= maint_count_q + DONE_COUNT_W'(maint_finish) - DONE_COUNT_W'(maint_take);
+      if (maint_finish && complete.resp != RESP_OKAY) maint_error_q <= 1'b1;
+      else if (maint_take && maint_count_q == DONE_COUNT_W'(1)) maint_error_q <= 1'b0;
+    end
+  end
+
+  assign maint_done_valid = maint_count_q != '0;
+  assign maint_done.resp  = maint_error_q ? RESP_SLVERR : RESP_OKAY;
+
+  // Entry state out
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      entry_valid[e] = valid_q[e];
+      entry_read[e] = valid_q[e] && is_read[e];
+      entry_id_pred[e] = id_pred_q[e];
+      entry_unsupported[e] = unsupported_q[e];
+      entry_critical[e] = critical_q[e];
+      entry_done[e] = stage_q[e] == ST_DONE;
+      entry_done_error[e] = stage_q[e] == ST_DONE && error_q[e];
+      entry_held[e] = held_q[e];
+      entry_wdata_done[e] = wdata_done_q[e];
+      entry_wake_wait[e] = wake_wait_q[e];
+      entry_whole[e] = whole_q[e];
+      entry_id[e] = id_q[e];
+      entry_len[e] = len_q[e];
+      entry_stage[e] = stage_q[e];
+      entry_kind[e] = kind_q[e];
+      entry_block[e] = block_q[e];
+    end
+  end
+
+endmodule
