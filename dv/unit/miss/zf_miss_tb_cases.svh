@@ -1,0 +1,375 @@
+// Miss engine unit test cases
+
+function automatic bit logged(input zf_err_kind_e kind, input zf_block_addr_t block);
+  foreach (errors[i])
+  if (errors[i].kind == kind && errors[i].addr == block_base(block)) return 1'b1;
+  return 1'b0;
+endfunction
+
+task automatic query_block(input zf_block_addr_t block, output zf_mshr_match_t match);
+  tag_query_valid = 1'b1;
+  tag_query.block = block;
+  @(posedge clk);
+  while (!tag_query_ready) @(posedge clk);
+  #0.1 tag_query_valid = 1'b0;
+  while (!tag_query_resp_valid) @(posedge clk);
+  match = tag_query_resp;
+  @(posedge clk);
+  #0.1;
+endtask
+
+task automatic wait_install(input zf_block_addr_t block, input int unsigned limit,
+                            output int index);
+  int unsigned n = 0;
+  index = find_install(block);
+  while (index < 0 && n < limit) begin
+    @(posedge clk);
+    n++;
+    index = find_install(block);
+  end
+  #0.1;
+endtask
+
+// Read, write, read in one miss MSHR
+task automatic case_miss_rwr();
+  zf_block_addr_t block = 41'h100;
+  block_data_t old_data = random_block();
+  block_data_t merged;
+  zf_mshr_open_resp_t resp;
+  zf_mshr_match_t match;
+  int index;
+  $display("miss: case read, write, read in a miss MSHR");
+  dram[block] = old_data;
+  set_write(2, 1'b1);
+  clear_done(1);
+  clear_done(2);
+  clear_done(3);
+  open_mshr(OPEN_MISS, '0, block, 1, REQ_READ, 1'b0, '0, '0, resp);
+  check(resp.accepted, "miss_open");
+  query_block(block, match);
+  check(match.hit && match.mshr == resp.mshr && !match.write_back_pending, "miss_query_hit");
+  open_mshr(OPEN_MERGE, resp.mshr, block, 2, REQ_WRITE, 1'b0, '0, '0, resp);
+  check(resp.accepted, "miss_merge_write");
+  open_mshr(OPEN_MERGE, resp.mshr, block, 3, REQ_READ, 1'b0, '0, '0, resp);
+  check(resp.accepted, "miss_merge_read");
+  merged = merge_write(old_data, 2, 1'b0);
+  wait_done(2, 2000);
+  check(
+      done_seen[1] && done_resp[1] == RESP_OKAY &&
+        {read_result[1][1], read_result[1][0]} == sector_of(
+      old_data, 1'b0), "merged_write_hidden_from_older_read");
+  check(done_seen[3] && {read_result[3][1], read_result[3][0]} == sector_of(merged, 1'b0),
+        "miss_younger_read_sees_write");
+  check(done_seen[2] && done_resp[2] == RESP_OKAY, "miss_write_answered");
+  wait_install(block, 100, index);
+  check(
+      index >= 0 && installs[index].kind == INSTALL_FILL && installs[index].entry.dirty &&
+        installs[index].entry.size == SIZE_RAW && seg_block(
+      installs[index].ptrs) == merged, "miss_install_dirty_block");
+  wait_idle(500);
+  query_block(block, match);
+  check(!match.hit, "miss_freed_after_install");
+endtask
+
+// Write, read, write in one growth MSHR
+task automatic case_growth_wrw();
+  zf_block_addr_t block = 41'h201;
+  block_data_t old_data = random_block();
+  block_data_t first;
+  block_data_t second;
+  zf_seg_ptrs_t old_ptrs = fresh_ptrs(4000);
+  zf_mshr_open_resp_t resp;
+  int index;
+  $display("miss: case write, read, write in a growth MSHR");
+  set_write(10, 1'b1);
+  set_write(12, 1'b0);
+  clear_done(10);
+  clear_done(11);
+  clear_done(12);
+  open_mshr(OPEN_GROWTH, '0, block, 10, REQ_WRITE, 1'b1, entry_of(block, 3'd2, 1'b0), old_ptrs,
+            resp);
+  check(resp.accepted, "growth_open");
+  open_mshr(OPEN_MERGE, resp.mshr, block, 11, REQ_READ, 1'b1, '0, '0, resp);
+  open_mshr(OPEN_MERGE, resp.mshr, block, 12, REQ_WRITE, 1'b1, '0, '0, resp);
+  check(resp.accepted, "growth_merges");
+  send_block(resp.mshr, old_data, 1'b0);
+  first  = merge_write(old_data, 10, 1'b1);
+  second = merge_write(first, 12, 1'b1);
+  wait_done(12, 2000);
+  check(done_seen[11] && {read_result[11][1], read_result[11][0]} == sector_of(first, 1'b1),
+        "growth_read_sees_older_write_only");
+  check(done_seen[10] && done_seen[12] && done_resp[10] == RESP_OKAY && done_resp[12] == RESP_OKAY,
+        "growth_writes_answered");
+  wait_install(block, 100, index);
+  check(
+      index >= 0 && installs[index].kind == INSTALL_GROWTH && installs[index].old_ptrs ==
+        old_ptrs && installs[index].entry.dirty && seg_block(
+      installs[index].ptrs) == second, "growth_install_names_old_pointers");
+  wait_idle(500);
+endtask
+
+// Store-back after a compressed read hit, with one install replay
+task automatic case_store_back();
+  zf_block_addr_t block = 41'h302;
+  block_data_t old_data = random_block();
+  zf_seg_ptrs_t old_ptrs = fresh_ptrs(4100);
+  zf_mshr_open_resp_t resp;
+  int index;
+  $display("miss: case store-back");
+  replay_next = 1'b1;
+  open_mshr(OPEN_STORE_BACK, '0, block, 20, REQ_READ, 1'b0, entry_of(block, 3'd1, 1'b1), old_ptrs,
+            resp);
+  check(resp.accepted, "store_back_open");
+  send_block(resp.mshr, old_data, 1'b0);
+  wait_install(block, 2000, index);
+  check(
+      index >= 0 && installs[index].kind == INSTALL_STORE_BACK &&
+        installs[index].old_ptrs == old_ptrs && installs[index].entry.dirty &&
+        installs[index].tag_id == zf_tag_id_t'(21) && seg_block(
+      installs[index].ptrs) == old_data, "store_back_installs_raw");
+  check(!replay_next, "store_back_replayed_install");
+  wait_idle(500);
+endtask
+
+// A miss waits for the write response of its block
+task automatic case_table_wait();
+  zf_block_addr_t block = 41'h403;
+  block_data_t dirty_data = random_block();
+  zf_seg_ptrs_t ptrs = fresh_ptrs(4200);
+  zf_mshr_open_resp_t resp;
+  zf_mshr_match_t match;
+  int unsigned frees_before = frees.size();
+  bit released = 1'b0;
+  $display("miss: case miss behind a write-back");
+  place_block(ptrs, dirty_data);
+  dram[block] = random_block();
+  reads_seen[block] = 0;
+  hold_b = 1'b1;
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "write_back_open");
+  clear_done(30);
+  open_mshr(OPEN_MISS, '0, block, 30, REQ_READ, 1'b1, '0, '0, resp);
+  check(resp.accepted, "miss_behind_write_back_open");
+  query_block(block, match);
+  check(match.write_back_pending, "query_reports_write_back");
+  wait_cycles(200);
+  check(reads_seen[block] == 0 && !done_seen[30], "miss_waits_for_write_response");
+  hold_b = 1'b0;
+  wait_done(30, 2000);
+  check(done_seen[30] && {read_result[30][1], read_result[30][0]} == sector_of(dirty_data, 1'b1),
+        "miss_reads_written_back_data");
+  for (int i = frees_before; i < frees.size(); i++) begin
+    if (frees[i].ptrs == ptrs && frees[i].mask == 4'hf) released = 1'b1;
+  end
+  check(released, "write_back_releases_segments");
+  wait_idle(500);
+endtask
+
+// A second write-back of a block in the table is refused
+task automatic case_second_write_back();
+  zf_block_addr_t block = 41'h504;
+  zf_seg_ptrs_t ptrs = fresh_ptrs(4300);
+  zf_mshr_open_resp_t resp;
+  $display("miss: case second write-back refused");
+  place_block(ptrs, random_block());
+  hold_b = 1'b1;
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_CLEAN, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "first_write_back_accepted");
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_CLEAN, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(!resp.accepted && resp.retry == RETRY_WRITE_BACK, "second_write_back_refused");
+  hold_b = 1'b0;
+  wait_idle(1000);
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_CLEAN, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "write_back_after_response_accepted");
+  wait_idle(1000);
+endtask
+
+// Failed fill answers every target with SLVERR and installs nothing
+task automatic case_fill_error();
+  zf_block_addr_t block = 41'h605;
+  zf_mshr_open_resp_t resp;
+  int unsigned frees_before = frees.size();
+  int unsigned installs_before = installs.size();
+  $display("miss: case failed fill");
+  fail_block[block] = 1'b1;
+  set_write(41, 1'b0);
+  clear_done(40);
+  clear_done(41);
+  open_mshr(OPEN_MISS, '0, block, 40, REQ_READ, 1'b0, '0, '0, resp);
+  open_mshr(OPEN_MERGE, resp.mshr, block, 41, REQ_WRITE, 1'b0, '0, '0, resp);
+  wait_done(41, 2000);
+  wait_idle(500);
+  check(
+      done_seen[40] && done_resp[40] == RESP_SLVERR && done_seen[41] &&
+        done_resp[41] == RESP_SLVERR,
+      "fill_error_answers_slverr");
+  check(installs.size() == installs_before, "fill_error_installs_nothing");
+  check(frees.size() == frees_before + 1 && frees[frees_before].mask == 4'hf,
+        "fill_error_returns_reservation");
+  check(logged(ERR_FILL_DOWNSTREAM, block), "fill_error_logged");
+  fail_block.delete(block);
+endtask
+
+// Damaged word in a write-back discards the block
+task automatic case_damaged_write_back();
+  zf_block_addr_t block = 41'h706;
+  block_data_t old_data = random_block();
+  zf_seg_ptrs_t ptrs = fresh_ptrs(4400);
+  zf_mshr_open_resp_t resp;
+  $display("miss: case damaged write-back");
+  dram[block] = old_data;
+  place_block(ptrs, random_block());
+  seg_damaged[ptrs[2]] = 1'b1;
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "damaged_write_back_open");
+  wait_idle(1000);
+  check(dram[block] == old_data, "damaged_write_back_not_written");
+  check(logged(ERR_WRITE_BACK_DISCARDED, block), "damaged_write_back_logged");
+  seg_damaged[ptrs[2]] = 1'b0;
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "damaged_write_back_frees_entry");
+  wait_idle(1000);
+endtask
+
+// Random misses, merges and write-backs against a flat memory
+typedef enum int {
+  BLOCK_IN_MEMORY,
+  BLOCK_IN_MSHR,
+  BLOCK_CACHED
+} block_state_e;
+
+task automatic case_random(input int unsigned ops);
+  localparam int unsigned BLOCKS = 24;
+  block_state_e state[BLOCKS];
+  block_data_t running[BLOCKS];
+  block_data_t reference[BLOCKS];
+  zf_mshr_idx_t mshr_of[BLOCKS];
+  zf_seg_ptrs_t cached_ptrs[BLOCKS];
+  bit req_busy[REQ_ENTRIES];
+  logic [2*SEG_W-1:0] req_expect[REQ_ENTRIES];
+  bit req_read[REQ_ENTRIES];
+  int unsigned bad_reads = 0;
+  int unsigned bad_resp = 0;
+  int unsigned bad_installs = 0;
+  int unsigned bad_memory = 0;
+  int unsigned lost = 0;
+  int unsigned done_count = 0;
+  zf_mshr_open_resp_t resp;
+  zf_mshr_match_t match;
+  $display("miss: case random traffic, %0d operations with back-pressure", ops);
+  pressure = 30;
+  for (int b = 0; b < BLOCKS; b++) begin
+    state[b] = BLOCK_IN_MEMORY;
+    reference[b] = random_block();
+    dram[41'h1000+b] = reference[b];
+  end
+  for (int r = 0; r < REQ_ENTRIES; r++) req_busy[r] = 1'b0;
+  installs.delete();
+
+  for (int unsigned op = 0; op < ops || op < 100000; op++) begin
+    int b = $urandom_range(BLOCKS - 1);
+    zf_block_addr_t block = 41'h1000 + b;
+    int req = -1;
+    bit any_busy = 1'b0;
+
+    // Retire answered targets
+    for (int r = 0; r < REQ_ENTRIES; r++) begin
+      if (req_busy[r] && done_seen[r]) begin
+        if (done_resp[r] != RESP_OKAY) bad_resp++;
+        if (req_read[r] && {read_result[r][1], read_result[r][0]} != req_expect[r]) bad_reads++;
+        req_busy[r] = 1'b0;
+        done_count++;
+      end
+      any_busy |= req_busy[r];
+    end
+
+    // Move installed blocks to the cache
+    while (installs.size() != 0) begin
+      int ib = int'(installs[0].block - 41'h1000);
+      if (seg_block(installs[0].ptrs) != running[ib]) bad_installs++;
+      state[ib] = BLOCK_CACHED;
+      cached_ptrs[ib] = installs[0].ptrs;
+      void'(installs.pop_front());
+    end
+    if (op >= ops) begin
+      bit pending = any_busy;
+      for (int x = 0; x < BLOCKS; x++) if (state[x] != BLOCK_IN_MEMORY) pending = 1'b1;
+      if (!pending) break;
+      if (op > ops + 20000) begin
+        lost++;
+        break;
+      end
+    end
+
+    for (int r = 0; r < REQ_ENTRIES; r++) begin
+      if (req < 0 && !req_busy[r]) req = r;
+    end
+
+    // Every lookup matches the MSHR file first, as the tag pipeline does
+    query_block(block, match);
+
+    if (state[b] == BLOCK_CACHED && match.hit) begin
+      // A block held by an MSHR is busy and cannot be evicted
+      wait_cycles(1);
+    end else if (state[b] == BLOCK_CACHED) begin
+      // Evict with write-back, refused while an older one waits
+      open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1),
+                cached_ptrs[b], resp);
+      if (resp.accepted) begin
+        reference[b] = running[b];
+        state[b] = BLOCK_IN_MEMORY;
+      end
+    end else if (op < ops && req >= 0) begin
+      bit write = $urandom_range(1);
+      logic sector = $urandom_range(1);
+      zf_open_e kind = match.hit ? OPEN_MERGE : OPEN_MISS;
+      if (write) set_write(zf_req_idx_t'(req), $urandom_range(1));
+      clear_done(zf_req_idx_t'(req));
+      open_mshr(kind, match.mshr, block, zf_req_idx_t'(req), write ? REQ_WRITE : REQ_READ, sector,
+                '0, '0, resp);
+      if (resp.accepted) begin
+        if (kind == OPEN_MISS) begin
+          running[b] = reference[b];
+          mshr_of[b] = resp.mshr;
+          state[b]   = BLOCK_IN_MSHR;
+        end
+        req_busy[req]   = 1'b1;
+        req_read[req]   = !write;
+        req_expect[req] = sector_of(running[b], sector);
+        if (write) running[b] = merge_write(running[b], zf_req_idx_t'(req), sector);
+      end
+    end else begin
+      wait_cycles(4);
+    end
+    wait_cycles($urandom_range(3));
+  end
+
+  wait_idle(5000);
+  for (int b = 0; b < BLOCKS; b++) begin
+    if (dram[41'h1000+b] != reference[b]) bad_memory++;
+  end
+  $display("miss: random traffic answered %0d targets", done_count);
+  check(bad_reads == 0, "random_read_data");
+  check(bad_resp == 0, "random_responses_okay");
+  check(bad_installs == 0, "random_install_data");
+  check(bad_memory == 0, "random_flat_memory");
+  check(lost == 0 && done_count > ops / 4, "random_progress");
+  pressure = 0;
+endtask
+
+task automatic run_cases();
+  case_miss_rwr();
+  case_growth_wrw();
+  case_store_back();
+  case_table_wait();
+  case_second_write_back();
+  case_fill_error();
+  case_damaged_write_back();
+  case_random(400);
+endtask

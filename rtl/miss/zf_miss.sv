@@ -1,0 +1,468 @@
+// Miss engine
+
+module zf_miss
+  import zf_pkg::*;
+#(
+    localparam int unsigned FILL_ADDR_W = MSHR_W + SEG_IDX_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    zf_tag_miss_if.miss    tag,
+    zf_up_miss_if.miss     up,
+    zf_alloc_if.client     alloc,
+    zf_data_port_if.client install_port,
+    zf_data_port_if.client evict_port,
+    zf_xfer_if.miss        xfer,
+    zf_ctrl_if.unit        ctrl,
+
+    // Side ports not yet in the interfaces
+    input  logic         install_wake,
+    output logic         wb_read_done_valid,
+    output zf_tag_id_t   wb_read_done_tag_id,
+    output zf_wb_entry_t wb_read_done_entry,
+    output logic         wb_done_valid,
+    output zf_wb_entry_t wb_done_entry
+);
+
+  localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
+
+  // Open stage
+  logic                                                   open_q_valid;
+  zf_mshr_open_t                                          open_q;
+  logic                                                   open_advance;
+  logic                                                   open_is_wb;
+  logic                                                   mshr_accept;
+  zf_retry_e                                              mshr_retry;
+  zf_mshr_idx_t                                           mshr_index;
+  logic                                                   wb_accept;
+  zf_wb_entry_t                                           wb_entry;
+
+  // MSHR file
+  logic           [          MSHRS-1:0]                   mshr_valid;
+  zf_block_addr_t [          MSHRS-1:0]                   mshr_block;
+  logic           [WB_ADDR_ENTRIES-1:0]                   table_valid;
+  zf_block_addr_t [WB_ADDR_ENTRIES-1:0]                   table_block;
+  logic           [WB_ADDR_ENTRIES-1:0]                   table_free;
+  logic                                                   fill_req_valid;
+  logic                                                   fill_req_ready;
+  zf_xfer_req_t                                           fill_req;
+  logic                                                   fill_beat_valid;
+  zf_mshr_idx_t                                           fill_beat_mshr;
+  logic                                                   fill_beat_last;
+  logic                                                   fill_beat_error;
+  logic                                                   fill_fail_valid;
+  zf_mshr_idx_t                                           fill_fail_mshr;
+  logic                                                   block_beat_valid;
+  logic           [          MSHRS-1:0]                   write_ready;
+  logic                                                   write_start;
+  zf_mshr_idx_t                                           write_start_mshr;
+  logic                                                   write_done;
+  zf_mshr_idx_t                                           write_done_mshr;
+  zf_seg_ptrs_t   [          MSHRS-1:0]                   new_ptrs;
+  logic           [          MSHRS-1:0]                   walk_pending;
+  logic           [          MSHRS-1:0]                   error_pending;
+  logic           [          MSHRS-1:0]                   answer_pending;
+  zf_req_idx_t    [          MSHRS-1:0][MSHR_TARGETS-1:0] target_req;
+  logic           [          MSHRS-1:0][MSHR_TARGETS-1:0] target_write;
+  logic           [          MSHRS-1:0][MSHR_TARGETS-1:0] target_sector;
+  logic           [          MSHRS-1:0][     COUNT_W-1:0] target_count;
+  logic           [          MSHRS-1:0][     COUNT_W-1:0] target_walked;
+  logic           [          MSHRS-1:0]                   resv_granted;
+  logic           [          MSHRS-1:0]                   fill_failed;
+  logic           [          MSHRS-1:0]                   crit_sector;
+  logic                                                   walk_step;
+  zf_mshr_idx_t                                           walk_step_mshr;
+  logic                                                   walk_dirty;
+  logic                                                   free_valid;
+  zf_mshr_idx_t                                           free_mshr;
+  logic                                                   walk_busy;
+  zf_mshr_idx_t                                           walk_busy_mshr;
+
+  // Fill buffer ports
+  logic                                                   walk_rd_req;
+  logic           [    FILL_ADDR_W-1:0]                   walk_rd_addr;
+  logic                                                   inst_rd_req;
+  logic           [    FILL_ADDR_W-1:0]                   inst_rd_addr;
+  logic                                                   walk_wr_req;
+  logic           [    FILL_ADDR_W-1:0]                   walk_wr_addr;
+  zf_seg_data_t                                           walk_wr_data;
+  logic                                                   fill_wr_req;
+  logic           [    FILL_ADDR_W-1:0]                   fill_wr_addr;
+  zf_seg_data_t                                           fill_wr_data;
+  logic                                                   fb_rd_en;
+  logic           [    FILL_ADDR_W-1:0]                   fb_rd_addr;
+  zf_seg_data_t                                           fb_rd_data;
+  logic                                                   fb_wr_en;
+  logic           [    FILL_ADDR_W-1:0]                   fb_wr_addr;
+  zf_seg_data_t                                           fb_wr_data;
+  logic                                                   block_grant;
+  logic                                                   fill_grant;
+
+  // Shared channels
+  logic                                                   wb_req_valid;
+  logic                                                   wb_req_ready;
+  zf_xfer_req_t                                           wb_req;
+  logic                                                   req_turn_q;
+  logic                                                   walk_rel_valid;
+  logic                                                   walk_rel_ready;
+  zf_seg_free_t                                           walk_rel;
+  logic                                                   wb_rel_valid;
+  logic                                                   wb_rel_ready;
+  zf_seg_free_t                                           wb_rel;
+  logic                                                   walk_err_valid;
+  logic                                                   walk_err_ready;
+  zf_err_event_t                                          walk_err;
+  logic                                                   wb_err_valid;
+  logic                                                   wb_err_ready;
+  zf_err_event_t                                          wb_err;
+  logic                                                   slot_freed;
+  logic                                                   write_back_sent;
+  logic                                                   wb_busy;
+
+  // Register each open and answer it one cycle later
+  assign open_advance = open_q_valid && (!tag.open_resp_valid || tag.open_resp_ready);
+  assign tag.open_ready = !open_q_valid || open_advance;
+  assign open_is_wb = open_q.kind == OPEN_WRITE_BACK;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q_valid <= 1'b0;
+      tag.open_resp_valid <= 1'b0;
+    end else begin
+      if (tag.open_valid && tag.open_ready) begin
+        open_q_valid <= 1'b1;
+      end else if (open_advance) begin
+        open_q_valid <= 1'b0;
+      end
+      if (open_advance) begin
+        tag.open_resp_valid <= 1'b1;
+      end else if (tag.open_resp_ready) begin
+        tag.open_resp_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag.open_valid && tag.open_ready) open_q <= tag.open;
+    if (open_advance) begin
+      tag.open_resp.accepted <= open_is_wb ? wb_accept : mshr_accept;
+      tag.open_resp.retry <= open_is_wb ? RETRY_WRITE_BACK : mshr_retry;
+      tag.open_resp.mshr <= mshr_index;
+      tag.open_resp.wb_entry <= wb_entry;
+    end
+  end
+
+  zf_miss_cam u_cam (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .query_valid     (tag.query_valid),
+      .query_ready     (tag.query_ready),
+      .query           (tag.query),
+      .query_resp_valid(tag.query_resp_valid),
+      .query_resp_ready(tag.query_resp_ready),
+      .query_resp      (tag.query_resp),
+      .mshr_valid      (mshr_valid),
+      .mshr_block      (mshr_block),
+      .table_valid     (table_valid),
+      .table_block     (table_block)
+  );
+
+  // Block data from the read-path decompressor
+  assign tag.block_data_ready = block_grant;
+  assign block_beat_valid = tag.block_data_valid && block_grant;
+
+  zf_miss_mshr u_mshr (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .open_pending      (open_q_valid),
+      .open_apply        (open_advance && !open_is_wb),
+      .open_q            (open_q),
+      .open_accept       (mshr_accept),
+      .open_retry        (mshr_retry),
+      .open_mshr         (mshr_index),
+      .table_valid       (table_valid),
+      .table_block       (table_block),
+      .table_free        (table_free),
+      .fill_req_valid    (fill_req_valid),
+      .fill_req_ready    (fill_req_ready),
+      .fill_req          (fill_req),
+      .fill_beat_valid   (fill_beat_valid),
+      .fill_beat_mshr    (fill_beat_mshr),
+      .fill_beat_last    (fill_beat_last),
+      .fill_beat_error   (fill_beat_error),
+      .fill_fail_valid   (fill_fail_valid),
+      .fill_fail_mshr    (fill_fail_mshr),
+      .block_beat_valid  (block_beat_valid),
+      .block_beat_mshr   (tag.block_data.mshr),
+      .block_beat_error  (tag.block_data.error),
+      .reserve_valid     (alloc.reserve_valid),
+      .reserve_ready     (alloc.reserve_ready),
+      .reserve           (alloc.reserve),
+      .grant_valid       (alloc.grant_valid),
+      .grant_ready       (alloc.grant_ready),
+      .grant             (alloc.grant),
+      .write_ready       (write_ready),
+      .write_start       (write_start),
+      .write_start_mshr  (write_start_mshr),
+      .write_done        (write_done),
+      .write_done_mshr   (write_done_mshr),
+      .new_ptrs          (new_ptrs),
+      .install_valid     (tag.install_valid),
+      .install_ready     (tag.install_ready),
+      .install           (tag.install),
+      .install_resp_valid(tag.install_resp_valid),
+      .install_resp_ready(tag.install_resp_ready),
+      .install_resp      (tag.install_resp),
+      .install_wake      (install_wake),
+      .walk_pending      (walk_pending),
+      .error_pending     (error_pending),
+      .answer_pending    (answer_pending),
+      .target_req        (target_req),
+      .target_write      (target_write),
+      .target_sector     (target_sector),
+      .target_count      (target_count),
+      .target_walked     (target_walked),
+      .resv_granted      (resv_granted),
+      .fill_failed       (fill_failed),
+      .walk_step         (walk_step),
+      .walk_step_mshr    (walk_step_mshr),
+      .walk_dirty        (walk_dirty),
+      .free_valid        (free_valid),
+      .free_mshr         (free_mshr),
+      .mshr_valid        (mshr_valid),
+      .mshr_block        (mshr_block)
+  );
+
+  zf_miss_walk u_walk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .walk_pending     (walk_pending),
+      .error_pending    (error_pending),
+      .answer_pending   (answer_pending),
+      .target_req       (target_req),
+      .target_write     (target_write),
+      .target_sector    (target_sector),
+      .target_count     (target_count),
+      .target_walked    (target_walked),
+      .resv_granted     (resv_granted),
+      .fill_failed      (fill_failed),
+      .new_ptrs         (new_ptrs),
+      .mshr_block       (mshr_block),
+      .walk_step        (walk_step),
+      .walk_step_mshr   (walk_step_mshr),
+      .walk_dirty       (walk_dirty),
+      .free_valid       (free_valid),
+      .free_mshr        (free_mshr),
+      .busy             (walk_busy),
+      .busy_mshr        (walk_busy_mshr),
+      .fb_rd_req        (walk_rd_req),
+      .fb_rd_addr       (walk_rd_addr),
+      .fb_rd_grant      (walk_rd_req),
+      .fb_rd_data       (fb_rd_data),
+      .fb_wr_req        (walk_wr_req),
+      .fb_wr_addr       (walk_wr_addr),
+      .fb_wr_data       (walk_wr_data),
+      .fb_wr_grant      (walk_wr_req),
+      .wbuf_req_valid   (up.wbuf_req_valid),
+      .wbuf_req_ready   (up.wbuf_req_ready),
+      .wbuf_req         (up.wbuf_req),
+      .wbuf_data_valid  (up.wbuf_data_valid),
+      .wbuf_data_ready  (up.wbuf_data_ready),
+      .wbuf_data        (up.wbuf_data),
+      .fill_valid       (up.fill_valid),
+      .fill_ready       (up.fill_ready),
+      .fill             (up.fill),
+      .target_done_valid(up.target_done_valid),
+      .target_done_ready(up.target_done_ready),
+      .target_done      (up.target_done),
+      .release_valid    (walk_rel_valid),
+      .release_ready    (walk_rel_ready),
+      .release_segs     (walk_rel),
+      .err_valid        (walk_err_valid),
+      .err_ready        (walk_err_ready),
+      .err              (walk_err)
+  );
+
+  zf_miss_install u_install (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write_ready     (write_ready),
+      .new_ptrs        (new_ptrs),
+      .write_start     (write_start),
+      .write_start_mshr(write_start_mshr),
+      .write_done      (write_done),
+      .write_done_mshr (write_done_mshr),
+      .fb_rd_req       (inst_rd_req),
+      .fb_rd_addr      (inst_rd_addr),
+      .fb_rd_grant     (inst_rd_req && !walk_rd_req),
+      .fb_rd_data      (fb_rd_data),
+      .cmd_valid       (install_port.cmd_valid),
+      .cmd_ready       (install_port.cmd_ready),
+      .cmd             (install_port.cmd),
+      .rsp_valid       (install_port.rsp_valid),
+      .rsp_ready       (install_port.rsp_ready),
+      .rsp             (install_port.rsp)
+  );
+
+  // Critical sector of the first target, for compressed fills
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) crit_sector[m] = target_sector[m][0];
+  end
+
+  zf_miss_fill u_fill (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rdata_valid    (xfer.rdata_valid),
+      .rdata_ready    (xfer.rdata_ready),
+      .rdata          (xfer.rdata),
+      .crit_sector    (crit_sector),
+      .fb_wr_req      (fill_wr_req),
+      .fb_wr_addr     (fill_wr_addr),
+      .fb_wr_data     (fill_wr_data),
+      .fb_wr_grant    (fill_grant),
+      .fill_beat_valid(fill_beat_valid),
+      .fill_beat_mshr (fill_beat_mshr),
+      .fill_beat_last (fill_beat_last),
+      .fill_beat_error(fill_beat_error),
+      .fill_fail_valid(fill_fail_valid),
+      .fill_fail_mshr (fill_fail_mshr)
+  );
+
+  // Fill buffer, walker first on both ports
+  assign block_grant = !walk_wr_req;
+  assign fill_grant = !walk_wr_req && !tag.block_data_valid;
+  assign fb_rd_en = walk_rd_req || inst_rd_req;
+  assign fb_rd_addr = walk_rd_req ? walk_rd_addr : inst_rd_addr;
+
+  always_comb begin
+    fb_wr_en   = 1'b1;
+    fb_wr_addr = walk_wr_addr;
+    fb_wr_data = walk_wr_data;
+    if (walk_wr_req) begin
+      fb_wr_en = 1'b1;
+    end else if (tag.block_data_valid) begin
+      fb_wr_addr = {tag.block_data.mshr, tag.block_data.seg};
+      fb_wr_data = tag.block_data.data;
+    end else if (fill_wr_req) begin
+      fb_wr_addr = fill_wr_addr;
+      fb_wr_data = fill_wr_data;
+    end else begin
+      fb_wr_en = 1'b0;
+    end
+  end
+
+  zf_ram_1r1w #(
+      .DEPTH(MSHRS * SEGS_PER_BLOCK),
+      .WIDTH(SEG_W)
+  ) u_fill_buffer (
+      .clk    (clk),
+      .wr_en  (fb_wr_en),
+      .wr_addr(fb_wr_addr),
+      .wr_data(fb_wr_data),
+      .rd_en  (fb_rd_en),
+      .rd_addr(fb_rd_addr),
+      .rd_data(fb_rd_data)
+  );
+
+  zf_miss_wb u_wb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .open_apply      (open_advance && open_is_wb),
+      .open_q          (open_q),
+      .open_accept     (wb_accept),
+      .open_entry      (wb_entry),
+      .table_valid     (table_valid),
+      .table_block     (table_block),
+      .table_free      (table_free),
+      .cmd_valid       (evict_port.cmd_valid),
+      .cmd_ready       (evict_port.cmd_ready),
+      .cmd             (evict_port.cmd),
+      .rsp_valid       (evict_port.rsp_valid),
+      .rsp_ready       (evict_port.rsp_ready),
+      .rsp             (evict_port.rsp),
+      .req_valid       (wb_req_valid),
+      .req_ready       (wb_req_ready),
+      .req             (wb_req),
+      .wdata_valid     (xfer.wdata_valid),
+      .wdata_ready     (xfer.wdata_ready),
+      .wdata           (xfer.wdata),
+      .wresp_valid     (xfer.wresp_valid),
+      .wresp_ready     (xfer.wresp_ready),
+      .wresp           (xfer.wresp),
+      .release_valid   (wb_rel_valid),
+      .release_ready   (wb_rel_ready),
+      .release_segs    (wb_rel),
+      .err_valid       (wb_err_valid),
+      .err_ready       (wb_err_ready),
+      .err             (wb_err),
+      .read_done_valid (wb_read_done_valid),
+      .read_done_tag_id(wb_read_done_tag_id),
+      .read_done_entry (wb_read_done_entry),
+      .slot_freed      (slot_freed),
+      .write_back_sent (write_back_sent),
+      .busy            (wb_busy)
+  );
+
+  // Transfer requests, fills and write-backs take turns
+  always_comb begin
+    xfer.req_valid = fill_req_valid || wb_req_valid;
+    xfer.req = fill_req;
+    fill_req_ready = 1'b0;
+    wb_req_ready = 1'b0;
+    if (wb_req_valid && (!fill_req_valid || req_turn_q)) begin
+      xfer.req = wb_req;
+      wb_req_ready = xfer.req_ready;
+    end else begin
+      fill_req_ready = xfer.req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_turn_q <= 1'b0;
+    end else if (xfer.req_valid && xfer.req_ready) begin
+      req_turn_q <= !wb_req_ready;
+    end
+  end
+
+  // Segment releases
+  assign alloc.free_valid = walk_rel_valid || wb_rel_valid;
+  assign alloc.free = walk_rel_valid ? walk_rel : wb_rel;
+  assign walk_rel_ready = alloc.free_ready;
+  assign wb_rel_ready = alloc.free_ready && !walk_rel_valid;
+
+  // Error log
+  assign ctrl.errlog_valid = walk_err_valid || wb_err_valid;
+  assign ctrl.errlog = walk_err_valid ? walk_err : wb_err;
+  assign walk_err_ready = ctrl.errlog_ready;
+  assign wb_err_ready = ctrl.errlog_ready && !walk_err_valid;
+
+  // Wake-ups
+  always_comb begin
+    up.wake = '0;
+    up.wake[RETRY_NO_MSHR] = free_valid;
+    up.wake[RETRY_TARGETS_FULL] = free_valid;
+    up.wake[RETRY_WRITE_BACK] = slot_freed;
+    up.wake[RETRY_REPLAY] = free_valid;
+  end
+
+  assign wb_done_valid = xfer.wresp_valid && xfer.wresp_ready;
+  assign wb_done_entry = zf_wb_entry_t'(xfer.wresp.id);
+
+  // Status and counters
+  always_comb begin
+    ctrl.status = '0;
+    ctrl.status.mshrs_empty = !(|mshr_valid);
+    ctrl.status.drained = !(|mshr_valid) && !wb_busy;
+    ctrl.count = '0;
+    ctrl.count[CNT_WRITE_BACKS] = COUNT_STEP_W'(write_back_sent);
+  end
+
+  // Configuration and commands are not used by the miss engine
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused = ^{ctrl.cfg, ctrl.cmd, walk_busy, walk_busy_mshr, open_q.sector};
+
+endmodule

@@ -1,0 +1,83 @@
+// Miss engine block-address match
+
+module zf_miss_cam
+  import zf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Query from the tag pipeline
+    input  logic           query_valid,
+    output logic           query_ready,
+    input  zf_mshr_query_t query,
+    output logic           query_resp_valid,
+    input  logic           query_resp_ready,
+    output zf_mshr_match_t query_resp,
+
+    // Blocks held by the MSHRs and the write-back address table
+    input logic           [          MSHRS-1:0] mshr_valid,
+    input zf_block_addr_t [          MSHRS-1:0] mshr_block,
+    input logic           [WB_ADDR_ENTRIES-1:0] table_valid,
+    input zf_block_addr_t [WB_ADDR_ENTRIES-1:0] table_block
+);
+
+  logic                               compare_valid_q;
+  logic         [          MSHRS-1:0] compare_mshr_q;
+  logic         [WB_ADDR_ENTRIES-1:0] compare_table_q;
+  logic                               advance_compare;
+  logic                               advance_resp;
+  zf_mshr_idx_t                       match_index;
+
+  assign advance_resp = compare_valid_q && (!query_resp_valid || query_resp_ready);
+  assign advance_compare = query_valid && (!compare_valid_q || advance_resp);
+  assign query_ready = !compare_valid_q || advance_resp;
+
+  // Compare against every MSHR and table entry in parallel
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compare_valid_q <= 1'b0;
+    end else if (advance_compare) begin
+      compare_valid_q <= 1'b1;
+    end else if (advance_resp) begin
+      compare_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance_compare) begin
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        compare_mshr_q[m] <= mshr_valid[m] && (mshr_block[m] == query.block);
+      end
+      for (int unsigned e = 0; e < WB_ADDR_ENTRIES; e++) begin
+        compare_table_q[e] <= table_valid[e] && (table_block[e] == query.block);
+      end
+    end
+  end
+
+  // Encode the matching MSHR, at most one holds a block
+  always_comb begin
+    match_index = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (compare_mshr_q[m]) match_index = match_index | zf_mshr_idx_t'(m);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_resp_valid <= 1'b0;
+    end else if (advance_resp) begin
+      query_resp_valid <= 1'b1;
+    end else if (query_resp_ready) begin
+      query_resp_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance_resp) begin
+      query_resp.hit <= |compare_mshr_q;
+      query_resp.mshr <= match_index;
+      query_resp.write_back_pending <= |compare_table_q;
+    end
+  end
+
+endmodule

@@ -1,0 +1,132 @@
+// Miss engine checks
+
+module zf_miss_checker
+  import zf_pkg::*;
+#(
+    localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // MSHRs and targets
+    input logic           [MSHRS-1:0]                   mshr_valid,
+    input zf_block_addr_t [MSHRS-1:0]                   mshr_block,
+    input logic           [MSHRS-1:0][     COUNT_W-1:0] target_count,
+    input logic           [MSHRS-1:0][     COUNT_W-1:0] target_walked,
+    input zf_req_idx_t    [MSHRS-1:0][MSHR_TARGETS-1:0] target_req,
+    input logic                                         walk_step,
+    input zf_mshr_idx_t                                 walk_step_mshr,
+    input logic                                         walk_busy,
+    input zf_mshr_idx_t                                 walk_busy_mshr,
+    input logic                                         fill_valid,
+    input zf_req_idx_t                                  fill_req,
+    input logic                                         free_valid,
+    input zf_mshr_idx_t                                 free_mshr,
+
+    // Write-back table
+    input logic           [WB_ADDR_ENTRIES-1:0] table_valid,
+    input zf_block_addr_t [WB_ADDR_ENTRIES-1:0] table_block,
+    input logic           [WB_ADDR_ENTRIES-1:0] table_free,
+    input logic                                 wresp_valid,
+    input logic                                 wresp_ready,
+    input zf_xfer_id_t                          wresp_id,
+
+    // Downstream requests
+    input logic           req_valid,
+    input logic           req_ready,
+    input logic           req_write,
+    input zf_block_addr_t req_block
+);
+
+  logic [WB_ADDR_ENTRIES-1:0] resp_free;
+
+  // No two MSHRs hold one block
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned a = 0; a < MSHRS; a++) begin
+        for (int unsigned b = a + 1; b < MSHRS; b++) begin
+          assert (!(mshr_valid[a] && mshr_valid[b] && mshr_block[a] == mshr_block[b]))
+          else $error("two MSHRs %0d and %0d hold one block", a, b);
+        end
+      end
+    end
+  end
+
+  // No block has two write-backs in the table
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned a = 0; a < WB_ADDR_ENTRIES; a++) begin
+        for (int unsigned b = a + 1; b < WB_ADDR_ENTRIES; b++) begin
+          assert (!(table_valid[a] && table_valid[b] && table_block[a] == table_block[b]))
+          else $error("table entries %0d and %0d hold one block", a, b);
+        end
+      end
+    end
+  end
+
+  // Targets stay within four and are walked in acceptance order
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (mshr_valid[m]) begin
+          assert (target_count[m] <= COUNT_W'(MSHR_TARGETS))
+          else $error("MSHR %0d holds more than four targets", m);
+          assert (target_walked[m] <= target_count[m])
+          else $error("MSHR %0d walked past its targets", m);
+        end
+      end
+      if (walk_step) begin
+        assert (mshr_valid[walk_step_mshr] &&
+                target_walked[walk_step_mshr] < target_count[walk_step_mshr])
+        else $error("walk step without a target");
+      end
+      if (fill_valid) begin
+        assert (walk_busy && target_walked[walk_busy_mshr] < target_count[walk_busy_mshr] &&
+                fill_req == target_req[walk_busy_mshr][target_walked[walk_busy_mshr][TARGET_W-1:0]])
+        else $error("read answered out of acceptance order");
+      end
+      if (free_valid) begin
+        assert (mshr_valid[free_mshr])
+        else $error("free of an idle MSHR");
+      end
+    end
+  end
+
+  // A fill never reads a block whose write-back waits for its response
+  always_ff @(posedge clk) begin
+    if (rst_n && req_valid && req_ready && !req_write) begin
+      for (int unsigned e = 0; e < WB_ADDR_ENTRIES; e++) begin
+        assert (!(table_valid[e] && table_block[e] == req_block))
+        else $error("fill issued while entry %0d holds its block", e);
+      end
+    end
+  end
+
+  // A table entry is held until its write response, or a discard
+  always_comb begin
+    resp_free = '0;
+    if (wresp_valid && wresp_ready) resp_free[zf_wb_entry_t'(wresp_id)] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && wresp_valid && wresp_ready) begin
+      assert (table_valid[zf_wb_entry_t'(wresp_id)])
+      else $error("write response for an empty table entry");
+    end
+  end
+
+  for (genvar e = 0; e < WB_ADDR_ENTRIES; e++) begin : g_entry
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_valid[e] && !table_free[e] |=> table_valid[e])
+    else $error("table entry %0d left without a response", e);
+  end
+
+  // Response-freed entries are a subset of the freed ones
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert ((resp_free & ~table_free) == '0)
+      else $error("response did not free its entry");
+    end
+  end
+
+endmodule

@@ -1,0 +1,129 @@
+// Miss engine fill arrivals
+
+module zf_miss_fill
+  import zf_pkg::*;
+#(
+    localparam int unsigned FILL_ADDR_W = MSHR_W + SEG_IDX_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Read answers from the memory side
+    input  logic           rdata_valid,
+    output logic           rdata_ready,
+    input  zf_xfer_rdata_t rdata,
+
+    // Critical sector of every MSHR
+    input logic [MSHRS-1:0] crit_sector,
+
+    // Fill buffer write
+    output logic                           fb_wr_req,
+    output logic         [FILL_ADDR_W-1:0] fb_wr_addr,
+    output zf_seg_data_t                   fb_wr_data,
+    input  logic                           fb_wr_grant,
+
+    // MSHR events
+    output logic         fill_beat_valid,
+    output zf_mshr_idx_t fill_beat_mshr,
+    output logic         fill_beat_last,
+    output logic         fill_beat_error,
+    output logic         fill_fail_valid,
+    output zf_mshr_idx_t fill_fail_mshr
+);
+
+  logic         rdata_error;
+  zf_mshr_idx_t rdata_mshr;
+
+  assign rdata_error = rdata.resp[1];
+  assign rdata_mshr  = zf_mshr_idx_t'(rdata.id);
+
+  if (VARIANT == VARIANT_C) begin : g_raw
+    // Raw beats go straight into the fill buffer
+    assign fb_wr_req = rdata_valid;
+    assign fb_wr_addr = {rdata_mshr, rdata.seg};
+    assign fb_wr_data = rdata.data;
+    assign rdata_ready = fb_wr_grant;
+    assign fill_beat_valid = rdata_valid && fb_wr_grant;
+    assign fill_beat_mshr = rdata_mshr;
+    assign fill_beat_last = rdata.last;
+    assign fill_beat_error = rdata_error;
+    assign fill_fail_valid = 1'b0;
+    assign fill_fail_mshr = '0;
+
+    // Only raw blocks arrive, and the MSHR keeps no critical sector
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused = ^{crit_sector, rdata.size, rdata.id, clk, rst_n};
+  end else begin : g_compressed
+    logic         need_cmd_q;
+    logic         cmd_valid;
+    logic         cmd_ready;
+    logic         seg_valid;
+    logic         seg_ready;
+    logic         out_valid;
+    logic         out_ready;
+    zf_seg_data_t out_data;
+    zf_seg_idx_t  out_index;
+    logic         out_last;
+    logic         out_error;
+    zf_mshr_idx_t out_tag;
+    zf_size_t     cmd_size;
+
+    // Each answer starts with a command, then its segments follow
+    assign cmd_size = (rdata.size > SIZE_RAW) ? SIZE_RAW : rdata.size;
+    assign cmd_valid = rdata_valid && need_cmd_q;
+    assign seg_valid = rdata_valid && !need_cmd_q;
+    assign rdata_ready = need_cmd_q ? (cmd_ready && (cmd_size == '0)) : seg_ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        need_cmd_q <= 1'b1;
+      end else if (cmd_valid && cmd_ready && (cmd_size != '0)) begin
+        need_cmd_q <= 1'b0;
+      end else if (seg_valid && seg_ready && rdata.last) begin
+        need_cmd_q <= 1'b1;
+      end
+    end
+
+    zf_decompressor #(
+        .TAG_W(MSHR_W)
+    ) u_fill_decompressor (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .cmd_valid (cmd_valid),
+        .cmd_ready (cmd_ready),
+        .cmd_size  (cmd_size),
+        .cmd_sector(crit_sector[rdata_mshr]),
+        .cmd_tag   (rdata_mshr),
+        .seg_valid (seg_valid),
+        .seg_ready (seg_ready),
+        .seg_data  (rdata.data),
+        .out_valid (out_valid),
+        .out_ready (out_ready),
+        .out_data  (out_data),
+        .out_index (out_index),
+        .out_last  (out_last),
+        .out_error (out_error),
+        .out_tag   (out_tag)
+    );
+
+    assign fb_wr_req = out_valid;
+    assign fb_wr_addr = {out_tag, out_index};
+    assign fb_wr_data = out_data;
+    assign out_ready = fb_wr_grant;
+    assign fill_beat_valid = out_valid && fb_wr_grant;
+    assign fill_beat_mshr = out_tag;
+    assign fill_beat_last = out_last;
+    assign fill_beat_error = out_error;
+    assign fill_fail_valid = rdata_valid && rdata_ready && rdata_error;
+    assign fill_fail_mshr = rdata_mshr;
+
+    // The segment index is implied by the order
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused = ^{rdata.seg, rdata.id};
+  end
+
+endmodule
