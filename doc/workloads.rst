@@ -1,0 +1,431 @@
+Target workloads
+================
+
+The slice has four measured targets: read-hit latency, decompression share,
+DRAM traffic of variant U, and idle power. Each target is measured on one of
+the workloads below, and each workload is fixed here with its
+generator, seeds, footprint, access pattern, read and write mix, length and
+warm-up. The generators are in ``dv/cpp/workload``, so the top-level testbench
+and the transaction model draw exactly the same requests. The workloads and
+their shares were fixed before any figure was computed, and they are not
+changed to meet a target.
+
+Addresses in this document are upstream byte addresses starting at 0. Every
+request is one 64-byte sector (a 64-byte INCR burst or a 2-beat WRAP of
+32-byte beats), and every write carries full byte strobes unless stated
+otherwise.
+
+Data kinds
+----------
+
+The mixed workloads fill memory with five kinds of data. Every 4 KiB page
+holds one kind. Each kind takes an equal share of the pages (a fifth each,
+the first kinds in the table taking the remainder when the page count is not
+a multiple of five), and the pages are shuffled with the workload's data seed
+(Fisher-Yates with the generator below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Contents of a 128-byte block
+   * - Zero pages
+     - All zero.
+   * - Integer arrays
+     - The integer pages take three forms in turn, in ascending page order:
+       32-bit values from 0 to 15 (counts and flags); 32-bit ascending
+       indices, where the element at page byte offset ``4e`` holds
+       ``base + stride x e`` with a per-page base below 2^20 and a stride of
+       1 to 4; 64-bit values below 2^20.
+   * - Pointer structures
+     - Four 32-byte nodes of four 64-bit fields: next pointer, child pointer
+       (null one time in four), key below 2^24, value pointer. Pointers are
+       8-byte aligned into a 1 GiB heap at ``0x00007F3A00000000``, so their
+       upper 32 bits are common.
+   * - Floats
+     - Sixteen doubles of a smooth field. The element at page byte offset
+       ``8x`` of page ``y`` holds
+       ``300 + 20 sin(0.02 x + 0.001 v + phase(y)) cos(0.03 y)``, where ``v``
+       is the block version.
+   * - Random data
+     - Uniformly random bytes.
+
+A block's contents depend only on the data seed, its address and a version.
+Version 0 is the initial image. Every write of the mixed request stream takes
+the next version number (1, 2, ...) and writes the addressed sector of that
+version of the block, so a written block keeps its kind.
+
+The random numbers come from xoshiro256** seeded through splitmix64. A number
+below a bound ``b`` is the next output modulo ``b``. Each block draws from its
+own generator, seeded from the data seed, the block address and the version.
+
+Request pattern
+---------------
+
+The mixed workloads issue requests in runs of 16. A run is one of these two
+forms, each chosen with probability one half:
+
+* a sequential stream of 16 sectors (1 KiB) from a uniformly chosen
+  1 KiB-aligned address of the footprint;
+* 16 scattered sectors, each at a uniformly chosen 64-byte-aligned address of
+  the footprint.
+
+Each request is a write with probability one quarter and a read otherwise,
+unless the workload is read-only. The order of draws from the stream
+generator is fixed by ``RequestStream`` in ``dv/cpp/workload``.
+
+Every mixed workload starts with a write pass. It writes every block of the
+footprint in ascending address order, sector 0 and then sector 1, with the
+version 0 contents. Variant U memory reads as all zero after the enable bit is
+set, so the write pass is what places the data in DRAM through the slice, and
+both variants run it to stay comparable.
+
+Read-hit latency
+----------------
+
+This is a directed measurement in variant C with compression enabled. Every
+request is issued alone and completes before the next one starts. The DRAM
+model is preloaded, so no write is needed to install a block. ``N`` is
+NUM_SETS, and ``A(t, s) = (t x N + s) x 128`` is the block with tag ``t`` in
+set ``s``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Step
+     - Requests
+   * - 1
+     - Preload ``A(40, 6)`` with a compressible block (every word equal to
+       ``0x12345678``, size 1), and ``A(t, 5)`` for ``t`` = 1 to 32 and
+       ``A(41, 7)`` with random data (``make_block`` of kind random, seed 5,
+       version 0).
+   * - 2
+     - Read sector 0 of ``A(40, 6)`` (miss), then sector 1 (raw hit, which sets
+       its reference bit).
+   * - 3
+     - Read sector 0 of ``A(41, 7)``. The miss ticks the pools, the head of
+       pool 0 is ``A(40, 6)`` with its reference bit set, so it moves to pool 1
+       and is recompressed to size 1. Poll the recompression-committed counter
+       until it reads 1.
+   * - 4
+     - Read sector 0 of ``A(t, 5)`` for ``t`` = 1 to 32 (32 misses). Blocks 1
+       to 16 take primary ways 0 to 15. Block 17 takes a new node, block 18
+       the free slot of that node, block 19 the next new node, which is
+       linked at the chain head, and so on. The chain then holds, from the
+       head, nodes with blocks (31, 32), (29, 30) ... (17, 18).
+   * - 5
+     - Measure one read of sector 0 of each block: ``A(1, 5)`` (raw, no
+       chain), ``A(33 - 2k, 5)`` for ``k`` = 1 to 8 (raw, ``k`` links walked,
+       its node at chain position ``k``), and ``A(40, 6)`` (compressed, primary
+       way).
+
+The latency is the number of cycles from the AR handshake to the first R
+beat. The targets are 12 cycles for ``A(1, 5)``, ``12 + k`` for the block at
+chain position ``k``, and the latency of ``A(1, 5)`` plus 6 for ``A(40, 6)``.
+The tags 1 to 32 are below 256, so the partial tag of each (the XOR of its
+8-bit groups) is the tag itself, and no two of them share one. A miss of step
+4 therefore finds no partial match and walks no node, and each read of step 5
+matches exactly one chained slot, so the block at chain position ``k`` is
+reached by a walk of ``k`` nodes. None of the 32 blocks in set 5 is referenced
+before step 5, so the ticks of step 4 leave them in pool 0 and raw.
+
+Decompression share
+-------------------
+
+The working set is 1 MiB, half of the data array. The workload runs in
+variant C with compression enabled, one request at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Footprint
+     - 1 MiB from address 0 (256 pages, five data kinds in equal shares)
+   * - Seeds
+     - data seed 3, stream seed 4
+   * - Warm-up
+     - the write pass (16,384 writes), then 131,072 requests of the request
+       pattern
+   * - Measured
+     - the next 262,144 requests of the same stream
+   * - Mix
+     - reads only after the write pass
+   * - Figure
+     - compressed read hits / read hits over the measured requests, from the
+       counters cleared at the start of the measurement
+   * - Target
+     - at most 0.05
+
+A size 0 block is read through the decompressor and so counts as a compressed
+read hit.
+
+DRAM traffic
+------------
+
+The mixed workload runs once in variant U with compression enabled and once
+in variant C with compression disabled (CTRL.COMP_ENABLE clear), which is the
+uncompressed reference. The request stream is the same in both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Footprint
+     - 16 MiB from address 0 (4,096 pages, 819 or 820 of each data kind),
+       eight times the data array
+   * - Seeds
+     - data seed 1, stream seed 2
+   * - Warm-up
+     - the write pass (262,144 writes), then 262,144 requests of the request
+       pattern
+   * - Measured
+     - the next 1,048,576 requests of the same stream
+   * - Mix
+     - a quarter writes, three quarters reads
+   * - Figure
+     - DRAM read bytes per upstream read, with every byte counted: block data,
+       SMT lines and free-run stack beats. Fills caused by write misses are
+       included. The ratio is the variant U figure over the variant C figure.
+   * - Target
+     - at most 0.7
+
+Idle power
+----------
+
+This run follows a miss stream that leaves the recompression queue full. It
+uses variant C with compression enabled and a DRAM latency of 100 cycles.
+
+1. Preload the 64 blocks at ``128 i`` (``i`` = 0 to 63) with pointer
+   structures (``make_block`` of kind pointer, seed 6, version 0) and the 64
+   blocks at ``1 MiB + 128 i`` with random data of the same seed. One
+   request at a time, read sector 0 of each of the first 64 blocks (64
+   misses), then sector 1 of each (64 raw hits). The misses find only
+   unreferenced heads, so every one of the 64 blocks is then in pool 0, raw,
+   with its reference bit set.
+2. Issue reads of sector 0 of the 64 blocks at ``1 MiB + 128 i`` back to back,
+   with up to 64 in flight on IDs 0 to 63. Every miss ticks the pools and
+   promotes one referenced block out of pool 0, which is offered to the
+   recompression queue. The misses are expected to arrive faster than the
+   compressor takes blocks, and the run checks that the queue did fill: the
+   recompression-dropped counter must be nonzero at the end.
+3. After the last R beat, keep both AXI ports and APB idle. From idle cycle 64
+   to idle cycle 128, no datapath flop may toggle and no SRAM macro may be
+   enabled.
+
+Expected figures
+----------------
+
+The figures below are expected values, computed with the C++ transaction
+model and the C++ codec before the memory-side store RTL exists. You can
+reproduce them with ``make traffic-estimate``, which builds the model,
+runs the workloads above and prints every table of this section. The model
+serves one request at a time and finishes all background work (recompression
+queue, reclaim to the low watermark) before the next request, so these are
+figures for single-outstanding traffic. The model keeps at least 128 free
+segments (its low watermark) and replaces metadata-cache lines by the tree
+pseudo-LRU of the Slice specification. The SMT clear at enable comes before
+the write pass and only writes, so it is not counted. No RTL measurement had
+been run when these figures were computed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Target
+     - Expected (transaction model, make traffic-estimate)
+     - Target value
+   * - DRAM traffic ratio, variant U over variant C without compression
+     - 0.960 (not met)
+     - at most 0.7
+   * - Decompression share, 1 MiB working set, variant C
+     - 0.0000 (0 of 262,144 read hits)
+     - at most 0.05
+   * - Decompression share, 1 MiB working set, variant U
+     - 0.0000 (0 of 262,144 read hits)
+     - at most 0.05
+
+The read-hit latency and idle power targets depend on the pipeline and are
+measured on the RTL only. The model checks that their directed sequences
+produce the intended states: a raw hit at each chain position 0 to 8, a
+compressed hit of size 1, and 64 referenced blocks promoted by the idle-power
+miss stream.
+
+The decompression share is zero because the working set fits the data array
+raw. After the warm-up no request misses, so the pools never tick, no block
+changes pool, and nothing is recompressed. The blocks compressed during the
+warm-up were read then and stored back raw, so the measured reads find no
+compressed block.
+
+Block sizes
+~~~~~~~~~~~
+
+The codec sizes of the 131,072 blocks of the mixed workload's initial image
+are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Kind
+     - Size 0
+     - Size 1
+     - Size 2
+     - Size 3
+     - Size 4
+     - Mean segments
+   * - Zero pages
+     - 26,240
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0.00
+   * - Integer arrays
+     - 0
+     - 0
+     - 727
+     - 16,745
+     - 8,736
+     - 3.31
+   * - Pointer structures
+     - 0
+     - 0
+     - 0
+     - 26,208
+     - 0
+     - 3.00
+   * - Floats
+     - 0
+     - 0
+     - 0
+     - 11
+     - 26,197
+     - 4.00
+   * - Random data
+     - 0
+     - 0
+     - 0
+     - 0
+     - 26,208
+     - 4.00
+   * - All
+     - 26,240
+     - 0
+     - 727
+     - 42,964
+     - 61,141
+     - 2.86
+
+Note that a word-granular code finds nothing to share in doubles of a smooth
+field or in ascending indices, because every word differs from every other
+word of the block. The ascending-index third of the integer pages is stored
+raw for that reason.
+
+Traffic by build and kind
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Over the 1,048,576 measured requests (786,927 reads), the four builds move
+these DRAM read bytes per upstream read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 12 12 12 12
+
+   * - Build
+     - Read hit rate
+     - Block data
+     - SMT
+     - Free-run stacks
+     - Total
+   * - Variant U, compression on
+     - 0.3517
+     - 79.02
+     - 28.56
+     - 0.00
+     - 107.58
+   * - Variant C, compression off (reference)
+     - 0.3431
+     - 112.00
+     - 0
+     - 0
+     - 112.00
+   * - Variant U, compression off
+     - 0.3431
+     - 80.04
+     - 28.85
+     - 0.00
+     - 108.89
+   * - Variant C, compression on
+     - 0.3517
+     - 110.54
+     - 0
+     - 0
+     - 110.54
+
+By data kind, in bytes per upstream read of that kind:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12
+
+   * - Kind
+     - Variant C, compression off
+     - Variant U data
+     - Variant U SMT
+     - Variant U total
+     - Ratio
+   * - Zero pages
+     - 112.09
+     - 0.00
+     - 28.46
+     - 28.46
+     - 0.254
+   * - Integer arrays
+     - 111.78
+     - 91.13
+     - 28.53
+     - 119.65
+     - 1.070
+   * - Pointer structures
+     - 112.22
+     - 83.08
+     - 28.68
+     - 111.76
+     - 0.996
+   * - Floats
+     - 112.63
+     - 111.22
+     - 28.80
+     - 140.02
+     - 1.243
+   * - Random data
+     - 111.31
+     - 109.88
+     - 28.35
+     - 138.23
+     - 1.242
+
+The expected ratio is 0.960, so the traffic target is not met on the stated
+workload. Two effects add up:
+
+* SMT lines cost 28.56 bytes per read, a quarter of a raw block. The metadata
+  cache covers 512 blocks (64 KiB), and half of the runs scatter over a
+  footprint 256 times larger, so 702,436 of the 912,433 SMT lookups (one per
+  fill and one per write-back) miss and read a 32-byte line.
+* Block data alone gives a ratio of 0.705. Floats, random data and the
+  ascending integer arrays stay raw, and compression in the slice raises the
+  read hit rate only from 0.3431 to 0.3517. Blocks are installed raw, and
+  more than half of them leave the slice without ever being recompressed
+  (293,355 recompression starts against 679,419 evictions).
+
+Since the data bytes alone exceed 0.7 of the reference, no change to the
+metadata cache or the SMT layout can meet the target on this workload by
+itself. Meeting it needs both a metadata path that avoids most SMT line reads
+on fills and write-backs and more compression of the data itself, for example
+the base-delta codec listed as later work in the requirements.

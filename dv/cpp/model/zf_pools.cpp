@@ -1,0 +1,161 @@
+// Replacement pools
+
+#include "zf_pools.h"
+
+#include <algorithm>
+
+namespace zf::model {
+
+Pools::Pools(uint32_t num_ids) : num_ids_(num_ids) { reset(); }
+
+void Pools::reset() {
+  next_.assign(num_ids_, kNone);
+  prev_.assign(num_ids_, kNone);
+  pool_.assign(num_ids_, -1);
+  ref_.assign(num_ids_, 0);
+  for (unsigned p = 0; p < kPools; ++p) {
+    head_[p] = kNone;
+    tail_[p] = kNone;
+    count_[p] = 0;
+  }
+}
+
+void Pools::insert_tail(uint32_t id, unsigned pool) {
+  pool_[id] = int8_t(pool);
+  prev_[id] = tail_[pool];
+  next_[id] = kNone;
+  if (tail_[pool] == kNone) {
+    head_[pool] = id;
+  } else {
+    next_[tail_[pool]] = id;
+  }
+  tail_[pool] = id;
+  ++count_[pool];
+}
+
+void Pools::remove(uint32_t id) {
+  int pool = pool_[id];
+  if (pool < 0) return;
+  if (prev_[id] == kNone) {
+    head_[pool] = next_[id];
+  } else {
+    next_[prev_[id]] = next_[id];
+  }
+  if (next_[id] == kNone) {
+    tail_[pool] = prev_[id];
+  } else {
+    prev_[next_[id]] = prev_[id];
+  }
+  next_[id] = kNone;
+  prev_[id] = kNone;
+  pool_[id] = -1;
+  ref_[id] = 0;
+  --count_[pool];
+}
+
+void Pools::move_tail(uint32_t id, unsigned pool) {
+  bool ref = ref_[id] != 0;
+  remove(id);
+  insert_tail(id, pool);
+  ref_[id] = ref ? 1 : 0;
+}
+
+std::vector<uint32_t> Pools::contents(unsigned pool) const {
+  std::vector<uint32_t> ids;
+  ids.reserve(count_[pool]);
+  for (uint32_t id = head_[pool]; id != kNone; id = next_[id]) ids.push_back(id);
+  return ids;
+}
+
+void Pools::tick(std::vector<uint32_t>& moved) {
+  // Take every head before any move, then move them in pool order
+  uint32_t heads[kPools];
+  for (unsigned p = 0; p < kPools; ++p) heads[p] = head_[p];
+
+  for (unsigned p = 0; p < kPools; ++p) {
+    uint32_t id = heads[p];
+    if (id == kNone) continue;
+    unsigned dest;
+    if (ref_[id]) {
+      ref_[id] = 0;
+      dest = std::min(p + 1, kPools - 1);
+    } else if (p == 0) {
+      continue;
+    } else {
+      dest = p - 1;
+    }
+    move_tail(id, dest);
+    if (dest != p) moved.push_back(id);
+  }
+}
+
+std::optional<uint32_t> Pools::pick_victim(const std::function<bool(uint32_t)>& excluded,
+                                           std::vector<uint32_t>& moved, VictimSearch* stats) {
+  VictimSearch local;
+  VictimSearch& search = stats ? *stats : local;
+
+  // Sweep the pools from the lowest up until a sweep finds a victim or
+  // promotes nothing, because only promotions change what the next sweep sees
+  for (;;) {
+    ++search.sweeps;
+    bool promoted = false;
+    // Leave a pool as soon as its eighth promotion or 97th rotation is done
+    for (unsigned p = 0; p < kPools; ++p) {
+      unsigned promotions = 0;
+      unsigned rotations = 0;
+      while (head_[p] != kNone && promotions < kMaxPromotions && rotations < kMaxRotations) {
+        uint32_t id = head_[p];
+        if (excluded && excluded(id)) {
+          move_tail(id, p);
+          ++rotations;
+          ++search.rotations;
+          continue;
+        }
+        if (ref_[id]) {
+          ref_[id] = 0;
+          unsigned dest = std::min(p + 1, kPools - 1);
+          move_tail(id, dest);
+          if (dest != p) moved.push_back(id);
+          ++promotions;
+          ++search.promotions;
+          promoted = true;
+          continue;
+        }
+        remove(id);
+        return id;
+      }
+      ++search.pools_left;
+    }
+    if (!promoted) return std::nullopt;
+  }
+}
+
+bool Pools::check(std::string* why) const {
+  auto fail = [&](const std::string& text) {
+    if (why) *why = text;
+    return false;
+  };
+  std::vector<uint8_t> seen(num_ids_, 0);
+  for (unsigned p = 0; p < kPools; ++p) {
+    uint32_t count = 0;
+    uint32_t previous = kNone;
+    for (uint32_t id = head_[p]; id != kNone; id = next_[id]) {
+      if (id >= num_ids_) return fail("pool link out of range");
+      if (seen[id]) return fail("pool list revisits tag " + std::to_string(id));
+      seen[id] = 1;
+      if (pool_[id] != int(p)) return fail("pool field disagrees for tag " + std::to_string(id));
+      if (prev_[id] != previous) return fail("prev link broken at tag " + std::to_string(id));
+      previous = id;
+      if (++count > num_ids_) return fail("pool list does not end");
+    }
+    if (tail_[p] != previous) return fail("pool tail wrong in pool " + std::to_string(p));
+    if (count != count_[p]) return fail("pool count wrong in pool " + std::to_string(p));
+  }
+  for (uint32_t id = 0; id < num_ids_; ++id) {
+    if (pool_[id] >= 0 && !seen[id]) return fail("tag in no list " + std::to_string(id));
+    if (pool_[id] < 0 && ref_[id]) return fail("reference bit on free tag " + std::to_string(id));
+  }
+  return true;
+}
+
+}  // namespace zf::model

@@ -1,0 +1,257 @@
+// Expected DRAM traffic and decompression share
+
+#include <algorithm>
+#include <array>
+#include <chrono>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "zf_codec.h"
+#include "zf_slice_model.h"
+#include "zf_workload.h"
+
+using namespace zf::model;
+namespace wl = zf::workload;
+
+namespace {
+
+struct KindStats {
+  uint64_t reads = 0;
+  std::array<uint64_t, kDramKinds> read_bytes{};
+  std::array<uint64_t, kDramKinds> write_bytes{};
+};
+
+struct RunStats {
+  std::string name;
+  Counters counters;
+  Traffic traffic;
+  std::array<KindStats, wl::kKinds> kinds{};
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t mismatches = 0;
+  uint64_t model_errors = 0;
+  bool invariants = true;
+  double seconds = 0;
+
+  double per_read(uint64_t bytes) const { return reads ? double(bytes) / double(reads) : 0.0; }
+  double read_bytes_per_read() const { return per_read(traffic.total_read()); }
+};
+
+RunStats run_workload(const std::string& name, const Config& config, const wl::DataMap& map,
+                      uint64_t stream_seed, uint64_t warmup, uint64_t measured, bool reads_only) {
+  auto start = std::chrono::steady_clock::now();
+  std::printf("traffic: running %s\n", name.c_str());
+  std::fflush(stdout);
+
+  RunStats stats;
+  stats.name = name;
+  SliceModel model(config);
+  std::vector<Block> reference(map.footprint() / kBlockBytes);
+
+  auto apply = [&](const wl::Request& request, bool measure) {
+    Block& expected = reference[request.addr / kBlockBytes];
+    unsigned half = unsigned(request.addr & 64);
+    if (request.write) {
+      model.write(request.addr, request.data, request.strobes);
+      std::copy(request.data.begin(), request.data.end(), expected.begin() + half);
+      if (measure) ++stats.writes;
+      return;
+    }
+    Result result = model.read(request.addr);
+    if (result.error || !std::equal(result.data.begin(), result.data.end(), expected.begin() + half)) {
+      ++stats.mismatches;
+    }
+    if (measure) {
+      ++stats.reads;
+      ++stats.kinds[unsigned(map.kind_of(request.addr))].reads;
+    }
+  };
+
+  // Run the write pass, then the warm-up requests of the stream
+  wl::WritePass pass(map);
+  while (!pass.done()) apply(pass.next(), false);
+  wl::RequestStream stream(map, stream_seed, reads_only);
+  for (uint64_t n = 0; n < warmup; ++n) apply(stream.next(), false);
+
+  // Measure with the counters cleared and every DRAM byte given its kind
+  model.clear_counters();
+  model.meter().observer = [&](const DramAccess& access) {
+    KindStats& kind = stats.kinds[unsigned(map.kind_of(access.block_addr))];
+    auto& side = access.write ? kind.write_bytes : kind.read_bytes;
+    side[unsigned(access.kind)] += access.bytes;
+  };
+  for (uint64_t n = 0; n < measured; ++n) apply(stream.next(), true);
+  model.meter().observer = nullptr;
+
+  stats.counters = model.counters();
+  stats.traffic = model.traffic();
+  stats.model_errors = model.model_errors();
+  std::string why;
+  stats.invariants = model.check(&why);
+  if (!stats.invariants) std::printf("traffic: invariant broken in %s: %s\n", name.c_str(), why.c_str());
+  stats.seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  return stats;
+}
+
+Config make_config(Variant variant, bool comp_enable, uint64_t footprint) {
+  Config config;
+  config.variant = variant;
+  config.comp_enable = comp_enable;
+  config.store.covered_bytes = footprint;
+  return config;
+}
+
+void print_histogram(const wl::DataMap& map) {
+  std::printf("\nBlock sizes of the initial image (codec size, blocks)\n");
+  std::printf("%-20s %8s %8s %8s %8s %8s %8s %9s\n", "kind", "blocks", "size 0", "size 1", "size 2",
+              "size 3", "size 4", "segments");
+  std::array<std::array<uint64_t, 5>, wl::kKinds> counts{};
+  for (uint64_t addr = 0; addr < map.footprint(); addr += kBlockBytes) {
+    unsigned size = zf::codec::compress(map.block(addr, 0)).size;
+    ++counts[unsigned(map.kind_of(addr))][size];
+  }
+  std::array<uint64_t, 5> total{};
+  for (unsigned k = 0; k < wl::kKinds; ++k) {
+    uint64_t blocks = 0;
+    uint64_t segments = 0;
+    for (unsigned s = 0; s < 5; ++s) {
+      blocks += counts[k][s];
+      segments += s * counts[k][s];
+      total[s] += counts[k][s];
+    }
+    std::printf("%-20s %8llu %8llu %8llu %8llu %8llu %8llu %9.2f\n", wl::kind_name(wl::Kind(k)),
+                (unsigned long long)blocks, (unsigned long long)counts[k][0],
+                (unsigned long long)counts[k][1], (unsigned long long)counts[k][2],
+                (unsigned long long)counts[k][3], (unsigned long long)counts[k][4],
+                double(segments) / double(blocks));
+  }
+  uint64_t blocks = 0;
+  uint64_t segments = 0;
+  for (unsigned s = 0; s < 5; ++s) {
+    blocks += total[s];
+    segments += s * total[s];
+  }
+  std::printf("%-20s %8llu %8llu %8llu %8llu %8llu %8llu %9.2f\n", "all", (unsigned long long)blocks,
+              (unsigned long long)total[0], (unsigned long long)total[1], (unsigned long long)total[2],
+              (unsigned long long)total[3], (unsigned long long)total[4], double(segments) / double(blocks));
+}
+
+void print_runs(const std::vector<RunStats>& runs) {
+  std::printf("\nMixed workload, measured part (bytes per upstream read)\n");
+  std::printf("%-28s %9s %8s %8s %8s %8s %8s %8s %9s\n", "build", "reads", "hit", "data", "SMT", "stack",
+              "read", "write", "time s");
+  for (const RunStats& run : runs) {
+    const Counters& c = run.counters;
+    double hits = double(c.read_hits) / double(c.read_hits + c.read_misses);
+    std::printf("%-28s %9llu %8.4f %8.2f %8.2f %8.2f %8.2f %8.2f %9.1f\n", run.name.c_str(),
+                (unsigned long long)run.reads, hits, run.per_read(run.traffic.read_bytes[0]),
+                run.per_read(run.traffic.read_bytes[1]), run.per_read(run.traffic.read_bytes[2]),
+                run.read_bytes_per_read(), run.per_read(run.traffic.total_write()), run.seconds);
+  }
+}
+
+void print_kinds(const RunStats& compressed, const RunStats& reference) {
+  std::printf("\nBy data kind (bytes per upstream read of that kind)\n");
+  std::printf("%-20s %9s %10s %9s %9s %9s %9s %7s\n", "kind", "reads", "C off", "U data", "U SMT", "U stack",
+              "U read", "ratio");
+  for (unsigned k = 0; k < wl::kKinds; ++k) {
+    const KindStats& u = compressed.kinds[k];
+    const KindStats& c = reference.kinds[k];
+    double reads = double(u.reads);
+    double c_total = double(c.read_bytes[0] + c.read_bytes[1] + c.read_bytes[2]) / double(c.reads);
+    double u_total = double(u.read_bytes[0] + u.read_bytes[1] + u.read_bytes[2]) / reads;
+    std::printf("%-20s %9llu %10.2f %9.2f %9.2f %9.2f %9.2f %7.3f\n", wl::kind_name(wl::Kind(k)),
+                (unsigned long long)u.reads, c_total, double(u.read_bytes[0]) / reads,
+                double(u.read_bytes[1]) / reads, double(u.read_bytes[2]) / reads, u_total, u_total / c_total);
+  }
+}
+
+void print_counters(const RunStats& run) {
+  const Counters& c = run.counters;
+  std::printf("\nCounters of %s\n", run.name.c_str());
+  std::printf("  read hits %llu, read misses %llu, write hits %llu, write misses %llu\n",
+              (unsigned long long)c.read_hits, (unsigned long long)c.read_misses,
+              (unsigned long long)c.write_hits, (unsigned long long)c.write_misses);
+  std::printf("  compressed read hits %llu, store-backs %llu, growth installs %llu\n",
+              (unsigned long long)c.compressed_read_hits, (unsigned long long)c.store_backs,
+              (unsigned long long)c.growth_installs);
+  std::printf("  recompressions offered %llu, started %llu, committed %llu, aborted %llu, skipped %llu, "
+              "dropped %llu\n",
+              (unsigned long long)c.recomp_offered, (unsigned long long)c.recomp_started,
+              (unsigned long long)c.recomp_committed, (unsigned long long)c.recomp_aborted,
+              (unsigned long long)c.recomp_skipped, (unsigned long long)c.recomp_dropped);
+  std::printf("  evictions %llu, write-backs %llu, metadata hits %llu, metadata misses %llu\n",
+              (unsigned long long)c.evictions, (unsigned long long)c.write_backs,
+              (unsigned long long)c.metadata_hits, (unsigned long long)c.metadata_misses);
+}
+
+bool healthy(const RunStats& run) {
+  bool ok = run.mismatches == 0 && run.model_errors == 0 && run.invariants;
+  if (!ok) {
+    std::printf("traffic: %s failed its checks: %llu read mismatches, %llu image errors\n", run.name.c_str(),
+                (unsigned long long)run.mismatches, (unsigned long long)run.model_errors);
+  }
+  return ok;
+}
+
+}  // namespace
+
+int main() {
+  bool ok = true;
+
+  // Estimate DRAM traffic on the mixed workload
+  wl::DataMap mixed(wl::kMixedFootprint, wl::kMixedDataSeed);
+  std::printf("traffic: mixed workload, %llu MiB, data seed %llu, stream seed %llu\n",
+              (unsigned long long)(wl::kMixedFootprint >> 20), (unsigned long long)wl::kMixedDataSeed,
+              (unsigned long long)wl::kMixedStreamSeed);
+  print_histogram(mixed);
+  std::vector<RunStats> runs;
+  const std::array<std::pair<Variant, bool>, 4> builds{
+      {{Variant::U, true}, {Variant::C, false}, {Variant::U, false}, {Variant::C, true}}};
+  for (auto [variant, comp] : builds) {
+    std::string name = std::string("variant ") + (variant == Variant::U ? "U" : "C") + ", compression " +
+                       (comp ? "on" : "off");
+    runs.push_back(run_workload(name, make_config(variant, comp, wl::kMixedFootprint), mixed,
+                                wl::kMixedStreamSeed, wl::kMixedWarmupRequests, wl::kMixedMeasuredRequests,
+                                false));
+    ok = healthy(runs.back()) && ok;
+  }
+  print_runs(runs);
+  print_kinds(runs[0], runs[1]);
+  print_counters(runs[0]);
+  print_counters(runs[1]);
+
+  const RunStats& u = runs[0];
+  const RunStats& c = runs[1];
+  double ratio = u.read_bytes_per_read() / c.read_bytes_per_read();
+  std::printf("\nDRAM read bytes per upstream read: variant U %.2f (data %.2f, SMT %.2f, stack %.2f), "
+              "variant C without compression %.2f\n",
+              u.read_bytes_per_read(), u.per_read(u.traffic.read_bytes[0]), u.per_read(u.traffic.read_bytes[1]),
+              u.per_read(u.traffic.read_bytes[2]), c.read_bytes_per_read());
+  std::printf("traffic ratio: %.3f (target at most 0.700, %s)\n", ratio, ratio <= 0.7 ? "met" : "not met");
+  std::printf("traffic ratio of block data alone, without SMT and stack bytes: %.3f\n",
+              u.per_read(u.traffic.read_bytes[0]) / c.read_bytes_per_read());
+
+  // Measure the decompression share with the 1 MiB working set
+  wl::DataMap share_map(wl::kShareFootprint, wl::kShareDataSeed);
+  std::printf("\ntraffic: decompression-share workload, 1 MiB, data seed %llu, stream seed %llu\n",
+              (unsigned long long)wl::kShareDataSeed, (unsigned long long)wl::kShareStreamSeed);
+  for (Variant variant : {Variant::C, Variant::U}) {
+    std::string name = std::string("share, variant ") + (variant == Variant::U ? "U" : "C");
+    RunStats share = run_workload(name, make_config(variant, true, wl::kShareFootprint), share_map,
+                                  wl::kShareStreamSeed, wl::kShareWarmupRequests, wl::kShareMeasuredRequests,
+                                  true);
+    ok = healthy(share) && ok;
+    const Counters& counters = share.counters;
+    double fraction = double(counters.compressed_read_hits) / double(counters.read_hits);
+    std::printf("decompression share (%s): %.4f (%llu compressed of %llu read hits, %llu misses; "
+                "target at most 0.05, %s)\n",
+                name.c_str(), fraction, (unsigned long long)counters.compressed_read_hits,
+                (unsigned long long)counters.read_hits, (unsigned long long)counters.read_misses,
+                fraction <= 0.05 ? "met" : "not met");
+  }
+
+  std::printf("traffic: %s\n", ok ? "model checks clean" : "model checks failed");
+  return ok ? 0 : 1;
+}
