@@ -31,7 +31,7 @@ ELAB_BUILDS := \
 include $(sort $(wildcard mk/*.mk))
 include tools/tools.mk
 
-.PHONY: help lint lint-verilator lint-slang test formal ci clean
+.PHONY: help lint lint-verilator lint-slang test formal mutants mutants-draw ci clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every lint build"
@@ -39,6 +39,7 @@ help:
 	@echo "make elab     synthesis lint of every elaboration build"
 	@echo "make formal   formal proofs: $(FORMAL_TARGETS)"
 	@echo "make model    Murphi ordering models (outside CI)"
+	@echo "make mutants  run the planted faults of dv/mutants/table.tsv"
 	@echo "make ci       lint, test and elab"
 
 lint: lint-verilator lint-slang
@@ -64,6 +65,13 @@ test:
 
 formal:
 	@scripts/run_tests.sh $(BUILD)/formal_results $(FORMAL_TARGETS)
+
+# Planted faults: drawn once into the table, each run on a copy
+mutants-draw:
+	scripts/mutants.py draw
+
+mutants:
+	scripts/mutants.py run
 
 ci: lint test elab
 
