@@ -169,12 +169,13 @@ module zf_alloc_segs
 
   assign stage_count = stage_count_q;
 
-  // Add up the free rows in two registered steps
+  // Add up the free rows in two registered steps. Start the sums full, as the
+  // stacks are, so that no reclaim request is raised before they catch up.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      group_sum_q   <= '0;
+    if (!rst_n || clear) begin
+      group_sum_q   <= {GROUPS{GROUP_W'(4 * BANK_ROWS)}};
       stage_count_d <= '0;
-      free_total_q  <= '0;
+      free_total_q  <= TOTAL_W'(NUM_SEGS);
     end else begin
       for (int unsigned group = 0; group < GROUPS; group++) begin
         group_sum_q[group] <= GROUP_W'(bank_free[4*group]) + GROUP_W'(bank_free[4*group+1])

@@ -333,8 +333,9 @@ module zf_miss_wb
     assign codec_size = comp_out_size;
   end
 
-  // Buffer write, codec results first
-  assign rsp_ready   = rsp_to_buffer ? !codec_wr_en : rsp_codec_ready;
+  // Buffer write, codec results first. Qualify ready with valid, because the
+  // path choice reads the response ID, which is undefined between responses.
+  assign rsp_ready   = rsp_valid && (rsp_to_buffer ? !codec_wr_en : rsp_codec_ready);
   assign buf_wr_en   = codec_wr_en || (rsp_take && (rsp_raw || VARIANT == VARIANT_U));
   assign buf_wr_addr = codec_wr_en ? codec_wr_addr : {rsp_slot, rsp_seg};
   assign buf_wr_data = codec_wr_en ? codec_wr_data : rsp.data;

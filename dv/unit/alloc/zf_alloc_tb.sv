@@ -244,13 +244,61 @@ module zf_alloc_tb;
         .g_fakeram_512x8.u_macro.u_model.mem[addr][bit_index-8];
   endfunction
 
-  task automatic flip_stack_bit(int unsigned addr, int unsigned bit_index);
-    if (bit_index < 8) begin
-      u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile.g_fakeram_512x8
-          .u_macro.u_model.mem[addr][bit_index] = !stack_bit(addr, bit_index);
-    end else begin
-      u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile.g_fakeram_512x8
-          .u_macro.u_model.mem[addr][bit_index-8] = !stack_bit(addr, bit_index);
+  // Forced macro write values
+  logic [ 8:0] inject_addr;
+  logic [15:0] inject_word;
+
+  // Write one stack codeword back with bits flipped through the macro pins, so that
+  // the macro model stays the only writer of its array. The stack must be idle then.
+  task automatic flip_stack_bits(input string name, input int unsigned addr,
+                                 input logic [15:0] flips);
+    inject_addr = 9'(addr);
+    for (int unsigned index = 0; index < 16; index++) inject_word[index] = stack_bit(addr, index);
+    inject_word ^= flips;
+    @(negedge clk);
+    if (u_alloc.u_segs.g_bank[0].u_stack.ram_en) begin
+      $display("alloc: bank 0 stack RAM busy while an error is written");
+      error(name);
+    end
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.ce_in = 1'b1;
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.we_in = 1'b1;
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.addr_in = inject_addr;
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.wd_in = inject_word[7:0];
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.ce_in = 1'b1;
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.we_in = 1'b1;
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.addr_in = inject_addr;
+    force u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.wd_in = inject_word[15:8];
+    @(negedge clk);
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.ce_in;
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.we_in;
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.addr_in;
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[0].u_tile
+        .g_fakeram_512x8.u_macro.wd_in;
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.ce_in;
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.we_in;
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.addr_in;
+    release u_alloc.u_segs.g_bank[0].u_stack.u_ram.g_macros.g_row[0].g_col[1].u_tile
+        .g_fakeram_512x8.u_macro.wd_in;
+    for (int unsigned index = 0; index < 16; index++) begin
+      if (stack_bit(addr, index) !== inject_word[index]) begin
+        $display("alloc: stack entry %0d not written", addr);
+        error(name);
+        break;
+      end
     end
   endtask
 
@@ -284,8 +332,7 @@ module zf_alloc_tb;
     for (int unsigned index = 0; index < BANK_ROW_W; index++) begin
       lost.row[index] = stack_bit(addr, index);
     end
-    flip_stack_bit(addr, 3);
-    if (flips == 2) flip_stack_bit(addr, 11);
+    flip_stack_bits(name, addr, flips == 1 ? 16'h0008 : 16'h0808);
     corrected_before = corrected_sum;
     uncorrectable_before = uncorrectable_sum;
     leaked_before = leaked_sum;
@@ -912,7 +959,7 @@ module zf_alloc_tb;
 
       // Return every node
       for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
-        foreach (all[bank][index]) node_give(all[bank][index]);
+        for (int unsigned index = 0; index < all[bank].size(); index++) node_give(all[bank][index]);
       end
       node_held = {};
       repeat (4) @(posedge clk);

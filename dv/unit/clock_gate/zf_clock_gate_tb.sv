@@ -23,6 +23,7 @@ module zf_clock_gate_tb;
   realtime clk_rise_time;
   realtime clk_fall_time;
   realtime gated_rise_time;
+  bit gated_rise_seen;
   int unsigned samples;
   int unsigned mismatches;
   int unsigned glitches;
@@ -104,14 +105,23 @@ module zf_clock_gate_tb;
 
   always @(posedge clk_gated) begin
     gated_rise_time = $realtime;
+    gated_rise_seen = 1'b1;
     #0;
-    if ($realtime != clk_rise_time || !clk) glitches++;
+    if ($realtime == 0 || $realtime != clk_rise_time || clk !== 1'b1 || clk_gated !== 1'b1) begin
+      glitches++;
+    end
   end
 
+  // Skip the settle from unknown to low at time zero, which is power-up and no pulse
   always @(negedge clk_gated) begin
     #0;
-    if ($realtime != clk_fall_time || $realtime - gated_rise_time != HALF_PERIOD) glitches++;
-    pulses++;
+    if ($realtime != 0 || gated_rise_seen || clk_gated !== 1'b0) begin
+      if ($realtime != clk_fall_time || $realtime - gated_rise_time != HALF_PERIOD
+          || clk_gated !== 1'b0) begin
+        glitches++;
+      end
+      pulses++;
+    end
   end
 
   always @(negedge clk) begin
