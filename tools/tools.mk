@@ -18,3 +18,48 @@ elab:
 	  $(GATESYN) lint --top $$top --rules chip --no-latches $$blackbox $(ELAB_OURS) -f $$list; \
 	done
 	@echo "elab: clean"
+
+# Four-state simulation of the SystemVerilog unit testbenches: file list, top
+# and one extra define or plusarg. The C++ harness testbenches run under
+# Verilator only.
+SIM_BUILD := $(BUILD)/sim
+SIM_DEFINES := +define+ZF_NUM_SETS=128
+SIM_TESTBENCHES := \
+  dv/unit/secded/zf_secded_tb.f:zf_secded_tb: \
+  dv/unit/ram/zf_ram_tb.f:zf_ram_tb: \
+  dv/unit/clock_gate/zf_clock_gate_tb.f:zf_clock_gate_tb: \
+  dv/unit/ctrl/zf_ctrl_tb.f:zf_ctrl_tb: \
+  dv/unit/ctrl/zf_ctrl_tb.f:zf_ctrl_tb:+define+ZF_VARIANT=1 \
+  dv/unit/data_array/zf_data_array_tb.f:zf_data_array_tb: \
+  dv/unit/alloc/zf_alloc_tb.f:zf_alloc_tb: \
+  dv/unit/recomp/zf_recomp_tb.f:zf_recomp_tb: \
+  dv/unit/miss/zf_miss_tb.f:zf_miss_tb:
+
+TEST_TARGETS += test-sim
+
+.PHONY: test-sim
+
+# Run each testbench under Poppy and add up its result line
+test-sim:
+	@command -v $(POPPY) >/dev/null || { echo "FAIL: sim_tool_missing"; echo "sim: 0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(SIM_BUILD); passed=0; failed=0; \
+	for entry in $(SIM_TESTBENCHES); do \
+	  IFS=: read -r list top extra <<< "$$entry"; \
+	  log=$(SIM_BUILD)/$$top$${extra:+_u}.log; \
+	  echo "sim: $$top"; \
+	  $(POPPY) sim -f $$list $(SIM_DEFINES) --top $$top --seed 1 --cache $(SIM_BUILD)/cache $$extra > $$log 2>&1; \
+	  rc=$$?; \
+	  line=$$(grep -oE '[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  sed -n 's/^FAIL: *\([^ :]*\).*/FAIL: sim_\1/p' $$log; \
+	  if [ -z "$$line" ]; then \
+	    echo "FAIL: sim_$$top (no result line, exit code $$rc)"; failed=$$((failed + 1)); continue; \
+	  fi; \
+	  read -r p _ f _ <<< "$${line//,/}"; \
+	  passed=$$((passed + p)); failed=$$((failed + f)); \
+	  if [ $$rc -ne 0 ] && [ $$f -eq 0 ]; then \
+	    grep -m 3 -E 'ERROR|Error' $$log; \
+	    echo "FAIL: sim_$$top (exit code $$rc)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "sim: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
