@@ -7,12 +7,17 @@ part in it and were given only the requirements and the plan, and who worked
 concrete cases through it to find faults they could show. Every finding below
 was accepted and its fix is part of the Slice specification. Rows 1 to 16 come
 from the first review of the plan and rows 17 to 22 from a second review of the
-revised plan.
+revised plan. Rows 23 to 28 come from a later review of the specification by
+model checking. Each is a counterexample that the Ordering models found with
+the rule as first written (see the Ordering models, section Counterexamples).
 
 A finding is critical when its case loses or corrupts data, hangs the slice or
 breaks the AXI protocol, and major when it misses a stated target or wastes
-capacity. No test has been written yet, so the last column gives the name of
-the planned test (see the Verification plan).
+capacity. The last column names every test that covers the case now: a case of
+a unit test target, a run of ``make model`` or ``make model-faults``, or a case
+of the model test ``test-model``. Where a test covers only part of the case,
+the part is named. Every row also gets a top-level test, and the column gives
+its planned name while it is not yet written (see the Verification plan).
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +37,10 @@ the planned test (see the Verification plan).
      - A lookup merges into any MSHR that holds its block. A store-back opens
        only when none does. An install checks that the tag still holds the
        pointers its MSHR read and releases exactly those.
-     - not yet written: test_storeback_duplicate
+     - ``make model`` run ``messages_storeback`` (no error with the fix) and
+       ``make model-faults`` run ``fault_mshr_first`` (two store-back MSHRs
+       for one block without it). Top level not yet written:
+       test_storeback_duplicate
    * - 2
      - A read misses and a write to the same block merges into its MSHR. The
        fill merges the write first, so the older read returns the younger
@@ -40,7 +48,10 @@ the planned test (see the Verification plan).
      - critical
      - Targets are performed on the fill buffer in acceptance order, and each
        read is answered before any younger write is merged.
-     - not yet written: test_mshr_target_order
+     - ``test-miss`` cases "read, write, read in a miss MSHR" and "write,
+       read, write in a growth MSHR" on the miss engine alone, and
+       ``make model`` run ``messages_merge``. Top level not yet written:
+       test_mshr_target_order
    * - 3
      - A global victim is picked and unlinked. Before its eviction, an install
        in the same full set takes it as the set-local victim. The eviction
@@ -52,7 +63,12 @@ the planned test (see the Verification plan).
        are dropped when the entry holds another block. Removals are reported
        from the write stage, and a set-local eviction with its install is one
        engine operation.
-     - not yet written: test_pending_victim_set_local
+     - Part: ``make model`` runs ``messages_evict`` and ``tag_pipe`` and
+       ``make model-faults`` run ``fault_pending_view`` cover the order of
+       picks, set-local choices and evictions. ``test-repl`` cases
+       ``mix_idle_1`` to ``mix_long_5`` cover refused and dropped evictions
+       of picked victims against the pool model. Top level not yet written:
+       test_pending_victim_set_local
    * - 4
      - An eviction invalidates a dirty block, which reaches the write-back
        buffer a few cycles later. A miss to the block in between finds no
@@ -61,7 +77,11 @@ the planned test (see the Verification plan).
      - The eviction takes its write-back slot and address-table entry in its
        write stage, or is refused. Misses match the table until the write
        response.
-     - not yet written: test_evict_then_read
+     - Part: ``test-miss`` case "miss behind a write-back" covers the held
+       downstream read. ``make model`` run ``messages_evict`` and
+       ``make model-faults`` run ``fault_miss_table`` cover the order. Top
+       level, with the eviction's write stage, not yet written:
+       test_evict_then_read
    * - 5
      - Eight write-back slots held until the write response move 1 KiB per
        round trip: 16.5 bytes per cycle at 100 ns and about 5 at 200 cycles,
@@ -93,14 +113,20 @@ the planned test (see the Verification plan).
      - major
      - Pool link RAMs are banked by tag ID and the next two IDs behind every
        head are held in flops. Backlog is counted.
-     - not yet written: test_tick_backlog
+     - Part: ``test-repl`` case ``stream_rate`` measures tick and insert pairs
+       with victim picks on the engine alone against a limit of 4 cycles per
+       pair. Top level not yet written: test_tick_backlog
    * - 9
      - The lowest non-empty pool holds only busy blocks (growth MSHRs waiting
        for segments). The rotation bound runs out, idle blocks in higher pools
        are never tried, and growth waits forever.
      - major
      - After its per-pool bound the search moves on to the next pool.
-     - not yet written: test_victim_search_busy_pool
+     - Part: ``test-model`` case ``victim_search_bounds`` (a pool 0 of busy
+       blocks, the victim found in pool 2 after 97 rotations, model only) and
+       ``test-repl`` case ``rotation_bound`` (the engine leaves a pool of busy
+       blocks after 97 rotations). Top level, with the waiting growth, not yet
+       written: test_victim_search_busy_pool
    * - 10
      - A double error hides a tag entry's size and valid bit. Pointers past the
        true size are stale but check clean, and never-written pointer words
@@ -127,7 +153,12 @@ the planned test (see the Verification plan).
      - After acceptance stops, the operation waits for the request table,
        MSHRs, tick backlog, recompression, write-back reads and release fence
        to empty before it walks and reinitializes.
-     - not yet written: test_flush_full_queues
+     - Part: ``test-ctrl`` cases ``maint_whole_MAINT_CLEAN``,
+       ``maint_whole_MAINT_INVALIDATE`` and
+       ``maint_whole_MAINT_CLEAN_INVALIDATE`` check on the control unit alone
+       that the walk starts only after the drain and that reinitialization
+       follows the write-backs. Top level, with full queues, not yet written:
+       test_flush_full_queues
    * - 13
      - In variant U a reset restarts the bump pointer, which hands block X's
        old run to block Y while the SMT in memory still maps X there. A read
@@ -135,7 +166,9 @@ the planned test (see the Verification plan).
      - critical
      - The first enable after reset clears the SMT region and resets the heap
        before upstream acceptance opens.
-     - not yet written: test_u_reset_mid_traffic
+     - Part: ``test-mem_store`` case ``smt_clear`` (stale SMT entries cleared
+       by the enable after a reset, every block then reads zero). Top level,
+       with a reset in traffic, not yet written: test_u_reset_mid_traffic
    * - 14
      - Per-size free stacks never merge. A block written back at sizes 1, 2, 3
        and 4 in turn holds 10 heap segments, and write-backs hang on a heap
@@ -145,7 +178,11 @@ the planned test (see the Verification plan).
        of capacity 4, and a shrinking block keeps its run, so no block needs
        more than 7 segments. Exhaustion waits, logs, raises the interrupt and
        continues when the heap limit is raised.
-     - not yet written: test_u_heap_growth, test_u_heap_exhausted
+     - ``test-mem_store`` cases ``growth`` (one block written back at sizes 1
+       to 4 in turn and shrunk, at most 7 segments in two runs) and
+       ``heap_exhaustion``, and ``test-model`` cases ``store_run_life``,
+       ``run_allocation`` and ``heap_exhaustion``. Top level not yet written:
+       test_u_heap_growth, test_u_heap_exhausted
    * - 15
      - A metadata cache keeping one entry per way reads a 32-byte SMT line for
        nearly every miss. That alone is 0.25 of an uncompressed block and
@@ -161,7 +198,10 @@ the planned test (see the Verification plan).
      - critical
      - Background work pauses after 16 cycles without an upstream request,
        finishes the operation in flight and resumes with the next request.
-     - not yet written: test_idle_after_miss_stream
+     - Part: ``test-ctrl`` case ``background_pause`` (pause 17 to 20 cycles
+       after the last request) and ``test-recomp`` case ``pause`` (the job in
+       flight finishes). Top level, with the activity at idle, not yet written:
+       test_idle_after_miss_stream
    * - 17
      - In variant U a 3-segment run bump-allocated at heap bytes 4032 to 4127
        crosses a 4 KiB boundary, so its burst breaks the AXI rule.
@@ -169,7 +209,8 @@ the planned test (see the Verification plan).
      - When a bump allocation would cross a boundary, the 1 to 3 segments
        before it are pushed onto the stack of that capacity and the run starts
        at the boundary. The heap bound counts these remainders.
-     - not yet written: test_u_run_4k_boundary
+     - ``test-mem_store`` case ``four_k_rule`` and ``test-model`` case
+       ``run_allocation``. Top level not yet written: test_u_run_4k_boundary
    * - 18
      - A whole-slice flush stops acceptance, so 16 cycles later background
        work pauses while the flush waits for the tick backlog and
@@ -179,7 +220,12 @@ the planned test (see the Verification plan).
      - Background work may pause only when the request table and MSHRs are
        empty, no reservation is waiting and no maintenance operation is
        active, in addition to the 16 quiet cycles.
-     - not yet written: test_flush_background_pause,
+     - ``test-ctrl`` cases ``pause_needs_idle`` (no pause while an MSHR is in
+       use or maintenance runs), ``pause_waits_reservation`` and the
+       ``maint_whole_*`` cases (no idle pause during a whole-slice operation),
+       ``make model`` run ``messages_pressure`` and ``make model-faults`` run
+       ``fault_pause`` (reclaim paused under a waiting reservation). Top level
+       not yet written: test_flush_background_pause,
        test_reservation_wait_idle
    * - 19
      - A double-bit data error turns into valid data: recompression encodes
@@ -190,7 +236,11 @@ the planned test (see the Verification plan).
        word uncorrectable with a poisoned code and answers SLVERR. A write-back
        with a damaged word is not sent, is logged and raises the interrupt,
        and memory keeps the older value (a stated limitation).
-     - not yet written: test_data_double_error_paths
+     - On the units alone: ``test-recomp`` case ``abort_uncorrectable``,
+       ``test-data_array`` case ``double_error_masked_write_poisoned`` (the
+       poisoned code, not the SLVERR answer) and ``test-miss`` case "damaged
+       write-back" (not written, logged). Top level not yet written:
+       test_data_double_error_paths
    * - 20
      - A dirty block is cleaned and its write-back is outstanding. The block is
        written again and evicted, and the second write-back uses another AXI
@@ -199,14 +249,20 @@ the planned test (see the Verification plan).
      - An eviction or clean of a dirty block whose address is in the
        write-back address table is refused and retried when that write
        response arrives.
-     - not yet written: test_writeback_same_block_order
+     - ``test-miss`` case "second write-back refused" (refusal and retry after
+       the response), ``make model`` run ``messages_evict`` and
+       ``make model-faults`` run ``fault_refuse_in_table``. Top level not yet
+       written: test_writeback_same_block_order
    * - 21
      - A 32-bit SMT entry leaves 26 bits for the run base, which limits the
        heap to 2 GiB.
      - major
      - SMT entries are 64 bits with a 40-bit run base, four to a line. The
        metadata cache holds 128 lines of 4 entries in 32 sets of 4 ways.
-     - not yet written: test_u_heap_high_run_base
+     - Part: ``test-model`` cases ``smt_entry_packing`` and
+       ``stack_spill_refill`` (run bases far above 26 bits in SMT entries and
+       stack beats, model only). Top level not yet written:
+       test_u_heap_high_run_base
    * - 22
      - A full set always replaces the first entry of its tail node. One slot
        thrashes while dead blocks elsewhere in the set never leave.
@@ -214,4 +270,71 @@ the planned test (see the Verification plan).
      - The set row holds a 5-bit victim pointer over the 32 entries. The
        set-local victim is the first valid, idle entry at or after it that is
        not a pending victim, and the pointer moves past it.
-     - not yet written: test_set_local_victim_rotation
+     - Part: ``test-model`` case ``victim_pointer_rotation`` (model only). Top
+       level not yet written: test_set_local_victim_rotation
+   * - 23
+     - A write merges into an MSHR after the MSHR has started writing its block
+       through port B. It is merged into the fill buffer and gets its B
+       response, but the installed block misses it, so a later read returns
+       the older data.
+     - critical
+     - An MSHR takes targets only until its port B write starts. A later
+       lookup leaves the pipeline, is retried when the MSHR frees and hits the
+       installed block.
+     - ``make model`` run ``messages_merge`` (no error with the fix) and
+       ``make model-faults`` run ``fault_seal``. Top level not yet written:
+       test_mshr_merge_after_port_b_write
+   * - 24
+     - In variant U a clean and then an eviction of one block put two
+       write-backs into the same run. The store answers the first once its
+       data write is issued, so both writes are in DRAM together, complete
+       out of order and leave the older data.
+     - critical
+     - A DRAM write to a run or an SMT line is issued only after every earlier
+       write to it has its response. A freed run is reused only after its
+       last read and its last write.
+     - ``make model`` run ``messages_store_u`` and ``make model-faults`` run
+       ``fault_store_order``. Top level not yet written:
+       test_u_store_write_back_order
+   * - 25
+     - A lookup in the walker must pass the issue stage again, where an
+       eviction of the same set waits for the set that the walker keeps busy.
+       Neither can move, and the pipeline stops.
+     - critical
+     - The walker returns its operation to the set read stage directly, ahead
+       of the operation at the issue stage. The walked operation never waits
+       for its own set.
+     - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
+       ``fault_replay``. Top level not yet written:
+       test_walker_replay_issue_stall
+   * - 26
+     - Two misses to different sets in consecutive cycles both see the last
+       free MSHR at their compare stage, and the second takes an MSHR that is
+       no longer free.
+     - critical
+     - Every check that takes a resource, changes state or sends an operation
+       away to wait is made at the write stage against the tables of that
+       cycle. The compare stage takes only the tag matches and the MSHR
+       block-address match.
+     - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
+       ``fault_mshr_view``. Top level not yet written: test_mshr_taken_twice
+   * - 27
+     - A miss sees its block in the write-back address table at its compare
+       stage. The write response arrives before the miss reaches its write
+       stage, and the miss then waits for a wake-up that has already passed.
+     - critical
+     - As in row 26, the write-back address table is checked at the write
+       stage.
+     - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
+       ``fault_table_view``. Top level not yet written:
+       test_writeback_response_before_write_stage
+   * - 28
+     - An install chooses its set-local victim at its compare stage. The
+       replacement engine picks that block as a global victim before the
+       install's write stage, and the install evicts a picked victim.
+     - critical
+     - As in row 26, busy and the pending-victim table are checked at the
+       write stage.
+     - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
+       ``fault_pending_view``. Top level not yet written:
+       test_victim_picked_before_install_write

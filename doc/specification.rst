@@ -370,11 +370,28 @@ address against the MSHRs. A partial match hands the operation to the walker
 of its link bank, which reads one node per cycle from the head and compares the
 full tags. The walk stops at the node with the full match or, when no tag
 matches, after the last node with a partial match.
+
+The walker returns its operation to the set read stage directly. It goes ahead
+of the operation that waits at the issue stage, which waits one more cycle. The
+walked operation owns its set's busy state, so it never waits for its own set.
+If the walker had to pass the issue stage instead, an eviction that waits there
+for the set the walker keeps busy would stop the pipeline (see the Ordering
+models, section Counterexamples).
+
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
-replacement engine and issues data commands. Checks made at the write stage
-(busy, pending victim, tag bits of a command by ID) and the marking of busy are
-done in the same cycle.
+replacement engine and issues data commands. Every check that takes a
+resource, changes state or sends the operation away to wait for a wake-up is
+made at the write stage, against the tables as they are in that cycle. These
+are the free MSHRs, the write-back address table, the pending-victim table,
+busy, the tag bits of a command by ID and the abort flag. The marking of busy
+is done in the same cycle. The compare stage takes only the tag match and the
+block-address match against the MSHRs, which the set-busy rule keeps valid up
+to the write stage. A check made at compare can be overtaken in the cycles
+before the write stage: two misses can both take the last free MSHR, a miss
+can wait for a write response that has already arrived, and an install can
+evict a block just picked as a global victim (see the Ordering models, section
+Counterexamples).
 
 An operation that cannot finish leaves the pipeline and is retried by its
 owner on a wake-up event (see Flow control). The pipeline never holds a stage
@@ -384,7 +401,8 @@ Lookup outcomes
 ---------------
 
 A lookup whose block is held by an MSHR merges into that MSHR as a new target,
-whatever the tags say. Otherwise the tag compare decides.
+whatever the tags say, as long as the MSHR still takes targets (see Miss).
+Otherwise the tag compare decides.
 
 .. list-table::
    :header-rows: 1
@@ -403,7 +421,8 @@ whatever the tags say. Otherwise the tag compare decides.
    * - No tag
      - Primary miss, new MSHR
    * - Block held by an MSHR
-     - Merge (at most four targets per MSHR)
+     - Merge (at most four targets per MSHR, and only until its port B write
+       starts)
 
 Every lookup whose tag compare hits sends a reference to the replacement
 engine, merged or not. A read or write hit that reaches the write stage before
@@ -451,15 +470,16 @@ to 3. The write waits in the MSHR as its first target while the block's
 segments are read through port A and decompressed into the fill buffer.
 
 The MSHR records the pointers it read, reserves four segments and walks its
-targets in acceptance order on the fill buffer, as for a miss. Its install
-goes through the tag pipeline and checks that the tag is still valid, holds
-the same block and holds the recorded pointers. If so it writes the four new
-pointers and size 4, keeps the dirty bit (and sets it when a write target was
-merged), and releases exactly the recorded pointers. If not, the install writes
-nothing to the old tag and installs the fill buffer as a new block, as a miss
-install would. While the MSHR holds the block it is busy, so only a tag entry
-error can cause this. A growth or store-back MSHR does not tick the pools and
-leaves the tag at its place in its pool.
+targets in acceptance order on the fill buffer, as for a miss. It starts from
+the tag's dirty bit as read when it opens, and sets it when a write target
+merges. Its install goes through the tag pipeline and checks that the tag is
+still valid, holds the same block and holds the recorded pointers. If so it
+writes the four new pointers, size 4 and the MSHR's dirty bit, and releases
+exactly the recorded pointers. If not, the install writes nothing to the old
+tag and installs the fill buffer as a new block, as a miss install would. While
+the MSHR holds the block it is busy, so only a tag entry error can cause this.
+A growth or store-back MSHR does not tick the pools and leaves the tag at its
+place in its pool.
 
 Miss
 ----
@@ -471,12 +491,19 @@ downstream read is held until that write-back has its response.
 
 When the fill data has arrived the MSHR walks its targets in acceptance order:
 a read is answered from the fill buffer, and a write is merged into it. A read
-therefore sees exactly the writes accepted before it. Targets that merge later
-are walked as they arrive. When the reservation is granted the install runs
-(see Install), the data is written through port B, the tag is inserted at the
-tail of pool 0 with its reference bit clear, and the MSHR frees. Write targets
-get their B responses when the install has written the block. A block with a
-merged write is installed dirty.
+therefore sees exactly the writes accepted before it. A target that merges
+after the fill has arrived is walked when it merges. When the reservation is
+granted the install runs (see Install), the data is written through port B,
+the tag is inserted at the tail of pool 0 with its reference bit clear, and the
+MSHR frees.
+
+The MSHR takes new targets only until its port B write starts. A lookup that
+finds the MSHR after that point leaves the pipeline and is retried when the
+MSHR frees, and it then hits the installed block. A write that merged later
+would not reach the block written through port B and would be lost (see the
+Ordering models, section Counterexamples). Write targets get their B responses
+when the install has written the block. A block with a merged write is
+installed dirty.
 
 A write miss fetches the block like a read miss, because a request covers only
 half of the block. A fifth request to a block whose MSHR already has four
@@ -510,10 +537,12 @@ the pointer stays.
 Checking a chained position needs its tag ID, so when the choice can reach a
 chained position the walker reads the chain, one node per cycle, up to the
 node needed. The victim is evicted by the same write stage that installs the
-new block in its slot. The replacement engine receives this as one operation:
-the victim leaves its pool and the same tag ID enters the tail of pool 0. If
-the victim is dirty it needs a write-back slot and an address-table entry as
-for any eviction, and the install replays when it cannot have them.
+new block in its slot, and busy and the pending-victim table are checked
+there as they stand in that cycle. The replacement engine receives this as one
+operation, in which the victim leaves its pool and the same tag ID enters the
+tail of pool 0. If the victim is dirty it needs a write-back slot and an
+address-table entry as for any eviction, and the install replays when it cannot
+have them.
 
 Replacement pools and ticks
 ---------------------------
@@ -599,7 +628,9 @@ allocated segments, starting at the bank after the one used last. The lowest
 bank with none is opened only when those banks have no free row.
 
 Released segments pass a fence. They return to their free list only after every
-data-array read issued before the release has completed.
+data-array read issued before the release has completed. A read counts against
+the fence from the write stage that decides it, even when its port issues it
+some cycles later.
 
 Reclaim runs while the free segments not reserved, plus those in the fence,
 are fewer than 128 (four for each MSHR). It asks the replacement engine for
@@ -657,7 +688,8 @@ the image through port C. It then sends a commit through the tag pipeline.
      - Aborted, block stays raw, kind 1 logged (``RECOMP_ABORTED``)
 
 An operation that reaches the write stage after the commit sees the compressed
-block. A recompressed block stays in its pool at its place.
+block. A recompressed block stays in its pool at its place. A clean does not
+set the abort flag, because it leaves the block's data as it is.
 
 Eviction and write-back
 -----------------------
@@ -680,13 +712,15 @@ response. The refused eviction is retried when that response arrives, so at
 most one write-back per block is outstanding and two write-backs of one block
 cannot reach DRAM out of order.
 
-The evicted block's segments are read through port D into the slot, and are
-then released through the fence. In variant C a compressed block passes the
-downstream-side decompressor on the way. In variant U a raw block passes the
+The eviction hands the block's pointers to its write-back slot at its write
+stage. The slot reads the segments through port D and releases them through
+the fence once that read has completed. In variant C a compressed block passes
+the downstream-side decompressor on the way. In variant U a raw block passes the
 write-back compressor. The downstream write starts only when the whole block
 is in the slot and checked. The slot frees when the last W beat is accepted
 (variant U: when the store has sent the block's last W beat, or has taken a
-size-0 block). The address stays in the table until the write response.
+size-0 block). The address stays in the table until the write response. In
+variant U that response is the store's answer (see Order in the store).
 
 The write-back address table has 32 entries. A miss whose address is in the
 table holds its downstream read until that entry's response arrives. The
@@ -700,7 +734,7 @@ Order of operations
   handshake in the same cycle count as read first.
 * A younger request to a block waits until the older one has finished its
   pipeline pass and data commands, or has been parked in an MSHR, in which
-  case the younger one merges.
+  case the younger one merges while the MSHR still takes targets.
 * Inside an MSHR, targets are performed in acceptance order, and every read is
   answered before a younger write is merged.
 * A recompression, an eviction and any touch of a block are ordered by their
@@ -736,8 +770,9 @@ Hazards
        no completion blocks another. R bursts are never interleaved.
    * - Busy
      - A block is busy while a request that hit it has data commands
-       outstanding, or while an MSHR holds it. Evictions, set-local victims
-       and recompression starts skip or refuse busy blocks.
+       outstanding, while a clean reads it through port D, or while an MSHR
+       holds it. Evictions, set-local victims and recompression starts skip
+       or refuse busy blocks.
    * - Pending victim
      - A picked global victim is out of every pool. Set-local choice and
        recompression starts skip it, and its eviction is dropped if its entry
@@ -764,7 +799,7 @@ on leaves the tag pipeline and waits for its wake-up event.
      - Retried when
    * - No free MSHR
      - an MSHR frees
-   * - MSHR has four targets
+   * - MSHR has four targets, or has started its port B write
      - that MSHR frees
    * - No write-back slot, or the address table is full
      - a slot frees, or a response arrives
@@ -953,15 +988,16 @@ Maintenance.
 By address
 ----------
 
-A by-address operation enters the same-block ordering like a request and
-passes the tag pipeline like an eviction. If an MSHR holds the block, the
-operation waits until the MSHR has freed. A clean of a dirty block writes it
-back and clears dirty, and the block stays where it is in its pool. An
-invalidate removes the block without write-back. A clean-invalidate does both.
-A dirty block whose address is in the write-back table is refused and retried
-after that response. The operation completes when every write-back it issued,
-and any write-back of the block that was outstanding when it started, has its
-response.
+A by-address operation enters the same-block ordering like a request and passes
+the tag pipeline like an eviction. If an MSHR holds the block, the operation
+waits until the MSHR has freed. The port D read of a clean counts as a data
+command, so the block is busy until the read is done and younger requests to it
+wait. A clean of a dirty block writes it back and clears dirty, and the block
+stays where it is in its pool. An invalidate removes the block without
+write-back. A clean-invalidate does both. A dirty block whose address is in the
+write-back table is refused and retried after that response. The operation
+completes when every write-back it issued, and any write-back of the block that
+was outstanding when it started, has its response.
 
 Whole slice
 -----------
@@ -1122,11 +1158,18 @@ Order in the store
 ------------------
 
 * Operations on one block are performed in the order they arrive.
+* A write-back issues its run write first and then updates the entry in the
+  metadata cache. The store answers the write-back once the entry is updated
+  and the data write is issued, without waiting for the DRAM response.
 * A read of a DRAM address waits for the response of every earlier write to
-  it, and a write waits for every earlier read and write of it to complete.
-* A freed run is reused only after its last read has completed.
-* A write-back writes its run first and then updates the entry in the
-  metadata cache.
+  it.
+* A write to a DRAM address (a run or an SMT line) is issued only after every
+  earlier read of it has completed and every earlier write to it has its
+  response. Because write-backs are answered early, two write-backs of one
+  block can otherwise reach the same run together, and DRAM may complete them
+  out of order (see the Ordering models, section Counterexamples).
+* A freed run returns to a free stack only after its last read and its last
+  write have completed.
 
 Enable
 ------

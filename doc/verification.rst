@@ -6,52 +6,143 @@ The slice is checked against the Slice specification by a C++ transaction
 model and a C++ codec, both written from the specifications by engineers who
 have not read the RTL. Expected values come only from the model, the codec or
 the flat-memory scoreboard, never from the design. When the model and the RTL
-disagree, the specification decides which one is fixed. Only the hardest
-units, and the primitives, get a testbench of their own. Everything else is
-tested at the top level.
+disagree, the specification decides which one is fixed. The primitives, the
+codec and every unit written so far have a testbench of their own, and
+everything will be tested again at the top level.
 
 Status
 ======
 
-Today only the unit tests of the primitives and the codec, and the codec's
-formal job, are being written. No top-level test exists, and no result is
-reported in this document.
+The tag pipeline and the top level are not written yet, so no top-level test
+exists. The table lists every test target with the result of its last run.
+Each target prints ``FAIL: <case>`` for a failed case and ends with
+``<area>: N passed, M failed``. ``make test`` runs every target of the table
+except the last four, and ``make <target>`` runs one.
 
-.. list-table::
+.. list-table:: Test targets
+   :header-rows: 1
+   :widths: 18 56 26
+
+   * - Target
+     - Checks
+     - Last run
+   * - ``test-primitives``
+     - SECDED codes of nine data widths with every single-bit and double-bit
+       error position on a set of words, the RAM wrappers in flop and macro
+       forms over 31 shapes, and the clock gate against a model and for
+       glitches
+     - 43 passed, 0 failed
+   * - ``test-codec``
+     - The C++ codec self-test, and the RTL compressor and decompressor
+       against the C++ codec with and without back-pressure, with their
+       latency bounds
+     - 318,289 passed, 0 failed
+   * - ``test-regs``
+     - Offsets, fields and fixed values of the register header
+     - 230 passed, 0 failed
+   * - ``test-intf``
+     - The interface checkers, with one legal run and three fault runs
+       (valid dropped, payload changed, fence) that must stop on their own
+       assertion
+     - 4 passed, 0 failed
+   * - ``test-harness``
+     - Self-test of the harness on a loopback stand-in for the slice: AXI and
+       DRAM checkers, scoreboard, variant U decoder and APB helpers, each with
+       negative cases that must be caught
+     - 50 passed, 0 failed
+   * - ``test-model``
+     - The C++ transaction model: ticks and victim search bounds, slot order,
+       partial-tag walks, victim pointer, maintenance, SMT entries, metadata
+       cache, runs and stacks, heap exhaustion, random traffic against a flat
+       memory
+     - 28 passed, 0 failed
+   * - ``test-data_array``
+     - Latency, one access per cycle, same-row hazards across ports,
+       masked-write read-modify-write, single and double errors, poisoned
+       code, bank fairness, bank enables, fence pulses
+     - 15 passed, 0 failed
+   * - ``test-alloc``
+     - Order of fresh entries, reservations, the fence, bank preference,
+       watermarks and reclaim requests, node lists, stack errors, pause,
+       reinitialization
+     - 22 passed, 0 failed
+   * - ``test-repl``
+     - The engine against the C++ pool model: mixed operations with idle and
+       busy blocks, rotation and promotion bounds, empty search, a stream of
+       tick and insert pairs with victim picks at one pair per four cycles
+     - 10 passed, 0 failed
+   * - ``test-recomp``
+     - Commits of sizes 0 to 4, skips, aborts by a touch, by an uncorrectable
+       word and for lack of segments, queue drops, ``COMP_ENABLE`` off, pause,
+       drain
+     - 18 passed, 0 failed
+   * - ``test-ctrl``
+     - Variants C and U: registers, counters, error log, interrupt, enable
+       sequence, heap limit, maintenance by address and whole slice,
+       background pause and its conditions
+     - 60 passed, 0 failed
+   * - ``test-mem_store``
+     - Against a DRAM model that reorders responses: SMT clear at enable,
+       4 KiB rule, run growth and shrink, random traffic, metadata write-back
+       checked through the decoder, heap exhaustion and limit raise
+     - 6 passed, 0 failed
+   * - ``test-miss``
+     - Variant C: target order in miss and growth MSHRs, store-back, miss
+       behind a write-back, second write-back refused, failed fill, damaged
+       write-back, random traffic with back-pressure
+     - 39 passed, 0 failed
+   * - ``test-up_port``
+     - Readies in reset and before enable, same-block order, AR and AW in one
+       cycle, every unsupported burst form, 64 requests in flight, a data
+       error beat, maintenance by address, random traffic, reset in the
+       middle of traffic
+     - 31 passed, 0 failed
+   * - ``test-sim``
+     - The SystemVerilog unit testbenches under the simulator, four-state
+       (see below)
+     - 197 passed, 0 failed
+   * - ``formal-codec``
+     - Bounded proofs of the codec: sizes over every block (depth 20), and
+       the round trip over two reduced block spaces (depth 35)
+     - all three passed
+   * - ``model``
+     - The seven runs of the Ordering models
+     - no error found in any run
+   * - ``model-faults``
+     - The ten runs of the Ordering models with one rule in its unsafe form,
+       each of which must find its counterexample
+     - every run found its counterexample
+
+``test-sim`` runs the testbenches of SECDED, the RAM wrappers, the clock gate,
+control (variants C and U), the data array, the allocator, the recompression
+controller and the miss engine at 128 sets under the simulator, which is
+four-state. The testbenches driven from
+C++ (codec, replacement engine, memory-side store, upstream port, harness) run
+under Verilator only. The four-state runs found a free-segment sum that was
+reset to zero in the allocator, an unknown ready in the miss engine's
+write-back path and a power-up settle counted as a glitch by the clock-gate
+testbench. All three were fixed.
+
+.. list-table:: Not yet written
    :header-rows: 1
    :widths: 50 50
 
    * - Item
      - Status
-   * - SECDED unit test
-     - being written
-   * - RAM wrapper unit test (flop and macro forms)
-     - being written
-   * - Clock gate unit test
-     - being written
-   * - Codec unit test (RTL compressor and decompressor against the C++
-       codec)
-     - being written
-   * - Codec formal job (round trip)
-     - being written
-   * - Register header check
-     - being written
-   * - C++ codec
-     - being written
-   * - C++ transaction model
-     - being written
-   * - Ordering models
-     - see the Ordering models
-   * - Top-level harness and every top-level test below
+   * - Tag pipeline unit test
      - not yet written
-   * - Coverage, other formal proofs, mutants
+   * - Top-level harness on ``zf_slice`` and every top-level test below,
+       including the ordering tests
+     - not yet written
+   * - Coverage, formal proofs other than the codec, mutants
      - not yet written
 
 Harness
 =======
 
-The top-level testbench is a C++ harness around ``zf_slice``. The same sources
-run under Verilator and under the simulator, with a thin adapter for each.
+The top-level testbench is a C++ harness around ``zf_slice``. It runs under
+Verilator through a thin adapter. An adapter for the simulator is not yet
+written, so every test driven from C++ runs under Verilator only.
 Every bound checker of the design is compiled in, and an assertion failure
 fails the test. Flops and RAM models start from random values drawn from the
 test's seed, so nothing passes by relying on initial values.
@@ -226,7 +317,7 @@ Corner cases of the requirements
 Design review cases
 -------------------
 
-Every row of the Design review has its test. Rows 1 to 22 are covered by
+Every row of the Design review gets a top-level test. Rows 1 to 22 get
 test_storeback_duplicate, test_mshr_target_order,
 test_pending_victim_set_local, test_evict_then_read,
 test_writeback_bandwidth, test_u_write_stream_bandwidth,
@@ -238,7 +329,43 @@ test_u_dram_traffic, test_idle_after_miss_stream, test_u_run_4k_boundary,
 test_flush_background_pause and test_reservation_wait_idle,
 test_data_double_error_paths, test_writeback_same_block_order,
 test_u_heap_high_run_base and test_set_local_victim_rotation, in row order.
-Each counterexample of the Ordering models also becomes a test named there.
+Rows 23 to 28 are the counterexamples of the Ordering models and get the
+ordering tests below, in the same order. Where a unit test, a model run or a
+model test already covers a row or part of it, the Design review names it.
+
+Ordering
+--------
+
+Each test below reproduces one counterexample of the Ordering models at the
+top level. Its stimulus and expected outcome are described in the file of the
+same name, without the ``test_`` or ``test_u_`` prefix, in
+``dv/tests/cases/ordering/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Test
+     - Checks
+   * - test_mshr_merge_after_port_b_write
+     - A write whose lookup arrives after the MSHR's port B write has started
+       is retried and hits the installed block, so a later read returns it
+   * - test_u_store_write_back_order
+     - Two write-backs of one block in one run, with DRAM completing them in
+       reverse order, leave the newer data in memory
+   * - test_walker_replay_issue_stall
+     - A lookup in the walker while an eviction of its set waits at the issue
+       stage, and the pipeline drains
+   * - test_mshr_taken_twice
+     - Two misses in consecutive cycles with one MSHR free, and only the
+       first takes it
+   * - test_writeback_response_before_write_stage
+     - A miss whose block leaves the write-back table between its compare and
+       write stages, swept over a few cycles, and no request waits for a
+       wake-up that has passed
+   * - test_victim_picked_before_install_write
+     - A global victim picked between an install's compare and write stages
+       is not evicted by the install, and the pool lists stay intact
 
 Reset
 -----
@@ -378,7 +505,8 @@ in every simulation.
    * - decompress(compress(x)) equals x, and a block that would need more
        than four segments is stored raw
      - codec alone
-     - being written
+     - bounded proofs pass (sizes over every block at depth 20, round trip
+       over two reduced block spaces at depth 35)
    * - Every segment belongs to exactly one tag, reservation, fence entry or
        free list
      - small build (for example 4 sets, 2 ways, 2 nodes per set, 16
@@ -411,4 +539,4 @@ test that catches each. Each mutant is applied to a copy and run against its
 test. A survivor gets a new test or is proved equivalent, and at most two are
 waived, each with a reason. A unit's share joins CI when its own tests first
 pass. The table is committed before any run, and later draws only add rows.
-No mutant has been drawn yet, because the units do not exist.
+No mutant has been drawn yet.
