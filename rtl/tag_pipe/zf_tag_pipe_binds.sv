@@ -1,0 +1,25 @@
+// Tag pipeline checker binding
+
+bind zf_tag_pipe zf_tag_pipe_checker u_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s1_valid          (s1_valid_q),
+    .s1_set            (s1_op_q.set),
+    .s2_valid          (s2_valid_q),
+    .s2_set            (s2_op_q.set),
+    .s3_valid          (s3_valid_q),
+    .s3_set            (s3_op_q.set),
+    .walker_busy       (walker_busy),
+    .s3_row            (s3_row_q),
+    .w_hit             (w_hit),
+    .free_slot_valid   (free_slot_valid),
+    .w_park            (w_park),
+    .w_replay          (w_replay),
+    .replay_ready      (pick == SRC_REPLAY),
+    .complete_valid    (complete.complete_valid),
+    .complete_ready    (complete.complete_ready),
+    .complete          (complete.complete),
+    .install_resp_valid(miss.install_resp_valid),
+    .install_resp_ready(miss.install_resp_ready),
+    .install_resp      (miss.install_resp)
+);

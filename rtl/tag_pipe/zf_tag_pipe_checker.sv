@@ -1,0 +1,75 @@
+// Tag pipeline checks
+
+module zf_tag_pipe_checker
+  import zf_pkg::*;
+  import zf_tag_pipe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                             s1_valid,
+    input zf_set_t                          s1_set,
+    input logic                             s2_valid,
+    input zf_set_t                          s2_set,
+    input logic                             s3_valid,
+    input zf_set_t                          s3_set,
+    input logic             [TAG_BANKS-1:0] walker_busy,
+    input zf_tp_row_t                       s3_row,
+    input logic                             w_hit,
+    input logic                             free_slot_valid,
+    input logic                             w_park,
+    input logic                             w_replay,
+    input logic                             replay_ready,
+    input logic                             complete_valid,
+    input logic                             complete_ready,
+    input zf_complete_t                     complete,
+    input logic                             install_resp_valid,
+    input logic                             install_resp_ready,
+    input zf_install_resp_t                 install_resp
+);
+
+  // One operation per set between set read and write stage
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s2_valid |-> s1_set != s2_set);
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s3_valid |-> s1_set != s3_set);
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s3_valid |-> s2_set != s3_set);
+
+  // A walked set is not also read by another operation
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s2_valid |-> set_bank(
+      s1_set
+  ) != set_bank(
+      s2_set
+  ));
+
+  // A hit takes a busy slot only when one is free
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && w_hit |-> free_slot_valid);
+
+  // An operation either parks or replays, never both
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !(w_park && w_replay));
+
+  // A block address is held by at most one primary way of a set
+  always_comb begin
+    if (rst_n && s3_valid) begin
+      for (int unsigned a = 0; a < WAYS; a++) begin
+        for (int unsigned b = a + 1; b < WAYS; b++) begin
+          assert (!(s3_row.way[a].valid && s3_row.way[b].valid &&
+                    s3_row.way[a].tag == s3_row.way[b].tag));
+        end
+      end
+    end
+  end
+
+  // Handshakes hold their payload until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   complete_valid && !complete_ready |=> complete_valid && $stable(
+      complete
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   install_resp_valid && !install_resp_ready |=>
+                   install_resp_valid && $stable(
+      install_resp
+  ));
+
+  logic unused;
+  assign unused = replay_ready ^ (^walker_busy) ^ (^s3_row.header);
+
+endmodule

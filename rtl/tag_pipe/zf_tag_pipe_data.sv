@@ -1,0 +1,304 @@
+// Tag pipeline hit data commands on port A
+
+module zf_tag_pipe_data
+  import zf_pkg::*;
+  import zf_tag_pipe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Jobs from the pointer stage
+    input  logic       job_valid,
+    output logic       job_ready,
+    input  zf_tp_job_t job,
+
+    // Data port A
+    output logic         cmd_valid,
+    input  logic         cmd_ready,
+    output zf_data_cmd_t cmd,
+    input  logic         rsp_valid,
+    output logic         rsp_ready,
+    input  zf_data_rsp_t rsp,
+
+    // Write buffer
+    output logic          wbuf_req_valid,
+    input  logic          wbuf_req_ready,
+    output zf_wbuf_req_t  wbuf_req,
+    input  logic          wbuf_data_valid,
+    output logic          wbuf_data_ready,
+    input  zf_wbuf_data_t wbuf_data,
+
+    // Read buffer and fill buffer
+    output logic          hit_data_valid,
+    input  logic          hit_data_ready,
+    output zf_rbuf_beat_t hit_data,
+    output logic          block_data_valid,
+    input  logic          block_data_ready,
+    output zf_fill_beat_t block_data,
+
+    // Write hit done, data commands of a hit slot done
+    output logic                         write_done,
+    output zf_req_idx_t                  write_done_req,
+    output logic                         write_done_error,
+    output logic                         slot_done,
+    output logic        [HIT_SLOT_W-1:0] slot_done_index,
+
+    output logic idle
+);
+
+  typedef enum logic [2:0] {
+    JOB_IDLE  = 3'd0,
+    JOB_READS = 3'd1,
+    JOB_WREQ  = 3'd2,
+    JOB_WDATA = 3'd3,
+    JOB_DCMD  = 3'd4
+  } job_state_e;
+
+  localparam int unsigned TRACK_DEPTH = 16;
+
+  job_state_e                               state_q;
+  zf_tp_job_t                               job_q;
+  logic         [          SEG_COUNT_W-1:0] issued_q;
+  logic         [          SEG_COUNT_W-1:0] total;
+  logic                                     wreq_beat_q;
+  logic                                     wdata_count_q;
+  logic                                     write_error_q;
+  zf_data_id_t                              id_q;
+  zf_seg_idx_t                              read_seg;
+  logic                                     read_beat;
+
+  // Response tracking
+  logic                                     track_push;
+  zf_tp_track_t                             track_in;
+  logic                                     track_valid;
+  logic                                     track_pop;
+  zf_tp_track_t                             track_head;
+  logic         [$clog2(TRACK_DEPTH+1)-1:0] track_space;
+
+  // Decompressor
+  logic                                     dcmd_valid;
+  logic                                     dcmd_ready;
+  zf_tp_dtag_t                              dcmd_tag;
+  logic                                     seg_valid;
+  logic                                     seg_ready;
+  logic                                     dout_valid;
+  logic                                     dout_ready;
+  zf_seg_data_t                             dout_data;
+  logic         [                      1:0] dout_index;
+  logic                                     dout_last;
+  logic                                     dout_error;
+  logic         [               DTAG_W-1:0] dout_tag_bits;
+  zf_tp_dtag_t                              dout_tag;
+  logic                                     dout_rbuf;
+  logic         [                      1:0] dout_count_q;
+  logic                                     raw_beat;
+
+  assign idle = state_q == JOB_IDLE && !track_valid;
+  assign job_ready = state_q == JOB_IDLE;
+  assign total = (job_q.kind == JOB_RAW_READ) ? SEG_COUNT_W'(SECTOR_SEGS) : used_ptrs(job_q.size);
+
+  // Reads: the critical segment of the sector first for a raw hit
+  assign read_beat = (job_q.kind == JOB_RAW_READ) ? job_q.critical ^ issued_q[0] : 1'b0;
+  assign read_seg = (job_q.kind == JOB_RAW_READ) ? {job_q.sector, read_beat} : SEG_IDX_W'(issued_q);
+
+  always_comb begin
+    cmd_valid = 1'b0;
+    cmd = '0;
+    cmd.id = id_q;
+    track_in = '0;
+    track_in.req = job_q.req;
+    track_in.hit_slot = job_q.hit_slot;
+    wbuf_data_ready = 1'b0;
+    if (state_q == JOB_READS) begin
+      cmd_valid = track_space != '0;
+      cmd.ptr = job_q.ptrs[read_seg];
+      track_in.route = (job_q.kind == JOB_RAW_READ) ? ROUTE_RBUF : ROUTE_DECOMP;
+      track_in.beat = read_beat;
+      track_in.last = issued_q + 1'b1 == total;
+    end else if (state_q == JOB_WDATA) begin
+      cmd_valid = wbuf_data_valid && track_space != '0;
+      wbuf_data_ready = cmd_ready && track_space != '0;
+      cmd.write = 1'b1;
+      cmd.ptr = job_q.ptrs[{job_q.sector, wbuf_data.beat[0]}];
+      cmd.mask = wbuf_data.strb;
+      cmd.data = wbuf_data.data;
+      track_in.route = ROUTE_WACK;
+      track_in.beat = wbuf_data.beat[0];
+      track_in.last = wdata_count_q;
+    end
+  end
+
+  assign track_push = cmd_valid && cmd_ready;
+
+  assign wbuf_req_valid = state_q == JOB_WREQ;
+  assign wbuf_req.req = job_q.req;
+  assign wbuf_req.beat = SECTOR_SEG_W'(wreq_beat_q);
+
+  assign dcmd_valid = state_q == JOB_DCMD;
+  assign dcmd_tag.req = job_q.req;
+  assign dcmd_tag.to_rbuf = job_q.kind == JOB_COMP_READ;
+  assign dcmd_tag.to_fill = job_q.kind == JOB_GROWTH || job_q.store_back;
+  assign dcmd_tag.mshr = job_q.mshr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= JOB_IDLE;
+      id_q <= '0;
+    end else begin
+      if (track_push) id_q <= id_q + 1'b1;
+      unique case (state_q)
+        JOB_IDLE: begin
+          if (job_valid) begin
+            unique case (job.kind)
+              JOB_RAW_READ: state_q <= JOB_READS;
+              JOB_RAW_WRITE: state_q <= JOB_WREQ;
+              default: state_q <= JOB_DCMD;
+            endcase
+          end
+        end
+        JOB_READS: begin
+          if (track_push && issued_q + 1'b1 == total) state_q <= JOB_IDLE;
+        end
+        JOB_WREQ: begin
+          if (wbuf_req_ready && wreq_beat_q) state_q <= JOB_WDATA;
+        end
+        JOB_WDATA: begin
+          if (track_push && wdata_count_q) state_q <= JOB_IDLE;
+        end
+        JOB_DCMD: begin
+          if (dcmd_ready) state_q <= (used_ptrs(job_q.size) == '0) ? JOB_IDLE : JOB_READS;
+        end
+        default: state_q <= JOB_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == JOB_IDLE && job_valid) begin
+      job_q <= job;
+      issued_q <= '0;
+      wreq_beat_q <= 1'b0;
+      wdata_count_q <= 1'b0;
+    end
+    if (state_q == JOB_READS && track_push) issued_q <= issued_q + 1'b1;
+    if (state_q == JOB_WREQ && wbuf_req_ready) wreq_beat_q <= 1'b1;
+    if (state_q == JOB_WDATA && track_push) wdata_count_q <= 1'b1;
+  end
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_tp_track_t),
+      .DEPTH(TRACK_DEPTH)
+  ) u_track (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (track_push),
+      .push_data(track_in),
+      .pop_valid(track_valid),
+      .pop_ready(track_pop),
+      .pop_data (track_head),
+      .space    (track_space)
+  );
+
+  // Route the responses in command order
+  assign raw_beat  = rsp_valid && track_head.route == ROUTE_RBUF;
+  assign seg_valid = rsp_valid && track_head.route == ROUTE_DECOMP;
+
+  always_comb begin
+    unique case (track_head.route)
+      ROUTE_RBUF: rsp_ready = hit_data_ready;
+      ROUTE_DECOMP: rsp_ready = seg_ready;
+      default: rsp_ready = 1'b1;
+    endcase
+  end
+
+  assign track_pop = rsp_valid && rsp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_error_q <= 1'b0;
+    end else if (track_pop && track_head.route == ROUTE_WACK) begin
+      write_error_q <= track_head.last ? 1'b0 : (rsp.uncorrectable != '0);
+    end
+  end
+
+  assign write_done = track_pop && track_head.route == ROUTE_WACK && track_head.last;
+  assign write_done_req = track_head.req;
+  assign write_done_error = write_error_q || rsp.uncorrectable != '0;
+
+  // A size-0 block reads nothing, so its slot ends with the decompressor command
+  always_comb begin
+    slot_done = 1'b0;
+    slot_done_index = track_head.hit_slot;
+    if (track_pop && track_head.last) begin
+      slot_done = 1'b1;
+    end else if (state_q == JOB_DCMD && dcmd_ready && used_ptrs(job_q.size) == '0) begin
+      slot_done = 1'b1;
+      slot_done_index = job_q.hit_slot;
+    end
+  end
+
+  zf_decompressor #(
+      .TAG_W(DTAG_W)
+  ) u_decompressor (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (dcmd_valid),
+      .cmd_ready (dcmd_ready),
+      .cmd_size  (job_q.size),
+      .cmd_sector(job_q.sector),
+      .cmd_tag   (dcmd_tag),
+      .seg_valid (seg_valid),
+      .seg_ready (seg_ready),
+      .seg_data  (rsp.data),
+      .out_valid (dout_valid),
+      .out_ready (dout_ready),
+      .out_data  (dout_data),
+      .out_index (dout_index),
+      .out_last  (dout_last),
+      .out_error (dout_error),
+      .out_tag   (dout_tag_bits)
+  );
+
+  assign dout_tag = dout_tag_bits;
+
+  // The first two beats of a block are the requested sector
+  assign dout_rbuf = dout_tag.to_rbuf && !dout_count_q[1];
+  assign dout_ready = (!dout_rbuf || (hit_data_ready && !raw_beat)) &&
+      (!dout_tag.to_fill || block_data_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dout_count_q <= '0;
+    else if (dout_valid && dout_ready) dout_count_q <= dout_last ? 2'd0 : dout_count_q + 2'd1;
+  end
+
+  always_comb begin
+    hit_data_valid = 1'b0;
+    hit_data = '0;
+    if (raw_beat) begin
+      hit_data_valid = 1'b1;
+      hit_data.req   = track_head.req;
+      hit_data.beat  = SECTOR_SEG_W'(track_head.beat);
+      hit_data.data  = rsp.data;
+      hit_data.error = rsp.uncorrectable != '0;
+    end else if (dout_valid && dout_rbuf && (!dout_tag.to_fill || block_data_ready)) begin
+      hit_data_valid = 1'b1;
+      hit_data.req   = dout_tag.req;
+      hit_data.beat  = SECTOR_SEG_W'(dout_index[0]);
+      hit_data.data  = dout_data;
+      hit_data.error = dout_error;
+    end
+  end
+
+  assign block_data_valid = dout_valid && dout_tag.to_fill &&
+      (!dout_rbuf || (hit_data_ready && !raw_beat));
+  assign block_data.mshr = dout_tag.mshr;
+  assign block_data.seg = dout_index;
+  assign block_data.data = dout_data;
+  assign block_data.error = dout_error;
+
+  // Response kind and corrected flags are not needed on this port
+  logic unused;
+  assign unused = ^{rsp.write, rsp.corrected, rsp.id, wbuf_data.req, wbuf_data.beat};
+
+endmodule

@@ -1,0 +1,66 @@
+// Tag pipeline queue with several pushes per cycle
+
+module zf_tag_pipe_fifo #(
+    parameter type T = logic,
+    parameter int unsigned DEPTH = 8,
+    parameter int unsigned PUSHES = 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic [PUSHES-1:0] push,
+    input T     [PUSHES-1:0] push_data,
+
+    output logic pop_valid,
+    input  logic pop_ready,
+    output T     pop_data,
+
+    output logic [COUNT_W-1:0] space
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  T                   mem     [DEPTH];
+  logic [  PTR_W-1:0] head_q;
+  logic [  PTR_W-1:0] tail_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] pushed;
+  logic               pop;
+
+  assign pop = pop_valid && pop_ready;
+  assign pop_valid = count_q != '0;
+  assign pop_data = mem[head_q];
+  assign space = COUNT_W'(DEPTH) - count_q;
+
+  always_comb begin
+    pushed = '0;
+    for (int unsigned p = 0; p < PUSHES; p++) pushed += COUNT_W'(push[p]);
+  end
+
+  // Write the pushes in port order
+  always_ff @(posedge clk) begin
+    logic [PTR_W-1:0] slot;
+    slot = tail_q;
+    for (int unsigned p = 0; p < PUSHES; p++) begin
+      if (push[p]) begin
+        mem[slot] <= push_data[p];
+        slot = PTR_W'((32'(slot) + 1) % DEPTH);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      tail_q  <= PTR_W'((32'(tail_q) + 32'(pushed)) % DEPTH);
+      head_q  <= pop ? PTR_W'((32'(head_q) + 1) % DEPTH) : head_q;
+      count_q <= count_q + pushed - COUNT_W'(pop);
+    end
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+// Tag pipeline definitions
+
+package zf_tag_pipe_pkg;
+  import zf_pkg::*;
+
+  // Coded widths
+  localparam int unsigned ENTRY_CODE_W = TAG_ENTRY_W + TAG_ENTRY_CHK_W;
+  localparam int unsigned POS_W = VICTIM_PTR_W;
+  localparam int unsigned POSITIONS = WAYS + CHAIN_SLOTS;
+
+  // Row header: head, length, victim pointer, chain valid bits and partial tags
+  typedef struct packed {
+    zf_node_t                          head;
+    logic [CHAIN_LEN_W-1:0]            len;
+    logic [VICTIM_PTR_W-1:0]           victim;
+    logic [CHAIN_SLOTS-1:0]            chain_valid;
+    zf_partial_tag_t [CHAIN_SLOTS-1:0] partial;
+  } zf_tp_header_t;
+
+  localparam int unsigned HEADER_W = $bits(zf_tp_header_t);
+  localparam int unsigned HEADER_CODE_W = HEADER_W + secded_chk_w(HEADER_W);
+
+  typedef struct packed {
+    zf_tag_entry_t [WAYS-1:0] way;
+    zf_tp_header_t            header;
+  } zf_tp_row_t;
+
+  localparam int unsigned ROW_CODE_W = WAYS * ENTRY_CODE_W + HEADER_CODE_W;
+
+  // Link node fields under the link code
+  typedef struct packed {
+    zf_set_t  set;
+    zf_node_t next;
+  } zf_tp_link_t;
+
+  localparam int unsigned LINK_W = $bits(zf_tp_link_t);
+  localparam int unsigned LINK_CODE_W = LINK_W + secded_chk_w(LINK_W);
+  localparam int unsigned NODE_CODE_W = SLOTS_PER_NODE * ENTRY_CODE_W + LINK_CODE_W;
+
+  localparam int unsigned PTR_CODE_W = SEG_PTR_W + SEG_PTR_CHK_W;
+  localparam int unsigned PTR_WORD_W = SEGS_PER_BLOCK * PTR_CODE_W;
+
+  localparam int unsigned SETS_PER_BANK = NUM_SETS / TAG_BANKS;
+  localparam int unsigned NODES_PER_BANK = NUM_NODES / TAG_BANKS;
+
+  // Hit data jobs with data commands outstanding
+  localparam int unsigned HIT_SLOTS = 4;
+  localparam int unsigned HIT_SLOT_W = $clog2(HIT_SLOTS);
+
+  // Output queues
+  localparam int unsigned OUT_DEPTH = 8;
+
+  // Operation kinds
+  typedef enum logic [2:0] {
+    OPK_LOOKUP  = 3'd0,
+    OPK_INSTALL = 3'd1,
+    OPK_EVICT   = 3'd2,
+    OPK_START   = 3'd3,
+    OPK_COMMIT  = 3'd4,
+    OPK_DROP    = 3'd5
+  } zf_tp_kind_e;
+
+  // Operation record carried down the pipeline
+  typedef struct packed {
+    zf_tp_kind_e               kind;
+    zf_set_t                   set;
+    zf_tag_t                   tag;
+    // lookup
+    zf_req_idx_t               req;
+    zf_req_kind_e              req_kind;
+    logic                      sector;
+    logic                      critical;
+    logic                      whole;
+    // install
+    zf_mshr_idx_t              mshr;
+    zf_install_e               install_kind;
+    logic                      dirty;
+    zf_seg_ptrs_t              ptrs;
+    zf_seg_ptrs_t              old_ptrs;
+    // commands by tag ID
+    zf_tag_id_t                tag_id;
+    zf_recomp_slot_t           slot;
+    zf_size_t                  size;
+    logic                      cancel;
+    // pointers read at issue
+    zf_seg_ptrs_t              id_ptrs;
+    logic [SEGS_PER_BLOCK-1:0] id_ptr_bad;
+    // second pass after the side slot
+    logic                      walked;
+    logic                      second;
+    logic                      wb_ok;
+    logic [POS_W-1:0]          victim_pos;
+    zf_seg_ptrs_t              victim_ptrs;
+    logic [SEGS_PER_BLOCK-1:0] victim_ptr_bad;
+  } zf_tp_op_t;
+
+  // Walked nodes of one side slot
+  typedef struct packed {
+    logic [CHAIN_LEN_W-1:0]                           count;
+    zf_node_t [MAX_NODES_PER_SET-1:0]                 node;
+    zf_link_node_t [MAX_NODES_PER_SET-1:0]            data;
+    logic [MAX_NODES_PER_SET-1:0][SLOTS_PER_NODE-1:0] entry_single;
+    logic [MAX_NODES_PER_SET-1:0][SLOTS_PER_NODE-1:0] entry_double;
+    logic [MAX_NODES_PER_SET-1:0]                     link_single;
+    logic [MAX_NODES_PER_SET-1:0]                     link_double;
+  } zf_tp_walk_t;
+
+  // Open contexts, answered in order by the miss engine
+  typedef enum logic [1:0] {
+    CTX_LOOKUP = 2'd0,
+    CTX_STORE_BACK = 2'd1,
+    CTX_GROWTH = 2'd2,
+    CTX_SIDE = 2'd3
+  } zf_tp_ctx_e;
+
+
+  // Hit data job
+  typedef enum logic [1:0] {
+    JOB_RAW_READ = 2'd0,
+    JOB_RAW_WRITE = 2'd1,
+    JOB_COMP_READ = 2'd2,
+    JOB_GROWTH = 2'd3
+  } zf_tp_job_e;
+
+  typedef struct packed {
+    zf_tp_job_e            kind;
+    zf_req_idx_t           req;
+    logic [HIT_SLOT_W-1:0] hit_slot;
+    zf_size_t              size;
+    logic                  sector;
+    logic                  critical;
+    zf_seg_ptrs_t          ptrs;
+    logic                  store_back;
+    zf_mshr_idx_t          mshr;
+  } zf_tp_job_t;
+
+  typedef struct packed {
+    zf_tp_ctx_e            kind;
+    logic [TAG_BANK_W-1:0] bank;
+    zf_tag_id_t            tag_id;
+    zf_tp_job_t            job;
+  } zf_tp_ctx_t;
+
+  // Port A response routes
+  typedef enum logic [1:0] {
+    ROUTE_RBUF   = 2'd0,
+    ROUTE_WACK   = 2'd1,
+    ROUTE_DECOMP = 2'd2
+  } zf_tp_route_e;
+
+  typedef struct packed {
+    zf_tp_route_e          route;
+    zf_req_idx_t           req;
+    logic                  beat;
+    logic                  last;
+    logic [HIT_SLOT_W-1:0] hit_slot;
+  } zf_tp_track_t;
+
+  // Decompressor tag: request, store-back MSHR and where the beats go
+  typedef struct packed {
+    zf_req_idx_t  req;
+    logic         to_rbuf;
+    logic         to_fill;
+    zf_mshr_idx_t mshr;
+  } zf_tp_dtag_t;
+
+  localparam int unsigned DTAG_W = $bits(zf_tp_dtag_t);
+
+  // Helpers read only part of their arguments
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SEG_COUNT_W-1:0] used_ptrs(zf_size_t size);
+    return (size > SIZE_RAW) ? SEG_COUNT_W'(SEGS_PER_BLOCK) : SEG_COUNT_W'(size);
+  endfunction
+
+  function automatic logic [SEGS_PER_BLOCK-1:0] ptr_mask(zf_size_t size);
+    logic [SEGS_PER_BLOCK-1:0] mask;
+    for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) mask[i] = zf_size_t'(i) < size;
+    return mask;
+  endfunction
+
+  function automatic logic [TAG_BANK_W-1:0] node_bank(zf_node_t node);
+    return node.bank;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

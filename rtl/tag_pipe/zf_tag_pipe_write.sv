@@ -1,0 +1,697 @@
+// Tag pipeline write stage
+
+module zf_tag_pipe_write
+  import zf_pkg::*;
+  import zf_tag_pipe_pkg::*;
+(
+    input zf_tp_op_t                    op,
+    input zf_tp_row_t                   row,
+    input logic         [     WAYS-1:0] entry_double,
+    input logic                         header_double,
+    input logic                         row_single,
+    input zf_tp_walk_t                  walk,
+    input logic                         query_hit,
+    input zf_mshr_idx_t                 query_mshr,
+    input logic                         query_wb,
+    input zf_pending_t                  pending,
+    input logic         [HIT_SLOTS-1:0] slot_valid,
+    input zf_tag_id_t                   slot_id        [HIT_SLOTS],
+    input logic         [    MSHRS-1:0] hold_valid,
+    input zf_tag_id_t                   hold_id        [    MSHRS],
+    input logic                         free_slot_valid,
+    input logic                         spare_valid,
+    input zf_node_t                     spare,
+    input logic                         recomp_active,
+    input logic                         recomp_abort,
+    input zf_tag_id_t                   recomp_id,
+
+    output zf_tp_row_t         row_out,
+    output logic               row_write,
+    output logic               node_write,
+    output zf_node_t           node_index,
+    output zf_link_node_t      node_data,
+    output logic               ptr_write,
+    output logic               ptr_read,
+    output zf_tag_id_t         ptr_id,
+    output zf_seg_ptrs_t       ptr_data,
+    output logic               repl_valid,
+    output zf_repl_op_t        repl_op,
+    output logic               complete_valid,
+    output zf_complete_t       complete_data,
+    output logic               open_valid,
+    output zf_mshr_open_t      open_data,
+    output zf_tp_ctx_t         ctx,
+    output logic               install_valid,
+    output zf_install_resp_t   install_data,
+    output logic               start_valid,
+    output zf_recomp_started_t start_data,
+    output logic               commit_valid,
+    output zf_recomp_done_t    commit_data,
+    output logic               free_valid,
+    output zf_seg_free_t       free_data,
+    output logic               node_free_valid,
+    output zf_node_free_t      node_free_data,
+    output logic               spare_take,
+    output logic               replay_valid,
+    output zf_tp_op_t          replay_op,
+    output logic               park,
+    output logic               park_open,
+    output zf_tp_op_t          park_op,
+    output logic               release_slot,
+    output logic               hit,
+    output zf_tp_job_t         job,
+    output logic               job_open,
+    output zf_tag_id_t         hit_id,
+    output zf_tag_entry_t      hit_entry,
+    output logic               hold_clear,
+    output logic               recomp_set,
+    output logic               recomp_clear,
+    output logic               recomp_set_abort,
+    output logic               err_valid,
+    output zf_err_event_t      err_data,
+    output zf_count_steps_t    count
+);
+
+  // Position view of the set: 16 primary ways, then the chained slots
+  zf_tag_entry_t [  POSITIONS-1:0] pos_entry;
+  zf_tag_id_t    [  POSITIONS-1:0] pos_id;
+  logic          [  POSITIONS-1:0] pos_valid;
+  logic          [  POSITIONS-1:0] pos_known;
+  logic          [  POSITIONS-1:0] candidate;
+
+  // Entry named by the operation
+  logic                            hit_found;
+  logic          [      POS_W-1:0] hit_pos;
+  logic                            id_found;
+  logic          [      POS_W-1:0] id_pos;
+  logic                            orphan;
+  logic                            invalid_found;
+  logic          [      WAY_W-1:0] invalid_way;
+  logic                            empty_found;
+  logic          [      POS_W-1:0] empty_pos;
+  logic                            victim_found;
+  logic          [      POS_W-1:0] victim_pos;
+  logic                            node_error;
+  logic          [CHAIN_LEN_W-1:0] cut_len;
+  logic          [CHAIN_LEN_W-2:0] bad_node;
+  logic                            bad_slot;
+  logic                            bad_entry;
+  logic          [      WAY_W-1:0] bad_way;
+
+  // Busy and pending-victim checks of every position and of the named tag
+  logic          [  POSITIONS-1:0] pos_busy;
+  logic          [  POSITIONS-1:0] pos_pending;
+  logic                            op_busy;
+  logic                            op_pending;
+
+  always_comb begin
+    pos_busy = '0;
+    pos_pending = '0;
+    op_busy = 1'b0;
+    op_pending = 1'b0;
+    for (int unsigned i = 0; i < HIT_SLOTS; i++) begin
+      for (int unsigned p = 0; p < POSITIONS; p++) begin
+        if (slot_valid[i] && slot_id[i] == pos_id[p]) pos_busy[p] = 1'b1;
+      end
+      if (slot_valid[i] && slot_id[i] == op.tag_id) op_busy = 1'b1;
+    end
+    for (int unsigned i = 0; i < MSHRS; i++) begin
+      for (int unsigned p = 0; p < POSITIONS; p++) begin
+        if (hold_valid[i] && hold_id[i] == pos_id[p]) pos_busy[p] = 1'b1;
+      end
+      if (hold_valid[i] && hold_id[i] == op.tag_id) op_busy = 1'b1;
+    end
+    for (int unsigned i = 0; i < PENDING_VICTIMS; i++) begin
+      for (int unsigned p = 0; p < POSITIONS; p++) begin
+        if (pending.valid[i] && pending.tag_id[i] == pos_id[p]) pos_pending[p] = 1'b1;
+      end
+      if (pending.valid[i] && pending.tag_id[i] == op.tag_id) op_pending = 1'b1;
+    end
+  end
+
+  // Positions
+  always_comb begin
+    for (int unsigned p = 0; p < POSITIONS; p++) begin
+      if (p < WAYS) begin
+        pos_entry[p] = row.way[p];
+        pos_id[p] = tag_id_primary(op.set, WAY_W'(p));
+        pos_valid[p] = row.way[p].valid;
+        pos_known[p] = 1'b1;
+      end else begin
+        pos_entry[p] = walk.data[(p-WAYS)/2].entry[(p-WAYS)%2];
+        pos_id[p] = tag_id_chained(walk.node[(p-WAYS)/2], SLOT_W'((p - WAYS) % 2));
+        pos_valid[p] = row.header.chain_valid[p-WAYS];
+        pos_known[p] = op.walked && 32'((p - WAYS) / 2) < 32'(walk.count);
+      end
+    end
+  end
+
+  // Searches over the positions
+  always_comb begin
+    hit_found = 1'b0;
+    hit_pos = '0;
+    id_found = 1'b0;
+    id_pos = '0;
+    invalid_found = 1'b0;
+    invalid_way = '0;
+    empty_found = 1'b0;
+    empty_pos = '0;
+    for (int p = POSITIONS - 1; p >= 0; p--) begin
+      if (pos_known[p] && pos_valid[p] && pos_entry[p].valid && pos_entry[p].tag == op.tag) begin
+        hit_found = 1'b1;
+        hit_pos   = POS_W'(p);
+      end
+      if (pos_known[p] && pos_id[p] == op.tag_id) begin
+        id_found = 1'b1;
+        id_pos   = POS_W'(p);
+      end
+      if (p < WAYS && !row.way[p].valid) begin
+        invalid_found = 1'b1;
+        invalid_way   = WAY_W'(p);
+      end
+      if (p >= WAYS && pos_known[p] && !pos_valid[p]) begin
+        empty_found = 1'b1;
+        empty_pos   = POS_W'(p);
+      end
+    end
+    orphan = tag_id_is_chained(op.tag_id) && op.walked && !id_found;
+  end
+
+  // Set-local victim: first candidate at or after the rotating pointer
+  always_comb begin
+    logic [2*POSITIONS-1:0] doubled;
+    logic [POS_W:0] offset;
+    for (int unsigned p = 0; p < POSITIONS; p++) begin
+      candidate[p] = pos_known[p] && pos_valid[p] && pos_entry[p].valid &&
+          !pos_busy[p] && !pos_pending[p];
+    end
+    doubled = {candidate, candidate} >> row.header.victim;
+    victim_found = 1'b0;
+    offset = '0;
+    for (int p = POSITIONS - 1; p >= 0; p--) begin
+      if (doubled[p]) begin
+        victim_found = 1'b1;
+        offset = (POS_W + 1)'(p);
+      end
+    end
+    victim_pos = POS_W'(offset + (POS_W + 1)'(row.header.victim));
+  end
+
+  // Uncorrectable errors found by this pass
+  always_comb begin
+    node_error = 1'b0;
+    cut_len = row.header.len;
+    bad_node = '0;
+    bad_slot = 1'b0;
+    bad_entry = 1'b0;
+    bad_way = '0;
+    for (int k = MAX_NODES_PER_SET - 1; k >= 0; k--) begin
+      if (op.walked && 32'(k) < 32'(walk.count)) begin
+        if (walk.link_double[k]) begin
+          node_error = 1'b1;
+          cut_len = CHAIN_LEN_W'(k);
+        end
+        for (int s = SLOTS_PER_NODE - 1; s >= 0; s--) begin
+          if (walk.entry_double[k][s] && row.header.chain_valid[2*k+s]) begin
+            bad_entry = 1'b1;
+            bad_node  = (CHAIN_LEN_W - 1)'(k);
+            bad_slot  = s[0];
+          end
+        end
+      end
+    end
+    for (int w = WAYS - 1; w >= 0; w--) if (entry_double[w]) bad_way = WAY_W'(w);
+  end
+
+  // Row and node edits of one pass
+  typedef struct packed {
+    zf_tp_row_t    row;
+    logic          node_write;
+    zf_node_t      node_index;
+    zf_link_node_t node_data;
+    logic          node_free;
+    zf_node_t      node_free_index;
+  } edit_t;
+
+  // Write one entry at a position into the row or its node
+  function automatic edit_t put_entry(edit_t e_in, logic [POS_W-1:0] pos, zf_tag_entry_t entry);
+    edit_t e;
+    logic [WAY_W-1:0] chain_pos;
+    e = e_in;
+    chain_pos = WAY_W'(pos - POS_W'(WAYS));
+    if (pos < POS_W'(WAYS)) begin
+      e.row.way[pos[WAY_W-1:0]] = entry;
+    end else begin
+      e.row.header.chain_valid[chain_pos[WAY_W-1:0]] = entry.valid;
+      e.row.header.partial[chain_pos[WAY_W-1:0]] = entry.valid ? partial_tag(entry.tag) : '0;
+      e.node_write = 1'b1;
+      e.node_index = walk.node[chain_pos[WAY_W-1:1]];
+      e.node_data = walk.data[chain_pos[WAY_W-1:1]];
+      e.node_data.set = op.set;
+      e.node_data.entry[chain_pos[0]] = entry;
+    end
+    return e;
+  endfunction
+
+  // Invalidate a position and unlink its node when both slots are empty
+  function automatic edit_t remove_entry(edit_t e_in, logic [POS_W-1:0] pos);
+    edit_t e;
+    logic [CHAIN_LEN_W-2:0] k;
+    e = put_entry(e_in, pos, '0);
+    k = (CHAIN_LEN_W - 1)'((pos - POS_W'(WAYS)) >> 1);
+    if (pos >= POS_W'(WAYS) && !e.row.header.chain_valid[{k, 1'b0}] &&
+        !e.row.header.chain_valid[{k, 1'b1}]) begin
+      e.node_free = 1'b1;
+      e.node_free_index = walk.node[k];
+      e.node_write = 1'b0;
+      if (k == '0) begin
+        e.row.header.head = walk.data[k].next;
+      end else begin
+        e.node_write = 1'b1;
+        e.node_index = walk.node[k-1'b1];
+        e.node_data = walk.data[k-1'b1];
+        e.node_data.set = op.set;
+        e.node_data.next = walk.data[k].next;
+      end
+      for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
+        if (p >= 2 * 32'(k)) begin
+          e.row.header.chain_valid[p] = (p + 2 < CHAIN_SLOTS) ? e.row.header.chain_valid[p+2] : 1'b0;
+          e.row.header.partial[p] = (p + 2 < CHAIN_SLOTS) ? e.row.header.partial[p+2] : '0;
+        end
+      end
+      e.row.header.len = e.row.header.len - 1'b1;
+    end
+    return e;
+  endfunction
+
+  edit_t edit;
+
+  assign row_out = edit.row;
+  assign node_write = edit.node_write;
+  assign node_index = edit.node_index;
+  assign node_data = edit.node_data;
+  assign node_free_valid = edit.node_free;
+  assign node_free_data.node = edit.node_free_index;
+
+  always_comb begin
+    zf_tag_entry_t entry;
+    zf_tag_entry_t new_entry;
+    logic [POS_W-1:0] target;
+    logic install_slot;
+    logic ptrs_same;
+
+    edit = '0;
+    edit.row = row;
+    row_write = 1'b0;
+    ptr_write = 1'b0;
+    ptr_read = 1'b0;
+    ptr_id = op.tag_id;
+    ptr_data = op.ptrs;
+    repl_valid = 1'b0;
+    repl_op = '0;
+    repl_op.tag_id = op.tag_id;
+    repl_op.tag = op.tag;
+    complete_valid = 1'b0;
+    complete_data = '0;
+    complete_data.req = op.req;
+    complete_data.outcome = OUTCOME_DONE;
+    complete_data.resp = RESP_OKAY;
+    open_valid = 1'b0;
+    open_data = '0;
+    open_data.block = block_of(op.tag, op.set);
+    open_data.req = op.req;
+    open_data.req_kind = op.req_kind;
+    open_data.sector = op.sector;
+    ctx = '0;
+    ctx.kind = CTX_LOOKUP;
+    ctx.job.req = op.req;
+    install_valid = 1'b0;
+    install_data = '0;
+    install_data.mshr = op.mshr;
+    install_data.result = INSTALL_DONE;
+    start_valid = 1'b0;
+    start_data = '0;
+    start_data.slot = op.slot;
+    commit_valid = 1'b0;
+    commit_data = '0;
+    commit_data.slot = op.slot;
+    free_valid = 1'b0;
+    free_data = '0;
+    spare_take = 1'b0;
+    replay_valid = 1'b0;
+    replay_op = op;
+    replay_op.walked = 1'b0;
+    replay_op.second = 1'b0;
+    park = 1'b0;
+    park_open = 1'b0;
+    park_op = op;
+    release_slot = op.walked || op.second;
+    hit = 1'b0;
+    job = '0;
+    job.req = op.req;
+    job.sector = op.sector;
+    job.critical = op.critical;
+    job_open = 1'b0;
+    hit_id = '0;
+    hit_entry = '0;
+    hold_clear = 1'b0;
+    recomp_set = 1'b0;
+    recomp_clear = 1'b0;
+    recomp_set_abort = 1'b0;
+    err_valid = 1'b0;
+    err_data = '0;
+    err_data.source = UNIT_TAG_PIPE;
+    err_data.addr = block_base(block_of(op.tag, op.set));
+    count = '0;
+    entry = pos_entry[id_pos];
+    new_entry = '0;
+    target = '0;
+    install_slot = 1'b0;
+    ptrs_same = 1'b1;
+
+    if (row_single || (op.walked && (walk.entry_single != '0 || walk.link_single != '0))) begin
+      count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(1);
+    end
+
+    // Uncorrectable errors: repair the row, then run the operation again
+    if (entry_double != '0 || header_double || bad_entry || node_error) begin
+      row_write = 1'b1;
+      replay_valid = 1'b1;
+      count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(1);
+      err_valid = 1'b1;
+      if (entry_double != '0) begin
+        edit.row.way[bad_way] = '0;
+        err_data.kind = ERR_TAG_UNCORRECTABLE;
+        err_data.detail = ERR_DETAIL_W'(tag_id_primary(op.set, bad_way));
+        repl_valid = 1'b1;
+        repl_op.kind = REPL_REMOVE;
+        repl_op.tag_id = tag_id_primary(op.set, bad_way);
+        count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(SEGS_PER_BLOCK);
+      end else if (header_double) begin
+        edit.row.header = '0;
+        err_data.kind   = ERR_LINK_UNCORRECTABLE;
+      end else if (node_error) begin
+        edit.row.header.len = cut_len;
+        for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
+          if (p >= 2 * 32'(cut_len)) begin
+            edit.row.header.chain_valid[p] = 1'b0;
+            edit.row.header.partial[p] = '0;
+          end
+        end
+        err_data.kind = ERR_LINK_UNCORRECTABLE;
+      end else begin
+        edit.row.header.chain_valid[{bad_node, bad_slot}] = 1'b0;
+        edit.row.header.partial[{bad_node, bad_slot}] = '0;
+        edit.node_write = 1'b1;
+        edit.node_index = walk.node[bad_node];
+        edit.node_data = walk.data[bad_node];
+        edit.node_data.set = op.set;
+        edit.node_data.entry[bad_slot] = '0;
+        err_data.kind = ERR_TAG_UNCORRECTABLE;
+        repl_valid = 1'b1;
+        repl_op.kind = REPL_REMOVE;
+        repl_op.tag_id = tag_id_chained(walk.node[bad_node], bad_slot);
+        count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(SEGS_PER_BLOCK);
+      end
+    end else begin
+      unique case (op.kind)
+        // -----------------------------------------------------------------
+        OPK_LOOKUP: begin
+          entry = pos_entry[hit_pos];
+          hit_id = pos_id[hit_pos];
+          hit_entry = entry;
+          if (hit_found && recomp_active && recomp_id == hit_id) recomp_set_abort = 1'b1;
+          if (hit_found) begin
+            repl_valid = 1'b1;
+            repl_op.kind = REPL_REFERENCE;
+            repl_op.tag_id = hit_id;
+          end
+          if (op.req_kind[2] || op.whole) begin
+            // Maintenance steps are not served here yet
+            complete_valid = 1'b1;
+            complete_data.resp = RESP_SLVERR;
+            repl_valid = 1'b0;
+            recomp_set_abort = 1'b0;
+          end else if (query_hit) begin
+            open_valid = 1'b1;
+            open_data.kind = OPEN_MERGE;
+            open_data.mshr = query_mshr;
+          end else if (hit_found && !free_slot_valid) begin
+            complete_valid = 1'b1;
+            complete_data.outcome = OUTCOME_RETRY;
+            complete_data.retry = RETRY_REPLAY;
+            repl_valid = 1'b0;
+            recomp_set_abort = 1'b0;
+          end else if (hit_found) begin
+            hit = 1'b1;
+            ptr_read = 1'b1;
+            ptr_id = hit_id;
+            job.size = entry.size;
+            if (op.req_kind == REQ_WRITE) begin
+              if (entry.size >= SIZE_RAW) begin
+                job.kind = JOB_RAW_WRITE;
+                new_entry = entry;
+                new_entry.dirty = 1'b1;
+                new_entry.incompressible = 1'b0;
+                edit = put_entry(edit, hit_pos, new_entry);
+                row_write = 1'b1;
+                count[CNT_WRITE_HITS] = COUNT_STEP_W'(1);
+              end else begin
+                job.kind = JOB_GROWTH;
+                job_open = 1'b1;
+              end
+            end else begin
+              count[CNT_READ_HITS] = COUNT_STEP_W'(1);
+              if (entry.size >= SIZE_RAW) begin
+                job.kind = JOB_RAW_READ;
+              end else begin
+                job.kind = JOB_COMP_READ;
+                job_open = 1'b1;
+                count[CNT_COMPRESSED_READ_HITS] = COUNT_STEP_W'(1);
+              end
+            end
+          end else if (query_wb) begin
+            complete_valid = 1'b1;
+            complete_data.outcome = OUTCOME_RETRY;
+            complete_data.retry = RETRY_WRITE_BACK;
+          end else begin
+            open_valid = 1'b1;
+            open_data.kind = OPEN_MISS;
+            repl_valid = 1'b1;
+            repl_op.kind = REPL_TICK;
+            if (op.req_kind == REQ_WRITE) count[CNT_WRITE_MISSES] = COUNT_STEP_W'(1);
+            else count[CNT_READ_MISSES] = COUNT_STEP_W'(1);
+          end
+        end
+
+        // -----------------------------------------------------------------
+        OPK_INSTALL: begin
+          install_valid   = 1'b1;
+          new_entry.tag   = op.tag;
+          new_entry.valid = 1'b1;
+          new_entry.dirty = op.dirty;
+          new_entry.size  = SIZE_RAW;
+          // Store-back and growth keep the tag if it still holds the recorded pointers
+          for (int unsigned k = 0; k < SEGS_PER_BLOCK; k++) begin
+            if (ptr_mask(
+                    entry.size
+                ) [k] && (op.id_ptrs[k] != op.old_ptrs[k] || op.id_ptr_bad[k])) begin
+              ptrs_same = 1'b0;
+            end
+          end
+          if (op.install_kind != INSTALL_FILL && id_found && entry.valid && entry.tag == op.tag &&
+              ptrs_same) begin
+            hold_clear = 1'b1;
+            new_entry.dirty = entry.dirty || op.dirty;
+            edit = put_entry(edit, id_pos, new_entry);
+            row_write = 1'b1;
+            ptr_write = 1'b1;
+            ptr_id = op.tag_id;
+            free_valid = entry.size != '0;
+            free_data.mask = ptr_mask(entry.size);
+            free_data.ptrs = op.old_ptrs;
+            install_data.tag_id = op.tag_id;
+            if (op.install_kind == INSTALL_STORE_BACK) begin
+              count[CNT_STORE_BACKS] = COUNT_STEP_W'(1);
+            end else begin
+              count[CNT_GROWTH_INSTALLS] = COUNT_STEP_W'(1);
+            end
+          end else begin
+            hold_clear = op.install_kind != INSTALL_FILL;
+            if (op.install_kind != INSTALL_FILL) install_data.result = INSTALL_STALE;
+            if (invalid_found) begin
+              target = POS_W'(invalid_way);
+              install_slot = 1'b1;
+            end else if (empty_found) begin
+              target = empty_pos;
+              install_slot = 1'b1;
+            end else if (row.header.len < CHAIN_LEN_W'(MAX_NODES_PER_SET) && spare_valid) begin
+              // New node at the head; its slots take chain positions 0 and 1
+              spare_take = 1'b1;
+              row_write = 1'b1;
+              edit.node_write = 1'b1;
+              edit.node_index = spare;
+              edit.node_data = '0;
+              edit.node_data.entry[0] = new_entry;
+              edit.node_data.set = op.set;
+              edit.node_data.next = row.header.head;
+              edit.row.header.head = spare;
+              edit.row.header.len = row.header.len + 1'b1;
+              edit.row.header.chain_valid = {row.header.chain_valid[CHAIN_SLOTS-3:0], 2'b01};
+              edit.row.header.partial = {
+                row.header.partial[CHAIN_SLOTS-3:0], PARTIAL_TAG_W'(0), partial_tag(op.tag)
+              };
+              ptr_write = 1'b1;
+              ptr_id = tag_id_chained(spare, 1'b0);
+              install_data.tag_id = ptr_id;
+              repl_valid = 1'b1;
+              repl_op.kind = REPL_INSERT;
+              repl_op.tag_id = ptr_id;
+            end else if (!op.second) begin
+              if (!victim_found) begin
+                install_data.result = INSTALL_REPLAY;
+                install_valid = 1'b1;
+                hold_clear = 1'b0;
+              end else begin
+                // Read the victim's pointers and wait for a write-back slot if dirty
+                install_valid = 1'b0;
+                hold_clear = 1'b0;
+                park = 1'b1;
+                park_open = pos_entry[victim_pos].dirty;
+                park_op.second = 1'b1;
+                park_op.victim_pos = victim_pos;
+                park_op.wb_ok = 1'b0;
+                release_slot = 1'b0;
+                ptr_read = 1'b1;
+                ptr_id = pos_id[victim_pos];
+                hit_id = pos_id[victim_pos];
+                hit_entry = pos_entry[victim_pos];
+              end
+            end else if (pos_entry[op.victim_pos].dirty && !op.wb_ok) begin
+              install_data.result = INSTALL_REPLAY;
+              hold_clear = 1'b0;
+            end else begin
+              target = op.victim_pos;
+              row_write = 1'b1;
+              edit = put_entry(edit, target, new_entry);
+              ptr_write = 1'b1;
+              ptr_id = pos_id[target];
+              install_data.tag_id = ptr_id;
+              edit.row.header.victim = op.victim_pos + 1'b1;
+              repl_valid = 1'b1;
+              repl_op.kind = REPL_REPLACE;
+              repl_op.tag_id = ptr_id;
+              free_valid = !pos_entry[target].dirty && pos_entry[target].size != '0;
+              free_data.mask = ptr_mask(pos_entry[target].size) & ~op.victim_ptr_bad;
+              free_data.ptrs = op.victim_ptrs;
+              if (recomp_active && recomp_id == ptr_id) recomp_set_abort = 1'b1;
+              count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
+            end
+            if (install_slot) begin
+              row_write = 1'b1;
+              edit = put_entry(edit, target, new_entry);
+              ptr_write = 1'b1;
+              ptr_id = pos_id[target];
+              install_data.tag_id = ptr_id;
+              repl_valid = 1'b1;
+              repl_op.kind = REPL_INSERT;
+              repl_op.tag_id = ptr_id;
+            end
+          end
+        end
+
+        // -----------------------------------------------------------------
+        OPK_EVICT, OPK_DROP: begin
+          repl_valid = op.kind == OPK_EVICT;
+          if (orphan) begin
+            repl_op.kind = REPL_VICTIM_DROPPED;
+            count[CNT_DROPPED_ORPHANS] = COUNT_STEP_W'(1);
+          end else if (!id_found || !entry.valid || entry.tag != op.tag) begin
+            repl_op.kind = REPL_VICTIM_DROPPED;
+          end else if (op.kind == OPK_EVICT && op_busy) begin
+            repl_op.kind = REPL_VICTIM_REFUSED;
+          end else if (op.kind == OPK_EVICT && entry.dirty && !op.second) begin
+            repl_valid = 1'b0;
+            park = 1'b1;
+            park_open = 1'b1;
+            park_op.second = 1'b1;
+            park_op.victim_pos = id_pos;
+            release_slot = 1'b0;
+            ptr_read = 1'b1;
+            ptr_id = op.tag_id;
+            hit_id = op.tag_id;
+            hit_entry = entry;
+          end else if (op.kind == OPK_EVICT && entry.dirty && !op.wb_ok) begin
+            repl_op.kind = REPL_VICTIM_REFUSED;
+          end else begin
+            repl_valid = 1'b1;
+            repl_op.kind = REPL_REMOVE;
+            row_write = 1'b1;
+            edit = remove_entry(edit, id_pos);
+            free_valid = !entry.dirty || op.kind == OPK_DROP;
+            free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
+            free_data.ptrs = op.id_ptrs;
+            if (recomp_active && recomp_id == op.tag_id) recomp_set_abort = 1'b1;
+            if (op.kind == OPK_EVICT) count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
+            if (op.kind == OPK_DROP) count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(1);
+          end
+        end
+
+        // -----------------------------------------------------------------
+        OPK_START: begin
+          start_valid = 1'b1;
+          start_data.block = block_of(entry.tag, op.set);
+          start_data.ptrs = op.id_ptrs;
+          if (id_found && !orphan && entry.valid && entry.size == SIZE_RAW &&
+              !entry.incompressible && !op_busy && !op_pending &&
+              op.id_ptr_bad == '0 && !recomp_active) begin
+            start_data.status = START_ACCEPTED;
+            recomp_set = 1'b1;
+            count[CNT_RECOMP_STARTED] = COUNT_STEP_W'(1);
+          end else begin
+            start_data.status = START_SKIPPED;
+            count[CNT_RECOMP_SKIPPED] = COUNT_STEP_W'(1);
+          end
+        end
+
+        // -----------------------------------------------------------------
+        OPK_COMMIT: begin
+          commit_valid = 1'b1;
+          recomp_clear = 1'b1;
+          if (op.cancel) begin
+            commit_data.status = COMMIT_CANCELLED;
+          end else if (recomp_abort || !recomp_active || !id_found || orphan || !entry.valid ||
+                       entry.tag != op.tag || entry.size != SIZE_RAW) begin
+            commit_data.status = COMMIT_ABORTED;
+            free_valid = op.size < SIZE_RAW && op.size != '0;
+            free_data.mask = ptr_mask(op.size);
+            free_data.ptrs = op.ptrs;
+            count[CNT_RECOMP_ABORTED] = COUNT_STEP_W'(1);
+          end else begin
+            commit_data.status = COMMIT_DONE;
+            count[CNT_RECOMP_COMMITTED] = COUNT_STEP_W'(1);
+            new_entry = entry;
+            row_write = 1'b1;
+            if (op.size >= SIZE_RAW) begin
+              new_entry.incompressible = 1'b1;
+            end else begin
+              new_entry.size = op.size;
+              ptr_write = 1'b1;
+              ptr_id = op.tag_id;
+              ptr_data = op.ptrs;
+              free_valid = 1'b1;
+              free_data.mask = ptr_mask(SIZE_RAW);
+              free_data.ptrs = op.old_ptrs;
+            end
+            edit = put_entry(edit, id_pos, new_entry);
+          end
+        end
+
+        default: ;
+      endcase
+    end
+
+    if (park) release_slot = 1'b0;
+  end
+
+endmodule
