@@ -19,6 +19,8 @@ rtl/tag_pipe/zf_tag_pipe_ptr_ram.sv
 rtl/tag_pipe/zf_tag_pipe_walker.sv
 rtl/tag_pipe/zf_tag_pipe_write.sv
 rtl/tag_pipe/zf_tag_pipe_data.sv
+rtl/tag_pipe/zf_tag_pipe_issue.sv
+rtl/tag_pipe/zf_tag_pipe_queues.sv
 rtl/tag_pipe/zf_tag_pipe.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
 rtl/tag_pipe/zf_tag_pipe_binds.sv

@@ -15,7 +15,7 @@ bind zf_tag_pipe zf_tag_pipe_checker u_checker (
     .free_slot_valid   (free_slot_valid),
     .w_park            (w_park),
     .w_replay          (w_replay),
-    .replay_ready      (pick == SRC_REPLAY),
+    .replay_ready      (replay_pop),
     .complete_valid    (complete.complete_valid),
     .complete_ready    (complete.complete_ready),
     .complete          (complete.complete),

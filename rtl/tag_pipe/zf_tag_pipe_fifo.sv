@@ -4,6 +4,7 @@ module zf_tag_pipe_fifo #(
     parameter type T = logic,
     parameter int unsigned DEPTH = 8,
     parameter int unsigned PUSHES = 1,
+    parameter bit BYPASS = 1'b0,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -22,16 +23,35 @@ module zf_tag_pipe_fifo #(
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
 
-  T                   mem     [DEPTH];
+  T                   mem        [DEPTH];
   logic [  PTR_W-1:0] head_q;
   logic [  PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] pushed;
   logic               pop;
+  T                   first_push;
 
   assign pop = pop_valid && pop_ready;
-  assign pop_valid = count_q != '0;
-  assign pop_data = mem[head_q];
+
+  // Pick the first push in port order for the bypass
+  always_comb begin
+    first_push = push_data[0];
+    for (int p = PUSHES - 1; p >= 0; p--) begin
+      if (push[p]) first_push = push_data[p];
+    end
+  end
+
+  // An empty queue with bypass hands over the first push in its own cycle. It is still written and
+  // counted, so the pop below moves the head past it as usual.
+  if (BYPASS) begin : g_bypass
+    assign pop_valid = count_q != '0 || push != '0;
+    assign pop_data  = (count_q != '0) ? mem[head_q] : first_push;
+  end else begin : g_plain
+    assign pop_valid = count_q != '0;
+    assign pop_data  = mem[head_q];
+    logic unused;
+    assign unused = ^first_push;
+  end
   assign space = COUNT_W'(DEPTH) - count_q;
 
   always_comb begin

@@ -127,21 +127,36 @@ module zf_tag_pipe_tb;
     if (rst_n && u_complete.hit_data_valid) beats.push_back(u_complete.hit_data);
   end
 
+  function automatic zf_seg_data_t write_pattern(zf_req_idx_t req, logic [SECTOR_SEG_W-1:0] beat);
+    return {8{32'hC0DE_0000 | (32'(req) << 8) | 32'(beat)}};
+  endfunction
+
+  // Lookup handshakes by cycle
+  longint handshakes[$];
+  always @(posedge clk)
+    if (rst_n && u_lookup.lookup_valid && u_lookup.lookup_ready)
+      handshakes.push_back(cycle);
+
   // Data array stand-in: segment contents by pointer, fixed latency
   zf_seg_data_t seg_mem[zf_seg_ptr_t];
   longint first_cmd_cycle = -1;
   zf_data_cmd_t cmd_pipe[DATA_LATENCY];
   logic [DATA_LATENCY-1:0] cmd_pipe_valid;
-  assign u_data.cmd_ready = 1'b1;
+  bit data_ready = 1'b1;
+  zf_data_cmd_t writes[$];
+  assign u_data.cmd_ready = data_ready;
   always @(posedge clk) begin
     if (!rst_n) cmd_pipe_valid <= '0;
     else begin
-      cmd_pipe_valid <= {cmd_pipe_valid[DATA_LATENCY-2:0], u_data.cmd_valid};
+      cmd_pipe_valid <= {cmd_pipe_valid[DATA_LATENCY-2:0], u_data.cmd_valid && data_ready};
       for (int i = DATA_LATENCY - 1; i > 0; i--) cmd_pipe[i] <= cmd_pipe[i-1];
       cmd_pipe[0] <= u_data.cmd;
-      if (u_data.cmd_valid) begin
+      if (u_data.cmd_valid && data_ready) begin
         if (first_cmd_cycle < 0) first_cmd_cycle = cycle;
-        if (u_data.cmd.write) seg_mem[u_data.cmd.ptr] = u_data.cmd.data;
+        if (u_data.cmd.write) begin
+          seg_mem[u_data.cmd.ptr] = u_data.cmd.data;
+          writes.push_back(u_data.cmd);
+        end
       end
     end
   end
@@ -155,10 +170,29 @@ module zf_tag_pipe_tb;
     end
   end
 
-  // Write buffer stand-in
+  // Write buffer stand-in: each fetched beat follows one cycle later
+  zf_wbuf_req_t wbuf_fetch[$];
+  logic wbuf_valid_q;
+  zf_wbuf_data_t wbuf_data_q;
   assign u_lookup.wbuf_req_ready = 1'b1;
-  assign u_lookup.wbuf_data_valid = 1'b0;
-  assign u_lookup.wbuf_data = '0;
+  assign u_lookup.wbuf_data_valid = wbuf_valid_q;
+  assign u_lookup.wbuf_data = wbuf_data_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wbuf_fetch.delete();
+      wbuf_valid_q <= 1'b0;
+    end else begin
+      if (wbuf_valid_q && u_lookup.wbuf_data_ready) void'(wbuf_fetch.pop_front());
+      if (u_lookup.wbuf_req_valid) wbuf_fetch.push_back(u_lookup.wbuf_req);
+      wbuf_valid_q <= wbuf_fetch.size() != 0;
+      if (wbuf_fetch.size() != 0) begin
+        wbuf_data_q.req  <= wbuf_fetch[0].req;
+        wbuf_data_q.beat <= wbuf_fetch[0].beat;
+        wbuf_data_q.data <= write_pattern(wbuf_fetch[0].req, wbuf_fetch[0].beat);
+        wbuf_data_q.strb <= '1;
+      end
+    end
+  end
 
   // Allocator and node stacks
   assign u_alloc.free_ready = 1'b1;
@@ -172,7 +206,8 @@ module zf_tag_pipe_tb;
   logic node_grant_q;
   logic [TAG_BANK_W-1:0] node_bank_q;
   assign u_node.node_req_ready = !node_grant_q;
-  assign u_node.node_avail = '1;
+  logic [TAG_BANKS-1:0] node_avail = '1;
+  assign u_node.node_avail = node_avail;
   assign u_node.node_free_ready = 1'b1;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -196,41 +231,37 @@ module zf_tag_pipe_tb;
   always @(posedge clk) if (rst_n && u_repl.op_valid) repl_ops.push_back(u_repl.op);
   assign u_repl.victim_valid = 1'b0;
   assign u_repl.victim = '0;
-  assign u_repl.pending = '0;
+  zf_pending_t repl_pending = '0;
+  assign u_repl.pending = repl_pending;
   assign u_repl.busy_id = '0;
 
   // Recompression idle, control
-  assign u_recomp.start_valid = 1'b0;
-  assign u_recomp.start = '0;
+  logic start_valid = 1'b0;
+  zf_recomp_start_t start_cmd = '0;
+  logic commit_valid = 1'b0;
+  zf_recomp_commit_t commit_cmd = '0;
+  zf_recomp_started_t start_resps[$];
+  zf_recomp_done_t commit_resps[$];
+  assign u_recomp.start_valid = start_valid;
+  assign u_recomp.start = start_cmd;
   assign u_recomp.start_resp_ready = 1'b1;
-  assign u_recomp.commit_valid = 1'b0;
-  assign u_recomp.commit = '0;
+  assign u_recomp.commit_valid = commit_valid;
+  assign u_recomp.commit = commit_cmd;
   assign u_recomp.commit_resp_ready = 1'b1;
+  always @(posedge clk) begin
+    if (rst_n && u_recomp.start_resp_valid) start_resps.push_back(u_recomp.start_resp);
+    if (rst_n && u_recomp.commit_resp_valid) commit_resps.push_back(u_recomp.commit_resp);
+  end
   assign u_ctrl.cfg = '0;
   assign u_ctrl.cmd = '0;
   assign u_ctrl.errlog_ready = 1'b1;
 
-  always @(posedge clk) begin
-    if (u_dut.s3_valid_q && cycle < 0)
-      $display(
-          "s3 cyc %0d kind %0d set %0d hit %0d open %0d compl %0d walked %0d qhit %0d wb %0d",
-          cycle,
-          u_dut.s3_op_q.kind,
-          u_dut.s3_op_q.set,
-          u_dut.w_hit,
-          u_dut.w_open,
-          u_dut.w_complete,
-          u_dut.s3_op_q.walked,
-          u_miss.query_resp.hit,
-          u_miss.query_resp.write_back_pending
-      );
-  end
-
   // Drivers
   longint lookup_cycle;
 
+  // With keep the valid stays up for a lookup that follows in the next cycle
   task automatic do_lookup(input zf_block_addr_t block, input zf_req_kind_e kind,
-                           input zf_req_idx_t req);
+                           input zf_req_idx_t req, input bit keep = 1'b0);
     u_lookup.lookup_valid <= 1'b1;
     u_lookup.lookup.block <= block;
     u_lookup.lookup.kind <= kind;
@@ -239,10 +270,12 @@ module zf_tag_pipe_tb;
     @(posedge clk);
     while (!u_lookup.lookup_ready) @(posedge clk);
     lookup_cycle = cycle - 1;
-    u_lookup.lookup_valid <= 1'b0;
+    if (!keep) u_lookup.lookup_valid <= 1'b0;
   endtask
 
   int unsigned next_row = 0;
+  zf_seg_ptrs_t last_ptrs;
+  zf_seg_ptrs_t block_ptrs[zf_block_addr_t];
 
   task automatic do_install(input zf_block_addr_t block, output zf_install_resp_t resp);
     zf_install_t ins;
@@ -256,6 +289,8 @@ module zf_tag_pipe_tb;
       ins.ptrs[k].bank = BANK_W'(k);
       seg_mem[ins.ptrs[k]] = {8{block[31:0]}} ^ SEG_W'(k);
     end
+    last_ptrs = ins.ptrs;
+    block_ptrs[block] = ins.ptrs;
     next_row++;
     install_resps.delete();
     u_miss.install_valid <= 1'b1;
@@ -292,6 +327,84 @@ module zf_tag_pipe_tb;
           beats[1].data == ({8{block[31:0]}} ^ SEG_W'(beats[1].beat)),
         {name, "_data"});
     latency = first_cmd_cycle - lookup_cycle;
+  endtask
+
+  // Lookup and wait for its completion
+  task automatic lookup_wait(input zf_block_addr_t block, input zf_req_kind_e kind,
+                             input zf_req_idx_t req, output zf_complete_t c, output bit got);
+    completes.delete();
+    do_lookup(block, kind, req);
+    wait_complete(60, c, got);
+  endtask
+
+  // Read sector 0 of a block and compare both beats
+  task automatic read_check(input zf_block_addr_t block, input zf_req_idx_t req,
+                            input zf_seg_data_t expect0, input zf_seg_data_t expect1,
+                            output bit ok);
+    zf_complete_t c;
+    bit got;
+    beats.delete();
+    lookup_wait(block, REQ_READ, req, c, got);
+    for (int i = 0; i < 40 && beats.size() < 2; i++) @(posedge clk);
+    ok = got && c.outcome == OUTCOME_DONE && c.resp == RESP_OKAY && beats.size() == 2;
+    foreach (beats[i]) begin
+      if (beats[i].req != req) ok = 1'b0;
+      if (beats[i].data != (beats[i].beat ? expect1 : expect0)) ok = 1'b0;
+    end
+  endtask
+
+  function automatic zf_seg_data_t fill_pattern(zf_block_addr_t block, int unsigned seg);
+    return {8{block[31:0]}} ^ SEG_W'(seg);
+  endfunction
+
+  // Resident blocks still hit, evicted ones miss
+  task automatic is_resident(input zf_block_addr_t block, output bit resident);
+    zf_complete_t c;
+    bit got;
+    lookup_wait(block, REQ_READ, 6'd20, c, got);
+    resident = got && c.outcome == OUTCOME_DONE;
+    repeat (12) @(posedge clk);
+  endtask
+
+  // Fill all 32 positions of a set: the 16 ways, then eight chain nodes
+  task automatic fill_set(input int unsigned set, input int unsigned base, output bit ok);
+    zf_install_resp_t r;
+    ok = 1'b1;
+    for (int p = 0; p < WAYS + CHAIN_SLOTS; p++) begin
+      do_install(blk(base + p, set), r);
+      if (r.result != INSTALL_DONE) ok = 1'b0;
+    end
+  endtask
+
+  // Recompress a resident raw block to size 1 through a start and a commit
+  task automatic compress(input zf_block_addr_t block, input zf_tag_id_t tag_id, output bit ok);
+    zf_recomp_commit_t cmd;
+    start_resps.delete();
+    commit_resps.delete();
+    start_cmd.slot <= '0;
+    start_cmd.tag_id <= tag_id;
+    start_valid <= 1'b1;
+    @(posedge clk);
+    while (!u_recomp.start_ready) @(posedge clk);
+    start_valid <= 1'b0;
+    for (int i = 0; i < 40 && start_resps.size() == 0; i++) @(posedge clk);
+    ok = start_resps.size() == 1 && start_resps[0].status == START_ACCEPTED;
+    cmd = '0;
+    cmd.tag_id = tag_id;
+    cmd.tag = block_tag(block);
+    cmd.size = zf_size_t'(1);
+    cmd.ptrs[0].row = BANK_ROW_W'(next_row);
+    cmd.ptrs[0].bank = '0;
+    seg_mem[cmd.ptrs[0]] = '0;
+    next_row++;
+    cmd.old_ptrs = block_ptrs[block];
+    commit_cmd   <= cmd;
+    commit_valid <= 1'b1;
+    @(posedge clk);
+    while (!u_recomp.commit_ready) @(posedge clk);
+    commit_valid <= 1'b0;
+    for (int i = 0; i < 40 && commit_resps.size() == 0; i++) @(posedge clk);
+    if (commit_resps.size() != 1 || commit_resps[0].status != COMMIT_DONE) ok = 1'b0;
   endtask
 
   function automatic zf_block_addr_t blk(int unsigned tag, int unsigned set);
@@ -360,6 +473,191 @@ module zf_tag_pipe_tb;
     do_install(blk(11, 3), r);
     check(r.result == INSTALL_DONE, "victim_install");
     read_hit(blk(11, 3), "victim_installed_hit", lat);
+
+
+    // Raw write hit: both sector beats go through port A, then read back
+    $display("tag_pipe: raw write hit");
+    begin
+      zf_seg_ptrs_t ptrs;
+      bit ok;
+      do_install(blk(40, 5), r);
+      ptrs = last_ptrs;
+      writes.delete();
+      lookup_wait(blk(40, 5), REQ_WRITE, 6'd3, c, got);
+      for (int i = 0; i < 20 && writes.size() < 2; i++) @(posedge clk);
+      check(got && c.outcome == OUTCOME_DONE && c.resp == RESP_OKAY && c.req == 6'd3,
+            "write_hit_complete");
+      ok = writes.size() == 2;
+      foreach (writes[i]) begin
+        if (writes[i].ptr != ptrs[writes[i].data[0]] || writes[i].mask != '1 ||
+            writes[i].data != write_pattern(
+                6'd3, writes[i].data[0]
+            ))
+          ok = 1'b0;
+      end
+      if (ok && writes[0].ptr == writes[1].ptr) ok = 1'b0;
+      check(ok, "write_hit_port_a_data");
+      repeat (8) @(posedge clk);
+      read_check(blk(40, 5), 6'd4, write_pattern(6'd3, 1'b0), write_pattern(6'd3, 1'b1), ok);
+      check(ok, "write_hit_read_back");
+    end
+
+    // Two lookups to one set back to back: the second issues after the first leaves the write stage
+    $display("tag_pipe: back-to-back lookups");
+    begin
+      bit ok;
+      do_install(blk(50, 6), r);
+      do_install(blk(51, 6), r);
+      repeat (4) @(posedge clk);
+      completes.delete();
+      beats.delete();
+      handshakes.delete();
+      do_lookup(blk(50, 6), REQ_READ, 6'd10, 1'b1);
+      do_lookup(blk(51, 6), REQ_READ, 6'd11);
+      for (int i = 0; i < 60 && (completes.size() < 2 || beats.size() < 4); i++) @(posedge clk);
+      check(handshakes.size() == 2 && handshakes[1] - handshakes[0] >= 4,
+            "back_to_back_serialized");
+      ok = completes.size() == 2 && beats.size() == 4;
+      foreach (completes[i]) if (completes[i].outcome != OUTCOME_DONE) ok = 1'b0;
+      foreach (beats[i]) begin
+        if (beats[i].data != fill_pattern(
+                beats[i].req == 6'd10 ? blk(50, 6) : blk(51, 6), beats[i].beat
+            ))
+          ok = 1'b0;
+      end
+      check(ok, "back_to_back_one_set_data");
+
+      // Two sets in different banks, issued in consecutive cycles
+      do_install(blk(60, 7), r);
+      repeat (4) @(posedge clk);
+      completes.delete();
+      beats.delete();
+      do_lookup(blk(50, 6), REQ_READ, 6'd12, 1'b1);
+      do_lookup(blk(60, 7), REQ_READ, 6'd13);
+      for (int i = 0; i < 60 && (completes.size() < 2 || beats.size() < 4); i++) @(posedge clk);
+      ok = completes.size() == 2 && beats.size() == 4;
+      foreach (completes[i]) if (completes[i].outcome != OUTCOME_DONE) ok = 1'b0;
+      foreach (beats[i]) begin
+        if (beats[i].data != fill_pattern(
+                beats[i].req == 6'd12 ? blk(50, 6) : blk(60, 7), beats[i].beat
+            ))
+          ok = 1'b0;
+      end
+      check(ok, "back_to_back_two_banks_data");
+    end
+
+    // Set-local victim skips a pending victim at the pointer and a busy entry after it
+    $display("tag_pipe: victim skips busy and pending entries");
+    begin
+      bit ok;
+      bit resident;
+      fill_set(9, 100, ok);
+      check(ok, "victim_skip_fill_set");
+      data_ready = 1'b0;
+      completes.delete();
+      do_lookup(blk(101, 9), REQ_READ, 6'd14);
+      repeat (8) @(posedge clk);
+      repl_pending.valid[0]  = 1'b1;
+      repl_pending.tag_id[0] = tag_id_primary(zf_set_t'(9), WAY_W'(0));
+      do_install(blk(200, 9), r);
+      check(r.result == INSTALL_DONE && r.tag_id == tag_id_primary(zf_set_t'(9), WAY_W'(2)),
+            "victim_skip_busy_pending");
+      repl_pending = '0;
+      data_ready   = 1'b1;
+      repeat (20) @(posedge clk);
+      is_resident(blk(102, 9), resident);
+      check(!resident, "victim_skip_evicted_block_misses");
+      is_resident(blk(100, 9), resident);
+      ok = resident;
+      is_resident(blk(101, 9), resident);
+      check(ok && resident, "victim_skip_skipped_blocks_stay");
+    end
+
+    // Two new blocks in turn in a full set take consecutive positions and both stay
+    $display("tag_pipe: pointer advance with two alternating blocks");
+    begin
+      bit ok;
+      bit resident;
+      zf_tag_id_t first_id;
+      do_install(blk(300, 9), r);
+      first_id = r.tag_id;
+      ok = r.result == INSTALL_DONE && r.tag_id == tag_id_primary(zf_set_t'(9), WAY_W'(3));
+      do_install(blk(301, 9), r);
+      check(ok && r.result == INSTALL_DONE && r.tag_id == tag_id_primary(zf_set_t'(9), WAY_W'(4)),
+            "pointer_advance_positions");
+      ok = 1'b1;
+      for (int round = 0; round < 3; round++) begin
+        is_resident(blk(300, 9), resident);
+        if (!resident) ok = 1'b0;
+        is_resident(blk(301, 9), resident);
+        if (!resident) ok = 1'b0;
+      end
+      check(ok && first_id != r.tag_id, "pointer_advance_both_stay");
+      is_resident(blk(105, 9), resident);
+      check(resident, "pointer_advance_dead_block_next");
+    end
+
+
+    // Every way of a full set busy, held or a pending victim: the install replays
+    $display("tag_pipe: install replay with every entry excluded");
+    begin
+      bit ok;
+      bit step_ok;
+      // Use up the spare node of bank 1 so that set 13 cannot grow a chain
+      node_avail[1] = 1'b0;
+      repeat (4) @(posedge clk);
+      ok = 1'b1;
+      for (int p = 0; p <= WAYS; p++) begin
+        do_install(blk(400 + p, 17), r);
+        if (r.result != INSTALL_DONE) ok = 1'b0;
+      end
+      for (int w = 0; w < WAYS; w++) begin
+        do_install(blk(500 + w, 13), r);
+        if (r.result != INSTALL_DONE || r.tag_id != tag_id_primary(zf_set_t'(13), WAY_W'(w)))
+          ok = 1'b0;
+      end
+      check(ok, "replay_excluded_setup_fill");
+
+      // Ways 4 to 7: compressed, then held by growth opens of write hits
+      ok = 1'b1;
+      for (int w = 4; w < 8; w++) begin
+        compress(blk(500 + w, 13), tag_id_primary(zf_set_t'(13), WAY_W'(w)), step_ok);
+        if (!step_ok) ok = 1'b0;
+      end
+      check(ok, "replay_excluded_setup_compress");
+      opens.delete();
+      ok = 1'b1;
+      for (int w = 4; w < 8; w++) begin
+        lookup_wait(blk(500 + w, 13), REQ_WRITE, zf_req_idx_t'(30 + w), c, got);
+        if (!got || c.outcome != OUTCOME_PARKED) ok = 1'b0;
+        repeat (16) @(posedge clk);
+      end
+      check(ok && opens.size() == 4, "replay_excluded_setup_growth_holds");
+
+      // Ways 0 to 3: read hits whose data commands stall; ways 8 to 15: pending victims
+      data_ready = 1'b0;
+      for (int w = 0; w < 4; w++) begin
+        do_lookup(blk(500 + w, 13), REQ_READ, zf_req_idx_t'(40 + w));
+        @(posedge clk);
+      end
+      for (int i = 0; i < PENDING_VICTIMS; i++) begin
+        repl_pending.valid[i]  = 1'b1;
+        repl_pending.tag_id[i] = tag_id_primary(zf_set_t'(13), WAY_W'(8 + i));
+      end
+      repeat (8) @(posedge clk);
+      do_install(blk(600, 13), r);
+      check(install_resps.size() == 1 && r.result == INSTALL_REPLAY, "replay_all_excluded");
+
+      // One pending victim released: the retried install takes it
+      repl_pending.valid[0] = 1'b0;
+      do_install(blk(600, 13), r);
+      check(install_resps.size() == 1 && r.result == INSTALL_DONE && r.tag_id == tag_id_primary(
+            zf_set_t'(13), WAY_W'(8)), "replay_excluded_retry_done");
+      repl_pending = '0;
+      data_ready   = 1'b1;
+      node_avail   = '1;
+      repeat (40) @(posedge clk);
+    end
 
     repeat (20) @(posedge clk);
     $display("tag_pipe: %0d passed, %0d failed", passed, failed);

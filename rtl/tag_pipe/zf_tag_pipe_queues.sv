@@ -1,0 +1,535 @@
+// Tag pipeline pointer stage and output queues
+
+module zf_tag_pipe_queues
+  import zf_pkg::*;
+  import zf_tag_pipe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Unit interfaces served from the queues
+    zf_complete_if.tag_pipe complete,
+    zf_tag_miss_if.tag_pipe miss,
+    zf_alloc_if.client      alloc,
+    zf_node_if.tag_pipe     node,
+    zf_repl_if.tag_pipe     repl,
+    zf_recomp_if.tag_pipe   recomp,
+    zf_ctrl_if.unit         ctrl,
+
+    // Write stage results
+    input logic                                s3_valid,
+    input zf_tp_op_t                           s3_op,
+    input logic                                w_hit,
+    input zf_tp_job_t                          w_job,
+    input logic                                w_job_open,
+    input zf_tag_id_t                          w_hit_id,
+    input zf_tag_entry_t                       w_hit_entry,
+    input logic                                w_park,
+    input logic                                w_park_open,
+    input logic                                w_complete,
+    input zf_complete_t                        w_complete_data,
+    input logic                                w_open,
+    input zf_mshr_open_t                       w_open_data,
+    input zf_tp_ctx_t                          w_ctx,
+    input logic                                w_repl,
+    input zf_repl_op_t                         w_repl_op,
+    input logic                                w_install_resp,
+    input zf_install_resp_t                    w_install_resp_data,
+    input logic                                w_start_resp,
+    input zf_recomp_started_t                  w_start_resp_data,
+    input logic                                w_commit_resp,
+    input zf_recomp_done_t                     w_commit_resp_data,
+    input logic                                w_node_free,
+    input zf_node_t                            w_node_free_data,
+    input logic                                w_free,
+    input zf_seg_free_t                        w_free_data,
+    input logic                                w_err,
+    input zf_err_event_t                       w_err_data,
+    input logic                                w_replay,
+    input zf_tp_op_t                           w_replay_op,
+    input logic               [HIT_SLOT_W-1:0] free_slot,
+
+    // Pointer RAM read data
+    input zf_seg_ptrs_t                      ptr_rdata,
+    input logic         [SEGS_PER_BLOCK-1:0] ptr_double,
+
+    // Write hits done by the data unit
+    input logic        write_done,
+    input zf_req_idx_t write_done_req,
+    input logic        write_done_error,
+
+    // Replays and hit jobs
+    output logic       replay_valid,
+    input  logic       replay_pop,
+    output zf_tp_op_t  replay_head,
+    output logic       job_valid,
+    input  logic       job_ready,
+    output zf_tp_job_t job_head,
+
+    // Room for every operation still in the pipeline
+    output logic credit_ok,
+
+    // Parked walks: pointers read and open answers
+    output logic                  park_ptrs_valid,
+    output logic [TAG_BANK_W-1:0] park_bank,
+    output logic                  side_resp,
+    output logic [TAG_BANK_W-1:0] side_bank,
+
+    // Hit slots released, MSHR holds taken
+    output logic                          ptr_slot_free,
+    output logic         [HIT_SLOT_W-1:0] ptr_slot_index,
+    output logic                          open_slot_free,
+    output logic         [HIT_SLOT_W-1:0] open_slot_index,
+    output logic                          hold_set,
+    output zf_mshr_idx_t                  hold_mshr,
+    output zf_tag_id_t                    hold_id,
+
+    output logic open_pending
+);
+
+  localparam int unsigned CREDITS = 8;
+  localparam int unsigned SPACE_W = $clog2(2 * OUT_DEPTH + 1);
+
+  // Pointer stage
+  logic                               s4_hit_q;
+  zf_tp_job_t                         s4_job_q;
+  logic                               s4_job_open_q;
+  zf_tag_id_t                         s4_id_q;
+  zf_tp_op_t                          s4_op_q;
+  zf_tag_entry_t                      s4_entry_q;
+  logic                               s4_park_q;
+  logic                               s4_park_open_q;
+  logic          [    TAG_BANK_W-1:0] s4_bank_q;
+  logic          [SEGS_PER_BLOCK-1:0] s4_bad;
+  logic                               s4_drop;
+  logic                               s4_job;
+  logic                               s4_complete;
+  zf_complete_t                       s4_complete_data;
+  logic                               s4_open;
+  zf_mshr_open_t                      s4_open_data;
+  zf_tp_ctx_t                         s4_ctx;
+  zf_tp_op_t                          s4_drop_op;
+  logic                               s4_slot_free;
+
+  // Queues
+  logic          [               1:0] open_push;
+  zf_mshr_open_t [               1:0] open_push_data;
+  zf_tp_ctx_t    [               1:0] ctx_push_data;
+  logic          [       SPACE_W-1:0] open_space;
+  logic                               ctx_valid;
+  zf_tp_ctx_t                         ctx_head;
+  logic                               ctx_pop;
+  logic          [       SPACE_W-1:0] ctx_space;
+  logic          [               3:0] complete_push;
+  zf_complete_t  [               3:0] complete_push_data;
+  logic          [       SPACE_W-1:0] complete_space;
+  logic          [       SPACE_W-1:0] repl_space;
+  logic          [       SPACE_W-1:0] install_space;
+  logic          [       SPACE_W-1:0] start_space;
+  logic          [       SPACE_W-1:0] commit_space;
+  logic          [       SPACE_W-1:0] node_free_space;
+  logic          [               1:0] free_push;
+  zf_seg_free_t  [               1:0] free_push_data;
+  logic          [       SPACE_W-1:0] free_space;
+  logic          [               1:0] err_push;
+  zf_err_event_t [               1:0] err_push_data;
+  logic          [       SPACE_W-1:0] err_space;
+  logic          [               1:0] replay_push;
+  zf_tp_op_t     [               1:0] replay_push_data;
+  logic          [       SPACE_W-1:0] replay_space;
+  logic          [               1:0] job_push;
+  zf_tp_job_t    [               1:0] job_push_data;
+  logic          [       SPACE_W-1:0] job_space;
+
+  // Open answers
+  logic                               ctx_accept;
+  logic                               ctx_complete;
+  zf_complete_t                       ctx_complete_data;
+  logic                               ctx_job;
+  zf_tp_job_t                         ctx_job_data;
+  logic                               ctx_slot_free;
+
+  // Every queue keeps room for all operations that can still push
+  assign credit_ok = complete_space >= SPACE_W'(CREDITS) && repl_space >= SPACE_W'(CREDITS) &&
+      install_space >= SPACE_W'(CREDITS) && start_space >= SPACE_W'(CREDITS) &&
+      commit_space >= SPACE_W'(CREDITS) && node_free_space >= SPACE_W'(CREDITS) &&
+      free_space >= SPACE_W'(CREDITS) && err_space >= SPACE_W'(CREDITS) &&
+      replay_space >= SPACE_W'(CREDITS) && open_space >= SPACE_W'(CREDITS) &&
+      job_space >= SPACE_W'(CREDITS);
+
+  // Pointer stage: hit jobs, victim pointers and pointer errors
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) begin
+      s4_hit_q  <= 1'b0;
+      s4_park_q <= 1'b0;
+    end else begin
+      s4_hit_q  <= s3_valid && w_hit;
+      s4_park_q <= s3_valid && w_park;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid) begin
+      s4_job_q <= w_job;
+      s4_job_q.hit_slot <= free_slot;
+      s4_job_open_q <= w_job_open;
+      s4_id_q <= w_hit_id;
+      s4_op_q <= s3_op;
+      s4_entry_q <= w_hit_entry;
+      s4_park_open_q <= w_park_open;
+      s4_bank_q <= set_bank(s3_op.set);
+    end
+  end
+
+  assign s4_bad = ptr_double & ptr_mask(s4_entry_q.size);
+  assign s4_drop = s4_hit_q && s4_bad != '0;
+  assign s4_slot_free = s4_drop;
+  assign s4_job = s4_hit_q && !s4_drop && !s4_job_open_q;
+
+  always_comb begin
+    s4_complete = 1'b0;
+    s4_complete_data = '0;
+    s4_complete_data.req = s4_job_q.req;
+    s4_complete_data.outcome = OUTCOME_DONE;
+    s4_complete_data.resp = RESP_OKAY;
+    if (s4_drop) begin
+      s4_complete = 1'b1;
+      s4_complete_data.resp = RESP_SLVERR;
+    end else if (s4_hit_q && s4_job_q.kind inside {JOB_RAW_READ, JOB_COMP_READ}) begin
+      s4_complete = 1'b1;
+    end
+  end
+
+  always_comb begin
+    s4_drop_op = s4_op_q;
+    s4_drop_op.kind = OPK_DROP;
+    s4_drop_op.tag_id = s4_id_q;
+    s4_drop_op.id_ptrs = ptr_rdata;
+    s4_drop_op.id_ptr_bad = s4_bad;
+    s4_drop_op.walked = 1'b0;
+    s4_drop_op.second = 1'b0;
+  end
+
+  // Store-back, growth and write-back opens carry the pointers just read
+  always_comb begin
+    s4_open = 1'b0;
+    s4_open_data = '0;
+    s4_ctx = '0;
+    s4_ctx.tag_id = s4_id_q;
+    s4_ctx.bank = s4_bank_q;
+    s4_ctx.job = s4_job_q;
+    s4_ctx.job.ptrs = ptr_rdata;
+    s4_open_data.block = block_of(s4_entry_q.tag, s4_op_q.set);
+    s4_open_data.req = s4_op_q.req;
+    s4_open_data.req_kind = s4_op_q.req_kind;
+    s4_open_data.sector = s4_op_q.sector;
+    s4_open_data.tag_id = s4_id_q;
+    s4_open_data.entry = s4_entry_q;
+    s4_open_data.ptrs = ptr_rdata;
+    if (s4_hit_q && !s4_drop && s4_job_open_q) begin
+      s4_open = 1'b1;
+      s4_open_data.kind = (s4_job_q.kind == JOB_GROWTH) ? OPEN_GROWTH : OPEN_STORE_BACK;
+      s4_ctx.kind = (s4_job_q.kind == JOB_GROWTH) ? CTX_GROWTH : CTX_STORE_BACK;
+    end else if (s4_park_q && s4_park_open_q) begin
+      s4_open = 1'b1;
+      s4_open_data.kind = OPEN_WRITE_BACK;
+      s4_ctx.kind = CTX_SIDE;
+    end
+  end
+
+  always_comb begin
+    job_push = {s4_job, ctx_job};
+    job_push_data = {s4_ctx.job, ctx_job_data};
+  end
+
+  // Opens and their answers, in order
+
+  always_comb begin
+    open_push = {s4_open, s3_valid && w_open};
+    open_push_data = {s4_open_data, w_open_data};
+    ctx_push_data = {s4_ctx, w_ctx};
+  end
+
+  zf_tag_pipe_fifo #(
+      .T     (zf_mshr_open_t),
+      .DEPTH (2 * OUT_DEPTH),
+      .PUSHES(2)
+  ) u_open_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (open_push),
+      .push_data(open_push_data),
+      .pop_valid(miss.open_valid),
+      .pop_ready(miss.open_ready),
+      .pop_data (miss.open),
+      .space    (open_space)
+  );
+
+  zf_tag_pipe_fifo #(
+      .T     (zf_tp_ctx_t),
+      .DEPTH (2 * OUT_DEPTH),
+      .PUSHES(2)
+  ) u_ctx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (open_push),
+      .push_data(ctx_push_data),
+      .pop_valid(ctx_valid),
+      .pop_ready(ctx_pop),
+      .pop_data (ctx_head),
+      .space    (ctx_space)
+  );
+
+  assign miss.open_resp_ready = 1'b1;
+  assign ctx_pop = miss.open_resp_valid && ctx_valid;
+  assign ctx_accept = miss.open_resp.accepted;
+
+  always_comb begin
+    ctx_complete = 1'b0;
+    ctx_complete_data = '0;
+    ctx_complete_data.req = ctx_head.job.req;
+    ctx_complete_data.mshr = miss.open_resp.mshr;
+    ctx_complete_data.retry = miss.open_resp.retry;
+    ctx_complete_data.resp = RESP_OKAY;
+    ctx_job = 1'b0;
+    ctx_job_data = ctx_head.job;
+    ctx_job_data.mshr = miss.open_resp.mshr;
+    ctx_job_data.store_back = ctx_head.kind == CTX_STORE_BACK && ctx_accept;
+    ctx_slot_free = 1'b0;
+    if (ctx_pop) begin
+      unique case (ctx_head.kind)
+        CTX_LOOKUP: begin
+          ctx_complete = 1'b1;
+          ctx_complete_data.outcome = ctx_accept ? OUTCOME_PARKED : OUTCOME_RETRY;
+        end
+        CTX_STORE_BACK: ctx_job = 1'b1;
+        CTX_GROWTH: begin
+          ctx_complete = 1'b1;
+          ctx_complete_data.outcome = ctx_accept ? OUTCOME_PARKED : OUTCOME_RETRY;
+          ctx_job = ctx_accept;
+          ctx_slot_free = !ctx_accept;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Output queues
+
+  always_comb begin
+    complete_push = {write_done, ctx_complete, s4_complete, s3_valid && w_complete};
+    complete_push_data[0] = w_complete_data;
+    complete_push_data[1] = s4_complete_data;
+    complete_push_data[2] = ctx_complete_data;
+    complete_push_data[3] = '0;
+    complete_push_data[3].req = write_done_req;
+    complete_push_data[3].outcome = OUTCOME_DONE;
+    complete_push_data[3].resp = write_done_error ? RESP_SLVERR : RESP_OKAY;
+  end
+
+  zf_tag_pipe_fifo #(
+      .T     (zf_complete_t),
+      .DEPTH (2 * OUT_DEPTH),
+      .PUSHES(4)
+  ) u_complete_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (complete_push),
+      .push_data(complete_push_data),
+      .pop_valid(complete.complete_valid),
+      .pop_ready(complete.complete_ready),
+      .pop_data (complete.complete),
+      .space    (complete_space)
+  );
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_repl_op_t),
+      .DEPTH(2 * OUT_DEPTH)
+  ) u_repl_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (s3_valid && w_repl),
+      .push_data(w_repl_op),
+      .pop_valid(repl.op_valid),
+      .pop_ready(repl.op_ready),
+      .pop_data (repl.op),
+      .space    (repl_space)
+  );
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_install_resp_t),
+      .DEPTH(2 * OUT_DEPTH)
+  ) u_install_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (s3_valid && w_install_resp),
+      .push_data(w_install_resp_data),
+      .pop_valid(miss.install_resp_valid),
+      .pop_ready(miss.install_resp_ready),
+      .pop_data (miss.install_resp),
+      .space    (install_space)
+  );
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_recomp_started_t),
+      .DEPTH(2 * OUT_DEPTH)
+  ) u_start_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (s3_valid && w_start_resp),
+      .push_data(w_start_resp_data),
+      .pop_valid(recomp.start_resp_valid),
+      .pop_ready(recomp.start_resp_ready),
+      .pop_data (recomp.start_resp),
+      .space    (start_space)
+  );
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_recomp_done_t),
+      .DEPTH(2 * OUT_DEPTH)
+  ) u_commit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (s3_valid && w_commit_resp),
+      .push_data(w_commit_resp_data),
+      .pop_valid(recomp.commit_resp_valid),
+      .pop_ready(recomp.commit_resp_ready),
+      .pop_data (recomp.commit_resp),
+      .space    (commit_space)
+  );
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_node_free_t),
+      .DEPTH(2 * OUT_DEPTH)
+  ) u_node_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (s3_valid && w_node_free),
+      .push_data(w_node_free_data),
+      .pop_valid(node.node_free_valid),
+      .pop_ready(node.node_free_ready),
+      .pop_data (node.node_free),
+      .space    (node_free_space)
+  );
+
+  // Pointer errors release the undamaged pointers
+  always_comb begin
+    free_push = {s4_drop, s3_valid && w_free};
+    free_push_data[0] = w_free_data;
+    free_push_data[1].mask = ptr_mask(s4_entry_q.size) & ~s4_bad;
+    free_push_data[1].ptrs = ptr_rdata;
+  end
+
+  zf_tag_pipe_fifo #(
+      .T     (zf_seg_free_t),
+      .DEPTH (2 * OUT_DEPTH),
+      .PUSHES(2)
+  ) u_free_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (free_push),
+      .push_data(free_push_data),
+      .pop_valid(alloc.free_valid),
+      .pop_ready(alloc.free_ready),
+      .pop_data (alloc.free),
+      .space    (free_space)
+  );
+
+  assign alloc.reserve_valid = 1'b0;
+  assign alloc.reserve = '0;
+  assign alloc.grant_ready = 1'b1;
+
+  always_comb begin
+    err_push = {s4_drop, s3_valid && w_err};
+    err_push_data[0] = w_err_data;
+    err_push_data[1] = '0;
+    err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
+    err_push_data[1].source = UNIT_TAG_PIPE;
+    err_push_data[1].detail = ERR_DETAIL_W'(s4_id_q);
+    err_push_data[1].addr = block_base(block_of(s4_entry_q.tag, s4_op_q.set));
+  end
+
+  zf_tag_pipe_fifo #(
+      .T     (zf_err_event_t),
+      .DEPTH (2 * OUT_DEPTH),
+      .PUSHES(2)
+  ) u_err_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (err_push),
+      .push_data(err_push_data),
+      .pop_valid(ctrl.errlog_valid),
+      .pop_ready(ctrl.errlog_ready),
+      .pop_data (ctrl.errlog),
+      .space    (err_space)
+  );
+
+  always_comb begin
+    replay_push = {s4_drop, s3_valid && w_replay};
+    replay_push_data = {s4_drop_op, w_replay_op};
+  end
+
+  zf_tag_pipe_fifo #(
+      .T     (zf_tp_op_t),
+      .DEPTH (2 * OUT_DEPTH),
+      .PUSHES(2)
+  ) u_replay_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (ctrl.cmd.reinit),
+      .push     (replay_push),
+      .push_data(replay_push_data),
+      .pop_valid(replay_valid),
+      .pop_ready(replay_pop),
+      .pop_data (replay_head),
+      .space    (replay_space)
+  );
+
+  zf_tag_pipe_fifo #(
+      .T     (zf_tp_job_t),
+      .DEPTH (2 * OUT_DEPTH),
+      .PUSHES(2),
+      .BYPASS(1'b1)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (job_push),
+      .push_data(job_push_data),
+      .pop_valid(job_valid),
+      .pop_ready(job_ready),
+      .pop_data (job_head),
+      .space    (job_space)
+  );
+
+
+  // Walker, hit slot and hold updates
+  assign park_ptrs_valid = s4_park_q;
+  assign park_bank = s4_bank_q;
+  assign side_resp = ctx_pop && ctx_head.kind == CTX_SIDE;
+  assign side_bank = ctx_head.bank;
+  assign ptr_slot_free = s4_slot_free;
+  assign ptr_slot_index = s4_job_q.hit_slot;
+  assign open_slot_free = ctx_slot_free;
+  assign open_slot_index = ctx_head.job.hit_slot;
+  assign hold_set = ctx_pop && ctx_accept && ctx_head.kind inside {CTX_STORE_BACK, CTX_GROWTH};
+  assign hold_mshr = miss.open_resp.mshr;
+  assign hold_id = ctx_head.tag_id;
+  assign open_pending = ctx_valid;
+
+  // Unused parts of the interfaces
+  logic unused;
+  assign unused = ^{alloc.reserve_ready, alloc.grant_valid, alloc.grant, ctx_space};
+
+endmodule
