@@ -443,16 +443,29 @@ module zf_miss
     up.wake = '0;
     up.wake[RETRY_NO_MSHR] = free_valid;
     up.wake[RETRY_TARGETS_FULL] = free_valid;
-    up.wake[RETRY_WRITE_BACK] = slot_freed;
+    // A refused second write-back waits for the response, not for a slot
+    up.wake[RETRY_WRITE_BACK] = slot_freed || wb_done_valid;
     up.wake[RETRY_REPLAY] = free_valid;
   end
 
   assign wb_done_valid = xfer.wresp_valid && xfer.wresp_ready;
   assign wb_done_entry = zf_wb_entry_t'(xfer.wresp.id);
 
+  // Initialization needs no RAM clear, so report it a cycle after reset
+  logic init_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+    end
+  end
+
   // Status and counters
   always_comb begin
     ctrl.status = '0;
+    ctrl.status.init_done = init_done_q;
     ctrl.status.mshrs_empty = !(|mshr_valid);
     ctrl.status.drained = !(|mshr_valid) && !wb_busy;
     ctrl.count = '0;

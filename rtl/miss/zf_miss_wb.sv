@@ -323,9 +323,17 @@ module zf_miss_wb
       end
     end
 
-    assign codec_wr_en = image_write;
+    assign codec_wr_en   = image_write;
     assign codec_wr_addr = {comp_out_tag, image_seg_q};
-    assign codec_wr_data = comp_out_image[image_seg_q*SEG_W+:SEG_W];
+    // Select the image segment without indexing past the third
+    always_comb begin
+      codec_wr_data = '0;
+      for (int unsigned segment = 0; segment < IMAGE_SEGS; segment++) begin
+        if (image_seg_q == SEG_IDX_W'(segment)) begin
+          codec_wr_data = comp_out_image[segment*SEG_W+:SEG_W];
+        end
+      end
+    end
     assign codec_done = comp_out_valid && comp_out_ready;
     assign codec_slot = comp_out_tag;
     assign codec_damaged = 1'b0;
