@@ -1,0 +1,3 @@
+-f rtl/zf_slice_u.f
+-f rtl/zf_slice_checkers.f
+-f dv/macros.f
