@@ -1,0 +1,237 @@
+// Top-level test rig
+
+#include "zf_top_rig.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+
+namespace {
+
+zf::top::Activity probe_counts;
+
+}  // namespace
+
+// Activity probes, called from the bound probe modules
+extern "C" void zf_top_probe_macro() { ++probe_counts.macro_enables; }
+extern "C" void zf_top_probe_gate() { ++probe_counts.gate_open_cycles; }
+
+namespace zf::top {
+
+Activity activity() { return probe_counts; }
+
+std::string variant_name(const char* base) { return std::string(kVariantU ? "u_" : "c_") + base; }
+
+ULayout make_layout(uint64_t smt_size) {
+  ULayout layout;
+  layout.smt_size = smt_size;
+  layout.smt_base = uint64_t(0x1) << 32;
+  layout.heap_base = uint64_t(0x2) << 32;
+  layout.heap_limit = layout.heap_base + 2 * smt_size;
+  layout.stack_base = uint64_t(0x3) << 32;
+  return layout;
+}
+
+void ReadLatencyMeter::observe() {
+  if (bench_.in_reset()) return;
+  const AxiPins& up = bench_.pins.up;
+
+  // First beat of a burst ends the latency of the oldest read of its ID
+  if (up.r.fire()) {
+    auto& queue = accepted_[up.r.id & (kIdCount - 1)];
+    if (!in_burst_ && !queue.empty()) {
+      latencies.push_back(bench_.cycle() - queue.front());
+      queue.pop_front();
+    }
+    in_burst_ = !up.r.last;
+  }
+  if (up.ar.fire()) accepted_[up.ar.id & (kIdCount - 1)].push_back(bench_.cycle());
+}
+
+void ReadLatencyMeter::on_reset() {
+  for (auto& queue : accepted_) queue.clear();
+  in_burst_ = false;
+}
+
+void DownstreamMeter::observe() {
+  if (bench_.in_reset()) return;
+  const AxiPins& down = bench_.pins.down;
+  constexpr uint8_t kMetaId = 0x20;
+
+  // Read data and outstanding block reads
+  if (down.r.fire()) {
+    const unsigned id = down.r.id & (kIdCount - 1);
+    if (beats_left_[id] && --beats_left_[id] == 0 && !(id & kMetaId) && reads_outstanding)
+      --reads_outstanding;
+  }
+  if (down.ar.fire()) {
+    const uint64_t bytes = uint64_t(down.ar.len + 1) * kBeatBytes;
+    read_bytes += bytes;
+    beats_left_[down.ar.id & (kIdCount - 1)] = down.ar.len + 1u;
+    if (down.ar.id & kMetaId) {
+      meta_read_bytes += bytes;
+    } else if (++reads_outstanding > max_reads_outstanding) {
+      max_reads_outstanding = reads_outstanding;
+    }
+  }
+
+  // Metadata writes and their last response
+  if (down.aw.fire() && (down.aw.id & kMetaId)) ++meta_writes;
+  if (down.b.fire() && (down.b.id & kMetaId)) last_meta_b = bench_.cycle();
+}
+
+void CycleLimit::observe() {
+  if (bench_.cycle() >= limit_)
+    bench_.stop("top.cycle_limit", strf("test ran past its limit of %llu cycles",
+                                        static_cast<unsigned long long>(limit_)));
+}
+
+void CheckedSlice::clock_edge() {
+  VerilatedSlice<Vzf_slice>::clock_edge();
+  if (context_.gotError()) {
+    errors_.fail("rtl.assertion", "an assertion or $error in the design fired (see above)");
+    context_.gotError(false);
+  }
+  if (context_.gotFinish()) {
+    errors_.fail("rtl.finish", "the design called $finish");
+    context_.gotFinish(false);
+  }
+}
+
+TopRig::TopRig(TestContext& test_context, const RigOptions& rig_options)
+    : context(test_context), options(rig_options), layout(make_layout(rig_options.smt_size)) {
+  // Flops and RAMs start from values drawn from the seed
+  verilated = std::make_unique<VerilatedContext>();
+  verilated->fatalOnError(false);
+  // ZF_TOP_RAND_RESET=0 starts from zeros instead, to tell initial-value faults apart
+  const char* rand_reset = std::getenv("ZF_TOP_RAND_RESET");
+  verilated->randReset(rand_reset ? std::atoi(rand_reset) : 2);
+  verilated->randSeed(int(mix64(context.seed) & 0x7FFFFFFF));
+  top = std::make_unique<Vzf_slice>(verilated.get());
+  dut = std::make_unique<CheckedSlice>(*verilated, *top, context.errors);
+
+  // Environment and back-pressure
+  EnvConfig config;
+  config.variant_u = kVariantU;
+  config.layout = layout;
+  config.watchdog_cycles = options.watchdog;
+  config.dram.latency_min = options.dram_min;
+  config.dram.latency_max = options.dram_max;
+  config.dram.reorder = options.reorder;
+  if (options.backpressure) {
+    config.dram.arready = config.dram.awready = config.dram.wready = 0.8;
+    config.dram.r_gap = config.dram.b_gap = 0.1;
+  } else {
+    config.master.ar_gap = config.master.aw_gap = config.master.w_gap = 0.0;
+    config.master.rready = config.master.bready = 1.0;
+  }
+  env = std::make_unique<SliceEnv>(context, dut.get(), config);
+  latency = std::make_unique<ReadLatencyMeter>(env->bench);
+  downstream = std::make_unique<DownstreamMeter>(env->bench);
+  cycle_limit = std::make_unique<CycleLimit>(env->bench, options.cycle_limit);
+  env->bench.attach(*latency);
+  env->bench.attach(*downstream);
+  env->bench.attach(*cycle_limit);
+  std::printf("  seed %llu, %s, %u sets\n", static_cast<unsigned long long>(context.seed),
+              kVariantU ? "variant U" : "variant C", kNumSets);
+}
+
+TopRig::~TopRig() { top->final(); }
+
+bool TopRig::start(bool comp_enable) {
+  bench().reset(8);
+  // Initialization bound plus margin; variant U adds the SMT clear
+  const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (layout.smt_size / 512) : 0);
+  const bool up = regs().bring_up(kVariantU ? &layout : nullptr, limit, comp_enable);
+  context.require(up, "enable sequence completes");
+  if (up)
+    std::printf("  enabled at cycle %llu\n", static_cast<unsigned long long>(bench().cycle()));
+  return up;
+}
+
+bool TopRig::drain(uint64_t limit) {
+  const bool done = env->drain(limit);
+  context.require(done, "every request answered");
+  return done;
+}
+
+bool TopRig::run_one(const UpRequest& request, uint64_t limit) {
+  master().push(request);
+  return drain(limit);
+}
+
+void TopRig::finish() {
+  drain();
+  env->finish();
+  std::printf("  %llu reads, %llu writes, %llu unsupported checked; %llu cycles\n",
+              static_cast<unsigned long long>(env->scoreboard.reads_checked()),
+              static_cast<unsigned long long>(env->scoreboard.writes_checked()),
+              static_cast<unsigned long long>(env->scoreboard.unsupported_checked()),
+              static_cast<unsigned long long>(bench().cycle()));
+}
+
+bool TopRig::wait_counter(uint16_t offset, uint32_t value, uint64_t limit) {
+  const uint64_t start_cycle = bench().cycle();
+  while (bench().cycle() - start_cycle < limit && !bench().stopped())
+    if (counter(offset) >= value) return true;
+  context.errors.fail("top.counter_wait", strf("counter 0x%03x did not reach %u in %llu cycles",
+                                               offset, value,
+                                               static_cast<unsigned long long>(limit)));
+  return false;
+}
+
+bool TopRig::settle(uint64_t limit) {
+  return regs().wait_status(ZF_STATUS_BACKGROUND_PAUSED_MASK, limit, "STATUS.BACKGROUND_PAUSED");
+}
+
+bool TopRig::maintain(unsigned op, bool whole, uint64_t block_addr, uint64_t limit) {
+  const bool done = regs().maintain(op, whole, block_addr, limit);
+  context.require(done, strf("maintenance op %u%s completes", op, whole ? " (whole)" : ""));
+  return done;
+}
+
+unsigned TopRig::compare_memory(uint64_t base, uint64_t bytes) {
+  if (kVariantU) {
+    UMemoryDecoder decoder(dram().memory(), layout, context.errors);
+    const unsigned bad = decoder.compare(expected(), base, bytes);
+    std::printf("  DRAM decoded through the SMT: %u of %llu blocks differ\n", bad,
+                static_cast<unsigned long long>(bytes / kBlockBytes));
+    return bad;
+  }
+  uint64_t first = 0;
+  const uint64_t differ = dram().memory().compare_known(expected(), base, bytes, &first);
+  std::printf("  DRAM compared flat: %llu bytes differ\n", static_cast<unsigned long long>(differ));
+  if (differ)
+    context.errors.fail("top.dram_compare",
+                        strf("%llu bytes of DRAM differ from the scoreboard, first at 0x%012llx",
+                             static_cast<unsigned long long>(differ),
+                             static_cast<unsigned long long>(first)));
+  return unsigned(differ);
+}
+
+void TopRig::expect_dram_copy(uint64_t block_addr) {
+  uint8_t block[kBlockBytes];
+  dram().memory().read_bytes(block_addr, block, kBlockBytes);
+  expected().write_bytes(block_addr, block, kBlockBytes);
+}
+
+std::array<uint8_t, kSectorBytes> random_sector(Random& random) {
+  std::array<uint8_t, kSectorBytes> data;
+  for (uint8_t& byte : data) byte = uint8_t(random.next());
+  return data;
+}
+
+UpRequest write_full(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data) {
+  return UpRequest::write_sector(id, addr, data.data(), ~uint64_t(0));
+}
+
+UpRequest write_strobed(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data,
+                        uint64_t strobe, uint8_t burst) {
+  return UpRequest::write_sector(id, addr, data.data(), strobe, burst);
+}
+
+void print_figure(const char* name, double value, const char* target) {
+  std::printf("figure: %s = %.4g (target %s)\n", name, value, target);
+}
+
+}  // namespace zf::top

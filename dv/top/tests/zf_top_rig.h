@@ -1,0 +1,195 @@
+// Top-level test rig
+
+#ifndef ZF_TOP_RIG_H
+#define ZF_TOP_RIG_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vzf_slice.h"
+#include "verilated.h"
+#include "zf_harness.h"
+#include "zf_slice_regs.h"
+#include "zf_verilated.h"
+
+#ifndef ZF_TOP_VARIANT
+#define ZF_TOP_VARIANT 0
+#endif
+
+#ifndef ZF_NUM_SETS
+#define ZF_NUM_SETS 1024
+#endif
+
+namespace zf::top {
+
+using namespace zf::harness;
+
+constexpr bool kVariantU = ZF_TOP_VARIANT == 1;
+constexpr unsigned kNumSets = ZF_NUM_SETS;
+constexpr uint64_t kArrayBytes = uint64_t(kNumSets) * 16 * kBlockBytes;
+
+// Test name with its variant, so both builds report distinct cases
+std::string variant_name(const char* base);
+
+// Variant U layout for a covered size: SMT, stacks and a heap of twice the size
+ULayout make_layout(uint64_t smt_size);
+
+struct RigOptions {
+  // Random gaps and ready on every channel of both ports
+  bool backpressure = true;
+  unsigned dram_min = 10;
+  unsigned dram_max = 60;
+  bool reorder = true;
+  uint64_t smt_size = uint64_t(1) << 20;
+  uint64_t watchdog = 5000;
+  // Upper bound of the whole test in cycles
+  uint64_t cycle_limit = 400000;
+  bool comp_enable = true;
+};
+
+// First-beat latency of every read, by ID in acceptance order
+class ReadLatencyMeter : public Agent {
+ public:
+  explicit ReadLatencyMeter(Bench& bench) : bench_(bench) {}
+
+  std::vector<uint64_t> latencies;
+  void observe() override;
+  void on_reset() override;
+
+ private:
+  Bench& bench_;
+  std::array<std::deque<uint64_t>, kIdCount> accepted_{};
+  bool in_burst_ = false;
+};
+
+// Downstream traffic seen at the pins: bytes, outstanding fills and the
+// last write response of metadata traffic
+class DownstreamMeter : public Agent {
+ public:
+  explicit DownstreamMeter(Bench& bench) : bench_(bench) {}
+
+  uint64_t read_bytes = 0;
+  uint64_t meta_read_bytes = 0;
+  uint64_t meta_writes = 0;
+  uint64_t last_meta_b = 0;
+  unsigned reads_outstanding = 0;
+  unsigned max_reads_outstanding = 0;
+  void clear() { read_bytes = meta_read_bytes = meta_writes = 0; }
+
+  void observe() override;
+  void on_reset() override { reads_outstanding = 0; }
+
+ private:
+  Bench& bench_;
+  std::array<unsigned, kIdCount> beats_left_{};
+};
+
+// Calls a function on every observed cycle; it must live as long as the bench
+class Watcher : public Agent {
+ public:
+  explicit Watcher(std::function<void()> watch) : watch_(std::move(watch)) {}
+  void observe() override { watch_(); }
+
+ private:
+  std::function<void()> watch_;
+};
+
+// Stops a test that runs past its cycle budget
+class CycleLimit : public Agent {
+ public:
+  CycleLimit(Bench& bench, uint64_t limit) : bench_(bench), limit_(limit) {}
+  void observe() override;
+
+ private:
+  Bench& bench_;
+  uint64_t limit_;
+};
+
+// Verilated slice whose assertion failures and $finish fail the test
+class CheckedSlice : public VerilatedSlice<Vzf_slice> {
+ public:
+  CheckedSlice(VerilatedContext& context, Vzf_slice& top, Errors& errors)
+      : VerilatedSlice<Vzf_slice>(top), context_(context), errors_(errors) {}
+  void clock_edge() override;
+
+ private:
+  VerilatedContext& context_;
+  Errors& errors_;
+};
+
+// Counts of the activity probes bound into the macro models and clock gates
+struct Activity {
+  uint64_t macro_enables = 0;
+  uint64_t gate_open_cycles = 0;
+};
+Activity activity();
+
+// One slice with its environment
+class TopRig {
+ public:
+  TopRig(TestContext& context, const RigOptions& options = {});
+  ~TopRig();
+
+  TestContext& context;
+  RigOptions options;
+  ULayout layout;
+  std::unique_ptr<VerilatedContext> verilated;
+  std::unique_ptr<Vzf_slice> top;
+  std::unique_ptr<CheckedSlice> dut;
+  std::unique_ptr<SliceEnv> env;
+  std::unique_ptr<ReadLatencyMeter> latency;
+  std::unique_ptr<DownstreamMeter> downstream;
+  std::unique_ptr<CycleLimit> cycle_limit;
+
+  Bench& bench() { return env->bench; }
+  SliceRegs& regs() { return env->regs; }
+  UpstreamMaster& master() { return env->master; }
+  DramModel& dram() { return env->dram; }
+  FlatMemory& expected() { return env->expected; }
+  bool ok() const { return env->bench.stopped() == false && context.errors.count() == 0; }
+
+  // Reset and the enable sequence
+  bool start(bool comp_enable = true);
+  // Runs until every request is answered
+  bool drain(uint64_t limit = 200000);
+  // Pushes one request and waits for its response
+  bool run_one(const UpRequest& request, uint64_t limit = 20000);
+  void finish();
+  uint32_t counter(uint16_t offset) { return regs().read(offset); }
+  // Polls a counter until it reaches a value
+  bool wait_counter(uint16_t offset, uint32_t value, uint64_t limit);
+  // Runs until background work has settled (BACKGROUND_PAUSED)
+  bool settle(uint64_t limit = 20000);
+  // Starts a maintenance operation and waits for MAINT_BUSY to fall
+  bool maintain(unsigned op, bool whole, uint64_t block_addr, uint64_t limit = 200000);
+  // Whole-slice clean, then memory compared with the scoreboard
+  unsigned compare_memory(uint64_t base, uint64_t bytes);
+  // Known DRAM bytes of a block, as the next miss would read them (variant C)
+  void expect_dram_copy(uint64_t block_addr);
+};
+
+// Request helpers
+std::array<uint8_t, kSectorBytes> random_sector(Random& random);
+UpRequest write_full(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data);
+UpRequest write_strobed(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data,
+                        uint64_t strobe, uint8_t burst = kBurstIncr);
+
+// Figure line of a target test
+void print_figure(const char* name, double value, const char* target);
+
+// Test groups
+void register_basic_tests(TestRegistry& registry);
+void register_random_tests(TestRegistry& registry);
+void register_maint_tests(TestRegistry& registry);
+void register_ordering_tests(TestRegistry& registry);
+void register_corner_tests(TestRegistry& registry);
+void register_target_tests(TestRegistry& registry);
+
+}  // namespace zf::top
+
+#endif

@@ -1,0 +1,314 @@
+// Target measurements on the stated workloads
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+
+#include "Vzf_slice__Syms.h"
+#include "zf_slice_model.h"
+#include "zf_top_rig.h"
+#include "zf_workload.h"
+
+namespace zf::top {
+
+namespace {
+
+using workload::IntegerForm;
+using workload::Kind;
+
+std::string output_dir() {
+  const char* dir = std::getenv("ZF_TOP_OUT");
+  return dir ? dir : "build/top_tests";
+}
+
+// Places a block in DRAM, the scoreboard and the model
+void preload(TopRig& rig, model::SliceModel* model, uint64_t block, const workload::Block& data) {
+  rig.dram().memory().write_bytes(block, data.data(), kBlockBytes);
+  rig.expected().write_bytes(block, data.data(), kBlockBytes);
+  if (model) {
+    model::Block copy;
+    std::memcpy(copy.data(), data.data(), kBlockBytes);
+    model->flat_dram().preload(block, copy);
+  }
+}
+
+UpRequest from_workload(const workload::Request& request, uint8_t id) {
+  if (request.write) return UpRequest::write_sector(id, request.addr, request.data.data(), request.strobes);
+  return UpRequest::read(id, request.addr);
+}
+
+// Single-outstanding reads classified by the model
+void read_hit_latency(TestContext& context) {
+  RigOptions options;
+  options.backpressure = false;
+  options.dram_min = options.dram_max = 60;
+  TopRig rig(context, options);
+  rig.master().config().max_outstanding = 1;
+  model::Config model_config;
+  model_config.num_sets = kNumSets;
+  model::SliceModel model(model_config);
+  auto at = [](unsigned tag, unsigned set) { return workload::latency_addr(tag, set, kNumSets); };
+
+  // Step 1: preload
+  workload::Block compressible;
+  for (unsigned i = 0; i < kBlockBytes; i += 4) {
+    const uint32_t word = workload::kLatencyCompressedWord;
+    std::memcpy(&compressible[i], &word, 4);
+  }
+  preload(rig, &model, at(workload::kLatencyCompressedTag, workload::kLatencyCompressedSet),
+          compressible);
+  auto random_block = [&](uint64_t addr) {
+    return workload::make_block(Kind::Random, IntegerForm::SmallRange, workload::kLatencyDataSeed,
+                                addr, 0);
+  };
+  for (unsigned t = 1; t <= 32; ++t)
+    preload(rig, &model, at(t, workload::kLatencyChainSet),
+            random_block(at(t, workload::kLatencyChainSet)));
+  const uint64_t tick_block = at(workload::kLatencyTickTag, workload::kLatencyTickSet);
+  preload(rig, &model, tick_block, random_block(tick_block));
+  if (!rig.start()) return;
+
+  auto measure = [&](uint64_t addr, model::Result* result) -> uint64_t {
+    const size_t before = rig.latency->latencies.size();
+    rig.run_one(UpRequest::read(0, addr));
+    const model::Result predicted = model.read(addr);
+    if (result) *result = predicted;
+    return rig.latency->latencies.size() > before ? rig.latency->latencies.back() : ~uint64_t(0);
+  };
+
+  // Steps 2 and 3: the compressible block referenced, then recompressed by a tick
+  const uint64_t compressed = at(workload::kLatencyCompressedTag, workload::kLatencyCompressedSet);
+  measure(compressed, nullptr);
+  measure(compressed + 64, nullptr);
+  measure(tick_block, nullptr);
+  rig.wait_counter(ZF_CNT_RECOMP_COMMITTED, 1, 20000);
+
+  // Step 4: 32 misses build the chain of set 5
+  for (unsigned t = 1; t <= 32; ++t) measure(at(t, workload::kLatencyChainSet), nullptr);
+  rig.settle();
+
+  // Step 5: measured reads
+  model::Result result;
+  const uint64_t primary = measure(at(1, workload::kLatencyChainSet), &result);
+  context.require(result.outcome == model::Outcome::RawHit && result.links == 0,
+                  "model: A(1, 5) is a raw primary hit");
+  print_figure("read_hit_latency_primary", double(primary), "<= 12");
+  context.require(primary <= 12, strf("raw primary hit latency %llu above 12",
+                                      static_cast<unsigned long long>(primary)));
+  for (unsigned k = 1; k <= 8; ++k) {
+    const uint64_t latency = measure(at(33 - 2 * k, workload::kLatencyChainSet), &result);
+    context.require(result.outcome == model::Outcome::RawHit && result.links == k,
+                    strf("model: A(%u, 5) is a raw hit at chain position %u (model %u)",
+                         33 - 2 * k, k, result.links));
+    const std::string name = strf("read_hit_latency_chain_%u", k);
+    const std::string target = strf("<= %u", 12 + k);
+    print_figure(name.c_str(), double(latency), target.c_str());
+    context.require(latency <= 12 + k, strf("raw hit at chain position %u: latency %llu", k,
+                                            static_cast<unsigned long long>(latency)));
+  }
+  const uint32_t compressed_hits = rig.counter(ZF_CNT_COMPRESSED_READ_HITS);
+  const uint64_t latency = measure(compressed, &result);
+  context.require(result.outcome == model::Outcome::CompressedHit,
+                  "model: A(40, 6) is a compressed hit");
+  context.require(rig.counter(ZF_CNT_COMPRESSED_READ_HITS) == compressed_hits + 1,
+                  "the slice counts a compressed read hit");
+  const std::string target = strf("<= %llu", static_cast<unsigned long long>(primary + 6));
+  print_figure("read_hit_latency_compressed", double(latency), target.c_str());
+  context.require(latency <= primary + 6, "compressed hit within 6 cycles of the raw hit");
+  rig.finish();
+}
+
+// Whole model state of the Verilated design, as bytes
+std::vector<uint8_t> model_state(Vzf_slice& top) {
+  const auto* syms = top.rootp->vlSymsp;
+  const auto* bytes = reinterpret_cast<const uint8_t*>(syms);
+  return std::vector<uint8_t>(bytes, bytes + sizeof(*syms));
+}
+
+// Activity from idle cycle 64 to 128 after a miss stream that fills the queue
+void idle_power(TestContext& context) {
+  RigOptions options;
+  options.backpressure = false;
+  options.dram_min = options.dram_max = 100;
+  TopRig rig(context, options);
+  for (unsigned i = 0; i < workload::kIdleBlocks; ++i) {
+    const uint64_t block = kBlockBytes * i;
+    const uint64_t miss = workload::kIdleMissBase + kBlockBytes * i;
+    preload(rig, nullptr, block,
+            workload::make_block(Kind::Pointer, IntegerForm::SmallRange, workload::kIdleDataSeed,
+                                 block, 0));
+    preload(rig, nullptr, miss,
+            workload::make_block(Kind::Random, IntegerForm::SmallRange, workload::kIdleDataSeed,
+                                 miss, 0));
+  }
+  if (!rig.start()) return;
+
+  // Step 1: misses, then hits that set the reference bits
+  for (unsigned i = 0; i < workload::kIdleBlocks; ++i)
+    rig.run_one(UpRequest::read(0, kBlockBytes * i));
+  for (unsigned i = 0; i < workload::kIdleBlocks; ++i)
+    rig.run_one(UpRequest::read(0, kBlockBytes * i + 64));
+
+  // Step 2: 64 misses in flight on IDs 0 to 63
+  for (unsigned i = 0; i < workload::kIdleBlocks; ++i)
+    rig.master().push(UpRequest::read(uint8_t(i), workload::kIdleMissBase + kBlockBytes * i));
+  rig.drain();
+
+  // Step 3: ports idle; compare the design state from idle cycle 64 on
+  Bench& bench = rig.bench();
+  const uint64_t idle_start = bench.cycle();
+  bench.run(64);
+  const std::vector<uint8_t> reference = model_state(*rig.top);
+  const Activity before = activity();
+  uint64_t changed_cycles = 0;
+  uint64_t changed_bytes = 0;
+  size_t first_offset = 0;
+  for (unsigned cycle = 64; cycle < 128 && !bench.stopped(); ++cycle) {
+    bench.step();
+    const std::vector<uint8_t> now = model_state(*rig.top);
+    uint64_t differ = 0;
+    for (size_t i = 0; i < now.size(); ++i)
+      if (now[i] != reference[i]) {
+        if (!differ && !changed_cycles) first_offset = i;
+        ++differ;
+      }
+    if (differ) ++changed_cycles;
+    changed_bytes = std::max(changed_bytes, differ);
+  }
+  const Activity after = activity();
+  std::printf("  idle window: cycles %llu to %llu after the last R beat; state %zu bytes\n",
+              static_cast<unsigned long long>(64), static_cast<unsigned long long>(bench.cycle() - idle_start),
+              reference.size());
+  if (changed_cycles)
+    std::printf("  model state changed in %llu cycles, up to %llu bytes, first at byte offset %zu\n",
+                static_cast<unsigned long long>(changed_cycles),
+                static_cast<unsigned long long>(changed_bytes), first_offset);
+  print_figure("idle_macro_enables", double(after.macro_enables - before.macro_enables), "0");
+  print_figure("idle_clock_gate_open_cycles",
+               double(after.gate_open_cycles - before.gate_open_cycles), "0");
+  print_figure("idle_state_changed_cycles", double(changed_cycles), "0");
+  context.require(after.macro_enables == before.macro_enables, "no macro enabled while idle");
+  context.require(after.gate_open_cycles == before.gate_open_cycles,
+                  "no clock gate open while idle");
+  context.require(changed_cycles == 0, "no flop toggles while idle");
+  const uint32_t dropped = rig.counter(ZF_CNT_RECOMP_DROPPED);
+  std::printf("  recompressions dropped %u, committed %u\n", dropped,
+              rig.counter(ZF_CNT_RECOMP_COMMITTED));
+  context.require(dropped > 0, "the miss stream filled the recompression queue");
+  rig.finish();
+}
+
+// Compressed read hits over read hits on a working set of half the array
+void decompression_share(TestContext& context) {
+  RigOptions options;
+  options.cycle_limit = 2000000;
+  TopRig rig(context, options);
+  if (!rig.start()) return;
+  const uint64_t footprint = kArrayBytes / 2;
+  const uint64_t warmup = 2048;
+  const uint64_t measured = 4096;
+  workload::DataMap map(footprint, workload::kShareDataSeed);
+  std::printf("  scaled workload: footprint %llu KiB, warm-up %llu, measured %llu requests\n",
+              static_cast<unsigned long long>(footprint >> 10),
+              static_cast<unsigned long long>(warmup), static_cast<unsigned long long>(measured));
+
+  // Write pass, then one request at a time
+  workload::WritePass pass(map);
+  while (!pass.done()) rig.master().push(from_workload(pass.next(), 0));
+  rig.drain(600000);
+  rig.master().config().max_outstanding = 1;
+  workload::RequestStream stream(map, workload::kShareStreamSeed, true);
+  for (uint64_t i = 0; i < warmup; ++i) rig.master().push(from_workload(stream.next(), 1));
+  rig.drain(600000);
+  rig.regs().clear_counters();
+  for (uint64_t i = 0; i < measured; ++i) rig.master().push(from_workload(stream.next(), 2));
+  rig.drain(1200000);
+  const double hits = rig.counter(ZF_CNT_READ_HITS);
+  const double compressed = rig.counter(ZF_CNT_COMPRESSED_READ_HITS);
+  std::printf("  read hits %.0f, compressed read hits %.0f, read misses %u\n", hits, compressed,
+              rig.counter(ZF_CNT_READ_MISSES));
+  const double share = hits > 0 ? compressed / hits : 1.0;
+  print_figure("decompression_share", share, "<= 0.05");
+  context.require(hits > 0, "read hits counted");
+  context.require(share <= 0.05, "decompression share at most 0.05");
+  rig.finish();
+}
+
+// DRAM read bytes per upstream read on the mixed workload: variant C without
+// compression is the reference, variant U the measured build
+void dram_traffic(TestContext& context) {
+  const uint64_t footprint = 4 * kArrayBytes;
+  const uint64_t warmup = 2048;
+  const uint64_t measured = 4096;
+  RigOptions options;
+  options.dram_min = 60;
+  options.dram_max = 200;
+  options.smt_size = footprint;
+  options.cycle_limit = 3000000;
+  TopRig rig(context, options);
+  if (!rig.start(kVariantU)) return;
+  workload::DataMap map(footprint, workload::kMixedDataSeed);
+  std::printf("  scaled workload: footprint %llu KiB, warm-up %llu, measured %llu requests; %s\n",
+              static_cast<unsigned long long>(footprint >> 10),
+              static_cast<unsigned long long>(warmup), static_cast<unsigned long long>(measured),
+              kVariantU ? "variant U, compression on" : "variant C, COMP_ENABLE clear");
+
+  // Write pass and warm-up
+  workload::WritePass pass(map);
+  while (!pass.done()) rig.master().push(from_workload(pass.next(), 0));
+  rig.drain(2000000);
+  workload::RequestStream stream(map, workload::kMixedStreamSeed, false);
+  Random ids(context.seed);
+  for (uint64_t i = 0; i < warmup; ++i)
+    rig.master().push(from_workload(stream.next(), uint8_t(ids.below(kIdCount))));
+  rig.drain(1000000);
+
+  // Measured requests
+  rig.downstream->clear();
+  uint64_t reads = 0;
+  for (uint64_t i = 0; i < measured; ++i) {
+    const workload::Request request = stream.next();
+    reads += !request.write;
+    rig.master().push(from_workload(request, uint8_t(ids.below(kIdCount))));
+  }
+  rig.drain(2000000);
+  const double per_read = double(rig.downstream->read_bytes) / double(reads);
+  std::printf("  %llu upstream reads, %llu DRAM read bytes (%llu metadata)\n",
+              static_cast<unsigned long long>(reads),
+              static_cast<unsigned long long>(rig.downstream->read_bytes),
+              static_cast<unsigned long long>(rig.downstream->meta_read_bytes));
+  const std::string reference_file = output_dir() + "/dram_reference_c.txt";
+  if (!kVariantU) {
+    print_figure("dram_read_bytes_per_read_c_uncompressed", per_read, "reference for variant U");
+    std::ofstream out(reference_file);
+    out << per_read << "\n";
+    context.require(bool(out), "reference figure written to " + reference_file);
+  } else {
+    print_figure("dram_read_bytes_per_read_u", per_read, "none, numerator of the ratio");
+    std::ifstream in(reference_file);
+    double reference = 0;
+    in >> reference;
+    context.require(bool(in) && reference > 0,
+                    "variant C reference figure read from " + reference_file);
+    if (reference > 0) {
+      const double ratio = per_read / reference;
+      print_figure("dram_traffic_ratio", ratio, "<= 0.7");
+      context.require(ratio <= 0.7, strf("DRAM traffic ratio %.3f above 0.7", ratio));
+    }
+  }
+  rig.finish();
+}
+
+}  // namespace
+
+void register_target_tests(TestRegistry& registry) {
+  if (!kVariantU) {
+    registry.add(variant_name("read_hit_latency"), read_hit_latency, 601);
+    registry.add(variant_name("idle_power"), idle_power, 602);
+    registry.add(variant_name("decompression_share"), decompression_share, 603);
+  }
+  registry.add(variant_name("dram_traffic"), dram_traffic, 604);
+}
+
+}  // namespace zf::top
