@@ -2,25 +2,25 @@
 Known issues
 ============
 
-Every unit of the slice is written and has a unit testbench, but the top level
-that joins them does not run yet. The list below gives, one line each, what
-is not built, what fails, which target is missed and which weaknesses are
-known, with the reason. Test cases that fail on the design as it stands are
-also named in ``dv/known_failures.txt`` so that the test run lists them apart.
+Every unit of the slice is written, has a unit testbench, and is wired into
+the top level ``zf_slice`` in both variants. The slice initializes and passes
+its smoke test (a write miss and two reads), but most top-level tests still
+hang or fail. The list below gives, one line each, what is not built, what
+fails, which target is missed and which weaknesses are known, with the reason.
+Test cases that fail on the design as it stands are also named in
+``dv/known_failures.txt`` so that the test run lists them apart.
 
 Not built yet
 =============
 
-* Top level ``zf_slice`` and the shipped builds of variants C and U: the
-  wiring of the units is in progress, so no test runs the slice end to end.
-* Top-level tests (scoreboard runs, resets in mid-traffic, corner cases,
-  ordering cases, design-review cases): they need the top level.
-* Measurement of the four targets of the requirements: they are measured at
-  the top level.
+* Measurement of the four targets of the requirements: the target tests of
+  the top-level suite exist but fail before or while they measure (see
+  Failing tests).
 * Coverage, formal invariants of the slice (segment ownership, bounded
   acyclic chains, one tag per block) and the planted-fault table: they join
   once every unit runs at the top level. The fault script exists, but no
-  fault has been drawn, because the draw is made once over all units.
+  fault has been drawn yet: the draw is made once over all units, after the
+  top-level tests pass.
 * Synthesis, layout and equivalence runs: not set up.
 * The C++ harness testbenches run under Verilator only, not under the
   four-state simulator: the adapter for the simulator's C++ flow is not
@@ -29,9 +29,24 @@ Not built yet
 Failing tests
 =============
 
-* ``hit_primary_latency`` (``test-tag_pipe``): 7 cycles from lookup to the
-  first port A command against the 4 the read-hit budget allows, because the
-  data commands pass an idle queue stage.
+* Top-level suite (``test-top``): 42 of 47 cases fail, in both variants. Most
+  stop on the cycle watchdog with requests unanswered (for example a partial
+  write followed by traffic, or random traffic over a small footprint after
+  about 20 requests), because the units do not yet hand requests to each
+  other correctly in every path. The passing cases are the enable sequence in
+  both variants, ``c_mshr_taken_twice`` and
+  ``*_writeback_response_before_write_stage``.
+* ``c_read_hit_latency``: a raw hit with no chain measured 12 cycles, which
+  meets the target, but hits on chain links measured 17 to 24 cycles for 1 to
+  8 links against 13 to 20, because every walk adds a fixed 5 cycles.
+* ``c_dram_traffic`` and ``u_dram_traffic``: the traffic ratio cannot be
+  measured while random traffic hangs, and the transaction model predicts a
+  miss (see Targets).
+
+* ``hit_primary_latency`` (``test-tag_pipe``): 6 cycles from lookup to the
+  first port A command against the 4 of the unit budget, because the pointer
+  read and its correction are registered before port A. At the top level the
+  raw hit still meets 12 cycles.
 * ``hit_chain_0_latency`` to ``hit_chain_7_latency`` (``test-tag_pipe``): a
   chain walk adds a fixed 5 cycles before the first node, because the walked
   operation returns through set read and compare.
@@ -59,9 +74,8 @@ Incomplete units
   data error is not dropped.
 * Tag pipeline: a victim that becomes a pending global victim while its
   install waits for a write-back slot is evicted anyway.
-* Tag pipeline: untested paths include write hits, compressed hits,
-  store-back, growth, evictions, recompression, busy and pending skips,
-  replays, SECDED errors and random traffic.
+* Tag pipeline: untested paths include compressed hits, store-back, growth,
+  evictions, SECDED errors and random traffic.
 * Miss engine: the variant U paths (fills through the decompressor,
   write-backs through the compressor) are untested, and the unit testbench
   built for variant U fails 13 of 39 cases under the four-state simulator.

@@ -13,8 +13,9 @@ everything will be tested again at the top level.
 Status
 ======
 
-The tag pipeline and the top level are not written yet, so no top-level test
-exists. The table lists every test target with the result of its last run.
+Every unit has a unit test, and the top level runs a smoke test and the
+top-level suite. The table lists every test target with the result of its
+last run.
 Each target prints ``FAIL: <case>`` for a failed case and ends with
 ``<area>: N passed, M failed``. ``make test`` runs every target of the table
 except the last four, and ``make <target>`` runs one.
@@ -97,6 +98,23 @@ except the last four, and ``make <target>`` runs one.
        error beat, maintenance by address, random traffic, reset in the
        middle of traffic
      - 31 passed, 0 failed
+   * - ``test-tag_pipe``
+     - Hits in primary ways and at every chain position with data, installs,
+       chain growth to eight nodes, write hits, same-set serialization,
+       set-local victims skipping busy and pending entries, the rotating
+       victim pointer, replay when every entry is excluded, hit latency
+     - 72 passed, 9 failed (the latency cases, known failures)
+   * - ``test-top-smoke``
+     - Variant C at 128 sets: registers after reset, enable, a write miss and
+       two reads with the scoreboard
+     - 2 passed, 0 failed
+   * - ``test-top``
+     - The top-level suite of both variants at 128 sets: enable sequence,
+       strobes, same-cycle AR and AW, per-ID order, 64 in flight,
+       unsupported bursts, random traffic, reset in mid-traffic, maintenance,
+       the six ordering cases, the four corner cases of the requirements and
+       the target measurements
+     - 5 passed, 42 failed (known failures)
    * - ``test-sim``
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
@@ -129,11 +147,6 @@ testbench. All three were fixed.
 
    * - Item
      - Status
-   * - Tag pipeline unit test
-     - not yet written
-   * - Top-level harness on ``zf_slice`` and every top-level test below,
-       including the ordering tests
-     - not yet written
    * - Coverage, formal proofs other than the codec, mutants
      - not yet written
 
@@ -212,8 +225,11 @@ minutes.
 Planned tests
 =============
 
-All tests below are not yet written. Tests that take a variant run in both
-unless their name starts with ``test_u_``.
+The planned tests below name the intent. Many of them are now cases of
+``test-top`` under other names (for example ``c_strobe_patterns`` or
+``u_whole_clean_compare``), and most of those still fail, as the known-issues
+list says. Tests that take a variant run in both unless their name starts with
+``test_u_``.
 
 Directed
 --------

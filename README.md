@@ -32,27 +32,25 @@ blocks to a memory-side store that keeps a sector mapping table in DRAM.
 
 ## Status
 
-The units are written and tested one by one. The top level `zf_slice`, which
-joins them, is not finished, so no test runs the slice end to end yet.
+Every unit is written and tested on its own, and the top level `zf_slice`
+joins them in both variants. The slice initializes and passes its smoke test,
+but most tests of the top-level suite still fail, so the slice is not yet
+usable.
 
 | Part | State |
 |---|---|
 | Specification, codec format, interface and register map, ordering models | written (`doc/`) |
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
-| Compressor and decompressor | RTL with a unit testbench against the C++ codec |
-| Data array, allocator, replacement engine, recompression controller | RTL with unit tests |
-| Miss engine, upstream port, control unit, memory-side store | RTL with unit tests |
-| Tag pipeline, top level `zf_slice`, variants C and U end to end | not finished |
+| Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
+| Every cache unit and the memory-side store | RTL with unit tests |
+| Top level `zf_slice`, variants C and U | wired; smoke test passes, 42 of 47 top-level cases fail |
 | C++ harness, C++ codec, transaction model | with self-tests |
 | Coverage, formal invariants of the slice, mutants, layout | not yet run |
 
-Everything not built or not met is in the known-issues list
+Everything not built, failing or not met is in the known-issues list
 (`doc/known_issues.rst`).
 
 ## Results
-
-Figures measured by unit tests. None of the requirements' targets can be
-measured before the top level runs.
 
 | Figure | Value | Measured by |
 |---|---|---|
@@ -61,11 +59,13 @@ measured before the top level runs.
 | Decompressor, last segment to first output beat | at most 4 cycles | `make test-codec` |
 | Data array, command to response without conflict | 4 cycles | `make test-data_array` |
 | Replacement engine, tick and insert stream | 3.05 cycles per pair | `make test-repl` |
+| Raw read hit, no chain, AR handshake to first R beat | 12 cycles | `make test-top` (`c_read_hit_latency`, which fails on chained hits) |
 
-The expected DRAM traffic ratio of variant U on the mixed workload is 0.960
-against the target of at most 0.7. It was computed with the transaction model
-(`make traffic-estimate`), not measured on the RTL. The Target workloads
-document gives the breakdown and the proposed change.
+The other targets of the requirements are not measured yet. The expected DRAM
+traffic ratio of variant U on the mixed workload is 0.960 against the target
+of at most 0.7. It was computed with the transaction model (`make
+traffic-estimate`), not measured on the RTL. The Target workloads document
+gives the breakdown and the proposed change.
 
 ## Use
 
@@ -77,7 +77,8 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang), `make test` (every unit
 test; it ends with a line `total: N passed, M failed`) and `make elab` (the
-synthesis lint). `make formal` runs the SymbiYosys proofs and `make model`
+synthesis lint). The SystemVerilog unit testbenches also run under the team's
+four-state simulator (`test-sim`). `make formal` runs the SymbiYosys proofs and `make model`
 the Murphi ordering models; neither is part of CI yet. Test cases that fail
 on the design as it stands are named in `dv/known_failures.txt` and listed
 with their reasons in the known-issues list. The commands of the
