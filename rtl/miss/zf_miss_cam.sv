@@ -21,16 +21,36 @@ module zf_miss_cam
     input zf_block_addr_t [WB_ADDR_ENTRIES-1:0] table_block
 );
 
-  logic                               compare_valid_q;
-  logic         [          MSHRS-1:0] compare_mshr_q;
-  logic         [WB_ADDR_ENTRIES-1:0] compare_table_q;
-  logic                               advance_compare;
-  logic                               advance_resp;
-  zf_mshr_idx_t                       match_index;
+  logic                                 query_valid_q;
+  zf_mshr_query_t                       query_q;
+  logic                                 compare_valid_q;
+  logic           [          MSHRS-1:0] compare_mshr_q;
+  logic           [WB_ADDR_ENTRIES-1:0] compare_table_q;
+  logic                                 advance_query;
+  logic                                 advance_compare;
+  logic                                 advance_resp;
+  zf_mshr_idx_t                         match_index;
 
   assign advance_resp = compare_valid_q && (!query_resp_valid || query_resp_ready);
-  assign advance_compare = query_valid && (!compare_valid_q || advance_resp);
-  assign query_ready = !compare_valid_q || advance_resp;
+  assign advance_compare = query_valid_q && (!compare_valid_q || advance_resp);
+  assign advance_query = query_valid && (!query_valid_q || advance_compare);
+  assign query_ready = !query_valid_q || advance_compare;
+
+  // Register the query first. The tag pipeline reads the answer three cycles
+  // after it queries, and the later compare also sees MSHRs opened meanwhile.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_valid_q <= 1'b0;
+    end else if (advance_query) begin
+      query_valid_q <= 1'b1;
+    end else if (advance_compare) begin
+      query_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance_query) query_q <= query;
+  end
 
   // Compare against every MSHR and table entry in parallel
   always_ff @(posedge clk) begin
@@ -46,10 +66,10 @@ module zf_miss_cam
   always_ff @(posedge clk) begin
     if (advance_compare) begin
       for (int unsigned m = 0; m < MSHRS; m++) begin
-        compare_mshr_q[m] <= mshr_valid[m] && (mshr_block[m] == query.block);
+        compare_mshr_q[m] <= mshr_valid[m] && (mshr_block[m] == query_q.block);
       end
       for (int unsigned e = 0; e < WB_ADDR_ENTRIES; e++) begin
-        compare_table_q[e] <= table_valid[e] && (table_block[e] == query.block);
+        compare_table_q[e] <= table_valid[e] && (table_block[e] == query_q.block);
       end
     end
   end

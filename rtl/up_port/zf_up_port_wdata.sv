@@ -39,26 +39,42 @@ module zf_up_port_wdata
   localparam int unsigned COUNT_W = REQ_W + 1;
 
   // Writes waiting for data
-  zf_up_wjob_t                   queue_q       [N];
-  zf_req_idx_t                   head_q;
-  zf_req_idx_t                   tail_q;
-  logic         [   COUNT_W-1:0] count_q;
-  zf_up_wjob_t                   head;
-  logic         [ AXI_LEN_W-1:0] beat_q;
-  logic                          w_fire;
-  logic                          w_last;
+  zf_up_wjob_t                 queue_q [N];
+  zf_req_idx_t                 head_q;
+  zf_req_idx_t                 tail_q;
+  logic        [  COUNT_W-1:0] count_q;
+  zf_up_wjob_t                 head;
+  logic        [AXI_LEN_W-1:0] beat_q;
+  logic                        w_fire;
+  logic                        w_last;
 
   // Buffer read
-  logic                          pending_q;
-  logic                          owner_miss_q;
-  zf_wbuf_req_t                  pending_req_q;
-  logic                          turn_miss_q;
-  logic                          consume;
-  logic                          can_read;
-  logic                          grant_tag;
-  logic                          grant_miss;
-  logic         [BUF_ADDR_W-1:0] rd_addr;
-  logic         [    WBUF_W-1:0] rd_data;
+  localparam int unsigned READERS = 2;
+  localparam int unsigned READER_TAG = 0;
+  localparam int unsigned READER_MISS = 1;
+  localparam int unsigned HOLD = 2;
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD + 1);
+
+  logic                             read_q;
+  logic                             read_miss_q;
+  zf_wbuf_req_t                     read_req_q;
+  zf_wbuf_data_t                    read_word;
+  logic                             turn_miss_q;
+  logic          [     READERS-1:0] room;
+  logic          [     READERS-1:0] arriving;
+  logic          [     READERS-1:0] data_valid;
+  logic          [     READERS-1:0] data_ready;
+  logic          [     READERS-1:0] take;
+  logic          [     READERS-1:0] hold_push;
+  logic          [     READERS-1:0] hold_pop;
+  logic          [     READERS-1:0] hold_slot;
+  zf_wbuf_data_t                    hold_q      [READERS] [HOLD];
+  logic          [HOLD_COUNT_W-1:0] hold_count_q[READERS];
+  zf_wbuf_data_t                    data_out    [READERS];
+  logic                             grant_tag;
+  logic                             grant_miss;
+  logic          [  BUF_ADDR_W-1:0] rd_addr;
+  logic          [      WBUF_W-1:0] rd_data;
 
   // Queue of accepted writes
   assign head   = queue_q[head_q];
@@ -102,46 +118,89 @@ module zf_up_port_wdata
       .rd_data(rd_data)
   );
 
-  // One read port shared in turn; the read register holds until its reader takes it
-  assign consume = pending_q && (owner_miss_q ? miss_data_ready : tag_data_ready);
-  assign can_read = !pending_q || consume;
-  assign grant_tag = can_read && tag_req_valid && (!miss_req_valid || !turn_miss_q);
-  assign grant_miss = can_read && miss_req_valid && !grant_tag;
+  // One read port shared in turn. Each reader keeps up to two words, read or
+  // held, because the tag pipeline asks for both beats of a sector before it
+  // takes the first.
+  assign data_ready[READER_TAG]  = tag_data_ready;
+  assign data_ready[READER_MISS] = miss_data_ready;
+
+  always_comb begin
+    for (int unsigned r = 0; r < READERS; r++) begin
+      arriving[r] = read_q && (read_miss_q == (r == READER_MISS));
+      room[r] = 32'(hold_count_q[r]) + 32'(arriving[r]) < HOLD;
+    end
+  end
+
+  assign grant_tag = room[READER_TAG] && tag_req_valid &&
+      (!miss_req_valid || !room[READER_MISS] || !turn_miss_q);
+  assign grant_miss = room[READER_MISS] && miss_req_valid && !grant_tag;
   assign tag_req_ready = grant_tag;
   assign miss_req_ready = grant_miss;
   assign rd_addr = grant_miss ? {miss_req.req, miss_req.beat} : {tag_req.req, tag_req.beat};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q <= 1'b0;
-      owner_miss_q <= 1'b0;
+      read_q <= 1'b0;
+      read_miss_q <= 1'b0;
       turn_miss_q <= 1'b0;
     end else begin
-      if (grant_tag || grant_miss) begin
-        pending_q <= 1'b1;
-        owner_miss_q <= grant_miss;
-      end else if (consume) begin
-        pending_q <= 1'b0;
-      end
-      if (tag_req_valid && miss_req_valid && can_read) turn_miss_q <= !turn_miss_q;
+      read_q <= grant_tag || grant_miss;
+      read_miss_q <= grant_miss;
+      if (grant_tag) turn_miss_q <= 1'b1;
+      else if (grant_miss) turn_miss_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (grant_tag) pending_req_q <= tag_req;
-    else if (grant_miss) pending_req_q <= miss_req;
+    if (grant_tag) read_req_q <= tag_req;
+    else if (grant_miss) read_req_q <= miss_req;
   end
 
+  // Word read last cycle
   always_comb begin
-    tag_data = '0;
-    tag_data.req = pending_req_q.req;
-    tag_data.beat = pending_req_q.beat;
-    tag_data.data = rd_data[SEG_W-1:0];
-    tag_data.strb = rd_data[WBUF_W-1:SEG_W];
+    read_word = '0;
+    read_word.req = read_req_q.req;
+    read_word.beat = read_req_q.beat;
+    read_word.data = rd_data[SEG_W-1:0];
+    read_word.strb = rd_data[WBUF_W-1:SEG_W];
   end
 
-  assign miss_data = tag_data;
-  assign tag_data_valid = pending_q && !owner_miss_q;
-  assign miss_data_valid = pending_q && owner_miss_q;
+  // Oldest word first; a word read last cycle passes straight through to an
+  // empty reader
+  always_comb begin
+    for (int unsigned r = 0; r < READERS; r++) begin
+      data_valid[r] = hold_count_q[r] != '0 || arriving[r];
+      data_out[r] = (hold_count_q[r] != '0) ? hold_q[r][0] : read_word;
+      take[r] = data_valid[r] && data_ready[r];
+      hold_pop[r] = take[r] && hold_count_q[r] != '0;
+      hold_push[r] = arriving[r] && !(take[r] && hold_count_q[r] == '0);
+      hold_slot[r] = hold_count_q[r] != HOLD_COUNT_W'(hold_pop[r]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned r = 0; r < READERS; r++) begin
+      if (!rst_n) begin
+        hold_count_q[r] <= '0;
+      end else begin
+        hold_count_q[r] <= hold_count_q[r] + HOLD_COUNT_W'(hold_push[r]) -
+            HOLD_COUNT_W'(hold_pop[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned r = 0; r < READERS; r++) begin
+      if (hold_pop[r]) hold_q[r][0] <= hold_q[r][1];
+      if (hold_push[r]) begin
+        hold_q[r][hold_slot[r]] <= read_word;
+      end
+    end
+  end
+
+  assign tag_data = data_out[READER_TAG];
+  assign miss_data = data_out[READER_MISS];
+  assign tag_data_valid = data_valid[READER_TAG];
+  assign miss_data_valid = data_valid[READER_MISS];
 
 endmodule
