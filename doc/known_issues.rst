@@ -29,19 +29,25 @@ Not built yet
 Failing tests
 =============
 
-* Top-level suite (``test-top``): 42 of 47 cases fail, in both variants. Most
-  stop on the cycle watchdog with requests unanswered (for example a partial
-  write followed by traffic, or random traffic over a small footprint after
-  about 20 requests), because the units do not yet hand requests to each
-  other correctly in every path. The passing cases are the enable sequence in
-  both variants, ``c_mshr_taken_twice`` and
-  ``*_writeback_response_before_write_stage``.
+* Top-level suite (``test-top``): 27 of 47 cases fail (13 of 25 in variant C,
+  14 of 22 in variant U). Random traffic returns the two beats of a sector
+  swapped on some raw hits right after an install, large footprints and
+  growth with an empty pool still hang on the cycle watchdog, and the
+  maintenance, recompression and most variant U cases fail. Fewer than a
+  quarter of AR and AW pairs to one sector are accepted in the same cycle,
+  which ``*_read_after_write_same_cycle`` requires.
+* ``c_idle_power``: after 64 idle cycles the macros were enabled 342 times and
+  design state changed in every cycle, against none, because background work
+  and the units' status logic keep running.
 * ``c_read_hit_latency``: a raw hit with no chain measured 12 cycles, which
   meets the target, but hits on chain links measured 17 to 24 cycles for 1 to
   8 links against 13 to 20, because every walk adds a fixed 5 cycles.
 * ``c_dram_traffic`` and ``u_dram_traffic``: the traffic ratio cannot be
   measured while random traffic hangs, and the transaction model predicts a
   miss (see Targets).
+* ``c_decompression_share`` passes with a share of 0, but on a 128 KiB
+  footprint at 128 sets to keep the run short, not on the stated 1 MiB
+  working set at full size.
 
 * ``hit_primary_latency`` (``test-tag_pipe``): 6 cycles from lookup to the
   first port A command against the 4 of the unit budget, because the pointer

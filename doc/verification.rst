@@ -114,7 +114,7 @@ except the last four, and ``make <target>`` runs one.
        unsupported bursts, random traffic, reset in mid-traffic, maintenance,
        the six ordering cases, the four corner cases of the requirements and
        the target measurements
-     - 5 passed, 42 failed (known failures)
+     - 20 passed, 27 failed (known failures)
    * - ``test-sim``
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)

@@ -43,7 +43,7 @@ usable.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | wired; smoke test passes, 42 of 47 top-level cases fail |
+| Top level `zf_slice`, variants C and U | wired; smoke test passes, 27 of 47 top-level cases fail |
 | C++ harness, C++ codec, transaction model | with self-tests |
 | Coverage, formal invariants of the slice, mutants, layout | not yet run |
 
@@ -60,6 +60,7 @@ Everything not built, failing or not met is in the known-issues list
 | Data array, command to response without conflict | 4 cycles | `make test-data_array` |
 | Replacement engine, tick and insert stream | 3.05 cycles per pair | `make test-repl` |
 | Raw read hit, no chain, AR handshake to first R beat | 12 cycles | `make test-top` (`c_read_hit_latency`, which fails on chained hits) |
+| Decompressed share of read hits, 128 KiB footprint at 128 sets | 0 | `make test-top` (`c_decompression_share`; a reduced form of the stated 1 MiB workload) |
 
 The other targets of the requirements are not measured yet. The expected DRAM
 traffic ratio of variant U on the mixed workload is 0.960 against the target
