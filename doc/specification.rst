@@ -785,7 +785,17 @@ Flow control
 The upstream port accepts a request when a request-table entry is free and
 ``STATUS.READY`` is set, and W beats only for writes already accepted. R and B
 wait in their response slots while the master holds ready low, without
-blocking other entries. Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
+blocking other entries.
+
+When only one entry is free and an AR and an AW are offered together, the port
+holds both for up to 16 cycles, so that the pair can be taken in one cycle once
+a second entry frees. After that wait, AR and AW take the last entry in turn.
+An AR or AW offered alone takes the last entry at once.
+
+An R burst starts when its entry has been answered (its pipeline pass is done,
+or its MSHR has answered it) and its critical beat is in the read buffer. The
+raw hit latency given under Raw read hit includes this wait (12 cycles for a
+primary way, measured by ``c_read_hit_latency``). Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
 high: every read has its buffer space reserved before it is issued.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go

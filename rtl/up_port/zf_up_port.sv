@@ -72,7 +72,11 @@ module zf_up_port
   logic                             two_free;
   zf_req_idx_t                      low_free;
   zf_req_idx_t                      high_free;
-  logic                             single_turn_q;
+  logic                             aw_turn_q;
+  logic           [ PAIR_WAIT_W-1:0] pair_wait_q;
+  logic                             one_left;
+  logic                             both_valid;
+  logic                             pair_hold;
   logic                             arready;
   logic                             awready;
   logic                             maint_ready;
@@ -165,16 +169,31 @@ module zf_up_port
   assign high_free = highest(free_vec);
   assign two_free  = any_free && low_free != high_free;
 
-  // With one entry left, AR and AW take turns at it
-  always_ff @(posedge clk) begin
-    if (!rst_n) single_turn_q <= 1'b0;
-    else single_turn_q <= !single_turn_q;
-  end
-
   // Maintenance steps go first, in a cycle of their own
   assign open = ctrl.cfg.enable && !maint.maint_valid;
-  assign arready = open && any_free && (two_free || !single_turn_q);
-  assign awready = open && any_free && (two_free || single_turn_q);
+
+  // Hold an AR and AW that come together while one entry is left, so that the pair
+  // can be taken in one cycle once a second entry frees. The wait is bounded because
+  // the entries may not free while the master holds its responses.
+  assign one_left = any_free && !two_free;
+  assign both_valid = s_axi_arvalid && s_axi_awvalid;
+  assign pair_hold = one_left && both_valid && pair_wait_q != PAIR_WAIT_W'(PAIR_WAIT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(open && one_left && both_valid)) pair_wait_q <= '0;
+    else if (pair_hold) pair_wait_q <= pair_wait_q + 1'b1;
+  end
+
+  // Give the last entry to AR and AW in turn
+  always_ff @(posedge clk) begin
+    if (!rst_n) aw_turn_q <= 1'b0;
+    else if (one_left && (ar_fire || aw_fire)) aw_turn_q <= ar_fire;
+  end
+
+  assign arready = open && any_free &&
+      (two_free || (!pair_hold && (!s_axi_awvalid || !aw_turn_q)));
+  assign awready = open && any_free &&
+      (two_free || (!pair_hold && (!s_axi_arvalid || aw_turn_q)));
   assign maint_ready = any_free;
 
   assign s_axi_arready = arready && rst_n;

@@ -8,6 +8,10 @@ package zf_up_port_pkg;
   localparam int unsigned WBUF_W = SEG_W + SEG_BYTES;
   localparam int unsigned UP_IDS = 2 ** UP_ID_W;
 
+  // Cycles an AR and AW pair waits for a second free entry
+  localparam int unsigned PAIR_WAIT = 16;
+  localparam int unsigned PAIR_WAIT_W = $clog2(PAIR_WAIT + 1);
+
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [1:0] BURST_WRAP = 2'd2;
   localparam logic [2:0] SIZE_32_BYTES = 3'd5;

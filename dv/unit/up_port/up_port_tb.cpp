@@ -886,6 +886,31 @@ int main(int argc, char** argv) {
     if (same_cycle < 20) b.error("only " + std::to_string(same_cycle) + " same-cycle pairs");
   });
 
+  // Pairs keep meeting in one cycle while the table is full
+  runner.run("ar_aw_pairs_table_full", [&](Bench& b) {
+    b.enable = true;
+    b.config.request_gap = 0;
+    b.config.rready = 0.3;
+    b.config.bready = 0.3;
+    constexpr unsigned kPairs = 160;
+    unsigned same_cycle = 0;
+    bool full_seen = false;
+    b.on_cycle = [&]() {
+      auto& d = b.dut();
+      if (d.s_axi_arvalid && d.s_axi_arready && d.s_axi_awvalid && d.s_axi_awready) ++same_cycle;
+      if (!d.s_axi_arready && !d.s_axi_awready) full_seen = true;
+    };
+    for (unsigned i = 0; i < kPairs; ++i) {
+      uint64_t addr = 0x28000 + (i % 24) * 0x80;
+      b.push(make_read(uint8_t(i % 8), addr));
+      b.push(make_write(rng, uint8_t(i % 8), addr, 1, true));
+    }
+    b.run_until_idle(40000);
+    std::printf("  %u of %u pairs met in one cycle\n", same_cycle, kPairs);
+    if (!full_seen) b.error("the table never filled");
+    if (same_cycle < kPairs * 3 / 4) b.error("only " + std::to_string(same_cycle) + " same-cycle pairs");
+  });
+
   // Every unsupported form gets SLVERR with all its beats
   struct Form {
     const char* name;
