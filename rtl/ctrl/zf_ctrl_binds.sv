@@ -20,10 +20,10 @@ bind zf_ctrl zf_ctrl_checker u_checker (
     .maint_whole     (maint_whole),
     .fifo_count      (u_errlog.count_q),
     .fifo_overflow   (u_errlog.overflow_q),
-    .fifo_push       (u_errlog.push_ok),
+    .fifo_push       (u_errlog.pushed),
     .fifo_pop        (u_errlog.pop_ok),
     .fifo_drop       (u_errlog.drop),
-    .fifo_offer      (u_errlog.in_valid_q),
+    .fifo_offer      (u_errlog.offered),
     .fifo_pop_request(errlog_pop),
     .fifo_head       (u_errlog.head)
 );

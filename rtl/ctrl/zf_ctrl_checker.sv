@@ -23,10 +23,10 @@ module zf_ctrl_checker
     input logic                                  maint_whole,
     input logic             [ERRLOG_COUNT_W-1:0] fifo_count,
     input logic                                  fifo_overflow,
-    input logic                                  fifo_push,
+    input logic             [          UNIT_W:0] fifo_push,
     input logic                                  fifo_pop,
     input logic                                  fifo_drop,
-    input logic                                  fifo_offer,
+    input logic             [          UNIT_W:0] fifo_offer,
     input logic                                  fifo_pop_request,
     input zf_errlog_entry_t                      fifo_head
 );
@@ -101,12 +101,13 @@ module zf_ctrl_checker
   else $error("%m: error log count does not follow pushes and pops");
 
   fifo_offer_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_offer |-> fifo_push != fifo_drop)
-  else $error("%m: offered entry neither pushed nor dropped exactly once");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_offer != '0 |-> fifo_push == fifo_offer || fifo_drop)
+  else $error("%m: offered entries neither pushed nor dropped");
 
   fifo_drop_only_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_drop |-> fifo_count == ERRLOG_COUNT_W'(ERRLOG_DEPTH) && !fifo_pop)
+      fifo_drop |-> 32'(fifo_count) + 32'(fifo_push) - 32'(fifo_pop) == ERRLOG_DEPTH)
   else $error("%m: entry dropped with room in the log");
 
   fifo_drop_flags :

@@ -15,61 +15,68 @@ module zf_ctrl_errlog
     output logic          [  IRQ_BITS-1:0] cause
 );
 
-  logic             [         UNITS-1:0] turn_q;
-  logic                                  take;
-  zf_err_event_t                         taken;
-  logic                                  in_valid_q;
-  zf_errlog_entry_t                      in_entry_q;
+  logic             [         UNITS-1:0] in_valid_q;
+  zf_errlog_entry_t                      in_entry_q [UNITS];
   zf_errlog_entry_t                      entry_q    [ERRLOG_DEPTH];
   logic             [ERRLOG_COUNT_W-1:0] count_q;
   logic             [ERRLOG_COUNT_W-1:0] count_next;
-  logic             [ERRLOG_COUNT_W-1:0] tail;
+  logic             [  ERRLOG_DEPTH-1:0] write_en;
+  zf_errlog_entry_t                      write_entry[ERRLOG_DEPTH];
   logic                                  overflow_q;
   logic                                  pop_ok;
-  logic                                  push_ok;
   logic                                  drop;
+  logic             [        UNIT_W:0] offered;
+  logic             [        UNIT_W:0] pushed;
   zf_errlog_entry_t                      head;
-  logic             [    ERR_KIND_W-1:0] kind;
 
-  // Offer ready to one unit per cycle in turn
+  // Take every offered event in the cycle it is offered, so the log keeps the
+  // order in which the units report
+  assign ready = '1;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) turn_q <= UNITS'(1);
-    else turn_q <= {turn_q[UNITS-2:0], turn_q[UNITS-1]};
+    if (!rst_n) in_valid_q <= '0;
+    else in_valid_q <= valid;
   end
 
-  assign ready = turn_q;
-  assign take  = |(valid & turn_q);
-
-  always_comb begin
-    taken = '0;
+  always_ff @(posedge clk) begin
     for (int unsigned u = 0; u < UNITS; u++) begin
-      if (turn_q[u]) taken = events[u];
-    end
-  end
-
-  // Register the taken event in log order
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_valid_q <= 1'b0;
-      in_entry_q <= '0;
-    end else begin
-      in_valid_q <= take;
-      if (take) begin
-        in_entry_q.kind   <= taken.kind;
-        in_entry_q.source <= taken.source;
-        in_entry_q.detail <= taken.detail;
-        in_entry_q.addr   <= taken.addr;
+      if (valid[u]) begin
+        in_entry_q[u].kind   <= events[u].kind;
+        in_entry_q[u].source <= events[u].source;
+        in_entry_q[u].detail <= events[u].detail;
+        in_entry_q[u].addr   <= events[u].addr;
       end
     end
   end
 
-  // Push at the tail, pop by shifting toward the head
+  // Place the events of one cycle in unit order behind the tail
   assign pop_ok = pop && count_q != '0;
-  assign push_ok = in_valid_q && (count_q != ERRLOG_COUNT_W'(ERRLOG_DEPTH) || pop_ok);
-  assign drop = in_valid_q && !push_ok;
-  assign tail = count_q - ERRLOG_COUNT_W'(pop_ok);
-  assign count_next = tail + ERRLOG_COUNT_W'(push_ok);
 
+  always_comb begin
+    logic [ERRLOG_COUNT_W-1:0] slot;
+    slot = count_q - ERRLOG_COUNT_W'(pop_ok);
+    write_en = '0;
+    drop = 1'b0;
+    offered = '0;
+    pushed = '0;
+    for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) write_entry[i] = '0;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      if (in_valid_q[u]) begin
+        offered = offered + 1'b1;
+        if (slot != ERRLOG_COUNT_W'(ERRLOG_DEPTH)) begin
+          write_en[slot[ERRLOG_COUNT_W-2:0]] = 1'b1;
+          write_entry[slot[ERRLOG_COUNT_W-2:0]] = in_entry_q[u];
+          slot = slot + 1'b1;
+          pushed = pushed + 1'b1;
+        end else begin
+          drop = 1'b1;
+        end
+      end
+    end
+    count_next = slot;
+  end
+
+  // Shift toward the head on a pop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) entry_q[i] <= '0;
@@ -77,7 +84,7 @@ module zf_ctrl_errlog
       overflow_q <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) begin
-        if (push_ok && tail == ERRLOG_COUNT_W'(i)) entry_q[i] <= in_entry_q;
+        if (write_en[i]) entry_q[i] <= write_entry[i];
         else if (pop_ok) entry_q[i] <= (i + 1 < ERRLOG_DEPTH) ? entry_q[i+1] : '0;
       end
       count_q <= count_next;
@@ -86,17 +93,22 @@ module zf_ctrl_errlog
     end
   end
 
-  // Interrupt causes of the pushed or dropped entry
-  assign kind = in_entry_q.kind;
-
+  // Interrupt causes of the pushed and dropped entries
   always_comb begin
     cause = '0;
-    if (in_valid_q) begin
-      cause[IRQ_UNCORRECTABLE] = kind inside {ERR_DATA_UNCORRECTABLE, ERR_TAG_UNCORRECTABLE,
-          ERR_POINTER_UNCORRECTABLE, ERR_LINK_UNCORRECTABLE, ERR_WRITE_BACK_DISCARDED,
-          ERR_FREE_LIST_UNCORRECTABLE, ERR_REPL_LINK_UNCORRECTABLE, ERR_MDCACHE_UNCORRECTABLE};
-      cause[IRQ_DOWNSTREAM_ERROR] = kind inside {ERR_FILL_DOWNSTREAM, ERR_WRITE_BACK_DOWNSTREAM};
-      cause[IRQ_HEAP_EXHAUSTED] = kind == ERR_HEAP_EXHAUSTED;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      if (in_valid_q[u]) begin
+        if (in_entry_q[u].kind inside {ERR_DATA_UNCORRECTABLE, ERR_TAG_UNCORRECTABLE,
+            ERR_POINTER_UNCORRECTABLE, ERR_LINK_UNCORRECTABLE, ERR_WRITE_BACK_DISCARDED,
+            ERR_FREE_LIST_UNCORRECTABLE, ERR_REPL_LINK_UNCORRECTABLE,
+            ERR_MDCACHE_UNCORRECTABLE}) begin
+          cause[IRQ_UNCORRECTABLE] = 1'b1;
+        end
+        if (in_entry_q[u].kind inside {ERR_FILL_DOWNSTREAM, ERR_WRITE_BACK_DOWNSTREAM}) begin
+          cause[IRQ_DOWNSTREAM_ERROR] = 1'b1;
+        end
+        if (in_entry_q[u].kind == ERR_HEAP_EXHAUSTED) cause[IRQ_HEAP_EXHAUSTED] = 1'b1;
+      end
     end
     cause[IRQ_ERRLOG_OVERFLOW] = drop;
   end

@@ -872,6 +872,29 @@ module zf_ctrl_tb;
     end_case();
   endtask
 
+  // An event offered earlier is logged earlier, whichever unit offers it
+  task automatic case_errlog_event_order();
+    logic [APB_DATA_W-1:0] info;
+    begin_case("errlog_event_order");
+    reset_dut(1'b1);
+    for (int unsigned phase = 0; phase < 2 * UNITS; phase++) begin
+      step(phase);
+      err_queue[CU_MISS].push_back(make_event(5, UNIT_MISS, ERR_DETAIL_W'(2 * phase), 48'h0));
+      step(1 + phase % 2);
+      err_queue[CU_TAG_PIPE].push_back(make_event(2, UNIT_TAG_PIPE, ERR_DETAIL_W'(2 * phase + 1),
+                                                  48'h0));
+      wait_errlog_idle();
+      expect_read(REG_ERRLOG_STATUS, 32'h2, 1'b0, "two entries held");
+      for (int unsigned k = 0; k < 2; k++) begin
+        read_value(REG_ERRLOG_INFO, info);
+        check(info[23:8] == 16'(2 * phase + k), $sformatf(
+              "phase %0d: entry %0d holds the event offered as %0d", phase, k, info[23:8] - 2 * phase));
+        expect_write(REG_ERRLOG_POP, 32'h1, ALL_BYTES, 1'b0, "pop");
+      end
+    end
+    end_case();
+  endtask
+
   // A full log drops new entries and keeps the oldest
   task automatic case_errlog_overflow();
     logic [APB_DATA_W-1:0] first_info;
@@ -959,7 +982,6 @@ module zf_ctrl_tb;
       step(8);
       set_cycle = 0;
       commit_cycle = 0;
-      while (!u_dut.u_errlog.turn_q[CU_UP_PORT]) step();
       fork
         begin
           step(delay);
@@ -967,6 +989,7 @@ module zf_ctrl_tb;
           commit_cycle = apb_done_cycle;
         end
         begin
+          step(8);
           err_queue[CU_MISS].push_back(make_event(5, UNIT_MISS, ERR_DETAIL_W'(delay), 48'h0));
           while (!u_dut.irq_cause[IRQ_DOWNSTREAM_ERROR]) step();
           set_cycle = cycle_q;
@@ -1383,6 +1406,7 @@ module zf_ctrl_tb;
     case_address_low_bits();
     case_counters();
     case_errlog_order();
+    case_errlog_event_order();
     case_errlog_overflow();
     case_irq_causes();
     case_irq_same_cycle();
