@@ -657,6 +657,15 @@ all three. Writing 1 to bit 0 of ``ERRLOG_POP`` removes the head entry. A pop
 of an empty log has no effect. New entries go to the tail, so the head stays
 stable until you pop it.
 
+Entries are logged in the order in which the units report their errors to the
+control unit, which takes every report in the cycle it is made. Reports of one
+cycle from several units are logged in a fixed unit order: upstream port, tag
+pipeline, allocator, replacement engine, recompression controller, miss
+engine, memory-side store, data array. A unit reports an error a few cycles
+after it detects it, and that delay differs between units, so two errors
+found within a few cycles of each other by different units can be logged in
+either order.
+
 ==== =============================== ======= ==================== =====================
 Kind Event                           Source  Address              Detail
 ==== =============================== ======= ==================== =====================
