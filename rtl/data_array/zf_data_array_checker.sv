@@ -82,11 +82,23 @@ module zf_data_array_checker
     else $error("%m: bank %0d got a merged row while not locked", bank);
 
     for (genvar port = 0; port < DATA_PORTS; port++) begin : g_port
-      // Write back a masked write at a fixed distance, so the lock is bounded
+      // Write back a masked write at a fixed distance, so the lock is bounded. The
+      // distance is counted in a shift register that rests while empty, so that the
+      // checker keeps still in an idle slice.
+      logic [MERGE_LATENCY-1:0] merge_due_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          merge_due_q <= '0;
+        end else if (merge_due_q != '0 ||
+                     (bank_grant[bank][port] && lane_merge[port])) begin
+          merge_due_q <= {merge_due_q[MERGE_LATENCY-2:0], bank_grant[bank][port] && lane_merge[port]};
+        end
+      end
+
       merge_write_back :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bank_grant[bank][port] && lane_merge[port]
-          |-> ##MERGE_LATENCY bank_merge_valid[bank][port])
+          merge_due_q[MERGE_LATENCY-1] |-> bank_merge_valid[bank][port])
       else $error("%m: masked write of port %0d on bank %0d not written back", port, bank);
 
       // Rotating priority serves a waiting port within three other grants
