@@ -6,18 +6,45 @@ of the repository under the build folder, never to the RTL itself.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TABLE = ROOT / "dv" / "mutants" / "table.tsv"
-SHARED_DIRS = {"pkg", "intf", "common"}
+MUTANTS = ROOT / "dv" / "mutants"
+TABLE = MUTANTS / "table.tsv"
+RETIRED = MUTANTS / "retired.tsv"
+WAIVERS = MUTANTS / "waivers.tsv"
+EQUIVALENT = MUTANTS / "equivalent"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+RETIRED_COLUMNS = COLUMNS + ["reason"]
+MAX_WAIVERS = 2
+
+# Interfaces, packages and the top level hold no unit logic of their own
+SKIP_DIRS = {"pkg", "intf", "top"}
+SKIP_FILES = re.compile(r"_(checker|binds?|pkg|macro)\.sv$")
+
+# Test target and the build target that makes its binary, per unit
+TESTS = {
+    "alloc": ("test-alloc", "alloc-tb-bin"),
+    "codec": ("test-codec", "codec-tb-bin"),
+    "common": ("test-primitives", "primitives-bins"),
+    "ctrl": ("test-ctrl", None),
+    "data_array": ("test-data_array", "data-array-tb-bin"),
+    "mem_store": ("test-mem_store", "mem-store-tb-bin"),
+    "miss": ("test-miss", "miss-tb-bin"),
+    "recomp": ("test-recomp", "recomp-tb-bin"),
+    "repl": ("test-repl", "repl-tb-bin"),
+    "tag_pipe": ("test-tag_pipe", "tag-pipe-tb-bin"),
+    "up_port": ("test-up_port", "up-port-tb-bin"),
+}
 
 # Fixed operator list: name, pattern, replacement
 OPERATORS = [
@@ -27,8 +54,8 @@ OPERATORS = [
     ("or_to_and", r"\|\|", "&&"),
     ("lt_to_le", r"(?<=\s)<(?=\s)", "<="),
     ("gt_to_ge", r"(?<=\s)>(?=\s)", ">="),
-    ("plus_to_minus", r"\+ 1\b", "- 1"),
-    ("minus_to_plus", r"- 1\b", "+ 1"),
+    ("plus_to_minus", r"\+ 1\b(?!\s*:)", "- 1"),
+    ("minus_to_plus", r"- 1\b(?!\s*:)", "+ 1"),
     ("one_to_zero", r"1'b1", "1'b0"),
     ("zero_to_one", r"1'b0", "1'b1"),
     ("bitand_to_bitor", r"(?<=\s)&(?=\s)", "|"),
@@ -37,39 +64,46 @@ OPERATORS = [
     ("drop_invert", r"~(?=[\w(])", ""),
 ]
 
+# Control words are matched as whole parts of a name (in_valid, state_q, wr_en)
 CONTROL_WORDS = re.compile(
-    r"valid|ready|state|busy|pending|full|empty|count|grant|enable|abort|done|"
-    r"stall|head|tail|credit|lock|req|ack|sel|hold|wait|pause|drain|last|first",
+    r"(?<![a-z])(valid|ready|state|next|busy|pending|full|empty|count|grant|enable|en|"
+    r"we|abort|done|stall|head|tail|credit|lock|req|ack|sel|hold|wait|pause|drain|"
+    r"last|first|fire|rst|start|flush|push|pop|accept|advance|issue|ptr|phase|step)"
+    r"s?(?![a-z])",
     re.IGNORECASE,
 )
 SKIP_LINE = re.compile(
     r"^\s*(//|import|module|endmodule|localparam|parameter|typedef|input|output|"
-    r"logic|assert|assume|cover|`)"
+    r"logic|assert|assume|cover|for\b|`)|.*\bbegin\s*:\s*g_"
 )
 
 
+def say(text):
+    print(f"mutants: {text}", flush=True)
+
+
 def unit_files():
-    """RTL files of every unit, without checkers, binds and packages."""
     units = {}
     for directory in sorted((ROOT / "rtl").iterdir()):
-        if not directory.is_dir() or directory.name in SHARED_DIRS:
+        if not directory.is_dir() or directory.name in SKIP_DIRS:
             continue
-        files = [
-            path
-            for path in sorted(directory.glob("*.sv"))
-            if not re.search(r"_(checker|binds?|pkg)\.sv$", path.name)
-        ]
+        if directory.name not in TESTS:
+            sys.exit(f"mutants: rtl/{directory.name} has no unit test in the TESTS map")
+        files = [path for path in sorted(directory.glob("*.sv")) if not SKIP_FILES.search(path.name)]
         if files:
             units[directory.name] = files
     return units
 
 
+def code_of(text):
+    return text.split("//")[0]
+
+
 def candidates(files):
-    """Lines where at least one operator applies, split into control and data."""
     found = {"control": [], "data": []}
     for path in files:
         for number, text in enumerate(path.read_text().splitlines(), start=1):
-            code = text.split("//")[0]
+            code = code_of(text)
             if not code.strip() or SKIP_LINE.match(code):
                 continue
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
@@ -81,7 +115,7 @@ def candidates(files):
 
 def shuffle(items, seed):
     """Order the items with shuf from a fixed random source."""
-    source = ROOT / "build" / "mutants" / f"random_{seed}"
+    source = ROOT / "build" / "mutants" / "random" / seed
     source.parent.mkdir(parents=True, exist_ok=True)
     source.write_bytes((f"zofingen-{seed}-" * 4096).encode())
     text = "\n".join(str(index) for index in range(len(items)))
@@ -95,13 +129,42 @@ def shuffle(items, seed):
     return [items[int(index)] for index in result.stdout.split()]
 
 
+def read_rows(path):
+    if not path.exists():
+        return []
+    with path.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_rows(path, rows, columns, title):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w", newline="") as handle:
+        handle.write(title)
+        writer = csv.DictWriter(handle, fieldnames=columns, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+TABLE_TITLE = (
+    "# Planted faults. Every row is a deliberate test bug: a one-line change that\n"
+    "# scripts/mutants.py applies to a copy of the tree under the build folder,\n"
+    "# never to the RTL itself. Rows are only added by later draws.\n"
+)
+RETIRED_TITLE = "# Planted faults taken out of the table, with the reason\n"
+
+
 def draw(args):
     if TABLE.exists() and not args.add:
         sys.exit("mutants: the table exists; later draws only add rows (use --add)")
-    rows = read_table() if TABLE.exists() else []
+    rows = read_rows(TABLE)
+    retired = read_rows(RETIRED)
     taken = {(row["file"], row["line"]) for row in rows}
     units = unit_files()
-    per_kind = args.count // 2
+    if args.unit:
+        units = {unit: files for unit, files in units.items() if unit in args.unit}
+    per_kind = {"control": args.count - args.count // 2, "data": args.count // 2}
+    seed = f"{args.seed}-{len(rows) + len(retired)}"
     new_rows = []
 
     # Take lines round-robin over the units, half of them in control logic
@@ -113,16 +176,17 @@ def draw(args):
                 for item in candidates(files)[kind]
                 if (str(item[0].relative_to(ROOT)), str(item[1])) not in taken
             ]
-            pools[unit] = shuffle(lines, f"{args.seed}-{unit}-{kind}")
+            pools[unit] = shuffle(lines, f"{seed}-{unit}-{kind}")
         picked = 0
-        while picked < per_kind and any(pools.values()):
-            for unit in shuffle(sorted(pools), f"{args.seed}-{kind}-{picked}"):
-                if picked == per_kind or not pools[unit]:
+        while picked < per_kind[kind] and any(pools.values()):
+            for unit in shuffle(sorted(pools), f"{seed}-{kind}-{picked}"):
+                if picked == per_kind[kind] or not pools[unit]:
                     continue
                 path, number, text = pools[unit].pop(0)
-                usable = [op for op in OPERATORS if re.search(op[1], text.split("//")[0])]
-                name, pattern, replacement = shuffle(usable, f"{args.seed}-{path.name}-{number}")[0]
-                new_text = re.sub(pattern, replacement, text, count=1)
+                usable = [op for op in OPERATORS if re.search(op[1], code_of(text))]
+                name, pattern, replacement = shuffle(usable, f"{seed}-{path.name}-{number}")[0]
+                code = code_of(text)
+                new_code = re.sub(pattern, replacement, code, count=1)
                 new_rows.append(
                     {
                         "unit": unit,
@@ -131,98 +195,218 @@ def draw(args):
                         "line": str(number),
                         "operator": name,
                         "old": text.strip(),
-                        "new": new_text.strip(),
-                        "test": f"test-{unit}",
+                        "new": (new_code + text[len(code):]).strip(),
+                        "test": TESTS[unit][0],
                     }
                 )
                 picked += 1
 
-    for index, row in enumerate(new_rows, start=len(rows) + 1):
+    # Number on from the highest id ever given, retired rows included
+    used = [int(row["id"][1:]) for row in rows + retired]
+    for index, row in enumerate(new_rows, start=max(used, default=0) + 1):
         row["id"] = f"M{index:02d}"
-    write_table(rows + new_rows)
-    print(f"mutants: drew {len(new_rows)} faults into {TABLE.relative_to(ROOT)}")
+    write_rows(TABLE, rows + new_rows, COLUMNS, TABLE_TITLE)
+    for row in new_rows:
+        say(f"{row['id']} {row['kind']} {row['file']}:{row['line']} {row['operator']}")
+    say(f"drew {len(new_rows)} faults into {TABLE.relative_to(ROOT)}")
 
 
-def read_table():
-    with TABLE.open() as handle:
-        lines = [line for line in handle if not line.startswith("#")]
-    return list(csv.DictReader(lines, delimiter="\t"))
+def retire(args):
+    rows = read_rows(TABLE)
+    keep = [row for row in rows if row["id"] not in args.ids]
+    gone = [dict(row, reason=args.reason) for row in rows if row["id"] in args.ids]
+    if len(gone) != len(set(args.ids)):
+        sys.exit("mutants: some ids are not in the table")
+    write_rows(TABLE, keep, COLUMNS, TABLE_TITLE)
+    write_rows(RETIRED, read_rows(RETIRED) + gone, RETIRED_COLUMNS, RETIRED_TITLE)
+    for row in gone:
+        say(f"{row['id']} retired: {args.reason}")
 
 
-def write_table(rows):
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    with TABLE.open("w", newline="") as handle:
-        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy only.\n")
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t")
-        writer.writeheader()
-        writer.writerows(rows)
+def find_line(lines, row):
+    """Index of the row's line: at its number, else the nearest exact copy."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - number))
 
 
 def apply_fault(copy, row):
     path = copy / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    if not path.exists():
         return False
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    lines = path.read_text().splitlines(keepends=True)
+    index = find_line(lines, row)
+    if index is None:
+        return False
+    text = lines[index]
+    indent = text[: len(text) - len(text.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
     return True
 
 
+def known_failures():
+    if not KNOWN_FAILURES.exists():
+        return set()
+    names = KNOWN_FAILURES.read_text().split("\n")
+    return {name.strip() for name in names if name.strip() and not name.startswith("#")}
+
+
+TIMEOUT_SHIM = """#!/bin/sh
+# Note an expired wall-clock limit, so that it is never taken for a kill
+/usr/bin/env timeout "$@"
+status=$?
+[ $status -eq 124 ] && echo "$*" >> "$ZF_MUTANT_TIMEOUTS"
+exit $status
+"""
+
+
+def make_shim(work):
+    shim = work / "shim"
+    shim.mkdir(parents=True, exist_ok=True)
+    path = shim / "timeout"
+    path.write_text(TIMEOUT_SHIM.replace("/usr/bin/env timeout", shutil.which("timeout")))
+    path.chmod(0o755)
+    return shim
+
+
+def make(copy, target, log, env, limit):
+    """Run one make target in the copy; return its exit code, or None on a time-out."""
+    try:
+        with log.open("w") as handle:
+            done = subprocess.run(
+                ["make", "--no-print-directory", target],
+                cwd=copy,
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                timeout=limit,
+                env=env,
+                start_new_session=True,
+            )
+        return done.returncode
+    except subprocess.TimeoutExpired:
+        return None
+
+
+def run_one(row, work, tracked, shim, known, limit):
+    """Apply one fault to a fresh copy, build and run its test; return the outcome."""
+    copy = work / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    for name in tracked:
+        target = copy / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / name, target)
+    if not apply_fault(copy, row):
+        return "line gone", "the line is no longer in " + row["file"]
+
+    timeouts = copy / "timeouts.txt"
+    env = dict(os.environ, MAKEFLAGS="", BUILD="build", ZF_MUTANT_TIMEOUTS=str(timeouts))
+    env["PATH"] = f"{shim}{os.pathsep}{env['PATH']}"
+    test, build = TESTS[row["unit"]]
+
+    # Build first, so that a build error is never taken for a kill
+    if build:
+        status = make(copy, build, copy / "build.log", env, limit)
+        if status is None:
+            return "time-out", "build took longer than the limit"
+        if status != 0:
+            return "no build", f"see {(copy / 'build.log').relative_to(ROOT)}"
+
+    log = copy / "test.log"
+    status = make(copy, test, log, env, limit)
+    text = log.read_text(errors="replace")
+    if status is None or timeouts.exists():
+        return "time-out", "wall-clock limit reached, not a kill"
+    if not build and re.search(r"^FAIL: \w*build", text, re.MULTILINE):
+        return "no build", f"see {log.relative_to(ROOT)}"
+
+    failed = set(re.findall(r"^FAIL: *(\S+)", text, re.MULTILINE)) - known
+    if failed:
+        return "killed", ", ".join(sorted(failed))
+    if status != 0:
+        return "error", f"exit code {status} with no failed case, see {log.relative_to(ROOT)}"
+    return "survived", "every case passed"
+
+
+def prove_equivalent(row, work):
+    """Run the committed eqy proof of a fault; only a PASS counts."""
+    script = EQUIVALENT / f"{row['id']}.eqy"
+    if not script.exists():
+        return None
+    folder = work / f"{row['id']}_eqy"
+    shutil.rmtree(folder, ignore_errors=True)
+    done = subprocess.run(
+        ["eqy", "-f", "-d", str(folder), str(script)],
+        cwd=ROOT,
+        capture_output=True,
+        text=True,
+    )
+    return done.returncode == 0 and "PASS" in (done.stdout + done.stderr)
+
+
 def run(args):
-    rows = read_table()
+    rows = read_rows(TABLE)
+    if not rows:
+        say("the table is empty or missing")
+        print("FAIL: mutant_table")
+        print("mutants: 0 passed, 1 failed")
+        return 1
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
+    waivers = {row["id"]: row["reason"] for row in read_rows(WAIVERS)}
     work = ROOT / "build" / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    shim = make_shim(work)
     tracked = subprocess.run(
         ["git", "ls-files"], cwd=ROOT, capture_output=True, text=True, check=True
-    ).stdout.split()
-    killed = survived = unusable = 0
+    ).stdout.split("\n")
+    tracked = [name for name in tracked if name and (ROOT / name).is_file()]
+    known = known_failures()
+    say(f"running {len(rows)} faults, {args.jobs} at a time")
+    start = time.monotonic()
 
+    # Run every fault on its own copy, in parallel
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {
+            pool.submit(run_one, row, work, tracked, shim, known, args.timeout): row for row in rows
+        }
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcomes[row["id"]] = future.result()
+            minutes = (time.monotonic() - start) / 60
+            say(f"{row['id']} {outcomes[row['id']][0]} ({minutes:.1f} min)")
+
+    # Settle survivors by proof or waiver
+    passed = failed = 0
     for row in rows:
-        copy = work / row["id"]
-        shutil.rmtree(copy, ignore_errors=True)
-        for name in tracked:
-            target = copy / name
-            target.parent.mkdir(parents=True, exist_ok=True)
-            shutil.copy2(ROOT / name, target)
-        if not apply_fault(copy, row):
-            print(f"mutants: {row['id']} line is gone, not run")
-            unusable += 1
-            continue
-
-        # A failed case or a stopped simulation kills; a build error does not
-        print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {row['test']}")
-        log = copy / "mutant.log"
-        try:
-            with log.open("w") as handle:
-                subprocess.run(
-                    ["make", "--no-print-directory", row["test"]],
-                    cwd=copy,
-                    stdout=handle,
-                    stderr=subprocess.STDOUT,
-                    timeout=args.timeout,
-                    env=dict(os.environ, MAKEFLAGS=""),
-                )
-        except subprocess.TimeoutExpired:
-            print(f"mutants: {row['id']} wall-clock time-out, not a kill")
-            survived += 1
-            continue
-        text = log.read_text(errors="replace")
-        result = re.findall(r"(\d+) passed, (\d+) failed", text)
-        if not result:
-            print(f"mutants: {row['id']} gave no result (build error?), not a kill")
-            unusable += 1
-        elif int(result[-1][1]) > 0:
-            print(f"mutants: {row['id']} killed")
-            killed += 1
+        result, detail = outcomes[row["id"]]
+        if result == "survived":
+            proof = prove_equivalent(row, work)
+            if proof:
+                result, detail = "equivalent", f"eqy proof {row['id']}.eqy passed"
+            elif proof is False:
+                detail = f"eqy proof {row['id']}.eqy did not pass"
+            elif row["id"] in waivers:
+                result, detail = "waived", waivers[row["id"]]
+        say(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {result} ({detail})")
+        if result in ("killed", "equivalent", "waived"):
+            passed += 1
         else:
-            print(f"FAIL: mutant_{row['id']} survived")
-            survived += 1
+            print(f"FAIL: mutant_{row['id']} {result}", flush=True)
+            failed += 1
+    if len(waivers) > MAX_WAIVERS:
+        print(f"FAIL: mutant_waivers ({len(waivers)} waived, at most {MAX_WAIVERS})")
+        failed += 1
+    if any(outcomes[row["id"]][0] == "line gone" for row in rows):
+        say("retire a gone line with 'scripts/mutants.py retire ID --reason \"line gone\"'")
 
-    print(f"mutants: {killed} passed, {survived + unusable} failed")
-    return 0 if survived + unusable == 0 else 1
+    say(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -231,13 +415,21 @@ def main():
     draw_parser = commands.add_parser("draw", help="draw faults into the table")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--unit", nargs="*", help="draw only in these units")
     draw_parser.add_argument("--add", action="store_true", help="add rows to an existing table")
+    retire_parser = commands.add_parser("retire", help="move rows out of the table")
+    retire_parser.add_argument("ids", nargs="+")
+    retire_parser.add_argument("--reason", required=True, choices=["line gone", "does not build"])
     run_parser = commands.add_parser("run", help="run faults against their tests")
     run_parser.add_argument("--unit", nargs="*")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
+        return 0
+    if args.command == "retire":
+        retire(args)
         return 0
     return run(args)
 
