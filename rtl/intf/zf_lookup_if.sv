@@ -10,6 +10,8 @@ interface zf_lookup_if (
   logic          lookup_valid;
   logic          lookup_ready;
   zf_lookup_t    lookup;
+  logic          lookup_whole;
+  logic          lookup_critical;
 
   // Write-buffer fetch for write hits
   logic          wbuf_req_valid;
@@ -23,6 +25,8 @@ interface zf_lookup_if (
       output lookup_valid,
       input lookup_ready,
       output lookup,
+      output lookup_whole,
+      output lookup_critical,
       input wbuf_req_valid,
       output wbuf_req_ready,
       input wbuf_req,
@@ -35,6 +39,8 @@ interface zf_lookup_if (
       input lookup_valid,
       output lookup_ready,
       input lookup,
+      input lookup_whole,
+      input lookup_critical,
       output wbuf_req_valid,
       input wbuf_req_ready,
       output wbuf_req,
@@ -49,6 +55,8 @@ interface zf_lookup_if (
       input lookup_valid,
       input lookup_ready,
       input lookup,
+      input lookup_whole,
+      input lookup_critical,
       input wbuf_req_valid,
       input wbuf_req_ready,
       input wbuf_req,

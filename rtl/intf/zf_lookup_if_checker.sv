@@ -8,13 +8,13 @@ module zf_lookup_if_checker
 
   // Channel handshakes
   zf_handshake_checker #(
-      .PAYLOAD_W($bits(zf_lookup_t))
+      .PAYLOAD_W($bits(zf_lookup_t) + 2)
   ) u_lookup (
       .clk(bus.clk),
       .rst_n(bus.rst_n),
       .valid(bus.lookup_valid),
       .ready(bus.lookup_ready),
-      .payload(bus.lookup)
+      .payload({bus.lookup, bus.lookup_whole, bus.lookup_critical})
   );
 
   zf_handshake_checker #(

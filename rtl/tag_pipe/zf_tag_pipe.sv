@@ -8,8 +8,6 @@ module zf_tag_pipe
     input logic rst_n,
 
           zf_lookup_if.tag_pipe   lookup,
-    input logic                   lookup_whole,
-    input logic                   lookup_critical,
           zf_complete_if.tag_pipe complete,
           zf_tag_miss_if.tag_pipe miss,
           zf_alloc_if.client      alloc,
@@ -31,6 +29,11 @@ module zf_tag_pipe
   logic                                    s1_ptr_q;
   logic                                    s2_valid_q;
   zf_tp_op_t                               s2_op_q;
+  zf_tp_row_t                              s2_row_q;
+  logic               [          WAYS-1:0] s2_entry_double_q;
+  logic                                    s2_header_double_q;
+  logic                                    s2_single_q;
+  logic                                    s2_advance;
   logic                                    s3_valid_q;
   zf_tp_op_t                               s3_op_q;
   zf_tp_row_t                              s3_row_q;
@@ -71,17 +74,36 @@ module zf_tag_pipe
   logic               [     TAG_BANKS-1:0] walk_start;
   logic               [     TAG_BANKS-1:0] walker_busy;
   zf_tp_walk_t                             walker_walk         [TAG_BANKS];
-  logic               [     TAG_BANKS-1:0] reenter_valid;
-  logic               [     TAG_BANKS-1:0] reenter_ready;
-  zf_tp_op_t                               reenter_op          [TAG_BANKS];
+  logic               [     TAG_BANKS-1:0] walker_walking;
+  logic               [     TAG_BANKS-1:0] walker_wait;
+  logic               [     TAG_BANKS-1:0] enter_req;
+  logic               [     TAG_BANKS-1:0] enter_grant;
+  zf_tp_op_t                               enter_op            [TAG_BANKS];
+  zf_tp_row_t                              enter_row           [TAG_BANKS];
+  logic               [     TAG_BANKS-1:0] enter_row_single;
+  logic               [     TAG_BANKS-1:0] walker_early_req;
+  zf_tag_id_t                              walker_early_id     [TAG_BANKS];
+  logic                                    walker_enter;
+  logic               [    TAG_BANK_W-1:0] enter_bank;
+  logic               [     TAG_BANKS-1:0] walk_on;
   logic               [     TAG_BANKS-1:0] park;
   logic               [     TAG_BANKS-1:0] release_slot;
   logic               [     TAG_BANKS-1:0] slot_open_resp;
   logic               [     TAG_BANKS-1:0] slot_ptrs_valid;
   logic                                    walk_begin;
-  zf_node_t                                walk_head;
-  logic               [   CHAIN_LEN_W-1:0] walk_stop;
-  logic                                    walk_early;
+  logic                                    walk_lookup;
+  logic               [   CHAIN_SLOTS-1:0] partial_hit;
+
+  // Pointer reads one cycle ahead of the write stage
+  logic                                    primary_hit;
+  logic               [         WAY_W-1:0] primary_way;
+  logic                                    s3_ptr_busy;
+  logic                                    early_fire;
+  zf_tag_id_t                              early_id;
+  logic                                    early_valid_q;
+  zf_tag_id_t                              early_id_q;
+  logic                                    early_hit;
+  zf_mshr_match_t                          w_query;
 
   // Issue
   logic                                    issue;
@@ -148,6 +170,7 @@ module zf_tag_pipe
   logic                                    w_park_open;
   zf_tp_op_t                               w_park_op;
   logic                                    w_release;
+  logic                                    w_walk_on;
   logic                                    w_hit;
   zf_tp_job_t                              w_job;
   logic                                    w_job_open;
@@ -227,15 +250,12 @@ module zf_tag_pipe
       .clk            (clk),
       .rst_n          (rst_n),
       .lookup         (lookup),
-      .lookup_whole   (lookup_whole),
-      .lookup_critical(lookup_critical),
       .miss           (miss),
       .repl           (repl),
       .recomp         (recomp),
       .replay_valid   (replay_valid),
       .replay_head    (replay_head),
-      .reenter_valid  (reenter_valid),
-      .reenter_op     (reenter_op),
+      .walker_wait    (walker_wait != '0),
       .init_busy      (init_busy_q),
       .s1_valid       (s1_valid_q),
       .s1_set         (s1_op_q.set),
@@ -255,13 +275,14 @@ module zf_tag_pipe
       .pick_ptr       (pick_ptr),
       .pick_ptr_read  (pick_ptr_read),
       .replay_pop     (replay_pop),
-      .reenter_ready  (reenter_ready),
       .locate_go      (locate_go),
       .locate_node    (locate_node)
   );
 
-  // The write stage outputs follow the held stage register, so they count only with a valid stage
-  assign ptr_port_free   = !(s3_valid_q && (w_ptr_write || w_ptr_read));
+  // Leave the pointer RAM to the early reads of lookups and walks in flight
+  assign s3_ptr_busy = s3_valid_q && (w_ptr_write || (w_ptr_read && !early_hit));
+  assign ptr_port_free = !s3_ptr_busy && !(s2_valid_q && s2_op_q.kind == OPK_LOOKUP) &&
+      walker_walking == '0;
   assign node_write_busy = s3_valid_q && w_node_write;
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_link_set
@@ -279,10 +300,11 @@ module zf_tag_pipe
     end else begin
       s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q && !walk_begin;
+      s3_valid_q <= s2_advance || walker_enter;
     end
   end
 
+  // Decode the row in the read cycle, so that the compare stage starts from flops
   always_ff @(posedge clk) begin
     if (issue) begin
       s1_op_q  <= pick_op;
@@ -294,13 +316,23 @@ module zf_tag_pipe
         s2_op_q.id_ptrs <= ptr_rdata;
         s2_op_q.id_ptr_bad <= ptr_double;
       end
+      s2_row_q <= rd_row;
+      s2_entry_double_q <= rd_entry_double;
+      s2_header_double_q <= rd_header_double;
+      s2_single_q <= (rd_entry_single != '0) || rd_header_single;
     end
-    if (s2_valid_q) begin
+    if (s2_advance) begin
       s3_op_q <= s2_op_q;
-      s3_row_q <= rd_row;
-      s3_entry_double_q <= rd_entry_double;
-      s3_header_double_q <= rd_header_double;
-      s3_single_q <= (rd_entry_single != '0) || rd_header_single;
+      s3_row_q <= s2_row_q;
+      s3_entry_double_q <= s2_entry_double_q;
+      s3_header_double_q <= s2_header_double_q;
+      s3_single_q <= s2_single_q;
+    end else if (walker_enter) begin
+      s3_op_q <= enter_op[enter_bank];
+      s3_row_q <= enter_row[enter_bank];
+      s3_entry_double_q <= '0;
+      s3_header_double_q <= 1'b0;
+      s3_single_q <= enter_row_single[enter_bank];
     end
   end
 
@@ -324,20 +356,35 @@ module zf_tag_pipe
   assign row_wr_en = s3_valid_q && w_row_write;
   assign row_wr = w_row;
 
-  // Pointer RAM: the write stage first, then the issue stage
+  // Pointer RAM: the write stage first, then the early read, then the issue stage
   always_comb begin
     ptr_en = 1'b0;
     ptr_we = 1'b0;
     ptr_addr = pick_op.tag_id;
     ptr_wdata = w_ptr_data;
-    if (s3_valid_q && (w_ptr_write || w_ptr_read)) begin
+    if (s3_ptr_busy) begin
       ptr_en   = 1'b1;
       ptr_we   = w_ptr_write;
       ptr_addr = w_ptr_id;
+    end else if (early_fire) begin
+      ptr_en   = 1'b1;
+      ptr_addr = early_id;
     end else if (pick_ptr_read) begin
       ptr_en = 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) early_valid_q <= 1'b0;
+    else early_valid_q <= early_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (early_fire) early_id_q <= early_id;
+  end
+
+  // The write stage takes the early pointers when they belong to its hit
+  assign early_hit = s3_valid_q && w_hit && early_valid_q && early_id_q == w_hit_id;
 
   zf_tag_pipe_ptr_ram u_ptr_ram (
       .clk   (clk),
@@ -354,35 +401,29 @@ module zf_tag_pipe
   // Compare stage: hand chain walks to the bank's walker
 
   always_comb begin
-    logic [CHAIN_SLOTS-1:0] partial_hit;
-    logic                   primary_hit;
-    logic                   primary_free;
+    logic primary_free;
     walk_begin = 1'b0;
-    walk_head = rd_row.header.head;
-    walk_stop = rd_row.header.len;
-    walk_early = 1'b0;
+    walk_lookup = 1'b0;
     primary_hit = 1'b0;
+    primary_way = '0;
     primary_free = 1'b0;
-    for (int unsigned w = 0; w < WAYS; w++) begin
-      if (rd_row.way[w].valid && rd_row.way[w].tag == s2_op_q.tag) primary_hit = 1'b1;
-      if (!rd_row.way[w].valid) primary_free = 1'b1;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (s2_row_q.way[w].valid && s2_row_q.way[w].tag == s2_op_q.tag) begin
+        primary_hit = 1'b1;
+        primary_way = WAY_W'(w);
+      end
+      if (!s2_row_q.way[w].valid) primary_free = 1'b1;
     end
-    partial_hit = '0;
     for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
-      partial_hit[p] = rd_row.header.chain_valid[p] &&
-          rd_row.header.partial[p] == partial_tag(s2_op_q.tag);
+      partial_hit[p] = s2_row_q.header.chain_valid[p] &&
+          s2_row_q.header.partial[p] == partial_tag(s2_op_q.tag);
     end
-    if (s2_valid_q && !s2_op_q.walked && !s2_op_q.second && rd_row.header.len != '0 &&
-        !rd_header_double && rd_entry_double == '0) begin
+    if (s2_valid_q && s2_row_q.header.len != '0 && !s2_header_double_q &&
+        s2_entry_double_q == '0) begin
       unique case (s2_op_q.kind)
         OPK_LOOKUP: begin
-          if (!primary_hit && partial_hit != '0) begin
-            walk_begin = 1'b1;
-            walk_early = 1'b1;
-            for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
-              if (partial_hit[p]) walk_stop = CHAIN_LEN_W'(p / 2 + 1);
-            end
-          end
+          walk_begin  = !primary_hit && partial_hit != '0;
+          walk_lookup = 1'b1;
         end
         OPK_INSTALL: begin
           walk_begin = s2_op_q.install_kind != INSTALL_FILL ?
@@ -393,8 +434,39 @@ module zf_tag_pipe
     end
   end
 
+  assign s2_advance = s2_valid_q && !walk_begin;
+
+  // A finished walk takes the write stage when the compare stage leaves it free
+  always_comb begin
+    enter_grant  = '0;
+    enter_bank   = '0;
+    walker_enter = 1'b0;
+    for (int b = TAG_BANKS - 1; b >= 0; b--) begin
+      if (enter_req[b] && !s2_advance) begin
+        enter_grant  = '0;
+        enter_grant[b] = 1'b1;
+        enter_bank   = TAG_BANK_W'(b);
+        walker_enter = 1'b1;
+      end
+    end
+  end
+
+  // Read the hit's pointers in the cycle before the write stage
+  always_comb begin
+    early_fire = 1'b0;
+    early_id = tag_id_primary(s2_op_q.set, primary_way);
+    if (s2_advance) begin
+      early_fire = s2_op_q.kind == OPK_LOOKUP && primary_hit;
+    end else if (walker_enter) begin
+      early_fire = walker_early_req[enter_bank];
+      early_id   = walker_early_id[enter_bank];
+    end
+    if (s3_ptr_busy) early_fire = 1'b0;
+  end
+
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_link
     assign walk_start[b] = walk_begin && set_bank(s2_op_q.set) == TAG_BANK_W'(b);
+    assign walk_on[b] = s3_valid_q && w_walk_on && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
     assign park[b] = s3_valid_q && w_park && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
     assign release_slot[b] = s3_valid_q && w_release && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
     assign slot_open_resp[b] = side_resp && side_bank == TAG_BANK_W'(b);
@@ -437,11 +509,14 @@ module zf_tag_pipe
         .rst_n             (rst_n && !ctrl.cmd.reinit),
         .walk_start        (walk_start[b]),
         .walk_op           (s2_op_q),
-        .walk_head         (walk_head),
-        .walk_stop         (walk_stop),
-        .walk_early        (walk_early),
+        .walk_row          (s2_row_q),
+        .walk_row_single   (s2_single_q),
+        .walk_partial_hit  (partial_hit),
+        .walk_lookup       (walk_lookup),
+        .query_resp        (miss.query_resp),
         .park              (park[b]),
         .park_op           (w_park_op),
+        .park_row          (s3_row_q),
         .park_wait_open    (w_park_open),
         .open_resp_valid   (slot_open_resp[b]),
         .open_resp_accepted(miss.open_resp.accepted),
@@ -456,11 +531,18 @@ module zf_tag_pipe
         .link_entry_double (link_entry_double[b]),
         .link_single       (link_single[b]),
         .link_double       (link_double[b]),
-        .reenter_valid     (reenter_valid[b]),
-        .reenter_ready     (reenter_ready[b]),
-        .reenter_op        (reenter_op[b]),
+        .enter_req         (enter_req[b]),
+        .enter_grant       (enter_grant[b]),
+        .enter_op          (enter_op[b]),
+        .enter_row         (enter_row[b]),
+        .enter_row_single  (enter_row_single[b]),
+        .early_req         (walker_early_req[b]),
+        .early_id          (walker_early_id[b]),
         .release_slot      (release_slot[b]),
+        .walk_on           (walk_on[b]),
         .busy              (walker_busy[b]),
+        .walking           (walker_walking[b]),
+        .waiting           (walker_wait[b]),
         .walk              (walker_walk[b])
     );
   end
@@ -469,6 +551,16 @@ module zf_tag_pipe
   // Write stage
 
   assign w_walk = walker_walk[set_bank(s3_op_q.set)];
+
+  // A walked lookup carries the MSHR answer that arrived during its walk
+  always_comb begin
+    w_query = miss.query_resp;
+    if (s3_op_q.walked) begin
+      w_query.hit = s3_op_q.query_hit;
+      w_query.mshr = s3_op_q.query_mshr;
+      w_query.write_back_pending = s3_op_q.query_wb;
+    end
+  end
 
   // Lowest free hit slot
   always_comb begin
@@ -489,9 +581,9 @@ module zf_tag_pipe
       .header_double   (s3_header_double_q),
       .row_single      (s3_single_q),
       .walk            (w_walk),
-      .query_hit       (miss.query_resp.hit),
-      .query_mshr      (miss.query_resp.mshr),
-      .query_wb        (miss.query_resp.write_back_pending),
+      .query_hit       (w_query.hit),
+      .query_mshr      (w_query.mshr),
+      .query_wb        (w_query.write_back_pending),
       .pending         (repl.pending),
       .slot_valid      (slot_valid_q),
       .slot_id         (slot_id_q),
@@ -536,6 +628,7 @@ module zf_tag_pipe
       .park_open       (w_park_open),
       .park_op         (w_park_op),
       .release_slot    (w_release),
+      .walk_on         (w_walk_on),
       .hit             (w_hit),
       .job             (w_job),
       .job_open        (w_job_open),
@@ -560,10 +653,11 @@ module zf_tag_pipe
       spare_valid_q <= '0;
       node_wait_q <= 1'b0;
     end else begin
+      // Mark before the releases, because an early hit can lose its slot to a pointer error at once
+      if (s3_valid_q && w_hit) slot_valid_q[free_slot] <= 1'b1;
       if (slot_done) slot_valid_q[slot_done_index] <= 1'b0;
       if (ptr_slot_free) slot_valid_q[ptr_slot_index] <= 1'b0;
       if (open_slot_free) slot_valid_q[open_slot_index] <= 1'b0;
-      if (s3_valid_q && w_hit) slot_valid_q[free_slot] <= 1'b1;
       if (hold_set) hold_valid_q[hold_mshr] <= 1'b1;
       if (s3_valid_q && w_hold_clear) hold_valid_q[s3_op_q.mshr] <= 1'b0;
       if (s3_valid_q && w_recomp_set) begin
@@ -619,6 +713,7 @@ module zf_tag_pipe
       .s3_valid           (s3_valid_q),
       .s3_op              (s3_op_q),
       .w_hit              (w_hit),
+      .early_hit          (early_hit),
       .w_job              (w_job),
       .w_job_open         (w_job_open),
       .w_hit_id           (w_hit_id),

@@ -14,6 +14,12 @@ module zf_tag_pipe_checker
     input logic                             s3_valid,
     input zf_set_t                          s3_set,
     input logic             [TAG_BANKS-1:0] walker_busy,
+    input logic                             s2_advance,
+    input logic             [TAG_BANKS-1:0] enter_grant,
+    input logic                             early_fire,
+    input logic                             s3_ptr_busy,
+    input logic                             s3_walked,
+    input logic                             w_walk_on,
     input zf_tp_row_t                       s3_row,
     input logic                             w_hit,
     input logic                             free_slot_valid,
@@ -39,6 +45,16 @@ module zf_tag_pipe_checker
   ) != set_bank(
       s2_set
   ));
+
+  // A finished walk takes the write stage only when the compare stage leaves it free
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(enter_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) enter_grant != '0 |-> !s2_advance);
+
+  // An early pointer read never meets a write-stage access
+  assert property (@(posedge clk) disable iff (!rst_n) early_fire |-> !s3_ptr_busy);
+
+  // Only a walked lookup walks on
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && w_walk_on |-> s3_walked);
 
   // A hit takes a busy slot only when one is free
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid && w_hit |-> free_slot_valid);

@@ -92,8 +92,10 @@ module zf_tag_pipe_data
   logic                                     dout_rbuf;
   logic         [                      1:0] dout_count_q;
   logic                                     raw_beat;
+  logic                                     first_read;
 
   assign idle = state_q == JOB_IDLE && !track_valid;
+  assign first_read = state_q == JOB_IDLE && job_valid && job.kind == JOB_RAW_READ;
   assign job_ready = state_q == JOB_IDLE;
   assign total = (job_q.kind == JOB_RAW_READ) ? SEG_COUNT_W'(SECTOR_SEGS) : used_ptrs(job_q.size);
 
@@ -109,7 +111,15 @@ module zf_tag_pipe_data
     track_in.req = job_q.req;
     track_in.hit_slot = job_q.hit_slot;
     wbuf_data_ready = 1'b0;
-    if (state_q == JOB_READS) begin
+    if (first_read) begin
+      // Send the critical segment of a raw read hit in the cycle its job arrives
+      cmd_valid = track_space != '0;
+      cmd.ptr = job.ptrs[{job.sector, job.critical}];
+      track_in.req = job.req;
+      track_in.hit_slot = job.hit_slot;
+      track_in.route = ROUTE_RBUF;
+      track_in.beat = job.critical;
+    end else if (state_q == JOB_READS) begin
       cmd_valid = track_space != '0;
       cmd.ptr = job_q.ptrs[read_seg];
       track_in.route = (job_q.kind == JOB_RAW_READ) ? ROUTE_RBUF : ROUTE_DECOMP;
@@ -176,7 +186,7 @@ module zf_tag_pipe_data
   always_ff @(posedge clk) begin
     if (state_q == JOB_IDLE && job_valid) begin
       job_q <= job;
-      issued_q <= '0;
+      issued_q <= SEG_COUNT_W'(first_read && track_push);
       wreq_beat_q <= 1'b0;
       wdata_count_q <= 1'b0;
     end

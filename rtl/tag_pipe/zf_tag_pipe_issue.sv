@@ -9,15 +9,12 @@ module zf_tag_pipe_issue
 
     // Sources
           zf_lookup_if.tag_pipe                   lookup,
-    input logic                                   lookup_whole,
-    input logic                                   lookup_critical,
           zf_tag_miss_if.tag_pipe                 miss,
           zf_repl_if.tag_pipe                     repl,
           zf_recomp_if.tag_pipe                   recomp,
     input logic                                   replay_valid,
     input zf_tp_op_t                              replay_head,
-    input logic                   [TAG_BANKS-1:0] reenter_valid,
-    input zf_tp_op_t                              reenter_op     [TAG_BANKS],
+    input logic                                   walker_wait,
 
     // Pipeline occupancy and resources
     input logic                    init_busy,
@@ -43,7 +40,6 @@ module zf_tag_pipe_issue
     output logic                      pick_ptr,
     output logic                      pick_ptr_read,
     output logic                      replay_pop,
-    output logic      [TAG_BANKS-1:0] reenter_ready,
 
     // Node read for the set of a chained tag ID
     output logic     locate_go,
@@ -52,7 +48,6 @@ module zf_tag_pipe_issue
 
   typedef enum logic [2:0] {
     SRC_REPLAY = 3'd0,
-    SRC_WALKER = 3'd1,
     SRC_INSTALL = 3'd2,
     SRC_VICTIM = 3'd3,
     SRC_COMMIT = 3'd4,
@@ -69,8 +64,6 @@ module zf_tag_pipe_issue
   zf_set_t                  victim_set;
   zf_set_t                  commit_set;
   zf_set_t                  start_set;
-  logic    [ TAG_BANKS-1:0] walker_pick;
-  logic    [TAG_BANK_W-1:0] walker_bank;
 
   // Located sets of chained tag IDs
   logic    [           2:0] located_q;
@@ -102,36 +95,15 @@ module zf_tag_pipe_issue
       recomp.start.tag_id
   ) ? located_set_q[2] : recomp.start.tag_id.primary.set;
 
-  always_comb begin
-    walker_pick = '0;
-    walker_bank = '0;
-    for (int b = TAG_BANKS - 1; b >= 0; b--) begin
-      if (reenter_valid[b] && !(s1_valid && set_bank(
-              s1_set
-          ) == TAG_BANK_W'(b)) && !(s2_valid && set_bank(
-              s2_set
-          ) == TAG_BANK_W'(b)) && !(s3_valid && set_bank(
-              s3_set
-          ) == TAG_BANK_W'(b))) begin
-        walker_pick = '0;
-        walker_pick[b] = 1'b1;
-        walker_bank = TAG_BANK_W'(b);
-      end
-    end
-  end
-
   // Sources in priority order
   always_comb begin
     pick = SRC_NONE;
     pick_op = '0;
-    if (init_busy) begin
+    if (init_busy || walker_wait) begin
       pick = SRC_NONE;
     end else if (replay_valid && !bank_busy[set_bank(replay_head.set)] && miss.query_ready) begin
       pick = SRC_REPLAY;
       pick_op = replay_head;
-    end else if (walker_pick != '0 && miss.query_ready) begin
-      pick = SRC_WALKER;
-      pick_op = reenter_op[walker_bank];
     end else if (!credit_ok) begin
       pick = SRC_NONE;
     end else if (miss.install_valid && !bank_busy[set_bank(
@@ -197,8 +169,8 @@ module zf_tag_pipe_issue
         pick_op.req = lookup.lookup.req;
         pick_op.req_kind = lookup.lookup.kind;
         pick_op.sector = lookup.lookup.sector;
-        pick_op.critical = lookup_critical;
-        pick_op.whole = lookup_whole;
+        pick_op.critical = lookup.lookup_critical;
+        pick_op.whole = lookup.lookup_whole;
       end
       default: ;
     endcase
@@ -210,7 +182,6 @@ module zf_tag_pipe_issue
   assign recomp.commit_ready = pick == SRC_COMMIT;
   assign recomp.start_ready = pick == SRC_START;
   assign lookup.lookup_ready = pick == SRC_LOOKUP;
-  assign reenter_ready = (pick == SRC_WALKER) ? walker_pick : '0;
 
   // Lookups ask the MSHR file, which answers at the write stage
   assign miss.query_valid = issue && pick_op.kind == OPK_LOOKUP;
@@ -272,7 +243,7 @@ module zf_tag_pipe_issue
   // Pointer reads at issue for the operations that carry a tag ID
   assign pick_ptr = pick inside {SRC_VICTIM, SRC_COMMIT, SRC_START} ||
       (pick == SRC_INSTALL && pick_op.install_kind != INSTALL_FILL);
-  assign pick_ptr_read = issue && pick inside {SRC_VICTIM, SRC_COMMIT, SRC_START, SRC_INSTALL};
+  assign pick_ptr_read = issue && pick_ptr;
   assign replay_pop = pick == SRC_REPLAY;
 
   // Unused parts of the interfaces

@@ -85,7 +85,11 @@ package zf_tag_pipe_pkg;
     // pointers read at issue
     zf_seg_ptrs_t              id_ptrs;
     logic [SEGS_PER_BLOCK-1:0] id_ptr_bad;
-    // second pass after the side slot
+    // MSHR answer kept by the walker
+    logic                      query_hit;
+    zf_mshr_idx_t              query_mshr;
+    logic                      query_wb;
+    // walked, or second pass after a park
     logic                      walked;
     logic                      second;
     logic                      wb_ok;

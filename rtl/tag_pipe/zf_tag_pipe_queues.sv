@@ -20,6 +20,7 @@ module zf_tag_pipe_queues
     input logic                                s3_valid,
     input zf_tp_op_t                           s3_op,
     input logic                                w_hit,
+    input logic                                early_hit,
     input zf_tp_job_t                          w_job,
     input logic                                w_job_open,
     input zf_tag_id_t                          w_hit_id,
@@ -90,7 +91,14 @@ module zf_tag_pipe_queues
   localparam int unsigned CREDITS = 8;
   localparam int unsigned SPACE_W = $clog2(2 * OUT_DEPTH + 1);
 
-  // Pointer stage
+  // Pointer stage, fed by the write stage when its pointers were read early
+  logic                               p_hit;
+  zf_tp_job_t                         p_job;
+  logic                               p_job_open;
+  zf_tag_id_t                         p_id;
+  zf_tp_op_t                          p_op;
+  zf_tag_entry_t                      p_entry;
+  logic          [    TAG_BANK_W-1:0] p_bank;
   logic                               s4_hit_q;
   zf_tp_job_t                         s4_job_q;
   logic                               s4_job_open_q;
@@ -164,7 +172,7 @@ module zf_tag_pipe_queues
       s4_hit_q  <= 1'b0;
       s4_park_q <= 1'b0;
     end else begin
-      s4_hit_q  <= s3_valid && w_hit;
+      s4_hit_q  <= s3_valid && w_hit && !early_hit;
       s4_park_q <= s3_valid && w_park;
     end
   end
@@ -182,29 +190,49 @@ module zf_tag_pipe_queues
     end
   end
 
-  assign s4_bad = ptr_double & ptr_mask(s4_entry_q.size);
-  assign s4_drop = s4_hit_q && s4_bad != '0;
+  always_comb begin
+    p_hit = s4_hit_q;
+    p_job = s4_job_q;
+    p_job_open = s4_job_open_q;
+    p_id = s4_id_q;
+    p_op = s4_op_q;
+    p_entry = s4_entry_q;
+    p_bank = s4_bank_q;
+    if (early_hit) begin
+      p_hit = 1'b1;
+      p_job = w_job;
+      p_job.hit_slot = free_slot;
+      p_job_open = w_job_open;
+      p_id = w_hit_id;
+      p_op = s3_op;
+      p_entry = w_hit_entry;
+      p_bank = set_bank(s3_op.set);
+    end
+  end
+
+  assign s4_bad = ptr_double & ptr_mask(p_entry.size);
+  assign s4_drop = p_hit && s4_bad != '0;
   assign s4_slot_free = s4_drop;
-  assign s4_job = s4_hit_q && !s4_drop && !s4_job_open_q;
+  assign s4_job = p_hit && !s4_drop && !p_job_open;
 
   always_comb begin
     s4_complete = 1'b0;
     s4_complete_data = '0;
-    s4_complete_data.req = s4_job_q.req;
+    s4_complete_data.req = p_job.req;
     s4_complete_data.outcome = OUTCOME_DONE;
     s4_complete_data.resp = RESP_OKAY;
     if (s4_drop) begin
       s4_complete = 1'b1;
       s4_complete_data.resp = RESP_SLVERR;
-    end else if (s4_hit_q && s4_job_q.kind inside {JOB_RAW_READ, JOB_COMP_READ}) begin
+    end else if (p_hit && p_job.kind inside {JOB_RAW_READ, JOB_COMP_READ}) begin
       s4_complete = 1'b1;
     end
   end
 
   always_comb begin
-    s4_drop_op = s4_op_q;
+    s4_drop_op = p_op;
     s4_drop_op.kind = OPK_DROP;
-    s4_drop_op.tag_id = s4_id_q;
+    s4_drop_op.tag_id = p_id;
     s4_drop_op.id_ptrs = ptr_rdata;
     s4_drop_op.id_ptr_bad = s4_bad;
     s4_drop_op.walked = 1'b0;
@@ -216,21 +244,21 @@ module zf_tag_pipe_queues
     s4_open = 1'b0;
     s4_open_data = '0;
     s4_ctx = '0;
-    s4_ctx.tag_id = s4_id_q;
-    s4_ctx.bank = s4_bank_q;
-    s4_ctx.job = s4_job_q;
+    s4_ctx.tag_id = p_id;
+    s4_ctx.bank = p_bank;
+    s4_ctx.job = p_job;
     s4_ctx.job.ptrs = ptr_rdata;
-    s4_open_data.block = block_of(s4_entry_q.tag, s4_op_q.set);
-    s4_open_data.req = s4_op_q.req;
-    s4_open_data.req_kind = s4_op_q.req_kind;
-    s4_open_data.sector = s4_op_q.sector;
-    s4_open_data.tag_id = s4_id_q;
-    s4_open_data.entry = s4_entry_q;
+    s4_open_data.block = block_of(p_entry.tag, p_op.set);
+    s4_open_data.req = p_op.req;
+    s4_open_data.req_kind = p_op.req_kind;
+    s4_open_data.sector = p_op.sector;
+    s4_open_data.tag_id = p_id;
+    s4_open_data.entry = p_entry;
     s4_open_data.ptrs = ptr_rdata;
-    if (s4_hit_q && !s4_drop && s4_job_open_q) begin
+    if (p_hit && !s4_drop && p_job_open) begin
       s4_open = 1'b1;
-      s4_open_data.kind = (s4_job_q.kind == JOB_GROWTH) ? OPEN_GROWTH : OPEN_STORE_BACK;
-      s4_ctx.kind = (s4_job_q.kind == JOB_GROWTH) ? CTX_GROWTH : CTX_STORE_BACK;
+      s4_open_data.kind = (p_job.kind == JOB_GROWTH) ? OPEN_GROWTH : OPEN_STORE_BACK;
+      s4_ctx.kind = (p_job.kind == JOB_GROWTH) ? CTX_GROWTH : CTX_STORE_BACK;
     end else if (s4_park_q && s4_park_open_q) begin
       s4_open = 1'b1;
       s4_open_data.kind = OPEN_WRITE_BACK;
@@ -425,7 +453,7 @@ module zf_tag_pipe_queues
   always_comb begin
     free_push = {s4_drop, s3_valid && w_free};
     free_push_data[0] = w_free_data;
-    free_push_data[1].mask = ptr_mask(s4_entry_q.size) & ~s4_bad;
+    free_push_data[1].mask = ptr_mask(p_entry.size) & ~s4_bad;
     free_push_data[1].ptrs = ptr_rdata;
   end
 
@@ -455,8 +483,8 @@ module zf_tag_pipe_queues
     err_push_data[1] = '0;
     err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
     err_push_data[1].source = UNIT_TAG_PIPE;
-    err_push_data[1].detail = ERR_DETAIL_W'(s4_id_q);
-    err_push_data[1].addr = block_base(block_of(s4_entry_q.tag, s4_op_q.set));
+    err_push_data[1].detail = ERR_DETAIL_W'(p_id);
+    err_push_data[1].addr = block_base(block_of(p_entry.tag, p_op.set));
   end
 
   zf_tag_pipe_fifo #(
@@ -520,7 +548,7 @@ module zf_tag_pipe_queues
   assign side_resp = ctx_pop && ctx_head.kind == CTX_SIDE;
   assign side_bank = ctx_head.bank;
   assign ptr_slot_free = s4_slot_free;
-  assign ptr_slot_index = s4_job_q.hit_slot;
+  assign ptr_slot_index = p_job.hit_slot;
   assign open_slot_free = ctx_slot_free;
   assign open_slot_index = ctx_head.job.hit_slot;
   assign hold_set = ctx_pop && ctx_accept && ctx_head.kind inside {CTX_STORE_BACK, CTX_GROWTH};

@@ -7,7 +7,7 @@ module zf_tag_pipe_set_ram
     input logic clk,
     input logic rst_n,
 
-    // Read, row held for the compare stage two cycles later
+    // Read, row decoded in the next cycle
     input logic    rd_en,
     input zf_set_t rd_set,
 
@@ -31,7 +31,6 @@ module zf_tag_pipe_set_ram
   logic [ROW_CODE_W-1:0] bank_rdata[TAG_BANKS];
   logic [ROW_CODE_W-1:0] rd_code;
   logic [TAG_BANK_W-1:0] rd_bank_q;
-  logic [TAG_BANK_W-1:0] compare_bank_q;
 
   // Encode the written row
   for (genvar w = 0; w < WAYS; w++) begin : g_enc_way
@@ -86,19 +85,13 @@ module zf_tag_pipe_set_ram
     );
   end
 
-  // Select the bank of the compare stage, one cycle behind the read. A read of another bank in the
-  // next cycle must not replace the row being compared.
+  // Select the bank read in the cycle before
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_bank_q <= '0;
-      compare_bank_q <= '0;
-    end else begin
-      if (rd_en) rd_bank_q <= set_bank(rd_set);
-      compare_bank_q <= rd_bank_q;
-    end
+    if (!rst_n) rd_bank_q <= '0;
+    else if (rd_en) rd_bank_q <= set_bank(rd_set);
   end
 
-  assign rd_code = bank_rdata[compare_bank_q];
+  assign rd_code = bank_rdata[rd_bank_q];
 
   // Decode the read row
   for (genvar w = 0; w < WAYS; w++) begin : g_dec_way

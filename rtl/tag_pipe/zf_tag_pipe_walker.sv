@@ -1,4 +1,4 @@
-// Tag pipeline walker and side slot of one link bank
+// Tag pipeline walker of one link bank
 
 module zf_tag_pipe_walker
   import zf_pkg::*;
@@ -8,18 +8,23 @@ module zf_tag_pipe_walker
     input logic rst_n,
 
     // Walk start from the compare stage
-    input logic                        walk_start,
-    input zf_tp_op_t                   walk_op,
-    input zf_node_t                    walk_head,
-    input logic      [CHAIN_LEN_W-1:0] walk_stop,
-    input logic                        walk_early,
+    input logic                              walk_start,
+    input zf_tp_op_t                         walk_op,
+    input zf_tp_row_t                        walk_row,
+    input logic                              walk_row_single,
+    input logic         [ CHAIN_SLOTS-1:0]   walk_partial_hit,
+    input logic                              walk_lookup,
+
+    // MSHR answer of the walked lookup, three cycles after its issue
+    input zf_mshr_match_t query_resp,
 
     // Park from the write stage, waiting for pointers and a write-back slot
-    input logic      park,
-    input zf_tp_op_t park_op,
-    input logic      park_wait_open,
+    input logic       park,
+    input zf_tp_op_t  park_op,
+    input zf_tp_row_t park_row,
+    input logic       park_wait_open,
 
-    // Open answer for this slot
+    // Open answer for this walker
     input logic open_resp_valid,
     input logic open_resp_accepted,
 
@@ -38,137 +43,196 @@ module zf_tag_pipe_walker
     input  logic                               link_single,
     input  logic                               link_double,
 
-    // Re-entry into the set read
-    output logic      reenter_valid,
-    input  logic      reenter_ready,
-    output zf_tp_op_t reenter_op,
+    // Entry into the write stage
+    output logic       enter_req,
+    input  logic       enter_grant,
+    output zf_tp_op_t  enter_op,
+    output zf_tp_row_t enter_row,
+    output logic       enter_row_single,
 
-    // Release by the write stage of the re-entered operation
+    // Pointer read of the matching chained tag, one cycle ahead of the write stage
+    output logic       early_req,
+    output zf_tag_id_t early_id,
+
+    // Write stage outcomes of the walked operation
     input logic release_slot,
+    input logic walk_on,
 
     output logic        busy,
+    output logic        walking,
+    output logic        waiting,
     output zf_tp_walk_t walk
 );
 
   typedef enum logic [2:0] {
-    SLOT_IDLE  = 3'd0,
-    SLOT_WALK  = 3'd1,
-    SLOT_WAIT  = 3'd2,
-    SLOT_READY = 3'd3,
-    SLOT_HOLD  = 3'd4
-  } slot_state_e;
+    WALKER_IDLE = 3'd0,
+    WALKER_WALK = 3'd1,
+    WALKER_DONE = 3'd2,
+    WALKER_HOLD = 3'd3,
+    WALKER_WAIT = 3'd4
+  } walker_state_e;
 
-  slot_state_e                   state_q;
-  zf_tp_op_t                     op_q;
-  zf_node_t                      next_q;
-  logic        [CHAIN_LEN_W-1:0] stop_q;
-  logic                          early_q;
-  logic                          read_q;
-  logic                          ptrs_wait_q;
-  logic                          open_wait_q;
-  logic                          stop_now;
-  logic                          found;
-  zf_tp_walk_t                   walk_q;
-  zf_node_t                      cur_node;
-  logic        [CHAIN_LEN_W-2:0] cur_index;
+  walker_state_e                         state_q;
+  zf_tp_op_t                             op_q;
+  zf_tp_row_t                            row_q;
+  logic                                  row_single_q;
+  zf_node_t                              next_q;
+  logic          [      CHAIN_LEN_W-1:0] len_q;
+  logic          [MAX_NODES_PER_SET-1:0] stop_mask_q;
+  logic          [      CHAIN_SLOTS-1:0] partial_hit_q;
+  logic                                  lookup_q;
+  logic                                  read_q;
+  logic                                  capture_q;
+  logic                                  ptrs_wait_q;
+  logic                                  open_wait_q;
+  logic                                  stop_now;
+  zf_tp_walk_t                           walk_q;
+  zf_node_t                              cur_node;
+  logic          [    CHAIN_LEN_W-2:0]   cur_index;
+  logic          [    CHAIN_LEN_W-2:0]   arrive_index;
+  logic          [ SLOTS_PER_NODE-1:0]   arrive_partial;
+  logic          [MAX_NODES_PER_SET-1:0] start_mask;
 
-  assign busy = state_q != SLOT_IDLE;
+  assign busy = state_q != WALKER_IDLE;
+  assign walking = state_q inside {WALKER_WALK, WALKER_DONE};
+  assign waiting = state_q == WALKER_DONE;
   assign walk = walk_q;
 
-  // Read the next node while the walk goes on
-  assign cur_node = read_q ? link_rdata.next : next_q;
-  assign cur_index = walk_q.count[CHAIN_LEN_W-2:0] + (CHAIN_LEN_W - 1)'(read_q);
-  assign link_rd_req = state_q == SLOT_WALK && !stop_now;
+  // The head is read in the compare cycle itself, later nodes from the next field just read
+  assign arrive_index = walk_q.count[CHAIN_LEN_W-2:0];
+  assign cur_index = (state_q == WALKER_IDLE) ? '0 :
+      walk_q.count[CHAIN_LEN_W-2:0] + (CHAIN_LEN_W - 1)'(read_q);
+  always_comb begin
+    if (state_q == WALKER_IDLE) cur_node = walk_row.header.head;
+    else if (read_q) cur_node = link_rdata.next;
+    else cur_node = next_q;
+  end
+
+  // Stop at a node with a partial match for a lookup, else at the chain end
+  assign stop_now = state_q == WALKER_WALK && read_q &&
+      (stop_mask_q[arrive_index] || walk_q.count + 1'b1 >= len_q || link_double);
+
+  assign link_rd_req = (state_q == WALKER_IDLE && walk_start) ||
+      (state_q == WALKER_WALK && !stop_now);
   assign link_rd_row = cur_node.row;
 
-  // Full match of a lookup ends the walk early
+  // Lookups stop at every node that holds a partial match
   always_comb begin
-    found = 1'b0;
-    for (int unsigned s = 0; s < SLOTS_PER_NODE; s++) begin
-      if (link_rdata.entry[s].valid && link_rdata.entry[s].tag == op_q.tag) found = 1'b1;
+    for (int unsigned k = 0; k < MAX_NODES_PER_SET; k++) begin
+      start_mask[k] = walk_lookup && (walk_partial_hit[2*k] || walk_partial_hit[2*k+1]);
     end
   end
 
-  assign stop_now = read_q && ((early_q && found) || link_double ||
-                               (walk_q.count + 1'b1 >= stop_q));
+  // Read the pointers of a single partial match while its node arrives
+  assign arrive_partial = partial_hit_q[2*arrive_index+:SLOTS_PER_NODE];
+  assign early_req = stop_now && lookup_q && !link_double && $onehot(arrive_partial);
+  assign early_id = tag_id_chained(walk_q.node[arrive_index], zf_slot_t'(arrive_partial[1]));
 
-  assign reenter_valid = state_q == SLOT_READY;
-  assign reenter_op = op_q;
+  assign enter_req = stop_now || state_q == WALKER_DONE;
+  // A walk that ends on the head enters the write stage in the cycle the answer arrives
+  always_comb begin
+    enter_op = op_q;
+    if (capture_q) begin
+      enter_op.query_hit  = query_resp.hit;
+      enter_op.query_mshr = query_resp.mshr;
+      enter_op.query_wb   = query_resp.write_back_pending;
+    end
+  end
+  assign enter_row = row_q;
+  assign enter_row_single = row_single_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= SLOT_IDLE;
+      state_q <= WALKER_IDLE;
       read_q <= 1'b0;
+      capture_q <= 1'b0;
       ptrs_wait_q <= 1'b0;
       open_wait_q <= 1'b0;
     end else begin
+      capture_q <= state_q == WALKER_IDLE && walk_start;
       unique case (state_q)
-        SLOT_IDLE: begin
-          if (walk_start) state_q <= SLOT_WALK;
-          read_q <= 1'b0;
+        WALKER_IDLE: begin
+          read_q <= walk_start && link_rd_grant;
+          if (walk_start) state_q <= WALKER_WALK;
+          if (park) begin
+            state_q <= WALKER_WAIT;
+            ptrs_wait_q <= 1'b1;
+            open_wait_q <= park_wait_open;
+          end
         end
-        SLOT_WALK: begin
+        WALKER_WALK: begin
           read_q <= link_rd_req && link_rd_grant;
-          if (stop_now) state_q <= SLOT_READY;
+          if (stop_now) state_q <= enter_grant ? WALKER_HOLD : WALKER_DONE;
         end
-        SLOT_WAIT: begin
+        WALKER_DONE: begin
+          if (enter_grant) state_q <= WALKER_HOLD;
+        end
+        WALKER_HOLD: begin
+          read_q <= 1'b0;
+          if (park) begin
+            state_q <= WALKER_WAIT;
+            ptrs_wait_q <= 1'b1;
+            open_wait_q <= park_wait_open;
+          end else if (walk_on) begin
+            state_q <= WALKER_WALK;
+          end else if (release_slot) begin
+            state_q <= WALKER_IDLE;
+          end
+        end
+        WALKER_WAIT: begin
           if (park_ptrs_valid) ptrs_wait_q <= 1'b0;
           if (open_resp_valid) open_wait_q <= 1'b0;
           if ((!ptrs_wait_q || park_ptrs_valid) && (!open_wait_q || open_resp_valid)) begin
-            state_q <= SLOT_READY;
+            state_q <= WALKER_DONE;
           end
         end
-        SLOT_READY: begin
-          if (reenter_ready) state_q <= SLOT_HOLD;
-        end
-        SLOT_HOLD: begin
-          if (park) begin
-            state_q <= SLOT_WAIT;
-            ptrs_wait_q <= 1'b1;
-            open_wait_q <= park_wait_open;
-          end else if (release_slot) begin
-            state_q <= SLOT_IDLE;
-          end
-        end
-        default: state_q <= SLOT_IDLE;
+        default: state_q <= WALKER_IDLE;
       endcase
-      if (state_q == SLOT_IDLE && park) begin
-        state_q <= SLOT_WAIT;
-        ptrs_wait_q <= 1'b1;
-        open_wait_q <= park_wait_open;
-      end
     end
   end
 
-  // Operation, walk position and walked nodes
+  // Operation, row, walk position and walked nodes
   always_ff @(posedge clk) begin
-    if (state_q == SLOT_IDLE && walk_start) begin
+    if (state_q == WALKER_IDLE && walk_start) begin
       op_q <= walk_op;
       op_q.walked <= 1'b1;
-      next_q <= walk_head;
-      stop_q <= walk_stop;
-      early_q <= walk_early;
+      row_q <= walk_row;
+      row_single_q <= walk_row_single;
+      len_q <= walk_row.header.len;
+      stop_mask_q <= start_mask;
+      partial_hit_q <= walk_partial_hit;
+      lookup_q <= walk_lookup;
       walk_q <= '0;
     end
-    if ((state_q == SLOT_IDLE || state_q == SLOT_HOLD) && park) begin
+    if (capture_q) begin
+      op_q.query_hit  <= query_resp.hit;
+      op_q.query_mshr <= query_resp.mshr;
+      op_q.query_wb   <= query_resp.write_back_pending;
+    end
+    if ((state_q == WALKER_IDLE || state_q == WALKER_HOLD) && park) begin
       op_q <= park_op;
-      if (state_q == SLOT_IDLE) walk_q <= '0;
+      row_q <= park_row;
+      row_single_q <= 1'b0;
+      if (state_q == WALKER_IDLE) walk_q <= '0;
     end
-    if (state_q == SLOT_WALK) next_q <= cur_node;
-    if (state_q == SLOT_WALK && link_rd_req && link_rd_grant) walk_q.node[cur_index] <= cur_node;
-    if (state_q == SLOT_WALK && read_q) begin
+    if (enter_grant) row_single_q <= 1'b0;
+    if (state_q == WALKER_WALK || (state_q == WALKER_IDLE && walk_start)) next_q <= cur_node;
+    if ((state_q == WALKER_WALK || state_q == WALKER_IDLE) && link_rd_req && link_rd_grant) begin
+      walk_q.node[cur_index] <= cur_node;
+    end
+    if (state_q == WALKER_WALK && read_q) begin
       walk_q.count <= walk_q.count + 1'b1;
-      walk_q.data[walk_q.count[CHAIN_LEN_W-2:0]] <= link_rdata;
-      walk_q.entry_single[walk_q.count[CHAIN_LEN_W-2:0]] <= link_entry_single;
-      walk_q.entry_double[walk_q.count[CHAIN_LEN_W-2:0]] <= link_entry_double;
-      walk_q.link_single[walk_q.count[CHAIN_LEN_W-2:0]] <= link_single;
-      walk_q.link_double[walk_q.count[CHAIN_LEN_W-2:0]] <= link_double;
+      walk_q.data[arrive_index] <= link_rdata;
+      walk_q.entry_single[arrive_index] <= link_entry_single;
+      walk_q.entry_double[arrive_index] <= link_entry_double;
+      walk_q.link_single[arrive_index] <= link_single;
+      walk_q.link_double[arrive_index] <= link_double;
     end
-    if (state_q == SLOT_WAIT && park_ptrs_valid) begin
+    if (state_q == WALKER_WAIT && park_ptrs_valid) begin
       op_q.victim_ptrs <= park_ptrs;
       op_q.victim_ptr_bad <= park_ptrs_bad;
     end
-    if (state_q == SLOT_WAIT && open_resp_valid) op_q.wb_ok <= open_resp_accepted;
+    if (state_q == WALKER_WAIT && open_resp_valid) op_q.wb_ok <= open_resp_accepted;
   end
 
 endmodule

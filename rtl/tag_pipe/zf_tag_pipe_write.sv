@@ -58,6 +58,7 @@ module zf_tag_pipe_write
     output logic               park_open,
     output zf_tp_op_t          park_op,
     output logic               release_slot,
+    output logic               walk_on,
     output logic               hit,
     output zf_tp_job_t         job,
     output logic               job_open,
@@ -89,6 +90,7 @@ module zf_tag_pipe_write
   logic          [      WAY_W-1:0] invalid_way;
   logic                            empty_found;
   logic          [      POS_W-1:0] empty_pos;
+  logic                            more_partial;
   logic                            victim_found;
   logic          [      POS_W-1:0] victim_pos;
   logic                            node_error;
@@ -175,6 +177,17 @@ module zf_tag_pipe_write
       end
     end
     orphan = tag_id_is_chained(op.tag_id) && op.walked && !id_found;
+  end
+
+  // Partial matches behind the nodes walked so far
+  always_comb begin
+    more_partial = 1'b0;
+    for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
+      if (p >= 2 * 32'(walk.count) && row.header.chain_valid[p] &&
+          row.header.partial[p] == partial_tag(op.tag)) begin
+        more_partial = 1'b1;
+      end
+    end
   end
 
   // Set-local victim: first candidate at or after the rotating pointer
@@ -346,6 +359,7 @@ module zf_tag_pipe_write
     park_open = 1'b0;
     park_op = op;
     release_slot = op.walked || op.second;
+    walk_on = 1'b0;
     hit = 1'b0;
     job = '0;
     job.req = op.req;
@@ -432,6 +446,9 @@ module zf_tag_pipe_write
             complete_data.resp = RESP_SLVERR;
             repl_valid = 1'b0;
             recomp_set_abort = 1'b0;
+          end else if (op.walked && !hit_found && more_partial) begin
+            // A partial match that was not the block: walk on to the next one
+            walk_on = 1'b1;
           end else if (query_hit) begin
             open_valid = 1'b1;
             open_data.kind = OPEN_MERGE;
@@ -691,7 +708,7 @@ module zf_tag_pipe_write
       endcase
     end
 
-    if (park) release_slot = 1'b0;
+    if (park || walk_on) release_slot = 1'b0;
   end
 
 endmodule

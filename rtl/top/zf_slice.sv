@@ -221,8 +221,6 @@ module zf_slice #(
   );
 
   // Side signals between units
-  logic                 lookup_whole;
-  logic                 lookup_critical;
   logic                 install_wake;
   logic                 wb_read_done_valid;
   zf_pkg::zf_tag_id_t   wb_read_done_tag_id;
@@ -273,8 +271,6 @@ module zf_slice #(
       .s_axi_rvalid   (s_axi_rvalid),
       .s_axi_rready   (s_axi_rready),
       .lookup         (u_lookup),
-      .lookup_whole   (lookup_whole),
-      .lookup_critical(lookup_critical),
       .complete       (u_complete),
       .miss           (u_up_miss),
       .ctrl           (u_ctrl_up_port),
@@ -286,8 +282,6 @@ module zf_slice #(
       .clk            (clk),
       .rst_n          (rst_n),
       .lookup         (u_lookup),
-      .lookup_whole   (lookup_whole),
-      .lookup_critical(lookup_critical),
       .complete       (u_complete),
       .miss           (u_tag_miss),
       .alloc          (u_alloc[ALLOC_TAG_PIPE]),

@@ -54,8 +54,6 @@ module zf_up_port
     input  logic                                   s_axi_rready,
     // Tag pipeline
            zf_lookup_if.up_port                    lookup,
-    output logic                                   lookup_whole,
-    output logic                                   lookup_critical,
            zf_complete_if.up_port                  complete,
     // Miss engine
            zf_up_miss_if.up_port                   miss,
@@ -255,8 +253,8 @@ module zf_up_port
       .lookup_valid     (lookup.lookup_valid),
       .lookup_ready     (lookup.lookup_ready),
       .lookup           (lookup.lookup),
-      .lookup_whole     (lookup_whole),
-      .lookup_critical  (lookup_critical),
+      .lookup_whole     (lookup.lookup_whole),
+      .lookup_critical  (lookup.lookup_critical),
       .complete_valid   (complete.complete_valid),
       .complete         (complete.complete),
       .target_done_valid(miss.target_done_valid),

@@ -156,6 +156,8 @@ module zf_tag_pipe_lint_top
   assign u_lookup.lookup_valid = lookup_valid;
   assign lookup_ready = u_lookup.lookup_ready;
   assign u_lookup.lookup = lookup;
+  assign u_lookup.lookup_whole = lookup_whole;
+  assign u_lookup.lookup_critical = lookup_critical;
   assign wbuf_req_valid = u_lookup.wbuf_req_valid;
   assign u_lookup.wbuf_req_ready = wbuf_req_ready;
   assign wbuf_req = u_lookup.wbuf_req;
@@ -282,8 +284,6 @@ module zf_tag_pipe_lint_top
       .clk            (clk),
       .rst_n          (rst_n),
       .lookup         (u_lookup),
-      .lookup_whole   (lookup_whole),
-      .lookup_critical(lookup_critical),
       .complete       (u_complete),
       .miss           (u_miss),
       .alloc          (u_alloc),

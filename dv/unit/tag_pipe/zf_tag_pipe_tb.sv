@@ -46,15 +46,10 @@ module zf_tag_pipe_tb;
       .rst_n(rst_n)
   );
 
-  logic lookup_whole = 1'b0;
-  logic lookup_critical = 1'b0;
-
   zf_tag_pipe u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .lookup         (u_lookup),
-      .lookup_whole   (lookup_whole),
-      .lookup_critical(lookup_critical),
       .complete       (u_complete),
       .miss           (u_miss),
       .alloc          (u_alloc),
@@ -78,20 +73,22 @@ module zf_tag_pipe_tb;
     end
   endtask
 
-  // Miss engine stand-in: MSHR file of blocks, answers two cycles after a query
+  // Miss engine stand-in: MSHR file of blocks, answers at a fixed three cycles after a query
+  localparam int unsigned QUERY_LATENCY = 3;
   zf_block_addr_t mshr_block[$];
-  logic [1:0] q_valid_q;
-  zf_block_addr_t q_block_q[2];
+  logic [QUERY_LATENCY-1:0] q_valid_q;
+  zf_block_addr_t q_block_q[QUERY_LATENCY];
   assign u_miss.query_ready = 1'b1;
   always @(posedge clk) begin
-    q_valid_q <= {q_valid_q[0], u_miss.query_valid};
+    q_valid_q <= {q_valid_q[QUERY_LATENCY-2:0], u_miss.query_valid};
     q_block_q[0] <= u_miss.query.block;
-    q_block_q[1] <= q_block_q[0];
+    for (int i = 1; i < QUERY_LATENCY; i++) q_block_q[i] <= q_block_q[i-1];
   end
   always_comb begin
-    u_miss.query_resp_valid = q_valid_q[1];
+    u_miss.query_resp_valid = q_valid_q[QUERY_LATENCY-1];
     u_miss.query_resp = '0;
-    foreach (mshr_block[i]) if (mshr_block[i] == q_block_q[1]) u_miss.query_resp.hit = 1'b1;
+    foreach (mshr_block[i])
+      if (mshr_block[i] == q_block_q[QUERY_LATENCY-1]) u_miss.query_resp.hit = 1'b1;
   end
 
   zf_mshr_open_t opens[$];
@@ -419,6 +416,8 @@ module zf_tag_pipe_tb;
     longint base_lat;
     u_lookup.lookup_valid = 1'b0;
     u_lookup.lookup = '0;
+    u_lookup.lookup_whole = 1'b0;
+    u_lookup.lookup_critical = 1'b0;
     u_miss.install_valid = 1'b0;
     u_miss.install = '0;
     repeat (4) @(posedge clk);

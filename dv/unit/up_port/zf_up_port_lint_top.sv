@@ -149,6 +149,8 @@ module zf_up_port_lint_top
   assign lookup_kind = u_lookup.lookup.kind;
   assign lookup_block = u_lookup.lookup.block;
   assign lookup_sector = u_lookup.lookup.sector;
+  assign lookup_whole = u_lookup.lookup_whole;
+  assign lookup_critical = u_lookup.lookup_critical;
 
   assign u_lookup.wbuf_req_valid = tag_wbuf_req_valid;
   assign tag_wbuf_req_ready = u_lookup.wbuf_req_ready;
@@ -267,8 +269,6 @@ module zf_up_port_lint_top
       .s_axi_rvalid   (s_axi_rvalid),
       .s_axi_rready   (s_axi_rready),
       .lookup         (u_lookup.up_port),
-      .lookup_whole   (lookup_whole),
-      .lookup_critical(lookup_critical),
       .complete       (u_complete.up_port),
       .miss           (u_miss.up_port),
       .ctrl           (u_ctrl.unit),
