@@ -52,6 +52,9 @@ struct Config {
   unsigned low_watermark = kDefaultLowWatermark;
   // A test may shrink the segment pool, and 0 gives num_sets x 64
   unsigned num_segments = 0;
+  // Global victim searches are left to the caller, and the model searches on
+  // its own only when an install is short of segments
+  bool external_reclaim = false;
   StoreConfig store;
 };
 

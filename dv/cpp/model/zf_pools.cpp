@@ -20,7 +20,35 @@ void Pools::reset() {
   }
 }
 
+std::string describe(const Move& move) {
+  static const char* const names[] = {"insert",  "tick promotion", "tick demotion",
+                                      "rotation", "victim",         "removal",
+                                      "return",   "search promotion"};
+  std::string text = names[unsigned(move.kind) & 7];
+  text += " of tag " + std::to_string(move.tag_id);
+  text += " pool " + (move.from == kNoPool ? std::string("-") : std::to_string(move.from));
+  text += " to " + (move.to == kNoPool ? std::string("-") : std::to_string(move.to));
+  return text;
+}
+
+void Pools::report(MoveKind kind, uint32_t id, unsigned from, unsigned to) {
+  if (observer) observer(Move{kind, id, from, to});
+}
+
 void Pools::insert_tail(uint32_t id, unsigned pool) {
+  link_tail(id, pool);
+  report(MoveKind::Insert, id, kNoPool, pool);
+}
+
+void Pools::remove(uint32_t id) {
+  int pool = pool_[id];
+  if (pool < 0) return;
+  unlink(id);
+  ref_[id] = 0;
+  report(MoveKind::Remove, id, unsigned(pool), kNoPool);
+}
+
+void Pools::link_tail(uint32_t id, unsigned pool) {
   pool_[id] = int8_t(pool);
   prev_[id] = tail_[pool];
   next_[id] = kNone;
@@ -33,9 +61,8 @@ void Pools::insert_tail(uint32_t id, unsigned pool) {
   ++count_[pool];
 }
 
-void Pools::remove(uint32_t id) {
+void Pools::unlink(uint32_t id) {
   int pool = pool_[id];
-  if (pool < 0) return;
   if (prev_[id] == kNone) {
     head_[pool] = next_[id];
   } else {
@@ -49,15 +76,12 @@ void Pools::remove(uint32_t id) {
   next_[id] = kNone;
   prev_[id] = kNone;
   pool_[id] = -1;
-  ref_[id] = 0;
   --count_[pool];
 }
 
 void Pools::move_tail(uint32_t id, unsigned pool) {
-  bool ref = ref_[id] != 0;
-  remove(id);
-  insert_tail(id, pool);
-  ref_[id] = ref ? 1 : 0;
+  unlink(id);
+  link_tail(id, pool);
 }
 
 std::vector<uint32_t> Pools::contents(unsigned pool) const {
@@ -75,16 +99,12 @@ void Pools::tick(std::vector<uint32_t>& moved) {
   for (unsigned p = 0; p < kPools; ++p) {
     uint32_t id = heads[p];
     if (id == kNone) continue;
-    unsigned dest;
-    if (ref_[id]) {
-      ref_[id] = 0;
-      dest = std::min(p + 1, kPools - 1);
-    } else if (p == 0) {
-      continue;
-    } else {
-      dest = p - 1;
-    }
+    bool promote = ref_[id] != 0;
+    if (!promote && p == 0) continue;
+    unsigned dest = promote ? std::min(p + 1, kPools - 1) : p - 1;
+    ref_[id] = 0;
     move_tail(id, dest);
+    report(promote ? MoveKind::TickPromote : MoveKind::TickDemote, id, p, dest);
     if (dest != p) moved.push_back(id);
   }
 }
@@ -107,6 +127,7 @@ std::optional<uint32_t> Pools::pick_victim(const std::function<bool(uint32_t)>& 
         uint32_t id = head_[p];
         if (excluded && excluded(id)) {
           move_tail(id, p);
+          report(MoveKind::Rotate, id, p, p);
           ++rotations;
           ++search.rotations;
           continue;
@@ -115,13 +136,16 @@ std::optional<uint32_t> Pools::pick_victim(const std::function<bool(uint32_t)>& 
           ref_[id] = 0;
           unsigned dest = std::min(p + 1, kPools - 1);
           move_tail(id, dest);
+          report(MoveKind::SearchPromote, id, p, dest);
           if (dest != p) moved.push_back(id);
           ++promotions;
           ++search.promotions;
           promoted = true;
           continue;
         }
-        remove(id);
+        unlink(id);
+        ref_[id] = 0;
+        report(MoveKind::Victim, id, p, kNoPool);
         return id;
       }
       ++search.pools_left;

@@ -13,6 +13,34 @@
 
 namespace zf::model {
 
+// Pool movements in the numbering of the top-level pool probe. Pool 4
+// stands for no list (the source of an insert, the destination of a removal).
+enum class MoveKind : unsigned {
+  Insert = 0,
+  TickPromote = 1,
+  TickDemote = 2,
+  Rotate = 3,
+  Victim = 4,
+  Remove = 5,
+  Return = 6,
+  SearchPromote = 7,
+};
+
+constexpr unsigned kNoPool = 4;
+
+struct Move {
+  MoveKind kind;
+  uint32_t tag_id;
+  unsigned from;
+  unsigned to;
+
+  bool operator==(const Move& other) const {
+    return kind == other.kind && tag_id == other.tag_id && from == other.from && to == other.to;
+  }
+};
+
+std::string describe(const Move& move);
+
 struct VictimSearch {
   unsigned promotions = 0;
   unsigned rotations = 0;
@@ -48,8 +76,14 @@ class Pools {
 
   bool check(std::string* why) const;
 
+  // Receives every movement as it is applied
+  std::function<void(const Move&)> observer;
+
  private:
+  void unlink(uint32_t id);
+  void link_tail(uint32_t id, unsigned pool);
   void move_tail(uint32_t id, unsigned pool);
+  void report(MoveKind kind, uint32_t id, unsigned from, unsigned to);
 
   uint32_t num_ids_;
   std::vector<uint32_t> next_;

@@ -69,6 +69,7 @@ void SliceModel::reset_storage() {
   pools_.reset();
   segments_.reset();
   queue_.clear();
+  installs_.clear();
 }
 
 void SliceModel::clear_counters() {
@@ -191,6 +192,24 @@ Block SliceModel::peek_block(uint64_t addr) const {
 // Upstream requests
 
 Result SliceModel::read(uint64_t addr) {
+  Result result = begin_read(addr);
+  if (!result.error && result.outcome == Outcome::Miss && !installs_.empty()) {
+    result = finish_install();
+  }
+  background();
+  return result;
+}
+
+Result SliceModel::write(uint64_t addr, const Sector& data, uint64_t strobes) {
+  Result result = begin_write(addr, data, strobes);
+  if (!result.error && result.outcome == Outcome::Miss && !installs_.empty()) {
+    result = finish_install();
+  }
+  background();
+  return result;
+}
+
+Result SliceModel::begin_read(uint64_t addr) {
   addr &= kAddrMask;
   Result result;
   if (!supported(addr)) {
@@ -198,22 +217,46 @@ Result SliceModel::read(uint64_t addr) {
     return result;
   }
   Lookup found = lookup(addr);
-  auto id = found.id;
-  if (!id) {
-    result = miss(addr, false, nullptr, 0);
-    result.walk = found.walk;
+  if (found.id) {
+    result = hit_read(addr, *found.id, found);
     background();
     return result;
   }
+  result = begin_miss(addr, false, nullptr, 0);
+  result.walk = found.walk;
+  if (!installs_.empty()) installs_.back().result.walk = found.walk;
+  return result;
+}
 
-  Entry& entry = entries_[*id];
-  pools_.set_referenced(*id, true);
+Result SliceModel::begin_write(uint64_t addr, const Sector& data, uint64_t strobes) {
+  addr &= kAddrMask;
+  Result result;
+  if (!supported(addr)) {
+    result.error = true;
+    return result;
+  }
+  Lookup found = lookup(addr);
+  if (found.id) {
+    result = hit_write(addr, *found.id, found, data, strobes);
+    background();
+    return result;
+  }
+  result = begin_miss(addr, true, &data, strobes);
+  result.walk = found.walk;
+  if (!installs_.empty()) installs_.back().result.walk = found.walk;
+  return result;
+}
+
+Result SliceModel::hit_read(uint64_t addr, uint32_t tag_id, const Lookup& found) {
+  Result result;
+  Entry& entry = entries_[tag_id];
+  pools_.set_referenced(tag_id, true);
   ++counters_.read_hits;
-  result.tag_id = *id;
-  result.links = chain_position(*id);
+  result.tag_id = tag_id;
+  result.links = chain_position(tag_id);
   result.walk = found.walk;
   result.size_at_lookup = entry.size;
-  result.data = sector_of(data_[*id], unsigned(addr & kSectorBytes));
+  result.data = sector_of(data_[tag_id], unsigned(addr & kSectorBytes));
 
   // Decompress on the read path and store the block back raw
   if (entry.size == kRawSize) {
@@ -221,58 +264,43 @@ Result SliceModel::read(uint64_t addr) {
   } else {
     result.outcome = Outcome::CompressedHit;
     ++counters_.compressed_read_hits;
-    check_image(*id);
-    store_back(*id);
+    check_image(tag_id);
+    store_back(tag_id);
     result.store_back = true;
   }
-  background();
   return result;
 }
 
-Result SliceModel::write(uint64_t addr, const Sector& data, uint64_t strobes) {
-  addr &= kAddrMask;
+Result SliceModel::hit_write(uint64_t addr, uint32_t tag_id, const Lookup& found,
+                             const Sector& data, uint64_t strobes) {
   Result result;
-  if (!supported(addr)) {
-    result.error = true;
-    return result;
-  }
-  Lookup found = lookup(addr);
-  auto id = found.id;
-  if (!id) {
-    result = miss(addr, true, &data, strobes);
-    result.walk = found.walk;
-    background();
-    return result;
-  }
-
-  Entry& entry = entries_[*id];
-  pools_.set_referenced(*id, true);
+  Entry& entry = entries_[tag_id];
+  pools_.set_referenced(tag_id, true);
   ++counters_.write_hits;
-  result.tag_id = *id;
-  result.links = chain_position(*id);
+  result.tag_id = tag_id;
+  result.links = chain_position(tag_id);
   result.walk = found.walk;
   result.size_at_lookup = entry.size;
   result.outcome = entry.size == kRawSize ? Outcome::RawHit : Outcome::CompressedHit;
 
   // Grow a compressed block to raw before merging
   if (entry.size != kRawSize) {
-    check_image(*id);
-    install_raw(*id, data_[*id]);
+    check_image(tag_id);
+    install_raw(tag_id, data_[tag_id]);
     ++counters_.growth_installs;
     result.growth = true;
   }
-  merge_sector(data_[*id], unsigned(addr & kSectorBytes), data, strobes);
+  merge_sector(data_[tag_id], unsigned(addr & kSectorBytes), data, strobes);
   entry.dirty = true;
   entry.incompressible = false;
-  background();
   return result;
 }
 
-Result SliceModel::miss(uint64_t addr, bool is_write, const Sector* data, uint64_t strobes) {
+Result SliceModel::begin_miss(uint64_t addr, bool is_write, const Sector* data,
+                              uint64_t strobes) {
   Result result;
   result.outcome = Outcome::Miss;
   uint64_t block = addr & ~uint64_t(kBlockBytes - 1);
-  unsigned set = set_of(addr);
   if (is_write) {
     ++counters_.write_misses;
   } else {
@@ -290,6 +318,17 @@ Result SliceModel::miss(uint64_t addr, bool is_write, const Sector* data, uint64
     return result;
   }
   if (is_write) merge_sector(filled, unsigned(addr & kSectorBytes), *data, strobes);
+  result.data = sector_of(filled, unsigned(addr & kSectorBytes));
+  installs_.push_back(PendingInstall{addr, is_write, filled, result});
+  return result;
+}
+
+Result SliceModel::finish_install() {
+  if (installs_.empty()) throw std::logic_error("no install pending");
+  PendingInstall pending = installs_.front();
+  installs_.pop_front();
+  Result& result = pending.result;
+  unsigned set = set_of(pending.addr);
 
   // Reserve four segments, then pick the slot
   std::array<uint32_t, kRawSize> pointers{};
@@ -299,18 +338,18 @@ Result SliceModel::miss(uint64_t addr, bool is_write, const Sector* data, uint64
   Entry& entry = entries_[id];
   entry = Entry{};
   entry.valid = true;
-  entry.dirty = is_write;
+  entry.dirty = pending.is_write;
   entry.size = kRawSize;
-  entry.tag = tag_of(addr);
+  entry.tag = tag_of(pending.addr);
   entry.pointers = pointers;
-  data_[id] = filled;
+  data_[id] = pending.filled;
   images_[id] = Block{};
   pools_.insert_tail(id, 0);
 
   result.tag_id = id;
   result.links = chain_position(id);
   result.size_at_lookup = kRawSize;
-  result.data = sector_of(filled, unsigned(addr & kSectorBytes));
+  background();
   return result;
 }
 
@@ -548,9 +587,13 @@ void SliceModel::drain_queue() {
   }
 }
 
+bool SliceModel::search() { return reclaim_one(); }
+
+void SliceModel::recompress() { drain_queue(); }
+
 void SliceModel::background() {
   drain_queue();
-  while (segments_.free_count() < config_.low_watermark) {
+  while (!config_.external_reclaim && segments_.free_count() < config_.low_watermark) {
     if (!reclaim_one()) break;
   }
   drain_queue();

@@ -6,6 +6,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <optional>
 #include <string>
@@ -67,6 +68,21 @@ class SliceModel {
   void maintain(MaintOp op, uint64_t addr);
   void maintain_all(MaintOp op);
 
+  // Requests in steps, for a caller that follows the design's order: the
+  // lookup with its tick or reference, then the install of a miss, with
+  // global victim searches placed between them by the caller
+  Result begin_read(uint64_t addr);
+  Result begin_write(uint64_t addr, const Sector& data, uint64_t strobes);
+  Result finish_install();
+  size_t pending_installs() const { return installs_.size(); }
+  // One global victim search with the eviction of its victim
+  bool search();
+  // Recompression of every queued offer
+  void recompress();
+  void set_move_observer(std::function<void(const Move&)> observer) {
+    pools_.observer = std::move(observer);
+  }
+
   void set_comp_enable(bool on) { comp_enable_ = on; }
   bool comp_enable() const { return comp_enable_; }
 
@@ -126,6 +142,13 @@ class SliceModel {
     unsigned walk = 0;
   };
 
+  struct PendingInstall {
+    uint64_t addr;
+    bool is_write;
+    Block filled;
+    Result result;
+  };
+
   void reset_storage();
   bool is_chained(uint32_t tag_id) const { return tag_id >= chained_base_; }
   uint32_t node_of(uint32_t tag_id) const { return (tag_id - chained_base_) / kSlotsPerNode; }
@@ -136,7 +159,10 @@ class SliceModel {
   Lookup lookup(uint64_t addr) const;
 
   // Request steps
-  Result miss(uint64_t addr, bool is_write, const Sector* data, uint64_t strobes);
+  Result begin_miss(uint64_t addr, bool is_write, const Sector* data, uint64_t strobes);
+  Result hit_read(uint64_t addr, uint32_t tag_id, const Lookup& found);
+  Result hit_write(uint64_t addr, uint32_t tag_id, const Lookup& found, const Sector& data,
+                   uint64_t strobes);
   bool fill(uint64_t block, Block& data);
   uint32_t choose_slot(unsigned set, Result& result);
   void install_raw(uint32_t tag_id, const Block& data);
@@ -173,6 +199,7 @@ class SliceModel {
   Pools pools_;
   SegmentAllocator segments_;
   std::deque<RecompEntry> queue_;
+  std::deque<PendingInstall> installs_;
 
   Counters counters_;
   TrafficMeter meter_;

@@ -219,6 +219,107 @@ void victim_search_bounds(Case& test) {
   }
 }
 
+void move_log_hand_worked(Case& test) {
+  Pools pools(16);
+  std::vector<Move> log;
+  pools.observer = [&](const Move& move) { log.push_back(move); };
+  const uint32_t a = 1, b = 2, c = 3, d = 4, e = 5, f = 6;
+  pools.insert_tail(a, 0);
+  pools.insert_tail(b, 0);
+  pools.insert_tail(c, 0);
+  pools.insert_tail(d, 1);
+  pools.insert_tail(e, 2);
+  pools.insert_tail(f, 3);
+  test.expect(log.size() == 6 && log[0] == Move{MoveKind::Insert, a, kNoPool, 0} &&
+                  log[5] == Move{MoveKind::Insert, f, kNoPool, 3},
+              "inserts logged from no pool");
+
+  // Tick: promotions, a demotion and pool 3 to its own tail, in pool order
+  pools.set_referenced(a, true);
+  pools.set_referenced(d, true);
+  pools.set_referenced(f, true);
+  log.clear();
+  std::vector<uint32_t> moved;
+  pools.tick(moved);
+  std::vector<Move> tick{{MoveKind::TickPromote, a, 0, 1},
+                         {MoveKind::TickPromote, d, 1, 2},
+                         {MoveKind::TickDemote, e, 2, 1},
+                         {MoveKind::TickPromote, f, 3, 3}};
+  test.expect(log == tick, "tick moves logged in pool order");
+
+  // Search: a busy head rotates, a referenced head is promoted, then the victim
+  pools.set_referenced(c, true);
+  log.clear();
+  auto victim = pools.pick_victim([&](uint32_t id) { return id == b; }, moved);
+  std::vector<Move> search{{MoveKind::Rotate, b, 0, 0},
+                           {MoveKind::SearchPromote, c, 0, 1},
+                           {MoveKind::Rotate, b, 0, 0}};
+  test.expect(victim && *victim == a, "victim from pool 1");
+  bool head_ok = log.size() >= 3 && std::equal(search.begin(), search.end(), log.begin());
+  test.expect(head_ok, "search starts with rotation, promotion, rotation");
+  test.expect(!log.empty() && log.back() == Move{MoveKind::Victim, a, 1, kNoPool},
+              "victim pick logged last");
+  unsigned rotations = 0;
+  for (const Move& move : log) rotations += move.kind == MoveKind::Rotate;
+  test.expect(rotations == kMaxRotations, "pool 0 left after 97 rotations: " + text(rotations));
+
+  // Removal of a listed tag, none for a tag out of every list
+  log.clear();
+  pools.remove(a);
+  pools.remove(e);
+  test.expect(log.size() == 1 && log[0] == Move{MoveKind::Remove, e, 1, kNoPool},
+              "only the listed tag logs a removal");
+  test.expect(describe(tick[2]) == "tick demotion of tag 5 pool 2 to 1", "movement text");
+}
+
+// Stepped requests with searches placed by the caller give the same
+// movements as whole requests with reclaim inside the model
+void stepped_against_whole(Case& test) {
+  Config whole_config = small_config(Variant::C, 512, 64);
+  Config stepped_config = whole_config;
+  stepped_config.external_reclaim = true;
+  SliceModel whole(whole_config);
+  SliceModel stepped(stepped_config);
+  std::vector<Move> whole_log;
+  std::vector<Move> stepped_log;
+  whole.set_move_observer([&](const Move& move) { whole_log.push_back(move); });
+  stepped.set_move_observer([&](const Move& move) { stepped_log.push_back(move); });
+
+  wl::Random random(31);
+  unsigned misses = 0;
+  unsigned searches = 0;
+  for (unsigned i = 0; i < 6000; ++i) {
+    uint64_t addr = random.below(1024) * 128 + 64 * random.below(2);
+    bool is_write = random.below(4) == 0;
+    Sector data{};
+    data[0] = uint8_t(i);
+    Result a = is_write ? whole.write(addr, data, ~uint64_t(0)) : whole.read(addr);
+    Result b = is_write ? stepped.begin_write(addr, data, ~uint64_t(0)) : stepped.begin_read(addr);
+    if (b.outcome == Outcome::Miss) {
+      b = stepped.finish_install();
+      ++misses;
+    }
+    while (stepped.free_segments() < stepped_config.low_watermark && stepped.search()) ++searches;
+    stepped.recompress();
+    if (a.tag_id != b.tag_id || a.outcome != b.outcome) {
+      test.expect(false, "request " + text(i) + " differs between whole and stepped");
+      return;
+    }
+  }
+  test.expect(misses > 1000 && searches > 500,
+              "traffic misses and searches: " + text(misses) + ", " + text(searches));
+  test.expect(stepped.pending_installs() == 0, "no install left pending");
+  test.expect(whole_log.size() > 10000, "movements logged: " + text(whole_log.size()));
+  test.expect(whole_log == stepped_log, "stepped movements equal whole movements");
+
+  unsigned kinds[8] = {};
+  for (const Move& move : stepped_log) ++kinds[unsigned(move.kind)];
+  test.expect(kinds[0] && kinds[1] && kinds[2] && kinds[4] && kinds[5] && kinds[7],
+              "inserts, tick moves, victims, removals and search promotions all occur");
+  std::string why;
+  test.expect(stepped.check(&why), "invariants: " + why);
+}
+
 // Tag store
 
 void install_slot_order(Case& test) {
@@ -1096,11 +1197,13 @@ void workload_generator(Case& test) {
 int main() {
   run_case("pool_tick_hand_worked", pool_tick_hand_worked);
   run_case("victim_search_bounds", victim_search_bounds);
+  run_case("move_log_hand_worked", move_log_hand_worked);
   run_case("install_slot_order", install_slot_order);
   run_case("partial_tag_walk", partial_tag_walk);
   run_case("victim_pointer_rotation", victim_pointer_rotation);
   run_case("node_free_on_eviction", node_free_on_eviction);
   run_case("pool_model_sequence", pool_model_sequence);
+  run_case("stepped_against_whole", stepped_against_whole);
   run_case("compressed_hit_and_growth", compressed_hit_and_growth);
   run_case("reclaim_at_watermark", reclaim_at_watermark);
   run_case("queue_drop_rule", queue_drop_rule);
