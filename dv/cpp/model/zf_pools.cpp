@@ -40,6 +40,11 @@ void Pools::insert_tail(uint32_t id, unsigned pool) {
   report(MoveKind::Insert, id, kNoPool, pool);
 }
 
+void Pools::return_tail(uint32_t id, unsigned pool) {
+  link_tail(id, pool);
+  report(MoveKind::Return, id, pool, pool);
+}
+
 void Pools::remove(uint32_t id) {
   int pool = pool_[id];
   if (pool < 0) return;

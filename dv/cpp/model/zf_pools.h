@@ -58,6 +58,8 @@ class Pools {
   void reset();
   void insert_tail(uint32_t id, unsigned pool);
   void remove(uint32_t id);
+  // A refused victim goes back to the tail of the pool it was picked from
+  void return_tail(uint32_t id, unsigned pool);
 
   bool member(uint32_t id) const { return pool_[id] >= 0; }
   int pool_of(uint32_t id) const { return pool_[id]; }

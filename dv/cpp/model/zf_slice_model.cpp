@@ -589,6 +589,22 @@ void SliceModel::drain_queue() {
 
 bool SliceModel::search() { return reclaim_one(); }
 
+std::optional<uint32_t> SliceModel::pick_victim(const std::function<bool(uint32_t)>& busy) {
+  std::vector<uint32_t> moved;
+  auto victim = pools_.pick_victim(
+      [&](uint32_t id) { return entries_[id].busy || (busy && busy(id)); }, moved);
+  offer(moved);
+  return victim;
+}
+
+void SliceModel::evict_victim(uint32_t tag_id) {
+  if (entries_[tag_id].valid) evict(tag_id);
+}
+
+void SliceModel::refuse_victim(uint32_t tag_id, unsigned pool) {
+  if (entries_[tag_id].valid && !pools_.member(tag_id)) pools_.return_tail(tag_id, pool);
+}
+
 void SliceModel::recompress() { drain_queue(); }
 
 void SliceModel::background() {

@@ -77,6 +77,11 @@ class SliceModel {
   size_t pending_installs() const { return installs_.size(); }
   // One global victim search with the eviction of its victim
   bool search();
+  // A search whose victim stays pending until it is evicted or refused.
+  // busy() names blocks the caller knows to be busy.
+  std::optional<uint32_t> pick_victim(const std::function<bool(uint32_t)>& busy);
+  void evict_victim(uint32_t tag_id);
+  void refuse_victim(uint32_t tag_id, unsigned pool);
   // Recompression of every queued offer
   void recompress();
   void set_move_observer(std::function<void(const Move&)> observer) {

@@ -320,6 +320,49 @@ void stepped_against_whole(Case& test) {
   test.expect(stepped.check(&why), "invariants: " + why);
 }
 
+void pending_victim_steps(Case& test) {
+  Config config = small_config(Variant::C, 1024, 16);
+  config.external_reclaim = true;
+  SliceModel model(config);
+  std::vector<Move> log;
+  model.set_move_observer([&](const Move& move) { log.push_back(move); });
+  for (unsigned t = 0; t < 3; ++t) model.read(small_addr(t, 0));
+  const uint32_t first = model.primary_id(0, 0);
+  const uint32_t second = model.primary_id(0, 1);
+
+  // A busy head rotates, the next idle head is picked and stays valid
+  log.clear();
+  auto victim = model.pick_victim([&](uint32_t id) { return id == first; });
+  test.expect(victim && *victim == second, "busy head skipped, next head picked");
+  test.expect(log.size() == 2 && log[0] == Move{MoveKind::Rotate, first, 0, 0} &&
+                  log[1] == Move{MoveKind::Victim, second, 0, kNoPool},
+              "rotation and victim pick logged");
+  test.expect(model.entry(second).valid && model.entry(second).pool < 0,
+              "pending victim valid and out of every pool");
+
+  // A refused victim returns to the tail of its pool
+  log.clear();
+  model.refuse_victim(second, 0);
+  test.expect(log.size() == 1 && log[0] == Move{MoveKind::Return, second, 0, 0}, "return logged");
+  test.expect(model.pool_contents(0).back() == second, "returned victim at the pool 0 tail");
+
+  // An evicted victim leaves its slot free for the next install
+  victim = model.pick_victim(nullptr);
+  test.expect(victim && *victim == model.primary_id(0, 2), "head after the rotation picked");
+  model.evict_victim(*victim);
+  test.expect(!model.entry(*victim).valid, "evicted victim invalid");
+  log.clear();
+  Result install = model.begin_read(small_addr(9, 0));
+  test.expect(install.outcome == Outcome::Miss && log.empty(), "miss with a quiet tick");
+  test.expect(model.pending_installs() == 1, "install pending after the lookup");
+  install = model.finish_install();
+  test.expect(install.tag_id == *victim && log.size() == 1 &&
+                  log[0] == Move{MoveKind::Insert, *victim, kNoPool, 0},
+              "install takes the freed way");
+  std::string why;
+  test.expect(model.check(&why), "invariants: " + why);
+}
+
 // Tag store
 
 void install_slot_order(Case& test) {
@@ -1204,6 +1247,7 @@ int main() {
   run_case("node_free_on_eviction", node_free_on_eviction);
   run_case("pool_model_sequence", pool_model_sequence);
   run_case("stepped_against_whole", stepped_against_whole);
+  run_case("pending_victim_steps", pending_victim_steps);
   run_case("compressed_hit_and_growth", compressed_hit_and_growth);
   run_case("reclaim_at_watermark", reclaim_at_watermark);
   run_case("queue_drop_rule", queue_drop_rule);
