@@ -93,6 +93,41 @@ bool UMemoryDecoder::block(uint64_t block_addr, codec::Block& out) {
   return true;
 }
 
+bool UMemoryDecoder::check_run_life(uint64_t block_addr, const SmtEntry& entry) {
+  auto found = runs_.find(block_addr);
+  if (found == runs_.end()) {
+    if (entry.capacity) runs_[block_addr] = RunLife{entry.run_base, entry.capacity, 1, entry.capacity};
+    return true;
+  }
+  RunLife& life = found->second;
+  const std::string where =
+      strf("block 0x%012llx: run %llu of capacity %u, earlier run %llu of capacity %u",
+           static_cast<unsigned long long>(block_addr),
+           static_cast<unsigned long long>(entry.run_base), entry.capacity,
+           static_cast<unsigned long long>(life.base), life.capacity);
+  if (entry.capacity == life.capacity && entry.run_base == life.base) return true;
+
+  // Only growth into a capacity-4 run may replace a run, and a block keeps its run down to size 0
+  if (!entry.capacity) {
+    errors_.fail("u_dec.run_policy", where + ": run dropped");
+    return false;
+  }
+  if (life.capacity == 4 || entry.capacity != 4) {
+    errors_.fail("u_dec.run_policy", where + ": run replaced other than by growth to capacity 4");
+    return false;
+  }
+  life.base = entry.run_base;
+  life.capacity = entry.capacity;
+  life.segments += entry.capacity;
+  if (++life.runs > 2 || life.segments > 7) {
+    errors_.fail("u_dec.run_policy",
+                 strf("%s: %u runs and %u segments in the block's life", where.c_str(), life.runs,
+                      life.segments));
+    return false;
+  }
+  return true;
+}
+
 unsigned UMemoryDecoder::compare(const FlatMemory& expected, uint64_t base, uint64_t bytes) {
   unsigned bad = 0;
   segment_owner_.clear();
@@ -114,6 +149,8 @@ unsigned UMemoryDecoder::compare(const FlatMemory& expected, uint64_t base, uint
         good = false;
       }
     }
+
+    if (good) good = check_run_life(addr, found);
 
     // Known bytes of the expected memory
     if (good) {

@@ -39,14 +39,28 @@ class UMemoryDecoder {
   // with expected; returns the number of bad blocks
   unsigned compare(const FlatMemory& expected, uint64_t base, uint64_t bytes);
 
+  // Runs seen by earlier compares are kept, so every compare also checks the
+  // run policy against them. Forget them when the SMT is cleared.
+  void forget_runs() { runs_.clear(); }
+  size_t blocks_with_runs() const { return runs_.size(); }
+
  private:
+  struct RunLife {
+    uint64_t base = 0;
+    unsigned capacity = 0;
+    unsigned runs = 0;
+    unsigned segments = 0;
+  };
+
   bool check_entry(uint64_t block_addr, const SmtEntry& entry);
+  bool check_run_life(uint64_t block_addr, const SmtEntry& entry);
 
   const FlatMemory& dram_;
   ULayout layout_;
   Errors& errors_;
   bool canonical_ = true;
   std::map<uint64_t, uint64_t> segment_owner_;
+  std::map<uint64_t, RunLife> runs_;
 };
 
 }  // namespace zf::harness

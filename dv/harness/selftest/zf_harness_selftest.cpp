@@ -743,6 +743,31 @@ void neg_decoder_non_canonical(TestContext& context) {
   });
 }
 
+// Moves a size-2 block into a fresh run of a capacity between two compares by one decoder
+unsigned decode_after_move(TestContext& context, unsigned capacity) {
+  DecoderImage image(context.seed);
+  UMemoryDecoder decoder(image.dram, image.layout, context.errors);
+  context.require(decoder.compare(image.truth, 0, image.layout.smt_size) == 0,
+                  "first checkpoint clean");
+  const uint64_t addr = image.find(2);
+  const uint64_t run_segment = 0x3000;
+  uint8_t stored[2 * kBeatBytes];
+  image.dram.read_bytes(run_of(image, addr), stored, sizeof(stored));
+  image.dram.write_bytes(image.layout.heap_base + kBeatBytes * run_segment, stored,
+                         sizeof(stored));
+  image.dram.write_u64(image.layout.smt_entry(addr), SmtEntry::make(2, capacity, run_segment));
+  return decoder.compare(image.truth, 0, image.layout.smt_size);
+}
+
+void decoder_run_growth(TestContext& context) {
+  context.require(decode_after_move(context, 4) == 0, "growth into a capacity-4 run accepted");
+}
+
+void neg_decoder_run_policy(TestContext& context) {
+  context.require(decode_after_move(context, 3) > 0, "bad blocks counted");
+  context.expect_fire("u_dec.run_policy");
+}
+
 // APB master, register helpers and irq
 
 struct ApbRig {
@@ -896,6 +921,8 @@ void register_tests(TestRegistry& registry) {
   registry.add("neg_decoder_shared_run", neg_decoder_shared_run, 65);
   registry.add("neg_decoder_run_4k", neg_decoder_run_4k, 66);
   registry.add("neg_decoder_non_canonical", neg_decoder_non_canonical, 67);
+  registry.add("decoder_run_growth", decoder_run_growth, 68);
+  registry.add("neg_decoder_run_policy", neg_decoder_run_policy, 69);
 
   // APB and irq
   registry.add("apb_register_helpers", apb_register_helpers, 71);
