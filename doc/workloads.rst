@@ -218,6 +218,48 @@ uses variant C with compression enabled and a DRAM latency of 100 cycles.
    to idle cycle 128, no datapath flop may toggle and no SRAM macro may be
    enabled.
 
+Memory-side store rate
+----------------------
+
+This measurement drives the variant U memory-side store alone in its unit
+testbench (``make test-mem_store``, case ``metadata_hit_rate``). The testbench
+stands in for the miss engine on the block-transfer interface and for DRAM on
+the downstream port. Every SMT line of the footprint is resident in the
+metadata cache, so the figure is the rate of the store when its metadata hits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Footprint
+     - blocks 0 to 255 (32 KiB), 64 SMT lines, half of the metadata cache
+   * - DRAM
+     - fixed latency of 58 cycles (100 ns at 575 MHz) for every read and
+       write, all channels always ready, responses in any order
+   * - Data
+     - raw blocks (size 4) of random literals, drawn with seed 21
+   * - Warm-up
+     - one write-back of every block in ascending order, which gives each
+       block a run of capacity 4, then one fill of every block
+   * - Measured
+     - 2,048 operations, each a fill or a write-back with probability one
+       half, of a block drawn uniformly from the footprint with seed 22.
+       A block with an operation still open is not drawn, and at most 32
+       fills and 8 write-backs are open at once
+   * - Figure
+     - cycles from the first request handshake of the measured operations to
+       the last read beat or write response, divided by 2,048
+   * - Target
+     - at most 4 cycles per block
+
+Every write-back of the measured part fits its capacity-4 run, so no run is
+allocated or freed. The testbench sends a write-back as its request followed
+by its four data beats, so a write-back takes at least five cycles of the
+block-transfer interface and the mix of fills and write-backs is what lets
+the interface carry one block every 4 cycles.
+
 Expected figures
 ----------------
 

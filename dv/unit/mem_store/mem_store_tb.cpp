@@ -84,6 +84,7 @@ class XferDriver : public Agent {
   std::vector<std::pair<unsigned, unsigned>> write_done;  // id, resp
   unsigned beat_ = 0;
   bool sent_req_ = false;
+  uint64_t accepted = 0;
   std::map<unsigned, std::vector<uint8_t>> partial_;
   std::map<unsigned, unsigned> partial_resp_;
 
@@ -107,6 +108,7 @@ class XferDriver : public Agent {
   void observe() override {
     if (bench_.in_reset()) return;
     if (top_.req_valid && top_.req_ready) {
+      ++accepted;
       const Op& op = queue.front();
       (op.write ? writes : reads)[op.id] = op;
       if (op.write && op.size) {
@@ -570,6 +572,92 @@ class Test {
     result("heap_exhaustion", ok && waiting && logged && reads_ok && resumed);
   }
 
+  void case_hit_rate() {
+    std::printf("mem_store: rate with metadata hits\n");
+    DramConfig& config = dram_->config();
+    DramConfig saved = config;
+    config.latency_min = 58;
+    config.latency_max = 58;
+    config.arready = 1.0;
+    config.awready = 1.0;
+    config.wready = 1.0;
+    bool ok = start(kHeapLimit);
+    const unsigned blocks = 256;
+    const unsigned operations = 2048;
+    Random data(21);
+    Random pick(22);
+
+    // Give every block a capacity-4 run, then read each once
+    for (unsigned block = 0; block < blocks; ++block) {
+      Block contents;
+      do contents = make_block(data, 4);
+      while (zf::codec::compress(contents).size != 4);
+      issue_write(block, contents);
+      if (driver_.queue.size() > 4) ok = run_until([&] { return driver_.queue.size() <= 4; }, 10000) && ok;
+    }
+    ok = drain() && ok;
+    for (unsigned block = 0; block < blocks; ++block) {
+      issue_read(block);
+      if (driver_.queue.size() > 4) ok = run_until([&] { return driver_.queue.size() <= 4; }, 10000) && ok;
+    }
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    uint64_t misses_before = md_misses_;
+
+    // Keep the request queue of the stand-in busy
+    uint64_t accepted = driver_.accepted;
+    uint64_t first = 0;
+    bool started = false;
+    auto open_count = [&](bool write) {
+      size_t count = (write ? driver_.writes : driver_.reads).size();
+      for (const Op& op : driver_.queue) count += op.write == write;
+      return count;
+    };
+    for (unsigned n = 0; n < operations && ok; ++n) {
+      bool write = pick.chance(0.5);
+      uint64_t block;
+      do block = pick.below(blocks);
+      while (block_busy(block));
+      while (driver_.queue.size() >= 4 || open_count(write) >= (write ? 8u : 32u)) {
+        step();
+        if (!started && driver_.accepted != accepted) {
+          started = true;
+          first = bench_.cycle() - 1;
+        }
+        if (bench_.cycle() > 20000000) {
+          ok = false;
+          break;
+        }
+      }
+      while (block_busy(block)) {
+        step();
+        if (bench_.cycle() > 20000000) {
+          ok = false;
+          break;
+        }
+      }
+      if (write) {
+        Block contents;
+        do contents = make_block(data, 4);
+        while (zf::codec::compress(contents).size != 4);
+        issue_write(block, contents);
+      } else {
+        issue_read(block);
+      }
+      if (n % 64 == 0) ok = check_reads() == 0 && ok;
+    }
+    ok = drain() && ok;
+    uint64_t last = bench_.cycle();
+    if (!started) first = last;
+    ok = check_reads() == 0 && ok;
+    double rate = double(last - first) / operations;
+    std::printf("  %u operations in %llu cycles, %.2f cycles per block (target at most 4), %llu metadata misses\n",
+                operations, (unsigned long long)(last - first), rate,
+                (unsigned long long)(md_misses_ - misses_before));
+    config = saved;
+    result("metadata_hit_rate", ok && rate <= 4.0);
+  }
+
   int finish() {
     std::printf("mem_store: %u passed, %u failed\n", passed_, failed_);
     return failed_ ? 1 : 0;
@@ -606,5 +694,6 @@ int main(int argc, char** argv) {
   test.case_random();
   test.case_write_back_and_decode();
   test.case_exhaustion();
+  test.case_hit_rate();
   return test.finish();
 }
