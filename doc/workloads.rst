@@ -218,6 +218,44 @@ uses variant C with compression enabled and a DRAM latency of 100 cycles.
    to idle cycle 128, no datapath flop may toggle and no SRAM macro may be
    enabled.
 
+Miss fill rate
+--------------
+
+The miss engine must install fills as fast as the downstream data bus brings
+them, 32 bytes per cycle, in variant C and in variant U. This is measured in
+the miss engine's unit testbench (case fill install rate of ``make
+test-miss``), where the engine alone sets the rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Build
+     - unit testbench with ``NUM_SETS`` = 128, variant C and variant U
+   * - Requests
+     - 384 read misses of distinct blocks at consecutive block addresses from
+       byte address ``0x2000000``, sector 0 and sector 1 in turn, one target
+       per MSHR. A request ID is reused once its miss is answered.
+   * - Issue
+     - one MSHR open every three cycles. An open refused for want of an MSHR
+       is retried at once.
+   * - Memory
+     - 58 cycles from the request to the first data beat, one 32-byte beat
+       per cycle, no back-pressure. In variant U every block is read raw
+       (size 4) through the fill decompressor.
+   * - Other sides
+     - the allocator grants each reservation in a round trip of three
+       cycles, as the allocator RTL does. Data port B, the install channel to
+       the tag pipeline and the upstream port are always ready, and no
+       install is replayed.
+   * - Figure
+     - bytes written through data port B per cycle over the middle half of
+       the 1,536 port B writes (write 384 to write 1,152)
+   * - Target
+     - at least 32 bytes per cycle
+
 Expected figures
 ----------------
 
