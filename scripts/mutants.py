@@ -324,9 +324,14 @@ def run_one(row, work, tracked, shim, known, limit):
     if not build and re.search(r"^FAIL: \w*build", text, re.MULTILINE):
         return "no build", f"see {log.relative_to(ROOT)}"
 
-    failed = set(re.findall(r"^FAIL: *(\S+)", text, re.MULTILINE)) - known
-    if failed:
-        return "killed", ", ".join(sorted(failed))
+    # Kill on a failed case that is not a known failure, named or only counted
+    named = set(re.findall(r"^FAIL: *(\S+)", text, re.MULTILINE))
+    counts = re.findall(r"(\d+) passed, (\d+) failed", text)
+    counted = int(counts[-1][1]) if counts else 0
+    if named - known:
+        return "killed", ", ".join(sorted(named - known))
+    if counted > len(named & known):
+        return "killed", f"{counted} failed cases, {len(named & known)} of them known failures"
     if status != 0:
         return "error", f"exit code {status} with no failed case, see {log.relative_to(ROOT)}"
     return "survived", "every case passed"
@@ -357,6 +362,8 @@ def run(args):
         return 1
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     waivers = {row["id"]: row["reason"] for row in read_rows(WAIVERS)}
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
@@ -422,6 +429,7 @@ def main():
     retire_parser.add_argument("--reason", required=True, choices=["line gone", "does not build"])
     run_parser = commands.add_parser("run", help="run faults against their tests")
     run_parser.add_argument("--unit", nargs="*")
+    run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
