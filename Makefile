@@ -40,25 +40,12 @@ help:
 	@echo "make formal   formal proofs: $(FORMAL_TARGETS)"
 	@echo "make model    Murphi ordering models (outside CI)"
 	@echo "make mutants  run the planted faults of dv/mutants/table.tsv"
-	@echo "make ci       lint, test and elab"
+	@echo "make ci       lint, test, elab and mutants, in parallel"
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@set -e; for entry in $(LINT_BUILDS); do \
-	  IFS=: read -r list top defines <<< "$$entry"; \
-	  echo "lint: verilator $$list --top $$top $$defines"; \
-	  $(VERILATOR) --lint-only -Wall -f $$list --top-module $$top $$defines; \
-	done
-	@echo "lint-verilator: clean"
-
-lint-slang:
-	@set -e; for entry in $(LINT_BUILDS); do \
-	  IFS=: read -r list top defines <<< "$$entry"; \
-	  echo "lint: slang $$list --top $$top $$defines"; \
-	  names=$${defines#+define+}; $(SLANG) -q -f $$list --top $$top $${names:+-D$${names//+/ -D}}; \
-	done
-	@echo "lint-slang: clean"
+lint-verilator lint-slang: lint-%:
+	@VERILATOR="$(VERILATOR)" SLANG="$(SLANG)" scripts/lint.sh $* $(JOBS) $(BUILD)/lint/$* $(LINT_BUILDS)
 
 test:
 	@scripts/run_tests.sh $(BUILD)/results $(TEST_TARGETS)
@@ -70,10 +57,26 @@ formal:
 mutants-draw:
 	scripts/mutants.py draw
 
-mutants:
-	scripts/mutants.py run
+mutants: test-mutants
 
-ci: lint test elab
+# CI parts: every elaboration build and simulator testbench is its own make call
+ELAB_PARTS := $(addprefix elab-part-,$(shell seq $(words $(ELAB_BUILDS))))
+SIM_PARTS := $(addprefix sim-part-,$(shell seq $(words $(SIM_TESTBENCHES))))
+
+.PHONY: $(ELAB_PARTS) $(SIM_PARTS)
+$(ELAB_PARTS): elab-part-%:
+	@$(MAKE) --no-print-directory elab ELAB_BUILDS="$(word $*,$(ELAB_BUILDS))"
+
+$(SIM_PARTS): sim-part-%:
+	@$(MAKE) --no-print-directory test-sim SIM_TESTBENCHES="$(word $*,$(SIM_TESTBENCHES))" \
+	  SIM_BUILD=$(BUILD)/sim/part_$*
+
+# Slowest first; the logs are printed in this order
+CI_TARGETS := test-mutants test-top test-top-smoke $(ELAB_PARTS) $(SIM_PARTS) \
+  lint-verilator lint-slang $(filter-out test-top test-top-smoke test-sim,$(TEST_TARGETS))
+
+ci:
+	@scripts/run_tests.sh -j $(JOBS) $(addprefix -s ,$(ELAB_PARTS)) $(BUILD)/ci $(CI_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,10 +1,25 @@
 #!/usr/bin/env bash
 # Run make test targets and add up their result lines
 #
+# Usage: run_tests.sh [-j N] [-s TARGET]... RESULTS TARGET...
+#
 # A test prints "FAIL: <case>" for every failed case and ends with a line
 # "<area>: N passed, M failed". Cases named in dv/known_failures.txt are
 # known issues: they are counted and listed apart and do not fail the run.
+# A target given with -s prints no result line, and its exit code counts as
+# one passed or one failed check. With -j N up to N targets run at once, each
+# into its own log, and the logs are printed in the order of the arguments.
 set -u
+jobs=1
+status_only=" "
+while getopts "j:s:" option; do
+  case $option in
+    j) jobs=$OPTARG ;;
+    s) status_only+="$OPTARG " ;;
+    *) exit 2 ;;
+  esac
+done
+shift $((OPTIND - 1))
 results=$1
 shift
 mkdir -p "$results"
@@ -14,11 +29,70 @@ total_fail=0
 total_known=0
 status=0
 
+# Run one target into its log and note its exit code and time
+run_target() {
+  local target=$1 log=$results/$1.log start=$SECONDS
+  make --no-print-directory "$target" > "$log" 2>&1
+  echo "$? $((SECONDS - start))" > "$results/$target.status"
+}
+
+# Report every target that has finished since the last call
+report_finished() {
+  local target rc seconds
+  for target in "$@"; do
+    if [[ -f $results/$target.status && ! -f $results/$target.reported ]]; then
+      read -r rc seconds < "$results/$target.status"
+      echo "finished $target in ${seconds} s (exit code $rc)"
+      : > "$results/$target.reported"
+    fi
+  done
+}
+
+# Start the targets, at most $jobs at a time
+if ((jobs > 1)); then
+  rm -f "$results"/*.status "$results"/*.reported
+  running=0
+  for target in "$@"; do
+    if ((running >= jobs)); then
+      wait -n
+      running=$((running - 1))
+      report_finished "$@"
+    fi
+    echo "started $target"
+    run_target "$target" &
+    running=$((running + 1))
+  done
+  while ((running > 0)); do
+    wait -n
+    running=$((running - 1))
+    report_finished "$@"
+  done
+  rm -f "$results"/*.reported
+fi
+
 for target in "$@"; do
-  echo "=== $target"
   log="$results/$target.log"
-  make --no-print-directory "$target" 2>&1 | tee "$log"
-  rc=${PIPESTATUS[0]}
+  if ((jobs > 1)); then
+    read -r rc seconds < "$results/$target.status" || { rc=1; seconds=0; }
+    echo "=== $target (${seconds} s)"
+    cat "$log"
+  else
+    echo "=== $target"
+    make --no-print-directory "$target" 2>&1 | tee "$log"
+    rc=${PIPESTATUS[0]}
+  fi
+
+  # Count a check without result line by its exit code
+  if [[ $status_only == *" $target "* ]]; then
+    if ((rc == 0)); then
+      total_pass=$((total_pass + 1))
+    else
+      echo "FAIL: $target (exit code $rc)"
+      total_fail=$((total_fail + 1))
+      status=1
+    fi
+    continue
+  fi
 
   # Take the last result line of the target
   line=$(grep -oE '[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
@@ -51,6 +125,15 @@ for target in "$@"; do
   total_known=$((total_known + known))
   ((new_fail == 0)) || status=1
 done
+
+# Print the time of every target once more, for the CI log
+if ((jobs > 1)); then
+  echo "target times:"
+  for target in "$@"; do
+    read -r rc seconds < "$results/$target.status" || seconds=0
+    printf '  %-20s %5d s\n' "$target" "$seconds"
+  done
+fi
 
 echo "known failures: $total_known (see the known-issues list)"
 echo "total: $total_pass passed, $total_fail failed"
