@@ -67,7 +67,9 @@ bool UpstreamMaster::may_issue() const {
 static void show_address(AxiAddr& pins, const UpRequest* request) {
   pins.valid = request != nullptr;
   if (!request) return;
-  pins.id = request->id;
+  // Drive only the port's ID bits. The model does not truncate an input, so a wider
+  // value would spill into the neighbouring fields of the request.
+  pins.id = request->id & (kIdCount - 1);
   pins.addr = request->addr & kAddrMask;
   pins.len = request->len;
   pins.size = request->size;
