@@ -350,8 +350,8 @@ Traffic           Chan   ID                Burst
 ================= ====== ================= ========================================
 Block read        AR     {0, MSHR index}   ``n`` beats at the start of the run,
                                            ``n`` = size 1 to 4
-Block write       AW, W  {0, write-back    ``n`` beats at the start of the run,
-                         table index}      ``n`` = new size 1 to 4
+Block write       AW, W  {0, y}            ``n`` beats at the start of the run,
+                                           ``n`` = new size 1 to 4
 SMT line read     AR     {1, x}            1 beat, one 32-byte SMT line
 SMT line write    AW, W  {1, x}            1 beat, one 32-byte SMT line
 Stack refill      AR     {1, x}            1 beat in the stack region
@@ -359,7 +359,8 @@ Stack spill       AW, W  {1, x}            1 beat in the stack region
 SMT clear         AW, W  {1, x}            1 beat of zeros per SMT line, at enable
 ================= ====== ================= ========================================
 
-The slice chooses the low bits ``x`` of the metadata IDs. A block of size 0
+The slice chooses the low bits ``x`` of the metadata IDs and ``y`` of the
+block writes. At most 40 block reads and writes are outstanding together. A block of size 0
 moves no data: its fill reads only the SMT entry, and its write-back writes
 only the SMT entry. A block gets a run of exactly its size the first time it is
 written back with data. A later write-back that no longer fits the run frees it

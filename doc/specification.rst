@@ -1079,6 +1079,56 @@ reserved bit set, a size or capacity above 4, a size above its capacity, or a
 nonzero run base with capacity 0 is invalid: a fill that reads it answers its
 targets with SLVERR and logs kind 11.
 
+Pipeline
+--------
+
+The store takes one request per cycle into an operation queue of 16 entries,
+in arrival order, and keeps the data of up to 8 write-backs in write data
+slots. Requests flow from the queue through these stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - Lookup (3 cycles)
+     - The tags of the metadata set are read, corrected and compared. A new
+       lookup can start every cycle.
+   * - Line read (2 cycles)
+     - A hit reads its SMT line from the data RAM of the metadata cache.
+   * - Line queue
+     - Up to 4 operations wait here with their line for the decision.
+   * - Decision
+     - The oldest operation picks its transfer, and a write-back writes its
+       new entry into the cached line.
+   * - Issue
+     - The block read or write is checked against the transfers in flight
+       and issued downstream. A write-back is answered here.
+
+An operation waits at the start of the lookup while an earlier write-back of
+the same SMT line has not reached the decision, so a line read never returns
+a copy that a later decision would overwrite. When an operation cannot pass
+the end of the lookup (a metadata miss, a full line queue, or a cycle in
+which the decision writes the data RAM), it and the lookups behind it are
+started again from the operation queue. Every operation therefore performs
+its decision in arrival order, and operations on one block stay in order.
+
+A metadata miss stops new lookups. The store lets the operations past the
+lookup finish, writes back the victim line if it is dirty, reads the missing
+line and installs it, and then restarts the lookups at the missing operation.
+Block reads and writes already issued go on during the miss.
+
+A write-back that needs a run leaves the pipeline for the allocation queue
+(see Run allocation), so the lookups behind it go on. The block transfers in
+flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
+slots of the miss engine.
+
+On the store rate workload of the Target workloads document, where every
+lookup hits, the store moves one block every 3.06 cycles against a target of
+4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
+reads in flight downstream.
+
 Metadata cache
 --------------
 
@@ -1095,6 +1145,14 @@ when clear and way 1 when set, and bit 2 likewise way 2 or way 3. Every lookup s
 it hit or filled so that they point away from that way. The bits are 0 after
 reset.
 
+Each way has its valid and dirty bit in flops. The tags are held in one
+small RAM per way with SECDED. A tag with an uncorrectable error drops its
+way (a dirty line in it is lost) and logs kind 11. A line with an
+uncorrectable error is dropped when an operation reads it. If it was dirty,
+it is first written back with bit 63 of every entry set, so its blocks read
+as invalid entries afterwards. The operation and the ones behind it are then
+looked up again and fetch the line from DRAM.
+
 Run allocation
 --------------
 
@@ -1106,6 +1164,13 @@ Run allocation
   down to 0.
 * A later write-back that no longer fits frees the run and takes a run of
   capacity 4, which then always fits.
+
+A write-back that needs a run is placed in the allocation queue (8 entries)
+and answered only when it has its run. The queue head takes its run from the
+allocator and then passes through the pipeline again to write its data and
+its entry, and the old run is freed after that. A later write-back of a block
+that is in the queue joins the queue behind it, and a fill of such a block is
+answered from the newest queued write-back with no SMT lookup.
 
 A block therefore allocates at most two runs and frees at most one, of
 capacity 1 to 3, in its life. On growth the capacity-4 run is taken before the
@@ -1144,23 +1209,29 @@ heap you raise the limit when the slice asks for it (see below). Free runs never
 one per 4 KiB the bump pointer has passed. Each half of the stack region has
 room for two entries per covered block, so neither half overflows.
 
-When no run can be had, the write-back waits in the store, ``STATUS.HEAP_WAIT``
-is set, kind 7 is logged, ``IRQ_STATUS.HEAP_EXHAUSTED`` is raised and
-``HEAP_EXHAUSTION_EVENTS`` counts it. Write-backs that fit their run, and
-fills, go on. Allocations are served in order, so later write-backs that need a
-run wait behind it, and so does a later write-back of a block that already has
-one waiting. Raising ``HEAP_LIMIT`` lets the waiting ones proceed in order. A
-raise that still leaves the first of them without a run is a new exhaustion
-event. A fill of a block with a waiting write-back is answered from the newest
-such write-back, with no SMT lookup.
+When no run can be had, the write-back waits at the head of the allocation
+queue, ``STATUS.HEAP_WAIT`` is set, kind 7 is logged,
+``IRQ_STATUS.HEAP_EXHAUSTED`` is raised and ``HEAP_EXHAUSTION_EVENTS`` counts
+it. Write-backs that fit their run, and fills, go on. Later write-backs that
+need a run wait in the queue behind it, in order, up to the 8 write data
+slots. Raising ``HEAP_LIMIT`` lets the waiting ones proceed in order. A raise
+that still leaves the first of them without a run is a new exhaustion event.
+
+A write-back to a block whose entry is invalid (for example poisoned by a
+damaged line) takes a new run as if the block had none. The old run is not
+freed, because its base cannot be trusted, so its segments are lost from the
+heap until the next SMT clear.
 
 Order in the store
 ------------------
 
 * Operations on one block are performed in the order they arrive.
-* A write-back issues its run write first and then updates the entry in the
-  metadata cache. The store answers the write-back once the entry is updated
-  and the data write is issued, without waiting for the DRAM response.
+* A write-back updates its entry in the metadata cache at the decision and
+  issues its run write at the issue stage. The store answers the write-back
+  when the data write is issued, without waiting for the DRAM response.
+* An SMT line is written to DRAM (evicted, dropped or written back by
+  maintenance) only after every block write to a block of that line has its
+  response, so an entry never reaches DRAM before the data it maps.
 * A read of a DRAM address waits for the response of every earlier write to
   it.
 * A write to a DRAM address (a run or an SMT line) is issued only after every
@@ -1168,8 +1239,10 @@ Order in the store
   response. Because write-backs are answered early, two write-backs of one
   block can otherwise reach the same run together, and DRAM may complete them
   out of order (see the Ordering models, section Counterexamples).
-* A freed run returns to a free stack only after its last read and its last
-  write have completed.
+* A freed run returns to a free stack at once. A transfer to a run that was
+  freed and taken again waits at the issue stage, like any other write,
+  until every earlier read of the run has completed and every earlier write
+  has its response.
 
 Enable
 ------

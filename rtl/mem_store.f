@@ -7,8 +7,11 @@ rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv
 rtl/mem_store/zf_mem_store_clear.sv
-rtl/mem_store/zf_mem_store_seq.sv
+rtl/mem_store/zf_mem_store_slots.sv
+rtl/mem_store/zf_mem_store_heapq.sv
+rtl/mem_store/zf_mem_store_pipe.sv
 rtl/mem_store/zf_mem_store_events.sv
 rtl/mem_store/zf_mem_store.sv
 rtl/mem_store/zf_mem_store_checker.sv
+rtl/mem_store/zf_mem_store_pipe_checker.sv
 rtl/mem_store/zf_mem_store_binds.sv

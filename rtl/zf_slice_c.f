@@ -88,7 +88,9 @@ rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv
 rtl/mem_store/zf_mem_store_clear.sv
-rtl/mem_store/zf_mem_store_seq.sv
+rtl/mem_store/zf_mem_store_slots.sv
+rtl/mem_store/zf_mem_store_heapq.sv
+rtl/mem_store/zf_mem_store_pipe.sv
 rtl/mem_store/zf_mem_store_events.sv
 rtl/mem_store/zf_mem_store.sv
 rtl/top/zf_slice_down.sv

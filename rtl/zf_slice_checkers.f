@@ -42,6 +42,7 @@ rtl/data_array/zf_data_array_binds.sv
 rtl/ctrl/zf_ctrl_checker.sv
 rtl/ctrl/zf_ctrl_binds.sv
 rtl/mem_store/zf_mem_store_checker.sv
+rtl/mem_store/zf_mem_store_pipe_checker.sv
 rtl/mem_store/zf_mem_store_binds.sv
 rtl/top/zf_slice_checker.sv
 rtl/top/zf_slice_binds.sv

@@ -55,11 +55,9 @@ module zf_mem_store
   /* verilator lint_off UNUSEDSIGNAL */
   zf_ctrl_cmd_t   unused_cmd;
   zf_maint_cmd_t  unused_maint;
-  zf_xfer_wdata_t unused_wdata;
   logic           unused_comp_enable;
   assign unused_cmd = ctrl.cmd;
   assign unused_maint = store_maint.maint;
-  assign unused_wdata = xfer.wdata;
   assign unused_comp_enable = ctrl.cfg.comp_enable;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -96,61 +94,91 @@ module zf_mem_store
   end
 
   // Metadata cache
-  logic         md_lookup;
-  zf_line_num_t md_lookup_line;
-  logic         md_result_valid;
-  logic         md_result_hit;
-  zf_md_way_t   md_result_way;
-  zf_md_way_t   md_result_victim;
-  zf_md_row_t   md_result_row;
-  logic         md_result_corrected;
-  logic         md_result_damaged;
-  logic         md_data_read;
-  zf_md_set_t   md_data_set;
-  zf_md_way_t   md_data_way;
-  logic         md_data_valid;
-  zf_smt_line_t md_data_line;
-  logic         md_data_corrected;
-  logic         md_data_damaged;
-  logic         md_write;
-  logic         md_write_data;
-  zf_md_set_t   md_write_set;
-  zf_md_way_t   md_write_way;
-  zf_md_row_t   md_write_row;
-  zf_smt_line_t md_write_line;
-  logic         md_touch;
-  zf_md_set_t   md_touch_set;
-  zf_md_way_t   md_touch_way;
+  logic                       md_lookup;
+  zf_line_num_t               md_lookup_line;
+  logic                       md_result_valid;
+  logic                       md_result_hit;
+  zf_md_way_t                 md_result_way;
+  zf_md_way_t                 md_result_victim;
+  logic                       md_result_victim_dirty;
+  zf_md_row_t                 md_result_row;
+  logic         [MD_WAYS-1:0] md_result_valid_ways;
+  logic         [MD_WAYS-1:0] md_result_dirty_ways;
+  logic                       md_result_corrected;
+  logic                       md_result_damaged;
+  logic                       md_data_read;
+  zf_md_set_t                 md_data_set;
+  zf_md_way_t                 md_data_way;
+  logic                       md_data_valid;
+  zf_smt_line_t               md_data_line;
+  logic                       md_data_corrected;
+  logic                       md_data_damaged;
+  logic                       md_update;
+  zf_md_set_t                 md_update_set;
+  zf_md_way_t                 md_update_way;
+  zf_smt_line_t               md_update_line;
+  logic                       md_install;
+  zf_md_set_t                 md_install_set;
+  zf_md_way_t                 md_install_way;
+  zf_md_tag_t                 md_install_tag;
+  zf_smt_line_t               md_install_line;
+  logic                       md_clean;
+  zf_md_set_t                 md_clean_set;
+  zf_md_way_t                 md_clean_way;
+  logic                       md_drop;
+  zf_md_set_t                 md_drop_set;
+  zf_md_way_t                 md_drop_way;
+  logic                       md_touch;
+  zf_md_set_t                 md_touch_set;
+  zf_md_way_t                 md_touch_way;
+  zf_md_set_t                 md_probe_set;
+  zf_md_way_t                 md_probe_way;
+  logic                       md_probe_dirty;
 
   zf_mem_store_mdcache u_mdcache (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init_done       (md_init_done),
-      .lookup_valid    (md_lookup),
-      .lookup_line     (md_lookup_line),
-      .result_valid    (md_result_valid),
-      .result_hit      (md_result_hit),
-      .result_way      (md_result_way),
-      .result_victim   (md_result_victim),
-      .result_row      (md_result_row),
-      .result_corrected(md_result_corrected),
-      .result_damaged  (md_result_damaged),
-      .data_read       (md_data_read),
-      .data_set        (md_data_set),
-      .data_way        (md_data_way),
-      .data_valid      (md_data_valid),
-      .data_line       (md_data_line),
-      .data_corrected  (md_data_corrected),
-      .data_damaged    (md_data_damaged),
-      .write_valid     (md_write),
-      .write_data      (md_write_data),
-      .write_set       (md_write_set),
-      .write_way       (md_write_way),
-      .write_row       (md_write_row),
-      .write_line      (md_write_line),
-      .touch_valid     (md_touch),
-      .touch_set       (md_touch_set),
-      .touch_way       (md_touch_way)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (md_init_done),
+      .lookup_valid       (md_lookup),
+      .lookup_line        (md_lookup_line),
+      .result_valid       (md_result_valid),
+      .result_hit         (md_result_hit),
+      .result_way         (md_result_way),
+      .result_victim      (md_result_victim),
+      .result_victim_dirty(md_result_victim_dirty),
+      .result_row         (md_result_row),
+      .result_valid_ways  (md_result_valid_ways),
+      .result_dirty_ways  (md_result_dirty_ways),
+      .result_corrected   (md_result_corrected),
+      .result_damaged     (md_result_damaged),
+      .data_read          (md_data_read),
+      .data_set           (md_data_set),
+      .data_way           (md_data_way),
+      .data_valid         (md_data_valid),
+      .data_line          (md_data_line),
+      .data_corrected     (md_data_corrected),
+      .data_damaged       (md_data_damaged),
+      .update_valid       (md_update),
+      .update_set         (md_update_set),
+      .update_way         (md_update_way),
+      .update_line        (md_update_line),
+      .install_valid      (md_install),
+      .install_set        (md_install_set),
+      .install_way        (md_install_way),
+      .install_tag        (md_install_tag),
+      .install_line       (md_install_line),
+      .clean_valid        (md_clean),
+      .clean_set          (md_clean_set),
+      .clean_way          (md_clean_way),
+      .drop_valid         (md_drop),
+      .drop_set           (md_drop_set),
+      .drop_way           (md_drop_way),
+      .probe_set          (md_probe_set),
+      .probe_way          (md_probe_way),
+      .probe_dirty        (md_probe_dirty),
+      .touch_valid        (md_touch),
+      .touch_set          (md_touch_set),
+      .touch_way          (md_touch_way)
   );
 
   // Run allocator
@@ -235,137 +263,293 @@ module zf_mem_store
       .busy    (clear_busy)
   );
 
-  // Sequencer
-  logic                                seq_rd_valid;
-  logic                                seq_rd_ready;
-  logic           [     DOWN_ID_W-1:0] seq_rd_id;
-  zf_addr_t                            seq_rd_addr;
-  logic           [     SEG_IDX_W-1:0] seq_rd_len;
-  logic                                seq_rd_track;
-  logic                                seq_wr_valid;
-  logic                                seq_wr_ready;
-  logic           [     DOWN_ID_W-1:0] seq_wr_id;
-  zf_addr_t                            seq_wr_addr;
-  logic           [     SEG_IDX_W-1:0] seq_wr_len;
-  zf_seg_data_t   [SEGS_PER_BLOCK-1:0] seq_wr_data;
-  logic                                seq_wr_track;
-  zf_run_t                             check_base;
-  zf_run_t                             check_end;
-  logic                                check_write;
-  zf_block_addr_t                      track_block;
-  logic                                hazard;
-  logic                                tracked_any;
+  // Write data slots and local answers
+  logic                                slot_free_found;
+  zf_data_slot_t                       slot_free;
+  logic                                slot_take;
+  logic                                slot_receiving;
+  logic           [    DATA_SLOTS-1:0] slot_filled;
+  logic                                slot_release;
+  zf_data_slot_t                       slot_release_idx;
+  zf_data_slot_t                       write_slot;
+  zf_seg_data_t   [SEGS_PER_BLOCK-1:0] write_data;
+  logic                                answer_valid;
+  zf_answer_t                          answer;
+  logic                                answer_ready_r;
+  logic                                answer_ready_b;
   logic                                local_r_valid;
   logic                                local_r_ready;
   zf_xfer_rdata_t                      local_r;
   logic                                local_b_valid;
   logic                                local_b_ready;
   zf_xfer_wresp_t                      local_b;
-  logic                                seq_event_valid;
-  zf_err_kind_e                        seq_event_kind;
-  zf_addr_t                            seq_event_addr;
+  logic                                slots_idle;
+
+  zf_mem_store_slots u_slots (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .free_found    (slot_free_found),
+      .free_slot     (slot_free),
+      .take          (slot_take),
+      .take_size     (xfer.req.size),
+      .receiving     (slot_receiving),
+      .wdata_valid   (xfer.wdata_valid),
+      .wdata_ready   (xfer.wdata_ready),
+      .wdata         (xfer.wdata),
+      .filled        (slot_filled),
+      .release_valid (slot_release),
+      .release_slot  (slot_release_idx),
+      .write_slot    (write_slot),
+      .write_data    (write_data),
+      .answer_valid  (answer_valid),
+      .answer        (answer),
+      .answer_ready_r(answer_ready_r),
+      .answer_ready_b(answer_ready_b),
+      .local_r_valid (local_r_valid),
+      .local_r_ready (local_r_ready),
+      .local_r       (local_r),
+      .local_b_valid (local_b_valid),
+      .local_b_ready (local_b_ready),
+      .local_b       (local_b),
+      .idle          (slots_idle)
+  );
+
+  // Allocation queue
+  logic           hq_push;
+  zf_xfer_req_t   hq_push_req;
+  zf_data_slot_t  hq_push_slot;
+  logic           hq_push_need_run;
+  zf_cap_t        hq_push_cap;
+  zf_cap_t        hq_push_old_cap;
+  zf_run_t        hq_push_old_base;
+  zf_block_addr_t hq_query_block;
+  logic           hq_match;
+  zf_data_slot_t  hq_match_slot;
+  zf_size_t       hq_match_size;
+  logic           replay_valid;
+  zf_xfer_req_t   replay_req;
+  zf_data_slot_t  replay_slot;
+  logic           replay_have_run;
+  zf_run_t        replay_run;
+  zf_cap_t        replay_cap;
+  logic           replay_done;
+  logic           replay_error;
+  logic           replay_need_run;
+  zf_cap_t        replay_done_cap;
+  zf_cap_t        replay_old_cap;
+  zf_run_t        replay_old_base;
+  logic           heap_wait;
+  logic           heap_exhausted;
+  zf_block_addr_t heap_exhausted_block;
+  logic           heap_empty;
+
+  zf_mem_store_heapq u_heapq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (clear_start),
+      .limit          (limit_q),
+      .push           (hq_push),
+      .push_req       (hq_push_req),
+      .push_slot      (hq_push_slot),
+      .push_need_run  (hq_push_need_run),
+      .push_cap       (hq_push_cap),
+      .push_old_cap   (hq_push_old_cap),
+      .push_old_base  (hq_push_old_base),
+      .query_block    (hq_query_block),
+      .match          (hq_match),
+      .match_slot     (hq_match_slot),
+      .match_size     (hq_match_size),
+      .replay_valid   (replay_valid),
+      .replay_req     (replay_req),
+      .replay_slot    (replay_slot),
+      .replay_have_run(replay_have_run),
+      .replay_run     (replay_run),
+      .replay_cap     (replay_cap),
+      .replay_done    (replay_done),
+      .replay_error   (replay_error),
+      .replay_need_run(replay_need_run),
+      .replay_done_cap(replay_done_cap),
+      .replay_old_cap (replay_old_cap),
+      .replay_old_base(replay_old_base),
+      .run_valid      (run_valid),
+      .run_ready      (run_ready),
+      .run_take       (run_take),
+      .run_capacity   (run_capacity),
+      .run_base       (run_base),
+      .run_done       (run_done),
+      .run_ok         (run_ok),
+      .run_result     (run_result),
+      .heap_wait      (heap_wait),
+      .exhausted      (heap_exhausted),
+      .exhausted_block(heap_exhausted_block),
+      .empty          (heap_empty)
+  );
+
+  // Request pipeline
+  logic                                pipe_rd_valid;
+  logic                                pipe_rd_ready;
+  logic           [     DOWN_ID_W-1:0] pipe_rd_id;
+  zf_addr_t                            pipe_rd_addr;
+  logic           [     SEG_IDX_W-1:0] pipe_rd_len;
+  logic                                pipe_rd_track;
+  logic                                pipe_wr_valid;
+  logic                                pipe_wr_ready;
+  logic           [     DOWN_ID_W-1:0] pipe_wr_id;
+  zf_addr_t                            pipe_wr_addr;
+  logic           [     SEG_IDX_W-1:0] pipe_wr_len;
+  logic                                pipe_wr_line;
+  zf_smt_line_t                        pipe_wr_line_data;
+  logic                                pipe_wr_track;
+  zf_run_t                             check_base;
+  zf_run_t                             check_end;
+  logic                                check_write;
+  zf_block_addr_t                      track_block;
+  logic                                hazard;
+  logic                                tracked_any;
+  zf_line_num_t                        query_line;
+  logic                                line_busy;
+  logic                                front_event_valid;
+  zf_err_kind_e                        front_event_kind;
+  zf_addr_t                            front_event_addr;
+  logic                                line_event_valid;
+  zf_err_kind_e                        line_event_kind;
+  zf_addr_t                            line_event_addr;
   logic                                count_hit;
   logic                                count_miss;
-  logic                                count_exhausted;
   logic                                count_corrected;
   logic                                count_uncorrectable;
-  logic                                heap_wait;
-  logic                                seq_idle;
+  logic                                pipe_idle;
   logic                                flush_done;
   logic                                flush_error;
 
-  zf_mem_store_seq u_seq (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .enabled            (cleared_q && !clear_busy),
-      .smt_base           (ctrl.cfg.smt_base),
-      .heap_base          (ctrl.cfg.heap_base),
-      .heap_limit         (ctrl.cfg.heap_limit),
-      .req_valid          (xfer.req_valid),
-      .req_ready          (xfer.req_ready),
-      .req                (xfer.req),
-      .wdata_valid        (xfer.wdata_valid),
-      .wdata_ready        (xfer.wdata_ready),
-      .wdata              (xfer.wdata),
-      .flush_valid        (store_maint.maint_valid),
-      .flush_ready        (store_maint.maint_ready),
-      .flush_done         (flush_done),
-      .flush_done_ready   (store_maint.maint_done_ready),
-      .flush_error        (flush_error),
-      .md_lookup          (md_lookup),
-      .md_lookup_line     (md_lookup_line),
-      .md_result_valid    (md_result_valid),
-      .md_result_hit      (md_result_hit),
-      .md_result_way      (md_result_way),
-      .md_result_victim   (md_result_victim),
-      .md_result_row      (md_result_row),
-      .md_result_corrected(md_result_corrected),
-      .md_result_damaged  (md_result_damaged),
-      .md_data_read       (md_data_read),
-      .md_data_set        (md_data_set),
-      .md_data_way        (md_data_way),
-      .md_data_valid      (md_data_valid),
-      .md_data_line       (md_data_line),
-      .md_data_corrected  (md_data_corrected),
-      .md_data_damaged    (md_data_damaged),
-      .md_write           (md_write),
-      .md_write_data      (md_write_data),
-      .md_write_set       (md_write_set),
-      .md_write_way       (md_write_way),
-      .md_write_row       (md_write_row),
-      .md_write_line      (md_write_line),
-      .md_touch           (md_touch),
-      .md_touch_set       (md_touch_set),
-      .md_touch_way       (md_touch_way),
-      .run_valid          (run_valid),
-      .run_ready          (run_ready),
-      .run_take           (run_take),
-      .run_capacity       (run_capacity),
-      .run_base           (run_base),
-      .run_done           (run_done),
-      .run_ok             (run_ok),
-      .run_result         (run_result),
-      .rd_valid           (seq_rd_valid),
-      .rd_ready           (seq_rd_ready),
-      .rd_id              (seq_rd_id),
-      .rd_addr            (seq_rd_addr),
-      .rd_len             (seq_rd_len),
-      .rd_track           (seq_rd_track),
-      .wr_valid           (seq_wr_valid),
-      .wr_ready           (seq_wr_ready),
-      .wr_id              (seq_wr_id),
-      .wr_addr            (seq_wr_addr),
-      .wr_len             (seq_wr_len),
-      .wr_data            (seq_wr_data),
-      .wr_track           (seq_wr_track),
-      .check_base         (check_base),
-      .check_end          (check_end),
-      .check_write        (check_write),
-      .track_block        (track_block),
-      .hazard             (hazard),
-      .meta_r_valid       (meta_r_valid),
-      .meta_r_id          (meta_r_id),
-      .meta_r_data        (meta_r_data),
-      .meta_r_error       (meta_r_error),
-      .meta_b_valid       (meta_b_valid),
-      .meta_b_id          (meta_b_id),
-      .meta_b_error       (meta_b_error),
-      .local_r_valid      (local_r_valid),
-      .local_r_ready      (local_r_ready),
-      .local_r            (local_r),
-      .local_b_valid      (local_b_valid),
-      .local_b_ready      (local_b_ready),
-      .local_b            (local_b),
-      .event_valid        (seq_event_valid),
-      .event_kind         (seq_event_kind),
-      .event_addr         (seq_event_addr),
-      .count_hit          (count_hit),
-      .count_miss         (count_miss),
-      .count_exhausted    (count_exhausted),
-      .count_corrected    (count_corrected),
-      .count_uncorrectable(count_uncorrectable),
-      .heap_wait          (heap_wait),
-      .idle               (seq_idle)
+  zf_mem_store_pipe u_pipe (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .enabled               (cleared_q && !clear_busy),
+      .smt_base              (ctrl.cfg.smt_base),
+      .heap_base             (ctrl.cfg.heap_base),
+      .req_valid             (xfer.req_valid),
+      .req_ready             (xfer.req_ready),
+      .req                   (xfer.req),
+      .slot_free_found       (slot_free_found),
+      .slot_free             (slot_free),
+      .slot_take             (slot_take),
+      .slot_receiving        (slot_receiving),
+      .slot_filled           (slot_filled),
+      .slot_release          (slot_release),
+      .slot_release_idx      (slot_release_idx),
+      .write_slot            (write_slot),
+      .answer_valid          (answer_valid),
+      .answer                (answer),
+      .answer_ready_r        (answer_ready_r),
+      .answer_ready_b        (answer_ready_b),
+      .flush_valid           (store_maint.maint_valid),
+      .flush_ready           (store_maint.maint_ready),
+      .flush_done            (flush_done),
+      .flush_done_ready      (store_maint.maint_done_ready),
+      .flush_error           (flush_error),
+      .md_lookup             (md_lookup),
+      .md_lookup_line        (md_lookup_line),
+      .md_result_valid       (md_result_valid),
+      .md_result_hit         (md_result_hit),
+      .md_result_way         (md_result_way),
+      .md_result_victim      (md_result_victim),
+      .md_result_victim_dirty(md_result_victim_dirty),
+      .md_result_row         (md_result_row),
+      .md_result_valid_ways  (md_result_valid_ways),
+      .md_result_dirty_ways  (md_result_dirty_ways),
+      .md_result_corrected   (md_result_corrected),
+      .md_result_damaged     (md_result_damaged),
+      .md_data_read          (md_data_read),
+      .md_data_set           (md_data_set),
+      .md_data_way           (md_data_way),
+      .md_data_valid         (md_data_valid),
+      .md_data_line          (md_data_line),
+      .md_data_corrected     (md_data_corrected),
+      .md_data_damaged       (md_data_damaged),
+      .md_update             (md_update),
+      .md_update_set         (md_update_set),
+      .md_update_way         (md_update_way),
+      .md_update_line        (md_update_line),
+      .md_install            (md_install),
+      .md_install_set        (md_install_set),
+      .md_install_way        (md_install_way),
+      .md_install_tag        (md_install_tag),
+      .md_install_line       (md_install_line),
+      .md_clean              (md_clean),
+      .md_clean_set          (md_clean_set),
+      .md_clean_way          (md_clean_way),
+      .md_drop               (md_drop),
+      .md_drop_set           (md_drop_set),
+      .md_drop_way           (md_drop_way),
+      .md_touch              (md_touch),
+      .md_touch_set          (md_touch_set),
+      .md_touch_way          (md_touch_way),
+      .md_probe_dirty        (md_probe_dirty),
+      .md_probe_set          (md_probe_set),
+      .md_probe_way          (md_probe_way),
+      .hq_push               (hq_push),
+      .hq_push_req           (hq_push_req),
+      .hq_push_slot          (hq_push_slot),
+      .hq_push_need_run      (hq_push_need_run),
+      .hq_push_cap           (hq_push_cap),
+      .hq_push_old_cap       (hq_push_old_cap),
+      .hq_push_old_base      (hq_push_old_base),
+      .hq_query_block        (hq_query_block),
+      .hq_match              (hq_match),
+      .hq_match_slot         (hq_match_slot),
+      .hq_match_size         (hq_match_size),
+      .replay_valid          (replay_valid),
+      .replay_req            (replay_req),
+      .replay_slot           (replay_slot),
+      .replay_have_run       (replay_have_run),
+      .replay_run            (replay_run),
+      .replay_cap            (replay_cap),
+      .replay_done           (replay_done),
+      .replay_error          (replay_error),
+      .replay_need_run       (replay_need_run),
+      .replay_done_cap       (replay_done_cap),
+      .replay_old_cap        (replay_old_cap),
+      .replay_old_base       (replay_old_base),
+      .rd_valid              (pipe_rd_valid),
+      .rd_ready              (pipe_rd_ready),
+      .rd_id                 (pipe_rd_id),
+      .rd_addr               (pipe_rd_addr),
+      .rd_len                (pipe_rd_len),
+      .rd_track              (pipe_rd_track),
+      .wr_valid              (pipe_wr_valid),
+      .wr_ready              (pipe_wr_ready),
+      .wr_id                 (pipe_wr_id),
+      .wr_addr               (pipe_wr_addr),
+      .wr_len                (pipe_wr_len),
+      .wr_line               (pipe_wr_line),
+      .wr_line_data          (pipe_wr_line_data),
+      .wr_track              (pipe_wr_track),
+      .check_base            (check_base),
+      .check_end             (check_end),
+      .check_write           (check_write),
+      .track_block           (track_block),
+      .hazard                (hazard),
+      .query_line            (query_line),
+      .line_busy             (line_busy),
+      .meta_r_valid          (meta_r_valid),
+      .meta_r_id             (meta_r_id),
+      .meta_r_data           (meta_r_data),
+      .meta_r_error          (meta_r_error),
+      .meta_b_valid          (meta_b_valid),
+      .meta_b_id             (meta_b_id),
+      .meta_b_error          (meta_b_error),
+      .front_event_valid     (front_event_valid),
+      .front_event_kind      (front_event_kind),
+      .front_event_addr      (front_event_addr),
+      .line_event_valid      (line_event_valid),
+      .line_event_kind       (line_event_kind),
+      .line_event_addr       (line_event_addr),
+      .count_hit             (count_hit),
+      .count_miss            (count_miss),
+      .count_corrected       (count_corrected),
+      .count_uncorrectable   (count_uncorrectable),
+      .idle                  (pipe_idle)
   );
 
   // Downstream command sources: stack beats while the allocator runs, the
@@ -375,6 +559,7 @@ module zf_mem_store
   logic         [     DOWN_ID_W-1:0] rd_id;
   zf_addr_t                          rd_addr;
   logic         [     SEG_IDX_W-1:0] rd_len;
+  logic                              rd_track;
   logic                              wr_valid;
   logic                              wr_ready;
   logic         [     DOWN_ID_W-1:0] wr_id;
@@ -384,32 +569,34 @@ module zf_mem_store
   logic                              wr_track;
 
   always_comb begin
-    rd_valid = seq_rd_valid;
-    rd_id = seq_rd_id;
-    rd_addr = seq_rd_addr;
-    rd_len = seq_rd_len;
+    rd_valid = pipe_rd_valid;
+    rd_id = pipe_rd_id;
+    rd_addr = pipe_rd_addr;
+    rd_len = pipe_rd_len;
+    rd_track = pipe_rd_track;
     refill_ready = 1'b0;
-    seq_rd_ready = rd_ready;
+    pipe_rd_ready = rd_ready;
     if (refill_valid) begin
       rd_valid = 1'b1;
       rd_id = ID_STACK;
       rd_addr = refill_addr;
       rd_len = '0;
+      rd_track = 1'b0;
       refill_ready = rd_ready;
-      seq_rd_ready = 1'b0;
+      pipe_rd_ready = 1'b0;
     end
   end
 
   always_comb begin
-    wr_valid = seq_wr_valid;
-    wr_id = seq_wr_id;
-    wr_addr = seq_wr_addr;
-    wr_len = seq_wr_len;
-    wr_data = seq_wr_data;
-    wr_track = seq_wr_track;
+    wr_valid = pipe_wr_valid;
+    wr_id = pipe_wr_id;
+    wr_addr = pipe_wr_addr;
+    wr_len = pipe_wr_len;
+    wr_data = pipe_wr_line ? {{(SEGS_PER_BLOCK - 1) * SEG_W{1'b0}}, pipe_wr_line_data} : write_data;
+    wr_track = pipe_wr_track;
     clear_wr_ready = 1'b0;
     spill_ready = 1'b0;
-    seq_wr_ready = wr_ready;
+    pipe_wr_ready = wr_ready;
     if (clear_busy) begin
       wr_valid = clear_wr_valid;
       wr_id = clear_wr_id;
@@ -418,7 +605,7 @@ module zf_mem_store
       wr_data = '0;
       wr_track = 1'b0;
       clear_wr_ready = wr_ready;
-      seq_wr_ready = 1'b0;
+      pipe_wr_ready = 1'b0;
     end else if (spill_valid) begin
       wr_valid = 1'b1;
       wr_id = ID_STACK;
@@ -428,7 +615,7 @@ module zf_mem_store
       wr_data[0] = spill_data;
       wr_track = 1'b0;
       spill_ready = wr_ready;
-      seq_wr_ready = 1'b0;
+      pipe_wr_ready = 1'b0;
     end
   end
 
@@ -450,7 +637,7 @@ module zf_mem_store
       .rd_id           (rd_id),
       .rd_addr         (rd_addr),
       .rd_len          (rd_len),
-      .rd_track        (seq_rd_track && !refill_valid),
+      .rd_track        (rd_track),
       .rd_base         (check_base),
       .rd_end          (check_end),
       .rd_block        (track_block),
@@ -469,6 +656,8 @@ module zf_mem_store
       .check_write     (check_write),
       .hazard          (hazard),
       .tracked_any     (tracked_any),
+      .query_line      (query_line),
+      .line_busy       (line_busy),
       .meta_r_valid    (meta_r_valid),
       .meta_r_id       (meta_r_id),
       .meta_r_data     (meta_r_data),
@@ -535,9 +724,14 @@ module zf_mem_store
   zf_mem_store_events u_events (
       .clk             (clk),
       .rst_n           (rst_n),
-      .seq_valid       (seq_event_valid),
-      .seq_kind        (seq_event_kind),
-      .seq_addr        (seq_event_addr),
+      .front_valid     (front_event_valid),
+      .front_kind      (front_event_kind),
+      .front_addr      (front_event_addr),
+      .line_valid      (line_event_valid),
+      .line_kind       (line_event_kind),
+      .line_addr       (line_event_addr),
+      .heap_valid      (heap_exhausted),
+      .heap_addr       (block_base(heap_exhausted_block)),
       .read_fail       (read_fail),
       .read_fail_block (read_fail_block),
       .write_fail      (write_fail),
@@ -558,7 +752,7 @@ module zf_mem_store
     ctrl.count = '0;
     ctrl.count[CNT_MDCACHE_HITS] = COUNT_STEP_W'(count_hit);
     ctrl.count[CNT_MDCACHE_MISSES] = COUNT_STEP_W'(count_miss);
-    ctrl.count[CNT_HEAP_EXHAUSTION] = COUNT_STEP_W'(count_exhausted);
+    ctrl.count[CNT_HEAP_EXHAUSTION] = COUNT_STEP_W'(heap_exhausted);
     ctrl.count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(count_corrected);
     ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(count_uncorrectable);
   end
@@ -567,7 +761,7 @@ module zf_mem_store
   always_comb begin
     ctrl.status = '0;
     ctrl.status.init_done = md_init_done && !clear_busy && !clear_start;
-    ctrl.status.drained = seq_idle && !runs_busy && !tracked_any && !clear_busy
+    ctrl.status.drained = pipe_idle && slots_idle && heap_empty && !runs_busy && !tracked_any && !clear_busy
         && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid;
     ctrl.status.heap_wait = heap_wait;
     ctrl.status.smt_cleared = cleared_q && !clear_busy;

@@ -16,7 +16,7 @@ module zf_mem_store_axi
     input  zf_run_t                             rd_base,
     input  zf_run_t                             rd_end,
     input  zf_block_addr_t                      rd_block,
-    // Write command with its beats
+    // Write command with its beats; tracked writes take their own ID
     input  logic                                wr_valid,
     output logic                                wr_ready,
     input  logic           [     DOWN_ID_W-1:0] wr_id,
@@ -33,6 +33,9 @@ module zf_mem_store_axi
     input  logic                                check_write,
     output logic                                hazard,
     output logic                                tracked_any,
+    // Block writes outstanding to blocks of one SMT line
+    input  zf_line_num_t                        query_line,
+    output logic                                line_busy,
     // Metadata responses
     output logic                                meta_r_valid,
     output logic           [     DOWN_ID_W-1:0] meta_r_id,
@@ -41,7 +44,7 @@ module zf_mem_store_axi
     output logic                                meta_b_valid,
     output logic           [     DOWN_ID_W-1:0] meta_b_id,
     output logic                                meta_b_error,
-    // Block answers, from DRAM or local
+    // Block answers: read data from DRAM or local, write responses local
     output logic                                xfer_r_valid,
     input  logic                                xfer_r_ready,
     output zf_xfer_rdata_t                      xfer_r,
@@ -125,6 +128,9 @@ module zf_mem_store_axi
 
   // Tracked block transfers
   logic           [TRACK_SLOTS-1:0] slot_valid_q;
+  logic           [  WRITE_IDS-1:0] write_id_busy_q;
+  logic                             write_id_found;
+  logic           [ WRITE_ID_W-1:0] write_id;
   logic           [TRACK_SLOTS-1:0] slot_write_q;
   logic           [  DOWN_ID_W-1:0] slot_id_q     [TRACK_SLOTS];
   zf_run_t                          slot_base_q   [TRACK_SLOTS];
@@ -147,6 +153,30 @@ module zf_mem_store_axi
       end
     end
   end
+
+  // Lowest free block write ID
+  always_comb begin
+    write_id_found = 1'b0;
+    write_id = '0;
+    for (int id = WRITE_IDS - 1; id >= 0; id--) begin
+      if (!write_id_busy_q[id]) begin
+        write_id_found = 1'b1;
+        write_id = WRITE_ID_W'(id);
+      end
+    end
+  end
+
+  // Block writes of one SMT line, which must land before the line
+  logic [TRACK_SLOTS-1:0] line_match;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
+      line_match[slot] = slot_valid_q[slot] && slot_write_q[slot]
+          && slot_block_q[slot][BLOCK_ADDR_W-1:ENTRY_IDX_W] == query_line;
+    end
+  end
+
+  assign line_busy = |line_match;
 
   // Overlap of the checked run with tracked transfers
   logic [TRACK_SLOTS-1:0] overlap;
@@ -186,17 +216,23 @@ module zf_mem_store_axi
     end
   end
 
-  // Write address and data channels, one burst at a time
+  // Write address and data channels. A new burst is taken in the cycle the
+  // last beat of the previous one leaves.
   logic                              w_active_q;
   logic         [     SEG_IDX_W-1:0] w_beat_q;
   logic         [     SEG_IDX_W-1:0] w_len_q;
   zf_seg_data_t [SEGS_PER_BLOCK-1:0] w_data_q;
+  logic                              w_free;
+  logic         [     DOWN_ID_W-1:0] wr_id_used;
 
   logic                              rd_track_fire;
 
   assign rd_track_fire = rd_fire && rd_track;
-  assign wr_ready = !m_axi_awvalid && !w_active_q && (!wr_track || free_found) && !rd_track_fire;
+  assign w_free = !w_active_q || (m_axi_wready && w_beat_q == w_len_q);
+  assign wr_ready = (!m_axi_awvalid || m_axi_awready) && w_free
+      && (!wr_track || (free_found && write_id_found)) && !rd_track_fire;
   assign wr_fire = wr_valid && wr_ready;
+  assign wr_id_used = wr_track ? DOWN_ID_W'(write_id) : wr_id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,7 +254,7 @@ module zf_mem_store_axi
 
   always_ff @(posedge clk) begin
     if (wr_fire) begin
-      m_axi_awid <= wr_id;
+      m_axi_awid <= wr_id_used;
       m_axi_awaddr <= wr_addr;
       m_axi_awlen <= 8'(wr_len);
       w_len_q <= wr_len;
@@ -242,7 +278,9 @@ module zf_mem_store_axi
   logic                           burst_open_q;
 
   assign r_meta = r_id_q[DOWN_ID_W-1];
-  assign r_take = r_valid_q && (r_meta || xfer_r_ready);
+  logic local_open_q;
+
+  assign r_take = r_valid_q && (r_meta || (xfer_r_ready && !local_open_q));
   assign m_axi_rready = !r_valid_q || r_take;
 
   always_ff @(posedge clk) begin
@@ -272,13 +310,19 @@ module zf_mem_store_axi
   assign meta_r_data = r_data_q;
   assign meta_r_error = r_error_q;
 
-  // Block answers: DRAM beats first, local answers between bursts
+  // Block answers: DRAM beats first, local answers between bursts, and no
+  // burst interleaved with another
   logic r_block;
   logic r_last;
 
-  assign r_block = r_valid_q && !r_meta;
+  assign r_block = r_valid_q && !r_meta && !local_open_q;
   assign r_last = slot_beat_q[r_slot] == slot_len_q[r_slot];
   assign local_r_ready = xfer_r_ready && !r_block && !burst_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) local_open_q <= 1'b0;
+    else if (local_r_valid && local_r_ready) local_open_q <= !local_r.last;
+  end
 
   always_comb begin
     xfer_r_valid = r_block || (local_r_valid && !burst_open_q);
@@ -308,7 +352,7 @@ module zf_mem_store_axi
   slot_t                   b_slot;
 
   assign b_meta = b_id_q[DOWN_ID_W-1];
-  assign b_take = b_valid_q && (b_meta || xfer_b_ready);
+  assign b_take = b_valid_q;
   assign m_axi_bready = !b_valid_q || b_take;
 
   always_ff @(posedge clk) begin
@@ -336,23 +380,27 @@ module zf_mem_store_axi
   assign meta_b_id = b_id_q;
   assign meta_b_error = b_error_q;
 
-  assign local_b_ready = xfer_b_ready && !(b_valid_q && !b_meta);
-
-  always_comb begin
-    xfer_b_valid = (b_valid_q && !b_meta) || local_b_valid;
-    xfer_b = local_b;
-    if (b_valid_q && !b_meta) begin
-      xfer_b.id   = zf_xfer_id_t'(b_id_q);
-      xfer_b.resp = b_error_q ? RESP_SLVERR : RESP_OKAY;
-    end
-  end
+  // Write-backs are answered when their write is issued, so DRAM responses
+  // of block writes only retire their slot
+  assign local_b_ready = xfer_b_ready;
+  assign xfer_b_valid  = local_b_valid;
+  assign xfer_b        = local_b;
 
   // Slot updates: allocate at the command, retire at the last beat or the response
   logic r_retire;
   logic b_retire;
 
   assign r_retire = r_block && xfer_r_ready && r_last;
-  assign b_retire = b_valid_q && !b_meta && xfer_b_ready;
+  assign b_retire = b_valid_q && !b_meta;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_id_busy_q <= '0;
+    end else begin
+      if (b_retire) write_id_busy_q[WRITE_ID_W'(b_id_q)] <= 1'b0;
+      if (wr_fire && wr_track) write_id_busy_q[write_id] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -377,7 +425,7 @@ module zf_mem_store_axi
           slot_block_q[free_slot] <= rd_block;
           slot_len_q[free_slot] <= rd_len;
         end else begin
-          slot_id_q[free_slot] <= wr_id;
+          slot_id_q[free_slot] <= wr_id_used;
           slot_base_q[free_slot] <= wr_base;
           slot_end_q[free_slot] <= wr_end;
           slot_block_q[free_slot] <= wr_block;

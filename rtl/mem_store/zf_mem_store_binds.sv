@@ -32,3 +32,20 @@ bind zf_mem_store zf_mem_store_checker u_checker (
     .heap_wait(ctrl.status.heap_wait),
     .req_ready(xfer.req_ready)
 );
+
+bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .l3_valid       (u_pipe.lk_valid_q[3]),
+    .result_valid   (md_result_valid),
+    .read_last_valid(u_pipe.rd_stage_valid_q[2]),
+    .data_valid     (md_data_valid),
+    .line_push      (u_pipe.rd_stage_valid_q[2] && md_data_valid),
+    .line_tail_busy (u_pipe.lq_valid_q[u_pipe.lq_tail_q]),
+    .heap_push      (hq_push),
+    .heap_tail_busy (u_heapq.valid_q[u_heapq.tail_q]),
+    .line_write     (pipe_wr_valid && pipe_wr_ready && pipe_wr_line),
+    .line_busy      (line_busy),
+    .x_valid        (u_pipe.x_valid_q),
+    .x_fire         (u_pipe.x_fire)
+);

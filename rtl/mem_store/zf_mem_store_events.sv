@@ -5,9 +5,14 @@ module zf_mem_store_events
 (
     input  logic           clk,
     input  logic           rst_n,
-    input  logic           seq_valid,
-    input  zf_err_kind_e   seq_kind,
-    input  zf_addr_t       seq_addr,
+    input  logic           front_valid,
+    input  zf_err_kind_e   front_kind,
+    input  zf_addr_t       front_addr,
+    input  logic           line_valid,
+    input  zf_err_kind_e   line_kind,
+    input  zf_addr_t       line_addr,
+    input  logic           heap_valid,
+    input  zf_addr_t       heap_addr,
     input  logic           read_fail,
     input  zf_block_addr_t read_fail_block,
     input  logic           write_fail,
@@ -23,13 +28,15 @@ module zf_mem_store_events
     output zf_err_event_t  errlog
 );
 
-  localparam int unsigned SOURCES = 6;
-  localparam int unsigned SRC_SEQ = 0;
-  localparam int unsigned SRC_READ = 1;
-  localparam int unsigned SRC_WRITE = 2;
-  localparam int unsigned SRC_CLEAR = 3;
-  localparam int unsigned SRC_SPILL = 4;
-  localparam int unsigned SRC_REFILL = 5;
+  localparam int unsigned SOURCES = 8;
+  localparam int unsigned SRC_FRONT = 0;
+  localparam int unsigned SRC_LINE = 1;
+  localparam int unsigned SRC_HEAP = 2;
+  localparam int unsigned SRC_READ = 3;
+  localparam int unsigned SRC_WRITE = 4;
+  localparam int unsigned SRC_CLEAR = 5;
+  localparam int unsigned SRC_SPILL = 6;
+  localparam int unsigned SRC_REFILL = 7;
 
   logic          [SOURCES-1:0] source_valid;
   zf_err_event_t               source_event   [SOURCES];
@@ -47,8 +54,12 @@ module zf_mem_store_events
   endfunction
 
   always_comb begin
-    source_valid[SRC_SEQ] = seq_valid;
-    source_event[SRC_SEQ] = make_event(seq_kind, seq_addr);
+    source_valid[SRC_FRONT] = front_valid;
+    source_event[SRC_FRONT] = make_event(front_kind, front_addr);
+    source_valid[SRC_LINE] = line_valid;
+    source_event[SRC_LINE] = make_event(line_kind, line_addr);
+    source_valid[SRC_HEAP] = heap_valid;
+    source_event[SRC_HEAP] = make_event(ERR_HEAP_EXHAUSTED, heap_addr);
     source_valid[SRC_READ] = read_fail;
     source_event[SRC_READ] = make_event(ERR_FILL_DOWNSTREAM, block_base(read_fail_block));
     source_valid[SRC_WRITE] = write_fail;

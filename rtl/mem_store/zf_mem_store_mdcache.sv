@@ -4,41 +4,58 @@ module zf_mem_store_mdcache
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    output logic         init_done,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    output logic                       init_done,
     // Tag lookup, result three cycles later
-    input  logic         lookup_valid,
-    input  zf_line_num_t lookup_line,
-    output logic         result_valid,
-    output logic         result_hit,
-    output zf_md_way_t   result_way,
-    output zf_md_way_t   result_victim,
-    output zf_md_row_t   result_row,
-    output logic         result_corrected,
-    output logic         result_damaged,
+    input  logic                       lookup_valid,
+    input  zf_line_num_t               lookup_line,
+    output logic                       result_valid,
+    output logic                       result_hit,
+    output zf_md_way_t                 result_way,
+    output zf_md_way_t                 result_victim,
+    output logic                       result_victim_dirty,
+    output zf_md_row_t                 result_row,
+    output logic         [MD_WAYS-1:0] result_valid_ways,
+    output logic         [MD_WAYS-1:0] result_dirty_ways,
+    output logic                       result_corrected,
+    output logic                       result_damaged,
     // Line read, result two cycles later
-    input  logic         data_read,
-    input  zf_md_set_t   data_set,
-    input  zf_md_way_t   data_way,
-    output logic         data_valid,
-    output zf_smt_line_t data_line,
-    output logic         data_corrected,
-    output logic         data_damaged,
-    // Tag row write, with the line of one way when write_data is set
-    input  logic         write_valid,
-    input  logic         write_data,
-    input  zf_md_set_t   write_set,
-    input  zf_md_way_t   write_way,
-    input  zf_md_row_t   write_row,
-    input  zf_smt_line_t write_line,
+    input  logic                       data_read,
+    input  zf_md_set_t                 data_set,
+    input  zf_md_way_t                 data_way,
+    output logic                       data_valid,
+    output zf_smt_line_t               data_line,
+    output logic                       data_corrected,
+    output logic                       data_damaged,
+    // Entry update of a resident line, which makes it dirty
+    input  logic                       update_valid,
+    input  zf_md_set_t                 update_set,
+    input  zf_md_way_t                 update_way,
+    input  zf_smt_line_t               update_line,
+    // Install of a fetched line, clean
+    input  logic                       install_valid,
+    input  zf_md_set_t                 install_set,
+    input  zf_md_way_t                 install_way,
+    input  zf_md_tag_t                 install_tag,
+    input  zf_smt_line_t               install_line,
+    // Way state changes
+    input  logic                       clean_valid,
+    input  zf_md_set_t                 clean_set,
+    input  zf_md_way_t                 clean_way,
+    input  logic                       drop_valid,
+    input  zf_md_set_t                 drop_set,
+    input  zf_md_way_t                 drop_way,
+    // Dirty bit of one way
+    input  zf_md_set_t                 probe_set,
+    input  zf_md_way_t                 probe_way,
+    output logic                       probe_dirty,
     // Pseudo-LRU update
-    input  logic         touch_valid,
-    input  zf_md_set_t   touch_set,
-    input  zf_md_way_t   touch_way
+    input  logic                       touch_valid,
+    input  zf_md_set_t                 touch_set,
+    input  zf_md_way_t                 touch_way
 );
 
-  localparam int unsigned TAG_ROW_W = MD_WAYS * MD_TAG_CODE_W;
   localparam int unsigned DATA_ROW_W = ENTRIES_PER_LINE * MD_ENTRY_CODE_W;
   localparam int unsigned PLRU_W = 3;
 
@@ -58,53 +75,56 @@ module zf_mem_store_mdcache
 
   assign init_done = !init_q;
 
-  // Tag RAM
-  logic                       tag_en;
-  logic                       tag_we;
-  zf_md_set_t                 tag_addr;
-  logic       [TAG_ROW_W-1:0] tag_wdata;
-  logic       [TAG_ROW_W-1:0] tag_rdata;
-  logic       [TAG_ROW_W-1:0] tag_encoded;
+  // Way state
+  logic [MD_WAYS-1:0] valid_q[MD_SETS];
+  logic [MD_WAYS-1:0] dirty_q[MD_SETS];
+  logic [ PLRU_W-1:0] plru_q [MD_SETS];
 
-  for (genvar way = 0; way < MD_WAYS; way++) begin : g_tag_enc
-    zf_secded_enc #(
-        .DATA_W(MD_TAG_ENTRY_W)
-    ) u_enc (
-        .data_i(write_row[way]),
-        .code_o(tag_encoded[way*MD_TAG_CODE_W+:MD_TAG_CODE_W])
+  // Tag RAMs, one per way so an install writes one tag
+  logic [MD_TAG_CODE_W-1:0] tag_encoded;
+  logic [MD_TAG_CODE_W-1:0] tag_rdata   [MD_WAYS];
+
+  zf_secded_enc #(
+      .DATA_W(MD_TAG_W)
+  ) u_tag_enc (
+      .data_i(install_tag),
+      .code_o(tag_encoded)
+  );
+
+  for (genvar way = 0; way < MD_WAYS; way++) begin : g_tag_ram
+    logic       tag_en;
+    logic       tag_we;
+    zf_md_set_t tag_addr;
+
+    always_comb begin
+      tag_en   = 1'b0;
+      tag_we   = 1'b0;
+      tag_addr = lookup_line[MD_SET_W-1:0];
+      if (init_q) begin
+        tag_en   = 1'b1;
+        tag_we   = 1'b1;
+        tag_addr = init_set_q;
+      end else if (install_valid && install_way == MD_WAY_W'(way)) begin
+        tag_en   = 1'b1;
+        tag_we   = 1'b1;
+        tag_addr = install_set;
+      end else if (lookup_valid) begin
+        tag_en = 1'b1;
+      end
+    end
+
+    zf_ram_sp #(
+        .DEPTH(MD_SETS),
+        .WIDTH(MD_TAG_CODE_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (tag_en),
+        .we   (tag_we),
+        .addr (tag_addr),
+        .wdata(init_q ? '0 : tag_encoded),
+        .rdata(tag_rdata[way])
     );
   end
-
-  always_comb begin
-    tag_en = 1'b0;
-    tag_we = 1'b0;
-    tag_addr = lookup_line[MD_SET_W-1:0];
-    tag_wdata = tag_encoded;
-    if (init_q) begin
-      tag_en = 1'b1;
-      tag_we = 1'b1;
-      tag_addr = init_set_q;
-      tag_wdata = '0;
-    end else if (write_valid) begin
-      tag_en   = 1'b1;
-      tag_we   = 1'b1;
-      tag_addr = write_set;
-    end else if (lookup_valid) begin
-      tag_en = 1'b1;
-    end
-  end
-
-  zf_ram_sp #(
-      .DEPTH(MD_SETS),
-      .WIDTH(TAG_ROW_W)
-  ) u_tag_ram (
-      .clk  (clk),
-      .en   (tag_en),
-      .we   (tag_we),
-      .addr (tag_addr),
-      .wdata(tag_wdata),
-      .rdata(tag_rdata)
-  );
 
   // Data RAM, one line per word
   logic                      data_en;
@@ -112,6 +132,9 @@ module zf_mem_store_mdcache
   logic [MD_LINE_ADDR_W-1:0] data_addr;
   logic [    DATA_ROW_W-1:0] data_wdata;
   logic [    DATA_ROW_W-1:0] data_rdata;
+  zf_smt_line_t              write_line;
+
+  assign write_line = install_valid ? install_line : update_line;
 
   for (genvar entry = 0; entry < ENTRIES_PER_LINE; entry++) begin : g_data_enc
     zf_secded_enc #(
@@ -126,10 +149,14 @@ module zf_mem_store_mdcache
     data_en   = 1'b0;
     data_we   = 1'b0;
     data_addr = {data_set, data_way};
-    if (write_valid && write_data) begin
+    if (install_valid) begin
       data_en   = 1'b1;
       data_we   = 1'b1;
-      data_addr = {write_set, write_way};
+      data_addr = {install_set, install_way};
+    end else if (update_valid) begin
+      data_en   = 1'b1;
+      data_we   = 1'b1;
+      data_addr = {update_set, update_way};
     end else if (data_read) begin
       data_en = 1'b1;
     end
@@ -153,7 +180,7 @@ module zf_mem_store_mdcache
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage1_q <= 1'b0;
-    else stage1_q <= lookup_valid && !write_valid && !init_q;
+    else stage1_q <= lookup_valid && !install_valid && !init_q;
   end
 
   always_ff @(posedge clk) begin
@@ -167,58 +194,57 @@ module zf_mem_store_mdcache
 
   for (genvar way = 0; way < MD_WAYS; way++) begin : g_tag_dec
     zf_secded_dec #(
-        .DATA_W(MD_TAG_ENTRY_W)
+        .DATA_W(MD_TAG_W)
     ) u_dec (
-        .code_i        (tag_rdata[way*MD_TAG_CODE_W+:MD_TAG_CODE_W]),
+        .code_i        (tag_rdata[way]),
         .data_o        (row_decoded[way]),
         .single_error_o(row_single[way]),
         .double_error_o(row_double[way])
     );
   end
 
-  logic         stage2_q;
-  zf_line_num_t line2_q;
-  zf_md_row_t   row2_q;
-  logic         single2_q;
-  logic         double2_q;
+  logic                       stage2_q;
+  zf_line_num_t               line2_q;
+  zf_md_row_t                 row2_q;
+  logic         [MD_WAYS-1:0] single2_q;
+  logic         [MD_WAYS-1:0] double2_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage2_q <= 1'b0;
     else stage2_q <= stage1_q;
   end
 
-  // A damaged way reads as invalid, so its line is dropped when the row is written
   always_ff @(posedge clk) begin
     if (stage1_q) begin
       line2_q   <= line1_q;
-      single2_q <= |row_single;
-      double2_q <= |row_double;
-      for (int unsigned way = 0; way < MD_WAYS; way++) begin
-        row2_q[way] <= row_decoded[way];
-        if (row_double[way]) row2_q[way] <= '0;
-      end
+      row2_q    <= row_decoded;
+      single2_q <= row_single;
+      double2_q <= row_double;
     end
   end
 
-  // Lookup stage 3: compare the ways, pick the victim
-  logic       [ PLRU_W-1:0] plru_q     [MD_SETS];
+  // Lookup stage 3: compare the valid ways, pick the victim. A way whose tag
+  // is damaged counts as invalid and is dropped below.
+  logic       [MD_WAYS-1:0] way_live;
   logic       [MD_WAYS-1:0] way_hit;
-  logic       [MD_WAYS-1:0] way_free;
   zf_md_way_t               hit_way;
   zf_md_way_t               victim_way;
   logic       [ PLRU_W-1:0] plru_bits;
+  zf_md_set_t               set2;
+
+  assign set2 = line2_q[MD_SET_W-1:0];
 
   always_comb begin
-    plru_bits = plru_q[line2_q[MD_SET_W-1:0]];
+    plru_bits = plru_q[set2];
     hit_way = '0;
     victim_way = plru_bits[0] ? (plru_bits[2] ? 2'd3 : 2'd2) : (plru_bits[1] ? 2'd1 : 2'd0);
     for (int unsigned way = 0; way < MD_WAYS; way++) begin
-      way_hit[way]  = row2_q[way].valid && row2_q[way].tag == line2_q[LINE_NUM_W-1:MD_SET_W];
-      way_free[way] = !row2_q[way].valid;
+      way_live[way] = valid_q[set2][way] && !double2_q[way];
+      way_hit[way]  = way_live[way] && row2_q[way] == line2_q[LINE_NUM_W-1:MD_SET_W];
     end
     for (int way = MD_WAYS - 1; way >= 0; way--) begin
       if (way_hit[way]) hit_way = MD_WAY_W'(way);
-      if (way_free[way]) victim_way = MD_WAY_W'(way);
+      if (!way_live[way]) victim_way = MD_WAY_W'(way);
     end
   end
 
@@ -232,23 +258,49 @@ module zf_mem_store_mdcache
       result_hit <= |way_hit;
       result_way <= hit_way;
       result_victim <= victim_way;
+      result_victim_dirty <= way_live[victim_way] && dirty_q[set2][victim_way];
       result_row <= row2_q;
-      result_corrected <= single2_q;
-      result_damaged <= double2_q;
+      result_valid_ways <= way_live;
+      result_dirty_ways <= dirty_q[set2] & way_live;
+      result_corrected <= |(single2_q & valid_q[set2]);
+      result_damaged <= |(double2_q & valid_q[set2]);
     end
   end
 
-  // Pseudo-LRU bits point away from the way last used
+  assign probe_dirty = dirty_q[probe_set][probe_way];
+
+  // Way state updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned set = 0; set < MD_SETS; set++) plru_q[set] <= '0;
-    end else if (touch_valid) begin
-      unique case (touch_way)
-        2'd0: plru_q[touch_set] <= {plru_q[touch_set][2], 2'b11};
-        2'd1: plru_q[touch_set] <= {plru_q[touch_set][2], 2'b01};
-        2'd2: plru_q[touch_set] <= {1'b1, plru_q[touch_set][1], 1'b0};
-        default: plru_q[touch_set] <= {1'b0, plru_q[touch_set][1], 1'b0};
-      endcase
+      for (int unsigned set = 0; set < MD_SETS; set++) begin
+        valid_q[set] <= '0;
+        dirty_q[set] <= '0;
+        plru_q[set]  <= '0;
+      end
+    end else begin
+      if (stage2_q) begin
+        for (int unsigned way = 0; way < MD_WAYS; way++) begin
+          if (double2_q[way]) valid_q[set2][way] <= 1'b0;
+        end
+      end
+      if (update_valid) dirty_q[update_set][update_way] <= 1'b1;
+      if (clean_valid) dirty_q[clean_set][clean_way] <= 1'b0;
+      if (drop_valid) begin
+        valid_q[drop_set][drop_way] <= 1'b0;
+        dirty_q[drop_set][drop_way] <= 1'b0;
+      end
+      if (install_valid) begin
+        valid_q[install_set][install_way] <= 1'b1;
+        dirty_q[install_set][install_way] <= 1'b0;
+      end
+      if (touch_valid) begin
+        unique case (touch_way)
+          2'd0: plru_q[touch_set] <= {plru_q[touch_set][2], 2'b11};
+          2'd1: plru_q[touch_set] <= {plru_q[touch_set][2], 2'b01};
+          2'd2: plru_q[touch_set] <= {1'b1, plru_q[touch_set][1], 1'b0};
+          default: plru_q[touch_set] <= {1'b0, plru_q[touch_set][1], 1'b0};
+        endcase
+      end
     end
   end
 
@@ -274,7 +326,7 @@ module zf_mem_store_mdcache
       data1_q <= 1'b0;
       data_valid <= 1'b0;
     end else begin
-      data1_q <= data_read && !(write_valid && write_data);
+      data1_q <= data_read && !install_valid && !update_valid;
       data_valid <= data1_q;
     end
   end

@@ -35,9 +35,21 @@ package zf_mem_store_pkg;
   localparam int unsigned PAGE_SEGS = 128;
   localparam int unsigned PAGE_SEG_W = $clog2(PAGE_SEGS);
 
-  // Data transfers tracked for address order
-  localparam int unsigned TRACK_SLOTS = 8;
+  // Data transfers tracked for address order: 32 fills and 8 write-backs
+  localparam int unsigned TRACK_SLOTS = MSHRS + WB_DATA_SLOTS;
   localparam int unsigned TRACK_W = $clog2(TRACK_SLOTS);
+  localparam int unsigned WRITE_IDS = 32;
+  localparam int unsigned WRITE_ID_W = $clog2(WRITE_IDS);
+
+  // Operation queue, write data slots and the allocation queue
+  localparam int unsigned OP_SLOTS = 16;
+  localparam int unsigned OP_W = $clog2(OP_SLOTS);
+  localparam int unsigned DATA_SLOTS = WB_DATA_SLOTS;
+  localparam int unsigned DATA_SLOT_W = $clog2(DATA_SLOTS);
+  localparam int unsigned HEAP_QUEUE = DATA_SLOTS;
+  localparam int unsigned HEAP_QUEUE_W = $clog2(HEAP_QUEUE);
+  localparam int unsigned LINE_QUEUE = 4;
+  localparam int unsigned ANSWER_QUEUE = 4;
 
   // Downstream IDs: bit 5 set for metadata, then the traffic kind
   localparam logic [DOWN_ID_W-1:0] ID_SMT_LINE = 6'b10_0000;
@@ -69,17 +81,29 @@ package zf_mem_store_pkg;
 
   typedef zf_smt_entry_t [ENTRIES_PER_LINE-1:0] zf_smt_line_t;
 
-  // Metadata-cache tag of one way
+  // Metadata-cache tags; valid and dirty bits are flops
+  localparam int unsigned MD_TAG_CODE_W = MD_TAG_W + secded_chk_w(MD_TAG_W);
+
+  typedef zf_md_tag_t [MD_WAYS-1:0] zf_md_row_t;
+
+  typedef logic [DATA_SLOT_W-1:0] zf_data_slot_t;
+  typedef logic [OP_W-1:0] zf_op_idx_t;
+
+  // Local answers on the block-transfer interface
+  typedef enum logic [1:0] {
+    ANSWER_ZERO,
+    ANSWER_ERROR,
+    ANSWER_FORWARD,
+    ANSWER_WRITE
+  } zf_answer_e;
+
   typedef struct packed {
-    zf_md_tag_t tag;
-    logic       valid;
-    logic       dirty;
-  } zf_md_tag_entry_t;
-
-  localparam int unsigned MD_TAG_ENTRY_W = $bits(zf_md_tag_entry_t);
-  localparam int unsigned MD_TAG_CODE_W = MD_TAG_ENTRY_W + secded_chk_w(MD_TAG_ENTRY_W);
-
-  typedef zf_md_tag_entry_t [MD_WAYS-1:0] zf_md_row_t;
+    zf_answer_e    kind;
+    zf_xfer_id_t   id;
+    zf_resp_e      resp;
+    zf_size_t      size;
+    zf_data_slot_t slot;
+  } zf_answer_t;
 
   // An entry a fill refuses: reserved bits, size or capacity above 4, size
   // above capacity, or a run base without a run

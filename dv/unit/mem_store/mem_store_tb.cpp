@@ -1,6 +1,7 @@
 // Memory-side store unit testbench
 
 #include <algorithm>
+#include <cstdlib>
 #include <cstdio>
 #include <cstring>
 #include <deque>
@@ -12,6 +13,7 @@
 #include <vector>
 
 #include "Vzf_mem_store_lint_top.h"
+#include "Vzf_mem_store_lint_top___024root.h"
 #include "verilated.h"
 #include "zf_bench.h"
 #include "zf_codec.h"
@@ -232,6 +234,102 @@ class StoreDut : public Dut {
   Vzf_mem_store_lint_top& top_;
 };
 
+// Downstream order watch: an SMT line write must not describe a run whose
+// data write still waits for its response, and block reads in flight are
+// counted to show overlap
+class OrderMonitor : public Agent {
+ public:
+  OrderMonitor(Bench& bench, Errors& errors) : bench_(bench), errors_(errors) {}
+
+  void observe() override {
+    if (bench_.in_reset()) return;
+    const AxiPins& down = bench_.pins.down;
+    // W bursts follow the order in which their AW is first presented, which
+    // can be before the AW handshake
+    if (down.aw.valid && !aw_seen_) {
+      w_order_.push_back({down.aw.addr, down.aw.len, down.aw.id});
+      aw_seen_ = true;
+    }
+    if (down.aw.fire()) {
+      writes_[down.aw.id] = {down.aw.addr, down.aw.len, down.aw.id};
+      aw_seen_ = false;
+    }
+    if (down.w.fire() && !w_order_.empty()) {
+      const Write write = w_order_.front();
+      if (in_smt(write.addr) && !w_started_) check_line(write.id, write.addr, down.w.data);
+      w_started_ = !down.w.last;
+      if (down.w.last) w_order_.pop_front();
+    }
+    if (down.b.fire()) writes_.erase(down.b.id);
+    if (down.ar.fire() && in_heap(down.ar.addr)) {
+      reads_.insert(down.ar.id);
+      max_reads = std::max<uint64_t>(max_reads, reads_.size());
+    }
+    if (down.r.fire() && down.r.last) reads_.erase(down.r.id);
+  }
+
+  void on_reset() override {
+    writes_.clear();
+    w_order_.clear();
+    reads_.clear();
+    w_started_ = false;
+    aw_seen_ = false;
+  }
+
+  void set_layout(uint64_t smt_base, uint64_t smt_size, uint64_t heap_base, uint64_t heap_limit) {
+    smt_base_ = smt_base;
+    smt_bytes_ = smt_size / 16;
+    heap_base_ = heap_base;
+    (void)heap_limit;
+  }
+
+  uint64_t line_writes = 0;
+  uint64_t early_lines = 0;
+  uint64_t max_reads = 0;
+
+ private:
+  struct Write {
+    uint64_t addr = 0;
+    unsigned len = 0;
+    unsigned id = 0;
+  };
+
+  bool in_smt(uint64_t addr) const { return addr >= smt_base_ && addr < smt_base_ + smt_bytes_; }
+  bool in_heap(uint64_t addr) const { return addr >= heap_base_; }
+
+  void check_line(unsigned line_id, uint64_t line_addr, const Beat& data) {
+    ++line_writes;
+    for (unsigned entry = 0; entry < 4; ++entry) {
+      uint64_t value = 0;
+      for (unsigned byte = 0; byte < 8; ++byte) value |= uint64_t(data[8 * entry + byte]) << (8 * byte);
+      unsigned size = value & 7;
+      uint64_t base = heap_base_ + 32 * ((value >> 8) & 0xFFFFFFFFFFull);
+      if (size == 0 || size > 4 || (value >> 63)) continue;
+      for (const auto& pending : writes_) {
+        if (pending.first == line_id || !in_heap(pending.second.addr)) continue;
+        uint64_t end = pending.second.addr + 32 * (pending.second.len + 1);
+        if (pending.second.addr < base + 32 * size && base < end) {
+          if (early_lines++ < 4)
+            errors_.fail("order.line_before_data",
+                         strf("SMT line 0x%llx written while the data write to 0x%llx it maps has no response",
+                              (unsigned long long)line_addr, (unsigned long long)pending.second.addr));
+        }
+      }
+    }
+  }
+
+  Bench& bench_;
+  Errors& errors_;
+  std::map<unsigned, Write> writes_;
+  std::deque<Write> w_order_;
+  std::set<unsigned> reads_;
+  bool w_started_ = false;
+  bool aw_seen_ = false;
+  uint64_t smt_base_ = 0;
+  uint64_t smt_bytes_ = 0;
+  uint64_t heap_base_ = 0;
+};
+
 // Blocks of a chosen compressed size
 Block make_block(Random& random, unsigned target) {
   Block block{};
@@ -253,6 +351,7 @@ class Test {
         bench_(errors_),
         dut_(*top_),
         driver_(bench_, *top_),
+        monitor_(bench_, errors_),
         random_(7) {
     DramConfig config;
     config.format = DramFormat::kVariantU;
@@ -266,6 +365,7 @@ class Test {
     dram_ = std::make_unique<DramModel>(bench_, bench_.pins.down, 11, config);
     bench_.attach(driver_);
     bench_.attach(*dram_);
+    bench_.attach(monitor_);
     bench_.set_dut(&dut_);
     bench_.watchdog.set_limit(0);
     top_->errlog_ready = 1;
@@ -284,6 +384,7 @@ class Test {
     top_->cfg_heap_base = kHeapBase;
     top_->cfg_smt_size = kSmtSize;
     top_->cfg_smt_base = kSmtBase;
+    monitor_.set_layout(kSmtBase, kSmtSize, kHeapBase, heap_limit);
   }
 
   void enable(bool on) { top_->cfg_enable = on; }
@@ -603,6 +704,7 @@ class Test {
     ok = drain() && ok;
     ok = check_reads() == 0 && ok;
     uint64_t misses_before = md_misses_;
+    monitor_.max_reads = 0;
 
     // Keep the request queue of the stand-in busy
     uint64_t accepted = driver_.accepted;
@@ -654,8 +756,199 @@ class Test {
     std::printf("  %u operations in %llu cycles, %.2f cycles per block (target at most 4), %llu metadata misses\n",
                 operations, (unsigned long long)(last - first), rate,
                 (unsigned long long)(md_misses_ - misses_before));
+    std::printf("  at most %llu block reads in flight downstream\n", (unsigned long long)monitor_.max_reads);
     config = saved;
-    result("metadata_hit_rate", ok && rate <= 4.0);
+    result("metadata_hit_rate", ok && rate <= 4.0 && monitor_.max_reads >= 8);
+  }
+
+  // Entry 0 of a cached line gets two flipped data bits. The data RAM is
+  // tiled from 128x64 macros, so column 0 holds entry 0.
+  void damage_line(unsigned set, unsigned way) {
+    auto* root = top_->rootp;
+    auto& mem =
+        root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__u_data_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeram7_128x64__DOT__u_macro__DOT__u_model__DOT__mem;
+    mem[set * 4 + way] ^= 3ull;
+  }
+
+  Block sized_block(Random& random, unsigned size) {
+    Block contents;
+    do contents = make_block(random, size);
+    while (zf::codec::compress(contents).size != size);
+    return contents;
+  }
+
+  unsigned kind_count(unsigned kind) const { return unsigned(std::count(errkinds_.begin(), errkinds_.end(), kind)); }
+
+  // Takes the finished reads, returning how many were answered with an error
+  unsigned failed_reads() {
+    unsigned failed = 0;
+    for (auto& done : driver_.read_done) failed += (done.first.id & 0x100) ? 1 : 0;
+    driver_.read_done.clear();
+    return failed;
+  }
+
+  void case_line_after_data() {
+    std::printf("mem_store: evicted SMT line after the data it maps\n");
+    DramConfig& config = dram_->config();
+    DramConfig saved = config;
+    config.latency_min = 600;
+    config.latency_max = 600;
+    bool ok = start(kHeapLimit);
+    Random local(13);
+    uint64_t lines_before = monitor_.line_writes;
+    uint64_t early_before = monitor_.early_lines;
+    // Lines r + 32 j share metadata set r. Each round gives the block a run
+    // first, then rewrites it, makes its line the least recent of the set
+    // and misses at once, so the dirty line is evicted while the data write
+    // still waits for its response.
+    unsigned placed = 0;
+    for (unsigned round = 0; round < 4; ++round) {
+      auto block_of = [&](unsigned j) { return uint64_t(4 * (round + 32 * j)); };
+      issue_write(block_of(0) + 1, sized_block(local, 4));
+      ok = drain() && ok && flush();
+      for (unsigned j = 0; j < 4; ++j) issue_read(block_of(j));
+      ok = drain() && ok;
+      issue_write(block_of(0) + 1, sized_block(local, 4));
+      for (unsigned j = 1; j < 4; ++j) issue_read(block_of(j));
+      issue_read(block_of(4));
+      ok = drain() && ok;
+      uint64_t entry = smt_entry(block_of(0) + 1);
+      placed += (entry & 7) == 4 && ((entry >> 3) & 7) == 4;
+    }
+    for (unsigned round = 0; round < 4; ++round) issue_read(4 * round + 1);
+    ok = drain() && ok;
+    if (placed != 4) std::printf("  %u of 4 evicted entries found in DRAM\n", placed);
+    ok = placed == 4 && ok;
+    ok = check_reads() == 0 && ok;
+    uint64_t lines = monitor_.line_writes - lines_before;
+    uint64_t early = monitor_.early_lines - early_before;
+    std::printf("  %llu SMT line writes, %llu before the data they map\n", (unsigned long long)lines,
+                (unsigned long long)early);
+    config = saved;
+    result("line_after_block_data", ok && lines >= 4 && early == 0);
+  }
+
+  void case_errors() {
+    std::printf("mem_store: downstream errors and a damaged metadata line\n");
+    bool ok = start(kHeapLimit);
+    Random local(17);
+
+    // SMT line read fails for a fill and for a write-back
+    errkinds_.clear();
+    DramErrorRule line_rule;
+    line_rule.base = kSmtBase + 8 * 600;
+    line_rule.bytes = 32;
+    line_rule.writes = false;
+    dram_->add_error(line_rule);
+    issue_read(600);
+    issue_write(601, sized_block(local, 2));
+    ok = drain() && ok;
+    unsigned line_read = failed_reads();
+    bool line_write = !driver_.write_done.empty() && driver_.write_done.back().second == 2;
+    bool line_logged = run_until([&] { return kind_count(5) == 1 && kind_count(6) == 1; }, 100);
+    dram_->clear_errors();
+    reference_.erase(601);
+    std::printf("  SMT line read error: fill failed %u, write-back failed %d, kinds 5 and 6 logged %d\n", line_read,
+                line_write, line_logged);
+    ok = ok && line_read == 1 && line_write && line_logged;
+
+    // Block read fails
+    errkinds_.clear();
+    issue_write(10, sized_block(local, 4));
+    ok = drain() && ok;
+    DramErrorRule heap_rule;
+    heap_rule.base = kHeapBase;
+    heap_rule.bytes = kHeapLimit - kHeapBase;
+    heap_rule.writes = false;
+    dram_->add_error(heap_rule);
+    issue_read(10);
+    ok = drain() && ok;
+    unsigned block_read = failed_reads();
+    dram_->clear_errors();
+    bool block_logged = run_until([&] { return kind_count(5) == 1; }, 100);
+    std::printf("  block read error: fill failed %u, kind 5 logged %d\n", block_read, block_logged);
+    ok = ok && block_read == 1 && block_logged;
+
+    // Block write fails after the write-back was answered
+    errkinds_.clear();
+    driver_.write_done.clear();
+    heap_rule.writes = true;
+    heap_rule.reads = false;
+    dram_->add_error(heap_rule);
+    issue_write(11, sized_block(local, 3));
+    ok = drain() && ok;
+    ok = run_until([&] { return kind_count(6) == 1; }, 5000) && ok;
+    dram_->clear_errors();
+    reference_.erase(11);
+    bool write_answered = driver_.write_done.size() == 1 && driver_.write_done[0].second == 0;
+    std::printf("  block write error: answered OKAY %d, kind 6 logged %d\n", write_answered, kind_count(6) == 1);
+    ok = ok && write_answered && kind_count(6) == 1;
+
+    // Damaged clean line: dropped, read again from DRAM, fill correct
+    errkinds_.clear();
+    issue_write(40, sized_block(local, 3));
+    ok = drain() && ok && flush();
+    issue_read(40);
+    ok = drain() && ok && check_reads() == 0;
+    unsigned set = (40 / 4) % 32;
+    for (unsigned way = 0; way < 4; ++way) damage_line(set, way);
+    issue_read(40);
+    ok = drain() && ok;
+    unsigned clean_bad = check_reads();
+    bool clean_logged = kind_count(11) >= 1;
+    std::printf("  damaged clean line: wrong reads %u, kind 11 logged %d\n", clean_bad, clean_logged);
+    ok = ok && clean_bad == 0 && clean_logged;
+
+    // Damaged dirty line: written back poisoned, so the fill fails; a new
+    // write-back then places the block again
+    errkinds_.clear();
+    issue_write(44, sized_block(local, 2));
+    ok = drain() && ok;
+    set = (44 / 4) % 32;
+    for (unsigned way = 0; way < 4; ++way) damage_line(set, way);
+    issue_read(44);
+    ok = drain() && ok;
+    unsigned dirty_failed = failed_reads();
+    bool dirty_logged = kind_count(11) >= 1;
+    issue_write(44, sized_block(local, 3));
+    issue_read(44);
+    ok = drain() && ok;
+    unsigned again_bad = check_reads();
+    std::printf("  damaged dirty line: fill failed %u, kind 11 logged %d, read after a new write-back wrong %u\n",
+                dirty_failed, dirty_logged, again_bad);
+    ok = ok && dirty_failed == 1 && dirty_logged && again_bad == 0;
+    result("error_paths", ok);
+  }
+
+  void case_heap_waits() {
+    std::printf("mem_store: several write-backs waiting for heap space\n");
+    bool ok = start(kHeapBase + 4096);
+    Random local(19);
+    for (unsigned k = 0; k < 32; ++k) issue_write(k, sized_block(local, 4));
+    ok = drain() && ok;
+    errkinds_.clear();
+    exhaustion_ = 0;
+    std::vector<Block> waiting;
+    for (unsigned k = 0; k < 3; ++k) {
+      waiting.push_back(sized_block(local, 4));
+      issue_write(40 + k, waiting.back());
+    }
+    ok = run_until([&] { return heap_wait() && driver_.queue.empty(); }, 5000) && ok;
+    for (int i = 0; i < 300; ++i) step();
+    bool held = heap_wait() && driver_.writes.size() == 3 && exhaustion_ == 1;
+    // Fills go on meanwhile, and a fill of a waiting block takes its data
+    for (unsigned k = 0; k < 8; ++k) issue_read(k);
+    issue_read(41);
+    bool fills = run_until([&] { return driver_.reads.empty() && driver_.queue.empty(); }, 5000) &&
+                 check_reads() == 0;
+    layout(kHeapBase + 8192);
+    bool resumed = run_until([&] { return driver_.idle(); }, 10000) && !heap_wait();
+    for (unsigned k = 0; k < 3; ++k) issue_read(40 + k);
+    ok = drain() && ok;
+    bool read_back = check_reads() == 0;
+    std::printf("  held in order %d, fills during the wait %d, resumed %d, read back %d, events %llu\n", held, fills,
+                resumed, read_back, (unsigned long long)exhaustion_);
+    result("heap_waits_in_order", ok && held && fills && resumed && read_back);
   }
 
   int finish() {
@@ -668,6 +961,7 @@ class Test {
   Bench bench_;
   StoreDut dut_;
   XferDriver driver_;
+  OrderMonitor monitor_;
   std::unique_ptr<DramModel> dram_;
   Random random_;
   std::map<uint64_t, Block> reference_;
@@ -688,6 +982,15 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Verilated::fatalOnError(false);
   Test test;
+  const char* only = std::getenv("ZF_CASE");
+  if (only && *only) {
+    std::string name = only;
+    if (name == "errors") test.case_errors();
+    if (name == "line") test.case_line_after_data();
+    if (name == "heap") test.case_heap_waits();
+    if (name == "exhaustion") test.case_exhaustion();
+    return test.finish();
+  }
   test.case_smt_clear();
   test.case_four_k();
   test.case_growth();
@@ -695,5 +998,8 @@ int main(int argc, char** argv) {
   test.case_write_back_and_decode();
   test.case_exhaustion();
   test.case_hit_rate();
+  test.case_line_after_data();
+  test.case_errors();
+  test.case_heap_waits();
   return test.finish();
 }

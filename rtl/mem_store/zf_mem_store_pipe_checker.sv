@@ -1,0 +1,47 @@
+// Memory-side store pipeline checks
+
+module zf_mem_store_pipe_checker (
+    input logic clk,
+    input logic rst_n,
+    // Lookup and line read stages against the metadata cache results
+    input logic l3_valid,
+    input logic result_valid,
+    input logic read_last_valid,
+    input logic data_valid,
+    // Queues
+    input logic line_push,
+    input logic line_tail_busy,
+    input logic heap_push,
+    input logic heap_tail_busy,
+    // SMT line writes
+    input logic line_write,
+    input logic line_busy,
+    // Issue stage
+    input logic x_valid,
+    input logic x_fire
+);
+
+  result_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) l3_valid |-> result_valid)
+  else $error("%m: lookup result missing at the end of the lookup");
+
+  line_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) read_last_valid |-> data_valid)
+  else $error("%m: line read result missing");
+
+  line_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_tail_busy)
+  else $error("%m: line queue overflow");
+
+  heap_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) heap_push |-> !heap_tail_busy)
+  else $error("%m: allocation queue overflow");
+
+  line_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !line_busy)
+  else $error("%m: SMT line written while a block write of it has no response");
+
+  issue_moves :
+  cover property (@(posedge clk) disable iff (!rst_n) x_valid && x_fire);
+
+endmodule

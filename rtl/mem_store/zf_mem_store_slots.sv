@@ -1,0 +1,213 @@
+// Write data slots and local answers
+
+module zf_mem_store_slots
+  import zf_pkg::*;
+  import zf_mem_store_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // Slot for a new write-back and its data beats
+    output logic                                free_found,
+    output zf_data_slot_t                       free_slot,
+    input  logic                                take,
+    input  zf_size_t                            take_size,
+    output logic                                receiving,
+    input  logic                                wdata_valid,
+    output logic                                wdata_ready,
+    // Beats are counted from the size, so the last flag is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zf_xfer_wdata_t                      wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [    DATA_SLOTS-1:0] filled,
+    input  logic                                release_valid,
+    input  zf_data_slot_t                       release_slot,
+    // Data of the write being issued
+    input  zf_data_slot_t                       write_slot,
+    output zf_seg_data_t   [SEGS_PER_BLOCK-1:0] write_data,
+    // Answers
+    input  logic                                answer_valid,
+    input  zf_answer_t                          answer,
+    output logic                                answer_ready_r,
+    output logic                                answer_ready_b,
+    output logic                                local_r_valid,
+    input  logic                                local_r_ready,
+    output zf_xfer_rdata_t                      local_r,
+    output logic                                local_b_valid,
+    input  logic                                local_b_ready,
+    output zf_xfer_wresp_t                      local_b,
+    output logic                                idle
+);
+
+  localparam int unsigned QUEUE_W = $clog2(ANSWER_QUEUE);
+
+  // Slot state and data
+  logic         [DATA_SLOTS-1:0]                     busy_q;
+  logic         [DATA_SLOTS-1:0]                     release_q;
+  zf_seg_data_t [DATA_SLOTS-1:0][SEGS_PER_BLOCK-1:0] data_q;
+  zf_data_slot_t                                     fill_slot_q;
+  zf_seg_idx_t                                       fill_beat_q;
+  zf_size_t                                          fill_size_q;
+
+  always_comb begin
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int slot = DATA_SLOTS - 1; slot >= 0; slot--) begin
+      if (!busy_q[slot]) begin
+        free_found = 1'b1;
+        free_slot  = zf_data_slot_t'(slot);
+      end
+    end
+  end
+
+  assign wdata_ready = receiving;
+  assign write_data  = data_q[write_slot];
+
+  always_ff @(posedge clk) begin
+    if (wdata_valid && receiving) data_q[fill_slot_q][fill_beat_q] <= wdata.data;
+  end
+
+  // Read answers, with the slots they forward from
+  logic       [ANSWER_QUEUE-1:0] r_valid_q;
+  zf_answer_t                    r_entry_q [ANSWER_QUEUE];
+  logic       [     QUEUE_W-1:0] r_head_q;
+  logic       [     QUEUE_W-1:0] r_tail_q;
+  zf_seg_idx_t                   r_beat_q;
+  logic       [  DATA_SLOTS-1:0] referenced;
+
+  always_comb begin
+    referenced = '0;
+    for (int unsigned entry = 0; entry < ANSWER_QUEUE; entry++) begin
+      if (r_valid_q[entry] && r_entry_q[entry].kind == ANSWER_FORWARD
+          && r_entry_q[entry].size != '0) begin
+        referenced[r_entry_q[entry].slot] = 1'b1;
+      end
+    end
+  end
+
+  // A released slot stays busy while a queued answer still reads it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      release_q <= '0;
+      filled <= '0;
+      receiving <= 1'b0;
+    end else begin
+      for (int unsigned slot = 0; slot < DATA_SLOTS; slot++) begin
+        if (release_q[slot] && !referenced[slot]) begin
+          busy_q[slot] <= 1'b0;
+          release_q[slot] <= 1'b0;
+          filled[slot] <= 1'b0;
+        end
+      end
+      if (release_valid) release_q[release_slot] <= 1'b1;
+      if (take) begin
+        busy_q[free_slot] <= 1'b1;
+        filled[free_slot] <= 1'b0;
+        receiving <= 1'b1;
+      end else if (wdata_valid && receiving && SIZE_W'(fill_beat_q) + 1'b1 == fill_size_q) begin
+        filled[fill_slot_q] <= 1'b1;
+        receiving <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      fill_slot_q <= free_slot;
+      fill_beat_q <= '0;
+      fill_size_q <= take_size;
+    end else if (wdata_valid && receiving) begin
+      fill_beat_q <= fill_beat_q + 1'b1;
+    end
+  end
+
+  // Read answer queue
+  zf_answer_t r_head;
+  logic       r_data_ready;
+  logic       r_last;
+  logic       r_push;
+  logic       r_pop;
+
+  assign r_head = r_entry_q[r_head_q];
+  assign r_push = answer_valid && answer.kind != ANSWER_WRITE;
+  assign answer_ready_r = !r_valid_q[r_tail_q];
+  assign r_data_ready = r_head.kind != ANSWER_FORWARD || r_head.size == '0 || filled[r_head.slot];
+  assign local_r_valid = r_valid_q[r_head_q] && r_data_ready;
+  assign r_last = r_head.kind != ANSWER_FORWARD || r_head.size == '0
+      || SIZE_W'(r_beat_q) + 1'b1 == r_head.size;
+  assign r_pop = local_r_valid && local_r_ready && r_last;
+
+  always_comb begin
+    local_r = '0;
+    local_r.id = r_head.id;
+    local_r.last = 1'b1;
+    local_r.resp = r_head.resp;
+    if (r_head.kind == ANSWER_FORWARD && r_head.size != '0) begin
+      local_r.size = r_head.size;
+      local_r.seg  = r_beat_q;
+      local_r.data = data_q[r_head.slot][r_beat_q];
+      local_r.last = r_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_valid_q <= '0;
+      r_head_q <= '0;
+      r_tail_q <= '0;
+      r_beat_q <= '0;
+    end else begin
+      if (r_push) begin
+        r_valid_q[r_tail_q] <= 1'b1;
+        r_tail_q <= r_tail_q + 1'b1;
+      end
+      if (r_pop) begin
+        r_valid_q[r_head_q] <= 1'b0;
+        r_head_q <= r_head_q + 1'b1;
+        r_beat_q <= '0;
+      end else if (local_r_valid && local_r_ready) begin
+        r_beat_q <= r_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_push) r_entry_q[r_tail_q] <= answer;
+  end
+
+  // Write answer queue
+  logic           [ANSWER_QUEUE-1:0] b_valid_q;
+  zf_xfer_wresp_t                    b_entry_q [ANSWER_QUEUE];
+  logic           [     QUEUE_W-1:0] b_head_q;
+  logic           [     QUEUE_W-1:0] b_tail_q;
+  logic                              b_push;
+
+  assign b_push = answer_valid && answer.kind == ANSWER_WRITE;
+  assign answer_ready_b = !b_valid_q[b_tail_q];
+  assign local_b_valid = b_valid_q[b_head_q];
+  assign local_b = b_entry_q[b_head_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_q <= '0;
+      b_head_q <= '0;
+      b_tail_q <= '0;
+    end else begin
+      if (b_push) begin
+        b_valid_q[b_tail_q] <= 1'b1;
+        b_tail_q <= b_tail_q + 1'b1;
+      end
+      if (local_b_valid && local_b_ready) begin
+        b_valid_q[b_head_q] <= 1'b0;
+        b_head_q <= b_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_push) b_entry_q[b_tail_q] <= '{id: answer.id, resp: answer.resp};
+  end
+
+  assign idle = busy_q == '0 && r_valid_q == '0 && b_valid_q == '0 && !receiving;
+
+endmodule
