@@ -509,6 +509,68 @@ A write miss fetches the block like a read miss, because a request covers only
 half of the block. A fifth request to a block whose MSHR already has four
 targets replays and is served after the install.
 
+Miss engine pipeline
+--------------------
+
+The miss engine keeps up with fills arriving at one 32-byte segment per cycle
+while the targets of other MSHRs are walked and their blocks are installed.
+The target is measured by ``make test-miss`` on the workload given in the
+Target workloads, section Miss fill rate.
+
+The fill buffer holds four segments for every MSHR in two banks, one for each
+half of a sector, so a whole sector is read in one access. Each bank has its
+own write port. Merged writes go first, then blocks from the read-path
+decompressor, then fill segments. Fill data is written as it arrives, and in
+variant U it first passes the fill decompressor, which writes the critical
+sector first.
+
+The walker starts at most one target per cycle, taken from any MSHR whose fill
+has arrived. A read target reads its sector in one access and is sent upstream
+as two beats in consecutive cycles, so read targets of different MSHRs
+overlap. Write targets are merged one at a time beside the reads. Only one
+target of an MSHR is in the walker at a time, and it stays there until its last
+action is taken: a read until its answer is sent, a write until the merged
+sector is written back. Targets are therefore walked in acceptance order, and
+every read is answered before a younger write of the same MSHR is merged.
+
+The port B writer reads a block as two sectors and writes it through port B at
+one segment per cycle. It starts the next block as soon as the last sector of
+the previous one is read, and counts the write answers per MSHR. It has the
+fill buffer's read port before the walker, because it needs at most two reads
+in four cycles and the walker gets the other cycles.
+
+An install that the tag pipeline replays is resent only after a retry event:
+the tag pipeline's install wake-up, an MSHR free, the end of a write-back's
+port D read, a freed write-back slot or a write response. An event that
+arrives while the install is still in the pipeline counts as well, so no
+wake-up is lost. The engine never resends an install on a timer.
+
+MSHR match
+----------
+
+The tag pipeline matches every lookup against the MSHRs and the write-back
+address table. It reads the answer in its compare cycle, so the match has a
+fixed latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Rule
+   * - ``query_valid``
+     - One query per cycle at most. The miss engine holds ``query_ready``
+       high.
+   * - ``query_resp_valid``
+     - A strobe exactly three cycles after each query, never at another time
+   * - ``query_resp_ready``
+     - Held high by the tag pipeline. The answer cannot be stalled.
+   * - ``query_resp``
+     - Valid in the cycle of the strobe. The compare sees the MSHRs and table
+       entries as they are in the cycle after the query.
+
+The interface checker asserts every rule of the table.
+
 Install
 -------
 

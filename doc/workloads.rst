@@ -244,7 +244,7 @@ test-miss``), where the engine alone sets the rate.
    * - Memory
      - 58 cycles from the request to the first data beat, one 32-byte beat
        per cycle, no back-pressure. In variant U every block is read raw
-       (size 4) through the fill decompressor.
+       (size 4).
    * - Other sides
      - the allocator grants each reservation in a round trip of three
        cycles, as the allocator RTL does. Data port B, the install channel to

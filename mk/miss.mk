@@ -17,38 +17,57 @@ LINT_BUILDS += \
 
 ELAB_BUILDS += rtl/miss.f:zf_miss rtl/miss.f:zf_miss_down_c
 
-# The testbench runs variant C at 128 sets to keep the build small
-$(MISS_TB_BIN): $(MISS_TB_LIST) rtl/miss.f \
-  dv/unit/miss/zf_miss_tb_cases.svh \
+# The testbench runs both variants at 128 sets to keep the builds small
+MISS_TB_SOURCES := $(MISS_TB_LIST) rtl/miss.f dv/unit/miss/zf_miss_tb_cases.svh \
   $(shell cat $(MISS_TB_LIST) $(MISS_LINT_LIST) rtl/miss.f rtl/common.f dv/macros.f 2>/dev/null \
     | grep -E '\.s?v$$')
-	@mkdir -p $(MISS_BUILD)
+MISS_TB_BIN_U := $(MISS_BUILD)/obj_u/zf_miss_tb
+
+define miss_tb_build
+	@mkdir -p $(dir $(1))
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique \
-	  -j $(MISS_JOBS) -Wno-fatal -Wno-lint -Wno-style +define+ZF_NUM_SETS=128 \
+	  -j $(MISS_JOBS) -Wno-fatal -Wno-lint -Wno-style +define+ZF_NUM_SETS=128 $(2) \
 	  -f $(MISS_TB_LIST) --top-module zf_miss_tb \
-	  -Mdir $(MISS_BUILD)/obj -o zf_miss_tb \
-	  -MAKEFLAGS "$(MISS_VERILATOR_MAKE)" > $(MISS_BUILD)/build.log 2>&1 \
-	  || { tail -30 $(MISS_BUILD)/build.log; exit 1; }
+	  -Mdir $(dir $(1)) -o zf_miss_tb \
+	  -MAKEFLAGS "$(MISS_VERILATOR_MAKE)" > $(dir $(1))build.log 2>&1 \
+	  || { tail -30 $(dir $(1))build.log; exit 1; }
+endef
+
+$(MISS_TB_BIN): $(MISS_TB_SOURCES)
+	$(call miss_tb_build,$@,)
+
+$(MISS_TB_BIN_U): $(MISS_TB_SOURCES)
+	$(call miss_tb_build,$@,+define+ZF_VARIANT=1)
 
 .PHONY: miss-tb-bin test-miss
-miss-tb-bin: $(MISS_TB_BIN)
+miss-tb-bin: $(MISS_TB_BIN) $(MISS_TB_BIN_U)
 
-# A run that stops before its result line counts as one failure
+# Run each variant and add up its result line. A run that stops before its
+# result line counts as one failure.
 test-miss:
 	@mkdir -p $(MISS_BUILD)
-	@echo "miss: building the unit testbench"
-	@if ! $(MAKE) --no-print-directory miss-tb-bin; then \
+	@echo "miss: building the unit testbench for variants C and U"
+	@if ! $(MAKE) --no-print-directory -j 2 miss-tb-bin; then \
 	  echo "FAIL: miss_build"; echo "miss: 0 passed, 1 failed"; exit 1; \
 	fi
-	@echo "miss: running with seed $(MISS_SEED)"
-	@timeout 120 $(MISS_TB_BIN) +verilator+rand+reset+2 +verilator+seed+$(MISS_SEED) \
-	  > $(MISS_BUILD)/unit.log 2>&1; \
-	status=$$?; cat $(MISS_BUILD)/unit.log; \
-	if ! grep -qE '^miss: [0-9]+ passed, [0-9]+ failed$$' $(MISS_BUILD)/unit.log; then \
-	  echo "FAIL: miss_run (exit code $$status)"; echo "miss: 0 passed, 1 failed"; \
-	  exit 1; \
-	fi; \
-	if grep -qE '^miss: [0-9]+ passed, 0 failed$$' $(MISS_BUILD)/unit.log; then exit $$status; fi; \
-	exit 1
+	@passed=0; failed=0; \
+	for variant in c u; do \
+	  if [ $$variant = c ]; then bin=$(MISS_TB_BIN); else bin=$(MISS_TB_BIN_U); fi; \
+	  log=$(MISS_BUILD)/unit_$$variant.log; \
+	  echo "miss: running variant $$variant with seed $(MISS_SEED)"; \
+	  timeout 300 $$bin +verilator+rand+reset+2 +verilator+seed+$(MISS_SEED) > $$log 2>&1; \
+	  status=$$?; cat $$log; \
+	  line=$$(grep -E '^miss: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	  if [ -z "$$line" ]; then \
+	    echo "FAIL: miss_run_$$variant (exit code $$status)"; failed=$$((failed + 1)); continue; \
+	  fi; \
+	  read -r _ p _ f _ <<< "$${line//,/}"; \
+	  passed=$$((passed + p)); failed=$$((failed + f)); \
+	  if [ $$status -ne 0 ] && [ $$f -eq 0 ]; then \
+	    echo "FAIL: miss_run_$$variant (exit code $$status)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "miss: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 TEST_TARGETS += test-miss

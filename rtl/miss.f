@@ -12,6 +12,7 @@ rtl/intf/zf_ctrl_if.sv
 rtl/miss/zf_miss_cam.sv
 rtl/miss/zf_miss_mshr.sv
 rtl/miss/zf_miss_walk.sv
+rtl/miss/zf_miss_finish.sv
 rtl/miss/zf_miss_install.sv
 rtl/miss/zf_miss_fill.sv
 rtl/miss/zf_miss_wb.sv

@@ -65,6 +65,7 @@ rtl/recomp/zf_recomp.sv
 rtl/miss/zf_miss_cam.sv
 rtl/miss/zf_miss_mshr.sv
 rtl/miss/zf_miss_walk.sv
+rtl/miss/zf_miss_finish.sv
 rtl/miss/zf_miss_install.sv
 rtl/miss/zf_miss_fill.sv
 rtl/miss/zf_miss_wb.sv

@@ -6,7 +6,9 @@ interface zf_tag_miss_if (
 );
   import zf_pkg::*;
 
-  // MSHR file and write-back table match
+  // MSHR file and write-back table match. The answer follows each query by
+  // exactly three cycles and cannot stall: query_resp_valid is a strobe, and
+  // both readies are held high.
   logic               query_valid;
   logic               query_ready;
   zf_mshr_query_t     query;

@@ -17,15 +17,35 @@ module zf_tag_miss_if_checker
       .payload(bus.query)
   );
 
-  zf_handshake_checker #(
-      .PAYLOAD_W($bits(zf_mshr_match_t))
-  ) u_query_resp (
-      .clk(bus.clk),
-      .rst_n(bus.rst_n),
-      .valid(bus.query_resp_valid),
-      .ready(bus.query_resp_ready),
-      .payload(bus.query_resp)
-  );
+  // The match answer is a strobe exactly three cycles after each query, and
+  // both readies stay high because neither side can stall it
+  query_ready_high :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_ready)
+  else $error("%m: query_ready low");
+
+  query_resp_ready_high :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_ready)
+  else $error("%m: query_resp_ready low");
+
+  query_resp_after_three :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n)
+      bus.query_valid |-> ##3 bus.query_resp_valid)
+  else $error("%m: no match answer three cycles after the query");
+
+  query_resp_only_after_query :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid |-> $past(
+      bus.query_valid, 3
+  ))
+  else $error("%m: match answer without a query three cycles before");
+
+  query_known :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(
+      {bus.query_valid, bus.query_resp_valid}
+  ))
+  else $error("%m: query strobe unknown");
+
+  query_resp_seen :
+  cover property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid);
 
   zf_handshake_checker #(
       .PAYLOAD_W($bits(zf_mshr_open_t))

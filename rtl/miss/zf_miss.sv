@@ -3,7 +3,8 @@
 module zf_miss
   import zf_pkg::*;
 #(
-    localparam int unsigned FILL_ADDR_W = MSHR_W + SEG_IDX_W
+    localparam int unsigned ROW_W = MSHR_W + 1,
+    localparam int unsigned SECTOR_W = SECTOR_SEGS * SEG_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,109 +17,122 @@ module zf_miss
     zf_xfer_if.miss        xfer,
     zf_ctrl_if.unit        ctrl,
 
-    // Side ports not yet in the interfaces
-    input  logic         install_wake,
-    output logic         wb_read_done_valid,
-    output zf_tag_id_t   wb_read_done_tag_id,
-    output zf_wb_entry_t wb_read_done_entry,
-    output logic         wb_done_valid,
-    output zf_wb_entry_t wb_done_entry
+    // Retry event for replayed installs, from the tag pipeline
+    input logic install_wake
 );
 
   localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
 
   // Open stage
-  logic                                                   open_q_valid;
-  zf_mshr_open_t                                          open_q;
-  logic                                                   open_advance;
-  logic                                                   open_is_wb;
-  logic                                                   mshr_accept;
-  zf_retry_e                                              mshr_retry;
-  zf_mshr_idx_t                                           mshr_index;
-  logic                                                   wb_accept;
-  zf_wb_entry_t                                           wb_entry;
+  logic                                                     open_q_valid;
+  zf_mshr_open_t                                            open_q;
+  logic                                                     open_advance;
+  logic                                                     open_is_wb;
+  logic                                                     mshr_accept;
+  zf_retry_e                                                mshr_retry;
+  zf_mshr_idx_t                                             mshr_index;
+  logic                                                     wb_accept;
+  zf_wb_entry_t                                             wb_entry;
 
   // MSHR file
-  logic           [          MSHRS-1:0]                   mshr_valid;
-  zf_block_addr_t [          MSHRS-1:0]                   mshr_block;
-  logic           [WB_ADDR_ENTRIES-1:0]                   table_valid;
-  zf_block_addr_t [WB_ADDR_ENTRIES-1:0]                   table_block;
-  logic           [WB_ADDR_ENTRIES-1:0]                   table_free;
-  logic                                                   fill_req_valid;
-  logic                                                   fill_req_ready;
-  zf_xfer_req_t                                           fill_req;
-  logic                                                   fill_beat_valid;
-  zf_mshr_idx_t                                           fill_beat_mshr;
-  logic                                                   fill_beat_last;
-  logic                                                   fill_beat_error;
-  logic                                                   fill_fail_valid;
-  zf_mshr_idx_t                                           fill_fail_mshr;
-  logic                                                   block_beat_valid;
-  logic           [          MSHRS-1:0]                   write_ready;
-  logic                                                   write_start;
-  zf_mshr_idx_t                                           write_start_mshr;
-  logic                                                   write_done;
-  zf_mshr_idx_t                                           write_done_mshr;
-  zf_seg_ptrs_t   [          MSHRS-1:0]                   new_ptrs;
-  logic           [          MSHRS-1:0]                   walk_pending;
-  logic           [          MSHRS-1:0]                   error_pending;
-  logic           [          MSHRS-1:0]                   answer_pending;
-  zf_req_idx_t    [          MSHRS-1:0][MSHR_TARGETS-1:0] target_req;
-  logic           [          MSHRS-1:0][MSHR_TARGETS-1:0] target_write;
-  logic           [          MSHRS-1:0][MSHR_TARGETS-1:0] target_sector;
-  logic           [          MSHRS-1:0][     COUNT_W-1:0] target_count;
-  logic           [          MSHRS-1:0][     COUNT_W-1:0] target_walked;
-  logic           [          MSHRS-1:0]                   resv_granted;
-  logic           [          MSHRS-1:0]                   fill_failed;
-  logic           [          MSHRS-1:0]                   crit_sector;
-  logic                                                   walk_step;
-  zf_mshr_idx_t                                           walk_step_mshr;
-  logic                                                   walk_dirty;
-  logic                                                   free_valid;
-  zf_mshr_idx_t                                           free_mshr;
-  logic                                                   walk_busy;
-  zf_mshr_idx_t                                           walk_busy_mshr;
+  logic            [           MSHRS-1:0]                   mshr_valid;
+  zf_block_addr_t  [           MSHRS-1:0]                   mshr_block;
+  logic            [ WB_ADDR_ENTRIES-1:0]                   table_valid;
+  zf_block_addr_t  [ WB_ADDR_ENTRIES-1:0]                   table_block;
+  logic            [ WB_ADDR_ENTRIES-1:0]                   table_free;
+  logic                                                     fill_req_valid;
+  logic                                                     fill_req_ready;
+  zf_xfer_req_t                                             fill_req;
+  logic                                                     fill_beat_valid;
+  zf_mshr_idx_t                                             fill_beat_mshr;
+  logic                                                     fill_beat_last;
+  logic                                                     fill_beat_error;
+  logic                                                     fill_fail_valid;
+  zf_mshr_idx_t                                             fill_fail_mshr;
+  logic                                                     block_beat_valid;
+  logic            [           MSHRS-1:0]                   write_ready;
+  logic                                                     write_start;
+  zf_mshr_idx_t                                             write_start_mshr;
+  logic                                                     write_done;
+  zf_mshr_idx_t                                             write_done_mshr;
+  zf_seg_ptrs_t    [           MSHRS-1:0]                   new_ptrs;
+  logic            [           MSHRS-1:0]                   walk_pending;
+  logic            [           MSHRS-1:0]                   error_pending;
+  logic            [           MSHRS-1:0]                   answer_pending;
+  zf_req_idx_t     [           MSHRS-1:0][MSHR_TARGETS-1:0] target_req;
+  logic            [           MSHRS-1:0][MSHR_TARGETS-1:0] target_write;
+  logic            [           MSHRS-1:0][MSHR_TARGETS-1:0] target_sector;
+  logic            [           MSHRS-1:0][     COUNT_W-1:0] target_count;
+  logic            [           MSHRS-1:0][     COUNT_W-1:0] target_walked;
+  logic            [           MSHRS-1:0]                   resv_granted;
+  logic            [           MSHRS-1:0]                   fill_failed;
+  logic            [           MSHRS-1:0]                   crit_sector;
+  logic            [           MSHRS-1:0]                   walk_step;
+  logic            [           MSHRS-1:0]                   walk_dirty;
+  logic            [           MSHRS-1:0]                   read_step;
+  logic            [           MSHRS-1:0]                   finish_step;
+  logic                                                     free_valid;
+  zf_mshr_idx_t                                             free_mshr;
+  zf_mshr_idx_t                                             fill_mshr;
+  logic                                                     install_retry;
 
   // Fill buffer ports
-  logic                                                   walk_rd_req;
-  logic           [    FILL_ADDR_W-1:0]                   walk_rd_addr;
-  logic                                                   inst_rd_req;
-  logic           [    FILL_ADDR_W-1:0]                   inst_rd_addr;
-  logic                                                   walk_wr_req;
-  logic           [    FILL_ADDR_W-1:0]                   walk_wr_addr;
-  zf_seg_data_t                                           walk_wr_data;
-  logic                                                   fill_wr_req;
-  logic           [    FILL_ADDR_W-1:0]                   fill_wr_addr;
-  zf_seg_data_t                                           fill_wr_data;
-  logic                                                   fb_rd_en;
-  logic           [    FILL_ADDR_W-1:0]                   fb_rd_addr;
-  zf_seg_data_t                                           fb_rd_data;
-  logic                                                   fb_wr_en;
-  logic           [    FILL_ADDR_W-1:0]                   fb_wr_addr;
-  zf_seg_data_t                                           fb_wr_data;
-  logic                                                   block_grant;
-  logic                                                   fill_grant;
+  logic                                                     walk_rd_req;
+  logic            [           ROW_W-1:0]                   walk_rd_row;
+  logic                                                     walk_rd_grant;
+  logic                                                     inst_rd_req;
+  logic            [           ROW_W-1:0]                   inst_rd_row;
+  logic                                                     inst_rd_grant;
+  logic                                                     walk_wr_req;
+  logic            [           ROW_W-1:0]                   walk_wr_row;
+  logic            [        SECTOR_W-1:0]                   walk_wr_data;
+  logic                                                     fill_wr_req;
+  logic            [MSHR_W+SEG_IDX_W-1:0]                   fill_wr_addr;
+  zf_seg_data_t                                             fill_wr_data;
+  logic                                                     fb_rd_en;
+  logic            [           ROW_W-1:0]                   fb_rd_row;
+  logic            [        SECTOR_W-1:0]                   fb_rd_data;
+  logic            [     SECTOR_SEGS-1:0]                   fb_wr_en;
+  logic            [     SECTOR_SEGS-1:0][       ROW_W-1:0] fb_wr_row;
+  zf_seg_data_t    [     SECTOR_SEGS-1:0]                   fb_wr_data;
+  logic                                                     block_grant;
+  logic                                                     fill_grant;
+  logic                                                     block_bank;
+  logic                                                     fill_bank;
+  logic                                                     walk_done_valid;
+  logic                                                     walk_done_ready;
+  zf_target_done_t                                          walk_done;
+  logic                                                     finish_done_valid;
+  logic                                                     finish_done_ready;
+  zf_target_done_t                                          finish_done;
+  logic                                                     finish_done_pick;
+  logic                                                     finish_done_hold_q;
+  logic                                                     wb_read_done_valid;
+  logic                                                     wb_done_valid;
 
   // Shared channels
-  logic                                                   wb_req_valid;
-  logic                                                   wb_req_ready;
-  zf_xfer_req_t                                           wb_req;
-  logic                                                   req_turn_q;
-  logic                                                   walk_rel_valid;
-  logic                                                   walk_rel_ready;
-  zf_seg_free_t                                           walk_rel;
-  logic                                                   wb_rel_valid;
-  logic                                                   wb_rel_ready;
-  zf_seg_free_t                                           wb_rel;
-  logic                                                   walk_err_valid;
-  logic                                                   walk_err_ready;
-  zf_err_event_t                                          walk_err;
-  logic                                                   wb_err_valid;
-  logic                                                   wb_err_ready;
-  zf_err_event_t                                          wb_err;
-  logic                                                   slot_freed;
-  logic                                                   write_back_sent;
-  logic                                                   wb_busy;
+  logic                                                     wb_req_valid;
+  logic                                                     wb_req_ready;
+  zf_xfer_req_t                                             wb_req;
+  logic                                                     req_turn_q;
+  logic                                                     req_pick_wb;
+  logic                                                     req_wb_hold_q;
+  logic                                                     req_fill_hold_q;
+  logic                                                     walk_rel_valid;
+  logic                                                     walk_rel_ready;
+  zf_seg_free_t                                             walk_rel;
+  logic                                                     wb_rel_valid;
+  logic                                                     wb_rel_ready;
+  zf_seg_free_t                                             wb_rel;
+  logic                                                     walk_err_valid;
+  logic                                                     walk_err_ready;
+  zf_err_event_t                                            walk_err;
+  logic                                                     wb_err_valid;
+  logic                                                     wb_err_ready;
+  zf_err_event_t                                            wb_err;
+  logic                                                     slot_freed;
+  logic                                                     write_back_sent;
+  logic                                                     wb_busy;
 
   // Register each open and answer it one cycle later
   assign open_advance = open_q_valid && (!tag.open_resp_valid || tag.open_resp_ready);
@@ -214,7 +228,7 @@ module zf_miss
       .install_resp_valid(tag.install_resp_valid),
       .install_resp_ready(tag.install_resp_ready),
       .install_resp      (tag.install_resp),
-      .install_wake      (install_wake),
+      .install_retry     (install_retry),
       .walk_pending      (walk_pending),
       .error_pending     (error_pending),
       .answer_pending    (answer_pending),
@@ -226,7 +240,6 @@ module zf_miss
       .resv_granted      (resv_granted),
       .fill_failed       (fill_failed),
       .walk_step         (walk_step),
-      .walk_step_mshr    (walk_step_mshr),
       .walk_dirty        (walk_dirty),
       .free_valid        (free_valid),
       .free_mshr         (free_mshr),
@@ -235,54 +248,81 @@ module zf_miss
   );
 
   zf_miss_walk u_walk (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .walk_pending     (walk_pending),
-      .error_pending    (error_pending),
-      .answer_pending   (answer_pending),
-      .target_req       (target_req),
-      .target_write     (target_write),
-      .target_sector    (target_sector),
-      .target_count     (target_count),
-      .target_walked    (target_walked),
-      .resv_granted     (resv_granted),
-      .fill_failed      (fill_failed),
-      .new_ptrs         (new_ptrs),
-      .mshr_block       (mshr_block),
-      .walk_step        (walk_step),
-      .walk_step_mshr   (walk_step_mshr),
-      .walk_dirty       (walk_dirty),
-      .free_valid       (free_valid),
-      .free_mshr        (free_mshr),
-      .busy             (walk_busy),
-      .busy_mshr        (walk_busy_mshr),
-      .fb_rd_req        (walk_rd_req),
-      .fb_rd_addr       (walk_rd_addr),
-      .fb_rd_grant      (walk_rd_req),
-      .fb_rd_data       (fb_rd_data),
-      .fb_wr_req        (walk_wr_req),
-      .fb_wr_addr       (walk_wr_addr),
-      .fb_wr_data       (walk_wr_data),
-      .fb_wr_grant      (walk_wr_req),
-      .wbuf_req_valid   (up.wbuf_req_valid),
-      .wbuf_req_ready   (up.wbuf_req_ready),
-      .wbuf_req         (up.wbuf_req),
-      .wbuf_data_valid  (up.wbuf_data_valid),
-      .wbuf_data_ready  (up.wbuf_data_ready),
-      .wbuf_data        (up.wbuf_data),
-      .fill_valid       (up.fill_valid),
-      .fill_ready       (up.fill_ready),
-      .fill             (up.fill),
-      .target_done_valid(up.target_done_valid),
-      .target_done_ready(up.target_done_ready),
-      .target_done      (up.target_done),
-      .release_valid    (walk_rel_valid),
-      .release_ready    (walk_rel_ready),
-      .release_segs     (walk_rel),
-      .err_valid        (walk_err_valid),
-      .err_ready        (walk_err_ready),
-      .err              (walk_err)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .walk_pending   (walk_pending),
+      .target_req     (target_req),
+      .target_write   (target_write),
+      .target_sector  (target_sector),
+      .target_walked  (target_walked),
+      .walk_step      (read_step),
+      .walk_dirty     (walk_dirty),
+      .fb_rd_req      (walk_rd_req),
+      .fb_rd_row      (walk_rd_row),
+      .fb_rd_grant    (walk_rd_grant),
+      .fb_rd_data     (fb_rd_data),
+      .fb_wr_req      (walk_wr_req),
+      .fb_wr_row      (walk_wr_row),
+      .fb_wr_data     (walk_wr_data),
+      .fb_wr_grant    (walk_wr_req),
+      .wbuf_req_valid (up.wbuf_req_valid),
+      .wbuf_req_ready (up.wbuf_req_ready),
+      .wbuf_req       (up.wbuf_req),
+      .wbuf_data_valid(up.wbuf_data_valid),
+      .wbuf_data_ready(up.wbuf_data_ready),
+      .wbuf_data      (up.wbuf_data),
+      .fill_valid     (up.fill_valid),
+      .fill_ready     (up.fill_ready),
+      .fill           (up.fill),
+      .fill_mshr      (fill_mshr),
+      .done_valid     (walk_done_valid),
+      .done_ready     (walk_done_ready),
+      .done           (walk_done)
   );
+
+  zf_miss_finish u_finish (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .error_pending (error_pending),
+      .answer_pending(answer_pending),
+      .target_req    (target_req),
+      .target_write  (target_write),
+      .target_count  (target_count),
+      .target_walked (target_walked),
+      .resv_granted  (resv_granted),
+      .fill_failed   (fill_failed),
+      .new_ptrs      (new_ptrs),
+      .mshr_block    (mshr_block),
+      .finish_step   (finish_step),
+      .free_valid    (free_valid),
+      .free_mshr     (free_mshr),
+      .done_valid    (finish_done_valid),
+      .done_ready    (finish_done_ready),
+      .done          (finish_done),
+      .release_valid (walk_rel_valid),
+      .release_ready (walk_rel_ready),
+      .release_segs  (walk_rel),
+      .err_valid     (walk_err_valid),
+      .err_ready     (walk_err_ready),
+      .err           (walk_err)
+  );
+
+  assign walk_step = read_step | finish_step;
+
+  // Target answers, read answers first unless a completion answer is waiting
+  assign finish_done_pick = finish_done_valid && (finish_done_hold_q || !walk_done_valid);
+  assign up.target_done_valid = walk_done_valid || finish_done_valid;
+  assign up.target_done = finish_done_pick ? finish_done : walk_done;
+  assign walk_done_ready = up.target_done_ready && !finish_done_pick;
+  assign finish_done_ready = up.target_done_ready && finish_done_pick;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finish_done_hold_q <= 1'b0;
+    end else begin
+      finish_done_hold_q <= finish_done_pick && !up.target_done_ready;
+    end
+  end
 
   zf_miss_install u_install (
       .clk             (clk),
@@ -294,8 +334,8 @@ module zf_miss
       .write_done      (write_done),
       .write_done_mshr (write_done_mshr),
       .fb_rd_req       (inst_rd_req),
-      .fb_rd_addr      (inst_rd_addr),
-      .fb_rd_grant     (inst_rd_req && !walk_rd_req),
+      .fb_rd_row       (inst_rd_row),
+      .fb_rd_grant     (inst_rd_grant),
       .fb_rd_data      (fb_rd_data),
       .cmd_valid       (install_port.cmd_valid),
       .cmd_ready       (install_port.cmd_ready),
@@ -329,100 +369,109 @@ module zf_miss
       .fill_fail_mshr (fill_fail_mshr)
   );
 
-  // Fill buffer, walker first on both ports
-  assign block_grant = !walk_wr_req;
-  assign fill_grant = !walk_wr_req && !tag.block_data_valid;
+  // Fill buffer read port, port B writer first. It reads at most two sectors
+  // per four cycles, so the walker still gets every other cycle.
+  assign inst_rd_grant = inst_rd_req;
+  assign walk_rd_grant = walk_rd_req && !inst_rd_req;
   assign fb_rd_en = walk_rd_req || inst_rd_req;
-  assign fb_rd_addr = walk_rd_req ? walk_rd_addr : inst_rd_addr;
+  assign fb_rd_row = inst_rd_req ? inst_rd_row : walk_rd_row;
+
+  // Write ports per bank: merges, then blocks from the tag pipeline, then fills
+  assign block_bank = tag.block_data.seg[0];
+  assign fill_bank = fill_wr_addr[0];
+  assign block_grant = !walk_wr_req;
+  assign fill_grant = !walk_wr_req && !(tag.block_data_valid && block_bank == fill_bank);
 
   always_comb begin
-    fb_wr_en   = 1'b1;
-    fb_wr_addr = walk_wr_addr;
-    fb_wr_data = walk_wr_data;
-    if (walk_wr_req) begin
-      fb_wr_en = 1'b1;
-    end else if (tag.block_data_valid) begin
-      fb_wr_addr = {tag.block_data.mshr, tag.block_data.seg};
-      fb_wr_data = tag.block_data.data;
-    end else if (fill_wr_req) begin
-      fb_wr_addr = fill_wr_addr;
-      fb_wr_data = fill_wr_data;
-    end else begin
-      fb_wr_en = 1'b0;
+    for (int unsigned bank = 0; bank < SECTOR_SEGS; bank++) begin
+      fb_wr_en[bank]   = 1'b0;
+      fb_wr_row[bank]  = walk_wr_row;
+      fb_wr_data[bank] = walk_wr_data[bank*SEG_W+:SEG_W];
+      if (walk_wr_req) begin
+        fb_wr_en[bank] = 1'b1;
+      end else if (tag.block_data_valid && block_bank == bank[0]) begin
+        fb_wr_en[bank]   = 1'b1;
+        fb_wr_row[bank]  = {tag.block_data.mshr, tag.block_data.seg[SEG_IDX_W-1]};
+        fb_wr_data[bank] = tag.block_data.data;
+      end else if (fill_wr_req && fill_bank == bank[0]) begin
+        fb_wr_en[bank]   = 1'b1;
+        fb_wr_row[bank]  = {fill_wr_addr[SEG_IDX_W+:MSHR_W], fill_wr_addr[SEG_IDX_W-1]};
+        fb_wr_data[bank] = fill_wr_data;
+      end
     end
   end
 
-  zf_ram_1r1w #(
-      .DEPTH(MSHRS * SEGS_PER_BLOCK),
-      .WIDTH(SEG_W)
-  ) u_fill_buffer (
-      .clk    (clk),
-      .wr_en  (fb_wr_en),
-      .wr_addr(fb_wr_addr),
-      .wr_data(fb_wr_data),
-      .rd_en  (fb_rd_en),
-      .rd_addr(fb_rd_addr),
-      .rd_data(fb_rd_data)
-  );
+  // One bank per half sector, so a sector reads in one access
+  for (genvar bank = 0; bank < SECTOR_SEGS; bank++) begin : g_fill_bank
+    zf_ram_1r1w #(
+        .DEPTH(MSHRS * SEGS_PER_BLOCK / SECTOR_SEGS),
+        .WIDTH(SEG_W)
+    ) u_fill_buffer (
+        .clk    (clk),
+        .wr_en  (fb_wr_en[bank]),
+        .wr_addr(fb_wr_row[bank]),
+        .wr_data(fb_wr_data[bank]),
+        .rd_en  (fb_rd_en),
+        .rd_addr(fb_rd_row),
+        .rd_data(fb_rd_data[bank*SEG_W+:SEG_W])
+    );
+  end
 
   zf_miss_wb u_wb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .open_apply      (open_advance && open_is_wb),
-      .open_q          (open_q),
-      .open_accept     (wb_accept),
-      .open_entry      (wb_entry),
-      .table_valid     (table_valid),
-      .table_block     (table_block),
-      .table_free      (table_free),
-      .cmd_valid       (evict_port.cmd_valid),
-      .cmd_ready       (evict_port.cmd_ready),
-      .cmd             (evict_port.cmd),
-      .rsp_valid       (evict_port.rsp_valid),
-      .rsp_ready       (evict_port.rsp_ready),
-      .rsp             (evict_port.rsp),
-      .req_valid       (wb_req_valid),
-      .req_ready       (wb_req_ready),
-      .req             (wb_req),
-      .wdata_valid     (xfer.wdata_valid),
-      .wdata_ready     (xfer.wdata_ready),
-      .wdata           (xfer.wdata),
-      .wresp_valid     (xfer.wresp_valid),
-      .wresp_ready     (xfer.wresp_ready),
-      .wresp           (xfer.wresp),
-      .release_valid   (wb_rel_valid),
-      .release_ready   (wb_rel_ready),
-      .release_segs    (wb_rel),
-      .err_valid       (wb_err_valid),
-      .err_ready       (wb_err_ready),
-      .err             (wb_err),
-      .read_done_valid (wb_read_done_valid),
-      .read_done_tag_id(wb_read_done_tag_id),
-      .read_done_entry (wb_read_done_entry),
-      .slot_freed      (slot_freed),
-      .write_back_sent (write_back_sent),
-      .busy            (wb_busy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .open_apply     (open_advance && open_is_wb),
+      .open_q         (open_q),
+      .open_accept    (wb_accept),
+      .open_entry     (wb_entry),
+      .table_valid    (table_valid),
+      .table_block    (table_block),
+      .table_free     (table_free),
+      .cmd_valid      (evict_port.cmd_valid),
+      .cmd_ready      (evict_port.cmd_ready),
+      .cmd            (evict_port.cmd),
+      .rsp_valid      (evict_port.rsp_valid),
+      .rsp_ready      (evict_port.rsp_ready),
+      .rsp            (evict_port.rsp),
+      .req_valid      (wb_req_valid),
+      .req_ready      (wb_req_ready),
+      .req            (wb_req),
+      .wdata_valid    (xfer.wdata_valid),
+      .wdata_ready    (xfer.wdata_ready),
+      .wdata          (xfer.wdata),
+      .wresp_valid    (xfer.wresp_valid),
+      .wresp_ready    (xfer.wresp_ready),
+      .wresp          (xfer.wresp),
+      .release_valid  (wb_rel_valid),
+      .release_ready  (wb_rel_ready),
+      .release_segs   (wb_rel),
+      .err_valid      (wb_err_valid),
+      .err_ready      (wb_err_ready),
+      .err            (wb_err),
+      .read_done_valid(wb_read_done_valid),
+      .slot_freed     (slot_freed),
+      .write_back_sent(write_back_sent),
+      .busy           (wb_busy)
   );
 
-  // Transfer requests, fills and write-backs take turns
-  always_comb begin
-    xfer.req_valid = fill_req_valid || wb_req_valid;
-    xfer.req = fill_req;
-    fill_req_ready = 1'b0;
-    wb_req_ready = 1'b0;
-    if (wb_req_valid && (!fill_req_valid || req_turn_q)) begin
-      xfer.req = wb_req;
-      wb_req_ready = xfer.req_ready;
-    end else begin
-      fill_req_ready = xfer.req_ready;
-    end
-  end
+  // Transfer requests, fills and write-backs take turns. A request that waits
+  // for ready keeps the channel, so the payload holds.
+  assign req_pick_wb = wb_req_valid && !req_fill_hold_q &&
+      (req_wb_hold_q || !fill_req_valid || req_turn_q);
+  assign xfer.req_valid = fill_req_valid || wb_req_valid;
+  assign xfer.req = req_pick_wb ? wb_req : fill_req;
+  assign wb_req_ready = req_pick_wb && xfer.req_ready;
+  assign fill_req_ready = !req_pick_wb && xfer.req_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_turn_q <= 1'b0;
-    end else if (xfer.req_valid && xfer.req_ready) begin
-      req_turn_q <= !wb_req_ready;
+      req_wb_hold_q <= 1'b0;
+      req_fill_hold_q <= 1'b0;
+    end else begin
+      if (xfer.req_valid && xfer.req_ready) req_turn_q <= !req_pick_wb;
+      req_wb_hold_q   <= req_pick_wb && !xfer.req_ready;
+      req_fill_hold_q <= !req_pick_wb && fill_req_valid && !xfer.req_ready;
     end
   end
 
@@ -449,7 +498,12 @@ module zf_miss
   end
 
   assign wb_done_valid = xfer.wresp_valid && xfer.wresp_ready;
-  assign wb_done_entry = zf_wb_entry_t'(xfer.wresp.id);
+
+  // A replayed install is retried when a block may have stopped being busy or a
+  // write-back slot may have freed: the tag pipeline's wake, an MSHR free, the
+  // end of a port D read, a freed slot or a write response
+  assign install_retry = install_wake || free_valid || wb_read_done_valid || slot_freed ||
+      wb_done_valid;
 
   // Initialization needs no RAM clear, so report it a cycle after reset
   logic init_done_q;
@@ -476,6 +530,6 @@ module zf_miss
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused = ^{ctrl.cfg, ctrl.cmd, walk_busy, walk_busy_mshr, open_q.sector};
+  assign unused = ^{ctrl.cfg, ctrl.cmd, open_q.sector, fill_mshr};
 
 endmodule

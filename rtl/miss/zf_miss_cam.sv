@@ -26,45 +26,32 @@ module zf_miss_cam
   logic                                 compare_valid_q;
   logic           [          MSHRS-1:0] compare_mshr_q;
   logic           [WB_ADDR_ENTRIES-1:0] compare_table_q;
-  logic                                 advance_query;
-  logic                                 advance_compare;
-  logic                                 advance_resp;
   zf_mshr_idx_t                         match_index;
 
-  assign advance_resp = compare_valid_q && (!query_resp_valid || query_resp_ready);
-  assign advance_compare = query_valid_q && (!compare_valid_q || advance_resp);
-  assign advance_query = query_valid && (!query_valid_q || advance_compare);
-  assign query_ready = !query_valid_q || advance_compare;
+  // The answer comes exactly three cycles after the query, with no stall,
+  // because the tag pipeline reads it in its compare cycle. The registered
+  // query also lets the compare see MSHRs opened in the meantime.
+  assign query_ready = 1'b1;
 
-  // Register the query first. The tag pipeline reads the answer three cycles
-  // after it queries, and the later compare also sees MSHRs opened meanwhile.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       query_valid_q <= 1'b0;
-    end else if (advance_query) begin
-      query_valid_q <= 1'b1;
-    end else if (advance_compare) begin
-      query_valid_q <= 1'b0;
+      compare_valid_q <= 1'b0;
+      query_resp_valid <= 1'b0;
+    end else begin
+      query_valid_q <= query_valid;
+      compare_valid_q <= query_valid_q;
+      query_resp_valid <= compare_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance_query) query_q <= query;
+    if (query_valid) query_q <= query;
   end
 
   // Compare against every MSHR and table entry in parallel
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      compare_valid_q <= 1'b0;
-    end else if (advance_compare) begin
-      compare_valid_q <= 1'b1;
-    end else if (advance_resp) begin
-      compare_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance_compare) begin
+    if (query_valid_q) begin
       for (int unsigned m = 0; m < MSHRS; m++) begin
         compare_mshr_q[m] <= mshr_valid[m] && (mshr_block[m] == query_q.block);
       end
@@ -83,21 +70,17 @@ module zf_miss_cam
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      query_resp_valid <= 1'b0;
-    end else if (advance_resp) begin
-      query_resp_valid <= 1'b1;
-    end else if (query_resp_ready) begin
-      query_resp_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance_resp) begin
+    if (compare_valid_q) begin
       query_resp.hit <= |compare_mshr_q;
       query_resp.mshr <= match_index;
       query_resp.write_back_pending <= |compare_table_q;
     end
   end
+
+  // The tag pipeline holds the answer ready high
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused = query_resp_ready;
 
 endmodule

@@ -14,12 +14,13 @@ module zf_miss_checker
     input logic           [MSHRS-1:0][     COUNT_W-1:0] target_count,
     input logic           [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     input zf_req_idx_t    [MSHRS-1:0][MSHR_TARGETS-1:0] target_req,
-    input logic                                         walk_step,
-    input zf_mshr_idx_t                                 walk_step_mshr,
-    input logic                                         walk_busy,
-    input zf_mshr_idx_t                                 walk_busy_mshr,
+    input logic           [MSHRS-1:0]                   walk_step,
     input logic                                         fill_valid,
     input zf_req_idx_t                                  fill_req,
+    input zf_mshr_idx_t                                 fill_mshr,
+    input logic                                         done_valid,
+    input logic                                         done_ready,
+    input zf_req_idx_t                                  done_req,
     input logic                                         free_valid,
     input zf_mshr_idx_t                                 free_mshr,
 
@@ -75,14 +76,15 @@ module zf_miss_checker
           else $error("MSHR %0d walked past its targets", m);
         end
       end
-      if (walk_step) begin
-        assert (mshr_valid[walk_step_mshr] &&
-                target_walked[walk_step_mshr] < target_count[walk_step_mshr])
-        else $error("walk step without a target");
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (walk_step[m]) begin
+          assert (mshr_valid[m] && target_walked[m] < target_count[m])
+          else $error("walk step of MSHR %0d without a target", m);
+        end
       end
       if (fill_valid) begin
-        assert (walk_busy && target_walked[walk_busy_mshr] < target_count[walk_busy_mshr] &&
-                fill_req == target_req[walk_busy_mshr][target_walked[walk_busy_mshr][TARGET_W-1:0]])
+        assert (mshr_valid[fill_mshr] && target_walked[fill_mshr] < target_count[fill_mshr] &&
+                fill_req == target_req[fill_mshr][target_walked[fill_mshr][TARGET_W-1:0]])
         else $error("read answered out of acceptance order");
       end
       if (free_valid) begin
@@ -91,6 +93,27 @@ module zf_miss_checker
       end
     end
   end
+
+  // Every answered target is stepped or belongs to an installed MSHR
+  always_ff @(posedge clk) begin
+    if (rst_n && done_valid && done_ready) begin
+      assert ((|walk_step) || (|target_req_match(done_req)))
+      else $error("answer for request %0d that no MSHR holds", done_req);
+    end
+  end
+
+  function automatic logic [MSHRS-1:0] target_req_match(input zf_req_idx_t req);
+    logic [MSHRS-1:0] match;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      match[m] = 1'b0;
+      for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+        if (mshr_valid[m] && COUNT_W'(t) < target_count[m] && target_req[m][t] == req) begin
+          match[m] = 1'b1;
+        end
+      end
+    end
+    return match;
+  endfunction
 
   // A fill never reads a block whose write-back waits for its response
   always_ff @(posedge clk) begin

@@ -57,6 +57,8 @@ module zf_miss_fill
     assign unused = ^{crit_sector, rdata.size, rdata.id, clk, rst_n};
   end else begin : g_compressed
     logic         need_cmd_q;
+    logic         raw;
+    logic         raw_take;
     logic         cmd_valid;
     logic         cmd_ready;
     logic         seg_valid;
@@ -70,11 +72,18 @@ module zf_miss_fill
     zf_mshr_idx_t out_tag;
     zf_size_t     cmd_size;
 
-    // Each answer starts with a command, then its segments follow
-    assign cmd_size = (rdata.size > SIZE_RAW) ? SIZE_RAW : rdata.size;
-    assign cmd_valid = rdata_valid && need_cmd_q;
-    assign seg_valid = rdata_valid && !need_cmd_q;
-    assign rdata_ready = need_cmd_q ? (cmd_ready && (cmd_size == '0)) : seg_ready;
+    // A raw answer has nothing to decompress, so its beats go straight into
+    // the fill buffer at one per cycle. They wait while the decompressor
+    // writes, which keeps the compressed block behind them moving.
+    assign raw = rdata.size >= SIZE_RAW;
+    assign raw_take = rdata_valid && raw && fb_wr_grant && !out_valid;
+
+    // A compressed answer starts with a command, then its segments follow
+    assign cmd_size = rdata.size;
+    assign cmd_valid = rdata_valid && !raw && need_cmd_q;
+    assign seg_valid = rdata_valid && !raw && !need_cmd_q;
+    assign rdata_ready = raw ? (fb_wr_grant && !out_valid) :
+        need_cmd_q ? (cmd_ready && (cmd_size == '0)) : seg_ready;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -108,22 +117,23 @@ module zf_miss_fill
         .out_tag   (out_tag)
     );
 
-    assign fb_wr_req = out_valid;
-    assign fb_wr_addr = {out_tag, out_index};
-    assign fb_wr_data = out_data;
+    // Decompressed segments first, then raw beats
     assign out_ready = fb_wr_grant;
-    assign fill_beat_valid = out_valid && fb_wr_grant;
-    assign fill_beat_mshr = out_tag;
-    assign fill_beat_last = out_last;
-    assign fill_beat_error = out_error;
-    assign fill_fail_valid = rdata_valid && rdata_ready && rdata_error;
+    assign fb_wr_req = out_valid || (rdata_valid && raw);
+    assign fb_wr_addr = out_valid ? {out_tag, out_index} : {rdata_mshr, rdata.seg};
+    assign fb_wr_data = out_valid ? out_data : rdata.data;
+    assign fill_beat_valid = (out_valid && fb_wr_grant) || raw_take;
+    assign fill_beat_mshr = out_valid ? out_tag : rdata_mshr;
+    assign fill_beat_last = out_valid ? out_last : rdata.last;
+    assign fill_beat_error = out_valid ? out_error : rdata_error;
+    assign fill_fail_valid = rdata_valid && rdata_ready && !raw && rdata_error;
     assign fill_fail_mshr = rdata_mshr;
 
-    // The segment index is implied by the order
+    // The decompressor orders the segments of a compressed answer itself
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused = ^{rdata.seg, rdata.id};
+    assign unused = ^{rdata.id};
   end
 
 endmodule

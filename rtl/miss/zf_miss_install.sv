@@ -3,7 +3,9 @@
 module zf_miss_install
   import zf_pkg::*;
 #(
-    localparam int unsigned FILL_ADDR_W = MSHR_W + SEG_IDX_W
+    localparam int unsigned ROW_W = MSHR_W + 1,
+    localparam int unsigned SECTOR_W = SECTOR_SEGS * SEG_W,
+    localparam int unsigned RSP_COUNT_W = SEG_IDX_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,11 +18,11 @@ module zf_miss_install
     output logic                     write_done,
     output zf_mshr_idx_t             write_done_mshr,
 
-    // Fill buffer read
-    output logic                           fb_rd_req,
-    output logic         [FILL_ADDR_W-1:0] fb_rd_addr,
-    input  logic                           fb_rd_grant,
-    input  zf_seg_data_t                   fb_rd_data,
+    // Fill buffer, one sector per access
+    output logic                fb_rd_req,
+    output logic [   ROW_W-1:0] fb_rd_row,
+    input  logic                fb_rd_grant,
+    input  logic [SECTOR_W-1:0] fb_rd_data,
 
     // Data port B
     output logic         cmd_valid,
@@ -31,20 +33,37 @@ module zf_miss_install
     input  zf_data_rsp_t rsp
 );
 
-  typedef enum logic [2:0] {
-    WRITE_IDLE,
-    WRITE_READ,
-    WRITE_LATCH,
-    WRITE_CMD,
-    WRITE_WAIT
-  } write_state_e;
+  typedef struct packed {
+    zf_mshr_idx_t        mshr;
+    logic                sector;
+    logic [SECTOR_W-1:0] data;
+  } sector_t;
 
-  write_state_e               state_q;
-  zf_mshr_idx_t               mshr_q;
-  zf_seg_idx_t                seg_q;
-  zf_seg_data_t               data_q;
-  logic         [SEG_IDX_W:0] rsp_count_q;
-  zf_mshr_idx_t               pick;
+  // Block being read out of the fill buffer
+  logic                                      active_q;
+  zf_mshr_idx_t                              mshr_q;
+  logic                                      sector_q;
+  logic                                      read;
+  logic                                      last_read;
+  logic                                      load;
+  zf_mshr_idx_t                              pick;
+
+  // Two sectors between the fill buffer and port B
+  logic                                      read_q;
+  zf_mshr_idx_t                              read_mshr_q;
+  logic                                      read_sector_q;
+  sector_t      [      1:0]                  slot_q;
+  logic                                      head_q;
+  logic                                      tail_q;
+  logic         [      1:0]                  level_q;
+  logic                                      half_q;
+  logic                                      pop;
+  sector_t                                   head;
+  zf_seg_idx_t                               cmd_seg;
+
+  // Write answers per MSHR
+  logic         [MSHRS-1:0][RSP_COUNT_W-1:0] rsp_count_q;
+  zf_mshr_idx_t                              rsp_mshr;
 
   always_comb begin
     pick = '0;
@@ -53,62 +72,96 @@ module zf_miss_install
     end
   end
 
-  // Copy the four segments of the fill buffer to their new places
+  // Read both sectors, the next block may start as the last read goes
+  assign read = active_q && ((2'(level_q) + 2'(read_q)) < 2'd2);
+  assign last_read = read && fb_rd_grant && sector_q;
+  assign load = (|write_ready) && (!active_q || last_read);
+
+  assign fb_rd_req = read;
+  assign fb_rd_row = {mshr_q, sector_q};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= WRITE_IDLE;
-      seg_q <= '0;
-      rsp_count_q <= '0;
+      active_q <= 1'b0;
+      sector_q <= 1'b0;
+      read_q   <= 1'b0;
     end else begin
-      case (state_q)
-        WRITE_IDLE: begin
-          seg_q <= '0;
-          rsp_count_q <= '0;
-          if (|write_ready) state_q <= WRITE_READ;
-        end
-        WRITE_READ: if (fb_rd_grant) state_q <= WRITE_LATCH;
-        WRITE_LATCH: state_q <= WRITE_CMD;
-        WRITE_CMD: begin
-          if (cmd_ready) begin
-            seg_q   <= seg_q + 1'b1;
-            state_q <= (seg_q == zf_seg_idx_t'(SEGS_PER_BLOCK - 1)) ? WRITE_WAIT : WRITE_READ;
-          end
-        end
-        WRITE_WAIT: begin
-          if (rsp_count_q == (SEG_IDX_W + 1)'(SEGS_PER_BLOCK)) state_q <= WRITE_IDLE;
-        end
-        default: state_q <= WRITE_IDLE;
-      endcase
-      if (state_q != WRITE_IDLE && rsp_valid) rsp_count_q <= rsp_count_q + 1'b1;
+      if (load) begin
+        active_q <= 1'b1;
+        sector_q <= 1'b0;
+      end else if (last_read) begin
+        active_q <= 1'b0;
+      end else if (read && fb_rd_grant) begin
+        sector_q <= 1'b1;
+      end
+      read_q <= read && fb_rd_grant;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == WRITE_IDLE && (|write_ready)) mshr_q <= pick;
-    if (state_q == WRITE_LATCH) data_q <= fb_rd_data;
+    if (load) mshr_q <= pick;
+    if (read && fb_rd_grant) begin
+      read_mshr_q   <= mshr_q;
+      read_sector_q <= sector_q;
+    end
   end
 
-  assign write_start = state_q == WRITE_IDLE && (|write_ready);
+  assign write_start = load;
   assign write_start_mshr = pick;
-  assign write_done = state_q == WRITE_WAIT && rsp_count_q == (SEG_IDX_W + 1)'(SEGS_PER_BLOCK);
-  assign write_done_mshr = mshr_q;
 
-  assign fb_rd_req = state_q == WRITE_READ;
-  assign fb_rd_addr = {mshr_q, seg_q};
+  // Queue the read sectors and send them one segment per cycle
+  assign pop = cmd_valid && cmd_ready && half_q;
+  assign head = slot_q[head_q];
 
-  assign cmd_valid = state_q == WRITE_CMD;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q  <= 1'b0;
+      tail_q  <= 1'b0;
+      level_q <= '0;
+      half_q  <= 1'b0;
+    end else begin
+      if (read_q) tail_q <= !tail_q;
+      if (pop) head_q <= !head_q;
+      level_q <= level_q + 2'(read_q) - 2'(pop);
+      if (cmd_valid && cmd_ready) half_q <= !half_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      slot_q[tail_q].mshr   <= read_mshr_q;
+      slot_q[tail_q].sector <= read_sector_q;
+      slot_q[tail_q].data   <= fb_rd_data;
+    end
+  end
+
+  assign cmd_seg = {head.sector, half_q};
+  assign cmd_valid = level_q != '0;
   assign cmd.write = 1'b1;
-  assign cmd.ptr = new_ptrs[mshr_q][seg_q];
+  assign cmd.ptr = new_ptrs[head.mshr][cmd_seg];
   assign cmd.mask = '1;
   assign cmd.poison = '0;
-  assign cmd.data = data_q;
-  assign cmd.id = DATA_ID_W'({mshr_q, seg_q});
-  assign rsp_ready = 1'b1;
+  assign cmd.data = half_q ? head.data[SEG_W+:SEG_W] : head.data[SEG_W-1:0];
+  assign cmd.id = DATA_ID_W'({head.mshr, cmd_seg});
 
-  // Write responses carry no data
+  // Count the write answers, the block is written with its fourth
+  assign rsp_ready = 1'b1;
+  assign rsp_mshr = rsp.id[SEG_IDX_W+:MSHR_W];
+  assign write_done = rsp_valid && (rsp_count_q[rsp_mshr] == RSP_COUNT_W'(SEGS_PER_BLOCK - 1));
+  assign write_done_mshr = rsp_mshr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_count_q <= '0;
+    end else if (rsp_valid) begin
+      rsp_count_q[rsp_mshr] <= rsp_count_q[rsp_mshr] + 1'b1;
+    end
+  end
+
+  // Write answers carry no data
   /* verilator lint_off UNUSEDSIGNAL */
-  zf_data_rsp_t rsp_unused;
+  logic unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign rsp_unused = rsp;
+  assign unused = ^{rsp.corrected, rsp.uncorrectable, rsp.data, rsp.write, rsp.id};
 
 endmodule

@@ -3,9 +3,7 @@
 module zf_miss_mshr
   import zf_pkg::*;
 #(
-    localparam int unsigned COUNT_W   = $clog2(MSHR_TARGETS + 1),
-    localparam int unsigned BACKOFF   = 16,
-    localparam int unsigned BACKOFF_W = $clog2(BACKOFF + 1)
+    localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,7 +60,7 @@ module zf_miss_mshr
     input  logic             install_resp_valid,
     output logic             install_resp_ready,
     input  zf_install_resp_t install_resp,
-    input  logic             install_wake,
+    input  logic             install_retry,
 
     // Target walker
     output logic         [MSHRS-1:0]                   walk_pending,
@@ -75,9 +73,8 @@ module zf_miss_mshr
     output logic         [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     output logic         [MSHRS-1:0]                   resv_granted,
     output logic         [MSHRS-1:0]                   fill_failed,
-    input  logic                                       walk_step,
-    input  zf_mshr_idx_t                               walk_step_mshr,
-    input  logic                                       walk_dirty,
+    input  logic         [MSHRS-1:0]                   walk_step,
+    input  logic         [MSHRS-1:0]                   walk_dirty,
     input  logic                                       free_valid,
     input  zf_mshr_idx_t                               free_mshr,
 
@@ -101,6 +98,8 @@ module zf_miss_mshr
   logic [MSHRS-1:0] written_q;
   logic [MSHRS-1:0] install_sent_q;
   logic [MSHRS-1:0] installed_q;
+  logic [MSHRS-1:0] install_wait_q;
+  logic [MSHRS-1:0] retry_seen_q;
   logic [MSHRS-1:0][SEG_IDX_W:0] block_beats_q;
 
   // Open evaluation
@@ -129,7 +128,7 @@ module zf_miss_mshr
   logic [MSHRS-1:0] install_candidates;
   zf_mshr_idx_t install_pick;
   zf_mshr_idx_t install_mshr_q;
-  logic [BACKOFF_W-1:0] backoff_q;
+  logic install_replay;
 
   function automatic zf_mshr_idx_t lowest(input logic [MSHRS-1:0] vec);
     zf_mshr_idx_t index;
@@ -190,7 +189,8 @@ module zf_miss_mshr
       answer_pending[m] = mshr_valid[m] && installed_q[m];
       fill_candidates[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !fill_sent_q[m] &&
           !wait_table_q[m];
-      install_candidates[m] = mshr_valid[m] && written_q[m] && !install_sent_q[m];
+      install_candidates[m] = mshr_valid[m] && written_q[m] && !install_sent_q[m] &&
+          !install_wait_q[m];
     end
   end
 
@@ -212,6 +212,8 @@ module zf_miss_mshr
       written_q <= '0;
       install_sent_q <= '0;
       installed_q <= '0;
+      install_wait_q <= '0;
+      retry_seen_q <= '0;
       fill_failed <= '0;
       dirty_q <= '0;
       target_count <= '0;
@@ -231,6 +233,7 @@ module zf_miss_mshr
         written_q[free_index] <= 1'b0;
         install_sent_q[free_index] <= 1'b0;
         installed_q[free_index] <= 1'b0;
+        install_wait_q[free_index] <= 1'b0;
         fill_failed[free_index] <= 1'b0;
         dirty_q[free_index] <= (open_q.kind != OPEN_MISS) && open_q.entry.dirty;
         target_count[free_index] <= (open_q.kind == OPEN_STORE_BACK) ? '0 : COUNT_W'(1);
@@ -279,9 +282,9 @@ module zf_miss_mshr
       end
 
       // Walker progress
-      if (walk_step) begin
-        target_walked[walk_step_mshr] <= target_walked[walk_step_mshr] + COUNT_W'(1);
-        if (walk_dirty) dirty_q[walk_step_mshr] <= 1'b1;
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (walk_step[m]) target_walked[m] <= target_walked[m] + COUNT_W'(1);
+        if (walk_dirty[m]) dirty_q[m] <= 1'b1;
       end
 
       // Install sequence
@@ -289,10 +292,25 @@ module zf_miss_mshr
       if (write_done) written_q[write_done_mshr] <= 1'b1;
       if (install_valid && install_ready) install_sent_q[install_mshr_q] <= 1'b1;
       if (install_resp_valid) begin
-        if (install_resp.result == INSTALL_REPLAY) begin
+        if (install_replay) begin
           install_sent_q[install_resp.mshr] <= 1'b0;
         end else begin
           installed_q[install_resp.mshr] <= 1'b1;
+        end
+      end
+
+      // A replayed install waits for the next retry event. An event seen while
+      // the install was in the pipeline counts, so no wake-up is lost.
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (install_valid && install_ready && install_mshr_q == zf_mshr_idx_t'(m)) begin
+          retry_seen_q[m] <= 1'b0;
+        end else if (install_retry && install_sent_q[m]) begin
+          retry_seen_q[m] <= 1'b1;
+        end
+        if (install_replay && install_resp.mshr == zf_mshr_idx_t'(m)) begin
+          install_wait_q[m] <= !(retry_seen_q[m] || install_retry);
+        end else if (install_retry) begin
+          install_wait_q[m] <= 1'b0;
         end
       end
 
@@ -373,31 +391,21 @@ module zf_miss_mshr
   assign fill_req.size = SIZE_RAW;
   assign fill_req.id = zf_xfer_id_t'(fill_mshr_q);
 
-  // Installs, resent after a back-off when the pipeline replays them
+  // Installs, one at a time to the tag pipeline
+  assign install_replay = install_resp_valid && (install_resp.result == INSTALL_REPLAY);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       install_valid <= 1'b0;
-      backoff_q <= '0;
-    end else begin
-      if (!install_valid && (|install_candidates) && (backoff_q == '0)) begin
-        install_valid <= 1'b1;
-      end else if (install_ready) begin
-        install_valid <= 1'b0;
-      end
-      if (install_resp_valid && (install_resp.result == INSTALL_REPLAY)) begin
-        backoff_q <= BACKOFF_W'(BACKOFF);
-      end else if (install_wake) begin
-        backoff_q <= '0;
-      end else if (backoff_q != '0) begin
-        backoff_q <= backoff_q - 1'b1;
-      end
+    end else if (!install_valid && (|install_candidates)) begin
+      install_valid <= 1'b1;
+    end else if (install_ready) begin
+      install_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!install_valid && (|install_candidates) && (backoff_q == '0)) begin
-      install_mshr_q <= install_pick;
-    end
+    if (!install_valid && (|install_candidates)) install_mshr_q <= install_pick;
   end
 
   assign install_resp_ready = 1'b1;

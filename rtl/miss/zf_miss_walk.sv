@@ -4,280 +4,293 @@ module zf_miss_walk
   import zf_pkg::*;
 #(
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
-    localparam int unsigned FILL_ADDR_W = MSHR_W + SEG_IDX_W
+    localparam int unsigned ROW_W = MSHR_W + 1,
+    localparam int unsigned SECTOR_W = SECTOR_SEGS * SEG_W,
+    localparam int unsigned ANSWER_DEPTH = 4,
+    localparam int unsigned ANSWER_W = $clog2(ANSWER_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
 
     // MSHR state
-    input logic           [MSHRS-1:0]                   walk_pending,
-    input logic           [MSHRS-1:0]                   error_pending,
-    input logic           [MSHRS-1:0]                   answer_pending,
-    input zf_req_idx_t    [MSHRS-1:0][MSHR_TARGETS-1:0] target_req,
-    input logic           [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
-    input logic           [MSHRS-1:0][MSHR_TARGETS-1:0] target_sector,
-    input logic           [MSHRS-1:0][     COUNT_W-1:0] target_count,
-    input logic           [MSHRS-1:0][     COUNT_W-1:0] target_walked,
-    input logic           [MSHRS-1:0]                   resv_granted,
-    input logic           [MSHRS-1:0]                   fill_failed,
-    input zf_seg_ptrs_t   [MSHRS-1:0]                   new_ptrs,
-    input zf_block_addr_t [MSHRS-1:0]                   mshr_block,
+    input logic        [MSHRS-1:0]                   walk_pending,
+    input zf_req_idx_t [MSHRS-1:0][MSHR_TARGETS-1:0] target_req,
+    input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
+    input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_sector,
+    input logic        [MSHRS-1:0][     COUNT_W-1:0] target_walked,
 
     // MSHR updates
-    output logic         walk_step,
-    output zf_mshr_idx_t walk_step_mshr,
-    output logic         walk_dirty,
-    output logic         free_valid,
-    output zf_mshr_idx_t free_mshr,
-    output logic         busy,
-    output zf_mshr_idx_t busy_mshr,
+    output logic [MSHRS-1:0] walk_step,
+    output logic [MSHRS-1:0] walk_dirty,
 
-    // Fill buffer ports
-    output logic                           fb_rd_req,
-    output logic         [FILL_ADDR_W-1:0] fb_rd_addr,
-    input  logic                           fb_rd_grant,
-    input  zf_seg_data_t                   fb_rd_data,
-    output logic                           fb_wr_req,
-    output logic         [FILL_ADDR_W-1:0] fb_wr_addr,
-    output zf_seg_data_t                   fb_wr_data,
-    input  logic                           fb_wr_grant,
+    // Fill buffer, one sector per access
+    output logic                fb_rd_req,
+    output logic [   ROW_W-1:0] fb_rd_row,
+    input  logic                fb_rd_grant,
+    input  logic [SECTOR_W-1:0] fb_rd_data,
+    output logic                fb_wr_req,
+    output logic [   ROW_W-1:0] fb_wr_row,
+    output logic [SECTOR_W-1:0] fb_wr_data,
+    input  logic                fb_wr_grant,
 
     // Upstream port
-    output logic            wbuf_req_valid,
-    input  logic            wbuf_req_ready,
-    output zf_wbuf_req_t    wbuf_req,
-    input  logic            wbuf_data_valid,
-    output logic            wbuf_data_ready,
-    input  zf_wbuf_data_t   wbuf_data,
-    output logic            fill_valid,
-    input  logic            fill_ready,
-    output zf_rbuf_beat_t   fill,
-    output logic            target_done_valid,
-    input  logic            target_done_ready,
-    output zf_target_done_t target_done,
+    output logic          wbuf_req_valid,
+    input  logic          wbuf_req_ready,
+    output zf_wbuf_req_t  wbuf_req,
+    input  logic          wbuf_data_valid,
+    output logic          wbuf_data_ready,
+    input  zf_wbuf_data_t wbuf_data,
+    output logic          fill_valid,
+    input  logic          fill_ready,
+    output zf_rbuf_beat_t fill,
+    output zf_mshr_idx_t  fill_mshr,
 
-    // Reservation return and error log
-    output logic          release_valid,
-    input  logic          release_ready,
-    output zf_seg_free_t  release_segs,
-    output logic          err_valid,
-    input  logic          err_ready,
-    output zf_err_event_t err
+    // Read answers
+    output logic            done_valid,
+    input  logic            done_ready,
+    output zf_target_done_t done
 );
 
-  typedef enum logic [3:0] {
-    WALK_IDLE,
-    WALK_READ,
-    WALK_READ_LATCH,
-    WALK_READ_SEND,
-    WALK_WRITE_REQ,
-    WALK_WRITE_READ,
-    WALK_WRITE_LATCH,
-    WALK_WRITE_DATA,
-    WALK_WRITE_MERGE,
-    WALK_DONE,
-    WALK_ERROR,
-    WALK_LOG,
-    WALK_RELEASE,
-    WALK_ANSWER,
-    WALK_FREE
-  } walk_state_e;
+  typedef struct packed {
+    zf_mshr_idx_t        mshr;
+    zf_req_idx_t         req;
+    logic [SECTOR_W-1:0] data;
+  } answer_t;
 
-  walk_state_e                  state_q;
-  zf_mshr_idx_t                 mshr_q;
-  logic                         beat_q;
-  zf_resp_e                     resp_q;
-  logic                         step_q;
-  logic                         dirty_q;
-  logic         [  COUNT_W-1:0] answer_q;
-  zf_seg_data_t                 data_q;
-  logic         [    MSHRS-1:0] any_job;
-  zf_mshr_idx_t                 pick;
-  logic         [ TARGET_W-1:0] target;
-  logic         [SEG_IDX_W-1:0] seg;
+  typedef enum logic [2:0] {
+    MERGE_IDLE,
+    MERGE_READ,
+    MERGE_LATCH,
+    MERGE_REQ,
+    MERGE_DATA,
+    MERGE_WRITE
+  } merge_state_e;
 
-  function automatic zf_mshr_idx_t lowest(input logic [MSHRS-1:0] vec);
+  // Targets in the walker, one per MSHR
+  logic         [       MSHRS-1:0] in_flight_q;
+  logic         [       MSHRS-1:0] read_next;
+  logic         [       MSHRS-1:0] write_next;
+  logic         [       MSHRS-1:0] read_cand;
+  logic         [       MSHRS-1:0] write_cand;
+  zf_mshr_idx_t                    read_pick;
+  zf_mshr_idx_t                    write_pick;
+  zf_mshr_idx_t                    rotate_q;
+
+  // Read pipeline
+  logic                            issue;
+  logic                            issue_q;
+  zf_mshr_idx_t                    issue_mshr_q;
+  zf_req_idx_t                     issue_req_q;
+  answer_t      [ANSWER_DEPTH-1:0] answer_q;
+  logic         [    ANSWER_W-1:0] answer_head_q;
+  logic         [    ANSWER_W-1:0] answer_tail_q;
+  logic         [      ANSWER_W:0] answer_level_q;
+  logic                            answer_pop;
+  logic                            beat_q;
+  answer_t                         head;
+
+  // Read answer register
+  logic                            done_valid_q;
+  zf_mshr_idx_t                    done_mshr_q;
+  zf_req_idx_t                     done_req_q;
+
+  // Write merge
+  merge_state_e                    merge_state_q;
+  zf_mshr_idx_t                    merge_mshr_q;
+  logic                            merge_beat_q;
+  logic         [    SECTOR_W-1:0] merge_data_q;
+  logic                            merge_start;
+  logic                            merge_step;
+  logic         [    TARGET_W-1:0] merge_target;
+  logic                            merge_read;
+
+  // Pick the lowest candidate at or above the rotating start
+  function automatic zf_mshr_idx_t rotate_pick(input logic [MSHRS-1:0] vec,
+                                               input zf_mshr_idx_t start);
+    logic [MSHRS-1:0] upper;
     zf_mshr_idx_t index;
+    upper = vec & ~((MSHRS'(1) << start) - MSHRS'(1));
     index = '0;
     for (int m = MSHRS - 1; m >= 0; m--) begin
       if (vec[m]) index = zf_mshr_idx_t'(m);
     end
+    if (upper != '0) begin
+      for (int m = MSHRS - 1; m >= 0; m--) begin
+        if (upper[m]) index = zf_mshr_idx_t'(m);
+      end
+    end
     return index;
   endfunction
 
-  // Pick the next MSHR with work
-  assign any_job = walk_pending | error_pending | answer_pending;
-  assign pick = (|answer_pending) ? lowest(
-      answer_pending
-  ) : (|error_pending) ? lowest(
-      error_pending
-  ) : lowest(
-      walk_pending
-  );
-  assign target = target_walked[mshr_q][TARGET_W-1:0];
-  assign seg = {target_sector[mshr_q][target], beat_q};
+  function automatic logic [TARGET_W-1:0] next_target(input zf_mshr_idx_t mshr);
+    return target_walked[mshr][TARGET_W-1:0];
+  endfunction
+
+  // Classify the next target of every MSHR
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      write_next[m] = target_write[m][target_walked[m][TARGET_W-1:0]];
+      read_next[m]  = !write_next[m];
+    end
+  end
+
+  assign read_cand = walk_pending & ~in_flight_q & read_next;
+  assign write_cand = walk_pending & ~in_flight_q & write_next;
+  assign read_pick = rotate_pick(read_cand, rotate_q);
+  assign write_pick = rotate_pick(write_cand, rotate_q);
+
+  // Issue a read when the answer queue has room for it
+  assign merge_read = merge_state_q == MERGE_READ;
+  assign issue = (|read_cand) && !merge_read &&
+      ((ANSWER_W + 1)'(answer_level_q) + (ANSWER_W + 1)'(issue_q) < (ANSWER_W + 1)'(ANSWER_DEPTH));
+
+  assign fb_rd_req = merge_read || issue;
+  assign fb_rd_row = merge_read ? {merge_mshr_q, target_sector[merge_mshr_q][merge_target]} :
+      {read_pick, target_sector[read_pick][next_target(
+      read_pick
+  )]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q  <= WALK_IDLE;
-      beat_q   <= 1'b0;
-      answer_q <= '0;
+      rotate_q <= '0;
+      issue_q  <= 1'b0;
     end else begin
-      case (state_q)
-        WALK_IDLE: begin
-          beat_q   <= 1'b0;
-          answer_q <= '0;
-          if (|any_job) begin
-            if (answer_pending[pick]) begin
-              state_q <= WALK_ANSWER;
-            end else if (error_pending[pick]) begin
-              state_q <= WALK_ERROR;
-            end else if (target_write[pick][target_walked[pick][TARGET_W-1:0]]) begin
-              state_q <= WALK_WRITE_REQ;
-            end else begin
-              state_q <= WALK_READ;
-            end
+      issue_q <= issue && fb_rd_grant;
+      if (issue && fb_rd_grant) rotate_q <= read_pick + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue && fb_rd_grant) begin
+      issue_mshr_q <= read_pick;
+      issue_req_q  <= target_req[read_pick][next_target(read_pick)];
+    end
+  end
+
+  // Queue the sector with its target, the RAM answers one cycle after the read
+  assign answer_pop = fill_valid && fill_ready && beat_q;
+  assign head = answer_q[answer_head_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_head_q  <= '0;
+      answer_tail_q  <= '0;
+      answer_level_q <= '0;
+      beat_q         <= 1'b0;
+    end else begin
+      if (issue_q) answer_tail_q <= answer_tail_q + 1'b1;
+      if (answer_pop) answer_head_q <= answer_head_q + 1'b1;
+      answer_level_q <= answer_level_q + (ANSWER_W + 1)'(issue_q) - (ANSWER_W + 1)'(answer_pop);
+      if (fill_valid && fill_ready) beat_q <= !beat_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_q) begin
+      answer_q[answer_tail_q].mshr <= issue_mshr_q;
+      answer_q[answer_tail_q].req  <= issue_req_q;
+      answer_q[answer_tail_q].data <= fb_rd_data;
+    end
+  end
+
+  // Send both beats, the second only when the answer register is free
+  assign fill_valid = (answer_level_q != '0) && (!beat_q || !done_valid_q || done_ready);
+  assign fill.req   = head.req;
+  assign fill.beat  = beat_q;
+  assign fill.data  = beat_q ? head.data[SEG_W+:SEG_W] : head.data[SEG_W-1:0];
+  assign fill.error = 1'b0;
+  assign fill_mshr  = head.mshr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+    end else if (answer_pop) begin
+      done_valid_q <= 1'b1;
+    end else if (done_ready) begin
+      done_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_pop) begin
+      done_mshr_q <= head.mshr;
+      done_req_q  <= head.req;
+    end
+  end
+
+  assign done_valid = done_valid_q;
+  assign done.req = done_req_q;
+  assign done.resp = RESP_OKAY;
+
+  // Merge one write target at a time, beat by beat from the write buffer
+  assign merge_start = merge_state_q == MERGE_IDLE && (|write_cand);
+  assign merge_target = next_target(merge_mshr_q);
+  assign merge_step = merge_state_q == MERGE_WRITE && fb_wr_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_state_q <= MERGE_IDLE;
+      merge_beat_q  <= 1'b0;
+    end else begin
+      case (merge_state_q)
+        MERGE_IDLE: begin
+          merge_beat_q <= 1'b0;
+          if (|write_cand) merge_state_q <= MERGE_READ;
+        end
+        MERGE_READ:  if (fb_rd_grant) merge_state_q <= MERGE_LATCH;
+        MERGE_LATCH: merge_state_q <= MERGE_REQ;
+        MERGE_REQ:   if (wbuf_req_ready) merge_state_q <= MERGE_DATA;
+        MERGE_DATA: begin
+          if (wbuf_data_valid) begin
+            merge_beat_q  <= 1'b1;
+            merge_state_q <= merge_beat_q ? MERGE_WRITE : MERGE_REQ;
           end
         end
-
-        // Read target, both beats of its sector
-        WALK_READ: if (fb_rd_grant) state_q <= WALK_READ_LATCH;
-        WALK_READ_LATCH: state_q <= WALK_READ_SEND;
-        WALK_READ_SEND: begin
-          if (fill_ready) begin
-            beat_q  <= 1'b1;
-            state_q <= beat_q ? WALK_DONE : WALK_READ;
-          end
-        end
-
-        // Write target, merged one beat at a time
-        WALK_WRITE_REQ:   if (wbuf_req_ready) state_q <= WALK_WRITE_READ;
-        WALK_WRITE_READ:  if (fb_rd_grant) state_q <= WALK_WRITE_LATCH;
-        WALK_WRITE_LATCH: state_q <= WALK_WRITE_DATA;
-        WALK_WRITE_DATA:  if (wbuf_data_valid) state_q <= WALK_WRITE_MERGE;
-        WALK_WRITE_MERGE: begin
-          if (fb_wr_grant) begin
-            beat_q  <= 1'b1;
-            state_q <= beat_q ? WALK_IDLE : WALK_WRITE_REQ;
-          end
-        end
-
-        WALK_DONE: if (target_done_ready) state_q <= WALK_IDLE;
-
-        // Failed MSHR, every target gets SLVERR
-        WALK_ERROR: begin
-          if (target_walked[mshr_q] != target_count[mshr_q]) begin
-            state_q <= WALK_DONE;
-          end else if (fill_failed[mshr_q]) begin
-            state_q <= WALK_LOG;
-          end else if (resv_granted[mshr_q]) begin
-            state_q <= WALK_RELEASE;
-          end else begin
-            state_q <= WALK_FREE;
-          end
-        end
-        WALK_LOG: begin
-          if (err_ready) state_q <= resv_granted[mshr_q] ? WALK_RELEASE : WALK_FREE;
-        end
-        WALK_RELEASE: if (release_ready) state_q <= WALK_FREE;
-
-        // Installed block, writes answered
-        WALK_ANSWER: begin
-          if (answer_q == target_count[mshr_q]) begin
-            state_q <= WALK_FREE;
-          end else if (!target_write[mshr_q][answer_q[TARGET_W-1:0]] || target_done_ready) begin
-            answer_q <= answer_q + 1'b1;
-          end
-        end
-
-        WALK_FREE: state_q <= WALK_IDLE;
-        default:   state_q <= WALK_IDLE;
+        MERGE_WRITE: if (fb_wr_grant) merge_state_q <= MERGE_IDLE;
+        default:     merge_state_q <= MERGE_IDLE;
       endcase
     end
   end
 
-  // Job context
   always_ff @(posedge clk) begin
-    if (state_q == WALK_IDLE && (|any_job)) begin
-      mshr_q <= pick;
-    end
-    if (state_q == WALK_READ_LATCH || state_q == WALK_WRITE_LATCH) begin
-      data_q <= fb_rd_data;
-    end
-    if (state_q == WALK_WRITE_DATA && wbuf_data_valid) begin
+    if (merge_start) merge_mshr_q <= write_pick;
+    if (merge_state_q == MERGE_LATCH) merge_data_q <= fb_rd_data;
+    if (merge_state_q == MERGE_DATA && wbuf_data_valid) begin
       for (int unsigned b = 0; b < SEG_BYTES; b++) begin
-        if (wbuf_data.strb[b]) data_q[8*b+:8] <= wbuf_data.data[8*b+:8];
+        if (wbuf_data.strb[b]) merge_data_q[merge_beat_q*SEG_W+8*b+:8] <= wbuf_data.data[8*b+:8];
       end
     end
-    if (state_q == WALK_READ_SEND) begin
-      resp_q <= RESP_OKAY;
-    end else if (state_q == WALK_ERROR) begin
-      resp_q <= RESP_SLVERR;
-    end
   end
 
-  // A walked target counts once its last action is taken
+  assign wbuf_req_valid = merge_state_q == MERGE_REQ;
+  assign wbuf_req.req = target_req[merge_mshr_q][merge_target];
+  assign wbuf_req.beat = merge_beat_q;
+  assign wbuf_data_ready = merge_state_q == MERGE_DATA;
+
+  assign fb_wr_req = merge_state_q == MERGE_WRITE;
+  assign fb_wr_row = {merge_mshr_q, target_sector[merge_mshr_q][merge_target]};
+  assign fb_wr_data = merge_data_q;
+
+  // A target stays in the walker until its last action
   always_comb begin
-    step_q  = 1'b0;
-    dirty_q = 1'b0;
-    if (state_q == WALK_DONE && target_done_ready) step_q = 1'b1;
-    if (state_q == WALK_WRITE_MERGE && fb_wr_grant && beat_q) begin
-      step_q  = 1'b1;
-      dirty_q = 1'b1;
+    walk_step  = '0;
+    walk_dirty = '0;
+    if (done_valid_q && done_ready) walk_step[done_mshr_q] = 1'b1;
+    if (merge_step) begin
+      walk_step[merge_mshr_q]  = 1'b1;
+      walk_dirty[merge_mshr_q] = 1'b1;
     end
   end
 
-  assign walk_step = step_q;
-  assign walk_step_mshr = mshr_q;
-  assign walk_dirty = dirty_q;
-  assign free_valid = state_q == WALK_FREE;
-  assign free_mshr = mshr_q;
-  assign busy = state_q != WALK_IDLE;
-  assign busy_mshr = mshr_q;
-
-  // Fill buffer
-  assign fb_rd_req = (state_q == WALK_READ) || (state_q == WALK_WRITE_READ);
-  assign fb_rd_addr = {mshr_q, seg};
-  assign fb_wr_req = state_q == WALK_WRITE_MERGE;
-  assign fb_wr_addr = {mshr_q, seg};
-  assign fb_wr_data = data_q;
-
-  // Upstream channels
-  assign wbuf_req_valid = state_q == WALK_WRITE_REQ;
-  assign wbuf_req.req = target_req[mshr_q][target];
-  assign wbuf_req.beat = beat_q;
-  assign wbuf_data_ready = state_q == WALK_WRITE_DATA;
-
-  assign fill_valid = state_q == WALK_READ_SEND;
-  assign fill.req = target_req[mshr_q][target];
-  assign fill.beat = beat_q;
-  assign fill.data = data_q;
-  assign fill.error = 1'b0;
-
-  always_comb begin
-    target_done_valid = 1'b0;
-    target_done.req   = target_req[mshr_q][target];
-    target_done.resp  = resp_q;
-    if (state_q == WALK_DONE) begin
-      target_done_valid = 1'b1;
-    end else if (state_q == WALK_ANSWER) begin
-      target_done_valid = (answer_q != target_count[mshr_q]) &&
-          target_write[mshr_q][answer_q[TARGET_W-1:0]];
-      target_done.req = target_req[mshr_q][answer_q[TARGET_W-1:0]];
-      target_done.resp = RESP_OKAY;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= (in_flight_q & ~walk_step) |
+          ({MSHRS{issue && fb_rd_grant}} & (MSHRS'(1) << read_pick)) |
+          ({MSHRS{merge_start}} & (MSHRS'(1) << write_pick));
     end
   end
-
-  // Reservation return and fill error log
-  assign release_valid = state_q == WALK_RELEASE;
-  assign release_segs.mask = '1;
-  assign release_segs.ptrs = new_ptrs[mshr_q];
-
-  assign err_valid = state_q == WALK_LOG;
-  assign err.kind = ERR_FILL_DOWNSTREAM;
-  assign err.source = UNIT_MISS;
-  assign err.detail = ERR_DETAIL_W'(mshr_q);
-  assign err.addr = block_base(mshr_block[mshr_q]);
 
   // Write data comes back in request order
   /* verilator lint_off UNUSEDSIGNAL */

@@ -47,12 +47,10 @@ module zf_miss_wb
     output zf_err_event_t err,
 
     // Events
-    output logic         read_done_valid,
-    output zf_tag_id_t   read_done_tag_id,
-    output zf_wb_entry_t read_done_entry,
-    output logic         slot_freed,
-    output logic         write_back_sent,
-    output logic         busy
+    output logic read_done_valid,
+    output logic slot_freed,
+    output logic write_back_sent,
+    output logic busy
 );
 
   // Slots
@@ -62,7 +60,6 @@ module zf_miss_wb
   zf_size_t       [  WB_DATA_SLOTS-1:0] slot_src_size_q;
   zf_size_t       [  WB_DATA_SLOTS-1:0] slot_size_q;
   zf_seg_ptrs_t   [  WB_DATA_SLOTS-1:0] slot_ptrs_q;
-  zf_tag_id_t     [  WB_DATA_SLOTS-1:0] slot_tag_id_q;
   logic           [  WB_DATA_SLOTS-1:0] slot_release_q;
   logic           [  WB_DATA_SLOTS-1:0] slot_zero_q;
   logic           [  WB_DATA_SLOTS-1:0] slot_damaged_q;
@@ -399,7 +396,6 @@ module zf_miss_wb
       slot_src_size_q[slot_pick] <= open_q.entry.size;
       slot_size_q[slot_pick] <= open_q.entry.size;
       slot_ptrs_q[slot_pick] <= open_q.ptrs;
-      slot_tag_id_q[slot_pick] <= open_q.tag_id;
       slot_release_q[slot_pick] <= open_q.req_kind != REQ_CLEAN;
       slot_zero_q[slot_pick] <= open_q.entry.size == '0;
     end
@@ -408,8 +404,6 @@ module zf_miss_wb
 
   // Port D reads done, the block may be released and stops being busy
   assign read_done_valid = rsp_take && rsp_last;
-  assign read_done_tag_id = slot_tag_id_q[rsp_slot];
-  assign read_done_entry = slot_entry_q[rsp_slot];
 
   // Segment release once every read has returned
   assign rel_pick_vec = slot_rel_pending_q;

@@ -221,15 +221,10 @@ module zf_slice #(
   );
 
   // Side signals between units
-  logic                 lookup_whole;
-  logic                 lookup_critical;
-  logic                 install_wake;
-  logic                 wb_read_done_valid;
-  zf_pkg::zf_tag_id_t   wb_read_done_tag_id;
-  zf_pkg::zf_wb_entry_t wb_read_done_entry;
-  logic                 wb_done_valid;
-  zf_pkg::zf_wb_entry_t wb_done_entry;
-  logic                 init_done;
+  logic lookup_whole;
+  logic lookup_critical;
+  logic install_wake;
+  logic init_done;
 
   // Upstream port
   zf_up_port u_up_port (
@@ -334,21 +329,16 @@ module zf_slice #(
 
   // Miss engine
   zf_miss u_miss (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .tag                (u_tag_miss),
-      .up                 (u_up_miss),
-      .alloc              (u_alloc[ALLOC_MISS]),
-      .install_port       (u_data_install),
-      .evict_port         (u_data_evict),
-      .xfer               (u_xfer),
-      .ctrl               (u_ctrl_miss),
-      .install_wake       (install_wake),
-      .wb_read_done_valid (wb_read_done_valid),
-      .wb_read_done_tag_id(wb_read_done_tag_id),
-      .wb_read_done_entry (wb_read_done_entry),
-      .wb_done_valid      (wb_done_valid),
-      .wb_done_entry      (wb_done_entry)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tag         (u_tag_miss),
+      .up          (u_up_miss),
+      .alloc       (u_alloc[ALLOC_MISS]),
+      .install_port(u_data_install),
+      .evict_port  (u_data_evict),
+      .xfer        (u_xfer),
+      .ctrl        (u_ctrl_miss),
+      .install_wake(install_wake)
   );
 
   // Data array
@@ -390,18 +380,9 @@ module zf_slice #(
       .store_maint_ctrl(u_store_maint)
   );
 
-  // The tag pipeline takes no install wake-up, so a replayed install waits out
-  // the miss engine's back-off before it is resent
+  // The tag pipeline gives no install wake-up yet. A replayed install is then
+  // retried on the miss engine's own events only.
   assign install_wake = 1'b0;
-
-  // The write-back events have no consumer. The tag pipeline marks no eviction
-  // busy and hands refused victims back to the replacement engine.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_write_back_events;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_write_back_events = ^{
-      wb_read_done_valid, wb_read_done_tag_id, wb_read_done_entry, wb_done_valid, wb_done_entry
-  };
 
   // Tables initialized, which ends the downstream response drain after reset
   assign init_done = u_ctrl_up_port.status.init_done && u_ctrl_tag_pipe.status.init_done &&

@@ -69,11 +69,7 @@ module zf_miss_lint_top
     input logic errlog_ready,
     output zf_err_event_t errlog,
     input logic install_wake,
-    output logic wb_read_done_valid,
-    output zf_tag_id_t wb_read_done_tag_id,
-    output zf_wb_entry_t wb_read_done_entry,
-    output logic wb_done_valid,
-    output zf_wb_entry_t wb_done_entry,
+
     // Variant C downstream port
     output logic [DOWN_ID_W-1:0] m_axi_awid,
     output logic [ADDR_W-1:0] m_axi_awaddr,
@@ -345,21 +341,16 @@ module zf_miss_lint_top
   zf_ctrl_if_checker u_ctrl_checker (.bus(u_ctrl));
 
   zf_miss u_miss (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .tag                (u_tag),
-      .up                 (u_up),
-      .alloc              (u_alloc),
-      .install_port       (u_install),
-      .evict_port         (u_evict),
-      .xfer               (u_xfer),
-      .ctrl               (u_ctrl),
-      .install_wake       (install_wake),
-      .wb_read_done_valid (wb_read_done_valid),
-      .wb_read_done_tag_id(wb_read_done_tag_id),
-      .wb_read_done_entry (wb_read_done_entry),
-      .wb_done_valid      (wb_done_valid),
-      .wb_done_entry      (wb_done_entry)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tag         (u_tag),
+      .up          (u_up),
+      .alloc       (u_alloc),
+      .install_port(u_install),
+      .evict_port  (u_evict),
+      .xfer        (u_xfer),
+      .ctrl        (u_ctrl),
+      .install_wake(install_wake)
   );
 
 endmodule

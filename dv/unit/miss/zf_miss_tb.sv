@@ -4,6 +4,7 @@ module zf_miss_tb;
   import zf_pkg::*;
 
   localparam int unsigned LATENCY = 24;
+  localparam int unsigned RATE_LATENCY = 58;
   localparam int unsigned BLOCK_W = BLOCK_BYTES * 8;
 
   typedef logic [BLOCK_W-1:0] block_data_t;
@@ -82,11 +83,6 @@ module zf_miss_tb;
   logic errlog_ready;
   zf_err_event_t errlog;
   logic install_wake;
-  logic wb_read_done_valid;
-  zf_tag_id_t wb_read_done_tag_id;
-  zf_wb_entry_t wb_read_done_entry;
-  logic wb_done_valid;
-  zf_wb_entry_t wb_done_entry;
 
   // Downstream AXI
   logic [DOWN_ID_W-1:0] m_axi_awid;
@@ -142,15 +138,8 @@ module zf_miss_tb;
 
   zf_miss_lint_top u_dut (.*);
 
-  assign xfer_req_ready = 1'b0;
-  assign xfer_wdata_ready = 1'b0;
-  assign xfer_rdata_valid = 1'b0;
-  assign xfer_rdata = '0;
-  assign xfer_wresp_valid = 1'b0;
-  assign xfer_wresp = '0;
   assign cfg = '0;
   assign ctrl_cmd = '0;
-  assign install_wake = 1'b0;
   logic init_done = 1'b1;
 
   // Random back-pressure, switched off for the directed cases
@@ -167,7 +156,7 @@ module zf_miss_tb;
       passed++;
     end else begin
       failed++;
-      $display("FAIL: %s", name);
+      $display("FAIL: %s%s", VARIANT == VARIANT_U ? "u_" : "", name);
     end
   endtask
 
@@ -175,7 +164,9 @@ module zf_miss_tb;
   block_data_t dram[zf_block_addr_t];
   bit fail_block[zf_block_addr_t];
   bit hold_b = 1'b0;
+  int unsigned latency = LATENCY;
   int unsigned reads_seen[zf_block_addr_t];
+  int unsigned writes_seen[zf_block_addr_t];
   typedef struct {
     logic [DOWN_ID_W-1:0] id;
     zf_block_addr_t block;
@@ -219,7 +210,7 @@ module zf_miss_tb;
       if (m_axi_arvalid && m_axi_arready) begin
         burst.id = m_axi_arid;
         burst.block = addr_block(m_axi_araddr);
-        burst.due = cycle + LATENCY;
+        burst.due = cycle + latency;
         ar_queue.push_back(burst);
         if (!reads_seen.exists(burst.block)) reads_seen[burst.block] = 0;
         reads_seen[burst.block]++;
@@ -229,6 +220,8 @@ module zf_miss_tb;
         burst.block = addr_block(m_axi_awaddr);
         burst.due = 0;
         aw_queue.push_back(burst);
+        if (!writes_seen.exists(burst.block)) writes_seen[burst.block] = 0;
+        writes_seen[burst.block]++;
       end
 
       // Write data, burst by burst in AW order
@@ -238,7 +231,7 @@ module zf_miss_tb;
         if (m_axi_wlast) begin
           burst = aw_queue.pop_front();
           dram[burst.block] = w_data;
-          burst.due = cycle + LATENCY;
+          burst.due = cycle + latency;
           b_queue.push_back(burst);
           w_beat = 0;
         end
@@ -277,12 +270,146 @@ module zf_miss_tb;
     end
   end
 
+  // Memory-side store model for variant U. It keeps every written image as it
+  // was sent and answers a read with that image, or with the raw block from
+  // dram when the block was never written.
+  typedef struct {
+    zf_size_t size;
+    block_data_t image;
+  } image_t;
+  typedef struct {
+    zf_xfer_req_t req;
+    longint due;
+  } xfer_job_t;
+  image_t store[zf_block_addr_t];
+  xfer_job_t read_jobs[$];
+  xfer_job_t write_jobs[$];
+  xfer_job_t wresp_jobs[$];
+  block_data_t store_w_image;
+  int unsigned store_w_beat = 0;
+  int unsigned store_r_beat = 0;
+  int unsigned store_errors = 0;
+
+  function automatic image_t stored_image(input zf_block_addr_t block);
+    image_t image;
+    if (store.exists(block)) return store[block];
+    image.size  = SIZE_RAW;
+    image.image = dram_read(block);
+    return image;
+  endfunction
+
+  function automatic int unsigned read_beats(input zf_size_t size);
+    return (size == '0) ? 1 : int'(size);
+  endfunction
+
+  if (VARIANT == VARIANT_C) begin : g_no_store
+    assign xfer_req_ready = 1'b0;
+    assign xfer_wdata_ready = 1'b0;
+    assign xfer_rdata_valid = 1'b0;
+    assign xfer_rdata = '0;
+    assign xfer_wresp_valid = 1'b0;
+    assign xfer_wresp = '0;
+  end else begin : g_store
+    always @(posedge clk) begin
+      xfer_job_t job;
+      image_t image;
+      if (!rst_n) begin
+        xfer_req_ready   <= 1'b0;
+        xfer_wdata_ready <= 1'b0;
+        xfer_rdata_valid <= 1'b0;
+        xfer_wresp_valid <= 1'b0;
+        read_jobs.delete();
+        write_jobs.delete();
+        wresp_jobs.delete();
+        store_w_beat = 0;
+        store_r_beat = 0;
+      end else begin
+        // Requests, a size-0 write carries no data
+        if (xfer_req_valid && xfer_req_ready) begin
+          job.req = xfer_req;
+          job.due = cycle + latency;
+          if (xfer_req.write) begin
+            if (!writes_seen.exists(xfer_req.block)) writes_seen[xfer_req.block] = 0;
+            writes_seen[xfer_req.block]++;
+            if (xfer_req.size == '0) begin
+              image.size = '0;
+              image.image = '0;
+              store[xfer_req.block] = image;
+              wresp_jobs.push_back(job);
+            end else begin
+              write_jobs.push_back(job);
+            end
+          end else begin
+            if (!reads_seen.exists(xfer_req.block)) reads_seen[xfer_req.block] = 0;
+            reads_seen[xfer_req.block]++;
+            read_jobs.push_back(job);
+          end
+        end
+
+        // Write data, image by image in request order
+        if (xfer_wdata_valid && xfer_wdata_ready) begin
+          if (write_jobs.size() == 0) begin
+            store_errors++;
+          end else begin
+            store_w_image[store_w_beat*SEG_W+:SEG_W] = xfer_wdata.data;
+            store_w_beat++;
+            if (xfer_wdata.last != (store_w_beat == int'(write_jobs[0].req.size))) store_errors++;
+            if (xfer_wdata.last) begin
+              job = write_jobs.pop_front();
+              image.size = job.req.size;
+              image.image = store_w_image;
+              store[job.req.block] = image;
+              job.due = cycle + latency;
+              wresp_jobs.push_back(job);
+              store_w_beat = 0;
+            end
+          end
+        end
+
+        // Read answers, one at a time
+        if (xfer_rdata_valid && xfer_rdata_ready) begin
+          store_r_beat++;
+          if (store_r_beat == read_beats(stored_image(read_jobs[0].req.block).size)) begin
+            void'(read_jobs.pop_front());
+            store_r_beat = 0;
+          end
+        end
+        if (read_jobs.size() != 0 && read_jobs[0].due <= cycle) begin
+          image = stored_image(read_jobs[0].req.block);
+          xfer_rdata_valid <= 1'b1;
+          xfer_rdata.id <= read_jobs[0].req.id;
+          xfer_rdata.size <= image.size;
+          xfer_rdata.seg <= zf_seg_idx_t'(store_r_beat);
+          xfer_rdata.data <= (image.size == '0) ? '0 : image.image[store_r_beat*SEG_W+:SEG_W];
+          xfer_rdata.last <= store_r_beat + 1 == read_beats(image.size);
+          xfer_rdata.resp <= fail_block.exists(read_jobs[0].req.block) ? RESP_SLVERR : RESP_OKAY;
+        end else begin
+          xfer_rdata_valid <= 1'b0;
+        end
+
+        // Write responses
+        if (xfer_wresp_valid && xfer_wresp_ready) void'(wresp_jobs.pop_front());
+        if (wresp_jobs.size() != 0 && wresp_jobs[0].due <= cycle && !hold_b) begin
+          xfer_wresp_valid <= 1'b1;
+          xfer_wresp.id <= wresp_jobs[0].req.id;
+          xfer_wresp.resp <= RESP_OKAY;
+        end else begin
+          xfer_wresp_valid <= 1'b0;
+        end
+        xfer_req_ready   <= ready_roll();
+        xfer_wdata_ready <= ready_roll();
+      end
+    end
+  end
+
   // Segment memory behind ports B and D
   zf_seg_data_t seg_mem[zf_seg_ptr_t];
   bit seg_damaged[zf_seg_ptr_t];
   zf_data_rsp_t b_queue_rsp[$];
   zf_data_rsp_t d_queue_rsp[$];
   int unsigned b_writes = 0;
+  bit stamp_b = 1'b0;
+  longint b_stamps[$];
 
   always @(posedge clk) begin
     zf_data_rsp_t rsp;
@@ -298,6 +425,7 @@ module zf_miss_tb;
         seg_mem[b_cmd.ptr] = b_cmd.data;
         seg_damaged[b_cmd.ptr] = 1'b0;
         b_writes++;
+        if (stamp_b) b_stamps.push_back(cycle);
         rsp = '0;
         rsp.write = 1'b1;
         rsp.id = b_cmd.id;
@@ -322,10 +450,13 @@ module zf_miss_tb;
     end
   end
 
-  // Allocator: grants four fresh segments after a short delay
+  // Allocator: grants four fresh segments after a short delay, or in the
+  // three-cycle round trip of the real allocator when fast_grants is set
   int unsigned next_seg = 16;
   int unsigned grant_delay = 0;
+  bit resv_open = 1'b0;
   bit hold_grants = 1'b0;
+  bit fast_grants = 1'b0;
   zf_seg_free_t frees[$];
 
   always @(posedge clk) begin
@@ -333,14 +464,18 @@ module zf_miss_tb;
       alloc_grant_valid   <= 1'b0;
       alloc_reserve_ready <= 1'b0;
       grant_delay = 0;
+      resv_open   = 1'b0;
       frees.delete();
     end else begin
       if (alloc_free_valid && alloc_free_ready) frees.push_back(alloc_free);
-      if (alloc_grant_valid && alloc_grant_ready) alloc_grant_valid <= 1'b0;
+      if (alloc_grant_valid && alloc_grant_ready) begin
+        alloc_grant_valid <= 1'b0;
+        resv_open = 1'b0;
+      end
       if (alloc_reserve_valid && alloc_reserve_ready) begin
-        alloc_reserve_ready <= 1'b0;
-        grant_delay = 3 + $urandom_range(4);
-      end else if (!alloc_reserve_ready && !alloc_grant_valid && grant_delay != 0 && !hold_grants) begin
+        resv_open   = 1'b1;
+        grant_delay = fast_grants ? 1 : 3 + $urandom_range(4);
+      end else if (resv_open && !alloc_grant_valid && grant_delay != 0 && !hold_grants) begin
         grant_delay--;
         if (grant_delay == 0) begin
           alloc_grant_valid   <= 1'b1;
@@ -351,9 +486,8 @@ module zf_miss_tb;
           end
           next_seg += SEGS_PER_BLOCK;
         end
-      end else if (!alloc_grant_valid && grant_delay == 0) begin
-        alloc_reserve_ready <= 1'b1;
       end
+      alloc_reserve_ready <= !resv_open;
     end
   end
   assign alloc_free_ready = 1'b1;
@@ -361,6 +495,7 @@ module zf_miss_tb;
   // Tag pipeline install answers
   zf_install_t installs[$];
   bit replay_next = 1'b0;
+  int unsigned install_attempts = 0;
   zf_install_resp_t install_answers[$];
 
   always @(posedge clk) begin
@@ -372,6 +507,7 @@ module zf_miss_tb;
     end else begin
       if (tag_install_valid && tag_install_ready) begin
         zf_install_resp_t answer;
+        install_attempts++;
         answer.mshr   = tag_install.mshr;
         answer.tag_id = tag_install.tag_id;
         if (replay_next) begin
@@ -513,6 +649,37 @@ module zf_miss_tb;
     return data;
   endfunction
 
+  // Blocks that compress to every size: random, all zero, a few words among
+  // zeros, and runs of repeated words
+  function automatic block_data_t shaped_block(input int unsigned shape);
+    block_data_t data;
+    logic [31:0] word;
+    data = '0;
+    case (shape % 4)
+      0: data = random_block();
+      1: data = '0;
+      2:
+      for (int unsigned k = 0; k < 4; k++) data[$urandom_range(BLOCK_WORDS-1)*32+:32] = $urandom();
+      default: begin
+        for (int unsigned w = 0; w < BLOCK_WORDS; w++) begin
+          if (w % 8 == 0) word = $urandom();
+          data[w*32+:32] = word;
+        end
+      end
+    endcase
+    return data;
+  endfunction
+
+  // Set the memory copy of a block, dropping any stored image
+  function automatic void set_memory(input zf_block_addr_t block, input block_data_t data);
+    dram[block] = data;
+    store.delete(block);
+  endfunction
+
+  function automatic int unsigned write_count(input zf_block_addr_t block);
+    return writes_seen.exists(block) ? writes_seen[block] : 0;
+  endfunction
+
   function automatic block_data_t merge_write(input block_data_t data, input zf_req_idx_t req,
                                               input logic sector);
     for (int unsigned beat = 0; beat < SECTOR_SEGS; beat++) begin
@@ -578,6 +745,7 @@ module zf_miss_tb;
     tag_open_resp_ready = 1'b1;
     tag_block_data_valid = 1'b0;
     tag_block_data = '0;
+    install_wake = 1'b0;
     for (int r = 0; r < REQ_ENTRIES; r++) done_seen[r] = 1'b0;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;

@@ -30,6 +30,32 @@ task automatic wait_install(input zf_block_addr_t block, input int unsigned limi
   #0.1;
 endtask
 
+// Read a whole block back through a miss, sector 1 first
+task automatic read_back(input zf_block_addr_t block, output block_data_t data);
+  zf_mshr_open_resp_t resp;
+  clear_done(60);
+  clear_done(61);
+  resp.accepted = 1'b0;
+  while (!resp.accepted) open_mshr(OPEN_MISS, '0, block, 60, REQ_READ, 1'b1, '0, '0, resp);
+  open_mshr(OPEN_MERGE, resp.mshr, block, 61, REQ_READ, 1'b0, '0, '0, resp);
+  wait_done(60, 4000);
+  wait_done(61, 4000);
+  data = {read_result[60][1], read_result[60][0], read_result[61][1], read_result[61][0]};
+  wait_idle(1000);
+endtask
+
+// Compare the memory copy of a block, read back through the engine in variant U
+task automatic memory_holds(input zf_block_addr_t block, input block_data_t expected,
+                            output bit same);
+  block_data_t data;
+  if (VARIANT == VARIANT_C) begin
+    same = dram.exists(block) && dram[block] == expected;
+  end else begin
+    read_back(block, data);
+    same = data == expected;
+  end
+endtask
+
 // Read, write, read in one miss MSHR
 task automatic case_miss_rwr();
   zf_block_addr_t block = 41'h100;
@@ -39,7 +65,7 @@ task automatic case_miss_rwr();
   zf_mshr_match_t match;
   int index;
   $display("miss: case read, write, read in a miss MSHR");
-  dram[block] = old_data;
+  set_memory(block, old_data);
   set_write(2, 1'b1);
   clear_done(1);
   clear_done(2);
@@ -115,12 +141,21 @@ task automatic case_store_back();
   zf_seg_ptrs_t old_ptrs = fresh_ptrs(4100);
   zf_mshr_open_resp_t resp;
   int index;
-  $display("miss: case store-back");
+  int unsigned attempts;
+  $display("miss: case store-back, install replayed and woken");
   replay_next = 1'b1;
   open_mshr(OPEN_STORE_BACK, '0, block, 20, REQ_READ, 1'b0, entry_of(block, 3'd1, 1'b1), old_ptrs,
             resp);
   check(resp.accepted, "store_back_open");
   send_block(resp.mshr, old_data, 1'b0);
+  wait_cycles(300);
+  attempts = install_attempts;
+  wait_cycles(300);
+  check(!replay_next && find_install(block) < 0 && install_attempts == attempts,
+        "replayed_install_waits_for_wake");
+  install_wake = 1'b1;
+  wait_cycles(1);
+  install_wake = 1'b0;
   wait_install(block, 2000, index);
   check(
       index >= 0 && installs[index].kind == INSTALL_STORE_BACK &&
@@ -142,7 +177,7 @@ task automatic case_table_wait();
   bit released = 1'b0;
   $display("miss: case miss behind a write-back");
   place_block(ptrs, dirty_data);
-  dram[block] = random_block();
+  set_memory(block, random_block());
   reads_seen[block] = 0;
   hold_b = 1'b1;
   open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
@@ -220,15 +255,17 @@ task automatic case_damaged_write_back();
   block_data_t old_data = random_block();
   zf_seg_ptrs_t ptrs = fresh_ptrs(4400);
   zf_mshr_open_resp_t resp;
+  int unsigned writes_before;
   $display("miss: case damaged write-back");
-  dram[block] = old_data;
+  set_memory(block, old_data);
   place_block(ptrs, random_block());
   seg_damaged[ptrs[2]] = 1'b1;
+  writes_before = write_count(block);
   open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
             resp);
   check(resp.accepted, "damaged_write_back_open");
   wait_idle(1000);
-  check(dram[block] == old_data, "damaged_write_back_not_written");
+  check(write_count(block) == writes_before, "damaged_write_back_not_written");
   check(logged(ERR_WRITE_BACK_DISCARDED, block), "damaged_write_back_logged");
   seg_damaged[ptrs[2]] = 1'b0;
   open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
@@ -266,8 +303,8 @@ task automatic case_random(input int unsigned ops);
   pressure = 30;
   for (int b = 0; b < BLOCKS; b++) begin
     state[b] = BLOCK_IN_MEMORY;
-    reference[b] = random_block();
-    dram[41'h1000+b] = reference[b];
+    reference[b] = shaped_block(b);
+    set_memory(41'h1000 + b, reference[b]);
   end
   for (int r = 0; r < REQ_ENTRIES; r++) req_busy[r] = 1'b0;
   installs.delete();
@@ -351,8 +388,11 @@ task automatic case_random(input int unsigned ops);
   end
 
   wait_idle(5000);
+  pressure = 0;
   for (int b = 0; b < BLOCKS; b++) begin
-    if (dram[41'h1000+b] != reference[b]) bad_memory++;
+    bit same;
+    memory_holds(41'h1000 + b, reference[b], same);
+    if (!same) bad_memory++;
   end
   $display("miss: random traffic answered %0d targets", done_count);
   check(bad_reads == 0, "random_read_data");
@@ -363,6 +403,251 @@ task automatic case_random(input int unsigned ops);
   pressure = 0;
 endtask
 
+// Many MSHRs with four mixed targets each, walked while fills and installs overlap
+task automatic case_overlap();
+  localparam int unsigned BLOCKS = 12;
+  block_data_t running[BLOCKS];
+  zf_mshr_idx_t mshr_of[BLOCKS];
+  bit written[BLOCKS];
+  zf_req_idx_t order[BLOCKS][$];
+  logic [2*SEG_W-1:0] req_expect[REQ_ENTRIES];
+  bit req_read[REQ_ENTRIES];
+  int next_req = 0;
+  int unsigned bad_reads = 0;
+  int unsigned bad_resp = 0;
+  int unsigned bad_order = 0;
+  int unsigned bad_installs = 0;
+  int unsigned refused = 0;
+  int index;
+  zf_mshr_open_resp_t resp;
+  $display("miss: case overlapping MSHRs, %0d blocks with four mixed targets each", BLOCKS);
+  latency  = 200;
+  pressure = 30;
+  installs.delete();
+  done_order.delete();
+  for (int b = 0; b < BLOCKS; b++) begin
+    running[b] = shaped_block(b);
+    written[b] = 1'b0;
+    mshr_of[b] = '0;
+    set_memory(41'h2000 + b, running[b]);
+  end
+
+  // Open every MSHR, then merge round by round
+  for (int round = 0; round < MSHR_TARGETS; round++) begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      zf_req_idx_t req = zf_req_idx_t'(next_req++);
+      bit write = (round == 0) ? b % 3 == 1 : $urandom_range(1);
+      logic sector = $urandom_range(1);
+      if (write) set_write(req, $urandom_range(1));
+      clear_done(req);
+      open_mshr(round == 0 ? OPEN_MISS : OPEN_MERGE, mshr_of[b], 41'h2000 + b, req,
+                write ? REQ_WRITE : REQ_READ, sector, '0, '0, resp);
+      if (!resp.accepted) refused++;
+      if (round == 0) mshr_of[b] = resp.mshr;
+      req_read[req]   = !write;
+      req_expect[req] = sector_of(running[b], sector);
+      order[b].push_back(req);
+      if (write) begin
+        running[b] = merge_write(running[b], req, sector);
+        written[b] = 1'b1;
+      end
+    end
+  end
+  for (int r = 0; r < next_req; r++) wait_done(zf_req_idx_t'(r), 4000);
+  wait_idle(4000);
+
+  // Every read sees exactly the older writes, and reads leave in order
+  for (int r = 0; r < next_req; r++) begin
+    if (!done_seen[r] || done_resp[r] != RESP_OKAY) bad_resp++;
+    if (req_read[r] && {read_result[r][1], read_result[r][0]} != req_expect[r]) bad_reads++;
+  end
+  for (int b = 0; b < BLOCKS; b++) begin
+    int last = -1;
+    foreach (order[b][t]) begin
+      if (req_read[order[b][t]]) begin
+        int position = -1;
+        foreach (done_order[i]) if (done_order[i] == order[b][t]) position = i;
+        if (position <= last) bad_order++;
+        last = position;
+      end
+    end
+    index = find_install(41'h2000 + b);
+    if (index < 0 || seg_block(
+            installs[index].ptrs
+        ) != running[b] || installs[index].entry.dirty != written[b]) begin
+      bad_installs++;
+    end
+  end
+  check(refused == 0, "overlap_all_targets_accepted");
+  check(bad_resp == 0, "overlap_all_answered_okay");
+  check(bad_reads == 0, "overlap_read_data");
+  check(bad_order == 0, "overlap_reads_in_acceptance_order");
+  check(bad_installs == 0, "overlap_install_data");
+  latency  = LATENCY;
+  pressure = 0;
+endtask
+
+// Streaming read misses of distinct blocks, port B write rate in steady state
+task automatic case_fill_rate();
+  localparam int unsigned BLOCKS = 384;
+  zf_block_addr_t base = 41'h40000;
+  bit busy[REQ_ENTRIES];
+  zf_block_addr_t req_block[REQ_ENTRIES];
+  logic req_sector[REQ_ENTRIES];
+  int unsigned bad_reads = 0;
+  int unsigned refused = 0;
+  int unsigned answered = 0;
+  int unsigned first;
+  int unsigned last;
+  longint cycles;
+  int unsigned rate;
+  zf_mshr_open_resp_t resp;
+  $display("miss: case fill install rate, %0d streaming read misses, DRAM latency %0d cycles",
+           BLOCKS, RATE_LATENCY);
+  latency = RATE_LATENCY;
+  fast_grants = 1'b1;
+  b_stamps.delete();
+  stamp_b = 1'b1;
+  for (int r = 0; r < REQ_ENTRIES; r++) busy[r] = 1'b0;
+
+  for (int k = 0; k < BLOCKS || answered < BLOCKS;) begin
+    int req = -1;
+    for (int r = 0; r < REQ_ENTRIES; r++) begin
+      if (busy[r] && done_seen[r]) begin
+        if (done_resp[r] != RESP_OKAY || {read_result[r][1], read_result[r][0]} != sector_of(
+                dram_read(req_block[r]), req_sector[r]
+            )) begin
+          bad_reads++;
+        end
+        busy[r] = 1'b0;
+        answered++;
+      end
+      if (req < 0 && !busy[r]) req = r;
+    end
+    if (k < BLOCKS && req >= 0) begin
+      req_block[req]  = base + k;
+      req_sector[req] = k % 2;
+      clear_done(zf_req_idx_t'(req));
+      open_mshr(OPEN_MISS, '0, base + k, zf_req_idx_t'(req), REQ_READ, k % 2, '0, '0, resp);
+      if (resp.accepted) begin
+        busy[req] = 1'b1;
+        k++;
+      end else begin
+        refused++;
+      end
+    end else begin
+      wait_cycles(1);
+    end
+  end
+  wait_idle(2000);
+  stamp_b = 1'b0;
+
+  // Rate over the middle half of the port B writes
+  first = b_stamps.size() / 4;
+  last = 3 * b_stamps.size() / 4;
+  cycles = b_stamps[last] - b_stamps[first];
+  rate = (last - first) * SEG_BYTES * 100 / int'(cycles);
+  $display(
+      "miss: fill install rate %0d.%02d B/cycle, %0d segments in %0d cycles, %0d opens refused",
+      rate / 100, rate % 100, last - first, cycles, refused);
+  check(b_stamps.size() == BLOCKS * SEGS_PER_BLOCK, "rate_every_block_installed");
+  check(bad_reads == 0, "rate_read_data");
+  check(rate >= 32 * 100, "fill_install_rate_32");
+  latency = LATENCY;
+  fast_grants = 1'b0;
+endtask
+
+// Variant U images: raw dirty blocks are compressed, compressed ones go out as
+// they are, and fills are decompressed
+task automatic case_store_images();
+  $display("miss: case write-back images and compressed fills");
+  for (int unsigned shape = 1; shape < 4; shape++) begin
+    zf_block_addr_t block = 41'h3000 + shape;
+    block_data_t data = shaped_block(shape);
+    block_data_t back;
+    zf_seg_ptrs_t ptrs = fresh_ptrs(4500 + 8 * shape);
+    zf_seg_ptrs_t image_ptrs = fresh_ptrs(4600 + 8 * shape);
+    image_t image;
+    zf_mshr_open_resp_t resp;
+    bit same;
+
+    // Write back the raw block
+    place_block(ptrs, data);
+    set_memory(block, random_block());
+    open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+              resp);
+    check(resp.accepted, $sformatf("image_open_%0d", shape));
+    wait_idle(2000);
+    check(store.exists(block
+          ) && store[block].size < SIZE_RAW && (shape != 1 || store[block].size == '0), $sformatf(
+          "raw_write_back_compressed_%0d", shape));
+    read_back(block, back);
+    check(back == data, $sformatf("compressed_fill_decompressed_%0d", shape));
+    if (!store.exists(block)) continue;
+
+    // Write back the image of a compressed block
+    image = store[block];
+    for (int unsigned k = 0; k < SEGS_PER_BLOCK; k++) begin
+      if (k < image.size) seg_mem[image_ptrs[k]] = image.image[k*SEG_W+:SEG_W];
+    end
+    set_memory(block, random_block());
+    open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, image.size, 1'b1),
+              image_ptrs, resp);
+    wait_idle(2000);
+    same = store.exists(block) && store[block].size == image.size;
+    for (int unsigned k = 0; k < SEGS_PER_BLOCK; k++) begin
+      if (same && k < image.size && store[block].image[k*SEG_W+:SEG_W] != image.image[k*SEG_W+:SEG_W]) begin
+        same = 1'b0;
+      end
+    end
+    check(same, $sformatf("compressed_write_back_as_is_%0d", shape));
+    read_back(block, back);
+    check(back == data, $sformatf("compressed_write_back_read_%0d", shape));
+  end
+  check(store_errors == 0, "store_protocol");
+endtask
+
+// Idle unit: no RAM enabled and no datapath register changes
+task automatic case_idle();
+  int unsigned enables = 0;
+  int unsigned changes = 0;
+  logic [8191:0] previous;
+  logic [8191:0] current;
+  $display("miss: case idle after traffic, 64 cycles checked from idle cycle 64");
+  wait_idle(2000);
+  wait_cycles(64);
+  previous = idle_state();
+  repeat (64) begin
+    @(posedge clk);
+    #0.1;
+    if (u_dut.u_miss.fb_rd_en || (|u_dut.u_miss.fb_wr_en) || u_dut.u_miss.u_wb.buf_wr_en ||
+        u_dut.u_miss.u_wb.buf_rd_en) begin
+      enables++;
+    end
+    current = idle_state();
+    if (current !== previous) changes++;
+    previous = current;
+  end
+  check(enables == 0, "idle_no_ram_enabled");
+  check(changes == 0, "idle_no_register_change");
+endtask
+
+// Datapath registers folded into one vector
+function automatic logic [8191:0] idle_state();
+  return {
+    u_dut.u_miss.u_walk.answer_q,
+    u_dut.u_miss.u_walk.merge_data_q,
+    u_dut.u_miss.u_walk.issue_req_q,
+    u_dut.u_miss.u_install.slot_q,
+    u_dut.u_miss.u_cam.query_q,
+    u_dut.u_miss.u_cam.compare_mshr_q,
+    u_dut.u_miss.u_cam.compare_table_q,
+    u_dut.u_miss.tag.query_resp,
+    u_dut.u_miss.open_q,
+    u_dut.u_miss.tag.open_resp
+  };
+endfunction
+
 task automatic run_cases();
   case_miss_rwr();
   case_growth_wrw();
@@ -372,4 +657,8 @@ task automatic run_cases();
   case_fill_error();
   case_damaged_write_back();
   case_random(400);
+  case_overlap();
+  if (VARIANT == VARIANT_U) case_store_images();
+  case_fill_rate();
+  case_idle();
 endtask
