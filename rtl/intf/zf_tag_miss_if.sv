@@ -35,6 +35,9 @@ interface zf_tag_miss_if (
   logic               install_resp_ready;
   zf_install_resp_t   install_resp;
 
+  // Pulse when something that a replayed install waits for has freed
+  logic               install_wake;
+
   modport tag_pipe(
       output query_valid,
       input query_ready,
@@ -56,7 +59,8 @@ interface zf_tag_miss_if (
       input install,
       output install_resp_valid,
       input install_resp_ready,
-      output install_resp
+      output install_resp,
+      output install_wake
   );
 
   modport miss(
@@ -80,7 +84,8 @@ interface zf_tag_miss_if (
       output install,
       input install_resp_valid,
       output install_resp_ready,
-      input install_resp
+      input install_resp,
+      input install_wake
   );
 
   modport monitor(
@@ -106,7 +111,8 @@ interface zf_tag_miss_if (
       input install,
       input install_resp_valid,
       input install_resp_ready,
-      input install_resp
+      input install_resp,
+      input install_wake
   );
 
 endinterface

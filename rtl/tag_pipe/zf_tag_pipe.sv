@@ -86,6 +86,8 @@ module zf_tag_pipe
   logic                                    walker_enter;
   logic               [    TAG_BANK_W-1:0] enter_bank;
   logic               [     TAG_BANKS-1:0] walk_on;
+  logic               [     TAG_BANKS-1:0] victim_hold;
+  zf_tag_id_t                              victim_hold_id      [TAG_BANKS];
   logic               [     TAG_BANKS-1:0] park;
   logic               [     TAG_BANKS-1:0] release_slot;
   logic               [     TAG_BANKS-1:0] slot_open_resp;
@@ -213,6 +215,8 @@ module zf_tag_pipe
   logic               [    HIT_SLOT_W-1:0] free_slot;
   logic                                    free_slot_valid;
   zf_count_steps_t                         count_q;
+  logic               [PENDING_VICTIMS-1:0] pending_valid_q;
+  logic                                    wake_q;
 
   // ---------------------------------------------------------------------------
 
@@ -238,6 +242,9 @@ module zf_tag_pipe
     end
     for (int unsigned i = 0; i < MSHRS; i++) begin
       if (hold_valid_q[i] && hold_id_q[i] == repl.busy_id) repl.busy = 1'b1;
+    end
+    for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+      if (victim_hold[b] && victim_hold_id[b] == repl.busy_id) repl.busy = 1'b1;
     end
   end
 
@@ -268,8 +275,10 @@ module zf_tag_pipe
       .ptr_port_free  (ptr_port_free),
       .walk_rd_req    (walk_rd_req),
       .node_write     (node_write_busy),
-      .node_write_bank(w_node.bank),
+      .node_write_node(w_node),
       .link_set       (link_set),
+      .link_node      (link_rdata),
+      .link_entry_bad (link_entry_double),
       .issue          (issue),
       .pick_op        (pick_op),
       .pick_ptr       (pick_ptr),
@@ -540,6 +549,8 @@ module zf_tag_pipe
         .early_id          (walker_early_id[b]),
         .release_slot      (release_slot[b]),
         .walk_on           (walk_on[b]),
+        .victim_hold       (victim_hold[b]),
+        .victim_id         (victim_hold_id[b]),
         .busy              (walker_busy[b]),
         .walking           (walker_walking[b]),
         .waiting           (walker_wait[b]),
@@ -682,6 +693,20 @@ module zf_tag_pipe
     if (node.node_req_valid && node.node_req_ready) node_bank_q <= node.node_req.bank;
     if (node.node_grant_valid) spare_q[node_bank_q] <= node.node_grant.node;
   end
+
+  // Wake replayed installs when a block stops being busy or a pending victim returns
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid_q <= '0;
+      wake_q <= 1'b0;
+    end else begin
+      pending_valid_q <= repl.pending.valid;
+      wake_q <= slot_done || ptr_slot_free || open_slot_free || (s3_valid_q && w_hold_clear) ||
+          (pending_valid_q & ~repl.pending.valid) != '0;
+    end
+  end
+
+  assign miss.install_wake = wake_q;
 
   // Keep one spare node per bank that has free nodes
   always_comb begin

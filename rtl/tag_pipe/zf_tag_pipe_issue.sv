@@ -30,9 +30,11 @@ module zf_tag_pipe_issue
 
     // Link RAM use by the walkers and the write stage, node sets read back
     input logic    [ TAG_BANKS-1:0] walk_rd_req,
-    input logic                     node_write,
-    input logic    [TAG_BANK_W-1:0] node_write_bank,
-    input zf_set_t                  link_set       [TAG_BANKS],
+    input logic                                   node_write,
+    input zf_node_t                               node_write_node,
+    input zf_set_t                                link_set       [TAG_BANKS],
+    input zf_link_node_t                          link_node      [TAG_BANKS],
+    input logic          [SLOTS_PER_NODE-1:0]     link_entry_bad [TAG_BANKS],
 
     // Issued operation
     output logic                      issue,
@@ -72,6 +74,10 @@ module zf_tag_pipe_issue
   logic    [           1:0] locate_src_q;
   logic    [TAG_BANK_W-1:0] locate_bank_q;
   logic    [           1:0] locate_src;
+  zf_slot_t                 locate_slot_q;
+  zf_tag_entry_t            located_entry_q;
+  logic                     located_entry_ok_q;
+  logic    [           2:0] located_stale;
 
   // One operation per link bank from set read to write stage, walks included
   always_comb begin
@@ -144,6 +150,8 @@ module zf_tag_pipe_issue
         pick_op.set = victim_set;
         pick_op.tag = repl.victim.tag;
         pick_op.tag_id = repl.victim.tag_id;
+        pick_op.id_entry = located_entry_q;
+        pick_op.id_entry_ok = tag_id_is_chained(repl.victim.tag_id) && located_entry_ok_q;
       end
       SRC_COMMIT: begin
         pick_op.kind = OPK_COMMIT;
@@ -213,7 +221,7 @@ module zf_tag_pipe_issue
       end
     end
     if (locate_go && (walk_rd_req[locate_node.bank] ||
-                      (node_write && node_write_bank == locate_node.bank))) begin
+                      (node_write && node_write_node.bank == locate_node.bank))) begin
       locate_go = 1'b0;
     end
   end
@@ -224,10 +232,13 @@ module zf_tag_pipe_issue
       located_q <= '0;
     end else begin
       locate_valid_q <= locate_go;
+      // Read a located node again when the write stage has rewritten it
+      for (int unsigned i = 0; i < 3; i++) if (located_stale[i]) located_q[i] <= 1'b0;
       if (locate_valid_q) located_q[locate_src_q] <= 1'b1;
       if (pick == SRC_VICTIM) located_q[0] <= 1'b0;
       if (pick == SRC_COMMIT) located_q[1] <= 1'b0;
       if (pick == SRC_START) located_q[2] <= 1'b0;
+
     end
   end
 
@@ -235,10 +246,19 @@ module zf_tag_pipe_issue
     if (locate_go) begin
       locate_src_q  <= locate_src;
       locate_bank_q <= locate_node.bank;
+      locate_slot_q <= repl.victim.tag_id.chained.slot;
     end
     if (locate_valid_q) located_set_q[locate_src_q] <= link_set[locate_bank_q];
+    if (locate_valid_q && locate_src_q == 2'd0) begin
+      located_entry_q <= link_node[locate_bank_q].entry[locate_slot_q];
+      located_entry_ok_q <= !link_entry_bad[locate_bank_q][locate_slot_q];
+    end
   end
 
+
+  assign located_stale[0] = node_write && node_write_node == repl.victim.tag_id.chained.node;
+  assign located_stale[1] = node_write && node_write_node == recomp.commit.tag_id.chained.node;
+  assign located_stale[2] = node_write && node_write_node == recomp.start.tag_id.chained.node;
 
   // Pointer reads at issue for the operations that carry a tag ID
   assign pick_ptr = pick inside {SRC_VICTIM, SRC_COMMIT, SRC_START} ||

@@ -85,6 +85,9 @@ package zf_tag_pipe_pkg;
     // pointers read at issue
     zf_seg_ptrs_t              id_ptrs;
     logic [SEGS_PER_BLOCK-1:0] id_ptr_bad;
+    // chained entry read with the node's set, kept for an orphan's release
+    zf_tag_entry_t             id_entry;
+    logic                      id_entry_ok;
     // MSHR answer kept by the walker
     logic                      query_hit;
     zf_mshr_idx_t              query_mshr;
@@ -94,6 +97,7 @@ package zf_tag_pipe_pkg;
     logic                      second;
     logic                      wb_ok;
     logic [POS_W-1:0]          victim_pos;
+    zf_tag_id_t                victim_id;
     zf_seg_ptrs_t              victim_ptrs;
     logic [SEGS_PER_BLOCK-1:0] victim_ptr_bad;
   } zf_tp_op_t;

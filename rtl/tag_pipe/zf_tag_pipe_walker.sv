@@ -58,6 +58,8 @@ module zf_tag_pipe_walker
     input logic release_slot,
     input logic walk_on,
 
+    output logic        victim_hold,
+    output zf_tag_id_t  victim_id,
     output logic        busy,
     output logic        walking,
     output logic        waiting,
@@ -94,6 +96,11 @@ module zf_tag_pipe_walker
   logic          [MAX_NODES_PER_SET-1:0] start_mask;
 
   assign busy = state_q != WALKER_IDLE;
+
+  // Keep a set-local victim out of the global victim search while its install waits
+  assign victim_hold = state_q inside {WALKER_WAIT, WALKER_DONE, WALKER_HOLD} && op_q.second &&
+      op_q.kind == OPK_INSTALL;
+  assign victim_id = op_q.victim_id;
   assign walking = state_q inside {WALKER_WALK, WALKER_DONE};
   assign waiting = state_q == WALKER_DONE;
   assign walk = walk_q;

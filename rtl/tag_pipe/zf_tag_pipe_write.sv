@@ -176,7 +176,8 @@ module zf_tag_pipe_write
         empty_pos   = POS_W'(p);
       end
     end
-    orphan = tag_id_is_chained(op.tag_id) && op.walked && !id_found;
+    // A chain cut to nothing is not walked, and its tags are orphans as well
+    orphan = tag_id_is_chained(op.tag_id) && (op.walked || row.header.len == '0) && !id_found;
   end
 
   // Partial matches behind the nodes walked so far
@@ -577,6 +578,7 @@ module zf_tag_pipe_write
                 park_open = pos_entry[victim_pos].dirty;
                 park_op.second = 1'b1;
                 park_op.victim_pos = victim_pos;
+                park_op.victim_id = pos_id[victim_pos];
                 park_op.wb_ok = 1'b0;
                 release_slot = 1'b0;
                 ptr_read = 1'b1;
@@ -585,6 +587,12 @@ module zf_tag_pipe_write
                 hit_entry = pos_entry[victim_pos];
               end
             end else if (pos_entry[op.victim_pos].dirty && !op.wb_ok) begin
+              install_data.result = INSTALL_REPLAY;
+              hold_clear = 1'b0;
+            end else if (!pos_entry[op.victim_pos].dirty &&
+                         (pos_pending[op.victim_pos] || pos_busy[op.victim_pos])) begin
+              // Picked as a global victim or touched while the install waited. A dirty victim whose
+              // write-back has started is evicted all the same, because its slot releases it.
               install_data.result = INSTALL_REPLAY;
               hold_clear = 1'b0;
             end else begin
@@ -621,8 +629,14 @@ module zf_tag_pipe_write
         OPK_EVICT, OPK_DROP: begin
           repl_valid = op.kind == OPK_EVICT;
           if (orphan) begin
+            // Off the chain: release the storage named by the entry read with the node's set
             repl_op.kind = REPL_VICTIM_DROPPED;
             count[CNT_DROPPED_ORPHANS] = COUNT_STEP_W'(1);
+            if (op.id_entry_ok && op.id_entry.valid && op.id_entry.tag == op.tag && op_pending) begin
+              free_valid = op.id_entry.size != '0;
+              free_data.mask = ptr_mask(op.id_entry.size) & ~op.id_ptr_bad;
+              free_data.ptrs = op.id_ptrs;
+            end
           end else if (!id_found || !entry.valid || entry.tag != op.tag) begin
             repl_op.kind = REPL_VICTIM_DROPPED;
           end else if (op.kind == OPK_EVICT && op_busy) begin

@@ -384,9 +384,7 @@ module zf_slice #(
       .store_maint_ctrl(u_store_maint)
   );
 
-  // The tag pipeline takes no install wake-up, so a replayed install waits out
-  // the miss engine's back-off before it is resent
-  assign install_wake = 1'b0;
+  assign install_wake = u_tag_miss.install_wake;
 
   // The write-back events have no consumer. The tag pipeline marks no eviction
   // busy and hands refused victims back to the replacement engine.

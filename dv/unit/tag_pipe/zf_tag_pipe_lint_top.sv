@@ -46,6 +46,7 @@ module zf_tag_pipe_lint_top
     output logic               install_resp_valid,
     input  logic               install_resp_ready,
     output zf_install_resp_t   install_resp,
+    output logic               install_wake,
 
     output logic         reserve_valid,
     input  logic         reserve_ready,
@@ -195,6 +196,7 @@ module zf_tag_pipe_lint_top
   assign install_resp_valid = u_miss.install_resp_valid;
   assign u_miss.install_resp_ready = install_resp_ready;
   assign install_resp = u_miss.install_resp;
+  assign install_wake = u_miss.install_wake;
 
   // Allocator
   assign reserve_valid = u_alloc.reserve_valid;

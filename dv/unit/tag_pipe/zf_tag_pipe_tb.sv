@@ -94,10 +94,11 @@ module zf_tag_pipe_tb;
   zf_mshr_open_t opens[$];
   logic open_resp_q;
   bit accept_opens = 1'b1;
-  assign u_miss.open_ready = 1'b1;
+  bit open_ready = 1'b1;
+  assign u_miss.open_ready = open_ready;
   always @(posedge clk) begin
-    open_resp_q <= u_miss.open_valid;
-    if (rst_n && u_miss.open_valid) begin
+    open_resp_q <= u_miss.open_valid && open_ready;
+    if (rst_n && u_miss.open_valid && open_ready) begin
       opens.push_back(u_miss.open);
       u_miss.open_resp.accepted <= accept_opens;
       u_miss.open_resp.retry <= RETRY_NO_MSHR;
@@ -226,11 +227,22 @@ module zf_tag_pipe_tb;
   zf_repl_op_t repl_ops[$];
   assign u_repl.op_ready = 1'b1;
   always @(posedge clk) if (rst_n && u_repl.op_valid) repl_ops.push_back(u_repl.op);
-  assign u_repl.victim_valid = 1'b0;
-  assign u_repl.victim = '0;
+  logic victim_valid = 1'b0;
+  zf_victim_t victim = '0;
+  zf_tag_id_t busy_id = '0;
+  assign u_repl.victim_valid = victim_valid;
+  assign u_repl.victim = victim;
   zf_pending_t repl_pending = '0;
   assign u_repl.pending = repl_pending;
-  assign u_repl.busy_id = '0;
+  assign u_repl.busy_id = busy_id;
+
+  // Install wake-ups and dropped orphans as they happen
+  int wakes = 0;
+  int orphans = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_miss.install_wake) wakes++;
+    if (rst_n) orphans += int'(u_ctrl.count[CNT_DROPPED_ORPHANS]);
+  end
 
   // Recompression idle, control
   logic start_valid = 1'b0;
@@ -271,6 +283,7 @@ module zf_tag_pipe_tb;
   endtask
 
   int unsigned next_row = 0;
+  zf_tag_id_t chain_ids[CHAIN_SLOTS];
   zf_seg_ptrs_t last_ptrs;
   zf_seg_ptrs_t block_ptrs[zf_block_addr_t];
 
@@ -455,6 +468,7 @@ module zf_tag_pipe_tb;
     // A new node is linked at the head, and its empty slot 1 takes the next block
     for (int n = 0; n < CHAIN_SLOTS; n++) begin
       do_install(blk(7 + 256 * n, 3), r);
+      chain_ids[n] = r.tag_id;
       check(r.result == INSTALL_DONE && tag_id_is_chained(r.tag_id
             ) && r.tag_id.chained.slot == SLOT_W'(n % 2), $sformatf("chain_install_%0d", n));
     end
@@ -649,6 +663,12 @@ module zf_tag_pipe_tb;
 
       // One pending victim released: the retried install takes it
       repl_pending.valid[0] = 1'b0;
+      begin
+        int wakes_before;
+        wakes_before = wakes;
+        repeat (3) @(posedge clk);
+        check(wakes > wakes_before, "install_wake_pending_returned");
+      end
       do_install(blk(600, 13), r);
       check(install_resps.size() == 1 && r.result == INSTALL_DONE && r.tag_id == tag_id_primary(
             zf_set_t'(13), WAY_W'(8)), "replay_excluded_retry_done");
@@ -656,6 +676,80 @@ module zf_tag_pipe_tb;
       data_ready   = 1'b1;
       node_avail   = '1;
       repeat (40) @(posedge clk);
+    end
+
+    // A dirty set-local victim stays busy while its install waits for a write-back slot
+    $display("tag_pipe: set-local victim held while its install waits");
+    begin
+      bit ok;
+      zf_tag_id_t victim_id;
+      zf_complete_t wc;
+      fill_set(22, 700, ok);
+      check(ok, "victim_hold_fill_set");
+      lookup_wait(blk(700, 22), REQ_WRITE, 6'd22, wc, got);
+      check(got && wc.outcome == OUTCOME_DONE, "victim_hold_write_hit");
+      repeat (12) @(posedge clk);
+      victim_id = tag_id_primary(zf_set_t'(22), WAY_W'(0));
+      open_ready = 1'b0;
+      opens.delete();
+      install_resps.delete();
+      u_miss.install_valid <= 1'b1;
+      u_miss.install.kind <= INSTALL_FILL;
+      u_miss.install.block <= blk(800, 22);
+      u_miss.install.entry <= '0;
+      u_miss.install.entry.valid <= 1'b1;
+      u_miss.install.entry.size <= SIZE_RAW;
+      @(posedge clk);
+      while (!u_miss.install_ready) @(posedge clk);
+      u_miss.install_valid <= 1'b0;
+      repeat (24) @(posedge clk);
+      busy_id = victim_id;
+      #0;
+      ok = u_repl.busy && install_resps.size() == 0 && u_miss.open_valid &&
+          u_miss.open.kind == OPEN_WRITE_BACK && u_miss.open.tag_id == victim_id;
+      check(ok, "victim_hold_busy_while_waiting");
+      accept_opens = 1'b0;
+      open_ready = 1'b1;
+      for (int i = 0; i < 40 && install_resps.size() == 0; i++) @(posedge clk);
+      check(install_resps.size() == 1 && install_resps[0].result == INSTALL_REPLAY,
+            "victim_hold_refused_slot_replays");
+      repeat (4) @(posedge clk);
+      #0;
+      check(!u_repl.busy, "victim_hold_released_after_replay");
+      accept_opens = 1'b1;
+      busy_id = '0;
+    end
+
+    // A chain cut by a link error leaves orphans, and a victim found off the chain is released
+    $display("tag_pipe: orphaned chained tag released");
+    begin
+      bit ok;
+      zf_complete_t oc;
+      force u_dut.link_double = '1;
+      lookup_wait(blk(7 + 256 * 2, 3), REQ_READ, 6'd23, oc, got);
+      release u_dut.link_double;
+      check(got && oc.outcome == OUTCOME_PARKED, "orphan_cut_lookup_misses");
+      repeat (8) @(posedge clk);
+      frees.delete();
+      repl_ops.delete();
+      orphans = 0;
+      repl_pending.valid[0] = 1'b1;
+      repl_pending.tag_id[0] = chain_ids[2];
+      victim.tag_id <= chain_ids[2];
+      victim.tag <= block_tag(blk(7 + 256 * 2, 3));
+      victim_valid <= 1'b1;
+      @(posedge clk);
+      while (!u_repl.victim_ready) @(posedge clk);
+      victim_valid <= 1'b0;
+      for (int i = 0; i < 40 && frees.size() == 0; i++) @(posedge clk);
+      repeat (4) @(posedge clk);
+      ok = frees.size() == 1 && frees[0].mask == '1 &&
+          frees[0].ptrs == block_ptrs[blk(7 + 256 * 2, 3)];
+      check(ok, "orphan_storage_released");
+      ok = orphans == 1;
+      foreach (repl_ops[i]) if (repl_ops[i].kind != REPL_VICTIM_DROPPED) ok = 1'b0;
+      check(ok && repl_ops.size() == 1, "orphan_counted_and_dropped");
+      repl_pending = '0;
     end
 
     repeat (20) @(posedge clk);
