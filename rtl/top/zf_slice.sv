@@ -374,9 +374,7 @@ module zf_slice #(
       .store_maint_ctrl(u_store_maint)
   );
 
-  // The tag pipeline gives no install wake-up yet. A replayed install is then
-  // retried on the miss engine's own events only.
-  assign install_wake = 1'b0;
+  assign install_wake = u_tag_miss.install_wake;
 
   // Tables initialized, which ends the downstream response drain after reset
   assign init_done = u_ctrl_up_port.status.init_done && u_ctrl_tag_pipe.status.init_done &&
