@@ -222,6 +222,97 @@ Every test uses a fixed seed, prints its progress and its seed as it runs, and
 ends with one pass or fail line. The whole ``make test`` target aims at ten
 minutes.
 
+Pool movements against the model
+================================
+
+The cases ``c_pool_lockstep`` and ``u_pool_lockstep`` of ``test-top`` compare
+every movement of the replacement pools with the C++ transaction model. You
+run one with ``build/top_tests/c/zf_top_tests +test=c_pool_lockstep`` (or the
+``u`` build and name). The test issues 4,000 requests one at a time on a
+footprint of four times the array (1 MiB at 128 sets), a quarter of them
+writes and three in ten to one of the last 48 blocks, so that references,
+promotions and demotions occur. After each response it waits until the pools
+have been quiet for 24 cycles. It then ends with three read hits, which resume
+background work that has paused, and compares what is left.
+
+A probe module (``zf_top_pool_probe``) is bound to every place in the design
+that moves a tag in or out of a pool list. It reports one movement per cycle
+and instance with the tag ID, the pool it leaves and the pool it enters, in
+which pool 4 stands for no list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 20 20
+
+   * - Kind
+     - Movement
+     - From
+     - To
+   * - 0
+     - Insert of an installed block
+     - 4
+     - 0
+   * - 1
+     - Tick promotion of a referenced head
+     - pool
+     - next higher pool (3 stays 3)
+   * - 2
+     - Tick demotion of an unreferenced head
+     - pool
+     - next lower pool
+   * - 3
+     - Rotation of a busy head during a victim search
+     - pool
+     - same pool
+   * - 4
+     - Victim picked into the pending-victim table
+     - pool
+     - 4
+   * - 5
+     - Removal other than a victim pick (a set-local victim, an invalidation)
+     - pool
+     - 4
+   * - 6
+     - Return of a refused victim
+     - pool
+     - same pool
+   * - 7
+     - Promotion of a referenced head by a victim search
+     - pool
+     - next higher pool (3 stays 3)
+
+The model is stepped in the design's order, which the observed stream
+gives. Each request is split into its lookup (with the tick of a miss or the
+reference of a hit) and the install of a miss. A victim search is run in the
+model when a search movement is seen that no open model step expects, after
+the lookups of every request accepted at least three cycles earlier. A victim
+stays pending in the model until the next lookup or install, when it is
+evicted, or until the design returns it. The design decides when a search
+runs, and the model decides every movement that the search makes, so a
+search that picks another victim or moves another head is a mismatch.
+
+Two streams are compared, not windows per request, because background work
+pauses after 16 cycles without an upstream request and movements can lag the
+request that caused them. A seen movement must equal, in kind, tag ID and both
+pools, one of the first movements of an open model step, where the number of
+movements seen in that cycle sets how far into each step it may look. The
+order inside a cycle is free, and so is the interleaving of movements of
+different steps. At the end no expected movement may be left, and the test
+fails when it has seen no movement at all. The first mismatch stops the test
+with the request number, its address, the model step, the expected movement
+and the seen one. The model is configured as variant C in both builds,
+because the pools behave the same in both variants.
+
+Tag IDs are compared in full. The specification fixes every part of an
+install's choice (the lowest invalid way, the first empty slot in chain order,
+a new node while the chain is shorter than eight and the link bank's free list
+is not empty, then the set-local victim) and also the order in which a free
+list gives nodes, so the node number of a chained ID is compared as well.
+The model treats as busy the block of a hit while it is in flight, and for 64
+cycles after the response when the hit opened a store-back or growth MSHR.
+A search that rotates a head which the model does not know to be busy is
+reported as a mismatch and must be judged by hand.
+
 Planned tests
 =============
 
