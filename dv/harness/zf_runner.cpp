@@ -17,6 +17,10 @@ void TestRegistry::add(const std::string& name, TestFunction function, uint64_t 
   entries_.push_back({name, std::move(function), seed});
 }
 
+void TestRegistry::add_long(const std::string& name, TestFunction function, uint64_t seed) {
+  entries_.push_back({name, std::move(function), seed, true});
+}
+
 bool TestRegistry::run_one(const Entry& entry, uint64_t seed, bool verbose) {
   TestContext context;
   context.name = entry.name;
@@ -81,11 +85,12 @@ int TestRegistry::run(const std::string& area, int argc, char** argv) {
     }
   }
 
-  // Selected tests in the order asked, or all in registry order
+  // Selected tests in the order asked, or all but the long ones in registry order
   std::vector<const Entry*> plan;
   unsigned failed = 0;
   if (selected.empty()) {
-    for (const Entry& entry : entries_) plan.push_back(&entry);
+    for (const Entry& entry : entries_)
+      if (!entry.long_run) plan.push_back(&entry);
   }
   for (const std::string& name : selected) {
     const Entry* found = nullptr;

@@ -31,6 +31,8 @@ using TestFunction = std::function<void(TestContext&)>;
 class TestRegistry {
  public:
   void add(const std::string& name, TestFunction function, uint64_t seed = 1);
+  // A long measurement runs only when named with +test
+  void add_long(const std::string& name, TestFunction function, uint64_t seed = 1);
   // Arguments: +test=NAME[,NAME...] (repeatable), +seed=N, +list, +verbose.
   // Prints FAIL: <name> per failed test and "<area>: N passed, M failed";
   // returns the exit code.
@@ -41,6 +43,7 @@ class TestRegistry {
     std::string name;
     TestFunction function;
     uint64_t seed;
+    bool long_run = false;
   };
   bool run_one(const Entry& entry, uint64_t seed, bool verbose);
 
