@@ -67,6 +67,14 @@ void DownstreamMeter::observe() {
   if (down.ar.fire()) {
     const uint64_t bytes = uint64_t(down.ar.len + 1) * kBeatBytes;
     read_bytes += bytes;
+    const uint64_t addr = down.ar.addr;
+    if (layout && addr >= layout->smt_base && addr < layout->smt_base + layout->smt_bytes())
+      smt_read_bytes += bytes;
+    else if (layout && addr >= layout->stack_base &&
+             addr < layout->stack_base + layout->stack_bytes())
+      stack_read_bytes += bytes;
+    else
+      data_read_bytes += bytes;
     beats_left_[down.ar.id & (kIdCount - 1)] = down.ar.len + 1u;
     if (down.ar.id & kMetaId) {
       meta_read_bytes += bytes;
@@ -76,6 +84,7 @@ void DownstreamMeter::observe() {
   }
 
   // Metadata writes and their last response
+  if (down.aw.fire()) write_bytes += uint64_t(down.aw.len + 1) * kBeatBytes;
   if (down.aw.fire() && (down.aw.id & kMetaId)) ++meta_writes;
   if (down.b.fire() && (down.b.id & kMetaId)) last_meta_b = bench_.cycle();
 }
@@ -128,10 +137,16 @@ TopRig::TopRig(TestContext& test_context, const RigOptions& rig_options)
   env = std::make_unique<SliceEnv>(context, dut.get(), config);
   latency = std::make_unique<ReadLatencyMeter>(env->bench);
   downstream = std::make_unique<DownstreamMeter>(env->bench);
+  if (kVariantU) downstream->layout = &layout;
   cycle_limit = std::make_unique<CycleLimit>(env->bench, options.cycle_limit);
   env->bench.attach(*latency);
   env->bench.attach(*downstream);
   env->bench.attach(*cycle_limit);
+  if (kVariantU) {
+    decoder = std::make_unique<UMemoryDecoder>(env->dram.memory(), layout, context.errors);
+    decoder_reset = std::make_unique<Watcher>([] {}, [this] { decoder->forget_runs(); });
+    env->bench.attach(*decoder_reset);
+  }
   std::printf("  seed %llu, %s, %u sets\n", static_cast<unsigned long long>(context.seed),
               kVariantU ? "variant U" : "variant C", kNumSets);
 }
@@ -192,10 +207,11 @@ bool TopRig::maintain(unsigned op, bool whole, uint64_t block_addr, uint64_t lim
 
 unsigned TopRig::compare_memory(uint64_t base, uint64_t bytes) {
   if (kVariantU) {
-    UMemoryDecoder decoder(dram().memory(), layout, context.errors);
-    const unsigned bad = decoder.compare(expected(), base, bytes);
-    std::printf("  DRAM decoded through the SMT: %u of %llu blocks differ\n", bad,
-                static_cast<unsigned long long>(bytes / kBlockBytes));
+    const unsigned bad = decoder->compare(expected(), base, bytes);
+    std::printf("  DRAM decoded through the SMT: %u of %llu blocks bad, %zu blocks with runs "
+                "tracked\n",
+                bad, static_cast<unsigned long long>(bytes / kBlockBytes),
+                decoder->blocks_with_runs());
     return bad;
   }
   uint64_t first = 0;
@@ -207,6 +223,16 @@ unsigned TopRig::compare_memory(uint64_t base, uint64_t bytes) {
                              static_cast<unsigned long long>(differ),
                              static_cast<unsigned long long>(first)));
   return unsigned(differ);
+}
+
+unsigned TopRig::checkpoint(uint64_t base, uint64_t bytes, uint64_t limit) {
+  if (!drain()) return ~0u;
+  std::printf("  checkpoint at cycle %llu: whole-slice clean\n",
+              static_cast<unsigned long long>(bench().cycle()));
+  if (!maintain(ZF_MAINT_OP_CLEAN, true, 0, limit)) return ~0u;
+  const unsigned bad = compare_memory(base, bytes);
+  context.require(bad == 0, "memory agrees with the scoreboard at the checkpoint");
+  return bad;
 }
 
 void TopRig::expect_dram_copy(uint64_t block_addr) {

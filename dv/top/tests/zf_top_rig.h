@@ -79,7 +79,16 @@ class DownstreamMeter : public Agent {
   uint64_t last_meta_b = 0;
   unsigned reads_outstanding = 0;
   unsigned max_reads_outstanding = 0;
-  void clear() { read_bytes = meta_read_bytes = meta_writes = 0; }
+  // Read bytes by region in variant U: SMT lines, free-run stacks, the rest
+  uint64_t smt_read_bytes = 0;
+  uint64_t stack_read_bytes = 0;
+  uint64_t data_read_bytes = 0;
+  uint64_t write_bytes = 0;
+  const ULayout* layout = nullptr;
+  void clear() {
+    read_bytes = meta_read_bytes = meta_writes = 0;
+    smt_read_bytes = stack_read_bytes = data_read_bytes = write_bytes = 0;
+  }
 
   void observe() override;
   void on_reset() override { reads_outstanding = 0; }
@@ -92,11 +101,16 @@ class DownstreamMeter : public Agent {
 // Calls a function on every observed cycle; it must live as long as the bench
 class Watcher : public Agent {
  public:
-  explicit Watcher(std::function<void()> watch) : watch_(std::move(watch)) {}
+  explicit Watcher(std::function<void()> watch, std::function<void()> reset = nullptr)
+      : watch_(std::move(watch)), reset_(std::move(reset)) {}
   void observe() override { watch_(); }
+  void on_reset() override {
+    if (reset_) reset_();
+  }
 
  private:
   std::function<void()> watch_;
+  std::function<void()> reset_;
 };
 
 // Stops a test that runs past its cycle budget
@@ -145,6 +159,9 @@ class TopRig {
   std::unique_ptr<ReadLatencyMeter> latency;
   std::unique_ptr<DownstreamMeter> downstream;
   std::unique_ptr<CycleLimit> cycle_limit;
+  // Variant U: keeps the runs seen at earlier checkpoints until a reset
+  std::unique_ptr<UMemoryDecoder> decoder;
+  std::unique_ptr<Watcher> decoder_reset;
 
   Bench& bench() { return env->bench; }
   SliceRegs& regs() { return env->regs; }
@@ -167,8 +184,10 @@ class TopRig {
   bool settle(uint64_t limit = 20000);
   // Starts a maintenance operation and waits for MAINT_BUSY to fall
   bool maintain(unsigned op, bool whole, uint64_t block_addr, uint64_t limit = 200000);
-  // Whole-slice clean, then memory compared with the scoreboard
+  // Memory compared with the scoreboard, decoded through the SMT in variant U
   unsigned compare_memory(uint64_t base, uint64_t bytes);
+  // Drain, whole-slice clean, then compare_memory; returns the bad blocks or bytes
+  unsigned checkpoint(uint64_t base, uint64_t bytes, uint64_t limit = 2000000);
   // Known DRAM bytes of a block, as the next miss would read them (variant C)
   void expect_dram_copy(uint64_t block_addr);
 };
@@ -189,6 +208,7 @@ void register_maint_tests(TestRegistry& registry);
 void register_ordering_tests(TestRegistry& registry);
 void register_corner_tests(TestRegistry& registry);
 void register_target_tests(TestRegistry& registry);
+void register_review_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
