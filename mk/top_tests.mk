@@ -37,8 +37,9 @@ $(TOP_TESTS_C_BIN): rtl/zf_slice_c.f $(TOP_TESTS_DEPS) \
   $(shell cat rtl/zf_slice_c.f 2>/dev/null | grep -E '\.s?v$$')
 	$(call TOP_TESTS_VERILATE,rtl/zf_slice_c.f,0,$@)
 
-$(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_TESTS_DEPS) \
-  $(shell cat rtl/zf_slice_u.f 2>/dev/null | grep -E '\.s?v$$')
+# The variant U list adds its define to the variant C list
+$(TOP_TESTS_U_BIN): rtl/zf_slice_u.f rtl/zf_slice_c.f $(TOP_TESTS_DEPS) \
+  $(shell cat rtl/zf_slice_c.f 2>/dev/null | grep -E '\.s?v$$')
 	$(call TOP_TESTS_VERILATE,rtl/zf_slice_u.f,1,$@)
 
 .PHONY: top-tests-c-bin top-tests-u-bin test-top
