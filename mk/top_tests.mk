@@ -46,9 +46,13 @@ $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f rtl/zf_slice_c.f $(TOP_TESTS_DEPS) \
 top-tests-c-bin: $(TOP_TESTS_C_BIN)
 top-tests-u-bin: $(TOP_TESTS_U_BIN)
 
-# Both builds run in parallel; variant C runs first because variant U reads
-# its reference figure. A missing build, a crash or a run without its result
-# line counts as one failed case.
+# Every case runs in a process of its own, both variants at once. The variant
+# U cases that read the variant C reference figure wait for variant C. A
+# missing build or a case that stops before its result line counts as failed.
+TOP_TESTS_JOBS ?= $(JOBS)
+TOP_TESTS_AFTER_C := u_dram_traffic
+TOP_TESTS_RUN := scripts/run_cases.sh
+
 test-top:
 	@mkdir -p $(TOP_TESTS_BUILD)
 	@if [ ! -f rtl/zf_slice_c.f ]; then \
@@ -58,17 +62,32 @@ test-top:
 	@echo "top: building variants C and U at $(TOP_TESTS_SETS) sets"
 	@$(MAKE) --no-print-directory -j2 -k top-tests-c-bin top-tests-u-bin \
 	  > $(TOP_TESTS_BUILD)/build.log 2>&1 || tail -60 $(TOP_TESTS_BUILD)/build.log
-	@passed=0; failed=0; \
+	@built=""; failed=0; \
 	for variant in c u; do \
-	  bin=$(TOP_TESTS_BUILD)/$$variant/zf_top_tests; log=$(TOP_TESTS_BUILD)/run_$$variant.log; \
-	  if ! $(MAKE) --no-print-directory -q top-tests-$$variant-bin 2>/dev/null; then \
-	    echo "FAIL: top_build_$$variant"; failed=$$((failed + 1)); continue; \
+	  if $(MAKE) --no-print-directory -q top-tests-$$variant-bin 2>/dev/null; then \
+	    built="$$built$$variant"; \
+	  else \
+	    echo "FAIL: top_build_$$variant"; failed=$$((failed + 1)); \
 	  fi; \
-	  echo "top: running variant $$variant"; \
-	  ZF_TOP_OUT=$(TOP_TESTS_BUILD) timeout $(TOP_TESTS_TIMEOUT) $$bin $(TOP_TESTS_ARGS) 2>&1 | tee $$log; \
-	  line=$$(grep -E "^top_$$variant: [0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
+	done; \
+	half=$$(( ($(TOP_TESTS_JOBS) + 1) / 2 )); logs=$(TOP_TESTS_BUILD)/cases; \
+	export ZF_TOP_OUT=$(TOP_TESTS_BUILD); \
+	echo "top: running the cases of variants $$built"; \
+	case $$built in *c*) $(TOP_TESTS_RUN) $(TOP_TESTS_C_BIN) top_c $$logs/c $$half $(TOP_TESTS_TIMEOUT) \
+	  $(TOP_TESTS_ARGS) > $(TOP_TESTS_BUILD)/run_c.log 2>&1 & ;; esac; \
+	case $$built in *u*) $(TOP_TESTS_RUN) $(TOP_TESTS_U_BIN) top_u $$logs/u $$half $(TOP_TESTS_TIMEOUT) \
+	  $(addprefix -x ,$(TOP_TESTS_AFTER_C)) $(TOP_TESTS_ARGS) > $(TOP_TESTS_BUILD)/run_u.log 2>&1 & ;; esac; \
+	wait; \
+	case $$built in *u*) $(TOP_TESTS_RUN) $(TOP_TESTS_U_BIN) top_u $$logs/u_after $$half $(TOP_TESTS_TIMEOUT) \
+	  $(addprefix -o ,$(TOP_TESTS_AFTER_C)) $(TOP_TESTS_ARGS) > $(TOP_TESTS_BUILD)/run_u_after.log 2>&1 ;; esac; \
+	passed=0; \
+	for part in c u u_after; do \
+	  log=$(TOP_TESTS_BUILD)/run_$$part.log; \
+	  case $$built in *$${part:0:1}*) ;; *) continue ;; esac; \
+	  cat $$log; \
+	  line=$$(grep -E "^top_[cu]: [0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
 	  if [ -z "$$line" ]; then \
-	    echo "FAIL: top_run_$$variant (no result line)"; failed=$$((failed + 1)); continue; \
+	    echo "FAIL: top_run_$$part (no result line)"; failed=$$((failed + 1)); continue; \
 	  fi; \
 	  set -- $${line//,/}; passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
 	done; \
