@@ -721,6 +721,7 @@ int main(int argc, char** argv) {
   const Config isolated{"isolated decompressor", 0, 0, 0, 0, 0, true, true};
   const Config pressure{"back-pressure", 30, 35, 30, 30, 35, false, false};
   const Config heavy{"heavy back-pressure", 70, 80, 60, 70, 85, false, false};
+  const Config held{"held output", 0, 90, 0, 0, 0, false, false};
 
   auto run_phase = [&](const Config& config, const char* title) {
     const unsigned before_pass = passed, before_fail = failed;
@@ -781,6 +782,10 @@ int main(int argc, char** argv) {
   add_random_blocks(500 * scale);
   add_images(300 * scale);
   run_phase(heavy, "random blocks and images, heavy back-pressure");
+
+  // Stream blocks back to back into a mostly held output, so that every stage stalls full
+  add_random_blocks(300 * scale);
+  run_phase(held, "random blocks, output held");
 
   // Require every size to have been exercised
   std::printf("codec: compressed blocks of size 0..4:");
