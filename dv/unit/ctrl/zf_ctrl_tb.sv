@@ -120,6 +120,15 @@ module zf_ctrl_tb;
 
   always @(posedge clk) cycle_q <= cycle_q + 1;
 
+  // Stop a hung run; a whole run takes about 15,000 cycles
+  initial begin
+    repeat (200000) @(posedge clk);
+    $display("FAIL: watchdog (case %s)", case_name);
+    $display("ctrl variant %s: %0d passed, %0d failed", VARIANT == VARIANT_U ? "U" : "C", passed,
+             failed + 1);
+    $finish;
+  end
+
   // Interfaces and their checkers
   zf_ctrl_if u_up_if (
       .clk  (clk),
