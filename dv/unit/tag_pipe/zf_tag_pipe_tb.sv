@@ -658,7 +658,34 @@ module zf_tag_pipe_tb;
       repeat (40) @(posedge clk);
     end
 
+    // A raw write hit marks its block dirty, so its eviction opens a write-back
+    $display("tag_pipe: dirty victim opens a write-back");
+    begin
+      bit ok;
+      fill_set(21, 900, ok);
+      lookup_wait(blk(900, 21), REQ_WRITE, 6'd22, c, got);
+      ok = ok && got && c.outcome == OUTCOME_DONE;
+      repeat (20) @(posedge clk);
+      opens.delete();
+      do_install(blk(1000, 21), r);
+      repeat (20) @(posedge clk);
+      check(ok && opens.size() >= 1 && opens[0].kind == OPEN_WRITE_BACK,
+            "dirty_victim_write_back");
+    end
+
     repeat (20) @(posedge clk);
+
+    // Idle: from cycle 64 on, no tag, pointer or link RAM is enabled
+    begin
+      bit quiet = 1'b1;
+      repeat (64) @(posedge clk);
+      repeat (64) begin
+        @(posedge clk);
+        if (u_dut.issue || u_dut.row_wr_en || u_dut.ptr_en || u_dut.link_en != '0) quiet = 1'b0;
+      end
+      check(quiet, "idle_rams_disabled");
+    end
+
     $display("tag_pipe: %0d passed, %0d failed", passed, failed);
     $finish;
   end
