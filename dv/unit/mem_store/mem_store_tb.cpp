@@ -82,7 +82,9 @@ class XferDriver : public Agent {
   std::map<unsigned, Op> writes;  // by id
   std::vector<std::pair<Op, std::vector<uint8_t>>> read_done;
   std::vector<std::pair<unsigned, unsigned>> write_done;  // id, resp
+  unsigned wresp_hold = 0;  // ready one cycle in this many; 0 keeps it high
   unsigned beat_ = 0;
+  unsigned wresp_cycle_ = 0;
   bool sent_req_ = false;
   uint64_t accepted = 0;
   std::map<unsigned, std::vector<uint8_t>> partial_;
@@ -92,7 +94,7 @@ class XferDriver : public Agent {
     top_.req_valid = 0;
     top_.wdata_valid = 0;
     top_.rdata_ready = 1;
-    top_.wresp_ready = 1;
+    top_.wresp_ready = wresp_hold == 0 || ++wresp_cycle_ % wresp_hold == 0;
     if (bench_.in_reset() || queue.empty()) return;
     const Op& op = queue.front();
     if (!sent_req_) {
@@ -531,6 +533,29 @@ class Test {
     result("random_traffic", ok && bad == 0 && md_misses_ > 256);
   }
 
+  // Hold the write response back, so that DRAM write responses queue behind it
+  void case_write_response_stall() {
+    std::printf("mem_store: writes with the write response held\n");
+    bool ok = true;
+    driver_.wresp_hold = 8;
+    for (unsigned n = 0; n < 600 && ok; ++n) {
+      uint64_t block = random_.below(kBlocks);
+      while (block_busy(block) || driver_.reads.size() + driver_.writes.size() + driver_.queue.size() >= 12) {
+        step();
+        if (bench_.cycle() > 4000000) {
+          ok = false;
+          break;
+        }
+      }
+      issue_write(block, make_block(random_, unsigned(random_.below(5))));
+    }
+    ok = drain() && ok;
+    driver_.wresp_hold = 0;
+    std::printf("  %llu DRAM writes, cycle %llu\n", (unsigned long long)dram_->writes(),
+                (unsigned long long)bench_.cycle());
+    result("write_response_stall", ok);
+  }
+
   void case_write_back_and_decode() {
     std::printf("mem_store: metadata write-back and decode of DRAM\n");
     bool ok = flush();
@@ -692,6 +717,7 @@ int main(int argc, char** argv) {
   test.case_four_k();
   test.case_growth();
   test.case_random();
+  test.case_write_response_stall();
   test.case_write_back_and_decode();
   test.case_exhaustion();
   test.case_hit_rate();
