@@ -1,8 +1,8 @@
 Target workloads
 ================
 
-The slice has four measured targets: read-hit latency, decompression share,
-DRAM traffic of variant U, and idle power. Each target is measured on one of
+The slice has five measured targets: read-hit latency, decompression share,
+DRAM traffic of variant U, idle power and the recompression rate. Each target is measured on one of
 the workloads below, and each workload is fixed here with its
 generator, seeds, footprint, access pattern, read and write mix, length and
 warm-up. The generators are in ``dv/cpp/workload``, so the top-level testbench
@@ -217,6 +217,32 @@ uses variant C with compression enabled and a DRAM latency of 100 cycles.
 3. After the last R beat, keep both AXI ports and APB idle. From idle cycle 64
    to idle cycle 128, no datapath flop may toggle and no SRAM macro may be
    enabled.
+
+Recompression rate
+------------------
+
+This is a directed measurement on the recompression controller alone, in its
+unit testbench (``make test-recomp``). The tag pipeline, data port C and the
+allocator are stand-ins that never hold back a request. The tag pipeline
+answers a start or a commit 3 cycles after accepting it, and data port C
+answers a segment command 3 cycles after accepting it and takes one command
+per cycle. A reservation is granted in the cycle after it is accepted, and
+free segments never run out.
+
+1. With background work paused, offer 16 tag IDs, so that the queue is full.
+   Each names a raw block whose four segments hold one of the worked examples
+   of the Codec specification, in this rotation: array of 64-bit integers
+   (size 3), alternating pair (size 2), mixed types (size 1), largest
+   compressed image (size 3), all words equal (size 1) and one nonzero word
+   (size 1).
+2. Lift the pause. Every job must commit with its own tag, pointers and image.
+3. The rate is the number of cycles from the first to the sixteenth commit
+   answer, divided by 15.
+
+A second run repeats steps 1 to 3 with the largest compressed image in all 16
+blocks, which gives data port C its highest load (four reads and three writes
+per block). The target for both runs is one block per 8 cycles, the rate at
+which the compressor takes blocks.
 
 Expected figures
 ----------------
