@@ -313,6 +313,18 @@ cycles after the response when the hit opened a store-back or growth MSHR.
 A search that rotates a head which the model does not know to be busy is
 reported as a mismatch and must be judged by hand.
 
+When an insert and a victim pick are seen in the same cycle, the install is
+placed first and the victim is evicted only after it, because the install
+chose its slot some cycles before it was reported. A victim picked in an
+earlier cycle is evicted before the next lookup or install.
+
+The comparison itself is checked by ``c_pool_lockstep_checker`` and
+``u_pool_lockstep_checker``, which run without the design. They feed the
+movements of a second model, which places its own searches, in groups of one
+to three per cycle with the order inside each group reversed, for the same
+kind of traffic. This stream must match, and three copies with one tag ID
+changed (near the start, in the middle and at the end) must each be reported.
+
 Planned tests
 =============
 
