@@ -363,20 +363,49 @@ and upstream lookups.
 
 An operation is issued only when no other operation on its set is between the
 set read and the write stage, walks included. A younger operation on a busy
-set waits at the issue stage, while operations on other sets pass it. The set
-read returns the row, and the compare stage checks the 16 primary entries and
-the 16 partial tags, computes the syndromes in parallel and matches the block
-address against the MSHRs. A partial match hands the operation to the walker
-of its link bank, which reads one node per cycle from the head and compares the
-full tags. The walk stops at the node with the full match or, when no tag
-matches, after the last node with a partial match.
+set waits at the issue stage, while operations on other sets pass it. The
+stages are:
 
-The walker returns its operation to the set read stage directly. It goes ahead
-of the operation that waits at the issue stage, which waits one more cycle. The
-walked operation owns its set's busy state, so it never waits for its own set.
-If the walker had to pass the issue stage instead, an eviction that waits there
-for the set the walker keeps busy would stop the pipeline (see the Ordering
-models, section Counterexamples).
+====== ========== ===========================================================
+Cycle  Stage      Work
+====== ========== ===========================================================
+0      Issue      source picked, set RAM read, MSHR query sent
+1      Set read   row decoded and corrected, then registered
+2      Compare    primary and partial tag compare, walk start with the head
+                  node read, pointer read of a primary hit
+3      Write      state changes, resource checks, hit job sent to port A
+====== ========== ===========================================================
+
+The miss engine answers the MSHR query exactly three cycles after issue, which
+is the write stage of an operation that does not walk.
+
+A partial match hands the operation to the walker of its link bank. The walker
+reads the head node in the compare cycle and then one node per cycle, each
+address taken from the next field of the node read in the cycle before. A
+lookup stops at the first node that holds a partial match, and any other
+operation walks the whole chain. The walker keeps the row, the nodes it read
+and the MSHR answer that arrived during the walk, and hands the operation to
+the write stage in the cycle after the last node arrives. A walk that ends on
+node ``k`` (``k`` = 0 at the head) therefore reaches the write stage ``k + 1``
+cycles later than an operation that does not walk. If the full tags of that
+node do not match, the write stage sends the operation back to the walker,
+which goes on to the next node with a partial match.
+
+The walked operation keeps its set busy from the set read to its write stage,
+so the row read at the compare stage is still the row in the set RAM when the
+walk ends. A finished walk takes the write stage in any cycle in which the
+compare stage does not pass an operation on, and while it waits the issue
+stage starts nothing, so the wait is at most three cycles. The walker never
+passes the issue stage again. If it did, an eviction that waits there for the
+set the walker keeps busy would stop the pipeline (see the Ordering models,
+section Counterexamples).
+
+A lookup that hits a primary way reads the tag's pointers at the compare stage,
+and a walk that ends on a node with exactly one partial match reads them in
+its last cycle. The write stage then sends the first port A command of a raw
+read hit in its own cycle. In every other case, and when the write stage of
+another operation uses the pointer RAM in that cycle, the write stage reads
+the pointers and the hit job follows one cycle later.
 
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
@@ -538,7 +567,13 @@ Checking a chained position needs its tag ID, so when the choice can reach a
 chained position the walker reads the chain, one node per cycle, up to the
 node needed. The victim is evicted by the same write stage that installs the
 new block in its slot, and busy and the pending-victim table are checked
-there as they stand in that cycle. The replacement engine receives this as one
+there as they stand in that cycle. The install first parks in its walker while
+the victim's pointers are read and, for a dirty victim, a write-back slot is
+opened. During that time the victim counts as busy, so the global victim
+search rotates it instead of picking it. If a clean victim has become busy or
+a pending victim by the second pass, the install replays. A dirty victim whose
+write-back slot was granted is evicted in any case, because the slot releases
+its segments. The replacement engine receives this as one
 operation, in which the victim leaves its pool and the same tag ID enters the
 tail of pool 0. If the victim is dirty it needs a write-back slot and an
 address-table entry as for any eviction, and the install replays when it cannot
@@ -815,6 +850,12 @@ on leaves the tag pipeline and waits for its wake-up event.
 
 A set busy at the issue stage is not a replay. The operation waits at issue
 for a few cycles while other sets pass.
+
+The tag pipeline raises ``install_wake`` toward the miss engine for one cycle
+after a hit releases its block, an MSHR hold ends, or a pending victim leaves
+the table. The miss engine resends a replayed install on this pulse. A freed
+write-back slot and an arriving write response are seen by the miss engine
+itself.
 
 
 Errors

@@ -212,6 +212,9 @@ module zf_tag_pipe
   logic                                    slot_done;
   logic               [    HIT_SLOT_W-1:0] slot_done_index;
   logic                                    data_idle;
+  logic                                    data_drop_valid;
+  logic                                    data_drop_ready;
+  zf_tp_op_t                               data_drop_op;
   logic               [    HIT_SLOT_W-1:0] free_slot;
   logic                                    free_slot_valid;
   zf_count_steps_t                         count_q;
@@ -772,6 +775,9 @@ module zf_tag_pipe
       .write_done         (write_done),
       .write_done_req     (write_done_req),
       .write_done_error   (write_done_error),
+      .drop_valid         (data_drop_valid),
+      .drop_ready         (data_drop_ready),
+      .drop_op            (data_drop_op),
       .replay_valid       (replay_valid),
       .replay_pop         (replay_pop),
       .replay_head        (replay_head),
@@ -825,6 +831,9 @@ module zf_tag_pipe
       .write_done_error(write_done_error),
       .slot_done       (slot_done),
       .slot_done_index (slot_done_index),
+      .drop_valid      (data_drop_valid),
+      .drop_ready      (data_drop_ready),
+      .drop_op         (data_drop_op),
       .idle            (data_idle)
   );
 

@@ -43,6 +43,11 @@ module zf_tag_pipe_data
     output logic                         slot_done,
     output logic        [HIT_SLOT_W-1:0] slot_done_index,
 
+    // Compressed block with a damaged segment or format error, to be dropped
+    output logic      drop_valid,
+    input  logic      drop_ready,
+    output zf_tp_op_t drop_op,
+
     output logic idle
 );
 
@@ -92,6 +97,20 @@ module zf_tag_pipe_data
   logic                                     dout_rbuf;
   logic         [                      1:0] dout_count_q;
   logic                                     raw_beat;
+
+  // Decompressor jobs in order, and the damage seen in the current one
+  localparam int unsigned DJOB_DEPTH = 4;
+  logic                                     djob_push;
+  logic                                     djob_valid;
+  zf_tp_job_t                               djob_head;
+  logic         [$clog2(DJOB_DEPTH+1)-1:0]  djob_space;
+  logic                                     djob_pop;
+  logic                                     seg_damaged;
+  logic                                     damaged_q;
+  logic                                     beat_error;
+  logic                                     drop_pending_q;
+  zf_tp_op_t                                drop_op_q;
+  logic                                     out_hold;
   logic                                     first_read;
 
   assign idle = state_q == JOB_IDLE && !track_valid;
@@ -144,7 +163,7 @@ module zf_tag_pipe_data
   assign wbuf_req.req = job_q.req;
   assign wbuf_req.beat = SECTOR_SEG_W'(wreq_beat_q);
 
-  assign dcmd_valid = state_q == JOB_DCMD;
+  assign dcmd_valid = state_q == JOB_DCMD && djob_space != '0;
   assign dcmd_tag.req = job_q.req;
   assign dcmd_tag.to_rbuf = job_q.kind == JOB_COMP_READ;
   assign dcmd_tag.to_fill = job_q.kind == JOB_GROWTH || job_q.store_back;
@@ -209,6 +228,61 @@ module zf_tag_pipe_data
       .pop_data (track_head),
       .space    (track_space)
   );
+
+  // Remember each decompressor job until its last beat leaves
+  assign djob_push = dcmd_valid && dcmd_ready;
+  assign djob_pop = dout_valid && dout_ready && dout_last;
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_tp_job_t),
+      .DEPTH(DJOB_DEPTH)
+  ) u_djob (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (djob_push),
+      .push_data(job_q),
+      .pop_valid(djob_valid),
+      .pop_ready(djob_pop),
+      .pop_data (djob_head),
+      .space    (djob_space)
+  );
+
+  // Segments reach the decompressor in job order, so the damage belongs to the job at the head
+  assign seg_damaged = seg_valid && seg_ready && rsp.uncorrectable != '0;
+  assign beat_error = dout_error || damaged_q || seg_damaged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      damaged_q <= 1'b0;
+      drop_pending_q <= 1'b0;
+    end else begin
+      if (djob_pop) damaged_q <= 1'b0;
+      else if (seg_damaged || (dout_valid && dout_ready && dout_error)) damaged_q <= 1'b1;
+      if (drop_valid && drop_ready) drop_pending_q <= 1'b0;
+      if (djob_pop && beat_error) drop_pending_q <= 1'b1;
+    end
+  end
+
+  // Drop the block by its tag ID: invalidated, segments released, no write-back
+  always_ff @(posedge clk) begin
+    if (djob_pop && beat_error) begin
+      drop_op_q <= '0;
+      drop_op_q.kind <= OPK_DROP;
+      drop_op_q.set <= block_set(djob_head.block);
+      drop_op_q.tag <= block_tag(djob_head.block);
+      drop_op_q.tag_id <= djob_head.tag_id;
+      drop_op_q.size <= djob_head.size;
+      drop_op_q.id_ptrs <= djob_head.ptrs;
+      drop_op_q.data_error <= 1'b1;
+    end
+  end
+
+  assign drop_valid = drop_pending_q;
+  assign drop_op = drop_op_q;
+
+  // A second damaged block waits at its last beat until the first drop is taken
+  assign out_hold = dout_valid && dout_last && drop_pending_q && !drop_ready;
 
   // Route the responses in command order
   assign raw_beat  = rsp_valid && track_head.route == ROUTE_RBUF;
@@ -275,7 +349,7 @@ module zf_tag_pipe_data
   // The first two beats of a block are the requested sector
   assign dout_rbuf = dout_tag.to_rbuf && !dout_count_q[1];
   assign dout_ready = (!dout_rbuf || (hit_data_ready && !raw_beat)) &&
-      (!dout_tag.to_fill || block_data_ready);
+      (!dout_tag.to_fill || block_data_ready) && !out_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) dout_count_q <= '0;
@@ -291,24 +365,25 @@ module zf_tag_pipe_data
       hit_data.beat  = SECTOR_SEG_W'(track_head.beat);
       hit_data.data  = rsp.data;
       hit_data.error = rsp.uncorrectable != '0;
-    end else if (dout_valid && dout_rbuf && (!dout_tag.to_fill || block_data_ready)) begin
+    end else if (dout_valid && dout_rbuf && (!dout_tag.to_fill || block_data_ready) && !out_hold) begin
       hit_data_valid = 1'b1;
       hit_data.req   = dout_tag.req;
       hit_data.beat  = SECTOR_SEG_W'(dout_index[0]);
       hit_data.data  = dout_data;
-      hit_data.error = dout_error;
+      hit_data.error = beat_error;
     end
   end
 
   assign block_data_valid = dout_valid && dout_tag.to_fill &&
-      (!dout_rbuf || (hit_data_ready && !raw_beat));
+      (!dout_rbuf || (hit_data_ready && !raw_beat)) && !out_hold;
   assign block_data.mshr = dout_tag.mshr;
   assign block_data.seg = dout_index;
   assign block_data.data = dout_data;
-  assign block_data.error = dout_error;
+  assign block_data.error = beat_error;
 
   // Response kind and corrected flags are not needed on this port
   logic unused;
-  assign unused = ^{rsp.write, rsp.corrected, rsp.id, wbuf_data.req, wbuf_data.beat};
+  assign unused = ^{rsp.write, rsp.corrected, rsp.id, wbuf_data.req, wbuf_data.beat, djob_valid,
+                   djob_head};
 
 endmodule

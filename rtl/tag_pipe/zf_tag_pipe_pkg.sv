@@ -82,6 +82,7 @@ package zf_tag_pipe_pkg;
     zf_recomp_slot_t           slot;
     zf_size_t                  size;
     logic                      cancel;
+    logic                      data_error;
     // pointers read at issue
     zf_seg_ptrs_t              id_ptrs;
     logic [SEGS_PER_BLOCK-1:0] id_ptr_bad;
@@ -140,6 +141,8 @@ package zf_tag_pipe_pkg;
     zf_seg_ptrs_t          ptrs;
     logic                  store_back;
     zf_mshr_idx_t          mshr;
+    zf_tag_id_t            tag_id;
+    zf_block_addr_t        block;
   } zf_tp_job_t;
 
   typedef struct packed {

@@ -59,6 +59,11 @@ module zf_tag_pipe_queues
     input zf_req_idx_t write_done_req,
     input logic        write_done_error,
 
+    // Compressed blocks with damaged data, dropped through the replay queue
+    input  logic      drop_valid,
+    output logic      drop_ready,
+    input  zf_tp_op_t drop_op,
+
     // Replays and hit jobs
     output logic       replay_valid,
     input  logic       replay_pop,
@@ -94,6 +99,7 @@ module zf_tag_pipe_queues
   // Pointer stage, fed by the write stage when its pointers were read early
   logic                               p_hit;
   zf_tp_job_t                         p_job;
+  zf_tp_job_t                         p_job_named;
   logic                               p_job_open;
   zf_tag_id_t                         p_id;
   zf_tp_op_t                          p_op;
@@ -142,8 +148,8 @@ module zf_tag_pipe_queues
   logic          [               1:0] err_push;
   zf_err_event_t [               1:0] err_push_data;
   logic          [       SPACE_W-1:0] err_space;
-  logic          [               1:0] replay_push;
-  zf_tp_op_t     [               1:0] replay_push_data;
+  logic          [               2:0] replay_push;
+  zf_tp_op_t     [               2:0] replay_push_data;
   logic          [       SPACE_W-1:0] replay_space;
   logic          [               1:0] job_push;
   zf_tp_job_t    [               1:0] job_push_data;
@@ -210,6 +216,13 @@ module zf_tag_pipe_queues
     end
   end
 
+  // Name the block in the job, so that a damaged compressed block can be dropped later
+  always_comb begin
+    p_job_named = p_job;
+    p_job_named.tag_id = p_id;
+    p_job_named.block = block_of(p_entry.tag, p_op.set);
+  end
+
   assign s4_bad = ptr_double & ptr_mask(p_entry.size);
   assign s4_drop = p_hit && s4_bad != '0;
   assign s4_slot_free = s4_drop;
@@ -246,7 +259,7 @@ module zf_tag_pipe_queues
     s4_ctx = '0;
     s4_ctx.tag_id = p_id;
     s4_ctx.bank = p_bank;
-    s4_ctx.job = p_job;
+    s4_ctx.job = p_job_named;
     s4_ctx.job.ptrs = ptr_rdata;
     s4_open_data.block = block_of(p_entry.tag, p_op.set);
     s4_open_data.req = p_op.req;
@@ -504,14 +517,17 @@ module zf_tag_pipe_queues
   );
 
   always_comb begin
-    replay_push = {s4_drop, s3_valid && w_replay};
-    replay_push_data = {s4_drop_op, w_replay_op};
+    replay_push = {drop_valid && drop_ready, s4_drop, s3_valid && w_replay};
+    replay_push_data = {drop_op, s4_drop_op, w_replay_op};
   end
+
+  // Drops take only the room left over by the operations in flight
+  assign drop_ready = replay_space > SPACE_W'(CREDITS);
 
   zf_tag_pipe_fifo #(
       .T     (zf_tp_op_t),
       .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .PUSHES(3)
   ) u_replay_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -637,7 +637,9 @@ module zf_tag_pipe_write
               free_data.mask = ptr_mask(op.id_entry.size) & ~op.id_ptr_bad;
               free_data.ptrs = op.id_ptrs;
             end
-          end else if (!id_found || !entry.valid || entry.tag != op.tag) begin
+          end else if (!id_found || !entry.valid || entry.tag != op.tag ||
+                       (op.data_error && entry.size != op.size)) begin
+            // A store-back that made the block raw again has replaced the damaged image
             repl_op.kind = REPL_VICTIM_DROPPED;
           end else if (op.kind == OPK_EVICT && op_busy) begin
             repl_op.kind = REPL_VICTIM_REFUSED;
@@ -664,7 +666,15 @@ module zf_tag_pipe_write
             free_data.ptrs = op.id_ptrs;
             if (recomp_active && recomp_id == op.tag_id) recomp_set_abort = 1'b1;
             if (op.kind == OPK_EVICT) count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
-            if (op.kind == OPK_DROP) count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(1);
+            if (op.kind == OPK_DROP && !op.data_error) begin
+              count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(1);
+            end
+            if (op.data_error) begin
+              err_valid = 1'b1;
+              err_data.kind = ERR_DATA_UNCORRECTABLE;
+              err_data.detail = ERR_DETAIL_W'(op.tag_id);
+              count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(1);
+            end
           end
         end
 

@@ -141,6 +141,8 @@ module zf_tag_pipe_tb;
   zf_data_cmd_t cmd_pipe[DATA_LATENCY];
   logic [DATA_LATENCY-1:0] cmd_pipe_valid;
   bit data_ready = 1'b1;
+  bit bad_ptr_valid = 1'b0;
+  zf_seg_ptr_t bad_ptr;
   zf_data_cmd_t writes[$];
   assign u_data.cmd_ready = data_ready;
   always @(posedge clk) begin
@@ -163,6 +165,7 @@ module zf_tag_pipe_tb;
     u_data.rsp = '0;
     u_data.rsp.write = cmd_pipe[DATA_LATENCY-1].write;
     u_data.rsp.id = cmd_pipe[DATA_LATENCY-1].id;
+    if (bad_ptr_valid && cmd_pipe[DATA_LATENCY-1].ptr == bad_ptr) u_data.rsp.uncorrectable = '1;
     if (seg_mem.exists(cmd_pipe[DATA_LATENCY-1].ptr)) begin
       u_data.rsp.data = seg_mem[cmd_pipe[DATA_LATENCY-1].ptr];
     end
@@ -264,6 +267,8 @@ module zf_tag_pipe_tb;
   assign u_ctrl.cfg = '0;
   assign u_ctrl.cmd = '0;
   assign u_ctrl.errlog_ready = 1'b1;
+  zf_err_event_t errors[$];
+  always @(posedge clk) if (rst_n && u_ctrl.errlog_valid) errors.push_back(u_ctrl.errlog);
 
   // Drivers
   longint lookup_cycle;
@@ -750,6 +755,50 @@ module zf_tag_pipe_tb;
       foreach (repl_ops[i]) if (repl_ops[i].kind != REPL_VICTIM_DROPPED) ok = 1'b0;
       check(ok && repl_ops.size() == 1, "orphan_counted_and_dropped");
       repl_pending = '0;
+    end
+
+    // A compressed block with a damaged segment is answered with errors and dropped
+    $display("tag_pipe: compressed block with a damaged segment");
+    begin
+      bit ok;
+      bit resident;
+      zf_tag_id_t comp_id;
+      zf_seg_ptr_t comp_ptr;
+      do_install(blk(900, 25), r);
+      comp_id = r.tag_id;
+      compress(blk(900, 25), comp_id, ok);
+      comp_ptr = block_ptrs[blk(900, 25)][0];
+      comp_ptr.row = BANK_ROW_W'(next_row - 1);
+      comp_ptr.bank = '0;
+      check(ok, "damaged_setup_compress");
+      repeat (8) @(posedge clk);
+      beats.delete();
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      lookup_wait(blk(900, 25), REQ_READ, 6'd24, c, got);
+      repeat (40) @(posedge clk);
+      ok = got && beats.size() == 2 && frees.size() == 0 && errors.size() == 0;
+      foreach (beats[i]) if (beats[i].error) ok = 1'b0;
+      check(ok, "damaged_clean_read_keeps_block");
+      bad_ptr = comp_ptr;
+      bad_ptr_valid = 1'b1;
+      beats.delete();
+      lookup_wait(blk(900, 25), REQ_READ, 6'd25, c, got);
+      repeat (60) @(posedge clk);
+      bad_ptr_valid = 1'b0;
+      ok = got && beats.size() == 2;
+      foreach (beats[i]) if (!beats[i].error) ok = 1'b0;
+      check(ok, "damaged_read_beats_flagged");
+      ok = frees.size() == 1 && frees[0].mask == 4'b0001 && frees[0].ptrs[0] == comp_ptr;
+      check(ok, "damaged_segments_released");
+      ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE;
+      check(ok, "damaged_error_logged");
+      ok = 1'b0;
+      foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_REMOVE && repl_ops[i].tag_id == comp_id) ok = 1'b1;
+      check(ok, "damaged_block_leaves_pool");
+      is_resident(blk(900, 25), resident);
+      check(!resident, "damaged_block_misses");
     end
 
     repeat (20) @(posedge clk);
