@@ -85,8 +85,13 @@ except the last four, and ``make <target>`` runs one.
    * - ``test-mem_store``
      - Against a DRAM model that reorders responses: SMT clear at enable,
        4 KiB rule, run growth and shrink, random traffic, metadata write-back
-       checked through the decoder, heap exhaustion and limit raise
-     - 6 passed, 0 failed
+       checked through the decoder, heap exhaustion and limit raise, the
+       store rate with metadata hits, evicted SMT lines after the block data
+       they map, SMT line read, block read and block write errors, damaged
+       clean and dirty metadata lines, several write-backs waiting for heap
+       space. Every case watches that no SMT line write describes a run whose
+       data write has no response yet.
+     - 10 passed, 0 failed
    * - ``test-miss``
      - Variant C: target order in miss and growth MSHRs, store-back, miss
        behind a write-back, second write-back refused, failed fill, damaged

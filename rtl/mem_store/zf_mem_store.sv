@@ -53,9 +53,9 @@ module zf_mem_store
 
   // Controls and requests this unit does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  zf_ctrl_cmd_t   unused_cmd;
-  zf_maint_cmd_t  unused_maint;
-  logic           unused_comp_enable;
+  zf_ctrl_cmd_t  unused_cmd;
+  zf_maint_cmd_t unused_maint;
+  logic          unused_comp_enable;
   assign unused_cmd = ctrl.cmd;
   assign unused_maint = store_maint.maint;
   assign unused_comp_enable = ctrl.cfg.comp_enable;
@@ -386,41 +386,41 @@ module zf_mem_store
   );
 
   // Request pipeline
-  logic                                pipe_rd_valid;
-  logic                                pipe_rd_ready;
-  logic           [     DOWN_ID_W-1:0] pipe_rd_id;
-  zf_addr_t                            pipe_rd_addr;
-  logic           [     SEG_IDX_W-1:0] pipe_rd_len;
-  logic                                pipe_rd_track;
-  logic                                pipe_wr_valid;
-  logic                                pipe_wr_ready;
-  logic           [     DOWN_ID_W-1:0] pipe_wr_id;
-  zf_addr_t                            pipe_wr_addr;
-  logic           [     SEG_IDX_W-1:0] pipe_wr_len;
-  logic                                pipe_wr_line;
-  zf_smt_line_t                        pipe_wr_line_data;
-  logic                                pipe_wr_track;
-  zf_run_t                             check_base;
-  zf_run_t                             check_end;
-  logic                                check_write;
-  zf_block_addr_t                      track_block;
-  logic                                hazard;
-  logic                                tracked_any;
-  zf_line_num_t                        query_line;
-  logic                                line_busy;
-  logic                                front_event_valid;
-  zf_err_kind_e                        front_event_kind;
-  zf_addr_t                            front_event_addr;
-  logic                                line_event_valid;
-  zf_err_kind_e                        line_event_kind;
-  zf_addr_t                            line_event_addr;
-  logic                                count_hit;
-  logic                                count_miss;
-  logic                                count_corrected;
-  logic                                count_uncorrectable;
-  logic                                pipe_idle;
-  logic                                flush_done;
-  logic                                flush_error;
+  logic                           pipe_rd_valid;
+  logic                           pipe_rd_ready;
+  logic           [DOWN_ID_W-1:0] pipe_rd_id;
+  zf_addr_t                       pipe_rd_addr;
+  logic           [SEG_IDX_W-1:0] pipe_rd_len;
+  logic                           pipe_rd_track;
+  logic                           pipe_wr_valid;
+  logic                           pipe_wr_ready;
+  logic           [DOWN_ID_W-1:0] pipe_wr_id;
+  zf_addr_t                       pipe_wr_addr;
+  logic           [SEG_IDX_W-1:0] pipe_wr_len;
+  logic                           pipe_wr_line;
+  zf_smt_line_t                   pipe_wr_line_data;
+  logic                           pipe_wr_track;
+  zf_run_t                        check_base;
+  zf_run_t                        check_end;
+  logic                           check_write;
+  zf_block_addr_t                 track_block;
+  logic                           hazard;
+  logic                           tracked_any;
+  zf_line_num_t                   query_line;
+  logic                           line_busy;
+  logic                           front_event_valid;
+  zf_err_kind_e                   front_event_kind;
+  zf_addr_t                       front_event_addr;
+  logic                           line_event_valid;
+  zf_err_kind_e                   line_event_kind;
+  zf_addr_t                       line_event_addr;
+  logic                           count_hit;
+  logic                           count_miss;
+  logic                           count_corrected;
+  logic                           count_uncorrectable;
+  logic                           pipe_idle;
+  logic                           flush_done;
+  logic                           flush_error;
 
   zf_mem_store_pipe u_pipe (
       .clk                   (clk),

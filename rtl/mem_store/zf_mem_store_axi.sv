@@ -132,12 +132,12 @@ module zf_mem_store_axi
   logic                             write_id_found;
   logic           [ WRITE_ID_W-1:0] write_id;
   logic           [TRACK_SLOTS-1:0] slot_write_q;
-  logic           [  DOWN_ID_W-1:0] slot_id_q     [TRACK_SLOTS];
-  zf_run_t                          slot_base_q   [TRACK_SLOTS];
-  zf_run_t                          slot_end_q    [TRACK_SLOTS];
-  zf_block_addr_t                   slot_block_q  [TRACK_SLOTS];
-  logic           [  SEG_IDX_W-1:0] slot_len_q    [TRACK_SLOTS];
-  logic           [  SEG_IDX_W-1:0] slot_beat_q   [TRACK_SLOTS];
+  logic           [  DOWN_ID_W-1:0] slot_id_q       [TRACK_SLOTS];
+  zf_run_t                          slot_base_q     [TRACK_SLOTS];
+  zf_run_t                          slot_end_q      [TRACK_SLOTS];
+  zf_block_addr_t                   slot_block_q    [TRACK_SLOTS];
+  logic           [  SEG_IDX_W-1:0] slot_len_q      [TRACK_SLOTS];
+  logic           [  SEG_IDX_W-1:0] slot_beat_q     [TRACK_SLOTS];
   logic           [TRACK_SLOTS-1:0] slot_failed_q;
 
   logic                             free_found;
@@ -376,9 +376,9 @@ module zf_mem_store_axi
     end
   end
 
-  assign meta_b_valid = b_valid_q && b_meta;
-  assign meta_b_id = b_id_q;
-  assign meta_b_error = b_error_q;
+  assign meta_b_valid  = b_valid_q && b_meta;
+  assign meta_b_id     = b_id_q;
+  assign meta_b_error  = b_error_q;
 
   // Write-backs are answered when their write is issued, so DRAM responses
   // of block writes only retire their slot

@@ -54,20 +54,20 @@ module zf_mem_store_events
   endfunction
 
   always_comb begin
-    source_valid[SRC_FRONT] = front_valid;
-    source_event[SRC_FRONT] = make_event(front_kind, front_addr);
-    source_valid[SRC_LINE] = line_valid;
-    source_event[SRC_LINE] = make_event(line_kind, line_addr);
-    source_valid[SRC_HEAP] = heap_valid;
-    source_event[SRC_HEAP] = make_event(ERR_HEAP_EXHAUSTED, heap_addr);
-    source_valid[SRC_READ] = read_fail;
-    source_event[SRC_READ] = make_event(ERR_FILL_DOWNSTREAM, block_base(read_fail_block));
-    source_valid[SRC_WRITE] = write_fail;
-    source_event[SRC_WRITE] = make_event(ERR_WRITE_BACK_DOWNSTREAM, block_base(write_fail_block));
-    source_valid[SRC_CLEAR] = clear_error;
-    source_event[SRC_CLEAR] = make_event(ERR_WRITE_BACK_DOWNSTREAM, smt_base);
-    source_valid[SRC_SPILL] = spill_error;
-    source_event[SRC_SPILL] = make_event(ERR_WRITE_BACK_DOWNSTREAM, spill_addr);
+    source_valid[SRC_FRONT]  = front_valid;
+    source_event[SRC_FRONT]  = make_event(front_kind, front_addr);
+    source_valid[SRC_LINE]   = line_valid;
+    source_event[SRC_LINE]   = make_event(line_kind, line_addr);
+    source_valid[SRC_HEAP]   = heap_valid;
+    source_event[SRC_HEAP]   = make_event(ERR_HEAP_EXHAUSTED, heap_addr);
+    source_valid[SRC_READ]   = read_fail;
+    source_event[SRC_READ]   = make_event(ERR_FILL_DOWNSTREAM, block_base(read_fail_block));
+    source_valid[SRC_WRITE]  = write_fail;
+    source_event[SRC_WRITE]  = make_event(ERR_WRITE_BACK_DOWNSTREAM, block_base(write_fail_block));
+    source_valid[SRC_CLEAR]  = clear_error;
+    source_event[SRC_CLEAR]  = make_event(ERR_WRITE_BACK_DOWNSTREAM, smt_base);
+    source_valid[SRC_SPILL]  = spill_error;
+    source_event[SRC_SPILL]  = make_event(ERR_WRITE_BACK_DOWNSTREAM, spill_addr);
     source_valid[SRC_REFILL] = refill_error;
     source_event[SRC_REFILL] = make_event(ERR_FILL_DOWNSTREAM, refill_addr);
   end

@@ -60,13 +60,13 @@ module zf_mem_store_heapq
   typedef logic [HEAP_QUEUE_W-1:0] entry_idx_t;
 
   logic          [HEAP_QUEUE-1:0] valid_q;
-  entry_state_e                   state_q    [HEAP_QUEUE];
-  zf_xfer_req_t                   req_q      [HEAP_QUEUE];
-  zf_data_slot_t                  slot_q     [HEAP_QUEUE];
-  zf_cap_t                        cap_q      [HEAP_QUEUE];
-  zf_cap_t                        old_cap_q  [HEAP_QUEUE];
-  zf_run_t                        old_base_q [HEAP_QUEUE];
-  zf_run_t                        run_q      [HEAP_QUEUE];
+  entry_state_e                   state_q         [HEAP_QUEUE];
+  zf_xfer_req_t                   req_q           [HEAP_QUEUE];
+  zf_data_slot_t                  slot_q          [HEAP_QUEUE];
+  zf_cap_t                        cap_q           [HEAP_QUEUE];
+  zf_cap_t                        old_cap_q       [HEAP_QUEUE];
+  zf_run_t                        old_base_q      [HEAP_QUEUE];
+  zf_run_t                        run_q           [HEAP_QUEUE];
   entry_idx_t                     head_q;
   entry_idx_t                     tail_q;
 
@@ -189,14 +189,14 @@ module zf_mem_store_heapq
     if (run_valid && run_take) state_q[head_q] <= E_TAKING;
     if (took) begin
       state_q[head_q] <= E_HAVE_RUN;
-      run_q[head_q] <= run_result;
+      run_q[head_q]   <= run_result;
     end
     if (refused) begin
       state_q[head_q] <= E_NEED_RUN;
       wait_limit_q <= limit;
     end
     if (replay_done && !replay_need_run && state_q[head_q] == E_HAVE_RUN) begin
-      release_cap_q <= old_cap_q[head_q];
+      release_cap_q  <= old_cap_q[head_q];
       release_base_q <= old_base_q[head_q];
     end
   end

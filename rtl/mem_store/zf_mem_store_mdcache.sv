@@ -127,12 +127,12 @@ module zf_mem_store_mdcache
   end
 
   // Data RAM, one line per word
-  logic                      data_en;
-  logic                      data_we;
-  logic [MD_LINE_ADDR_W-1:0] data_addr;
-  logic [    DATA_ROW_W-1:0] data_wdata;
-  logic [    DATA_ROW_W-1:0] data_rdata;
-  zf_smt_line_t              write_line;
+  logic                              data_en;
+  logic                              data_we;
+  logic         [MD_LINE_ADDR_W-1:0] data_addr;
+  logic         [    DATA_ROW_W-1:0] data_wdata;
+  logic         [    DATA_ROW_W-1:0] data_rdata;
+  zf_smt_line_t                      write_line;
 
   assign write_line = install_valid ? install_line : update_line;
 

@@ -87,7 +87,12 @@ package zf_mem_store_pkg;
   typedef zf_md_tag_t [MD_WAYS-1:0] zf_md_row_t;
 
   typedef logic [DATA_SLOT_W-1:0] zf_data_slot_t;
-  typedef logic [OP_W-1:0] zf_op_idx_t;
+  // Op in the pipeline: an operation queue position, or the allocation
+  // queue head passing again
+  typedef struct packed {
+    logic          replay;
+    logic [OP_W:0] pos;
+  } zf_op_ref_t;
 
   // Local answers on the block-transfer interface
   typedef enum logic [1:0] {

@@ -41,12 +41,12 @@ module zf_mem_store_slots
   localparam int unsigned QUEUE_W = $clog2(ANSWER_QUEUE);
 
   // Slot state and data
-  logic         [DATA_SLOTS-1:0]                     busy_q;
-  logic         [DATA_SLOTS-1:0]                     release_q;
-  zf_seg_data_t [DATA_SLOTS-1:0][SEGS_PER_BLOCK-1:0] data_q;
-  zf_data_slot_t                                     fill_slot_q;
-  zf_seg_idx_t                                       fill_beat_q;
-  zf_size_t                                          fill_size_q;
+  logic          [DATA_SLOTS-1:0]                     busy_q;
+  logic          [DATA_SLOTS-1:0]                     release_q;
+  zf_seg_data_t  [DATA_SLOTS-1:0][SEGS_PER_BLOCK-1:0] data_q;
+  zf_data_slot_t                                      fill_slot_q;
+  zf_seg_idx_t                                        fill_beat_q;
+  zf_size_t                                           fill_size_q;
 
   always_comb begin
     free_found = 1'b0;
@@ -67,12 +67,12 @@ module zf_mem_store_slots
   end
 
   // Read answers, with the slots they forward from
-  logic       [ANSWER_QUEUE-1:0] r_valid_q;
-  zf_answer_t                    r_entry_q [ANSWER_QUEUE];
-  logic       [     QUEUE_W-1:0] r_head_q;
-  logic       [     QUEUE_W-1:0] r_tail_q;
-  zf_seg_idx_t                   r_beat_q;
-  logic       [  DATA_SLOTS-1:0] referenced;
+  logic        [ANSWER_QUEUE-1:0] r_valid_q;
+  zf_answer_t                     r_entry_q  [ANSWER_QUEUE];
+  logic        [     QUEUE_W-1:0] r_head_q;
+  logic        [     QUEUE_W-1:0] r_tail_q;
+  zf_seg_idx_t                    r_beat_q;
+  logic        [  DATA_SLOTS-1:0] referenced;
 
   always_comb begin
     referenced = '0;
@@ -153,9 +153,9 @@ module zf_mem_store_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_valid_q <= '0;
-      r_head_q <= '0;
-      r_tail_q <= '0;
-      r_beat_q <= '0;
+      r_head_q  <= '0;
+      r_tail_q  <= '0;
+      r_beat_q  <= '0;
     end else begin
       if (r_push) begin
         r_valid_q[r_tail_q] <= 1'b1;
@@ -190,8 +190,8 @@ module zf_mem_store_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid_q <= '0;
-      b_head_q <= '0;
-      b_tail_q <= '0;
+      b_head_q  <= '0;
+      b_tail_q  <= '0;
     end else begin
       if (b_push) begin
         b_valid_q[b_tail_q] <= 1'b1;
