@@ -111,6 +111,9 @@ module zf_mem_store_axi
 
   typedef logic [TRACK_W-1:0] slot_t;
 
+  // Slot arrays take a power-of-two index; the rows past TRACK_SLOTS stay empty
+  localparam int unsigned TRACK_ROWS = 2 ** TRACK_W;
+
   // Fixed attributes
   assign m_axi_awsize  = AXI_SIZE_32;
   assign m_axi_awburst = AXI_BURST_INCR;
@@ -127,21 +130,21 @@ module zf_mem_store_axi
   assign m_axi_arqos   = '0;
 
   // Tracked block transfers
-  logic           [TRACK_SLOTS-1:0] slot_valid_q;
-  logic           [  WRITE_IDS-1:0] write_id_busy_q;
-  logic                             write_id_found;
-  logic           [ WRITE_ID_W-1:0] write_id;
-  logic           [TRACK_SLOTS-1:0] slot_write_q;
-  logic           [  DOWN_ID_W-1:0] slot_id_q       [TRACK_SLOTS];
-  zf_run_t                          slot_base_q     [TRACK_SLOTS];
-  zf_run_t                          slot_end_q      [TRACK_SLOTS];
-  zf_block_addr_t                   slot_block_q    [TRACK_SLOTS];
-  logic           [  SEG_IDX_W-1:0] slot_len_q      [TRACK_SLOTS];
-  logic           [  SEG_IDX_W-1:0] slot_beat_q     [TRACK_SLOTS];
-  logic           [TRACK_SLOTS-1:0] slot_failed_q;
+  logic           [TRACK_ROWS-1:0] slot_valid_q;
+  logic           [ WRITE_IDS-1:0] write_id_busy_q;
+  logic                            write_id_found;
+  logic           [WRITE_ID_W-1:0] write_id;
+  logic           [TRACK_ROWS-1:0] slot_write_q;
+  logic           [ DOWN_ID_W-1:0] slot_id_q       [TRACK_ROWS];
+  zf_run_t                         slot_base_q     [TRACK_ROWS];
+  zf_run_t                         slot_end_q      [TRACK_ROWS];
+  zf_block_addr_t                  slot_block_q    [TRACK_ROWS];
+  logic           [ SEG_IDX_W-1:0] slot_len_q      [TRACK_ROWS];
+  logic           [ SEG_IDX_W-1:0] slot_beat_q     [TRACK_ROWS];
+  logic           [TRACK_ROWS-1:0] slot_failed_q;
 
-  logic                             free_found;
-  slot_t                            free_slot;
+  logic                            free_found;
+  slot_t                           free_slot;
 
   always_comb begin
     free_found = 1'b0;
