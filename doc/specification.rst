@@ -342,8 +342,8 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
      - four (72,64) per line
      - 64-bit SMT entry
    * - Metadata cache tags (U)
-     - (43,36) per way
-     - {tag, valid, dirty}
+     - (41,34) per way
+     - SMT line tag (valid and dirty bits are flops)
 
 The request, fill and write-back buffers hold data only for the life of one
 request and carry no code.
@@ -1375,7 +1375,7 @@ and configuration.
      - same
      - 1R1W
    * - Metadata cache data, tags (U)
-     - 128 x 288, 32 x 172
+     - 128 x 288, four 32 x 41
      - same
      - single-port
 

@@ -250,7 +250,9 @@ module zf_mem_store_pipe
   // Acceptance
   logic accept;
 
-  assign req_ready = enabled && !flush_valid && !queue_full && !slot_receiving && slot_free_found;
+  // Requests are still taken while a metadata write-back waits, which then
+  // starts once they have passed the decision
+  assign req_ready = enabled && !queue_full && !slot_receiving && slot_free_found;
   assign accept = req_valid && req_ready;
   assign slot_take = accept && req.write && req.size != '0;
 
