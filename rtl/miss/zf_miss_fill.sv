@@ -82,8 +82,10 @@ module zf_miss_fill
     assign cmd_size = rdata.size;
     assign cmd_valid = rdata_valid && !raw && need_cmd_q;
     assign seg_valid = rdata_valid && !raw && !need_cmd_q;
-    assign rdata_ready = raw ? (fb_wr_grant && !out_valid) :
-        need_cmd_q ? (cmd_ready && (cmd_size == '0)) : seg_ready;
+    // Qualify ready with valid, because the path choice reads the answer's
+    // size, which is undefined between answers
+    assign rdata_ready = rdata_valid && (raw ? (fb_wr_grant && !out_valid) :
+        need_cmd_q ? (cmd_ready && (cmd_size == '0)) : seg_ready);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
