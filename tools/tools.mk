@@ -33,7 +33,8 @@ SIM_TESTBENCHES := \
   dv/unit/data_array/zf_data_array_tb.f:zf_data_array_tb: \
   dv/unit/alloc/zf_alloc_tb.f:zf_alloc_tb: \
   dv/unit/recomp/zf_recomp_tb.f:zf_recomp_tb: \
-  dv/unit/miss/zf_miss_tb.f:zf_miss_tb:
+  dv/unit/miss/zf_miss_tb.f:zf_miss_tb: \
+  dv/unit/miss/zf_miss_tb.f:zf_miss_tb:+define+ZF_VARIANT=1
 
 TEST_TARGETS += test-sim
 
