@@ -88,10 +88,16 @@ except the last four, and ``make <target>`` runs one.
        checked through the decoder, heap exhaustion and limit raise
      - 6 passed, 0 failed
    * - ``test-miss``
-     - Variant C: target order in miss and growth MSHRs, store-back, miss
-       behind a write-back, second write-back refused, failed fill, damaged
-       write-back, random traffic with back-pressure
-     - 39 passed, 0 failed
+     - Variants C and U: target order in miss and growth MSHRs, store-back
+       with a replayed install that waits for its wake-up, miss behind a
+       write-back, second write-back refused, failed fill, damaged
+       write-back, random traffic with back-pressure, twelve overlapping
+       MSHRs with four mixed targets each, the fill install rate on the
+       miss fill rate workload, no RAM enable or register change when idle.
+       Variant U adds write-back images and compressed fills against a
+       memory-side store model.
+     - 116 passed, 0 failed (50 in C, 66 in U). Fill install rate
+       32.00 bytes per cycle in both variants.
    * - ``test-up_port``
      - Readies in reset and before enable, same-block order, AR and AW in one
        cycle, every unsupported burst form, 64 requests in flight, a data
@@ -133,7 +139,8 @@ except the last four, and ``make <target>`` runs one.
 
 ``test-sim`` runs the testbenches of SECDED, the RAM wrappers, the clock gate,
 control (variants C and U), the data array, the allocator, the recompression
-controller and the miss engine at 128 sets under the simulator, which is
+controller and the miss engine (variants C and U) at 128 sets under the
+simulator, which is
 four-state. The testbenches driven from
 C++ (codec, replacement engine, memory-side store, upstream port, harness) run
 under Verilator only. The four-state runs found a free-segment sum that was
@@ -457,8 +464,9 @@ reason, and every cover point below. Each cover point is written as an SVA
    * - Recompression
      - Each outcome row, abort by each touch, queue full, COMP_ENABLE off
    * - Miss engine
-     - 32 MSHRs busy, four targets, fill held by the write-back table, eviction
-       refused for each reason, 8 slots and 32 table entries in use
+     - 32 MSHRs busy, fill held by the write-back table, eviction refused for
+       each reason, 8 slots and 32 table entries in use, a compressed fill
+       that fails downstream in variant U
    * - Upstream
      - 64 entries held, same-block AR and AW in one cycle, every unsupported
        form, R held by back-pressure with other IDs completing
