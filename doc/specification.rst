@@ -520,9 +520,10 @@ Target workloads, section Miss fill rate.
 The fill buffer holds four segments for every MSHR in two banks, one for each
 half of a sector, so a whole sector is read in one access. Each bank has its
 own write port. Merged writes go first, then blocks from the read-path
-decompressor, then fill segments. Fill data is written as it arrives, and in
-variant U it first passes the fill decompressor, which writes the critical
-sector first.
+decompressor, then fill segments. Fill data is written as it arrives. In
+variant U a compressed fill first passes the fill decompressor, which writes
+the critical sector first, and a raw fill (size 4) goes straight into the
+fill buffer because it has nothing to decompress.
 
 The walker starts at most one target per cycle, taken from any MSHR whose fill
 has arrived. A read target reads its sector in one access and is sent upstream
