@@ -153,8 +153,62 @@ module zf_intf_tb;
   `ZF_TB_CHANNEL(6, u_up_miss_if, wbuf_data, zf_wbuf_data_t)
   `ZF_TB_CHANNEL(7, u_up_miss_if, fill, zf_rbuf_beat_t)
   `ZF_TB_CHANNEL(8, u_up_miss_if, target_done, zf_target_done_t)
-  `ZF_TB_CHANNEL(9, u_tag_miss_if, query, zf_mshr_query_t)
-  `ZF_TB_CHANNEL(10, u_tag_miss_if, query_resp, zf_mshr_match_t)
+  // MSHR match: queries are always taken, answers are strobes three cycles later
+  logic [2:0] query_fired;
+  int unsigned answer_index;
+
+  zf_tb_source #(
+      .WIDTH($bits(zf_mshr_query_t)),
+      .SEED (10)
+  ) u_source_9 (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fault  (channel_fault[9]),
+      .valid  (u_tag_miss_if.query_valid),
+      .ready  (u_tag_miss_if.query_ready),
+      .payload(u_tag_miss_if.query)
+  );
+  zf_tb_sink #(
+      .WIDTH       ($bits(zf_mshr_query_t)),
+      .SEED        (10),
+      .ALWAYS_READY(1'b1)
+  ) u_sink_9 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (u_tag_miss_if.query_valid),
+      .ready     (u_tag_miss_if.query_ready),
+      .payload   (u_tag_miss_if.query),
+      .received  (received[9]),
+      .mismatches(mismatches[9])
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_fired  <= '0;
+      answer_index <= 0;
+    end else begin
+      query_fired <= {query_fired[1:0], u_tag_miss_if.query_valid && u_tag_miss_if.query_ready};
+      if (query_fired[2]) answer_index <= answer_index + 1;
+    end
+  end
+
+  assign u_tag_miss_if.query_resp_valid = query_fired[2];
+  assign u_tag_miss_if.query_resp = $bits(zf_mshr_match_t)'(pattern_word(11, answer_index, 0));
+
+  zf_tb_sink #(
+      .WIDTH       ($bits(zf_mshr_match_t)),
+      .SEED        (11),
+      .ALWAYS_READY(1'b1)
+  ) u_sink_10 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (u_tag_miss_if.query_resp_valid),
+      .ready     (u_tag_miss_if.query_resp_ready),
+      .payload   (u_tag_miss_if.query_resp),
+      .received  (received[10]),
+      .mismatches(mismatches[10])
+  );
+
   `ZF_TB_CHANNEL(11, u_tag_miss_if, open, zf_mshr_open_t)
   `ZF_TB_CHANNEL(12, u_tag_miss_if, open_resp, zf_mshr_open_resp_t)
   `ZF_TB_CHANNEL(13, u_tag_miss_if, block_data, zf_fill_beat_t)

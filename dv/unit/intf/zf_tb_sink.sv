@@ -5,7 +5,8 @@ module zf_tb_sink
 #(
     parameter int unsigned WIDTH             = 1,
     parameter int unsigned SEED              = 1,
-    parameter bit          READY_NEEDS_VALID = 1'b0
+    parameter bit          READY_NEEDS_VALID = 1'b0,
+    parameter bit          ALWAYS_READY      = 1'b0
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -17,6 +18,11 @@ module zf_tb_sink
 );
 
   localparam int unsigned WORDS = (WIDTH + 31) / 32;
+
+  logic ready_q;
+
+  // A sink of a channel that cannot stall holds ready high
+  assign ready = ALWAYS_READY || ready_q;
 
   // Cut the last pattern word to the payload width
   /* verilator lint_off UNUSEDSIGNAL */
@@ -32,13 +38,13 @@ module zf_tb_sink
   // Take transfers at random and compare them with the source sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready <= 1'b0;
+      ready_q <= 1'b0;
       received <= 0;
       mismatches <= 0;
     end else begin
       // An answering sink raises ready only for a request that is still waiting
-      if (READY_NEEDS_VALID) ready <= ($urandom % 2) != 0 && valid && !ready;
-      else ready <= ($urandom % 2) != 0;
+      if (READY_NEEDS_VALID) ready_q <= ($urandom % 2) != 0 && valid && !ready_q;
+      else ready_q <= ($urandom % 2) != 0;
       if (valid && ready) begin
         received <= received + 1;
         if (payload != pattern(received)) begin
