@@ -647,12 +647,15 @@ full stays raw and is counted in ``RECOMP_DROPPED``. While
 nothing is queued and nothing is counted. Entries popped while
 ``COMP_ENABLE`` is 0 are discarded without a start and are not counted.
 
-The controller pops one entry at a time and sends a start through the tag
-pipeline. The pipeline checks only the current state of the entry: the start
+The controller runs up to eight jobs at once (``RECOMP_JOBS``). A job takes
+the entry at the head of the queue and sends a start through the tag pipeline,
+with its job number in the slot field of the start, the commit and both
+answers. The pipeline checks only the current state of the entry: the start
 is skipped (``RECOMP_SKIPPED``) unless the block is valid, raw, not
-incompressible, not busy and not a pending victim. Otherwise the pipeline
-records the pointers, answers with the block address and the pointers, and the
-block is under recompression (``RECOMP_STARTED``).
+incompressible, not busy, not a pending victim and not under recompression by
+another job. Otherwise the pipeline records the job's tag ID, answers with the
+block address and the pointers, and the block is under recompression
+(``RECOMP_STARTED``).
 
 The entry may hold another block than the one offered, because the offered
 block was evicted and its tag ID reused. The start then recompresses the block
@@ -662,9 +665,40 @@ that block's tag and old pointers, and any hit, write, eviction or
 invalidation of the entry between start and commit aborts the commit. The
 cost is at most one recompression that the pool policy did not ask for.
 
-The controller reads the four raw segments through port C into the compressor.
-For a size of 0 to 3 it takes that many segments from the allocator and writes
-the image through port C. It then sends a commit through the tag pipeline.
+Started jobs pass the steps below in start order. Each step serves one job
+at a time, and the steps of different jobs overlap, so that the compressor
+takes a new block every 8 cycles on a full queue of compressible blocks (Target
+workloads, section Recompression rate, measured by ``make test-recomp``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Work
+   * - Read
+     - The four raw segments are read through port C into a buffer of four
+       segments. A read is issued only while the buffer has room for its
+       data, so the controller takes every port C answer in the cycle it
+       arrives.
+   * - Compress
+     - The compressor takes the buffer at two beats per segment. Its result
+       is moved at once into a result register, so the next block does not
+       wait for the reservation and image writes of this one.
+   * - Reserve and write
+     - For a size of 1 to 3 the controller takes that many segments from the
+       allocator and writes the image through port C. Raw reads go to port C
+       ahead of image writes.
+   * - Commit
+     - Once every image write of the job has been answered, the job sends a
+       commit through the tag pipeline. Commits can leave in another order
+       than the starts, for example when a size-0 job passes one that still
+       waits for its writes.
+
+The tag pipeline keeps an active flag, an abort flag and the tag ID for every
+job. A hit, write, eviction or invalidation that reaches the write stage sets
+the abort flag of every active job on the block's tag ID, and the commit of a
+job reads only its own flags.
 
 .. list-table::
    :header-rows: 1
@@ -961,9 +995,10 @@ all of these hold:
 * no reservation is waiting;
 * no maintenance operation is active.
 
-Pausing finishes the operation in flight (a tick, a started recompression, the
-eviction of a picked victim) and keeps the backlog in place. A victim search
-in flight stops at its next head step without a victim.
+Pausing finishes the operations in flight (a tick, the started recompressions,
+the eviction of a picked victim) and keeps the backlog in place. An entry that
+has already left the recompression queue for its start is finished as well. A
+victim search in flight stops at its next head step without a victim.
 ``STATUS.BACKGROUND_PAUSED`` is set once the replacement engine, the
 recompression controller and the allocator have each reported that their work
 in flight has ended. Work resumes at the next AR or AW
@@ -1006,7 +1041,7 @@ A whole-slice operation:
 
 1. stops upstream acceptance and discards the recompression queue;
 2. waits until the request table, the MSHRs, the tick backlog, the
-   recompression in flight, the pending victims, the write-back reads and the
+   recompressions in flight, the pending victims, the write-back reads and the
    release fence are all empty, with background work running throughout
    because the MSHRs may need reclaim to finish;
 3. stops reclaim, then walks every set in ascending order through the tag

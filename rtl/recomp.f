@@ -5,7 +5,9 @@ rtl/intf/zf_data_port_if.sv
 rtl/intf/zf_alloc_if.sv
 rtl/intf/zf_ctrl_if.sv
 rtl/recomp/zf_recomp_queue.sv
-rtl/recomp/zf_recomp_job.sv
+rtl/recomp/zf_recomp_jobs.sv
+rtl/recomp/zf_recomp_feed.sv
+rtl/recomp/zf_recomp_result.sv
 rtl/recomp/zf_recomp.sv
 rtl/recomp/zf_recomp_checker.sv
 rtl/recomp/zf_recomp_binds.sv

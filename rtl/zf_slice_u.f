@@ -61,7 +61,9 @@ rtl/repl/zf_repl_pending.sv
 rtl/repl/zf_repl_seq.sv
 rtl/repl/zf_repl.sv
 rtl/recomp/zf_recomp_queue.sv
-rtl/recomp/zf_recomp_job.sv
+rtl/recomp/zf_recomp_jobs.sv
+rtl/recomp/zf_recomp_feed.sv
+rtl/recomp/zf_recomp_result.sv
 rtl/recomp/zf_recomp.sv
 rtl/miss/zf_miss_cam.sv
 rtl/miss/zf_miss_mshr.sv

@@ -66,6 +66,7 @@ package zf_pkg;
   localparam int unsigned REQ_ENTRIES = 64;
   localparam int unsigned REQ_W = $clog2(REQ_ENTRIES);
   localparam int unsigned RECOMP_QUEUE = 16;
+  localparam int unsigned RECOMP_JOBS = 8;
   localparam int unsigned POOLS = 4;
 
   // AXI
@@ -133,7 +134,7 @@ package zf_pkg;
   localparam int unsigned POOL_COUNT_W = TAG_ID_W + 1;
   localparam int unsigned PENDING_VICTIMS = 8;
   localparam int unsigned PENDING_W = $clog2(PENDING_VICTIMS);
-  localparam int unsigned RECOMP_SLOT_W = $clog2(RECOMP_QUEUE);
+  localparam int unsigned RECOMP_SLOT_W = $clog2(RECOMP_JOBS);
 
   // Miss engine tables
   localparam int unsigned TARGET_W = $clog2(MSHR_TARGETS);

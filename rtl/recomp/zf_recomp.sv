@@ -22,11 +22,38 @@ module zf_recomp
   logic                                queue_empty;
   logic                                queue_flush;
   zf_tag_id_t                          queue_tag_id;
-  zf_recomp_slot_t                     queue_slot;
   logic            [      LEVEL_W-1:0] queue_level;
   logic                                pop;
-  logic                                job_idle;
+  logic                                start_load;
   logic                                hold;
+
+  // Job steps
+  logic                                jobs_idle;
+  logic                                feed_idle;
+  logic                                result_idle;
+  logic                                read_valid;
+  zf_recomp_slot_t                     read_job;
+  zf_seg_ptrs_t                        read_ptrs;
+  logic                                read_taken;
+  logic                                damage_valid;
+  zf_recomp_slot_t                     damage_job;
+  zf_seg_idx_t                         damage_seg;
+  zf_recomp_slot_t                     result_job;
+  logic                                result_damaged;
+  zf_block_addr_t                      result_block;
+  zf_seg_ptr_t                         result_damaged_ptr;
+  logic                                result_grant;
+  zf_seg_ptrs_t                        result_ptrs;
+  logic                                result_close;
+  zf_size_t                            result_size;
+  logic                                result_cancel;
+  logic                                write_valid;
+  zf_seg_idx_t                         write_seg;
+  zf_seg_ptr_t                         write_ptr;
+  zf_seg_data_t                        write_data;
+  logic                                write_fire;
+  logic                                write_done;
+  zf_recomp_slot_t                     write_done_job;
 
   // Compressor
   logic                                comp_in_valid;
@@ -46,8 +73,6 @@ module zf_recomp
   logic                                aborted;
   logic                                dropped;
   logic                                damaged;
-  zf_block_addr_t                      damaged_block;
-  zf_seg_ptr_t                         damaged_ptr;
   logic                                errlog_valid_q;
   zf_err_event_t                       errlog_q;
   zf_count_steps_t                     count_q;
@@ -71,39 +96,68 @@ module zf_recomp
       .pop        (pop),
       .empty      (queue_empty),
       .head_tag_id(queue_tag_id),
-      .head_slot  (queue_slot),
       .level      (queue_level)
   );
 
-  zf_recomp_job u_job (
+  zf_recomp_jobs u_jobs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .comp_enable       (ctrl.cfg.comp_enable),
+      .hold              (hold),
+      .queue_empty       (queue_empty),
+      .queue_tag_id      (queue_tag_id),
+      .pop               (pop),
+      .start_load        (start_load),
+      .idle              (jobs_idle),
+      .recomp            (recomp),
+      .read_valid        (read_valid),
+      .read_job          (read_job),
+      .read_ptrs         (read_ptrs),
+      .read_taken        (read_taken),
+      .damage_valid      (damage_valid),
+      .damage_job        (damage_job),
+      .damage_seg        (damage_seg),
+      .result_job        (result_job),
+      .result_damaged    (result_damaged),
+      .result_block      (result_block),
+      .result_damaged_ptr(result_damaged_ptr),
+      .result_grant      (result_grant),
+      .result_ptrs       (result_ptrs),
+      .result_close      (result_close),
+      .result_size       (result_size),
+      .result_cancel     (result_cancel),
+      .write_done        (write_done),
+      .write_job         (write_done_job),
+      .started           (started),
+      .skipped           (skipped),
+      .committed         (committed),
+      .aborted           (aborted)
+  );
+
+  zf_recomp_feed u_feed (
       .clk           (clk),
       .rst_n         (rst_n),
-      .comp_enable   (ctrl.cfg.comp_enable),
-      .hold          (hold),
-      .queue_empty   (queue_empty),
-      .queue_tag_id  (queue_tag_id),
-      .queue_slot    (queue_slot),
-      .pop           (pop),
-      .idle          (job_idle),
-      .recomp        (recomp),
+      .read_valid    (read_valid),
+      .read_job      (read_job),
+      .read_ptrs     (read_ptrs),
+      .read_taken    (read_taken),
+      .write_valid   (write_valid),
+      .write_job     (result_job),
+      .write_seg     (write_seg),
+      .write_ptr     (write_ptr),
+      .write_data    (write_data),
+      .write_fire    (write_fire),
+      .write_done    (write_done),
+      .write_done_job(write_done_job),
+      .damage_valid  (damage_valid),
+      .damage_job    (damage_job),
+      .damage_seg    (damage_seg),
       .data          (data),
-      .alloc         (alloc),
       .comp_in_valid (comp_in_valid),
       .comp_in_ready (comp_in_ready),
       .comp_in_data  (comp_in_data),
       .comp_in_job   (comp_in_job),
-      .comp_out_valid(comp_out_valid),
-      .comp_out_ready(comp_out_ready),
-      .comp_out_size (comp_out_size),
-      .comp_out_image(comp_out_image),
-      .started       (started),
-      .skipped       (skipped),
-      .committed     (committed),
-      .aborted       (aborted),
-      .damaged       (damaged),
-      .damaged_block (damaged_block),
-      .damaged_ptr   (damaged_ptr),
-      .damage_busy   (errlog_valid_q)
+      .idle          (feed_idle)
   );
 
   zf_compressor #(
@@ -122,6 +176,32 @@ module zf_recomp
       .out_tag  (comp_out_job)
   );
 
+  zf_recomp_result u_result (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .comp_out_valid(comp_out_valid),
+      .comp_out_ready(comp_out_ready),
+      .comp_out_size (comp_out_size),
+      .comp_out_image(comp_out_image),
+      .comp_out_job  (RECOMP_SLOT_W'(comp_out_job)),
+      .result_job    (result_job),
+      .result_damaged(result_damaged),
+      .result_grant  (result_grant),
+      .result_ptrs   (result_ptrs),
+      .result_close  (result_close),
+      .result_size   (result_size),
+      .result_cancel (result_cancel),
+      .alloc         (alloc),
+      .write_valid   (write_valid),
+      .write_seg     (write_seg),
+      .write_ptr     (write_ptr),
+      .write_data    (write_data),
+      .write_fire    (write_fire),
+      .damaged       (damaged),
+      .damage_busy   (errlog_valid_q),
+      .idle          (result_idle)
+  );
+
   // Report damaged raw data
   always_ff @(posedge clk) begin
     if (!rst_n) errlog_valid_q <= 1'b0;
@@ -133,8 +213,8 @@ module zf_recomp
     if (damaged) begin
       errlog_q.kind   <= ERR_DATA_UNCORRECTABLE;
       errlog_q.source <= UNIT_RECOMP;
-      errlog_q.detail <= ERR_DETAIL_W'(damaged_ptr);
-      errlog_q.addr   <= block_base(damaged_block);
+      errlog_q.detail <= ERR_DETAIL_W'(result_damaged_ptr);
+      errlog_q.addr   <= block_base(result_block);
     end
   end
 
@@ -167,8 +247,8 @@ module zf_recomp
   always_comb begin
     ctrl.status = '0;
     ctrl.status.init_done = init_done_q;
-    ctrl.status.drained = queue_empty && job_idle && !errlog_valid_q;
-    ctrl.status.paused = ctrl.cmd.pause && job_idle;
+    ctrl.status.drained = queue_empty && jobs_idle && feed_idle && result_idle && !errlog_valid_q;
+    ctrl.status.paused = ctrl.cmd.pause && jobs_idle && feed_idle && result_idle;
   end
 
 endmodule

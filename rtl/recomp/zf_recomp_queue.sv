@@ -4,6 +4,7 @@ module zf_recomp_queue
   import zf_pkg::*;
 #(
     localparam int unsigned DEPTH   = RECOMP_QUEUE,
+    localparam int unsigned INDEX_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -15,20 +16,19 @@ module zf_recomp_queue
     input  zf_tag_id_t push_tag_id,
     output logic       full,
 
-    input  logic            pop,
-    output logic            empty,
-    output zf_tag_id_t      head_tag_id,
-    output zf_recomp_slot_t head_slot,
+    input  logic       pop,
+    output logic       empty,
+    output zf_tag_id_t head_tag_id,
 
     output logic [COUNT_W-1:0] level
 );
 
-  zf_tag_id_t      [  DEPTH-1:0] entry_q;
-  zf_recomp_slot_t               write_q;
-  zf_recomp_slot_t               read_q;
-  logic            [COUNT_W-1:0] count_q;
-  logic                          push_fire;
-  logic                          pop_fire;
+  zf_tag_id_t [  DEPTH-1:0] entry_q;
+  logic       [INDEX_W-1:0] write_q;
+  logic       [INDEX_W-1:0] read_q;
+  logic       [COUNT_W-1:0] count_q;
+  logic                     push_fire;
+  logic                     pop_fire;
 
   assign full = count_q == COUNT_W'(DEPTH);
   assign empty = count_q == '0;
@@ -54,7 +54,6 @@ module zf_recomp_queue
   end
 
   assign head_tag_id = entry_q[read_q];
-  assign head_slot = read_q;
   assign level = count_q;
 
 endmodule

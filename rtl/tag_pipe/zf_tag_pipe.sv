@@ -103,9 +103,9 @@ module zf_tag_pipe
   zf_tag_id_t                              hold_id_q           [    MSHRS];
 
   // Recompression in flight
-  logic                                    recomp_active_q;
-  logic                                    recomp_abort_q;
-  zf_tag_id_t                              recomp_id_q;
+  logic       [             RECOMP_JOBS-1:0] recomp_active_q;
+  logic       [             RECOMP_JOBS-1:0] recomp_abort_q;
+  zf_tag_id_t [             RECOMP_JOBS-1:0] recomp_id_q;
 
   // Spare link nodes, one per bank
   logic               [     TAG_BANKS-1:0] spare_valid_q;
@@ -156,7 +156,7 @@ module zf_tag_pipe
   logic                                    w_hold_clear;
   logic                                    w_recomp_set;
   logic                                    w_recomp_clear;
-  logic                                    w_recomp_abort;
+  logic       [             RECOMP_JOBS-1:0] w_recomp_abort;
   logic                                    w_err;
   zf_err_event_t                           w_err_data;
   zf_count_steps_t                         w_count;
@@ -555,8 +555,8 @@ module zf_tag_pipe
     if (!rst_n || ctrl.cmd.reinit) begin
       slot_valid_q <= '0;
       hold_valid_q <= '0;
-      recomp_active_q <= 1'b0;
-      recomp_abort_q <= 1'b0;
+      recomp_active_q <= '0;
+      recomp_abort_q <= '0;
       spare_valid_q <= '0;
       node_wait_q <= 1'b0;
     end else begin
@@ -566,12 +566,12 @@ module zf_tag_pipe
       if (s3_valid_q && w_hit) slot_valid_q[free_slot] <= 1'b1;
       if (hold_set) hold_valid_q[hold_mshr] <= 1'b1;
       if (s3_valid_q && w_hold_clear) hold_valid_q[s3_op_q.mshr] <= 1'b0;
+      if (s3_valid_q && w_recomp_abort != '0) recomp_abort_q <= recomp_abort_q | w_recomp_abort;
       if (s3_valid_q && w_recomp_set) begin
-        recomp_active_q <= 1'b1;
-        recomp_abort_q  <= 1'b0;
+        recomp_active_q[s3_op_q.slot] <= 1'b1;
+        recomp_abort_q[s3_op_q.slot]  <= 1'b0;
       end
-      if (s3_valid_q && w_recomp_abort) recomp_abort_q <= 1'b1;
-      if (s3_valid_q && w_recomp_clear) recomp_active_q <= 1'b0;
+      if (s3_valid_q && w_recomp_clear) recomp_active_q[s3_op_q.slot] <= 1'b0;
       if (s3_valid_q && spare_take) spare_valid_q[set_bank(s3_op_q.set)] <= 1'b0;
       if (node.node_req_valid && node.node_req_ready) node_wait_q <= 1'b1;
       if (node.node_grant_valid) begin
@@ -584,7 +584,7 @@ module zf_tag_pipe
   always_ff @(posedge clk) begin
     if (s3_valid_q && w_hit) slot_id_q[free_slot] <= w_hit_id;
     if (hold_set) hold_id_q[hold_mshr] <= hold_id;
-    if (s3_valid_q && w_recomp_set) recomp_id_q <= s3_op_q.tag_id;
+    if (s3_valid_q && w_recomp_set) recomp_id_q[s3_op_q.slot] <= s3_op_q.tag_id;
     if (node.node_req_valid && node.node_req_ready) node_bank_q <= node.node_req.bank;
     if (node.node_grant_valid) spare_q[node_bank_q] <= node.node_grant.node;
   end

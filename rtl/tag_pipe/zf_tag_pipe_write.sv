@@ -21,9 +21,9 @@ module zf_tag_pipe_write
     input logic                         free_slot_valid,
     input logic                         spare_valid,
     input zf_node_t                     spare,
-    input logic                         recomp_active,
-    input logic                         recomp_abort,
-    input zf_tag_id_t                   recomp_id,
+    input logic       [RECOMP_JOBS-1:0] recomp_active,
+    input logic       [RECOMP_JOBS-1:0] recomp_abort,
+    input zf_tag_id_t [RECOMP_JOBS-1:0] recomp_id,
 
     output zf_tp_row_t         row_out,
     output logic               row_write,
@@ -66,7 +66,7 @@ module zf_tag_pipe_write
     output logic               hold_clear,
     output logic               recomp_set,
     output logic               recomp_clear,
-    output logic               recomp_set_abort,
+    output logic [RECOMP_JOBS-1:0] recomp_set_abort,
     output logic               err_valid,
     output zf_err_event_t      err_data,
     output zf_count_steps_t    count
@@ -233,6 +233,14 @@ module zf_tag_pipe_write
     zf_node_t      node_free_index;
   } edit_t;
 
+  // Recompression jobs in flight on a tag ID
+  function automatic logic [RECOMP_JOBS-1:0] recomp_match(
+      logic [RECOMP_JOBS-1:0] active, zf_tag_id_t [RECOMP_JOBS-1:0] ids, zf_tag_id_t id);
+    for (int index = 0; index < RECOMP_JOBS; index++) begin
+      recomp_match[index] = active[index] && ids[index] == id;
+    end
+  endfunction
+
   // Write one entry at a position into the row or its node
   function automatic edit_t put_entry(edit_t e_in, logic [POS_W-1:0] pos, zf_tag_entry_t entry);
     edit_t e;
@@ -357,7 +365,7 @@ module zf_tag_pipe_write
     hold_clear = 1'b0;
     recomp_set = 1'b0;
     recomp_clear = 1'b0;
-    recomp_set_abort = 1'b0;
+    recomp_set_abort = '0;
     err_valid = 1'b0;
     err_data = '0;
     err_data.source = UNIT_TAG_PIPE;
@@ -420,7 +428,7 @@ module zf_tag_pipe_write
           entry = pos_entry[hit_pos];
           hit_id = pos_id[hit_pos];
           hit_entry = entry;
-          if (hit_found && recomp_active && recomp_id == hit_id) recomp_set_abort = 1'b1;
+          if (hit_found) recomp_set_abort = recomp_match(recomp_active, recomp_id, hit_id);
           if (hit_found) begin
             repl_valid = 1'b1;
             repl_op.kind = REPL_REFERENCE;
@@ -431,7 +439,7 @@ module zf_tag_pipe_write
             complete_valid = 1'b1;
             complete_data.resp = RESP_SLVERR;
             repl_valid = 1'b0;
-            recomp_set_abort = 1'b0;
+            recomp_set_abort = '0;
           end else if (query_hit) begin
             open_valid = 1'b1;
             open_data.kind = OPEN_MERGE;
@@ -441,7 +449,7 @@ module zf_tag_pipe_write
             complete_data.outcome = OUTCOME_RETRY;
             complete_data.retry = RETRY_REPLAY;
             repl_valid = 1'b0;
-            recomp_set_abort = 1'b0;
+            recomp_set_abort = '0;
           end else if (hit_found) begin
             hit = 1'b1;
             ptr_read = 1'b1;
@@ -584,7 +592,7 @@ module zf_tag_pipe_write
               free_valid = !pos_entry[target].dirty && pos_entry[target].size != '0;
               free_data.mask = ptr_mask(pos_entry[target].size) & ~op.victim_ptr_bad;
               free_data.ptrs = op.victim_ptrs;
-              if (recomp_active && recomp_id == ptr_id) recomp_set_abort = 1'b1;
+              recomp_set_abort |= recomp_match(recomp_active, recomp_id, ptr_id);
               count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
             end
             if (install_slot) begin
@@ -631,7 +639,7 @@ module zf_tag_pipe_write
             free_valid = !entry.dirty || op.kind == OPK_DROP;
             free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
             free_data.ptrs = op.id_ptrs;
-            if (recomp_active && recomp_id == op.tag_id) recomp_set_abort = 1'b1;
+            recomp_set_abort |= recomp_match(recomp_active, recomp_id, op.tag_id);
             if (op.kind == OPK_EVICT) count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
             if (op.kind == OPK_DROP) count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(1);
           end
@@ -644,7 +652,7 @@ module zf_tag_pipe_write
           start_data.ptrs = op.id_ptrs;
           if (id_found && !orphan && entry.valid && entry.size == SIZE_RAW &&
               !entry.incompressible && !op_busy && !op_pending &&
-              op.id_ptr_bad == '0 && !recomp_active) begin
+              op.id_ptr_bad == '0 && recomp_match(recomp_active, recomp_id, op.tag_id) == '0) begin
             start_data.status = START_ACCEPTED;
             recomp_set = 1'b1;
             count[CNT_RECOMP_STARTED] = COUNT_STEP_W'(1);
@@ -660,7 +668,7 @@ module zf_tag_pipe_write
           recomp_clear = 1'b1;
           if (op.cancel) begin
             commit_data.status = COMMIT_CANCELLED;
-          end else if (recomp_abort || !recomp_active || !id_found || orphan || !entry.valid ||
+          end else if (recomp_abort[op.slot] || !recomp_active[op.slot] || !id_found || orphan || !entry.valid ||
                        entry.tag != op.tag || entry.size != SIZE_RAW) begin
             commit_data.status = COMMIT_ABORTED;
             free_valid = op.size < SIZE_RAW && op.size != '0;

@@ -90,76 +90,159 @@ module zf_recomp_tb;
     u_offer.offer_valid = 1'b0;
   endtask
 
-  // Tag pipeline stand-in, one start and one commit at a time
+  // Tag pipeline stand-in: starts and commits decided on acceptance, answered in order
+  typedef struct {
+    zf_recomp_slot_t  slot;
+    zf_start_status_e status;
+    zf_tag_id_t       tag_id;
+    longint           due;
+  } start_item_t;
+
+  typedef struct {
+    zf_recomp_commit_t commit;
+    zf_commit_status_e status;
+    longint            due;
+  } commit_item_t;
+
   zf_start_status_e start_status_cfg;
   zf_tag_t start_tag_cfg;
   zf_set_t chained_set_cfg = '0;
   zf_seg_ptrs_t start_ptrs_cfg;
   zf_commit_status_e commit_status_cfg;
+  zf_tag_t block_tag_of[zf_tag_id_t];
+  zf_seg_ptrs_t block_ptrs_of[zf_tag_id_t];
+  bit tag_stall = 1'b1;
   int unsigned starts_seen;
   int unsigned commits_seen;
   int unsigned commit_answers;
   zf_recomp_start_t last_start;
   zf_recomp_commit_t last_commit;
-  longint start_due;
-  longint commit_due;
-  bit start_pending;
-  bit commit_pending;
+  start_item_t start_items[$];
+  commit_item_t commit_items[$];
+  zf_tag_id_t start_log[$];
+  commit_item_t commit_log[$];
+  logic start_ready_q;
   logic commit_ready_q;
 
-  assign u_recomp.start_ready  = !start_pending && !u_recomp.start_resp_valid;
-  assign u_recomp.commit_ready = commit_ready_q && !commit_pending && !u_recomp.commit_resp_valid;
+  // Jobs between accepted start and commit, with their abort flags
+  bit active[RECOMP_JOBS];
+  bit abort_flag[RECOMP_JOBS];
+  zf_tag_id_t active_id[RECOMP_JOBS];
+  int unsigned active_count;
+  int unsigned active_peak;
+
+  assign u_recomp.start_ready  = start_ready_q && start_items.size() < 4;
+  assign u_recomp.commit_ready = commit_ready_q && commit_items.size() < 4;
+
+  function automatic bit tag_id_active(input zf_tag_id_t tag_id);
+    foreach (active[slot]) if (active[slot] && active_id[slot] == tag_id) return 1'b1;
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
+    start_item_t  start_item;
+    commit_item_t commit_item;
     if (!rst_n) begin
       u_recomp.start_resp_valid <= 1'b0;
       u_recomp.commit_resp_valid <= 1'b0;
-      start_pending <= 1'b0;
-      commit_pending <= 1'b0;
+      start_ready_q <= 1'b0;
       commit_ready_q <= 1'b0;
+      start_items.delete();
+      commit_items.delete();
+      foreach (active[slot]) active[slot] = 1'b0;
     end else begin
-      commit_ready_q <= ($urandom % 3) != 0;
+      start_ready_q  <= !tag_stall || ($urandom % 3) != 0;
+      commit_ready_q <= !tag_stall || ($urandom % 3) != 0;
+
+      // Decide a start as the write stage would
       if (u_recomp.start_valid && u_recomp.start_ready) begin
         last_start = u_recomp.start;
         starts_seen++;
-        start_pending <= 1'b1;
-        start_due = cycle + TAG_LATENCY;
+        start_log.push_back(u_recomp.start.tag_id);
+        start_item.slot   = u_recomp.start.slot;
+        start_item.tag_id = u_recomp.start.tag_id;
+        start_item.status = start_status_cfg;
+        if (start_item.status == START_ACCEPTED && tag_id_active(u_recomp.start.tag_id)) begin
+          start_item.status = START_SKIPPED;
+        end
+        if (start_item.status == START_ACCEPTED) begin
+          active[u_recomp.start.slot] = 1'b1;
+          abort_flag[u_recomp.start.slot] = 1'b0;
+          active_id[u_recomp.start.slot] = u_recomp.start.tag_id;
+        end
+        start_item.due = cycle + TAG_LATENCY;
+        start_items.push_back(start_item);
       end
-      if (start_pending && cycle >= start_due) begin
-        start_pending <= 1'b0;
-        u_recomp.start_resp_valid <= 1'b1;
-        u_recomp.start_resp.slot <= last_start.slot;
-        u_recomp.start_resp.status <= start_status_cfg;
-        u_recomp.start_resp.block <= block_of(
-            start_tag_cfg,
-            tag_id_is_chained(
-                last_start.tag_id) ? chained_set_cfg : last_start.tag_id.primary.set
-        );
-        u_recomp.start_resp.ptrs <= start_ptrs_cfg;
-      end
-      if (u_recomp.start_resp_valid && u_recomp.start_resp_ready) begin
-        u_recomp.start_resp_valid <= 1'b0;
-      end
+
+      // Decide a commit as the write stage would
       if (u_recomp.commit_valid && u_recomp.commit_ready) begin
         last_commit = u_recomp.commit;
         commits_seen++;
-        commit_pending <= 1'b1;
-        commit_due = cycle + TAG_LATENCY;
+        commit_item.commit = u_recomp.commit;
+        if (commit_status_cfg == COMMIT_ABORTED || abort_flag[u_recomp.commit.slot] ||
+            !active[u_recomp.commit.slot]) begin
+          commit_item.status = COMMIT_ABORTED;
+        end else if (u_recomp.commit.cancel) begin
+          commit_item.status = COMMIT_CANCELLED;
+        end else begin
+          commit_item.status = COMMIT_DONE;
+        end
+        active[u_recomp.commit.slot] = 1'b0;
+        commit_item.due = cycle + TAG_LATENCY;
+        commit_items.push_back(commit_item);
+        commit_log.push_back(commit_item);
       end
-      if (commit_pending && cycle >= commit_due) begin
-        commit_pending <= 1'b0;
-        u_recomp.commit_resp_valid <= 1'b1;
-        u_recomp.commit_resp.slot <= last_commit.slot;
-        if (commit_status_cfg == COMMIT_ABORTED) u_recomp.commit_resp.status <= COMMIT_ABORTED;
-        else if (last_commit.cancel) u_recomp.commit_resp.status <= COMMIT_CANCELLED;
-        else u_recomp.commit_resp.status <= COMMIT_DONE;
+
+      active_count = 0;
+      foreach (active[slot]) active_count += active[slot];
+      if (active_count > active_peak) active_peak = active_count;
+
+      // Answer in order
+      if (u_recomp.start_resp_valid && u_recomp.start_resp_ready) begin
+        u_recomp.start_resp_valid <= 1'b0;
+      end
+      if ((!u_recomp.start_resp_valid || u_recomp.start_resp_ready) && start_items.size() != 0 &&
+          start_items[0].due <= cycle) begin
+        start_item = start_items.pop_front();
+        u_recomp.start_resp_valid <= 1'b1;
+        u_recomp.start_resp.slot <= start_item.slot;
+        u_recomp.start_resp.status <= start_item.status;
+        u_recomp.start_resp.block <= block_of(
+            block_tag_of.exists(
+                start_item.tag_id
+            ) ? block_tag_of[start_item.tag_id] : start_tag_cfg,
+            tag_id_is_chained(
+                start_item.tag_id) ? chained_set_cfg : start_item.tag_id.primary.set
+        );
+        u_recomp.start_resp.ptrs <= block_ptrs_of.exists(
+            start_item.tag_id
+        ) ? block_ptrs_of[start_item.tag_id] : start_ptrs_cfg;
       end
       if (u_recomp.commit_resp_valid && u_recomp.commit_resp_ready) begin
         u_recomp.commit_resp_valid <= 1'b0;
         commit_answers++;
       end
+      if ((!u_recomp.commit_resp_valid || u_recomp.commit_resp_ready) &&
+          commit_items.size() != 0 && commit_items[0].due <= cycle) begin
+        commit_item = commit_items.pop_front();
+        u_recomp.commit_resp_valid  <= 1'b1;
+        u_recomp.commit_resp.slot   <= commit_item.commit.slot;
+        u_recomp.commit_resp.status <= commit_item.status;
+      end
     end
   end
+
+  // Touch a block at the write stage, which aborts every job in flight on it
+  task automatic touch_block(input zf_tag_id_t tag_id, output int unsigned hit);
+    hit = 0;
+    @(negedge clk);
+    foreach (active[slot]) begin
+      if (active[slot] && active_id[slot] == tag_id) begin
+        abort_flag[slot] = 1'b1;
+        hit++;
+      end
+    end
+  endtask
 
   // Data port C stand-in: segment memory with damaged segments
   logic [255:0] memory[int];
@@ -168,6 +251,7 @@ module zf_recomp_tb;
   int unsigned reads_seen;
   int unsigned writes_seen;
   logic cmd_ready_q;
+  bit data_stall = 1'b1;
 
   assign u_data.cmd_ready = cmd_ready_q;
 
@@ -178,7 +262,7 @@ module zf_recomp_tb;
       u_data.rsp_valid <= 1'b0;
       rsp_queue.delete();
     end else begin
-      cmd_ready_q <= ($urandom % 4) != 0;
+      cmd_ready_q <= !data_stall || ($urandom % 4) != 0;
       if (u_data.rsp_valid && u_data.rsp_ready) void'(rsp_queue.pop_front());
       if (u_data.cmd_valid && u_data.cmd_ready) begin
         entry.write = u_data.cmd.write;
@@ -470,6 +554,107 @@ module zf_recomp_tb;
     end_case(name);
   endtask
 
+  // Blocks of the overlap cases, one worked example per tag ID
+  string example_of[zf_tag_id_t];
+  int unsigned size_of[zf_tag_id_t];
+  longint answer_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_recomp.commit_resp_valid && u_recomp.commit_resp_ready) begin
+      answer_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic place_block_for(input zf_tag_id_t tag_id, input string example,
+                                 input int unsigned size);
+    block_t words;
+    word_t flat[];
+    zf_seg_ptrs_t ptrs;
+    words = example_block(example);
+    flat  = new[BLOCK_WORDS];
+    foreach (words[index]) flat[index] = words[index];
+    for (int seg = 0; seg < SEGS_PER_BLOCK; seg++) begin
+      ptrs[seg] = zf_seg_ptr_t'(next_raw + 3 * seg);
+      memory[int'(ptrs[seg])] = words_segment(flat, seg);
+    end
+    next_raw += 16;
+    block_tag_of[tag_id] = zf_tag_t'($urandom);
+    block_ptrs_of[tag_id] = ptrs;
+    example_of[tag_id] = example;
+    size_of[tag_id] = size;
+  endtask
+
+  // Place a batch of blocks from a rotation of worked examples
+  task automatic place_batch(input zf_tag_id_t ids[$], input bit largest_only);
+    string names[6] = '{"int64", "alternating", "mixed", "largest", "all_equal", "one_word"};
+    int unsigned sizes[6] = '{3, 2, 1, 3, 1, 1};
+    foreach (ids[index]) begin
+      if (largest_only) place_block_for(ids[index], "largest", 3);
+      else place_block_for(ids[index], names[index%6], sizes[index%6]);
+    end
+  endtask
+
+  // Queue a batch while paused, then let it run
+  task automatic offer_batch(input zf_tag_id_t ids[$]);
+    @(negedge clk);
+    u_ctrl.cmd.pause = 1'b1;
+    foreach (ids[index]) offer_block(ids[index]);
+    @(negedge clk);
+    u_ctrl.cmd.pause = 1'b0;
+  endtask
+
+  // Check the last commit of a block: its job record, its image and its outcome
+  task automatic check_commit(input zf_tag_id_t tag_id, input zf_commit_status_e status);
+    image_t image;
+    word_t flat[];
+    int found;
+    zf_recomp_commit_t commit;
+    found = -1;
+    foreach (commit_log[index]) if (commit_log[index].commit.tag_id == tag_id) found = index;
+    expect_true(found >= 0, $sformatf("commit of tag ID %0d sent", tag_id));
+    if (found < 0) return;
+    commit = commit_log[found].commit;
+    expect_true(
+        commit_log[found].status == status, $sformatf(
+        "tag ID %0d ends %s, expected %s", tag_id, commit_log[found].status.name(), status.name()));
+    expect_true(commit.tag == block_tag_of[tag_id], $sformatf("tag ID %0d commit tag", tag_id));
+    expect_true(commit.old_ptrs == block_ptrs_of[tag_id], $sformatf(
+                "tag ID %0d old pointers", tag_id));
+    if (status == COMMIT_CANCELLED) return;
+    expect_true(commit.size == zf_size_t'(size_of[tag_id]), $sformatf(
+                "tag ID %0d size %0d, expected %0d", tag_id, commit.size, size_of[tag_id]));
+    image = example_image(example_of[tag_id]);
+    flat  = new[IMAGE_WORDS];
+    foreach (image[index]) flat[index] = image[index];
+    for (int seg = 0; seg < int'(size_of[tag_id]) && seg < 3; seg++) begin
+      expect_true(memory.exists(int'(commit.ptrs[seg])
+                  ) && memory[int'(commit.ptrs[seg])] == words_segment(flat, seg), $sformatf(
+                  "tag ID %0d image segment %0d at the committed pointer", tag_id, seg));
+    end
+  endtask
+
+  // Wait until a block has a job in flight at the stand-in
+  task automatic wait_active(input zf_tag_id_t tag_id, input int unsigned limit, output bit seen);
+    int unsigned waited;
+    waited = 0;
+    seen   = 1'b0;
+    while (waited < limit) begin
+      @(negedge clk);
+      if (tag_id_active(tag_id)) begin
+        seen = 1'b1;
+        return;
+      end
+      waited++;
+    end
+  endtask
+
+  // Compressor beats, for the rate at its input
+  longint beat_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.comp_in_valid && u_dut.comp_in_ready) beat_cycles.push_back(cycle);
+  end
+
   // Main sequence
   initial begin
     block_t words;
@@ -486,7 +671,7 @@ module zf_recomp_tb;
     passed = 0;
     failed = 0;
     next_raw = 64;
-    next_free = 4096;
+    next_free = 32768;
     free_count = 8;
     start_status_cfg = START_ACCEPTED;
     commit_status_cfg = COMMIT_DONE;
@@ -658,9 +843,10 @@ module zf_recomp_tb;
     answers_before = commit_answers;
     starts_before  = starts_seen;
     offer_block(zf_tag_id_t'(41));
-    offer_block(zf_tag_id_t'(42));
+    wait (starts_seen == starts_before + 1);
     @(negedge clk);
     u_ctrl.cmd.pause = 1'b1;
+    offer_block(zf_tag_id_t'(42));
     repeat (150) @(posedge clk);
     expect_true(commit_answers == answers_before + 1, "job in flight finished");
     expect_true(starts_seen == starts_before + 1, "second entry held");
@@ -707,6 +893,258 @@ module zf_recomp_tb;
     expect_true(counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + 8, "eight commits");
     $display("recomp: 8 back-to-back jobs of size 3 took %0d cycles", total);
     end_case("back_to_back");
+
+    // Rate on a full queue of compressible blocks, without back-pressure
+    begin_case("rate_full_queue");
+    begin
+      automatic zf_tag_id_t ids[$];
+      real rate;
+      tag_stall = 1'b0;
+      data_stall = 1'b0;
+      prior = counters;
+      free_count = 1024;
+      for (int index = 0; index < RECOMP_QUEUE; index++) ids.push_back(zf_tag_id_t'(600 + index));
+      place_batch(ids, 1'b0);
+      answer_cycles.delete();
+      active_peak = 0;
+      start_log.delete();
+      beat_cycles.delete();
+      offer_batch(ids);
+      wait_answers(commit_answers + RECOMP_QUEUE, timed_out);
+      expect_true(!timed_out, "sixteen jobs answered");
+      if (answer_cycles.size() == RECOMP_QUEUE) begin
+        rate = real'(answer_cycles[RECOMP_QUEUE-1] - answer_cycles[0]) / real'(RECOMP_QUEUE - 1);
+        $display("recomp: rate on a full queue of compressible blocks: %0.2f cycles per block",
+                 rate);
+        expect_true(rate <= 8.0, $sformatf("%0.2f cycles per block, target 8", rate));
+      end
+      if (beat_cycles.size() == 8 * RECOMP_QUEUE) begin
+        $display("recomp: compressor input took %0d cycles for %0d blocks",
+                 beat_cycles[$] - beat_cycles[0] + 1, RECOMP_QUEUE);
+      end
+      $display("recomp: at most %0d jobs in flight", active_peak);
+      expect_true(active_peak >= 2, "jobs overlap");
+      expect_true(start_log.size() == RECOMP_QUEUE, "one start per entry");
+      foreach (start_log[index]) begin
+        expect_true(index < ids.size() && start_log[index] == ids[index], "starts in queue order");
+      end
+      foreach (ids[index]) check_commit(ids[index], COMMIT_DONE);
+      expect_true(counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + RECOMP_QUEUE,
+                  "sixteen commits counted");
+    end
+    end_case("rate_full_queue");
+
+    // Same rate with every block of size 3, the heaviest port C load
+    begin_case("rate_full_queue_size3");
+    begin
+      automatic zf_tag_id_t ids[$];
+      real rate;
+      for (int index = 0; index < RECOMP_QUEUE; index++) ids.push_back(zf_tag_id_t'(700 + index));
+      place_batch(ids, 1'b1);
+      answer_cycles.delete();
+      offer_batch(ids);
+      wait_answers(commit_answers + RECOMP_QUEUE, timed_out);
+      expect_true(!timed_out, "sixteen jobs answered");
+      if (answer_cycles.size() == RECOMP_QUEUE) begin
+        rate = real'(answer_cycles[RECOMP_QUEUE-1] - answer_cycles[0]) / real'(RECOMP_QUEUE - 1);
+        $display("recomp: rate on a full queue of size-3 blocks: %0.2f cycles per block", rate);
+        expect_true(rate <= 8.0, $sformatf("%0.2f cycles per block, target 8", rate));
+      end
+      foreach (ids[index]) check_commit(ids[index], COMMIT_DONE);
+    end
+    end_case("rate_full_queue_size3");
+    tag_stall  = 1'b1;
+    data_stall = 1'b1;
+
+    // Order and results of overlapped jobs under back-pressure
+    begin_case("overlap_order");
+    begin
+      automatic zf_tag_id_t ids[$];
+      for (int index = 0; index < RECOMP_QUEUE; index++) ids.push_back(zf_tag_id_t'(800 + index));
+      place_batch(ids, 1'b0);
+      start_log.delete();
+      active_peak = 0;
+      offer_batch(ids);
+      wait_answers(commit_answers + RECOMP_QUEUE, timed_out);
+      expect_true(!timed_out, "sixteen jobs answered");
+      expect_true(active_peak >= 2, "jobs overlap");
+      foreach (start_log[index]) begin
+        expect_true(index < ids.size() && start_log[index] == ids[index], "starts in queue order");
+      end
+      foreach (ids[index]) check_commit(ids[index], COMMIT_DONE);
+    end
+    end_case("overlap_order");
+
+    // Abort of each job in flight, the others commit
+    for (int target = 0; target < RECOMP_JOBS; target++) begin
+      string name;
+      name = $sformatf("abort_job_%0d_of_%0d", target, RECOMP_JOBS);
+      begin_case(name);
+      begin
+        automatic zf_tag_id_t ids[$];
+        int unsigned hit;
+        bit seen;
+        prior = counters;
+        for (int index = 0; index < RECOMP_JOBS; index++) begin
+          ids.push_back(zf_tag_id_t'(1000 + 16 * target + index));
+        end
+        place_batch(ids, 1'b0);
+        answers_before = commit_answers;
+        offer_batch(ids);
+        wait_active(ids[target], 400, seen);
+        expect_true(seen, "target job in flight");
+        repeat (3 * target) @(posedge clk);
+        hit = 0;
+        if (tag_id_active(ids[target])) touch_block(ids[target], hit);
+        expect_true(hit == 1, "touch reached the target job before its commit");
+        wait_answers(answers_before + RECOMP_JOBS, timed_out);
+        expect_true(!timed_out, "every job answered");
+        foreach (ids[index]) begin
+          check_commit(ids[index], (index == target && hit != 0) ? COMMIT_ABORTED : COMMIT_DONE);
+        end
+        expect_true(counters[CNT_RECOMP_ABORTED] == prior[CNT_RECOMP_ABORTED] + 1, "one abort");
+        expect_true(counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + RECOMP_JOBS - 1,
+                    "the other jobs committed");
+      end
+      end_case(name);
+    end
+
+    // Touch every job in flight at once
+    begin_case("abort_all_in_flight");
+    begin
+      automatic zf_tag_id_t ids[$];
+      automatic bit touched[$];
+      int unsigned hit;
+      int unsigned aborts;
+      prior = counters;
+      for (int index = 0; index < RECOMP_JOBS; index++) ids.push_back(zf_tag_id_t'(1200 + index));
+      place_batch(ids, 1'b0);
+      answers_before = commit_answers;
+      offer_batch(ids);
+      while (active_count < 3) @(negedge clk);
+      aborts = 0;
+      foreach (ids[index]) begin
+        touched.push_back(tag_id_active(ids[index]));
+        aborts += touched[index];
+      end
+      foreach (active[slot]) if (active[slot]) abort_flag[slot] = 1'b1;
+      $display("recomp: %0d jobs in flight touched at once", aborts);
+      wait_answers(answers_before + RECOMP_JOBS, timed_out);
+      expect_true(!timed_out, "every job answered");
+      foreach (ids[index]) check_commit(ids[index], touched[index] ? COMMIT_ABORTED : COMMIT_DONE);
+      expect_true(counters[CNT_RECOMP_ABORTED] == prior[CNT_RECOMP_ABORTED] + aborts,
+                  "touched jobs aborted");
+      expect_true(
+          counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + RECOMP_JOBS - aborts,
+          "untouched jobs committed");
+    end
+    end_case("abort_all_in_flight");
+
+    // Touch after the commit leaves the job committed
+    begin_case("touch_after_commit");
+    begin
+      automatic zf_tag_id_t ids[$];
+      int unsigned hit;
+      ids.push_back(zf_tag_id_t'(1300));
+      place_batch(ids, 1'b0);
+      answers_before = commit_answers;
+      offer_batch(ids);
+      wait (commits_seen != 0 && commit_log[$].commit.tag_id == ids[0]);
+      touch_block(ids[0], hit);
+      expect_true(hit == 0, "no job left to abort");
+      wait_answers(answers_before + 1, timed_out);
+      check_commit(ids[0], COMMIT_DONE);
+    end
+    end_case("touch_after_commit");
+
+    // Uncorrectable word in one of several jobs in flight
+    begin_case("damage_in_flight");
+    begin
+      automatic zf_tag_id_t ids[$];
+      prior = counters;
+      for (int index = 0; index < 5; index++) ids.push_back(zf_tag_id_t'(1400 + index));
+      place_batch(ids, 1'b0);
+      damaged_seg[int'(block_ptrs_of[ids[2]][3])] = 1'b1;
+      errlog_before = errlog_seen.size();
+      answers_before = commit_answers;
+      offer_batch(ids);
+      wait_answers(answers_before + 5, timed_out);
+      expect_true(!timed_out, "every job answered");
+      foreach (ids[index]) check_commit(ids[index], (index == 2) ? COMMIT_CANCELLED : COMMIT_DONE);
+      expect_true(errlog_seen.size() == errlog_before + 1, "one error reported");
+      if (errlog_seen.size() == errlog_before + 1) begin
+        expect_true(errlog_seen[$].detail == ERR_DETAIL_W'(block_ptrs_of[ids[2]][3]),
+                    "detail is the damaged pointer");
+        expect_true(errlog_seen[$].addr == block_base(
+                    block_of(block_tag_of[ids[2]], ids[2].primary.set)),
+                    "address is the damaged block");
+      end
+      expect_true(counters[CNT_RECOMP_ABORTED] == prior[CNT_RECOMP_ABORTED] + 1, "one abort");
+      damaged_seg.delete();
+    end
+    end_case("damage_in_flight");
+
+    // Pause with several jobs in flight keeps the rest of the queue
+    begin_case("pause_in_flight");
+    begin
+      automatic zf_tag_id_t ids[$];
+      int unsigned in_flight;
+      prior = counters;
+      for (int index = 0; index < 12; index++) ids.push_back(zf_tag_id_t'(1500 + index));
+      place_batch(ids, 1'b0);
+      answers_before = commit_answers;
+      starts_before  = starts_seen;
+      offer_batch(ids);
+      while (active_count < 3) @(negedge clk);
+      u_ctrl.cmd.pause = 1'b1;
+      @(negedge clk);
+      while (u_recomp.start_valid) @(negedge clk);
+      in_flight = starts_seen - starts_before;
+      $display("recomp: paused with %0d starts out", in_flight);
+      repeat (300) @(posedge clk);
+      expect_true(u_ctrl.status.paused, "paused reported");
+      expect_true(starts_seen == starts_before + in_flight, "no start while paused");
+      expect_true(commit_answers == answers_before + in_flight, "jobs in flight finished");
+      expect_true(!u_ctrl.status.drained, "queue kept");
+      @(negedge clk);
+      u_ctrl.cmd.pause = 1'b0;
+      wait_answers(answers_before + 12, timed_out);
+      expect_true(!timed_out, "queue served after the pause");
+      foreach (ids[index]) check_commit(ids[index], COMMIT_DONE);
+    end
+    end_case("pause_in_flight");
+
+    // Whole-slice drain with jobs in flight empties the queue and lets them end
+    begin_case("drain_in_flight");
+    begin
+      automatic zf_tag_id_t ids[$];
+      int unsigned in_flight;
+      int unsigned waited;
+      for (int index = 0; index < 12; index++) ids.push_back(zf_tag_id_t'(1600 + index));
+      place_batch(ids, 1'b0);
+      answers_before = commit_answers;
+      starts_before  = starts_seen;
+      offer_batch(ids);
+      while (active_count < 3) @(negedge clk);
+      u_ctrl.cmd.pause = 1'b1;
+      u_ctrl.cmd.drain = 1'b1;
+      @(negedge clk);
+      while (u_recomp.start_valid) @(negedge clk);
+      in_flight = starts_seen - starts_before;
+      waited = 0;
+      while (!u_ctrl.status.drained && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      expect_true(u_ctrl.status.drained, "drained reported");
+      expect_true(commit_answers == answers_before + in_flight, "jobs in flight finished first");
+      @(negedge clk);
+      u_ctrl.cmd.drain = 1'b0;
+      u_ctrl.cmd.pause = 1'b0;
+      repeat (50) @(posedge clk);
+      expect_true(starts_seen == starts_before + in_flight, "queue discarded");
+    end
+    end_case("drain_in_flight");
 
     foreach (job_cycles[index])
     $display("recomp: job %0d took %0d cycles", index, job_cycles[index]);
