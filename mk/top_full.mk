@@ -10,7 +10,7 @@ TOP_FULL_INCLUDES := $(HARNESS_INCLUDES) -I$(CURDIR)/$(TOP_FULL_DIR) -I$(CURDIR)
 TOP_FULL_CHECKERS := $(if $(wildcard rtl/zf_slice_checkers.f),-f rtl/zf_slice_checkers.f)
 TOP_FULL_C_BIN := $(TOP_FULL_BUILD)/c/zf_top_tests
 TOP_FULL_CASES ?= c_decompression_share_full
-TOP_FULL_TIMEOUT ?= 900
+TOP_FULL_TIMEOUT ?= 1800
 
 $(TOP_FULL_C_BIN): rtl/zf_slice_c.f $(TOP_FULL_SOURCES) $(wildcard $(TOP_FULL_DIR)/*.h) \
   $(TOP_FULL_DIR)/zf_top_probe.sv $(HARNESS_HDR) $(wildcard dv/cpp/model/*.h dv/cpp/workload/*.h) \

@@ -53,10 +53,11 @@ codec::Block block_of_size(Random& random, unsigned size) {
 }
 
 // Writes a block, references it and lets a miss tick it out of pool 0 into the
-// recompression queue. Pools are emptied first so the block is the head of pool 0.
-bool compress_block(TopRig& rig, uint64_t block, uint64_t tick_block) {
+// recompression queue. The block must be the head of pool 0, so after other
+// traffic the pools are emptied first.
+bool compress_block(TopRig& rig, uint64_t block, uint64_t tick_block, bool empty_pools) {
   const auto sector = one_segment_sector();
-  rig.maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0);
+  if (empty_pools) rig.maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0);
   const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
   rig.run_one(write_full(0, block, sector));
   rig.run_one(write_full(0, block + kSectorBytes, sector));
@@ -125,7 +126,7 @@ void storeback_duplicate(TestContext& context) {
   if (!rig.start()) return;
   Random random(context.seed);
   const uint64_t x = block_in_set(3, 9);
-  if (!compress_block(rig, x, block_in_set(4, 10))) return;
+  if (!compress_block(rig, x, block_in_set(4, 10), false)) return;
   rig.regs().clear_counters();
 
   rig.master().push(UpRequest::read(1, x));
@@ -166,7 +167,7 @@ void mshr_target_order(TestContext& context) {
 
   // Growth MSHR: write, read, write on a compressed block
   const uint64_t x = block_in_set(5, 17);
-  if (!compress_block(rig, x, block_in_set(6, 18))) return;
+  if (!compress_block(rig, x, block_in_set(6, 18), true)) return;
   const uint32_t growth = rig.counter(ZF_CNT_GROWTH_INSTALLS);
   rig.master().push(write_full(1, x, random_sector(random)));
   rig.master().push(UpRequest::read(2, x));
