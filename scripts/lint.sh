@@ -1,9 +1,6 @@
 #!/usr/bin/env bash
-# Lint every build with one tool, several at a time
-#
+# Lint builds in parallel
 # Usage: lint.sh verilator|slang JOBS LOGDIR LIST:TOP:DEFINES...
-# Each build writes its own log. The logs are printed in the order of the
-# arguments, followed by the line "lint-TOOL: N passed, M failed".
 set -u
 tool=$1
 jobs=$2

@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Planted RTL faults: draw the table once, then run each fault on a copy.
-
-The faults in the table are deliberate test bugs. They are applied to a copy
-of the repository under the build folder, never to the RTL itself.
-"""
+"""Planted RTL faults, each run on a copy of the tree"""
 
 import argparse
 import concurrent.futures

@@ -1,12 +1,6 @@
 #!/usr/bin/env bash
-# Run the cases of one test binary in parallel, one process per case
-#
+# Run the cases of one test binary in parallel
 # Usage: run_cases.sh BINARY AREA LOGDIR JOBS TIMEOUT [-x CASE]... [-o CASE]... [ARG]...
-#
-# The binary lists its cases with +list and runs one with +test=NAME. With -o
-# only the named cases run, with -x the named cases are left out. The case
-# logs are printed in list order, followed by "AREA: N passed, M failed". A
-# case that stops before its result line counts as failed under its own name.
 set -u
 binary=$1
 area=$2
@@ -25,7 +19,7 @@ while (($#)); do
 done
 mkdir -p "$logs"
 
-# Pick the cases
+# Pick the cases: -o keeps only the named ones, -x leaves the named ones out
 cases=()
 while read -r name; do
   [[ -n $name ]] || continue
@@ -55,7 +49,8 @@ for name in "${cases[@]}"; do
 done
 wait
 
-# Print the logs in list order and add up the results
+# Print the logs in list order and add up the results. A case that stops
+# before its result line fails under its own name.
 passed=0
 failed=0
 for name in "${cases[@]}"; do

@@ -1,14 +1,9 @@
 #!/usr/bin/env bash
 # Run make test targets and add up their result lines
-#
-# Usage: run_tests.sh [-j N] [-s TARGET]... RESULTS TARGET...
-#
-# A test prints "FAIL: <case>" for every failed case and ends with a line
-# "<area>: N passed, M failed". Cases named in dv/known_failures.txt are
-# known issues: they are counted and listed apart and do not fail the run.
-# A target given with -s prints no result line, and its exit code counts as
-# one passed or one failed check. With -j N up to N targets run at once, each
-# into its own log, and the logs are printed in the order of the arguments.
+# Usage: run_tests.sh [-j JOBS] [-s TARGET]... RESULTS TARGET...
+
+# Cases named in dv/known_failures.txt are counted apart and do not fail the
+# run. A target given with -s prints no result line and counts by its exit code.
 set -u
 jobs=1
 status_only=" "
