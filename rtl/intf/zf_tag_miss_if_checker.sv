@@ -44,6 +44,10 @@ module zf_tag_miss_if_checker
   ))
   else $error("%m: query strobe unknown");
 
+  install_wake_known :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(bus.install_wake))
+  else $error("%m: install wake-up unknown");
+
   query_resp_seen :
   cover property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid);
 

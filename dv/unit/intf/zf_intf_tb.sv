@@ -145,6 +145,12 @@ module zf_intf_tb;
 
   // Random traffic on every channel
   `ZF_TB_CHANNEL(0, u_lookup_if, lookup, zf_lookup_t)
+  // Hold the install wake-up, a strobe without a handshake
+  assign u_tag_miss_if.install_wake = 1'b0;
+
+  // Hold the lookup side fields, which have no handshake of their own
+  assign u_lookup_if.lookup_whole = 1'b0;
+  assign u_lookup_if.lookup_critical = 1'b0;
   `ZF_TB_CHANNEL(1, u_lookup_if, wbuf_req, zf_wbuf_req_t)
   `ZF_TB_CHANNEL(2, u_lookup_if, wbuf_data, zf_wbuf_data_t)
   `ZF_TB_CHANNEL(3, u_complete_if, complete, zf_complete_t)
