@@ -130,6 +130,9 @@ module zf_miss_lint_top
       .rst_n(rst_n)
   );
 
+  // Wake-up strobe of the tag pipeline, also seen by the interface checker
+  assign u_tag.install_wake = install_wake;
+
   zf_up_miss_if u_up (
       .clk  (clk),
       .rst_n(rst_n)
