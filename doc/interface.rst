@@ -662,10 +662,9 @@ Entries are logged in the order in which the units report their errors to the
 control unit, which takes every report in the cycle it is made. Reports of one
 cycle from several units are logged in a fixed unit order: upstream port, tag
 pipeline, allocator, replacement engine, recompression controller, miss
-engine, memory-side store, data array. A unit reports an error a few cycles
-after it detects it, and that delay differs between units, so two errors
-found within a few cycles of each other by different units can be logged in
-either order.
+engine, memory-side store, data array. A unit can report an error some cycles
+after it detects it, and that delay is not the same in every unit, so two
+errors found close together by different units can be logged in either order.
 
 ==== =============================== ======= ==================== =====================
 Kind Event                           Source  Address              Detail
