@@ -16,7 +16,7 @@ module zf_ctrl_errlog
 );
 
   logic             [         UNITS-1:0] in_valid_q;
-  zf_errlog_entry_t                      in_entry_q [UNITS];
+  zf_errlog_entry_t                      in_entry_q [       UNITS];
   zf_errlog_entry_t                      entry_q    [ERRLOG_DEPTH];
   logic             [ERRLOG_COUNT_W-1:0] count_q;
   logic             [ERRLOG_COUNT_W-1:0] count_next;
@@ -25,8 +25,8 @@ module zf_ctrl_errlog
   logic                                  overflow_q;
   logic                                  pop_ok;
   logic                                  drop;
-  logic             [        UNIT_W:0] offered;
-  logic             [        UNIT_W:0] pushed;
+  logic             [          UNIT_W:0] offered;
+  logic             [          UNIT_W:0] pushed;
   zf_errlog_entry_t                      head;
 
   // Take every offered event in the cycle it is offered, so the log keeps the

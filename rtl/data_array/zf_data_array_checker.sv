@@ -90,9 +90,10 @@ module zf_data_array_checker
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           merge_due_q <= '0;
-        end else if (merge_due_q != '0 ||
-                     (bank_grant[bank][port] && lane_merge[port])) begin
-          merge_due_q <= {merge_due_q[MERGE_LATENCY-2:0], bank_grant[bank][port] && lane_merge[port]};
+        end else if (merge_due_q != '0 || (bank_grant[bank][port] && lane_merge[port])) begin
+          merge_due_q <= {
+            merge_due_q[MERGE_LATENCY-2:0], bank_grant[bank][port] && lane_merge[port]
+          };
         end
       end
 

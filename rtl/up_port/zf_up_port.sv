@@ -71,7 +71,7 @@ module zf_up_port
   zf_req_idx_t                      low_free;
   zf_req_idx_t                      high_free;
   logic                             aw_turn_q;
-  logic           [ PAIR_WAIT_W-1:0] pair_wait_q;
+  logic           [PAIR_WAIT_W-1:0] pair_wait_q;
   logic                             one_left;
   logic                             both_valid;
   logic                             pair_hold;
@@ -161,11 +161,11 @@ module zf_up_port
          (burst == BURST_WRAP && offset[SECTOR_BIT-2:0] == '0));
   endfunction
 
-  assign free_vec  = ~entry_valid;
-  assign any_free  = |free_vec;
-  assign low_free  = lowest(free_vec);
+  assign free_vec = ~entry_valid;
+  assign any_free = |free_vec;
+  assign low_free = lowest(free_vec);
   assign high_free = highest(free_vec);
-  assign two_free  = any_free && low_free != high_free;
+  assign two_free = any_free && low_free != high_free;
 
   // Maintenance steps go first, in a cycle of their own
   assign open = ctrl.cfg.enable && !maint.maint_valid;
@@ -188,10 +188,8 @@ module zf_up_port
     else if (one_left && (ar_fire || aw_fire)) aw_turn_q <= ar_fire;
   end
 
-  assign arready = open && any_free &&
-      (two_free || (!pair_hold && (!s_axi_awvalid || !aw_turn_q)));
-  assign awready = open && any_free &&
-      (two_free || (!pair_hold && (!s_axi_arvalid || aw_turn_q)));
+  assign arready = open && any_free && (two_free || (!pair_hold && (!s_axi_awvalid || !aw_turn_q)));
+  assign awready = open && any_free && (two_free || (!pair_hold && (!s_axi_arvalid || aw_turn_q)));
   assign maint_ready = any_free;
 
   assign s_axi_arready = arready && rst_n;
