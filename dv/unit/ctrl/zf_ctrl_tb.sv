@@ -884,6 +884,7 @@ module zf_ctrl_tb;
   // An event offered earlier is logged earlier, whichever unit offers it
   task automatic case_errlog_event_order();
     logic [APB_DATA_W-1:0] info;
+    int unsigned offered;
     begin_case("errlog_event_order");
     reset_dut(1'b1);
     for (int unsigned phase = 0; phase < 2 * UNITS; phase++) begin
@@ -896,8 +897,13 @@ module zf_ctrl_tb;
       expect_read(REG_ERRLOG_STATUS, 32'h2, 1'b0, "two entries held");
       for (int unsigned k = 0; k < 2; k++) begin
         read_value(REG_ERRLOG_INFO, info);
+        offered = int'(info[23:8]) - 2 * phase;
         check(info[23:8] == 16'(2 * phase + k), $sformatf(
-              "phase %0d: entry %0d holds the event offered as %0d", phase, k, info[23:8] - 2 * phase));
+              "phase %0d: entry %0d holds the event offered as %0d", phase, k, offered));
+        check(info == {8'h00, 16'(2 * phase + k),
+                       documented_source(k == 0 ? UNIT_MISS : UNIT_TAG_PIPE),
+                       k == 0 ? 4'd5 : 4'd2}, $sformatf(
+              "phase %0d: entry %0d info 0x%08x", phase, k, info));
         expect_write(REG_ERRLOG_POP, 32'h1, ALL_BYTES, 1'b0, "pop");
       end
     end
