@@ -534,6 +534,11 @@ action is taken: a read until its answer is sent, a write until the merged
 sector is written back. Targets are therefore walked in acceptance order, and
 every read is answered before a younger write of the same MSHR is merged.
 
+The port B write of an MSHR starts once its reservation is granted and every
+write target is merged. Read targets do not change the block, so they may
+still be answered while the install runs, and the MSHR frees only when the
+install is done and every target is answered.
+
 The port B writer reads a block as two sectors and writes it through port B at
 one segment per cycle. It starts the next block as soon as the last sector of
 the previous one is read, and counts the write answers per MSHR. It has the

@@ -99,6 +99,7 @@ module zf_miss_mshr
   logic [MSHRS-1:0] install_sent_q;
   logic [MSHRS-1:0] installed_q;
   logic [MSHRS-1:0] install_wait_q;
+  logic [MSHRS-1:0] unwalked_write;
   logic [MSHRS-1:0] retry_seen_q;
   logic [MSHRS-1:0][SEG_IDX_W:0] block_beats_q;
 
@@ -176,17 +177,30 @@ module zf_miss_mshr
     end
   end
 
-  // Port B writer may take a walked, reserved block
+  // A write target not yet merged holds the port B copy back. Read targets
+  // do not change the block, so they may still be answered during the install.
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      unwalked_write[m] = 1'b0;
+      for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
+        if (target_write[m][t] && COUNT_W'(t) >= target_walked[m] && COUNT_W'(t) < target_count[m]) begin
+          unwalked_write[m] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Port B writer may take a reserved block once its writes are merged
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
       write_ready[m] = mshr_valid[m] && data_ready_q[m] && !error_q[m] && resv_granted[m] &&
-          !sealed_q[m] && (target_walked[m] == target_count[m]) &&
+          !sealed_q[m] && !unwalked_write[m] &&
           !(open_pending && open_merge && (merge_index == zf_mshr_idx_t'(m)));
-      walk_pending[m] = mshr_valid[m] && data_ready_q[m] && !error_q[m] && !installed_q[m] &&
+      walk_pending[m] = mshr_valid[m] && data_ready_q[m] && !error_q[m] &&
           (target_walked[m] < target_count[m]);
       error_pending[m] = mshr_valid[m] && data_ready_q[m] && error_q[m] &&
           ((target_walked[m] < target_count[m]) || !resv_pending_q[m]);
-      answer_pending[m] = mshr_valid[m] && installed_q[m];
+      answer_pending[m] = mshr_valid[m] && installed_q[m] && (target_walked[m] == target_count[m]);
       fill_candidates[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !fill_sent_q[m] &&
           !wait_table_q[m];
       install_candidates[m] = mshr_valid[m] && written_q[m] && !install_sent_q[m] &&
