@@ -256,6 +256,33 @@ test-miss``), where the engine alone sets the rate.
    * - Target
      - at least 32 bytes per cycle
 
+The same rate is measured at the slice's ports by the top-level tests
+``c_miss_bandwidth_58`` and ``c_miss_bandwidth_200`` (``make test-top``),
+in variant C.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Build
+     - top-level testbench with ``NUM_SETS`` = 128, variant C, compression
+       enabled
+   * - Requests
+     - 1,024 reads of sector 0 of distinct blocks at consecutive block
+       addresses from ``0x100000``, on IDs 0 to 63 in turn, pushed at once
+       into an empty cache
+   * - Memory
+     - fixed DRAM latency of 58 cycles, and of 200 cycles in the second
+       test, responses in order, no back-pressure on either port
+   * - Figure
+     - DRAM read bytes per cycle between the cycles at which a quarter and
+       three quarters of the 128 KiB of fill data have arrived
+   * - Target
+     - at least 32 bytes per cycle at 58 cycles. The figure at 200 cycles is
+       reported only.
+
 Expected figures
 ----------------
 

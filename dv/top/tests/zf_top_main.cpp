@@ -10,5 +10,6 @@ int main(int argc, char** argv) {
   zf::top::register_ordering_tests(registry);
   zf::top::register_corner_tests(registry);
   zf::top::register_target_tests(registry);
+  zf::top::register_bandwidth_tests(registry);
   return registry.run(zf::top::kVariantU ? "top_u" : "top_c", argc, argv);
 }

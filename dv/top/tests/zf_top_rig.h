@@ -189,6 +189,7 @@ void register_maint_tests(TestRegistry& registry);
 void register_ordering_tests(TestRegistry& registry);
 void register_corner_tests(TestRegistry& registry);
 void register_target_tests(TestRegistry& registry);
+void register_bandwidth_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
