@@ -575,7 +575,8 @@ fixed latency.
      - Valid in the cycle of the strobe. The compare sees the MSHRs and table
        entries as they are in the cycle after the query.
 
-The interface checker asserts every rule of the table.
+The interface checker asserts that both readies stay high and that the strobe
+comes exactly three cycles after each query and at no other time.
 
 Install
 -------

@@ -73,6 +73,7 @@ module zf_miss_walk
   logic         [       MSHRS-1:0] read_cand;
   logic         [       MSHRS-1:0] write_cand;
   zf_mshr_idx_t                    read_pick;
+  logic         [    TARGET_W-1:0] read_target;
   zf_mshr_idx_t                    write_pick;
   zf_mshr_idx_t                    rotate_q;
 
@@ -122,9 +123,6 @@ module zf_miss_walk
     return index;
   endfunction
 
-  function automatic logic [TARGET_W-1:0] next_target(input zf_mshr_idx_t mshr);
-    return target_walked[mshr][TARGET_W-1:0];
-  endfunction
 
   // Classify the next target of every MSHR
   always_comb begin
@@ -137,6 +135,7 @@ module zf_miss_walk
   assign read_cand = walk_pending & ~in_flight_q & read_next;
   assign write_cand = walk_pending & ~in_flight_q & write_next;
   assign read_pick = rotate_pick(read_cand, rotate_q);
+  assign read_target = target_walked[read_pick][TARGET_W-1:0];
   assign write_pick = rotate_pick(write_cand, rotate_q);
 
   // Issue a read when the answer queue has room for it
@@ -146,9 +145,7 @@ module zf_miss_walk
 
   assign fb_rd_req = merge_read || issue;
   assign fb_rd_row = merge_read ? {merge_mshr_q, target_sector[merge_mshr_q][merge_target]} :
-      {read_pick, target_sector[read_pick][next_target(
-      read_pick
-  )]};
+      {read_pick, target_sector[read_pick][read_target]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -163,7 +160,7 @@ module zf_miss_walk
   always_ff @(posedge clk) begin
     if (issue && fb_rd_grant) begin
       issue_mshr_q <= read_pick;
-      issue_req_q  <= target_req[read_pick][next_target(read_pick)];
+      issue_req_q  <= target_req[read_pick][read_target];
     end
   end
 
@@ -224,7 +221,7 @@ module zf_miss_walk
 
   // Merge one write target at a time, beat by beat from the write buffer
   assign merge_start = merge_state_q == MERGE_IDLE && (|write_cand);
-  assign merge_target = next_target(merge_mshr_q);
+  assign merge_target = target_walked[merge_mshr_q][TARGET_W-1:0];
   assign merge_step = merge_state_q == MERGE_WRITE && fb_wr_grant;
 
   always_ff @(posedge clk) begin
