@@ -563,6 +563,11 @@ action is taken: a read until its answer is sent, a write until the merged
 sector is written back. Targets are therefore walked in acceptance order, and
 every read is answered before a younger write of the same MSHR is merged.
 
+The port B write of an MSHR starts once its reservation is granted and every
+write target is merged. Read targets do not change the block, so they may
+still be answered while the install runs, and the MSHR frees only when the
+install is done and every target is answered.
+
 The port B writer reads a block as two sectors and writes it through port B at
 one segment per cycle. It starts the next block as soon as the last sector of
 the previous one is read, and counts the write answers per MSHR. It has the
@@ -599,7 +604,8 @@ fixed latency.
      - Valid in the cycle of the strobe. The compare sees the MSHRs and table
        entries as they are in the cycle after the query.
 
-The interface checker asserts every rule of the table.
+The interface checker asserts that both readies stay high and that the strobe
+comes exactly three cycles after each query and at no other time.
 
 Install
 -------

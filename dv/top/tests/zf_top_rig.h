@@ -211,6 +211,7 @@ void register_target_tests(TestRegistry& registry);
 void register_mem_store_tests(TestRegistry& registry);
 void register_lockstep_tests(TestRegistry& registry);
 void register_review_tests(TestRegistry& registry);
+void register_bandwidth_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
