@@ -100,6 +100,10 @@ module zf_tag_pipe
   logic                                    primary_hit;
   logic               [         WAY_W-1:0] primary_way;
   logic                                    s3_ptr_busy;
+  logic                                    ptr_access_q;
+  logic                                    ptr_write_q;
+  zf_tag_id_t                              ptr_id_q;
+  zf_seg_ptrs_t                            ptr_data_q;
   logic                                    early_fire;
   zf_tag_id_t                              early_id;
   logic                                    early_valid_q;
@@ -212,6 +216,14 @@ module zf_tag_pipe
   logic                                    slot_done;
   logic               [    HIT_SLOT_W-1:0] slot_done_index;
   logic                                    data_idle;
+  logic                                    job_queue_empty;
+  logic                                    ctx_job_push;
+  logic                                    s3_fast_q;
+  logic                                    fast_walk;
+  zf_tag_entry_t                           fast_walk_entry;
+  logic                                    fast_valid;
+  logic                                    fast_taken;
+  zf_tp_job_t                              fast_job;
   logic                                    data_drop_valid;
   logic                                    data_drop_ready;
   zf_tp_op_t                               data_drop_op;
@@ -293,7 +305,7 @@ module zf_tag_pipe
 
   // Leave the pointer RAM to the early reads of lookups and walks in flight
   assign s3_ptr_busy = s3_valid_q && (w_ptr_write || (w_ptr_read && !early_hit));
-  assign ptr_port_free = !s3_ptr_busy && !(s2_valid_q && s2_op_q.kind == OPK_LOOKUP) &&
+  assign ptr_port_free = !ptr_access_q && !(s2_valid_q && s2_op_q.kind == OPK_LOOKUP) &&
       walker_walking == '0;
   assign node_write_busy = s3_valid_q && w_node_write;
 
@@ -368,16 +380,31 @@ module zf_tag_pipe
   assign row_wr_en = s3_valid_q && w_row_write;
   assign row_wr = w_row;
 
-  // Pointer RAM: the write stage first, then the early read, then the issue stage
+  // Register the write stage's pointer access, because its decision comes too late in the cycle
+  // for the RAM. No other operation can reach those tag IDs meanwhile, as they belong to its set.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) ptr_access_q <= 1'b0;
+    else ptr_access_q <= s3_ptr_busy;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_ptr_busy) begin
+      ptr_write_q <= w_ptr_write;
+      ptr_id_q <= w_ptr_id;
+      ptr_data_q <= w_ptr_data;
+    end
+  end
+
+  // Pointer RAM: the write stage access first, then the early read, then the issue stage
   always_comb begin
     ptr_en = 1'b0;
     ptr_we = 1'b0;
     ptr_addr = pick_op.tag_id;
-    ptr_wdata = w_ptr_data;
-    if (s3_ptr_busy) begin
+    ptr_wdata = ptr_data_q;
+    if (ptr_access_q) begin
       ptr_en   = 1'b1;
-      ptr_we   = w_ptr_write;
-      ptr_addr = w_ptr_id;
+      ptr_we   = ptr_write_q;
+      ptr_addr = ptr_id_q;
     end else if (early_fire) begin
       ptr_en   = 1'b1;
       ptr_addr = early_id;
@@ -397,6 +424,62 @@ module zf_tag_pipe
 
   // The write stage takes the early pointers when they belong to its hit
   assign early_hit = s3_valid_q && w_hit && early_valid_q && early_id_q == w_hit_id;
+
+  // A raw read hit with early pointers is settled from flops, so that port A sees it at once. The
+  // write stage reaches the same decision through its own search, and the checker compares the two.
+  always_ff @(posedge clk) begin
+    if (s2_advance) begin
+      s3_fast_q <= early_fire && s2_op_q.req_kind == REQ_READ && !s2_op_q.whole &&
+          s2_row_q.way[primary_way].size >= SIZE_RAW && s2_entry_double_q == '0 &&
+          !s2_header_double_q;
+    end else if (walker_enter) begin
+      s3_fast_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic [CHAIN_LEN_W-2:0] last_node;
+    logic walk_damaged;
+    last_node = w_walk.count[CHAIN_LEN_W-2:0] - 1'b1;
+    fast_walk_entry = w_walk.data[last_node].entry[early_id_q.chained.slot];
+    walk_damaged = 1'b0;
+    for (int unsigned k = 0; k < MAX_NODES_PER_SET; k++) begin
+      if (32'(k) < 32'(w_walk.count)) begin
+        if (w_walk.link_double[k]) walk_damaged = 1'b1;
+        for (int unsigned slot = 0; slot < SLOTS_PER_NODE; slot++) begin
+          if (w_walk.entry_double[k][slot] && s3_row_q.header.chain_valid[2*k+slot]) begin
+            walk_damaged = 1'b1;
+          end
+        end
+      end
+    end
+    fast_walk = s3_op_q.walked && !s3_op_q.second && s3_op_q.kind == OPK_LOOKUP &&
+        s3_op_q.req_kind == REQ_READ && !s3_op_q.whole && early_valid_q &&
+        tag_id_is_chained(early_id_q) && w_walk.count != '0 &&
+        early_id_q.chained.node == w_walk.node[last_node] &&
+        s3_row_q.header.chain_valid[{last_node, early_id_q.chained.slot}] && fast_walk_entry.valid &&
+        fast_walk_entry.tag == s3_op_q.tag && fast_walk_entry.size >= SIZE_RAW && !walk_damaged;
+  end
+
+  // Dirty and incompressible bits of the walked entry do not matter to a read
+  logic unused_walk_entry;
+  assign unused_walk_entry = ^{fast_walk_entry.dirty, fast_walk_entry.incompressible};
+
+  assign fast_valid = s3_valid_q && (s3_fast_q || fast_walk) && !w_query.hit && free_slot_valid &&
+      (ptr_double == '0);
+
+  always_comb begin
+    fast_job = '0;
+    fast_job.kind = JOB_RAW_READ;
+    fast_job.req = s3_op_q.req;
+    fast_job.hit_slot = free_slot;
+    fast_job.size = SIZE_RAW;
+    fast_job.sector = s3_op_q.sector;
+    fast_job.critical = s3_op_q.critical;
+    fast_job.ptrs = ptr_rdata;
+    fast_job.tag_id = early_id_q;
+    fast_job.block = block_of(s3_op_q.tag, s3_op_q.set);
+  end
 
   zf_tag_pipe_ptr_ram u_ptr_ram (
       .clk   (clk),
@@ -473,7 +556,7 @@ module zf_tag_pipe
       early_fire = walker_early_req[enter_bank];
       early_id   = walker_early_id[enter_bank];
     end
-    if (s3_ptr_busy) early_fire = 1'b0;
+    if (ptr_access_q) early_fire = 1'b0;
   end
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_link
@@ -742,6 +825,7 @@ module zf_tag_pipe
       .s3_op              (s3_op_q),
       .w_hit              (w_hit),
       .early_hit          (early_hit),
+      .fast_taken         (fast_taken),
       .w_job              (w_job),
       .w_job_open         (w_job_open),
       .w_hit_id           (w_hit_id),
@@ -784,6 +868,8 @@ module zf_tag_pipe
       .job_valid          (job_valid),
       .job_ready          (job_ready),
       .job_head           (job_head),
+      .job_queue_empty    (job_queue_empty),
+      .ctx_job_push       (ctx_job_push),
       .credit_ok          (credit_ok),
       .park_ptrs_valid    (park_ptrs_valid),
       .park_bank          (park_bank),
@@ -808,6 +894,10 @@ module zf_tag_pipe
       .job_valid       (job_valid),
       .job_ready       (job_ready),
       .job             (job_head),
+      .job_queue_empty (job_queue_empty && !ctx_job_push),
+      .fast_valid      (fast_valid),
+      .fast_job        (fast_job),
+      .fast_taken      (fast_taken),
       .cmd_valid       (data.cmd_valid),
       .cmd_ready       (data.cmd_ready),
       .cmd             (data.cmd),

@@ -20,6 +20,11 @@ module zf_tag_pipe_checker
     input logic                             s3_ptr_busy,
     input logic                             s3_walked,
     input logic                             w_walk_on,
+    input logic                             fast_valid,
+    input logic                             fast_taken,
+    input logic                             job_valid,
+    input logic                             early_hit,
+    input zf_tp_job_e                       w_job_kind,
     input zf_tp_row_t                       s3_row,
     input logic                             w_hit,
     input logic                             free_slot_valid,
@@ -52,6 +57,11 @@ module zf_tag_pipe_checker
 
   // An early pointer read never meets a write-stage access
   assert property (@(posedge clk) disable iff (!rst_n) early_fire |-> !s3_ptr_busy);
+
+  // The settled raw read agrees with the write stage's own decision
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fast_valid |-> early_hit && w_job_kind == JOB_RAW_READ);
+  assert property (@(posedge clk) disable iff (!rst_n) fast_taken |-> !job_valid);
 
   // Only a walked lookup walks on
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid && w_walk_on |-> s3_walked);

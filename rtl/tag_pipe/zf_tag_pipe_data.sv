@@ -11,6 +11,12 @@ module zf_tag_pipe_data
     input  logic       job_valid,
     output logic       job_ready,
     input  zf_tp_job_t job,
+    input  logic       job_queue_empty,
+
+    // Raw read hit from the write stage, taken only while the unit and its queue are idle
+    input  logic       fast_valid,
+    input  zf_tp_job_t fast_job,
+    output logic       fast_taken,
 
     // Data port A
     output logic         cmd_valid,
@@ -112,9 +118,14 @@ module zf_tag_pipe_data
   zf_tp_op_t                                drop_op_q;
   logic                                     out_hold;
   logic                                     first_read;
+  logic                                     start_valid;
+  zf_tp_job_t                               start_job;
 
   assign idle = state_q == JOB_IDLE && !track_valid;
-  assign first_read = state_q == JOB_IDLE && job_valid && job.kind == JOB_RAW_READ;
+  assign fast_taken = fast_valid && state_q == JOB_IDLE && job_queue_empty;
+  assign start_job = fast_taken ? fast_job : job;
+  assign start_valid = fast_taken || job_valid;
+  assign first_read = state_q == JOB_IDLE && start_valid && start_job.kind == JOB_RAW_READ;
   assign job_ready = state_q == JOB_IDLE;
   assign total = (job_q.kind == JOB_RAW_READ) ? SEG_COUNT_W'(SECTOR_SEGS) : used_ptrs(job_q.size);
 
@@ -133,11 +144,11 @@ module zf_tag_pipe_data
     if (first_read) begin
       // Send the critical segment of a raw read hit in the cycle its job arrives
       cmd_valid = track_space != '0;
-      cmd.ptr = job.ptrs[{job.sector, job.critical}];
-      track_in.req = job.req;
-      track_in.hit_slot = job.hit_slot;
+      cmd.ptr = start_job.ptrs[{start_job.sector, start_job.critical}];
+      track_in.req = start_job.req;
+      track_in.hit_slot = start_job.hit_slot;
       track_in.route = ROUTE_RBUF;
-      track_in.beat = job.critical;
+      track_in.beat = start_job.critical;
     end else if (state_q == JOB_READS) begin
       cmd_valid = track_space != '0;
       cmd.ptr = job_q.ptrs[read_seg];
@@ -177,8 +188,8 @@ module zf_tag_pipe_data
       if (track_push) id_q <= id_q + 1'b1;
       unique case (state_q)
         JOB_IDLE: begin
-          if (job_valid) begin
-            unique case (job.kind)
+          if (start_valid) begin
+            unique case (start_job.kind)
               JOB_RAW_READ: state_q <= JOB_READS;
               JOB_RAW_WRITE: state_q <= JOB_WREQ;
               default: state_q <= JOB_DCMD;
@@ -203,8 +214,8 @@ module zf_tag_pipe_data
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == JOB_IDLE && job_valid) begin
-      job_q <= job;
+    if (state_q == JOB_IDLE && start_valid) begin
+      job_q <= start_job;
       issued_q <= SEG_COUNT_W'(first_read && track_push);
       wreq_beat_q <= 1'b0;
       wdata_count_q <= 1'b0;
@@ -223,6 +234,7 @@ module zf_tag_pipe_data
       .flush    (1'b0),
       .push     (track_push),
       .push_data(track_in),
+      .bypass_block(1'b0),
       .pop_valid(track_valid),
       .pop_ready(track_pop),
       .pop_data (track_head),
@@ -242,6 +254,7 @@ module zf_tag_pipe_data
       .flush    (1'b0),
       .push     (djob_push),
       .push_data(job_q),
+      .bypass_block(1'b0),
       .pop_valid(djob_valid),
       .pop_ready(djob_pop),
       .pop_data (djob_head),

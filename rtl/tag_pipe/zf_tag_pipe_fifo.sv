@@ -13,6 +13,7 @@ module zf_tag_pipe_fifo #(
 
     input logic [PUSHES-1:0] push,
     input T     [PUSHES-1:0] push_data,
+    input logic              bypass_block,
 
     output logic pop_valid,
     input  logic pop_ready,
@@ -44,13 +45,13 @@ module zf_tag_pipe_fifo #(
   // An empty queue with bypass hands over the first push in its own cycle. It is still written and
   // counted, so the pop below moves the head past it as usual.
   if (BYPASS) begin : g_bypass
-    assign pop_valid = count_q != '0 || push != '0;
+    assign pop_valid = count_q != '0 || (push != '0 && !bypass_block);
     assign pop_data  = (count_q != '0) ? mem[head_q] : first_push;
   end else begin : g_plain
     assign pop_valid = count_q != '0;
     assign pop_data  = mem[head_q];
     logic unused;
-    assign unused = ^first_push;
+    assign unused = ^{first_push, bypass_block};
   end
   assign space = COUNT_W'(DEPTH) - count_q;
 

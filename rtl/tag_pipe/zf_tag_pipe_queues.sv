@@ -21,6 +21,7 @@ module zf_tag_pipe_queues
     input zf_tp_op_t                           s3_op,
     input logic                                w_hit,
     input logic                                early_hit,
+    input logic                                fast_taken,
     input zf_tp_job_t                          w_job,
     input logic                                w_job_open,
     input zf_tag_id_t                          w_hit_id,
@@ -71,6 +72,8 @@ module zf_tag_pipe_queues
     output logic       job_valid,
     input  logic       job_ready,
     output zf_tp_job_t job_head,
+    output logic       job_queue_empty,
+    output logic       ctx_job_push,
 
     // Room for every operation still in the pipeline
     output logic credit_ok,
@@ -105,6 +108,14 @@ module zf_tag_pipe_queues
   zf_tp_op_t                          p_op;
   zf_tag_entry_t                      p_entry;
   logic          [    TAG_BANK_W-1:0] p_bank;
+  logic                               t_hit_q;
+  zf_tp_job_t                         t_job_q;
+  logic                               t_job_open_q;
+  zf_tag_id_t                         t_id_q;
+  zf_tp_op_t                          t_op_q;
+  zf_tag_entry_t                      t_entry_q;
+  logic                               t_park_q;
+  logic                               t_park_open_q;
   logic                               s4_hit_q;
   zf_tp_job_t                         s4_job_q;
   logic                               s4_job_open_q;
@@ -175,24 +186,37 @@ module zf_tag_pipe_queues
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.cmd.reinit) begin
+      t_hit_q   <= 1'b0;
+      t_park_q  <= 1'b0;
       s4_hit_q  <= 1'b0;
       s4_park_q <= 1'b0;
     end else begin
-      s4_hit_q  <= s3_valid && w_hit && !early_hit;
-      s4_park_q <= s3_valid && w_park;
+      t_hit_q   <= s3_valid && w_hit && !early_hit;
+      t_park_q  <= s3_valid && w_park;
+      s4_hit_q  <= t_hit_q;
+      s4_park_q <= t_park_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid) begin
-      s4_job_q <= w_job;
-      s4_job_q.hit_slot <= free_slot;
-      s4_job_open_q <= w_job_open;
-      s4_id_q <= w_hit_id;
-      s4_op_q <= s3_op;
-      s4_entry_q <= w_hit_entry;
-      s4_park_open_q <= w_park_open;
-      s4_bank_q <= set_bank(s3_op.set);
+      t_job_q <= w_job;
+      t_job_q.hit_slot <= free_slot;
+      t_job_open_q <= w_job_open;
+      t_id_q <= w_hit_id;
+      t_op_q <= s3_op;
+      t_entry_q <= w_hit_entry;
+      t_park_open_q <= w_park_open;
+    end
+    // The write stage's pointer read is issued one cycle later, so its result waits a cycle here
+    if (t_hit_q || t_park_q) begin
+      s4_job_q <= t_job_q;
+      s4_job_open_q <= t_job_open_q;
+      s4_id_q <= t_id_q;
+      s4_op_q <= t_op_q;
+      s4_entry_q <= t_entry_q;
+      s4_park_open_q <= t_park_open_q;
+      s4_bank_q <= set_bank(t_op_q.set);
     end
   end
 
@@ -280,7 +304,7 @@ module zf_tag_pipe_queues
   end
 
   always_comb begin
-    job_push = {s4_job, ctx_job};
+    job_push = {s4_job && !fast_taken, ctx_job};
     job_push_data = {s4_ctx.job, ctx_job_data};
   end
 
@@ -302,6 +326,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (open_push),
       .push_data(open_push_data),
+      .bypass_block(1'b0),
       .pop_valid(miss.open_valid),
       .pop_ready(miss.open_ready),
       .pop_data (miss.open),
@@ -318,6 +343,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (open_push),
       .push_data(ctx_push_data),
+      .bypass_block(1'b0),
       .pop_valid(ctx_valid),
       .pop_ready(ctx_pop),
       .pop_data (ctx_head),
@@ -381,6 +407,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (complete_push),
       .push_data(complete_push_data),
+      .bypass_block(1'b0),
       .pop_valid(complete.complete_valid),
       .pop_ready(complete.complete_ready),
       .pop_data (complete.complete),
@@ -396,6 +423,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_repl),
       .push_data(w_repl_op),
+      .bypass_block(1'b0),
       .pop_valid(repl.op_valid),
       .pop_ready(repl.op_ready),
       .pop_data (repl.op),
@@ -411,6 +439,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_install_resp),
       .push_data(w_install_resp_data),
+      .bypass_block(1'b0),
       .pop_valid(miss.install_resp_valid),
       .pop_ready(miss.install_resp_ready),
       .pop_data (miss.install_resp),
@@ -426,6 +455,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_start_resp),
       .push_data(w_start_resp_data),
+      .bypass_block(1'b0),
       .pop_valid(recomp.start_resp_valid),
       .pop_ready(recomp.start_resp_ready),
       .pop_data (recomp.start_resp),
@@ -441,6 +471,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_commit_resp),
       .push_data(w_commit_resp_data),
+      .bypass_block(1'b0),
       .pop_valid(recomp.commit_resp_valid),
       .pop_ready(recomp.commit_resp_ready),
       .pop_data (recomp.commit_resp),
@@ -456,6 +487,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_node_free),
       .push_data(w_node_free_data),
+      .bypass_block(1'b0),
       .pop_valid(node.node_free_valid),
       .pop_ready(node.node_free_ready),
       .pop_data (node.node_free),
@@ -480,6 +512,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (free_push),
       .push_data(free_push_data),
+      .bypass_block(1'b0),
       .pop_valid(alloc.free_valid),
       .pop_ready(alloc.free_ready),
       .pop_data (alloc.free),
@@ -510,6 +543,7 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (err_push),
       .push_data(err_push_data),
+      .bypass_block(1'b0),
       .pop_valid(ctrl.errlog_valid),
       .pop_ready(ctrl.errlog_ready),
       .pop_data (ctrl.errlog),
@@ -534,6 +568,7 @@ module zf_tag_pipe_queues
       .flush    (ctrl.cmd.reinit),
       .push     (replay_push),
       .push_data(replay_push_data),
+      .bypass_block(1'b0),
       .pop_valid(replay_valid),
       .pop_ready(replay_pop),
       .pop_data (replay_head),
@@ -551,12 +586,16 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (job_push),
       .push_data(job_push_data),
+      .bypass_block(early_hit),
       .pop_valid(job_valid),
       .pop_ready(job_ready),
       .pop_data (job_head),
       .space    (job_space)
   );
 
+
+  assign job_queue_empty = job_space == SPACE_W'(2 * OUT_DEPTH);
+  assign ctx_job_push = ctx_job;
 
   // Walker, hit slot and hold updates
   assign park_ptrs_valid = s4_park_q;
