@@ -50,6 +50,15 @@ module zf_tag_pipe
   logic                                    row_wr_en;
   zf_tp_row_t                              row_wr;
 
+  // Row and node writes, one cycle behind the write stage
+  logic                                    s4_valid_q;
+  zf_set_t                                 s4_set_q;
+  logic                                    row_write_q;
+  zf_tp_row_t                              row_data_q;
+  logic                                    node_write_q;
+  zf_node_t                                node_index_q;
+  zf_link_node_t                           node_data_q;
+
   // Pointer RAM
   logic                                    ptr_en;
   logic                                    ptr_we;
@@ -289,8 +298,10 @@ module zf_tag_pipe
       .credit_ok      (credit_ok),
       .ptr_port_free  (ptr_port_free),
       .walk_rd_req    (walk_rd_req),
+      .s4_valid       (s4_valid_q),
+      .s4_set         (s4_set_q),
       .node_write     (node_write_busy),
-      .node_write_node(w_node),
+      .node_write_node(node_index_q),
       .link_set       (link_set),
       .link_node      (link_rdata),
       .link_entry_bad (link_entry_double),
@@ -307,7 +318,7 @@ module zf_tag_pipe
   assign s3_ptr_busy = s3_valid_q && (w_ptr_write || (w_ptr_read && !early_hit));
   assign ptr_port_free = !ptr_access_q && !(s2_valid_q && s2_op_q.kind == OPK_LOOKUP) &&
       walker_walking == '0;
-  assign node_write_busy = s3_valid_q && w_node_write;
+  assign node_write_busy = node_write_q;
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_link_set
     assign link_set[b] = link_rdata[b].set;
@@ -366,7 +377,7 @@ module zf_tag_pipe
       .rd_en        (issue),
       .rd_set       (pick_op.set),
       .wr_en        (row_wr_en),
-      .wr_set       (s3_op_q.set),
+      .wr_set       (s4_set_q),
       .wr_row       (row_wr),
       .clear_en     (init_busy_q),
       .clear_row    (init_row_q),
@@ -377,8 +388,32 @@ module zf_tag_pipe
       .header_double(rd_header_double)
   );
 
-  assign row_wr_en = s3_valid_q && w_row_write;
-  assign row_wr = w_row;
+  // Register the row and node written by the write stage and write them in the next cycle, so
+  // that the encoders and the RAM setup are off the write stage's path. Their bank stays busy
+  // for that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) begin
+      s4_valid_q <= 1'b0;
+      row_write_q <= 1'b0;
+      node_write_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q && (w_row_write || w_node_write);
+      row_write_q <= s3_valid_q && w_row_write;
+      node_write_q <= s3_valid_q && w_node_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q && (w_row_write || w_node_write)) s4_set_q <= s3_op_q.set;
+    if (s3_valid_q && w_row_write) row_data_q <= w_row;
+    if (s3_valid_q && w_node_write) begin
+      node_index_q <= w_node;
+      node_data_q  <= w_node_data;
+    end
+  end
+
+  assign row_wr_en = row_write_q;
+  assign row_wr = row_data_q;
 
   // Register the write stage's pointer access, because its decision comes too late in the cycle
   // for the RAM. No other operation can reach those tag IDs meanwhile, as they belong to its set.
@@ -573,10 +608,10 @@ module zf_tag_pipe
       link_we[b] = 1'b0;
       link_addr[b] = walk_rd_row[b];
       walk_rd_grant[b] = 1'b0;
-      if (s3_valid_q && w_node_write && w_node.bank == TAG_BANK_W'(b)) begin
+      if (node_write_q && node_index_q.bank == TAG_BANK_W'(b)) begin
         link_en[b]   = 1'b1;
         link_we[b]   = 1'b1;
-        link_addr[b] = w_node.row;
+        link_addr[b] = node_index_q.row;
       end else if (walk_rd_req[b]) begin
         link_en[b] = 1'b1;
         walk_rd_grant[b] = 1'b1;
@@ -591,7 +626,7 @@ module zf_tag_pipe
         .en          (link_en[b]),
         .we          (link_we[b]),
         .addr        (link_addr[b]),
-        .wdata       (w_node_data),
+        .wdata       (node_data_q),
         .rdata       (link_rdata[b]),
         .entry_single(link_entry_single[b]),
         .entry_double(link_entry_double[b]),

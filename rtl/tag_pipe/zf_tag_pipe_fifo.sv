@@ -5,6 +5,7 @@ module zf_tag_pipe_fifo #(
     parameter int unsigned DEPTH = 8,
     parameter int unsigned PUSHES = 1,
     parameter bit BYPASS = 1'b0,
+    parameter logic [PUSHES-1:0] BYPASS_PORTS = '1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -13,7 +14,6 @@ module zf_tag_pipe_fifo #(
 
     input logic [PUSHES-1:0] push,
     input T     [PUSHES-1:0] push_data,
-    input logic              bypass_block,
 
     output logic pop_valid,
     input  logic pop_ready,
@@ -38,20 +38,21 @@ module zf_tag_pipe_fifo #(
   always_comb begin
     first_push = push_data[0];
     for (int p = PUSHES - 1; p >= 0; p--) begin
-      if (push[p]) first_push = push_data[p];
+      if (push[p] && BYPASS_PORTS[p]) first_push = push_data[p];
     end
   end
 
   // An empty queue with bypass hands over the first push in its own cycle. It is still written and
-  // counted, so the pop below moves the head past it as usual.
+  // counted, so the pop below moves the head past it as usual. Ports left out of the bypass must
+  // come after the others, so that a bypassed push is always the one written first.
   if (BYPASS) begin : g_bypass
-    assign pop_valid = count_q != '0 || (push != '0 && !bypass_block);
+    assign pop_valid = count_q != '0 || (push & BYPASS_PORTS) != '0;
     assign pop_data  = (count_q != '0) ? mem[head_q] : first_push;
   end else begin : g_plain
     assign pop_valid = count_q != '0;
     assign pop_data  = mem[head_q];
     logic unused;
-    assign unused = ^{first_push, bypass_block};
+    assign unused = ^first_push;
   end
   assign space = COUNT_W'(DEPTH) - count_q;
 

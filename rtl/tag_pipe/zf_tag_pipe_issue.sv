@@ -24,6 +24,8 @@ module zf_tag_pipe_issue
     input zf_set_t                 s2_set,
     input logic                    s3_valid,
     input zf_set_t                 s3_set,
+    input logic                    s4_valid,
+    input zf_set_t                 s4_set,
     input logic    [TAG_BANKS-1:0] walker_busy,
     input logic                    credit_ok,
     input logic                    ptr_port_free,
@@ -84,7 +86,8 @@ module zf_tag_pipe_issue
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
       bank_busy[b] = walker_busy[b] || (s1_valid && set_bank(s1_set) == TAG_BANK_W'(b)) ||
           (s2_valid && set_bank(s2_set) == TAG_BANK_W'(b)) ||
-          (s3_valid && set_bank(s3_set) == TAG_BANK_W'(b));
+          (s3_valid && set_bank(s3_set) == TAG_BANK_W'(b)) ||
+          (s4_valid && set_bank(s4_set) == TAG_BANK_W'(b));
     end
   end
 

@@ -103,6 +103,8 @@ module zf_tag_pipe_queues
   logic                               p_hit;
   zf_tp_job_t                         p_job;
   zf_tp_job_t                         p_job_named;
+  logic                               late_job;
+  zf_tp_job_t                         late_job_data;
   logic                               p_job_open;
   zf_tag_id_t                         p_id;
   zf_tp_op_t                          p_op;
@@ -162,8 +164,8 @@ module zf_tag_pipe_queues
   logic          [               2:0] replay_push;
   zf_tp_op_t     [               2:0] replay_push_data;
   logic          [       SPACE_W-1:0] replay_space;
-  logic          [               1:0] job_push;
-  zf_tp_job_t    [               1:0] job_push_data;
+  logic          [               2:0] job_push;
+  zf_tp_job_t    [               2:0] job_push_data;
   logic          [       SPACE_W-1:0] job_space;
 
   // Open answers
@@ -247,6 +249,15 @@ module zf_tag_pipe_queues
     p_job_named.block = block_of(p_entry.tag, p_op.set);
   end
 
+  // The late job is built from the pointer stage's own flops only
+  assign late_job = s4_hit_q && (ptr_double & ptr_mask(s4_entry_q.size)) == '0 && !s4_job_open_q;
+  always_comb begin
+    late_job_data = s4_job_q;
+    late_job_data.ptrs = ptr_rdata;
+    late_job_data.tag_id = s4_id_q;
+    late_job_data.block = block_of(s4_entry_q.tag, s4_op_q.set);
+  end
+
   assign s4_bad = ptr_double & ptr_mask(p_entry.size);
   assign s4_drop = p_hit && s4_bad != '0;
   assign s4_slot_free = s4_drop;
@@ -304,8 +315,9 @@ module zf_tag_pipe_queues
   end
 
   always_comb begin
-    job_push = {s4_job && !fast_taken, ctx_job};
-    job_push_data = {s4_ctx.job, ctx_job_data};
+    // A job from the write stage itself is never handed straight through, to keep it off port A's path
+    job_push = {s4_job && early_hit && !fast_taken, late_job, ctx_job};
+    job_push_data = {s4_ctx.job, late_job_data, ctx_job_data};
   end
 
   // Opens and their answers, in order
@@ -326,7 +338,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (open_push),
       .push_data(open_push_data),
-      .bypass_block(1'b0),
       .pop_valid(miss.open_valid),
       .pop_ready(miss.open_ready),
       .pop_data (miss.open),
@@ -343,7 +354,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (open_push),
       .push_data(ctx_push_data),
-      .bypass_block(1'b0),
       .pop_valid(ctx_valid),
       .pop_ready(ctx_pop),
       .pop_data (ctx_head),
@@ -407,7 +417,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (complete_push),
       .push_data(complete_push_data),
-      .bypass_block(1'b0),
       .pop_valid(complete.complete_valid),
       .pop_ready(complete.complete_ready),
       .pop_data (complete.complete),
@@ -423,7 +432,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_repl),
       .push_data(w_repl_op),
-      .bypass_block(1'b0),
       .pop_valid(repl.op_valid),
       .pop_ready(repl.op_ready),
       .pop_data (repl.op),
@@ -439,7 +447,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_install_resp),
       .push_data(w_install_resp_data),
-      .bypass_block(1'b0),
       .pop_valid(miss.install_resp_valid),
       .pop_ready(miss.install_resp_ready),
       .pop_data (miss.install_resp),
@@ -455,7 +462,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_start_resp),
       .push_data(w_start_resp_data),
-      .bypass_block(1'b0),
       .pop_valid(recomp.start_resp_valid),
       .pop_ready(recomp.start_resp_ready),
       .pop_data (recomp.start_resp),
@@ -471,7 +477,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_commit_resp),
       .push_data(w_commit_resp_data),
-      .bypass_block(1'b0),
       .pop_valid(recomp.commit_resp_valid),
       .pop_ready(recomp.commit_resp_ready),
       .pop_data (recomp.commit_resp),
@@ -487,7 +492,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s3_valid && w_node_free),
       .push_data(w_node_free_data),
-      .bypass_block(1'b0),
       .pop_valid(node.node_free_valid),
       .pop_ready(node.node_free_ready),
       .pop_data (node.node_free),
@@ -512,7 +516,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (free_push),
       .push_data(free_push_data),
-      .bypass_block(1'b0),
       .pop_valid(alloc.free_valid),
       .pop_ready(alloc.free_ready),
       .pop_data (alloc.free),
@@ -543,7 +546,6 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (err_push),
       .push_data(err_push_data),
-      .bypass_block(1'b0),
       .pop_valid(ctrl.errlog_valid),
       .pop_ready(ctrl.errlog_ready),
       .pop_data (ctrl.errlog),
@@ -568,7 +570,6 @@ module zf_tag_pipe_queues
       .flush    (ctrl.cmd.reinit),
       .push     (replay_push),
       .push_data(replay_push_data),
-      .bypass_block(1'b0),
       .pop_valid(replay_valid),
       .pop_ready(replay_pop),
       .pop_data (replay_head),
@@ -576,17 +577,17 @@ module zf_tag_pipe_queues
   );
 
   zf_tag_pipe_fifo #(
-      .T     (zf_tp_job_t),
-      .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2),
-      .BYPASS(1'b1)
+      .T           (zf_tp_job_t),
+      .DEPTH       (2 * OUT_DEPTH),
+      .PUSHES      (3),
+      .BYPASS      (1'b1),
+      .BYPASS_PORTS(3'b011)
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (job_push),
       .push_data(job_push_data),
-      .bypass_block(early_hit),
       .pop_valid(job_valid),
       .pop_ready(job_ready),
       .pop_data (job_head),
