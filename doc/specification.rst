@@ -373,8 +373,14 @@ Cycle  Stage      Work
 1      Set read   row decoded and corrected, then registered
 2      Compare    primary and partial tag compare, walk start with the head
                   node read, pointer read of a primary hit
-3      Write      state changes, resource checks, hit job sent to port A
+3      Write      decisions, resource checks, busy marks, raw read hit sent
+                  to port A
+4      RAM write  row, node and pointer writes, pointer reads of the write
+                  stage
 ====== ========== ===========================================================
+
+The row, node and pointer RAM accesses of the write stage are made one cycle
+later from registers, and the bank stays busy for that cycle.
 
 The miss engine answers the MSHR query exactly three cycles after issue, which
 is the write stage of an operation that does not walk.
@@ -402,10 +408,11 @@ section Counterexamples).
 
 A lookup that hits a primary way reads the tag's pointers at the compare stage,
 and a walk that ends on a node with exactly one partial match reads them in
-its last cycle. The write stage then sends the first port A command of a raw
-read hit in its own cycle. In every other case, and when the write stage of
-another operation uses the pointer RAM in that cycle, the write stage reads
-the pointers and the hit job follows one cycle later.
+its last cycle. A raw read hit with these pointers is recognised from
+registered compare results, so its first port A command leaves in the write
+stage's own cycle. In every other case, and when an earlier write stage uses
+the pointer RAM in that cycle, the pointers are read in cycle 4 and the hit
+job follows in cycle 5.
 
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the

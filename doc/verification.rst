@@ -103,7 +103,11 @@ except the last four, and ``make <target>`` runs one.
        chain growth to eight nodes, write hits, same-set serialization,
        set-local victims skipping busy and pending entries, the rotating
        victim pointer, replay when every entry is excluded, hit latency
-     - 72 passed, 9 failed (the latency cases, known failures)
+       (lookup handshake to first port A command, 4 cycles for a primary
+       way and one more per node read), the install wake-up, a parked
+       victim kept busy, orphan release after a chain cut, and the drop of
+       a compressed block with a damaged segment
+     - 99 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
