@@ -34,8 +34,6 @@ module zf_tag_pipe
   logic                                    s2_header_double_q;
   logic                                    s2_single_q;
   logic                                    s2_advance;
-  logic                                    s2_clk;
-  logic                                    s3_clk;
   logic                                    s3_valid_q;
   zf_tp_op_t                               s3_op_q;
   zf_tp_row_t                              s3_row_q;
@@ -341,30 +339,12 @@ module zf_tag_pipe
     end
   end
 
-  // Gate the clocks of the compare and write stage registers
-  zf_clock_gate u_s2_gate (
-      .clk_i        (clk),
-      .enable_i     (s1_valid_q),
-      .test_enable_i(1'b0),
-      .clk_o        (s2_clk)
-  );
-
-  zf_clock_gate u_s3_gate (
-      .clk_i        (clk),
-      .enable_i     (s2_advance || walker_enter),
-      .test_enable_i(1'b0),
-      .clk_o        (s3_clk)
-  );
-
+  // Decode the row in the read cycle, so that the compare stage starts from flops
   always_ff @(posedge clk) begin
     if (issue) begin
       s1_op_q  <= pick_op;
       s1_ptr_q <= pick_ptr;
     end
-  end
-
-  // Decode the row in the read cycle, so that the compare stage starts from flops
-  always_ff @(posedge s2_clk) begin
     if (s1_valid_q) begin
       s2_op_q <= s1_op_q;
       if (s1_ptr_q) begin
@@ -376,9 +356,6 @@ module zf_tag_pipe
       s2_header_double_q <= rd_header_double;
       s2_single_q <= (rd_entry_single != '0) || rd_header_single;
     end
-  end
-
-  always_ff @(posedge s3_clk) begin
     if (s2_advance) begin
       s3_op_q <= s2_op_q;
       s3_row_q <= s2_row_q;

@@ -74,7 +74,6 @@ module zf_tag_pipe_walker
     WALKER_WAIT = 3'd4
   } walker_state_e;
 
-  logic                                  walker_clk;
   walker_state_e                         state_q;
   zf_tp_op_t                             op_q;
   zf_tp_row_t                            row_q;
@@ -199,16 +198,8 @@ module zf_tag_pipe_walker
     end
   end
 
-  // Gate the walker's registers while it is idle
-  zf_clock_gate u_gate (
-      .clk_i        (clk),
-      .enable_i     (state_q != WALKER_IDLE || walk_start || park),
-      .test_enable_i(1'b0),
-      .clk_o        (walker_clk)
-  );
-
   // Operation, row, walk position and walked nodes
-  always_ff @(posedge walker_clk) begin
+  always_ff @(posedge clk) begin
     if (state_q == WALKER_IDLE && walk_start) begin
       op_q <= walk_op;
       op_q.walked <= 1'b1;
