@@ -21,6 +21,7 @@ module zf_tag_pipe_queues
     input zf_tp_op_t                           s3_op,
     input logic                                w_hit,
     input logic                                early_hit,
+    input logic                                fast_taken,
     input zf_tp_job_t                          w_job,
     input logic                                w_job_open,
     input zf_tag_id_t                          w_hit_id,
@@ -71,6 +72,8 @@ module zf_tag_pipe_queues
     output logic       job_valid,
     input  logic       job_ready,
     output zf_tp_job_t job_head,
+    output logic       job_queue_empty,
+    output logic       ctx_job_push,
 
     // Room for every operation still in the pipeline
     output logic credit_ok,
@@ -100,11 +103,21 @@ module zf_tag_pipe_queues
   logic                               p_hit;
   zf_tp_job_t                         p_job;
   zf_tp_job_t                         p_job_named;
+  logic                               late_job;
+  zf_tp_job_t                         late_job_data;
   logic                               p_job_open;
   zf_tag_id_t                         p_id;
   zf_tp_op_t                          p_op;
   zf_tag_entry_t                      p_entry;
   logic          [    TAG_BANK_W-1:0] p_bank;
+  logic                               t_hit_q;
+  zf_tp_job_t                         t_job_q;
+  logic                               t_job_open_q;
+  zf_tag_id_t                         t_id_q;
+  zf_tp_op_t                          t_op_q;
+  zf_tag_entry_t                      t_entry_q;
+  logic                               t_park_q;
+  logic                               t_park_open_q;
   logic                               s4_hit_q;
   zf_tp_job_t                         s4_job_q;
   logic                               s4_job_open_q;
@@ -151,8 +164,8 @@ module zf_tag_pipe_queues
   logic          [               2:0] replay_push;
   zf_tp_op_t     [               2:0] replay_push_data;
   logic          [       SPACE_W-1:0] replay_space;
-  logic          [               1:0] job_push;
-  zf_tp_job_t    [               1:0] job_push_data;
+  logic          [               2:0] job_push;
+  zf_tp_job_t    [               2:0] job_push_data;
   logic          [       SPACE_W-1:0] job_space;
 
   // Open answers
@@ -175,24 +188,37 @@ module zf_tag_pipe_queues
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.cmd.reinit) begin
+      t_hit_q   <= 1'b0;
+      t_park_q  <= 1'b0;
       s4_hit_q  <= 1'b0;
       s4_park_q <= 1'b0;
     end else begin
-      s4_hit_q  <= s3_valid && w_hit && !early_hit;
-      s4_park_q <= s3_valid && w_park;
+      t_hit_q   <= s3_valid && w_hit && !early_hit;
+      t_park_q  <= s3_valid && w_park;
+      s4_hit_q  <= t_hit_q;
+      s4_park_q <= t_park_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid) begin
-      s4_job_q <= w_job;
-      s4_job_q.hit_slot <= free_slot;
-      s4_job_open_q <= w_job_open;
-      s4_id_q <= w_hit_id;
-      s4_op_q <= s3_op;
-      s4_entry_q <= w_hit_entry;
-      s4_park_open_q <= w_park_open;
-      s4_bank_q <= set_bank(s3_op.set);
+      t_job_q <= w_job;
+      t_job_q.hit_slot <= free_slot;
+      t_job_open_q <= w_job_open;
+      t_id_q <= w_hit_id;
+      t_op_q <= s3_op;
+      t_entry_q <= w_hit_entry;
+      t_park_open_q <= w_park_open;
+    end
+    // The write stage's pointer read is issued one cycle later, so its result waits a cycle here
+    if (t_hit_q || t_park_q) begin
+      s4_job_q <= t_job_q;
+      s4_job_open_q <= t_job_open_q;
+      s4_id_q <= t_id_q;
+      s4_op_q <= t_op_q;
+      s4_entry_q <= t_entry_q;
+      s4_park_open_q <= t_park_open_q;
+      s4_bank_q <= set_bank(t_op_q.set);
     end
   end
 
@@ -221,6 +247,15 @@ module zf_tag_pipe_queues
     p_job_named = p_job;
     p_job_named.tag_id = p_id;
     p_job_named.block = block_of(p_entry.tag, p_op.set);
+  end
+
+  // The late job is built from the pointer stage's own flops only
+  assign late_job = s4_hit_q && (ptr_double & ptr_mask(s4_entry_q.size)) == '0 && !s4_job_open_q;
+  always_comb begin
+    late_job_data = s4_job_q;
+    late_job_data.ptrs = ptr_rdata;
+    late_job_data.tag_id = s4_id_q;
+    late_job_data.block = block_of(s4_entry_q.tag, s4_op_q.set);
   end
 
   assign s4_bad = ptr_double & ptr_mask(p_entry.size);
@@ -280,8 +315,9 @@ module zf_tag_pipe_queues
   end
 
   always_comb begin
-    job_push = {s4_job, ctx_job};
-    job_push_data = {s4_ctx.job, ctx_job_data};
+    // A job from the write stage itself is never handed straight through, to keep it off port A's path
+    job_push = {s4_job && early_hit && !fast_taken, late_job, ctx_job};
+    job_push_data = {s4_ctx.job, late_job_data, ctx_job_data};
   end
 
   // Opens and their answers, in order
@@ -541,10 +577,11 @@ module zf_tag_pipe_queues
   );
 
   zf_tag_pipe_fifo #(
-      .T     (zf_tp_job_t),
-      .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2),
-      .BYPASS(1'b1)
+      .T           (zf_tp_job_t),
+      .DEPTH       (2 * OUT_DEPTH),
+      .PUSHES      (3),
+      .BYPASS      (1'b1),
+      .BYPASS_PORTS(3'b011)
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -557,6 +594,9 @@ module zf_tag_pipe_queues
       .space    (job_space)
   );
 
+
+  assign job_queue_empty = job_space == SPACE_W'(2 * OUT_DEPTH);
+  assign ctx_job_push = ctx_job;
 
   // Walker, hit slot and hold updates
   assign park_ptrs_valid = s4_park_q;
