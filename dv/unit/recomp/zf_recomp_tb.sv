@@ -655,6 +655,77 @@ module zf_recomp_tb;
     if (rst_n && u_dut.comp_in_valid && u_dut.comp_in_ready) beat_cycles.push_back(cycle);
   end
 
+  // Every register of the controller outside the compressor, for the idle check
+  wire [$bits(
+{u_dut.u_queue.entry_q, u_dut.u_queue.write_q, u_dut.u_queue.read_q,
+              u_dut.u_queue.count_q}
+)-1:0] queue_state = {
+    u_dut.u_queue.entry_q, u_dut.u_queue.write_q, u_dut.u_queue.read_q, u_dut.u_queue.count_q
+  };
+  wire [$bits(
+{u_dut.u_jobs.state_q, u_dut.u_jobs.tag_id_q, u_dut.u_jobs.block_q,
+              u_dut.u_jobs.old_ptrs_q, u_dut.u_jobs.new_ptrs_q, u_dut.u_jobs.size_q,
+              u_dut.u_jobs.cancel_q, u_dut.u_jobs.damaged_q, u_dut.u_jobs.damaged_ptr_q,
+              u_dut.u_jobs.writes_left_q, u_dut.u_jobs.start_valid_q, u_dut.u_jobs.start_job_q,
+              u_dut.u_jobs.commit_valid_q, u_dut.u_jobs.commit_job_q, u_dut.u_jobs.order_q,
+              u_dut.u_jobs.order_head_q, u_dut.u_jobs.order_tail_q,
+              u_dut.u_jobs.order_count_q}
+)-1:0] jobs_state = {
+    u_dut.u_jobs.state_q,
+    u_dut.u_jobs.tag_id_q,
+    u_dut.u_jobs.block_q,
+    u_dut.u_jobs.old_ptrs_q,
+    u_dut.u_jobs.new_ptrs_q,
+    u_dut.u_jobs.size_q,
+    u_dut.u_jobs.cancel_q,
+    u_dut.u_jobs.damaged_q,
+    u_dut.u_jobs.damaged_ptr_q,
+    u_dut.u_jobs.writes_left_q,
+    u_dut.u_jobs.start_valid_q,
+    u_dut.u_jobs.start_job_q,
+    u_dut.u_jobs.commit_valid_q,
+    u_dut.u_jobs.commit_job_q,
+    u_dut.u_jobs.order_q,
+    u_dut.u_jobs.order_head_q,
+    u_dut.u_jobs.order_tail_q,
+    u_dut.u_jobs.order_count_q
+  };
+  wire [$bits(
+{u_dut.u_feed.read_seg_q, u_dut.u_feed.credits_used_q, u_dut.u_feed.owner_held_q,
+              u_dut.u_feed.owner_write_q, u_dut.u_feed.buffer_data_q, u_dut.u_feed.buffer_job_q,
+              u_dut.u_feed.buffer_head_q, u_dut.u_feed.buffer_tail_q, u_dut.u_feed.buffer_count_q,
+              u_dut.u_feed.half_q}
+)-1:0] feed_state = {
+    u_dut.u_feed.read_seg_q,
+    u_dut.u_feed.credits_used_q,
+    u_dut.u_feed.owner_held_q,
+    u_dut.u_feed.owner_write_q,
+    u_dut.u_feed.buffer_data_q,
+    u_dut.u_feed.buffer_job_q,
+    u_dut.u_feed.buffer_head_q,
+    u_dut.u_feed.buffer_tail_q,
+    u_dut.u_feed.buffer_count_q,
+    u_dut.u_feed.half_q
+  };
+  wire [$bits(
+{u_dut.u_result.state_q, u_dut.u_result.held_q, u_dut.u_result.size_q,
+              u_dut.u_result.image_q, u_dut.u_result.job_q, u_dut.u_result.ptrs_q,
+              u_dut.u_result.seg_q, u_dut.errlog_valid_q, u_dut.errlog_q, u_dut.count_q,
+              u_dut.init_done_q}
+)-1:0] result_state = {
+    u_dut.u_result.state_q,
+    u_dut.u_result.held_q,
+    u_dut.u_result.size_q,
+    u_dut.u_result.image_q,
+    u_dut.u_result.job_q,
+    u_dut.u_result.ptrs_q,
+    u_dut.u_result.seg_q,
+    u_dut.errlog_valid_q,
+    u_dut.errlog_q,
+    u_dut.count_q,
+    u_dut.init_done_q
+  };
+
   // Main sequence
   initial begin
     block_t words;
@@ -1145,6 +1216,39 @@ module zf_recomp_tb;
       expect_true(starts_seen == starts_before + in_flight, "queue discarded");
     end
     end_case("drain_in_flight");
+
+    // No register changes while idle
+    begin_case("idle_still");
+    begin
+      logic [$bits(queue_state)-1:0] queue_before;
+      logic [$bits(jobs_state)-1:0] jobs_before;
+      logic [$bits(feed_state)-1:0] feed_before;
+      logic [$bits(result_state)-1:0] result_before;
+      int unsigned changes;
+      wait_idle(400);
+      expect_true(u_ctrl.status.drained, "drained before the idle check");
+      repeat (64) @(posedge clk);
+      @(negedge clk);
+      queue_before = queue_state;
+      jobs_before = jobs_state;
+      feed_before = feed_state;
+      result_before = result_state;
+      changes = 0;
+      repeat (64) begin
+        @(negedge clk);
+        if (queue_state !== queue_before || jobs_state !== jobs_before ||
+            feed_state !== feed_before || result_state !== result_before) begin
+          changes++;
+        end
+        queue_before  = queue_state;
+        jobs_before   = jobs_state;
+        feed_before   = feed_state;
+        result_before = result_state;
+      end
+      $display("recomp: %0d idle cycles with a register change", changes);
+      expect_true(changes == 0, "no register changes while idle");
+    end
+    end_case("idle_still");
 
     foreach (job_cycles[index])
     $display("recomp: job %0d took %0d cycles", index, job_cycles[index]);
