@@ -21,6 +21,7 @@ bind zf_recomp zf_recomp_checker u_checker (
     .start_resp_valid (recomp.start_resp_valid),
     .start_resp_ready (recomp.start_resp_ready),
     .start_resp_slot  (recomp.start_resp.slot),
+    .start_resp_status(recomp.start_resp.status),
     .commit_valid     (recomp.commit_valid),
     .commit_ready     (recomp.commit_ready),
     .commit_slot      (recomp.commit.slot),

@@ -28,21 +28,22 @@ module zf_recomp_checker
     input logic               paused,
 
     // Tag pipeline
-    input logic            start_valid,
-    input logic            start_ready,
-    input zf_recomp_slot_t start_slot,
-    input logic            start_resp_valid,
-    input logic            start_resp_ready,
-    input zf_recomp_slot_t start_resp_slot,
-    input logic            commit_valid,
-    input logic            commit_ready,
-    input zf_recomp_slot_t commit_slot,
-    input logic            commit_cancel,
-    input zf_size_t        commit_size,
-    input zf_seg_ptrs_t    commit_ptrs,
-    input logic            commit_resp_valid,
-    input logic            commit_resp_ready,
-    input zf_recomp_slot_t commit_resp_slot,
+    input logic             start_valid,
+    input logic             start_ready,
+    input zf_recomp_slot_t  start_slot,
+    input logic             start_resp_valid,
+    input logic             start_resp_ready,
+    input zf_recomp_slot_t  start_resp_slot,
+    input zf_start_status_e start_resp_status,
+    input logic             commit_valid,
+    input logic             commit_ready,
+    input zf_recomp_slot_t  commit_slot,
+    input logic             commit_cancel,
+    input zf_size_t         commit_size,
+    input zf_seg_ptrs_t     commit_ptrs,
+    input logic             commit_resp_valid,
+    input logic             commit_resp_ready,
+    input zf_recomp_slot_t  commit_resp_slot,
 
     // Data port and allocator
     input logic                           cmd_valid,
@@ -157,7 +158,7 @@ module zf_recomp_checker
         beats_q[start_slot] <= '0;
       end
       if (start_resp_fire) begin
-        if (started) accepted_q[start_resp_slot] <= 1'b1;
+        if (start_resp_status == START_ACCEPTED) accepted_q[start_resp_slot] <= 1'b1;
         else open_q[start_resp_slot] <= 1'b0;
       end
       if (comp_in_valid && comp_in_ready) beats_q[in_job] <= beats_q[in_job] + 1'b1;

@@ -63,51 +63,76 @@ module zf_recomp_jobs
   } job_state_e;
 
   // Job records
-  job_state_e      [   JOBS-1:0]                  state_q;
-  zf_tag_id_t      [   JOBS-1:0]                  tag_id_q;
-  zf_block_addr_t  [   JOBS-1:0]                  block_q;
-  zf_seg_ptrs_t    [   JOBS-1:0]                  old_ptrs_q;
-  zf_seg_ptrs_t    [   JOBS-1:0]                  new_ptrs_q;
-  zf_size_t        [   JOBS-1:0]                  size_q;
-  logic            [   JOBS-1:0]                  cancel_q;
-  logic            [   JOBS-1:0]                  damaged_q;
-  zf_seg_ptr_t     [   JOBS-1:0]                  damaged_ptr_q;
-  logic            [   JOBS-1:0][SEG_COUNT_W-1:0] writes_left_q;
+  job_state_e         [   JOBS-1:0]                  state_q;
+  zf_tag_id_t         [   JOBS-1:0]                  tag_id_q;
+  zf_block_addr_t     [   JOBS-1:0]                  block_q;
+  zf_seg_ptrs_t       [   JOBS-1:0]                  old_ptrs_q;
+  zf_seg_ptrs_t       [   JOBS-1:0]                  new_ptrs_q;
+  zf_size_t           [   JOBS-1:0]                  size_q;
+  logic               [   JOBS-1:0]                  cancel_q;
+  logic               [   JOBS-1:0]                  damaged_q;
+  zf_seg_ptr_t        [   JOBS-1:0]                  damaged_ptr_q;
+  logic               [   JOBS-1:0][SEG_COUNT_W-1:0] writes_left_q;
 
-  // Start and commit registers
-  logic                                           start_valid_q;
-  zf_recomp_slot_t                                start_job_q;
-  logic                                           commit_valid_q;
-  zf_recomp_slot_t                                commit_job_q;
+  // Start and commit registers, and their answers
+  logic                                              start_answer_valid_q;
+  zf_recomp_started_t                                start_answer_q;
+  logic                                              commit_answer_valid_q;
+  zf_recomp_done_t                                   commit_answer_q;
+  logic                                              start_valid_q;
+  zf_recomp_slot_t                                   start_job_q;
+  logic                                              commit_valid_q;
+  zf_recomp_slot_t                                   commit_job_q;
 
   // Read order
-  zf_recomp_slot_t [   JOBS-1:0]                  order_q;
-  zf_recomp_slot_t                                order_head_q;
-  zf_recomp_slot_t                                order_tail_q;
-  logic            [COUNT_W-1:0]                  order_count_q;
+  zf_recomp_slot_t    [   JOBS-1:0]                  order_q;
+  zf_recomp_slot_t                                   order_head_q;
+  zf_recomp_slot_t                                   order_tail_q;
+  logic               [COUNT_W-1:0]                  order_count_q;
 
   // Handshakes and picks of this cycle
-  logic                                           start_fire;
-  logic                                           start_resp_fire;
-  logic                                           start_accepted;
-  zf_recomp_slot_t                                start_resp_job;
-  logic                                           commit_fire;
-  logic                                           commit_resp_fire;
-  zf_recomp_slot_t                                commit_resp_job;
-  logic                                           discard;
-  logic            [   JOBS-1:0]                  free_jobs;
-  logic            [   JOBS-1:0]                  ready_jobs;
-  zf_recomp_slot_t                                free_pick;
-  zf_recomp_slot_t                                ready_pick;
-  logic                                           commit_load;
+  logic                                              start_fire;
+  logic                                              start_resp_fire;
+  logic                                              start_accepted;
+  zf_recomp_slot_t                                   start_resp_job;
+  logic                                              commit_fire;
+  logic                                              commit_resp_fire;
+  zf_recomp_slot_t                                   commit_resp_job;
+  logic                                              discard;
+  logic               [   JOBS-1:0]                  free_jobs;
+  logic               [   JOBS-1:0]                  ready_jobs;
+  zf_recomp_slot_t                                   free_pick;
+  zf_recomp_slot_t                                   ready_pick;
+  logic                                              commit_load;
 
   assign start_fire = recomp.start_valid && recomp.start_ready;
-  assign start_resp_fire = recomp.start_resp_valid && recomp.start_resp_ready;
-  assign start_accepted = start_resp_fire && recomp.start_resp.status == START_ACCEPTED;
-  assign start_resp_job = recomp.start_resp.slot;
   assign commit_fire = recomp.commit_valid && recomp.commit_ready;
-  assign commit_resp_fire = recomp.commit_resp_valid && recomp.commit_resp_ready;
-  assign commit_resp_job = recomp.commit_resp.slot;
+
+  // Register both answers, because the tag pipeline can pass them on in the cycle of its
+  // write stage
+  assign recomp.start_resp_ready = 1'b1;
+  assign recomp.commit_resp_ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_answer_valid_q  <= 1'b0;
+      commit_answer_valid_q <= 1'b0;
+    end else begin
+      start_answer_valid_q  <= recomp.start_resp_valid;
+      commit_answer_valid_q <= recomp.commit_resp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recomp.start_resp_valid) start_answer_q <= recomp.start_resp;
+    if (recomp.commit_resp_valid) commit_answer_q <= recomp.commit_resp;
+  end
+
+  assign start_resp_fire  = start_answer_valid_q;
+  assign start_accepted   = start_resp_fire && start_answer_q.status == START_ACCEPTED;
+  assign start_resp_job   = start_answer_q.slot;
+  assign commit_resp_fire = commit_answer_valid_q;
+  assign commit_resp_job  = commit_answer_q.slot;
 
   // Pick the lowest free job and the lowest job ready to commit
   always_comb begin
@@ -140,7 +165,6 @@ module zf_recomp_jobs
   assign recomp.start_valid = start_valid_q;
   assign recomp.start.slot = start_job_q;
   assign recomp.start.tag_id = tag_id_q[start_job_q];
-  assign recomp.start_resp_ready = 1'b1;
 
   // Load the commit of a job whose writes have all been answered
   assign commit_load = ready_jobs != '0 && (!commit_valid_q || commit_fire);
@@ -163,7 +187,6 @@ module zf_recomp_jobs
   assign recomp.commit.size = size_q[commit_job_q];
   assign recomp.commit.ptrs = new_ptrs_q[commit_job_q];
   assign recomp.commit.old_ptrs = old_ptrs_q[commit_job_q];
-  assign recomp.commit_resp_ready = 1'b1;
 
   // Step every job
   always_ff @(posedge clk) begin
@@ -201,8 +224,8 @@ module zf_recomp_jobs
         new_ptrs_q[job] <= '0;
       end
       if (start_accepted && start_resp_job == RECOMP_SLOT_W'(job)) begin
-        block_q[job]    <= recomp.start_resp.block;
-        old_ptrs_q[job] <= recomp.start_resp.ptrs;
+        block_q[job]    <= start_answer_q.block;
+        old_ptrs_q[job] <= start_answer_q.ptrs;
       end
       if (damage_valid && damage_job == RECOMP_SLOT_W'(job) && !damaged_q[job]) begin
         damaged_ptr_q[job] <= old_ptrs_q[job][damage_seg];
@@ -262,9 +285,9 @@ module zf_recomp_jobs
   assign started = start_accepted;
   assign skipped = start_resp_fire && !start_accepted;
   assign committed = commit_resp_fire && !cancel_q[commit_resp_job] &&
-      recomp.commit_resp.status == COMMIT_DONE;
+      commit_answer_q.status == COMMIT_DONE;
   assign aborted = commit_resp_fire && (cancel_q[commit_resp_job] ||
-      recomp.commit_resp.status != COMMIT_DONE);
+      commit_answer_q.status != COMMIT_DONE);
   assign idle = free_jobs == '1;
 
 endmodule
