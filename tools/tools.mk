@@ -63,3 +63,22 @@ test-sim:
 	done; \
 	echo "sim: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Synthesis of the full-size slice at the slow ASAP7 corner, one run per variant
+SYNTH_BUILD := $(BUILD)/synth
+SYNTH_THREADS ?= 4
+
+.PHONY: synth synth-c synth-u
+
+synth: synth-c synth-u
+
+synth-c synth-u: synth-%:
+	@command -v $(GATESYN) >/dev/null || { echo "synth: $(GATESYN) not found"; exit 1; }
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_BUILD)/$*
+	@echo "synth: variant $*, log in $(SYNTH_BUILD)/$*/synth.log"
+	@$(GATESYN) tools/synth.tcl zf_slice rtl/zf_slice_$*.f syn/zf_slice.sdc $(SYNTH_BUILD)/$* \
+	  $(SYNTH_THREADS) > $(SYNTH_BUILD)/$*/synth.log 2>&1 \
+	  || { tail -30 $(SYNTH_BUILD)/$*/synth.log; echo "synth: variant $* failed"; exit 1; }
+	@grep -q "^synth: netlist written" $(SYNTH_BUILD)/$*/synth.log \
+	  || { echo "synth: variant $* wrote no netlist"; exit 1; }
