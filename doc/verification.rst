@@ -75,8 +75,11 @@ except the last four, and ``make <target>`` runs one.
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, aborts by a touch, by an uncorrectable
        word and for lack of segments, queue drops, ``COMP_ENABLE`` off, pause,
-       drain
-     - 18 passed, 0 failed
+       drain, the rate on a full queue of compressible blocks (7.87 cycles per
+       block against 8), start order and results of overlapped jobs under
+       back-pressure, abort of each of eight jobs in flight, pause and drain
+       with jobs in flight, no register change while idle
+     - 35 passed, 0 failed
    * - ``test-ctrl``
      - Variants C and U: registers, counters, error log, interrupt, enable
        sequence, heap limit, maintenance by address and whole slice,
@@ -455,7 +458,8 @@ reason, and every cover point below. Each cover point is written as an SVA
      - Each tick move, tick counter above 1, each way a search leaves a pool,
        new sweep, search without victim, pending table full
    * - Recompression
-     - Each outcome row, abort by each touch, queue full, COMP_ENABLE off
+     - Each outcome row, abort by each touch, queue full, COMP_ENABLE off,
+       eight jobs in flight, abort of each job in flight
    * - Miss engine
      - 32 MSHRs busy, four targets, fill held by the write-back table, eviction
        refused for each reason, 8 slots and 32 table entries in use
