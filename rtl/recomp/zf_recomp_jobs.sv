@@ -146,9 +146,9 @@ module zf_recomp_jobs
     end
   end
 
-  // Load a start from the queue head, or drop the entry while compression is off
-  assign start_load = !queue_empty && !hold && comp_enable && free_jobs != '0 &&
-      (!start_valid_q || start_fire);
+  // Load a start from the queue head, or drop the entry while compression is off. The
+  // register loads only when empty, which keeps the tag pipeline's ready off the job table.
+  assign start_load = !queue_empty && !hold && comp_enable && free_jobs != '0 && !start_valid_q;
   assign discard = !queue_empty && !hold && !comp_enable;
   assign pop = start_load || discard;
 
@@ -166,8 +166,8 @@ module zf_recomp_jobs
   assign recomp.start.slot = start_job_q;
   assign recomp.start.tag_id = tag_id_q[start_job_q];
 
-  // Load the commit of a job whose writes have all been answered
-  assign commit_load = ready_jobs != '0 && (!commit_valid_q || commit_fire);
+  // Load the commit of a job whose writes have all been answered, again only when empty
+  assign commit_load = ready_jobs != '0 && !commit_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) commit_valid_q <= 1'b0;
