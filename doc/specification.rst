@@ -1082,9 +1082,11 @@ targets with SLVERR and logs kind 11.
 Pipeline
 --------
 
-The store takes one request per cycle into an operation queue of 16 entries,
-in arrival order, and keeps the data of up to 8 write-backs in write data
-slots. Requests flow from the queue through these stages:
+The store takes up to one request per cycle into an operation queue of 16
+entries, in arrival order, also while a metadata miss or a metadata
+write-back is handled. The data of up to 8 write-backs waits in write data
+slots until its block write is issued. Requests flow from the queue through
+these stages:
 
 .. list-table::
    :header-rows: 1

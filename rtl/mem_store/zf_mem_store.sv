@@ -553,7 +553,7 @@ module zf_mem_store
   );
 
   // Downstream command sources: stack beats while the allocator runs, the
-  // clear before any request, the sequencer otherwise
+  // clear before any request, the pipeline otherwise
   logic                              rd_valid;
   logic                              rd_ready;
   logic         [     DOWN_ID_W-1:0] rd_id;

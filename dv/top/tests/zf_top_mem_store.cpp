@@ -80,14 +80,14 @@ class LineOrderWatch {
   bool aw_seen_ = false;
 };
 
-// Write-backs over a footprint of four arrays with slow memory writes, so
-// metadata lines are evicted while block data is still on its way
+// Write-backs over a footprint of eight arrays with slow memory, so metadata
+// lines are evicted while block data is still on its way
 void store_line_after_data(TestContext& context) {
   RigOptions options;
   options.dram_min = 150;
   options.dram_max = 300;
-  options.smt_size = 4 * kArrayBytes;
-  options.cycle_limit = 900000;
+  options.smt_size = 8 * kArrayBytes;
+  options.cycle_limit = 2000000;
   TopRig rig(context, options);
   if (!rig.start()) return;
   LineOrderWatch watch(rig);
@@ -96,15 +96,15 @@ void store_line_after_data(TestContext& context) {
 
   TrafficConfig traffic;
   traffic.base = 0;
-  traffic.bytes = 4 * kArrayBytes;
+  traffic.bytes = 8 * kArrayBytes;
   traffic.write_share = 0.6;
   traffic.unsupported_share = 0.0;
   TrafficGenerator generator(context.seed, traffic);
-  for (unsigned i = 0; i < 4000 && !rig.bench().stopped(); ++i) {
+  for (unsigned i = 0; i < 8000 && !rig.bench().stopped(); ++i) {
     rig.master().push(generator.next());
-    if (i % 500 == 499) std::printf("  %u requests issued\n", i + 1);
+    if (i % 1000 == 999) std::printf("  %u requests issued\n", i + 1);
   }
-  rig.drain(600000);
+  rig.drain(1200000);
   std::printf("  %llu SMT line writes, %llu before the data they map, write-backs %u\n",
               static_cast<unsigned long long>(watch.line_writes),
               static_cast<unsigned long long>(watch.early_lines), rig.counter(ZF_CNT_WRITE_BACKS));
