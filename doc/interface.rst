@@ -350,8 +350,8 @@ Traffic           Chan   ID                Burst
 ================= ====== ================= ========================================
 Block read        AR     {0, MSHR index}   ``n`` beats at the start of the run,
                                            ``n`` = size 1 to 4
-Block write       AW, W  {0, write-back    ``n`` beats at the start of the run,
-                         table index}      ``n`` = new size 1 to 4
+Block write       AW, W  {0, y}            ``n`` beats at the start of the run,
+                                           ``n`` = new size 1 to 4
 SMT line read     AR     {1, x}            1 beat, one 32-byte SMT line
 SMT line write    AW, W  {1, x}            1 beat, one 32-byte SMT line
 Stack refill      AR     {1, x}            1 beat in the stack region
@@ -359,7 +359,8 @@ Stack spill       AW, W  {1, x}            1 beat in the stack region
 SMT clear         AW, W  {1, x}            1 beat of zeros per SMT line, at enable
 ================= ====== ================= ========================================
 
-The slice chooses the low bits ``x`` of the metadata IDs. A block of size 0
+The slice chooses the low bits ``x`` of the metadata IDs and ``y`` of the
+block writes. At most 40 block reads and writes are outstanding together. A block of size 0
 moves no data: its fill reads only the SMT entry, and its write-back writes
 only the SMT entry. A block gets a run of exactly its size the first time it is
 written back with data. A later write-back that no longer fits the run frees it
@@ -657,6 +658,15 @@ all three. Writing 1 to bit 0 of ``ERRLOG_POP`` removes the head entry. A pop
 of an empty log has no effect. New entries go to the tail, so the head stays
 stable until you pop it.
 
+Entries are logged in the order in which the units report their errors to the
+control unit, which takes every report in the cycle it is made. Reports of one
+cycle from several units are logged in a fixed unit order: upstream port, tag
+pipeline, allocator, replacement engine, recompression controller, miss
+engine, memory-side store, data array. A unit reports an error a few cycles
+after it detects it, and that delay differs between units, so two errors
+found within a few cycles of each other by different units can be logged in
+either order.
+
 ==== =============================== ======= ==================== =====================
 Kind Event                           Source  Address              Detail
 ==== =============================== ======= ==================== =====================
@@ -715,8 +725,8 @@ Offset Name                    Counts
 0x124  RECOMP_ABORTED          recompressions abandoned (block touched, no segments,
                                uncorrectable data)
 0x128  RECOMP_SKIPPED          queue entries dropped without a read (block invalid,
-                               already compressed, incompressible, busy or a pending
-                               victim)
+                               already compressed, incompressible, busy, a pending
+                               victim or under recompression by another job)
 0x12C  RECOMP_DROPPED          blocks not queued because the queue was full
 0x130  EVICTIONS               blocks removed to make room (maintenance not counted)
 0x134  WRITE_BACKS             dirty blocks written back, from evictions and maintenance,

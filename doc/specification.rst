@@ -342,8 +342,8 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
      - four (72,64) per line
      - 64-bit SMT entry
    * - Metadata cache tags (U)
-     - (43,36) per way
-     - {tag, valid, dirty}
+     - (41,34) per way
+     - SMT line tag (valid and dirty bits are flops)
 
 The request, fill and write-back buffers hold data only for the life of one
 request and carry no code.
@@ -363,20 +363,49 @@ and upstream lookups.
 
 An operation is issued only when no other operation on its set is between the
 set read and the write stage, walks included. A younger operation on a busy
-set waits at the issue stage, while operations on other sets pass it. The set
-read returns the row, and the compare stage checks the 16 primary entries and
-the 16 partial tags, computes the syndromes in parallel and matches the block
-address against the MSHRs. A partial match hands the operation to the walker
-of its link bank, which reads one node per cycle from the head and compares the
-full tags. The walk stops at the node with the full match or, when no tag
-matches, after the last node with a partial match.
+set waits at the issue stage, while operations on other sets pass it. The
+stages are:
 
-The walker returns its operation to the set read stage directly. It goes ahead
-of the operation that waits at the issue stage, which waits one more cycle. The
-walked operation owns its set's busy state, so it never waits for its own set.
-If the walker had to pass the issue stage instead, an eviction that waits there
-for the set the walker keeps busy would stop the pipeline (see the Ordering
-models, section Counterexamples).
+====== ========== ===========================================================
+Cycle  Stage      Work
+====== ========== ===========================================================
+0      Issue      source picked, set RAM read, MSHR query sent
+1      Set read   row decoded and corrected, then registered
+2      Compare    primary and partial tag compare, walk start with the head
+                  node read, pointer read of a primary hit
+3      Write      state changes, resource checks, hit job sent to port A
+====== ========== ===========================================================
+
+The miss engine answers the MSHR query exactly three cycles after issue, which
+is the write stage of an operation that does not walk.
+
+A partial match hands the operation to the walker of its link bank. The walker
+reads the head node in the compare cycle and then one node per cycle, each
+address taken from the next field of the node read in the cycle before. A
+lookup stops at the first node that holds a partial match, and any other
+operation walks the whole chain. The walker keeps the row, the nodes it read
+and the MSHR answer that arrived during the walk, and hands the operation to
+the write stage in the cycle after the last node arrives. A walk that ends on
+node ``k`` (``k`` = 0 at the head) therefore reaches the write stage ``k + 1``
+cycles later than an operation that does not walk. If the full tags of that
+node do not match, the write stage sends the operation back to the walker,
+which goes on to the next node with a partial match.
+
+The walked operation keeps its set busy from the set read to its write stage,
+so the row read at the compare stage is still the row in the set RAM when the
+walk ends. A finished walk takes the write stage in any cycle in which the
+compare stage does not pass an operation on, and while it waits the issue
+stage starts nothing, so the wait is at most three cycles. The walker never
+passes the issue stage again. If it did, an eviction that waits there for the
+set the walker keeps busy would stop the pipeline (see the Ordering models,
+section Counterexamples).
+
+A lookup that hits a primary way reads the tag's pointers at the compare stage,
+and a walk that ends on a node with exactly one partial match reads them in
+its last cycle. The write stage then sends the first port A command of a raw
+read hit in its own cycle. In every other case, and when the write stage of
+another operation uses the pointer RAM in that cycle, the write stage reads
+the pointers and the hit job follows one cycle later.
 
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
@@ -509,6 +538,69 @@ A write miss fetches the block like a read miss, because a request covers only
 half of the block. A fifth request to a block whose MSHR already has four
 targets replays and is served after the install.
 
+Miss engine pipeline
+--------------------
+
+The miss engine keeps up with fills arriving at one 32-byte segment per cycle
+while the targets of other MSHRs are walked and their blocks are installed.
+The target is measured by ``make test-miss`` on the workload given in the
+Target workloads, section Miss fill rate.
+
+The fill buffer holds four segments for every MSHR in two banks, one for each
+half of a sector, so a whole sector is read in one access. Each bank has its
+own write port. Merged writes go first, then blocks from the read-path
+decompressor, then fill segments. Fill data is written as it arrives. In
+variant U a compressed fill first passes the fill decompressor, which writes
+the critical sector first, and a raw fill (size 4) goes straight into the
+fill buffer because it has nothing to decompress.
+
+The walker starts at most one target per cycle, taken from any MSHR whose fill
+has arrived. A read target reads its sector in one access and is sent upstream
+as two beats in consecutive cycles, so read targets of different MSHRs
+overlap. Write targets are merged one at a time beside the reads. Only one
+target of an MSHR is in the walker at a time, and it stays there until its last
+action is taken: a read until its answer is sent, a write until the merged
+sector is written back. Targets are therefore walked in acceptance order, and
+every read is answered before a younger write of the same MSHR is merged.
+
+The port B writer reads a block as two sectors and writes it through port B at
+one segment per cycle. It starts the next block as soon as the last sector of
+the previous one is read, and counts the write answers per MSHR. It has the
+fill buffer's read port before the walker, because it needs at most two reads
+in four cycles and the walker gets the other cycles.
+
+An install that the tag pipeline replays is resent only after a retry event:
+the tag pipeline's install wake-up, an MSHR free, the end of a write-back's
+port D read, a freed write-back slot or a write response. An event that
+arrives while the install is still in the pipeline counts as well, so no
+wake-up is lost. The engine never resends an install on a timer.
+
+MSHR match
+----------
+
+The tag pipeline matches every lookup against the MSHRs and the write-back
+address table. It reads the answer in its compare cycle, so the match has a
+fixed latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Rule
+   * - ``query_valid``
+     - One query per cycle at most. The miss engine holds ``query_ready``
+       high.
+   * - ``query_resp_valid``
+     - A strobe exactly three cycles after each query, never at another time
+   * - ``query_resp_ready``
+     - Held high by the tag pipeline. The answer cannot be stalled.
+   * - ``query_resp``
+     - Valid in the cycle of the strobe. The compare sees the MSHRs and table
+       entries as they are in the cycle after the query.
+
+The interface checker asserts every rule of the table.
+
 Install
 -------
 
@@ -538,7 +630,13 @@ Checking a chained position needs its tag ID, so when the choice can reach a
 chained position the walker reads the chain, one node per cycle, up to the
 node needed. The victim is evicted by the same write stage that installs the
 new block in its slot, and busy and the pending-victim table are checked
-there as they stand in that cycle. The replacement engine receives this as one
+there as they stand in that cycle. The install first parks in its walker while
+the victim's pointers are read and, for a dirty victim, a write-back slot is
+opened. During that time the victim counts as busy, so the global victim
+search rotates it instead of picking it. If a clean victim has become busy or
+a pending victim by the second pass, the install replays. A dirty victim whose
+write-back slot was granted is evicted in any case, because the slot releases
+its segments. The replacement engine receives this as one
 operation, in which the victim leaves its pool and the same tag ID enters the
 tail of pool 0. If the victim is dirty it needs a write-back slot and an
 address-table entry as for any eviction, and the install replays when it cannot
@@ -647,12 +745,15 @@ full stays raw and is counted in ``RECOMP_DROPPED``. While
 nothing is queued and nothing is counted. Entries popped while
 ``COMP_ENABLE`` is 0 are discarded without a start and are not counted.
 
-The controller pops one entry at a time and sends a start through the tag
-pipeline. The pipeline checks only the current state of the entry: the start
+The controller runs up to eight jobs at once (``RECOMP_JOBS``). A job takes
+the entry at the head of the queue and sends a start through the tag pipeline,
+with its job number in the slot field of the start, the commit and both
+answers. The pipeline checks only the current state of the entry: the start
 is skipped (``RECOMP_SKIPPED``) unless the block is valid, raw, not
-incompressible, not busy and not a pending victim. Otherwise the pipeline
-records the pointers, answers with the block address and the pointers, and the
-block is under recompression (``RECOMP_STARTED``).
+incompressible, not busy, not a pending victim and not under recompression by
+another job. Otherwise the pipeline records the job's tag ID, answers with the
+block address and the pointers, and the block is under recompression
+(``RECOMP_STARTED``).
 
 The entry may hold another block than the one offered, because the offered
 block was evicted and its tag ID reused. The start then recompresses the block
@@ -662,9 +763,40 @@ that block's tag and old pointers, and any hit, write, eviction or
 invalidation of the entry between start and commit aborts the commit. The
 cost is at most one recompression that the pool policy did not ask for.
 
-The controller reads the four raw segments through port C into the compressor.
-For a size of 0 to 3 it takes that many segments from the allocator and writes
-the image through port C. It then sends a commit through the tag pipeline.
+Started jobs pass the steps below in start order. Each step serves one job
+at a time, and the steps of different jobs overlap, so that the compressor
+takes a new block every 8 cycles on a full queue of compressible blocks (Target
+workloads, section Recompression rate, measured by ``make test-recomp``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Work
+   * - Read
+     - The four raw segments are read through port C into a buffer of four
+       segments. A read is issued only while the buffer has room for its
+       data, so the controller takes every port C answer in the cycle it
+       arrives.
+   * - Compress
+     - The compressor takes the buffer at two beats per segment. Its result
+       is moved at once into a result register, so the next block does not
+       wait for the reservation and image writes of this one.
+   * - Reserve and write
+     - For a size of 1 to 3 the controller takes that many segments from the
+       allocator and writes the image through port C. Raw reads go to port C
+       ahead of image writes.
+   * - Commit
+     - Once every image write of the job has been answered, the job sends a
+       commit through the tag pipeline. Commits can leave in another order
+       than the starts, for example when a size-0 job passes one that still
+       waits for its writes.
+
+The tag pipeline keeps an active flag, an abort flag and the tag ID for every
+job. A hit, write, eviction or invalidation that reaches the write stage sets
+the abort flag of every active job on the block's tag ID, and the commit of a
+job reads only its own flags.
 
 .. list-table::
    :header-rows: 1
@@ -785,7 +917,17 @@ Flow control
 The upstream port accepts a request when a request-table entry is free and
 ``STATUS.READY`` is set, and W beats only for writes already accepted. R and B
 wait in their response slots while the master holds ready low, without
-blocking other entries. Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
+blocking other entries.
+
+When only one entry is free and an AR and an AW are offered together, the port
+holds both for up to 16 cycles, so that the pair can be taken in one cycle once
+a second entry frees. After that wait, AR and AW take the last entry in turn.
+An AR or AW offered alone takes the last entry at once.
+
+An R burst starts when its entry has been answered (its pipeline pass is done,
+or its MSHR has answered it) and its critical beat is in the read buffer. The
+raw hit latency given under Raw read hit includes this wait (12 cycles for a
+primary way, measured by ``c_read_hit_latency``). Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
 high: every read has its buffer space reserved before it is issued.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go
@@ -815,6 +957,12 @@ on leaves the tag pipeline and waits for its wake-up event.
 
 A set busy at the issue stage is not a replay. The operation waits at issue
 for a few cycles while other sets pass.
+
+The tag pipeline raises ``install_wake`` toward the miss engine for one cycle
+after a hit releases its block, an MSHR hold ends, or a pending victim leaves
+the table. The miss engine resends a replayed install on this pulse. A freed
+write-back slot and an arriving write response are seen by the miss engine
+itself.
 
 
 Errors
@@ -961,9 +1109,10 @@ all of these hold:
 * no reservation is waiting;
 * no maintenance operation is active.
 
-Pausing finishes the operation in flight (a tick, a started recompression, the
-eviction of a picked victim) and keeps the backlog in place. A victim search
-in flight stops at its next head step without a victim.
+Pausing finishes the operations in flight (a tick, the started recompressions,
+the eviction of a picked victim) and keeps the backlog in place. An entry that
+has already left the recompression queue for its start is finished as well. A
+victim search in flight stops at its next head step without a victim.
 ``STATUS.BACKGROUND_PAUSED`` is set once the replacement engine, the
 recompression controller and the allocator have each reported that their work
 in flight has ended. Work resumes at the next AR or AW
@@ -1006,7 +1155,7 @@ A whole-slice operation:
 
 1. stops upstream acceptance and discards the recompression queue;
 2. waits until the request table, the MSHRs, the tick backlog, the
-   recompression in flight, the pending victims, the write-back reads and the
+   recompressions in flight, the pending victims, the write-back reads and the
    release fence are all empty, with background work running throughout
    because the MSHRs may need reclaim to finish;
 3. stops reclaim, then walks every set in ascending order through the tag
@@ -1079,6 +1228,56 @@ reserved bit set, a size or capacity above 4, a size above its capacity, or a
 nonzero run base with capacity 0 is invalid: a fill that reads it answers its
 targets with SLVERR and logs kind 11.
 
+Pipeline
+--------
+
+The store takes one request per cycle into an operation queue of 16 entries,
+in arrival order, and keeps the data of up to 8 write-backs in write data
+slots. Requests flow from the queue through these stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - Lookup (3 cycles)
+     - The tags of the metadata set are read, corrected and compared. A new
+       lookup can start every cycle.
+   * - Line read (2 cycles)
+     - A hit reads its SMT line from the data RAM of the metadata cache.
+   * - Line queue
+     - Up to 4 operations wait here with their line for the decision.
+   * - Decision
+     - The oldest operation picks its transfer, and a write-back writes its
+       new entry into the cached line.
+   * - Issue
+     - The block read or write is checked against the transfers in flight
+       and issued downstream. A write-back is answered here.
+
+An operation waits at the start of the lookup while an earlier write-back of
+the same SMT line has not reached the decision, so a line read never returns
+a copy that a later decision would overwrite. When an operation cannot pass
+the end of the lookup (a metadata miss, a full line queue, or a cycle in
+which the decision writes the data RAM), it and the lookups behind it are
+started again from the operation queue. Every operation therefore performs
+its decision in arrival order, and operations on one block stay in order.
+
+A metadata miss stops new lookups. The store lets the operations past the
+lookup finish, writes back the victim line if it is dirty, reads the missing
+line and installs it, and then restarts the lookups at the missing operation.
+Block reads and writes already issued go on during the miss.
+
+A write-back that needs a run leaves the pipeline for the allocation queue
+(see Run allocation), so the lookups behind it go on. The block transfers in
+flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
+slots of the miss engine.
+
+On the store rate workload of the Target workloads document, where every
+lookup hits, the store moves one block every 3.06 cycles against a target of
+4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
+reads in flight downstream.
+
 Metadata cache
 --------------
 
@@ -1095,6 +1294,14 @@ when clear and way 1 when set, and bit 2 likewise way 2 or way 3. Every lookup s
 it hit or filled so that they point away from that way. The bits are 0 after
 reset.
 
+Each way has its valid and dirty bit in flops. The tags are held in one
+small RAM per way with SECDED. A tag with an uncorrectable error drops its
+way (a dirty line in it is lost) and logs kind 11. A line with an
+uncorrectable error is dropped when an operation reads it. If it was dirty,
+it is first written back with bit 63 of every entry set, so its blocks read
+as invalid entries afterwards. The operation and the ones behind it are then
+looked up again and fetch the line from DRAM.
+
 Run allocation
 --------------
 
@@ -1106,6 +1313,13 @@ Run allocation
   down to 0.
 * A later write-back that no longer fits frees the run and takes a run of
   capacity 4, which then always fits.
+
+A write-back that needs a run is placed in the allocation queue (8 entries)
+and answered only when it has its run. The queue head takes its run from the
+allocator and then passes through the pipeline again to write its data and
+its entry, and the old run is freed after that. A later write-back of a block
+that is in the queue joins the queue behind it, and a fill of such a block is
+answered from the newest queued write-back with no SMT lookup.
 
 A block therefore allocates at most two runs and frees at most one, of
 capacity 1 to 3, in its life. On growth the capacity-4 run is taken before the
@@ -1144,23 +1358,29 @@ heap you raise the limit when the slice asks for it (see below). Free runs never
 one per 4 KiB the bump pointer has passed. Each half of the stack region has
 room for two entries per covered block, so neither half overflows.
 
-When no run can be had, the write-back waits in the store, ``STATUS.HEAP_WAIT``
-is set, kind 7 is logged, ``IRQ_STATUS.HEAP_EXHAUSTED`` is raised and
-``HEAP_EXHAUSTION_EVENTS`` counts it. Write-backs that fit their run, and
-fills, go on. Allocations are served in order, so later write-backs that need a
-run wait behind it, and so does a later write-back of a block that already has
-one waiting. Raising ``HEAP_LIMIT`` lets the waiting ones proceed in order. A
-raise that still leaves the first of them without a run is a new exhaustion
-event. A fill of a block with a waiting write-back is answered from the newest
-such write-back, with no SMT lookup.
+When no run can be had, the write-back waits at the head of the allocation
+queue, ``STATUS.HEAP_WAIT`` is set, kind 7 is logged,
+``IRQ_STATUS.HEAP_EXHAUSTED`` is raised and ``HEAP_EXHAUSTION_EVENTS`` counts
+it. Write-backs that fit their run, and fills, go on. Later write-backs that
+need a run wait in the queue behind it, in order, up to the 8 write data
+slots. Raising ``HEAP_LIMIT`` lets the waiting ones proceed in order. A raise
+that still leaves the first of them without a run is a new exhaustion event.
+
+A write-back to a block whose entry is invalid (for example poisoned by a
+damaged line) takes a new run as if the block had none. The old run is not
+freed, because its base cannot be trusted, so its segments are lost from the
+heap until the next SMT clear.
 
 Order in the store
 ------------------
 
 * Operations on one block are performed in the order they arrive.
-* A write-back issues its run write first and then updates the entry in the
-  metadata cache. The store answers the write-back once the entry is updated
-  and the data write is issued, without waiting for the DRAM response.
+* A write-back updates its entry in the metadata cache at the decision and
+  issues its run write at the issue stage. The store answers the write-back
+  when the data write is issued, without waiting for the DRAM response.
+* An SMT line is written to DRAM (evicted, dropped or written back by
+  maintenance) only after every block write to a block of that line has its
+  response, so an entry never reaches DRAM before the data it maps.
 * A read of a DRAM address waits for the response of every earlier write to
   it.
 * A write to a DRAM address (a run or an SMT line) is issued only after every
@@ -1168,8 +1388,10 @@ Order in the store
   response. Because write-backs are answered early, two write-backs of one
   block can otherwise reach the same run together, and DRAM may complete them
   out of order (see the Ordering models, section Counterexamples).
-* A freed run returns to a free stack only after its last read and its last
-  write have completed.
+* A freed run returns to a free stack at once. A transfer to a run that was
+  freed and taken again waits at the issue stage, like any other write,
+  until every earlier read of the run has completed and every earlier write
+  has its response.
 
 Enable
 ------
@@ -1302,7 +1524,7 @@ and configuration.
      - same
      - 1R1W
    * - Metadata cache data, tags (U)
-     - 128 x 288, 32 x 172
+     - 128 x 288, four 32 x 41
      - same
      - single-port
 

@@ -86,6 +86,8 @@ module zf_tag_pipe
   logic                                    walker_enter;
   logic               [    TAG_BANK_W-1:0] enter_bank;
   logic               [     TAG_BANKS-1:0] walk_on;
+  logic               [     TAG_BANKS-1:0] victim_hold;
+  zf_tag_id_t                              victim_hold_id      [TAG_BANKS];
   logic               [     TAG_BANKS-1:0] park;
   logic               [     TAG_BANKS-1:0] release_slot;
   logic               [     TAG_BANKS-1:0] slot_open_resp;
@@ -125,9 +127,9 @@ module zf_tag_pipe
   zf_tag_id_t                              hold_id_q           [    MSHRS];
 
   // Recompression in flight
-  logic                                    recomp_active_q;
-  logic                                    recomp_abort_q;
-  zf_tag_id_t                              recomp_id_q;
+  logic       [             RECOMP_JOBS-1:0] recomp_active_q;
+  logic       [             RECOMP_JOBS-1:0] recomp_abort_q;
+  zf_tag_id_t [             RECOMP_JOBS-1:0] recomp_id_q;
 
   // Spare link nodes, one per bank
   logic               [     TAG_BANKS-1:0] spare_valid_q;
@@ -179,7 +181,7 @@ module zf_tag_pipe
   logic                                    w_hold_clear;
   logic                                    w_recomp_set;
   logic                                    w_recomp_clear;
-  logic                                    w_recomp_abort;
+  logic       [             RECOMP_JOBS-1:0] w_recomp_abort;
   logic                                    w_err;
   zf_err_event_t                           w_err_data;
   zf_count_steps_t                         w_count;
@@ -210,9 +212,14 @@ module zf_tag_pipe
   logic                                    slot_done;
   logic               [    HIT_SLOT_W-1:0] slot_done_index;
   logic                                    data_idle;
+  logic                                    data_drop_valid;
+  logic                                    data_drop_ready;
+  zf_tp_op_t                               data_drop_op;
   logic               [    HIT_SLOT_W-1:0] free_slot;
   logic                                    free_slot_valid;
   zf_count_steps_t                         count_q;
+  logic               [PENDING_VICTIMS-1:0] pending_valid_q;
+  logic                                    wake_q;
 
   // ---------------------------------------------------------------------------
 
@@ -238,6 +245,9 @@ module zf_tag_pipe
     end
     for (int unsigned i = 0; i < MSHRS; i++) begin
       if (hold_valid_q[i] && hold_id_q[i] == repl.busy_id) repl.busy = 1'b1;
+    end
+    for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+      if (victim_hold[b] && victim_hold_id[b] == repl.busy_id) repl.busy = 1'b1;
     end
   end
 
@@ -268,8 +278,10 @@ module zf_tag_pipe
       .ptr_port_free  (ptr_port_free),
       .walk_rd_req    (walk_rd_req),
       .node_write     (node_write_busy),
-      .node_write_bank(w_node.bank),
+      .node_write_node(w_node),
       .link_set       (link_set),
+      .link_node      (link_rdata),
+      .link_entry_bad (link_entry_double),
       .issue          (issue),
       .pick_op        (pick_op),
       .pick_ptr       (pick_ptr),
@@ -540,6 +552,8 @@ module zf_tag_pipe
         .early_id          (walker_early_id[b]),
         .release_slot      (release_slot[b]),
         .walk_on           (walk_on[b]),
+        .victim_hold       (victim_hold[b]),
+        .victim_id         (victim_hold_id[b]),
         .busy              (walker_busy[b]),
         .walking           (walker_walking[b]),
         .waiting           (walker_wait[b]),
@@ -648,8 +662,8 @@ module zf_tag_pipe
     if (!rst_n || ctrl.cmd.reinit) begin
       slot_valid_q <= '0;
       hold_valid_q <= '0;
-      recomp_active_q <= 1'b0;
-      recomp_abort_q <= 1'b0;
+      recomp_active_q <= '0;
+      recomp_abort_q <= '0;
       spare_valid_q <= '0;
       node_wait_q <= 1'b0;
     end else begin
@@ -660,12 +674,12 @@ module zf_tag_pipe
       if (open_slot_free) slot_valid_q[open_slot_index] <= 1'b0;
       if (hold_set) hold_valid_q[hold_mshr] <= 1'b1;
       if (s3_valid_q && w_hold_clear) hold_valid_q[s3_op_q.mshr] <= 1'b0;
+      if (s3_valid_q && w_recomp_abort != '0) recomp_abort_q <= recomp_abort_q | w_recomp_abort;
       if (s3_valid_q && w_recomp_set) begin
-        recomp_active_q <= 1'b1;
-        recomp_abort_q  <= 1'b0;
+        recomp_active_q[s3_op_q.slot] <= 1'b1;
+        recomp_abort_q[s3_op_q.slot]  <= 1'b0;
       end
-      if (s3_valid_q && w_recomp_abort) recomp_abort_q <= 1'b1;
-      if (s3_valid_q && w_recomp_clear) recomp_active_q <= 1'b0;
+      if (s3_valid_q && w_recomp_clear) recomp_active_q[s3_op_q.slot] <= 1'b0;
       if (s3_valid_q && spare_take) spare_valid_q[set_bank(s3_op_q.set)] <= 1'b0;
       if (node.node_req_valid && node.node_req_ready) node_wait_q <= 1'b1;
       if (node.node_grant_valid) begin
@@ -678,10 +692,24 @@ module zf_tag_pipe
   always_ff @(posedge clk) begin
     if (s3_valid_q && w_hit) slot_id_q[free_slot] <= w_hit_id;
     if (hold_set) hold_id_q[hold_mshr] <= hold_id;
-    if (s3_valid_q && w_recomp_set) recomp_id_q <= s3_op_q.tag_id;
+    if (s3_valid_q && w_recomp_set) recomp_id_q[s3_op_q.slot] <= s3_op_q.tag_id;
     if (node.node_req_valid && node.node_req_ready) node_bank_q <= node.node_req.bank;
     if (node.node_grant_valid) spare_q[node_bank_q] <= node.node_grant.node;
   end
+
+  // Wake replayed installs when a block stops being busy or a pending victim returns
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid_q <= '0;
+      wake_q <= 1'b0;
+    end else begin
+      pending_valid_q <= repl.pending.valid;
+      wake_q <= slot_done || ptr_slot_free || open_slot_free || (s3_valid_q && w_hold_clear) ||
+          (pending_valid_q & ~repl.pending.valid) != '0;
+    end
+  end
+
+  assign miss.install_wake = wake_q;
 
   // Keep one spare node per bank that has free nodes
   always_comb begin
@@ -747,6 +775,9 @@ module zf_tag_pipe
       .write_done         (write_done),
       .write_done_req     (write_done_req),
       .write_done_error   (write_done_error),
+      .drop_valid         (data_drop_valid),
+      .drop_ready         (data_drop_ready),
+      .drop_op            (data_drop_op),
       .replay_valid       (replay_valid),
       .replay_pop         (replay_pop),
       .replay_head        (replay_head),
@@ -800,6 +831,9 @@ module zf_tag_pipe
       .write_done_error(write_done_error),
       .slot_done       (slot_done),
       .slot_done_index (slot_done_index),
+      .drop_valid      (data_drop_valid),
+      .drop_ready      (data_drop_ready),
+      .drop_op         (data_drop_op),
       .idle            (data_idle)
   );
 
