@@ -159,7 +159,8 @@ def draw(args):
     units = unit_files()
     if args.unit:
         units = {unit: files for unit, files in units.items() if unit in args.unit}
-    per_kind = {"control": args.count - args.count // 2, "data": args.count // 2}
+    control = args.count - args.count // 2 if args.control is None else args.control
+    per_kind = {"control": control, "data": args.count - control}
     seed = f"{args.seed}-{len(rows) + len(retired)}"
     new_rows = []
 
@@ -419,6 +420,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="1")
     draw_parser.add_argument("--unit", nargs="*", help="draw only in these units")
+    draw_parser.add_argument("--control", type=int, help="control lines among them (half by default)")
     draw_parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     retire_parser = commands.add_parser("retire", help="move rows out of the table")
     retire_parser.add_argument("ids", nargs="+")
