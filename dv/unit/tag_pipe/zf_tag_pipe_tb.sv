@@ -757,6 +757,19 @@ module zf_tag_pipe_tb;
       repl_pending = '0;
     end
 
+    // A read hit references its block in the replacement engine
+    $display("tag_pipe: read hit references its block");
+    begin
+      bit ok = 1'b0;
+      do_install(blk(1100, 22), r);
+      repeat (20) @(posedge clk);
+      repl_ops.delete();
+      lookup_wait(blk(1100, 22), REQ_READ, 6'd23, c, got);
+      repeat (10) @(posedge clk);
+      foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_REFERENCE && repl_ops[i].tag_id == r.tag_id) ok = 1'b1;
+      check(got && c.outcome == OUTCOME_DONE && ok, "hit_references_block");
+    end
+
     // A raw write hit marks its block dirty, so its eviction opens a write-back
     $display("tag_pipe: dirty victim opens a write-back");
     begin
