@@ -159,7 +159,7 @@ testbench. All three were fixed.
 
    * - Item
      - Status
-   * - Coverage, formal proofs other than the codec, mutants
+   * - Coverage, formal proofs other than the codec
      - not yet written
 
 Harness
@@ -664,11 +664,493 @@ in every simulation.
 Mutants
 =======
 
-Thirty one-line faults are drawn once with ``shuf`` over the RTL lines of the
-units, half of them in control logic, and each gets its fault from a fixed
-list of operators. They are kept in one table of old text, new text and the
-test that catches each. Each mutant is applied to a copy and run against its
-test. A survivor gets a new test or is proved equivalent, and at most two are
-waived, each with a reason. A unit's share joins CI when its own tests first
-pass. The table is committed before any run, and later draws only add rows.
-No mutant has been drawn yet.
+A mutant is a deliberate test bug: a one-line change to the RTL that a unit
+test must catch. The mutants are listed in ``dv/mutants/table.tsv`` with their
+file, line, operator, old text, new text and the test that must catch each.
+``scripts/mutants.py`` applies each one to its own copy of the tree under
+``build/mutants`` and never to the RTL itself.
+
+Drawing
+-------
+
+The 30 mutants were drawn once with ``shuf`` (``make mutants-draw``) over the
+RTL of the units. Checkers, bind files, packages, interfaces, macro models and
+the top level are left out, and the primitives in ``rtl/common`` count as one
+unit whose test is ``test-primitives``. A line is a candidate when one of the
+fixed operators of the script applies to it:
+
+* ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped;
+* ``<`` made ``<=``, ``>`` made ``>=``;
+* ``+ 1`` and ``- 1`` swapped, outside part-selects;
+* ``1'b1`` and ``1'b0`` swapped;
+* bitwise ``&`` and ``|`` swapped;
+* a ``!`` or ``~`` dropped.
+
+Declarations, loop headers and generate conditions are not candidates. A
+line counts as control logic when one of its names contains a word such as
+``valid``, ``ready``, ``state``, ``en``, ``count`` or ``ptr``, and as datapath
+otherwise. Half of the mutants are control logic, and the units take turns in
+a shuffled order.
+
+The table is only added to. A row leaves it only when its line is gone or it
+no longer builds. ``scripts/mutants.py retire ID --reason "line gone"`` moves
+the row to ``dv/mutants/retired.tsv`` with its reason, and
+``scripts/mutants.py draw --add --count N`` draws new rows.
+
+Running
+-------
+
+``make test-mutants`` runs every row, ``MUTANTS_JOBS`` at a time (half the
+cores by default). Each run copies the tracked files, applies its mutant,
+builds the testbench of its unit and runs the unit's test target. A unit's
+share is part of ``make ci`` once the unit's own tests pass, and every unit's
+share is part of it now. The outcomes are:
+
+.. list-table:: Mutant outcomes
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Outcome
+     - Meaning
+     - Counts as
+   * - killed
+     - A case that is not in ``dv/known_failures.txt`` failed, or the
+       testbench's own cycle watchdog stopped the run
+     - passed
+   * - equivalent
+     - The mutant survived, and its proof ``dv/mutants/equivalent/ID.eqy``
+       passes in eqy
+     - passed
+   * - waived
+     - The mutant survived, and ``dv/mutants/waivers.tsv`` gives the reason.
+       At most two mutants are waived.
+     - passed
+   * - survived
+     - Every case passed
+     - failed
+   * - line gone
+     - The old text is no longer in the file
+     - failed
+   * - no build
+     - The testbench does not build with the mutant
+     - failed
+   * - time-out
+     - A wall-clock limit of the test target, or ``MUTANTS_TIMEOUT`` (1,200 s
+       per step), was reached. A wall-clock limit is never a kill.
+     - failed
+   * - error
+     - The test target failed without a failed case
+     - failed
+
+Results
+-------
+
+The first run of ``make test-mutants``, on the tree of the draw and before
+any new test, killed 24 of the 30 mutants. Five survived and one reached the
+wall-clock limit of ``test-ctrl``. The script first reported three codec
+mutants (M01, M16 and M27) as errors, because the codec test counts its
+failed cases without naming them. The script was corrected to count them, and
+a second run of the three killed them.
+
+.. list-table:: Mutants and their first run
+   :header-rows: 1
+   :widths: 7 11 9 31 14 10 18
+
+   * - ID
+     - Unit
+     - Kind
+     - Line at the draw
+     - Operator
+     - First run
+     - Since
+   * - M01
+     - codec
+     - control
+     - ``zf_decompressor.sv:205``
+     - eq_to_ne
+     - killed
+     -
+   * - M02
+     - common
+     - control
+     - ``zf_ram_1r1w.sv:75``
+     - eq_to_ne
+     - killed
+     -
+   * - M03
+     - tag_pipe
+     - control
+     - ``zf_tag_pipe_queues.sv:479``
+     - and_to_or
+     - killed
+     -
+   * - M04
+     - ctrl
+     - control
+     - ``zf_ctrl_counters.sv:42``
+     - drop_not
+     - killed
+     -
+   * - M05
+     - alloc
+     - control
+     - ``zf_alloc_fence.sv:109``
+     - or_to_and
+     - killed
+     -
+   * - M06
+     - mem_store
+     - control
+     - ``zf_mem_store_seq.sv:250``
+     - one_to_zero
+     - killed
+     -
+   * - M07
+     - repl
+     - control
+     - ``zf_repl_seq.sv:153``
+     - drop_not
+     - killed
+     -
+   * - M08
+     - up_port
+     - control
+     - ``zf_up_port_table.sv:454``
+     - zero_to_one
+     - killed
+     -
+   * - M09
+     - miss
+     - control
+     - ``zf_miss_wb.sv:474``
+     - or_to_and
+     - killed
+     -
+   * - M10
+     - recomp
+     - control
+     - ``zf_recomp_job.sv:224``
+     - one_to_zero
+     - killed
+     -
+   * - M11
+     - data_array
+     - control
+     - ``zf_data_array_bank.sv:75``
+     - bitand_to_bitor
+     - killed
+     -
+   * - M12
+     - codec
+     - control
+     - ``zf_compressor.sv:121``
+     - and_to_or
+     - survived
+     - killed by the new phase "random blocks, output held" of ``test-codec``
+   * - M13
+     - common
+     - control
+     - ``zf_clock_gate.sv:14``
+     - bitor_to_bitand
+     - killed
+     -
+   * - M14
+     - tag_pipe
+     - control
+     - ``zf_tag_pipe.sv:405``
+     - zero_to_one
+     - survived
+     - killed by the new case ``idle_rams_disabled`` of ``test-tag_pipe``
+   * - M15
+     - ctrl
+     - control
+     - ``zf_ctrl_seq.sv:36``
+     - one_to_zero
+     - time-out
+     - killed by the new cycle watchdog of the control testbench and four of its cases
+   * - M16
+     - codec
+     - data
+     - ``zf_compressor.sv:228``
+     - one_to_zero
+     - killed
+     -
+   * - M17
+     - common
+     - data
+     - ``zf_secded_dec.sv:46``
+     - eq_to_ne
+     - killed
+     -
+   * - M18
+     - tag_pipe
+     - data
+     - ``zf_tag_pipe_write.sv:457``
+     - one_to_zero
+     - survived
+     - killed by the new case ``dirty_victim_write_back`` of ``test-tag_pipe``
+   * - M19
+     - ctrl
+     - data
+     - ``zf_ctrl_apb.sv:76``
+     - one_to_zero
+     - killed
+     -
+   * - M20
+     - alloc
+     - data
+     - ``zf_alloc_segs.sv:93``
+     - ne_to_eq
+     - killed
+     -
+   * - M21
+     - mem_store
+     - data
+     - ``zf_mem_store_axi.sv:321``
+     - and_to_or
+     - survived
+     - waived, see below
+   * - M22
+     - repl
+     - data
+     - ``zf_repl_search.sv:80``
+     - zero_to_one
+     - killed
+     -
+   * - M23
+     - up_port
+     - data
+     - ``zf_up_port.sv:191``
+     - lt_to_le
+     - survived
+     - waived, see below
+   * - M24
+     - miss
+     - data
+     - ``zf_miss_mshr.sv:269``
+     - plus_to_minus
+     - killed
+     -
+   * - M25
+     - recomp
+     - data
+     - ``zf_recomp_job.sv:174``
+     - zero_to_one
+     - killed
+     -
+   * - M26
+     - data_array
+     - data
+     - ``zf_data_array_bank.sv:89``
+     - zero_to_one
+     - killed
+     -
+   * - M27
+     - codec
+     - data
+     - ``zf_compressor.sv:295``
+     - minus_to_plus
+     - killed
+     -
+   * - M28
+     - common
+     - data
+     - ``zf_secded_dec.sv:51``
+     - bitor_to_bitand
+     - killed
+     -
+   * - M29
+     - tag_pipe
+     - data
+     - ``zf_tag_pipe_write.sv:359``
+     - zero_to_one
+     - killed
+     -
+   * - M30
+     - ctrl
+     - data
+     - ``zf_ctrl_errlog.sv:84``
+     - one_to_zero
+     - killed
+     -
+
+The run of ``make test-mutants`` within ``make ci`` on a clean clone, after
+the new tests below and on the tree with the redesigned tag pipeline, killed
+29 mutants and found M23 waived (30 passed, 0 failed). M21 was killed in
+that run only by a case that the same run showed failing on the design, and
+it is waived since.
+The lines of M03, M14, M18 and M29 had moved in that tree and were found by
+their text.
+
+The redesigns of the tag pipeline, the memory-side store and the
+recompression controller then removed the lines of M03, M06, M10 and M25.
+They were retired with the reason "line gone", and four rows were drawn in
+their place, three of them in control logic to keep the table half control.
+
+.. list-table:: Rows drawn after the retirements
+   :header-rows: 1
+   :widths: 7 11 9 31 14 10 18
+
+   * - ID
+     - Unit
+     - Kind
+     - Line at the draw
+     - Operator
+     - First run
+     - Since
+   * - M31
+     - codec
+     - control
+     - ``zf_decompressor.sv:238``
+     - bitor_to_bitand
+     - killed
+     -
+   * - M32
+     - common
+     - control
+     - ``zf_ram_sp.sv:39``
+     - and_to_or
+     - killed
+     -
+   * - M33
+     - tag_pipe
+     - control
+     - ``zf_tag_pipe_write.sv:448``
+     - one_to_zero
+     - survived
+     - killed by the new case ``hit_references_block`` of ``test-tag_pipe``
+   * - M34
+     - codec
+     - data
+     - ``zf_compressor.sv:317``
+     - bitor_to_bitand
+     - killed
+     -
+
+The survivors and how each was dealt with:
+
+* M12. The compare stage of the compressor loads on ``advance ||
+  capture_valid_q``, so a stall with the capture and compare stages both full
+  overwrites the compare beat. No phase of the codec testbench held the
+  output long enough while blocks streamed back to back. The new phase holds
+  the output nine cycles in ten with no input gaps, and the mutant fails 308
+  of its cases.
+* M14. The link RAM of the tag pipeline is enabled on every cycle, which only
+  idle power shows. The new case checks that from idle cycle 64 to idle cycle
+  128 no tag, pointer or link RAM of the unit is enabled.
+* M15. Control never reports initialization done, and the testbench waited
+  without a cycle limit until the 120 s wall-clock limit of ``test-ctrl``.
+  The testbench now ends a run after 200,000 cycles with a failed case.
+* M18. A raw write hit does not write its tag row, so the block is never
+  marked dirty. The new case write-hits a block, makes it the set-local victim
+  and checks that its eviction opens a write-back.
+* M21. The write-response register of the memory-side store loads on
+  ``m_axi_bvalid || m_axi_bready``. The testbench never held the write
+  response of the block-transfer interface, so no DRAM response waited behind
+  one. The new case raises that ready one cycle in eight, and the mutant
+  returns responses with wrong IDs and trips the handshake checker. The same
+  case fails on the design as well, because a local write response that
+  waits is replaced by a DRAM response that arrives meanwhile, so the case
+  is a known failure. A kill by a known failure does not count, so M21 is
+  waived until the case passes.
+* M33. A read hit no longer sends its reference to the replacement engine.
+  The new case reads a block it has just installed and checks that a
+  reference with the block's tag ID reaches the replacement interface.
+* M23 is waived. The mutant moves the variant U address limit of the upstream port
+  by one, and the line is elaborated in variant U only, while the unit
+  testbench of the upstream port is built for variant C only. The range check
+  is left to the variant U cases of the top-level suite.
+
+Continuous integration
+======================
+
+``.ci/run`` checks that the tools are installed and runs ``make ci``. The
+target runs every lint build, every elaboration build, every test target,
+every simulator testbench and the mutants, each as a make call of its own and
+up to ``JOBS`` of them at once (the number of cores by default), through
+``scripts/run_tests.sh``. Each call writes its log to ``build/ci``. When all
+have finished, the logs are printed in a fixed order, slowest target first,
+followed by the time of every target, the known failures and the line
+``total: N passed, M failed``. An elaboration build prints no result line, so
+its exit code counts as one passed or failed check.
+
+Within a target the work is split as well. ``lint-verilator`` and
+``lint-slang`` run their builds in parallel. ``test-top`` runs every case of
+the top-level suite as a process of its own, both variants at once. The case
+``u_dram_traffic`` reads the reference figure that ``c_dram_traffic`` writes,
+so it starts only after the variant C cases have finished. A case that stops
+before its result line fails under its own name, and its wall-clock limit is
+``TOP_TESTS_TIMEOUT`` (600 s).
+
+The aim for ``make ci`` on a clean clone is ten minutes on 8 cores. One
+measured run is given below, from ``.ci/run`` on a clean clone of this tree
+(before the last four mutant rows were drawn). The machine was shared with
+other work during the run, at a load average between 50 and 90 on 8 cores,
+so the times are far above those of an idle machine and only their order is
+useful. When this was written, the two top-level targets had still not
+finished building after 99 minutes, so the run gives no total time.
+
+.. list-table:: Target times of the shared-machine run
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Target
+     - Time (s)
+     - Result
+   * - ``test-top``, ``test-top-smoke``
+     - over 5,900
+     - not finished
+   * - ``lint-verilator``
+     - 1,504
+     - 34 passed, 3 failed (the interface testbench, see the known-issues list)
+   * - ``test-mutants``
+     - 1,485
+     - 30 passed, 0 failed
+   * - ``test-codec``
+     - 1,416
+     - passed
+   * - ``test-data_array``
+     - 1,271
+     - passed
+   * - ``test-ctrl``
+     - 1,152
+     - passed
+   * - ``test-alloc``
+     - 1,049
+     - passed
+   * - ``test-primitives``
+     - 897
+     - passed
+   * - ``test-mem_store``
+     - 729
+     - ``write_response_stall`` and ``metadata_hit_rate`` failed
+   * - ``test-harness``
+     - 674
+     - passed
+   * - ``test-tag_pipe``
+     - 634
+     - passed
+   * - ``test-miss``, ``test-repl``
+     - 608, 607
+     - passed
+   * - ``test-model``, ``test-recomp``
+     - 501, 500
+     - passed
+   * - ``test-up_port``
+     - 444
+     - passed
+   * - Elaboration builds (14)
+     - 4 to 451 each
+     - all passed
+   * - ``test-intf``
+     - 241
+     - passed
+   * - ``lint-slang``
+     - 174
+     - passed
+   * - Simulator testbenches (9)
+     - 5 to 160 each
+     - all passed
+   * - ``test-regs``
+     - 8
+     - passed
