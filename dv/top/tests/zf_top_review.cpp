@@ -186,7 +186,7 @@ void pending_victim_set_local(TestContext& context) {
   RigOptions options;
   options.dram_min = 60;
   options.dram_max = 120;
-  options.smt_size = 16 * kArrayBytes;
+  options.smt_size = 32 * kArrayBytes;
   options.watchdog = 20000;
   options.cycle_limit = 3000000;
   TopRig rig(context, options);
@@ -231,6 +231,7 @@ void evict_then_read(TestContext& context) {
   RigOptions options;
   options.dram_min = 150;
   options.dram_max = 200;
+  options.smt_size = 16 * kArrayBytes;
   options.cycle_limit = 1500000;
   TopRig rig(context, options);
   if (!rig.start()) return;
