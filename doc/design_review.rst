@@ -16,8 +16,13 @@ breaks the AXI protocol, and major when it misses a stated target or wastes
 capacity. The last column names every test that covers the case now: a case of
 a unit test target, a run of ``make model`` or ``make model-faults``, or a case
 of the model test ``test-model``. Where a test covers only part of the case,
-the part is named. Every row also gets a top-level test, and the column gives
-its planned name while it is not yet written (see the Verification plan).
+the part is named. Every row also gets a top-level test, which is a case of
+``test-top`` at 128 sets named with the prefix of its variant (``c_`` or
+``u_``). Cases that fail on the design as it stands are named in the Known
+issues.
+Rows 10, 11 and 19 need an error injected into a tag, link or data word by
+back door, which the testbench cannot do yet, so their top-level tests are not
+yet written.
 
 .. list-table::
    :header-rows: 1
@@ -38,9 +43,9 @@ its planned name while it is not yet written (see the Verification plan).
        only when none does. An install checks that the tag still holds the
        pointers its MSHR read and releases exactly those.
      - ``make model`` run ``messages_storeback`` (no error with the fix) and
-       ``make model-faults`` run ``fault_mshr_first`` (two store-back MSHRs
-       for one block without it). Top level not yet written:
-       test_storeback_duplicate
+       ``make model-faults`` run ``fault_mshr_first`` (two store-back MSHRs for
+       one block without it). Top level: ``c_storeback_duplicate`` and
+       ``u_storeback_duplicate``
    * - 2
      - A read misses and a write to the same block merges into its MSHR. The
        fill merges the write first, so the older read returns the younger
@@ -48,10 +53,10 @@ its planned name while it is not yet written (see the Verification plan).
      - critical
      - Targets are performed on the fill buffer in acceptance order, and each
        read is answered before any younger write is merged.
-     - ``test-miss`` cases "read, write, read in a miss MSHR" and "write,
-       read, write in a growth MSHR" on the miss engine alone, and
-       ``make model`` run ``messages_merge``. Top level not yet written:
-       test_mshr_target_order
+     - ``test-miss`` cases "read, write, read in a miss MSHR" and "write, read,
+       write in a growth MSHR" on the miss engine alone, and ``make model`` run
+       ``messages_merge``. Top level: ``c_mshr_target_order`` and
+       ``u_mshr_target_order``
    * - 3
      - A global victim is picked and unlinked. Before its eviction, an install
        in the same full set takes it as the set-local victim. The eviction
@@ -66,9 +71,11 @@ its planned name while it is not yet written (see the Verification plan).
      - Part: ``make model`` runs ``messages_evict`` and ``tag_pipe`` and
        ``make model-faults`` run ``fault_pending_view`` cover the order of
        picks, set-local choices and evictions. ``test-repl`` cases
-       ``mix_idle_1`` to ``mix_long_5`` cover refused and dropped evictions
-       of picked victims against the pool model. Top level not yet written:
-       test_pending_victim_set_local
+       ``mix_idle_1`` to ``mix_long_5`` cover refused and dropped evictions of
+       picked victims against the pool model. Top level:
+       ``c_pending_victim_set_local`` and ``u_pending_victim_set_local``
+       (installs into a full set while reclaim picks victims, then every pool
+       empty after a clean-invalidate)
    * - 4
      - An eviction invalidates a dirty block, which reaches the write-back
        buffer a few cycles later. A miss to the block in between finds no
@@ -80,8 +87,7 @@ its planned name while it is not yet written (see the Verification plan).
      - Part: ``test-miss`` case "miss behind a write-back" covers the held
        downstream read. ``make model`` run ``messages_evict`` and
        ``make model-faults`` run ``fault_miss_table`` cover the order. Top
-       level, with the eviction's write stage, not yet written:
-       test_evict_then_read
+       level: ``c_evict_then_read`` and ``u_evict_then_read``
    * - 5
      - Eight write-back slots held until the write response move 1 KiB per
        round trip: 16.5 bytes per cycle at 100 ns and about 5 at 200 cycles,
@@ -89,14 +95,15 @@ its planned name while it is not yet written (see the Verification plan).
      - major
      - A slot frees at its last W beat. The address stays in a 32-entry table
        until the response.
-     - not yet written: test_writeback_bandwidth
+     - Top level: ``c_writeback_bandwidth`` (write-back bytes per cycle of a
+       dirty-eviction stream at 100 ns, against 32)
    * - 6
      - In variant U a write stream whose fills evict dirty blocks needs one
        compression per fill. Sharing the recompression compressor at 8 cycles
        a block caps fills at 16 bytes per cycle and starves recompression.
      - major
      - A second compressor serves variant U write-backs.
-     - not yet written: test_u_write_stream_bandwidth
+     - Top level: ``u_write_stream_bandwidth`` (the same stream in variant U)
    * - 7
      - With full 8-node chains a miss reads 8 nodes and its install walks them
        again, 17 cycles of one link RAM per miss, and a single set RAM needs 5
@@ -106,7 +113,8 @@ its planned name while it is not yet written (see the Verification plan).
        so misses walk only on a partial match and installs find free slots
        without a walk. Set and link RAMs are split into four banks, each link
        bank with its own walker and node list.
-     - not yet written: test_chained_miss_bandwidth
+     - Top level: ``c_chained_miss_bandwidth`` and ``u_chained_miss_bandwidth``
+       (fill bytes per cycle of misses into sets with full chains, against 32)
    * - 8
      - Four head moves, an insert and a victim pick take about 10 cycles of a
        single-port pool RAM per miss, while misses arrive every 4 cycles.
@@ -115,7 +123,9 @@ its planned name while it is not yet written (see the Verification plan).
        head are held in flops. Backlog is counted.
      - Part: ``test-repl`` case ``stream_rate`` measures tick and insert pairs
        with victim picks on the engine alone against a limit of 4 cycles per
-       pair. Top level not yet written: test_tick_backlog
+       pair. Top level: ``c_tick_backlog`` and ``u_tick_backlog`` (fill bytes
+       per cycle of a miss stream, against 32, and background work settled
+       after it)
    * - 9
      - The lowest non-empty pool holds only busy blocks (growth MSHRs waiting
        for segments). The rotation bound runs out, idle blocks in higher pools
@@ -125,8 +135,9 @@ its planned name while it is not yet written (see the Verification plan).
      - Part: ``test-model`` case ``victim_search_bounds`` (a pool 0 of busy
        blocks, the victim found in pool 2 after 97 rotations, model only) and
        ``test-repl`` case ``rotation_bound`` (the engine leaves a pool of busy
-       blocks after 97 rotations). Top level, with the waiting growth, not yet
-       written: test_victim_search_busy_pool
+       blocks after 97 rotations). Top level: ``c_victim_search_busy_pool`` and
+       ``u_victim_search_busy_pool`` (32 growths at once on a full array, with
+       no check that pool 0 is empty)
    * - 10
      - A double error hides a tag entry's size and valid bit. Pointers past the
        true size are stale but check clean, and never-written pointer words
@@ -134,7 +145,8 @@ its planned name while it is not yet written (see the Verification plan).
      - critical
      - The entry is cleared, nothing is released and its storage is counted as
        leaked.
-     - not yet written: test_tag_entry_double_error
+     - Top level not yet written: test_tag_entry_double_error, which needs a
+       back-door error injector
    * - 11
      - A double error in a link next pointer cuts off a node holding dirty
        block A (value v1). A is fetched again, written to v2 and written
@@ -143,7 +155,8 @@ its planned name while it is not yet written (see the Verification plan).
      - An eviction of a chained tag walks its chain first. A tag no longer on
        the chain is dropped without write-back, its storage released and
        counted.
-     - not yet written: test_link_double_error_orphan
+     - Top level not yet written: test_link_double_error_orphan, which needs a
+       back-door error injector
    * - 12
      - With full MSHRs and a full recompression queue, a write waiting in the
        request table is performed after the whole-slice walk has passed its
@@ -157,8 +170,8 @@ its planned name while it is not yet written (see the Verification plan).
        ``maint_whole_MAINT_INVALIDATE`` and
        ``maint_whole_MAINT_CLEAN_INVALIDATE`` check on the control unit alone
        that the walk starts only after the drain and that reinitialization
-       follows the write-backs. Top level, with full queues, not yet written:
-       test_flush_full_queues
+       follows the write-backs. Top level: ``c_flush_full_queues`` and
+       ``u_flush_full_queues``
    * - 13
      - In variant U a reset restarts the bump pointer, which hands block X's
        old run to block Y while the SMT in memory still maps X there. A read
@@ -167,8 +180,10 @@ its planned name while it is not yet written (see the Verification plan).
      - The first enable after reset clears the SMT region and resets the heap
        before upstream acceptance opens.
      - Part: ``test-mem_store`` case ``smt_clear`` (stale SMT entries cleared
-       by the enable after a reset, every block then reads zero). Top level,
-       with a reset in traffic, not yet written: test_u_reset_mid_traffic
+       by the enable after a reset, every block then reads zero). Top level:
+       ``u_reset_mid_traffic`` and ``u_reset_write_read_back`` (reset under
+       traffic, then new blocks written over the old heap, read back and
+       decoded through the SMT)
    * - 14
      - Per-size free stacks never merge. A block written back at sizes 1, 2, 3
        and 4 in turn holds 10 heap segments, and write-backs hang on a heap
@@ -181,8 +196,8 @@ its planned name while it is not yet written (see the Verification plan).
      - ``test-mem_store`` cases ``growth`` (one block written back at sizes 1
        to 4 in turn and shrunk, at most 7 segments in two runs) and
        ``heap_exhaustion``, and ``test-model`` cases ``store_run_life``,
-       ``run_allocation`` and ``heap_exhaustion``. Top level not yet written:
-       test_u_heap_growth, test_u_heap_exhausted
+       ``run_allocation`` and ``heap_exhaustion``. Top level: ``u_heap_growth``
+       and ``u_heap_exhausted``
    * - 15
      - A metadata cache keeping one entry per way reads a 32-byte SMT line for
        nearly every miss. That alone is 0.25 of an uncompressed block and
@@ -191,7 +206,7 @@ its planned name while it is not yet written (see the Verification plan).
      - The metadata cache holds whole SMT lines. The expected ratio of the
        stated workload is computed with the C++ codec and model before the
        store RTL is written.
-     - not yet written: test_u_dram_traffic
+     - Top level: ``u_dram_traffic``, with ``c_dram_traffic`` as the reference
    * - 16
      - A miss stream ends with a full recompression queue and a tick backlog.
        At 8 cycles a block, SRAM macros are still enabled at idle cycle 64.
@@ -200,8 +215,7 @@ its planned name while it is not yet written (see the Verification plan).
        finishes the operation in flight and resumes with the next request.
      - Part: ``test-ctrl`` case ``background_pause`` (pause 17 to 20 cycles
        after the last request) and ``test-recomp`` case ``pause`` (the job in
-       flight finishes). Top level, with the activity at idle, not yet written:
-       test_idle_after_miss_stream
+       flight finishes). Top level: ``c_idle_power``
    * - 17
      - In variant U a 3-segment run bump-allocated at heap bytes 4032 to 4127
        crosses a 4 KiB boundary, so its burst breaks the AXI rule.
@@ -210,7 +224,7 @@ its planned name while it is not yet written (see the Verification plan).
        before it are pushed onto the stack of that capacity and the run starts
        at the boundary. The heap bound counts these remainders.
      - ``test-mem_store`` case ``four_k_rule`` and ``test-model`` case
-       ``run_allocation``. Top level not yet written: test_u_run_4k_boundary
+       ``run_allocation``. Top level: ``u_run_4k_boundary``
    * - 18
      - A whole-slice flush stops acceptance, so 16 cycles later background
        work pauses while the flush waits for the tick backlog and
@@ -224,9 +238,9 @@ its planned name while it is not yet written (see the Verification plan).
        use or maintenance runs), ``pause_waits_reservation`` and the
        ``maint_whole_*`` cases (no idle pause during a whole-slice operation),
        ``make model`` run ``messages_pressure`` and ``make model-faults`` run
-       ``fault_pause`` (reclaim paused under a waiting reservation). Top level
-       not yet written: test_flush_background_pause,
-       test_reservation_wait_idle
+       ``fault_pause`` (reclaim paused under a waiting reservation). Top level:
+       ``c_flush_background_pause`` and ``u_flush_background_pause``,
+       ``c_reservation_wait_idle`` and ``u_reservation_wait_idle``
    * - 19
      - A double-bit data error turns into valid data: recompression encodes
        the damaged word into a clean image, a masked write re-encodes it with
@@ -240,7 +254,7 @@ its planned name while it is not yet written (see the Verification plan).
        ``test-data_array`` case ``double_error_masked_write_poisoned`` (the
        poisoned code, not the SLVERR answer) and ``test-miss`` case "damaged
        write-back" (not written, logged). Top level not yet written:
-       test_data_double_error_paths
+       test_data_double_error_paths, which needs a back-door error injector
    * - 20
      - A dirty block is cleaned and its write-back is outstanding. The block is
        written again and evicted, and the second write-back uses another AXI
@@ -251,8 +265,8 @@ its planned name while it is not yet written (see the Verification plan).
        response arrives.
      - ``test-miss`` case "second write-back refused" (refusal and retry after
        the response), ``make model`` run ``messages_evict`` and
-       ``make model-faults`` run ``fault_refuse_in_table``. Top level not yet
-       written: test_writeback_same_block_order
+       ``make model-faults`` run ``fault_refuse_in_table``. Top level:
+       ``c_writeback_same_block_order`` and ``u_writeback_same_block_order``
    * - 21
      - A 32-bit SMT entry leaves 26 bits for the run base, which limits the
        heap to 2 GiB.
@@ -261,8 +275,9 @@ its planned name while it is not yet written (see the Verification plan).
        metadata cache holds 128 lines of 4 entries in 32 sets of 4 ways.
      - Part: ``test-model`` cases ``smt_entry_packing`` and
        ``stack_spill_refill`` (run bases far above 26 bits in SMT entries and
-       stack beats, model only). Top level not yet written:
-       test_u_heap_high_run_base
+       stack beats, model only). Top level: ``u_heap_high_run_base`` covers
+       only SMT, heap and stacks placed near the top of the 48-bit space,
+       because a run base above 26 bits needs more than 2 GiB of heap
    * - 22
      - A full set always replaces the first entry of its tail node. One slot
        thrashes while dead blocks elsewhere in the set never leave.
@@ -271,7 +286,8 @@ its planned name while it is not yet written (see the Verification plan).
        set-local victim is the first valid, idle entry at or after it that is
        not a pending victim, and the pointer moves past it.
      - Part: ``test-model`` case ``victim_pointer_rotation`` (model only). Top
-       level not yet written: test_set_local_victim_rotation
+       level: ``c_set_local_victim_rotation`` (variant C, where the write-back
+       address shows the victim)
    * - 23
      - A write merges into an MSHR after the MSHR has started writing its block
        through port B. It is merged into the fill buffer and gets its B
@@ -282,8 +298,9 @@ its planned name while it is not yet written (see the Verification plan).
        lookup leaves the pipeline, is retried when the MSHR frees and hits the
        installed block.
      - ``make model`` run ``messages_merge`` (no error with the fix) and
-       ``make model-faults`` run ``fault_seal``. Top level not yet written:
-       test_mshr_merge_after_port_b_write
+       ``make model-faults`` run ``fault_seal``. Top level:
+       ``c_mshr_merge_after_port_b_write`` and
+       ``u_mshr_merge_after_port_b_write``
    * - 24
      - In variant U a clean and then an eviction of one block put two
        write-backs into the same run. The store answers the first once its
@@ -294,8 +311,8 @@ its planned name while it is not yet written (see the Verification plan).
        write to it has its response. A freed run is reused only after its
        last read and its last write.
      - ``make model`` run ``messages_store_u`` and ``make model-faults`` run
-       ``fault_store_order``. Top level not yet written:
-       test_u_store_write_back_order
+       ``fault_store_order``. Top level: ``c_store_write_back_order`` and
+       ``u_store_write_back_order``
    * - 25
      - A lookup in the walker must pass the issue stage again, where an
        eviction of the same set waits for the set that the walker keeps busy.
@@ -305,8 +322,8 @@ its planned name while it is not yet written (see the Verification plan).
        of the operation at the issue stage. The walked operation never waits
        for its own set.
      - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
-       ``fault_replay``. Top level not yet written:
-       test_walker_replay_issue_stall
+       ``fault_replay``. Top level: ``c_walker_replay_issue_stall`` and
+       ``u_walker_replay_issue_stall``
    * - 26
      - Two misses to different sets in consecutive cycles both see the last
        free MSHR at their compare stage, and the second takes an MSHR that is
@@ -317,7 +334,8 @@ its planned name while it is not yet written (see the Verification plan).
        cycle. The compare stage takes only the tag matches and the MSHR
        block-address match.
      - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
-       ``fault_mshr_view``. Top level not yet written: test_mshr_taken_twice
+       ``fault_mshr_view``. Top level: ``c_mshr_taken_twice`` and
+       ``u_mshr_taken_twice``
    * - 27
      - A miss sees its block in the write-back address table at its compare
        stage. The write response arrives before the miss reaches its write
@@ -326,8 +344,9 @@ its planned name while it is not yet written (see the Verification plan).
      - As in row 26, the write-back address table is checked at the write
        stage.
      - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
-       ``fault_table_view``. Top level not yet written:
-       test_writeback_response_before_write_stage
+       ``fault_table_view``. Top level:
+       ``c_writeback_response_before_write_stage`` and
+       ``u_writeback_response_before_write_stage``
    * - 28
      - An install chooses its set-local victim at its compare stage. The
        replacement engine picks that block as a global victim before the
@@ -336,5 +355,6 @@ its planned name while it is not yet written (see the Verification plan).
      - As in row 26, busy and the pending-victim table are checked at the
        write stage.
      - ``make model`` run ``tag_pipe`` and ``make model-faults`` run
-       ``fault_pending_view``. Top level not yet written:
-       test_victim_picked_before_install_write
+       ``fault_pending_view``. Top level:
+       ``c_victim_picked_before_install_write`` and
+       ``u_victim_picked_before_install_write``
