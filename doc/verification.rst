@@ -112,9 +112,20 @@ except the last four, and ``make <target>`` runs one.
      - The top-level suite of both variants at 128 sets: enable sequence,
        strobes, same-cycle AR and AW, per-ID order, 64 in flight,
        unsupported bursts, random traffic, reset in mid-traffic, maintenance,
-       the six ordering cases, the four corner cases of the requirements and
-       the target measurements
-     - 20 passed, 27 failed (known failures)
+       the six ordering cases, the four corner cases of the requirements, the
+       design review cases and the read-hit latency and idle power targets
+     - 20 passed, 27 failed (known failures) before the 28 design review
+       cases were added. Run alone, 2 of those pass (``c_evict_then_read``,
+       ``c_set_local_victim_rotation``) and 26 fail (known failures)
+   * - ``test-top-full``
+     - Variant C at 1,024 sets: the decompression share on the 1 MiB working
+       set
+     - 1 passed, 0 failed (share 0, 7 minutes on a loaded machine)
+   * - ``test-top-traffic``
+     - The DRAM traffic of the mixed workload on the 128-set builds, variant
+       C without compression and then variant U
+     - 0 passed, 2 failed (known failures, neither build finishes the write
+       pass)
    * - ``test-sim``
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
@@ -201,7 +212,12 @@ test's seed, so nothing passes by relying on initial values.
    * - Variant U decoder
      - At checkpoints (after a whole-slice clean and at the end of a test)
        reads every covered block through the SMT in the DRAM model, decodes
-       it with the C++ codec and compares it with the scoreboard.
+       it with the C++ codec and compares it with the scoreboard. It checks
+       every entry and run (reserved bits, heap bounds, 4 KiB rule, no
+       segment in two runs, the codec's own image) and keeps the runs seen
+       at earlier checkpoints until a reset, so that a run replaced other
+       than by growth into capacity 4, a dropped run, or more than two runs
+       and 7 segments in a block's life fails the test.
    * - Error injector
      - Flips one or two bits of a chosen word in the RAM models by back door,
        to reach every row of the error table of the specification.
@@ -333,21 +349,90 @@ Corner cases of the requirements
 Design review cases
 -------------------
 
-Every row of the Design review gets a top-level test. Rows 1 to 22 get
-test_storeback_duplicate, test_mshr_target_order,
-test_pending_victim_set_local, test_evict_then_read,
-test_writeback_bandwidth, test_u_write_stream_bandwidth,
-test_chained_miss_bandwidth, test_tick_backlog,
-test_victim_search_busy_pool, test_tag_entry_double_error,
-test_link_double_error_orphan, test_flush_full_queues,
-test_u_reset_mid_traffic, test_u_heap_growth and test_u_heap_exhausted,
-test_u_dram_traffic, test_idle_after_miss_stream, test_u_run_4k_boundary,
-test_flush_background_pause and test_reservation_wait_idle,
-test_data_double_error_paths, test_writeback_same_block_order,
-test_u_heap_high_run_base and test_set_local_victim_rotation, in row order.
-Rows 23 to 28 are the counterexamples of the Ordering models and get the
-ordering tests below, in the same order. Where a unit test, a model run or a
-model test already covers a row or part of it, the Design review names it.
+Every row of the Design review gets a top-level test, a case of ``test-top``
+at 128 sets. The table names them by row. Rows 23 to 28 are the ordering tests
+below. Rows 10, 11 and 19 need a double-bit error placed in a tag entry, a link
+pointer or a data word by back door, which the harness cannot do yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 50
+
+   * - Row
+     - Cases
+     - Checks
+   * - 1
+     - ``c_storeback_duplicate``, ``u_storeback_duplicate``
+     - Two reads, a write and a read back to back on a compressed block: one
+       store-back, no leaked segment, the write kept
+   * - 2
+     - ``c_mshr_target_order``, ``u_mshr_target_order``
+     - Read, write, read on one sector in a miss MSHR, and write, read, write
+       on a compressed block in a growth MSHR, against the scoreboard
+   * - 3
+     - ``c_pending_victim_set_local``, ``u_pending_victim_set_local``
+     - Misses into a full set while reclaim picks global victims, then every
+       pool empty after a whole-slice clean-invalidate
+   * - 4
+     - ``c_evict_then_read``, ``u_evict_then_read``
+     - Every dirty block of a full set read right behind the miss that evicts
+       one of them, with write responses 150 to 200 cycles away
+   * - 5, 6
+     - ``c_writeback_bandwidth``, ``u_write_stream_bandwidth``
+     - Write misses that each evict a dirty block, DRAM at 100 ns: at least
+       32 write-back bytes per cycle
+   * - 7
+     - ``c_chained_miss_bandwidth``, ``u_chained_miss_bandwidth``
+     - Misses into 32 sets with full chains and no partial-tag match: at least
+       32 fill bytes per cycle
+   * - 8
+     - ``c_tick_backlog``, ``u_tick_backlog``
+     - A read miss stream over four arrays: at least 32 fill bytes per cycle,
+       and background work settled after it
+   * - 9
+     - ``c_victim_search_busy_pool``, ``u_victim_search_busy_pool``
+     - 32 growths of compressed blocks at once on a full array, with misses
+       behind them
+   * - 12
+     - ``c_flush_full_queues``, ``u_flush_full_queues``
+     - See Corner cases
+   * - 13
+     - ``u_reset_mid_traffic``, ``u_reset_write_read_back``
+     - Reset under traffic, then region A reads zero, new blocks written over
+       the old heap read back, and the decoder agrees after a clean
+   * - 14
+     - ``u_heap_growth``, ``u_heap_exhausted``
+     - One block written back at sizes 1, 2, 3, 4, 1, 0 and 2 with the run
+       policy checked at each step, and a heap of 64 segments that runs out,
+       is logged, raises the interrupt and recovers when the limit is raised
+   * - 15
+     - ``c_dram_traffic``, ``u_dram_traffic``
+     - See Targets
+   * - 16
+     - ``c_idle_power``
+     - See Targets
+   * - 17
+     - ``u_run_4k_boundary``
+     - 64 blocks of size 3 bump-allocated: a run at segment 128 and none in
+       the 2-segment remainder
+   * - 18
+     - ``c_flush_background_pause``, ``u_flush_background_pause``,
+       ``c_reservation_wait_idle``, ``u_reservation_wait_idle``
+     - A whole-slice clean-invalidate with ticks and recompressions queued and
+       no request after it, and single misses on a full array after the
+       slice has gone quiet
+   * - 20
+     - ``c_writeback_same_block_order``, ``u_writeback_same_block_order``
+     - Write and clean of one block three times in a row, DRAM answering in
+       20 to 400 cycles, then memory compared after a clean
+   * - 21
+     - ``u_heap_high_run_base``
+     - SMT, heap and stacks near the top of the 48-bit space, only the address
+       width (run bases above 26 bits need more than 2 GiB of heap)
+   * - 22
+     - ``c_set_local_victim_rotation``
+     - 32 misses into a full set of dirty blocks write back each of the 32
+       once
 
 Ordering
 --------
@@ -478,29 +563,40 @@ Targets
 =======
 
 The targets are measured in ``make test`` on the workloads of the Target
-workloads document. A missed target stays in the Known issues list.
+workloads document, and every measuring case prints a line
+``figure: <name> = <value> (target <target>)`` and fails when the target is
+missed or the measurement cannot run. A missed target stays in the Known
+issues list.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 30
+   :widths: 18 34 20 28
 
    * - Target
      - Measurement
+     - Make target, size
      - Passes when
    * - Read-hit latency
      - Cycles from the AR handshake to the first R beat, for single
        outstanding reads that the model classifies as raw primary, raw at
-       chain position k, or compressed
+       chain position k, or compressed (``c_read_hit_latency``)
+     - ``test-top``, 128 sets
      - at most 12, 12 + links, and 6 more for a compressed hit
    * - Decompression share
      - Compressed read hits over read hits, with the 1 MiB working set
+       (``c_decompression_share_full``)
+     - ``test-top-full``, 1,024 sets
      - at most 5 %
    * - DRAM traffic (U)
      - DRAM read bytes per upstream read in variant U, over the same for
        variant C with ``COMP_ENABLE`` = 0, on the mixed workload
+       (``c_dram_traffic``, then ``u_dram_traffic``)
+     - ``test-top-traffic``, 128 sets, footprint of eight arrays
      - at most 0.7
    * - Idle power
      - Activity probe after a miss stream that fills the recompression queue
+       (``c_idle_power``)
+     - ``test-top``, 128 sets
      - zero enabled macros and zero open datapath clock gates from the 64th
        idle cycle on
 

@@ -163,6 +163,15 @@ variant C with compression enabled, one request at a time.
 A size 0 block is read through the decompressor and so counts as a compressed
 read hit.
 
+The RTL measurement (``make test-top-full``, variant C at 1,024 sets) runs
+this workload with a shorter warm-up and measured window: after the write pass,
+16,384 requests of warm-up and the next 32,768 requests measured, an eighth of
+the lengths in the table. At the full lengths the run would take more than 20
+minutes of simulation. Footprint, seeds, mix and the single outstanding request
+are unchanged. The ``test-top`` suite also runs a copy on 128 KiB at 128 sets
+with 2,048 and 4,096 requests (``c_decompression_share``), which is a quick
+check and not a measurement of the target.
+
 DRAM traffic
 ------------
 
@@ -194,6 +203,16 @@ uncompressed reference. The request stream is the same in both.
        included. The ratio is the variant U figure over the variant C figure.
    * - Target
      - at most 0.7
+
+The RTL measurement (``make test-top-traffic``) runs on the 128-set builds of
+both variants. The footprint stays at eight times the data array, which is
+2 MiB at 128 sets, and the warm-up and measured windows shrink with the array
+to 32,768 and 131,072 requests after the write pass of 32,768 writes. Seeds,
+mix, request pattern and the counting of bytes are as in the table. Upstream
+requests are issued on random IDs with up to 64 outstanding, and the DRAM model
+answers in 60 to 200 cycles. Variant C runs first and leaves its figure for
+variant U, which also reads every block's stored size through the SMT after a
+whole-slice clean.
 
 Idle power
 ----------
@@ -429,3 +448,45 @@ metadata cache or the SMT layout can meet the target on this workload by
 itself. Meeting it needs both a metadata path that avoids most SMT line reads
 on fills and write-backs and more compression of the data itself, for example
 the base-delta codec listed as later work in the requirements.
+
+Measured figures
+----------------
+
+The figures below were measured on the RTL with the workloads above. Each
+measuring case prints a line ``figure: <name> = <value> (target <target>)``
+and fails when its figure misses the target or cannot be measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 14 20 18
+
+   * - Figure
+     - Measured
+     - Target
+     - Make target
+     - Size
+   * - Decompression share
+     - 0 (0 compressed of 32,768 read hits, no read miss in the window)
+     - at most 0.05
+     - ``test-top-full``
+     - 1,024 sets, 1 MiB working set, windows shortened as stated above
+   * - DRAM traffic ratio, variant U over variant C without compression
+     - not measured: neither build finishes the write pass (see below)
+     - at most 0.7
+     - ``test-top-traffic``
+     - 128 sets, footprint of eight arrays (2 MiB)
+
+The decompression share agrees with the expected figure and for the same
+reason: after the write pass every request of the window hits, so no tick moves
+a block and nothing is recompressed.
+
+The DRAM traffic ratio could not be measured. The variant C reference run
+(``c_dram_traffic``) stops on the cycle watchdog in the write pass, once the
+write misses pass the capacity of the array and reclaim must find victims. The
+variant U run (``u_dram_traffic``) stops in the write pass as well, after a
+bound handshake checker on the transfer interface between the miss engine and
+the memory-side store fires. The breakdown that the test prints (block data,
+SMT lines and free-run stack bytes per read, metadata-cache hits and misses,
+reads by kind and the stored size of every block by kind after a whole-slice
+clean) is therefore not yet available from the RTL, and the expected figures
+above remain the only breakdown.
