@@ -60,11 +60,14 @@ rtl/repl/zf_repl_pending.sv
 rtl/repl/zf_repl_seq.sv
 rtl/repl/zf_repl.sv
 rtl/recomp/zf_recomp_queue.sv
-rtl/recomp/zf_recomp_job.sv
+rtl/recomp/zf_recomp_jobs.sv
+rtl/recomp/zf_recomp_feed.sv
+rtl/recomp/zf_recomp_result.sv
 rtl/recomp/zf_recomp.sv
 rtl/miss/zf_miss_cam.sv
 rtl/miss/zf_miss_mshr.sv
 rtl/miss/zf_miss_walk.sv
+rtl/miss/zf_miss_finish.sv
 rtl/miss/zf_miss_install.sv
 rtl/miss/zf_miss_fill.sv
 rtl/miss/zf_miss_wb.sv
@@ -88,7 +91,10 @@ rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv
 rtl/mem_store/zf_mem_store_clear.sv
-rtl/mem_store/zf_mem_store_seq.sv
+rtl/mem_store/zf_mem_store_slots.sv
+rtl/mem_store/zf_mem_store_heapq.sv
+rtl/mem_store/zf_mem_store_miss.sv
+rtl/mem_store/zf_mem_store_pipe.sv
 rtl/mem_store/zf_mem_store_events.sv
 rtl/mem_store/zf_mem_store.sv
 rtl/top/zf_slice_down.sv

@@ -21,9 +21,9 @@ module zf_tag_pipe_write
     input logic                         free_slot_valid,
     input logic                         spare_valid,
     input zf_node_t                     spare,
-    input logic                         recomp_active,
-    input logic                         recomp_abort,
-    input zf_tag_id_t                   recomp_id,
+    input logic       [RECOMP_JOBS-1:0] recomp_active,
+    input logic       [RECOMP_JOBS-1:0] recomp_abort,
+    input zf_tag_id_t [RECOMP_JOBS-1:0] recomp_id,
 
     output zf_tp_row_t         row_out,
     output logic               row_write,
@@ -58,6 +58,7 @@ module zf_tag_pipe_write
     output logic               park_open,
     output zf_tp_op_t          park_op,
     output logic               release_slot,
+    output logic               walk_on,
     output logic               hit,
     output zf_tp_job_t         job,
     output logic               job_open,
@@ -66,7 +67,7 @@ module zf_tag_pipe_write
     output logic               hold_clear,
     output logic               recomp_set,
     output logic               recomp_clear,
-    output logic               recomp_set_abort,
+    output logic [RECOMP_JOBS-1:0] recomp_set_abort,
     output logic               err_valid,
     output zf_err_event_t      err_data,
     output zf_count_steps_t    count
@@ -89,6 +90,7 @@ module zf_tag_pipe_write
   logic          [      WAY_W-1:0] invalid_way;
   logic                            empty_found;
   logic          [      POS_W-1:0] empty_pos;
+  logic                            more_partial;
   logic                            victim_found;
   logic          [      POS_W-1:0] victim_pos;
   logic                            node_error;
@@ -174,7 +176,19 @@ module zf_tag_pipe_write
         empty_pos   = POS_W'(p);
       end
     end
-    orphan = tag_id_is_chained(op.tag_id) && op.walked && !id_found;
+    // A chain cut to nothing is not walked, and its tags are orphans as well
+    orphan = tag_id_is_chained(op.tag_id) && (op.walked || row.header.len == '0) && !id_found;
+  end
+
+  // Partial matches behind the nodes walked so far
+  always_comb begin
+    more_partial = 1'b0;
+    for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
+      if (p >= 2 * 32'(walk.count) && row.header.chain_valid[p] &&
+          row.header.partial[p] == partial_tag(op.tag)) begin
+        more_partial = 1'b1;
+      end
+    end
   end
 
   // Set-local victim: first candidate at or after the rotating pointer
@@ -232,6 +246,14 @@ module zf_tag_pipe_write
     logic          node_free;
     zf_node_t      node_free_index;
   } edit_t;
+
+  // Recompression jobs in flight on a tag ID
+  function automatic logic [RECOMP_JOBS-1:0] recomp_match(
+      logic [RECOMP_JOBS-1:0] active, zf_tag_id_t [RECOMP_JOBS-1:0] ids, zf_tag_id_t id);
+    for (int index = 0; index < RECOMP_JOBS; index++) begin
+      recomp_match[index] = active[index] && ids[index] == id;
+    end
+  endfunction
 
   // Write one entry at a position into the row or its node
   function automatic edit_t put_entry(edit_t e_in, logic [POS_W-1:0] pos, zf_tag_entry_t entry);
@@ -346,6 +368,7 @@ module zf_tag_pipe_write
     park_open = 1'b0;
     park_op = op;
     release_slot = op.walked || op.second;
+    walk_on = 1'b0;
     hit = 1'b0;
     job = '0;
     job.req = op.req;
@@ -357,7 +380,7 @@ module zf_tag_pipe_write
     hold_clear = 1'b0;
     recomp_set = 1'b0;
     recomp_clear = 1'b0;
-    recomp_set_abort = 1'b0;
+    recomp_set_abort = '0;
     err_valid = 1'b0;
     err_data = '0;
     err_data.source = UNIT_TAG_PIPE;
@@ -420,7 +443,7 @@ module zf_tag_pipe_write
           entry = pos_entry[hit_pos];
           hit_id = pos_id[hit_pos];
           hit_entry = entry;
-          if (hit_found && recomp_active && recomp_id == hit_id) recomp_set_abort = 1'b1;
+          if (hit_found) recomp_set_abort = recomp_match(recomp_active, recomp_id, hit_id);
           if (hit_found) begin
             repl_valid = 1'b1;
             repl_op.kind = REPL_REFERENCE;
@@ -431,7 +454,10 @@ module zf_tag_pipe_write
             complete_valid = 1'b1;
             complete_data.resp = RESP_SLVERR;
             repl_valid = 1'b0;
-            recomp_set_abort = 1'b0;
+            recomp_set_abort = '0;
+          end else if (op.walked && !hit_found && more_partial) begin
+            // A partial match that was not the block: walk on to the next one
+            walk_on = 1'b1;
           end else if (query_hit) begin
             open_valid = 1'b1;
             open_data.kind = OPEN_MERGE;
@@ -441,7 +467,7 @@ module zf_tag_pipe_write
             complete_data.outcome = OUTCOME_RETRY;
             complete_data.retry = RETRY_REPLAY;
             repl_valid = 1'b0;
-            recomp_set_abort = 1'b0;
+            recomp_set_abort = '0;
           end else if (hit_found) begin
             hit = 1'b1;
             ptr_read = 1'b1;
@@ -560,6 +586,7 @@ module zf_tag_pipe_write
                 park_open = pos_entry[victim_pos].dirty;
                 park_op.second = 1'b1;
                 park_op.victim_pos = victim_pos;
+                park_op.victim_id = pos_id[victim_pos];
                 park_op.wb_ok = 1'b0;
                 release_slot = 1'b0;
                 ptr_read = 1'b1;
@@ -568,6 +595,12 @@ module zf_tag_pipe_write
                 hit_entry = pos_entry[victim_pos];
               end
             end else if (pos_entry[op.victim_pos].dirty && !op.wb_ok) begin
+              install_data.result = INSTALL_REPLAY;
+              hold_clear = 1'b0;
+            end else if (!pos_entry[op.victim_pos].dirty &&
+                         (pos_pending[op.victim_pos] || pos_busy[op.victim_pos])) begin
+              // Picked as a global victim or touched while the install waited. A dirty victim whose
+              // write-back has started is evicted all the same, because its slot releases it.
               install_data.result = INSTALL_REPLAY;
               hold_clear = 1'b0;
             end else begin
@@ -584,7 +617,7 @@ module zf_tag_pipe_write
               free_valid = !pos_entry[target].dirty && pos_entry[target].size != '0;
               free_data.mask = ptr_mask(pos_entry[target].size) & ~op.victim_ptr_bad;
               free_data.ptrs = op.victim_ptrs;
-              if (recomp_active && recomp_id == ptr_id) recomp_set_abort = 1'b1;
+              recomp_set_abort |= recomp_match(recomp_active, recomp_id, ptr_id);
               count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
             end
             if (install_slot) begin
@@ -604,9 +637,17 @@ module zf_tag_pipe_write
         OPK_EVICT, OPK_DROP: begin
           repl_valid = op.kind == OPK_EVICT;
           if (orphan) begin
+            // Off the chain: release the storage named by the entry read with the node's set
             repl_op.kind = REPL_VICTIM_DROPPED;
             count[CNT_DROPPED_ORPHANS] = COUNT_STEP_W'(1);
-          end else if (!id_found || !entry.valid || entry.tag != op.tag) begin
+            if (op.id_entry_ok && op.id_entry.valid && op.id_entry.tag == op.tag && op_pending) begin
+              free_valid = op.id_entry.size != '0;
+              free_data.mask = ptr_mask(op.id_entry.size) & ~op.id_ptr_bad;
+              free_data.ptrs = op.id_ptrs;
+            end
+          end else if (!id_found || !entry.valid || entry.tag != op.tag ||
+                       (op.data_error && entry.size != op.size)) begin
+            // A store-back that made the block raw again has replaced the damaged image
             repl_op.kind = REPL_VICTIM_DROPPED;
           end else if (op.kind == OPK_EVICT && op_busy) begin
             repl_op.kind = REPL_VICTIM_REFUSED;
@@ -631,9 +672,17 @@ module zf_tag_pipe_write
             free_valid = !entry.dirty || op.kind == OPK_DROP;
             free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
             free_data.ptrs = op.id_ptrs;
-            if (recomp_active && recomp_id == op.tag_id) recomp_set_abort = 1'b1;
+            recomp_set_abort |= recomp_match(recomp_active, recomp_id, op.tag_id);
             if (op.kind == OPK_EVICT) count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
-            if (op.kind == OPK_DROP) count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(1);
+            if (op.kind == OPK_DROP && !op.data_error) begin
+              count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(1);
+            end
+            if (op.data_error) begin
+              err_valid = 1'b1;
+              err_data.kind = ERR_DATA_UNCORRECTABLE;
+              err_data.detail = ERR_DETAIL_W'(op.tag_id);
+              count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(1);
+            end
           end
         end
 
@@ -644,7 +693,7 @@ module zf_tag_pipe_write
           start_data.ptrs = op.id_ptrs;
           if (id_found && !orphan && entry.valid && entry.size == SIZE_RAW &&
               !entry.incompressible && !op_busy && !op_pending &&
-              op.id_ptr_bad == '0 && !recomp_active) begin
+              op.id_ptr_bad == '0 && recomp_match(recomp_active, recomp_id, op.tag_id) == '0) begin
             start_data.status = START_ACCEPTED;
             recomp_set = 1'b1;
             count[CNT_RECOMP_STARTED] = COUNT_STEP_W'(1);
@@ -660,7 +709,7 @@ module zf_tag_pipe_write
           recomp_clear = 1'b1;
           if (op.cancel) begin
             commit_data.status = COMMIT_CANCELLED;
-          end else if (recomp_abort || !recomp_active || !id_found || orphan || !entry.valid ||
+          end else if (recomp_abort[op.slot] || !recomp_active[op.slot] || !id_found || orphan || !entry.valid ||
                        entry.tag != op.tag || entry.size != SIZE_RAW) begin
             commit_data.status = COMMIT_ABORTED;
             free_valid = op.size < SIZE_RAW && op.size != '0;
@@ -691,7 +740,7 @@ module zf_tag_pipe_write
       endcase
     end
 
-    if (park) release_slot = 1'b0;
+    if (park || walk_on) release_slot = 1'b0;
   end
 
 endmodule

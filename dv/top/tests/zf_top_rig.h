@@ -208,6 +208,8 @@ void register_maint_tests(TestRegistry& registry);
 void register_ordering_tests(TestRegistry& registry);
 void register_corner_tests(TestRegistry& registry);
 void register_target_tests(TestRegistry& registry);
+void register_mem_store_tests(TestRegistry& registry);
+void register_lockstep_tests(TestRegistry& registry);
 void register_review_tests(TestRegistry& registry);
 
 }  // namespace zf::top

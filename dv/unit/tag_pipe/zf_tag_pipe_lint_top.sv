@@ -46,6 +46,7 @@ module zf_tag_pipe_lint_top
     output logic               install_resp_valid,
     input  logic               install_resp_ready,
     output zf_install_resp_t   install_resp,
+    output logic               install_wake,
 
     output logic         reserve_valid,
     input  logic         reserve_ready,
@@ -156,6 +157,8 @@ module zf_tag_pipe_lint_top
   assign u_lookup.lookup_valid = lookup_valid;
   assign lookup_ready = u_lookup.lookup_ready;
   assign u_lookup.lookup = lookup;
+  assign u_lookup.lookup_whole = lookup_whole;
+  assign u_lookup.lookup_critical = lookup_critical;
   assign wbuf_req_valid = u_lookup.wbuf_req_valid;
   assign u_lookup.wbuf_req_ready = wbuf_req_ready;
   assign wbuf_req = u_lookup.wbuf_req;
@@ -193,6 +196,7 @@ module zf_tag_pipe_lint_top
   assign install_resp_valid = u_miss.install_resp_valid;
   assign u_miss.install_resp_ready = install_resp_ready;
   assign install_resp = u_miss.install_resp;
+  assign install_wake = u_miss.install_wake;
 
   // Allocator
   assign reserve_valid = u_alloc.reserve_valid;
@@ -282,8 +286,6 @@ module zf_tag_pipe_lint_top
       .clk            (clk),
       .rst_n          (rst_n),
       .lookup         (u_lookup),
-      .lookup_whole   (lookup_whole),
-      .lookup_critical(lookup_critical),
       .complete       (u_complete),
       .miss           (u_miss),
       .alloc          (u_alloc),
