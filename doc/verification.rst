@@ -124,7 +124,8 @@ except the last four, and ``make <target>`` runs one.
        strobes, same-cycle AR and AW, per-ID order, 64 in flight,
        unsupported bursts, random traffic, reset in mid-traffic, maintenance,
        the six ordering cases, the four corner cases of the requirements, the
-       design review cases and the read-hit latency and idle power targets
+       design review cases and the read-hit latency, idle power and DRAM
+       traffic targets
      - 20 passed, 27 failed (known failures) before the 28 design review
        cases were added. Run alone, 2 of those pass (``c_evict_then_read``,
        ``c_set_local_victim_rotation``) and 26 fail (known failures)
@@ -132,11 +133,6 @@ except the last four, and ``make <target>`` runs one.
      - Variant C at 1,024 sets: the decompression share on the 1 MiB working
        set
      - 1 passed, 0 failed (share 0, 7 minutes on a loaded machine)
-   * - ``test-top-traffic``
-     - The DRAM traffic of the mixed workload on the 128-set builds, variant
-       C without compression and then variant U
-     - 0 passed, 2 failed (known failures, neither build finishes the write
-       pass)
    * - ``test-sim``
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
@@ -707,7 +703,7 @@ issues list.
      - DRAM read bytes per upstream read in variant U, over the same for
        variant C with ``COMP_ENABLE`` = 0, on the mixed workload
        (``c_dram_traffic``, then ``u_dram_traffic``)
-     - ``test-top-traffic``, 128 sets, footprint of eight arrays
+     - ``test-top``, 128 sets, footprint of eight arrays
      - at most 0.7
    * - Idle power
      - Activity probe after a miss stream that fills the recompression queue

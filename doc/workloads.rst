@@ -204,8 +204,8 @@ uncompressed reference. The request stream is the same in both.
    * - Target
      - at most 0.7
 
-The RTL measurement (``make test-top-traffic``) runs on the 128-set builds of
-both variants. The footprint stays at eight times the data array, which is
+The RTL measurement (``make test-top``) runs on the 128-set builds of both
+variants. The footprint stays at eight times the data array, which is
 2 MiB at 128 sets, and the warm-up and measured windows shrink with the array
 to 32,768 and 131,072 requests after the write pass of 32,768 writes. Seeds,
 mix, request pattern and the counting of bytes are as in the table. Upstream
@@ -579,7 +579,7 @@ and fails when its figure misses the target or cannot be measured.
    * - DRAM traffic ratio, variant U over variant C without compression
      - not measured: neither build finishes the write pass (see below)
      - at most 0.7
-     - ``test-top-traffic``
+     - ``test-top``
      - 128 sets, footprint of eight arrays (2 MiB)
 
 The decompression share agrees with the expected figure and for the same

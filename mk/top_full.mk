@@ -12,14 +12,16 @@ TOP_FULL_C_BIN := $(TOP_FULL_BUILD)/c/zf_top_tests
 TOP_FULL_CASES ?= c_decompression_share_full
 TOP_FULL_TIMEOUT ?= 1800
 
+TOP_FULL_PROBES := $(wildcard $(TOP_FULL_DIR)/*.sv)
+
 $(TOP_FULL_C_BIN): rtl/zf_slice_c.f $(TOP_FULL_SOURCES) $(wildcard $(TOP_FULL_DIR)/*.h) \
-  $(TOP_FULL_DIR)/zf_top_probe.sv $(HARNESS_HDR) $(wildcard dv/cpp/model/*.h dv/cpp/workload/*.h) \
+  $(TOP_FULL_PROBES) $(HARNESS_HDR) $(wildcard dv/cpp/model/*.h dv/cpp/workload/*.h) \
   dv/macros.f $(wildcard dv/macros/*.sv) $(wildcard rtl/zf_slice_checkers.f) \
   $(shell cat rtl/zf_slice_c.f rtl/zf_slice_checkers.f 2>/dev/null | grep -E '\.s?v$$')
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --cc --exe --build --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique +define+ZF_NUM_SETS=$(TOP_FULL_SETS) \
-	  -f rtl/zf_slice_c.f $(TOP_FULL_CHECKERS) -f dv/macros.f $(TOP_FULL_DIR)/zf_top_probe.sv \
+	  -f rtl/zf_slice_c.f $(TOP_FULL_CHECKERS) -f dv/macros.f $(TOP_FULL_PROBES) \
 	  --top-module zf_slice -Mdir $(dir $@) -o $(notdir $@) \
 	  -CFLAGS "$(CXXFLAGS) $(TOP_FULL_INCLUDES) -DZF_NUM_SETS=$(TOP_FULL_SETS) -DZF_TOP_VARIANT=0" \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
@@ -49,32 +51,3 @@ test-top-full:
 
 TEST_TARGETS += test-top-full
 
-# DRAM traffic of the mixed workload on the 128-set builds of the top-level
-# suite. Variant C runs first and leaves the reference figure for variant U.
-TOP_TRAFFIC_TIMEOUT ?= 1800
-
-.PHONY: test-top-traffic
-test-top-traffic:
-	@mkdir -p $(TOP_TESTS_BUILD)
-	@echo "top-traffic: building variants C and U at $(TOP_TESTS_SETS) sets"
-	@$(MAKE) --no-print-directory top-tests-c-bin top-tests-u-bin \
-	  > $(TOP_TESTS_BUILD)/traffic_build.log 2>&1 || tail -40 $(TOP_TESTS_BUILD)/traffic_build.log
-	@passed=0; failed=0; \
-	for variant in c u; do \
-	  bin=$(TOP_TESTS_BUILD)/$$variant/zf_top_tests; log=$(TOP_TESTS_BUILD)/traffic_$$variant.log; \
-	  if ! $(MAKE) --no-print-directory -q top-tests-$$variant-bin 2>/dev/null; then \
-	    echo "FAIL: top_traffic_build_$$variant"; failed=$$((failed + 1)); continue; \
-	  fi; \
-	  echo "top-traffic: running $${variant}_dram_traffic"; \
-	  ZF_TOP_OUT=$(TOP_TESTS_BUILD) timeout $(TOP_TRAFFIC_TIMEOUT) $$bin +test=$${variant}_dram_traffic \
-	    2>&1 | tee $$log; \
-	  line=$$(grep -E "^top_$$variant: [0-9]+ passed, [0-9]+ failed$$" $$log | tail -n 1); \
-	  if [ -z "$$line" ]; then \
-	    echo "FAIL: $${variant}_dram_traffic (no result line)"; failed=$$((failed + 1)); continue; \
-	  fi; \
-	  set -- $${line//,/}; passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
-	done; \
-	echo "top-traffic: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
-
-TEST_TARGETS += test-top-traffic

@@ -395,7 +395,7 @@ void register_target_tests(TestRegistry& registry) {
     else
       registry.add(variant_name("decompression_share"), decompression_share, 603);
   }
-  registry.add_long(variant_name("dram_traffic"), dram_traffic, 604);
+  registry.add(variant_name("dram_traffic"), dram_traffic, 604);
 }
 
 }  // namespace zf::top
