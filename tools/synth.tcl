@@ -1,82 +1,79 @@
-# Slice synthesis at the slow ASAP7 corner
+# Slice synthesis and timing
+#
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS MEMORY_BITS LIBERTY..
+# The cell libraries come first, because the first sets the time unit, and
+# the macro libraries last.
 
-lassign $argv top list_file sdc_file out_dir threads
+lassign $argv top file_list sdc_file out_dir threads memory_bits
+set liberty_files [lrange $argv 6 end]
 
-set platform $::env(FLOW_HOME)/platforms/asap7
-
-# Gather sources and defines of a file list, with nested lists
-proc read_list {path files_var defines_var} {
-  upvar $files_var files
-  upvar $defines_var defines
-  set channel [open $path]
-  set lines [split [read $channel] "\n"]
-  close $channel
-  foreach line $lines {
-    set line [string trim $line]
-    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-      continue
-    }
-    if {[string match "+define+*" $line]} {
-      foreach define [lrange [split $line +] 2 end] {
-        lappend defines -define $define
+# Expand a file list into sources and defines
+proc read_file_list {list_file} {
+  set sources {}
+  set defines {}
+  set handle [open $list_file]
+  set text [read $handle]
+  close $handle
+  foreach line [split $text "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} continue
+    foreach word $line {
+      if {[string match "+define+*" $word]} {
+        foreach define [lrange [split $word +] 2 end] {
+          if {$define ne ""} { lappend defines $define }
+        }
+      } elseif {$word eq "-f"} {
+        set nested 1
+      } elseif {[info exists nested]} {
+        unset nested
+        lassign [read_file_list $word] more_sources more_defines
+        lappend sources {*}$more_sources
+        lappend defines {*}$more_defines
+      } else {
+        lappend sources $word
       }
-    } elseif {[string match "-f *" $line]} {
-      read_list [string trim [string range $line 3 end]] files defines
-    } else {
-      lappend files $line
     }
   }
+  return [list $sources $defines]
 }
 
-# Read the standard cells ahead of the macros, since the first library sets the units
-foreach group {SEQ INVBUF SIMPLE AO OA} {
-  foreach library [lsort [glob $platform/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]] {
-    read_liberty $library
-  }
-}
-foreach library [lsort [glob $platform/lib/NLDM/fakeram*.lib $platform/lib/NLDM/fakeregfile*.lib]] {
-  read_liberty $library
-}
-
-set files {}
-set defines {}
-read_list $list_file files defines
-puts "synth: $top from $list_file, [llength $files] files, defines [lrange $defines 1 end]"
-read_rtl -top $top {*}$defines {*}$files
-
-# Build the flop arrays above the default limit as they are, and list them in the log, because
-# several queues of the design hold more than 4,096 bits
-set_memory_limit 65536
-read_sdc $sdc_file
+file mkdir $out_dir
 set_thread_count $threads
 
-synthesize
+# Read libraries and sources
+puts "synth: reading [llength $liberty_files] Liberty files"
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {*}$liberty_files
 
-# Report the result and the worst paths
-puts "synth: results"
+lassign [read_file_list $file_list] sources defines
+set define_options {}
+foreach define $defines { lappend define_options -define $define }
+puts "synth: $top from [llength $sources] sources, defines: $defines"
+read_rtl -top $top {*}$define_options {*}$sources
+
+# Keep registers in their own polarity for the equivalence check
+set_design_rules -same_polarity
+
+# The layout flow refuses register arrays over 4096 bits. A larger limit
+# builds such arrays from flip-flops, as written, to time the rest anyway.
+set_memory_limit $memory_bits
+link_design $top
+read_sdc $sdc_file
+
+puts "synth: synthesizing"
+synthesize -profile
+write_netlist [file join $out_dir $top.v]
+
+# Write reports
+puts "synth: writing reports"
+set report_prefix [file join $out_dir $top]
+report_results > $report_prefix.results.rpt
+report_design_area > $report_prefix.area.rpt
+report_cell_usage > $report_prefix.cells.rpt
+report_wns > $report_prefix.wns.rpt
+report_tns > $report_prefix.tns.rpt
+report_checks -path_count 200 -format end > $report_prefix.ends.rpt
+report_checks -path_count 10 -format full > $report_prefix.paths.rpt
+report_check_types -max_slew -max_capacitance -violators > $report_prefix.drv.rpt
 report_results
-puts "synth: worst endpoints"
-report_checks -path_count 40 -format end
-puts "synth: estimate with layout"
-report_estimate -path_count 4
-puts "synth: worst paths"
-report_checks -path_count 4
-
-# Report the worst path of each suspected group, and of the recompression controller
-proc report_group {title args} {
-  puts "synth: group $title"
-  report_checks -path_count 1 {*}$args
-}
-report_group "upstream port from the AXI address pins" \
-  -from [get_ports -regexp {s_axi_(ar|aw).*}]
-report_group "upstream port table" -to [get_cells -regexp {u_up_port\..*}]
-report_group "replacement engine lists" -to [get_cells -regexp {u_repl_unit\.u_lists\..*}]
-report_group "replacement engine RAM pins" -to [get_cells -regexp {u_repl_unit\..*u_macro}]
-report_group "replacement engine sequencer" -to [get_cells -regexp {u_repl_unit\.u_seq\..*}]
-report_group "tag pipeline write stage" -from [get_cells -regexp {u_tag_pipe\.s3_.*}]
-report_group "tag pipeline walker" -to [get_cells -regexp {u_tag_pipe\.u_walker\..*}]
-report_group "recompression controller" -to [get_cells -regexp {u_recomp_unit\..*}]
-puts "synth: cells"
-report_cell_usage
-write_netlist $out_dir/$top.v
-puts "synth: netlist written to $out_dir/$top.v"
+report_wns
+puts "synth: done"

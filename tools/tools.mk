@@ -65,21 +65,30 @@ test-sim:
 	echo "sim: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# Synthesis of the full-size slice at the slow ASAP7 corner, one run per variant
+# Full-size synthesis of both variants at the slow corner, timed at the
+# period of the slice's constraints
 SYNTH_BUILD := $(BUILD)/synth
+SYNTH_VARIANTS ?= c u
 SYNTH_THREADS ?= 4
+SYNTH_MEMORY_MAX_BITS ?= 4096
+SYNTH_SDC := syn/zf_slice.sdc
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib)
+ASAP7_MACRO_LIBS := $(sort $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile*.lib))
 
-.PHONY: synth synth-c synth-u
+.PHONY: synth
 
-synth: synth-c synth-u
-
-synth-c synth-u: synth-%:
+# Macro libraries go last, because the first library sets the time unit
+synth:
 	@command -v $(GATESYN) >/dev/null || { echo "synth: $(GATESYN) not found"; exit 1; }
-	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYNTH_BUILD)/$*
-	@echo "synth: variant $*, log in $(SYNTH_BUILD)/$*/synth.log"
-	@$(GATESYN) tools/synth.tcl zf_slice rtl/zf_slice_$*.f syn/zf_slice.sdc $(SYNTH_BUILD)/$* \
-	  $(SYNTH_THREADS) > $(SYNTH_BUILD)/$*/synth.log 2>&1 \
-	  || { tail -30 $(SYNTH_BUILD)/$*/synth.log; echo "synth: variant $* failed"; exit 1; }
-	@grep -q "^synth: netlist written" $(SYNTH_BUILD)/$*/synth.log \
-	  || { echo "synth: variant $* wrote no netlist"; exit 1; }
+	@[ -n "$(ASAP7_MACRO_LIBS)" ] || { echo "synth: no macro libraries in $(ASAP7_LIB_DIR)"; exit 1; }
+	@set -e -o pipefail; for variant in $(SYNTH_VARIANTS); do \
+	  out=$(SYNTH_BUILD)/$$variant; mkdir -p $$out; \
+	  echo "synth: variant $$variant into $$out"; \
+	  $(GATESYN) tools/synth.tcl zf_slice rtl/zf_slice_$$variant.f $(SYNTH_SDC) $$out $(SYNTH_THREADS) $(SYNTH_MEMORY_MAX_BITS) \
+	    $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) 2>&1 | tee $$out/synth.log; \
+	done
+	@echo "synth: reports in $(SYNTH_BUILD)"
