@@ -38,6 +38,7 @@ help:
 	@echo "make test     unit and top-level tests: $(TEST_TARGETS)"
 	@echo "make elab     synthesis lint of every elaboration build"
 	@echo "make formal   formal proofs: $(FORMAL_TARGETS)"
+	@echo "make synth    full-size synthesis and timing of both variants"
 	@echo "make model    Murphi ordering models (outside CI)"
 	@echo "make mutants  run the planted faults of dv/mutants/table.tsv"
 	@echo "make ci       lint, test, elab and mutants, in parallel"
