@@ -397,7 +397,8 @@ uint32_t SliceModel::choose_slot(unsigned set, Result& result) {
     auto slot = slot_at(set, index);
     if (!slot) continue;
     const Entry& entry = entries_[*slot];
-    if (!entry.valid || entry.busy) continue;
+    // A valid tag out of every pool is a pending global victim
+    if (!entry.valid || entry.busy || !pools_.member(*slot)) continue;
     state.victim_pointer = (index + 1) % kSetEntries;
     result.evicted = true;
     result.evicted_addr = block_addr(*slot);
@@ -560,7 +561,8 @@ void SliceModel::drain_queue() {
     // whose slot no longer holds the same raw, idle, compressible block
     if (!comp_enable_) continue;
     bool same = entry.valid && block_addr(item.tag_id) == item.block_addr;
-    if (!same || entry.busy || entry.size != kRawSize || entry.incompressible) {
+    bool pending = same && !pools_.member(item.tag_id);
+    if (!same || entry.busy || pending || entry.size != kRawSize || entry.incompressible) {
       ++counters_.recomp_skipped;
       continue;
     }

@@ -359,6 +359,18 @@ void pending_victim_steps(Case& test) {
   test.expect(install.tag_id == *victim && log.size() == 1 &&
                   log[0] == Move{MoveKind::Insert, *victim, kNoPool, 0},
               "install takes the freed way");
+
+  // A set-local victim skips a pending global victim
+  Config tiny = small_config(Variant::C, 4096, 16);
+  tiny.external_reclaim = true;
+  SliceModel full(tiny);
+  for (unsigned t = 0; t < 32; ++t) full.read(small_addr(t, 2));
+  auto pending = full.pick_victim(nullptr);
+  test.expect(pending && *pending == full.primary_id(2, 0), "pool 0 head of set 2 picked");
+  Result local = full.read(small_addr(100, 2));
+  test.expect(local.evicted && local.tag_id == full.primary_id(2, 1),
+              "set-local victim after the pending way 0, got " + text(local.tag_id));
+  full.evict_victim(*pending);
   std::string why;
   test.expect(model.check(&why), "invariants: " + why);
 }
