@@ -325,6 +325,23 @@ to three per cycle with the order inside each group reversed, for the same
 kind of traffic. This stream must match, and three copies with one tag ID
 changed (near the start, in the middle and at the end) must each be reported.
 
+.. list-table:: Last runs (``zf_top_tests +test=<case>``, 128 sets)
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Result
+   * - ``c_pool_lockstep_checker``, ``u_pool_lockstep_checker``
+     - Pass. 3,193 movements replayed without a mismatch, and each of the
+       three changed streams reported.
+   * - ``c_pool_lockstep``
+     - Fail (known failure). The probes are not bound yet, so no movement is
+       seen. The design also stops answering after about 3,300 requests
+       (watchdog stall on a single outstanding write).
+   * - ``u_pool_lockstep``
+     - Fail (known failure). No movement is seen. All 4,000 requests are
+       answered in 50 s of wall time.
+
 Planned tests
 =============
 
