@@ -658,6 +658,14 @@ all three. Writing 1 to bit 0 of ``ERRLOG_POP`` removes the head entry. A pop
 of an empty log has no effect. New entries go to the tail, so the head stays
 stable until you pop it.
 
+Entries are logged in the order in which the units report their errors to the
+control unit, which takes every report in the cycle it is made. Reports of one
+cycle from several units are logged in a fixed unit order: upstream port, tag
+pipeline, allocator, replacement engine, recompression controller, miss
+engine, memory-side store, data array. A unit can report an error some cycles
+after it detects it, and that delay is not the same in every unit, so two
+errors found close together by different units can be logged in either order.
+
 ==== =============================== ======= ==================== =====================
 Kind Event                           Source  Address              Detail
 ==== =============================== ======= ==================== =====================
@@ -716,8 +724,8 @@ Offset Name                    Counts
 0x124  RECOMP_ABORTED          recompressions abandoned (block touched, no segments,
                                uncorrectable data)
 0x128  RECOMP_SKIPPED          queue entries dropped without a read (block invalid,
-                               already compressed, incompressible, busy or a pending
-                               victim)
+                               already compressed, incompressible, busy, a pending
+                               victim or under recompression by another job)
 0x12C  RECOMP_DROPPED          blocks not queued because the queue was full
 0x130  EVICTIONS               blocks removed to make room (maintenance not counted)
 0x134  WRITE_BACKS             dirty blocks written back, from evictions and maintenance,

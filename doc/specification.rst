@@ -342,8 +342,8 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
      - four (72,64) per line
      - 64-bit SMT entry
    * - Metadata cache tags (U)
-     - (43,36) per way
-     - {tag, valid, dirty}
+     - (41,34) per way
+     - SMT line tag (valid and dirty bits are flops)
 
 The request, fill and write-back buffers hold data only for the life of one
 request and carry no code.
@@ -363,20 +363,49 @@ and upstream lookups.
 
 An operation is issued only when no other operation on its set is between the
 set read and the write stage, walks included. A younger operation on a busy
-set waits at the issue stage, while operations on other sets pass it. The set
-read returns the row, and the compare stage checks the 16 primary entries and
-the 16 partial tags, computes the syndromes in parallel and matches the block
-address against the MSHRs. A partial match hands the operation to the walker
-of its link bank, which reads one node per cycle from the head and compares the
-full tags. The walk stops at the node with the full match or, when no tag
-matches, after the last node with a partial match.
+set waits at the issue stage, while operations on other sets pass it. The
+stages are:
 
-The walker returns its operation to the set read stage directly. It goes ahead
-of the operation that waits at the issue stage, which waits one more cycle. The
-walked operation owns its set's busy state, so it never waits for its own set.
-If the walker had to pass the issue stage instead, an eviction that waits there
-for the set the walker keeps busy would stop the pipeline (see the Ordering
-models, section Counterexamples).
+====== ========== ===========================================================
+Cycle  Stage      Work
+====== ========== ===========================================================
+0      Issue      source picked, set RAM read, MSHR query sent
+1      Set read   row decoded and corrected, then registered
+2      Compare    primary and partial tag compare, walk start with the head
+                  node read, pointer read of a primary hit
+3      Write      state changes, resource checks, hit job sent to port A
+====== ========== ===========================================================
+
+The miss engine answers the MSHR query exactly three cycles after issue, which
+is the write stage of an operation that does not walk.
+
+A partial match hands the operation to the walker of its link bank. The walker
+reads the head node in the compare cycle and then one node per cycle, each
+address taken from the next field of the node read in the cycle before. A
+lookup stops at the first node that holds a partial match, and any other
+operation walks the whole chain. The walker keeps the row, the nodes it read
+and the MSHR answer that arrived during the walk, and hands the operation to
+the write stage in the cycle after the last node arrives. A walk that ends on
+node ``k`` (``k`` = 0 at the head) therefore reaches the write stage ``k + 1``
+cycles later than an operation that does not walk. If the full tags of that
+node do not match, the write stage sends the operation back to the walker,
+which goes on to the next node with a partial match.
+
+The walked operation keeps its set busy from the set read to its write stage,
+so the row read at the compare stage is still the row in the set RAM when the
+walk ends. A finished walk takes the write stage in any cycle in which the
+compare stage does not pass an operation on, and while it waits the issue
+stage starts nothing, so the wait is at most three cycles. The walker never
+passes the issue stage again. If it did, an eviction that waits there for the
+set the walker keeps busy would stop the pipeline (see the Ordering models,
+section Counterexamples).
+
+A lookup that hits a primary way reads the tag's pointers at the compare stage,
+and a walk that ends on a node with exactly one partial match reads them in
+its last cycle. The write stage then sends the first port A command of a raw
+read hit in its own cycle. In every other case, and when the write stage of
+another operation uses the pointer RAM in that cycle, the write stage reads
+the pointers and the hit job follows one cycle later.
 
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
@@ -520,9 +549,10 @@ Target workloads, section Miss fill rate.
 The fill buffer holds four segments for every MSHR in two banks, one for each
 half of a sector, so a whole sector is read in one access. Each bank has its
 own write port. Merged writes go first, then blocks from the read-path
-decompressor, then fill segments. Fill data is written as it arrives, and in
-variant U it first passes the fill decompressor, which writes the critical
-sector first.
+decompressor, then fill segments. Fill data is written as it arrives. In
+variant U a compressed fill first passes the fill decompressor, which writes
+the critical sector first, and a raw fill (size 4) goes straight into the
+fill buffer because it has nothing to decompress.
 
 The walker starts at most one target per cycle, taken from any MSHR whose fill
 has arrived. A read target reads its sector in one access and is sent upstream
@@ -600,7 +630,13 @@ Checking a chained position needs its tag ID, so when the choice can reach a
 chained position the walker reads the chain, one node per cycle, up to the
 node needed. The victim is evicted by the same write stage that installs the
 new block in its slot, and busy and the pending-victim table are checked
-there as they stand in that cycle. The replacement engine receives this as one
+there as they stand in that cycle. The install first parks in its walker while
+the victim's pointers are read and, for a dirty victim, a write-back slot is
+opened. During that time the victim counts as busy, so the global victim
+search rotates it instead of picking it. If a clean victim has become busy or
+a pending victim by the second pass, the install replays. A dirty victim whose
+write-back slot was granted is evicted in any case, because the slot releases
+its segments. The replacement engine receives this as one
 operation, in which the victim leaves its pool and the same tag ID enters the
 tail of pool 0. If the victim is dirty it needs a write-back slot and an
 address-table entry as for any eviction, and the install replays when it cannot
@@ -709,12 +745,15 @@ full stays raw and is counted in ``RECOMP_DROPPED``. While
 nothing is queued and nothing is counted. Entries popped while
 ``COMP_ENABLE`` is 0 are discarded without a start and are not counted.
 
-The controller pops one entry at a time and sends a start through the tag
-pipeline. The pipeline checks only the current state of the entry: the start
+The controller runs up to eight jobs at once (``RECOMP_JOBS``). A job takes
+the entry at the head of the queue and sends a start through the tag pipeline,
+with its job number in the slot field of the start, the commit and both
+answers. The pipeline checks only the current state of the entry: the start
 is skipped (``RECOMP_SKIPPED``) unless the block is valid, raw, not
-incompressible, not busy and not a pending victim. Otherwise the pipeline
-records the pointers, answers with the block address and the pointers, and the
-block is under recompression (``RECOMP_STARTED``).
+incompressible, not busy, not a pending victim and not under recompression by
+another job. Otherwise the pipeline records the job's tag ID, answers with the
+block address and the pointers, and the block is under recompression
+(``RECOMP_STARTED``).
 
 The entry may hold another block than the one offered, because the offered
 block was evicted and its tag ID reused. The start then recompresses the block
@@ -724,9 +763,40 @@ that block's tag and old pointers, and any hit, write, eviction or
 invalidation of the entry between start and commit aborts the commit. The
 cost is at most one recompression that the pool policy did not ask for.
 
-The controller reads the four raw segments through port C into the compressor.
-For a size of 0 to 3 it takes that many segments from the allocator and writes
-the image through port C. It then sends a commit through the tag pipeline.
+Started jobs pass the steps below in start order. Each step serves one job
+at a time, and the steps of different jobs overlap, so that the compressor
+takes a new block every 8 cycles on a full queue of compressible blocks (Target
+workloads, section Recompression rate, measured by ``make test-recomp``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Work
+   * - Read
+     - The four raw segments are read through port C into a buffer of four
+       segments. A read is issued only while the buffer has room for its
+       data, so the controller takes every port C answer in the cycle it
+       arrives.
+   * - Compress
+     - The compressor takes the buffer at two beats per segment. Its result
+       is moved at once into a result register, so the next block does not
+       wait for the reservation and image writes of this one.
+   * - Reserve and write
+     - For a size of 1 to 3 the controller takes that many segments from the
+       allocator and writes the image through port C. Raw reads go to port C
+       ahead of image writes.
+   * - Commit
+     - Once every image write of the job has been answered, the job sends a
+       commit through the tag pipeline. Commits can leave in another order
+       than the starts, for example when a size-0 job passes one that still
+       waits for its writes.
+
+The tag pipeline keeps an active flag, an abort flag and the tag ID for every
+job. A hit, write, eviction or invalidation that reaches the write stage sets
+the abort flag of every active job on the block's tag ID, and the commit of a
+job reads only its own flags.
 
 .. list-table::
    :header-rows: 1
@@ -847,7 +917,17 @@ Flow control
 The upstream port accepts a request when a request-table entry is free and
 ``STATUS.READY`` is set, and W beats only for writes already accepted. R and B
 wait in their response slots while the master holds ready low, without
-blocking other entries. Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
+blocking other entries.
+
+When only one entry is free and an AR and an AW are offered together, the port
+holds both for up to 16 cycles, so that the pair can be taken in one cycle once
+a second entry frees. After that wait, AR and AW take the last entry in turn.
+An AR or AW offered alone takes the last entry at once.
+
+An R burst starts when its entry has been answered (its pipeline pass is done,
+or its MSHR has answered it) and its critical beat is in the read buffer. The
+raw hit latency given under Raw read hit includes this wait (12 cycles for a
+primary way, measured by ``c_read_hit_latency``). Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
 high: every read has its buffer space reserved before it is issued.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go
@@ -877,6 +957,12 @@ on leaves the tag pipeline and waits for its wake-up event.
 
 A set busy at the issue stage is not a replay. The operation waits at issue
 for a few cycles while other sets pass.
+
+The tag pipeline raises ``install_wake`` toward the miss engine for one cycle
+after a hit releases its block, an MSHR hold ends, or a pending victim leaves
+the table. The miss engine resends a replayed install on this pulse. A freed
+write-back slot and an arriving write response are seen by the miss engine
+itself.
 
 
 Errors
@@ -1023,9 +1109,10 @@ all of these hold:
 * no reservation is waiting;
 * no maintenance operation is active.
 
-Pausing finishes the operation in flight (a tick, a started recompression, the
-eviction of a picked victim) and keeps the backlog in place. A victim search
-in flight stops at its next head step without a victim.
+Pausing finishes the operations in flight (a tick, the started recompressions,
+the eviction of a picked victim) and keeps the backlog in place. An entry that
+has already left the recompression queue for its start is finished as well. A
+victim search in flight stops at its next head step without a victim.
 ``STATUS.BACKGROUND_PAUSED`` is set once the replacement engine, the
 recompression controller and the allocator have each reported that their work
 in flight has ended. Work resumes at the next AR or AW
@@ -1068,7 +1155,7 @@ A whole-slice operation:
 
 1. stops upstream acceptance and discards the recompression queue;
 2. waits until the request table, the MSHRs, the tick backlog, the
-   recompression in flight, the pending victims, the write-back reads and the
+   recompressions in flight, the pending victims, the write-back reads and the
    release fence are all empty, with background work running throughout
    because the MSHRs may need reclaim to finish;
 3. stops reclaim, then walks every set in ascending order through the tag
@@ -1437,7 +1524,7 @@ and configuration.
      - same
      - 1R1W
    * - Metadata cache data, tags (U)
-     - 128 x 288, 32 x 172
+     - 128 x 288, four 32 x 41
      - same
      - single-port
 
