@@ -347,12 +347,14 @@ changed (near the start, in the middle and at the end) must each be reported.
      - Pass. 3,193 movements replayed without a mismatch, and each of the
        three changed streams reported.
    * - ``c_pool_lockstep``
-     - Fail (known failure). The probes are not bound yet, so no movement is
-       seen. The design also stops answering after about 3,300 requests
+     - Fail (known failure), run before the probes were bound, so no movement
+       was seen. The design also stops answering after about 3,300 requests
        (watchdog stall on a single outstanding write).
    * - ``u_pool_lockstep``
-     - Fail (known failure). No movement is seen. All 4,000 requests are
-       answered in 50 s of wall time.
+     - Fail (known failure), run before the probes were bound, so no movement
+       was seen. All 4,000 requests were answered in 50 s of wall time.
+
+The cases have not yet been run with the bound probes.
 
 Planned tests
 =============
