@@ -27,15 +27,21 @@ module zf_tag_miss_if_checker
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_ready)
   else $error("%m: query_resp_ready low");
 
+  // Count the three cycles in a shift register that rests while empty, so the
+  // checker holds still in an idle slice
+  logic [2:0] query_due_q;
+
+  always_ff @(posedge bus.clk) begin
+    if (!bus.rst_n) query_due_q <= '0;
+    else if (query_due_q != '0 || bus.query_valid) query_due_q <= {query_due_q[1:0], bus.query_valid};
+  end
+
   query_resp_after_three :
-  assert property (@(posedge bus.clk) disable iff (!bus.rst_n)
-      bus.query_valid |-> ##3 bus.query_resp_valid)
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) query_due_q[2] |-> bus.query_resp_valid)
   else $error("%m: no match answer three cycles after the query");
 
   query_resp_only_after_query :
-  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid |-> $past(
-      bus.query_valid, 3
-  ))
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid |-> query_due_q[2])
   else $error("%m: match answer without a query three cycles before");
 
   query_known :
