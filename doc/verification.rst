@@ -37,7 +37,7 @@ except the last four, and ``make <target>`` runs one.
      - The C++ codec self-test, and the RTL compressor and decompressor
        against the C++ codec with and without back-pressure, with their
        latency bounds
-     - 318,289 passed, 0 failed
+     - 319,189 passed, 0 failed
    * - ``test-regs``
      - Offsets, fields and fixed values of the register header
      - 230 passed, 0 failed
@@ -50,13 +50,13 @@ except the last four, and ``make <target>`` runs one.
      - Self-test of the harness on a loopback stand-in for the slice: AXI and
        DRAM checkers, scoreboard, variant U decoder and APB helpers, each with
        negative cases that must be caught
-     - 50 passed, 0 failed
+     - 52 passed, 0 failed
    * - ``test-model``
      - The C++ transaction model: ticks and victim search bounds, slot order,
        partial-tag walks, victim pointer, maintenance, SMT entries, metadata
        cache, runs and stacks, heap exhaustion, random traffic against a flat
        memory
-     - 28 passed, 0 failed
+     - 31 passed, 0 failed
    * - ``test-data_array``
      - Latency, one access per cycle, same-row hazards across ports,
        masked-write read-modify-write, single and double errors, poisoned
@@ -84,7 +84,7 @@ except the last four, and ``make <target>`` runs one.
      - Variants C and U: registers, counters, error log, interrupt, enable
        sequence, heap limit, maintenance by address and whole slice,
        background pause and its conditions
-     - 60 passed, 0 failed
+     - 62 passed, 0 failed
    * - ``test-mem_store``
      - Against a DRAM model that reorders responses: SMT clear at enable,
        4 KiB rule, run growth and shrink, random traffic, metadata write-back
@@ -94,7 +94,7 @@ except the last four, and ``make <target>`` runs one.
        clean and dirty metadata lines, several write-backs waiting for heap
        space. Every case watches that no SMT line write describes a run whose
        data write has no response yet.
-     - 10 passed, 0 failed
+     - 11 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
@@ -111,7 +111,7 @@ except the last four, and ``make <target>`` runs one.
        cycle, every unsupported burst form, 64 requests in flight, a data
        error beat, maintenance by address, random traffic, reset in the
        middle of traffic
-     - 31 passed, 0 failed
+     - 32 passed, 0 failed
    * - ``test-tag_pipe``
      - Hits in primary ways and at every chain position with data, installs,
        chain growth to eight nodes, write hits, same-set serialization,
@@ -121,7 +121,7 @@ except the last four, and ``make <target>`` runs one.
        way and one more per node read), the install wake-up, a parked
        victim kept busy, orphan release after a chain cut, and the drop of
        a compressed block with a damaged segment
-     - 99 passed, 0 failed
+     - 100 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
@@ -133,17 +133,17 @@ except the last four, and ``make <target>`` runs one.
        the six ordering cases, the four corner cases of the requirements, the
        design review cases and the read-hit latency, idle power and DRAM
        traffic targets
-     - 20 passed, 27 failed (known failures) before the 28 design review
-       cases were added. Run alone, 2 of those pass (``c_evict_then_read``,
-       ``c_set_local_victim_rotation``) and 26 fail (known failures)
+     - 34 passed, 48 failed (known failures): 18 of 41 cases pass in
+       variant C and 16 of 41 in variant U
    * - ``test-top-full``
      - Variant C at 1,024 sets: the decompression share on the 1 MiB working
        set
-     - 1 passed, 0 failed (share 0, 7 minutes on a loaded machine)
+     - 1 passed, 0 failed (share 0, because no block is recompressed at
+       the top level yet)
    * - ``test-sim``
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
-     - 197 passed, 0 failed
+     - 293 passed, 0 failed
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
        the round trip over two reduced block spaces (depth 35)
@@ -1097,7 +1097,9 @@ The run of ``make test-mutants`` within ``make ci`` on a clean clone, after
 the new tests below and on the tree with the redesigned tag pipeline, killed
 29 mutants and found M23 waived (30 passed, 0 failed). M21 was killed in
 that run only by a case that the same run showed failing on the design, and
-it is waived since.
+it is waived since. In the later run on the pipelined memory-side store that
+case passes and M21 survives; the waiver now rests on reading the store, whose
+write-response ready is always high (see the waiver table).
 The lines of M03, M14, M18 and M29 had moved in that tree and were found by
 their text.
 
@@ -1201,8 +1203,12 @@ so it starts only after the variant C cases have finished. A case that stops
 before its result line fails under its own name, and its wall-clock limit is
 ``TOP_TESTS_TIMEOUT`` (600 s).
 
-The aim for ``make ci`` on a clean clone is ten minutes on 8 cores. One
-measured run is given below, from ``.ci/run`` on a clean clone of this tree
+The aim for ``make ci`` on a clean clone is ten minutes on 8 cores, and it is
+missed. The last run of ``.ci/run`` on a clean clone, on an 8-core machine
+with no other work, took 22 minutes 28 seconds. Its longest targets were
+``test-top`` (1,347 s, most of it the two builds), ``test-top-smoke`` (834 s),
+``test-mutants`` (592 s), ``lint-verilator`` (544 s) and ``test-top-full``
+(428 s). An earlier run is given below, from ``.ci/run`` on a clean clone of this tree
 (before the last four mutant rows were drawn). The machine was shared with
 other work during the run, at a load average between 50 and 90 on 8 cores,
 so the times are far above those of an idle machine and only their order is
