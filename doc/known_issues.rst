@@ -120,6 +120,9 @@ Targets
   the variant U figure is not measured.
 * Clock: the full-size slice misses 575 MHz at the slow corner in both
   variants (``make synth``, see Timing).
+* CI time: ``make ci`` on a clean clone took 22 minutes 28 seconds on an idle
+  8-core machine against the aim of ten, mostly the two top-level builds, the
+  smoke-test build and the planted faults.
 
 Timing
 ======
@@ -194,6 +197,10 @@ Weaknesses
   constant (``!b_valid_q || b_valid_q``).
 * Style: ``zf_mem_store_pipe`` is about 860 lines, above the split the house
   style asks for.
+* Repeated code: the design review cases repeat blocks of the corner cases
+  and of each other, the memory-side store's top, pipeline and miss modules
+  share runs of lines, and ``zf_miss_finish`` repeats a block of
+  ``zf_miss_mshr``.
 
 Stated limitations
 ==================
