@@ -23,12 +23,25 @@ total_pass=0
 total_fail=0
 total_known=0
 status=0
+run_start=$SECONDS
 
-# Run one target into its log and note its exit code and time
+# Seconds from the m and s form of the shell's times builtin
+to_seconds() {
+  local minutes=${1%%m*} rest=${1#*m}
+  echo "$minutes ${rest%s}" | awk '{ printf "%d", $1 * 60 + $2 + 0.5 }'
+}
+
+# Run one target into its log and note its exit code, wall time and the CPU
+# time of all its processes
 run_target() {
-  local target=$1 log=$results/$1.log start=$SECONDS
+  local target=$1 log=$results/$1.log start=$SECONDS rc user system
   make --no-print-directory "$target" > "$log" 2>&1
-  echo "$? $((SECONDS - start))" > "$results/$target.status"
+  rc=$?
+  # A pipe would run times in a child shell with no finished children
+  times > "$results/$target.times"
+  read -r user system < <(tail -n 1 "$results/$target.times")
+  echo "$rc $((SECONDS - start)) $(($(to_seconds "$user") + $(to_seconds "$system")))" \
+    > "$results/$target.status"
 }
 
 # Report every target that has finished since the last call
@@ -36,8 +49,8 @@ report_finished() {
   local target rc seconds
   for target in "$@"; do
     if [[ -f $results/$target.status && ! -f $results/$target.reported ]]; then
-      read -r rc seconds < "$results/$target.status"
-      echo "finished $target in ${seconds} s (exit code $rc)"
+      read -r rc seconds cpu < "$results/$target.status"
+      echo "finished $target in ${seconds} s, CPU ${cpu} s (exit code $rc)"
       : > "$results/$target.reported"
     fi
   done
@@ -45,7 +58,7 @@ report_finished() {
 
 # Start the targets, at most $jobs at a time
 if ((jobs > 1)); then
-  rm -f "$results"/*.status "$results"/*.reported
+  rm -f "$results"/*.status "$results"/*.times "$results"/*.reported
   running=0
   for target in "$@"; do
     if ((running >= jobs)); then
@@ -68,8 +81,8 @@ fi
 for target in "$@"; do
   log="$results/$target.log"
   if ((jobs > 1)); then
-    read -r rc seconds < "$results/$target.status" || { rc=1; seconds=0; }
-    echo "=== $target (${seconds} s)"
+    read -r rc seconds cpu < "$results/$target.status" || { rc=1; seconds=0; cpu=0; }
+    echo "=== $target (${seconds} s, CPU ${cpu} s)"
     cat "$log"
   else
     echo "=== $target"
@@ -121,13 +134,14 @@ for target in "$@"; do
   ((new_fail == 0)) || status=1
 done
 
-# Print the time of every target once more, for the CI log
+# Print the wall and CPU time of every target once more, for the CI log
 if ((jobs > 1)); then
-  echo "target times:"
+  echo "target times (wall, CPU):"
   for target in "$@"; do
-    read -r rc seconds < "$results/$target.status" || seconds=0
-    printf '  %-20s %5d s\n' "$target" "$seconds"
+    read -r rc seconds cpu < "$results/$target.status" || { seconds=0; cpu=0; }
+    printf '  %-20s %5d s %6d s\n' "$target" "$seconds" "$cpu"
   done
+  echo "total wall time: $((SECONDS - run_start)) s"
 fi
 
 echo "known failures: $total_known (see the known-issues list)"
