@@ -28,10 +28,23 @@ ELAB_BUILDS := \
   rtl/codec.f:zf_compressor \
   rtl/codec.f:zf_decompressor
 
-include $(sort $(wildcard mk/*.mk))
+# Compiler cache for the simulator builds, kept in the build folder. The
+# planted-fault copies of the tree share it, so their unchanged files are
+# compiled once.
+CCACHE ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# The coverage build reuses the definitions of the top-level suite
+include $(filter-out mk/coverage.mk,$(sort $(wildcard mk/*.mk)))
+include $(wildcard mk/coverage.mk)
 include tools/tools.mk
 
-.PHONY: help lint lint-verilator lint-slang test formal mutants mutants-draw ci clean
+.PHONY: help lint lint-verilator lint-slang test formal mutants mutants-draw ci ci-run clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every lint build"
@@ -72,12 +85,21 @@ $(SIM_PARTS): sim-part-%:
 	@$(MAKE) --no-print-directory test-sim SIM_TESTBENCHES="$(word $*,$(SIM_TESTBENCHES))" \
 	  SIM_BUILD=$(BUILD)/sim/part_$*
 
-# Slowest first; the logs are printed in this order
-CI_TARGETS := test-mutants test-top test-top-smoke $(ELAB_PARTS) $(SIM_PARTS) \
-  lint-verilator lint-slang $(filter-out test-top test-top-smoke test-sim,$(TEST_TARGETS))
+# Longest first; the logs are printed in this order. The smoke test links
+# against the suite's variant C build and goes last, so that it seldom holds
+# a job slot while it waits for that build.
+CI_FIRST := test-top test-mutants test-top-full lint-verilator
+CI_LAST := test-top-smoke
+CI_TARGETS := $(CI_FIRST) $(filter-out $(CI_FIRST) $(CI_LAST) test-sim,$(TEST_TARGETS)) \
+  lint-slang $(ELAB_PARTS) $(SIM_PARTS) $(CI_LAST)
 
+# Every target and every compile job inside it share one make jobserver of
+# JOBS slots
 ci:
-	@scripts/run_tests.sh -j $(JOBS) $(addprefix -s ,$(ELAB_PARTS)) $(BUILD)/ci $(CI_TARGETS)
+	@$(MAKE) --no-print-directory -j$(JOBS) ci-run
+
+ci-run:
+	+@scripts/run_tests.sh -j $(JOBS) $(addprefix -s ,$(ELAB_PARTS)) $(BUILD)/ci $(CI_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

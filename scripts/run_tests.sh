@@ -5,6 +5,7 @@
 # Cases named in dv/known_failures.txt are counted apart and do not fail the
 # run. A target given with -s prints no result line and counts by its exit code.
 set -u
+source "$(dirname "$0")/jobserver.sh"
 jobs=1
 status_only=" "
 while getopts "j:s:" option; do
@@ -52,22 +53,37 @@ report_finished() {
       read -r rc seconds cpu < "$results/$target.status"
       echo "finished $target in ${seconds} s, CPU ${cpu} s (exit code $rc)"
       : > "$results/$target.reported"
+      [[ $target == "$own_target" ]] && own_target=""
     fi
   done
 }
 
-# Start the targets, at most $jobs at a time
+# Start the targets, at most $jobs at a time and within the make jobserver.
+# The target in the own slot frees it when it finishes.
 if ((jobs > 1)); then
   rm -f "$results"/*.status "$results"/*.times "$results"/*.reported
+  jobserver_open
   running=0
+  own_target=""
   for target in "$@"; do
     if ((running >= jobs)); then
       wait -n
       running=$((running - 1))
       report_finished "$@"
     fi
+
+    # Take the own slot or a token, whichever comes first
+    while [[ -n $own_target ]]; do
+      jobserver_try && break
+      report_finished "$@"
+    done
     echo "started $target"
-    run_target "$target" &
+    if [[ -z $own_target ]]; then
+      own_target=$target
+      jobserver_run "" run_target "$target" &
+    else
+      jobserver_run "$jobserver_token" run_target "$target" &
+    fi
     running=$((running + 1))
   done
   while ((running > 0)); do
