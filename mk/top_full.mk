@@ -2,31 +2,12 @@
 
 TOP_FULL_BUILD := $(BUILD)/top_full
 TOP_FULL_SETS := 1024
-TOP_FULL_DIR := dv/top/tests
-TOP_FULL_SOURCES := $(wildcard $(TOP_FULL_DIR)/*.cpp) $(HARNESS_CPP) \
-  $(wildcard dv/cpp/model/*.cpp) dv/cpp/workload/zf_workload.cpp
-TOP_FULL_INCLUDES := $(HARNESS_INCLUDES) -I$(CURDIR)/$(TOP_FULL_DIR) -I$(CURDIR)/dv/cpp/model \
-  -I$(CURDIR)/dv/cpp/workload
-TOP_FULL_CHECKERS := $(if $(wildcard rtl/zf_slice_checkers.f),-f rtl/zf_slice_checkers.f)
 TOP_FULL_C_BIN := $(TOP_FULL_BUILD)/c/zf_top_tests
 TOP_FULL_CASES ?= c_decompression_share_full
 TOP_FULL_TIMEOUT ?= 1800
 
-TOP_FULL_PROBES := $(wildcard $(TOP_FULL_DIR)/*.sv)
-
-$(TOP_FULL_C_BIN): rtl/zf_slice_c.f $(TOP_FULL_SOURCES) $(wildcard $(TOP_FULL_DIR)/*.h) \
-  $(TOP_FULL_PROBES) $(HARNESS_HDR) $(wildcard dv/cpp/model/*.h dv/cpp/workload/*.h) \
-  dv/macros.f $(wildcard dv/macros/*.sv) $(wildcard rtl/zf_slice_checkers.f) \
-  $(shell cat rtl/zf_slice_c.f rtl/zf_slice_checkers.f 2>/dev/null | grep -E '\.s?v$$')
-	@mkdir -p $(dir $@)
-	$(VERILATOR) --cc --exe --build --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique +define+ZF_NUM_SETS=$(TOP_FULL_SETS) \
-	  -f rtl/zf_slice_c.f $(TOP_FULL_CHECKERS) -f dv/macros.f $(TOP_FULL_PROBES) \
-	  --top-module zf_slice -Mdir $(dir $@) -o $(notdir $@) \
-	  -CFLAGS "$(CXXFLAGS) $(TOP_FULL_INCLUDES) -DZF_NUM_SETS=$(TOP_FULL_SETS) -DZF_TOP_VARIANT=0" \
-	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
-	  $(addprefix $(CURDIR)/,$(TOP_FULL_SOURCES)) > $(dir $@)build.log 2>&1 \
-	  || { tail -40 $(dir $@)build.log; exit 1; }
+$(TOP_FULL_C_BIN): $(TOP_RTL_C) $(TOP_TESTS_DEPS)
+	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_FULL_SETS))
 
 .PHONY: top-full-c-bin test-top-full
 top-full-c-bin: $(TOP_FULL_C_BIN)
@@ -36,7 +17,7 @@ top-full-c-bin: $(TOP_FULL_C_BIN)
 test-top-full:
 	@mkdir -p $(TOP_FULL_BUILD)
 	@echo "top-full: building variant C at $(TOP_FULL_SETS) sets"
-	@if ! $(MAKE) --no-print-directory top-full-c-bin > $(TOP_FULL_BUILD)/build.log 2>&1; then \
+	@if ! $(MAKE) --no-print-directory $(TOP_MAKE_JOBS) top-full-c-bin > $(TOP_FULL_BUILD)/build.log 2>&1; then \
 	  tail -40 $(TOP_FULL_BUILD)/build.log; \
 	  echo "FAIL: top_full_build_c"; echo "top_full_c: 0 passed, 1 failed"; exit 1; \
 	fi
@@ -50,4 +31,3 @@ test-top-full:
 	exit $$rc
 
 TEST_TARGETS += test-top-full
-
