@@ -681,7 +681,7 @@ Kind Event                           Source  Address              Detail
      data
 9    free list or stack              3, 7    0                    list number
      uncorrectable
-10   replacement link uncorrectable  4       0                    tag ID
+10   replacement word uncorrectable  4       0                    tag ID
 11   metadata-cache entry            7       SMT line address     0
      uncorrectable (U)
 ==== =============================== ======= ==================== =====================

@@ -286,8 +286,11 @@ Replacement state
 The replacement engine keeps, per tag ID, a next link and a previous link
 (each a tag ID with its own code, in two RAMs of four banks selected by the
 tag ID's low two bits) and a state word {pool[1:0], referenced} with a (7,3)
-code. The heads and tails of the four pools, their occupancies and the next
-two IDs behind every head are held in flops. A tag is in exactly one of three
+code. It also keeps the tag bits of every tag ID with their own SECDED code, in
+a RAM with one read and one write port. An insert or a replace writes them
+when the engine carries it out, and a victim pick or an offer reads them. The
+heads and tails of the four pools, their occupancies and the next two IDs
+behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere
 (invalid).
 
@@ -722,7 +725,8 @@ search without a victim. The allocator asks again after the next tick or when
 a busy block becomes idle.
 
 A picked victim leaves its pool and waits in the pending-victim table until its
-eviction passes the tag pipeline. Set-local victim choice and recompression
+eviction passes the tag pipeline. It enters the table in the cycle of the pick
+and is handed on one cycle later, once its tag bits have been read. Set-local victim choice and recompression
 starts skip pending victims. The eviction carries the victim's tag bits, and
 the write stage drops it if the entry is invalid or holds another block. A
 refused eviction (busy victim, no write-back slot, full table, address in the
@@ -751,8 +755,8 @@ segments without a reservation and only while no reservation is waiting.
 Recompression
 -------------
 
-The recompression queue holds 16 tag IDs. The replacement engine keeps no tag
-bits, so an offer names only the tag ID. A block offered while the queue is
+The recompression queue holds 16 tag IDs. An offer names the tag ID and the
+tag bits that the replacement engine holds for it. A block offered while the queue is
 full stays raw and is counted in ``RECOMP_DROPPED``. While
 ``CTRL.COMP_ENABLE`` is 0, or a whole-slice maintenance operation runs,
 nothing is queued and nothing is counted. Entries popped while
@@ -1065,6 +1069,11 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
        Members behind the break stay resident and are served, but are no
        longer ticked or picked as global victims until a whole-slice
        invalidate. Set-local choice can still evict them.
+   * - Pool tag bits
+     - 10
+     - The victim or offer leaves with the damaged bits. The write stage
+       drops such a victim, and the block leaves the pools as it does behind
+       a damaged link.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back

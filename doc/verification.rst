@@ -70,7 +70,9 @@ except the last four, and ``make <target>`` runs one.
    * - ``test-repl``
      - The engine against the C++ pool model: mixed operations with idle and
        busy blocks, rotation and promotion bounds, empty search, a stream of
-       tick and insert pairs with victim picks at one pair per four cycles
+       tick and insert pairs with victim picks at one pair per four cycles.
+       Every insert and replace sends new tag bits, and every victim and offer
+       must carry the bits of its tag ID's last insert
      - 10 passed, 0 failed
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, aborts by a touch, by an uncorrectable

@@ -9,6 +9,7 @@ rtl/repl/zf_repl_ram_group.sv
 rtl/repl/zf_repl_lists.sv
 rtl/repl/zf_repl_search.sv
 rtl/repl/zf_repl_pending.sv
+rtl/repl/zf_repl_tags.sv
 rtl/repl/zf_repl_seq.sv
 rtl/repl/zf_repl.sv
 rtl/repl/zf_repl_checker.sv

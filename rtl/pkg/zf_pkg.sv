@@ -590,10 +590,10 @@ package zf_pkg;
     zf_tag_id_t [PENDING_VICTIMS-1:0] tag_id;
   } zf_pending_t;
 
-  // Block that changed pool. The engine keeps no tag bits, so an offer names
-  // only the tag ID, and the start is checked against the entry's state.
+  // Block that changed pool, with the tag bits the engine stored at its insert
   typedef struct packed {
     zf_tag_id_t tag_id;
+    zf_tag_t    tag;
     zf_pool_t   pool;
   } zf_offer_t;
 

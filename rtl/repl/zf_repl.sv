@@ -89,6 +89,22 @@ module zf_repl
   zf_pool_t                                        pick_pool;
   logic                                            search_finish;
   logic                                            backlog_step;
+
+  // Tag store
+  logic                                            move_valid;
+  logic                                            move_pop;
+  zf_repl_move_t                                   move;
+  logic                                            tag_write_valid;
+  zf_tag_id_t                                      tag_write_id;
+  zf_tag_t                                         tag_write_tag;
+  zf_tag_t                                         victim_tag;
+  logic                                            tag_corrected;
+  logic                                            tag_uncorrectable;
+  zf_tag_id_t                                      tag_damaged_id;
+  logic                                            tags_empty;
+  logic            [COUNT_STEP_W-1:0]              list_corrected;
+  logic            [COUNT_STEP_W-1:0]              list_uncorrectable;
+  zf_tag_id_t                                      list_damaged_id;
   logic                                            seq_idle;
   logic                                            ticking;
   logic                                            engine_idle;
@@ -129,9 +145,12 @@ module zf_repl
       .search_change  (search_change),
       .search_start   (search_start),
       .search_run     (search_run),
-      .offer_valid    (offer.offer_valid),
-      .offer_ready    (offer.offer_ready),
-      .offer          (offer.offer),
+      .offer_valid    (move_valid),
+      .offer_ready    (move_pop),
+      .offer          (move),
+      .tag_write_valid(tag_write_valid),
+      .tag_write_id   (tag_write_id),
+      .tag_write_tag  (tag_write_tag),
       .backlog_step   (backlog_step),
       .ticking        (ticking),
       .idle           (seq_idle)
@@ -174,6 +193,7 @@ module zf_repl
       .pick        (pick),
       .pick_id     (pick_id),
       .pick_pool   (pick_pool),
+      .pick_tag    (victim_tag),
       .victim_valid(repl.victim_valid),
       .victim_ready(repl.victim_ready),
       .victim      (repl.victim),
@@ -196,9 +216,9 @@ module zf_repl
       .head_ready      (head_ready),
       .count           (pool_count),
       .quiet           (quiet),
-      .corrected       (corrected),
-      .uncorrectable   (uncorrectable),
-      .damaged_id      (damaged_id),
+      .corrected       (list_corrected),
+      .uncorrectable   (list_uncorrectable),
+      .damaged_id      (list_damaged_id),
       .next_wr_valid   (next_wr_valid),
       .next_wr_id      (next_wr_id),
       .next_wr_data    (next_wr_data),
@@ -230,6 +250,34 @@ module zf_repl
       .state_rsp_single(state_rsp_single),
       .state_rsp_double(state_rsp_double)
   );
+
+  zf_repl_tags u_tags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .write_valid  (tag_write_valid),
+      .write_id     (tag_write_id),
+      .write_tag    (tag_write_tag),
+      .search_step  (search_run),
+      .pick         (pick),
+      .pick_id      (pick_id),
+      .victim_tag   (victim_tag),
+      .head_valid   (move_valid),
+      .head         (move),
+      .head_pop     (move_pop),
+      .offer_valid  (offer.offer_valid),
+      .offer_ready  (offer.offer_ready),
+      .offer        (offer.offer),
+      .corrected    (tag_corrected),
+      .uncorrectable(tag_uncorrectable),
+      .damaged_id   (tag_damaged_id),
+      .empty        (tags_empty)
+  );
+
+  // Merge the damaged words of the lists and the tag store
+  assign corrected = list_corrected + COUNT_STEP_W'(tag_corrected);
+  assign uncorrectable = list_uncorrectable + COUNT_STEP_W'(tag_uncorrectable);
+  assign damaged_id = tag_uncorrectable ? tag_damaged_id : list_damaged_id;
 
   // Link and state RAMs
   zf_repl_ram_group #(
@@ -332,7 +380,7 @@ module zf_repl
   end
 
   assign engine_idle = seq_idle && !search_active && quiet && next_empty && prev_empty &&
-      state_empty;
+      state_empty && tags_empty;
 
   // Acknowledge a pause once the tick and the search in flight have ended
   always_comb begin

@@ -16,6 +16,7 @@ module zf_repl_pending
     input  logic        pick,
     input  zf_tag_id_t  pick_id,
     input  zf_pool_t    pick_pool,
+    input  zf_tag_t     pick_tag,
     // Victim channel and table
     output logic        victim_valid,
     input  logic        victim_ready,
@@ -27,6 +28,7 @@ module zf_repl_pending
   logic            [PENDING_VICTIMS-1:0] valid_q;
   zf_tag_id_t      [PENDING_VICTIMS-1:0] id_q;
   zf_pool_t        [PENDING_VICTIMS-1:0] pool_q;
+  logic                                  load_q;
   logic                                  victim_valid_q;
   zf_victim_t                            victim_q;
   zf_pending_idx_t                       hit_index;
@@ -54,19 +56,20 @@ module zf_repl_pending
   end
 
   assign hit_pool = pool_q[hit_index];
-  assign space = free && !victim_valid_q;
+  assign space = free && !load_q && !victim_valid_q;
 
+  // Enter the pick at once and offer it once its tag bits are read
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_q <= '0;
+      load_q <= 1'b0;
       victim_valid_q <= 1'b0;
     end else begin
       if (victim_valid_q && victim_ready) victim_valid_q <= 1'b0;
       if (release_hit) valid_q[hit_index] <= 1'b0;
-      if (pick) begin
-        valid_q[free_index] <= 1'b1;
-        victim_valid_q <= 1'b1;
-      end
+      if (pick) valid_q[free_index] <= 1'b1;
+      load_q <= pick;
+      if (load_q) victim_valid_q <= 1'b1;
     end
   end
 
@@ -75,16 +78,16 @@ module zf_repl_pending
       id_q[free_index] <= pick_id;
       pool_q[free_index] <= pick_pool;
       victim_q.tag_id <= pick_id;
-      victim_q.tag <= '0;
       victim_q.pool <= pick_pool;
       victim_q.pending <= free_index;
     end
+    if (load_q) victim_q.tag <= pick_tag;
   end
 
   assign victim_valid = victim_valid_q;
   assign victim = victim_q;
   assign pending.valid = valid_q;
   assign pending.tag_id = id_q;
-  assign empty = valid_q == '0 && !victim_valid_q;
+  assign empty = valid_q == '0 && !load_q && !victim_valid_q;
 
 endmodule

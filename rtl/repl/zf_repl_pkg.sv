@@ -33,6 +33,12 @@ package zf_repl_pkg;
     logic       referenced;
   } zf_repl_change_t;
 
+  // Block that changed pool, before its tag bits are read
+  typedef struct packed {
+    zf_tag_id_t tag_id;
+    zf_pool_t   pool;
+  } zf_repl_move_t;
+
   // Operations that read the links of their tag first
   typedef enum logic [1:0] {
     SLOW_REFERENCE,

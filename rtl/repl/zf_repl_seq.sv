@@ -41,10 +41,14 @@ module zf_repl_seq
     input  zf_repl_change_t               search_change,
     output logic                          search_start,
     output logic                          search_run,
-    // Recompression offers
+    // Recompression offers, before their tag bits are read
     output logic                          offer_valid,
     input  logic                          offer_ready,
-    output zf_offer_t                     offer,
+    output zf_repl_move_t                 offer,
+    // Tag bits of inserted and replaced blocks
+    output logic                          tag_write_valid,
+    output zf_tag_id_t                    tag_write_id,
+    output zf_tag_t                       tag_write_tag,
     // Counter steps and state
     output logic                          backlog_step,
     output logic                          ticking,
@@ -92,7 +96,7 @@ module zf_repl_seq
   zf_tag_id_t                     front_id;
 
   // Offer queue
-  zf_offer_t   [      OFFERS-1:0] offers_q;
+  zf_repl_move_t [    OFFERS-1:0] offers_q;
   logic        [OFFER_FILL_W-1:0] offer_fill_q;
 
   // Look at the oldest operation and the ticks ahead of it
@@ -238,6 +242,11 @@ module zf_repl_seq
 
   assign slow_id   = front_id;
   assign lookup_id = front_id;
+
+  // Store the tag bits once the insert or replace is carried out
+  assign tag_write_valid = pop && (front_kind == REPL_INSERT || front_kind == REPL_REPLACE);
+  assign tag_write_id = front_id;
+  assign tag_write_tag = queue_q[0].op.tag;
 
   // Queue and tick counters
   always_ff @(posedge clk) begin

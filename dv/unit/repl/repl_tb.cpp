@@ -30,6 +30,14 @@ constexpr unsigned kRowBits = kIdBits - 2;
 constexpr unsigned kAhead = 3;
 constexpr unsigned kBacklogCounter = 14;  // CNT_TICK_BACKLOG
 constexpr unsigned kDroppedCounter = 11;  // CNT_RECOMP_DROPPED
+constexpr unsigned kTagBits = 48 - 7 - 7;  // TAG_W at 128 sets
+constexpr uint64_t kTagMask = (uint64_t(1) << kTagBits) - 1;
+
+// Tag bits that an insert of an ID sends, different for every insert
+uint64_t make_tag(uint32_t id, uint32_t serial) {
+  uint64_t mixed = (uint64_t(serial) * 0x9e3779b97f4a7c15ull) ^ (uint64_t(id) << 7) ^ 0x2545f491ull;
+  return mixed & kTagMask;
+}
 
 #define ENGINE(name) zf_repl_lint_top__DOT__u_repl_unit__DOT__##name
 
@@ -54,8 +62,14 @@ enum OpKind : unsigned {
 
 struct Offer {
   uint32_t id;
+  uint64_t tag;
   unsigned pool;
 };
+
+// Victim fields: {tag_id, tag, pool, pending}
+uint32_t victim_id(uint64_t victim) { return uint32_t(victim >> (kTagBits + 2 + 3)) & kIdMask; }
+uint64_t victim_tag(uint64_t victim) { return (victim >> (2 + 3)) & kTagMask; }
+unsigned victim_pool(uint64_t victim) { return unsigned(victim >> 3) & 3; }
 
 class Bench {
  public:
@@ -109,7 +123,9 @@ class Bench {
     snoop(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
           r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 3, state_);
     if (dut_->offer_valid && dut_->offer_ready) {
-      offers_.push_back({uint32_t(dut_->offer >> 2) & kIdMask, unsigned(dut_->offer & 3)});
+      uint64_t offer = dut_->offer;
+      offers_.push_back({uint32_t(offer >> (kTagBits + 2)) & kIdMask, (offer >> 2) & kTagMask,
+                         unsigned(offer & 3)});
     }
     if (observer_) observer_();
     reclaim_taken_ = dut_->reclaim_valid && dut_->reclaim_ready;
@@ -142,15 +158,21 @@ class Bench {
     return false;
   }
 
+  // Operation word {kind[2:0], tag_id, tag, pool}; inserts and replaces carry
+  // fresh tag bits, which the bench remembers
+  uint64_t op_word(unsigned kind, uint32_t id, unsigned pool = 0) {
+    uint64_t tag = 0;
+    if (kind == kInsert || kind == kReplace) {
+      tag = make_tag(id, ++tag_serial_);
+      tags_[id] = tag;
+    }
+    return (uint64_t(kind) << (kIdBits + kTagBits + 2)) | (uint64_t(id) << (kTagBits + 2)) |
+           (tag << 2) | pool;
+  }
+
   // Send one operation and wait until it has been carried out
   bool send(unsigned kind, uint32_t id, unsigned pool = 0) {
-    auto* r = root();
-    (void)r;
-    // op = {kind[2:0], tag_id, tag, pool}
-    const unsigned tag_bits = 48 - 7 - 7;
-    uint64_t op = (uint64_t(kind) << (kIdBits + tag_bits + 2)) |
-                  (uint64_t(id) << (tag_bits + 2)) | pool;
-    dut_->op = op;
+    dut_->op = op_word(kind, id, pool);
     dut_->op_valid = 1;
     unsigned before = ops_accepted_;
     for (unsigned i = 0; i < 1000 && ops_accepted_ == before; ++i) cycle();
@@ -265,29 +287,41 @@ class Bench {
       *why = "search did not end";
       return false;
     }
-    if (!check_offers(moved, why)) return false;
     if (!picked) {
       if (answered) {
         *why = "engine picked a victim the model did not";
         return false;
       }
-      return wait_idle();
+      // Offers leave after their tag bits are read, so they are counted once idle
+      if (!wait_idle()) {
+        *why = "engine not idle after the search";
+        return false;
+      }
+      return check_offers(moved, why);
     }
     if (!answered) {
       *why = "no victim, model picked " + std::to_string(*picked);
       return false;
     }
-    uint32_t got = uint32_t(dut_->victim >> (34 + 2 + 3)) & kIdMask;
-    unsigned pool = unsigned(dut_->victim >> 3) & 3;
+    uint32_t got = victim_id(dut_->victim);
+    unsigned pool = victim_pool(dut_->victim);
     if (got != *picked || int64_t(got) != last_id || int(pool) != last_pool) {
       *why = "victim " + std::to_string(got) + " want " + std::to_string(*picked);
+      return false;
+    }
+    if (victim_tag(dut_->victim) != tags_[got]) {
+      *why = "victim " + std::to_string(got) + " carries the wrong tag bits";
       return false;
     }
     dut_->victim_ready = 1;
     cycle();
     dut_->victim_ready = 0;
     pending_.push_back({got, pool});
-    return wait_idle();
+    if (!wait_idle()) {
+      *why = "engine not idle after the search";
+      return false;
+    }
+    return check_offers(moved, why);
   }
 
   bool check_offers(const std::vector<uint32_t>& moved, std::string* why) {
@@ -298,6 +332,10 @@ class Bench {
     for (size_t i = 0; i < moved.size(); ++i) {
       if (offers_[i].id != moved[i]) {
         *why = "offer " + std::to_string(i) + " names the wrong tag";
+        return false;
+      }
+      if (offers_[i].tag != tags_[moved[i]]) {
+        *why = "offer " + std::to_string(i) + " carries the wrong tag bits";
         return false;
       }
     }
@@ -349,6 +387,8 @@ class Bench {
   std::vector<uint32_t> next_;
   std::vector<uint32_t> prev_;
   std::vector<uint32_t> state_;
+  std::vector<uint64_t> tags_ = std::vector<uint64_t>(kIds, 0);
+  uint32_t tag_serial_ = 0;
   std::vector<std::pair<uint32_t, unsigned>> pending_;
   std::set<uint32_t> busy_;
   std::vector<Offer> offers_;
@@ -614,8 +654,11 @@ int main(int argc, char** argv) {
         }
       }
       if (dut->victim_valid && dut->victim_ready) {
-        uint32_t got = uint32_t(dut->victim >> (34 + 2 + 3)) & kIdMask;
-        unsigned pool = unsigned(dut->victim >> 3) & 3;
+        uint32_t got = victim_id(dut->victim);
+        unsigned pool = victim_pool(dut->victim);
+        if (victim_tag(dut->victim) != bench.tags_[got]) {
+          stream_why = "victim " + std::to_string(got) + " carries the wrong tag bits";
+        }
         while (!expected_victims.empty() && expected_victims.front() < 0) {
           expected_victims.pop_front();
         }
@@ -645,9 +688,7 @@ int main(int argc, char** argv) {
         holding = from_evictions || !stream.empty();
         if (holding) {
           auto next = from_evictions ? evictions.front() : stream.front();
-          const unsigned tag_bits = 48 - 7 - 7;
-          dut->op = (uint64_t(next.first) << (kIdBits + tag_bits + 2)) |
-                    (uint64_t(next.second) << (tag_bits + 2));
+          dut->op = bench.op_word(next.first, next.second);
         }
       }
       dut->op_valid = holding;
