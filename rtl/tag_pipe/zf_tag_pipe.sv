@@ -96,6 +96,7 @@ module zf_tag_pipe
   logic               [    TAG_BANK_W-1:0] enter_bank;
   logic               [     TAG_BANKS-1:0] walk_on;
   logic               [     TAG_BANKS-1:0] victim_hold;
+  logic               [     TAG_BANKS-1:0] maint_hold;
   zf_tag_id_t                              victim_hold_id      [TAG_BANKS];
   logic               [     TAG_BANKS-1:0] park;
   logic               [     TAG_BANKS-1:0] release_slot;
@@ -269,7 +270,13 @@ module zf_tag_pipe
     end
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
       if (victim_hold[b] && victim_hold_id[b] == repl.busy_id) repl.busy = 1'b1;
+      if (maint_hold[b] && enter_op[b].victim_id == repl.busy_id) repl.busy = 1'b1;
     end
+  end
+
+  // A maintenance step parked on its block keeps that block out of the victim search
+  for (genvar b = 0; b < TAG_BANKS; b++) begin : g_maint_hold
+    assign maint_hold[b] = walker_busy[b] && enter_op[b].kind == OPK_LOOKUP && enter_op[b].second;
   end
 
 
@@ -552,8 +559,9 @@ module zf_tag_pipe
         s2_entry_double_q == '0) begin
       unique case (s2_op_q.kind)
         OPK_LOOKUP: begin
-          walk_begin  = !primary_hit && partial_hit != '0;
-          walk_lookup = 1'b1;
+          // A whole-slice step visits every chained slot
+          walk_begin  = s2_op_q.whole || (!primary_hit && partial_hit != '0);
+          walk_lookup = !s2_op_q.whole;
         end
         OPK_INSTALL: begin
           walk_begin = s2_op_q.install_kind != INSTALL_FILL ?
@@ -727,6 +735,7 @@ module zf_tag_pipe
       .recomp_active   (recomp_active_q),
       .recomp_abort    (recomp_abort_q),
       .recomp_id       (recomp_id_q),
+      .search_id       (repl.busy_id),
       .row_out         (w_row),
       .row_write       (w_row_write),
       .node_write      (w_node_write),

@@ -311,6 +311,8 @@ module zf_tag_pipe_queues
       s4_open = 1'b1;
       s4_open_data.kind = OPEN_WRITE_BACK;
       s4_ctx.kind = CTX_SIDE;
+      // A whole-slice step keeps the block, so its slot releases nothing
+      if (p_op.whole) s4_open_data.req_kind = REQ_CLEAN;
     end
   end
 

@@ -24,6 +24,7 @@ module zf_tag_pipe_write
     input logic       [RECOMP_JOBS-1:0] recomp_active,
     input logic       [RECOMP_JOBS-1:0] recomp_abort,
     input zf_tag_id_t [RECOMP_JOBS-1:0] recomp_id,
+    input zf_tag_id_t                   search_id,
 
     output zf_tp_row_t         row_out,
     output logic               row_write,
@@ -93,6 +94,8 @@ module zf_tag_pipe_write
   logic                            more_partial;
   logic                            victim_found;
   logic          [      POS_W-1:0] victim_pos;
+  logic                            dirty_found;
+  logic          [      POS_W-1:0] dirty_pos;
   logic                            node_error;
   logic          [CHAIN_LEN_W-1:0] cut_len;
   logic          [CHAIN_LEN_W-2:0] bad_node;
@@ -158,7 +161,13 @@ module zf_tag_pipe_write
     invalid_way = '0;
     empty_found = 1'b0;
     empty_pos = '0;
+    dirty_found = 1'b0;
+    dirty_pos = '0;
     for (int p = POSITIONS - 1; p >= 0; p--) begin
+      if (pos_known[p] && pos_valid[p] && pos_entry[p].valid && pos_entry[p].dirty) begin
+        dirty_found = 1'b1;
+        dirty_pos   = POS_W'(p);
+      end
       if (pos_known[p] && pos_valid[p] && pos_entry[p].valid && pos_entry[p].tag == op.tag) begin
         hit_found = 1'b1;
         hit_pos   = POS_W'(p);
@@ -191,13 +200,14 @@ module zf_tag_pipe_write
     end
   end
 
-  // Set-local victim: first candidate at or after the rotating pointer
+  // Set-local victim: first candidate at or after the rotating pointer. Skip the head that the
+  // victim search examines in this cycle, because it can be picked before the hold is seen.
   always_comb begin
     logic [2*POSITIONS-1:0] doubled;
     logic [POS_W:0] offset;
     for (int unsigned p = 0; p < POSITIONS; p++) begin
       candidate[p] = pos_known[p] && pos_valid[p] && pos_entry[p].valid &&
-          !pos_busy[p] && !pos_pending[p];
+          !pos_busy[p] && !pos_pending[p] && pos_id[p] != search_id;
     end
     doubled = {candidate, candidate} >> row.header.victim;
     victim_found = 1'b0;
@@ -449,12 +459,101 @@ module zf_tag_pipe_write
             repl_op.kind = REPL_REFERENCE;
             repl_op.tag_id = hit_id;
           end
-          if (op.req_kind[2] || op.whole) begin
-            // Maintenance steps are not served here yet
-            complete_valid = 1'b1;
-            complete_data.resp = RESP_SLVERR;
+          if (op.whole) begin
             repl_valid = 1'b0;
             recomp_set_abort = '0;
+            complete_valid = 1'b1;
+            complete_data.outcome = OUTCOME_RETRY;
+            complete_data.retry = RETRY_REPLAY;
+            if (op.req_kind == REQ_INVALIDATE || (!op.second && !dirty_found)) begin
+              // Nothing left to write back; the invalidating forms clear the set afterwards
+              complete_data.outcome = OUTCOME_DONE;
+            end else if (!op.second) begin
+              // Write back the first dirty block of the set, one per pass
+              if (!pos_busy[dirty_pos] && !pos_pending[dirty_pos]) begin
+                complete_valid = 1'b0;
+                park = 1'b1;
+                park_open = 1'b1;
+                park_op.second = 1'b1;
+                park_op.victim_pos = dirty_pos;
+                park_op.victim_id = pos_id[dirty_pos];
+                park_op.wb_ok = 1'b0;
+                release_slot = 1'b0;
+                ptr_read = 1'b1;
+                ptr_id = pos_id[dirty_pos];
+                hit_id = pos_id[dirty_pos];
+                hit_entry = pos_entry[dirty_pos];
+              end
+            end else if (!op.wb_ok) begin
+              complete_data.retry = RETRY_WRITE_BACK;
+            end else begin
+              // The block stays where it is, clean; the step comes back for the next one
+              new_entry = pos_entry[op.victim_pos];
+              new_entry.dirty = 1'b0;
+              edit = put_entry(edit, op.victim_pos, new_entry);
+              row_write = 1'b1;
+            end
+          end else if (op.req_kind[2]) begin
+            repl_valid = 1'b0;
+            recomp_set_abort = '0;
+            complete_valid = 1'b1;
+            complete_data.outcome = OUTCOME_RETRY;
+            complete_data.retry = RETRY_REPLAY;
+            if (!op.second) begin
+              if (op.walked && !hit_found && more_partial) begin
+                complete_valid = 1'b0;
+                walk_on = 1'b1;
+              end else if (query_hit) begin
+                // An MSHR holds the block: wait until it has freed
+                complete_data.retry = RETRY_NO_MSHR;
+              end else if (!hit_found || (!entry.dirty && op.req_kind == REQ_CLEAN)) begin
+                // Done once an earlier write-back of the block has its response
+                if (query_wb) complete_data.retry = RETRY_WRITE_BACK;
+                else complete_data.outcome = OUTCOME_DONE;
+              end else if (pos_busy[hit_pos] || pos_pending[hit_pos]) begin
+                complete_data.retry = RETRY_REPLAY;
+              end else if (entry.dirty && op.req_kind != REQ_INVALIDATE && query_wb) begin
+                complete_data.retry = RETRY_WRITE_BACK;
+              end else begin
+                // Read the pointers, and take a write-back slot for a dirty block to clean
+                complete_valid = 1'b0;
+                park = 1'b1;
+                park_open = entry.dirty && op.req_kind != REQ_INVALIDATE;
+                park_op.second = 1'b1;
+                park_op.victim_pos = hit_pos;
+                park_op.victim_id = hit_id;
+                park_op.wb_ok = 1'b0;
+                release_slot = 1'b0;
+                ptr_read = 1'b1;
+                ptr_id = hit_id;
+              end
+            end else begin
+              entry = pos_entry[op.victim_pos];
+              if (entry.dirty && op.req_kind != REQ_INVALIDATE && !op.wb_ok) begin
+                complete_data.retry = RETRY_WRITE_BACK;
+              end else if (op.req_kind == REQ_CLEAN) begin
+                new_entry = entry;
+                new_entry.dirty = 1'b0;
+                edit = put_entry(edit, op.victim_pos, new_entry);
+                row_write = 1'b1;
+                complete_data.retry = RETRY_WRITE_BACK;
+              end else begin
+                // Remove the block; the write-back slot releases a cleaned block's segments
+                row_write = 1'b1;
+                edit = remove_entry(edit, op.victim_pos);
+                repl_valid = 1'b1;
+                repl_op.kind = REPL_REMOVE;
+                repl_op.tag_id = op.victim_id;
+                recomp_set_abort = recomp_match(recomp_active, recomp_id, op.victim_id);
+                if (entry.dirty && op.req_kind == REQ_CLEAN_INVALIDATE) begin
+                  complete_data.retry = RETRY_WRITE_BACK;
+                end else begin
+                  free_valid = entry.size != '0;
+                  free_data.mask = ptr_mask(entry.size) & ~op.victim_ptr_bad;
+                  free_data.ptrs = op.victim_ptrs;
+                end
+              end
+            end
           end else if (op.walked && !hit_found && more_partial) begin
             // A partial match that was not the block: walk on to the next one
             walk_on = 1'b1;

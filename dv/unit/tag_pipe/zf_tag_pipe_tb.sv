@@ -84,11 +84,14 @@ module zf_tag_pipe_tb;
     q_block_q[0] <= u_miss.query.block;
     for (int i = 1; i < QUERY_LATENCY; i++) q_block_q[i] <= q_block_q[i-1];
   end
+  zf_block_addr_t wb_block[$];
   always_comb begin
     u_miss.query_resp_valid = q_valid_q[QUERY_LATENCY-1];
     u_miss.query_resp = '0;
     foreach (mshr_block[i])
       if (mshr_block[i] == q_block_q[QUERY_LATENCY-1]) u_miss.query_resp.hit = 1'b1;
+    foreach (wb_block[i])
+      if (wb_block[i] == q_block_q[QUERY_LATENCY-1]) u_miss.query_resp.write_back_pending = 1'b1;
   end
 
   zf_mshr_open_t opens[$];
@@ -424,6 +427,40 @@ module zf_tag_pipe_tb;
 
   function automatic zf_block_addr_t blk(int unsigned tag, int unsigned set);
     return block_of(zf_tag_t'(tag), zf_set_t'(set));
+  endfunction
+
+  // One pass of a maintenance step, by address or for a whole set
+  task automatic maint_pass(input zf_block_addr_t block, input zf_req_kind_e kind, input bit whole,
+                            input zf_req_idx_t req, output zf_complete_t c, output bit got);
+    completes.delete();
+    u_lookup.lookup_whole <= whole;
+    do_lookup(block, kind, req);
+    u_lookup.lookup_whole <= 1'b0;
+    wait_complete(80, c, got);
+  endtask
+
+  // Reissue a step on every retry until it is done, as the upstream port does
+  task automatic maint_run(input zf_block_addr_t block, input zf_req_kind_e kind, input bit whole,
+                           output int passes, output zf_retry_e retries[$], output bit done);
+    zf_complete_t c;
+    bit got;
+    done = 1'b0;
+    passes = 0;
+    retries.delete();
+    while (!done && passes < 40) begin
+      maint_pass(block, kind, whole, 6'd50, c, got);
+      passes++;
+      if (!got || c.req != 6'd50) break;
+      if (c.outcome == OUTCOME_DONE) done = c.resp == RESP_OKAY;
+      else if (c.outcome == OUTCOME_RETRY) retries.push_back(c.retry);
+      else break;
+      repeat (4) @(posedge clk);
+    end
+  endtask
+
+  function automatic bit has_repl_op(zf_repl_op_e kind, zf_tag_id_t id);
+    foreach (repl_ops[i]) if (repl_ops[i].kind == kind && repl_ops[i].tag_id == id) return 1'b1;
+    return 1'b0;
   endfunction
 
   initial begin
@@ -783,6 +820,214 @@ module zf_tag_pipe_tb;
       repeat (20) @(posedge clk);
       check(ok && opens.size() >= 1 && opens[0].kind == OPEN_WRITE_BACK,
             "dirty_victim_write_back");
+    end
+
+    // Clean by address: the dirty block is written back and stays, clean
+    $display("tag_pipe: clean by address");
+    begin
+      bit ok;
+      bit resident;
+      zf_tag_id_t id;
+      zf_seg_ptrs_t ptrs;
+      do_install(blk(1200, 30), r);
+      id = r.tag_id;
+      ptrs = last_ptrs;
+      lookup_wait(blk(1200, 30), REQ_WRITE, 6'd26, c, got);
+      repeat (12) @(posedge clk);
+      opens.delete();
+      frees.delete();
+      repl_ops.delete();
+
+      // No write-back slot: the step waits for one and the block stays dirty
+      accept_opens = 1'b0;
+      maint_pass(blk(1200, 30), REQ_CLEAN, 1'b0, 6'd27, c, got);
+      accept_opens = 1'b1;
+      check(got && c.outcome == OUTCOME_RETRY && c.retry == RETRY_WRITE_BACK && opens.size() == 1,
+            "maint_clean_no_slot_retries");
+      maint_pass(blk(1200, 30), REQ_CLEAN, 1'b0, 6'd27, c, got);
+      ok = got && c.outcome == OUTCOME_RETRY && c.retry == RETRY_WRITE_BACK && opens.size() == 2;
+      if (ok) begin
+        ok = opens[1].kind == OPEN_WRITE_BACK && opens[1].req_kind == REQ_CLEAN &&
+            opens[1].tag_id == id && opens[1].ptrs == ptrs && opens[1].entry.dirty &&
+            opens[1].block == blk(1200, 30);
+      end
+      check(ok, "maint_clean_opens_write_back");
+      check(frees.size() == 0 && repl_ops.size() == 0, "maint_clean_keeps_storage_and_pool");
+
+      // Done only once the write-back has its response
+      wb_block.push_back(blk(1200, 30));
+      maint_pass(blk(1200, 30), REQ_CLEAN, 1'b0, 6'd27, c, got);
+      check(got && c.outcome == OUTCOME_RETRY && c.retry == RETRY_WRITE_BACK && opens.size() == 2,
+            "maint_clean_waits_for_response");
+      wb_block.delete();
+      maint_pass(blk(1200, 30), REQ_CLEAN, 1'b0, 6'd27, c, got);
+      check(got && c.outcome == OUTCOME_DONE && c.resp == RESP_OKAY && opens.size() == 2,
+            "maint_clean_done_after_response");
+      repeat (8) @(posedge clk);
+      is_resident(blk(1200, 30), resident);
+      check(resident && frees.size() == 0, "maint_clean_block_stays");
+    end
+
+    // A block held by an MSHR waits for it; an absent block is done at once
+    $display("tag_pipe: maintenance on an absent block");
+    begin
+      opens.delete();
+      mshr_block.push_back(blk(1210, 30));
+      maint_pass(blk(1210, 30), REQ_CLEAN_INVALIDATE, 1'b0, 6'd28, c, got);
+      check(got && c.outcome == OUTCOME_RETRY && c.retry == RETRY_NO_MSHR && opens.size() == 0,
+            "maint_open_miss_waits");
+      mshr_block.delete();
+      maint_pass(blk(1210, 30), REQ_CLEAN_INVALIDATE, 1'b0, 6'd28, c, got);
+      check(got && c.outcome == OUTCOME_DONE && opens.size() == 0, "maint_absent_done");
+    end
+
+    // Invalidate by address: the dirty block leaves without a write-back
+    $display("tag_pipe: invalidate by address");
+    begin
+      bit ok;
+      bit resident;
+      int passes;
+      zf_retry_e retries[$];
+      zf_tag_id_t id;
+      zf_seg_ptrs_t ptrs;
+      do_install(blk(1201, 30), r);
+      id = r.tag_id;
+      ptrs = last_ptrs;
+      lookup_wait(blk(1201, 30), REQ_WRITE, 6'd29, c, got);
+      repeat (12) @(posedge clk);
+      opens.delete();
+      frees.delete();
+      repl_ops.delete();
+      maint_run(blk(1201, 30), REQ_INVALIDATE, 1'b0, passes, retries, ok);
+      check(ok && passes == 2 && opens.size() == 0, "maint_invalidate_done_without_write_back");
+      check(frees.size() == 1 && frees[0].mask == '1 && frees[0].ptrs == ptrs &&
+            has_repl_op(REPL_REMOVE, id), "maint_invalidate_releases_block");
+      is_resident(blk(1201, 30), resident);
+      check(!resident, "maint_invalidate_block_misses");
+    end
+
+    // Whole-slice steps on a set with dirty primary and chained blocks
+    $display("tag_pipe: whole-slice clean of one set");
+    begin
+      bit ok;
+      bit resident;
+      int passes;
+      zf_retry_e retries[$];
+      fill_set(33, 1300, ok);
+      check(ok, "maint_whole_fill_set");
+      lookup_wait(blk(1303, 33), REQ_WRITE, 6'd30, c, got);
+      ok = got && c.outcome == OUTCOME_DONE;
+      lookup_wait(blk(1318, 33), REQ_WRITE, 6'd31, c, got);
+      ok = ok && got && c.outcome == OUTCOME_DONE;
+      lookup_wait(blk(1331, 33), REQ_WRITE, 6'd32, c, got);
+      ok = ok && got && c.outcome == OUTCOME_DONE;
+      check(ok, "maint_whole_dirty_setup");
+      repeat (12) @(posedge clk);
+      opens.delete();
+      frees.delete();
+      repl_ops.delete();
+
+      // The invalidate form writes nothing back in its walk
+      maint_run(blk(0, 33), REQ_INVALIDATE, 1'b1, passes, retries, ok);
+      check(ok && passes == 1 && opens.size() == 0, "maint_whole_invalidate_walk_quiet");
+
+      maint_run(blk(0, 33), REQ_CLEAN, 1'b1, passes, retries, ok);
+      ok = ok && passes == 4 && opens.size() == 3;
+      foreach (retries[i]) if (retries[i] != RETRY_REPLAY) ok = 1'b0;
+      check(ok, "maint_whole_clean_one_write_back_per_pass");
+      ok = opens.size() == 3;
+      if (ok) begin
+        ok = opens[0].block == blk(1303, 33) && opens[1].block == blk(1331, 33) &&
+            opens[2].block == blk(1318, 33);
+      end
+      foreach (opens[i]) begin
+        if (opens[i].kind != OPEN_WRITE_BACK || opens[i].req_kind != REQ_CLEAN ||
+            opens[i].ptrs != block_ptrs[opens[i].block])
+          ok = 1'b0;
+      end
+      check(ok, "maint_whole_clean_visits_ways_then_chain");
+      check(frees.size() == 0 && repl_ops.size() == 0, "maint_whole_clean_keeps_blocks");
+
+      // The clean-invalidate walk also only cleans, and a clean set is done at once
+      maint_run(blk(0, 33), REQ_CLEAN_INVALIDATE, 1'b1, passes, retries, ok);
+      check(ok && passes == 1 && opens.size() == 3, "maint_whole_clean_set_done");
+      ok = 1'b1;
+      is_resident(blk(1303, 33), resident);
+      ok = ok && resident;
+      is_resident(blk(1318, 33), resident);
+      ok = ok && resident;
+      is_resident(blk(1331, 33), resident);
+      ok = ok && resident;
+      check(ok, "maint_whole_clean_blocks_stay");
+    end
+
+    // Clean-invalidate of a dirty chained block: written back, unlinked, storage left to the slot
+    $display("tag_pipe: clean-invalidate of a chained block");
+    begin
+      bit ok;
+      bit resident;
+      int passes;
+      zf_retry_e retries[$];
+      lookup_wait(blk(1320, 33), REQ_WRITE, 6'd33, c, got);
+      check(got && c.outcome == OUTCOME_DONE, "maint_chain_dirty_setup");
+      repeat (12) @(posedge clk);
+      opens.delete();
+      frees.delete();
+      repl_ops.delete();
+      maint_run(blk(1320, 33), REQ_CLEAN_INVALIDATE, 1'b0, passes, retries, ok);
+      ok = ok && passes == 2 && retries.size() == 1 && retries[0] == RETRY_WRITE_BACK &&
+          opens.size() == 1;
+      if (ok) begin
+        ok = opens[0].kind == OPEN_WRITE_BACK && opens[0].req_kind == REQ_CLEAN_INVALIDATE &&
+            tag_id_is_chained(opens[0].tag_id) && opens[0].ptrs == block_ptrs[blk(1320, 33)];
+      end
+      check(ok, "maint_chain_clean_invalidate_writes_back");
+      check(frees.size() == 0 && repl_ops.size() == 1 && repl_ops[0].kind == REPL_REMOVE &&
+            repl_ops[0].tag_id == opens[0].tag_id, "maint_chain_clean_invalidate_removes");
+      is_resident(blk(1320, 33), resident);
+      ok = !resident;
+      is_resident(blk(1321, 33), resident);
+      ok = ok && resident;
+      is_resident(blk(1319, 33), resident);
+      check(ok && resident, "maint_chain_clean_invalidate_neighbours_stay");
+    end
+
+    // A step parked for its write-back slot keeps the block out of the victim search
+    $display("tag_pipe: parked step holds its block");
+    begin
+      bit ok;
+      zf_tag_id_t id;
+      do_install(blk(1202, 30), r);
+      id = r.tag_id;
+      lookup_wait(blk(1202, 30), REQ_WRITE, 6'd34, c, got);
+      repeat (12) @(posedge clk);
+      open_ready = 1'b0;
+      completes.delete();
+      do_lookup(blk(1202, 30), REQ_CLEAN, 6'd35);
+      repeat (12) @(posedge clk);
+      busy_id = id;
+      #0;
+      ok = u_repl.busy && completes.size() == 0;
+      open_ready = 1'b1;
+      wait_complete(40, c, got);
+      repeat (4) @(posedge clk);
+      #0;
+      check(ok && got && c.outcome == OUTCOME_RETRY && !u_repl.busy, "maint_park_holds_block");
+      busy_id = '0;
+    end
+
+    // A set-local victim is never the head that the victim search examines in the same cycle
+    $display("tag_pipe: set-local victim skips the searched head");
+    begin
+      bit ok;
+      fill_set(34, 1500, ok);
+      check(ok, "searched_head_fill_set");
+      repeat (4) @(posedge clk);
+      busy_id = tag_id_primary(zf_set_t'(34), WAY_W'(0));
+      do_install(blk(1600, 34), r);
+      busy_id = '0;
+      check(r.result == INSTALL_DONE && r.tag_id == tag_id_primary(zf_set_t'(34), WAY_W'(1)),
+            "victim_skips_searched_head");
     end
 
     // A compressed block with a damaged segment is answered with errors and dropped
