@@ -62,12 +62,13 @@ module zf_alloc_nodes
     assign node_avail[bank] = bank_free[bank] != '0;
   end
 
-  // Take a node while the grant register is free or leaving
-  assign req_ready = avail[req.bank] && (!grant_valid_q || grant_ready);
+  // Take a node while the grant register is free or leaving. A clear refills
+  // the stacks, so a node popped in that cycle would be handed out twice.
+  assign req_ready = avail[req.bank] && (!grant_valid_q || grant_ready) && !clear;
   assign take = req_valid && req_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       grant_valid_q <= 1'b0;
     end else if (take) begin
       grant_valid_q <= 1'b1;
