@@ -723,9 +723,10 @@ Offset Name                    Counts
                                that only mark the block incompressible
 0x124  RECOMP_ABORTED          recompressions abandoned (block touched, no segments,
                                uncorrectable data)
-0x128  RECOMP_SKIPPED          queue entries dropped without a read (block invalid,
-                               already compressed, incompressible, busy, a pending
-                               victim or under recompression by another job)
+0x128  RECOMP_SKIPPED          queue entries dropped without a read (block invalid or
+                               replaced since the offer, already compressed,
+                               incompressible, busy, a pending victim or under
+                               recompression by another job)
 0x12C  RECOMP_DROPPED          blocks not queued because the queue was full
 0x130  EVICTIONS               blocks removed to make room (maintenance not counted)
 0x134  WRITE_BACKS             dirty blocks written back, from evictions and maintenance,

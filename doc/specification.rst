@@ -765,20 +765,18 @@ nothing is queued and nothing is counted. Entries popped while
 The controller runs up to eight jobs at once (``RECOMP_JOBS``). A job takes
 the entry at the head of the queue and sends a start through the tag pipeline,
 with its job number in the slot field of the start, the commit and both
-answers. The pipeline checks only the current state of the entry: the start
-is skipped (``RECOMP_SKIPPED``) unless the block is valid, raw, not
-incompressible, not busy, not a pending victim and not under recompression by
-another job. Otherwise the pipeline records the job's tag ID, answers with the
-block address and the pointers, and the block is under recompression
-(``RECOMP_STARTED``).
+answers. The start carries the tag ID and the tag bits of the offer. It is
+skipped (``RECOMP_SKIPPED``) unless the entry is valid and holds the block
+with these tag bits, raw, not incompressible, not busy, not a pending victim
+and not under recompression by another job. Otherwise the pipeline records the
+job's tag ID, answers with the block address and the pointers, and the block
+is under recompression (``RECOMP_STARTED``).
 
-The entry may hold another block than the one offered, because the offered
-block was evicted and its tag ID reused. The start then recompresses the block
-that the entry holds now. This is still a correct operation: the controller
-reads the pointers and the address given in the answer, the commit carries
-that block's tag and old pointers, and any hit, write, eviction or
-invalidation of the entry between start and commit aborts the commit. The
-cost is at most one recompression that the pool policy did not ask for.
+The tag bits make the start skip an entry whose block was evicted after the
+offer and whose tag ID now holds another block. The controller reads the
+pointers and the address given in the answer, the commit carries that block's
+tag and old pointers, and any hit, write, eviction or invalidation of the
+entry between start and commit aborts the commit.
 
 Started jobs pass the steps below in start order. Each step serves one job
 at a time, and the steps of different jobs overlap, so that the compressor

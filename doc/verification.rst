@@ -75,13 +75,14 @@ except the last four, and ``make <target>`` runs one.
        must carry the bits of its tag ID's last insert
      - 10 passed, 0 failed
    * - ``test-recomp``
-     - Commits of sizes 0 to 4, skips, aborts by a touch, by an uncorrectable
+     - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
+       holds another block, aborts by a touch, by an uncorrectable
        word and for lack of segments, queue drops, ``COMP_ENABLE`` off, pause,
        drain, the rate on a full queue of compressible blocks (7.87 cycles per
        block against 8), start order and results of overlapped jobs under
        back-pressure, abort of each of eight jobs in flight, pause and drain
        with jobs in flight, no register change while idle
-     - 35 passed, 0 failed
+     - 36 passed, 0 failed
    * - ``test-ctrl``
      - Variants C and U: registers, counters, error log, interrupt, enable
        sequence, heap limit, maintenance by address and whole slice,

@@ -597,9 +597,11 @@ package zf_pkg;
     zf_pool_t   pool;
   } zf_offer_t;
 
+  // Start with the tag bits of the offer, so a reused tag ID is skipped
   typedef struct packed {
     zf_recomp_slot_t slot;
     zf_tag_id_t      tag_id;
+    zf_tag_t         tag;
   } zf_recomp_start_t;
 
   typedef enum logic [1:0] {

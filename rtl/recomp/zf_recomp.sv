@@ -22,6 +22,7 @@ module zf_recomp
   logic                                queue_empty;
   logic                                queue_flush;
   zf_tag_id_t                          queue_tag_id;
+  zf_tag_t                             queue_tag;
   logic            [      LEVEL_W-1:0] queue_level;
   logic                                pop;
   logic                                start_load;
@@ -92,10 +93,12 @@ module zf_recomp
       .flush      (queue_flush),
       .push       (accept_offer),
       .push_tag_id(offer.offer.tag_id),
+      .push_tag   (offer.offer.tag),
       .full       (queue_full),
       .pop        (pop),
       .empty      (queue_empty),
       .head_tag_id(queue_tag_id),
+      .head_tag   (queue_tag),
       .level      (queue_level)
   );
 
@@ -106,6 +109,7 @@ module zf_recomp
       .hold              (hold),
       .queue_empty       (queue_empty),
       .queue_tag_id      (queue_tag_id),
+      .queue_tag         (queue_tag),
       .pop               (pop),
       .start_load        (start_load),
       .idle              (jobs_idle),

@@ -14,6 +14,7 @@ module zf_recomp_jobs
     input  logic       hold,
     input  logic       queue_empty,
     input  zf_tag_id_t queue_tag_id,
+    input  zf_tag_t    queue_tag,
     output logic       pop,
     output logic       start_load,
     output logic       idle,
@@ -81,6 +82,7 @@ module zf_recomp_jobs
   zf_recomp_done_t                                   commit_answer_q;
   logic                                              start_valid_q;
   zf_recomp_slot_t                                   start_job_q;
+  zf_tag_t                                           start_tag_q;
   logic                                              commit_valid_q;
   zf_recomp_slot_t                                   commit_job_q;
 
@@ -159,12 +161,16 @@ module zf_recomp_jobs
   end
 
   always_ff @(posedge clk) begin
-    if (start_load) start_job_q <= free_pick;
+    if (start_load) begin
+      start_job_q <= free_pick;
+      start_tag_q <= queue_tag;
+    end
   end
 
   assign recomp.start_valid = start_valid_q;
   assign recomp.start.slot = start_job_q;
   assign recomp.start.tag_id = tag_id_q[start_job_q];
+  assign recomp.start.tag = start_tag_q;
 
   // Load the commit of a job whose writes have all been answered, again only when empty
   assign commit_load = ready_jobs != '0 && !commit_valid_q;

@@ -14,16 +14,19 @@ module zf_recomp_queue
 
     input  logic       push,
     input  zf_tag_id_t push_tag_id,
+    input  zf_tag_t    push_tag,
     output logic       full,
 
     input  logic       pop,
     output logic       empty,
     output zf_tag_id_t head_tag_id,
+    output zf_tag_t    head_tag,
 
     output logic [COUNT_W-1:0] level
 );
 
   zf_tag_id_t [  DEPTH-1:0] entry_q;
+  zf_tag_t    [  DEPTH-1:0] tag_q;
   logic       [INDEX_W-1:0] write_q;
   logic       [INDEX_W-1:0] read_q;
   logic       [COUNT_W-1:0] count_q;
@@ -50,10 +53,14 @@ module zf_recomp_queue
 
   // Store entries
   always_ff @(posedge clk) begin
-    if (push_fire) entry_q[write_q] <= push_tag_id;
+    if (push_fire) begin
+      entry_q[write_q] <= push_tag_id;
+      tag_q[write_q]   <= push_tag;
+    end
   end
 
   assign head_tag_id = entry_q[read_q];
+  assign head_tag = tag_q[read_q];
   assign level = count_q;
 
 endmodule

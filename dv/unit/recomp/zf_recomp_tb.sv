@@ -79,10 +79,16 @@ module zf_recomp_tb;
     u_offer.offer = '0;
   end
 
+  // Offer a block with the tag bits that the stand-in holds for its tag ID
   task automatic offer_block(input zf_tag_id_t tag_id);
+    offer_tagged(tag_id, block_tag_of.exists(tag_id) ? block_tag_of[tag_id] : start_tag_cfg);
+  endtask
+
+  task automatic offer_tagged(input zf_tag_id_t tag_id, input zf_tag_t tag);
     @(negedge clk);
     u_offer.offer_valid  = 1'b1;
     u_offer.offer.tag_id = tag_id;
+    u_offer.offer.tag    = tag;
     u_offer.offer.pool   = zf_pool_t'(1);
     @(posedge clk);
     if (!u_offer.offer_ready) $display("recomp: offer_ready low");
@@ -163,6 +169,12 @@ module zf_recomp_tb;
         start_item.tag_id = u_recomp.start.tag_id;
         start_item.status = start_status_cfg;
         if (start_item.status == START_ACCEPTED && tag_id_active(u_recomp.start.tag_id)) begin
+          start_item.status = START_SKIPPED;
+        end
+        // Skip a start whose entry now holds another block
+        if (start_item.status == START_ACCEPTED && u_recomp.start.tag != (block_tag_of.exists(
+                u_recomp.start.tag_id
+            ) ? block_tag_of[u_recomp.start.tag_id] : start_tag_cfg)) begin
           start_item.status = START_SKIPPED;
         end
         if (start_item.status == START_ACCEPTED) begin
@@ -523,7 +535,8 @@ module zf_recomp_tb;
     wait_answers(commit_answers + 1, timed_out);
     expect_true(!timed_out, "commit answered");
     job_cycles.push_back(cycle - began);
-    expect_true(last_start.tag_id == tag_id, "start carries the tag ID");
+    expect_true(last_start.tag_id == tag_id && last_start.tag == tag,
+                "start carries the tag ID and tag");
     expect_true(last_commit.tag_id == tag_id && last_commit.tag == tag,
                 "commit carries tag ID and tag");
     expect_true(!last_commit.cancel, "commit not cancelled");
@@ -779,6 +792,23 @@ module zf_recomp_tb;
     expect_true(reads_seen == reads_before, "no reads");
     expect_true(commit_answers == answers_before, "no commit");
     end_case("start_skipped");
+
+    // Offer of a tag ID that now holds another block
+    begin_case("start_other_block");
+    prior = counters;
+    reads_before = reads_seen;
+    answers_before = commit_answers;
+    words = example_block("alternating");
+    place_block(words, zf_tag_t'(90));
+    offer_tagged(zf_tag_id_t'(13), zf_tag_t'(91));
+    wait_idle(100);
+    expect_true(last_start.tag_id == zf_tag_id_t'(13) && last_start.tag == zf_tag_t'(91),
+                "start carries the offered tag");
+    expect_true(counters[CNT_RECOMP_SKIPPED] == prior[CNT_RECOMP_SKIPPED] + 1, "skip counted");
+    expect_true(counters[CNT_RECOMP_STARTED] == prior[CNT_RECOMP_STARTED], "nothing started");
+    expect_true(reads_seen == reads_before, "no reads");
+    expect_true(commit_answers == answers_before, "no commit");
+    end_case("start_other_block");
 
     // Block touched prior the commit
     begin_case("abort_touch");
