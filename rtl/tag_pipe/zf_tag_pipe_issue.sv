@@ -170,6 +170,7 @@ module zf_tag_pipe_issue
       SRC_START: begin
         pick_op.kind = OPK_START;
         pick_op.set = start_set;
+        pick_op.tag = recomp.start.tag;
         pick_op.tag_id = recomp.start.tag_id;
         pick_op.slot = recomp.start.slot;
       end

@@ -691,7 +691,7 @@ module zf_tag_pipe_write
           start_valid = 1'b1;
           start_data.block = block_of(entry.tag, op.set);
           start_data.ptrs = op.id_ptrs;
-          if (id_found && !orphan && entry.valid && entry.size == SIZE_RAW &&
+          if (id_found && !orphan && entry.valid && entry.tag == op.tag && entry.size == SIZE_RAW &&
               !entry.incompressible && !op_busy && !op_pending &&
               op.id_ptr_bad == '0 && recomp_match(recomp_active, recomp_id, op.tag_id) == '0) begin
             start_data.status = START_ACCEPTED;

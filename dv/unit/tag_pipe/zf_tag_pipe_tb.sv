@@ -398,6 +398,7 @@ module zf_tag_pipe_tb;
     commit_resps.delete();
     start_cmd.slot <= '0;
     start_cmd.tag_id <= tag_id;
+    start_cmd.tag <= block_tag(block);
     start_valid <= 1'b1;
     @(posedge clk);
     while (!u_recomp.start_ready) @(posedge clk);
