@@ -722,7 +722,9 @@ victim but promoted at least one block, a new sweep starts at once, because
 the promotions changed the heads. Every such sweep has cleared at least one
 reference bit, so the search ends. A sweep that promoted nothing ends the
 search without a victim. The allocator asks again after the next tick or when
-a busy block becomes idle.
+a busy block becomes idle. While background work is paused, the engine ends a
+waiting request at once without a search, so the allocator can acknowledge
+the pause too.
 
 A picked victim leaves its pool and waits in the pending-victim table until its
 eviction passes the tag pipeline. It enters the table in the cycle of the pick

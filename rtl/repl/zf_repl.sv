@@ -80,6 +80,7 @@ module zf_repl
   logic                                            pending_space;
   logic                                            pending_empty;
   logic                                            search_request;
+  logic                                            search_decline;
   logic                                            search_active;
   logic                                            search_start;
   logic                                            search_run;
@@ -141,6 +142,7 @@ module zf_repl
       .pending_pool   (pending_pool),
       .pending_release(pending_release),
       .search_request (search_request),
+      .search_decline (search_decline),
       .search_active  (search_active),
       .search_change  (search_change),
       .search_start   (search_start),
@@ -179,7 +181,10 @@ module zf_repl
       .finish    (search_finish)
   );
 
-  assign reclaim.reclaim_ready = search_finish;
+  // End a request that finds the engine paused at once, without a victim, so
+  // the allocator can acknowledge the pause as well
+  assign search_decline = pause && reclaim.reclaim_valid && !search_active;
+  assign reclaim.reclaim_ready = search_finish || search_decline;
 
   zf_repl_pending u_pending (
       .clk         (clk),

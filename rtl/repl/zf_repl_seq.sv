@@ -37,6 +37,7 @@ module zf_repl_seq
     output logic                          pending_release,
     // Victim search
     input  logic                          search_request,
+    input  logic                          search_decline,
     input  logic                          search_active,
     input  zf_repl_change_t               search_change,
     output logic                          search_start,
@@ -281,7 +282,7 @@ module zf_repl_seq
         tick_active_q <= !tick_finish;
         remaining_q   <= remaining_next;
       end
-      if (search_start) begin
+      if (search_start || search_decline) begin
         request_seen_q <= 1'b0;
       end else if (request_seen_q || search_request) begin
         request_seen_q <= 1'b1;

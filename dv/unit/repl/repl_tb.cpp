@@ -541,6 +541,36 @@ int main(int argc, char** argv) {
     report("empty_search", ok, why);
   }
 
+  // A victim request that finds the engine paused ends at once without a victim
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    for (uint32_t id = 0; id < 8 && ok; ++id) {
+      bench.model_.insert_tail(id, 0);
+      ok = bench.send(kInsert, id);
+    }
+    if (!ok) why = "setup";
+    bench.dut_->cmd = 4;  // pause
+    bench.cycle();
+    bench.dut_->reclaim_valid = 1;
+    bool ended = false;
+    bool searched = false;
+    for (unsigned i = 0; i < 20 && ok && !ended; ++i) {
+      bench.cycle();
+      ended = bench.reclaim_taken_;
+      searched |= bench.root()->ENGINE(search_active) != 0;
+    }
+    bench.dut_->reclaim_valid = 0;
+    for (unsigned i = 0; i < 4; ++i) bench.cycle();
+    if (ok && !ended) ok = false, why = "request not ended while paused";
+    if (ok && (searched || bench.dut_->victim_valid)) ok = false, why = "searched while paused";
+    bench.dut_->cmd = 0;
+    if (ok) ok = bench.search(&why) && bench.compare(&why);
+    report("pause_request", ok, why);
+  }
+
   // Streamed ticks and inserts with victim picks: the model follows the engine's
   // order of ticks, inserts and searches, and the rate must reach one pair per
   // four cycles
