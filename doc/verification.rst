@@ -81,8 +81,9 @@ except the last four, and ``make <target>`` runs one.
        drain, the rate on a full queue of compressible blocks (7.87 cycles per
        block against 8), start order and results of overlapped jobs under
        back-pressure, abort of each of eight jobs in flight, pause and drain
-       with jobs in flight, no register change while idle
-     - 36 passed, 0 failed
+       with jobs in flight, queued starts leaving one per cycle, no register
+       change while idle
+     - 37 passed, 0 failed
    * - ``test-ctrl``
      - Variants C and U: registers, counters, error log, interrupt, enable
        sequence, heap limit, maintenance by address and whole slice,

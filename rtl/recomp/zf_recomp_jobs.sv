@@ -83,8 +83,15 @@ module zf_recomp_jobs
   logic                                              start_valid_q;
   zf_recomp_slot_t                                   start_job_q;
   zf_tag_t                                           start_tag_q;
+  logic                                              start_spare_valid_q;
+  zf_recomp_slot_t                                   start_spare_job_q;
+  zf_tag_t                                           start_spare_tag_q;
+  logic                                              start_free;
   logic                                              commit_valid_q;
   zf_recomp_slot_t                                   commit_job_q;
+  logic                                              commit_spare_valid_q;
+  zf_recomp_slot_t                                   commit_spare_job_q;
+  logic                                              commit_free;
 
   // Read order
   zf_recomp_slot_t    [   JOBS-1:0]                  order_q;
@@ -148,22 +155,39 @@ module zf_recomp_jobs
     end
   end
 
-  // Load a start from the queue head, or drop the entry while compression is off. The
-  // register loads only when empty, which keeps the tag pipeline's ready off the job table.
-  assign start_load = !queue_empty && !hold && comp_enable && free_jobs != '0 && !start_valid_q;
+  // Load a start from the queue head, or drop the entry while compression is off. A
+  // start loads while the spare register is empty, so the tag pipeline's ready steers
+  // only the two start registers and never reaches the job table.
+  assign start_load = !queue_empty && !hold && comp_enable && free_jobs != '0 &&
+      !start_spare_valid_q;
   assign discard = !queue_empty && !hold && !comp_enable;
   assign pop = start_load || discard;
+  assign start_free = !start_valid_q || start_fire;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) start_valid_q <= 1'b0;
-    else if (start_load) start_valid_q <= 1'b1;
-    else if (start_fire) start_valid_q <= 1'b0;
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+      start_spare_valid_q <= 1'b0;
+    end else if (start_free) begin
+      start_valid_q <= start_spare_valid_q || start_load;
+      start_spare_valid_q <= 1'b0;
+    end else if (start_load) begin
+      start_spare_valid_q <= 1'b1;
+    end
   end
 
+  // Move the spare forward, or take the new start where it fits
   always_ff @(posedge clk) begin
-    if (start_load) begin
+    if (start_free && start_spare_valid_q) begin
+      start_job_q <= start_spare_job_q;
+      start_tag_q <= start_spare_tag_q;
+    end else if (start_free && start_load) begin
       start_job_q <= free_pick;
       start_tag_q <= queue_tag;
+    end
+    if (!start_free && start_load) begin
+      start_spare_job_q <= free_pick;
+      start_spare_tag_q <= queue_tag;
     end
   end
 
@@ -172,17 +196,27 @@ module zf_recomp_jobs
   assign recomp.start.tag_id = tag_id_q[start_job_q];
   assign recomp.start.tag = start_tag_q;
 
-  // Load the commit of a job whose writes have all been answered, again only when empty
-  assign commit_load = ready_jobs != '0 && !commit_valid_q;
+  // Load the commit of a job whose writes have all been answered, through a spare
+  // register as for the starts
+  assign commit_load = ready_jobs != '0 && !commit_spare_valid_q;
+  assign commit_free = !commit_valid_q || commit_fire;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) commit_valid_q <= 1'b0;
-    else if (commit_load) commit_valid_q <= 1'b1;
-    else if (commit_fire) commit_valid_q <= 1'b0;
+    if (!rst_n) begin
+      commit_valid_q <= 1'b0;
+      commit_spare_valid_q <= 1'b0;
+    end else if (commit_free) begin
+      commit_valid_q <= commit_spare_valid_q || commit_load;
+      commit_spare_valid_q <= 1'b0;
+    end else if (commit_load) begin
+      commit_spare_valid_q <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_load) commit_job_q <= ready_pick;
+    if (commit_free && commit_spare_valid_q) commit_job_q <= commit_spare_job_q;
+    else if (commit_free && commit_load) commit_job_q <= ready_pick;
+    if (!commit_free && commit_load) commit_spare_job_q <= ready_pick;
   end
 
   assign recomp.commit_valid = commit_valid_q;

@@ -122,6 +122,7 @@ module zf_recomp_tb;
   int unsigned commits_seen;
   int unsigned commit_answers;
   zf_recomp_start_t last_start;
+  longint start_cycles[$];
   zf_recomp_commit_t last_commit;
   start_item_t start_items[$];
   commit_item_t commit_items[$];
@@ -164,6 +165,7 @@ module zf_recomp_tb;
       if (u_recomp.start_valid && u_recomp.start_ready) begin
         last_start = u_recomp.start;
         starts_seen++;
+        start_cycles.push_back(cycle);
         start_log.push_back(u_recomp.start.tag_id);
         start_item.slot   = u_recomp.start.slot;
         start_item.tag_id = u_recomp.start.tag_id;
@@ -680,7 +682,10 @@ module zf_recomp_tb;
               u_dut.u_jobs.old_ptrs_q, u_dut.u_jobs.new_ptrs_q, u_dut.u_jobs.size_q,
               u_dut.u_jobs.cancel_q, u_dut.u_jobs.damaged_q, u_dut.u_jobs.damaged_ptr_q,
               u_dut.u_jobs.writes_left_q, u_dut.u_jobs.start_valid_q, u_dut.u_jobs.start_job_q,
-              u_dut.u_jobs.commit_valid_q, u_dut.u_jobs.commit_job_q, u_dut.u_jobs.order_q,
+              u_dut.u_jobs.commit_valid_q, u_dut.u_jobs.commit_job_q, u_dut.u_jobs.start_tag_q,
+              u_dut.u_jobs.start_spare_valid_q, u_dut.u_jobs.start_spare_job_q,
+              u_dut.u_jobs.start_spare_tag_q, u_dut.u_jobs.commit_spare_valid_q,
+              u_dut.u_jobs.commit_spare_job_q, u_dut.u_jobs.order_q,
               u_dut.u_jobs.order_head_q, u_dut.u_jobs.order_tail_q,
               u_dut.u_jobs.order_count_q}
 )-1:0] jobs_state = {
@@ -698,6 +703,12 @@ module zf_recomp_tb;
     u_dut.u_jobs.start_job_q,
     u_dut.u_jobs.commit_valid_q,
     u_dut.u_jobs.commit_job_q,
+    u_dut.u_jobs.start_tag_q,
+    u_dut.u_jobs.start_spare_valid_q,
+    u_dut.u_jobs.start_spare_job_q,
+    u_dut.u_jobs.start_spare_tag_q,
+    u_dut.u_jobs.commit_spare_valid_q,
+    u_dut.u_jobs.commit_spare_job_q,
     u_dut.u_jobs.order_q,
     u_dut.u_jobs.order_head_q,
     u_dut.u_jobs.order_tail_q,
@@ -959,6 +970,33 @@ module zf_recomp_tb;
     expect_true(last_start.tag_id == zf_tag_id_t'(42), "second entry started");
     expect_true(counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + 2, "two commits");
     end_case("pause");
+
+    // Queued starts leave one per cycle while the tag pipeline takes them
+    begin_case("start_back_to_back");
+    begin
+      bit timed_out;
+      int unsigned first;
+      prior = counters;
+      tag_stall = 1'b0;
+      start_status_cfg = START_SKIPPED;
+      @(negedge clk);
+      u_ctrl.cmd.pause = 1'b1;
+      for (int index = 0; index < 4; index++) offer_block(zf_tag_id_t'(300 + index));
+      first = start_cycles.size();
+      @(negedge clk);
+      u_ctrl.cmd.pause = 1'b0;
+      repeat (30) @(posedge clk);
+      expect_true(start_cycles.size() == first + 4, "four starts sent");
+      if (start_cycles.size() == first + 4) begin
+        $display("recomp: four queued starts left in %0d cycles",
+                 start_cycles[first+3] - start_cycles[first] + 1);
+        expect_true(start_cycles[first+3] - start_cycles[first] == 3, "one start per cycle");
+      end
+      expect_true(counters[CNT_RECOMP_SKIPPED] == prior[CNT_RECOMP_SKIPPED] + 4, "four skips");
+      tag_stall = 1'b1;
+      start_status_cfg = START_ACCEPTED;
+    end
+    end_case("start_back_to_back");
 
     // Whole-slice drain empties the queue
     begin_case("drain");
