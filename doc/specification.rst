@@ -357,9 +357,10 @@ Tag pipeline
 
 Every operation that reads or changes tag state passes through the tag
 pipeline. It takes one new operation per cycle from these sources, in this
-priority order: replays from its own write stage, the maintenance sequencer,
-installs from the miss engine, evictions, recompression commits and starts,
-and upstream lookups.
+priority order: replays from its own write stage, installs from the miss
+engine, evictions, recompression commits and starts, and lookups from the
+upstream port. Maintenance steps come as lookups, because the control unit
+hands them to the upstream port's request table (see Maintenance).
 
 An operation is issued only when no other operation on its set is between the
 set read and the write stage, walks included. A younger operation on a busy
@@ -1152,14 +1153,50 @@ By address
 
 A by-address operation enters the same-block ordering like a request and passes
 the tag pipeline like an eviction. If an MSHR holds the block, the operation
-waits until the MSHR has freed. The port D read of a clean counts as a data
-command, so the block is busy until the read is done and younger requests to it
-wait. A clean of a dirty block writes it back and clears dirty, and the block
-stays where it is in its pool. An invalidate removes the block without
-write-back. A clean-invalidate does both. A dirty block whose address is in the
-write-back table is refused and retried after that response. The operation
-completes when every write-back it issued, and any write-back of the block that
-was outstanding when it started, has its response.
+waits until the MSHR has freed. A clean of a dirty block writes it back and
+clears dirty, and the block stays where it is in its pool. An invalidate
+removes the block without write-back. A clean-invalidate does both. A dirty
+block whose address is in the write-back table is refused and retried after
+that response. The operation completes when every write-back it issued, and
+any write-back of the block that was outstanding when it started, has its
+response. Requests to the block accepted after the operation wait behind it in
+the same-block ordering until it completes, so no write reaches the block while
+its write-back slot reads it through port D.
+
+The operation is one entry of the request table, and it passes the tag
+pipeline as often as needed. Every pass ends with done or with a retry, after
+which the upstream port issues the entry again on the wake-up of the retry
+reason (see Flow control). A pass that needs the block's pointers or a
+write-back slot parks in the walker of its link bank, like an eviction, and
+finishes in a second write stage. While it is parked the block counts as busy
+for the victim search. The write stage decides as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Block at the write stage
+     - Action and answer
+   * - Held by an MSHR
+     - Retry on an MSHR free
+   * - Not resident, or clean under a clean
+     - Done, or retry on a write response while the address is in the
+       write-back table
+   * - Busy (data commands in flight, an MSHR hold) or a pending victim
+     - Retry at once
+   * - Dirty under a clean form, address in the write-back table
+     - Retry on a write response
+   * - Dirty under a clean form
+     - Write-back slot opened with the pointers. A clean clears dirty, a
+       clean-invalidate removes the block and leaves its segments to the slot.
+       Retry on a write response
+   * - Under an invalidate, or clean under a clean-invalidate
+     - Block removed and its segments released, retry at once
+   * - No write-back slot or table entry free
+     - Retry on a write response or a freed slot, block unchanged
+
+A removal reports the tag to the replacement engine and aborts a recompression
+of the block in flight. A clean does neither.
 
 Whole slice
 -----------
@@ -1181,6 +1218,13 @@ A whole-slice operation:
 6. in variant U, for the clean forms, writes back every dirty metadata-cache
    line;
 7. completes and reopens acceptance.
+
+Each set of the walk is one step in the request table. A step walks its set's
+whole chain, opens a write-back for the first dirty block it finds, clears that
+block's dirty bit and is issued again, so a set with ``n`` dirty blocks takes
+``n + 1`` passes. The write-back slot of such a step keeps the segments, even
+for a clean-invalidate, because the block stays in the set until step 5 clears
+it. The steps of the invalidate form find nothing to do.
 
 The invalidate form writes nothing back, so you lose dirty data with it. The SMT in DRAM
 is never cleared by maintenance.

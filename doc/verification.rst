@@ -119,9 +119,15 @@ except the last four, and ``make <target>`` runs one.
        victim pointer, replay when every entry is excluded, hit latency
        (lookup handshake to first port A command, 4 cycles for a primary
        way and one more per node read), the install wake-up, a parked
-       victim kept busy, orphan release after a chain cut, and the drop of
-       a compressed block with a damaged segment
-     - 100 passed, 0 failed
+       victim kept busy, orphan release after a chain cut, the drop of a
+       compressed block with a damaged segment, clean, invalidate and
+       clean-invalidate by address on dirty, clean, absent, chained and
+       MSHR-held blocks, retries while a write-back slot is missing or a
+       write-back is outstanding, whole-set steps that write back one dirty
+       block per pass in way and chain order, a parked step holding its
+       block, and a set-local victim that skips the head under examination
+       by the victim search
+     - 126 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard

@@ -218,6 +218,7 @@ module zf_tag_pipe
   zf_mshr_idx_t                            hold_mshr;
   zf_tag_id_t                              hold_id;
   logic                                    open_pending;
+  logic                                    queues_empty;
 
   // Data unit
   logic                                    write_done;
@@ -926,7 +927,8 @@ module zf_tag_pipe
       .hold_set           (hold_set),
       .hold_mshr          (hold_mshr),
       .hold_id            (hold_id),
-      .open_pending       (open_pending)
+      .open_pending       (open_pending),
+      .queues_empty       (queues_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -985,7 +987,8 @@ module zf_tag_pipe
     ctrl.status = '0;
     ctrl.status.init_done = !init_busy_q;
     ctrl.status.drained = !s1_valid_q && !s2_valid_q && !s3_valid_q && walker_busy == '0 &&
-        !replay_valid && data_idle && !open_pending && slot_valid_q == '0;
+        !replay_valid && data_idle && !open_pending && slot_valid_q == '0 && queues_empty &&
+        !s4_valid_q && !ptr_access_q && !node_wait_q;
   end
 
   // Unused parts of the interfaces

@@ -93,7 +93,8 @@ module zf_tag_pipe_queues
     output zf_mshr_idx_t                  hold_mshr,
     output zf_tag_id_t                    hold_id,
 
-    output logic open_pending
+    output logic open_pending,
+    output logic queues_empty
 );
 
   localparam int unsigned CREDITS = 8;
@@ -613,6 +614,14 @@ module zf_tag_pipe_queues
   assign hold_mshr = miss.open_resp.mshr;
   assign hold_id = ctx_head.tag_id;
   assign open_pending = ctx_valid;
+
+  // Nothing waits to leave, so a whole-slice reinitialization loses no release
+  assign queues_empty = open_space == SPACE_W'(2 * OUT_DEPTH) &&
+      complete_space == SPACE_W'(2 * OUT_DEPTH) && repl_space == SPACE_W'(2 * OUT_DEPTH) &&
+      install_space == SPACE_W'(2 * OUT_DEPTH) && start_space == SPACE_W'(2 * OUT_DEPTH) &&
+      commit_space == SPACE_W'(2 * OUT_DEPTH) && node_free_space == SPACE_W'(2 * OUT_DEPTH) &&
+      free_space == SPACE_W'(2 * OUT_DEPTH) && err_space == SPACE_W'(2 * OUT_DEPTH) &&
+      job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q;
 
   // Unused parts of the interfaces
   logic unused;

@@ -199,12 +199,13 @@ module zf_tag_pipe_tb;
   end
 
   // Allocator and node stacks
-  assign u_alloc.free_ready = 1'b1;
+  bit free_ready = 1'b1;
+  assign u_alloc.free_ready = free_ready;
   assign u_alloc.reserve_ready = 1'b1;
   assign u_alloc.grant_valid = 1'b0;
   assign u_alloc.grant = '0;
   zf_seg_free_t frees[$];
-  always @(posedge clk) if (rst_n && u_alloc.free_valid) frees.push_back(u_alloc.free);
+  always @(posedge clk) if (rst_n && u_alloc.free_valid && free_ready) frees.push_back(u_alloc.free);
 
   int node_next[TAG_BANKS];
   logic node_grant_q;
@@ -990,6 +991,26 @@ module zf_tag_pipe_tb;
       ok = ok && resident;
       is_resident(blk(1319, 33), resident);
       check(ok && resident, "maint_chain_clean_invalidate_neighbours_stay");
+    end
+
+    // A release still queued for the allocator keeps the unit from reporting drained
+    $display("tag_pipe: drained only with every queue empty");
+    begin
+      bit ok;
+      bit resident;
+      int passes;
+      zf_retry_e retries[$];
+      do_install(blk(1203, 30), r);
+      repeat (20) @(posedge clk);
+      ok = u_ctrl.status.drained;
+      free_ready <= 1'b0;
+      frees.delete();
+      maint_run(blk(1203, 30), REQ_INVALIDATE, 1'b0, passes, retries, resident);
+      repeat (20) @(posedge clk);
+      ok = ok && resident && !u_ctrl.status.drained;
+      free_ready <= 1'b1;
+      repeat (4) @(posedge clk);
+      check(ok && u_ctrl.status.drained && frees.size() == 1, "drained_waits_for_release");
     end
 
     // A step parked for its write-back slot keeps the block out of the victim search
