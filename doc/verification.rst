@@ -127,9 +127,10 @@ except the last four, and ``make <target>`` runs one.
        MSHR-held blocks, retries while a write-back slot is missing or a
        write-back is outstanding, whole-set steps that write back one dirty
        block per pass in way and chain order, a parked step holding its
-       block, and a set-local victim that skips the head under examination
-       by the victim search
-     - 126 passed, 0 failed
+       block, a set-local victim that skips the head under examination by
+       the victim search, the drained level waiting for a queued release,
+       and a start, commit and eviction that finish under a pause
+     - 128 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard

@@ -525,6 +525,7 @@ module zf_tag_pipe_queues
       .space    (free_space)
   );
 
+  // Installs reserve their segments in the miss engine, so the pipeline itself reserves none
   assign alloc.reserve_valid = 1'b0;
   assign alloc.reserve = '0;
   assign alloc.grant_ready = 1'b1;

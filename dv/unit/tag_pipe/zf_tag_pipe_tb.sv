@@ -269,7 +269,8 @@ module zf_tag_pipe_tb;
     if (rst_n && u_recomp.commit_resp_valid) commit_resps.push_back(u_recomp.commit_resp);
   end
   assign u_ctrl.cfg = '0;
-  assign u_ctrl.cmd = '0;
+  zf_ctrl_cmd_t ctrl_cmd = '0;
+  assign u_ctrl.cmd = ctrl_cmd;
   assign u_ctrl.errlog_ready = 1'b1;
   zf_err_event_t errors[$];
   always @(posedge clk) if (rst_n && u_ctrl.errlog_valid) errors.push_back(u_ctrl.errlog);
@@ -1011,6 +1012,32 @@ module zf_tag_pipe_tb;
       free_ready <= 1'b1;
       repeat (4) @(posedge clk);
       check(ok && u_ctrl.status.drained && frees.size() == 1, "drained_waits_for_release");
+    end
+
+    // Work already handed to the pipeline finishes while background work is paused
+    $display("tag_pipe: paused background work in flight finishes");
+    begin
+      bit ok;
+      zf_tag_id_t id;
+      do_install(blk(1204, 30), r);
+      id = r.tag_id;
+      repeat (8) @(posedge clk);
+      ctrl_cmd.pause <= 1'b1;
+      ctrl_cmd.drain <= 1'b1;
+      compress(blk(1204, 30), id, ok);
+      repl_ops.delete();
+      repl_pending.valid[0] = 1'b1;
+      repl_pending.tag_id[0] = id;
+      victim.tag_id <= id;
+      victim.tag <= block_tag(blk(1204, 30));
+      victim_valid <= 1'b1;
+      @(posedge clk);
+      while (!u_repl.victim_ready) @(posedge clk);
+      victim_valid <= 1'b0;
+      repeat (20) @(posedge clk);
+      repl_pending = '0;
+      check(ok && has_repl_op(REPL_REMOVE, id), "pause_finishes_started_work");
+      ctrl_cmd <= '0;
     end
 
     // A step parked for its write-back slot keeps the block out of the victim search
