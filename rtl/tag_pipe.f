@@ -12,6 +12,7 @@ rtl/intf/zf_recomp_if.sv
 rtl/intf/zf_data_port_if.sv
 rtl/intf/zf_ctrl_if.sv
 rtl/tag_pipe/zf_tag_pipe_pkg.sv
+rtl/tag_pipe/zf_tag_pipe_fifo_ram.sv
 rtl/tag_pipe/zf_tag_pipe_fifo.sv
 rtl/tag_pipe/zf_tag_pipe_set_ram.sv
 rtl/tag_pipe/zf_tag_pipe_link_ram.sv
@@ -23,4 +24,5 @@ rtl/tag_pipe/zf_tag_pipe_issue.sv
 rtl/tag_pipe/zf_tag_pipe_queues.sv
 rtl/tag_pipe/zf_tag_pipe.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
+rtl/tag_pipe/zf_tag_pipe_fifo_checker.sv
 rtl/tag_pipe/zf_tag_pipe_binds.sv

@@ -35,6 +35,7 @@ rtl/up_port/zf_up_port_wdata.sv
 rtl/up_port/zf_up_port_rdata.sv
 rtl/up_port/zf_up_port.sv
 rtl/tag_pipe/zf_tag_pipe_pkg.sv
+rtl/tag_pipe/zf_tag_pipe_fifo_ram.sv
 rtl/tag_pipe/zf_tag_pipe_fifo.sv
 rtl/tag_pipe/zf_tag_pipe_set_ram.sv
 rtl/tag_pipe/zf_tag_pipe_link_ram.sv

@@ -34,3 +34,16 @@ bind zf_tag_pipe zf_tag_pipe_checker u_checker (
     .install_resp_ready(miss.install_resp_ready),
     .install_resp      (miss.install_resp)
 );
+
+bind zf_tag_pipe_fifo zf_tag_pipe_fifo_checker #(
+    .DEPTH (DEPTH),
+    .PUSHES(PUSHES)
+) u_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .push     (push),
+    .pop_valid(pop_valid),
+    .pop_ready(pop_ready),
+    .space    (space)
+);

@@ -23,16 +23,16 @@ module zf_tag_pipe_fifo #(
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned WIDTH = $bits(T);
+  localparam bit USE_RAM = DEPTH * WIDTH > zf_ram_pkg::FLOP_MAX_BITS;
 
-  T                   mem        [DEPTH];
-  logic [  PTR_W-1:0] head_q;
-  logic [  PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] pushed;
   logic               pop;
   T                   first_push;
 
   assign pop = pop_valid && pop_ready;
+  assign space = COUNT_W'(DEPTH) - count_q;
 
   // Pick the first push in port order for the bypass
   always_comb begin
@@ -42,47 +42,75 @@ module zf_tag_pipe_fifo #(
     end
   end
 
-  // An empty queue with bypass hands over the first push in its own cycle. It is still written and
-  // counted, so the pop below moves the head past it as usual. Ports left out of the bypass must
-  // come after the others, so that a bypassed push is always the one written first.
-  if (BYPASS) begin : g_bypass
-    assign pop_valid = count_q != '0 || (push & BYPASS_PORTS) != '0;
-    assign pop_data  = (count_q != '0) ? mem[head_q] : first_push;
-  end else begin : g_plain
-    assign pop_valid = count_q != '0;
-    assign pop_data  = mem[head_q];
-    logic unused;
-    assign unused = ^first_push;
-  end
-  assign space = COUNT_W'(DEPTH) - count_q;
-
   always_comb begin
     pushed = '0;
     for (int unsigned p = 0; p < PUSHES; p++) pushed += COUNT_W'(push[p]);
   end
 
-  // Write the pushes in port order
   always_ff @(posedge clk) begin
-    logic [PTR_W-1:0] slot;
-    slot = tail_q;
-    for (int unsigned p = 0; p < PUSHES; p++) begin
-      if (push[p]) begin
-        mem[slot] <= push_data[p];
-        slot = PTR_W'((32'(slot) + 1) % DEPTH);
-      end
-    end
+    if (!rst_n || flush) count_q <= '0;
+    else count_q <= count_q + pushed - COUNT_W'(pop);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else begin
-      tail_q  <= PTR_W'((32'(tail_q) + 32'(pushed)) % DEPTH);
-      head_q  <= pop ? PTR_W'((32'(head_q) + 1) % DEPTH) : head_q;
-      count_q <= count_q + pushed - COUNT_W'(pop);
+  if (!USE_RAM) begin : g_flops
+    T                 mem    [DEPTH];
+    logic [PTR_W-1:0] head_q;
+    logic [PTR_W-1:0] tail_q;
+
+    // An empty queue with bypass hands over the first push in its own cycle. It is still written
+    // and counted, so the pop below moves the head past it as usual. Ports left out of the bypass
+    // must come after the others, so that a bypassed push is always the one written first.
+    if (BYPASS) begin : g_bypass
+      assign pop_valid = count_q != '0 || (push & BYPASS_PORTS) != '0;
+      assign pop_data  = (count_q != '0) ? mem[head_q] : first_push;
+    end else begin : g_plain
+      assign pop_valid = count_q != '0;
+      assign pop_data  = mem[head_q];
+      logic unused;
+      assign unused = ^first_push;
     end
+
+    // Write the pushes in port order
+    always_ff @(posedge clk) begin
+      logic [PTR_W-1:0] slot;
+      slot = tail_q;
+      for (int unsigned p = 0; p < PUSHES; p++) begin
+        if (push[p]) begin
+          mem[slot] <= push_data[p];
+          slot = PTR_W'((32'(slot) + 1) % DEPTH);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        head_q <= '0;
+        tail_q <= '0;
+      end else begin
+        tail_q <= PTR_W'((32'(tail_q) + 32'(pushed)) % DEPTH);
+        head_q <= pop ? PTR_W'((32'(head_q) + 1) % DEPTH) : head_q;
+      end
+    end
+
+  end else begin : g_ram
+    zf_tag_pipe_fifo_ram #(
+        .T           (T),
+        .DEPTH       (DEPTH),
+        .PUSHES      (PUSHES),
+        .BYPASS      (BYPASS),
+        .BYPASS_PORTS(BYPASS_PORTS)
+    ) u_ram_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .flush     (flush),
+        .push      (push),
+        .push_data (push_data),
+        .first_push(first_push),
+        .empty     (count_q == '0),
+        .pop_valid (pop_valid),
+        .pop_ready (pop_ready),
+        .pop_data  (pop_data)
+    );
   end
 
 endmodule
