@@ -111,9 +111,16 @@ module zf_up_port_table
   logic           [           N-1:0] eligible;
   logic           [           N-1:0] b_ready_vec;
 
-  // Insertion links
+  // Insertion links, the same-block ones resolved a cycle after insertion
   logic                              a_chain;
   logic                              b_chain;
+  logic                              link_a_q;
+  logic                              link_wait;
+  logic                              link_b_q;
+  zf_req_idx_t                       link_a_entry_q;
+  zf_req_idx_t                       link_b_entry_q;
+  zf_block_addr_t                    link_a_block_q;
+  zf_block_addr_t                    link_b_block_q;
   logic                              a_is_read;
   logic                              b_is_write;
   logic           [           N-1:0] a_match;
@@ -186,12 +193,41 @@ module zf_up_port_table
   // Same-block links: each new entry finds the youngest entry of its block
   assign a_chain = ins_a_valid && !ins_a.unsupported && !ins_a.whole;
   assign b_chain = ins_b_valid && !ins_b.unsupported && !ins_b.whole;
-  assign ab_same_block = a_chain && b_chain && ins_a.block == ins_b.block;
+
+  // Compare the new blocks in the cycle after insertion, so that the 64 compares start from flops
+  // and not from the address pins. Until then the new entries are not tails, so they cannot match
+  // each other or be found by the next insertion too early. A new entry is held for that cycle
+  // only when some tail or unresolved entry could be its predecessor, so that a request into an
+  // empty table loses no cycle.
+  assign link_wait = chained != '0 || link_a_q || link_b_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      link_a_q <= 1'b0;
+      link_b_q <= 1'b0;
+    end else begin
+      link_a_q <= a_chain;
+      link_b_q <= b_chain;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_chain) begin
+      link_a_entry_q <= ins_a_entry;
+      link_a_block_q <= ins_a.block;
+    end
+    if (b_chain) begin
+      link_b_entry_q <= ins_b_entry;
+      link_b_block_q <= ins_b.block;
+    end
+  end
+
+  assign ab_same_block = link_a_q && link_b_q && link_a_block_q == link_b_block_q;
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
-      a_match[e] = a_chain && chained[e] && block_q[e] == ins_a.block;
-      b_match[e] = b_chain && !ab_same_block && chained[e] && block_q[e] == ins_b.block;
+      a_match[e] = link_a_q && chained[e] && block_q[e] == link_a_block_q;
+      b_match[e] = link_b_q && !ab_same_block && chained[e] && block_q[e] == link_b_block_q;
     end
   end
 
@@ -298,20 +334,18 @@ module zf_up_port_table
         wdata_done_q[e] <= 1'b0;
         b_sent_q[e] <= 1'b0;
         id_succ_valid_q[e] <= 1'b0;
+        blk_tail_q[e] <= 1'b0;
+        blk_succ_valid_q[e] <= 1'b0;
         if (ins_a_valid && ins_a_entry == REQ_W'(e)) begin
-          blk_succ_valid_q[e] <= ab_same_block;
           stage_q[e] <= ins_a.unsupported ? ST_DONE : ST_WAIT;
           error_q[e] <= ins_a.unsupported;
-          held_q[e] <= a_held;
+          held_q[e] <= a_chain && link_wait;
           id_pred_q[e] <= a_id_link;
-          blk_tail_q[e] <= a_chain && !ab_same_block;
         end else begin
           stage_q[e] <= ins_b.unsupported ? ST_DONE : ST_WAIT;
           error_q[e] <= ins_b.unsupported;
-          held_q[e] <= b_held;
+          held_q[e] <= b_chain && (link_wait || a_chain);
           id_pred_q[e] <= b_id_link;
-          blk_tail_q[e] <= b_chain;
-          blk_succ_valid_q[e] <= 1'b0;
         end
       end else begin
         // Issue, pass, retry and answer
@@ -352,6 +386,15 @@ module zf_up_port_table
         if (wake_wait_q[e] && wake[retry_q[e]]) wake_wait_q[e] <= 1'b0;
 
         // Links
+        if (link_a_q && link_a_entry_q == REQ_W'(e)) begin
+          held_q[e] <= a_held;
+          blk_tail_q[e] <= !ab_same_block;
+          blk_succ_valid_q[e] <= ab_same_block;
+        end
+        if (link_b_q && link_b_entry_q == REQ_W'(e)) begin
+          held_q[e] <= b_held;
+          blk_tail_q[e] <= 1'b1;
+        end
         if (held_clear[e]) held_q[e] <= 1'b0;
         if (id_pred_clear[e]) id_pred_q[e] <= 1'b0;
         if (a_match[e] || b_match[e]) begin
@@ -380,12 +423,12 @@ module zf_up_port_table
   // Successor indices and fields
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < N; e++) begin
-      if (a_match[e]) blk_succ_q[e] <= ins_a_entry;
-      if (b_match[e]) blk_succ_q[e] <= ins_b_entry;
+      if (a_match[e]) blk_succ_q[e] <= link_a_entry_q;
+      if (b_match[e]) blk_succ_q[e] <= link_b_entry_q;
       if (a_id_link && a_id_tail == REQ_W'(e)) id_succ_q[e] <= ins_a_entry;
       if (b_id_link && b_id_tail == REQ_W'(e)) id_succ_q[e] <= ins_b_entry;
     end
-    if (ab_same_block) blk_succ_q[ins_a_entry] <= ins_b_entry;
+    if (ab_same_block) blk_succ_q[link_a_entry_q] <= link_b_entry_q;
   end
 
   always_ff @(posedge clk) begin
