@@ -74,6 +74,7 @@ report_tns > $report_prefix.tns.rpt
 report_checks -path_count 200 -format end > $report_prefix.ends.rpt
 report_checks -path_count 10 -format full > $report_prefix.paths.rpt
 report_check_types -max_slew -max_capacitance -violators > $report_prefix.drv.rpt
+report_estimate -path_count 4 > $report_prefix.estimate.rpt
 report_results
 report_wns
 puts "synth: done"
