@@ -75,6 +75,10 @@ module zf_tag_pipe_walker
   } walker_state_e;
 
   walker_state_e                         state_q;
+  walker_state_e                         state_d;
+  logic                                  busy_q;
+  logic                                  walking_q;
+  logic                                  waiting_q;
   zf_tp_op_t                             op_q;
   zf_tp_row_t                            row_q;
   logic                                  row_single_q;
@@ -87,6 +91,7 @@ module zf_tag_pipe_walker
   logic                                  capture_q;
   logic                                  ptrs_wait_q;
   logic                                  open_wait_q;
+  logic                                  stop_clean;
   logic                                  stop_now;
   zf_tp_walk_t                           walk_q;
   zf_node_t                              cur_node;
@@ -95,14 +100,15 @@ module zf_tag_pipe_walker
   logic          [ SLOTS_PER_NODE-1:0]   arrive_partial;
   logic          [MAX_NODES_PER_SET-1:0] start_mask;
 
-  assign busy = state_q != WALKER_IDLE;
+  // Status flags come straight from flops, because the issue stage starts its pick from them
+  assign busy = busy_q;
 
   // Keep a set-local victim out of the global victim search while its install waits
   assign victim_hold = state_q inside {WALKER_WAIT, WALKER_DONE, WALKER_HOLD} && op_q.second &&
       op_q.kind == OPK_INSTALL;
   assign victim_id = op_q.victim_id;
-  assign walking = state_q inside {WALKER_WALK, WALKER_DONE};
-  assign waiting = state_q == WALKER_DONE;
+  assign walking = walking_q;
+  assign waiting = waiting_q;
   assign walk = walk_q;
 
   // The head is read in the compare cycle itself, later nodes from the next field just read
@@ -115,9 +121,12 @@ module zf_tag_pipe_walker
     else cur_node = next_q;
   end
 
-  // Stop at a node with a partial match for a lookup, else at the chain end
-  assign stop_now = state_q == WALKER_WALK && read_q &&
-      (stop_mask_q[arrive_index] || walk_q.count + 1'b1 >= len_q || link_double);
+  // Stop at a node with a partial match for a lookup, else at the chain end. A damaged link also
+  // stops the walk, but the walker then enters the write stage one cycle later, so that the entry
+  // request and the early pointer read do not wait for the node's check bits.
+  assign stop_clean = state_q == WALKER_WALK && read_q &&
+      (stop_mask_q[arrive_index] || walk_q.count + 1'b1 >= len_q);
+  assign stop_now = stop_clean || (state_q == WALKER_WALK && read_q && link_double);
 
   assign link_rd_req = (state_q == WALKER_IDLE && walk_start) ||
       (state_q == WALKER_WALK && !stop_now);
@@ -132,10 +141,10 @@ module zf_tag_pipe_walker
 
   // Read the pointers of a single partial match while its node arrives
   assign arrive_partial = partial_hit_q[2*arrive_index+:SLOTS_PER_NODE];
-  assign early_req = stop_now && lookup_q && !link_double && $onehot(arrive_partial);
+  assign early_req = state_q == WALKER_WALK && read_q && lookup_q && $onehot(arrive_partial);
   assign early_id = tag_id_chained(walk_q.node[arrive_index], zf_slot_t'(arrive_partial[1]));
 
-  assign enter_req = stop_now || state_q == WALKER_DONE;
+  assign enter_req = stop_clean || state_q == WALKER_DONE;
   // A walk that ends on the head enters the write stage in the cycle the answer arrives
   always_comb begin
     enter_op = op_q;
@@ -148,52 +157,72 @@ module zf_tag_pipe_walker
   assign enter_row = row_q;
   assign enter_row_single = row_single_q;
 
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      WALKER_IDLE: begin
+        if (walk_start) state_d = WALKER_WALK;
+        if (park) state_d = WALKER_WAIT;
+      end
+      WALKER_WALK: begin
+        if (stop_now) state_d = enter_grant ? WALKER_HOLD : WALKER_DONE;
+      end
+      WALKER_DONE: begin
+        if (enter_grant) state_d = WALKER_HOLD;
+      end
+      WALKER_HOLD: begin
+        if (park) state_d = WALKER_WAIT;
+        else if (walk_on) state_d = WALKER_WALK;
+        else if (release_slot) state_d = WALKER_IDLE;
+      end
+      WALKER_WAIT: begin
+        if ((!ptrs_wait_q || park_ptrs_valid) && (!open_wait_q || open_resp_valid)) begin
+          state_d = WALKER_DONE;
+        end
+      end
+      default: state_d = WALKER_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= WALKER_IDLE;
+      busy_q <= 1'b0;
+      walking_q <= 1'b0;
+      waiting_q <= 1'b0;
       read_q <= 1'b0;
       capture_q <= 1'b0;
       ptrs_wait_q <= 1'b0;
       open_wait_q <= 1'b0;
     end else begin
+      state_q <= state_d;
+      busy_q <= state_d != WALKER_IDLE;
+      walking_q <= state_d inside {WALKER_WALK, WALKER_DONE};
+      waiting_q <= state_d == WALKER_DONE;
       capture_q <= state_q == WALKER_IDLE && walk_start;
       unique case (state_q)
         WALKER_IDLE: begin
           read_q <= walk_start && link_rd_grant;
-          if (walk_start) state_q <= WALKER_WALK;
           if (park) begin
-            state_q <= WALKER_WAIT;
             ptrs_wait_q <= 1'b1;
             open_wait_q <= park_wait_open;
           end
         end
         WALKER_WALK: begin
           read_q <= link_rd_req && link_rd_grant;
-          if (stop_now) state_q <= enter_grant ? WALKER_HOLD : WALKER_DONE;
-        end
-        WALKER_DONE: begin
-          if (enter_grant) state_q <= WALKER_HOLD;
         end
         WALKER_HOLD: begin
           read_q <= 1'b0;
           if (park) begin
-            state_q <= WALKER_WAIT;
             ptrs_wait_q <= 1'b1;
             open_wait_q <= park_wait_open;
-          end else if (walk_on) begin
-            state_q <= WALKER_WALK;
-          end else if (release_slot) begin
-            state_q <= WALKER_IDLE;
           end
         end
         WALKER_WAIT: begin
           if (park_ptrs_valid) ptrs_wait_q <= 1'b0;
           if (open_resp_valid) open_wait_q <= 1'b0;
-          if ((!ptrs_wait_q || park_ptrs_valid) && (!open_wait_q || open_resp_valid)) begin
-            state_q <= WALKER_DONE;
-          end
         end
-        default: state_q <= WALKER_IDLE;
+        default: ;
       endcase
     end
   end
