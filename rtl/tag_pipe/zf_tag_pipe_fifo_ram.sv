@@ -53,6 +53,8 @@ module zf_tag_pipe_fifo_ram #(
   logic [        ROW_W-1:0] bank_rd_row;
   logic [        WIDTH-1:0] bank_rd_data    [BANKS];
 
+  logic [       PUSHES-1:0] steer_push;
+  T     [       PUSHES-1:0] steer_data;
   logic                     pop_out;
   logic                     bypass_taken;
   logic                     read_issue;
@@ -80,6 +82,30 @@ module zf_tag_pipe_fifo_ram #(
     if (32'(sum) >= DEPTH) sum = sum - (PTR_W + 1)'(DEPTH);
     return PTR_W'(sum);
   endfunction
+
+  // Register the pushes of a queue without bypass before they are steered, because they are
+  // decided late in the write stage. Each entry still counts from its push on.
+  if (BYPASS) begin : g_direct
+    assign steer_push = push;
+    assign steer_data = push_data;
+  end else begin : g_staged
+    logic [PUSHES-1:0] push_q;
+    T     [PUSHES-1:0] push_data_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) push_q <= '0;
+      else push_q <= push;
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned p = 0; p < PUSHES; p++) begin
+        if (push[p]) push_data_q[p] <= push_data[p];
+      end
+    end
+
+    assign steer_push = push_q;
+    assign steer_data = push_data_q;
+  end
 
   // Pop from the head flops, or hand over the first push to an empty queue
   assign pop_out = pop_ready && out_count_q != '0;
@@ -136,14 +162,14 @@ module zf_tag_pipe_fifo_ram #(
     bank_wr_en = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
       bank_wr_row[b]  = '0;
-      bank_wr_data[b] = push_data[0];
+      bank_wr_data[b] = steer_data[0];
     end
     for (int unsigned p = 0; p < PUSHES; p++) begin
-      if (push[p]) begin
+      if (steer_push[p]) begin
         if (skip && BYPASS_PORTS[p]) begin
           skip = 1'b0;
         end else if (direct_count < direct_room) begin
-          out_next[OUT_INDEX_W'(position)] = push_data[p];
+          out_next[OUT_INDEX_W'(position)] = steer_data[p];
           out_load[OUT_INDEX_W'(position)] = 1'b1;
           position = position + 1'b1;
           direct_count = direct_count + 1'b1;
@@ -151,7 +177,7 @@ module zf_tag_pipe_fifo_ram #(
           slot = slot_add(ram_tail_q, stored_count);
           bank_wr_en[slot_bank(slot)] = 1'b1;
           bank_wr_row[slot_bank(slot)] = slot_row(slot);
-          bank_wr_data[slot_bank(slot)] = push_data[p];
+          bank_wr_data[slot_bank(slot)] = steer_data[p];
           stored_count = stored_count + 1'b1;
         end
       end
