@@ -97,7 +97,8 @@ module zf_tag_pipe_walker
   zf_node_t                              cur_node;
   logic          [    CHAIN_LEN_W-2:0]   cur_index;
   logic          [    CHAIN_LEN_W-2:0]   arrive_index;
-  logic          [ SLOTS_PER_NODE-1:0]   arrive_partial;
+  logic          [ SLOTS_PER_NODE-1:0]   arrive_partial_q;
+  logic                                  arrive_stop_q;
   logic          [MAX_NODES_PER_SET-1:0] start_mask;
 
   // Status flags come straight from flops, because the issue stage starts its pick from them
@@ -125,7 +126,7 @@ module zf_tag_pipe_walker
   // stops the walk, but the walker then enters the write stage one cycle later, so that the entry
   // request and the early pointer read do not wait for the node's check bits.
   assign stop_clean = state_q == WALKER_WALK && read_q &&
-      (stop_mask_q[arrive_index] || walk_q.count + 1'b1 >= len_q);
+      arrive_stop_q;
   assign stop_now = stop_clean || (state_q == WALKER_WALK && read_q && link_double);
 
   assign link_rd_req = (state_q == WALKER_IDLE && walk_start) ||
@@ -140,9 +141,9 @@ module zf_tag_pipe_walker
   end
 
   // Read the pointers of a single partial match while its node arrives
-  assign arrive_partial = partial_hit_q[2*arrive_index+:SLOTS_PER_NODE];
-  assign early_req = state_q == WALKER_WALK && read_q && lookup_q && $onehot(arrive_partial);
-  assign early_id = tag_id_chained(walk_q.node[arrive_index], zf_slot_t'(arrive_partial[1]));
+  // The node arriving now is the one in next_q, read in the cycle before
+  assign early_req = state_q == WALKER_WALK && read_q && lookup_q && $onehot(arrive_partial_q);
+  assign early_id = tag_id_chained(next_q, zf_slot_t'(arrive_partial_q[1]));
 
   assign enter_req = stop_clean || state_q == WALKER_DONE;
   // A walk that ends on the head enters the write stage in the cycle the answer arrives
@@ -255,6 +256,16 @@ module zf_tag_pipe_walker
     if (state_q == WALKER_WALK || (state_q == WALKER_IDLE && walk_start)) next_q <= cur_node;
     if ((state_q == WALKER_WALK || state_q == WALKER_IDLE) && link_rd_req && link_rd_grant) begin
       walk_q.node[cur_index] <= cur_node;
+    end
+
+    // Decide with each read where the walk stops when its node arrives, so that the stop and the
+    // early pointer read start from flops
+    if (state_q == WALKER_IDLE && walk_start && link_rd_grant) begin
+      arrive_partial_q <= walk_partial_hit[SLOTS_PER_NODE-1:0];
+      arrive_stop_q <= start_mask[0] || walk_row.header.len <= CHAIN_LEN_W'(1);
+    end else if (state_q == WALKER_WALK && link_rd_req && link_rd_grant) begin
+      arrive_partial_q <= partial_hit_q[2*cur_index+:SLOTS_PER_NODE];
+      arrive_stop_q <= stop_mask_q[cur_index] || CHAIN_LEN_W'(cur_index) + 1'b1 >= len_q;
     end
     if (state_q == WALKER_WALK && read_q) begin
       walk_q.count <= walk_q.count + 1'b1;
