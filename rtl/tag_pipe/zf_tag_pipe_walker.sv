@@ -74,6 +74,7 @@ module zf_tag_pipe_walker
     WALKER_WAIT = 3'd4
   } walker_state_e;
 
+  logic                                  data_clk;
   walker_state_e                         state_q;
   walker_state_e                         state_d;
   logic                                  busy_q;
@@ -228,8 +229,16 @@ module zf_tag_pipe_walker
     end
   end
 
+  // Gate the datapath registers while the walker is idle
+  zf_clock_gate u_data_gate (
+      .clk_i        (clk),
+      .enable_i     (busy_q || walk_start || park),
+      .test_enable_i(1'b0),
+      .clk_o        (data_clk)
+  );
+
   // Operation, row, walk position and walked nodes
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (state_q == WALKER_IDLE && walk_start) begin
       op_q <= walk_op;
       op_q.walked <= 1'b1;
