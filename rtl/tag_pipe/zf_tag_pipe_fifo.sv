@@ -27,6 +27,7 @@ module zf_tag_pipe_fifo #(
   localparam bit USE_RAM = DEPTH * WIDTH > zf_ram_pkg::FLOP_MAX_BITS;
 
   logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_d;
   logic [COUNT_W-1:0] pushed;
   logic               pop;
   T                   first_push;
@@ -47,9 +48,20 @@ module zf_tag_pipe_fifo #(
     for (int unsigned p = 0; p < PUSHES; p++) pushed += COUNT_W'(push[p]);
   end
 
+  // Pick the new count by the number of pushes, which come late in the cycle, from sums that
+  // start from flops
+  always_comb begin
+    logic [COUNT_W-1:0] base;
+    base = count_q - COUNT_W'(pop);
+    count_d = base;
+    for (int unsigned k = 1; k <= PUSHES; k++) begin
+      if (pushed == COUNT_W'(k)) count_d = base + COUNT_W'(k);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) count_q <= '0;
-    else count_q <= count_q + pushed - COUNT_W'(pop);
+    else count_q <= count_d;
   end
 
   if (!USE_RAM) begin : g_flops
