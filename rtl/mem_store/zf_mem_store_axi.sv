@@ -345,27 +345,28 @@ module zf_mem_store_axi
     else if (r_block && xfer_r_ready) burst_open_q <= !r_last;
   end
 
-  // Write responses wait in one register
+  // Write responses pass through one register. Every response is used in
+  // the cycle after it arrives: a block write retires its slot, and the line
+  // writer, the stack spill and the SMT clear take theirs without a ready.
+  // The register therefore never holds a response back, and bready stays
+  // high.
   logic                    b_valid_q;
   logic  [  DOWN_ID_W-1:0] b_id_q;
   logic                    b_error_q;
   logic                    b_meta;
-  logic                    b_take;
   logic  [TRACK_SLOTS-1:0] b_match;
   slot_t                   b_slot;
 
   assign b_meta = b_id_q[DOWN_ID_W-1];
-  assign b_take = b_valid_q;
-  assign m_axi_bready = !b_valid_q || b_take;
+  assign m_axi_bready = 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) b_valid_q <= 1'b0;
-    else if (m_axi_bvalid && m_axi_bready) b_valid_q <= 1'b1;
-    else if (b_take) b_valid_q <= 1'b0;
+    else b_valid_q <= m_axi_bvalid;
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_bvalid && m_axi_bready) begin
+    if (m_axi_bvalid) begin
       b_id_q <= m_axi_bid;
       b_error_q <= m_axi_bresp[1];
     end
