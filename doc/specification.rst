@@ -1245,10 +1245,9 @@ Pipeline
 --------
 
 The store takes up to one request per cycle into an operation queue of 16
-entries, in arrival order, also while a metadata miss or a metadata
-write-back is handled. The data of up to 8 write-backs waits in write data
-slots until its block write is issued. Requests flow from the queue through
-these stages:
+entries, also while metadata misses or a metadata write-back are handled. The
+data of up to 8 write-backs waits in write data slots until its block write is
+issued. Requests flow from the queue through these stages:
 
 .. list-table::
    :header-rows: 1
@@ -1258,30 +1257,65 @@ these stages:
      - Work
    * - Lookup (3 cycles)
      - The tags of the metadata set are read, corrected and compared. A new
-       lookup can start every cycle.
+       lookup can start every cycle, the head of the allocation queue first
+       and then the oldest operation that waits for a lookup.
    * - Line read (2 cycles)
      - A hit reads its SMT line from the data RAM of the metadata cache.
    * - Line queue
      - Up to 4 operations wait here with their line for the decision.
    * - Decision
-     - The oldest operation picks its transfer, and a write-back writes its
-       new entry into the cached line.
+     - The oldest operation in the line queue picks its transfer, and a
+       write-back writes its new entry into the cached line.
    * - Issue
      - The block read or write is checked against the transfers in flight
        and issued downstream. A write-back is answered here.
 
 An operation waits at the start of the lookup while an earlier write-back of
 the same SMT line has not reached the decision, so a line read never returns
-a copy that a later decision would overwrite. When an operation cannot pass
-the end of the lookup (a metadata miss, a full line queue, or a cycle in
-which the decision writes the data RAM), it and the lookups behind it are
-started again from the operation queue. Every operation therefore performs
-its decision in arrival order, and operations on one block stay in order.
+a copy that a later decision would overwrite. At the end of the lookup each
+operation goes one of three ways.
 
-A metadata miss stops new lookups. The store lets the operations past the
-lookup finish, writes back the victim line if it is dirty, reads the missing
-line and installs it, and then restarts the lookups at the missing operation.
-Block reads and writes already issued go on during the miss.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - When
+   * - Line read
+     - It hits, every older operation of its SMT line has passed the end of
+       the lookup, its way is not the victim of a miss in flight, the line
+       queue has room and no install, decision or victim read takes the data
+       RAM in that cycle.
+   * - Park
+     - Its line is being read, its way is the victim of a miss in flight, its
+       metadata set already has a miss in flight, or it misses. It also parks
+       behind an older operation of its line that is parked. A parked
+       operation starts its lookup again when the miss it waits on ends.
+   * - Lookup again
+     - An older operation of its line has not yet passed the end of the
+       lookup, the line queue is full, or the data RAM is taken.
+
+Operations of one SMT line therefore reach the decision in arrival order, so
+operations on one block stay in order, and operations of other lines pass
+them while they wait.
+
+Up to 4 line misses are in flight, at most one per metadata set. A miss
+entry holds the missing line, the victim way chosen by the lookup and the
+operation that missed. The entry waits until no operation past the lookup
+still uses the victim way. If the victim is dirty, its line is then copied to
+the line writer. The missing line is read (one beat) once every earlier write
+of that line has its response, and it is installed in the cycle after it
+arrives. No lookup starts in that cycle, because the install writes the tag
+RAM. The entry stays two cycles longer, so that lookups which read the old
+tags still park on it, and then sends its parked operations back to the
+lookup. A line that is being read is therefore never read a second time.
+If the read fails, the operation that missed is answered with SLVERR and kind
+5 (fill) or 6 (write-back) is logged. A victim already written back stays in
+its way, clean, and the parked operations look up again.
+
+Dirty victims, dropped lines and the metadata write-back are written through
+one line writer, which holds one line at a time. Up to 4 SMT line writes wait
+for their response, each under its own ID.
 
 A write-back that needs a run leaves the pipeline for the allocation queue
 (see Run allocation), so the lookups behind it go on. The block transfers in
@@ -1289,9 +1323,12 @@ flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.06 cycles against a target of
+lookup hits, the store moves one block every 3.36 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
-reads in flight downstream.
+reads in flight downstream. On the store miss workload of the same document,
+where about half of the lookups miss, it moves one block every 10.01 cycles
+(case ``metadata_miss_rate``) with up to 4 line reads in flight. The
+requirements set no target for this workload.
 
 Metadata cache
 --------------
@@ -1312,10 +1349,12 @@ reset.
 Each way has its valid and dirty bit in flops. The tags are held in one
 small RAM per way with SECDED. A tag with an uncorrectable error drops its
 way (a dirty line in it is lost) and logs kind 11. A line with an
-uncorrectable error is dropped when an operation reads it. If it was dirty,
-it is first written back with bit 63 of every entry set, so its blocks read
-as invalid entries afterwards. The operation and the ones behind it are then
-looked up again and fetch the line from DRAM.
+uncorrectable error is dropped when an operation reads it. Each entry of the
+line carries its own SECDED code. If the line was dirty, it is first written
+back with bit 63 set in every entry that has an uncorrectable error, so those
+blocks read as invalid entries afterwards, while the other entries keep their
+values and runs. Every operation past the lookup then looks up again and
+fetches the line from DRAM.
 
 Run allocation
 --------------
@@ -1381,8 +1420,9 @@ need a run wait in the queue behind it, in order, up to the 8 write data
 slots. Raising ``HEAP_LIMIT`` lets the waiting ones proceed in order. A raise
 that still leaves the first of them without a run is a new exhaustion event.
 
-A write-back to a block whose entry is invalid (for example poisoned by a
-damaged line) takes a new run as if the block had none. The old run is not
+A write-back to a block whose entry is invalid (for example an entry with an
+uncorrectable error in a dropped line) takes a new run as if the block had
+none. The old run is not
 freed, because its base cannot be trusted, so its segments are lost from the
 heap until the next SMT clear.
 

@@ -92,9 +92,14 @@ except the last four, and ``make <target>`` runs one.
        store rate with metadata hits, evicted SMT lines after the block data
        they map, SMT line read, block read and block write errors, damaged
        clean and dirty metadata lines, several write-backs waiting for heap
-       space. Every case watches that no SMT line write describes a run whose
-       data write has no response yet.
-     - 11 passed, 0 failed
+       space, a dirty line with one damaged entry whose other blocks keep
+       their entries, one line read for every op of a missing line, hits
+       under a miss, six line misses at once with two in one set, op order on
+       one block across misses and behind a block write in flight, and the
+       store rate with half of the lookups missing. Every case watches that
+       no SMT line write describes a run whose data write has no response
+       yet.
+     - 17 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

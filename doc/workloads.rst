@@ -279,6 +279,43 @@ by its four data beats, so a write-back takes at least five cycles of the
 block-transfer interface and the mix of fills and write-backs is what lets
 the interface carry one block every 4 cycles.
 
+Memory-side store rate with metadata misses
+-------------------------------------------
+
+This measurement drives the store alone in its unit testbench as above
+(``make test-mem_store``, case ``metadata_miss_rate``). The footprint covers
+twice as many SMT lines as the metadata cache holds, so about half of the
+lookups miss, and it shows how far line misses overlap with each other and
+with hits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Footprint
+     - blocks 0 to 1,023 (128 KiB), 256 SMT lines, twice the metadata cache
+   * - DRAM
+     - fixed latency of 58 cycles for every read and write, all channels
+       always ready, responses in any order
+   * - Data
+     - raw blocks (size 4) of random literals, drawn with seed 41
+   * - Warm-up
+     - one write-back of every block in ascending order, which gives each
+       block a run of capacity 4
+   * - Measured
+     - 4,096 operations, each a fill or a write-back with probability one
+       half, of a block drawn uniformly from the footprint with seed 42.
+       A block with an operation still open is not drawn, and at most 32
+       fills and 8 write-backs are open at once
+   * - Figure
+     - cycles from the first request handshake of the measured operations to
+       the last read beat or write response, divided by 4,096, and the
+       largest number of SMT line reads open at once
+   * - Target
+     - none set by the requirements
+
 Miss fill rate
 --------------
 

@@ -11,6 +11,8 @@ module zf_mem_store_events
     input  logic           line_valid,
     input  zf_err_kind_e   line_kind,
     input  zf_addr_t       line_addr,
+    input  logic           line_write_valid,
+    input  zf_addr_t       line_write_addr,
     input  logic           heap_valid,
     input  zf_addr_t       heap_addr,
     input  logic           read_fail,
@@ -28,7 +30,7 @@ module zf_mem_store_events
     output zf_err_event_t  errlog
 );
 
-  localparam int unsigned SOURCES = 8;
+  localparam int unsigned SOURCES = 9;
   localparam int unsigned SRC_FRONT = 0;
   localparam int unsigned SRC_LINE = 1;
   localparam int unsigned SRC_HEAP = 2;
@@ -37,6 +39,7 @@ module zf_mem_store_events
   localparam int unsigned SRC_CLEAR = 5;
   localparam int unsigned SRC_SPILL = 6;
   localparam int unsigned SRC_REFILL = 7;
+  localparam int unsigned SRC_LINE_WRITE = 8;
 
   logic          [SOURCES-1:0] source_valid;
   zf_err_event_t               source_event   [SOURCES];
@@ -54,22 +57,24 @@ module zf_mem_store_events
   endfunction
 
   always_comb begin
-    source_valid[SRC_FRONT]  = front_valid;
-    source_event[SRC_FRONT]  = make_event(front_kind, front_addr);
-    source_valid[SRC_LINE]   = line_valid;
-    source_event[SRC_LINE]   = make_event(line_kind, line_addr);
-    source_valid[SRC_HEAP]   = heap_valid;
-    source_event[SRC_HEAP]   = make_event(ERR_HEAP_EXHAUSTED, heap_addr);
-    source_valid[SRC_READ]   = read_fail;
-    source_event[SRC_READ]   = make_event(ERR_FILL_DOWNSTREAM, block_base(read_fail_block));
-    source_valid[SRC_WRITE]  = write_fail;
-    source_event[SRC_WRITE]  = make_event(ERR_WRITE_BACK_DOWNSTREAM, block_base(write_fail_block));
-    source_valid[SRC_CLEAR]  = clear_error;
-    source_event[SRC_CLEAR]  = make_event(ERR_WRITE_BACK_DOWNSTREAM, smt_base);
-    source_valid[SRC_SPILL]  = spill_error;
-    source_event[SRC_SPILL]  = make_event(ERR_WRITE_BACK_DOWNSTREAM, spill_addr);
+    source_valid[SRC_FRONT] = front_valid;
+    source_event[SRC_FRONT] = make_event(front_kind, front_addr);
+    source_valid[SRC_LINE] = line_valid;
+    source_event[SRC_LINE] = make_event(line_kind, line_addr);
+    source_valid[SRC_HEAP] = heap_valid;
+    source_event[SRC_HEAP] = make_event(ERR_HEAP_EXHAUSTED, heap_addr);
+    source_valid[SRC_READ] = read_fail;
+    source_event[SRC_READ] = make_event(ERR_FILL_DOWNSTREAM, block_base(read_fail_block));
+    source_valid[SRC_WRITE] = write_fail;
+    source_event[SRC_WRITE] = make_event(ERR_WRITE_BACK_DOWNSTREAM, block_base(write_fail_block));
+    source_valid[SRC_CLEAR] = clear_error;
+    source_event[SRC_CLEAR] = make_event(ERR_WRITE_BACK_DOWNSTREAM, smt_base);
+    source_valid[SRC_SPILL] = spill_error;
+    source_event[SRC_SPILL] = make_event(ERR_WRITE_BACK_DOWNSTREAM, spill_addr);
     source_valid[SRC_REFILL] = refill_error;
     source_event[SRC_REFILL] = make_event(ERR_FILL_DOWNSTREAM, refill_addr);
+    source_valid[SRC_LINE_WRITE] = line_write_valid;
+    source_event[SRC_LINE_WRITE] = make_event(ERR_WRITE_BACK_DOWNSTREAM, line_write_addr);
   end
 
   // The lowest pending source goes first

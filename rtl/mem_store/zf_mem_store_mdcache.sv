@@ -4,56 +4,54 @@ module zf_mem_store_mdcache
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    output logic                       init_done,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    output logic                                init_done,
     // Tag lookup, result three cycles later
-    input  logic                       lookup_valid,
-    input  zf_line_num_t               lookup_line,
-    output logic                       result_valid,
-    output logic                       result_hit,
-    output zf_md_way_t                 result_way,
-    output zf_md_way_t                 result_victim,
-    output logic                       result_victim_dirty,
-    output zf_md_row_t                 result_row,
-    output logic         [MD_WAYS-1:0] result_valid_ways,
-    output logic         [MD_WAYS-1:0] result_dirty_ways,
-    output logic                       result_corrected,
-    output logic                       result_damaged,
+    input  logic                                lookup_valid,
+    input  zf_line_num_t                        lookup_line,
+    output logic                                result_valid,
+    output logic                                result_hit,
+    output zf_md_way_t                          result_way,
+    output zf_md_way_t                          result_victim,
+    output logic                                result_victim_dirty,
+    output zf_md_row_t                          result_row,
+    output logic         [         MD_WAYS-1:0] result_valid_ways,
+    output logic         [         MD_WAYS-1:0] result_dirty_ways,
+    output logic                                result_corrected,
+    output logic                                result_damaged,
     // Line read, result two cycles later
-    input  logic                       data_read,
-    input  zf_md_set_t                 data_set,
-    input  zf_md_way_t                 data_way,
-    output logic                       data_valid,
-    output zf_smt_line_t               data_line,
-    output logic                       data_corrected,
-    output logic                       data_damaged,
+    input  logic                                data_read,
+    input  zf_md_set_t                          data_set,
+    input  zf_md_way_t                          data_way,
+    output logic                                data_valid,
+    output zf_smt_line_t                        data_line,
+    output logic                                data_corrected,
+    output logic         [ENTRIES_PER_LINE-1:0] data_damaged_entries,
     // Entry update of a resident line, which makes it dirty
-    input  logic                       update_valid,
-    input  zf_md_set_t                 update_set,
-    input  zf_md_way_t                 update_way,
-    input  zf_smt_line_t               update_line,
+    input  logic                                update_valid,
+    input  zf_md_set_t                          update_set,
+    input  zf_md_way_t                          update_way,
+    input  zf_smt_line_t                        update_line,
     // Install of a fetched line, clean
-    input  logic                       install_valid,
-    input  zf_md_set_t                 install_set,
-    input  zf_md_way_t                 install_way,
-    input  zf_md_tag_t                 install_tag,
-    input  zf_smt_line_t               install_line,
+    input  logic                                install_valid,
+    input  zf_md_set_t                          install_set,
+    input  zf_md_way_t                          install_way,
+    input  zf_md_tag_t                          install_tag,
+    input  zf_smt_line_t                        install_line,
     // Way state changes
-    input  logic                       clean_valid,
-    input  zf_md_set_t                 clean_set,
-    input  zf_md_way_t                 clean_way,
-    input  logic                       drop_valid,
-    input  zf_md_set_t                 drop_set,
-    input  zf_md_way_t                 drop_way,
-    // Dirty bit of one way
-    input  zf_md_set_t                 probe_set,
-    input  zf_md_way_t                 probe_way,
-    output logic                       probe_dirty,
+    input  logic                                clean_valid,
+    input  zf_md_set_t                          clean_set,
+    input  zf_md_way_t                          clean_way,
+    input  logic                                drop_valid,
+    input  zf_md_set_t                          drop_set,
+    input  zf_md_way_t                          drop_way,
+    // Dirty bits of every way, set major
+    output logic         [        MD_LINES-1:0] dirty_ways,
     // Pseudo-LRU update
-    input  logic                       touch_valid,
-    input  zf_md_set_t                 touch_set,
-    input  zf_md_way_t                 touch_way
+    input  logic                                touch_valid,
+    input  zf_md_set_t                          touch_set,
+    input  zf_md_way_t                          touch_way
 );
 
   localparam int unsigned DATA_ROW_W = ENTRIES_PER_LINE * MD_ENTRY_CODE_W;
@@ -267,7 +265,9 @@ module zf_mem_store_mdcache
     end
   end
 
-  assign probe_dirty = dirty_q[probe_set][probe_way];
+  for (genvar set = 0; set < MD_SETS; set++) begin : g_dirty_out
+    assign dirty_ways[set*MD_WAYS+:MD_WAYS] = dirty_q[set];
+  end
 
   // Way state updates
   always_ff @(posedge clk) begin
@@ -335,7 +335,7 @@ module zf_mem_store_mdcache
     if (data1_q) begin
       data_line <= line_decoded;
       data_corrected <= |entry_single;
-      data_damaged <= |entry_double;
+      data_damaged_entries <= entry_double;
     end
   end
 

@@ -4,141 +4,141 @@ module zf_mem_store_pipe
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            enabled,
-    input  zf_addr_t                        smt_base,
-    input  zf_addr_t                        heap_base,
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  enabled,
+    input  zf_addr_t                              smt_base,
+    input  zf_addr_t                              heap_base,
     // Block requests
-    input  logic                            req_valid,
-    output logic                            req_ready,
-    input  zf_xfer_req_t                    req,
+    input  logic                                  req_valid,
+    output logic                                  req_ready,
+    input  zf_xfer_req_t                          req,
     // Write data slots
-    input  logic                            slot_free_found,
-    input  zf_data_slot_t                   slot_free,
-    output logic                            slot_take,
-    input  logic                            slot_receiving,
-    input  logic           [DATA_SLOTS-1:0] slot_filled,
-    output logic                            slot_release,
-    output zf_data_slot_t                   slot_release_idx,
-    output zf_data_slot_t                   write_slot,
+    input  logic                                  slot_free_found,
+    input  zf_data_slot_t                         slot_free,
+    output logic                                  slot_take,
+    input  logic                                  slot_receiving,
+    input  logic           [      DATA_SLOTS-1:0] slot_filled,
+    output logic                                  slot_release,
+    output zf_data_slot_t                         slot_release_idx,
+    output zf_data_slot_t                         write_slot,
     // Local answers
-    output logic                            answer_valid,
-    output zf_answer_t                      answer,
-    input  logic                            answer_ready_r,
-    input  logic                            answer_ready_b,
+    output logic                                  answer_valid,
+    output zf_answer_t                            answer,
+    input  logic                                  answer_ready_r,
+    input  logic                                  answer_ready_b,
     // Metadata write-back of the whole cache
-    input  logic                            flush_valid,
-    output logic                            flush_ready,
-    output logic                            flush_done,
-    input  logic                            flush_done_ready,
-    output logic                            flush_error,
+    input  logic                                  flush_valid,
+    output logic                                  flush_ready,
+    output logic                                  flush_done,
+    input  logic                                  flush_done_ready,
+    output logic                                  flush_error,
     // Metadata cache
-    output logic                            md_lookup,
-    output zf_line_num_t                    md_lookup_line,
-    input  logic                            md_result_valid,
-    input  logic                            md_result_hit,
-    input  zf_md_way_t                      md_result_way,
-    input  zf_md_way_t                      md_result_victim,
-    input  logic                            md_result_victim_dirty,
-    input  zf_md_row_t                      md_result_row,
-    input  logic           [   MD_WAYS-1:0] md_result_valid_ways,
-    input  logic           [   MD_WAYS-1:0] md_result_dirty_ways,
-    input  logic                            md_result_corrected,
-    input  logic                            md_result_damaged,
-    output logic                            md_data_read,
-    output zf_md_set_t                      md_data_set,
-    output zf_md_way_t                      md_data_way,
-    input  logic                            md_data_valid,
-    input  zf_smt_line_t                    md_data_line,
-    input  logic                            md_data_corrected,
-    input  logic                            md_data_damaged,
-    output logic                            md_update,
-    output zf_md_set_t                      md_update_set,
-    output zf_md_way_t                      md_update_way,
-    output zf_smt_line_t                    md_update_line,
-    output logic                            md_install,
-    output zf_md_set_t                      md_install_set,
-    output zf_md_way_t                      md_install_way,
-    output zf_md_tag_t                      md_install_tag,
-    output zf_smt_line_t                    md_install_line,
-    output logic                            md_clean,
-    output zf_md_set_t                      md_clean_set,
-    output zf_md_way_t                      md_clean_way,
-    output logic                            md_drop,
-    output zf_md_set_t                      md_drop_set,
-    output zf_md_way_t                      md_drop_way,
-    output logic                            md_touch,
-    output zf_md_set_t                      md_touch_set,
-    output zf_md_way_t                      md_touch_way,
-    input  logic                            md_probe_dirty,
-    output zf_md_set_t                      md_probe_set,
-    output zf_md_way_t                      md_probe_way,
+    output logic                                  md_lookup,
+    output zf_line_num_t                          md_lookup_line,
+    input  logic                                  md_result_valid,
+    input  logic                                  md_result_hit,
+    input  zf_md_way_t                            md_result_way,
+    input  zf_md_way_t                            md_result_victim,
+    input  logic                                  md_result_victim_dirty,
+    input  zf_md_row_t                            md_result_row,
+    input  logic           [         MD_WAYS-1:0] md_result_valid_ways,
+    input  logic           [         MD_WAYS-1:0] md_result_dirty_ways,
+    input  logic                                  md_result_corrected,
+    input  logic                                  md_result_damaged,
+    output logic                                  md_data_read,
+    output zf_md_set_t                            md_data_set,
+    output zf_md_way_t                            md_data_way,
+    input  logic                                  md_data_valid,
+    input  zf_smt_line_t                          md_data_line,
+    input  logic                                  md_data_corrected,
+    input  logic           [ENTRIES_PER_LINE-1:0] md_data_damaged_entries,
+    output logic                                  md_update,
+    output zf_md_set_t                            md_update_set,
+    output zf_md_way_t                            md_update_way,
+    output zf_smt_line_t                          md_update_line,
+    output logic                                  md_install,
+    output zf_md_set_t                            md_install_set,
+    output zf_md_way_t                            md_install_way,
+    output zf_md_tag_t                            md_install_tag,
+    output zf_smt_line_t                          md_install_line,
+    output logic                                  md_clean,
+    output zf_md_set_t                            md_clean_set,
+    output zf_md_way_t                            md_clean_way,
+    output logic                                  md_drop,
+    output zf_md_set_t                            md_drop_set,
+    output zf_md_way_t                            md_drop_way,
+    output logic                                  md_touch,
+    output zf_md_set_t                            md_touch_set,
+    output zf_md_way_t                            md_touch_way,
+    input  logic           [        MD_LINES-1:0] md_dirty_ways,
     // Allocation queue
-    output logic                            hq_push,
-    output zf_xfer_req_t                    hq_push_req,
-    output zf_data_slot_t                   hq_push_slot,
-    output logic                            hq_push_need_run,
-    output zf_cap_t                         hq_push_cap,
-    output zf_cap_t                         hq_push_old_cap,
-    output zf_run_t                         hq_push_old_base,
-    output zf_block_addr_t                  hq_query_block,
-    input  logic                            hq_match,
-    input  zf_data_slot_t                   hq_match_slot,
-    input  zf_size_t                        hq_match_size,
-    input  logic                            replay_valid,
-    input  zf_xfer_req_t                    replay_req,
-    input  zf_data_slot_t                   replay_slot,
-    input  logic                            replay_have_run,
-    input  zf_run_t                         replay_run,
-    input  zf_cap_t                         replay_cap,
-    output logic                            replay_done,
-    output logic                            replay_error,
-    output logic                            replay_need_run,
-    output zf_cap_t                         replay_done_cap,
-    output zf_cap_t                         replay_old_cap,
-    output zf_run_t                         replay_old_base,
+    output logic                                  hq_push,
+    output zf_xfer_req_t                          hq_push_req,
+    output zf_data_slot_t                         hq_push_slot,
+    output logic                                  hq_push_need_run,
+    output zf_cap_t                               hq_push_cap,
+    output zf_cap_t                               hq_push_old_cap,
+    output zf_run_t                               hq_push_old_base,
+    output zf_block_addr_t                        hq_query_block,
+    input  logic                                  hq_match,
+    input  zf_data_slot_t                         hq_match_slot,
+    input  zf_size_t                              hq_match_size,
+    input  logic                                  replay_valid,
+    input  zf_xfer_req_t                          replay_req,
+    input  zf_data_slot_t                         replay_slot,
+    input  logic                                  replay_have_run,
+    input  zf_run_t                               replay_run,
+    input  zf_cap_t                               replay_cap,
+    output logic                                  replay_done,
+    output logic                                  replay_error,
+    output logic                                  replay_need_run,
+    output zf_cap_t                               replay_done_cap,
+    output zf_cap_t                               replay_old_cap,
+    output zf_run_t                               replay_old_base,
     // Downstream commands
-    output logic                            rd_valid,
-    input  logic                            rd_ready,
-    output logic           [ DOWN_ID_W-1:0] rd_id,
-    output zf_addr_t                        rd_addr,
-    output logic           [ SEG_IDX_W-1:0] rd_len,
-    output logic                            rd_track,
-    output logic                            wr_valid,
-    input  logic                            wr_ready,
-    output logic           [ DOWN_ID_W-1:0] wr_id,
-    output zf_addr_t                        wr_addr,
-    output logic           [ SEG_IDX_W-1:0] wr_len,
-    output logic                            wr_line,
-    output zf_smt_line_t                    wr_line_data,
-    output logic                            wr_track,
-    output zf_run_t                         check_base,
-    output zf_run_t                         check_end,
-    output logic                            check_write,
-    output zf_block_addr_t                  track_block,
-    input  logic                            hazard,
-    output zf_line_num_t                    query_line,
-    input  logic                            line_busy,
-    input  logic                            meta_r_valid,
-    input  logic           [ DOWN_ID_W-1:0] meta_r_id,
-    input  zf_seg_data_t                    meta_r_data,
-    input  logic                            meta_r_error,
-    input  logic                            meta_b_valid,
-    input  logic           [ DOWN_ID_W-1:0] meta_b_id,
-    input  logic                            meta_b_error,
+    output logic                                  rd_valid,
+    input  logic                                  rd_ready,
+    output logic           [       DOWN_ID_W-1:0] rd_id,
+    output zf_addr_t                              rd_addr,
+    output logic           [       SEG_IDX_W-1:0] rd_len,
+    output logic                                  rd_track,
+    output logic                                  wr_valid,
+    input  logic                                  wr_ready,
+    output logic           [       DOWN_ID_W-1:0] wr_id,
+    output zf_addr_t                              wr_addr,
+    output logic           [       SEG_IDX_W-1:0] wr_len,
+    output logic                                  wr_line,
+    output zf_smt_line_t                          wr_line_data,
+    output logic                                  wr_track,
+    output zf_run_t                               check_base,
+    output zf_run_t                               check_end,
+    output logic                                  check_write,
+    output zf_block_addr_t                        track_block,
+    input  logic                                  hazard,
+    output zf_line_num_t                          query_line,
+    input  logic                                  line_busy,
+    input  logic                                  meta_r_valid,
+    input  logic           [       DOWN_ID_W-1:0] meta_r_id,
+    input  zf_seg_data_t                          meta_r_data,
+    input  logic                                  meta_r_error,
+    input  logic                                  meta_b_valid,
+    input  logic           [       DOWN_ID_W-1:0] meta_b_id,
+    input  logic                                  meta_b_error,
     // Events
-    output logic                            front_event_valid,
-    output zf_err_kind_e                    front_event_kind,
-    output zf_addr_t                        front_event_addr,
-    output logic                            line_event_valid,
-    output zf_err_kind_e                    line_event_kind,
-    output zf_addr_t                        line_event_addr,
-    output logic                            count_hit,
-    output logic                            count_miss,
-    output logic                            count_corrected,
-    output logic                            count_uncorrectable,
-    output logic                            idle
+    output logic                                  front_event_valid,
+    output zf_err_kind_e                          front_event_kind,
+    output zf_addr_t                              front_event_addr,
+    output logic                                  line_event_valid,
+    output zf_err_kind_e                          line_event_kind,
+    output zf_addr_t                              line_event_addr,
+    output logic                                  write_event_valid,
+    output zf_addr_t                              write_event_addr,
+    output logic                                  count_hit,
+    output logic                                  count_miss,
+    output logic                                  count_corrected,
+    output logic                                  count_uncorrectable,
+    output logic                                  idle
 );
 
   typedef enum logic [1:0] {
@@ -149,59 +149,73 @@ module zf_mem_store_pipe
 
   localparam int unsigned LOOKUP_STAGES = 3;
   localparam int unsigned READ_STAGES = 2;
+  localparam int unsigned LQ_W = $clog2(LINE_QUEUE);
 
-  // Operation queue, in arrival order
-  zf_xfer_req_t                 op_req_q    [OP_SLOTS];
-  zf_data_slot_t                op_slot_q   [OP_SLOTS];
-  logic          [OP_SLOTS-1:0] op_missed_q;
-  logic          [      OP_W:0] head_q;
-  logic          [      OP_W:0] issue_q;
-  logic          [      OP_W:0] tail_q;
-  logic                         queue_full;
-  logic                         queue_empty;
+  // Operation queue
+  logic                          ops_full;
+  logic                          ops_empty;
+  logic                          ops_cand_valid;
+  logic          [     OP_W-1:0] ops_cand_pos;
+  zf_line_num_t                  ops_cand_line;
+  logic                          ops_cand_write;
+  logic                          issue_queued;
+  logic          [     OP_W-1:0] order_pos;
+  zf_line_num_t                  order_line;
+  logic          [ OP_SLOTS-1:0] order_older;
+  logic                          order_wait;
+  logic                          order_park;
+  zf_miss_idx_t                  order_entry;
+  logic                          resolve_queued;
+  zf_op_state_e                  resolve_state;
+  zf_miss_idx_t                  resolve_entry;
+  logic                          squash_all;
+  logic          [MD_MISSES-1:0] wake;
+  logic                          decide_queued;
+  logic                          fail_queued;
+  logic          [     OP_W-1:0] read_pos       [3];
+  zf_xfer_req_t                  read_req       [3];
+  zf_data_slot_t                 read_slot      [3];
+  logic                          read_counted   [3];
+  logic                          count_queued;
 
-  assign queue_full  = (tail_q - head_q) == (OP_W + 1)'(OP_SLOTS);
-  assign queue_empty = tail_q == head_q;
+  // Acceptance
+  logic                          accept;
 
-  // Replay of the allocation queue head
-  logic                                  replay_issued_q;
-  logic                                  replay_missed_q;
-
-  // Squash and restart requests
-  logic                                  squash_lookup;
-  logic                                  squash_all;
-  logic                                  front_run;
+  assign req_ready = enabled && !ops_full && !slot_receiving && slot_free_found;
+  assign accept = req_valid && req_ready;
+  assign slot_take = accept && req.write && req.size != '0;
 
   // Lookup stages
-  logic         [       LOOKUP_STAGES:1] lk_valid_q;
-  zf_op_ref_t                            lk_ref_q         [LOOKUP_STAGES+1];
-  zf_line_num_t                          lk_line_q        [LOOKUP_STAGES+1];
-  logic         [       LOOKUP_STAGES:1] lk_writer_q;
+  logic         [LOOKUP_STAGES:1]                       lk_valid_q;
+  zf_op_ref_t                                           lk_ref_q         [LOOKUP_STAGES+1];
+  zf_line_num_t                                         lk_line_q        [LOOKUP_STAGES+1];
+  logic         [LOOKUP_STAGES:1]                       lk_writer_q;
+  logic         [   OP_SLOTS-1:0]                       lk_older_q;
 
   // Line read stages
-  logic         [         READ_STAGES:1] rd_stage_valid_q;
-  zf_op_ref_t                            rd_ref_q         [  READ_STAGES+1];
-  zf_line_num_t                          rd_line_q        [  READ_STAGES+1];
-  zf_md_way_t                            rd_way_q         [  READ_STAGES+1];
-  logic         [         READ_STAGES:1] rd_writer_q;
+  logic         [  READ_STAGES:1]                       rd_stage_valid_q;
+  zf_op_ref_t                                           rd_ref_q         [  READ_STAGES+1];
+  zf_line_num_t                                         rd_line_q        [  READ_STAGES+1];
+  zf_md_way_t                                           rd_way_q         [  READ_STAGES+1];
+  logic         [  READ_STAGES:1]                       rd_writer_q;
 
   // Ops with their line, waiting for the decision
-  logic         [        LINE_QUEUE-1:0] lq_valid_q;
-  zf_op_ref_t                            lq_ref_q         [     LINE_QUEUE];
-  zf_line_num_t                          lq_line_num_q    [     LINE_QUEUE];
-  zf_md_way_t                            lq_way_q         [     LINE_QUEUE];
-  logic         [        LINE_QUEUE-1:0] lq_writer_q;
-  zf_smt_line_t                          lq_data_q        [     LINE_QUEUE];
-  logic         [        LINE_QUEUE-1:0] lq_corrected_q;
-  logic         [        LINE_QUEUE-1:0] lq_damaged_q;
-  logic         [$clog2(LINE_QUEUE)-1:0] lq_head_q;
-  logic         [$clog2(LINE_QUEUE)-1:0] lq_tail_q;
-  logic         [  $clog2(LINE_QUEUE):0] lq_count;
+  logic         [ LINE_QUEUE-1:0]                       lq_valid_q;
+  zf_op_ref_t                                           lq_ref_q         [     LINE_QUEUE];
+  zf_line_num_t                                         lq_line_num_q    [     LINE_QUEUE];
+  zf_md_way_t                                           lq_way_q         [     LINE_QUEUE];
+  logic         [ LINE_QUEUE-1:0]                       lq_writer_q;
+  zf_smt_line_t                                         lq_data_q        [     LINE_QUEUE];
+  logic         [ LINE_QUEUE-1:0]                       lq_corrected_q;
+  logic         [ LINE_QUEUE-1:0][ENTRIES_PER_LINE-1:0] lq_damaged_q;
+  logic         [       LQ_W-1:0]                       lq_head_q;
+  logic         [       LQ_W-1:0]                       lq_tail_q;
+  logic         [         LQ_W:0]                       lq_count;
 
   always_comb begin
     lq_count = '0;
     for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
-      lq_count = lq_count + ($clog2(LINE_QUEUE) + 1)'(lq_valid_q[entry]);
+      lq_count = lq_count + (LQ_W + 1)'(lq_valid_q[entry]);
     end
   end
 
@@ -220,50 +234,115 @@ module zf_mem_store_pipe
   zf_answer_t                     x_answer_q;
   logic                           x_fire;
   logic                           x_free;
-  logic                           x_port;
 
-  // Miss sequence state
-  logic                           miss_idle;
-  logic                           miss_quiet;
-  logic                           miss_decide_open;
-  zf_op_ref_t                     miss_ref;
-  zf_xfer_req_t                   miss_req;
-  zf_data_slot_t                  miss_slot;
-  logic                           miss_answer_fire;
-  zf_answer_t                     miss_answer;
-  logic                           miss_lookup;
-  zf_line_num_t                   miss_lookup_line;
-  logic                           miss_data_read;
-  zf_md_set_t                     miss_data_set;
-  zf_md_way_t                     miss_data_way;
-  logic                           line_rd_valid;
-  zf_addr_t                       line_rd_addr;
-  logic                           line_wr_valid;
-  zf_addr_t                       line_wr_addr;
-  zf_smt_line_t                   line_wr_data;
+  // A hit whose line read waits one cycle for the data RAM
+  logic                           wait_valid_q;
+  zf_op_ref_t                     wait_ref_q;
+  zf_line_num_t                   wait_line_q;
+  zf_md_way_t                     wait_way_q;
+  logic                           wait_writer_q;
 
   // Drained below the lookup
   logic                           back_empty;
 
-  assign back_empty = rd_stage_valid_q == '0 && lq_valid_q == '0 && !x_valid_q;
+  assign back_empty = !wait_valid_q && rd_stage_valid_q == '0 && lq_valid_q == '0 && !x_valid_q;
 
-  // Acceptance
-  logic accept;
+  // Replay of the allocation queue head
+  zf_op_state_e                  replay_state_q;
+  zf_miss_idx_t                  replay_entry_q;
+  logic                          replay_counted_q;
 
-  // Requests are still taken while a metadata write-back waits, which then
-  // starts once they have passed the decision
-  assign req_ready = enabled && !queue_full && !slot_receiving && slot_free_found;
-  assign accept = req_valid && req_ready;
-  assign slot_take = accept && req.write && req.size != '0;
+  // Metadata misses and line writes
+  logic                          flushing;
+  logic                          lines_idle;
+  logic                          miss_quiet;
+  logic                          line_pending;
+  zf_miss_idx_t                  line_entry;
+  logic                          way_reserved;
+  zf_miss_idx_t                  way_entry;
+  logic                          set_busy;
+  zf_miss_idx_t                  set_entry;
+  logic                          miss_free_found;
+  zf_miss_idx_t                  miss_free_entry;
+  logic          [MD_MISSES-1:0] miss_busy;
+  logic                          miss_alloc;
+  zf_md_set_t                    miss_set          [MD_MISSES];
+  zf_md_way_t                    miss_way          [MD_MISSES];
+  logic          [MD_MISSES-1:0] way_in_use;
+  logic                          victim_valid;
+  zf_md_set_t                    victim_set;
+  zf_md_way_t                    victim_way;
+  zf_line_num_t                  victim_line;
+  logic                          victim_taken;
+  zf_line_num_t                  fetch_line        [MD_MISSES];
+  logic          [MD_MISSES-1:0] fetch_blocked;
+  logic                          line_rd_valid;
+  logic          [DOWN_ID_W-1:0] line_rd_id;
+  zf_addr_t                      line_rd_addr;
+  logic                          line_wr_valid;
+  logic          [DOWN_ID_W-1:0] line_wr_id;
+  zf_addr_t                      line_wr_addr;
+  zf_smt_line_t                  line_wr_data;
+  logic                          fail_valid;
+  zf_op_ref_t                    fail_ref;
+  zf_xfer_req_t                  fail_req;
+  zf_data_slot_t                 fail_slot;
+  logic                          fail_fire;
+  zf_answer_t                    fail_answer;
+  logic                          miss_clean;
+  zf_md_set_t                    miss_clean_set;
+  zf_md_way_t                    miss_clean_way;
+  logic                          flush_clean;
+  zf_md_set_t                    flush_clean_set;
+  zf_md_way_t                    flush_clean_way;
+  logic                          flush_lookup;
+  zf_line_num_t                  flush_lookup_line;
+  logic                          lines_data_read;
+  zf_md_set_t                    lines_data_set;
+  zf_md_way_t                    lines_data_way;
+  logic                          drop_ready;
+  logic                          ram_free;
+  zf_line_num_t                  writer_line;
 
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      op_req_q[tail_q[OP_W-1:0]]  <= req;
-      op_slot_q[tail_q[OP_W-1:0]] <= slot_free;
-    end
-  end
+  zf_mem_store_ops u_ops (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .accept       (accept),
+      .accept_req   (req),
+      .accept_slot  (slot_free),
+      .full         (ops_full),
+      .empty        (ops_empty),
+      .cand_valid   (ops_cand_valid),
+      .cand_pos     (ops_cand_pos),
+      .cand_line    (ops_cand_line),
+      .cand_write   (ops_cand_write),
+      .issue        (issue_queued),
+      .order_pos    (order_pos),
+      .order_line   (order_line),
+      .order_older  (order_older),
+      .order_older_q(lk_older_q),
+      .order_wait   (order_wait),
+      .order_park   (order_park),
+      .order_entry  (order_entry),
+      .resolve      (resolve_queued),
+      .resolve_pos  (lk_ref_q[LOOKUP_STAGES].pos[OP_W-1:0]),
+      .resolve_state(resolve_state),
+      .resolve_entry(resolve_entry),
+      .squash_all   (squash_all),
+      .wake         (wake),
+      .decide       (decide_queued),
+      .decide_pos   (read_pos[0]),
+      .fail         (fail_queued),
+      .fail_pos     (read_pos[2]),
+      .read_pos     (read_pos),
+      .read_req     (read_req),
+      .read_slot    (read_slot),
+      .read_counted (read_counted),
+      .count_valid  (count_queued),
+      .count_pos    (read_pos[1])
+  );
 
-  // Lookup issue
+  // Lookup issue: the allocation queue head first, then the oldest waiting op
   logic         cand_valid;
   zf_op_ref_t   cand;
   zf_line_num_t cand_line;
@@ -273,19 +352,18 @@ module zf_mem_store_pipe
 
   always_comb begin
     cand_valid = 1'b0;
-    cand = '{replay: 1'b0, pos: issue_q};
-    cand_line = op_req_q[issue_q[OP_W-1:0]].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
-    cand_writer = op_req_q[issue_q[OP_W-1:0]].write;
-    if (replay_valid && !replay_issued_q && !flush_valid) begin
+    cand = '{replay: 1'b0, pos: (OP_W + 1)'(ops_cand_pos)};
+    cand_line = ops_cand_line;
+    cand_writer = ops_cand_write;
+    if (replay_valid && replay_state_q == OP_WAIT && !flush_valid) begin
       cand_valid  = 1'b1;
       cand.replay = 1'b1;
       cand_line   = replay_req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
       cand_writer = 1'b1;
-    end else if (issue_q != tail_q) begin
+    end else if (ops_cand_valid) begin
       cand_valid = 1'b1;
     end
   end
-
 
   // A later op of a line waits until every earlier write to it has updated
   // the cached line, so a line read never needs forwarding
@@ -295,6 +373,7 @@ module zf_mem_store_pipe
       if (lk_valid_q[stage] && lk_writer_q[stage] && lk_line_q[stage] == cand_line)
         interlock = 1'b1;
     end
+    if (wait_valid_q && wait_writer_q && wait_line_q == cand_line) interlock = 1'b1;
     for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
       if (rd_stage_valid_q[stage] && rd_writer_q[stage] && rd_line_q[stage] == cand_line)
         interlock = 1'b1;
@@ -305,62 +384,14 @@ module zf_mem_store_pipe
     end
   end
 
-  assign front_run = miss_idle && !squash_lookup && !squash_all;
-  assign issue = cand_valid && front_run && !interlock;
-
-  // Lookup result
-  zf_op_ref_t     l3_ref;
-  zf_block_addr_t l3_block;
-  logic           l3_live;
-  logic           l3_hit_go;
-  logic           l3_miss;
-  logic           l3_missed_before;
-  logic           lq_room;
-
-  assign l3_ref = lk_ref_q[LOOKUP_STAGES];
-  assign l3_block = l3_ref.replay ? replay_req.block : op_req_q[l3_ref.pos[OP_W-1:0]].block;
-  assign l3_live = lk_valid_q[LOOKUP_STAGES] && md_result_valid && !squash_all;
-  assign l3_missed_before = l3_ref.replay ? replay_missed_q : op_missed_q[l3_ref.pos[OP_W-1:0]];
-
-  // Room for the op and for those whose line read is on its way
-  assign lq_room = lq_count + ($clog2(
-      LINE_QUEUE
-  ) + 1)'(rd_stage_valid_q[1]) + ($clog2(
-      LINE_QUEUE
-  ) + 1)'(rd_stage_valid_q[2]) < ($clog2(
-      LINE_QUEUE
-  ) + 1)'(LINE_QUEUE);
-
-  assign l3_hit_go = l3_live && md_result_hit && lq_room && !md_update && miss_idle;
-  assign l3_miss = l3_live && !md_result_hit && miss_idle;
-  assign squash_lookup = l3_live && !l3_hit_go;
-
-  // Oldest queued op among the squashed lookups, where issue restarts
-  logic [OP_W:0] restart_pos;
-  logic          restart_queue;
-  logic          restart_replay;
-
-  always_comb begin
-    restart_pos = issue_q;
-    restart_queue = 1'b0;
-    restart_replay = 1'b0;
-    for (int stage = 1; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage] && !lk_ref_q[stage].replay) begin
-        restart_pos   = lk_ref_q[stage].pos;
-        restart_queue = 1'b1;
-      end
-      if (lk_valid_q[stage] && lk_ref_q[stage].replay) restart_replay = 1'b1;
-    end
-  end
+  // The tag RAM is written by an install, so no lookup starts in that cycle
+  assign issue = cand_valid && !interlock && !flushing && !md_install && !squash_all;
+  assign issue_queued = issue && !cand.replay;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lk_valid_q <= '0;
-    end else if (squash_lookup || squash_all) begin
-      lk_valid_q <= '0;
-    end else begin
-      lk_valid_q <= {lk_valid_q[LOOKUP_STAGES-1:1], issue};
-    end
+    if (!rst_n) lk_valid_q <= '0;
+    else if (squash_all) lk_valid_q <= '0;
+    else lk_valid_q <= {lk_valid_q[LOOKUP_STAGES-1:1], issue};
   end
 
   always_ff @(posedge clk) begin
@@ -378,15 +409,121 @@ module zf_mem_store_pipe
     end
   end
 
-  // Line read
+  // Older ops of the same line are found one stage ahead, and their states
+  // are checked at the end of the lookup
+  assign order_pos  = lk_ref_q[LOOKUP_STAGES-1].pos[OP_W-1:0];
+  assign order_line = lk_line_q[LOOKUP_STAGES-1];
+
   always_ff @(posedge clk) begin
-    if (!rst_n) rd_stage_valid_q <= '0;
-    else if (squash_all) rd_stage_valid_q <= '0;
-    else rd_stage_valid_q <= {rd_stage_valid_q[READ_STAGES-1:1], l3_hit_go};
+    if (lk_valid_q[LOOKUP_STAGES-1]) begin
+      lk_older_q <= lk_ref_q[LOOKUP_STAGES-1].replay ? '0 : order_older;
+    end
+  end
+
+  // Lookup result
+  zf_op_ref_t     l3_ref;
+  zf_block_addr_t l3_block;
+  logic           l3_live;
+  logic           l3_counted;
+  logic           lq_room;
+  logic           ram_taken;
+  logic           wait_read;
+  logic           l3_read;
+  logic           l3_hit_go;
+  logic           l3_counts_miss;
+
+  assign l3_ref = lk_ref_q[LOOKUP_STAGES];
+  assign read_pos[1] = l3_ref.pos[OP_W-1:0];
+  assign l3_block = l3_ref.replay ? replay_req.block : read_req[1].block;
+  assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
+  assign l3_live = lk_valid_q[LOOKUP_STAGES] && md_result_valid && !squash_all;
+
+  // Room for the op and for those whose line read is on its way
+  assign lq_room = lq_count + (LQ_W + 1)'(wait_valid_q) + (LQ_W + 1)'(rd_stage_valid_q[1])
+      + (LQ_W + 1)'(rd_stage_valid_q[2]) < (LQ_W + 1)'(LINE_QUEUE);
+
+  // An install, an entry update or a victim read takes the data RAM first.
+  // A hit that finds it taken waits one cycle in the wait register instead
+  // of looking up again.
+  assign ram_taken = md_install || md_update || victim_taken;
+  assign wait_read = wait_valid_q && !ram_taken && !squash_all;
+
+  // Outcome: pass to the line read, park on a line miss, or look up again
+  always_comb begin
+    l3_hit_go = 1'b0;
+    l3_counts_miss = 1'b0;
+    miss_alloc = 1'b0;
+    resolve_state = OP_WAIT;
+    resolve_entry = '0;
+    if (line_pending) begin
+      resolve_state  = OP_PARK;
+      resolve_entry  = line_entry;
+      l3_counts_miss = 1'b1;
+    end else if (order_park && miss_busy[order_entry]) begin
+      resolve_state = OP_PARK;
+      resolve_entry = order_entry;
+    end else if (order_wait || order_park) begin
+      resolve_state = OP_WAIT;
+    end else if (md_result_hit && way_reserved) begin
+      resolve_state  = OP_PARK;
+      resolve_entry  = way_entry;
+      l3_counts_miss = 1'b1;
+    end else if (md_result_hit) begin
+      l3_hit_go = lq_room && (!wait_valid_q || wait_read);
+      resolve_state = l3_hit_go ? OP_PAST : OP_WAIT;
+    end else if (set_busy) begin
+      resolve_state  = OP_PARK;
+      resolve_entry  = set_entry;
+      l3_counts_miss = 1'b1;
+    end else begin
+      // With every entry busy the op waits on entry 0
+      resolve_state = OP_PARK;
+      resolve_entry = miss_free_found ? miss_free_entry : '0;
+      miss_alloc = miss_free_found;
+      l3_counts_miss = 1'b1;
+    end
+    if (!l3_live) begin
+      l3_hit_go = 1'b0;
+      l3_counts_miss = 1'b0;
+      miss_alloc = 1'b0;
+    end
+  end
+
+  assign l3_read = l3_hit_go && !wait_valid_q && !ram_taken;
+
+  assign resolve_queued = l3_live && !l3_ref.replay;
+  assign count_queued = l3_live && !l3_ref.replay && (l3_hit_go || l3_counts_miss);
+
+  // Wait register
+  always_ff @(posedge clk) begin
+    if (!rst_n) wait_valid_q <= 1'b0;
+    else if (squash_all) wait_valid_q <= 1'b0;
+    else wait_valid_q <= (l3_hit_go && !l3_read) || (wait_valid_q && !wait_read);
   end
 
   always_ff @(posedge clk) begin
-    if (l3_hit_go) begin
+    if (l3_hit_go && !l3_read) begin
+      wait_ref_q <= l3_ref;
+      wait_line_q <= lk_line_q[LOOKUP_STAGES];
+      wait_way_q <= md_result_way;
+      wait_writer_q <= lk_writer_q[LOOKUP_STAGES];
+    end
+  end
+
+  // Line read, the waiting op first
+  always_ff @(posedge clk) begin
+    if (!rst_n) rd_stage_valid_q <= '0;
+    else if (squash_all) rd_stage_valid_q <= '0;
+    else rd_stage_valid_q <= {rd_stage_valid_q[READ_STAGES-1:1], wait_read || l3_read};
+  end
+
+  always_ff @(posedge clk) begin
+    if (wait_read) begin
+      rd_ref_q[1] <= wait_ref_q;
+      rd_line_q[1] <= wait_line_q;
+      rd_way_q[1] <= wait_way_q;
+      rd_writer_q[1] <= wait_writer_q;
+    end else if (l3_read) begin
       rd_ref_q[1] <= l3_ref;
       rd_line_q[1] <= lk_line_q[LOOKUP_STAGES];
       rd_way_q[1] <= md_result_way;
@@ -400,37 +537,60 @@ module zf_mem_store_pipe
     end
   end
 
-  // Decision on the oldest op with its line
-  zf_op_ref_t                      d_ref;
-  zf_xfer_req_t                    d_req;
-  zf_data_slot_t                   d_slot;
-  zf_smt_line_t                    d_line;
-  zf_line_num_t                    d_line_num;
-  zf_md_way_t                      d_way;
-  logic          [ENTRY_IDX_W-1:0] d_index;
-  zf_smt_entry_t                   d_entry;
-  logic                            d_bad;
-  zf_cap_t                         d_cap_now;
-  logic                            d_valid;
-  logic                            d_damaged;
-  logic                            d_fits;
-  logic                            d_forward;
+  // Victim ways still read or written by ops past the lookup
+  always_comb begin
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      way_in_use[entry] = wait_valid_q && wait_line_q[MD_SET_W-1:0] == miss_set[entry]
+          && wait_way_q == miss_way[entry];
+      for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
+        if (rd_stage_valid_q[stage] && rd_line_q[stage][MD_SET_W-1:0] == miss_set[entry]
+            && rd_way_q[stage] == miss_way[entry]) begin
+          way_in_use[entry] = 1'b1;
+        end
+      end
+      for (int unsigned slot = 0; slot < LINE_QUEUE; slot++) begin
+        if (lq_valid_q[slot] && lq_line_num_q[slot][MD_SET_W-1:0] == miss_set[entry]
+            && lq_way_q[slot] == miss_way[entry]) begin
+          way_in_use[entry] = 1'b1;
+        end
+      end
+    end
+  end
 
-  assign d_valid        = lq_valid_q[lq_head_q];
-  assign d_ref          = lq_ref_q[lq_head_q];
-  assign d_req          = d_ref.replay ? replay_req : op_req_q[d_ref.pos[OP_W-1:0]];
-  assign d_slot         = d_ref.replay ? replay_slot : op_slot_q[d_ref.pos[OP_W-1:0]];
-  assign d_line         = lq_data_q[lq_head_q];
-  assign d_line_num     = lq_line_num_q[lq_head_q];
-  assign d_way          = lq_way_q[lq_head_q];
-  assign d_damaged      = lq_damaged_q[lq_head_q];
-  assign d_index        = d_req.block[ENTRY_IDX_W-1:0];
-  assign d_entry        = d_line[d_index];
-  assign d_bad          = smt_invalid(d_entry);
-  assign d_cap_now      = d_bad ? '0 : d_entry.capacity;
-  assign d_fits         = d_req.size == '0 || CAP_W'(d_req.size) <= d_cap_now;
-  assign hq_query_block = d_req.block;
-  assign d_forward      = !d_ref.replay && hq_match;
+  // Decision on the oldest op with its line
+  zf_op_ref_t                           d_ref;
+  zf_xfer_req_t                         d_req;
+  zf_data_slot_t                        d_slot;
+  zf_smt_line_t                         d_line;
+  zf_line_num_t                         d_line_num;
+  zf_md_way_t                           d_way;
+  logic          [     ENTRY_IDX_W-1:0] d_index;
+  zf_smt_entry_t                        d_entry;
+  logic                                 d_bad;
+  zf_cap_t                              d_cap_now;
+  logic                                 d_valid;
+  logic          [ENTRIES_PER_LINE-1:0] d_damaged_entries;
+  logic                                 d_damaged;
+  logic                                 d_fits;
+  logic                                 d_forward;
+
+  assign d_valid           = lq_valid_q[lq_head_q];
+  assign d_ref             = lq_ref_q[lq_head_q];
+  assign read_pos[0]       = d_ref.pos[OP_W-1:0];
+  assign d_req             = d_ref.replay ? replay_req : read_req[0];
+  assign d_slot            = d_ref.replay ? replay_slot : read_slot[0];
+  assign d_line            = lq_data_q[lq_head_q];
+  assign d_line_num        = lq_line_num_q[lq_head_q];
+  assign d_way             = lq_way_q[lq_head_q];
+  assign d_damaged_entries = lq_damaged_q[lq_head_q];
+  assign d_damaged         = |d_damaged_entries;
+  assign d_index           = d_req.block[ENTRY_IDX_W-1:0];
+  assign d_entry           = d_line[d_index];
+  assign d_bad             = smt_invalid(d_entry);
+  assign d_cap_now         = d_bad ? '0 : d_entry.capacity;
+  assign d_fits            = d_req.size == '0 || CAP_W'(d_req.size) <= d_cap_now;
+  assign hq_query_block    = d_req.block;
+  assign d_forward         = !d_ref.replay && hq_match;
 
   // Decision outcome
   logic                          d_to_x;
@@ -496,8 +656,11 @@ module zf_mem_store_pipe
     end
   end
 
-  // The op completes unless it waits for the issue stage or its line is damaged
-  assign d_done = d_valid && !d_damaged && !squash_all && (!d_to_x || x_free) && miss_decide_open;
+  // The op completes unless it waits for the issue stage, its line is
+  // damaged, or an install takes the data RAM
+  assign d_done = d_valid && !d_damaged && !squash_all && (!d_to_x || x_free) && !md_install
+      && !flushing;
+  assign decide_queued = d_done && !d_ref.replay;
 
   // Entry update of the cached line
   zf_smt_line_t updated_line;
@@ -526,11 +689,14 @@ module zf_mem_store_pipe
   assign replay_old_cap   = d_cap_now;
   assign replay_old_base  = d_entry.base;
 
-  // A damaged line is dropped and every op from this one on looks up again
+  // A damaged line is dropped, and the ops past the lookup look up again
   logic drop_start;
 
-  assign drop_start = d_valid && d_damaged && miss_decide_open;
+  assign drop_start = d_valid && d_damaged && !md_install && !flushing && drop_ready;
   assign squash_all = drop_start;
+  assign md_drop = drop_start;
+  assign md_drop_set = d_line_num[MD_SET_W-1:0];
+  assign md_drop_way = d_way;
 
   // Line queue
   always_ff @(posedge clk) begin
@@ -562,13 +728,37 @@ module zf_mem_store_pipe
       lq_writer_q[lq_tail_q] <= rd_writer_q[READ_STAGES];
       lq_data_q[lq_tail_q] <= md_data_line;
       lq_corrected_q[lq_tail_q] <= md_data_corrected;
-      lq_damaged_q[lq_tail_q] <= md_data_damaged;
+      lq_damaged_q[lq_tail_q] <= md_data_damaged_entries;
     end
+  end
+
+  // Replay state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replay_state_q   <= OP_WAIT;
+      replay_counted_q <= 1'b0;
+    end else begin
+      if (squash_all && replay_state_q inside {OP_LOOK, OP_PAST}) replay_state_q <= OP_WAIT;
+      if (replay_state_q == OP_PARK && wake[replay_entry_q]) replay_state_q <= OP_WAIT;
+      if (issue && cand.replay) replay_state_q <= OP_LOOK;
+      if (l3_live && l3_ref.replay) begin
+        if (resolve_state == OP_PARK && wake[resolve_entry]) replay_state_q <= OP_WAIT;
+        else replay_state_q <= resolve_state;
+        if (l3_hit_go || l3_counts_miss) replay_counted_q <= 1'b1;
+      end
+      if (replay_done || replay_error) begin
+        replay_state_q   <= OP_WAIT;
+        replay_counted_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l3_live && l3_ref.replay && resolve_state == OP_PARK) replay_entry_q <= resolve_entry;
   end
 
   // Issue stage
   logic x_answer_room;
-
 
   assign x_answer_room = x_answer_q.kind == ANSWER_WRITE ? answer_ready_b : answer_ready_r;
 
@@ -576,10 +766,10 @@ module zf_mem_store_pipe
     x_fire = 1'b0;
     if (x_valid_q) begin
       unique case (x_kind_q)
-        X_READ:  x_fire = x_checked_q && !hazard && rd_ready && x_port;
+        X_READ:  x_fire = x_checked_q && !hazard && rd_ready && !line_rd_valid;
         X_WRITE: begin
           x_fire = x_checked_q && !hazard && wr_ready && answer_ready_b
-              && slot_filled[x_slot_q] && x_port;
+              && slot_filled[x_slot_q] && !line_wr_valid;
         end
         default: x_fire = x_answer_room;
       endcase
@@ -626,153 +816,169 @@ module zf_mem_store_pipe
   assign track_block = x_block_q;
   assign write_slot = x_slot_q;
 
-  // Misses, dropped lines and the whole-cache write-back
-  assign miss_req = miss_ref.replay ? replay_req : op_req_q[miss_ref.pos[OP_W-1:0]];
-  assign miss_slot = miss_ref.replay ? replay_slot : op_slot_q[miss_ref.pos[OP_W-1:0]];
-  assign replay_error = miss_answer_fire && miss_ref.replay;
+  // Line misses
+  assign read_pos[2] = fail_ref.pos[OP_W-1:0];
+  assign fail_req = fail_ref.replay ? replay_req : read_req[2];
+  assign fail_slot = fail_ref.replay ? replay_slot : read_slot[2];
+  assign fail_queued = fail_fire && !fail_ref.replay;
+  assign replay_error = fail_fire && fail_ref.replay;
+  assign ram_free = !md_install && !md_update;
 
   zf_mem_store_miss u_miss (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .smt_base        (smt_base),
+      .query_line      (lk_line_q[LOOKUP_STAGES]),
+      .query_way       (md_result_way),
+      .line_pending    (line_pending),
+      .line_entry      (line_entry),
+      .way_reserved    (way_reserved),
+      .way_entry       (way_entry),
+      .set_busy        (set_busy),
+      .set_entry       (set_entry),
+      .free_found      (miss_free_found),
+      .free_entry      (miss_free_entry),
+      .busy            (miss_busy),
+      .wake            (wake),
+      .alloc           (miss_alloc),
+      .alloc_ref       (l3_ref),
+      .alloc_victim    (md_result_victim),
+      .alloc_victim_tag(md_result_row[md_result_victim]),
+      .entry_set       (miss_set),
+      .entry_way       (miss_way),
+      .way_in_use      (way_in_use),
+      .hold            (flushing),
+      .dirty_ways      (md_dirty_ways),
+      .victim_valid    (victim_valid),
+      .victim_set      (victim_set),
+      .victim_way      (victim_way),
+      .victim_line     (victim_line),
+      .victim_taken    (victim_taken),
+      .fetch_line      (fetch_line),
+      .fetch_blocked   (fetch_blocked),
+      .line_rd_valid   (line_rd_valid),
+      .rd_ready        (rd_ready),
+      .line_rd_id      (line_rd_id),
+      .line_rd_addr    (line_rd_addr),
+      .meta_r_valid    (meta_r_valid),
+      .meta_r_id       (meta_r_id),
+      .meta_r_data     (meta_r_data),
+      .meta_r_error    (meta_r_error),
+      .md_install      (md_install),
+      .md_install_set  (md_install_set),
+      .md_install_way  (md_install_way),
+      .md_install_tag  (md_install_tag),
+      .md_install_line (md_install_line),
+      .fail_valid      (fail_valid),
+      .fail_ref        (fail_ref),
+      .fail_req        (fail_req),
+      .fail_slot       (fail_slot),
+      .fail_open       (!x_fire),
+      .fail_fire       (fail_fire),
+      .fail_answer     (fail_answer),
+      .answer_ready_r  (answer_ready_r),
+      .answer_ready_b  (answer_ready_b),
+      .slot_filled     (slot_filled),
+      .md_clean        (miss_clean),
+      .md_clean_set    (miss_clean_set),
+      .md_clean_way    (miss_clean_way),
+      .event_valid     (line_event_valid),
+      .event_kind      (line_event_kind),
+      .event_addr      (line_event_addr),
+      .quiet           (miss_quiet)
+  );
+
+  // A line is written only after the block writes of its blocks, including
+  // one that waits in the issue stage
+  logic line_writes_pending;
+
+  assign query_line = writer_line;
+  assign line_writes_pending = line_busy || (x_valid_q && x_kind_q == X_WRITE
+      && x_block_q[BLOCK_ADDR_W-1:ENTRY_IDX_W] == writer_line);
+
+  zf_mem_store_lines u_lines (
       .clk                 (clk),
       .rst_n               (rst_n),
       .smt_base            (smt_base),
-      .l3_miss             (l3_miss),
-      .l3_ref              (l3_ref),
-      .l3_line             (lk_line_q[LOOKUP_STAGES]),
-      .drop_start          (drop_start),
+      .victim_valid        (victim_valid),
+      .victim_set          (victim_set),
+      .victim_way          (victim_way),
+      .victim_line         (victim_line),
+      .ram_free            (ram_free),
+      .victim_taken        (victim_taken),
+      .drop_ready          (drop_ready),
+      .drop_valid          (drop_start),
+      .drop_dirty          (md_dirty_ways[{d_line_num[MD_SET_W-1:0], d_way}]),
       .drop_line           (d_line_num),
-      .drop_way            (d_way),
-      .drop_data           (d_line),
-      .back_empty          (back_empty),
-      .front_empty         (queue_empty && lk_valid_q == '0),
-      .x_valid             (x_valid_q),
-      .idle                (miss_idle),
-      .quiet               (miss_quiet),
-      .decide_open         (miss_decide_open),
-      .port_open           (x_port),
-      .miss_ref            (miss_ref),
-      .miss_req            (miss_req),
-      .miss_slot           (miss_slot),
-      .answer_fire         (miss_answer_fire),
-      .answer              (miss_answer),
-      .answer_ready_r      (answer_ready_r),
-      .answer_ready_b      (answer_ready_b),
-      .slot_filled         (slot_filled),
+      .drop_data           (poisoned(d_line, d_damaged_entries)),
       .flush_valid         (flush_valid),
+      .flush_allowed       (ops_empty && lk_valid_q == '0 && back_empty && miss_quiet),
       .flush_ready         (flush_ready),
       .flush_done          (flush_done),
       .flush_done_ready    (flush_done_ready),
       .flush_error         (flush_error),
-      .md_lookup           (miss_lookup),
-      .md_lookup_line      (miss_lookup_line),
+      .flushing            (flushing),
+      .md_lookup           (flush_lookup),
+      .md_lookup_line      (flush_lookup_line),
       .md_result_valid     (md_result_valid),
-      .md_result_victim    (md_result_victim),
       .md_result_row       (md_result_row),
       .md_result_dirty_ways(md_result_dirty_ways),
-      .md_data_read        (miss_data_read),
-      .md_data_set         (miss_data_set),
-      .md_data_way         (miss_data_way),
+      .md_data_read        (lines_data_read),
+      .md_data_set         (lines_data_set),
+      .md_data_way         (lines_data_way),
       .md_data_valid       (md_data_valid),
       .md_data_line        (md_data_line),
-      .md_data_damaged     (md_data_damaged),
-      .md_install          (md_install),
-      .md_install_set      (md_install_set),
-      .md_install_way      (md_install_way),
-      .md_install_tag      (md_install_tag),
-      .md_install_line     (md_install_line),
-      .md_clean            (md_clean),
-      .md_clean_set        (md_clean_set),
-      .md_clean_way        (md_clean_way),
-      .md_drop             (md_drop),
-      .md_drop_set         (md_drop_set),
-      .md_drop_way         (md_drop_way),
-      .md_probe_dirty      (md_probe_dirty),
-      .md_probe_set        (md_probe_set),
-      .md_probe_way        (md_probe_way),
-      .line_rd_valid       (line_rd_valid),
-      .rd_ready            (rd_ready),
-      .line_rd_addr        (line_rd_addr),
+      .md_data_damaged     (md_data_damaged_entries),
+      .md_clean            (flush_clean),
+      .md_clean_set        (flush_clean_set),
+      .md_clean_way        (flush_clean_way),
+      .fetch_line          (fetch_line),
+      .fetch_blocked       (fetch_blocked),
       .line_wr_valid       (line_wr_valid),
       .wr_ready            (wr_ready),
+      .line_wr_id          (line_wr_id),
       .line_wr_addr        (line_wr_addr),
       .line_wr_data        (line_wr_data),
-      .query_line          (query_line),
-      .line_busy           (line_busy),
-      .meta_r_valid        (meta_r_valid),
-      .meta_r_id           (meta_r_id),
-      .meta_r_data         (meta_r_data),
-      .meta_r_error        (meta_r_error),
+      .query_line          (writer_line),
+      .line_busy           (line_writes_pending),
       .meta_b_valid        (meta_b_valid),
       .meta_b_id           (meta_b_id),
       .meta_b_error        (meta_b_error),
-      .event_valid         (line_event_valid),
-      .event_kind          (line_event_kind),
-      .event_addr          (line_event_addr)
+      .event_valid         (write_event_valid),
+      .event_addr          (write_event_addr),
+      .idle                (lines_idle)
   );
 
-  // Queue pointers and the replay state
-  logic pop_head;
-  logic miss_pop;
-
-  assign miss_pop = miss_answer_fire && !miss_ref.replay;
-  assign pop_head = (d_done && !d_ref.replay) || miss_pop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_q <= '0;
-      issue_q <= '0;
-      tail_q <= '0;
-      op_missed_q <= '0;
-      replay_issued_q <= 1'b0;
-      replay_missed_q <= 1'b0;
-    end else begin
-      if (accept) begin
-        tail_q <= tail_q + 1'b1;
-        op_missed_q[tail_q[OP_W-1:0]] <= 1'b0;
-      end
-      if (pop_head) head_q <= head_q + 1'b1;
-
-      // Issue pointer: restart at the head after a drop, at the oldest
-      // squashed lookup otherwise
-      if (squash_all) issue_q <= head_q;
-      else if (squash_lookup && restart_queue) issue_q <= restart_pos;
-      else if (miss_pop) issue_q <= issue_q + 1'b1;
-      else if (issue && !cand.replay) issue_q <= issue_q + 1'b1;
-
-      if (l3_miss) begin
-        if (l3_ref.replay) replay_missed_q <= 1'b1;
-        else op_missed_q[l3_ref.pos[OP_W-1:0]] <= 1'b1;
-      end
-
-      if (squash_all || replay_done || replay_error) begin
-        replay_issued_q <= 1'b0;
-      end else if (squash_lookup && restart_replay) begin
-        replay_issued_q <= 1'b0;
-      end else if (issue && cand.replay) begin
-        replay_issued_q <= 1'b1;
-      end
-      if (replay_done || replay_error) replay_missed_q <= 1'b0;
-    end
-  end
-
   // Metadata cache commands
-  assign md_lookup = issue || miss_lookup;
-  assign md_lookup_line = miss_lookup ? miss_lookup_line : cand_line;
+  assign md_lookup = issue || flush_lookup;
+  assign md_lookup_line = flushing ? flush_lookup_line : cand_line;
+
+  // Data RAM reads, which also set the pseudo-LRU bits of a hit
+  zf_md_set_t read_set;
+  zf_md_way_t read_way;
+
+  assign read_set = wait_read ? wait_line_q[MD_SET_W-1:0] : lk_line_q[LOOKUP_STAGES][MD_SET_W-1:0];
+  assign read_way = wait_read ? wait_way_q : md_result_way;
 
   always_comb begin
-    md_data_read = l3_hit_go || miss_data_read;
-    md_data_set  = lk_line_q[LOOKUP_STAGES][MD_SET_W-1:0];
-    md_data_way  = md_result_way;
-    if (miss_data_read) begin
-      md_data_set = miss_data_set;
-      md_data_way = miss_data_way;
+    md_data_read = wait_read || l3_read || lines_data_read;
+    md_data_set  = read_set;
+    md_data_way  = read_way;
+    if (lines_data_read) begin
+      md_data_set = lines_data_set;
+      md_data_way = lines_data_way;
     end
   end
 
-  assign md_touch = l3_hit_go || md_install;
-  assign md_touch_set = l3_hit_go ? lk_line_q[LOOKUP_STAGES][MD_SET_W-1:0] : md_install_set;
-  assign md_touch_way = l3_hit_go ? md_result_way : md_install_way;
+  assign md_touch = wait_read || l3_read || md_install;
+  assign md_touch_set = md_install ? md_install_set : read_set;
+  assign md_touch_way = md_install ? md_install_way : read_way;
 
-  // Downstream commands: SMT lines while a miss runs, block transfers otherwise
+  assign md_clean = miss_clean || flush_clean;
+  assign md_clean_set = miss_clean ? miss_clean_set : flush_clean_set;
+  assign md_clean_way = miss_clean ? miss_clean_way : flush_clean_way;
+
+  // Downstream commands: SMT lines first, then block transfers
   always_comb begin
     rd_valid = 1'b0;
     rd_id = DOWN_ID_W'(x_id_q);
@@ -781,18 +987,18 @@ module zf_mem_store_pipe
     rd_track = 1'b1;
     if (line_rd_valid) begin
       rd_valid = 1'b1;
-      rd_id = ID_SMT_LINE;
+      rd_id = line_rd_id;
       rd_addr = line_rd_addr;
       rd_len = '0;
       rd_track = 1'b0;
     end else if (x_valid_q && x_kind_q == X_READ) begin
-      rd_valid = x_checked_q && !hazard && x_port;
+      rd_valid = x_checked_q && !hazard;
     end
   end
 
   always_comb begin
     wr_valid = 1'b0;
-    wr_id = ID_SMT_LINE;
+    wr_id = line_wr_id;
     wr_addr = x_addr_q;
     wr_len = x_len_q;
     wr_line = 1'b0;
@@ -805,7 +1011,7 @@ module zf_mem_store_pipe
       wr_line  = 1'b1;
       wr_track = 1'b0;
     end else if (x_valid_q && x_kind_q == X_WRITE) begin
-      wr_valid = x_checked_q && !hazard && answer_ready_b && slot_filled[x_slot_q] && x_port;
+      wr_valid = x_checked_q && !hazard && answer_ready_b && slot_filled[x_slot_q];
     end
   end
 
@@ -815,11 +1021,11 @@ module zf_mem_store_pipe
     answer = x_answer_q;
     slot_release = 1'b0;
     slot_release_idx = x_slot_q;
-    if (miss_answer_fire) begin
+    if (fail_fire) begin
       answer_valid = 1'b1;
-      answer = miss_answer;
-      slot_release = miss_req.write && miss_req.size != '0;
-      slot_release_idx = miss_slot;
+      answer = fail_answer;
+      slot_release = fail_req.write && fail_req.size != '0;
+      slot_release_idx = fail_slot;
     end else if (x_fire) begin
       answer_valid = x_kind_q != X_READ;
       slot_release = x_release_q;
@@ -835,27 +1041,29 @@ module zf_mem_store_pipe
       front_event_valid = 1'b1;
     end else if (d_done && !d_req.write && !d_forward && d_bad) begin
       front_event_valid = 1'b1;
-    end else if (l3_live && md_result_damaged && (l3_hit_go || l3_miss)) begin
+    end else if (l3_live && md_result_damaged && resolve_state != OP_WAIT) begin
       front_event_valid = 1'b1;
       front_event_addr  = block_base(l3_block);
     end
   end
 
-  assign count_hit = l3_hit_go && !l3_missed_before;
-  assign count_miss = l3_miss;
-  assign count_corrected = (l3_live && (l3_hit_go || l3_miss) && md_result_corrected)
+  assign count_hit = l3_hit_go && !l3_counted;
+  assign count_miss = l3_counts_miss && !l3_counted;
+  assign count_corrected = (l3_live && resolve_state != OP_WAIT && md_result_corrected)
       || (d_done && lq_corrected_q[lq_head_q]);
-  assign count_uncorrectable = (l3_live && (l3_hit_go || l3_miss) && md_result_damaged)
+  assign count_uncorrectable = (l3_live && resolve_state != OP_WAIT && md_result_damaged)
       || drop_start;
 
-  assign idle = queue_empty && lk_valid_q == '0 && back_empty && miss_quiet;
+  assign idle = ops_empty && lk_valid_q == '0 && back_empty && miss_quiet && lines_idle;
 
-  // The victim is probed again after the drain, so the lookup copy is unused
+  // The victim is read back from the dirty flags, so the lookup copies are unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MD_WAYS-1:0] unused_valid_ways;
-  logic unused_victim_dirty;
+  logic               unused_victim_dirty;
+  logic               unused_fail_valid;
   assign unused_valid_ways   = md_result_valid_ways;
   assign unused_victim_dirty = md_result_victim_dirty;
+  assign unused_fail_valid   = fail_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -23,6 +23,12 @@ package zf_mem_store_pkg;
   localparam int unsigned MD_ENTRY_CHK_W = secded_chk_w(SMT_ENTRY_W);
   localparam int unsigned MD_ENTRY_CODE_W = SMT_ENTRY_W + MD_ENTRY_CHK_W;
 
+  // Line misses in flight, at most one per metadata set, and SMT line writes
+  // waiting for their response
+  localparam int unsigned MD_MISSES = 4;
+  localparam int unsigned MISS_W = $clog2(MD_MISSES);
+  localparam int unsigned LINE_WRITES = 4;
+
   // Free-run stacks, capacities 1 to 3
   localparam int unsigned STACKS = 3;
   localparam int unsigned STACK_CACHE = 8;
@@ -52,8 +58,9 @@ package zf_mem_store_pkg;
   localparam int unsigned ANSWER_QUEUE = 4;
 
   // Downstream IDs: bit 5 set for metadata, then the traffic kind
-  localparam logic [DOWN_ID_W-1:0] ID_SMT_LINE = 6'b10_0000;
   localparam logic [DOWN_ID_W-1:0] ID_STACK = 6'b10_0001;
+  localparam logic [DOWN_ID_W-1:0] ID_LINE_WRITE = 6'b10_0100;
+  localparam logic [DOWN_ID_W-1:0] ID_LINE_READ = 6'b10_1000;
   localparam logic [DOWN_ID_W-1:0] ID_CLEAR_BASE = 6'b11_0000;
   localparam int unsigned CLEAR_IDS = 16;
   localparam int unsigned CLEAR_ID_W = $clog2(CLEAR_IDS);
@@ -87,6 +94,17 @@ package zf_mem_store_pkg;
   typedef zf_md_tag_t [MD_WAYS-1:0] zf_md_row_t;
 
   typedef logic [DATA_SLOT_W-1:0] zf_data_slot_t;
+  typedef logic [MISS_W-1:0] zf_miss_idx_t;
+
+  // Progress of an op through the lookup
+  typedef enum logic [2:0] {
+    OP_WAIT,
+    OP_LOOK,
+    OP_PARK,
+    OP_PAST,
+    OP_DONE
+  } zf_op_state_e;
+
   // Op in the pipeline: an operation queue position, or the allocation
   // queue head passing again
   typedef struct packed {
@@ -109,6 +127,20 @@ package zf_mem_store_pkg;
     zf_size_t      size;
     zf_data_slot_t slot;
   } zf_answer_t;
+
+  // Damaged entries of a dropped line are marked invalid before it is written
+  // back, and the others keep their values
+  localparam int unsigned POISON_BIT = SMT_ENTRY_W - 1;
+
+  function automatic zf_smt_line_t poisoned(zf_smt_line_t line,
+                                            logic [ENTRIES_PER_LINE-1:0] damaged);
+    zf_smt_line_t marked;
+    marked = line;
+    for (int unsigned entry = 0; entry < ENTRIES_PER_LINE; entry++) begin
+      if (damaged[entry]) marked[entry][POISON_BIT] = 1'b1;
+    end
+    return marked;
+  endfunction
 
   // An entry a fill refuses: reserved bits, size or capacity above 4, size
   // above capacity, or a run base without a run

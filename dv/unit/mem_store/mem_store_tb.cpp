@@ -72,6 +72,7 @@ struct Op {
   unsigned id = 0;
   Block image{};
   Block expected{};
+  uint64_t finished = 0;  // cycle of the last read beat
 };
 
 // Miss-engine stand-in on the block-transfer interface
@@ -147,6 +148,7 @@ class XferDriver : public Agent {
         if (last) {
           Op done = it->second;
           done.size = size;
+          done.finished = bench_.cycle();
           if (partial_resp_[id]) done.id |= 0x100;
           read_done.push_back({done, bytes});
           reads.erase(it);
@@ -268,12 +270,22 @@ class OrderMonitor : public Agent {
       max_reads = std::max<uint64_t>(max_reads, reads_.size());
     }
     if (down.r.fire() && down.r.last) reads_.erase(down.r.id);
+    if (down.ar.fire() && in_smt(down.ar.addr)) {
+      ++line_reads_by_addr[down.ar.addr];
+      line_reads_open_.insert(down.ar.id);
+      max_line_reads = std::max<uint64_t>(max_line_reads, line_reads_open_.size());
+    }
+    if (down.r.fire() && down.r.last) {
+      auto it = line_reads_open_.find(down.r.id);
+      if (it != line_reads_open_.end()) line_reads_open_.erase(it);
+    }
   }
 
   void on_reset() override {
     writes_.clear();
     w_order_.clear();
     reads_.clear();
+    line_reads_open_.clear();
     w_started_ = false;
     aw_seen_ = false;
   }
@@ -288,6 +300,8 @@ class OrderMonitor : public Agent {
   uint64_t line_writes = 0;
   uint64_t early_lines = 0;
   uint64_t max_reads = 0;
+  uint64_t max_line_reads = 0;
+  std::map<uint64_t, unsigned> line_reads_by_addr;
 
  private:
   struct Write {
@@ -325,6 +339,7 @@ class OrderMonitor : public Agent {
   std::map<unsigned, Write> writes_;
   std::deque<Write> w_order_;
   std::set<unsigned> reads_;
+  std::multiset<unsigned> line_reads_open_;
   bool w_started_ = false;
   bool aw_seen_ = false;
   uint64_t smt_base_ = 0;
@@ -976,6 +991,256 @@ class Test {
     result("heap_waits_in_order", ok && held && fills && resumed && read_back);
   }
 
+  // A dirty line with one damaged entry: the other blocks of the line keep
+  // their entries and runs
+  void case_damaged_entry() {
+    std::printf("mem_store: damaged entry of a dirty line\n");
+    bool ok = start(kHeapLimit);
+    Random local(43);
+    errkinds_.clear();
+    Block first = sized_block(local, 2);
+    Block second = sized_block(local, 2);
+    Block third = sized_block(local, 3);
+    issue_write(44, first);
+    issue_write(45, second);
+    issue_write(46, third);
+    ok = drain() && ok && flush();
+    uint64_t placed = smt_entry(45);
+    // Rewrite 45 so the line is dirty, then damage entry 0 (block 44)
+    second = sized_block(local, 2);
+    issue_write(45, second);
+    ok = drain() && ok;
+    unsigned set = (44 / 4) % 32;
+    for (unsigned way = 0; way < 4; ++way) damage_line(set, way);
+    issue_read(44);
+    ok = drain() && ok;
+    unsigned damaged_failed = failed_reads();
+    issue_read(45);
+    issue_read(46);
+    ok = drain() && ok;
+    unsigned intact_bad = check_reads();
+    // A write-back that fits keeps the run of the intact entry
+    issue_write(45, sized_block(local, 1));
+    ok = drain() && ok && flush();
+    uint64_t kept = smt_entry(45);
+    bool same_run = ((kept >> 8) & 0xFFFFFFFFFFull) == ((placed >> 8) & 0xFFFFFFFFFFull) &&
+                    ((kept >> 3) & 7) == 2 && (kept >> 63) == 0;
+    uint64_t lost = smt_entry(44);
+    std::printf("  damaged block fill failed %u, intact fills wrong %u, run kept %d, damaged entry 0x%016llx\n",
+                damaged_failed, intact_bad, same_run, (unsigned long long)lost);
+    result("damaged_entry_keeps_line", ok && damaged_failed == 1 && intact_bad == 0 && same_run &&
+                                           (lost >> 63) == 1 && kind_count(11) >= 1);
+  }
+
+  // Keeps the downstream latency fixed for a case
+  struct FixedLatency {
+    FixedLatency(DramConfig& config, unsigned cycles) : config_(config), saved_(config) {
+      config.latency_min = cycles;
+      config.latency_max = cycles;
+    }
+    ~FixedLatency() { config_ = saved_; }
+    DramConfig& config_;
+    DramConfig saved_;
+  };
+
+  uint64_t line_address(uint64_t line) const { return kSmtBase + 32 * line; }
+
+  // Metadata lines r + 32 j share set r, so lines 0 to 31 each have a set
+  // of their own
+  void case_one_fetch_per_line() {
+    std::printf("mem_store: one SMT line read for every op of a missing line\n");
+    FixedLatency latency(dram_->config(), 300);
+    bool ok = start(kHeapLimit);
+    Random local(23);
+    monitor_.line_reads_by_addr.clear();
+    // Ops of lines 1 and 2 interleaved with single misses of lines 3 to 8
+    for (unsigned k = 0; k < 4; ++k) {
+      issue_read(4 * 1 + k);
+      issue_write(4 * 2 + k, sized_block(local, 1 + k % 4));
+      issue_read(4 * (3 + k));
+    }
+    for (unsigned k = 0; k < 4; ++k) {
+      issue_read(4 * 2 + k);
+      issue_write(4 * 1 + k, sized_block(local, 2));
+    }
+    ok = drain() && ok;
+    for (unsigned k = 0; k < 4; ++k) issue_read(4 * 1 + k);
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    unsigned repeated = 0;
+    for (const auto& entry : monitor_.line_reads_by_addr) {
+      if (entry.second > 1) {
+        std::printf("  SMT line at 0x%llx read %u times\n", (unsigned long long)entry.first, entry.second);
+        ++repeated;
+      }
+    }
+    bool all = monitor_.line_reads_by_addr.size() == 6;
+    std::printf("  %zu SMT lines read, %u of them more than once\n", monitor_.line_reads_by_addr.size(), repeated);
+    result("one_fetch_per_line", ok && repeated == 0 && all);
+  }
+
+  // Fills of a resident line finish while a line read of another is open
+  void case_hit_under_miss() {
+    std::printf("mem_store: hits under a metadata miss\n");
+    FixedLatency latency(dram_->config(), 400);
+    bool ok = start(kHeapLimit);
+    Random local(29);
+    // Make line 5 resident, with one placed block
+    issue_write(4 * 5, sized_block(local, 2));
+    ok = drain() && ok;
+    for (unsigned k = 0; k < 4; ++k) issue_read(4 * 5 + k);
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    // A fill of a missing line, then fills of the resident one
+    uint64_t begin = bench_.cycle();
+    issue_read(4 * 9);
+    for (unsigned round = 0; round < 3; ++round)
+      for (unsigned k = 1; k < 4; ++k) issue_read(4 * 5 + k);
+    ok = drain() && ok;
+    uint64_t miss_done = 0;
+    uint64_t last_hit = 0;
+    for (const auto& done : driver_.read_done) {
+      if (done.first.block == 4 * 9) miss_done = done.first.finished;
+      else last_hit = std::max(last_hit, done.first.finished);
+    }
+    ok = check_reads() == 0 && ok;
+    std::printf("  missing fill done after %llu cycles, the 9 fills of the resident line after %llu\n",
+                (unsigned long long)(miss_done - begin), (unsigned long long)(last_hit - begin));
+    result("hit_under_miss", ok && miss_done > 0 && last_hit > 0 && last_hit < miss_done);
+  }
+
+  // Line reads of several missing lines overlap
+  void case_miss_under_miss() {
+    std::printf("mem_store: several metadata misses at once\n");
+    FixedLatency latency(dram_->config(), 400);
+    bool ok = start(kHeapLimit);
+    Random local(31);
+    // Lines 40 to 43 in sets 8 to 11, lines 12 and 44 in set 12
+    for (unsigned line = 40; line < 44; ++line) issue_write(4 * line + 1, sized_block(local, 3));
+    issue_write(4 * 12, sized_block(local, 2));
+    issue_write(4 * 44, sized_block(local, 4));
+    ok = drain() && ok && flush();
+    ok = evict_sets() && ok;
+    ok = check_reads() == 0 && ok;
+    monitor_.max_line_reads = 0;
+    uint64_t begin = bench_.cycle();
+    for (unsigned line = 40; line < 44; ++line) issue_read(4 * line + 1);
+    issue_read(4 * 12);
+    issue_read(4 * 44);
+    ok = drain() && ok;
+    uint64_t cycles = bench_.cycle() - begin;
+    ok = check_reads() == 0 && ok;
+    std::printf("  6 fills of 6 missing lines in %llu cycles, at most %llu line reads open\n",
+                (unsigned long long)cycles, (unsigned long long)monitor_.max_line_reads);
+    result("miss_under_miss", ok && monitor_.max_line_reads >= 4);
+  }
+
+  // Pushes the lines of sets 8 to 12 out of the metadata cache by reading
+  // four other lines of each set
+  bool evict_sets() {
+    for (unsigned set = 8; set <= 12; ++set)
+      for (unsigned j = 2; j < 6; ++j) issue_read(4 * (set + 32 * j));
+    return drain();
+  }
+
+  // Several ops of one block behind a metadata miss, and a fill right behind
+  // a write-back whose block write waits for its response
+  void case_block_order() {
+    std::printf("mem_store: op order on one block across misses\n");
+    FixedLatency latency(dram_->config(), 300);
+    bool ok = start(kHeapLimit);
+    Random local(37);
+    const uint64_t block = 4 * 50 + 2;
+    // Write, fill, write, fill of one block, the first op missing, with ops
+    // of other lines between them
+    issue_write(block, sized_block(local, 2));
+    issue_read(4 * 51);
+    issue_read(block);
+    issue_write(4 * 52, sized_block(local, 1));
+    issue_write(block, sized_block(local, 4));
+    issue_read(block);
+    issue_write(block, sized_block(local, 3));
+    issue_read(block);
+    ok = drain() && ok;
+    unsigned missing = check_reads();
+    // Line resident: the fill follows the write-back at once
+    issue_write(block, sized_block(local, 4));
+    issue_read(block);
+    issue_write(block, Block{});
+    issue_read(block);
+    ok = drain() && ok;
+    unsigned resident = check_reads();
+    std::printf("  wrong fills: %u behind a miss, %u on a resident line\n", missing, resident);
+    result("block_order_across_misses", ok && missing == 0 && resident == 0);
+  }
+
+  // Block rate on a footprint twice the metadata cache
+  void case_miss_rate() {
+    std::printf("mem_store: rate with metadata hits and misses\n");
+    DramConfig& config = dram_->config();
+    DramConfig saved = config;
+    config.latency_min = 58;
+    config.latency_max = 58;
+    config.arready = 1.0;
+    config.awready = 1.0;
+    config.wready = 1.0;
+    bool ok = start(kHeapLimit);
+    const unsigned blocks = kBlocks;
+    const unsigned operations = 4096;
+    Random data(41);
+    Random pick(42);
+
+    // Every block gets a capacity-4 run
+    for (unsigned block = 0; block < blocks; ++block) {
+      issue_write(block, sized_block(data, 4));
+      if (driver_.queue.size() > 4) ok = run_until([&] { return driver_.queue.size() <= 4; }, 10000) && ok;
+    }
+    ok = drain() && ok;
+    uint64_t misses_before = md_misses_;
+    uint64_t hits_before = md_hits_;
+    monitor_.max_line_reads = 0;
+
+    uint64_t accepted = driver_.accepted;
+    uint64_t first = 0;
+    bool started = false;
+    auto open_count = [&](bool write) {
+      size_t count = (write ? driver_.writes : driver_.reads).size();
+      for (const Op& op : driver_.queue) count += op.write == write;
+      return count;
+    };
+    for (unsigned n = 0; n < operations && ok; ++n) {
+      bool write = pick.chance(0.5);
+      uint64_t block;
+      do block = pick.below(blocks);
+      while (block_busy(block));
+      while (driver_.queue.size() >= 4 || open_count(write) >= (write ? 8u : 32u)) {
+        step();
+        if (!started && driver_.accepted != accepted) {
+          started = true;
+          first = bench_.cycle() - 1;
+        }
+        if (bench_.cycle() > 40000000) {
+          ok = false;
+          break;
+        }
+      }
+      if (write) issue_write(block, sized_block(data, 4));
+      else issue_read(block);
+      if (n % 64 == 0) ok = check_reads() == 0 && ok;
+    }
+    ok = drain() && ok;
+    uint64_t last = bench_.cycle();
+    if (!started) first = last;
+    ok = check_reads() == 0 && ok;
+    double rate = double(last - first) / operations;
+    std::printf("  %u operations in %llu cycles, %.2f cycles per block, metadata %llu hits %llu misses\n", operations,
+                (unsigned long long)(last - first), rate, (unsigned long long)(md_hits_ - hits_before),
+                (unsigned long long)(md_misses_ - misses_before));
+    std::printf("  at most %llu SMT line reads open\n", (unsigned long long)monitor_.max_line_reads);
+    config = saved;
+    result("metadata_miss_rate", ok);
+  }
+
   int finish() {
     std::printf("mem_store: %u passed, %u failed\n", passed_, failed_);
     return failed_ ? 1 : 0;
@@ -1014,6 +1279,13 @@ int main(int argc, char** argv) {
     if (name == "line") test.case_line_after_data();
     if (name == "heap") test.case_heap_waits();
     if (name == "exhaustion") test.case_exhaustion();
+    if (name == "fetch") test.case_one_fetch_per_line();
+    if (name == "hum") test.case_hit_under_miss();
+    if (name == "mum") test.case_miss_under_miss();
+    if (name == "order") test.case_block_order();
+    if (name == "rate") test.case_miss_rate();
+    if (name == "damaged") test.case_damaged_entry();
+    if (name == "hitrate") test.case_hit_rate();
     return test.finish();
   }
   test.case_smt_clear();
@@ -1027,5 +1299,11 @@ int main(int argc, char** argv) {
   test.case_line_after_data();
   test.case_errors();
   test.case_heap_waits();
+  test.case_damaged_entry();
+  test.case_one_fetch_per_line();
+  test.case_hit_under_miss();
+  test.case_miss_under_miss();
+  test.case_block_order();
+  test.case_miss_rate();
   return test.finish();
 }

@@ -1,0 +1,261 @@
+// SMT line writes: victims, dropped lines and the metadata write-back
+
+module zf_mem_store_lines
+  import zf_pkg::*;
+  import zf_mem_store_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  zf_addr_t                            smt_base,
+    // Dirty victim of a miss, read from the data RAM
+    input  logic                                victim_valid,
+    input  zf_md_set_t                          victim_set,
+    input  zf_md_way_t                          victim_way,
+    input  zf_line_num_t                        victim_line,
+    input  logic                                ram_free,
+    output logic                                victim_taken,
+    // Dropped line with its poisoned copy
+    output logic                                drop_ready,
+    input  logic                                drop_valid,
+    input  logic                                drop_dirty,
+    input  zf_line_num_t                        drop_line,
+    input  zf_smt_line_t                        drop_data,
+    // Metadata write-back of the whole cache
+    input  logic                                flush_valid,
+    input  logic                                flush_allowed,
+    output logic                                flush_ready,
+    output logic                                flush_done,
+    input  logic                                flush_done_ready,
+    output logic                                flush_error,
+    output logic                                flushing,
+    // Metadata cache
+    output logic                                md_lookup,
+    output zf_line_num_t                        md_lookup_line,
+    input  logic                                md_result_valid,
+    input  zf_md_row_t                          md_result_row,
+    input  logic         [         MD_WAYS-1:0] md_result_dirty_ways,
+    output logic                                md_data_read,
+    output zf_md_set_t                          md_data_set,
+    output zf_md_way_t                          md_data_way,
+    input  logic                                md_data_valid,
+    input  zf_smt_line_t                        md_data_line,
+    input  logic         [ENTRIES_PER_LINE-1:0] md_data_damaged,
+    output logic                                md_clean,
+    output zf_md_set_t                          md_clean_set,
+    output zf_md_way_t                          md_clean_way,
+    // Line reads wait for earlier writes of their line
+    input  zf_line_num_t                        fetch_line          [MD_MISSES],
+    output logic         [       MD_MISSES-1:0] fetch_blocked,
+    // Downstream line writes
+    output logic                                line_wr_valid,
+    input  logic                                wr_ready,
+    output logic         [       DOWN_ID_W-1:0] line_wr_id,
+    output zf_addr_t                            line_wr_addr,
+    output zf_smt_line_t                        line_wr_data,
+    output zf_line_num_t                        query_line,
+    input  logic                                line_busy,
+    input  logic                                meta_b_valid,
+    input  logic         [       DOWN_ID_W-1:0] meta_b_id,
+    input  logic                                meta_b_error,
+    // Failed line writes
+    output logic                                event_valid,
+    output zf_addr_t                            event_addr,
+    output logic                                idle
+);
+
+  typedef enum logic [1:0] {
+    W_IDLE,
+    W_READ,
+    W_HOLD
+  } writer_state_e;
+
+  typedef enum logic [2:0] {
+    FL_IDLE,
+    FL_SET,
+    FL_TAG,
+    FL_WAY,
+    FL_WAIT,
+    FL_DONE
+  } flush_state_e;
+
+  localparam int unsigned WRITE_W = $clog2(LINE_WRITES);
+
+  writer_state_e                   state_q;
+  zf_line_num_t                    line_q;
+  zf_smt_line_t                    data_q;
+  logic          [            1:0] read_q;
+  flush_state_e                    flush_q;
+  zf_md_set_t                      flush_set_q;
+  zf_md_way_t                      flush_way_q;
+  zf_md_row_t                      flush_row_q;
+  logic          [    MD_WAYS-1:0] flush_dirty_q;
+  logic                            flush_error_q;
+
+  // Lines written and waiting for their response, each under its own ID
+  logic          [LINE_WRITES-1:0] sent_valid_q;
+  zf_line_num_t                    sent_line_q     [LINE_WRITES];
+  logic                            sent_free_found;
+  logic          [    WRITE_W-1:0] sent_free;
+  logic                            response;
+  logic          [    WRITE_W-1:0] response_slot;
+
+  always_comb begin
+    sent_free_found = 1'b0;
+    sent_free = '0;
+    for (int slot = LINE_WRITES - 1; slot >= 0; slot--) begin
+      if (!sent_valid_q[slot]) begin
+        sent_free_found = 1'b1;
+        sent_free = WRITE_W'(slot);
+      end
+    end
+  end
+
+  assign response = meta_b_valid
+      && meta_b_id[DOWN_ID_W-1:WRITE_W] == ID_LINE_WRITE[DOWN_ID_W-1:WRITE_W];
+  assign response_slot = WRITE_W'(meta_b_id);
+
+  // Victim read, taken while the writer is free and the data RAM is not written
+  logic flush_read;
+
+  assign flush_read   = flush_q == FL_WAY && flush_dirty_q[flush_way_q] && state_q == W_IDLE;
+  assign victim_taken = victim_valid && state_q == W_IDLE && ram_free && !flushing;
+  assign drop_ready   = state_q == W_IDLE;
+
+  always_comb begin
+    md_data_read = victim_taken || flush_read;
+    md_data_set  = victim_set;
+    md_data_way  = victim_way;
+    if (flush_read) begin
+      md_data_set = flush_set_q;
+      md_data_way = flush_way_q;
+    end
+  end
+
+  // Writer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= W_IDLE;
+      read_q  <= '0;
+    end else begin
+      read_q <= {read_q[0], md_data_read};
+      unique case (state_q)
+        W_IDLE: begin
+          if (md_data_read) state_q <= W_READ;
+          else if (drop_valid && drop_dirty) state_q <= W_HOLD;
+        end
+        W_READ:  if (read_q[1] && md_data_valid) state_q <= W_HOLD;
+        W_HOLD:  if (line_wr_valid && wr_ready) state_q <= W_IDLE;
+        default: state_q <= W_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == W_IDLE) begin
+      if (victim_taken) line_q <= victim_line;
+      else if (flush_read) line_q <= {flush_row_q[flush_way_q], flush_set_q};
+      else if (drop_valid) begin
+        line_q <= drop_line;
+        data_q <= drop_data;
+      end
+    end
+    if (state_q == W_READ && read_q[1] && md_data_valid) begin
+      data_q <= poisoned(md_data_line, md_data_damaged);
+    end
+  end
+
+  assign query_line    = line_q;
+  assign line_wr_valid = state_q == W_HOLD && !line_busy && sent_free_found;
+  assign line_wr_id    = ID_LINE_WRITE | DOWN_ID_W'(sent_free);
+  assign line_wr_addr  = smt_base + ADDR_W'({line_q, 5'b0});
+  assign line_wr_data  = data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_valid_q <= '0;
+    end else begin
+      if (response) sent_valid_q[response_slot] <= 1'b0;
+      if (line_wr_valid && wr_ready) sent_valid_q[sent_free] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_wr_valid && wr_ready) sent_line_q[sent_free] <= line_q;
+  end
+
+  // A line read waits while its line is held or written
+  always_comb begin
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      fetch_blocked[entry] = state_q != W_IDLE && line_q == fetch_line[entry];
+      for (int unsigned write = 0; write < LINE_WRITES; write++) begin
+        if (sent_valid_q[write] && sent_line_q[write] == fetch_line[entry]) begin
+          fetch_blocked[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign event_valid = response && meta_b_error;
+  assign event_addr = block_base({sent_line_q[response_slot], {ENTRY_IDX_W{1'b0}}});
+
+  // Whole-cache write-back, one dirty way at a time
+  assign flushing = flush_q != FL_IDLE;
+  assign flush_ready = flush_q == FL_IDLE && flush_allowed && state_q == W_IDLE;
+  assign flush_done = flush_q == FL_DONE;
+  assign flush_error = flush_error_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_q <= FL_IDLE;
+      flush_error_q <= 1'b0;
+    end else begin
+      if (flushing && event_valid) flush_error_q <= 1'b1;
+      unique case (flush_q)
+        FL_IDLE: begin
+          if (flush_valid && flush_ready) begin
+            flush_set_q <= '0;
+            flush_error_q <= 1'b0;
+            flush_q <= FL_SET;
+          end
+        end
+        FL_SET:  flush_q <= FL_TAG;
+        FL_TAG: begin
+          if (md_result_valid) begin
+            flush_row_q <= md_result_row;
+            flush_dirty_q <= md_result_dirty_ways;
+            flush_way_q <= '0;
+            flush_q <= FL_WAY;
+          end
+        end
+        FL_WAY: begin
+          if (flush_dirty_q[flush_way_q]) begin
+            if (flush_read) flush_q <= FL_WAIT;
+          end else if (flush_way_q == MD_WAY_W'(MD_WAYS - 1)) begin
+            flush_set_q <= flush_set_q + 1'b1;
+            flush_q <= flush_set_q == MD_SET_W'(MD_SETS - 1) ? FL_DONE : FL_SET;
+          end else begin
+            flush_way_q <= flush_way_q + 1'b1;
+          end
+        end
+        FL_WAIT: begin
+          if (state_q == W_IDLE && sent_valid_q == '0) begin
+            flush_dirty_q[flush_way_q] <= 1'b0;
+            flush_q <= FL_WAY;
+          end
+        end
+        FL_DONE: if (flush_done_ready) flush_q <= FL_IDLE;
+        default: flush_q <= FL_IDLE;
+      endcase
+    end
+  end
+
+  assign md_lookup = flush_q == FL_SET;
+  assign md_lookup_line = LINE_NUM_W'(flush_set_q);
+
+  assign md_clean = flush_q == FL_WAIT && state_q == W_IDLE && sent_valid_q == '0;
+  assign md_clean_set = flush_set_q;
+  assign md_clean_way = flush_way_q;
+
+  assign idle = state_q == W_IDLE && sent_valid_q == '0 && flush_q == FL_IDLE;
+
+endmodule

@@ -1,0 +1,191 @@
+// Operation queue
+
+module zf_mem_store_ops
+  import zf_pkg::*;
+  import zf_mem_store_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // Arrivals
+    input  logic                          accept,
+    input  zf_xfer_req_t                  accept_req,
+    input  zf_data_slot_t                 accept_slot,
+    output logic                          full,
+    output logic                          empty,
+    // Oldest op that waits for its lookup
+    output logic                          cand_valid,
+    output logic          [     OP_W-1:0] cand_pos,
+    output zf_line_num_t                  cand_line,
+    output logic                          cand_write,
+    input  logic                          issue,
+    // Older ops of the same line, found one stage ahead, and whether they
+    // have passed the lookup by now
+    input  logic          [     OP_W-1:0] order_pos,
+    input  zf_line_num_t                  order_line,
+    output logic          [ OP_SLOTS-1:0] order_older,
+    input  logic          [ OP_SLOTS-1:0] order_older_q,
+    output logic                          order_wait,
+    output logic                          order_park,
+    output zf_miss_idx_t                  order_entry,
+    // Outcome at the end of the lookup
+    input  logic                          resolve,
+    input  logic          [     OP_W-1:0] resolve_pos,
+    input  zf_op_state_e                  resolve_state,
+    input  zf_miss_idx_t                  resolve_entry,
+    // Restarts
+    input  logic                          squash_all,
+    input  logic          [MD_MISSES-1:0] wake,
+    // Completion at the decision or with an error answer
+    input  logic                          decide,
+    input  logic          [     OP_W-1:0] decide_pos,
+    input  logic                          fail,
+    input  logic          [     OP_W-1:0] fail_pos,
+    // Requests read back
+    input  logic          [     OP_W-1:0] read_pos     [3],
+    output zf_xfer_req_t                  read_req     [3],
+    output zf_data_slot_t                 read_slot    [3],
+    output logic                          read_counted [3],
+    input  logic                          count_valid,
+    input  logic          [     OP_W-1:0] count_pos
+);
+
+  zf_xfer_req_t                 req_q     [OP_SLOTS];
+  zf_data_slot_t                slot_q    [OP_SLOTS];
+  zf_op_state_e                 state_q   [OP_SLOTS];
+  zf_miss_idx_t                 entry_q   [OP_SLOTS];
+  logic          [OP_SLOTS-1:0] counted_q;
+  logic          [      OP_W:0] head_q;
+  logic          [      OP_W:0] tail_q;
+  logic          [      OP_W:0] count;
+
+  assign count = tail_q - head_q;
+  assign full  = count == (OP_W + 1)'(OP_SLOTS);
+  assign empty = count == '0;
+
+  // Age of each slot from the head
+  logic [OP_SLOTS-1:0] live;
+  logic [    OP_W-1:0] age  [OP_SLOTS];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
+      age[slot]  = OP_W'(slot) - head_q[OP_W-1:0];
+      live[slot] = (OP_W + 1)'(age[slot]) < count;
+    end
+  end
+
+  // Pick the oldest waiting op
+  always_comb begin
+    logic [OP_W-1:0] slot;
+    cand_valid = 1'b0;
+    cand_pos   = head_q[OP_W-1:0];
+    for (int unsigned step = 0; step < OP_SLOTS; step++) begin
+      slot = head_q[OP_W-1:0] + OP_W'(step);
+      if (!cand_valid && live[slot] && state_q[slot] == OP_WAIT) begin
+        cand_valid = 1'b1;
+        cand_pos   = slot;
+      end
+    end
+  end
+
+  assign cand_line  = req_q[cand_pos].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+  assign cand_write = req_q[cand_pos].write;
+
+  // Older ops of the same line
+  always_comb begin
+    for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
+      order_older[slot] = live[slot] && age[slot] < age[order_pos]
+          && req_q[slot].block[BLOCK_ADDR_W-1:ENTRY_IDX_W] == order_line;
+    end
+  end
+
+  // A slot retired and taken again since then holds a younger op, which
+  // only makes the answer cautious
+  always_comb begin
+    order_wait  = 1'b0;
+    order_park  = 1'b0;
+    order_entry = '0;
+    for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
+      if (order_older_q[slot]) begin
+        if (state_q[slot] == OP_PARK) begin
+          order_park  = 1'b1;
+          order_entry = entry_q[slot];
+        end else if (state_q[slot] inside {OP_WAIT, OP_LOOK}) begin
+          order_wait = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Read ports
+  for (genvar port = 0; port < 3; port++) begin : g_read
+    assign read_req[port]     = req_q[read_pos[port]];
+    assign read_slot[port]    = slot_q[read_pos[port]];
+    assign read_counted[port] = counted_q[read_pos[port]];
+  end
+
+  // Retire done ops from the head, up to two a cycle, one of them possibly
+  // finishing in this cycle
+  logic [OP_SLOTS-1:0] finished;
+  logic [    OP_W-1:0] head_next;
+  logic                pop_first;
+  logic                pop_second;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
+      finished[slot] = state_q[slot] == OP_DONE || (decide && decide_pos == OP_W'(slot))
+          || (fail && fail_pos == OP_W'(slot));
+    end
+  end
+
+  assign head_next  = head_q[OP_W-1:0] + 1'b1;
+  assign pop_first  = !empty && finished[head_q[OP_W-1:0]];
+  assign pop_second = pop_first && count > (OP_W + 1)'(1) && finished[head_next];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q <= '0;
+      tail_q <= '0;
+    end else begin
+      if (accept) tail_q <= tail_q + 1'b1;
+      if (pop_second) head_q <= head_q + (OP_W + 1)'(2);
+      else if (pop_first) head_q <= head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      req_q[tail_q[OP_W-1:0]]  <= accept_req;
+      slot_q[tail_q[OP_W-1:0]] <= accept_slot;
+    end
+  end
+
+  // Op states
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned slot = 0; slot < OP_SLOTS; slot++) state_q[slot] <= OP_DONE;
+      counted_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
+        if (squash_all && state_q[slot] inside {OP_LOOK, OP_PAST}) state_q[slot] <= OP_WAIT;
+        if (state_q[slot] == OP_PARK && wake[entry_q[slot]]) state_q[slot] <= OP_WAIT;
+      end
+      if (issue) state_q[cand_pos] <= OP_LOOK;
+      if (resolve && !squash_all) begin
+        if (resolve_state == OP_PARK && wake[resolve_entry]) state_q[resolve_pos] <= OP_WAIT;
+        else state_q[resolve_pos] <= resolve_state;
+      end
+      if (decide) state_q[decide_pos] <= OP_DONE;
+      if (fail) state_q[fail_pos] <= OP_DONE;
+      if (count_valid) counted_q[count_pos] <= 1'b1;
+      if (accept) begin
+        state_q[tail_q[OP_W-1:0]]   <= OP_WAIT;
+        counted_q[tail_q[OP_W-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resolve && resolve_state == OP_PARK) entry_q[resolve_pos] <= resolve_entry;
+  end
+
+endmodule
