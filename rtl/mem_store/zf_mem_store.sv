@@ -107,29 +107,23 @@ module zf_mem_store
   logic                                md_result_corrected;
   logic                                md_result_damaged;
   logic                                md_data_read;
-  zf_md_set_t                          md_data_set;
-  zf_md_way_t                          md_data_way;
+  zf_md_loc_t                          md_data_loc;
   logic                                md_data_valid;
   zf_smt_line_t                        md_data_line;
   logic                                md_data_corrected;
   logic                                md_update;
-  zf_md_set_t                          md_update_set;
-  zf_md_way_t                          md_update_way;
+  zf_md_loc_t                          md_update_loc;
   zf_smt_line_t                        md_update_line;
   logic                                md_install;
-  zf_md_set_t                          md_install_set;
-  zf_md_way_t                          md_install_way;
+  zf_md_loc_t                          md_install_loc;
   zf_md_tag_t                          md_install_tag;
   zf_smt_line_t                        md_install_line;
   logic                                md_clean;
-  zf_md_set_t                          md_clean_set;
-  zf_md_way_t                          md_clean_way;
+  zf_md_loc_t                          md_clean_loc;
   logic                                md_drop;
-  zf_md_set_t                          md_drop_set;
-  zf_md_way_t                          md_drop_way;
+  zf_md_loc_t                          md_drop_loc;
   logic                                md_touch;
-  zf_md_set_t                          md_touch_set;
-  zf_md_way_t                          md_touch_way;
+  zf_md_loc_t                          md_touch_loc;
   logic         [        MD_LINES-1:0] md_dirty_ways;
   logic         [ENTRIES_PER_LINE-1:0] md_data_damaged_entries;
 
@@ -150,31 +144,25 @@ module zf_mem_store
       .result_corrected    (md_result_corrected),
       .result_damaged      (md_result_damaged),
       .data_read           (md_data_read),
-      .data_set            (md_data_set),
-      .data_way            (md_data_way),
+      .data_loc            (md_data_loc),
       .data_valid          (md_data_valid),
       .data_line           (md_data_line),
       .data_corrected      (md_data_corrected),
       .data_damaged_entries(md_data_damaged_entries),
       .update_valid        (md_update),
-      .update_set          (md_update_set),
-      .update_way          (md_update_way),
+      .update_loc          (md_update_loc),
       .update_line         (md_update_line),
       .install_valid       (md_install),
-      .install_set         (md_install_set),
-      .install_way         (md_install_way),
+      .install_loc         (md_install_loc),
       .install_tag         (md_install_tag),
       .install_line        (md_install_line),
       .clean_valid         (md_clean),
-      .clean_set           (md_clean_set),
-      .clean_way           (md_clean_way),
+      .clean_loc           (md_clean_loc),
       .drop_valid          (md_drop),
-      .drop_set            (md_drop_set),
-      .drop_way            (md_drop_way),
+      .drop_loc            (md_drop_loc),
       .dirty_ways          (md_dirty_ways),
       .touch_valid         (md_touch),
-      .touch_set           (md_touch_set),
-      .touch_way           (md_touch_way)
+      .touch_loc           (md_touch_loc)
   );
 
   // Run allocator
@@ -312,28 +300,16 @@ module zf_mem_store
 
   // Allocation queue
   logic           hq_push;
-  zf_xfer_req_t   hq_push_req;
-  zf_data_slot_t  hq_push_slot;
-  logic           hq_push_need_run;
-  zf_cap_t        hq_push_cap;
-  zf_cap_t        hq_push_old_cap;
-  zf_run_t        hq_push_old_base;
+  zf_heap_push_t  hq_entry;
   zf_block_addr_t hq_query_block;
   logic           hq_match;
   zf_data_slot_t  hq_match_slot;
   zf_size_t       hq_match_size;
   logic           replay_valid;
-  zf_xfer_req_t   replay_req;
-  zf_data_slot_t  replay_slot;
-  logic           replay_have_run;
-  zf_run_t        replay_run;
-  zf_cap_t        replay_cap;
+  zf_heap_head_t  replay_head;
   logic           replay_done;
   logic           replay_error;
   logic           replay_need_run;
-  zf_cap_t        replay_done_cap;
-  zf_cap_t        replay_old_cap;
-  zf_run_t        replay_old_base;
   logic           heap_wait;
   logic           heap_exhausted;
   zf_block_addr_t heap_exhausted_block;
@@ -345,28 +321,16 @@ module zf_mem_store
       .clear          (clear_start),
       .limit          (limit_q),
       .push           (hq_push),
-      .push_req       (hq_push_req),
-      .push_slot      (hq_push_slot),
-      .push_need_run  (hq_push_need_run),
-      .push_cap       (hq_push_cap),
-      .push_old_cap   (hq_push_old_cap),
-      .push_old_base  (hq_push_old_base),
+      .push_entry     (hq_entry),
       .query_block    (hq_query_block),
       .match          (hq_match),
       .match_slot     (hq_match_slot),
       .match_size     (hq_match_size),
       .replay_valid   (replay_valid),
-      .replay_req     (replay_req),
-      .replay_slot    (replay_slot),
-      .replay_have_run(replay_have_run),
-      .replay_run     (replay_run),
-      .replay_cap     (replay_cap),
+      .replay_head    (replay_head),
       .replay_done    (replay_done),
       .replay_error   (replay_error),
       .replay_need_run(replay_need_run),
-      .replay_done_cap(replay_done_cap),
-      .replay_old_cap (replay_old_cap),
-      .replay_old_base(replay_old_base),
       .run_valid      (run_valid),
       .run_ready      (run_ready),
       .run_take       (run_take),
@@ -382,43 +346,37 @@ module zf_mem_store
   );
 
   // Request pipeline
-  logic                           pipe_rd_valid;
-  logic                           pipe_rd_ready;
-  logic           [DOWN_ID_W-1:0] pipe_rd_id;
-  zf_addr_t                       pipe_rd_addr;
-  logic           [SEG_IDX_W-1:0] pipe_rd_len;
-  logic                           pipe_rd_track;
-  logic                           pipe_wr_valid;
-  logic                           pipe_wr_ready;
-  logic           [DOWN_ID_W-1:0] pipe_wr_id;
-  zf_addr_t                       pipe_wr_addr;
-  logic           [SEG_IDX_W-1:0] pipe_wr_len;
-  logic                           pipe_wr_line;
-  zf_smt_line_t                   pipe_wr_line_data;
-  logic                           pipe_wr_track;
-  zf_run_t                        check_base;
-  zf_run_t                        check_end;
-  logic                           check_write;
-  zf_block_addr_t                 track_block;
-  logic                           hazard;
-  logic                           tracked_any;
-  zf_line_num_t                   query_line;
-  logic                           line_busy;
-  logic                           front_event_valid;
-  zf_err_kind_e                   front_event_kind;
-  zf_addr_t                       front_event_addr;
-  logic                           line_event_valid;
-  zf_err_kind_e                   line_event_kind;
-  zf_addr_t                       line_event_addr;
-  logic                           write_event_valid;
-  zf_addr_t                       write_event_addr;
-  logic                           count_hit;
-  logic                           count_miss;
-  logic                           count_corrected;
-  logic                           count_uncorrectable;
-  logic                           pipe_idle;
-  logic                           flush_done;
-  logic                           flush_error;
+  logic           pipe_rd_valid;
+  logic           pipe_rd_ready;
+  zf_down_cmd_t   pipe_rd_cmd;
+  logic           pipe_wr_valid;
+  logic           pipe_wr_ready;
+  zf_down_cmd_t   pipe_wr_cmd;
+  logic           pipe_wr_line;
+  zf_smt_line_t   pipe_wr_line_data;
+  zf_run_t        check_base;
+  zf_run_t        check_end;
+  logic           check_write;
+  zf_block_addr_t track_block;
+  logic           hazard;
+  logic           tracked_any;
+  zf_line_num_t   query_line;
+  logic           line_busy;
+  logic           front_event_valid;
+  zf_err_kind_e   front_event_kind;
+  zf_addr_t       front_event_addr;
+  logic           line_event_valid;
+  zf_err_kind_e   line_event_kind;
+  zf_addr_t       line_event_addr;
+  logic           write_event_valid;
+  zf_addr_t       write_event_addr;
+  logic           count_hit;
+  logic           count_miss;
+  logic           count_corrected;
+  logic           count_uncorrectable;
+  logic           pipe_idle;
+  logic           flush_done;
+  logic           flush_error;
 
   zf_mem_store_pipe u_pipe (
       .clk                    (clk),
@@ -459,68 +417,44 @@ module zf_mem_store
       .md_result_corrected    (md_result_corrected),
       .md_result_damaged      (md_result_damaged),
       .md_data_read           (md_data_read),
-      .md_data_set            (md_data_set),
-      .md_data_way            (md_data_way),
+      .md_data_loc            (md_data_loc),
       .md_data_valid          (md_data_valid),
       .md_data_line           (md_data_line),
       .md_data_corrected      (md_data_corrected),
       .md_data_damaged_entries(md_data_damaged_entries),
       .md_update              (md_update),
-      .md_update_set          (md_update_set),
-      .md_update_way          (md_update_way),
+      .md_update_loc          (md_update_loc),
       .md_update_line         (md_update_line),
       .md_install             (md_install),
-      .md_install_set         (md_install_set),
-      .md_install_way         (md_install_way),
+      .md_install_loc         (md_install_loc),
       .md_install_tag         (md_install_tag),
       .md_install_line        (md_install_line),
       .md_clean               (md_clean),
-      .md_clean_set           (md_clean_set),
-      .md_clean_way           (md_clean_way),
+      .md_clean_loc           (md_clean_loc),
       .md_drop                (md_drop),
-      .md_drop_set            (md_drop_set),
-      .md_drop_way            (md_drop_way),
+      .md_drop_loc            (md_drop_loc),
       .md_touch               (md_touch),
-      .md_touch_set           (md_touch_set),
-      .md_touch_way           (md_touch_way),
+      .md_touch_loc           (md_touch_loc),
       .md_dirty_ways          (md_dirty_ways),
       .hq_push                (hq_push),
-      .hq_push_req            (hq_push_req),
-      .hq_push_slot           (hq_push_slot),
-      .hq_push_need_run       (hq_push_need_run),
-      .hq_push_cap            (hq_push_cap),
-      .hq_push_old_cap        (hq_push_old_cap),
-      .hq_push_old_base       (hq_push_old_base),
+      .hq_entry               (hq_entry),
       .hq_query_block         (hq_query_block),
       .hq_match               (hq_match),
       .hq_match_slot          (hq_match_slot),
       .hq_match_size          (hq_match_size),
       .replay_valid           (replay_valid),
-      .replay_req             (replay_req),
-      .replay_slot            (replay_slot),
-      .replay_have_run        (replay_have_run),
-      .replay_run             (replay_run),
-      .replay_cap             (replay_cap),
+      .replay_head            (replay_head),
       .replay_done            (replay_done),
       .replay_error           (replay_error),
       .replay_need_run        (replay_need_run),
-      .replay_done_cap        (replay_done_cap),
-      .replay_old_cap         (replay_old_cap),
-      .replay_old_base        (replay_old_base),
       .rd_valid               (pipe_rd_valid),
       .rd_ready               (pipe_rd_ready),
-      .rd_id                  (pipe_rd_id),
-      .rd_addr                (pipe_rd_addr),
-      .rd_len                 (pipe_rd_len),
-      .rd_track               (pipe_rd_track),
+      .rd_cmd                 (pipe_rd_cmd),
       .wr_valid               (pipe_wr_valid),
       .wr_ready               (pipe_wr_ready),
-      .wr_id                  (pipe_wr_id),
-      .wr_addr                (pipe_wr_addr),
-      .wr_len                 (pipe_wr_len),
+      .wr_cmd                 (pipe_wr_cmd),
       .wr_line                (pipe_wr_line),
       .wr_line_data           (pipe_wr_line_data),
-      .wr_track               (pipe_wr_track),
       .check_base             (check_base),
       .check_end              (check_end),
       .check_write            (check_write),
@@ -554,32 +488,20 @@ module zf_mem_store
   // clear before any request, the pipeline otherwise
   logic                              rd_valid;
   logic                              rd_ready;
-  logic         [     DOWN_ID_W-1:0] rd_id;
-  zf_addr_t                          rd_addr;
-  logic         [     SEG_IDX_W-1:0] rd_len;
-  logic                              rd_track;
+  zf_down_cmd_t                      rd_cmd;
   logic                              wr_valid;
   logic                              wr_ready;
-  logic         [     DOWN_ID_W-1:0] wr_id;
-  zf_addr_t                          wr_addr;
-  logic         [     SEG_IDX_W-1:0] wr_len;
+  zf_down_cmd_t                      wr_cmd;
   zf_seg_data_t [SEGS_PER_BLOCK-1:0] wr_data;
-  logic                              wr_track;
 
   always_comb begin
     rd_valid = pipe_rd_valid;
-    rd_id = pipe_rd_id;
-    rd_addr = pipe_rd_addr;
-    rd_len = pipe_rd_len;
-    rd_track = pipe_rd_track;
+    rd_cmd = pipe_rd_cmd;
     refill_ready = 1'b0;
     pipe_rd_ready = rd_ready;
     if (refill_valid) begin
       rd_valid = 1'b1;
-      rd_id = ID_STACK;
-      rd_addr = refill_addr;
-      rd_len = '0;
-      rd_track = 1'b0;
+      rd_cmd = meta_cmd(ID_STACK, refill_addr);
       refill_ready = rd_ready;
       pipe_rd_ready = 1'b0;
     end
@@ -587,31 +509,22 @@ module zf_mem_store
 
   always_comb begin
     wr_valid = pipe_wr_valid;
-    wr_id = pipe_wr_id;
-    wr_addr = pipe_wr_addr;
-    wr_len = pipe_wr_len;
+    wr_cmd = pipe_wr_cmd;
     wr_data = pipe_wr_line ? {{(SEGS_PER_BLOCK - 1) * SEG_W{1'b0}}, pipe_wr_line_data} : write_data;
-    wr_track = pipe_wr_track;
     clear_wr_ready = 1'b0;
     spill_ready = 1'b0;
     pipe_wr_ready = wr_ready;
     if (clear_busy) begin
       wr_valid = clear_wr_valid;
-      wr_id = clear_wr_id;
-      wr_addr = clear_wr_addr;
-      wr_len = '0;
+      wr_cmd = meta_cmd(clear_wr_id, clear_wr_addr);
       wr_data = '0;
-      wr_track = 1'b0;
       clear_wr_ready = wr_ready;
       pipe_wr_ready = 1'b0;
     end else if (spill_valid) begin
       wr_valid = 1'b1;
-      wr_id = ID_STACK;
-      wr_addr = spill_addr;
-      wr_len = '0;
+      wr_cmd = meta_cmd(ID_STACK, spill_addr);
       wr_data = '0;
       wr_data[0] = spill_data;
-      wr_track = 1'b0;
       spill_ready = wr_ready;
       pipe_wr_ready = 1'b0;
     end
@@ -632,20 +545,14 @@ module zf_mem_store
       .rst_n           (rst_n),
       .rd_valid        (rd_valid),
       .rd_ready        (rd_ready),
-      .rd_id           (rd_id),
-      .rd_addr         (rd_addr),
-      .rd_len          (rd_len),
-      .rd_track        (rd_track),
+      .rd_cmd          (rd_cmd),
       .rd_base         (check_base),
       .rd_end          (check_end),
       .rd_block        (track_block),
       .wr_valid        (wr_valid),
       .wr_ready        (wr_ready),
-      .wr_id           (wr_id),
-      .wr_addr         (wr_addr),
-      .wr_len          (wr_len),
+      .wr_cmd          (wr_cmd),
       .wr_data         (wr_data),
-      .wr_track        (wr_track),
       .wr_base         (check_base),
       .wr_end          (check_end),
       .wr_block        (track_block),

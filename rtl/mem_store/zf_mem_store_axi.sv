@@ -9,21 +9,15 @@ module zf_mem_store_axi
     // Read command; tracked reads are block reads
     input  logic                                rd_valid,
     output logic                                rd_ready,
-    input  logic           [     DOWN_ID_W-1:0] rd_id,
-    input  zf_addr_t                            rd_addr,
-    input  logic           [     SEG_IDX_W-1:0] rd_len,
-    input  logic                                rd_track,
+    input  zf_down_cmd_t                        rd_cmd,
     input  zf_run_t                             rd_base,
     input  zf_run_t                             rd_end,
     input  zf_block_addr_t                      rd_block,
     // Write command with its beats; tracked writes take their own ID
     input  logic                                wr_valid,
     output logic                                wr_ready,
-    input  logic           [     DOWN_ID_W-1:0] wr_id,
-    input  zf_addr_t                            wr_addr,
-    input  logic           [     SEG_IDX_W-1:0] wr_len,
+    input  zf_down_cmd_t                        wr_cmd,
     input  zf_seg_data_t   [SEGS_PER_BLOCK-1:0] wr_data,
-    input  logic                                wr_track,
     input  zf_run_t                             wr_base,
     input  zf_run_t                             wr_end,
     input  zf_block_addr_t                      wr_block,
@@ -202,7 +196,7 @@ module zf_mem_store_axi
   logic rd_fire;
   logic wr_fire;
 
-  assign rd_ready = !m_axi_arvalid && (!rd_track || free_found);
+  assign rd_ready = !m_axi_arvalid && (!rd_cmd.track || free_found);
   assign rd_fire  = rd_valid && rd_ready;
 
   always_ff @(posedge clk) begin
@@ -213,9 +207,9 @@ module zf_mem_store_axi
 
   always_ff @(posedge clk) begin
     if (rd_fire) begin
-      m_axi_arid   <= rd_id;
-      m_axi_araddr <= rd_addr;
-      m_axi_arlen  <= 8'(rd_len);
+      m_axi_arid   <= rd_cmd.id;
+      m_axi_araddr <= rd_cmd.addr;
+      m_axi_arlen  <= 8'(rd_cmd.len);
     end
   end
 
@@ -230,12 +224,12 @@ module zf_mem_store_axi
 
   logic                              rd_track_fire;
 
-  assign rd_track_fire = rd_fire && rd_track;
+  assign rd_track_fire = rd_fire && rd_cmd.track;
   assign w_free = !w_active_q || (m_axi_wready && w_beat_q == w_len_q);
   assign wr_ready = (!m_axi_awvalid || m_axi_awready) && w_free
-      && (!wr_track || (free_found && write_id_found)) && !rd_track_fire;
+      && (!wr_cmd.track || (free_found && write_id_found)) && !rd_track_fire;
   assign wr_fire = wr_valid && wr_ready;
-  assign wr_id_used = wr_track ? DOWN_ID_W'(write_id) : wr_id;
+  assign wr_id_used = wr_cmd.track ? DOWN_ID_W'(write_id) : wr_cmd.id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -258,9 +252,9 @@ module zf_mem_store_axi
   always_ff @(posedge clk) begin
     if (wr_fire) begin
       m_axi_awid <= wr_id_used;
-      m_axi_awaddr <= wr_addr;
-      m_axi_awlen <= 8'(wr_len);
-      w_len_q <= wr_len;
+      m_axi_awaddr <= wr_cmd.addr;
+      m_axi_awlen <= 8'(wr_cmd.len);
+      w_len_q <= wr_cmd.len;
       w_data_q <= wr_data;
     end
   end
@@ -402,7 +396,7 @@ module zf_mem_store_axi
       write_id_busy_q <= '0;
     end else begin
       if (b_retire) write_id_busy_q[WRITE_ID_W'(b_id_q)] <= 1'b0;
-      if (wr_fire && wr_track) write_id_busy_q[write_id] <= 1'b1;
+      if (wr_fire && wr_cmd.track) write_id_busy_q[write_id] <= 1'b1;
     end
   end
 
@@ -417,23 +411,23 @@ module zf_mem_store_axi
       end
       if (r_retire) slot_valid_q[r_slot] <= 1'b0;
       if (b_retire) slot_valid_q[b_slot] <= 1'b0;
-      if (rd_track_fire || (wr_fire && wr_track)) begin
+      if (rd_track_fire || (wr_fire && wr_cmd.track)) begin
         slot_valid_q[free_slot]  <= 1'b1;
         slot_write_q[free_slot]  <= !rd_track_fire;
         slot_failed_q[free_slot] <= 1'b0;
         slot_beat_q[free_slot]   <= '0;
         if (rd_track_fire) begin
-          slot_id_q[free_slot] <= rd_id;
+          slot_id_q[free_slot] <= rd_cmd.id;
           slot_base_q[free_slot] <= rd_base;
           slot_end_q[free_slot] <= rd_end;
           slot_block_q[free_slot] <= rd_block;
-          slot_len_q[free_slot] <= rd_len;
+          slot_len_q[free_slot] <= rd_cmd.len;
         end else begin
           slot_id_q[free_slot] <= wr_id_used;
           slot_base_q[free_slot] <= wr_base;
           slot_end_q[free_slot] <= wr_end;
           slot_block_q[free_slot] <= wr_block;
-          slot_len_q[free_slot] <= wr_len;
+          slot_len_q[free_slot] <= wr_cmd.len;
         end
       end
     end

@@ -46,6 +46,6 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .heap_tail_busy (u_heapq.valid_q[u_heapq.tail_q]),
     .line_write     (pipe_wr_valid && pipe_wr_ready && pipe_wr_line),
     .line_busy      (line_busy),
-    .x_valid        (u_pipe.x_valid_q),
+    .x_valid        (u_pipe.x_valid),
     .x_fire         (u_pipe.x_fire)
 );

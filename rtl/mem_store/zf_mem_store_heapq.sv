@@ -10,12 +10,7 @@ module zf_mem_store_heapq
     input  zf_run_t        limit,
     // New entries from the decision stage
     input  logic           push,
-    input  zf_xfer_req_t   push_req,
-    input  zf_data_slot_t  push_slot,
-    input  logic           push_need_run,
-    input  zf_cap_t        push_cap,
-    input  zf_cap_t        push_old_cap,
-    input  zf_run_t        push_old_base,
+    input  zf_heap_push_t  push_entry,
     // Newest entry of a block
     input  zf_block_addr_t query_block,
     output logic           match,
@@ -23,17 +18,10 @@ module zf_mem_store_heapq
     output zf_size_t       match_size,
     // Head replayed through the pipeline
     output logic           replay_valid,
-    output zf_xfer_req_t   replay_req,
-    output zf_data_slot_t  replay_slot,
-    output logic           replay_have_run,
-    output zf_run_t        replay_run,
-    output zf_cap_t        replay_cap,
+    output zf_heap_head_t  replay_head,
     input  logic           replay_done,
     input  logic           replay_error,
     input  logic           replay_need_run,
-    input  zf_cap_t        replay_done_cap,
-    input  zf_cap_t        replay_old_cap,
-    input  zf_run_t        replay_old_base,
     // Run allocator
     output logic           run_valid,
     input  logic           run_ready,
@@ -104,11 +92,13 @@ module zf_mem_store_heapq
 
   // Head replay
   assign replay_valid = valid_q[head_q] && state_q[head_q] inside {E_REPLAY, E_HAVE_RUN};
-  assign replay_req = req_q[head_q];
-  assign replay_slot = slot_q[head_q];
-  assign replay_have_run = state_q[head_q] == E_HAVE_RUN;
-  assign replay_run = run_q[head_q];
-  assign replay_cap = cap_q[head_q];
+  assign replay_head = '{
+          req: req_q[head_q],
+          slot: slot_q[head_q],
+          have_run: state_q[head_q] == E_HAVE_RUN,
+          run: run_q[head_q],
+          cap: cap_q[head_q]
+      };
 
   // Allocator: the pending release goes first
   logic take_now;
@@ -173,18 +163,18 @@ module zf_mem_store_heapq
 
   always_ff @(posedge clk) begin
     if (push) begin
-      req_q[tail_q] <= push_req;
-      slot_q[tail_q] <= push_slot;
-      state_q[tail_q] <= push_need_run ? E_NEED_RUN : E_REPLAY;
-      cap_q[tail_q] <= push_cap;
-      old_cap_q[tail_q] <= push_old_cap;
-      old_base_q[tail_q] <= push_old_base;
+      req_q[tail_q] <= push_entry.req;
+      slot_q[tail_q] <= push_entry.slot;
+      state_q[tail_q] <= push_entry.need_run ? E_NEED_RUN : E_REPLAY;
+      cap_q[tail_q] <= push_entry.cap;
+      old_cap_q[tail_q] <= push_entry.old_cap;
+      old_base_q[tail_q] <= push_entry.old_base;
     end
     if (replay_done && replay_need_run) begin
       state_q[head_q] <= E_NEED_RUN;
-      cap_q[head_q] <= replay_done_cap;
-      old_cap_q[head_q] <= replay_old_cap;
-      old_base_q[head_q] <= replay_old_base;
+      cap_q[head_q] <= push_entry.cap;
+      old_cap_q[head_q] <= push_entry.old_cap;
+      old_base_q[head_q] <= push_entry.old_base;
     end
     if (run_valid && run_take) state_q[head_q] <= E_TAKING;
     if (took) begin

@@ -9,8 +9,7 @@ module zf_mem_store_lines
     input  zf_addr_t                            smt_base,
     // Dirty victim of a miss, read from the data RAM
     input  logic                                victim_valid,
-    input  zf_md_set_t                          victim_set,
-    input  zf_md_way_t                          victim_way,
+    input  zf_md_loc_t                          victim_loc,
     input  zf_line_num_t                        victim_line,
     input  logic                                ram_free,
     output logic                                victim_taken,
@@ -35,22 +34,19 @@ module zf_mem_store_lines
     input  zf_md_row_t                          md_result_row,
     input  logic         [         MD_WAYS-1:0] md_result_dirty_ways,
     output logic                                md_data_read,
-    output zf_md_set_t                          md_data_set,
-    output zf_md_way_t                          md_data_way,
+    output zf_md_loc_t                          md_data_loc,
     input  logic                                md_data_valid,
     input  zf_smt_line_t                        md_data_line,
     input  logic         [ENTRIES_PER_LINE-1:0] md_data_damaged,
     output logic                                md_clean,
-    output zf_md_set_t                          md_clean_set,
-    output zf_md_way_t                          md_clean_way,
+    output zf_md_loc_t                          md_clean_loc,
     // Line reads wait for earlier writes of their line
     input  zf_line_num_t                        fetch_line          [MD_MISSES],
     output logic         [       MD_MISSES-1:0] fetch_blocked,
     // Downstream line writes
     output logic                                line_wr_valid,
     input  logic                                wr_ready,
-    output logic         [       DOWN_ID_W-1:0] line_wr_id,
-    output zf_addr_t                            line_wr_addr,
+    output zf_down_cmd_t                        line_wr_cmd,
     output zf_smt_line_t                        line_wr_data,
     output zf_line_num_t                        query_line,
     input  logic                                line_busy,
@@ -123,11 +119,9 @@ module zf_mem_store_lines
 
   always_comb begin
     md_data_read = victim_taken || flush_read;
-    md_data_set  = victim_set;
-    md_data_way  = victim_way;
+    md_data_loc  = victim_loc;
     if (flush_read) begin
-      md_data_set = flush_set_q;
-      md_data_way = flush_way_q;
+      md_data_loc = '{set: flush_set_q, way: flush_way_q};
     end
   end
 
@@ -164,11 +158,12 @@ module zf_mem_store_lines
     end
   end
 
-  assign query_line    = line_q;
+  assign query_line = line_q;
   assign line_wr_valid = state_q == W_HOLD && !line_busy && sent_free_found;
-  assign line_wr_id    = ID_LINE_WRITE | DOWN_ID_W'(sent_free);
-  assign line_wr_addr  = smt_base + ADDR_W'({line_q, 5'b0});
-  assign line_wr_data  = data_q;
+  assign line_wr_cmd = meta_cmd(
+      ID_LINE_WRITE | DOWN_ID_W'(sent_free), smt_base + ADDR_W'({line_q, 5'b0})
+  );
+  assign line_wr_data = data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,8 +248,7 @@ module zf_mem_store_lines
   assign md_lookup_line = LINE_NUM_W'(flush_set_q);
 
   assign md_clean = flush_q == FL_WAIT && state_q == W_IDLE && sent_valid_q == '0;
-  assign md_clean_set = flush_set_q;
-  assign md_clean_way = flush_way_q;
+  assign md_clean_loc = '{set: flush_set_q, way: flush_way_q};
 
   assign idle = state_q == W_IDLE && sent_valid_q == '0 && flush_q == FL_IDLE;
 

@@ -22,36 +22,30 @@ module zf_mem_store_mdcache
     output logic                                result_damaged,
     // Line read, result two cycles later
     input  logic                                data_read,
-    input  zf_md_set_t                          data_set,
-    input  zf_md_way_t                          data_way,
+    input  zf_md_loc_t                          data_loc,
     output logic                                data_valid,
     output zf_smt_line_t                        data_line,
     output logic                                data_corrected,
     output logic         [ENTRIES_PER_LINE-1:0] data_damaged_entries,
     // Entry update of a resident line, which makes it dirty
     input  logic                                update_valid,
-    input  zf_md_set_t                          update_set,
-    input  zf_md_way_t                          update_way,
+    input  zf_md_loc_t                          update_loc,
     input  zf_smt_line_t                        update_line,
     // Install of a fetched line, clean
     input  logic                                install_valid,
-    input  zf_md_set_t                          install_set,
-    input  zf_md_way_t                          install_way,
+    input  zf_md_loc_t                          install_loc,
     input  zf_md_tag_t                          install_tag,
     input  zf_smt_line_t                        install_line,
     // Way state changes
     input  logic                                clean_valid,
-    input  zf_md_set_t                          clean_set,
-    input  zf_md_way_t                          clean_way,
+    input  zf_md_loc_t                          clean_loc,
     input  logic                                drop_valid,
-    input  zf_md_set_t                          drop_set,
-    input  zf_md_way_t                          drop_way,
+    input  zf_md_loc_t                          drop_loc,
     // Dirty bits of every way, set major
     output logic         [        MD_LINES-1:0] dirty_ways,
     // Pseudo-LRU update
     input  logic                                touch_valid,
-    input  zf_md_set_t                          touch_set,
-    input  zf_md_way_t                          touch_way
+    input  zf_md_loc_t                          touch_loc
 );
 
   localparam int unsigned DATA_ROW_W = ENTRIES_PER_LINE * MD_ENTRY_CODE_W;
@@ -102,10 +96,10 @@ module zf_mem_store_mdcache
         tag_en   = 1'b1;
         tag_we   = 1'b1;
         tag_addr = init_set_q;
-      end else if (install_valid && install_way == MD_WAY_W'(way)) begin
+      end else if (install_valid && install_loc.way == MD_WAY_W'(way)) begin
         tag_en   = 1'b1;
         tag_we   = 1'b1;
-        tag_addr = install_set;
+        tag_addr = install_loc.set;
       end else if (lookup_valid) begin
         tag_en = 1'b1;
       end
@@ -146,15 +140,15 @@ module zf_mem_store_mdcache
   always_comb begin
     data_en   = 1'b0;
     data_we   = 1'b0;
-    data_addr = {data_set, data_way};
+    data_addr = data_loc;
     if (install_valid) begin
       data_en   = 1'b1;
       data_we   = 1'b1;
-      data_addr = {install_set, install_way};
+      data_addr = install_loc;
     end else if (update_valid) begin
       data_en   = 1'b1;
       data_we   = 1'b1;
-      data_addr = {update_set, update_way};
+      data_addr = update_loc;
     end else if (data_read) begin
       data_en = 1'b1;
     end
@@ -283,22 +277,22 @@ module zf_mem_store_mdcache
           if (double2_q[way]) valid_q[set2][way] <= 1'b0;
         end
       end
-      if (update_valid) dirty_q[update_set][update_way] <= 1'b1;
-      if (clean_valid) dirty_q[clean_set][clean_way] <= 1'b0;
+      if (update_valid) dirty_q[update_loc.set][update_loc.way] <= 1'b1;
+      if (clean_valid) dirty_q[clean_loc.set][clean_loc.way] <= 1'b0;
       if (drop_valid) begin
-        valid_q[drop_set][drop_way] <= 1'b0;
-        dirty_q[drop_set][drop_way] <= 1'b0;
+        valid_q[drop_loc.set][drop_loc.way] <= 1'b0;
+        dirty_q[drop_loc.set][drop_loc.way] <= 1'b0;
       end
       if (install_valid) begin
-        valid_q[install_set][install_way] <= 1'b1;
-        dirty_q[install_set][install_way] <= 1'b0;
+        valid_q[install_loc.set][install_loc.way] <= 1'b1;
+        dirty_q[install_loc.set][install_loc.way] <= 1'b0;
       end
       if (touch_valid) begin
-        unique case (touch_way)
-          2'd0: plru_q[touch_set] <= {plru_q[touch_set][2], 2'b11};
-          2'd1: plru_q[touch_set] <= {plru_q[touch_set][2], 2'b01};
-          2'd2: plru_q[touch_set] <= {1'b1, plru_q[touch_set][1], 1'b0};
-          default: plru_q[touch_set] <= {1'b0, plru_q[touch_set][1], 1'b0};
+        unique case (touch_loc.way)
+          2'd0: plru_q[touch_loc.set] <= {plru_q[touch_loc.set][2], 2'b11};
+          2'd1: plru_q[touch_loc.set] <= {plru_q[touch_loc.set][2], 2'b01};
+          2'd2: plru_q[touch_loc.set] <= {1'b1, plru_q[touch_loc.set][1], 1'b0};
+          default: plru_q[touch_loc.set] <= {1'b0, plru_q[touch_loc.set][1], 1'b0};
         endcase
       end
     end

@@ -26,15 +26,13 @@ module zf_mem_store_miss
     input  zf_md_way_t                     alloc_victim,
     input  zf_md_tag_t                     alloc_victim_tag,
     // Ops past the lookup that still use a victim way
-    output zf_md_set_t                     entry_set       [MD_MISSES],
-    output zf_md_way_t                     entry_way       [MD_MISSES],
+    output zf_md_loc_t                     entry_loc       [MD_MISSES],
     input  logic          [ MD_MISSES-1:0] way_in_use,
     input  logic                           hold,
     // Victim write-back through the line writer
     input  logic          [  MD_LINES-1:0] dirty_ways,
     output logic                           victim_valid,
-    output zf_md_set_t                     victim_set,
-    output zf_md_way_t                     victim_way,
+    output zf_md_loc_t                     victim_loc,
     output zf_line_num_t                   victim_line,
     input  logic                           victim_taken,
     // Line reads, each after the writes of its line
@@ -42,32 +40,27 @@ module zf_mem_store_miss
     input  logic          [ MD_MISSES-1:0] fetch_blocked,
     output logic                           line_rd_valid,
     input  logic                           rd_ready,
-    output logic          [ DOWN_ID_W-1:0] line_rd_id,
-    output zf_addr_t                       line_rd_addr,
+    output zf_down_cmd_t                   line_rd_cmd,
     input  logic                           meta_r_valid,
     input  logic          [ DOWN_ID_W-1:0] meta_r_id,
     input  zf_seg_data_t                   meta_r_data,
     input  logic                           meta_r_error,
     // Install of a fetched line
     output logic                           md_install,
-    output zf_md_set_t                     md_install_set,
-    output zf_md_way_t                     md_install_way,
+    output zf_md_loc_t                     md_install_loc,
     output zf_md_tag_t                     md_install_tag,
     output zf_smt_line_t                   md_install_line,
     // Error answer of the op that missed, once the others stand aside
-    output logic                           fail_valid,
     output zf_op_ref_t                     fail_ref,
     input  zf_xfer_req_t                   fail_req,
     input  zf_data_slot_t                  fail_slot,
-    input  logic                           fail_open,
     output logic                           fail_fire,
     output zf_answer_t                     fail_answer,
     input  logic                           answer_ready_r,
     input  logic                           answer_ready_b,
     input  logic          [DATA_SLOTS-1:0] slot_filled,
     output logic                           md_clean,
-    output zf_md_set_t                     md_clean_set,
-    output zf_md_way_t                     md_clean_way,
+    output zf_md_loc_t                     md_clean_loc,
     // Events
     output logic                           event_valid,
     output zf_err_kind_e                   event_kind,
@@ -98,8 +91,7 @@ module zf_mem_store_miss
 
   for (genvar entry = 0; entry < MD_MISSES; entry++) begin : g_entry_out
     assign busy[entry]       = state_q[entry] != F_IDLE;
-    assign entry_set[entry]  = line_q[entry][MD_SET_W-1:0];
-    assign entry_way[entry]  = way_q[entry];
+    assign entry_loc[entry]  = '{set: line_q[entry][MD_SET_W-1:0], way: way_q[entry]};
     assign fetch_line[entry] = line_q[entry];
   end
 
@@ -140,15 +132,13 @@ module zf_mem_store_miss
   always_comb begin
     victim_entry = '0;
     for (int entry = MD_MISSES - 1; entry >= 0; entry--) begin
-      wants_victim[entry] = state_q[entry] == F_PROBE
-          && dirty_ways[{line_q[entry][MD_SET_W-1:0], way_q[entry]}];
+      wants_victim[entry] = state_q[entry] == F_PROBE && dirty_ways[entry_loc[entry]];
       if (wants_victim[entry]) victim_entry = zf_miss_idx_t'(entry);
     end
   end
 
   assign victim_valid = |wants_victim && !hold;
-  assign victim_set   = line_q[victim_entry][MD_SET_W-1:0];
-  assign victim_way   = way_q[victim_entry];
+  assign victim_loc   = entry_loc[victim_entry];
   assign victim_line  = {victim_tag_q[victim_entry], line_q[victim_entry][MD_SET_W-1:0]};
 
   // Line reads, lowest entry first
@@ -164,8 +154,9 @@ module zf_mem_store_miss
   end
 
   assign line_rd_valid = |wants_read;
-  assign line_rd_id = ID_LINE_READ | DOWN_ID_W'(read_entry);
-  assign line_rd_addr = smt_base + ADDR_W'({line_q[read_entry], 5'b0});
+  assign line_rd_cmd = meta_cmd(
+      ID_LINE_READ | DOWN_ID_W'(read_entry), smt_base + ADDR_W'({line_q[read_entry], 5'b0})
+  );
 
   // Fetched line, installed in the next cycle
   logic         arrived;
@@ -191,12 +182,12 @@ module zf_mem_store_miss
   end
 
   assign md_install      = fetched_q && !fetched_error_q;
-  assign md_install_set  = line_q[fetched_entry_q][MD_SET_W-1:0];
-  assign md_install_way  = way_q[fetched_entry_q];
+  assign md_install_loc  = entry_loc[fetched_entry_q];
   assign md_install_tag  = line_q[fetched_entry_q][LINE_NUM_W-1:MD_SET_W];
   assign md_install_line = fetched_line_q;
 
   // Failed line reads answer their op, lowest entry first
+  logic                         fail_valid;
   logic         [MD_MISSES-1:0] failing;
   zf_miss_idx_t                 fail_entry;
 
@@ -210,7 +201,7 @@ module zf_mem_store_miss
 
   assign fail_valid = |failing;
   assign fail_ref = ref_q[fail_entry];
-  assign fail_fire = fail_valid && fail_open
+  assign fail_fire = fail_valid
       && (fail_req.write ? answer_ready_b && (fail_req.size == '0 || slot_filled[fail_slot])
           : answer_ready_r);
   assign fail_answer = '{
@@ -223,8 +214,7 @@ module zf_mem_store_miss
 
   // A victim written before a failed read stays, clean
   assign md_clean = fail_fire && written_q[fail_entry];
-  assign md_clean_set = line_q[fail_entry][MD_SET_W-1:0];
-  assign md_clean_way = way_q[fail_entry];
+  assign md_clean_loc = entry_loc[fail_entry];
 
   // Entry sequences
   always_ff @(posedge clk) begin

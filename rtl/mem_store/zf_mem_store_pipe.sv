@@ -47,70 +47,46 @@ module zf_mem_store_pipe
     input  logic                                  md_result_corrected,
     input  logic                                  md_result_damaged,
     output logic                                  md_data_read,
-    output zf_md_set_t                            md_data_set,
-    output zf_md_way_t                            md_data_way,
+    output zf_md_loc_t                            md_data_loc,
     input  logic                                  md_data_valid,
     input  zf_smt_line_t                          md_data_line,
     input  logic                                  md_data_corrected,
     input  logic           [ENTRIES_PER_LINE-1:0] md_data_damaged_entries,
     output logic                                  md_update,
-    output zf_md_set_t                            md_update_set,
-    output zf_md_way_t                            md_update_way,
+    output zf_md_loc_t                            md_update_loc,
     output zf_smt_line_t                          md_update_line,
     output logic                                  md_install,
-    output zf_md_set_t                            md_install_set,
-    output zf_md_way_t                            md_install_way,
+    output zf_md_loc_t                            md_install_loc,
     output zf_md_tag_t                            md_install_tag,
     output zf_smt_line_t                          md_install_line,
     output logic                                  md_clean,
-    output zf_md_set_t                            md_clean_set,
-    output zf_md_way_t                            md_clean_way,
+    output zf_md_loc_t                            md_clean_loc,
     output logic                                  md_drop,
-    output zf_md_set_t                            md_drop_set,
-    output zf_md_way_t                            md_drop_way,
+    output zf_md_loc_t                            md_drop_loc,
     output logic                                  md_touch,
-    output zf_md_set_t                            md_touch_set,
-    output zf_md_way_t                            md_touch_way,
+    output zf_md_loc_t                            md_touch_loc,
     input  logic           [        MD_LINES-1:0] md_dirty_ways,
     // Allocation queue
     output logic                                  hq_push,
-    output zf_xfer_req_t                          hq_push_req,
-    output zf_data_slot_t                         hq_push_slot,
-    output logic                                  hq_push_need_run,
-    output zf_cap_t                               hq_push_cap,
-    output zf_cap_t                               hq_push_old_cap,
-    output zf_run_t                               hq_push_old_base,
+    output zf_heap_push_t                         hq_entry,
     output zf_block_addr_t                        hq_query_block,
     input  logic                                  hq_match,
     input  zf_data_slot_t                         hq_match_slot,
     input  zf_size_t                              hq_match_size,
     input  logic                                  replay_valid,
-    input  zf_xfer_req_t                          replay_req,
-    input  zf_data_slot_t                         replay_slot,
-    input  logic                                  replay_have_run,
-    input  zf_run_t                               replay_run,
-    input  zf_cap_t                               replay_cap,
+    input  zf_heap_head_t                         replay_head,
     output logic                                  replay_done,
     output logic                                  replay_error,
     output logic                                  replay_need_run,
-    output zf_cap_t                               replay_done_cap,
-    output zf_cap_t                               replay_old_cap,
-    output zf_run_t                               replay_old_base,
     // Downstream commands
     output logic                                  rd_valid,
     input  logic                                  rd_ready,
-    output logic           [       DOWN_ID_W-1:0] rd_id,
-    output zf_addr_t                              rd_addr,
-    output logic           [       SEG_IDX_W-1:0] rd_len,
-    output logic                                  rd_track,
+    output zf_down_cmd_t                          rd_cmd,
     output logic                                  wr_valid,
     input  logic                                  wr_ready,
-    output logic           [       DOWN_ID_W-1:0] wr_id,
-    output zf_addr_t                              wr_addr,
-    output logic           [       SEG_IDX_W-1:0] wr_len,
+    output zf_down_cmd_t                          wr_cmd,
     output logic                                  wr_line,
     output zf_smt_line_t                          wr_line_data,
-    output logic                                  wr_track,
     output zf_run_t                               check_base,
     output zf_run_t                               check_end,
     output logic                                  check_write,
@@ -140,12 +116,6 @@ module zf_mem_store_pipe
     output logic                                  count_uncorrectable,
     output logic                                  idle
 );
-
-  typedef enum logic [1:0] {
-    X_READ,
-    X_WRITE,
-    X_ANSWER
-  } x_kind_e;
 
   localparam int unsigned LOOKUP_STAGES = 3;
   localparam int unsigned READ_STAGES = 2;
@@ -220,32 +190,21 @@ module zf_mem_store_pipe
   end
 
   // Issue stage
-  logic                           x_valid_q;
-  logic                           x_checked_q;
-  x_kind_e                        x_kind_q;
-  zf_xfer_id_t                    x_id_q;
-  zf_block_addr_t                 x_block_q;
-  zf_data_slot_t                  x_slot_q;
-  logic                           x_release_q;
-  zf_run_t                        x_base_q;
-  zf_run_t                        x_end_q;
-  zf_addr_t                       x_addr_q;
-  logic           [SEG_IDX_W-1:0] x_len_q;
-  zf_answer_t                     x_answer_q;
-  logic                           x_fire;
-  logic                           x_free;
+  logic         x_valid;
+  logic         x_fire;
+  logic         line_x_write;
 
   // A hit whose line read waits one cycle for the data RAM
-  logic                           wait_valid_q;
-  zf_op_ref_t                     wait_ref_q;
-  zf_line_num_t                   wait_line_q;
-  zf_md_way_t                     wait_way_q;
-  logic                           wait_writer_q;
+  logic         wait_valid_q;
+  zf_op_ref_t   wait_ref_q;
+  zf_line_num_t wait_line_q;
+  zf_md_way_t   wait_way_q;
+  logic         wait_writer_q;
 
   // Drained below the lookup
-  logic                           back_empty;
+  logic         back_empty;
 
-  assign back_empty = !wait_valid_q && rd_stage_valid_q == '0 && lq_valid_q == '0 && !x_valid_q;
+  assign back_empty = !wait_valid_q && rd_stage_valid_q == '0 && lq_valid_q == '0 && !x_valid;
 
   // Replay of the allocation queue head
   zf_op_state_e                  replay_state_q;
@@ -266,40 +225,32 @@ module zf_mem_store_pipe
   zf_miss_idx_t                  miss_free_entry;
   logic          [MD_MISSES-1:0] miss_busy;
   logic                          miss_alloc;
-  zf_md_set_t                    miss_set          [MD_MISSES];
-  zf_md_way_t                    miss_way          [MD_MISSES];
+  zf_md_loc_t                    miss_loc          [MD_MISSES];
   logic          [MD_MISSES-1:0] way_in_use;
   logic                          victim_valid;
-  zf_md_set_t                    victim_set;
-  zf_md_way_t                    victim_way;
+  zf_md_loc_t                    victim_loc;
   zf_line_num_t                  victim_line;
   logic                          victim_taken;
   zf_line_num_t                  fetch_line        [MD_MISSES];
   logic          [MD_MISSES-1:0] fetch_blocked;
   logic                          line_rd_valid;
-  logic          [DOWN_ID_W-1:0] line_rd_id;
-  zf_addr_t                      line_rd_addr;
+  zf_down_cmd_t                  line_rd_cmd;
   logic                          line_wr_valid;
-  logic          [DOWN_ID_W-1:0] line_wr_id;
-  zf_addr_t                      line_wr_addr;
+  zf_down_cmd_t                  line_wr_cmd;
   zf_smt_line_t                  line_wr_data;
-  logic                          fail_valid;
   zf_op_ref_t                    fail_ref;
   zf_xfer_req_t                  fail_req;
   zf_data_slot_t                 fail_slot;
   logic                          fail_fire;
   zf_answer_t                    fail_answer;
   logic                          miss_clean;
-  zf_md_set_t                    miss_clean_set;
-  zf_md_way_t                    miss_clean_way;
+  zf_md_loc_t                    miss_clean_loc;
   logic                          flush_clean;
-  zf_md_set_t                    flush_clean_set;
-  zf_md_way_t                    flush_clean_way;
+  zf_md_loc_t                    flush_clean_loc;
   logic                          flush_lookup;
   zf_line_num_t                  flush_lookup_line;
   logic                          lines_data_read;
-  zf_md_set_t                    lines_data_set;
-  zf_md_way_t                    lines_data_way;
+  zf_md_loc_t                    lines_data_loc;
   logic                          drop_ready;
   logic                          ram_free;
   zf_line_num_t                  writer_line;
@@ -358,7 +309,7 @@ module zf_mem_store_pipe
     if (replay_valid && replay_state_q == OP_WAIT && !flush_valid) begin
       cand_valid  = 1'b1;
       cand.replay = 1'b1;
-      cand_line   = replay_req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+      cand_line   = replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
       cand_writer = 1'b1;
     end else if (ops_cand_valid) begin
       cand_valid = 1'b1;
@@ -434,7 +385,7 @@ module zf_mem_store_pipe
 
   assign l3_ref = lk_ref_q[LOOKUP_STAGES];
   assign read_pos[1] = l3_ref.pos[OP_W-1:0];
-  assign l3_block = l3_ref.replay ? replay_req.block : read_req[1].block;
+  assign l3_block = l3_ref.replay ? replay_head.req.block : read_req[1].block;
   assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
   assign l3_live = lk_valid_q[LOOKUP_STAGES] && md_result_valid && !squash_all;
 
@@ -540,163 +491,112 @@ module zf_mem_store_pipe
   // Victim ways still read or written by ops past the lookup
   always_comb begin
     for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
-      way_in_use[entry] = wait_valid_q && wait_line_q[MD_SET_W-1:0] == miss_set[entry]
-          && wait_way_q == miss_way[entry];
+      way_in_use[entry] = wait_valid_q && wait_line_q[MD_SET_W-1:0] == miss_loc[entry].set
+          && wait_way_q == miss_loc[entry].way;
       for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
-        if (rd_stage_valid_q[stage] && rd_line_q[stage][MD_SET_W-1:0] == miss_set[entry]
-            && rd_way_q[stage] == miss_way[entry]) begin
+        if (rd_stage_valid_q[stage] && rd_line_q[stage][MD_SET_W-1:0] == miss_loc[entry].set
+            && rd_way_q[stage] == miss_loc[entry].way) begin
           way_in_use[entry] = 1'b1;
         end
       end
       for (int unsigned slot = 0; slot < LINE_QUEUE; slot++) begin
-        if (lq_valid_q[slot] && lq_line_num_q[slot][MD_SET_W-1:0] == miss_set[entry]
-            && lq_way_q[slot] == miss_way[entry]) begin
+        if (lq_valid_q[slot] && lq_line_num_q[slot][MD_SET_W-1:0] == miss_loc[entry].set
+            && lq_way_q[slot] == miss_loc[entry].way) begin
           way_in_use[entry] = 1'b1;
         end
       end
     end
   end
 
-  // Decision on the oldest op with its line
-  zf_op_ref_t                           d_ref;
-  zf_xfer_req_t                         d_req;
-  zf_data_slot_t                        d_slot;
-  zf_smt_line_t                         d_line;
-  zf_line_num_t                         d_line_num;
-  zf_md_way_t                           d_way;
-  logic          [     ENTRY_IDX_W-1:0] d_index;
-  zf_smt_entry_t                        d_entry;
-  logic                                 d_bad;
-  zf_cap_t                              d_cap_now;
-  logic                                 d_valid;
-  logic          [ENTRIES_PER_LINE-1:0] d_damaged_entries;
-  logic                                 d_damaged;
-  logic                                 d_fits;
-  logic                                 d_forward;
+  // Oldest op with its line
+  logic           d_valid;
+  zf_op_ref_t     d_ref;
+  zf_block_addr_t d_block;
+  zf_line_num_t   d_line_num;
+  logic           d_done;
+  logic           drop_start;
+  zf_md_loc_t     drop_loc;
+  zf_smt_line_t   drop_data;
+  logic           bad_fill;
 
-  assign d_valid           = lq_valid_q[lq_head_q];
-  assign d_ref             = lq_ref_q[lq_head_q];
-  assign read_pos[0]       = d_ref.pos[OP_W-1:0];
-  assign d_req             = d_ref.replay ? replay_req : read_req[0];
-  assign d_slot            = d_ref.replay ? replay_slot : read_slot[0];
-  assign d_line            = lq_data_q[lq_head_q];
-  assign d_line_num        = lq_line_num_q[lq_head_q];
-  assign d_way             = lq_way_q[lq_head_q];
-  assign d_damaged_entries = lq_damaged_q[lq_head_q];
-  assign d_damaged         = |d_damaged_entries;
-  assign d_index           = d_req.block[ENTRY_IDX_W-1:0];
-  assign d_entry           = d_line[d_index];
-  assign d_bad             = smt_invalid(d_entry);
-  assign d_cap_now         = d_bad ? '0 : d_entry.capacity;
-  assign d_fits            = d_req.size == '0 || CAP_W'(d_req.size) <= d_cap_now;
-  assign hq_query_block    = d_req.block;
-  assign d_forward         = !d_ref.replay && hq_match;
+  assign d_valid     = lq_valid_q[lq_head_q];
+  assign d_ref       = lq_ref_q[lq_head_q];
+  assign read_pos[0] = d_ref.pos[OP_W-1:0];
+  assign d_line_num  = lq_line_num_q[lq_head_q];
 
-  // Decision outcome
-  logic                          d_to_x;
-  logic                          d_to_queue;
-  logic                          d_update;
-  logic                          d_done;
-  zf_smt_entry_t                 d_new_entry;
-  x_kind_e                       d_x_kind;
-  zf_answer_t                    d_answer;
-  zf_run_t                       d_base;
-  logic          [SEG_IDX_W-1:0] d_len;
-  logic                          d_release;
+  zf_mem_store_decide u_decide (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .heap_base        (heap_base),
+      .d_valid          (d_valid),
+      .d_replay         (d_ref.replay),
+      .op_req           (read_req[0]),
+      .op_slot          (read_slot[0]),
+      .d_line           (lq_data_q[lq_head_q]),
+      .d_loc            ('{set: d_line_num[MD_SET_W-1:0], way: lq_way_q[lq_head_q]}),
+      .d_damaged_entries(lq_damaged_q[lq_head_q]),
+      .hold             (md_install || flushing),
+      .d_done           (d_done),
+      .d_block          (d_block),
+      .drop_ready       (drop_ready),
+      .drop_start       (drop_start),
+      .drop_loc         (drop_loc),
+      .drop_data        (drop_data),
+      .md_update        (md_update),
+      .md_update_loc    (md_update_loc),
+      .md_update_line   (md_update_line),
+      .hq_push          (hq_push),
+      .hq_entry         (hq_entry),
+      .hq_query_block   (hq_query_block),
+      .hq_match         (hq_match),
+      .hq_match_slot    (hq_match_slot),
+      .hq_match_size    (hq_match_size),
+      .replay_head      (replay_head),
+      .replay_done      (replay_done),
+      .replay_need_run  (replay_need_run),
+      .slot_filled      (slot_filled),
+      .slot_release     (slot_release),
+      .slot_release_idx (slot_release_idx),
+      .write_slot       (write_slot),
+      .answer_valid     (answer_valid),
+      .answer           (answer),
+      .answer_ready_r   (answer_ready_r),
+      .answer_ready_b   (answer_ready_b),
+      .fail_fire        (fail_fire),
+      .fail_answer      (fail_answer),
+      .fail_release     (fail_req.write && fail_req.size != '0),
+      .fail_slot        (fail_slot),
+      .x_fire           (x_fire),
+      .line_rd_valid    (line_rd_valid),
+      .line_rd_cmd      (line_rd_cmd),
+      .line_wr_valid    (line_wr_valid),
+      .line_wr_cmd      (line_wr_cmd),
+      .line_wr_data     (line_wr_data),
+      .line_query       (writer_line),
+      .line_x_write     (line_x_write),
+      .rd_valid         (rd_valid),
+      .rd_ready         (rd_ready),
+      .rd_cmd           (rd_cmd),
+      .wr_valid         (wr_valid),
+      .wr_ready         (wr_ready),
+      .wr_cmd           (wr_cmd),
+      .wr_line          (wr_line),
+      .wr_line_data     (wr_line_data),
+      .check_base       (check_base),
+      .check_end        (check_end),
+      .check_write      (check_write),
+      .track_block      (track_block),
+      .hazard           (hazard),
+      .bad_fill         (bad_fill),
+      .x_valid          (x_valid)
+  );
 
-  always_comb begin
-    d_to_x = 1'b0;
-    d_to_queue = 1'b0;
-    d_update = 1'b0;
-    d_new_entry = d_entry;
-    d_x_kind = X_ANSWER;
-    d_answer = '{kind: ANSWER_ZERO, id: d_req.id, resp: RESP_OKAY, size: '0, slot: d_slot};
-    d_base = d_entry.base;
-    d_len = SEG_IDX_W'(d_req.size - 1'b1);
-    d_release = 1'b0;
-    replay_need_run = 1'b0;
-    if (!d_req.write) begin
-      d_to_x = 1'b1;
-      if (d_forward) begin
-        d_answer.kind = ANSWER_FORWARD;
-        d_answer.size = hq_match_size;
-        d_answer.slot = hq_match_slot;
-      end else if (d_bad) begin
-        d_answer.kind = ANSWER_ERROR;
-        d_answer.resp = RESP_SLVERR;
-      end else if (d_entry.size != '0) begin
-        d_x_kind = X_READ;
-        d_len = SEG_IDX_W'(d_entry.size - 1'b1);
-      end
-    end else if (d_forward) begin
-      // A later write-back of a block already queued for a run waits behind it
-      d_to_queue = 1'b1;
-    end else if (d_ref.replay && replay_have_run) begin
-      d_to_x = 1'b1;
-      d_update = 1'b1;
-      d_new_entry = '0;
-      d_new_entry.size = d_req.size;
-      d_new_entry.capacity = replay_cap;
-      d_new_entry.base = replay_run;
-      d_base = replay_run;
-      d_x_kind = X_WRITE;
-      d_release = 1'b1;
-    end else if (d_fits) begin
-      d_to_x = 1'b1;
-      d_update = 1'b1;
-      d_new_entry = d_bad ? '0 : d_entry;
-      d_new_entry.size = d_req.size;
-      d_x_kind = d_req.size == '0 ? X_ANSWER : X_WRITE;
-      d_answer.kind = ANSWER_WRITE;
-      d_release = d_req.size != '0;
-    end else if (d_ref.replay) begin
-      replay_need_run = 1'b1;
-    end else begin
-      d_to_queue = 1'b1;
-    end
-  end
-
-  // The op completes unless it waits for the issue stage, its line is
-  // damaged, or an install takes the data RAM
-  assign d_done = d_valid && !d_damaged && !squash_all && (!d_to_x || x_free) && !md_install
-      && !flushing;
   assign decide_queued = d_done && !d_ref.replay;
 
-  // Entry update of the cached line
-  zf_smt_line_t updated_line;
-
-  always_comb begin
-    updated_line = d_line;
-    updated_line[d_index] = d_new_entry;
-  end
-
-  assign md_update        = d_done && d_update;
-  assign md_update_set    = d_line_num[MD_SET_W-1:0];
-  assign md_update_way    = d_way;
-  assign md_update_line   = updated_line;
-
-  // Allocation queue entries
-  assign hq_push          = d_done && d_to_queue;
-  assign hq_push_req      = d_req;
-  assign hq_push_slot     = d_slot;
-  assign hq_push_need_run = !d_forward;
-  assign hq_push_cap      = d_cap_now == '0 ? CAP_W'(d_req.size) : CAP_GROWTH;
-  assign hq_push_old_cap  = d_cap_now;
-  assign hq_push_old_base = d_entry.base;
-
-  assign replay_done      = d_done && d_ref.replay;
-  assign replay_done_cap  = hq_push_cap;
-  assign replay_old_cap   = d_cap_now;
-  assign replay_old_base  = d_entry.base;
-
   // A damaged line is dropped, and the ops past the lookup look up again
-  logic drop_start;
-
-  assign drop_start = d_valid && d_damaged && !md_install && !flushing && drop_ready;
   assign squash_all = drop_start;
   assign md_drop = drop_start;
-  assign md_drop_set = d_line_num[MD_SET_W-1:0];
-  assign md_drop_way = d_way;
+  assign md_drop_loc = drop_loc;
 
   // Line queue
   always_ff @(posedge clk) begin
@@ -757,69 +657,10 @@ module zf_mem_store_pipe
     if (l3_live && l3_ref.replay && resolve_state == OP_PARK) replay_entry_q <= resolve_entry;
   end
 
-  // Issue stage
-  logic x_answer_room;
-
-  assign x_answer_room = x_answer_q.kind == ANSWER_WRITE ? answer_ready_b : answer_ready_r;
-
-  always_comb begin
-    x_fire = 1'b0;
-    if (x_valid_q) begin
-      unique case (x_kind_q)
-        X_READ:  x_fire = x_checked_q && !hazard && rd_ready && !line_rd_valid;
-        X_WRITE: begin
-          x_fire = x_checked_q && !hazard && wr_ready && answer_ready_b
-              && slot_filled[x_slot_q] && !line_wr_valid;
-        end
-        default: x_fire = x_answer_room;
-      endcase
-    end
-  end
-
-  assign x_free = !x_valid_q || x_fire;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      x_valid_q   <= 1'b0;
-      x_checked_q <= 1'b0;
-    end else begin
-      if (d_done && d_to_x) begin
-        x_valid_q   <= 1'b1;
-        x_checked_q <= 1'b0;
-      end else begin
-        if (x_fire) x_valid_q <= 1'b0;
-        if (x_valid_q) x_checked_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (d_done && d_to_x) begin
-      x_kind_q <= d_x_kind;
-      x_id_q <= d_req.id;
-      x_block_q <= d_req.block;
-      x_slot_q <= d_slot;
-      x_release_q <= d_release;
-      x_base_q <= d_base;
-      x_end_q <= d_base + RUN_W'(d_len) + 1'b1;
-      x_addr_q <= heap_base + ADDR_W'({d_base, 5'b0});
-      x_len_q <= d_len;
-      x_answer_q <= d_x_kind == X_WRITE ?
-      '{kind: ANSWER_WRITE, id: d_req.id, resp: RESP_OKAY, size: d_req.size, slot: d_slot}
-      : d_answer;
-    end
-  end
-
-  assign check_base = x_base_q;
-  assign check_end = x_end_q;
-  assign check_write = x_kind_q == X_WRITE;
-  assign track_block = x_block_q;
-  assign write_slot = x_slot_q;
-
   // Line misses
   assign read_pos[2] = fail_ref.pos[OP_W-1:0];
-  assign fail_req = fail_ref.replay ? replay_req : read_req[2];
-  assign fail_slot = fail_ref.replay ? replay_slot : read_slot[2];
+  assign fail_req = fail_ref.replay ? replay_head.req : read_req[2];
+  assign fail_slot = fail_ref.replay ? replay_head.slot : read_slot[2];
   assign fail_queued = fail_fire && !fail_ref.replay;
   assign replay_error = fail_fire && fail_ref.replay;
   assign ram_free = !md_install && !md_update;
@@ -844,44 +685,37 @@ module zf_mem_store_pipe
       .alloc_ref       (l3_ref),
       .alloc_victim    (md_result_victim),
       .alloc_victim_tag(md_result_row[md_result_victim]),
-      .entry_set       (miss_set),
-      .entry_way       (miss_way),
+      .entry_loc       (miss_loc),
       .way_in_use      (way_in_use),
       .hold            (flushing),
       .dirty_ways      (md_dirty_ways),
       .victim_valid    (victim_valid),
-      .victim_set      (victim_set),
-      .victim_way      (victim_way),
+      .victim_loc      (victim_loc),
       .victim_line     (victim_line),
       .victim_taken    (victim_taken),
       .fetch_line      (fetch_line),
       .fetch_blocked   (fetch_blocked),
       .line_rd_valid   (line_rd_valid),
       .rd_ready        (rd_ready),
-      .line_rd_id      (line_rd_id),
-      .line_rd_addr    (line_rd_addr),
+      .line_rd_cmd     (line_rd_cmd),
       .meta_r_valid    (meta_r_valid),
       .meta_r_id       (meta_r_id),
       .meta_r_data     (meta_r_data),
       .meta_r_error    (meta_r_error),
       .md_install      (md_install),
-      .md_install_set  (md_install_set),
-      .md_install_way  (md_install_way),
+      .md_install_loc  (md_install_loc),
       .md_install_tag  (md_install_tag),
       .md_install_line (md_install_line),
-      .fail_valid      (fail_valid),
       .fail_ref        (fail_ref),
       .fail_req        (fail_req),
       .fail_slot       (fail_slot),
-      .fail_open       (!x_fire),
       .fail_fire       (fail_fire),
       .fail_answer     (fail_answer),
       .answer_ready_r  (answer_ready_r),
       .answer_ready_b  (answer_ready_b),
       .slot_filled     (slot_filled),
       .md_clean        (miss_clean),
-      .md_clean_set    (miss_clean_set),
-      .md_clean_way    (miss_clean_way),
+      .md_clean_loc    (miss_clean_loc),
       .event_valid     (line_event_valid),
       .event_kind      (line_event_kind),
       .event_addr      (line_event_addr),
@@ -893,24 +727,22 @@ module zf_mem_store_pipe
   logic line_writes_pending;
 
   assign query_line = writer_line;
-  assign line_writes_pending = line_busy || (x_valid_q && x_kind_q == X_WRITE
-      && x_block_q[BLOCK_ADDR_W-1:ENTRY_IDX_W] == writer_line);
+  assign line_writes_pending = line_busy || line_x_write;
 
   zf_mem_store_lines u_lines (
       .clk                 (clk),
       .rst_n               (rst_n),
       .smt_base            (smt_base),
       .victim_valid        (victim_valid),
-      .victim_set          (victim_set),
-      .victim_way          (victim_way),
+      .victim_loc          (victim_loc),
       .victim_line         (victim_line),
       .ram_free            (ram_free),
       .victim_taken        (victim_taken),
       .drop_ready          (drop_ready),
       .drop_valid          (drop_start),
-      .drop_dirty          (md_dirty_ways[{d_line_num[MD_SET_W-1:0], d_way}]),
+      .drop_dirty          (md_dirty_ways[drop_loc]),
       .drop_line           (d_line_num),
-      .drop_data           (poisoned(d_line, d_damaged_entries)),
+      .drop_data           (drop_data),
       .flush_valid         (flush_valid),
       .flush_allowed       (ops_empty && lk_valid_q == '0 && back_empty && miss_quiet),
       .flush_ready         (flush_ready),
@@ -924,20 +756,17 @@ module zf_mem_store_pipe
       .md_result_row       (md_result_row),
       .md_result_dirty_ways(md_result_dirty_ways),
       .md_data_read        (lines_data_read),
-      .md_data_set         (lines_data_set),
-      .md_data_way         (lines_data_way),
+      .md_data_loc         (lines_data_loc),
       .md_data_valid       (md_data_valid),
       .md_data_line        (md_data_line),
       .md_data_damaged     (md_data_damaged_entries),
       .md_clean            (flush_clean),
-      .md_clean_set        (flush_clean_set),
-      .md_clean_way        (flush_clean_way),
+      .md_clean_loc        (flush_clean_loc),
       .fetch_line          (fetch_line),
       .fetch_blocked       (fetch_blocked),
       .line_wr_valid       (line_wr_valid),
       .wr_ready            (wr_ready),
-      .line_wr_id          (line_wr_id),
-      .line_wr_addr        (line_wr_addr),
+      .line_wr_cmd         (line_wr_cmd),
       .line_wr_data        (line_wr_data),
       .query_line          (writer_line),
       .line_busy           (line_writes_pending),
@@ -954,92 +783,29 @@ module zf_mem_store_pipe
   assign md_lookup_line = flushing ? flush_lookup_line : cand_line;
 
   // Data RAM reads, which also set the pseudo-LRU bits of a hit
-  zf_md_set_t read_set;
-  zf_md_way_t read_way;
+  zf_md_loc_t read_loc;
 
-  assign read_set = wait_read ? wait_line_q[MD_SET_W-1:0] : lk_line_q[LOOKUP_STAGES][MD_SET_W-1:0];
-  assign read_way = wait_read ? wait_way_q : md_result_way;
+  assign read_loc = wait_read ?
+      '{set: wait_line_q[MD_SET_W-1:0], way: wait_way_q}
+      : '{set: lk_line_q[LOOKUP_STAGES][MD_SET_W-1:0], way: md_result_way};
 
-  always_comb begin
-    md_data_read = wait_read || l3_read || lines_data_read;
-    md_data_set  = read_set;
-    md_data_way  = read_way;
-    if (lines_data_read) begin
-      md_data_set = lines_data_set;
-      md_data_way = lines_data_way;
-    end
-  end
+  assign md_data_read = wait_read || l3_read || lines_data_read;
+  assign md_data_loc = lines_data_read ? lines_data_loc : read_loc;
 
   assign md_touch = wait_read || l3_read || md_install;
-  assign md_touch_set = md_install ? md_install_set : read_set;
-  assign md_touch_way = md_install ? md_install_way : read_way;
+  assign md_touch_loc = md_install ? md_install_loc : read_loc;
 
   assign md_clean = miss_clean || flush_clean;
-  assign md_clean_set = miss_clean ? miss_clean_set : flush_clean_set;
-  assign md_clean_way = miss_clean ? miss_clean_way : flush_clean_way;
-
-  // Downstream commands: SMT lines first, then block transfers
-  always_comb begin
-    rd_valid = 1'b0;
-    rd_id = DOWN_ID_W'(x_id_q);
-    rd_addr = x_addr_q;
-    rd_len = x_len_q;
-    rd_track = 1'b1;
-    if (line_rd_valid) begin
-      rd_valid = 1'b1;
-      rd_id = line_rd_id;
-      rd_addr = line_rd_addr;
-      rd_len = '0;
-      rd_track = 1'b0;
-    end else if (x_valid_q && x_kind_q == X_READ) begin
-      rd_valid = x_checked_q && !hazard;
-    end
-  end
-
-  always_comb begin
-    wr_valid = 1'b0;
-    wr_id = line_wr_id;
-    wr_addr = x_addr_q;
-    wr_len = x_len_q;
-    wr_line = 1'b0;
-    wr_line_data = line_wr_data;
-    wr_track = 1'b1;
-    if (line_wr_valid) begin
-      wr_valid = 1'b1;
-      wr_addr  = line_wr_addr;
-      wr_len   = '0;
-      wr_line  = 1'b1;
-      wr_track = 1'b0;
-    end else if (x_valid_q && x_kind_q == X_WRITE) begin
-      wr_valid = x_checked_q && !hazard && answer_ready_b && slot_filled[x_slot_q];
-    end
-  end
-
-  // Answers and slot release
-  always_comb begin
-    answer_valid = 1'b0;
-    answer = x_answer_q;
-    slot_release = 1'b0;
-    slot_release_idx = x_slot_q;
-    if (fail_fire) begin
-      answer_valid = 1'b1;
-      answer = fail_answer;
-      slot_release = fail_req.write && fail_req.size != '0;
-      slot_release_idx = fail_slot;
-    end else if (x_fire) begin
-      answer_valid = x_kind_q != X_READ;
-      slot_release = x_release_q;
-    end
-  end
+  assign md_clean_loc = miss_clean ? miss_clean_loc : flush_clean_loc;
 
   // Events and counters
   always_comb begin
     front_event_valid = 1'b0;
     front_event_kind  = ERR_MDCACHE_UNCORRECTABLE;
-    front_event_addr  = block_base(d_req.block);
+    front_event_addr  = block_base(d_block);
     if (drop_start) begin
       front_event_valid = 1'b1;
-    end else if (d_done && !d_req.write && !d_forward && d_bad) begin
+    end else if (bad_fill) begin
       front_event_valid = 1'b1;
     end else if (l3_live && md_result_damaged && resolve_state != OP_WAIT) begin
       front_event_valid = 1'b1;
@@ -1060,10 +826,8 @@ module zf_mem_store_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MD_WAYS-1:0] unused_valid_ways;
   logic               unused_victim_dirty;
-  logic               unused_fail_valid;
   assign unused_valid_ways   = md_result_valid_ways;
   assign unused_victim_dirty = md_result_victim_dirty;
-  assign unused_fail_valid   = fail_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -88,6 +88,25 @@ package zf_mem_store_pkg;
 
   typedef zf_smt_entry_t [ENTRIES_PER_LINE-1:0] zf_smt_line_t;
 
+  // Place of a line in the metadata cache
+  typedef struct packed {
+    zf_md_set_t set;
+    zf_md_way_t way;
+  } zf_md_loc_t;
+
+  // Downstream burst; tracked bursts are block reads and writes
+  typedef struct packed {
+    logic [DOWN_ID_W-1:0] id;
+    zf_addr_t             addr;
+    logic [SEG_IDX_W-1:0] len;
+    logic                 track;
+  } zf_down_cmd_t;
+
+  // One-beat metadata burst
+  function automatic zf_down_cmd_t meta_cmd(logic [DOWN_ID_W-1:0] id, zf_addr_t addr);
+    return '{id: id, addr: addr, len: '0, track: 1'b0};
+  endfunction
+
   // Metadata-cache tags; valid and dirty bits are flops
   localparam int unsigned MD_TAG_CODE_W = MD_TAG_W + secded_chk_w(MD_TAG_W);
 
@@ -111,6 +130,26 @@ package zf_mem_store_pkg;
     logic          replay;
     logic [OP_W:0] pos;
   } zf_op_ref_t;
+
+  // Write-back entering the allocation queue. A replayed head that finds
+  // its run too small takes the same capacity and old-run fields again.
+  typedef struct packed {
+    zf_xfer_req_t  req;
+    zf_data_slot_t slot;
+    logic          need_run;
+    zf_cap_t       cap;
+    zf_cap_t       old_cap;
+    zf_run_t       old_base;
+  } zf_heap_push_t;
+
+  // Allocation queue head passing through the pipeline again
+  typedef struct packed {
+    zf_xfer_req_t  req;
+    zf_data_slot_t slot;
+    logic          have_run;
+    zf_run_t       run;
+    zf_cap_t       cap;
+  } zf_heap_head_t;
 
   // Local answers on the block-transfer interface
   typedef enum logic [1:0] {
