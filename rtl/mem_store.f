@@ -18,4 +18,5 @@ rtl/mem_store/zf_mem_store_events.sv
 rtl/mem_store/zf_mem_store.sv
 rtl/mem_store/zf_mem_store_checker.sv
 rtl/mem_store/zf_mem_store_pipe_checker.sv
+rtl/mem_store/zf_mem_store_miss_checker.sv
 rtl/mem_store/zf_mem_store_binds.sv

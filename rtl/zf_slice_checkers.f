@@ -43,6 +43,7 @@ rtl/ctrl/zf_ctrl_checker.sv
 rtl/ctrl/zf_ctrl_binds.sv
 rtl/mem_store/zf_mem_store_checker.sv
 rtl/mem_store/zf_mem_store_pipe_checker.sv
+rtl/mem_store/zf_mem_store_miss_checker.sv
 rtl/mem_store/zf_mem_store_binds.sv
 rtl/top/zf_slice_checker.sv
 rtl/top/zf_slice_binds.sv

@@ -255,7 +255,10 @@ module zf_mem_store
   logic           [    DATA_SLOTS-1:0] slot_filled;
   logic                                slot_release;
   zf_data_slot_t                       slot_release_idx;
-  zf_data_slot_t                       write_slot;
+  logic                                block_read;
+  zf_data_slot_t                       block_slot;
+  logic                                block_held;
+  logic                                block_taken;
   zf_seg_data_t   [SEGS_PER_BLOCK-1:0] write_data;
   logic                                answer_valid;
   zf_answer_t                          answer;
@@ -283,7 +286,10 @@ module zf_mem_store
       .filled        (slot_filled),
       .release_valid (slot_release),
       .release_slot  (slot_release_idx),
-      .write_slot    (write_slot),
+      .block_read    (block_read),
+      .block_slot    (block_slot),
+      .block_held    (block_held),
+      .block_taken   (block_taken),
       .write_data    (write_data),
       .answer_valid  (answer_valid),
       .answer        (answer),
@@ -394,7 +400,10 @@ module zf_mem_store
       .slot_filled            (slot_filled),
       .slot_release           (slot_release),
       .slot_release_idx       (slot_release_idx),
-      .write_slot             (write_slot),
+      .block_read             (block_read),
+      .block_slot             (block_slot),
+      .block_held             (block_held),
+      .block_taken            (block_taken),
       .answer_valid           (answer_valid),
       .answer                 (answer),
       .answer_ready_r         (answer_ready_r),

@@ -47,5 +47,19 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .line_write     (pipe_wr_valid && pipe_wr_ready && pipe_wr_line),
     .line_busy      (line_busy),
     .x_valid        (u_pipe.x_valid),
-    .x_fire         (u_pipe.x_fire)
+    .x_fire         (u_pipe.x_fire),
+    .block_taken    (block_taken),
+    .block_held     (block_held)
+);
+
+bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .busy          (u_pipe.miss_busy),
+    .entry_loc     (u_pipe.miss_loc),
+    .alloc         (u_pipe.miss_alloc),
+    .free_found    (u_pipe.miss_free_found),
+    .wake          (u_pipe.wake),
+    .response      (u_pipe.u_lines.response),
+    .response_known(u_pipe.u_lines.sent_valid_q[u_pipe.u_lines.response_slot])
 );

@@ -41,7 +41,10 @@ module zf_mem_store_decide
     input  logic           [      DATA_SLOTS-1:0] slot_filled,
     output logic                                  slot_release,
     output zf_data_slot_t                         slot_release_idx,
-    output zf_data_slot_t                         write_slot,
+    output logic                                  block_read,
+    output zf_data_slot_t                         block_slot,
+    input  logic                                  block_held,
+    output logic                                  block_taken,
     output logic                                  answer_valid,
     output zf_answer_t                            answer,
     input  logic                                  answer_ready_r,
@@ -236,7 +239,7 @@ module zf_mem_store_decide
         X_READ:  x_fire = x_checked_q && !hazard && rd_ready && !line_rd_valid;
         X_WRITE: begin
           x_fire = x_checked_q && !hazard && wr_ready && answer_ready_b
-              && slot_filled[x_slot_q] && !line_wr_valid;
+              && block_held && !line_wr_valid;
         end
         default: x_fire = x_answer_room;
       endcase
@@ -282,7 +285,11 @@ module zf_mem_store_decide
   assign check_end = x_end_q;
   assign check_write = x_kind_q == X_WRITE;
   assign track_block = x_block_q;
-  assign write_slot = x_slot_q;
+  assign block_slot = x_slot_q;
+
+  // The slot data of a block write is read in the cycle before its issue
+  assign block_read = x_valid_q && x_kind_q == X_WRITE && slot_filled[x_slot_q] && !block_held;
+  assign block_taken = x_fire && x_kind_q == X_WRITE;
 
   // A line write also waits for a block write of its line held here
   assign line_x_write = x_valid_q && x_kind_q == X_WRITE
@@ -314,7 +321,7 @@ module zf_mem_store_decide
       wr_cmd   = line_wr_cmd;
       wr_line  = 1'b1;
     end else if (x_valid_q && x_kind_q == X_WRITE) begin
-      wr_valid = x_checked_q && !hazard && answer_ready_b && slot_filled[x_slot_q] && !fail_fire;
+      wr_valid = x_checked_q && !hazard && answer_ready_b && block_held && !fail_fire;
     end
   end
 

@@ -18,7 +18,10 @@ module zf_mem_store_pipe_checker (
     input logic line_busy,
     // Issue stage
     input logic x_valid,
-    input logic x_fire
+    input logic x_fire,
+    // Block writes and their slot data
+    input logic block_taken,
+    input logic block_held
 );
 
   result_in_step :
@@ -40,6 +43,10 @@ module zf_mem_store_pipe_checker (
   line_after_data :
   assert property (@(posedge clk) disable iff (!rst_n) line_write |-> !line_busy)
   else $error("%m: SMT line written while a block write of it has no response");
+
+  block_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n) block_taken |-> block_held)
+  else $error("%m: block write issued without its slot data");
 
   issue_moves :
   cover property (@(posedge clk) disable iff (!rst_n) x_valid && x_fire);

@@ -21,8 +21,11 @@ module zf_mem_store_slots
     output logic           [    DATA_SLOTS-1:0] filled,
     input  logic                                release_valid,
     input  zf_data_slot_t                       release_slot,
-    // Data of the write being issued
-    input  zf_data_slot_t                       write_slot,
+    // Data of the block write being issued, read one cycle ahead
+    input  logic                                block_read,
+    input  zf_data_slot_t                       block_slot,
+    output logic                                block_held,
+    input  logic                                block_taken,
     output zf_seg_data_t   [SEGS_PER_BLOCK-1:0] write_data,
     // Answers
     input  logic                                answer_valid,
@@ -40,13 +43,19 @@ module zf_mem_store_slots
 
   localparam int unsigned QUEUE_W = $clog2(ANSWER_QUEUE);
 
-  // Slot state and data
-  logic          [DATA_SLOTS-1:0]                     busy_q;
-  logic          [DATA_SLOTS-1:0]                     release_q;
-  zf_seg_data_t  [DATA_SLOTS-1:0][SEGS_PER_BLOCK-1:0] data_q;
-  zf_data_slot_t                                      fill_slot_q;
-  zf_seg_idx_t                                        fill_beat_q;
-  zf_size_t                                           fill_size_q;
+  // Slot state
+  logic          [DATA_SLOTS-1:0] busy_q;
+  logic          [DATA_SLOTS-1:0] release_q;
+  zf_data_slot_t                  fill_slot_q;
+  zf_seg_idx_t                    fill_beat_q;
+  zf_size_t                       fill_size_q;
+
+  // Forwarded beats and the block held for a write
+  logic                           forward_read;
+  logic                           block_held_q;
+  logic                           forward_wait_q;
+  logic                           forward_held_q;
+  zf_seg_data_t                   forward_beat_q;
 
   always_comb begin
     free_found = 1'b0;
@@ -60,11 +69,6 @@ module zf_mem_store_slots
   end
 
   assign wdata_ready = receiving;
-  assign write_data  = data_q[write_slot];
-
-  always_ff @(posedge clk) begin
-    if (wdata_valid && receiving) data_q[fill_slot_q][fill_beat_q] <= wdata.data;
-  end
 
   // Read answers, with the slots they forward from
   logic        [ANSWER_QUEUE-1:0] r_valid_q;
@@ -131,7 +135,7 @@ module zf_mem_store_slots
   assign r_head = r_entry_q[r_head_q];
   assign r_push = answer_valid && answer.kind != ANSWER_WRITE;
   assign answer_ready_r = !r_valid_q[r_tail_q];
-  assign r_data_ready = r_head.kind != ANSWER_FORWARD || r_head.size == '0 || filled[r_head.slot];
+  assign r_data_ready = r_head.kind != ANSWER_FORWARD || r_head.size == '0 || forward_held_q;
   assign local_r_valid = r_valid_q[r_head_q] && r_data_ready;
   assign r_last = r_head.kind != ANSWER_FORWARD || r_head.size == '0
       || SIZE_W'(r_beat_q) + 1'b1 == r_head.size;
@@ -145,7 +149,7 @@ module zf_mem_store_slots
     if (r_head.kind == ANSWER_FORWARD && r_head.size != '0) begin
       local_r.size = r_head.size;
       local_r.seg  = r_beat_q;
-      local_r.data = data_q[r_head.slot][r_beat_q];
+      local_r.data = forward_beat_q;
       local_r.last = r_last;
     end
   end
@@ -173,6 +177,58 @@ module zf_mem_store_slots
 
   always_ff @(posedge clk) begin
     if (r_push) r_entry_q[r_tail_q] <= answer;
+  end
+
+  // Slot data, one RAM per beat, so a block write reads its whole block at
+  // once and a forwarded fill reads one beat
+  logic          [SEGS_PER_BLOCK-1:0] beat_read;
+  zf_data_slot_t                      read_slot;
+  zf_seg_data_t  [SEGS_PER_BLOCK-1:0] beat_data;
+
+  assign forward_read = r_valid_q[r_head_q] && r_head.kind == ANSWER_FORWARD && r_head.size != '0
+      && filled[r_head.slot] && !forward_held_q && !forward_wait_q && !block_read;
+
+  assign read_slot = block_read ? block_slot : r_head.slot;
+
+  for (genvar beat = 0; beat < SEGS_PER_BLOCK; beat++) begin : g_beat_ram
+    assign beat_read[beat] = block_read || (forward_read && r_beat_q == SEG_IDX_W'(beat));
+
+    zf_ram_1r1w #(
+        .DEPTH(DATA_SLOTS),
+        .WIDTH(SEG_W)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (wdata_valid && receiving && fill_beat_q == SEG_IDX_W'(beat)),
+        .wr_addr(fill_slot_q),
+        .wr_data(wdata.data),
+        .rd_en  (beat_read[beat]),
+        .rd_addr(read_slot),
+        .rd_data(beat_data[beat])
+    );
+  end
+
+  assign write_data = beat_data;
+
+  // The block read goes first. A forward read in between takes the RAM
+  // outputs, so the block is read again.
+
+  assign block_held = block_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_held_q   <= 1'b0;
+      forward_wait_q <= 1'b0;
+      forward_held_q <= 1'b0;
+    end else begin
+      block_held_q   <= block_read || (block_held_q && !forward_read && !block_taken);
+      forward_wait_q <= forward_read;
+      if (forward_wait_q) forward_held_q <= 1'b1;
+      else if (local_r_valid && local_r_ready) forward_held_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (forward_wait_q) forward_beat_q <= beat_data[r_beat_q];
   end
 
   // Write answer queue
