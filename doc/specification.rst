@@ -1335,7 +1335,7 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.31 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 9.98 cycles
+where about half of the lookups miss, it moves one block every 9.86 cycles
 (case ``metadata_miss_rate``) with up to 4 line reads in flight. The
 requirements set no target for this workload.
 
@@ -1591,6 +1591,10 @@ and configuration.
      - 128 x 288, four 32 x 41
      - same
      - single-port
+   * - Store write data slots (U)
+     - four 8 x 256, one per beat
+     - same
+     - 1R1W
 
 The write buffer's 288 bits are 256 data bits and 32 strobes. Arrays of at most
 4,096 bits are built from flops, larger ones from macros.
