@@ -1308,7 +1308,7 @@ Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
 them while they wait.
 
-Up to 4 line misses are in flight, at most one per metadata set. A miss
+Up to 8 line misses are in flight, at most one per metadata set. A miss
 entry holds the missing line, the victim way chosen by the lookup and the
 operation that missed. The entry waits until no operation past the lookup
 still uses the victim way. If the victim is dirty, its line is then copied to
@@ -1332,11 +1332,11 @@ flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.31 cycles against a target of
+lookup hits, the store moves one block every 3.30 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 9.86 cycles
-(case ``metadata_miss_rate``) with up to 4 line reads in flight. The
+where about half of the lookups miss, it moves one block every 7.03 cycles
+(case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload.
 
 Metadata cache

@@ -25,7 +25,7 @@ package zf_mem_store_pkg;
 
   // Line misses in flight, at most one per metadata set, and SMT line writes
   // waiting for their response
-  localparam int unsigned MD_MISSES = 4;
+  localparam int unsigned MD_MISSES = 8;
   localparam int unsigned MISS_W = $clog2(MD_MISSES);
   localparam int unsigned LINE_WRITES = 4;
 
