@@ -713,15 +713,62 @@ class Test {
     result("heap_exhaustion", ok && waiting && logged && reads_ok && resumed);
   }
 
+  // Fixed 58-cycle latency and channels always ready, for the rate cases
+  struct RateDram {
+    explicit RateDram(DramConfig& config) : config_(config), saved_(config) {
+      config.latency_min = 58;
+      config.latency_max = 58;
+      config.arready = 1.0;
+      config.awready = 1.0;
+      config.wready = 1.0;
+    }
+    ~RateDram() { config_ = saved_; }
+    DramConfig& config_;
+    DramConfig saved_;
+  };
+
+  // Fills and write-backs of raw blocks drawn from the footprint, each with
+  // probability one half, with at most 32 fills and 8 write-backs open.
+  // Returns the cycles from the first request handshake to the last answer.
+  uint64_t mixed_stream(unsigned blocks, unsigned operations, Random& data, Random& pick, uint64_t limit, bool& ok) {
+    uint64_t accepted = driver_.accepted;
+    uint64_t first = 0;
+    bool started = false;
+    auto open_count = [&](bool write) {
+      size_t count = (write ? driver_.writes : driver_.reads).size();
+      for (const Op& op : driver_.queue) count += op.write == write;
+      return count;
+    };
+    auto wait_while = [&](const std::function<bool()>& busy) {
+      while (ok && busy()) {
+        step();
+        if (!started && driver_.accepted != accepted) {
+          started = true;
+          first = bench_.cycle() - 1;
+        }
+        if (bench_.cycle() > limit) ok = false;
+      }
+    };
+    for (unsigned n = 0; n < operations && ok; ++n) {
+      bool write = pick.chance(0.5);
+      uint64_t block;
+      do block = pick.below(blocks);
+      while (block_busy(block));
+      wait_while([&] { return driver_.queue.size() >= 4 || open_count(write) >= (write ? 8u : 32u); });
+      if (write) issue_write(block, sized_block(data, 4));
+      else issue_read(block);
+      if (n % 64 == 0) ok = check_reads() == 0 && ok;
+    }
+    ok = drain() && ok;
+    uint64_t last = bench_.cycle();
+    if (!started) first = last;
+    ok = check_reads() == 0 && ok;
+    return last - first;
+  }
+
   void case_hit_rate() {
     std::printf("mem_store: rate with metadata hits\n");
-    DramConfig& config = dram_->config();
-    DramConfig saved = config;
-    config.latency_min = 58;
-    config.latency_max = 58;
-    config.arready = 1.0;
-    config.awready = 1.0;
-    config.wready = 1.0;
+    RateDram dram(dram_->config());
     bool ok = start(kHeapLimit);
     const unsigned blocks = 256;
     const unsigned operations = 2048;
@@ -747,57 +794,12 @@ class Test {
     monitor_.max_reads = 0;
 
     // Keep the request queue of the stand-in busy
-    uint64_t accepted = driver_.accepted;
-    uint64_t first = 0;
-    bool started = false;
-    auto open_count = [&](bool write) {
-      size_t count = (write ? driver_.writes : driver_.reads).size();
-      for (const Op& op : driver_.queue) count += op.write == write;
-      return count;
-    };
-    for (unsigned n = 0; n < operations && ok; ++n) {
-      bool write = pick.chance(0.5);
-      uint64_t block;
-      do block = pick.below(blocks);
-      while (block_busy(block));
-      while (driver_.queue.size() >= 4 || open_count(write) >= (write ? 8u : 32u)) {
-        step();
-        if (!started && driver_.accepted != accepted) {
-          started = true;
-          first = bench_.cycle() - 1;
-        }
-        if (bench_.cycle() > 20000000) {
-          ok = false;
-          break;
-        }
-      }
-      while (block_busy(block)) {
-        step();
-        if (bench_.cycle() > 20000000) {
-          ok = false;
-          break;
-        }
-      }
-      if (write) {
-        Block contents;
-        do contents = make_block(data, 4);
-        while (zf::codec::compress(contents).size != 4);
-        issue_write(block, contents);
-      } else {
-        issue_read(block);
-      }
-      if (n % 64 == 0) ok = check_reads() == 0 && ok;
-    }
-    ok = drain() && ok;
-    uint64_t last = bench_.cycle();
-    if (!started) first = last;
-    ok = check_reads() == 0 && ok;
-    double rate = double(last - first) / operations;
+    uint64_t cycles = mixed_stream(blocks, operations, data, pick, 20000000, ok);
+    double rate = double(cycles) / operations;
     std::printf("  %u operations in %llu cycles, %.2f cycles per block (target at most 4), %llu metadata misses\n",
-                operations, (unsigned long long)(last - first), rate,
+                operations, (unsigned long long)cycles, rate,
                 (unsigned long long)(md_misses_ - misses_before));
     std::printf("  at most %llu block reads in flight downstream\n", (unsigned long long)monitor_.max_reads);
-    config = saved;
     result("metadata_hit_rate", ok && rate <= 4.0 && monitor_.max_reads >= 8);
   }
 
@@ -1177,13 +1179,7 @@ class Test {
   // Block rate on a footprint twice the metadata cache
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
-    DramConfig& config = dram_->config();
-    DramConfig saved = config;
-    config.latency_min = 58;
-    config.latency_max = 58;
-    config.arready = 1.0;
-    config.awready = 1.0;
-    config.wready = 1.0;
+    RateDram dram(dram_->config());
     bool ok = start(kHeapLimit);
     const unsigned blocks = kBlocks;
     const unsigned operations = 4096;
@@ -1200,44 +1196,12 @@ class Test {
     uint64_t hits_before = md_hits_;
     monitor_.max_line_reads = 0;
 
-    uint64_t accepted = driver_.accepted;
-    uint64_t first = 0;
-    bool started = false;
-    auto open_count = [&](bool write) {
-      size_t count = (write ? driver_.writes : driver_.reads).size();
-      for (const Op& op : driver_.queue) count += op.write == write;
-      return count;
-    };
-    for (unsigned n = 0; n < operations && ok; ++n) {
-      bool write = pick.chance(0.5);
-      uint64_t block;
-      do block = pick.below(blocks);
-      while (block_busy(block));
-      while (driver_.queue.size() >= 4 || open_count(write) >= (write ? 8u : 32u)) {
-        step();
-        if (!started && driver_.accepted != accepted) {
-          started = true;
-          first = bench_.cycle() - 1;
-        }
-        if (bench_.cycle() > 40000000) {
-          ok = false;
-          break;
-        }
-      }
-      if (write) issue_write(block, sized_block(data, 4));
-      else issue_read(block);
-      if (n % 64 == 0) ok = check_reads() == 0 && ok;
-    }
-    ok = drain() && ok;
-    uint64_t last = bench_.cycle();
-    if (!started) first = last;
-    ok = check_reads() == 0 && ok;
-    double rate = double(last - first) / operations;
+    uint64_t cycles = mixed_stream(blocks, operations, data, pick, 40000000, ok);
+    double rate = double(cycles) / operations;
     std::printf("  %u operations in %llu cycles, %.2f cycles per block, metadata %llu hits %llu misses\n", operations,
-                (unsigned long long)(last - first), rate, (unsigned long long)(md_hits_ - hits_before),
+                (unsigned long long)cycles, rate, (unsigned long long)(md_hits_ - hits_before),
                 (unsigned long long)(md_misses_ - misses_before));
     std::printf("  at most %llu SMT line reads open\n", (unsigned long long)monitor_.max_line_reads);
-    config = saved;
     result("metadata_miss_rate", ok);
   }
 
