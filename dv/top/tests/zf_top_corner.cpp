@@ -9,37 +9,9 @@ namespace zf::top {
 
 namespace {
 
-uint64_t block_in_set(uint64_t tag, unsigned set) { return (tag * kNumSets + set) * kBlockBytes; }
-
-// Sector whose block compresses to one segment (every word equal)
-std::array<uint8_t, kSectorBytes> one_segment_sector() {
-  std::array<uint8_t, kSectorBytes> data;
-  for (unsigned i = 0; i < kSectorBytes; i += 4) {
-    data[i] = 0x78;
-    data[i + 1] = 0x56;
-    data[i + 2] = 0x34;
-    data[i + 3] = 0x12;
-  }
-  return data;
-}
-
-bool wait_not_busy(TopRig& rig, uint64_t limit) {
-  const uint64_t start = rig.bench().cycle();
-  while (!rig.bench().stopped() && rig.bench().cycle() - start < limit)
-    if (!(rig.regs().read(ZF_REG_STATUS) & ZF_STATUS_MAINT_BUSY_MASK)) return true;
-  rig.context.errors.fail("top.maint_busy", "MAINT_BUSY did not fall");
-  return false;
-}
-
 // A set at its chain limit crowded with busy blocks while installs need a victim
 void chain_limit_no_free_tag(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 100;
-  options.dram_max = 200;
-  options.smt_size = 16 * kArrayBytes;
-  options.watchdog = 20000;
-  options.cycle_limit = 600000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(100, 200).arrays(16).limits(600000, 20000));
   if (!rig.start()) return;
   Random random(context.seed);
   const unsigned set = 21;
@@ -72,21 +44,14 @@ void chain_limit_no_free_tag(TestContext& context) {
 
 // A write grows a one-segment block to four while misses hold the free segments
 void growth_empty_pool(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 100;
-  options.dram_max = 200;
-  options.smt_size = 16 * kArrayBytes;
-  options.cycle_limit = 1500000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(100, 200).arrays(16).limits(1500000));
   if (!rig.start()) return;
   Random random(context.seed);
   const uint64_t x = 0x3F0000;
   uint64_t next_block = 0;
   auto stream_writes = [&](unsigned count) {
-    for (unsigned i = 0; i < count; ++i) {
-      rig.master().push(write_full(uint8_t(i % 48), next_block, random_sector(random)));
-      next_block += kBlockBytes;
-    }
+    rig.push_sector_writes(random, next_block, count, 48);
+    next_block += uint64_t(count) * kBlockBytes;
   };
 
   // Fill the array with dirty raw blocks so reclaim runs
@@ -126,11 +91,7 @@ void growth_empty_pool(TestContext& context) {
 
 // Reads of a block at every point of its recompression
 void hit_during_recomp(TestContext& context) {
-  RigOptions options;
-  options.backpressure = false;
-  options.dram_min = options.dram_max = 20;
-  options.cycle_limit = 800000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().steady().latency(20, 20).limits(800000));
   if (!rig.start()) return;
   const auto sector = one_segment_sector();
 
@@ -162,21 +123,13 @@ void hit_during_recomp(TestContext& context) {
 
 // Whole-slice clean-invalidate while the MSHRs and the recompression queue are full
 void flush_full_queues(TestContext& context) {
-  RigOptions options;
-  options.dram_min = options.dram_max = 200;
-  options.cycle_limit = 800000;
-  options.watchdog = 20000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(200, 200).limits(800000, 20000));
   if (!rig.start()) return;
   Random random(context.seed);
   Bench& bench = rig.bench();
-  const auto sector = one_segment_sector();
 
   // 64 compressible blocks in memory, then resident and referenced
-  for (unsigned i = 0; i < 64; ++i) {
-    rig.master().push(write_full(uint8_t(i), kBlockBytes * i, sector));
-    rig.master().push(write_full(uint8_t(i), kBlockBytes * i + 64, sector));
-  }
+  rig.push_compressible(0, 64);
   rig.drain();
   rig.maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0);
   for (unsigned i = 0; i < 64; ++i) rig.run_one(UpRequest::read(0, kBlockBytes * i));
@@ -205,7 +158,7 @@ void flush_full_queues(TestContext& context) {
   bench.attach(watcher);
   context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0, 0), "START accepted");
   flushing = true;
-  wait_not_busy(rig, 200000);
+  rig.wait_maint_idle(200000);
   flushing = false;
   std::printf("  requests accepted during the flush: %u; recompressions dropped %u\n",
               accepted_during, rig.counter(ZF_CNT_RECOMP_DROPPED));

@@ -8,8 +8,6 @@ namespace zf::top {
 
 namespace {
 
-uint64_t block_in_set(uint64_t tag, unsigned set) { return (tag * kNumSets + set) * kBlockBytes; }
-
 // Reads streamed over three arrays' worth of blocks keep reclaim picking global victims
 TrafficGenerator pressure_traffic(uint64_t seed) {
   TrafficConfig traffic;

@@ -135,6 +135,9 @@ void reset_mid_traffic(TestContext& context) {
     std::printf("  first requests accepted %llu cycles after READY was read\n",
                 static_cast<unsigned long long>(bench.cycle() - enabled));
     rig.drain();
+
+    // Read back the sector written from the first cycle
+    rig.run_one(UpRequest::read(7, block + 64));
   }
 
   // Traffic after the last reset

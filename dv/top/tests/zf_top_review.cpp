@@ -19,17 +19,6 @@ constexpr double kNeededBytesPerCycle = 32.0;
 // 100 ns at 575 MHz
 constexpr unsigned kDram100ns = 58;
 
-uint64_t block_in_set(uint64_t tag, unsigned set) { return (tag * kNumSets + set) * kBlockBytes; }
-
-std::array<uint8_t, kSectorBytes> one_segment_sector() {
-  std::array<uint8_t, kSectorBytes> data;
-  for (unsigned i = 0; i < kSectorBytes; i += 4) {
-    const uint32_t word = 0x12345678;
-    std::memcpy(&data[i], &word, 4);
-  }
-  return data;
-}
-
 UpRequest write_block_half(uint8_t id, uint64_t addr, const codec::Block& block, unsigned sector) {
   return UpRequest::write_sector(id, addr + kSectorBytes * sector, &block[kSectorBytes * sector],
                                  ~uint64_t(0));
@@ -64,14 +53,6 @@ bool compress_block(TopRig& rig, uint64_t block, uint64_t tick_block, bool empty
   rig.run_one(UpRequest::read(0, block + kSectorBytes));
   rig.run_one(UpRequest::read(0, tick_block));
   return rig.wait_counter(ZF_CNT_RECOMP_COMMITTED, committed + 1, 20000);
-}
-
-bool wait_maint_done(TopRig& rig, uint64_t limit) {
-  const uint64_t start = rig.bench().cycle();
-  while (!rig.bench().stopped() && rig.bench().cycle() - start < limit)
-    if (!(rig.regs().read(ZF_REG_STATUS) & ZF_STATUS_MAINT_BUSY_MASK)) return true;
-  rig.context.errors.fail("top.maint_busy", "MAINT_BUSY did not fall");
-  return false;
 }
 
 // Range a checkpoint compares: the covered memory, or the low region in variant C
@@ -109,20 +90,12 @@ std::vector<UpRequest> write_stream(Random& random, uint64_t base, uint64_t bloc
 }
 
 RigOptions bandwidth_options() {
-  RigOptions options;
-  options.backpressure = false;
-  options.dram_min = options.dram_max = kDram100ns;
-  options.smt_size = 32 * kArrayBytes;
-  options.cycle_limit = 6000000;
-  return options;
+  return RigOptions().steady().latency(kDram100ns, kDram100ns).arrays(32).limits(6000000);
 }
 
 // Row 1: two reads of a compressed block, a write and a read back to back
 void storeback_duplicate(TestContext& context) {
-  RigOptions options;
-  options.backpressure = false;
-  options.dram_min = options.dram_max = 20;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().steady().latency(20, 20));
   if (!rig.start()) return;
   Random random(context.seed);
   const uint64_t x = block_in_set(3, 9);
@@ -148,10 +121,7 @@ void storeback_duplicate(TestContext& context) {
 
 // Row 2: read, write, read on one block in a miss MSHR and in a growth MSHR
 void mshr_target_order(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 100;
-  options.dram_max = 200;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(100, 200));
   if (!rig.start()) return;
   Random random(context.seed);
 
@@ -183,20 +153,13 @@ void mshr_target_order(TestContext& context) {
 // Row 3: installs into a full set while reclaim picks global victims; the
 // pools must still empty completely on a clean-invalidate
 void pending_victim_set_local(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 60;
-  options.dram_max = 120;
-  options.smt_size = 32 * kArrayBytes;
-  options.watchdog = 20000;
-  options.cycle_limit = 3000000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(60, 120).arrays(32).limits(3000000, 20000));
   if (!rig.start()) return;
   Random random(context.seed);
   const unsigned set = 33;
 
   // More raw blocks than the array holds, so reclaim runs
-  for (uint64_t i = 0; i < 2 * kArrayBytes / kBlockBytes; ++i)
-    rig.master().push(write_full(uint8_t(i % 48), kBlockBytes * i, random_sector(random)));
+  rig.push_sector_writes(random, 0, 2 * kArrayBytes / kBlockBytes, 48);
   rig.drain(2000000);
 
   // Misses crowd one set while scattered misses keep reclaim busy
@@ -228,12 +191,7 @@ void pending_victim_set_local(TestContext& context) {
 // Row 4: a dirty block evicted from a full set is read again while its
 // write-back is outstanding
 void evict_then_read(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 150;
-  options.dram_max = 200;
-  options.smt_size = 16 * kArrayBytes;
-  options.cycle_limit = 1500000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(150, 200).arrays(16).limits(1500000));
   if (!rig.start()) return;
   Random random(context.seed);
   const unsigned set = 12;
@@ -338,24 +296,14 @@ void tick_backlog(TestContext& context) {
 
 // Row 9: growths of compressed blocks while reclaim must find victims
 void victim_search_busy_pool(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 100;
-  options.dram_max = 200;
-  options.smt_size = 16 * kArrayBytes;
-  options.watchdog = 20000;
-  options.cycle_limit = 3000000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(100, 200).arrays(16).limits(3000000, 20000));
   if (!rig.start()) return;
   Random random(context.seed);
-  const auto sector = one_segment_sector();
   const unsigned count = 32;
   const uint64_t base = 8 * kArrayBytes;
 
   // Compressible blocks, referenced, then ticked out of pool 0 by misses
-  for (unsigned i = 0; i < count; ++i) {
-    rig.master().push(write_full(uint8_t(i), base + kBlockBytes * i, sector));
-    rig.master().push(write_full(uint8_t(i), base + kBlockBytes * i + 64, sector));
-  }
+  rig.push_compressible(base, count);
   rig.drain();
   for (unsigned i = 0; i < count; ++i)
     rig.master().push(UpRequest::read(uint8_t(i), base + kBlockBytes * i + 64));
@@ -363,8 +311,7 @@ void victim_search_busy_pool(TestContext& context) {
   const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
 
   // Raw dirty blocks fill the rest of the array, so free segments run low
-  for (uint64_t i = 0; i < kArrayBytes / kBlockBytes + 512; ++i)
-    rig.master().push(write_full(uint8_t(i % 48), kBlockBytes * i, random_sector(random)));
+  rig.push_sector_writes(random, 0, kArrayBytes / kBlockBytes + 512, 48);
   rig.drain(2000000);
   rig.settle(100000);
   const uint32_t compressed = rig.counter(ZF_CNT_RECOMP_COMMITTED) - committed;
@@ -407,9 +354,7 @@ void u_heap_growth(TestContext& context) {
 
 // Row 14: a heap too small for the write-backs, then a raised limit
 void u_heap_exhausted(TestContext& context) {
-  RigOptions options;
-  options.smt_size = uint64_t(1) << 20;
-  TopRig rig(context, options);
+  TopRig rig(context);
   const uint64_t full_limit = rig.layout.heap_limit;
   rig.layout.heap_limit = rig.layout.heap_base + 64 * kBeatBytes;
   if (!rig.start()) return;
@@ -433,7 +378,7 @@ void u_heap_exhausted(TestContext& context) {
 
   // Raise the limit: the clean finishes and memory decodes
   rig.regs().write_pair(ZF_REG_HEAP_LIMIT_LO, ZF_REG_HEAP_LIMIT_HI, full_limit);
-  context.require(wait_maint_done(rig, 400000), "the clean finishes after the raise");
+  context.require(rig.wait_maint_idle(400000), "the clean finishes after the raise");
   context.require(!(rig.regs().read(ZF_REG_STATUS) & ZF_STATUS_HEAP_WAIT_MASK),
                   "HEAP_WAIT clear after the raise");
   rig.compare_memory(0, 64 * kBlockBytes);
@@ -480,19 +425,11 @@ void u_run_4k_boundary(TestContext& context) {
 // Row 18: a whole-slice clean-invalidate right after a miss stream that leaves
 // ticks and recompressions queued
 void flush_background_pause(TestContext& context) {
-  RigOptions options;
-  options.backpressure = false;
-  options.dram_min = options.dram_max = 100;
-  options.watchdog = 20000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().steady().latency(100, 100).limits(400000, 20000));
   if (!rig.start()) return;
-  const auto sector = one_segment_sector();
 
   // Referenced compressible blocks, then misses that promote them
-  for (unsigned i = 0; i < 64; ++i) {
-    rig.master().push(write_full(uint8_t(i), kBlockBytes * i, sector));
-    rig.master().push(write_full(uint8_t(i), kBlockBytes * i + 64, sector));
-  }
+  rig.push_compressible(0, 64);
   rig.drain();
   for (unsigned i = 0; i < 64; ++i) rig.run_one(UpRequest::read(0, kBlockBytes * i + 64));
   for (unsigned i = 0; i < 64; ++i)
@@ -508,18 +445,12 @@ void flush_background_pause(TestContext& context) {
 
 // Row 18: single misses with no request behind them while free segments are low
 void reservation_wait_idle(TestContext& context) {
-  RigOptions options;
-  options.backpressure = false;
-  options.smt_size = 16 * kArrayBytes;
-  options.watchdog = 20000;
-  options.cycle_limit = 3000000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().steady().arrays(16).limits(3000000, 20000));
   if (!rig.start()) return;
   Random random(context.seed);
 
   // Fill the array with dirty raw blocks
-  for (uint64_t i = 0; i < kArrayBytes / kBlockBytes + 256; ++i)
-    rig.master().push(write_full(uint8_t(i % 48), kBlockBytes * i, random_sector(random)));
+  rig.push_sector_writes(random, 0, kArrayBytes / kBlockBytes + 256, 48);
   rig.drain(2000000);
 
   // Each miss alone, after the slice has gone quiet
@@ -532,11 +463,7 @@ void reservation_wait_idle(TestContext& context) {
 
 // Row 20: clean, write and clean of one block, with DRAM completing out of order
 void writeback_same_block_order(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 20;
-  options.dram_max = 400;
-  options.smt_size = 1 << 20;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(20, 400));
   if (!rig.start()) return;
   Random random(context.seed);
   for (unsigned i = 0; i < 32 && !rig.bench().stopped(); ++i) {
@@ -574,9 +501,7 @@ void u_heap_high_run_base(TestContext& context) {
 
 // Row 22: set-local victims of one full set of dirty blocks, seen as write-backs
 void set_local_victim_rotation(TestContext& context) {
-  RigOptions options;
-  options.backpressure = false;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().steady());
   if (!rig.start()) return;
   Random random(context.seed);
   const unsigned set = 7;
@@ -610,12 +535,7 @@ void set_local_victim_rotation(TestContext& context) {
 
 // Reset in mid-traffic, then new data written over the old runs and read back
 void u_reset_write_read_back(TestContext& context) {
-  RigOptions options;
-  options.dram_min = 20;
-  options.dram_max = 120;
-  options.smt_size = 8 * kArrayBytes;
-  options.cycle_limit = 3000000;
-  TopRig rig(context, options);
+  TopRig rig(context, RigOptions().latency(20, 120).arrays(8).limits(3000000));
   if (!rig.start()) return;
   Bench& bench = rig.bench();
   Random random(context.seed);

@@ -2,6 +2,7 @@
 
 #include "zf_top_rig.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -73,8 +74,10 @@ void DownstreamMeter::observe() {
     else if (layout && addr >= layout->stack_base &&
              addr < layout->stack_base + layout->stack_bytes())
       stack_read_bytes += bytes;
-    else
+    else {
       data_read_bytes += bytes;
+      ++data_reads_by_beats[std::min<unsigned>(down.ar.len + 1u, 4)];
+    }
     beats_left_[down.ar.id & (kIdCount - 1)] = down.ar.len + 1u;
     if (down.ar.id & kMetaId) {
       meta_read_bytes += bytes;
@@ -205,6 +208,27 @@ bool TopRig::maintain(unsigned op, bool whole, uint64_t block_addr, uint64_t lim
   return done;
 }
 
+bool TopRig::wait_maint_idle(uint64_t limit) {
+  const uint64_t start_cycle = bench().cycle();
+  while (!bench().stopped() && bench().cycle() - start_cycle < limit)
+    if (!(regs().read(ZF_REG_STATUS) & ZF_STATUS_MAINT_BUSY_MASK)) return true;
+  context.errors.fail("top.maint_busy", "MAINT_BUSY did not fall");
+  return false;
+}
+
+void TopRig::push_sector_writes(Random& random, uint64_t base, uint64_t blocks, unsigned ids) {
+  for (uint64_t i = 0; i < blocks; ++i)
+    master().push(write_full(uint8_t(i % ids), base + kBlockBytes * i, random_sector(random)));
+}
+
+void TopRig::push_compressible(uint64_t base, unsigned count) {
+  const auto sector = one_segment_sector();
+  for (unsigned i = 0; i < count; ++i) {
+    master().push(write_full(uint8_t(i), base + kBlockBytes * i, sector));
+    master().push(write_full(uint8_t(i), base + kBlockBytes * i + kSectorBytes, sector));
+  }
+}
+
 unsigned TopRig::compare_memory(uint64_t base, uint64_t bytes) {
   if (kVariantU) {
     const unsigned bad = decoder->compare(expected(), base, bytes);
@@ -239,6 +263,17 @@ void TopRig::expect_dram_copy(uint64_t block_addr) {
   uint8_t block[kBlockBytes];
   dram().memory().read_bytes(block_addr, block, kBlockBytes);
   expected().write_bytes(block_addr, block, kBlockBytes);
+}
+
+uint64_t block_in_set(uint64_t tag, unsigned set) { return (tag * kNumSets + set) * kBlockBytes; }
+
+std::array<uint8_t, kSectorBytes> one_segment_sector() {
+  std::array<uint8_t, kSectorBytes> data;
+  for (unsigned i = 0; i < kSectorBytes; i += 4) {
+    const uint32_t word = 0x12345678;
+    std::memcpy(&data[i], &word, 4);
+  }
+  return data;
 }
 
 std::array<uint8_t, kSectorBytes> random_sector(Random& random) {

@@ -50,6 +50,26 @@ struct RigOptions {
   // Upper bound of the whole test in cycles
   uint64_t cycle_limit = 400000;
   bool comp_enable = true;
+
+  // Set-up in one expression, for example RigOptions().latency(100, 200).arrays(16)
+  RigOptions& latency(unsigned min, unsigned max) {
+    dram_min = min;
+    dram_max = max;
+    return *this;
+  }
+  RigOptions& steady() {
+    backpressure = false;
+    return *this;
+  }
+  RigOptions& arrays(uint64_t count) {
+    smt_size = count * kArrayBytes;
+    return *this;
+  }
+  RigOptions& limits(uint64_t cycles, uint64_t watchdog_cycles = 5000) {
+    cycle_limit = cycles;
+    watchdog = watchdog_cycles;
+    return *this;
+  }
 };
 
 // First-beat latency of every read, by ID in acceptance order
@@ -83,11 +103,14 @@ class DownstreamMeter : public Agent {
   uint64_t smt_read_bytes = 0;
   uint64_t stack_read_bytes = 0;
   uint64_t data_read_bytes = 0;
+  // Block data reads by burst length in beats (1 to 4; longer ones counted at 4)
+  std::array<uint64_t, 5> data_reads_by_beats{};
   uint64_t write_bytes = 0;
   const ULayout* layout = nullptr;
   void clear() {
     read_bytes = meta_read_bytes = meta_writes = 0;
     smt_read_bytes = stack_read_bytes = data_read_bytes = write_bytes = 0;
+    data_reads_by_beats.fill(0);
   }
 
   void observe() override;
@@ -184,6 +207,12 @@ class TopRig {
   bool settle(uint64_t limit = 20000);
   // Starts a maintenance operation and waits for MAINT_BUSY to fall
   bool maintain(unsigned op, bool whole, uint64_t block_addr, uint64_t limit = 200000);
+  // Polls STATUS until MAINT_BUSY falls
+  bool wait_maint_idle(uint64_t limit);
+  // Queues a full-sector write to sector 0 of each block of a run, IDs below a bound
+  void push_sector_writes(Random& random, uint64_t base, uint64_t blocks, unsigned ids);
+  // Queues both sectors of blocks that compress to one segment, one ID per block
+  void push_compressible(uint64_t base, unsigned count);
   // Memory compared with the scoreboard, decoded through the SMT in variant U
   unsigned compare_memory(uint64_t base, uint64_t bytes);
   // Drain, whole-slice clean, then compare_memory; returns the bad blocks or bytes
@@ -193,7 +222,10 @@ class TopRig {
 };
 
 // Request helpers
+uint64_t block_in_set(uint64_t tag, unsigned set);
 std::array<uint8_t, kSectorBytes> random_sector(Random& random);
+// Sector whose block compresses to one segment (every word equal)
+std::array<uint8_t, kSectorBytes> one_segment_sector();
 UpRequest write_full(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data);
 UpRequest write_strobed(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data,
                         uint64_t strobe, uint8_t burst = kBurstIncr);
@@ -212,6 +244,7 @@ void register_mem_store_tests(TestRegistry& registry);
 void register_lockstep_tests(TestRegistry& registry);
 void register_review_tests(TestRegistry& registry);
 void register_bandwidth_tests(TestRegistry& registry);
+void register_error_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 

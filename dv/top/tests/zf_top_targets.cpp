@@ -334,6 +334,12 @@ void dram_traffic(TestContext& context) {
               double(down.data_read_bytes) / double(reads),
               double(down.smt_read_bytes) / double(reads),
               double(down.stack_read_bytes) / double(reads));
+  std::printf("  block data reads by length: 1 beat %llu, 2 beats %llu, 3 beats %llu, "
+              "4 beats or more %llu\n",
+              static_cast<unsigned long long>(down.data_reads_by_beats[1]),
+              static_cast<unsigned long long>(down.data_reads_by_beats[2]),
+              static_cast<unsigned long long>(down.data_reads_by_beats[3]),
+              static_cast<unsigned long long>(down.data_reads_by_beats[4]));
   if (kVariantU)
     std::printf("  metadata cache hits %u, misses %u; evictions %u, write-backs %u\n",
                 rig.counter(ZF_CNT_METADATA_CACHE_HITS), rig.counter(ZF_CNT_METADATA_CACHE_MISSES),
