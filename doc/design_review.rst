@@ -20,9 +20,8 @@ the part is named. Every row also gets a top-level test, which is a case of
 ``test-top`` at 128 sets named with the prefix of its variant (``c_`` or
 ``u_``). Cases that fail on the design as it stands are named in the Known
 issues.
-Rows 10, 11 and 19 need an error injected into a tag, link or data word by
-back door, which the testbench cannot do yet, so their top-level tests are not
-yet written.
+For rows 10, 11 and 19 the testbench plants a double-bit error by back door,
+flipping two bits of one code word in the RAM model behind the RAM wrapper.
 
 .. list-table::
    :header-rows: 1
@@ -145,8 +144,9 @@ yet written.
      - critical
      - The entry is cleared, nothing is released and its storage is counted as
        leaked.
-     - Top level not yet written: test_tag_entry_double_error, which needs a
-       back-door error injector
+     - Top level: ``c_tag_entry_double_error`` and
+       ``u_tag_entry_double_error`` (a primary entry of a dirty block damaged,
+       then read)
    * - 11
      - A double error in a link next pointer cuts off a node holding dirty
        block A (value v1). A is fetched again, written to v2 and written
@@ -155,8 +155,10 @@ yet written.
      - An eviction of a chained tag walks its chain first. A tag no longer on
        the chain is dropped without write-back, its storage released and
        counted.
-     - Top level not yet written: test_link_double_error_orphan, which needs a
-       back-door error injector
+     - Top level: ``c_link_double_error_orphan`` and
+       ``u_link_double_error_orphan`` (the link of a node holding two dirty
+       blocks damaged, one of them written again and evicted, then the array
+       refilled so that reclaim picks the cut-off tags)
    * - 12
      - With full MSHRs and a full recompression queue, a write waiting in the
        request table is performed after the whole-slice walk has passed its
@@ -253,8 +255,9 @@ yet written.
      - On the units alone: ``test-recomp`` case ``abort_uncorrectable``,
        ``test-data_array`` case ``double_error_masked_write_poisoned`` (the
        poisoned code, not the SLVERR answer) and ``test-miss`` case "damaged
-       write-back" (not written, logged). Top level not yet written:
-       test_data_double_error_paths, which needs a back-door error injector
+       write-back" (not written, logged). Top level: ``c_data_error_recomp``,
+       ``c_data_error_masked_write`` and ``c_data_error_write_back``, and the
+       same three in variant U
    * - 20
      - A dirty block is cleaned and its write-back is outstanding. The block is
        written again and evicted, and the second write-back uses another AXI

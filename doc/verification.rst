@@ -236,8 +236,12 @@ test's seed, so nothing passes by relying on initial values.
        than by growth into capacity 4, a dropped run, or more than two runs
        and 7 segments in a block's life fails the test.
    * - Error injector
-     - Flips one or two bits of a chosen word in the RAM models by back door,
-       to reach every row of the error table of the specification.
+     - Flips bits of a word in the RAM models by back door. The memory arrays
+       of the macro models and of the wrappers' flop arrays are made visible
+       through the simulator's scope table, so the product RTL has no switch
+       for it. A test finds its word by content (a tag entry by its tag,
+       valid, dirty and size bits, a data word by its 64 bits) and flips two
+       bits of one code word.
    * - Activity probe
      - Counts, per cycle, enabled macros (from the macro models) and open
        clock gates of datapath register groups, for the idle target.
@@ -490,8 +494,8 @@ Design review cases
 
 Every row of the Design review gets a top-level test, a case of ``test-top``
 at 128 sets. The table names them by row. Rows 23 to 28 are the ordering tests
-below. Rows 10, 11 and 19 need a double-bit error placed in a tag entry, a link
-pointer or a data word by back door, which the harness cannot do yet.
+below. Rows 10, 11 and 19 place a double-bit error in a tag entry, a link
+pointer or a data word through the error injector.
 
 .. list-table::
    :header-rows: 1
@@ -532,6 +536,21 @@ pointer or a data word by back door, which the harness cannot do yet.
      - ``c_victim_search_busy_pool``, ``u_victim_search_busy_pool``
      - 32 growths of compressed blocks at once on a full array, with misses
        behind them
+   * - 10
+     - ``c_tag_entry_double_error``, ``u_tag_entry_double_error``
+     - Three dirty blocks in one set, the valid bit and a size bit of one
+       primary entry flipped, then every block read: the damaged block reads
+       its memory copy with OKAY, kind 2 is logged with the set in place and
+       the tag ID, ``LEAKED_SEGMENTS`` is 4, the pools hold as many blocks as
+       before, and ``IRQ_STATUS.UNCORRECTABLE`` is set
+   * - 11
+     - ``c_link_double_error_orphan``, ``u_link_double_error_orphan``
+     - A set with 16 dirty primary blocks and one node of two (A and B), two
+       bits of the node's set field flipped. A read of A logs kind 4 and
+       returns A's memory copy. A is written again and evicted by 80 misses
+       into the set, then misses over twice the array make reclaim pick the
+       cut-off tags: ``DROPPED_ORPHAN_TAGS`` is 2, and A reads its newer data
+       and B its memory copy
    * - 12
      - ``c_flush_full_queues``, ``u_flush_full_queues``
      - See Corner cases
@@ -560,6 +579,18 @@ pointer or a data word by back door, which the harness cannot do yet.
      - A whole-slice clean-invalidate with ticks and recompressions queued and
        no request after it, and single misses on a full array after the
        slice has gone quiet
+   * - 19
+     - ``c_data_error_recomp``, ``c_data_error_masked_write``,
+       ``c_data_error_write_back`` and the same in variant U
+     - A word of a referenced compressible block damaged before a tick offers
+       it: the recompression aborts, kind 1 is logged by source 5, nothing is
+       committed and the block is read raw with SLVERR on the damaged beat
+       only. A damaged word read (SLVERR on its beat, kind 1 by source 1),
+       written with some strobes (SLVERR, still damaged) and with all its
+       strobes (repaired). A damaged word in a dirty block that is then
+       cleaned and invalidated by address: one kind 8 entry and no kind 1, no
+       downstream write at its address, and the block then reads its memory
+       copy
    * - 20
      - ``c_writeback_same_block_order``, ``u_writeback_same_block_order``
      - Write and clean of one block three times in a row, DRAM answering in
@@ -616,19 +647,30 @@ Reset
 
    * - Test
      - Checks
-   * - test_reset_mid_traffic
-     - Resets at random cycles under full traffic, during initialization,
-       during a whole-slice operation and in the middle of a write's W beats.
-       No port accepts a transfer while in reset, stale downstream responses
-       are dropped, and traffic afterwards is correct
-   * - test_u_reset_mid_traffic
-     - The same in variant U, including a reset during the SMT clear
-   * - test_access_first_cycle
-     - AR, AW and an APB access presented in the first cycle after reset
-       ends, held until accepted and served normally
+   * - ``c_reset_mid_traffic``, ``u_reset_mid_traffic``
+     - Resets at random cycles under mixed traffic, between the W beats of a
+       write, and during initialization. After each reset an AR, an AW and an
+       APB read are presented in the first cycle after reset ends and held
+       until accepted. The APB read must be set up in that cycle and read
+       ``ID``, nothing is accepted before ``ENABLE``, and once enabled the
+       written sector is read back. Traffic after the last reset is checked
+       against the scoreboard, which takes the DRAM copy (variant C) or zero
+       (variant U) for every block at the reset
+   * - ``u_reset_write_read_back``
+     - Reset under traffic after a region was written back, then new blocks
+       written over the old heap, read back and decoded through the SMT
 
 The slice has one clock domain and one reset, so these tests cover every
 reset.
+
+Every top-level case starts from flops and RAM models filled with values drawn
+from its seed. Unless a case measures a target, every AXI channel of both
+ports has random back-pressure (upstream ``rready`` and ``bready`` low one
+cycle in five and gaps before AR, AW and W, downstream ``arready``,
+``awready`` and ``wready`` low one cycle in five and gaps before R and B).
+DRAM latencies of 60 to 200 cycles with reordering run in ``c_per_id_order``,
+``c_random_large_footprint``, ``c_maint_by_address`` and ``c_dram_traffic``
+and their variant U twins.
 
 Errors and variant U
 --------------------
