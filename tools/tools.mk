@@ -93,3 +93,39 @@ synth:
 	    $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) 2>&1 | tee $$out/synth.log; \
 	done
 	@echo "synth: reports in $(SYNTH_BUILD)"
+
+# Top-level C++ harness of variant C built by the simulator's Verilator
+# front end, with a few basic cases. The cases and their seeds are those of
+# the Verilator build; the build folder is the simulator's own.
+TOP_SIM_BUILD := $(BUILD)/top_sim
+TOP_SIM_C_BIN := $(TOP_SIM_BUILD)/c/zf_top_tests
+TOP_SIM_CASES ?= c_enable_and_reset_values c_read_after_write_same_cycle c_sixty_four_in_flight \
+  c_unsupported_bursts c_per_id_order c_strobe_patterns c_reset_mid_traffic
+TOP_SIM_JOBS ?= 2
+
+$(TOP_SIM_C_BIN): VERILATOR = $(POPPY) verilate
+$(TOP_SIM_C_BIN): rtl/zf_slice_c.f $(TOP_TESTS_DEPS) \
+  $(shell cat rtl/zf_slice_c.f 2>/dev/null | grep -E '\.s?v$$')
+	$(call TOP_TESTS_VERILATE,rtl/zf_slice_c.f,0,$@)
+
+.PHONY: top-sim-c-bin test-top-sim
+top-sim-c-bin: $(TOP_SIM_C_BIN)
+
+# A build failure or a case without its result line counts as failed
+test-top-sim:
+	@command -v $(POPPY) >/dev/null || { echo "FAIL: top_sim_tool_missing"; echo "top_sim: 0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(TOP_SIM_BUILD)
+	@echo "top_sim: building variant C at $(TOP_TESTS_SETS) sets under the simulator"
+	@if ! $(MAKE) --no-print-directory top-sim-c-bin > $(TOP_SIM_BUILD)/build.log 2>&1; then \
+	  tail -30 $(TOP_SIM_BUILD)/build.log; \
+	  echo "FAIL: top_sim_build"; echo "top_sim: 0 passed, 1 failed"; exit 1; \
+	fi
+	@echo "top_sim: running $(words $(TOP_SIM_CASES)) cases"
+	@$(TOP_TESTS_RUN) $(TOP_SIM_C_BIN) top_c $(TOP_SIM_BUILD)/cases $(TOP_SIM_JOBS) $(TOP_TESTS_TIMEOUT) \
+	  $(addprefix -o ,$(TOP_SIM_CASES)) > $(TOP_SIM_BUILD)/run.log 2>&1; \
+	rc=$$?; cat $(TOP_SIM_BUILD)/run.log; \
+	line=$$(grep -E '^top_c: [0-9]+ passed, [0-9]+ failed$$' $(TOP_SIM_BUILD)/run.log | tail -n 1); \
+	if [ -z "$$line" ]; then echo "FAIL: top_sim_run (no result line)"; echo "top_sim: 0 passed, 1 failed"; exit 1; fi; \
+	set -- $${line//,/}; echo "top_sim: $$2 passed, $$4 failed"; exit $$rc
+
+TEST_TARGETS += test-top-sim
