@@ -1,4 +1,4 @@
-# Free stack ownership proofs
+# Free stack ownership proofs by induction
 #
 # One row is watched, chosen freely, and pops and pushes are free within the
 # allocator's rules. The watched row must sit in exactly one place at every
@@ -12,14 +12,15 @@ rows16
 
 [options]
 mode prove
+depth 4
 timeout 1200
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-rows32: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=32 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_formal.sv
-rows16: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=16 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_formal.sv
+rows32: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=32 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_stack_formal.sv
+rows16: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=16 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_stack_formal.sv
 prep -top zf_alloc_stack_formal
 
 [files]

@@ -76,9 +76,11 @@ module zf_alloc_nodes_formal
     req_q <= req;
   end
 
-  // Free only a node that is held, and count the nodes held outside
+  // Free only a node that is held, and count the nodes held outside by bank
+  localparam int unsigned HELD_W = $clog2(BANK_NODES + 1);
+
   logic held_q;
-  logic [$clog2(NUM_NODES+1)-1:0] held_nodes_q;
+  logic [TAG_BANKS-1:0][HELD_W-1:0] held_nodes_q;
   logic granted;
 
   assign granted = grant_valid && grant_ready;
@@ -87,7 +89,7 @@ module zf_alloc_nodes_formal
     if (rst_n) begin
       if (req_wait_q) assume (req_valid && req == req_q);
       assume (!(free_valid && free.node == watch) || held_q);
-      assume (!free_valid || held_nodes_q != '0);
+      assume (!free_valid || held_nodes_q[free.node.bank] != '0);
     end
   end
 
@@ -102,11 +104,11 @@ module zf_alloc_nodes_formal
       held_q <= 1'b0;
       held_nodes_q <= '0;
     end else begin
-      held_nodes_q <= held_nodes_q + $bits(
-          held_nodes_q
-      )'(granted) - $bits(
-          held_nodes_q
-      )'(free_valid);
+      for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+        held_nodes_q[b] <= held_nodes_q[b]
+            + HELD_W'(granted && grant.node.bank == TAG_BANK_W'(b))
+            - HELD_W'(free_valid && free.node.bank == TAG_BANK_W'(b));
+      end
       if (granted && grant.node == watch) held_q <= 1'b1;
       else if (free_valid && free.node == watch) held_q <= 1'b0;
     end
@@ -142,6 +144,36 @@ module zf_alloc_nodes_formal
     );
   end
 
+  // Facts that close the induction
+  logic [TAG_BANKS-1:0][$clog2(BANK_NODES+1)-1:0] bank_free;
+
+  for (genvar b = 0; b < TAG_BANKS; b++) begin : g_facts
+    zf_alloc_stack_facts #(
+        .ROWS(BANK_NODES)
+    ) u_facts (
+        .rst_n (rst_n),
+        .count (u_nodes.g_bank[b].u_stack.count_q),
+        .depth (u_nodes.g_bank[b].u_stack.depth_q),
+        .fresh (u_nodes.g_bank[b].u_stack.fresh_q),
+        .free  (u_nodes.g_bank[b].u_stack.free_q),
+        .refill(u_nodes.g_bank[b].u_stack.refill_q),
+        .rdata (u_nodes.g_bank[b].u_stack.ram_rdata),
+        .mem   (u_nodes.g_bank[b].u_stack.u_ram.g_flops.mem)
+    );
+
+    assign bank_free[b] = u_nodes.g_bank[b].u_stack.free_q;
+  end
+
+  // Count every node of a bank: held, in the grant register or free
+  logic [TAG_BANKS-1:0] bank_counted;
+
+  always_comb begin
+    for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+      bank_counted[b] = 32'(held_nodes_q[b]) + 32'(grant_valid && grant.node.bank == TAG_BANK_W'(b))
+          + 32'(bank_free[b]) == BANK_NODES;
+    end
+  end
+
   always_comb begin
     in_stack = '0;
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
@@ -163,6 +195,7 @@ module zf_alloc_nodes_formal
   // Exactly one owner, and a grant only from the bank asked for
   always_comb begin
     if (rst_n) begin
+      nodes_held : assert (bank_counted == '1);
       node_one_owner : assert (one && !two);
       no_drop : assert (dropped == '0 && corrected == '0);
       grant_bank : assert (!grant_valid || grant.node.bank == taken_bank_q);

@@ -113,13 +113,26 @@ module zf_alloc_stack_formal
     end
   end
 
+  // Facts that close the induction
+  zf_alloc_stack_facts #(
+      .ROWS(ROWS)
+  ) u_facts (
+      .rst_n (rst_n),
+      .count (u_stack.count_q),
+      .depth (u_stack.depth_q),
+      .fresh (u_stack.fresh_q),
+      .free  (u_stack.free_q),
+      .refill(u_stack.refill_q),
+      .rdata (u_stack.ram_rdata),
+      .mem   (u_stack.u_ram.g_flops.mem)
+  );
+
+  // Exactly one owner of the watched row, and every row counted
   always_comb begin
     if (rst_n) begin
+      rows_held : assert (32'(held_rows_q) + 32'(free_count) == ROWS);
       row_one_owner : assert (one && !two);
       no_drop : assert (!dropped && !corrected);
-      free_counted :
-      assert (32'(free_count) == 32'(u_stack.count_q) + 32'(u_stack.depth_q)
-          + 32'(u_stack.refill_q) + ROWS - 32'(u_stack.fresh_q));
     end
   end
 
