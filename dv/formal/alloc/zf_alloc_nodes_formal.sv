@@ -93,12 +93,6 @@ module zf_alloc_nodes_formal
     end
   end
 
-  // Reinitialize with no node on its way out, because the grant register is
-  // not cleared by a reinitialization
-  always_comb begin
-    if (rst_n && clear) assume (!req_valid && (!grant_valid || grant_ready));
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       held_q <= 1'b0;

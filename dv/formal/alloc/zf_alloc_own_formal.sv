@@ -1,4 +1,4 @@
-// Allocator ownership proof top
+// Allocator segment ownership proof top
 
 module zf_alloc_own_formal
   import zf_pkg::*;
@@ -17,7 +17,7 @@ module zf_alloc_own_formal
     input logic         [CLIENTS-1:0] free_valid,
     input zf_seg_free_t [CLIENTS-1:0] free,
 
-    // Link nodes
+    // Link nodes, which have a proof of their own
     input logic          node_req_valid,
     input zf_node_req_t  node_req,
     input logic          node_grant_ready,
@@ -31,39 +31,37 @@ module zf_alloc_own_formal
     input zf_ctrl_cmd_t                  cmd,
     input logic                          errlog_ready,
 
-    // Watched segment and node, held for the whole trace
-    input zf_seg_ptr_t watch_seg,
-    input zf_node_t    watch_node
+    // Watched segment, held for the whole trace
+    input zf_seg_ptr_t watch_seg
 );
 
   localparam int unsigned STAGE_PTR_W = $clog2(STAGE_DEPTH);
   localparam int unsigned FENCE_PTR_W = $clog2(FENCE_DEPTH);
-  localparam int unsigned BANK_NODES = NUM_NODES / TAG_BANKS;
-  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned HELD_W = $clog2(BANK_ROWS + 1);
+  // Reservation states as the allocator codes them
+  localparam logic [1:0] ClientIdle = 2'd0;
+  localparam logic [1:0] ClientHold = 2'd1;
+  localparam logic [1:0] ClientGranted = 2'd3;
 
   // The proof needs a known first cycle to place the reset; the design starts from any state
   /* verilator lint_off PROCASSINIT */
-  logic [3:0] cycle_q = '0;
+  logic [1:0] cycle_q = '0;
   /* verilator lint_on PROCASSINIT */
   logic rst_n;
 
   always_ff @(posedge clk) begin
-    if (cycle_q != 4'hf) cycle_q <= cycle_q + 4'd1;
+    if (cycle_q != 2'd3) cycle_q <= cycle_q + 2'd1;
   end
 
-  assign rst_n = cycle_q >= 4'(RESET_CYCLES);
+  assign rst_n = cycle_q >= 2'(RESET_CYCLES);
 
-  // Keep the watched segment and node for the whole trace
+  // Keep the watched segment for the whole trace
   zf_seg_ptr_t watch_seg_q;
-  zf_node_t    watch_node_q;
 
-  always_ff @(posedge clk) begin
-    watch_seg_q  <= watch_seg;
-    watch_node_q <= watch_node;
-  end
+  always_ff @(posedge clk) watch_seg_q <= watch_seg;
 
   always_comb begin
-    if (cycle_q != '0) assume (watch_seg == watch_seg_q && watch_node == watch_node_q);
+    if (cycle_q != '0) assume (watch_seg == watch_seg_q);
   end
 
   // Design under proof
@@ -88,10 +86,10 @@ module zf_alloc_own_formal
       .rst_n(rst_n)
   );
 
-  logic [CLIENTS-1:0] reserve_ready;
-  logic [CLIENTS-1:0] grant_valid;
+  logic      [CLIENTS-1:0] reserve_ready;
+  logic      [CLIENTS-1:0] grant_valid;
   zf_grant_t [CLIENTS-1:0] grant;
-  logic [CLIENTS-1:0] free_ready;
+  logic      [CLIENTS-1:0] free_ready;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
     assign client_if[c].reserve_valid = reserve_valid[c];
@@ -136,22 +134,17 @@ module zf_alloc_own_formal
   zf_reserve_t  [CLIENTS-1:0] reserve_q;
   logic         [CLIENTS-1:0] free_wait_q;
   zf_seg_free_t [CLIENTS-1:0] free_q;
-  logic                       node_req_wait_q;
-  zf_node_req_t               node_req_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reserve_wait_q  <= '0;
-      free_wait_q     <= '0;
-      node_req_wait_q <= 1'b0;
+      reserve_wait_q <= '0;
+      free_wait_q    <= '0;
     end else begin
-      reserve_wait_q  <= reserve_valid & ~reserve_ready;
-      free_wait_q     <= free_valid & ~free_ready;
-      node_req_wait_q <= node_req_valid && !node_if.node_req_ready;
+      reserve_wait_q <= reserve_valid & ~reserve_ready;
+      free_wait_q    <= free_valid & ~free_ready;
     end
-    reserve_q  <= reserve;
-    free_q     <= free;
-    node_req_q <= node_req;
+    reserve_q <= reserve;
+    free_q    <= free;
   end
 
   always_comb begin
@@ -160,63 +153,70 @@ module zf_alloc_own_formal
       if (free_wait_q[c]) assume (free_valid[c] && free[c] == free_q[c]);
       assume (reserve[c].count <= SEG_COUNT_W'(SEGS_PER_BLOCK));
     end
-    if (node_req_wait_q) assume (node_req_valid && node_req == node_req_q);
   end
 
-  // Segments and nodes held outside the allocator: by the tags and clients
-  logic seg_held_q;
-  logic node_held_q;
-  logic seg_granted;
-  logic seg_released;
-  logic [COUNT_W-1:0] seg_release_names;
+  // Segments held outside the allocator, by the tags and clients: the watched
+  // one, and how many of every bank
+  logic                                  seg_held_q;
+  logic [DATA_BANKS-1:0][    HELD_W-1:0] held_rows_q;
+  logic                                  seg_granted;
+  logic                                  seg_released;
+  logic [           3:0]                 seg_release_names;
+  logic [DATA_BANKS-1:0][    HELD_W-1:0] bank_granted;
+  logic [DATA_BANKS-1:0][    HELD_W-1:0] bank_released;
+  logic [   CLIENTS-1:0][DATA_BANKS-1:0] bank_over;
 
   always_comb begin
     seg_granted = 1'b0;
     seg_released = 1'b0;
     seg_release_names = '0;
+    bank_granted = '0;
+    bank_released = '0;
+    bank_over = '0;
     for (int unsigned c = 0; c < CLIENTS; c++) begin
+      logic [DATA_BANKS-1:0][HELD_W-1:0] named;
+      named = '0;
       for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
         if (grant_valid[c] && grant_ready[c] && grant[c].granted &&
-            SEG_COUNT_W'(i) < grant[c].count && grant[c].ptrs[i] == watch_seg) begin
-          seg_granted = 1'b1;
+            SEG_COUNT_W'(i) < grant[c].count) begin
+          bank_granted[grant[c].ptrs[i].bank] += HELD_W'(1);
+          if (grant[c].ptrs[i] == watch_seg) seg_granted = 1'b1;
         end
-        if (free_valid[c] && free[c].mask[i] && free[c].ptrs[i] == watch_seg) begin
-          seg_release_names = seg_release_names + COUNT_W'(1);
-          if (free_ready[c]) seg_released = 1'b1;
+        if (free_valid[c] && free[c].mask[i]) begin
+          named[free[c].ptrs[i].bank] += HELD_W'(1);
+          if (free_ready[c]) bank_released[free[c].ptrs[i].bank] += HELD_W'(1);
+          if (free[c].ptrs[i] == watch_seg) begin
+            seg_release_names = seg_release_names + 4'd1;
+            if (free_ready[c]) seg_released = 1'b1;
+          end
         end
       end
+      for (int unsigned b = 0; b < DATA_BANKS; b++) bank_over[c][b] = named[b] > held_rows_q[b];
     end
   end
 
-  // Release only what is held, and each segment once
+  // Release only what is held, and the watched segment once
   always_comb begin
     if (rst_n) begin
-      assume (seg_release_names == '0 || (seg_held_q && seg_release_names == COUNT_W'(1)));
-      assume (!node_free_valid || node_free.node != watch_node || node_held_q);
+      assume (seg_release_names == '0 || (seg_held_q && seg_release_names == 4'd1));
+      assume (bank_over == '0);
     end
   end
 
-  // Reinitialize only once drained, when every tag has been cleared. The node
-  // grant register is not cleared by a reinitialization, so no node may be
-  // taken or left waiting in that cycle either.
+  // Reinitialize only once drained, when every tag has been cleared
   always_comb begin
-    if (rst_n && cmd.reinit) begin
-      assume (ctrl_if.status.drained);
-      assume (!node_req_valid && (!node_if.node_grant_valid || node_grant_ready));
-    end
+    if (rst_n && cmd.reinit) assume (ctrl_if.status.drained);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || cmd.reinit) begin
       seg_held_q  <= 1'b0;
-      node_held_q <= 1'b0;
+      held_rows_q <= '0;
     end else begin
       if (seg_granted) seg_held_q <= 1'b1;
       else if (seg_released) seg_held_q <= 1'b0;
-      if (node_if.node_grant_valid && node_grant_ready && node_if.node_grant.node == watch_node) begin
-        node_held_q <= 1'b1;
-      end else if (node_free_valid && node_free.node == watch_node) begin
-        node_held_q <= 1'b0;
+      for (int unsigned b = 0; b < DATA_BANKS; b++) begin
+        held_rows_q[b] <= held_rows_q[b] + bank_granted[b] - bank_released[b];
       end
     end
   end
@@ -225,8 +225,6 @@ module zf_alloc_own_formal
   localparam int unsigned SEG_STACK_PLACES = 4 + BANK_ROWS + 2;
   localparam int unsigned SEG_PLACES = SEG_STACK_PLACES + STAGE_DEPTH
       + (CLIENTS + FENCE_DEPTH) * SEGS_PER_BLOCK + 1;
-  localparam int unsigned NODE_STACK_PLACES = 4 + BANK_NODES + 2;
-  localparam int unsigned NODE_PLACES = NODE_STACK_PLACES + 2;
 
   logic [DATA_BANKS-1:0][SEG_STACK_PLACES-1:0] seg_bank_places;
   logic [SEG_STACK_PLACES-1:0] seg_in_stack;
@@ -234,6 +232,7 @@ module zf_alloc_own_formal
   logic [CLIENTS-1:0][SEGS_PER_BLOCK-1:0] seg_in_grants;
   logic [FENCE_DEPTH-1:0][SEGS_PER_BLOCK-1:0] seg_in_fence;
   logic [SEG_PLACES-1:0] seg_places;
+  logic [DATA_BANKS-1:0][HELD_W-1:0] bank_free;
 
   for (genvar b = 0; b < DATA_BANKS; b++) begin : g_seg_bank
     zf_alloc_stack_places #(
@@ -249,6 +248,22 @@ module zf_alloc_own_formal
         .watch  (watch_seg.row),
         .places (seg_bank_places[b])
     );
+
+    // Facts that close the induction
+    zf_alloc_stack_facts #(
+        .ROWS(BANK_ROWS)
+    ) u_facts (
+        .rst_n (rst_n),
+        .count (u_alloc.u_segs.g_bank[b].u_stack.count_q),
+        .depth (u_alloc.u_segs.g_bank[b].u_stack.depth_q),
+        .fresh (u_alloc.u_segs.g_bank[b].u_stack.fresh_q),
+        .free  (u_alloc.u_segs.g_bank[b].u_stack.free_q),
+        .refill(u_alloc.u_segs.g_bank[b].u_stack.refill_q),
+        .rdata (u_alloc.u_segs.g_bank[b].u_stack.ram_rdata),
+        .mem   (u_alloc.u_segs.g_bank[b].u_stack.u_ram.g_flops.mem)
+    );
+
+    assign bank_free[b] = u_alloc.u_segs.g_bank[b].u_stack.free_q;
   end
 
   always_comb begin
@@ -258,74 +273,129 @@ module zf_alloc_own_formal
     end
   end
 
+  // Staged pointers, oldest first
+  zf_seg_ptr_t [STAGE_DEPTH-1:0] staged;
+  logic [STAGE_DEPTH-1:0] staged_valid;
+
   always_comb begin
     logic [STAGE_PTR_W-1:0] slot;
     for (int unsigned j = 0; j < STAGE_DEPTH; j++) begin
       slot = u_alloc.u_segs.stage_head_q + STAGE_PTR_W'(j);
-      seg_in_stage[j] = 32'(j) < 32'(u_alloc.u_segs.stage_count_q) &&
-          u_alloc.u_segs.stage_q[slot] == watch_seg;
+      staged[j] = u_alloc.u_segs.stage_q[slot];
+      staged_valid[j] = 32'(j) < 32'(u_alloc.u_segs.stage_count_q);
+      seg_in_stage[j] = staged_valid[j] && staged[j] == watch_seg;
     end
   end
+
+  // Granted pointers not yet taken
+  logic [CLIENTS-1:0][SEGS_PER_BLOCK-1:0] granted_valid;
 
   always_comb begin
     for (int unsigned c = 0; c < CLIENTS; c++) begin
       for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
-        seg_in_grants[c][i] = u_alloc.u_resv.grant_valid_q[c] && u_alloc.u_resv.grant_q[c].granted &&
-            SEG_COUNT_W'(i) < u_alloc.u_resv.grant_q[c].count &&
-            u_alloc.u_resv.grant_q[c].ptrs[i] == watch_seg;
+        granted_valid[c][i] = u_alloc.u_resv.grant_valid_q[c] && u_alloc.u_resv.grant_q[c].granted &&
+            SEG_COUNT_W'(i) < u_alloc.u_resv.grant_q[c].count;
+        seg_in_grants[c][i] = granted_valid[c][i] && u_alloc.u_resv.grant_q[c].ptrs[i] == watch_seg;
       end
     end
   end
+
+  // Fenced pointers not yet returned
+  zf_seg_ptr_t [FENCE_DEPTH-1:0][SEGS_PER_BLOCK-1:0] fenced;
+  logic [FENCE_DEPTH-1:0][SEGS_PER_BLOCK-1:0] fenced_valid;
 
   always_comb begin
     logic [FENCE_PTR_W-1:0] entry;
     for (int unsigned j = 0; j < FENCE_DEPTH; j++) begin
       entry = u_alloc.u_fence.head_q + FENCE_PTR_W'(j);
       for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
-        seg_in_fence[j][i] = 32'(j) < 32'(u_alloc.u_fence.level_q) &&
-            u_alloc.u_fence.group_q[entry].mask[i] && !(j == 0 && u_alloc.u_fence.sent_q[i]) &&
-            u_alloc.u_fence.group_q[entry].ptrs[i] == watch_seg;
+        fenced[j][i] = u_alloc.u_fence.group_q[entry].ptrs[i];
+        fenced_valid[j][i] = 32'(j) < 32'(u_alloc.u_fence.level_q) &&
+            u_alloc.u_fence.group_q[entry].mask[i] && !(j == 0 && u_alloc.u_fence.sent_q[i]);
+        seg_in_fence[j][i] = fenced_valid[j][i] && fenced[j][i] == watch_seg;
       end
     end
   end
 
   assign seg_places = {seg_in_stack, seg_in_stage, seg_in_grants, seg_in_fence, seg_held_q};
 
-  // Mark every place that holds the watched node
-  logic [TAG_BANKS-1:0][NODE_STACK_PLACES-1:0] node_bank_places;
-  logic [NODE_STACK_PLACES-1:0] node_in_stack;
-  logic [NODE_PLACES-1:0] node_places;
-
-  for (genvar b = 0; b < TAG_BANKS; b++) begin : g_node_bank
-    zf_alloc_stack_places #(
-        .ROWS(BANK_NODES)
-    ) u_places (
-        .cache  (u_alloc.u_nodes.g_bank[b].u_stack.cache_q),
-        .count  (u_alloc.u_nodes.g_bank[b].u_stack.count_q),
-        .depth  (u_alloc.u_nodes.g_bank[b].u_stack.depth_q),
-        .fresh  (u_alloc.u_nodes.g_bank[b].u_stack.fresh_q),
-        .refill (u_alloc.u_nodes.g_bank[b].u_stack.refill_q),
-        .ram_row(u_alloc.u_nodes.g_bank[b].u_stack.ram_row),
-        .mem    (u_alloc.u_nodes.g_bank[b].u_stack.u_ram.g_flops.mem),
-        .watch  (watch_node.row),
-        .places (node_bank_places[b])
-    );
-  end
+  // Count every row of a bank: held, staged, granted, fenced or free
+  logic [DATA_BANKS-1:0] bank_counted;
+  logic [31:0] fence_segs;
 
   always_comb begin
-    node_in_stack = '0;
-    for (int unsigned b = 0; b < TAG_BANKS; b++) begin
-      if (watch_node.bank == TAG_BANK_W'(b)) node_in_stack = node_bank_places[b];
+    logic [DATA_BANKS-1:0][31:0] rows;
+    for (int unsigned b = 0; b < DATA_BANKS; b++) rows[b] = 32'(held_rows_q[b]) + 32'(bank_free[b]);
+    for (int unsigned j = 0; j < STAGE_DEPTH; j++) begin
+      if (staged_valid[j]) rows[staged[j].bank] += 32'd1;
     end
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
+        if (granted_valid[c][i]) rows[u_alloc.u_resv.grant_q[c].ptrs[i].bank] += 32'd1;
+      end
+    end
+    fence_segs = '0;
+    for (int unsigned j = 0; j < FENCE_DEPTH; j++) begin
+      for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
+        if (fenced_valid[j][i]) begin
+          rows[fenced[j][i].bank] += 32'd1;
+          fence_segs += 32'd1;
+        end
+      end
+    end
+    for (int unsigned b = 0; b < DATA_BANKS; b++) bank_counted[b] = rows[b] == BANK_ROWS;
   end
 
-  assign node_places = {
-    node_in_stack,
-    u_alloc.u_nodes.grant_valid_q && u_alloc.u_nodes.grant_q.node == watch_node,
-    node_held_q
-  };
+  // Fence, staging ring and reservation facts that close the induction
+  logic fence_ok;
+  logic stage_ok;
+  logic resv_ok;
 
-  // Exactly one owner at every cycle after reset
+  always_comb begin
+    fence_ok = 32'(u_alloc.u_fence.level_q) <= FENCE_DEPTH &&
+        u_alloc.u_fence.tail_q == u_alloc.u_fence.head_q + FENCE_PTR_W'(u_alloc.u_fence.level_q) &&
+        (u_alloc.u_fence.level_q != '0 || u_alloc.u_fence.sent_q == '0) &&
+        (u_alloc.u_fence.sent_q & ~u_alloc.u_fence.group_q[u_alloc.u_fence.head_q].mask) == '0 &&
+        32'(u_alloc.u_fence.seg_count_q) == fence_segs;
+    stage_ok = 32'(u_alloc.u_segs.stage_count_q) <= STAGE_DEPTH &&
+        u_alloc.u_segs.stage_tail_q ==
+        u_alloc.u_segs.stage_head_q + STAGE_PTR_W'(u_alloc.u_segs.stage_count_q);
+  end
+
+  // Every waiting hold sits once in the order queue, in its state, and no
+  // grant register is loaded outside the granted state
+  always_comb begin
+    logic [CLIENTS-1:0] queued;
+    logic [31:0] waiting;
+    resv_ok = 32'(u_alloc.u_resv.order_level_q) <= CLIENTS;
+    queued  = '0;
+    waiting = '0;
+    for (int unsigned slot = 0; slot < CLIENTS; slot++) begin
+      if (32'(slot) < 32'(u_alloc.u_resv.order_level_q)) begin
+        if (32'(u_alloc.u_resv.order_q[slot]) >= CLIENTS) resv_ok = 1'b0;
+        else if (queued[u_alloc.u_resv.order_q[slot]]) resv_ok = 1'b0;
+        else queued[u_alloc.u_resv.order_q[slot]] = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < CLIENTS; c++) begin
+      if (queued[c] != (2'(u_alloc.u_resv.state_q[c]) == ClientHold)) resv_ok = 1'b0;
+      if (u_alloc.u_resv.grant_valid_q[c] != (2'(u_alloc.u_resv.state_q[c]) == ClientGranted)) begin
+        resv_ok = 1'b0;
+      end
+      if (2'(u_alloc.u_resv.state_q[c]) != ClientIdle &&
+          u_alloc.u_resv.count_q[c] > SEG_COUNT_W'(SEGS_PER_BLOCK)) begin
+        resv_ok = 1'b0;
+      end
+      if (u_alloc.u_resv.grant_valid_q[c] &&
+          u_alloc.u_resv.grant_q[c].count > SEG_COUNT_W'(SEGS_PER_BLOCK)) begin
+        resv_ok = 1'b0;
+      end
+      if (queued[c]) waiting += 32'(u_alloc.u_resv.count_q[c]);
+    end
+    if (32'(u_alloc.u_resv.waiting_q) != waiting) resv_ok = 1'b0;
+  end
+
+  // Exactly one owner at every cycle after reset, and every row counted
   function automatic logic exactly_one(logic [SEG_PLACES-1:0] places);
     logic one;
     logic two;
@@ -340,8 +410,11 @@ module zf_alloc_own_formal
 
   always_comb begin
     if (rst_n) begin
+      fence_facts : assert (fence_ok);
+      stage_facts : assert (stage_ok);
+      resv_facts : assert (resv_ok);
+      rows_counted : assert (bank_counted == '1);
       seg_one_owner : assert (exactly_one(seg_places));
-      node_one_owner : assert (exactly_one(SEG_PLACES'(node_places)));
     end
   end
 

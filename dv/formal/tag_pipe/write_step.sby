@@ -1,19 +1,31 @@
-# Tag write-stage step proof at 8 sets
+# Tag write-stage step proofs at 8 sets
 #
 # The write stage is combinational, so one step with every input free covers
 # every pass. The set's row and chain are free but for the invariants, which
-# are assumed before the pass and asserted after it.
+# are assumed before the pass and asserted after it. Each task proves one
+# group of properties.
+
+[tasks]
+chain
+one_tag
+node_moves
+nodes_kept
+miss_absent
 
 [options]
 mode bmc
 depth 1
-timeout 1800
+timeout 3000
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
+chain: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=1 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
+one_tag: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=2 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
+node_moves: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=3 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
+nodes_kept: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=4 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
+miss_absent: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=5 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
 prep -top zf_tag_write_formal
 
 [files]

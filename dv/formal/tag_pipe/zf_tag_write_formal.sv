@@ -3,7 +3,10 @@
 module zf_tag_write_formal
   import zf_pkg::*;
   import zf_tag_pipe_pkg::*;
-(
+#(
+    // Property to prove, or 0 for all of them
+    parameter int unsigned CHECK = 0
+) (
     // Write-stage inputs, all free
     input zf_tp_op_t                      op,
     input zf_tp_row_t                     row,
@@ -25,6 +28,7 @@ module zf_tag_write_formal
     input logic         [RECOMP_JOBS-1:0] recomp_active,
     input logic         [RECOMP_JOBS-1:0] recomp_abort,
     input zf_tag_id_t   [RECOMP_JOBS-1:0] recomp_id,
+    input zf_tag_id_t                     search_id,
 
     // The set's chain as the link RAM holds it before the pass
     input zf_node_t      [MAX_NODES_PER_SET-1:0] chain_node,
@@ -75,6 +79,7 @@ module zf_tag_write_formal
       .recomp_active   (recomp_active),
       .recomp_abort    (recomp_abort),
       .recomp_id       (recomp_id),
+      .search_id       (search_id),
       .row_out         (row_out),
       .row_write       (row_write),
       .node_write      (node_write),
@@ -364,14 +369,20 @@ module zf_tag_write_formal
 
   // Invariants after the pass, and the node moves that keep them
   always_comb begin
-    chain_kept : assert (chain_ok(post_row, post_node, post_data, post_known, op.set));
-    one_tag_kept : assert (one_tag_ok(post_row, post_data));
-    node_write_own : assert (!node_write || node_write_owned);
-    node_free_own : assert (!node_free_valid || free_owned);
-    spare_used : assert (!spare_take || (spare_valid && spare_linked));
-    nodes_kept : assert (!no_error || none_lost);
-    miss_absent :
-    assert (!(op.kind == OPK_LOOKUP && open_valid && open_data.kind == OPEN_MISS) || !present);
+    if (CHECK == 0 || CHECK == 1) begin
+      chain_kept : assert (chain_ok(post_row, post_node, post_data, post_known, op.set));
+    end
+    if (CHECK == 0 || CHECK == 2) one_tag_kept : assert (one_tag_ok(post_row, post_data));
+    if (CHECK == 0 || CHECK == 3) begin
+      node_write_own : assert (!node_write || node_write_owned);
+      node_free_own : assert (!node_free_valid || free_owned);
+      spare_used : assert (!spare_take || (spare_valid && spare_linked));
+    end
+    if (CHECK == 0 || CHECK == 4) nodes_kept : assert (!no_error || none_lost);
+    if (CHECK == 0 || CHECK == 5) begin
+      miss_absent :
+      assert (!(op.kind == OPK_LOOKUP && open_valid && open_data.kind == OPEN_MISS) || !present);
+    end
   end
 
 endmodule
