@@ -286,8 +286,11 @@ Replacement state
 The replacement engine keeps, per tag ID, a next link and a previous link
 (each a tag ID with its own code, in two RAMs of four banks selected by the
 tag ID's low two bits) and a state word {pool[1:0], referenced} with a (7,3)
-code. The heads and tails of the four pools, their occupancies and the next
-two IDs behind every head are held in flops. A tag is in exactly one of three
+code. It also keeps the tag bits of every tag ID with their own SECDED code, in
+a RAM with one read and one write port. An insert or a replace writes them
+when the engine carries it out, and a victim pick or an offer reads them. The
+heads and tails of the four pools, their occupancies and the next two IDs
+behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere
 (invalid).
 
@@ -357,9 +360,10 @@ Tag pipeline
 
 Every operation that reads or changes tag state passes through the tag
 pipeline. It takes one new operation per cycle from these sources, in this
-priority order: replays from its own write stage, the maintenance sequencer,
-installs from the miss engine, evictions, recompression commits and starts,
-and upstream lookups.
+priority order: replays from its own write stage, installs from the miss
+engine, evictions, recompression commits and starts, and lookups from the
+upstream port. Maintenance steps come as lookups, because the control unit
+hands them to the upstream port's request table (see Maintenance).
 
 An operation is issued only when no other operation on its set is between the
 set read and the write stage, walks included. A younger operation on a busy
@@ -719,10 +723,13 @@ victim but promoted at least one block, a new sweep starts at once, because
 the promotions changed the heads. Every such sweep has cleared at least one
 reference bit, so the search ends. A sweep that promoted nothing ends the
 search without a victim. The allocator asks again after the next tick or when
-a busy block becomes idle.
+a busy block becomes idle. While background work is paused, the engine ends a
+waiting request at once without a search, so the allocator can acknowledge
+the pause too.
 
 A picked victim leaves its pool and waits in the pending-victim table until its
-eviction passes the tag pipeline. Set-local victim choice and recompression
+eviction passes the tag pipeline. It enters the table in the cycle of the pick
+and is handed on one cycle later, once its tag bits have been read. Set-local victim choice and recompression
 starts skip pending victims. The eviction carries the victim's tag bits, and
 the write stage drops it if the entry is invalid or holds another block. A
 refused eviction (busy victim, no write-back slot, full table, address in the
@@ -751,8 +758,8 @@ segments without a reservation and only while no reservation is waiting.
 Recompression
 -------------
 
-The recompression queue holds 16 tag IDs. The replacement engine keeps no tag
-bits, so an offer names only the tag ID. A block offered while the queue is
+The recompression queue holds 16 tag IDs. An offer names the tag ID and the
+tag bits that the replacement engine holds for it. A block offered while the queue is
 full stays raw and is counted in ``RECOMP_DROPPED``. While
 ``CTRL.COMP_ENABLE`` is 0, or a whole-slice maintenance operation runs,
 nothing is queued and nothing is counted. Entries popped while
@@ -761,20 +768,18 @@ nothing is queued and nothing is counted. Entries popped while
 The controller runs up to eight jobs at once (``RECOMP_JOBS``). A job takes
 the entry at the head of the queue and sends a start through the tag pipeline,
 with its job number in the slot field of the start, the commit and both
-answers. The pipeline checks only the current state of the entry: the start
-is skipped (``RECOMP_SKIPPED``) unless the block is valid, raw, not
-incompressible, not busy, not a pending victim and not under recompression by
-another job. Otherwise the pipeline records the job's tag ID, answers with the
-block address and the pointers, and the block is under recompression
-(``RECOMP_STARTED``).
+answers. The start carries the tag ID and the tag bits of the offer. It is
+skipped (``RECOMP_SKIPPED``) unless the entry is valid and holds the block
+with these tag bits, raw, not incompressible, not busy, not a pending victim
+and not under recompression by another job. Otherwise the pipeline records the
+job's tag ID, answers with the block address and the pointers, and the block
+is under recompression (``RECOMP_STARTED``).
 
-The entry may hold another block than the one offered, because the offered
-block was evicted and its tag ID reused. The start then recompresses the block
-that the entry holds now. This is still a correct operation: the controller
-reads the pointers and the address given in the answer, the commit carries
-that block's tag and old pointers, and any hit, write, eviction or
-invalidation of the entry between start and commit aborts the commit. The
-cost is at most one recompression that the pool policy did not ask for.
+The tag bits make the start skip an entry whose block was evicted after the
+offer and whose tag ID now holds another block. The controller reads the
+pointers and the address given in the answer, the commit carries that block's
+tag and old pointers, and any hit, write, eviction or invalidation of the
+entry between start and commit aborts the commit.
 
 Started jobs pass the steps below in start order. Each step serves one job
 at a time, and the steps of different jobs overlap, so that the compressor
@@ -1065,6 +1070,11 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
        Members behind the break stay resident and are served, but are no
        longer ticked or picked as global victims until a whole-slice
        invalidate. Set-local choice can still evict them.
+   * - Pool tag bits
+     - 10
+     - The victim or offer leaves with the damaged bits. The write stage
+       drops such a victim, and the block leaves the pools as it does behind
+       a damaged link.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back
@@ -1152,14 +1162,50 @@ By address
 
 A by-address operation enters the same-block ordering like a request and passes
 the tag pipeline like an eviction. If an MSHR holds the block, the operation
-waits until the MSHR has freed. The port D read of a clean counts as a data
-command, so the block is busy until the read is done and younger requests to it
-wait. A clean of a dirty block writes it back and clears dirty, and the block
-stays where it is in its pool. An invalidate removes the block without
-write-back. A clean-invalidate does both. A dirty block whose address is in the
-write-back table is refused and retried after that response. The operation
-completes when every write-back it issued, and any write-back of the block that
-was outstanding when it started, has its response.
+waits until the MSHR has freed. A clean of a dirty block writes it back and
+clears dirty, and the block stays where it is in its pool. An invalidate
+removes the block without write-back. A clean-invalidate does both. A dirty
+block whose address is in the write-back table is refused and retried after
+that response. The operation completes when every write-back it issued, and
+any write-back of the block that was outstanding when it started, has its
+response. Requests to the block accepted after the operation wait behind it in
+the same-block ordering until it completes, so no write reaches the block while
+its write-back slot reads it through port D.
+
+The operation is one entry of the request table, and it passes the tag
+pipeline as often as needed. Every pass ends with done or with a retry, after
+which the upstream port issues the entry again on the wake-up of the retry
+reason (see Flow control). A pass that needs the block's pointers or a
+write-back slot parks in the walker of its link bank, like an eviction, and
+finishes in a second write stage. While it is parked the block counts as busy
+for the victim search. The write stage decides as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Block at the write stage
+     - Action and answer
+   * - Held by an MSHR
+     - Retry on an MSHR free
+   * - Not resident, or clean under a clean
+     - Done, or retry on a write response while the address is in the
+       write-back table
+   * - Busy (data commands in flight, an MSHR hold) or a pending victim
+     - Retry at once
+   * - Dirty under a clean form, address in the write-back table
+     - Retry on a write response
+   * - Dirty under a clean form
+     - Write-back slot opened with the pointers. A clean clears dirty, a
+       clean-invalidate removes the block and leaves its segments to the slot.
+       Retry on a write response
+   * - Under an invalidate, or clean under a clean-invalidate
+     - Block removed and its segments released, retry at once
+   * - No write-back slot or table entry free
+     - Retry on a write response or a freed slot, block unchanged
+
+A removal reports the tag to the replacement engine and aborts a recompression
+of the block in flight. A clean does neither.
 
 Whole slice
 -----------
@@ -1181,6 +1227,13 @@ A whole-slice operation:
 6. in variant U, for the clean forms, writes back every dirty metadata-cache
    line;
 7. completes and reopens acceptance.
+
+Each set of the walk is one step in the request table. A step walks its set's
+whole chain, opens a write-back for the first dirty block it finds, clears that
+block's dirty bit and is issued again, so a set with ``n`` dirty blocks takes
+``n + 1`` passes. The write-back slot of such a step keeps the segments, even
+for a clean-invalidate, because the block stays in the set until step 5 clears
+it. The steps of the invalidate form find nothing to do.
 
 The invalidate form writes nothing back, so you lose dirty data with it. The SMT in DRAM
 is never cleared by maintenance.
@@ -1245,10 +1298,9 @@ Pipeline
 --------
 
 The store takes up to one request per cycle into an operation queue of 16
-entries, in arrival order, also while a metadata miss or a metadata
-write-back is handled. The data of up to 8 write-backs waits in write data
-slots until its block write is issued. Requests flow from the queue through
-these stages:
+entries, also while metadata misses or a metadata write-back are handled. The
+data of up to 8 write-backs waits in write data slots until its block write is
+issued. Requests flow from the queue through these stages:
 
 .. list-table::
    :header-rows: 1
@@ -1258,30 +1310,65 @@ these stages:
      - Work
    * - Lookup (3 cycles)
      - The tags of the metadata set are read, corrected and compared. A new
-       lookup can start every cycle.
+       lookup can start every cycle, the head of the allocation queue first
+       and then the oldest operation that waits for a lookup.
    * - Line read (2 cycles)
      - A hit reads its SMT line from the data RAM of the metadata cache.
    * - Line queue
      - Up to 4 operations wait here with their line for the decision.
    * - Decision
-     - The oldest operation picks its transfer, and a write-back writes its
-       new entry into the cached line.
+     - The oldest operation in the line queue picks its transfer, and a
+       write-back writes its new entry into the cached line.
    * - Issue
      - The block read or write is checked against the transfers in flight
        and issued downstream. A write-back is answered here.
 
 An operation waits at the start of the lookup while an earlier write-back of
 the same SMT line has not reached the decision, so a line read never returns
-a copy that a later decision would overwrite. When an operation cannot pass
-the end of the lookup (a metadata miss, a full line queue, or a cycle in
-which the decision writes the data RAM), it and the lookups behind it are
-started again from the operation queue. Every operation therefore performs
-its decision in arrival order, and operations on one block stay in order.
+a copy that a later decision would overwrite. At the end of the lookup each
+operation goes one of three ways.
 
-A metadata miss stops new lookups. The store lets the operations past the
-lookup finish, writes back the victim line if it is dirty, reads the missing
-line and installs it, and then restarts the lookups at the missing operation.
-Block reads and writes already issued go on during the miss.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outcome
+     - When
+   * - Line read
+     - It hits, every older operation of its SMT line has passed the end of
+       the lookup, its way is not the victim of a miss in flight, the line
+       queue has room and no install, decision or victim read takes the data
+       RAM in that cycle.
+   * - Park
+     - Its line is being read, its way is the victim of a miss in flight, its
+       metadata set already has a miss in flight, or it misses. It also parks
+       behind an older operation of its line that is parked. A parked
+       operation starts its lookup again when the miss it waits on ends.
+   * - Lookup again
+     - An older operation of its line has not yet passed the end of the
+       lookup, the line queue is full, or the data RAM is taken.
+
+Operations of one SMT line therefore reach the decision in arrival order, so
+operations on one block stay in order, and operations of other lines pass
+them while they wait.
+
+Up to 8 line misses are in flight, at most one per metadata set. A miss
+entry holds the missing line, the victim way chosen by the lookup and the
+operation that missed. The entry waits until no operation past the lookup
+still uses the victim way. If the victim is dirty, its line is then copied to
+the line writer. The missing line is read (one beat) once every earlier write
+of that line has its response, and it is installed in the cycle after it
+arrives. No lookup starts in that cycle, because the install writes the tag
+RAM. The entry stays two cycles longer, so that lookups which read the old
+tags still park on it, and then sends its parked operations back to the
+lookup. A line that is being read is therefore never read a second time.
+If the read fails, the operation that missed is answered with SLVERR and kind
+5 (fill) or 6 (write-back) is logged. A victim already written back stays in
+its way, clean, and the parked operations look up again.
+
+Dirty victims, dropped lines and the metadata write-back are written through
+one line writer, which holds one line at a time. Up to 4 SMT line writes wait
+for their response, each under its own ID.
 
 A write-back that needs a run leaves the pipeline for the allocation queue
 (see Run allocation), so the lookups behind it go on. The block transfers in
@@ -1289,9 +1376,12 @@ flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.06 cycles against a target of
+lookup hits, the store moves one block every 3.30 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
-reads in flight downstream.
+reads in flight downstream. On the store miss workload of the same document,
+where about half of the lookups miss, it moves one block every 7.03 cycles
+(case ``metadata_miss_rate``) with up to 8 line reads in flight. The
+requirements set no target for this workload.
 
 Metadata cache
 --------------
@@ -1312,10 +1402,12 @@ reset.
 Each way has its valid and dirty bit in flops. The tags are held in one
 small RAM per way with SECDED. A tag with an uncorrectable error drops its
 way (a dirty line in it is lost) and logs kind 11. A line with an
-uncorrectable error is dropped when an operation reads it. If it was dirty,
-it is first written back with bit 63 of every entry set, so its blocks read
-as invalid entries afterwards. The operation and the ones behind it are then
-looked up again and fetch the line from DRAM.
+uncorrectable error is dropped when an operation reads it. Each entry of the
+line carries its own SECDED code. If the line was dirty, it is first written
+back with bit 63 set in every entry that has an uncorrectable error, so those
+blocks read as invalid entries afterwards, while the other entries keep their
+values and runs. Every operation past the lookup then looks up again and
+fetches the line from DRAM.
 
 Run allocation
 --------------
@@ -1381,8 +1473,9 @@ need a run wait in the queue behind it, in order, up to the 8 write data
 slots. Raising ``HEAP_LIMIT`` lets the waiting ones proceed in order. A raise
 that still leaves the first of them without a run is a new exhaustion event.
 
-A write-back to a block whose entry is invalid (for example poisoned by a
-damaged line) takes a new run as if the block had none. The old run is not
+A write-back to a block whose entry is invalid (for example an entry with an
+uncorrectable error in a dropped line) takes a new run as if the block had
+none. The old run is not
 freed, because its base cannot be trusted, so its segments are lost from the
 heap until the next SMT clear.
 
@@ -1542,6 +1635,10 @@ and configuration.
      - 128 x 288, four 32 x 41
      - same
      - single-port
+   * - Store write data slots (U)
+     - four 8 x 256, one per beat
+     - same
+     - 1R1W
 
 The write buffer's 288 bits are 256 data bits and 32 strobes. Arrays of at most
 4,096 bits are built from flops, larger ones from macros.

@@ -24,6 +24,7 @@ rtl/intf/zf_maint_if_checker.sv
 rtl/up_port/zf_up_port_checker.sv
 rtl/up_port/zf_up_port_binds.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
+rtl/tag_pipe/zf_tag_pipe_fifo_checker.sv
 rtl/tag_pipe/zf_tag_pipe_binds.sv
 rtl/alloc/zf_alloc_checker.sv
 rtl/alloc/zf_alloc_binds.sv
@@ -43,6 +44,7 @@ rtl/ctrl/zf_ctrl_checker.sv
 rtl/ctrl/zf_ctrl_binds.sv
 rtl/mem_store/zf_mem_store_checker.sv
 rtl/mem_store/zf_mem_store_pipe_checker.sv
+rtl/mem_store/zf_mem_store_miss_checker.sv
 rtl/mem_store/zf_mem_store_binds.sv
 rtl/top/zf_slice_checker.sv
 rtl/top/zf_slice_binds.sv

@@ -590,16 +590,18 @@ package zf_pkg;
     zf_tag_id_t [PENDING_VICTIMS-1:0] tag_id;
   } zf_pending_t;
 
-  // Block that changed pool. The engine keeps no tag bits, so an offer names
-  // only the tag ID, and the start is checked against the entry's state.
+  // Block that changed pool, with the tag bits the engine stored at its insert
   typedef struct packed {
     zf_tag_id_t tag_id;
+    zf_tag_t    tag;
     zf_pool_t   pool;
   } zf_offer_t;
 
+  // Start with the tag bits of the offer, so a reused tag ID is skipped
   typedef struct packed {
     zf_recomp_slot_t slot;
     zf_tag_id_t      tag_id;
+    zf_tag_t         tag;
   } zf_recomp_start_t;
 
   typedef enum logic [1:0] {

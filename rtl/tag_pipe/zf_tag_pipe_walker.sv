@@ -74,7 +74,12 @@ module zf_tag_pipe_walker
     WALKER_WAIT = 3'd4
   } walker_state_e;
 
+  logic                                  data_clk;
   walker_state_e                         state_q;
+  walker_state_e                         state_d;
+  logic                                  busy_q;
+  logic                                  walking_q;
+  logic                                  waiting_q;
   zf_tp_op_t                             op_q;
   zf_tp_row_t                            row_q;
   logic                                  row_single_q;
@@ -87,22 +92,25 @@ module zf_tag_pipe_walker
   logic                                  capture_q;
   logic                                  ptrs_wait_q;
   logic                                  open_wait_q;
+  logic                                  stop_clean;
   logic                                  stop_now;
   zf_tp_walk_t                           walk_q;
   zf_node_t                              cur_node;
   logic          [    CHAIN_LEN_W-2:0]   cur_index;
   logic          [    CHAIN_LEN_W-2:0]   arrive_index;
-  logic          [ SLOTS_PER_NODE-1:0]   arrive_partial;
+  logic          [ SLOTS_PER_NODE-1:0]   arrive_partial_q;
+  logic                                  arrive_stop_q;
   logic          [MAX_NODES_PER_SET-1:0] start_mask;
 
-  assign busy = state_q != WALKER_IDLE;
+  // Status flags come straight from flops, because the issue stage starts its pick from them
+  assign busy = busy_q;
 
   // Keep a set-local victim out of the global victim search while its install waits
   assign victim_hold = state_q inside {WALKER_WAIT, WALKER_DONE, WALKER_HOLD} && op_q.second &&
       op_q.kind == OPK_INSTALL;
   assign victim_id = op_q.victim_id;
-  assign walking = state_q inside {WALKER_WALK, WALKER_DONE};
-  assign waiting = state_q == WALKER_DONE;
+  assign walking = walking_q;
+  assign waiting = waiting_q;
   assign walk = walk_q;
 
   // The head is read in the compare cycle itself, later nodes from the next field just read
@@ -115,9 +123,12 @@ module zf_tag_pipe_walker
     else cur_node = next_q;
   end
 
-  // Stop at a node with a partial match for a lookup, else at the chain end
-  assign stop_now = state_q == WALKER_WALK && read_q &&
-      (stop_mask_q[arrive_index] || walk_q.count + 1'b1 >= len_q || link_double);
+  // Stop at a node with a partial match for a lookup, else at the chain end. A damaged link also
+  // stops the walk, but the walker then enters the write stage one cycle later, so that the entry
+  // request and the early pointer read do not wait for the node's check bits.
+  assign stop_clean = state_q == WALKER_WALK && read_q &&
+      arrive_stop_q;
+  assign stop_now = stop_clean || (state_q == WALKER_WALK && read_q && link_double);
 
   assign link_rd_req = (state_q == WALKER_IDLE && walk_start) ||
       (state_q == WALKER_WALK && !stop_now);
@@ -131,11 +142,11 @@ module zf_tag_pipe_walker
   end
 
   // Read the pointers of a single partial match while its node arrives
-  assign arrive_partial = partial_hit_q[2*arrive_index+:SLOTS_PER_NODE];
-  assign early_req = stop_now && lookup_q && !link_double && $onehot(arrive_partial);
-  assign early_id = tag_id_chained(walk_q.node[arrive_index], zf_slot_t'(arrive_partial[1]));
+  // The node arriving now is the one in next_q, read in the cycle before
+  assign early_req = state_q == WALKER_WALK && read_q && lookup_q && $onehot(arrive_partial_q);
+  assign early_id = tag_id_chained(next_q, zf_slot_t'(arrive_partial_q[1]));
 
-  assign enter_req = stop_now || state_q == WALKER_DONE;
+  assign enter_req = stop_clean || state_q == WALKER_DONE;
   // A walk that ends on the head enters the write stage in the cycle the answer arrives
   always_comb begin
     enter_op = op_q;
@@ -148,58 +159,86 @@ module zf_tag_pipe_walker
   assign enter_row = row_q;
   assign enter_row_single = row_single_q;
 
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      WALKER_IDLE: begin
+        if (walk_start) state_d = WALKER_WALK;
+        if (park) state_d = WALKER_WAIT;
+      end
+      WALKER_WALK: begin
+        if (stop_now) state_d = enter_grant ? WALKER_HOLD : WALKER_DONE;
+      end
+      WALKER_DONE: begin
+        if (enter_grant) state_d = WALKER_HOLD;
+      end
+      WALKER_HOLD: begin
+        if (park) state_d = WALKER_WAIT;
+        else if (walk_on) state_d = WALKER_WALK;
+        else if (release_slot) state_d = WALKER_IDLE;
+      end
+      WALKER_WAIT: begin
+        if ((!ptrs_wait_q || park_ptrs_valid) && (!open_wait_q || open_resp_valid)) begin
+          state_d = WALKER_DONE;
+        end
+      end
+      default: state_d = WALKER_IDLE;
+    endcase
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= WALKER_IDLE;
+      busy_q <= 1'b0;
+      walking_q <= 1'b0;
+      waiting_q <= 1'b0;
       read_q <= 1'b0;
       capture_q <= 1'b0;
       ptrs_wait_q <= 1'b0;
       open_wait_q <= 1'b0;
     end else begin
+      state_q <= state_d;
+      busy_q <= state_d != WALKER_IDLE;
+      walking_q <= state_d inside {WALKER_WALK, WALKER_DONE};
+      waiting_q <= state_d == WALKER_DONE;
       capture_q <= state_q == WALKER_IDLE && walk_start;
       unique case (state_q)
         WALKER_IDLE: begin
           read_q <= walk_start && link_rd_grant;
-          if (walk_start) state_q <= WALKER_WALK;
           if (park) begin
-            state_q <= WALKER_WAIT;
             ptrs_wait_q <= 1'b1;
             open_wait_q <= park_wait_open;
           end
         end
         WALKER_WALK: begin
           read_q <= link_rd_req && link_rd_grant;
-          if (stop_now) state_q <= enter_grant ? WALKER_HOLD : WALKER_DONE;
-        end
-        WALKER_DONE: begin
-          if (enter_grant) state_q <= WALKER_HOLD;
         end
         WALKER_HOLD: begin
           read_q <= 1'b0;
           if (park) begin
-            state_q <= WALKER_WAIT;
             ptrs_wait_q <= 1'b1;
             open_wait_q <= park_wait_open;
-          end else if (walk_on) begin
-            state_q <= WALKER_WALK;
-          end else if (release_slot) begin
-            state_q <= WALKER_IDLE;
           end
         end
         WALKER_WAIT: begin
           if (park_ptrs_valid) ptrs_wait_q <= 1'b0;
           if (open_resp_valid) open_wait_q <= 1'b0;
-          if ((!ptrs_wait_q || park_ptrs_valid) && (!open_wait_q || open_resp_valid)) begin
-            state_q <= WALKER_DONE;
-          end
         end
-        default: state_q <= WALKER_IDLE;
+        default: ;
       endcase
     end
   end
 
+  // Gate the datapath registers while the walker is idle
+  zf_clock_gate u_data_gate (
+      .clk_i        (clk),
+      .enable_i     (busy_q || walk_start || park),
+      .test_enable_i(1'b0),
+      .clk_o        (data_clk)
+  );
+
   // Operation, row, walk position and walked nodes
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (state_q == WALKER_IDLE && walk_start) begin
       op_q <= walk_op;
       op_q.walked <= 1'b1;
@@ -226,6 +265,16 @@ module zf_tag_pipe_walker
     if (state_q == WALKER_WALK || (state_q == WALKER_IDLE && walk_start)) next_q <= cur_node;
     if ((state_q == WALKER_WALK || state_q == WALKER_IDLE) && link_rd_req && link_rd_grant) begin
       walk_q.node[cur_index] <= cur_node;
+    end
+
+    // Decide with each read where the walk stops when its node arrives, so that the stop and the
+    // early pointer read start from flops
+    if (state_q == WALKER_IDLE && walk_start && link_rd_grant) begin
+      arrive_partial_q <= walk_partial_hit[SLOTS_PER_NODE-1:0];
+      arrive_stop_q <= start_mask[0] || walk_row.header.len <= CHAIN_LEN_W'(1);
+    end else if (state_q == WALKER_WALK && link_rd_req && link_rd_grant) begin
+      arrive_partial_q <= partial_hit_q[2*cur_index+:SLOTS_PER_NODE];
+      arrive_stop_q <= stop_mask_q[cur_index] || CHAIN_LEN_W'(cur_index) + 1'b1 >= len_q;
     end
     if (state_q == WALKER_WALK && read_q) begin
       walk_q.count <= walk_q.count + 1'b1;
