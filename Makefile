@@ -88,7 +88,7 @@ $(SIM_PARTS): sim-part-%:
 # Longest first; the logs are printed in this order. The smoke test links
 # against the suite's variant C build and goes last, so that it seldom holds
 # a job slot while it waits for that build.
-CI_FIRST := test-top test-mutants test-top-full lint-verilator
+CI_FIRST := test-top test-mutants test-top-full test-top-sim lint-verilator
 CI_LAST := test-top-smoke
 CI_TARGETS := $(CI_FIRST) $(filter-out $(CI_FIRST) $(CI_LAST) test-sim,$(TEST_TARGETS)) \
   lint-slang $(ELAB_PARTS) $(SIM_PARTS) $(CI_LAST)

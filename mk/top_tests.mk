@@ -10,6 +10,20 @@ $(TOP_TESTS_C_BIN): $(TOP_RTL_C) $(TOP_TESTS_DEPS)
 $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS)
 	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_TESTS_SETS))
 
+# Verilator build of one variant in a single call, for front ends that take
+# Verilator's options and build on their own: file list, variant number, output
+define TOP_TESTS_VERILATE
+	@mkdir -p $(dir $(3))
+	$(VERILATOR) --cc --exe --build --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique +define+ZF_NUM_SETS=$(TOP_TESTS_SETS) \
+	  -f $(1) $(TOP_TESTS_CHECKERS) -f dv/macros.f $(TOP_TESTS_PROBE) --top-module zf_slice \
+	  -Mdir $(dir $(3)) -o $(notdir $(3)) \
+	  -CFLAGS "$(TOP_CXXFLAGS) $(TOP_TESTS_INCLUDES) -DZF_NUM_SETS=$(TOP_TESTS_SETS) -DZF_TOP_VARIANT=$(2)" \
+	  -MAKEFLAGS "$(TOP_VERILATED_MAKE)" \
+	  $(addprefix $(CURDIR)/,$(TOP_TESTS_SOURCES)) > $(dir $(3))build.log 2>&1 \
+	  || { tail -40 $(dir $(3))build.log; exit 1; }
+endef
+
 .PHONY: top-tests-c-bin top-tests-u-bin test-top
 top-tests-c-bin: $(TOP_TESTS_C_BIN)
 top-tests-u-bin: $(TOP_TESTS_U_BIN)

@@ -2,8 +2,23 @@
 # Run the cases of one or more test binaries in parallel
 # Usage: run_cases.sh LOGDIR JOBS TIMEOUT [-f CASE]... [-a CASE:BEFORE]...
 #          [-o CASE]... [-x CASE]... AREA:BINARY... [-- ARG...]
+#    or: run_cases.sh BINARY AREA LOGDIR JOBS TIMEOUT [-x CASE]... [-o CASE]... [ARG]...
 set -u
 source "$(dirname "$0")/jobserver.sh"
+
+# Older form: BINARY AREA LOGDIR JOBS TIMEOUT [-x CASE]... [-o CASE]... [ARG]...
+if [[ -f $1 && -x $1 ]]; then
+  binary=$1
+  area=$2
+  set -- "$3" "$4" "$5" "${@:6}"
+  options=("$1" "$2" "$3")
+  shift 3
+  while (($#)) && [[ $1 == -o || $1 == -x ]]; do
+    options+=("$1" "$2")
+    shift 2
+  done
+  set -- "${options[@]}" "$area:$binary" -- "$@"
+fi
 logs=$1
 jobs=$2
 limit=$3
