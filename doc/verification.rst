@@ -756,6 +756,33 @@ reason, and every cover point below. Each cover point is written as an SVA
        segments, spill, refill, heap wait and release by a raised limit,
        metadata line eviction dirty and clean
 
+Measuring coverage
+------------------
+
+``make coverage`` builds the top-level test programs of both variants at 128
+sets with Verilator's line and branch coverage and the checkers' cover
+points, runs the whole top-level suite on them and merges the counts of
+every case with ``verilator_coverage``. Each model writes its counts from a
+``final`` block bound into the slice, so a case that is stopped by its
+wall-clock limit (``COVERAGE_TIMEOUT``, 1,200 s) gives no counts, and the
+report names it. The report gives line and branch coverage per unit (the
+folders under ``rtl``) and for the slice, the least covered files with the
+lines that were never reached, and the cover points never hit. Checkers and
+bind files are left out of the figures. In Verilator's terms a branch is an
+``if`` or ``else`` arm or an arm of a conditional operator, and each arm of a
+``case`` counts as a line. The target fails when the slice misses 90 % of its
+lines or branches, and also when a build, the tool or the data is missing.
+
+The outputs are in ``build/coverage``: ``report.txt``, the merged counts
+(``merged.dat``, and ``design.dat`` and ``design.info`` with the design's
+points alone) and the sources annotated with their counts in
+``annotated``, where ``%`` marks a line that was never reached and ``~`` a
+line with a branch that was never taken.
+
+``make coverage`` is not part of ``make ci`` yet. It joins once every unit
+runs at the top level, because until then the top-level suite cannot reach
+the figure.
+
 Targets
 =======
 
@@ -1243,23 +1270,39 @@ The survivors and how each was dealt with:
 Continuous integration
 ======================
 
-``.ci/run`` checks that the tools are installed and runs ``make ci``. The
-target runs every lint build, every elaboration build, every test target,
-every simulator testbench and the mutants, each as a make call of its own and
-up to ``JOBS`` of them at once (the number of cores by default), through
+``.ci/run`` installs the packages the build uses (the compiler cache among
+them), checks that the tools are installed and runs ``make ci``. The target
+runs every lint build, every elaboration build, every test target, every
+simulator testbench and the mutants, each as a make call of its own, through
 ``scripts/run_tests.sh``. Each call writes its log to ``build/ci``. When all
-have finished, the logs are printed in a fixed order, slowest target first,
-followed by the time of every target, the known failures and the line
-``total: N passed, M failed``. An elaboration build prints no result line, so
-its exit code counts as one passed or failed check.
+have finished, the logs are printed in a fixed order, longest target first,
+followed by the wall-clock and CPU time of every target, the known failures
+and the line ``total: N passed, M failed``. An elaboration build prints no
+result line, so its exit code counts as one passed or failed check.
+
+All targets share one make jobserver of ``JOBS`` slots (the number of cores
+by default). A target takes a slot to start, and the compile jobs of the
+simulator builds and the cases of the top-level suite take theirs from the
+same pool, so the machine is never asked for more than ``JOBS`` jobs by
+these. The planted-fault run, the lint builds and the four-state simulator
+keep their own job counts.
 
 Within a target the work is split as well. ``lint-verilator`` and
-``lint-slang`` run their builds in parallel. ``test-top`` runs every case of
-the top-level suite as a process of its own, both variants at once. The case
-``u_dram_traffic`` reads the reference figure that ``c_dram_traffic`` writes,
-so it starts only after the variant C cases have finished. A case that stops
+``lint-slang`` run their builds in parallel. The simulator builds of the
+slice verilate once and then compile the model's files (not grouped, so
+that they spread over the slots) at ``-O1``. ``test-top`` builds variants C
+and U at once and runs every case of the top-level suite as a process of its
+own, both variants in one pool, the longest cases first. The case
+``u_dram_traffic`` reads the reference figure that ``c_dram_traffic``
+writes, so it starts only after that case has finished. A case that stops
 before its result line fails under its own name, and its wall-clock limit is
-``TOP_TESTS_TIMEOUT`` (600 s).
+``TOP_TESTS_TIMEOUT`` (600 s). The run ends with the ten slowest cases.
+``test-top-smoke`` links its program against the variant C model of the
+suite instead of building a model of its own, and a lock keeps the two
+targets from building that folder at once. Every simulator build goes
+through ``ccache`` when it is installed, with the cache in the build folder,
+so the copies of the planted-fault run compile only the files that their
+fault changes.
 
 The aim for ``make ci`` on a clean clone is ten minutes on 8 cores, and it is
 missed. The last run of ``.ci/run`` on a clean clone, on an 8-core machine

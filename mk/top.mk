@@ -89,7 +89,7 @@ top-smoke-bin: $(TOP_SMOKE_BIN)
 test-top-smoke:
 	@mkdir -p $(TOP_BUILD) $(TOP_TESTS_BUILD)
 	@echo "top-smoke: building variant C at $(TOP_TESTS_SETS) sets"
-	@if ! flock $(TOP_TESTS_BUILD)/c.lock $(MAKE) --no-print-directory top-smoke-bin; then \
+	@if ! flock $(TOP_TESTS_BUILD)/c.lock $(MAKE) --no-print-directory $(TOP_MAKE_JOBS) top-smoke-bin; then \
 	  echo "FAIL: top_smoke_build"; echo "top-smoke: 0 passed, 1 failed"; exit 1; \
 	fi
 	@echo "top-smoke: running with seed $(TOP_SMOKE_SEED)"

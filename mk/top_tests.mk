@@ -40,7 +40,7 @@ TOP_TESTS_RUN := scripts/run_cases.sh
 
 # Build one variant under the lock that the smoke test takes as well
 top-tests-build-%:
-	@flock $(TOP_TESTS_BUILD)/$*.lock $(MAKE) --no-print-directory top-tests-$*-bin
+	@flock $(TOP_TESTS_BUILD)/$*.lock $(MAKE) --no-print-directory $(TOP_MAKE_JOBS) top-tests-$*-bin
 
 test-top:
 	@mkdir -p $(TOP_TESTS_BUILD)
