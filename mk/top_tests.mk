@@ -33,8 +33,10 @@ top-tests-u-bin: $(TOP_TESTS_U_BIN)
 # c_dram_traffic writes, so it waits for that case. A missing build or a case
 # that stops before its result line counts as failed.
 TOP_TESTS_JOBS ?= $(JOBS)
-TOP_TESTS_FIRST ?= c_dram_traffic c_random_large_footprint u_random_large_footprint \
-  c_whole_clean_compare u_whole_clean_compare
+TOP_TESTS_FIRST ?= c_dram_traffic u_whole_clean_compare u_victim_search_busy_pool u_tick_backlog \
+  u_heap_high_run_base u_pool_lockstep u_random_large_footprint u_growth_empty_pool \
+  u_maint_by_address u_chained_miss_bandwidth c_pool_lockstep u_reservation_wait_idle \
+  u_writeback_same_block_order c_tick_backlog u_victim_picked_before_install_write
 TOP_TESTS_ORDER := -a u_dram_traffic:c_dram_traffic $(addprefix -f ,$(TOP_TESTS_FIRST))
 TOP_TESTS_RUN := scripts/run_cases.sh
 
