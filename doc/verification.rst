@@ -1305,78 +1305,56 @@ so the copies of the planted-fault run compile only the files that their
 fault changes.
 
 The aim for ``make ci`` on a clean clone is ten minutes on 8 cores, and it is
-missed. The last run of ``.ci/run`` on a clean clone, on an 8-core machine
-with no other work, took 22 minutes 28 seconds. Its longest targets were
-``test-top`` (1,347 s, most of it the two builds), ``test-top-smoke`` (834 s),
-``test-mutants`` (592 s), ``lint-verilator`` (544 s) and ``test-top-full``
-(428 s). An earlier run is given below, from ``.ci/run`` on a clean clone of this tree
-(before the last four mutant rows were drawn). The machine was shared with
-other work during the run, at a load average between 50 and 90 on 8 cores,
-so the times are far above those of an idle machine and only their order is
-useful. When this was written, the two top-level targets had still not
-finished building after 99 minutes, so the run gives no total time.
+missed. The last run of ``.ci/run`` on a clean clone of the older build, on an
+8-core machine with no other work, took 22 minutes 28 seconds. Its longest
+targets were ``test-top`` (1,347 s, most of it the two builds),
+``test-top-smoke`` (834 s), ``test-mutants`` (592 s), ``lint-verilator``
+(544 s) and ``test-top-full`` (428 s).
 
-.. list-table:: Target times of the shared-machine run
+The build was then measured by CPU time, on clean clones, on a machine shared
+with other work at a load average between 35 and 70 on 8 cores, so the wall
+times are far above those of an idle machine. Neither run was let finish the
+top-level targets. In the older build every top-level model was compiled at
+``-O2`` (the ``-O2`` of ``CXXFLAGS`` came after the ``-O1`` of the model's
+rules) in three large grouped files, and after 130 minutes the two builds of
+``test-top`` had taken more than 800 s of CPU time and the smoke test's own
+build more than 830 s, none of them finished. The variant C build of the
+current ``make top-tests-c-bin`` takes 419 s of CPU time from verilation to
+the linked program, and the smoke test links against it in 4 s. The later
+run was on a newer tree, with more RTL and more top-level cases, and the same
+30 planted faults and 37 lint builds.
+
+.. list-table:: CPU time of CI targets, older and current build
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 20 20 20
 
    * - Target
-     - Time (s)
-     - Result
-   * - ``test-top``, ``test-top-smoke``
-     - over 5,900
-     - not finished
-   * - ``lint-verilator``
-     - 1,504
-     - 34 passed, 3 failed (the interface testbench, see the known-issues list)
+     - Older (s)
+     - Current (s)
+     - Note
+   * - Variant C build of the top-level suite
+     - over 400, unfinished
+     - 419
+     - model at ``-O1``, not grouped
+   * - ``test-top-smoke`` build
+     - over 830, unfinished
+     - 4
+     - links against the suite's model
    * - ``test-mutants``
-     - 1,485
-     - 30 passed, 0 failed
-   * - ``test-codec``
-     - 1,416
-     - passed
-   * - ``test-data_array``
-     - 1,271
-     - passed
-   * - ``test-ctrl``
-     - 1,152
-     - passed
-   * - ``test-alloc``
-     - 1,049
-     - passed
-   * - ``test-primitives``
-     - 897
-     - passed
-   * - ``test-mem_store``
-     - 729
-     - ``write_response_stall`` and ``metadata_hit_rate`` failed
-   * - ``test-harness``
-     - 674
-     - passed
-   * - ``test-tag_pipe``
-     - 634
-     - passed
-   * - ``test-miss``, ``test-repl``
-     - 608, 607
-     - passed
-   * - ``test-model``, ``test-recomp``
-     - 501, 500
-     - passed
-   * - ``test-up_port``
-     - 444
-     - passed
-   * - Elaboration builds (14)
-     - 4 to 451 each
-     - all passed
-   * - ``test-intf``
-     - 241
-     - passed
-   * - ``lint-slang``
+     - 3,508
+     - 2,587
+     - compiler cache; one fault's line is gone in the newer tree
+   * - ``lint-verilator``
+     - 208
+     - 244
+     - same builds on the larger RTL of the newer tree
+   * - ``test-ctrl``, ``test-codec``, ``test-alloc``, ``test-data_array``
+     - 403
      - 174
-     - passed
-   * - Simulator testbenches (9)
-     - 5 to 160 each
-     - all passed
-   * - ``test-regs``
-     - 8
-     - passed
+     - compiler cache shared with the fault copies
+
+Whether ten minutes is reached on an idle machine is not known yet, because
+no run has finished the top-level targets. The longest cases of the suite
+run for several minutes each under load (``u_whole_clean_compare``,
+``u_victim_search_busy_pool``, ``c_dram_traffic``), so the suite's cases
+alone come close to the aim once the two builds have finished.
