@@ -779,6 +779,65 @@ points alone) and the sources annotated with their counts in
 ``annotated``, where ``%`` marks a line that was never reached and ``~`` a
 line with a branch that was never taken.
 
+The first run, on both variants at 128 sets, was cut after 16 minutes of
+cases on a shared machine: 85 of the 91 cases wrote their counts, and
+``c_dram_traffic``, ``u_whole_clean_compare``, both ``pool_lockstep_checker``
+cases, ``u_reset_write_read_back`` and ``u_store_line_after_data`` were still
+running and gave none. The merge, the annotation and the report were run by
+hand on those counts, with the commands of the target.
+
+.. list-table:: Coverage of the top-level suite, first run (85 of 91 cases)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines (%)
+     - Branches (%)
+   * - ``mem_store``
+     - 96.5
+     - 93.9
+   * - ``miss``
+     - 97.1
+     - 94.6
+   * - ``tag_pipe``
+     - 97.2
+     - 97.0
+   * - ``repl``
+     - 97.8
+     - 97.8
+   * - ``recomp``
+     - 98.7
+     - 98.4
+   * - ``ctrl``
+     - 99.2
+     - 97.9
+   * - ``data_array``
+     - 99.3
+     - 94.9
+   * - ``up_port``
+     - 99.5
+     - 99.0
+   * - ``alloc``
+     - 99.7
+     - 98.4
+   * - ``codec``
+     - 100.0
+     - 99.7
+   * - ``common``
+     - 100.0
+     - 100.0
+   * - Slice
+     - 97.8 (5,534 of 5,659)
+     - 96.7 (2,854 of 2,951)
+
+The least covered files were ``zf_miss_finish.sv`` (80 % of its lines),
+``zf_mem_store_runs.sv`` (81 %), ``zf_repl_seq.sv`` and
+``zf_mem_store_heapq.sv`` (94 %) and ``zf_tag_pipe_write.sv`` (94 %). Of the
+checkers' 20 cover points, 19 were hit. Verilator counts statements inside
+procedural blocks and the arms of conditional operators, so a continuous
+assignment without a conditional operator has no point, and the figures are
+above those of a tool that counts every line.
+
 ``make coverage`` is not part of ``make ci`` yet. It joins once every unit
 runs at the top level, because until then the top-level suite cannot reach
 the figure.
