@@ -780,13 +780,14 @@ points alone) and the sources annotated with their counts in
 line with a branch that was never taken.
 
 The first run, on both variants at 128 sets, was cut after 16 minutes of
-cases on a shared machine: 85 of the 91 cases wrote their counts, and
-``c_dram_traffic``, ``u_whole_clean_compare``, both ``pool_lockstep_checker``
-cases, ``u_reset_write_read_back`` and ``u_store_line_after_data`` were still
-running and gave none. The merge, the annotation and the report were run by
+cases on a shared machine: 85 of the 92 cases wrote their counts.
+``c_dram_traffic``, ``u_whole_clean_compare``, ``u_reset_write_read_back`` and
+``u_store_line_after_data`` were still running, both ``pool_lockstep_checker``
+cases replay a recorded trace without building a model, and ``u_dram_traffic``, which waits for
+``c_dram_traffic``, had not started. The merge, the annotation and the report were run by
 hand on those counts, with the commands of the target.
 
-.. list-table:: Coverage of the top-level suite, first run (85 of 91 cases)
+.. list-table:: Coverage of the top-level suite, first run (85 of 92 cases)
    :header-rows: 1
    :widths: 30 35 35
 

@@ -144,7 +144,7 @@ def main():
 
     # Cases that gave data
     written, missing = case_data(args.cases)
-    say(f"{len(written)} cases wrote coverage data, {len(missing)} did not")
+    say(f"{len(written)} cases wrote coverage data, {len(missing)} did not (a case that builds no model writes none)")
     for name in missing:
         say(f"  no data from {name} (stopped before the end of its model, see its log)")
 
