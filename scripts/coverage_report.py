@@ -146,7 +146,7 @@ def main():
     written, missing = case_data(args.cases)
     say(f"{len(written)} cases wrote coverage data, {len(missing)} did not (a case that builds no model writes none)")
     for name in missing:
-        say(f"  no data from {name} (stopped before the end of its model, see its log)")
+        say(f"  no data from {name} (see its log)")
 
     # Sum per unit and for the slice
     units = defaultdict(lambda: [0, 0, 0, 0])
