@@ -28,9 +28,16 @@ module zf_repl_pending
   logic            [PENDING_VICTIMS-1:0] valid_q;
   zf_tag_id_t      [PENDING_VICTIMS-1:0] id_q;
   zf_pool_t        [PENDING_VICTIMS-1:0] pool_q;
+  localparam int unsigned HELD = 2;
+  localparam int unsigned HELD_W = $clog2(HELD + 1);
+
   logic                                  load_q;
-  logic                                  victim_valid_q;
-  zf_victim_t                            victim_q;
+  zf_tag_id_t                            load_id_q;
+  zf_pool_t                              load_pool_q;
+  zf_pending_idx_t                       load_index_q;
+  zf_victim_t      [          HELD-1:0]  held_q;
+  logic            [        HELD_W-1:0]  held_count_q;
+  logic                                  victim_fire;
   zf_pending_idx_t                       hit_index;
   zf_pending_idx_t                       free_index;
   logic                                  free;
@@ -56,38 +63,50 @@ module zf_repl_pending
   end
 
   assign hit_pool = pool_q[hit_index];
-  assign space = free && !load_q && !victim_valid_q;
+  // Leave room for the pick whose tag bits are being read
+  assign space = free && HELD_W'(load_q) + held_count_q < HELD_W'(HELD);
+  assign victim_fire = held_count_q != '0 && victim_ready;
 
-  // Enter the pick at once and offer it once its tag bits are read
+  // Enter the pick at once and hand it on once its tag bits are read
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_q <= '0;
       load_q <= 1'b0;
-      victim_valid_q <= 1'b0;
+      held_count_q <= '0;
     end else begin
-      if (victim_valid_q && victim_ready) victim_valid_q <= 1'b0;
       if (release_hit) valid_q[hit_index] <= 1'b0;
       if (pick) valid_q[free_index] <= 1'b1;
       load_q <= pick;
-      if (load_q) victim_valid_q <= 1'b1;
+      held_count_q <= held_count_q + HELD_W'(load_q) - HELD_W'(victim_fire);
     end
   end
 
   always_ff @(posedge clk) begin
+    logic [HELD_W-1:0] count;
     if (pick) begin
       id_q[free_index] <= pick_id;
       pool_q[free_index] <= pick_pool;
-      victim_q.tag_id <= pick_id;
-      victim_q.pool <= pick_pool;
-      victim_q.pending <= free_index;
+      load_id_q <= pick_id;
+      load_pool_q <= pick_pool;
+      load_index_q <= free_index;
     end
-    if (load_q) victim_q.tag <= pick_tag;
+    count = held_count_q;
+    if (victim_fire) begin
+      held_q[0] <= held_q[1];
+      count = count - 1'b1;
+    end
+    if (load_q) begin
+      held_q[count].tag_id <= load_id_q;
+      held_q[count].tag <= pick_tag;
+      held_q[count].pool <= load_pool_q;
+      held_q[count].pending <= load_index_q;
+    end
   end
 
-  assign victim_valid = victim_valid_q;
-  assign victim = victim_q;
+  assign victim_valid = held_count_q != '0;
+  assign victim = held_q[0];
   assign pending.valid = valid_q;
   assign pending.tag_id = id_q;
-  assign empty = valid_q == '0 && !load_q && !victim_valid_q;
+  assign empty = valid_q == '0 && !load_q && held_count_q == '0;
 
 endmodule

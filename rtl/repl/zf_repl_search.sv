@@ -101,7 +101,14 @@ module zf_repl_search
         promotions_q <= promotions_q + 1'b1;
         promoted_q   <= 1'b1;
       end
-      if (finish) active_q <= 1'b0;
+      // Rest at the start values, so a search takes its first step at once
+      if (finish) begin
+        active_q <= 1'b0;
+        pool_q <= '0;
+        promotions_q <= '0;
+        rotations_q <= '0;
+        promoted_q <= 1'b0;
+      end
     end
   end
 

@@ -92,6 +92,7 @@ module zf_repl_seq
   logic                           accept_op;
   logic                           pop;
   logic                           op_turn;
+  logic                           side_kind;
   logic                           slow_started_q;
   zf_repl_op_e                    front_kind;
   zf_tag_id_t                     front_id;
@@ -129,7 +130,8 @@ module zf_repl_seq
   assign owed = request_seen_q ? owed_q : ticks_total;
   assign search_start = run && search_request && !search_active && !tick_active_q &&
       owed == '0 && !pause;
-  assign search_run = run && search_active;
+  // Take the first head step in the start cycle
+  assign search_run = search_start || (run && search_active);
 
   // Move the heads of the tick in pool order, two per cycle
   assign start_tick = run && !search_active && !search_start && !tick_active_q &&
@@ -237,9 +239,19 @@ module zf_repl_seq
         end
       endcase
     end
+    // Release a pending victim beside a tick or a search step, because that
+    // changes no list
+    if (!op_turn && run && side_kind) begin
+      pending_release = pending_hit && front_kind != REPL_REFERENCE;
+      pop = 1'b1;
+    end
     if (slow_started_q && slow_done) pop = 1'b1;
     if (search_run) change[0] = search_change;
   end
+
+  assign side_kind = fill_q != '0 && queue_q[0].ticks == '0 &&
+      (front_kind == REPL_VICTIM_DROPPED ||
+       (pending_hit && (front_kind == REPL_REMOVE || front_kind == REPL_REFERENCE)));
 
   assign slow_id   = front_id;
   assign lookup_id = front_id;

@@ -573,11 +573,20 @@ int main(int argc, char** argv) {
 
   // Streamed ticks and inserts with victim picks: the model follows the engine's
   // order of ticks, inserts and searches, and the rate must reach one pair per
-  // four cycles
-  {
+  // four cycles, first with a victim every fourth pair, then with one per pair
+  // and every victim found at the head of pool 0
+  struct Stream {
+    const char* name;
+    unsigned pick_every;
+    unsigned pool0_referenced;
+  };
+  const Stream streams[] = {{"stream", 4, 20}, {"stream_victims", 1, 0}};
+  for (const Stream& run : streams) {
     constexpr unsigned kPairs = 1000;
-    constexpr unsigned kPickEvery = 4;
+    const unsigned kPickEvery = run.pick_every;
     constexpr double kCyclesPerPair = 4.0;
+    const std::string name = run.name;
+    std::printf("repl: %s with a victim every %u pairs\n", run.name, kPickEvery);
     Bench bench;
     bench.reset();
     std::mt19937 rng(11);
@@ -627,7 +636,7 @@ int main(int argc, char** argv) {
       ok = bench.send(kReplace, id);
       if (!ok) why = "setup replace";
     }
-    reference_pool(0, 20);
+    reference_pool(0, run.pool0_referenced);
     if (ok) ok = bench.compare(&why);
     std::printf("repl: stream starts with pools of %u, %u, %u, %u tags\n", model.size(0),
                 model.size(1), model.size(2), model.size(3));
@@ -706,7 +715,10 @@ int main(int argc, char** argv) {
     // Drive the operations as fast as they are taken
     uint64_t start = bench.cycles_;
     uint64_t limit = start + 40ull * kPairs;
-    bool reclaim_wanted = false;
+    // Victims owed to the stream, asked for one at a time with a cycle between
+    // requests, as the allocator does
+    unsigned owed = 0;
+    bool reclaim_gap = false;
     bool holding = false;
     bool from_evictions = false;
     bench.dut_->victim_ready = 1;
@@ -722,24 +734,25 @@ int main(int argc, char** argv) {
         }
       }
       dut->op_valid = holding;
-      dut->reclaim_valid = reclaim_wanted;
+      dut->reclaim_valid = owed != 0 && !reclaim_gap;
       bench.cycle();
-      if (reclaim_done) reclaim_wanted = false;
+      reclaim_gap = reclaim_done;
+      if (reclaim_done) --owed;
       if (accepted) {
         holding = false;
         if (from_evictions) {
           evictions.pop_front();
         } else {
-          // Ask for a victim after every fourth pair unless one is still asked for
+          // Owe a victim after every pick_every pairs
           if (stream.front().first == kInsert) {
             ++pairs_sent;
             pair_cycles.push_back(bench.cycles_);
-            if (pairs_sent % kPickEvery == 0) reclaim_wanted = true;
+            if (pairs_sent % kPickEvery == 0) ++owed;
           }
           stream.pop_front();
         }
       }
-      if (stream.empty() && evictions.empty() && !reclaim_wanted) {
+      if (stream.empty() && evictions.empty() && owed == 0) {
         dut->op_valid = 0;
         dut->reclaim_valid = 0;
         if (bench.idle()) break;
@@ -759,7 +772,7 @@ int main(int argc, char** argv) {
                 (unsigned long long)cycles);
     std::printf("repl: stream ends with pools of %u, %u, %u, %u tags\n", model.size(0),
                 model.size(1), model.size(2), model.size(3));
-    report("stream_model", ok, why);
+    report(name + "_model", ok, why);
 
     // The heaviest window of 100 pairs, while the upper pools still hold tags
     double window_rate = 0.0;
@@ -772,7 +785,7 @@ int main(int argc, char** argv) {
                 "%llu offers dropped\n",
                 rate, kCyclesPerPair, (unsigned long long)bench.backlog_steps_,
                 (unsigned long long)bench.dropped_offers_);
-    report("stream_rate", ok && pairs_sent == kPairs && rate <= kCyclesPerPair,
+    report(name + "_rate", ok && pairs_sent == kPairs && rate <= kCyclesPerPair,
            "measured " + std::to_string(rate) + " cycles per pair");
   }
 
