@@ -35,6 +35,7 @@ rtl/up_port/zf_up_port_wdata.sv
 rtl/up_port/zf_up_port_rdata.sv
 rtl/up_port/zf_up_port.sv
 rtl/tag_pipe/zf_tag_pipe_pkg.sv
+rtl/tag_pipe/zf_tag_pipe_fifo_ram.sv
 rtl/tag_pipe/zf_tag_pipe_fifo.sv
 rtl/tag_pipe/zf_tag_pipe_set_ram.sv
 rtl/tag_pipe/zf_tag_pipe_link_ram.sv
@@ -94,7 +95,10 @@ rtl/mem_store/zf_mem_store_axi.sv
 rtl/mem_store/zf_mem_store_clear.sv
 rtl/mem_store/zf_mem_store_slots.sv
 rtl/mem_store/zf_mem_store_heapq.sv
+rtl/mem_store/zf_mem_store_ops.sv
 rtl/mem_store/zf_mem_store_miss.sv
+rtl/mem_store/zf_mem_store_lines.sv
+rtl/mem_store/zf_mem_store_decide.sv
 rtl/mem_store/zf_mem_store_pipe.sv
 rtl/mem_store/zf_mem_store_events.sv
 rtl/mem_store/zf_mem_store.sv

@@ -96,6 +96,7 @@ module zf_tag_pipe
   logic               [    TAG_BANK_W-1:0] enter_bank;
   logic               [     TAG_BANKS-1:0] walk_on;
   logic               [     TAG_BANKS-1:0] victim_hold;
+  logic               [     TAG_BANKS-1:0] maint_hold;
   zf_tag_id_t                              victim_hold_id      [TAG_BANKS];
   logic               [     TAG_BANKS-1:0] park;
   logic               [     TAG_BANKS-1:0] release_slot;
@@ -217,6 +218,7 @@ module zf_tag_pipe
   zf_mshr_idx_t                            hold_mshr;
   zf_tag_id_t                              hold_id;
   logic                                    open_pending;
+  logic                                    queues_empty;
 
   // Data unit
   logic                                    write_done;
@@ -269,7 +271,13 @@ module zf_tag_pipe
     end
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
       if (victim_hold[b] && victim_hold_id[b] == repl.busy_id) repl.busy = 1'b1;
+      if (maint_hold[b] && enter_op[b].victim_id == repl.busy_id) repl.busy = 1'b1;
     end
+  end
+
+  // A maintenance step parked on its block keeps that block out of the victim search
+  for (genvar b = 0; b < TAG_BANKS; b++) begin : g_maint_hold
+    assign maint_hold[b] = walker_busy[b] && enter_op[b].kind == OPK_LOOKUP && enter_op[b].second;
   end
 
 
@@ -552,8 +560,9 @@ module zf_tag_pipe
         s2_entry_double_q == '0) begin
       unique case (s2_op_q.kind)
         OPK_LOOKUP: begin
-          walk_begin  = !primary_hit && partial_hit != '0;
-          walk_lookup = 1'b1;
+          // A whole-slice step visits every chained slot
+          walk_begin  = s2_op_q.whole || (!primary_hit && partial_hit != '0);
+          walk_lookup = !s2_op_q.whole;
         end
         OPK_INSTALL: begin
           walk_begin = s2_op_q.install_kind != INSTALL_FILL ?
@@ -727,6 +736,7 @@ module zf_tag_pipe
       .recomp_active   (recomp_active_q),
       .recomp_abort    (recomp_abort_q),
       .recomp_id       (recomp_id_q),
+      .search_id       (repl.busy_id),
       .row_out         (w_row),
       .row_write       (w_row_write),
       .node_write      (w_node_write),
@@ -917,7 +927,8 @@ module zf_tag_pipe
       .hold_set           (hold_set),
       .hold_mshr          (hold_mshr),
       .hold_id            (hold_id),
-      .open_pending       (open_pending)
+      .open_pending       (open_pending),
+      .queues_empty       (queues_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -976,7 +987,8 @@ module zf_tag_pipe
     ctrl.status = '0;
     ctrl.status.init_done = !init_busy_q;
     ctrl.status.drained = !s1_valid_q && !s2_valid_q && !s3_valid_q && walker_busy == '0 &&
-        !replay_valid && data_idle && !open_pending && slot_valid_q == '0;
+        !replay_valid && data_idle && !open_pending && slot_valid_q == '0 && queues_empty &&
+        !s4_valid_q && !ptr_access_q && !node_wait_q;
   end
 
   // Unused parts of the interfaces
