@@ -306,8 +306,6 @@ module zf_tag_pipe
       .credit_ok      (credit_ok),
       .ptr_port_free  (ptr_port_free),
       .walk_rd_req    (walk_rd_req),
-      .s4_valid       (s4_valid_q),
-      .s4_set         (s4_set_q),
       .node_write     (node_write_busy),
       .node_write_node(node_index_q),
       .link_set       (link_set),

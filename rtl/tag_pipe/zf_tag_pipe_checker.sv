@@ -13,6 +13,10 @@ module zf_tag_pipe_checker
     input zf_set_t                          s2_set,
     input logic                             s3_valid,
     input zf_set_t                          s3_set,
+    input logic                             s4_valid,
+    input zf_set_t                          s4_set,
+    input logic                             issue,
+    input zf_set_t                          issue_set,
     input logic             [TAG_BANKS-1:0] walker_busy,
     input logic                             s2_advance,
     input logic             [TAG_BANKS-1:0] enter_grant,
@@ -50,6 +54,14 @@ module zf_tag_pipe_checker
   ) != set_bank(
       s2_set
   ));
+
+  // The registered bank flags never let an operation into a bank that is still occupied
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue |-> !walker_busy[set_bank(issue_set)] &&
+                   !(s1_valid && set_bank(s1_set) == set_bank(issue_set)) &&
+                   !(s2_valid && set_bank(s2_set) == set_bank(issue_set)) &&
+                   !(s3_valid && set_bank(s3_set) == set_bank(issue_set)) &&
+                   !(s4_valid && set_bank(s4_set) == set_bank(issue_set)));
 
   // A finished walk takes the write stage only when the compare stage leaves it free
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(enter_grant));

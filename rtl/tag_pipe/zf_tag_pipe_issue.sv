@@ -24,8 +24,6 @@ module zf_tag_pipe_issue
     input zf_set_t                 s2_set,
     input logic                    s3_valid,
     input zf_set_t                 s3_set,
-    input logic                    s4_valid,
-    input zf_set_t                 s4_set,
     input logic    [TAG_BANKS-1:0] walker_busy,
     input logic                    credit_ok,
     input logic                    ptr_port_free,
@@ -81,13 +79,21 @@ module zf_tag_pipe_issue
   logic                     located_entry_ok_q;
   logic    [           2:0] located_stale;
 
-  // One operation per link bank from set read to write stage, walks included
-  always_comb begin
-    for (int unsigned b = 0; b < TAG_BANKS; b++) begin
-      bank_busy[b] = walker_busy[b] || (s1_valid && set_bank(s1_set) == TAG_BANK_W'(b)) ||
-          (s2_valid && set_bank(s2_set) == TAG_BANK_W'(b)) ||
-          (s3_valid && set_bank(s3_set) == TAG_BANK_W'(b)) ||
-          (s4_valid && set_bank(s4_set) == TAG_BANK_W'(b));
+  // One operation per link bank from set read to write stage, walks included. Register the
+  // banks that can be occupied in the next cycle, so that the pick does not wait for the stage
+  // sets and the walkers. The flags are a superset of the occupancy: a bank stays blocked for
+  // one more cycle after an operation without a RAM write leaves the write stage, or after its
+  // walker frees.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_busy <= '0;
+    end else begin
+      for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+        bank_busy[b] <= walker_busy[b] || (issue && set_bank(pick_op.set) == TAG_BANK_W'(b)) ||
+            (s1_valid && set_bank(s1_set) == TAG_BANK_W'(b)) ||
+            (s2_valid && set_bank(s2_set) == TAG_BANK_W'(b)) ||
+            (s3_valid && set_bank(s3_set) == TAG_BANK_W'(b));
+      end
     end
   end
 
