@@ -29,6 +29,7 @@ module zf_data_array_bank
     output logic [CODE_ROW_W-1:0] rdata
 );
 
+  logic                  access_clk;
   logic                  locked_q;
   logic [    PORT_W-1:0] lock_port_q;
   logic [    PORT_W-1:0] priority_q;
@@ -95,8 +96,16 @@ module zf_data_array_bank
     end
   end
 
+  // Gate the access and write data registers, which load only for a grant or a write-back
+  zf_clock_gate u_access_gate (
+      .clk_i        (clk),
+      .enable_i     (granted || write_back),
+      .test_enable_i(1'b0),
+      .clk_o        (access_clk)
+  );
+
   // Load the access register only for an access
-  always_ff @(posedge clk) begin
+  always_ff @(posedge access_clk) begin
     if (granted) begin
       row_q   <= grant_row;
       write_q <= grant_write && !grant_merge;
@@ -108,7 +117,7 @@ module zf_data_array_bank
 
   // Load write data only for a full write or a write-back. The write-back reuses the row
   // held since its read, because no grant can replace it while the bank is locked.
-  always_ff @(posedge clk) begin
+  always_ff @(posedge access_clk) begin
     if (granted && grant_write && !grant_merge) wdata_q <= grant_code;
     else if (write_back) wdata_q <= merge_code[lock_port_q];
   end
