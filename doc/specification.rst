@@ -1150,6 +1150,50 @@ no SRAM macro is enabled until the next request. This holds while the
 downstream port takes the write-backs already on their way.
 
 
+Timing and idle power
+=====================
+
+The slice is designed for 575 MHz at the slow ASAP7 corner, a period of
+1,739 ps, and the constraints give each port 20% of the period. Paths that
+were too deep for this period are cut by registers at these places:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Place
+     - Register and its cost
+   * - Upstream port, same-block links
+     - The 64 block compares of a new entry run in the cycle after
+       insertion, from registered copies of the new blocks. For that cycle
+       the new entry is held if the table holds a tail or an unresolved entry
+       that could precede it. A request into a table without such entries is
+       not held, so the latency of an unloaded read is unchanged.
+   * - Tag pipeline walker
+     - Busy, walking and waiting come from flops. The stop flag and the
+       partial-match pair of a node are decided when its read is issued. A
+       walk stopped only by a damaged link enters the write stage one cycle
+       later than a clean stop.
+   * - Tag pipeline replay queue
+     - Pushes are registered before they are written. A replay can be
+       issued two cycles after the write stage that sent it, at the
+       earliest.
+
+Queues whose storage is larger than 4,096 bits keep their entries in RAM
+banks behind the RAM wrapper and only their two oldest entries in flops. The
+banks have one write port each and at least one bank per push port, so
+consecutive pushes never share a bank. The replay queue (16 entries) is the only one at
+the full size.
+
+A macro is enabled only in a cycle in which it is read or written. Two
+datapath register groups sit behind a clock gate (``zf_clock_gate``): the
+registers of each walker, whose gate is open only while the walker is busy or
+is being started or parked, and the access and write data registers of each
+data-array bank, whose gate is open only for a grant or a write-back. Both are
+closed in the idle state described in Background work. The other register
+groups load only with an enable and are not gated yet.
+
+
 Maintenance
 ===========
 
