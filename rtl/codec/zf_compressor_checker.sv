@@ -134,9 +134,21 @@ module zf_compressor_checker
   assert property (@(posedge clk) disable iff (!rst_n) $past(out_ready) |-> in_ready)
   else $error("%m: in_ready low although out_ready was high");
 
+  // Count the latency in a shift register that rests while empty, so that the checker holds
+  // still in an idle slice. Bit k is set k + 1 cycles after the last beat if the output was ready
+  // in every cycle since.
+  logic [LATENCY-1:0] result_due_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_due_q <= '0;
+    end else if (result_due_q != '0 || block_in) begin
+      result_due_q <= {result_due_q[LATENCY-2:0] & {(LATENCY - 1){out_ready}}, block_in};
+    end
+  end
+
   result_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      block_in ##1 out_ready [* (LATENCY - 1)] |=> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) result_due_q[LATENCY-1] |-> out_valid)
   else $error("%m: no result %0d cycles after the last beat", LATENCY);
 
   result_owed :
