@@ -115,8 +115,10 @@ module zf_up_port_table
   logic                              a_chain;
   logic                              b_chain;
   logic                              link_a_q;
-  logic                              link_wait;
   logic                              link_b_q;
+  logic                              chain_a_q;
+  logic                              chain_b_q;
+  logic                              link_wait;
   zf_req_idx_t                       link_a_entry_q;
   zf_req_idx_t                       link_b_entry_q;
   zf_block_addr_t                    link_a_block_q;
@@ -198,36 +200,41 @@ module zf_up_port_table
   // and not from the address pins. Until then the new entries are not tails, so they cannot match
   // each other or be found by the next insertion too early. A new entry is held for that cycle
   // only when some tail or unresolved entry could be its predecessor, so that a request into an
-  // empty table loses no cycle.
-  assign link_wait = chained != '0 || link_a_q || link_b_q;
+  // empty table loses no cycle. The hold does not wait for the address checks either, because
+  // variant U compares the whole address with the SMT size.
+  assign link_wait = chained != '0 || chain_a_q || chain_b_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      link_a_q <= 1'b0;
-      link_b_q <= 1'b0;
+      link_a_q  <= 1'b0;
+      link_b_q  <= 1'b0;
+      chain_a_q <= 1'b0;
+      chain_b_q <= 1'b0;
     end else begin
-      link_a_q <= a_chain;
-      link_b_q <= b_chain;
+      link_a_q  <= ins_a_valid;
+      link_b_q  <= ins_b_valid;
+      chain_a_q <= a_chain;
+      chain_b_q <= b_chain;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (a_chain) begin
+    if (ins_a_valid) begin
       link_a_entry_q <= ins_a_entry;
       link_a_block_q <= ins_a.block;
     end
-    if (b_chain) begin
+    if (ins_b_valid) begin
       link_b_entry_q <= ins_b_entry;
       link_b_block_q <= ins_b.block;
     end
   end
 
-  assign ab_same_block = link_a_q && link_b_q && link_a_block_q == link_b_block_q;
+  assign ab_same_block = chain_a_q && chain_b_q && link_a_block_q == link_b_block_q;
 
   always_comb begin
     for (int unsigned e = 0; e < N; e++) begin
-      a_match[e] = link_a_q && chained[e] && block_q[e] == link_a_block_q;
-      b_match[e] = link_b_q && !ab_same_block && chained[e] && block_q[e] == link_b_block_q;
+      a_match[e] = chain_a_q && chained[e] && block_q[e] == link_a_block_q;
+      b_match[e] = chain_b_q && !ab_same_block && chained[e] && block_q[e] == link_b_block_q;
     end
   end
 
@@ -339,12 +346,12 @@ module zf_up_port_table
         if (ins_a_valid && ins_a_entry == REQ_W'(e)) begin
           stage_q[e] <= ins_a.unsupported ? ST_DONE : ST_WAIT;
           error_q[e] <= ins_a.unsupported;
-          held_q[e] <= a_chain && link_wait;
+          held_q[e] <= link_wait;
           id_pred_q[e] <= a_id_link;
         end else begin
           stage_q[e] <= ins_b.unsupported ? ST_DONE : ST_WAIT;
           error_q[e] <= ins_b.unsupported;
-          held_q[e] <= b_chain && (link_wait || a_chain);
+          held_q[e] <= link_wait || ins_a_valid;
           id_pred_q[e] <= b_id_link;
         end
       end else begin
@@ -388,12 +395,12 @@ module zf_up_port_table
         // Links
         if (link_a_q && link_a_entry_q == REQ_W'(e)) begin
           held_q[e] <= a_held;
-          blk_tail_q[e] <= !ab_same_block;
+          blk_tail_q[e] <= chain_a_q && !ab_same_block;
           blk_succ_valid_q[e] <= ab_same_block;
         end
         if (link_b_q && link_b_entry_q == REQ_W'(e)) begin
           held_q[e] <= b_held;
-          blk_tail_q[e] <= 1'b1;
+          blk_tail_q[e] <= chain_b_q;
         end
         if (held_clear[e]) held_q[e] <= 1'b0;
         if (id_pred_clear[e]) id_pred_q[e] <= 1'b0;
