@@ -57,8 +57,9 @@ module zf_miss
   zf_mshr_idx_t                                             write_done_mshr;
   zf_seg_ptrs_t    [           MSHRS-1:0]                   new_ptrs;
   logic            [           MSHRS-1:0]                   walk_pending;
-  logic            [           MSHRS-1:0]                   error_pending;
-  logic            [           MSHRS-1:0]                   answer_pending;
+  logic                                                     finish_valid;
+  logic                                                     finish_answer;
+  zf_mshr_idx_t                                             finish_mshr;
   zf_req_idx_t     [           MSHRS-1:0][MSHR_TARGETS-1:0] target_req;
   logic            [           MSHRS-1:0][MSHR_TARGETS-1:0] target_write;
   logic            [           MSHRS-1:0][MSHR_TARGETS-1:0] target_sector;
@@ -230,8 +231,9 @@ module zf_miss
       .install_resp      (tag.install_resp),
       .install_retry     (install_retry),
       .walk_pending      (walk_pending),
-      .error_pending     (error_pending),
-      .answer_pending    (answer_pending),
+      .finish_valid      (finish_valid),
+      .finish_answer     (finish_answer),
+      .finish_mshr       (finish_mshr),
       .target_req        (target_req),
       .target_write      (target_write),
       .target_sector     (target_sector),
@@ -283,8 +285,9 @@ module zf_miss
   zf_miss_finish u_finish (
       .clk           (clk),
       .rst_n         (rst_n),
-      .error_pending (error_pending),
-      .answer_pending(answer_pending),
+      .pick_valid    (finish_valid),
+      .pick_answer   (finish_answer),
+      .pick          (finish_mshr),
       .target_req    (target_req),
       .target_write  (target_write),
       .target_count  (target_count),

@@ -9,8 +9,9 @@ module zf_miss_finish
     input logic rst_n,
 
     // MSHR state
-    input logic           [MSHRS-1:0]                   error_pending,
-    input logic           [MSHRS-1:0]                   answer_pending,
+    input logic                                         pick_valid,
+    input logic                                         pick_answer,
+    input zf_mshr_idx_t                                 pick,
     input zf_req_idx_t    [MSHRS-1:0][MSHR_TARGETS-1:0] target_req,
     input logic           [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
     input logic           [MSHRS-1:0][     COUNT_W-1:0] target_count,
@@ -51,26 +52,9 @@ module zf_miss_finish
   zf_mshr_idx_t                     mshr_q;
   logic          [MSHR_TARGETS-1:0] writes_q;
   logic          [    TARGET_W-1:0] write_index;
-  logic                             any_job;
-  zf_mshr_idx_t                     pick;
-  logic                             pick_answer;
   logic          [MSHR_TARGETS-1:0] pick_writes;
   logic          [    TARGET_W-1:0] error_target;
   logic                             error_left;
-
-  function automatic zf_mshr_idx_t lowest(input logic [MSHRS-1:0] vec);
-    zf_mshr_idx_t index;
-    index = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (vec[m]) index = zf_mshr_idx_t'(m);
-    end
-    return index;
-  endfunction
-
-  // Installed MSHRs go first, their writes wait for B
-  assign any_job = |(answer_pending | error_pending);
-  assign pick_answer = |answer_pending;
-  assign pick = pick_answer ? lowest(answer_pending) : lowest(error_pending);
 
   always_comb begin
     for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
@@ -91,7 +75,7 @@ module zf_miss_finish
     end else begin
       case (state_q)
         FINISH_IDLE: begin
-          if (any_job) state_q <= pick_answer ? FINISH_ANSWER : FINISH_ERROR;
+          if (pick_valid) state_q <= pick_answer ? FINISH_ANSWER : FINISH_ERROR;
         end
 
         // Answer the writes of an installed block, then free
@@ -119,7 +103,7 @@ module zf_miss_finish
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == FINISH_IDLE && any_job) begin
+    if (state_q == FINISH_IDLE && pick_valid) begin
       mshr_q   <= pick;
       writes_q <= pick_answer ? pick_writes : '0;
     end else if (state_q == FINISH_ANSWER && done_valid && done_ready) begin

@@ -64,8 +64,9 @@ module zf_miss_mshr
 
     // Target walker
     output logic         [MSHRS-1:0]                   walk_pending,
-    output logic         [MSHRS-1:0]                   error_pending,
-    output logic         [MSHRS-1:0]                   answer_pending,
+    output logic                                       finish_valid,
+    output logic                                       finish_answer,
+    output zf_mshr_idx_t                               finish_mshr,
     output zf_req_idx_t  [MSHRS-1:0][MSHR_TARGETS-1:0] target_req,
     output logic         [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
     output logic         [MSHRS-1:0][MSHR_TARGETS-1:0] target_sector,
@@ -102,6 +103,8 @@ module zf_miss_mshr
   logic [MSHRS-1:0] unwalked_write;
   logic [MSHRS-1:0] retry_seen_q;
   logic [MSHRS-1:0][SEG_IDX_W:0] block_beats_q;
+  logic [MSHRS-1:0] error_pending;
+  logic [MSHRS-1:0] answer_pending;
 
   // Open evaluation
   logic [MSHRS-1:0] free_vec;
@@ -207,6 +210,11 @@ module zf_miss_mshr
           !install_wait_q[m];
     end
   end
+
+  // Next MSHR to finish, installed ones before failed ones
+  assign finish_valid = |(answer_pending | error_pending);
+  assign finish_answer = |answer_pending;
+  assign finish_mshr = finish_answer ? lowest(answer_pending) : lowest(error_pending);
 
   assign fill_pick = lowest(fill_candidates);
   assign install_pick = lowest(install_candidates);
