@@ -164,6 +164,7 @@ module zf_miss_tb;
   block_data_t dram[zf_block_addr_t];
   bit fail_block[zf_block_addr_t];
   bit hold_b = 1'b0;
+  bit hold_req = 1'b0;
   int unsigned latency = LATENCY;
   int unsigned reads_seen[zf_block_addr_t];
   int unsigned writes_seen[zf_block_addr_t];
@@ -176,6 +177,7 @@ module zf_miss_tb;
   burst_t aw_queue[$];
   burst_t b_queue[$];
   block_data_t w_data;
+  block_data_t w_bursts[$];
   int unsigned w_beat = 0;
   int unsigned r_beat = 0;
   longint cycle = 0;
@@ -203,6 +205,7 @@ module zf_miss_tb;
       ar_queue.delete();
       aw_queue.delete();
       b_queue.delete();
+      w_bursts.delete();
       r_beat = 0;
       w_beat = 0;
     end else begin
@@ -224,17 +227,20 @@ module zf_miss_tb;
         writes_seen[burst.block]++;
       end
 
-      // Write data, burst by burst in AW order
+      // Write data, burst by burst in AW order. A burst may arrive before its AW.
       if (m_axi_wvalid && m_axi_wready) begin
         w_data[w_beat*SEG_W+:SEG_W] = m_axi_wdata;
         w_beat++;
         if (m_axi_wlast) begin
-          burst = aw_queue.pop_front();
-          dram[burst.block] = w_data;
-          burst.due = cycle + latency;
-          b_queue.push_back(burst);
+          w_bursts.push_back(w_data);
           w_beat = 0;
         end
+      end
+      if (aw_queue.size() != 0 && w_bursts.size() != 0) begin
+        burst = aw_queue.pop_front();
+        dram[burst.block] = w_bursts.pop_front();
+        burst.due = cycle + latency;
+        b_queue.push_back(burst);
       end
 
       // Read data, one burst at a time
@@ -264,8 +270,8 @@ module zf_miss_tb;
       end else begin
         m_axi_bvalid <= 1'b0;
       end
-      m_axi_arready <= ready_roll();
-      m_axi_awready <= ready_roll();
+      m_axi_arready <= ready_roll() && !hold_req;
+      m_axi_awready <= ready_roll() && !hold_req;
       m_axi_wready  <= ready_roll();
     end
   end
@@ -396,9 +402,20 @@ module zf_miss_tb;
         end else begin
           xfer_wresp_valid <= 1'b0;
         end
-        xfer_req_ready   <= ready_roll();
+        xfer_req_ready   <= ready_roll() && !hold_req;
         xfer_wdata_ready <= ready_roll();
       end
+    end
+  end
+
+  // Transfer requests that wait, and waits with a fill and a write-back ready
+  int unsigned req_waits = 0;
+  int unsigned both_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_xfer.req_valid && !u_dut.u_xfer.req_ready) begin
+      req_waits++;
+      if (u_dut.u_miss.fill_req_valid && u_dut.u_miss.wb_req_valid) both_waits++;
     end
   end
 

@@ -487,13 +487,77 @@ task automatic case_overlap();
   pressure = 0;
 endtask
 
-// Streaming read misses of distinct blocks, port B write rate in steady state
-task automatic case_fill_rate();
+// Fills and write-backs wait for the memory side with their requests held
+task automatic case_request_hold();
+  localparam int unsigned MISSES = 6;
+  localparam int unsigned WRITE_BACKS = 3;
+  zf_block_addr_t miss_base = 41'h5100;
+  zf_block_addr_t wb_base = 41'h5200;
+  block_data_t miss_data[MISSES];
+  block_data_t wb_data[WRITE_BACKS];
+  zf_mshr_open_resp_t resp;
+  int unsigned accepted = 0;
+  int unsigned answered = 0;
+  int unsigned waits_before;
+  int unsigned both_before;
+  bit same;
+  $display("miss: case requests held while the memory side is not ready");
+  wait_idle(1000);
+  hold_req = 1'b1;
+  waits_before = req_waits;
+  both_before = both_waits;
+
+  // Open the write-backs and the misses with every request held
+  for (int unsigned k = 0; k < WRITE_BACKS; k++) begin
+    zf_seg_ptrs_t ptrs = fresh_ptrs(4800 + 8 * k);
+    wb_data[k] = random_block();
+    place_block(ptrs, wb_data[k]);
+    set_memory(wb_base + k, random_block());
+    open_mshr(OPEN_WRITE_BACK, '0, wb_base + k, 0, REQ_READ, 1'b0,
+              entry_of(wb_base + k, SIZE_RAW, 1'b1), ptrs, resp);
+    accepted += resp.accepted;
+  end
+  for (int unsigned k = 0; k < MISSES; k++) begin
+    miss_data[k] = random_block();
+    set_memory(miss_base + k, miss_data[k]);
+    clear_done(zf_req_idx_t'(40 + k));
+    open_mshr(OPEN_MISS, '0, miss_base + k, zf_req_idx_t'(40 + k), REQ_READ, k % 2, '0, '0, resp);
+    accepted += resp.accepted;
+  end
+  wait_cycles(300);
+  check(accepted == MISSES + WRITE_BACKS, "hold_all_opens_accepted");
+  check(req_waits - waits_before >= 250, "hold_requests_waited");
+  check(both_waits - both_before > 0, "hold_fill_and_write_back_waited_together");
+
+  // Release the memory side and check every answer and every write-back
+  hold_req = 1'b0;
+  for (int unsigned k = 0; k < MISSES; k++) begin
+    wait_done(zf_req_idx_t'(40 + k), 4000);
+    if (done_seen[40+k] && done_resp[40+k] == RESP_OKAY &&
+        {read_result[40+k][1], read_result[40+k][0]} == sector_of(miss_data[k], k % 2)) begin
+      answered++;
+    end
+  end
+  check(answered == MISSES, "hold_misses_answered");
+  wait_idle(4000);
+  for (int unsigned k = 0; k < WRITE_BACKS; k++) begin
+    memory_holds(wb_base + k, wb_data[k], same);
+    check(same, $sformatf("hold_write_back_%0d_in_memory", k));
+  end
+endtask
+
+// Streaming read misses of distinct blocks, port B write rate in steady state.
+// With images, variant U blocks arrive compressed and pass the fill decompressor.
+task automatic case_fill_rate(input bit images);
   localparam int unsigned BLOCKS = 384;
-  zf_block_addr_t base = 41'h40000;
+  localparam int unsigned SHAPES = 2;
+  zf_block_addr_t base = images ? 41'h60000 : 41'h40000;
   bit busy[REQ_ENTRIES];
   zf_block_addr_t req_block[REQ_ENTRIES];
   logic req_sector[REQ_ENTRIES];
+  block_data_t shape_data[SHAPES];
+  image_t shape_image[SHAPES];
+  int unsigned image_segments = 0;
   int unsigned bad_reads = 0;
   int unsigned refused = 0;
   int unsigned answered = 0;
@@ -502,8 +566,33 @@ task automatic case_fill_rate();
   longint cycles;
   int unsigned rate;
   zf_mshr_open_resp_t resp;
-  $display("miss: case fill install rate, %0d streaming read misses, DRAM latency %0d cycles",
-           BLOCKS, RATE_LATENCY);
+  string name = images ? "compressed_" : "";
+
+  // Images of two compressible shapes, made by the engine's own write-backs
+  if (images) begin
+    for (int unsigned s = 0; s < SHAPES; s++) begin
+      zf_block_addr_t block = 41'h5f00 + s;
+      zf_seg_ptrs_t ptrs = fresh_ptrs(4700 + 8 * s);
+      shape_data[s] = shaped_block(2 + s);
+      place_block(ptrs, shape_data[s]);
+      set_memory(block, random_block());
+      open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1),
+                ptrs, resp);
+      wait_idle(2000);
+      shape_image[s] = stored_image(block);
+      image_segments += int'(shape_image[s].size);
+    end
+    check(shape_image[0].size < SIZE_RAW && shape_image[1].size < SIZE_RAW,
+          "rate_images_compressed");
+    for (int unsigned k = 0; k < BLOCKS; k++) begin
+      dram[base+k] = shape_data[k%SHAPES];
+      store[base+k] = shape_image[k%SHAPES];
+    end
+  end
+
+  $display("miss: case fill install rate, %0d streaming read misses%s, DRAM latency %0d cycles",
+           BLOCKS, images ? $sformatf(
+           " of images with %0d segments per two blocks", image_segments) : "", RATE_LATENCY);
   latency = RATE_LATENCY;
   fast_grants = 1'b1;
   b_stamps.delete();
@@ -550,9 +639,9 @@ task automatic case_fill_rate();
   $display(
       "miss: fill install rate %0d.%02d B/cycle, %0d segments in %0d cycles, %0d opens refused",
       rate / 100, rate % 100, last - first, cycles, refused);
-  check(b_stamps.size() == BLOCKS * SEGS_PER_BLOCK, "rate_every_block_installed");
-  check(bad_reads == 0, "rate_read_data");
-  check(rate >= 32 * 100, "fill_install_rate_32");
+  check(b_stamps.size() == BLOCKS * SEGS_PER_BLOCK, {"rate_", name, "every_block_installed"});
+  check(bad_reads == 0, {"rate_", name, "read_data"});
+  check(rate >= 32 * 100, {"fill_install_rate_", name, "32"});
   latency = LATENCY;
   fast_grants = 1'b0;
 endtask
@@ -658,7 +747,9 @@ task automatic run_cases();
   case_damaged_write_back();
   case_random(400);
   case_overlap();
+  case_request_hold();
   if (VARIANT == VARIANT_U) case_store_images();
-  case_fill_rate();
+  case_fill_rate(1'b0);
+  if (VARIANT == VARIANT_U) case_fill_rate(1'b1);
   case_idle();
 endtask
