@@ -109,12 +109,15 @@ except the last four, and ``make <target>`` runs one.
        with a replayed install that waits for its wake-up, miss behind a
        write-back, second write-back refused, failed fill, damaged
        write-back, random traffic with back-pressure, twelve overlapping
-       MSHRs with four mixed targets each, the fill install rate on the
-       miss fill rate workload, no RAM enable or register change when idle.
-       Variant U adds write-back images and compressed fills against a
-       memory-side store model.
-     - 116 passed, 0 failed (50 in C, 66 in U). Fill install rate
-       32.00 bytes per cycle in both variants.
+       MSHRs with four mixed targets each, fills and write-backs whose
+       requests are held while the memory side is not ready, the fill
+       install rate on the miss fill rate workload, no RAM enable or
+       register change when idle. Variant U adds write-back images and
+       compressed fills against a memory-side store model, and the fill
+       install rate of compressed fills.
+     - 134 passed, 0 failed (57 in C, 77 in U). Fill install rate
+       32.00 bytes per cycle in both variants, and 32.00 for compressed
+       fills in variant U.
    * - ``test-up_port``
      - Readies in reset and before enable, same-block order, AR and AW in one
        cycle, every unsupported burst form, 64 requests in flight, a data
