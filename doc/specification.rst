@@ -1292,9 +1292,10 @@ operation goes one of three ways.
      - When
    * - Line read
      - It hits, every older operation of its SMT line has passed the end of
-       the lookup, its way is not the victim of a miss in flight, the line
-       queue has room and no install, decision or victim read takes the data
-       RAM in that cycle.
+       the lookup, its way is not the victim of a miss in flight, and the line
+       queue has room. If an install, a decision or a victim read takes the
+       data RAM in that cycle, the line read waits one cycle in a wait
+       register.
    * - Park
      - Its line is being read, its way is the victim of a miss in flight, its
        metadata set already has a miss in flight, or it misses. It also parks
@@ -1302,7 +1303,9 @@ operation goes one of three ways.
        operation starts its lookup again when the miss it waits on ends.
    * - Lookup again
      - An older operation of its line has not yet passed the end of the
-       lookup, the line queue is full, or the data RAM is taken.
+       lookup, or the line queue or the wait register is full. In the second
+       case the lookups behind it start again as well, so that younger
+       operations do not take the room ahead of it.
 
 Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
@@ -1332,10 +1335,10 @@ flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.30 cycles against a target of
+lookup hits, the store moves one block every 3.10 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.03 cycles
+where about half of the lookups miss, it moves one block every 7.09 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload.
 

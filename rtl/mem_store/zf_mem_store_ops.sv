@@ -34,6 +34,7 @@ module zf_mem_store_ops
     input  zf_miss_idx_t                  resolve_entry,
     // Restarts
     input  logic                          squash_all,
+    input  logic                          squash_lookup,
     input  logic          [MD_MISSES-1:0] wake,
     // Completion at the decision or with an error answer
     input  logic                          decide,
@@ -167,6 +168,7 @@ module zf_mem_store_ops
     end else begin
       for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
         if (squash_all && state_q[slot] inside {OP_LOOK, OP_PAST}) state_q[slot] <= OP_WAIT;
+        if (squash_lookup && state_q[slot] == OP_LOOK) state_q[slot] <= OP_WAIT;
         if (state_q[slot] == OP_PARK && wake[entry_q[slot]]) state_q[slot] <= OP_WAIT;
       end
       if (issue) state_q[cand_pos] <= OP_LOOK;

@@ -142,6 +142,7 @@ module zf_mem_store_pipe
   zf_op_state_e                  resolve_state;
   zf_miss_idx_t                  resolve_entry;
   logic                          squash_all;
+  logic                          squash_lookup;
   logic          [MD_MISSES-1:0] wake;
   logic                          decide_queued;
   logic                          fail_queued;
@@ -283,6 +284,7 @@ module zf_mem_store_pipe
       .resolve_state(resolve_state),
       .resolve_entry(resolve_entry),
       .squash_all   (squash_all),
+      .squash_lookup(squash_lookup),
       .wake         (wake),
       .decide       (decide_queued),
       .decide_pos   (read_pos[0]),
@@ -339,12 +341,13 @@ module zf_mem_store_pipe
   end
 
   // The tag RAM is written by an install, so no lookup starts in that cycle
-  assign issue = cand_valid && !interlock && !flushing && !md_install && !squash_all;
+  assign issue = cand_valid && !interlock && !flushing && !md_install && !squash_all
+      && !squash_lookup;
   assign issue_queued = issue && !cand.replay;
 
   always_ff @(posedge clk) begin
     if (!rst_n) lk_valid_q <= '0;
-    else if (squash_all) lk_valid_q <= '0;
+    else if (squash_all || squash_lookup) lk_valid_q <= '0;
     else lk_valid_q <= {lk_valid_q[LOOKUP_STAGES-1:1], issue};
   end
 
@@ -384,6 +387,7 @@ module zf_mem_store_pipe
   logic           wait_read;
   logic           l3_read;
   logic           l3_hit_go;
+  logic           l3_no_room;
   logic           l3_counts_miss;
 
   assign l3_ref = lk_ref_q[LOOKUP_STAGES];
@@ -405,6 +409,7 @@ module zf_mem_store_pipe
   // Outcome: pass to the line read, park on a line miss, or look up again
   always_comb begin
     l3_hit_go = 1'b0;
+    l3_no_room = 1'b0;
     l3_counts_miss = 1'b0;
     miss_alloc = 1'b0;
     resolve_state = OP_WAIT;
@@ -424,6 +429,7 @@ module zf_mem_store_pipe
       l3_counts_miss = 1'b1;
     end else if (md_result_hit) begin
       l3_hit_go = lq_room && (!wait_valid_q || wait_read);
+      l3_no_room = !l3_hit_go;
       resolve_state = l3_hit_go ? OP_PAST : OP_WAIT;
     end else if (set_busy) begin
       resolve_state  = OP_PARK;
@@ -438,12 +444,17 @@ module zf_mem_store_pipe
     end
     if (!l3_live) begin
       l3_hit_go = 1'b0;
+      l3_no_room = 1'b0;
       l3_counts_miss = 1'b0;
       miss_alloc = 1'b0;
     end
   end
 
   assign l3_read = l3_hit_go && !wait_valid_q && !ram_taken;
+
+  // A hit that finds no room starts again together with the lookups behind
+  // it, so that younger ops do not take the room ahead of it
+  assign squash_lookup = l3_no_room;
 
   assign resolve_queued = l3_live && !l3_ref.replay;
   assign count_queued = l3_live && !l3_ref.replay && (l3_hit_go || l3_counts_miss);
@@ -645,6 +656,7 @@ module zf_mem_store_pipe
       replay_counted_q <= 1'b0;
     end else begin
       if (squash_all && replay_state_q inside {OP_LOOK, OP_PAST}) replay_state_q <= OP_WAIT;
+      if (squash_lookup && replay_state_q == OP_LOOK) replay_state_q <= OP_WAIT;
       if (replay_state_q == OP_PARK && wake[replay_entry_q]) replay_state_q <= OP_WAIT;
       if (issue && cand.replay) replay_state_q <= OP_LOOK;
       if (l3_live && l3_ref.replay) begin
