@@ -79,10 +79,16 @@ module zf_recomp_tb;
     u_offer.offer = '0;
   end
 
+  // Offer a block with the tag bits that the stand-in holds for its tag ID
   task automatic offer_block(input zf_tag_id_t tag_id);
+    offer_tagged(tag_id, block_tag_of.exists(tag_id) ? block_tag_of[tag_id] : start_tag_cfg);
+  endtask
+
+  task automatic offer_tagged(input zf_tag_id_t tag_id, input zf_tag_t tag);
     @(negedge clk);
     u_offer.offer_valid  = 1'b1;
     u_offer.offer.tag_id = tag_id;
+    u_offer.offer.tag    = tag;
     u_offer.offer.pool   = zf_pool_t'(1);
     @(posedge clk);
     if (!u_offer.offer_ready) $display("recomp: offer_ready low");
@@ -116,6 +122,7 @@ module zf_recomp_tb;
   int unsigned commits_seen;
   int unsigned commit_answers;
   zf_recomp_start_t last_start;
+  longint start_cycles[$];
   zf_recomp_commit_t last_commit;
   start_item_t start_items[$];
   commit_item_t commit_items[$];
@@ -158,11 +165,18 @@ module zf_recomp_tb;
       if (u_recomp.start_valid && u_recomp.start_ready) begin
         last_start = u_recomp.start;
         starts_seen++;
+        start_cycles.push_back(cycle);
         start_log.push_back(u_recomp.start.tag_id);
         start_item.slot   = u_recomp.start.slot;
         start_item.tag_id = u_recomp.start.tag_id;
         start_item.status = start_status_cfg;
         if (start_item.status == START_ACCEPTED && tag_id_active(u_recomp.start.tag_id)) begin
+          start_item.status = START_SKIPPED;
+        end
+        // Skip a start whose entry now holds another block
+        if (start_item.status == START_ACCEPTED && u_recomp.start.tag != (block_tag_of.exists(
+                u_recomp.start.tag_id
+            ) ? block_tag_of[u_recomp.start.tag_id] : start_tag_cfg)) begin
           start_item.status = START_SKIPPED;
         end
         if (start_item.status == START_ACCEPTED) begin
@@ -523,7 +537,8 @@ module zf_recomp_tb;
     wait_answers(commit_answers + 1, timed_out);
     expect_true(!timed_out, "commit answered");
     job_cycles.push_back(cycle - began);
-    expect_true(last_start.tag_id == tag_id, "start carries the tag ID");
+    expect_true(last_start.tag_id == tag_id && last_start.tag == tag,
+                "start carries the tag ID and tag");
     expect_true(last_commit.tag_id == tag_id && last_commit.tag == tag,
                 "commit carries tag ID and tag");
     expect_true(!last_commit.cancel, "commit not cancelled");
@@ -667,7 +682,10 @@ module zf_recomp_tb;
               u_dut.u_jobs.old_ptrs_q, u_dut.u_jobs.new_ptrs_q, u_dut.u_jobs.size_q,
               u_dut.u_jobs.cancel_q, u_dut.u_jobs.damaged_q, u_dut.u_jobs.damaged_ptr_q,
               u_dut.u_jobs.writes_left_q, u_dut.u_jobs.start_valid_q, u_dut.u_jobs.start_job_q,
-              u_dut.u_jobs.commit_valid_q, u_dut.u_jobs.commit_job_q, u_dut.u_jobs.order_q,
+              u_dut.u_jobs.commit_valid_q, u_dut.u_jobs.commit_job_q, u_dut.u_jobs.start_tag_q,
+              u_dut.u_jobs.start_spare_valid_q, u_dut.u_jobs.start_spare_job_q,
+              u_dut.u_jobs.start_spare_tag_q, u_dut.u_jobs.commit_spare_valid_q,
+              u_dut.u_jobs.commit_spare_job_q, u_dut.u_jobs.order_q,
               u_dut.u_jobs.order_head_q, u_dut.u_jobs.order_tail_q,
               u_dut.u_jobs.order_count_q}
 )-1:0] jobs_state = {
@@ -685,6 +703,12 @@ module zf_recomp_tb;
     u_dut.u_jobs.start_job_q,
     u_dut.u_jobs.commit_valid_q,
     u_dut.u_jobs.commit_job_q,
+    u_dut.u_jobs.start_tag_q,
+    u_dut.u_jobs.start_spare_valid_q,
+    u_dut.u_jobs.start_spare_job_q,
+    u_dut.u_jobs.start_spare_tag_q,
+    u_dut.u_jobs.commit_spare_valid_q,
+    u_dut.u_jobs.commit_spare_job_q,
     u_dut.u_jobs.order_q,
     u_dut.u_jobs.order_head_q,
     u_dut.u_jobs.order_tail_q,
@@ -779,6 +803,23 @@ module zf_recomp_tb;
     expect_true(reads_seen == reads_before, "no reads");
     expect_true(commit_answers == answers_before, "no commit");
     end_case("start_skipped");
+
+    // Offer of a tag ID that now holds another block
+    begin_case("start_other_block");
+    prior = counters;
+    reads_before = reads_seen;
+    answers_before = commit_answers;
+    words = example_block("alternating");
+    place_block(words, zf_tag_t'(90));
+    offer_tagged(zf_tag_id_t'(13), zf_tag_t'(91));
+    wait_idle(100);
+    expect_true(last_start.tag_id == zf_tag_id_t'(13) && last_start.tag == zf_tag_t'(91),
+                "start carries the offered tag");
+    expect_true(counters[CNT_RECOMP_SKIPPED] == prior[CNT_RECOMP_SKIPPED] + 1, "skip counted");
+    expect_true(counters[CNT_RECOMP_STARTED] == prior[CNT_RECOMP_STARTED], "nothing started");
+    expect_true(reads_seen == reads_before, "no reads");
+    expect_true(commit_answers == answers_before, "no commit");
+    end_case("start_other_block");
 
     // Block touched prior the commit
     begin_case("abort_touch");
@@ -929,6 +970,33 @@ module zf_recomp_tb;
     expect_true(last_start.tag_id == zf_tag_id_t'(42), "second entry started");
     expect_true(counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + 2, "two commits");
     end_case("pause");
+
+    // Queued starts leave one per cycle while the tag pipeline takes them
+    begin_case("start_back_to_back");
+    begin
+      bit timed_out;
+      int unsigned first;
+      prior = counters;
+      tag_stall = 1'b0;
+      start_status_cfg = START_SKIPPED;
+      @(negedge clk);
+      u_ctrl.cmd.pause = 1'b1;
+      for (int index = 0; index < 4; index++) offer_block(zf_tag_id_t'(300 + index));
+      first = start_cycles.size();
+      @(negedge clk);
+      u_ctrl.cmd.pause = 1'b0;
+      repeat (30) @(posedge clk);
+      expect_true(start_cycles.size() == first + 4, "four starts sent");
+      if (start_cycles.size() == first + 4) begin
+        $display("recomp: four queued starts left in %0d cycles",
+                 start_cycles[first+3] - start_cycles[first] + 1);
+        expect_true(start_cycles[first+3] - start_cycles[first] == 3, "one start per cycle");
+      end
+      expect_true(counters[CNT_RECOMP_SKIPPED] == prior[CNT_RECOMP_SKIPPED] + 4, "four skips");
+      tag_stall = 1'b1;
+      start_status_cfg = START_ACCEPTED;
+    end
+    end_case("start_back_to_back");
 
     // Whole-slice drain empties the queue
     begin_case("drain");

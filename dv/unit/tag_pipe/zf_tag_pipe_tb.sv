@@ -199,12 +199,13 @@ module zf_tag_pipe_tb;
   end
 
   // Allocator and node stacks
-  assign u_alloc.free_ready = 1'b1;
+  bit free_ready = 1'b1;
+  assign u_alloc.free_ready = free_ready;
   assign u_alloc.reserve_ready = 1'b1;
   assign u_alloc.grant_valid = 1'b0;
   assign u_alloc.grant = '0;
   zf_seg_free_t frees[$];
-  always @(posedge clk) if (rst_n && u_alloc.free_valid) frees.push_back(u_alloc.free);
+  always @(posedge clk) if (rst_n && u_alloc.free_valid && free_ready) frees.push_back(u_alloc.free);
 
   int node_next[TAG_BANKS];
   logic node_grant_q;
@@ -268,7 +269,8 @@ module zf_tag_pipe_tb;
     if (rst_n && u_recomp.commit_resp_valid) commit_resps.push_back(u_recomp.commit_resp);
   end
   assign u_ctrl.cfg = '0;
-  assign u_ctrl.cmd = '0;
+  zf_ctrl_cmd_t ctrl_cmd = '0;
+  assign u_ctrl.cmd = ctrl_cmd;
   assign u_ctrl.errlog_ready = 1'b1;
   zf_err_event_t errors[$];
   always @(posedge clk) if (rst_n && u_ctrl.errlog_valid) errors.push_back(u_ctrl.errlog);
@@ -401,6 +403,7 @@ module zf_tag_pipe_tb;
     commit_resps.delete();
     start_cmd.slot <= '0;
     start_cmd.tag_id <= tag_id;
+    start_cmd.tag <= block_tag(block);
     start_valid <= 1'b1;
     @(posedge clk);
     while (!u_recomp.start_ready) @(posedge clk);
@@ -990,6 +993,52 @@ module zf_tag_pipe_tb;
       ok = ok && resident;
       is_resident(blk(1319, 33), resident);
       check(ok && resident, "maint_chain_clean_invalidate_neighbours_stay");
+    end
+
+    // A release still queued for the allocator keeps the unit from reporting drained
+    $display("tag_pipe: drained only with every queue empty");
+    begin
+      bit ok;
+      bit resident;
+      int passes;
+      zf_retry_e retries[$];
+      do_install(blk(1203, 30), r);
+      repeat (20) @(posedge clk);
+      ok = u_ctrl.status.drained;
+      free_ready <= 1'b0;
+      frees.delete();
+      maint_run(blk(1203, 30), REQ_INVALIDATE, 1'b0, passes, retries, resident);
+      repeat (20) @(posedge clk);
+      ok = ok && resident && !u_ctrl.status.drained;
+      free_ready <= 1'b1;
+      repeat (4) @(posedge clk);
+      check(ok && u_ctrl.status.drained && frees.size() == 1, "drained_waits_for_release");
+    end
+
+    // Work already handed to the pipeline finishes while background work is paused
+    $display("tag_pipe: paused background work in flight finishes");
+    begin
+      bit ok;
+      zf_tag_id_t id;
+      do_install(blk(1204, 30), r);
+      id = r.tag_id;
+      repeat (8) @(posedge clk);
+      ctrl_cmd.pause <= 1'b1;
+      ctrl_cmd.drain <= 1'b1;
+      compress(blk(1204, 30), id, ok);
+      repl_ops.delete();
+      repl_pending.valid[0] = 1'b1;
+      repl_pending.tag_id[0] = id;
+      victim.tag_id <= id;
+      victim.tag <= block_tag(blk(1204, 30));
+      victim_valid <= 1'b1;
+      @(posedge clk);
+      while (!u_repl.victim_ready) @(posedge clk);
+      victim_valid <= 1'b0;
+      repeat (20) @(posedge clk);
+      repl_pending = '0;
+      check(ok && has_repl_op(REPL_REMOVE, id), "pause_finishes_started_work");
+      ctrl_cmd <= '0;
     end
 
     // A step parked for its write-back slot keeps the block out of the victim search
