@@ -1379,10 +1379,10 @@ flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.10 cycles against a target of
+lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.09 cycles
+where about half of the lookups miss, it moves one block every 7.00 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload.
 

@@ -275,9 +275,15 @@ module zf_mem_store_axi
   logic                           burst_open_q;
 
   assign r_meta = r_id_q[DOWN_ID_W-1];
-  logic local_open_q;
 
-  assign r_take = r_valid_q && (r_meta || (xfer_r_ready && !local_open_q));
+  // A local answer that is shown and not yet taken keeps the port, like a
+  // local burst that has started, so DRAM beats wait behind it
+  logic local_open_q;
+  logic local_shown_q;
+  logic block_turn;
+
+  assign block_turn = !local_open_q && !local_shown_q;
+  assign r_take = r_valid_q && (r_meta || (xfer_r_ready && block_turn));
   assign m_axi_rready = !r_valid_q || r_take;
 
   always_ff @(posedge clk) begin
@@ -312,13 +318,18 @@ module zf_mem_store_axi
   logic r_block;
   logic r_last;
 
-  assign r_block = r_valid_q && !r_meta && !local_open_q;
+  assign r_block = r_valid_q && !r_meta && block_turn;
   assign r_last = slot_beat_q[r_slot] == slot_len_q[r_slot];
   assign local_r_ready = xfer_r_ready && !r_block && !burst_open_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) local_open_q <= 1'b0;
-    else if (local_r_valid && local_r_ready) local_open_q <= !local_r.last;
+    if (!rst_n) begin
+      local_open_q  <= 1'b0;
+      local_shown_q <= 1'b0;
+    end else begin
+      if (local_r_valid && local_r_ready) local_open_q <= !local_r.last;
+      local_shown_q <= local_r_valid && !burst_open_q && !r_block && !xfer_r_ready;
+    end
   end
 
   always_comb begin

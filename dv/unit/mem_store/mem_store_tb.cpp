@@ -86,8 +86,10 @@ class XferDriver : public Agent {
   std::vector<std::pair<Op, std::vector<uint8_t>>> read_done;
   std::vector<std::pair<unsigned, unsigned>> write_done;  // id, resp
   unsigned wresp_hold = 0;  // ready one cycle in this many; 0 keeps it high
+  unsigned rdata_hold = 0;  // the same for read data
   unsigned beat_ = 0;
   unsigned wresp_cycle_ = 0;
+  unsigned rdata_cycle_ = 0;
   bool sent_req_ = false;
   uint64_t accepted = 0;
   std::map<unsigned, std::vector<uint8_t>> partial_;
@@ -96,7 +98,7 @@ class XferDriver : public Agent {
   void drive() override {
     top_.req_valid = 0;
     top_.wdata_valid = 0;
-    top_.rdata_ready = 1;
+    top_.rdata_ready = rdata_hold == 0 || ++rdata_cycle_ % rdata_hold == 0;
     top_.wresp_ready = wresp_hold == 0 || ++wresp_cycle_ % wresp_hold == 0;
     if (bench_.in_reset() || queue.empty()) return;
     const Op& op = queue.front();
@@ -670,6 +672,34 @@ class Test {
     std::printf("  %llu DRAM writes, cycle %llu\n", (unsigned long long)dram_->writes(),
                 (unsigned long long)bench_.cycle());
     result("write_response_stall", ok);
+  }
+
+  // Local answers (all-zero blocks) and DRAM beats meet at a held read
+  // data ready
+  void case_read_data_stall() {
+    std::printf("mem_store: fills with the read data held\n");
+    bool ok = true;
+    unsigned bad = 0;
+    driver_.rdata_hold = 3;
+    for (unsigned n = 0; n < 1200 && ok; ++n) {
+      uint64_t block = random_.below(kBlocks);
+      while (block_busy(block) || driver_.reads.size() + driver_.writes.size() + driver_.queue.size() >= 12) {
+        step();
+        if (bench_.cycle() > 6000000) {
+          ok = false;
+          break;
+        }
+      }
+      if (random_.chance(0.3)) issue_write(block, make_block(random_, unsigned(random_.below(5))));
+      else issue_read(block);
+      if (n % 64 == 0) bad += check_reads();
+    }
+    ok = drain() && ok;
+    bad += check_reads();
+    driver_.rdata_hold = 0;
+    std::printf("  %llu DRAM reads, %u fills wrong, cycle %llu\n", (unsigned long long)dram_->reads(), bad,
+                (unsigned long long)bench_.cycle());
+    result("read_data_stall", ok && bad == 0);
   }
 
   void case_write_back_and_decode() {
@@ -1249,6 +1279,10 @@ int main(int argc, char** argv) {
     if (name == "order") test.case_block_order();
     if (name == "rate") test.case_miss_rate();
     if (name == "damaged") test.case_damaged_entry();
+    if (name == "rstall") {
+      test.start(kHeapLimit);
+      test.case_read_data_stall();
+    }
     if (name == "hitrate") test.case_hit_rate();
     return test.finish();
   }
@@ -1257,6 +1291,7 @@ int main(int argc, char** argv) {
   test.case_growth();
   test.case_random();
   test.case_write_response_stall();
+  test.case_read_data_stall();
   test.case_write_back_and_decode();
   test.case_exhaustion();
   test.case_hit_rate();
