@@ -105,12 +105,14 @@ void store_line_after_data(TestContext& context) {
     if (i % 1000 == 999) std::printf("  %u requests issued\n", i + 1);
   }
   rig.drain(1200000);
+  // The whole-slice clean writes back the dirty blocks and SMT lines, which
+  // the line watch also sees
+  rig.checkpoint(0, rig.layout.smt_size, 1200000);
   std::printf("  %llu SMT line writes, %llu before the data they map, write-backs %u\n",
               static_cast<unsigned long long>(watch.line_writes),
               static_cast<unsigned long long>(watch.early_lines), rig.counter(ZF_CNT_WRITE_BACKS));
   context.require(watch.line_writes > 0, "SMT lines were written back");
   context.require(watch.early_lines == 0, "no SMT line reached DRAM before the data it maps");
-  rig.compare_memory(0, rig.layout.smt_size);
   rig.finish();
 }
 
