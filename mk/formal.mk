@@ -11,7 +11,8 @@ SLICE_PROOF_LIST := \
   tag_write_one_tag:tag_pipe/write_step:one_tag \
   tag_write_node_moves:tag_pipe/write_step:node_moves \
   tag_write_nodes_kept:tag_pipe/write_step:nodes_kept \
-  tag_write_miss_absent:tag_pipe/write_step:miss_absent
+  tag_write_miss_absent:tag_pipe/write_step:miss_absent \
+  tag_write_covers:tag_pipe/write_step:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
 SLICE_PROOFS := $(addprefix slice-proof-,$(SLICE_PROOF_NAMES))
 # Wall-clock limit of one proof, on top of the limit in its sby file

@@ -3,7 +3,8 @@
 # The write stage is combinational, so one step with every input free covers
 # every pass. The set's row and chain are free but for the invariants, which
 # are assumed before the pass and asserted after it. Each task proves one
-# group of properties.
+# group of properties, and the last task shows that the passes they rest
+# on stay reachable under the assumptions.
 
 [tasks]
 chain
@@ -11,9 +12,11 @@ one_tag
 node_moves
 nodes_kept
 miss_absent
+covers
 
 [options]
-mode bmc
+~covers: mode bmc
+covers: mode cover
 depth 1
 timeout 3000
 
@@ -26,6 +29,7 @@ one_tag: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=2 rtl/pk
 node_moves: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=3 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
 nodes_kept: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=4 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
 miss_absent: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=5 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
+covers: read_slang --top zf_tag_write_formal -D ZF_NUM_SETS=8 -G CHECK=6 rtl/pkg/zf_pkg.sv rtl/tag_pipe/zf_tag_pipe_pkg.sv rtl/tag_pipe/zf_tag_pipe_write.sv dv/formal/tag_pipe/zf_tag_write_formal.sv
 prep -top zf_tag_write_formal
 
 [files]

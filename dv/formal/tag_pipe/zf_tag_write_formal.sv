@@ -383,6 +383,16 @@ module zf_tag_write_formal
       miss_absent :
       assert (!(op.kind == OPK_LOOKUP && open_valid && open_data.kind == OPEN_MISS) || !present);
     end
+    // Passes that must stay reachable under the assumptions
+    if (CHECK == 6) begin
+      head_added : cover (spare_take && row_write);
+      node_unlinked : cover (node_free_valid);
+      chained_install : cover (op.kind == OPK_INSTALL && node_write && !spare_take && !op.second);
+      chained_victim : cover (op.kind == OPK_INSTALL && op.second && node_write && row_write);
+      full_chain_miss :
+      cover (op.kind == OPK_LOOKUP && open_valid && open_data.kind == OPEN_MISS && op.walked &&
+             row.header.len == CHAIN_LEN_W'(NODES));
+    end
   end
 
 endmodule
