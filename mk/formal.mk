@@ -5,6 +5,7 @@ FORMAL_BUILD := $(BUILD)/formal
 SLICE_PROOF_LIST := \
   alloc_stack32:alloc/stack:rows32 \
   alloc_stack16:alloc/stack:rows16 \
+  alloc_stack_covers:alloc/stack:covers16 \
   alloc_nodes:alloc/nodes: \
   alloc_own:alloc/own: \
   tag_write_chain:tag_pipe/write_step:chain \

@@ -4,15 +4,19 @@
 # allocator's rules. The watched row must sit in exactly one place at every
 # cycle: the flop cache, the stack RAM below its depth, the row being read
 # back, the rows not yet handed out, or the holder outside. 32 rows is a data
-# bank and 16 rows a link bank at 8 sets.
+# bank and 16 rows a link bank at 8 sets. The cover task shows that spills
+# to the stack RAM and read-backs stay reachable under the assumptions.
 
 [tasks]
 rows32
 rows16
+covers16 rows16
 
 [options]
-mode prove
-depth 4
+~covers16: mode prove
+~covers16: depth 4
+covers16: mode cover
+covers16: depth 30
 timeout 1200
 
 [engines]

@@ -136,4 +136,14 @@ module zf_alloc_stack_formal
     end
   end
 
+  // Stack moves that must stay reachable: a spill to the RAM, a read-back,
+  // and the watched row returned from the RAM
+  always_comb begin
+    if (rst_n) begin
+      spilled : cover (u_stack.spill);
+      read_back_taken : cover (u_stack.refill_q && pop);
+      watched_read_back : cover (u_stack.refill_q && u_stack.ram_row == watch && held_q == 1'b0);
+    end
+  end
+
 endmodule
