@@ -9,10 +9,14 @@ rtl/mem_store/zf_mem_store_axi.sv
 rtl/mem_store/zf_mem_store_clear.sv
 rtl/mem_store/zf_mem_store_slots.sv
 rtl/mem_store/zf_mem_store_heapq.sv
+rtl/mem_store/zf_mem_store_ops.sv
 rtl/mem_store/zf_mem_store_miss.sv
+rtl/mem_store/zf_mem_store_lines.sv
+rtl/mem_store/zf_mem_store_decide.sv
 rtl/mem_store/zf_mem_store_pipe.sv
 rtl/mem_store/zf_mem_store_events.sv
 rtl/mem_store/zf_mem_store.sv
 rtl/mem_store/zf_mem_store_checker.sv
 rtl/mem_store/zf_mem_store_pipe_checker.sv
+rtl/mem_store/zf_mem_store_miss_checker.sv
 rtl/mem_store/zf_mem_store_binds.sv

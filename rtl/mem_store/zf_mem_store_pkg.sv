@@ -23,6 +23,12 @@ package zf_mem_store_pkg;
   localparam int unsigned MD_ENTRY_CHK_W = secded_chk_w(SMT_ENTRY_W);
   localparam int unsigned MD_ENTRY_CODE_W = SMT_ENTRY_W + MD_ENTRY_CHK_W;
 
+  // Line misses in flight, at most one per metadata set, and SMT line writes
+  // waiting for their response
+  localparam int unsigned MD_MISSES = 8;
+  localparam int unsigned MISS_W = $clog2(MD_MISSES);
+  localparam int unsigned LINE_WRITES = 4;
+
   // Free-run stacks, capacities 1 to 3
   localparam int unsigned STACKS = 3;
   localparam int unsigned STACK_CACHE = 8;
@@ -52,8 +58,9 @@ package zf_mem_store_pkg;
   localparam int unsigned ANSWER_QUEUE = 4;
 
   // Downstream IDs: bit 5 set for metadata, then the traffic kind
-  localparam logic [DOWN_ID_W-1:0] ID_SMT_LINE = 6'b10_0000;
   localparam logic [DOWN_ID_W-1:0] ID_STACK = 6'b10_0001;
+  localparam logic [DOWN_ID_W-1:0] ID_LINE_WRITE = 6'b10_0100;
+  localparam logic [DOWN_ID_W-1:0] ID_LINE_READ = 6'b10_1000;
   localparam logic [DOWN_ID_W-1:0] ID_CLEAR_BASE = 6'b11_0000;
   localparam int unsigned CLEAR_IDS = 16;
   localparam int unsigned CLEAR_ID_W = $clog2(CLEAR_IDS);
@@ -81,18 +88,68 @@ package zf_mem_store_pkg;
 
   typedef zf_smt_entry_t [ENTRIES_PER_LINE-1:0] zf_smt_line_t;
 
+  // Place of a line in the metadata cache
+  typedef struct packed {
+    zf_md_set_t set;
+    zf_md_way_t way;
+  } zf_md_loc_t;
+
+  // Downstream burst; tracked bursts are block reads and writes
+  typedef struct packed {
+    logic [DOWN_ID_W-1:0] id;
+    zf_addr_t             addr;
+    logic [SEG_IDX_W-1:0] len;
+    logic                 track;
+  } zf_down_cmd_t;
+
+  // One-beat metadata burst
+  function automatic zf_down_cmd_t meta_cmd(logic [DOWN_ID_W-1:0] id, zf_addr_t addr);
+    return '{id: id, addr: addr, len: '0, track: 1'b0};
+  endfunction
+
   // Metadata-cache tags; valid and dirty bits are flops
   localparam int unsigned MD_TAG_CODE_W = MD_TAG_W + secded_chk_w(MD_TAG_W);
 
   typedef zf_md_tag_t [MD_WAYS-1:0] zf_md_row_t;
 
   typedef logic [DATA_SLOT_W-1:0] zf_data_slot_t;
+  typedef logic [MISS_W-1:0] zf_miss_idx_t;
+
+  // Progress of an op through the lookup
+  typedef enum logic [2:0] {
+    OP_WAIT,
+    OP_LOOK,
+    OP_PARK,
+    OP_PAST,
+    OP_DONE
+  } zf_op_state_e;
+
   // Op in the pipeline: an operation queue position, or the allocation
   // queue head passing again
   typedef struct packed {
     logic          replay;
     logic [OP_W:0] pos;
   } zf_op_ref_t;
+
+  // Write-back entering the allocation queue. A replayed head that finds
+  // its run too small takes the same capacity and old-run fields again.
+  typedef struct packed {
+    zf_xfer_req_t  req;
+    zf_data_slot_t slot;
+    logic          need_run;
+    zf_cap_t       cap;
+    zf_cap_t       old_cap;
+    zf_run_t       old_base;
+  } zf_heap_push_t;
+
+  // Allocation queue head passing through the pipeline again
+  typedef struct packed {
+    zf_xfer_req_t  req;
+    zf_data_slot_t slot;
+    logic          have_run;
+    zf_run_t       run;
+    zf_cap_t       cap;
+  } zf_heap_head_t;
 
   // Local answers on the block-transfer interface
   typedef enum logic [1:0] {
@@ -109,6 +166,20 @@ package zf_mem_store_pkg;
     zf_size_t      size;
     zf_data_slot_t slot;
   } zf_answer_t;
+
+  // Damaged entries of a dropped line are marked invalid before it is written
+  // back, and the others keep their values
+  localparam int unsigned POISON_BIT = SMT_ENTRY_W - 1;
+
+  function automatic zf_smt_line_t poisoned(zf_smt_line_t line,
+                                            logic [ENTRIES_PER_LINE-1:0] damaged);
+    zf_smt_line_t marked;
+    marked = line;
+    for (int unsigned entry = 0; entry < ENTRIES_PER_LINE; entry++) begin
+      if (damaged[entry]) marked[entry][POISON_BIT] = 1'b1;
+    end
+    return marked;
+  endfunction
 
   // An entry a fill refuses: reserved bits, size or capacity above 4, size
   // above capacity, or a run base without a run
