@@ -5,7 +5,10 @@ module zf_tag_write_formal
   import zf_tag_pipe_pkg::*;
 #(
     // Property to prove, or 0 for all of them
-    parameter int unsigned CHECK = 0
+    parameter int unsigned CHECK = 0,
+    // Passes to cover: 0 all, 1 installs only, 2 all but installs, 3 walked
+    // lookups only, 4 lookups that were not walked only
+    parameter int unsigned SPLIT = 0
 ) (
     // Write-stage inputs, all free
     input zf_tp_op_t                      op,
@@ -209,6 +212,14 @@ module zf_tag_write_formal
   always_comb begin
     assume (chain_ok(row, chain_node, chain_data, '1, op.set));
     assume (one_tag_ok(row, chain_data));
+  end
+
+  // Split the passes into cases that are proved one by one
+  always_comb begin
+    if (SPLIT == 1) assume (op.kind == OPK_INSTALL);
+    if (SPLIT == 2) assume (op.kind != OPK_INSTALL);
+    if (SPLIT == 3) assume (op.kind == OPK_LOOKUP && op.walked);
+    if (SPLIT == 4) assume (op.kind == OPK_LOOKUP && !op.walked);
   end
 
   // The walker hands over the chain as it is, from the head
