@@ -7,7 +7,8 @@ SLICE_PROOF_LIST := \
   alloc_stack16:alloc/stack:rows16 \
   alloc_stack_covers:alloc/stack:covers16 \
   alloc_nodes:alloc/nodes: \
-  alloc_own:alloc/own: \
+  alloc_own:alloc/own:proof \
+  alloc_own_covers:alloc/own:covers \
   tag_write_chain:tag_pipe/write_step:chain \
   tag_write_one_tag:tag_pipe/write_step:one_tag \
   tag_write_node_moves:tag_pipe/write_step:node_moves \

@@ -418,4 +418,20 @@ module zf_alloc_own_formal
     end
   end
 
+  // A round trip of the watched segment stays reachable: granted, released
+  // and returned from the fence to its stack
+  logic seg_was_granted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) seg_was_granted_q <= 1'b0;
+    else if (seg_granted) seg_was_granted_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      round_trip :
+      cover (u_alloc.return_valid && u_alloc.return_ptr == watch_seg && seg_was_granted_q);
+    end
+  end
+
 endmodule
