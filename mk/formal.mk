@@ -10,10 +10,12 @@ SLICE_PROOF_LIST := \
   alloc_own:alloc/own:proof \
   alloc_own_covers:alloc/own:covers \
   tag_write_chain:tag_pipe/write_step:chain \
-  tag_write_one_tag:tag_pipe/write_step:one_tag \
+  tag_write_one_tag_install:tag_pipe/write_step:one_tag_install \
+  tag_write_one_tag_other:tag_pipe/write_step:one_tag_other \
   tag_write_node_moves:tag_pipe/write_step:node_moves \
   tag_write_nodes_kept:tag_pipe/write_step:nodes_kept \
-  tag_write_miss_absent:tag_pipe/write_step:miss_absent \
+  tag_write_miss_walked:tag_pipe/write_step:miss_walked \
+  tag_write_miss_not_walked:tag_pipe/write_step:miss_not_walked \
   tag_write_covers:tag_pipe/write_step:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
 SLICE_PROOFS := $(addprefix slice-proof-,$(SLICE_PROOF_NAMES))
