@@ -160,10 +160,24 @@ except the last four, and ``make <target>`` runs one.
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
      - 293 passed, 0 failed
+   * - ``test-top-sim``
+     - The top-level C++ harness of variant C at 128 sets built by the
+       simulator, without the back-door error cases: enable and reset
+       values, AR and AW in one cycle, 64 in flight, unsupported bursts,
+       per-ID order, strobes, reset in mid-traffic
+     - 7 passed, 0 failed
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
        the round trip over two reduced block spaces (depth 35)
      - all three passed
+   * - ``formal-slice``
+     - Ownership of segments and link nodes in the allocator, and the chain,
+       one-tag and node rules of the tag write stage, at 8 sets (see Slice
+       invariant proofs)
+     - ownership of free stacks and link nodes proved by induction,
+       allocator bounded at depth 7, chain and node moves of the write
+       stage proved for one step, covers reached; one-tag and miss tasks
+       undecided (see Slice invariant proofs)
    * - ``model``
      - The seven runs of the Ordering models
      - no error found in any run
@@ -189,15 +203,19 @@ testbench. All three were fixed.
 
    * - Item
      - Status
-   * - Coverage, formal proofs other than the codec
+   * - Coverage, and the formal proofs of the pools, the write-back table
+       and request ordering
      - not yet written
 
 Harness
 =======
 
 The top-level testbench is a C++ harness around ``zf_slice``. It runs under
-Verilator through a thin adapter. An adapter for the simulator is not yet
-written, so every test driven from C++ runs under Verilator only.
+Verilator through a thin adapter, and the simulator builds the same harness
+through its Verilator-compatible front end (``test-top-sim``, variant C).
+Its model has no symbol table, so that build leaves out the back-door RAM
+access and the error cases that use it. Line and branch coverage are
+counted under Verilator only.
 Every bound checker of the design is compiled in, and an assertion failure
 fails the test. Flops and RAM models start from random values drawn from the
 test's seed, so nothing passes by relying on initial values.
@@ -801,8 +819,10 @@ Formal properties
 =================
 
 Proofs run in SymbiYosys on small builds. A bounded proof states its depth.
-Every property is also written as concurrent SVA in a bound checker and runs
-in every simulation.
+The allocator's ownership rules also run in every simulation as concurrent
+SVA in its bound checker (segments conserved, a pick only from the list, a
+grant only of staged and unheld segments, a release only of held ones). The
+tag write-stage properties are not yet written as SVA.
 
 .. list-table::
    :header-rows: 1
@@ -818,15 +838,19 @@ in every simulation.
        over two reduced block spaces at depth 35)
    * - Every segment belongs to exactly one tag, reservation, fence entry or
        free list
-     - small build (for example 4 sets, 2 ways, 2 nodes per set, 16
-       segments)
-     - not yet written
+     - allocator and its free stacks at 8 sets (see Slice invariant proofs)
+     - bounded proof passes (depth 7, allocator with a cut fence and
+       staging ring), free stacks proved by induction
+   * - Every link node is on exactly one free list or held by one set
+     - link-node lists at 8 sets, and the tag write stage
+     - proved by induction (lists), node moves of the write stage proved
+       for one step
    * - Every chain is acyclic and at most its bound long
-     - small build
-     - not yet written
+     - tag write stage at 8 sets, one step
+     - proved for every pass of the write stage, one step
    * - A block address resides in at most one tag
-     - small build
-     - not yet written
+     - tag write stage at 8 sets, one step
+     - written for the write stage, undecided (see Slice invariant proofs)
    * - Every valid tag is in exactly one pool or the pending table
      - small build
      - not yet written
@@ -837,6 +861,149 @@ in every simulation.
        twice, every request answered within a stated bound
      - upstream port and tag pipeline
      - not yet written
+
+Slice invariant proofs
+----------------------
+
+``make formal-slice`` runs the proofs of the table below, each in its own
+folder under ``build/formal`` with its log beside it. You can run one of them
+with ``make slice-proof-NAME``. A proof passes only when SymbiYosys ends in
+PASS. A failure, an undecided induction, an error or a time-out fails the
+target, and ``SLICE_PROOF_LIMIT`` (3,600 s by default) bounds each proof on
+top of the limit in its own file. Every proof is built with
+``ZF_NUM_SETS`` = 8, the smallest size the shared package elaborates at,
+because the set-row index of the tag banks is empty at 4 sets.
+
+The ownership proofs watch one segment or node, chosen freely by the solver
+and then held for the whole trace, and require that it sits in exactly one
+place at every cycle. Because the watched one is free, the proof covers every
+segment or node. The write-stage proof is a step proof: the stage is
+combinational, so one step with every input free covers every pass, with the
+invariants of the set assumed before the pass and asserted after it.
+
+The free stacks and the node lists close by induction with a few facts of
+their own (bounds, the free count, the read-back register and clean code
+words in the stack RAM). The whole allocator did not: induction at depths 2
+and 3 ran for over 30 minutes without an answer, so its proof is bounded, on
+a build with the fence and staging ring cut to four entries. Depth 7 holds
+the reset and one full round trip of a segment, which its cover task
+reaches. The one-tag and miss properties over all passes at once ran for 50
+and 45 minutes without an answer, so each runs as two tasks that split the
+passes between them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 12 32 18
+
+   * - Proof
+     - Unit and size
+     - Kind
+     - Property
+     - Last run
+   * - ``alloc_stack32``, ``alloc_stack16``
+     - ``zf_alloc_stack`` with 32 rows (a data bank) and 16 rows (a link
+       bank)
+     - induction, depth 4
+     - The watched row is in the flop cache below its count, in the stack
+       RAM below its depth, in the read-back register, among the rows not
+       handed out yet, or held outside, exactly once. The free count equals
+       the rows in the stack, and no error flag rises.
+     - pass, 57 s and 9 s
+   * - ``alloc_nodes``
+     - ``zf_alloc_nodes``, 4 banks of 16 nodes
+     - induction, depth 4
+     - The watched node is in its bank's stack, the grant register or held
+       outside, exactly once. Every bank's nodes add up, and a grant comes
+       from the bank asked for.
+     - pass, 42 s
+   * - ``alloc_own``
+     - ``zf_alloc`` with 3 clients, a 4-entry fence and a 4-entry staging
+       ring (16 and 8 in the slice)
+     - bounded, depth 7
+     - The watched segment is in its bank's stack, the staging ring, a grant
+       register, the release fence or held outside, exactly once. Every
+       bank's segments add up.
+     - pass, 20 min
+   * - ``tag_write_chain``
+     - ``zf_tag_pipe_write``
+     - one step
+     - The chain after the pass runs from the row's head through nodes of
+       the set's own link bank, each holding the set, no node twice, at most
+       eight. The row's valid bits and partial tags mirror the node entries
+       and are clear behind the chain.
+     - pass, 35 min
+   * - ``tag_write_one_tag_install``, ``tag_write_one_tag_other``
+     - ``zf_tag_pipe_write``
+     - one step, installs and all other passes apart
+     - No two valid entries of the set, primary or chained, hold the same
+       tag.
+     - undecided, no answer after 30 minutes each
+   * - ``tag_write_node_moves``
+     - ``zf_tag_pipe_write``
+     - one step
+     - A node write goes to a node of the chain or to the spare the pass
+       takes, a freed node was on the chain and has left it, and a taken
+       spare is linked into the chain.
+     - pass, 41 s
+   * - ``tag_write_nodes_kept``
+     - ``zf_tag_pipe_write``
+     - one step
+     - Without an uncorrectable error, every node of the old chain is on the
+       new chain or freed by the pass.
+     - pass, 59 s
+   * - ``tag_write_miss_walked``, ``tag_write_miss_not_walked``
+     - ``zf_tag_pipe_write``
+     - one step, walked lookups and the others apart
+     - A lookup that opens a miss names a block that is in no entry of the
+       set.
+     - undecided, no answer after 30 minutes each
+   * - ``alloc_stack_covers``, ``alloc_own_covers``, ``tag_write_covers``
+     - as above
+     - cover, depths 30, 7 and 1
+     - Under the same assumptions a stack spills to its RAM and reads a row
+       back, the watched segment makes a round trip from its stack through
+       a grant, a release and the fence, and the write stage adds a head
+       node, unlinks a node, installs into a chained slot, replaces a
+       chained victim and misses over a full chain.
+     - all reached, the round trip at step 6
+
+The allocator proofs leave the clients free within the interface rules: a
+valid request and its payload are held until ready, a reservation asks for at
+most four segments, a release names only segments its client holds (counted
+per bank) and names the watched one at most once, and a node is freed only
+while held. A reinitialization comes only when the allocator reports drained,
+and then the holders outside forget what they held, as the whole-slice
+operation clears every tag. The node proof once found a node taken in the
+reinitialization cycle and granted after it while it was also among the
+never-used nodes again, so that it was handed out twice. The node lists now
+take no request while the reinitialization is requested and drop a grant
+made before it, and the proof runs without any assumption on that cycle.
+
+The write-stage proof takes as given what the rest of the tag pipeline and
+the miss engine guarantee:
+
+* The walker hands over the nodes it read, from the head in chain order, and
+  no more than the chain holds.
+* A second pass carries the row and walk of its first pass, because the bank
+  stays busy while the operation is parked, so a chained victim lies among
+  the walked nodes.
+* The spare node comes from the set's own link bank and is on no chain.
+* A lookup with a partial tag match anywhere in the chain is walked.
+* A fill installs a block that is in no entry of the set, because the miss
+  engine holds one MSHR per block.
+* A store-back or growth install names a block that, if it is in the set,
+  sits at the install's tag ID with the pointers its MSHR recorded, because
+  the block stays busy while the MSHR holds it.
+
+Uncorrectable errors are flagged freely, and the decoded row and nodes are
+taken to satisfy the invariants. ``tag_write_nodes_kept`` is asserted only
+for passes without such an error, because a chain cut at a damaged link loses
+the nodes behind it, as the specification states.
+
+The proofs do not cover the walker and issue stage themselves, the ordering
+of set RAM reads and writes across the pipeline stages (checked in
+simulation by the tag pipeline's bound checker), the pointer RAM and the
+segments the tag pipeline releases, or the replacement pools.
 
 Mutants
 =======
