@@ -1000,6 +1000,12 @@ taken to satisfy the invariants. ``tag_write_nodes_kept`` is asserted only
 for passes without such an error, because a chain cut at a damaged link loses
 the nodes behind it, as the specification states.
 
+Planted faults, each in a copy of the tree, show that the proofs can fail. A
+stack that spills to the wrong RAM row fails the stack proof (a
+counterexample at step 7 of a bounded run, and an undecided induction), and
+a write stage that frees the head node when it unlinks a later one fails
+``tag_write_node_moves``.
+
 The proofs do not cover the walker and issue stage themselves, the ordering
 of set RAM reads and writes across the pipeline stages (checked in
 simulation by the tag pipeline's bound checker), the pointer RAM and the
