@@ -5,13 +5,18 @@ FORMAL_BUILD := $(BUILD)/formal
 SLICE_PROOF_LIST := \
   alloc_stack32:alloc/stack:rows32 \
   alloc_stack16:alloc/stack:rows16 \
+  alloc_stack_covers:alloc/stack:covers16 \
   alloc_nodes:alloc/nodes: \
-  alloc_own:alloc/own: \
+  alloc_own:alloc/own:proof \
+  alloc_own_covers:alloc/own:covers \
   tag_write_chain:tag_pipe/write_step:chain \
-  tag_write_one_tag:tag_pipe/write_step:one_tag \
+  tag_write_one_tag_install:tag_pipe/write_step:one_tag_install \
+  tag_write_one_tag_other:tag_pipe/write_step:one_tag_other \
   tag_write_node_moves:tag_pipe/write_step:node_moves \
   tag_write_nodes_kept:tag_pipe/write_step:nodes_kept \
-  tag_write_miss_absent:tag_pipe/write_step:miss_absent
+  tag_write_miss_walked:tag_pipe/write_step:miss_walked \
+  tag_write_miss_not_walked:tag_pipe/write_step:miss_not_walked \
+  tag_write_covers:tag_pipe/write_step:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
 SLICE_PROOFS := $(addprefix slice-proof-,$(SLICE_PROOF_NAMES))
 # Wall-clock limit of one proof, on top of the limit in its sby file
