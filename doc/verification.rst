@@ -489,16 +489,18 @@ Corner cases of the requirements
 
    * - Test
      - Checks
-   * - test_chain_limit_no_free_tag
+   * - ``c_chain_limit_no_free_tag``, ``u_chain_limit_no_free_tag``
      - A set at eight nodes whose every entry is busy or pending, the install
        replaying until one becomes free
-   * - test_growth_empty_pool
+   * - ``c_growth_empty_pool``, ``u_growth_empty_pool``
      - A write grows a one-segment block to four while no segment is free
-   * - test_hit_during_recomp
+   * - ``c_hit_during_recomp``, ``u_hit_during_recomp``
      - Hits at every point of a recompression in flight
-   * - test_flush_full_queues
+   * - ``c_flush_full_queues``, ``u_flush_full_queues``
      - Whole-slice clean-invalidate with full MSHRs, a full recompression
-       queue and writes waiting
+       queue and writes in the request table. Reads queued after START are
+       not accepted until the operation ends, and memory then holds every
+       write accepted before START
    * - test_pointer_double_error
      - A double error in each pointer position is reported, the block dropped
        and the pointer never followed

@@ -149,7 +149,10 @@ void flush_full_queues(TestContext& context) {
   for (unsigned i = 0; i < 16; ++i)
     rig.master().push(write_full(uint8_t(i), 0x90000 + kBlockBytes * i, random_sector(random)));
 
-  // START: nothing is accepted from the cycle after it until the operation ends
+  // Every write in the request table before START, so memory must hold it afterwards
+  bench.run_until([&] { return rig.master().queued() == 0; }, 5000, "every request accepted");
+
+  // START: reads queued behind it are not accepted until the operation ends
   bool flushing = false;
   unsigned accepted_during = 0;
   Watcher watcher([&] {
@@ -158,6 +161,8 @@ void flush_full_queues(TestContext& context) {
   bench.attach(watcher);
   context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0, 0), "START accepted");
   flushing = true;
+  for (unsigned i = 0; i < 8; ++i)
+    rig.master().push(UpRequest::read(uint8_t(i), 0xA0000 + kBlockBytes * i));
   rig.wait_maint_idle(200000);
   flushing = false;
   std::printf("  requests accepted during the flush: %u; recompressions dropped %u\n",

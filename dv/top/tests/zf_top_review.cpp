@@ -138,6 +138,9 @@ void mshr_target_order(TestContext& context) {
   // Growth MSHR: write, read, write on a compressed block
   const uint64_t x = block_in_set(5, 17);
   if (!compress_block(rig, x, block_in_set(6, 18), true)) return;
+  std::printf("  recompressions: %u started, %u committed, %u aborted, %u skipped\n",
+              rig.counter(ZF_CNT_RECOMP_STARTED), rig.counter(ZF_CNT_RECOMP_COMMITTED),
+              rig.counter(ZF_CNT_RECOMP_ABORTED), rig.counter(ZF_CNT_RECOMP_SKIPPED));
   const uint32_t growth = rig.counter(ZF_CNT_GROWTH_INSTALLS);
   rig.master().push(write_full(1, x, random_sector(random)));
   rig.master().push(UpRequest::read(2, x));
