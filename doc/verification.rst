@@ -870,7 +870,8 @@ folder under ``build/formal`` with its log beside it. You can run one of them
 with ``make slice-proof-NAME``. A proof passes only when SymbiYosys ends in
 PASS. A failure, an undecided induction, an error or a time-out fails the
 target, and ``SLICE_PROOF_LIMIT`` (3,600 s by default) bounds each proof on
-top of the limit in its own file. Every proof is built with
+top of the limit in its own file. ``SLICE_PROOF_JOBS`` proofs run at once (2
+by default). Every proof is built with
 ``ZF_NUM_SETS`` = 8, the smallest size the shared package elaborates at,
 because the set-row index of the tag banks is empty at 4 sets.
 

@@ -21,10 +21,14 @@ SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(
 SLICE_PROOFS := $(addprefix slice-proof-,$(SLICE_PROOF_NAMES))
 # Wall-clock limit of one proof, on top of the limit in its sby file
 SLICE_PROOF_LIMIT ?= 3600
+# Proofs run at once; an induction runs two solver processes, a bounded
+# proof or cover one
+SLICE_PROOF_JOBS ?= 2
 
 .PHONY: formal-slice $(SLICE_PROOFS)
 
-formal-slice: $(SLICE_PROOFS)
+formal-slice:
+	@$(MAKE) --no-print-directory -j$(SLICE_PROOF_JOBS) $(SLICE_PROOFS)
 	@echo "formal-slice: $(words $(SLICE_PROOFS)) proofs passed"
 
 # Every proof must end in PASS; FAIL, ERROR, UNKNOWN and TIMEOUT fail the target
