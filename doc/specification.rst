@@ -1150,6 +1150,50 @@ no SRAM macro is enabled until the next request. This holds while the
 downstream port takes the write-backs already on their way.
 
 
+Timing and idle power
+=====================
+
+The slice is designed for 575 MHz at the slow ASAP7 corner, a period of
+1,739 ps, and the constraints give each port 20% of the period. Paths that
+were too deep for this period are cut by registers at these places:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Place
+     - Register and its cost
+   * - Upstream port, same-block links
+     - The 64 block compares of a new entry run in the cycle after
+       insertion, from registered copies of the new blocks. For that cycle
+       the new entry is held if the table holds a tail or an unresolved entry
+       that could precede it. A request into a table without such entries is
+       not held, so the latency of an unloaded read is unchanged.
+   * - Tag pipeline walker
+     - Busy, walking and waiting come from flops. The stop flag and the
+       partial-match pair of a node are decided when its read is issued. A
+       walk stopped only by a damaged link enters the write stage one cycle
+       later than a clean stop.
+   * - Tag pipeline replay queue
+     - Pushes are registered before they are written. A replay can be
+       issued two cycles after the write stage that sent it, at the
+       earliest.
+
+Queues whose storage is larger than 4,096 bits keep their entries in RAM
+banks behind the RAM wrapper and only their two oldest entries in flops. The
+banks have one write port each and at least one bank per push port, so
+consecutive pushes never share a bank. The replay queue (16 entries) is the only one at
+the full size.
+
+A macro is enabled only in a cycle in which it is read or written. Two
+datapath register groups sit behind a clock gate (``zf_clock_gate``): the
+registers of each walker, whose gate is open only while the walker is busy or
+is being started or parked, and the access and write data registers of each
+data-array bank, whose gate is open only for a grant or a write-back. Both are
+closed in the idle state described in Background work. The other register
+groups load only with an enable and are not gated yet.
+
+
 Maintenance
 ===========
 
@@ -1336,9 +1380,10 @@ operation goes one of three ways.
      - When
    * - Line read
      - It hits, every older operation of its SMT line has passed the end of
-       the lookup, its way is not the victim of a miss in flight, the line
-       queue has room and no install, decision or victim read takes the data
-       RAM in that cycle.
+       the lookup, its way is not the victim of a miss in flight, and the line
+       queue has room. If an install, a decision or a victim read takes the
+       data RAM in that cycle, the line read waits one cycle in a wait
+       register.
    * - Park
      - Its line is being read, its way is the victim of a miss in flight, its
        metadata set already has a miss in flight, or it misses. It also parks
@@ -1346,7 +1391,9 @@ operation goes one of three ways.
        operation starts its lookup again when the miss it waits on ends.
    * - Lookup again
      - An older operation of its line has not yet passed the end of the
-       lookup, the line queue is full, or the data RAM is taken.
+       lookup, or the line queue or the wait register is full. In the second
+       case the lookups behind it start again as well, so that younger
+       operations do not take the room ahead of it.
 
 Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
@@ -1376,10 +1423,10 @@ flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.30 cycles against a target of
+lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.03 cycles
+where about half of the lookups miss, it moves one block every 7.00 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload.
 

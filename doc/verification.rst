@@ -69,11 +69,13 @@ except the last four, and ``make <target>`` runs one.
      - 22 passed, 0 failed
    * - ``test-repl``
      - The engine against the C++ pool model: mixed operations with idle and
-       busy blocks, rotation and promotion bounds, empty search, a stream of
-       tick and insert pairs with victim picks at one pair per four cycles.
-       Every insert and replace sends new tag bits, and every victim and offer
-       must carry the bits of its tag ID's last insert
-     - 10 passed, 0 failed
+       busy blocks, rotation and promotion bounds, empty search, a victim
+       request while paused, a stream of tick and insert pairs with a victim
+       pick every fourth pair, and a stream with one victim per pair found at
+       the head of pool 0, each against one pair per four cycles. Every insert
+       and replace sends new tag bits, and every victim and offer must carry
+       the bits of its tag ID's last insert
+     - 12 passed, 1 failed (``stream_victims_rate``, 4.14 cycles per pair)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable
@@ -100,21 +102,24 @@ except the last four, and ``make <target>`` runs one.
        their entries, one line read for every op of a missing line, hits
        under a miss, six line misses at once with two in one set, op order on
        one block across misses and behind a block write in flight, and the
-       store rate with half of the lookups missing. Every case watches that
-       no SMT line write describes a run whose data write has no response
-       yet.
-     - 17 passed, 0 failed
+       store rate with half of the lookups missing, and fills with the read
+       data ready held. Every case watches that no SMT line write describes
+       a run whose data write has no response yet.
+     - 18 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
        write-back, second write-back refused, failed fill, damaged
        write-back, random traffic with back-pressure, twelve overlapping
-       MSHRs with four mixed targets each, the fill install rate on the
-       miss fill rate workload, no RAM enable or register change when idle.
-       Variant U adds write-back images and compressed fills against a
-       memory-side store model.
-     - 116 passed, 0 failed (50 in C, 66 in U). Fill install rate
-       32.00 bytes per cycle in both variants.
+       MSHRs with four mixed targets each, fills and write-backs whose
+       requests are held while the memory side is not ready, the fill
+       install rate on the miss fill rate workload, no RAM enable or
+       register change when idle. Variant U adds write-back images and
+       compressed fills against a memory-side store model, and the fill
+       install rate of compressed fills.
+     - 134 passed, 0 failed (57 in C, 77 in U). Fill install rate
+       32.00 bytes per cycle in both variants, and 32.00 for compressed
+       fills in variant U.
    * - ``test-up_port``
      - Readies in reset and before enable, same-block order, AR and AW in one
        cycle, every unsupported burst form, 64 requests in flight, a data
@@ -774,6 +779,33 @@ reason, and every cover point below. Each cover point is written as an SVA
        segments, spill, refill, heap wait and release by a raised limit,
        metadata line eviction dirty and clean
 
+Measuring coverage
+------------------
+
+``make coverage`` builds the top-level test programs of both variants at 128
+sets with Verilator's line and branch coverage and the checkers' cover
+points, runs the whole top-level suite on them and merges the counts of
+every case with ``verilator_coverage``. Each model writes its counts from a
+``final`` block bound into the slice, so a case that is stopped by its
+wall-clock limit (``COVERAGE_TIMEOUT``, 1,200 s) gives no counts, and the
+report names it. The report gives line and branch coverage per unit (the
+folders under ``rtl``) and for the slice, the least covered files with the
+lines that were never reached, and the cover points never hit. Checkers and
+bind files are left out of the figures. In Verilator's terms a branch is an
+``if`` or ``else`` arm or an arm of a conditional operator, and each arm of a
+``case`` counts as a line. The target fails when the slice misses 90 % of its
+lines or branches, and also when a build, the tool or the data is missing.
+
+The outputs are in ``build/coverage``: ``report.txt``, the merged counts
+(``merged.dat``, and ``design.dat`` and ``design.info`` with the design's
+points alone) and the sources annotated with their counts in
+``annotated``, where ``%`` marks a line that was never reached and ``~`` a
+line with a branch that was never taken.
+
+``make coverage`` is not part of ``make ci`` yet. It joins once every unit
+runs at the top level, because until then the top-level suite cannot reach
+the figure.
+
 Targets
 =======
 
@@ -1417,97 +1449,91 @@ The survivors and how each was dealt with:
 Continuous integration
 ======================
 
-``.ci/run`` checks that the tools are installed and runs ``make ci``. The
-target runs every lint build, every elaboration build, every test target,
-every simulator testbench and the mutants, each as a make call of its own and
-up to ``JOBS`` of them at once (the number of cores by default), through
+``.ci/run`` installs the packages the build uses (the compiler cache among
+them), checks that the tools are installed and runs ``make ci``. The target
+runs every lint build, every elaboration build, every test target, every
+simulator testbench and the mutants, each as a make call of its own, through
 ``scripts/run_tests.sh``. Each call writes its log to ``build/ci``. When all
-have finished, the logs are printed in a fixed order, slowest target first,
-followed by the time of every target, the known failures and the line
-``total: N passed, M failed``. An elaboration build prints no result line, so
-its exit code counts as one passed or failed check.
+have finished, the logs are printed in a fixed order, longest target first,
+followed by the wall-clock and CPU time of every target, the known failures
+and the line ``total: N passed, M failed``. An elaboration build prints no
+result line, so its exit code counts as one passed or failed check.
+
+All targets share one make jobserver of ``JOBS`` slots (the number of cores
+by default). A target takes a slot to start, and the compile jobs of the
+simulator builds and the cases of the top-level suite take theirs from the
+same pool, so the machine is never asked for more than ``JOBS`` jobs by
+these. The planted-fault run, the lint builds and the four-state simulator
+keep their own job counts.
 
 Within a target the work is split as well. ``lint-verilator`` and
-``lint-slang`` run their builds in parallel. ``test-top`` runs every case of
-the top-level suite as a process of its own, both variants at once. The case
-``u_dram_traffic`` reads the reference figure that ``c_dram_traffic`` writes,
-so it starts only after the variant C cases have finished. A case that stops
+``lint-slang`` run their builds in parallel. The simulator builds of the
+slice verilate once and then compile the model's files (not grouped, so
+that they spread over the slots) at ``-O1``. ``test-top`` builds variants C
+and U at once and runs every case of the top-level suite as a process of its
+own, both variants in one pool, the longest cases first. The case
+``u_dram_traffic`` reads the reference figure that ``c_dram_traffic``
+writes, so it starts only after that case has finished. A case that stops
 before its result line fails under its own name, and its wall-clock limit is
-``TOP_TESTS_TIMEOUT`` (600 s).
+``TOP_TESTS_TIMEOUT`` (600 s). The run ends with the ten slowest cases.
+``test-top-smoke`` links its program against the variant C model of the
+suite instead of building a model of its own, and a lock keeps the two
+targets from building that folder at once. Every simulator build goes
+through ``ccache`` when it is installed, with the cache in the build folder,
+so the copies of the planted-fault run compile only the files that their
+fault changes.
 
 The aim for ``make ci`` on a clean clone is ten minutes on 8 cores, and it is
-missed. The last run of ``.ci/run`` on a clean clone, on an 8-core machine
-with no other work, took 22 minutes 28 seconds. Its longest targets were
-``test-top`` (1,347 s, most of it the two builds), ``test-top-smoke`` (834 s),
-``test-mutants`` (592 s), ``lint-verilator`` (544 s) and ``test-top-full``
-(428 s). An earlier run is given below, from ``.ci/run`` on a clean clone of this tree
-(before the last four mutant rows were drawn). The machine was shared with
-other work during the run, at a load average between 50 and 90 on 8 cores,
-so the times are far above those of an idle machine and only their order is
-useful. When this was written, the two top-level targets had still not
-finished building after 99 minutes, so the run gives no total time.
+missed. The last run of ``.ci/run`` on a clean clone of the older build, on an
+8-core machine with no other work, took 22 minutes 28 seconds. Its longest
+targets were ``test-top`` (1,347 s, most of it the two builds),
+``test-top-smoke`` (834 s), ``test-mutants`` (592 s), ``lint-verilator``
+(544 s) and ``test-top-full`` (428 s).
 
-.. list-table:: Target times of the shared-machine run
+The build was then measured by CPU time, on clean clones, on a machine shared
+with other work at a load average between 35 and 70 on 8 cores, so the wall
+times are far above those of an idle machine. Neither run was let finish the
+top-level targets. In the older build every top-level model was compiled at
+``-O2`` (the ``-O2`` of ``CXXFLAGS`` came after the ``-O1`` of the model's
+rules) in three large grouped files, and after 130 minutes the two builds of
+``test-top`` had taken more than 800 s of CPU time and the smoke test's own
+build more than 830 s, none of them finished. The variant C build of the
+current ``make top-tests-c-bin`` takes 419 s of CPU time from verilation to
+the linked program, and the smoke test links against it in 4 s. The later
+run was on a newer tree, with more RTL and more top-level cases, and the same
+30 planted faults and 37 lint builds.
+
+.. list-table:: CPU time of CI targets, older and current build
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 20 20 20
 
    * - Target
-     - Time (s)
-     - Result
-   * - ``test-top``, ``test-top-smoke``
-     - over 5,900
-     - not finished
-   * - ``lint-verilator``
-     - 1,504
-     - 34 passed, 3 failed (the interface testbench, see the known-issues list)
+     - Older (s)
+     - Current (s)
+     - Note
+   * - Variant C build of the top-level suite
+     - over 400, unfinished
+     - 419
+     - model at ``-O1``, not grouped
+   * - ``test-top-smoke`` build
+     - over 830, unfinished
+     - 4
+     - links against the suite's model
    * - ``test-mutants``
-     - 1,485
-     - 30 passed, 0 failed
-   * - ``test-codec``
-     - 1,416
-     - passed
-   * - ``test-data_array``
-     - 1,271
-     - passed
-   * - ``test-ctrl``
-     - 1,152
-     - passed
-   * - ``test-alloc``
-     - 1,049
-     - passed
-   * - ``test-primitives``
-     - 897
-     - passed
-   * - ``test-mem_store``
-     - 729
-     - ``write_response_stall`` and ``metadata_hit_rate`` failed
-   * - ``test-harness``
-     - 674
-     - passed
-   * - ``test-tag_pipe``
-     - 634
-     - passed
-   * - ``test-miss``, ``test-repl``
-     - 608, 607
-     - passed
-   * - ``test-model``, ``test-recomp``
-     - 501, 500
-     - passed
-   * - ``test-up_port``
-     - 444
-     - passed
-   * - Elaboration builds (14)
-     - 4 to 451 each
-     - all passed
-   * - ``test-intf``
-     - 241
-     - passed
-   * - ``lint-slang``
+     - 3,508
+     - 2,587
+     - compiler cache; one fault's line is gone in the newer tree
+   * - ``lint-verilator``
+     - 208
+     - 244
+     - same builds on the larger RTL of the newer tree
+   * - ``test-ctrl``, ``test-codec``, ``test-alloc``, ``test-data_array``
+     - 403
      - 174
-     - passed
-   * - Simulator testbenches (9)
-     - 5 to 160 each
-     - all passed
-   * - ``test-regs``
-     - 8
-     - passed
+     - compiler cache shared with the fault copies
+
+Whether ten minutes is reached on an idle machine is not known yet, because
+no run has finished the top-level targets. The longest cases of the suite
+run for several minutes each under load (``u_whole_clean_compare``,
+``u_victim_search_busy_pool``, ``c_dram_traffic``), so the suite's cases
+alone come close to the aim once the two builds have finished.
