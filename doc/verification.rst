@@ -922,7 +922,10 @@ a build with the fence and staging ring cut to four entries. Depth 7 holds
 the reset and one full round trip of a segment, which its cover task
 reaches. The one-tag and miss properties over all passes at once ran for 50
 and 45 minutes without an answer, so each runs as two tasks that split the
-passes between them.
+passes between them. Those four tasks have not been decided either: the
+one-tag tasks timed out after 50 minutes, and the miss tasks were stopped
+after 44 minutes so that no more than two solvers ran on the shared machine.
+``make formal-slice`` therefore fails on them until they are decided.
 
 .. list-table::
    :header-rows: 1
@@ -970,7 +973,7 @@ passes between them.
      - one step, installs and all other passes apart
      - No two valid entries of the set, primary or chained, hold the same
        tag.
-     - undecided, no answer after 30 minutes each
+     - undecided, both timed out after 50 minutes
    * - ``tag_write_node_moves``
      - ``zf_tag_pipe_write``
      - one step
@@ -989,7 +992,7 @@ passes between them.
      - one step, walked lookups and the others apart
      - A lookup that opens a miss names a block that is in no entry of the
        set.
-     - undecided, no answer after 30 minutes each
+     - undecided, both stopped after 44 minutes without an answer
    * - ``alloc_stack_covers``, ``alloc_own_covers``, ``tag_write_covers``
      - as above
      - cover, depths 30, 7 and 1
