@@ -904,7 +904,8 @@ folder under ``build/formal`` with its log beside it. You can run one of them
 with ``make slice-proof-NAME``. A proof passes only when SymbiYosys ends in
 PASS. A failure, an undecided induction, an error or a time-out fails the
 target, and ``SLICE_PROOF_LIMIT`` (3,600 s by default) bounds each proof on
-top of the limit in its own file. Every proof is built with
+top of the limit in its own file. ``SLICE_PROOF_JOBS`` proofs run at once (2
+by default). Every proof is built with
 ``ZF_NUM_SETS`` = 8, the smallest size the shared package elaborates at,
 because the set-row index of the tag banks is empty at 4 sets.
 
@@ -923,7 +924,10 @@ a build with the fence and staging ring cut to four entries. Depth 7 holds
 the reset and one full round trip of a segment, which its cover task
 reaches. The one-tag and miss properties over all passes at once ran for 50
 and 45 minutes without an answer, so each runs as two tasks that split the
-passes between them.
+passes between them. Those four tasks have not been decided either: the
+one-tag tasks timed out after 50 minutes, and the miss tasks were stopped
+after 44 minutes so that no more than two solvers ran on the shared machine.
+``make formal-slice`` therefore fails on them until they are decided.
 
 .. list-table::
    :header-rows: 1
@@ -971,7 +975,7 @@ passes between them.
      - one step, installs and all other passes apart
      - No two valid entries of the set, primary or chained, hold the same
        tag.
-     - undecided, no answer after 30 minutes each
+     - undecided, both timed out after 50 minutes
    * - ``tag_write_node_moves``
      - ``zf_tag_pipe_write``
      - one step
@@ -990,7 +994,7 @@ passes between them.
      - one step, walked lookups and the others apart
      - A lookup that opens a miss names a block that is in no entry of the
        set.
-     - undecided, no answer after 30 minutes each
+     - undecided, both stopped after 44 minutes without an answer
    * - ``alloc_stack_covers``, ``alloc_own_covers``, ``tag_write_covers``
      - as above
      - cover, depths 30, 7 and 1
