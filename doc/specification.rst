@@ -1078,9 +1078,10 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back
-       with bit 63 set in each of its four entries. Such entries are invalid,
-       so a fill of those blocks gets SLVERR and logs kind 11 until the next
-       reset.
+       with bit 63 set in each entry that has the error, and the other
+       entries keep their values. Such entries are invalid, so a fill of
+       those blocks gets SLVERR and logs kind 11 until the block is written
+       again or the SMT is cleared.
 
 A dirty block lost to a tag entry, pointer or compressed-data error is a stated
 limitation: later reads return the older memory copy. A whole-slice invalidate
