@@ -1381,7 +1381,7 @@ slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
-4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
+4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
 where about half of the lookups miss, it moves one block every 7.00 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
