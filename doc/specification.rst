@@ -1078,9 +1078,10 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back
-       with bit 63 set in each of its four entries. Such entries are invalid,
-       so a fill of those blocks gets SLVERR and logs kind 11 until the next
-       reset.
+       with bit 63 set in each entry that has the error, and the other
+       entries keep their values. Such entries are invalid, so a fill of
+       those blocks gets SLVERR and logs kind 11 until the block is written
+       again or the SMT is cleared.
 
 A dirty block lost to a tag entry, pointer or compressed-data error is a stated
 limitation: later reads return the older memory copy. A whole-slice invalidate
@@ -1424,7 +1425,7 @@ slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
-4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
+4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
 where about half of the lookups miss, it moves one block every 7.00 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
