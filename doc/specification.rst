@@ -384,7 +384,11 @@ Cycle  Stage      Work
 ====== ========== ===========================================================
 
 The row, node and pointer RAM accesses of the write stage are made one cycle
-later from registers, and the bank stays busy for that cycle.
+later from registers, and the bank stays busy for that cycle. The issue stage
+checks registered per-bank flags, set for every bank that an issue, a stage or
+a walker can occupy in the next cycle. A bank therefore also stays blocked for
+one cycle after an operation without a RAM write leaves the write stage, and
+for one cycle after its walker frees.
 
 The miss engine answers the MSHR query exactly three cycles after issue, which
 is the write stage of an operation that does not walk.
