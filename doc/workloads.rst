@@ -354,9 +354,17 @@ test-miss``), where the engine alone sets the rate.
    * - Target
      - at least 32 bytes per cycle
 
+Variant U runs the case a second time with compressed fills, so that every
+block passes the fill decompressor. The requests start at byte address
+``0x3000000``, and the blocks take two shapes in turn: a few random 32-bit
+words among zeros, and runs of eight equal words. Before the run the engine
+writes back one block of each shape, and the images its compressor makes
+(one segment each) are what the memory side returns for every block of that
+shape. Everything else is as in the table, and the target is the same.
+
 The same rate is measured at the slice's ports by the top-level tests
-``c_miss_bandwidth_58`` and ``c_miss_bandwidth_200`` (``make test-top``),
-in variant C.
+``c_miss_bandwidth_58``, ``c_miss_bandwidth_200``, ``u_miss_bandwidth_58``
+and ``u_miss_bandwidth_200`` (``make test-top``).
 
 .. list-table::
    :header-rows: 1
@@ -365,18 +373,24 @@ in variant C.
    * - Item
      - Value
    * - Build
-     - top-level testbench with ``NUM_SETS`` = 128, variant C, compression
-       enabled
+     - top-level testbench with ``NUM_SETS`` = 128, variants C and U,
+       compression enabled
    * - Requests
      - 1,024 reads of sector 0 of distinct blocks at consecutive block
        addresses from ``0x100000``, on IDs 0 to 63 in turn, pushed at once
        into an empty cache
+   * - Warm-up, variant U
+     - both sectors of every block written with random data, then a
+       whole-slice clean and invalidate, so that every block is stored raw
+       (size 4) in its own run. Variant U moves no data for a block that was
+       never written.
    * - Memory
      - fixed DRAM latency of 58 cycles, and of 200 cycles in the second
        test, responses in order, no back-pressure on either port
    * - Figure
-     - DRAM read bytes per cycle between the cycles at which a quarter and
-       three quarters of the 128 KiB of fill data have arrived
+     - DRAM read bytes of block data per cycle between the cycles at which a
+       quarter and three quarters of the 128 KiB of fill data have arrived.
+       SMT line reads are not counted.
    * - Target
      - at least 32 bytes per cycle at 58 cycles. The figure at 200 cycles is
        reported only.

@@ -11,16 +11,35 @@ namespace {
 constexpr unsigned kBandwidthBlocks = 1024;
 constexpr uint64_t kBandwidthBase = 0x100000;
 
+// Variant U moves no data for a block that was never written, so every block
+// is first written with random data, which stays raw, and cleaned and
+// invalidated to DRAM
+bool store_raw_blocks(TopRig& rig, TestContext& context) {
+  Random random(context.seed);
+  std::printf("  %u blocks written and cleaned to DRAM first\n", kBandwidthBlocks);
+  for (unsigned i = 0; i < kBandwidthBlocks; ++i) {
+    const uint64_t block = kBandwidthBase + kBlockBytes * i;
+    rig.master().push(write_full(uint8_t(i % kIdCount), block, random_sector(random)));
+    rig.master().push(write_full(uint8_t(i % kIdCount), block + kSectorBytes, random_sector(random)));
+  }
+  if (!rig.drain(150000)) return false;
+  return rig.maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0, 400000) && rig.settle();
+}
+
 // Reads sector 0 of distinct blocks on IDs 0 to 63 with a fixed DRAM latency
-// and takes DRAM read bytes per cycle over the middle half of the fill data
+// and takes DRAM block data bytes per cycle over the middle half of the fill
+// data. Metadata lines of variant U are not counted.
 void miss_bandwidth(TestContext& context, unsigned dram_latency, bool target) {
   RigOptions options;
   options.backpressure = false;
   options.dram_min = options.dram_max = dram_latency;
   options.reorder = false;
-  options.cycle_limit = 200000;
+  options.cycle_limit = kVariantU ? 1200000 : 200000;
+  // The covered range of variant U is the SMT size, so it must reach past the blocks
+  options.smt_size = uint64_t(1) << 21;
   TopRig rig(context, options);
   if (!rig.start()) return;
+  if (kVariantU && !store_raw_blocks(rig, context)) return;
 
   // Time stamps at a quarter and three quarters of the fill bytes
   const uint64_t total = uint64_t(kBandwidthBlocks) * kBlockBytes;
@@ -28,7 +47,7 @@ void miss_bandwidth(TestContext& context, unsigned dram_latency, bool target) {
   uint64_t three_quarter_cycle = 0;
   rig.downstream->clear();
   Watcher watcher([&] {
-    const uint64_t bytes = rig.downstream->read_bytes;
+    const uint64_t bytes = rig.downstream->data_read_bytes;
     if (!quarter_cycle && bytes >= total / 4) quarter_cycle = rig.bench().cycle();
     if (!three_quarter_cycle && bytes >= 3 * total / 4) three_quarter_cycle = rig.bench().cycle();
   });
@@ -44,8 +63,8 @@ void miss_bandwidth(TestContext& context, unsigned dram_latency, bool target) {
 
   const uint64_t cycles = three_quarter_cycle > quarter_cycle ? three_quarter_cycle - quarter_cycle : 0;
   const double rate = cycles ? double(total / 2) / double(cycles) : 0.0;
-  std::printf("  DRAM read bytes %llu, middle half in %llu cycles, %u reads outstanding at most\n",
-              static_cast<unsigned long long>(rig.downstream->read_bytes),
+  std::printf("  DRAM block data bytes %llu, middle half in %llu cycles, %u reads outstanding at most\n",
+              static_cast<unsigned long long>(rig.downstream->data_read_bytes),
               static_cast<unsigned long long>(cycles), rig.downstream->max_reads_outstanding);
   context.require(cycles > 0, "the fill data was seen");
   context.require(rig.env->scoreboard.reads_checked() == kBandwidthBlocks, "every read checked");
@@ -63,7 +82,6 @@ void miss_bandwidth_200(TestContext& context) { miss_bandwidth(context, 200, fal
 }  // namespace
 
 void register_bandwidth_tests(TestRegistry& registry) {
-  if (kVariantU) return;
   registry.add(variant_name("miss_bandwidth_58"), miss_bandwidth_58, 701);
   registry.add(variant_name("miss_bandwidth_200"), miss_bandwidth_200, 702);
 }
