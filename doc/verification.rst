@@ -69,11 +69,13 @@ except the last four, and ``make <target>`` runs one.
      - 22 passed, 0 failed
    * - ``test-repl``
      - The engine against the C++ pool model: mixed operations with idle and
-       busy blocks, rotation and promotion bounds, empty search, a stream of
-       tick and insert pairs with victim picks at one pair per four cycles.
-       Every insert and replace sends new tag bits, and every victim and offer
-       must carry the bits of its tag ID's last insert
-     - 10 passed, 0 failed
+       busy blocks, rotation and promotion bounds, empty search, a victim
+       request while paused, a stream of tick and insert pairs with a victim
+       pick every fourth pair, and a stream with one victim per pair found at
+       the head of pool 0, each against one pair per four cycles. Every insert
+       and replace sends new tag bits, and every victim and offer must carry
+       the bits of its tag ID's last insert
+     - 12 passed, 1 failed (``stream_victims_rate``, 4.14 cycles per pair)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable
@@ -100,10 +102,10 @@ except the last four, and ``make <target>`` runs one.
        their entries, one line read for every op of a missing line, hits
        under a miss, six line misses at once with two in one set, op order on
        one block across misses and behind a block write in flight, and the
-       store rate with half of the lookups missing. Every case watches that
-       no SMT line write describes a run whose data write has no response
-       yet.
-     - 17 passed, 0 failed
+       store rate with half of the lookups missing, and fills with the read
+       data ready held. Every case watches that no SMT line write describes
+       a run whose data write has no response yet.
+     - 18 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
@@ -163,10 +165,24 @@ except the last four, and ``make <target>`` runs one.
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
      - 293 passed, 0 failed
+   * - ``test-top-sim``
+     - The top-level C++ harness of variant C at 128 sets built by the
+       simulator, without the back-door error cases: enable and reset
+       values, AR and AW in one cycle, 64 in flight, unsupported bursts,
+       per-ID order, strobes, reset in mid-traffic
+     - 7 passed, 0 failed
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
        the round trip over two reduced block spaces (depth 35)
      - all three passed
+   * - ``formal-slice``
+     - Ownership of segments and link nodes in the allocator, and the chain,
+       one-tag and node rules of the tag write stage, at 8 sets (see Slice
+       invariant proofs)
+     - ownership of free stacks and link nodes proved by induction,
+       allocator bounded at depth 7, chain and node moves of the write
+       stage proved for one step, covers reached; one-tag and miss tasks
+       undecided (see Slice invariant proofs)
    * - ``model``
      - The seven runs of the Ordering models
      - no error found in any run
@@ -192,15 +208,19 @@ testbench. All three were fixed.
 
    * - Item
      - Status
-   * - Coverage, formal proofs other than the codec
+   * - Coverage, and the formal proofs of the pools, the write-back table
+       and request ordering
      - not yet written
 
 Harness
 =======
 
 The top-level testbench is a C++ harness around ``zf_slice``. It runs under
-Verilator through a thin adapter. An adapter for the simulator is not yet
-written, so every test driven from C++ runs under Verilator only.
+Verilator through a thin adapter, and the simulator builds the same harness
+through its Verilator-compatible front end (``test-top-sim``, variant C).
+Its model has no symbol table, so that build leaves out the back-door RAM
+access and the error cases that use it. Line and branch coverage are
+counted under Verilator only.
 Every bound checker of the design is compiled in, and an assertion failure
 fails the test. Flops and RAM models start from random values drawn from the
 test's seed, so nothing passes by relying on initial values.
@@ -492,16 +512,18 @@ Corner cases of the requirements
 
    * - Test
      - Checks
-   * - test_chain_limit_no_free_tag
+   * - ``c_chain_limit_no_free_tag``, ``u_chain_limit_no_free_tag``
      - A set at eight nodes whose every entry is busy or pending, the install
        replaying until one becomes free
-   * - test_growth_empty_pool
+   * - ``c_growth_empty_pool``, ``u_growth_empty_pool``
      - A write grows a one-segment block to four while no segment is free
-   * - test_hit_during_recomp
+   * - ``c_hit_during_recomp``, ``u_hit_during_recomp``
      - Hits at every point of a recompression in flight
-   * - test_flush_full_queues
+   * - ``c_flush_full_queues``, ``u_flush_full_queues``
      - Whole-slice clean-invalidate with full MSHRs, a full recompression
-       queue and writes waiting
+       queue and writes in the request table. Reads queued after START are
+       not accepted until the operation ends, and memory then holds every
+       write accepted before START
    * - test_pointer_double_error
      - A double error in each pointer position is reported, the block dropped
        and the pointer never followed
@@ -759,6 +781,33 @@ reason, and every cover point below. Each cover point is written as an SVA
        segments, spill, refill, heap wait and release by a raised limit,
        metadata line eviction dirty and clean
 
+Measuring coverage
+------------------
+
+``make coverage`` builds the top-level test programs of both variants at 128
+sets with Verilator's line and branch coverage and the checkers' cover
+points, runs the whole top-level suite on them and merges the counts of
+every case with ``verilator_coverage``. Each model writes its counts from a
+``final`` block bound into the slice, so a case that is stopped by its
+wall-clock limit (``COVERAGE_TIMEOUT``, 1,200 s) gives no counts, and the
+report names it. The report gives line and branch coverage per unit (the
+folders under ``rtl``) and for the slice, the least covered files with the
+lines that were never reached, and the cover points never hit. Checkers and
+bind files are left out of the figures. In Verilator's terms a branch is an
+``if`` or ``else`` arm or an arm of a conditional operator, and each arm of a
+``case`` counts as a line. The target fails when the slice misses 90 % of its
+lines or branches, and also when a build, the tool or the data is missing.
+
+The outputs are in ``build/coverage``: ``report.txt``, the merged counts
+(``merged.dat``, and ``design.dat`` and ``design.info`` with the design's
+points alone) and the sources annotated with their counts in
+``annotated``, where ``%`` marks a line that was never reached and ``~`` a
+line with a branch that was never taken.
+
+``make coverage`` is not part of ``make ci`` yet. It joins once every unit
+runs at the top level, because until then the top-level suite cannot reach
+the figure.
+
 Targets
 =======
 
@@ -804,8 +853,10 @@ Formal properties
 =================
 
 Proofs run in SymbiYosys on small builds. A bounded proof states its depth.
-Every property is also written as concurrent SVA in a bound checker and runs
-in every simulation.
+The allocator's ownership rules also run in every simulation as concurrent
+SVA in its bound checker (segments conserved, a pick only from the list, a
+grant only of staged and unheld segments, a release only of held ones). The
+tag write-stage properties are not yet written as SVA.
 
 .. list-table::
    :header-rows: 1
@@ -821,15 +872,19 @@ in every simulation.
        over two reduced block spaces at depth 35)
    * - Every segment belongs to exactly one tag, reservation, fence entry or
        free list
-     - small build (for example 4 sets, 2 ways, 2 nodes per set, 16
-       segments)
-     - not yet written
+     - allocator and its free stacks at 8 sets (see Slice invariant proofs)
+     - bounded proof passes (depth 7, allocator with a cut fence and
+       staging ring), free stacks proved by induction
+   * - Every link node is on exactly one free list or held by one set
+     - link-node lists at 8 sets, and the tag write stage
+     - proved by induction (lists), node moves of the write stage proved
+       for one step
    * - Every chain is acyclic and at most its bound long
-     - small build
-     - not yet written
+     - tag write stage at 8 sets, one step
+     - proved for every pass of the write stage, one step
    * - A block address resides in at most one tag
-     - small build
-     - not yet written
+     - tag write stage at 8 sets, one step
+     - written for the write stage, undecided (see Slice invariant proofs)
    * - Every valid tag is in exactly one pool or the pending table
      - small build
      - not yet written
@@ -840,6 +895,159 @@ in every simulation.
        twice, every request answered within a stated bound
      - upstream port and tag pipeline
      - not yet written
+
+Slice invariant proofs
+----------------------
+
+``make formal-slice`` runs the proofs of the table below, each in its own
+folder under ``build/formal`` with its log beside it. You can run one of them
+with ``make slice-proof-NAME``. A proof passes only when SymbiYosys ends in
+PASS. A failure, an undecided induction, an error or a time-out fails the
+target, and ``SLICE_PROOF_LIMIT`` (3,600 s by default) bounds each proof on
+top of the limit in its own file. ``SLICE_PROOF_JOBS`` proofs run at once (2
+by default). Every proof is built with
+``ZF_NUM_SETS`` = 8, the smallest size the shared package elaborates at,
+because the set-row index of the tag banks is empty at 4 sets.
+
+The ownership proofs watch one segment or node, chosen freely by the solver
+and then held for the whole trace, and require that it sits in exactly one
+place at every cycle. Because the watched one is free, the proof covers every
+segment or node. The write-stage proof is a step proof: the stage is
+combinational, so one step with every input free covers every pass, with the
+invariants of the set assumed before the pass and asserted after it.
+
+The free stacks and the node lists close by induction with a few facts of
+their own (bounds, the free count, the read-back register and clean code
+words in the stack RAM). The whole allocator did not: induction at depths 2
+and 3 ran for over 30 minutes without an answer, so its proof is bounded, on
+a build with the fence and staging ring cut to four entries. Depth 7 holds
+the reset and one full round trip of a segment, which its cover task
+reaches. The one-tag and miss properties over all passes at once ran for 50
+and 45 minutes without an answer, so each runs as two tasks that split the
+passes between them. Those four tasks have not been decided either: the
+one-tag tasks timed out after 50 minutes, and the miss tasks were stopped
+after 44 minutes so that no more than two solvers ran on the shared machine.
+``make formal-slice`` therefore fails on them until they are decided.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 12 32 18
+
+   * - Proof
+     - Unit and size
+     - Kind
+     - Property
+     - Last run
+   * - ``alloc_stack32``, ``alloc_stack16``
+     - ``zf_alloc_stack`` with 32 rows (a data bank) and 16 rows (a link
+       bank)
+     - induction, depth 4
+     - The watched row is in the flop cache below its count, in the stack
+       RAM below its depth, in the read-back register, among the rows not
+       handed out yet, or held outside, exactly once. The free count equals
+       the rows in the stack, and no error flag rises.
+     - pass, 57 s and 9 s
+   * - ``alloc_nodes``
+     - ``zf_alloc_nodes``, 4 banks of 16 nodes
+     - induction, depth 4
+     - The watched node is in its bank's stack, the grant register or held
+       outside, exactly once. Every bank's nodes add up, and a grant comes
+       from the bank asked for.
+     - pass, 42 s
+   * - ``alloc_own``
+     - ``zf_alloc`` with 3 clients, a 4-entry fence and a 4-entry staging
+       ring (16 and 8 in the slice)
+     - bounded, depth 7
+     - The watched segment is in its bank's stack, the staging ring, a grant
+       register, the release fence or held outside, exactly once. Every
+       bank's segments add up.
+     - pass, 20 min
+   * - ``tag_write_chain``
+     - ``zf_tag_pipe_write``
+     - one step
+     - The chain after the pass runs from the row's head through nodes of
+       the set's own link bank, each holding the set, no node twice, at most
+       eight. The row's valid bits and partial tags mirror the node entries
+       and are clear behind the chain.
+     - pass, 35 min
+   * - ``tag_write_one_tag_install``, ``tag_write_one_tag_other``
+     - ``zf_tag_pipe_write``
+     - one step, installs and all other passes apart
+     - No two valid entries of the set, primary or chained, hold the same
+       tag.
+     - undecided, both timed out after 50 minutes
+   * - ``tag_write_node_moves``
+     - ``zf_tag_pipe_write``
+     - one step
+     - A node write goes to a node of the chain or to the spare the pass
+       takes, a freed node was on the chain and has left it, and a taken
+       spare is linked into the chain.
+     - pass, 41 s
+   * - ``tag_write_nodes_kept``
+     - ``zf_tag_pipe_write``
+     - one step
+     - Without an uncorrectable error, every node of the old chain is on the
+       new chain or freed by the pass.
+     - pass, 59 s
+   * - ``tag_write_miss_walked``, ``tag_write_miss_not_walked``
+     - ``zf_tag_pipe_write``
+     - one step, walked lookups and the others apart
+     - A lookup that opens a miss names a block that is in no entry of the
+       set.
+     - undecided, both stopped after 44 minutes without an answer
+   * - ``alloc_stack_covers``, ``alloc_own_covers``, ``tag_write_covers``
+     - as above
+     - cover, depths 30, 7 and 1
+     - Under the same assumptions a stack spills to its RAM and reads a row
+       back, the watched segment makes a round trip from its stack through
+       a grant, a release and the fence, and the write stage adds a head
+       node, unlinks a node, installs into a chained slot, replaces a
+       chained victim and misses over a full chain.
+     - all reached, the round trip at step 6
+
+The allocator proofs leave the clients free within the interface rules: a
+valid request and its payload are held until ready, a reservation asks for at
+most four segments, a release names only segments its client holds (counted
+per bank) and names the watched one at most once, and a node is freed only
+while held. A reinitialization comes only when the allocator reports drained,
+and then the holders outside forget what they held, as the whole-slice
+operation clears every tag. The node proof once found a node taken in the
+reinitialization cycle and granted after it while it was also among the
+never-used nodes again, so that it was handed out twice. The node lists now
+take no request while the reinitialization is requested and drop a grant
+made before it, and the proof runs without any assumption on that cycle.
+
+The write-stage proof takes as given what the rest of the tag pipeline and
+the miss engine guarantee:
+
+* The walker hands over the nodes it read, from the head in chain order, and
+  no more than the chain holds.
+* A second pass carries the row and walk of its first pass, because the bank
+  stays busy while the operation is parked, so a chained victim lies among
+  the walked nodes.
+* The spare node comes from the set's own link bank and is on no chain.
+* A lookup with a partial tag match anywhere in the chain is walked.
+* A fill installs a block that is in no entry of the set, because the miss
+  engine holds one MSHR per block.
+* A store-back or growth install names a block that, if it is in the set,
+  sits at the install's tag ID with the pointers its MSHR recorded, because
+  the block stays busy while the MSHR holds it.
+
+Uncorrectable errors are flagged freely, and the decoded row and nodes are
+taken to satisfy the invariants. ``tag_write_nodes_kept`` is asserted only
+for passes without such an error, because a chain cut at a damaged link loses
+the nodes behind it, as the specification states.
+
+Planted faults, each in a copy of the tree, show that the proofs can fail. A
+stack that spills to the wrong RAM row fails the stack proof (a
+counterexample at step 7 of a bounded run, and an undecided induction), and
+a write stage that frees the head node when it unlinks a later one fails
+``tag_write_node_moves``.
+
+The proofs do not cover the walker and issue stage themselves, the ordering
+of set RAM reads and writes across the pipeline stages (checked in
+simulation by the tag pipeline's bound checker), the pointer RAM and the
+segments the tag pipeline releases, or the replacement pools.
 
 Mutants
 =======
@@ -1246,97 +1454,91 @@ The survivors and how each was dealt with:
 Continuous integration
 ======================
 
-``.ci/run`` checks that the tools are installed and runs ``make ci``. The
-target runs every lint build, every elaboration build, every test target,
-every simulator testbench and the mutants, each as a make call of its own and
-up to ``JOBS`` of them at once (the number of cores by default), through
+``.ci/run`` installs the packages the build uses (the compiler cache among
+them), checks that the tools are installed and runs ``make ci``. The target
+runs every lint build, every elaboration build, every test target, every
+simulator testbench and the mutants, each as a make call of its own, through
 ``scripts/run_tests.sh``. Each call writes its log to ``build/ci``. When all
-have finished, the logs are printed in a fixed order, slowest target first,
-followed by the time of every target, the known failures and the line
-``total: N passed, M failed``. An elaboration build prints no result line, so
-its exit code counts as one passed or failed check.
+have finished, the logs are printed in a fixed order, longest target first,
+followed by the wall-clock and CPU time of every target, the known failures
+and the line ``total: N passed, M failed``. An elaboration build prints no
+result line, so its exit code counts as one passed or failed check.
+
+All targets share one make jobserver of ``JOBS`` slots (the number of cores
+by default). A target takes a slot to start, and the compile jobs of the
+simulator builds and the cases of the top-level suite take theirs from the
+same pool, so the machine is never asked for more than ``JOBS`` jobs by
+these. The planted-fault run, the lint builds and the four-state simulator
+keep their own job counts.
 
 Within a target the work is split as well. ``lint-verilator`` and
-``lint-slang`` run their builds in parallel. ``test-top`` runs every case of
-the top-level suite as a process of its own, both variants at once. The case
-``u_dram_traffic`` reads the reference figure that ``c_dram_traffic`` writes,
-so it starts only after the variant C cases have finished. A case that stops
+``lint-slang`` run their builds in parallel. The simulator builds of the
+slice verilate once and then compile the model's files (not grouped, so
+that they spread over the slots) at ``-O1``. ``test-top`` builds variants C
+and U at once and runs every case of the top-level suite as a process of its
+own, both variants in one pool, the longest cases first. The case
+``u_dram_traffic`` reads the reference figure that ``c_dram_traffic``
+writes, so it starts only after that case has finished. A case that stops
 before its result line fails under its own name, and its wall-clock limit is
-``TOP_TESTS_TIMEOUT`` (600 s).
+``TOP_TESTS_TIMEOUT`` (600 s). The run ends with the ten slowest cases.
+``test-top-smoke`` links its program against the variant C model of the
+suite instead of building a model of its own, and a lock keeps the two
+targets from building that folder at once. Every simulator build goes
+through ``ccache`` when it is installed, with the cache in the build folder,
+so the copies of the planted-fault run compile only the files that their
+fault changes.
 
 The aim for ``make ci`` on a clean clone is ten minutes on 8 cores, and it is
-missed. The last run of ``.ci/run`` on a clean clone, on an 8-core machine
-with no other work, took 22 minutes 28 seconds. Its longest targets were
-``test-top`` (1,347 s, most of it the two builds), ``test-top-smoke`` (834 s),
-``test-mutants`` (592 s), ``lint-verilator`` (544 s) and ``test-top-full``
-(428 s). An earlier run is given below, from ``.ci/run`` on a clean clone of this tree
-(before the last four mutant rows were drawn). The machine was shared with
-other work during the run, at a load average between 50 and 90 on 8 cores,
-so the times are far above those of an idle machine and only their order is
-useful. When this was written, the two top-level targets had still not
-finished building after 99 minutes, so the run gives no total time.
+missed. The last run of ``.ci/run`` on a clean clone of the older build, on an
+8-core machine with no other work, took 22 minutes 28 seconds. Its longest
+targets were ``test-top`` (1,347 s, most of it the two builds),
+``test-top-smoke`` (834 s), ``test-mutants`` (592 s), ``lint-verilator``
+(544 s) and ``test-top-full`` (428 s).
 
-.. list-table:: Target times of the shared-machine run
+The build was then measured by CPU time, on clean clones, on a machine shared
+with other work at a load average between 35 and 70 on 8 cores, so the wall
+times are far above those of an idle machine. Neither run was let finish the
+top-level targets. In the older build every top-level model was compiled at
+``-O2`` (the ``-O2`` of ``CXXFLAGS`` came after the ``-O1`` of the model's
+rules) in three large grouped files, and after 130 minutes the two builds of
+``test-top`` had taken more than 800 s of CPU time and the smoke test's own
+build more than 830 s, none of them finished. The variant C build of the
+current ``make top-tests-c-bin`` takes 419 s of CPU time from verilation to
+the linked program, and the smoke test links against it in 4 s. The later
+run was on a newer tree, with more RTL and more top-level cases, and the same
+30 planted faults and 37 lint builds.
+
+.. list-table:: CPU time of CI targets, older and current build
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 40 20 20 20
 
    * - Target
-     - Time (s)
-     - Result
-   * - ``test-top``, ``test-top-smoke``
-     - over 5,900
-     - not finished
-   * - ``lint-verilator``
-     - 1,504
-     - 34 passed, 3 failed (the interface testbench, see the known-issues list)
+     - Older (s)
+     - Current (s)
+     - Note
+   * - Variant C build of the top-level suite
+     - over 400, unfinished
+     - 419
+     - model at ``-O1``, not grouped
+   * - ``test-top-smoke`` build
+     - over 830, unfinished
+     - 4
+     - links against the suite's model
    * - ``test-mutants``
-     - 1,485
-     - 30 passed, 0 failed
-   * - ``test-codec``
-     - 1,416
-     - passed
-   * - ``test-data_array``
-     - 1,271
-     - passed
-   * - ``test-ctrl``
-     - 1,152
-     - passed
-   * - ``test-alloc``
-     - 1,049
-     - passed
-   * - ``test-primitives``
-     - 897
-     - passed
-   * - ``test-mem_store``
-     - 729
-     - ``write_response_stall`` and ``metadata_hit_rate`` failed
-   * - ``test-harness``
-     - 674
-     - passed
-   * - ``test-tag_pipe``
-     - 634
-     - passed
-   * - ``test-miss``, ``test-repl``
-     - 608, 607
-     - passed
-   * - ``test-model``, ``test-recomp``
-     - 501, 500
-     - passed
-   * - ``test-up_port``
-     - 444
-     - passed
-   * - Elaboration builds (14)
-     - 4 to 451 each
-     - all passed
-   * - ``test-intf``
-     - 241
-     - passed
-   * - ``lint-slang``
+     - 3,508
+     - 2,587
+     - compiler cache; one fault's line is gone in the newer tree
+   * - ``lint-verilator``
+     - 208
+     - 244
+     - same builds on the larger RTL of the newer tree
+   * - ``test-ctrl``, ``test-codec``, ``test-alloc``, ``test-data_array``
+     - 403
      - 174
-     - passed
-   * - Simulator testbenches (9)
-     - 5 to 160 each
-     - all passed
-   * - ``test-regs``
-     - 8
-     - passed
+     - compiler cache shared with the fault copies
+
+Whether ten minutes is reached on an idle machine is not known yet, because
+no run has finished the top-level targets. The longest cases of the suite
+run for several minutes each under load (``u_whole_clean_compare``,
+``u_victim_search_busy_pool``, ``c_dram_traffic``), so the suite's cases
+alone come close to the aim once the two builds have finished.
