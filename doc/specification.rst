@@ -1066,7 +1066,9 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - The entry is discarded (its segment or node is leaked).
    * - Pool link or state
      - 10
-     - The link is not followed. The pool ends at its last good member.
+     - The link is not followed. The pool ends at its last good member. Only
+       the words that an operation uses are judged and counted, because a
+       head's previous link and a tail's next link can be words never written.
        Members behind the break stay resident and are served, but are no
        longer ticked or picked as global victims until a whole-slice
        invalidate. Set-local choice can still evict them.

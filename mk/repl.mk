@@ -17,7 +17,7 @@ ELAB_BUILDS += rtl/repl.f:zf_repl
 $(REPL_TB_BIN): dv/unit/repl/repl_tb.cpp $(REPL_MODEL) $(REPL_MODEL_HDR) $(REPL_LINT_LIST) \
   rtl/repl.f $(shell cat $(REPL_LINT_LIST) rtl/repl.f rtl/common.f dv/macros.f 2>/dev/null | grep -E '\.s?v$$')
 	@mkdir -p $(REPL_BUILD)
-	$(VERILATOR) --cc --exe --build -j 4 --assert --public-flat-rw -Wno-fatal -Wno-lint \
+	$(VERILATOR) --cc --exe --build -j 4 --assert --public-flat-rw --x-initial unique -Wno-fatal -Wno-lint \
 	  -Wno-style +define+ZF_NUM_SETS=128 -f $(REPL_LINT_LIST) --top-module zf_repl_lint_top \
 	  -Mdir $(REPL_BUILD)/obj -o Vzf_repl_lint_top \
 	  -CFLAGS "$(CXXFLAGS) -I$(CURDIR)/dv/cpp/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
@@ -34,7 +34,7 @@ test-repl:
 	@if ! $(MAKE) --no-print-directory repl-tb-bin; then \
 	  echo "FAIL: repl_build"; echo "repl: 0 passed, 1 failed"; exit 1; \
 	fi
-	@timeout 300 $(REPL_TB_BIN) > $(REPL_BUILD)/unit.log 2>&1; \
+	@timeout 300 $(REPL_TB_BIN) +verilator+rand+reset+2 +verilator+seed+5 > $(REPL_BUILD)/unit.log 2>&1; \
 	status=$$?; cat $(REPL_BUILD)/unit.log; \
 	if ! grep -qE '^repl: [0-9]+ passed, [0-9]+ failed$$' $(REPL_BUILD)/unit.log; then \
 	  echo "FAIL: repl_run (exit code $$status)"; echo "repl: 0 passed, 1 failed"; exit 1; \

@@ -92,7 +92,17 @@ module zf_repl_lists
   zf_tag_id_t                               link_next_q;
   zf_tag_id_t                               link_prev_q;
   zf_pool_t                                 link_pool_q;
-  logic                                     slow_damaged_q;
+  logic                                     next_single_q;
+  logic                                     next_double_q;
+  logic                                     prev_single_q;
+  logic                                     prev_double_q;
+  logic                                     state_single_q;
+  logic                                     state_double_q;
+  logic                                     slow_at_head;
+  logic                                     slow_at_tail;
+  logic                                     next_used;
+  logic                                     prev_used;
+  logic                                     slow_damaged;
   logic                                     slow_hold;
   logic                                     slow_apply;
 
@@ -198,7 +208,15 @@ module zf_repl_lists
 
   assign slow_hold  = slow_state_q == SLOW_READ || slow_state_q == SLOW_RSP ||
       slow_state_q == SLOW_APPLY;
-  assign slow_apply = slow_state_q == SLOW_APPLY && !slow_damaged_q;
+  // Judge only the words the operation uses. A head's previous link and a
+  // tail's next link can be words that were never written.
+  assign slow_at_head = ahead_q[link_pool_q][0] == slow_id_q;
+  assign slow_at_tail = tail_q[link_pool_q] == slow_id_q;
+  assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && !slow_at_tail;
+  assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && !slow_at_head;
+  assign slow_damaged = state_double_q || (next_used && next_double_q) ||
+      (prev_used && prev_double_q);
+  assign slow_apply = slow_state_q == SLOW_APPLY && !slow_damaged;
 
   // Add the replace's append behind the removal
   always_comb begin
@@ -396,19 +414,24 @@ module zf_repl_lists
     if (slow_state_q == SLOW_IDLE) begin
       slow_kind_q <= slow_kind;
       slow_id_q <= slow_id;
-      slow_damaged_q <= 1'b0;
+      next_double_q <= 1'b0;
+      prev_double_q <= 1'b0;
+      state_double_q <= 1'b0;
     end
     if (next_rsp_valid[SLOW_PORT]) begin
       link_next_q <= next_rsp_data[SLOW_PORT];
-      if (next_rsp_double[SLOW_PORT]) slow_damaged_q <= 1'b1;
+      next_single_q <= next_rsp_single[SLOW_PORT];
+      next_double_q <= next_rsp_double[SLOW_PORT];
     end
     if (prev_rsp_valid) begin
       link_prev_q <= prev_rsp_data;
-      if (prev_rsp_double) slow_damaged_q <= 1'b1;
+      prev_single_q <= prev_rsp_single;
+      prev_double_q <= prev_rsp_double;
     end
     if (state_rsp_valid[SLOW_PORT]) begin
       link_pool_q <= state_rsp_data[SLOW_PORT][STATE_W-1:1];
-      if (state_rsp_double[SLOW_PORT]) slow_damaged_q <= 1'b1;
+      state_single_q <= state_rsp_single[SLOW_PORT];
+      state_double_q <= state_rsp_double[SLOW_PORT];
     end
   end
 
@@ -445,14 +468,22 @@ module zf_repl_lists
     corrected = '0;
     uncorrectable = '0;
     damaged_id = slow_id_q;
-    for (int unsigned port = 0; port < LIST_READS; port++) begin
+    for (int unsigned port = 0; port < POOLS; port++) begin
       corrected += COUNT_STEP_W'(next_rsp_valid[port] && next_rsp_single[port]);
       corrected += COUNT_STEP_W'(state_rsp_valid[port] && state_rsp_single[port]);
       uncorrectable += COUNT_STEP_W'(next_rsp_valid[port] && next_rsp_double[port]);
       uncorrectable += COUNT_STEP_W'(state_rsp_valid[port] && state_rsp_double[port]);
     end
-    corrected += COUNT_STEP_W'(prev_rsp_valid && prev_rsp_single);
-    uncorrectable += COUNT_STEP_W'(prev_rsp_valid && prev_rsp_double);
+
+    // Count the slow operation's words once it knows which it uses
+    if (slow_state_q == SLOW_APPLY) begin
+      corrected += COUNT_STEP_W'(state_single_q);
+      corrected += COUNT_STEP_W'(next_used && next_single_q);
+      corrected += COUNT_STEP_W'(prev_used && prev_single_q);
+      uncorrectable += COUNT_STEP_W'(state_double_q);
+      uncorrectable += COUNT_STEP_W'(next_used && next_double_q);
+      uncorrectable += COUNT_STEP_W'(prev_used && prev_double_q);
+    end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       if (cut[pool]) damaged_id = a_tail[pool];
     end
