@@ -19,8 +19,10 @@ interface zf_repl_if (
   // Pending-victim table
   zf_pending_t pending;
 
-  // Busy query of the head that the victim search examines, answered in the same cycle
+  // Busy query of the head that the victim search examines, answered in the same cycle.
+  // The query is live in every cycle in which the search can take that head.
   zf_tag_id_t  busy_id;
+  logic        busy_live;
   logic        busy;
 
   modport tag_pipe(
@@ -32,6 +34,7 @@ interface zf_repl_if (
       input victim,
       input pending,
       input busy_id,
+      input busy_live,
       output busy
   );
 
@@ -44,6 +47,7 @@ interface zf_repl_if (
       output victim,
       output pending,
       output busy_id,
+      output busy_live,
       input busy
   );
 
@@ -58,6 +62,7 @@ interface zf_repl_if (
       input victim,
       input pending,
       input busy_id,
+      input busy_live,
       input busy
   );
 

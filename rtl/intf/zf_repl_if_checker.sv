@@ -33,7 +33,7 @@ module zf_repl_if_checker
   else $error("%m: pending unknown");
 
   busy_known :
-  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown({bus.busy_id, bus.busy}))
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown({bus.busy_id, bus.busy_live, bus.busy}))
   else $error("%m: busy query unknown");
 
 endmodule

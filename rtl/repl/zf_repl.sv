@@ -186,6 +186,10 @@ module zf_repl
   assign search_decline = pause && reclaim.reclaim_valid && !search_active;
   assign reclaim.reclaim_ready = search_finish || search_decline;
 
+  // Take the head under examination from set-local choice only while a search
+  // runs or is asked for
+  assign repl.busy_live = search_active || reclaim.reclaim_valid;
+
   zf_repl_pending u_pending (
       .clk         (clk),
       .rst_n       (rst_n),

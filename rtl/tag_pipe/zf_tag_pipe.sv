@@ -737,6 +737,7 @@ module zf_tag_pipe
       .recomp_abort    (recomp_abort_q),
       .recomp_id       (recomp_id_q),
       .search_id       (repl.busy_id),
+      .search_live     (repl.busy_live),
       .row_out         (w_row),
       .row_write       (w_row_write),
       .node_write      (w_node_write),

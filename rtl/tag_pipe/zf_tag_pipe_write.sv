@@ -25,6 +25,7 @@ module zf_tag_pipe_write
     input logic       [RECOMP_JOBS-1:0] recomp_abort,
     input zf_tag_id_t [RECOMP_JOBS-1:0] recomp_id,
     input zf_tag_id_t                   search_id,
+    input logic                         search_live,
 
     output zf_tp_row_t         row_out,
     output logic               row_write,
@@ -207,7 +208,7 @@ module zf_tag_pipe_write
     logic [POS_W:0] offset;
     for (int unsigned p = 0; p < POSITIONS; p++) begin
       candidate[p] = pos_known[p] && pos_valid[p] && pos_entry[p].valid &&
-          !pos_busy[p] && !pos_pending[p] && pos_id[p] != search_id;
+          !pos_busy[p] && !pos_pending[p] && !(search_live && pos_id[p] == search_id);
     end
     doubled = {candidate, candidate} >> row.header.victim;
     victim_found = 1'b0;

@@ -80,6 +80,7 @@ module zf_tag_write_formal
       .recomp_abort    (recomp_abort),
       .recomp_id       (recomp_id),
       .search_id       (search_id),
+      .search_live     (1'b1),
       .row_out         (row_out),
       .row_write       (row_write),
       .node_write      (node_write),

@@ -290,6 +290,7 @@ module zf_intf_tb;
       u_node_if.node_avail <= '0;
       u_repl_if.pending <= '0;
       u_repl_if.busy_id <= '0;
+      u_repl_if.busy_live <= 1'b0;
       u_repl_if.busy <= 1'b0;
       u_ctrl_if.cfg <= '0;
       u_ctrl_if.cmd <= '0;
@@ -305,6 +306,7 @@ module zf_intf_tb;
       u_node_if.node_avail <= TAG_BANKS'($urandom);
       u_repl_if.pending <= $bits(zf_pending_t)'({$urandom, $urandom, $urandom, $urandom});
       u_repl_if.busy_id <= zf_tag_id_t'($urandom);
+      u_repl_if.busy_live <= 1'($urandom);
       u_repl_if.busy <= 1'($urandom);
       u_ctrl_if.cfg <= $bits(
           zf_cfg_t

@@ -541,6 +541,31 @@ int main(int argc, char** argv) {
     report("empty_search", ok, why);
   }
 
+  // The busy query is live only while a search runs or is asked for
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    for (uint32_t id = 0; id < 8 && ok; ++id) {
+      bench.model_.insert_tail(id, 0);
+      ok = bench.send(kInsert, id);
+    }
+    if (!ok) why = "setup";
+    for (unsigned i = 0; i < 16 && ok; ++i) {
+      bench.cycle();
+      if (bench.dut_->busy_live) ok = false, why = "busy query live without a search";
+    }
+    // Look at the query before the edge, so no victim is picked here
+    bench.dut_->reclaim_valid = 1;
+    bench.dut_->eval();
+    if (ok && !bench.dut_->busy_live) ok = false, why = "busy query not live for a request";
+    bench.dut_->reclaim_valid = 0;
+    bench.dut_->eval();
+    if (ok) ok = bench.search(&why) && bench.compare(&why);
+    report("busy_query_live", ok, why);
+  }
+
   // A victim request that finds the engine paused ends at once without a victim
   {
     Bench bench;

@@ -13,6 +13,7 @@ module zf_repl_lint_top
     output zf_victim_t      victim,
     output zf_pending_t     pending,
     output zf_tag_id_t      busy_id,
+    output logic            busy_live,
     input  logic            busy,
     input  logic            reclaim_valid,
     output logic            reclaim_ready,
@@ -58,6 +59,7 @@ module zf_repl_lint_top
   assign victim = u_repl.victim;
   assign pending = u_repl.pending;
   assign busy_id = u_repl.busy_id;
+  assign busy_live = u_repl.busy_live;
   assign u_repl.busy = busy;
 
   assign u_reclaim.reclaim_valid = reclaim_valid;

@@ -230,6 +230,7 @@ module zf_tag_pipe_lint_top
   assign u_repl.victim = victim;
   assign u_repl.pending = pending;
   assign u_repl.busy_id = busy_id;
+  assign u_repl.busy_live = 1'b1;
   assign busy = u_repl.busy;
 
   // Recompression controller

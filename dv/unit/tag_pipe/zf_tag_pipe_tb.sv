@@ -242,6 +242,7 @@ module zf_tag_pipe_tb;
   zf_pending_t repl_pending = '0;
   assign u_repl.pending = repl_pending;
   assign u_repl.busy_id = busy_id;
+  assign u_repl.busy_live = 1'b1;
 
   // Install wake-ups and dropped orphans as they happen
   int wakes = 0;
