@@ -5,7 +5,10 @@ module zf_tag_write_formal
   import zf_tag_pipe_pkg::*;
 #(
     // Property to prove, or 0 for all of them
-    parameter int unsigned CHECK = 0
+    parameter int unsigned CHECK = 0,
+    // Passes to cover: 0 all, 1 installs only, 2 all but installs, 3 walked
+    // lookups only, 4 lookups that were not walked only
+    parameter int unsigned SPLIT = 0
 ) (
     // Write-stage inputs, all free
     input zf_tp_op_t                      op,
@@ -212,6 +215,14 @@ module zf_tag_write_formal
     assume (one_tag_ok(row, chain_data));
   end
 
+  // Split the passes into cases that are proved one by one
+  always_comb begin
+    if (SPLIT == 1) assume (op.kind == OPK_INSTALL);
+    if (SPLIT == 2) assume (op.kind != OPK_INSTALL);
+    if (SPLIT == 3) assume (op.kind == OPK_LOOKUP && op.walked);
+    if (SPLIT == 4) assume (op.kind == OPK_LOOKUP && !op.walked);
+  end
+
   // The walker hands over the chain as it is, from the head
   always_comb begin
     if (op.walked) begin
@@ -383,6 +394,16 @@ module zf_tag_write_formal
     if (CHECK == 0 || CHECK == 5) begin
       miss_absent :
       assert (!(op.kind == OPK_LOOKUP && open_valid && open_data.kind == OPEN_MISS) || !present);
+    end
+    // Passes that must stay reachable under the assumptions
+    if (CHECK == 6) begin
+      head_added : cover (spare_take && row_write);
+      node_unlinked : cover (node_free_valid);
+      chained_install : cover (op.kind == OPK_INSTALL && node_write && !spare_take && !op.second);
+      chained_victim : cover (op.kind == OPK_INSTALL && op.second && node_write && row_write);
+      full_chain_miss :
+      cover (op.kind == OPK_LOOKUP && open_valid && open_data.kind == OPEN_MISS && op.walked &&
+             row.header.len == CHAIN_LEN_W'(NODES));
     end
   end
 
