@@ -723,7 +723,9 @@ victim but promoted at least one block, a new sweep starts at once, because
 the promotions changed the heads. Every such sweep has cleared at least one
 reference bit, so the search ends. A sweep that promoted nothing ends the
 search without a victim. The allocator asks again after the next tick or when
-a busy block becomes idle. While background work is paused, the engine ends a
+a busy block becomes idle. While a search runs or is asked for, set-local
+choice also skips the head that the search examines, because the search can
+pick it in the cycle in which an install decides. While background work is paused, the engine ends a
 waiting request at once without a search, so the allocator can acknowledge
 the pause too.
 
