@@ -69,13 +69,13 @@ except the last four, and ``make <target>`` runs one.
      - 22 passed, 0 failed
    * - ``test-repl``
      - The engine against the C++ pool model: mixed operations with idle and
-       busy blocks, rotation and promotion bounds, empty search, a victim
-       request while paused, a stream of tick and insert pairs with a victim
+       busy blocks, rotation and promotion bounds, empty search, the busy
+       query live only around a search, a victim request while paused, a stream of tick and insert pairs with a victim
        pick every fourth pair, and a stream with one victim per pair found at
        the head of pool 0, each against one pair per four cycles. Every insert
        and replace sends new tag bits, and every victim and offer must carry
        the bits of its tag ID's last insert
-     - 12 passed, 1 failed (``stream_victims_rate``, 4.14 cycles per pair)
+     - 13 passed, 1 failed (``stream_victims_rate``, 4.14 cycles per pair)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable
