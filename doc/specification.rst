@@ -727,7 +727,9 @@ victim but promoted at least one block, a new sweep starts at once, because
 the promotions changed the heads. Every such sweep has cleared at least one
 reference bit, so the search ends. A sweep that promoted nothing ends the
 search without a victim. The allocator asks again after the next tick or when
-a busy block becomes idle. While background work is paused, the engine ends a
+a busy block becomes idle. While a search runs or is asked for, set-local
+choice also skips the head that the search examines, because the search can
+pick it in the cycle in which an install decides. While background work is paused, the engine ends a
 waiting request at once without a search, so the allocator can acknowledge
 the pause too.
 
@@ -1070,7 +1072,9 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - The entry is discarded (its segment or node is leaked).
    * - Pool link or state
      - 10
-     - The link is not followed. The pool ends at its last good member.
+     - The link is not followed. The pool ends at its last good member. Only
+       the words that an operation uses are judged and counted, because a
+       head's previous link and a tail's next link can be words never written.
        Members behind the break stay resident and are served, but are no
        longer ticked or picked as global victims until a whole-slice
        invalidate. Set-local choice can still evict them.
