@@ -384,7 +384,11 @@ Cycle  Stage      Work
 ====== ========== ===========================================================
 
 The row, node and pointer RAM accesses of the write stage are made one cycle
-later from registers, and the bank stays busy for that cycle.
+later from registers, and the bank stays busy for that cycle. The issue stage
+checks registered per-bank flags, set for every bank that an issue, a stage or
+a walker can occupy in the next cycle. A bank therefore also stays blocked for
+one cycle after an operation without a RAM write leaves the write stage, and
+for one cycle after its walker frees.
 
 The miss engine answers the MSHR query exactly three cycles after issue, which
 is the write stage of an operation that does not walk.
@@ -723,7 +727,9 @@ victim but promoted at least one block, a new sweep starts at once, because
 the promotions changed the heads. Every such sweep has cleared at least one
 reference bit, so the search ends. A sweep that promoted nothing ends the
 search without a victim. The allocator asks again after the next tick or when
-a busy block becomes idle. While background work is paused, the engine ends a
+a busy block becomes idle. While a search runs or is asked for, set-local
+choice also skips the head that the search examines, because the search can
+pick it in the cycle in which an install decides. While background work is paused, the engine ends a
 waiting request at once without a search, so the allocator can acknowledge
 the pause too.
 
@@ -1066,7 +1072,9 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - The entry is discarded (its segment or node is leaked).
    * - Pool link or state
      - 10
-     - The link is not followed. The pool ends at its last good member.
+     - The link is not followed. The pool ends at its last good member. Only
+       the words that an operation uses are judged and counted, because a
+       head's previous link and a tail's next link can be words never written.
        Members behind the break stay resident and are served, but are no
        longer ticked or picked as global victims until a whole-slice
        invalidate. Set-local choice can still evict them.
@@ -1078,9 +1086,10 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back
-       with bit 63 set in each of its four entries. Such entries are invalid,
-       so a fill of those blocks gets SLVERR and logs kind 11 until the next
-       reset.
+       with bit 63 set in each entry that has the error, and the other
+       entries keep their values. Such entries are invalid, so a fill of
+       those blocks gets SLVERR and logs kind 11 until the block is written
+       again or the SMT is cleared.
 
 A dirty block lost to a tag entry, pointer or compressed-data error is a stated
 limitation: later reads return the older memory copy. A whole-slice invalidate
@@ -1148,6 +1157,50 @@ only on access, the pause makes the slice idle: once 64 cycles have passed
 with no upstream request outstanding or offered, no datapath flop toggles and
 no SRAM macro is enabled until the next request. This holds while the
 downstream port takes the write-backs already on their way.
+
+
+Timing and idle power
+=====================
+
+The slice is designed for 575 MHz at the slow ASAP7 corner, a period of
+1,739 ps, and the constraints give each port 20% of the period. Paths that
+were too deep for this period are cut by registers at these places:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Place
+     - Register and its cost
+   * - Upstream port, same-block links
+     - The 64 block compares of a new entry run in the cycle after
+       insertion, from registered copies of the new blocks. For that cycle
+       the new entry is held if the table holds a tail or an unresolved entry
+       that could precede it. A request into a table without such entries is
+       not held, so the latency of an unloaded read is unchanged.
+   * - Tag pipeline walker
+     - Busy, walking and waiting come from flops. The stop flag and the
+       partial-match pair of a node are decided when its read is issued. A
+       walk stopped only by a damaged link enters the write stage one cycle
+       later than a clean stop.
+   * - Tag pipeline replay queue
+     - Pushes are registered before they are written. A replay can be
+       issued two cycles after the write stage that sent it, at the
+       earliest.
+
+Queues whose storage is larger than 4,096 bits keep their entries in RAM
+banks behind the RAM wrapper and only their two oldest entries in flops. The
+banks have one write port each and at least one bank per push port, so
+consecutive pushes never share a bank. The replay queue (16 entries) is the only one at
+the full size.
+
+A macro is enabled only in a cycle in which it is read or written. Two
+datapath register groups sit behind a clock gate (``zf_clock_gate``): the
+registers of each walker, whose gate is open only while the walker is busy or
+is being started or parked, and the access and write data registers of each
+data-array bank, whose gate is open only for a grant or a write-back. Both are
+closed in the idle state described in Background work. The other register
+groups load only with an enable and are not gated yet.
 
 
 Maintenance
@@ -1336,9 +1389,10 @@ operation goes one of three ways.
      - When
    * - Line read
      - It hits, every older operation of its SMT line has passed the end of
-       the lookup, its way is not the victim of a miss in flight, the line
-       queue has room and no install, decision or victim read takes the data
-       RAM in that cycle.
+       the lookup, its way is not the victim of a miss in flight, and the line
+       queue has room. If an install, a decision or a victim read takes the
+       data RAM in that cycle, the line read waits one cycle in a wait
+       register.
    * - Park
      - Its line is being read, its way is the victim of a miss in flight, its
        metadata set already has a miss in flight, or it misses. It also parks
@@ -1346,7 +1400,9 @@ operation goes one of three ways.
        operation starts its lookup again when the miss it waits on ends.
    * - Lookup again
      - An older operation of its line has not yet passed the end of the
-       lookup, the line queue is full, or the data RAM is taken.
+       lookup, or the line queue or the wait register is full. In the second
+       case the lookups behind it start again as well, so that younger
+       operations do not take the room ahead of it.
 
 Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
@@ -1376,10 +1432,10 @@ flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.30 cycles against a target of
-4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 22 block
+lookup hits, the store moves one block every 3.09 cycles against a target of
+4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.03 cycles
+where about half of the lookups miss, it moves one block every 7.00 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload.
 
