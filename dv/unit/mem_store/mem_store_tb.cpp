@@ -761,6 +761,7 @@ class Test {
   // probability one half, with at most 32 fills and 8 write-backs open.
   // Returns the cycles from the first request handshake to the last answer.
   uint64_t mixed_stream(unsigned blocks, unsigned operations, Random& data, Random& pick, uint64_t limit, bool& ok) {
+    const uint64_t deadline = bench_.cycle() + limit;
     uint64_t accepted = driver_.accepted;
     uint64_t first = 0;
     bool started = false;
@@ -776,7 +777,7 @@ class Test {
           started = true;
           first = bench_.cycle() - 1;
         }
-        if (bench_.cycle() > limit) ok = false;
+        if (bench_.cycle() > deadline) ok = false;
       }
     };
     for (unsigned n = 0; n < operations && ok; ++n) {
@@ -824,7 +825,7 @@ class Test {
     monitor_.max_reads = 0;
 
     // Keep the request queue of the stand-in busy
-    uint64_t cycles = mixed_stream(blocks, operations, data, pick, 20000000, ok);
+    uint64_t cycles = mixed_stream(blocks, operations, data, pick, 1000000, ok);
     double rate = double(cycles) / operations;
     std::printf("  %u operations in %llu cycles, %.2f cycles per block (target at most 4), %llu metadata misses\n",
                 operations, (unsigned long long)cycles, rate,
@@ -1226,7 +1227,7 @@ class Test {
     uint64_t hits_before = md_hits_;
     monitor_.max_line_reads = 0;
 
-    uint64_t cycles = mixed_stream(blocks, operations, data, pick, 40000000, ok);
+    uint64_t cycles = mixed_stream(blocks, operations, data, pick, 1000000, ok);
     double rate = double(cycles) / operations;
     std::printf("  %u operations in %llu cycles, %.2f cycles per block, metadata %llu hits %llu misses\n", operations,
                 (unsigned long long)cycles, rate, (unsigned long long)(md_hits_ - hits_before),
