@@ -103,6 +103,17 @@ module zf_tag_pipe_data
   logic                                     dout_rbuf;
   logic         [                      1:0] dout_count_q;
   logic                                     raw_beat;
+  logic                                     hit_done_q;
+  logic                                     block_done_q;
+  logic                                     hit_shown_q;
+  logic                                     block_shown_q;
+  logic                                     error_q;
+  logic                                     beat_started;
+  logic                                     beat_open;
+  logic                                     shown_error;
+  logic                                     dec_hit_valid;
+  logic                                     hit_side_done;
+  logic                                     block_side_done;
 
   // Decompressor jobs in order, and the damage seen in the current one
   localparam int unsigned DJOB_DEPTH = 4;
@@ -301,7 +312,7 @@ module zf_tag_pipe_data
 
   always_comb begin
     unique case (track_head.route)
-      ROUTE_RBUF: rsp_ready = hit_data_ready;
+      ROUTE_RBUF: rsp_ready = hit_data_ready && !dec_hit_valid;
       ROUTE_DECOMP: rsp_ready = seg_ready;
       default: rsp_ready = 1'b1;
     endcase
@@ -359,8 +370,39 @@ module zf_tag_pipe_data
 
   // The first two beats of a block are the requested sector
   assign dout_rbuf = dout_tag.to_rbuf && !dout_count_q[1];
-  assign dout_ready = (!dout_rbuf || (hit_data_ready && !raw_beat)) &&
-      (!dout_tag.to_fill || block_data_ready) && !out_hold;
+
+  // A beat shown on either channel stays shown with the same payload until that
+  // channel takes it, and leaves the decompressor once both channels have it.
+  // A raw beat goes first only while no decompressed beat is shown.
+  assign beat_started = hit_done_q || block_done_q || hit_shown_q || block_shown_q;
+  assign beat_open = dout_valid && (beat_started || !out_hold);
+  assign shown_error = beat_started ? error_q : beat_error;
+
+  assign dec_hit_valid = beat_open && dout_rbuf && !hit_done_q && (hit_shown_q || !raw_beat);
+  assign block_data_valid = beat_open && dout_tag.to_fill && !block_done_q;
+
+  assign hit_side_done = !dout_rbuf || hit_done_q || (dec_hit_valid && hit_data_ready);
+  assign block_side_done = !dout_tag.to_fill || block_done_q || (block_data_valid && block_data_ready);
+  assign dout_ready = beat_open && hit_side_done && block_side_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (dout_valid && dout_ready)) begin
+      hit_done_q    <= 1'b0;
+      block_done_q  <= 1'b0;
+      hit_shown_q   <= 1'b0;
+      block_shown_q <= 1'b0;
+    end else begin
+      if (dec_hit_valid && hit_data_ready) hit_done_q <= 1'b1;
+      if (block_data_valid && block_data_ready) block_done_q <= 1'b1;
+      hit_shown_q   <= hit_shown_q || (dec_hit_valid && !hit_data_ready);
+      block_shown_q <= block_shown_q || (block_data_valid && !block_data_ready);
+    end
+  end
+
+  // Hold the error flag of a beat once it is shown
+  always_ff @(posedge clk) begin
+    if (beat_open && !beat_started) error_q <= beat_error;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) dout_count_q <= '0;
@@ -370,27 +412,25 @@ module zf_tag_pipe_data
   always_comb begin
     hit_data_valid = 1'b0;
     hit_data = '0;
-    if (raw_beat) begin
+    if (dec_hit_valid) begin
+      hit_data_valid = 1'b1;
+      hit_data.req   = dout_tag.req;
+      hit_data.beat  = SECTOR_SEG_W'(dout_index[0]);
+      hit_data.data  = dout_data;
+      hit_data.error = shown_error;
+    end else if (raw_beat) begin
       hit_data_valid = 1'b1;
       hit_data.req   = track_head.req;
       hit_data.beat  = SECTOR_SEG_W'(track_head.beat);
       hit_data.data  = rsp.data;
       hit_data.error = rsp.uncorrectable != '0;
-    end else if (dout_valid && dout_rbuf && (!dout_tag.to_fill || block_data_ready) && !out_hold) begin
-      hit_data_valid = 1'b1;
-      hit_data.req   = dout_tag.req;
-      hit_data.beat  = SECTOR_SEG_W'(dout_index[0]);
-      hit_data.data  = dout_data;
-      hit_data.error = beat_error;
     end
   end
 
-  assign block_data_valid = dout_valid && dout_tag.to_fill &&
-      (!dout_rbuf || (hit_data_ready && !raw_beat)) && !out_hold;
   assign block_data.mshr = dout_tag.mshr;
   assign block_data.seg = dout_index;
   assign block_data.data = dout_data;
-  assign block_data.error = beat_error;
+  assign block_data.error = shown_error;
 
   // Response kind and corrected flags are not needed on this port
   logic unused;
