@@ -2,205 +2,228 @@
 Known issues
 ============
 
-Every unit of the slice is written, has a unit testbench, and is wired into
-the top level ``zf_slice`` in both variants. The memory-side store, the miss
-engine's install and fill path, the recompression controller and the tag
-pipeline's walk path have been rebuilt as pipelines with several operations in
-flight, and each meets its rate in its unit testbench. Both variants pass the
-basic, ordering, reset and small-footprint cases of the top-level suite, but
-the slice hangs once misses pass the array's capacity, the tag pipeline does
-not serve maintenance, and no block is recompressed at the top level. The list below gives, one line each, what is not
-built, what fails, which target is missed and which weaknesses are known, with
-the reason. Test cases that fail on the design as it stands are also named in
+Every unit of the slice is written, has a unit testbench, and runs at the top
+level ``zf_slice`` in both variants. Victims carry their tag bits, blocks move
+between pools on ticks and are recompressed at the top level, the tag pipeline
+serves maintenance by address and for the whole slice, and the idle-power
+target is met. Most cases of the top-level suite pass in both variants. What
+remains is listed below, one line each, with the reason: what is not built,
+which tests fail, which targets are missed and which weaknesses are known.
+Test cases that fail on the design as it stands are also named in
 ``dv/known_failures.txt`` so that the test run lists them apart.
 
 Not built yet
 =============
 
-* Tag pipeline: maintenance lookups by address and the whole-slice walk are
-  answered with SLVERR, so nothing is cleaned or invalidated. The upstream
-  port frees a maintenance step only on a DONE pass.
-* Tag pipeline: background pause and drain from the control unit are not
-  honoured, and the allocator reservation channel is tied off.
-* Memory-side store: a metadata-cache miss stops new lookups until its line
-  is installed, so there is no hit under miss and one line fetch at a time.
-  Operations already past the lookup continue.
-* Clock gating: no datapath register group is gated through ``zf_clock_gate``.
-  Gates on the tag pipeline's registers were tried and withdrawn, because the
-  synthesis lint then reported same-edge races on the gated registers.
-* Coverage, formal invariants of the slice (segment ownership, bounded acyclic
-  chains, one tag per block), layout and equivalence runs: they join once
-  every unit runs at the top level.
-* The C++ harness testbenches run under Verilator only, not under the
-  four-state simulator.
+* Clock gating covers the walker datapath registers of the tag pipeline and
+  the bank access and write data registers of the data array. Other register
+  groups are not gated.
+* The upstream port's free-entry pick and its same-ID links are not yet
+  registered (see Timing).
+* Coverage and the slice invariant proofs have make targets (``make
+  coverage``, ``make formal-slice``) but are not part of ``make ci``. The
+  layout and equivalence runs are not written.
+* The top-level harness builds under the team simulator for variant C only,
+  without the back-door error cases, because the back door needs Verilator's
+  symbol table.
 
 Failing tests
 =============
 
 Variant C (``test-top``):
 
-* ``c_random_large_footprint``, ``c_growth_empty_pool``, ``c_dram_traffic``,
-  ``c_tick_backlog``, ``c_reservation_wait_idle``,
-  ``c_pending_victim_set_local``, ``c_victim_search_busy_pool`` and
-  ``c_writeback_bandwidth`` hang once the misses pass the array's capacity.
-  The replacement state holds no tag bits, so a global victim reaches the tag
-  pipeline with tag 0, the write stage answers that the victim was dropped,
-  and every pick loses a valid tag from the pools until they are empty.
-* ``c_victim_picked_before_install_write`` and ``c_walker_replay_issue_stall``
-  stop on the pool list checker, because a tag lost in that way is later taken
-  as a set-local victim and the engine relinks its stale neighbours.
-* ``c_maint_by_address``, ``c_whole_clean_compare``, ``c_flush_full_queues``,
-  ``c_flush_background_pause`` and ``c_writeback_same_block_order`` fail
-  because maintenance lookups are not served (see Not built yet).
-* ``c_read_hit_latency``, ``c_hit_during_recomp`` and ``c_storeback_duplicate``
-  see no recompression: no block ever changes pool in these runs, so nothing
-  is offered to the recompression queue. The cause is not yet traced. The
-  compressed read of ``c_read_hit_latency`` is therefore a raw hit, and the
-  compressed-hit latency is not measured.
-* ``c_chained_miss_bandwidth``: 14.54 bytes per cycle of fills into sets with
-  full chains against 32.
-* ``c_idle_power``: no macro is enabled in the idle window, but the model's
-  state still changes in 43 of 64 idle cycles. One source, a checker sequence
-  of the tag-miss interface, was rewritten to rest while empty; the remaining
-  source is not yet found.
-* ``c_pool_lockstep`` and ``u_pool_lockstep``: at request 842 the model
-  expects a tick promotion of tag 992 from pool 0 to pool 1 and the design
-  picks it as a victim. The design reports no tick promotion or demotion in
-  the whole run. Not traced; it is the likely reason why no block is offered
-  for recompression.
+* ``c_miss_bandwidth_58``: 31.91 bytes per cycle against 32 (2,054 cycles
+  for the middle half of the stream against 2,048). It measured 32.00 before
+  the tag pipeline's issue stage moved to registered bank flags and the
+  upstream port began to hold a new entry for its same-block link. Which of
+  these costs the six cycles is not traced.
+* ``c_read_hit_latency``: a compressed read hit takes 19 cycles against 18
+  (12 + 6). Raw hits meet their target.
 * ``c_set_local_victim_rotation``: 31 write-backs for 32 dirty blocks of one
-  set evicted by 32 misses, so one dirty block is not written back or not
-  evicted. This case passed on a build of the design review cases before the
-  last tag pipeline and miss engine changes were merged, so it is a
-  regression. Not traced.
-* ``c_mshr_target_order``: no growth install is seen when a write is merged
-  behind a read miss of a compressed block.
+  set evicted by 32 misses. The block at the head of the searched pool was
+  never a set-local victim, and the tag pipeline now excludes it only while a
+  victim search runs, but one block is still missed. Not traced further.
+* ``c_mshr_target_order``: no growth install after a write to a recompressed
+  block. The recompression commits, so either another block was committed or
+  the write did not take the growth path. Not traced.
+* ``c_flush_full_queues``: one read pushed after a whole-slice START is
+  accepted while the operation runs, and no recompression is dropped in the
+  case's window.
+* ``c_chained_miss_bandwidth``: 13.89 bytes per cycle of fills into sets with
+  full chains against 32. Only 16 to 19 of the 32 MSHRs are busy, because the
+  tag pipeline takes about one install every 8.8 cycles into full chains.
+* ``c_writeback_bandwidth``: 12.73 bytes per cycle of write-backs against 32.
+* ``c_tick_backlog``: 25.08 bytes per cycle of fills against 32 with ticks
+  queued behind each other.
+* ``c_dram_traffic``: the case needs about 1,260 s on a loaded machine and
+  about 570 s on a quiet one, so it can run past the runner's limit. When it
+  finishes it reports 120.80 DRAM read bytes per upstream read (compression
+  off, the reference of the traffic target).
+* ``c_tag_entry_double_error`` and ``c_link_double_error_orphan``: kinds 2 and
+  4 are logged with the block address instead of the set index in place. The
+  rest of each case passes.
+* ``c_data_error_masked_write``: a damaged word on a raw read hit gets SLVERR,
+  but is neither logged nor counted, and no interrupt is raised.
+* ``c_data_error_write_back``: a write-back discarded for a damaged word is
+  logged as kind 8 but not counted in ``UNCORRECTABLE_ERRORS``.
 
 Variant U (``test-top``):
 
-* The cases that fill the array, maintenance and recompression fail as in
-  variant C (``u_random_large_footprint``, ``u_growth_empty_pool``,
-  ``u_maint_by_address``, ``u_flush_full_queues``, ``u_hit_during_recomp``,
-  ``u_tick_backlog`` and the others named in ``dv/known_failures.txt``).
-* ``u_mshr_taken_twice``: the case never sees 31 fills outstanding at once
-  in variant U. Not traced.
-* ``u_whole_clean_compare``, ``u_reset_write_read_back``,
-  ``u_heap_high_run_base``, ``u_evict_then_read`` and ``u_dram_traffic`` stop
-  on the block-transfer handshake assertion: the miss engine changes a
-  transfer request while it waits for ready.
-* ``u_heap_growth``, ``u_run_4k_boundary``, ``u_heap_exhausted`` and
-  ``u_writeback_same_block_order`` fail with the whole-slice clean of variant
-  C, so no block reaches the heap.
-* ``u_store_line_after_data`` moves too few write-backs to show the order of
-  SMT line writes at the top level. The unit case ``line_after_block_data`` of
-  ``test-mem_store`` shows it.
-* ``u_chained_miss_bandwidth``: 0.42 bytes per cycle against 32.
+* ``u_maint_by_address`` and ``u_whole_clean_compare``: the whole-slice clean
+  never finishes. A probe showed every unit drained except the tag pipeline,
+  where one hit slot stays busy after its job has ended. Which job leaks the
+  slot is not traced. ``u_whole_clean_compare`` passed earlier in the day,
+  before compressed hits reached the tag pipeline's data unit at the top
+  level.
+* ``u_random_large_footprint``: 356 recompressions started against 354
+  committed and 1 aborted once the slice is quiet, so one job is lost or not
+  counted. Variant C passes the same case.
+* ``u_heap_high_run_base``: runs past its limit of 400,000 cycles, and the
+  decoded DRAM image then lacks blocks. It passed on a build earlier in the
+  day. Not traced.
+* ``u_mshr_taken_twice``: the case reads blocks that were never written, and
+  in variant U such blocks move no data, so 31 fills never wait downstream at
+  once. The memory-side store also takes at most 16 requests at a time. The
+  case needs written blocks in variant U.
+* ``u_flush_full_queues``: 32 fills outstanding are never reached, for the
+  same reason.
+* ``u_miss_bandwidth_58``: 24.09 bytes per cycle against 32, 9.49 at 200
+  cycles. Each fill waits for an SMT line read before its block read, and the
+  figures fit 32 MSHRs that each wait about two DRAM round trips.
+* ``u_chained_miss_bandwidth``: 0.91 bytes per cycle. The case's blocks were
+  never written, so every fill is size 0 and moves no block data; counted as
+  filled blocks the rate is about that of variant C.
+* ``u_write_stream_bandwidth``: 8.26 bytes per cycle of write-backs against 32.
+* ``u_tick_backlog``: 1.57 bytes per cycle of fills against 32, for the same
+  reason as ``u_chained_miss_bandwidth``.
+* ``u_dram_traffic``: stops in its warm-up on two handshake assertions: the
+  memory-side store's block-transfer read data changes while it waits, and the
+  fill decompressor's command changes before it is taken. It also needs the
+  variant C reference, see ``c_dram_traffic``.
+* Four double-bit error cases fail as in variant C
+  (``u_tag_entry_double_error``, ``u_link_double_error_orphan``,
+  ``u_data_error_masked_write``, ``u_data_error_write_back``).
+
+Unit tests:
+
+* ``stream_victims_rate`` (``test-repl``): a tick, an insert and a victim take
+  4.14 cycles against one miss every 4 cycles. Each pool head's look-ahead
+  refills with one read in flight.
+
+Proofs (``make formal-slice``, not in ``make ci``):
+
+* ``tag_write_one_tag_install`` and ``tag_write_one_tag_other`` (one tag per
+  block) ran past 50 minutes without an answer, and ``tag_write_miss_walked``
+  and ``tag_write_miss_not_walked`` were stopped after 44 minutes without one.
+  The target therefore fails.
 
 Targets
 =======
 
-* DRAM traffic of variant U: not measured on the RTL, because both builds
-  hang in the write pass of ``c_dram_traffic`` and ``u_dram_traffic``. The
-  transaction model gives 0.960 against at most 0.7 (``make
+* DRAM traffic of variant U: not measured on the RTL (see ``u_dram_traffic``).
+  The variant C reference is 120.80 DRAM read bytes per upstream read. The
+  transaction model gives a ratio of 0.960 against at most 0.7 (``make
   traffic-estimate``), because floats, random data and ascending integers
   stay raw under the word code and most SMT lookups miss the metadata cache.
   The Target workloads document gives the breakdown.
-* Compressed-hit latency: not measured, because no block is recompressed at
-  the top level (see Failing tests). Raw hits meet their target: 10 cycles
-  without a chain and 11 to 18 for 1 to 8 links (``make test-top``,
-  ``c_read_hit_latency``).
-* Decompression share: ``test-top-full`` reports 0 on the 1 MiB working set
-  at 1,024 sets, which meets the target only because no block is compressed
-  at the top level. The figure says nothing yet about the selective
-  recompression policy.
-* Idle power: see Failing tests.
-* Miss bandwidth into sets with full chains: 14.54 bytes per cycle against 32
-  (``c_chained_miss_bandwidth``) and 0.42 in variant U. Fills of distinct
-  blocks into empty sets meet 32.00 in variant C (``c_miss_bandwidth_58``);
-  the variant U figure is not measured.
+* Compressed-hit latency: 19 cycles against 18 (``c_read_hit_latency``).
+* Decompression share: ``test-top-full`` reports 0 at 1,024 sets on the
+  1 MiB working set. The working set fits the array, so the measured window
+  has no miss, no tick moves a block and nothing is recompressed. The figure
+  meets the target but says little about the recompression policy.
+* Miss bandwidth: variant C meets 32 bytes per cycle into empty sets only to
+  within 0.3 % (``c_miss_bandwidth_58``), variant U reaches 24.09. Into sets
+  with full chains 13.89 in variant C.
+* Write-back bandwidth: 12.73 bytes per cycle in variant C and 8.26 in variant
+  U against 32.
+* Replacement engine rate: 4.14 cycles per miss against 4 in its unit
+  testbench.
 * Clock: the full-size slice misses 575 MHz at the slow corner in both
-  variants (``make synth``, see Timing).
-* CI time: ``make ci`` on a clean clone took 22 minutes 28 seconds on an idle
-  8-core machine against the aim of ten, mostly the two top-level builds, the
-  smoke-test build and the planted faults.
+  variants (see Timing). Two attempts were made: the first synthesis run, and
+  the pipelining of the replay queue, the walker, the issue stage and the
+  upstream port's same-block compare.
+* CI time: the aim is ten minutes on 8 cores. See the README for the time of
+  the last clean-clone run.
 
 Timing
 ======
 
-``make synth`` stops at the default register-array limit of 4,096 bits on the
-tag pipeline's replay queue (16 entries of 419 bits), which is not behind the
-RAM wrapper. With the limit raised to 65,536 bits, both variants synthesize
-and miss the clock.
+``make synth`` now runs at the default register-array limit of 4,096 bits in
+both variants, because queues above it keep their entries in RAM banks behind
+the wrapper. The layout estimate of the synthesis tool, with buffers counted,
+gives a worst slack of -556 ps in variant C and -532 ps in variant U. In both
+variants the worst path runs from the tag pipeline's write-stage operation
+register through about 55 cells of write-stage decisions into the completion
+queue.
 
-.. list-table::
+.. list-table:: Ideal-wire slacks before buffering
    :header-rows: 1
 
    * - Path
      - Slack, C (ps)
      - Slack, U (ps)
-   * - Tag pipeline write-stage operation into the pointer RAM address
-     - -4,586
-     - -4,624
    * - Tag pipeline walker into the pointer RAM address
-     - -4,442
-     - -4,396
-   * - Tag pipeline write stage into the set RAM, link RAM, miss engine,
-       recompression controller, upstream port and data array
-     - -1,448 to -1,736
-     - -1,716 to -3,414
-   * - Upstream port, AXI address pins through the same-block compare
-     - -959
-     - -1,144
-   * - Replacement engine sequencer into the list registers
-     - -1,185
-     - -1,231
-   * - Replacement engine lists into the state RAM address
-     - -1,375
-     - -1,651
+     - -1,181
+     - -1,064
+   * - Tag pipeline write-stage set bank through the issue stage into the
+       pointer RAM address
+     - -1,545
+     - -1,418
+   * - Tag pipeline write stage into the queues
+     - -1,195
+     - -1,117
+   * - Tag pipeline write-stage park into the walker registers
+     - -1,074
+     - -881
+   * - Upstream port registered same-block compare into the hold
+     - -348
+     - -507
+   * - Upstream port inputs into the request table
+     - -351
+     - -269
 
-These slacks are taken before buffering, so wide nets (one cell driving about
-50 macro pins) make them pessimistic. The layout estimate of the tool gives
--1,188 ps (C) and -1,336 ps (U). Hold was not timed.
+The pointer RAM address paths end on a 48-pin net that costs about 1.7 ns
+before buffering, so most of their slack is fan-out. The replacement engine's
+paths were not re-timed after its changes. Hold was not timed.
 
 Weaknesses
 ==========
 
-* Tag pipeline: a finished walk can wait up to 3 cycles for the write stage
-  under load, and a chained hit with two partial matches in one node, or a hit
-  whose early pointer read lost the port, takes 2 more cycles. Row writes of
-  one bank now issue every 5 cycles instead of 4.
-* Tag pipeline: a dirty set-local victim whose write-back slot was granted is
-  still evicted if it becomes a global victim between the pending check and
-  the busy mark.
+* Synthesis lint: ``make elab`` passes with 69 same-edge race warnings, all
+  in the enable cones of the two new clock gates. The gate latches its enable
+  while the clock is high, and the unit tests pass in both simulators, but
+  the warnings stand.
+* Tag pipeline: a by-address maintenance step on a busy block or a pending
+  victim retries at once, so it cycles through the pipeline until the block
+  is free. A whole-slice step on a set with n dirty blocks takes n + 1 passes.
+* Tag pipeline: the registered bank flags keep a bank blocked one cycle more
+  after an operation without a RAM write, or after its walker frees.
 * Tag pipeline: a data-error drop flags only the beats sent after the damaged
   segment arrives.
+* Tag pipeline: stored tag entries put the tag bits at the top of the word,
+  while the Slice specification's Tag entry table puts them at bit 0. The
+  order is not visible at the ports.
+* Replacement engine: a double-bit error in the stored tag bits sends the
+  victim out with wrong bits. The write stage drops it, so the block leaves
+  the pools, and a later set-local eviction of it relinks stale neighbours.
+  The per-cycle error count is 3 bits wide and can overflow when several
+  reads carry errors in one cycle. The tag-bit RAM adds about 1.2 Mbit at
+  full size.
 * Miss engine: ``query_resp_ready`` stays in the tag-miss interface, held
-  high and asserted so, because removing it needs a change on the tag
-  pipeline side.
-* Miss engine: raw variant U fills bypass the fill decompressor, and the fill
-  rate of compressed variant U fills is not measured.
-* Recompression controller: a start or commit register loads only when empty,
-  so at most one start or commit leaves every two cycles.
-* Memory-side store: a write to a poisoned SMT entry leaks the old run. Each
-  write-back that updates a cached line restarts one lookup. The eight write
-  data slots are flops, not a RAM behind the wrapper.
+  high and asserted so. The engine sends a fill request every 2 to 3 cycles
+  and hands installs to the tag pipeline one at a time.
+* Memory-side store: one dirty victim metadata line is held at a time for
+  write-back, and at most one line miss is open per metadata set.
 * Upstream port: with one table entry left, an AR and AW pair can wait up to
   16 cycles so that both are taken together.
-* The specification states that an eviction carries the victim's tag bits,
-  but the replacement state holds none.
-* Planted faults: two survivors are waived. M23 (variant U address range of
-  the upstream port) survives because the upstream port testbench builds
-  variant C only. M21 (write response of the memory-side store) is judged
-  equivalent by reading, because the store's write-response ready is always
-  high, but no equivalence proof was run.
-* Memory-side store: ``m_axi_bready`` is held high by logic that reduces to a
-  constant (``!b_valid_q || b_valid_q``).
-* Style: ``zf_mem_store_pipe`` is about 860 lines, above the split the house
-  style asks for.
-* Repeated code: the design review cases repeat blocks of the corner cases
-  and of each other, the memory-side store's top, pipeline and miss modules
-  share runs of lines, and ``zf_miss_finish`` repeats a block of
-  ``zf_miss_mshr``.
+* Planted faults: one survivor is waived. M23 (variant U address range of the
+  upstream port) survives because the upstream port testbench builds variant
+  C only.
+* Style: ``zf_mem_store_pipe`` is about 860 lines, of which about 290 are
+  logic.
+* The back-door error injector finds RAMs by fragments of their instance
+  names, so renaming an instance makes those cases fail with the list of RAMs
+  printed.
 
 Stated limitations
 ==================
@@ -215,6 +238,10 @@ Stated limitations
 * The codec round trip is proved only on reduced block spaces (depth 35),
   because the full 1,024-bit block did not close in 15 minutes. Sizes are
   proved over every block (depth 20). The full block is covered by simulation.
+* The slice invariant proofs run at 8 sets. Segment ownership is a bounded
+  proof of depth 7 with the fence and staging ring cut to 4 entries, and the
+  write-stage proofs take one step from any state under the assumptions the
+  test plan lists.
 * The message ordering model is checked in six configurations, none with every
   feature at once, and neither model has a liveness check.
 * Unit testbenches run at 128 sets. The full size is covered by lint, by the

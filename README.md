@@ -32,14 +32,14 @@ blocks to a memory-side store that keeps a sector mapping table in DRAM.
 
 ## Status
 
-Every unit is written and tested on its own, and the top level `zf_slice`
-joins them in both variants. The memory-side store, the miss engine's install
-and fill path, the recompression controller and the tag pipeline's walk path
-run several operations at once and meet their rates in their unit
-testbenches. Both variants pass the basic, ordering, reset and
-small-footprint cases of the top-level suite, but the slice hangs once misses
-pass the array's capacity, the tag pipeline does not yet serve maintenance,
-and no block is recompressed at the top level. The slice is not yet usable.
+Every unit is written, tested on its own, and runs at the top level
+`zf_slice` in both variants. Victims carry their tag bits, blocks move between
+replacement pools on ticks and are recompressed at the top level, the tag
+pipeline serves maintenance by address and for the whole slice, and no flop
+toggles and no macro is enabled after 64 idle cycles. Most top-level cases
+pass in both variants. The slice still misses several rate targets, the
+compressed-hit latency and the clock, and a few variant U cases fail; all of
+it is in the known-issues list.
 
 | Part | State |
 |---|---|
@@ -47,11 +47,12 @@ and no block is recompressed at the top level. The slice is not yet usable.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | wired; 34 of 82 top-level cases pass (18 of 41 in C, 16 of 41 in U) |
-| C++ harness, C++ codec, transaction model | with self-tests; the model is compared with the design's pool movements |
-| Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`; 2 waived |
-| Full-size synthesis | stops at the flow's register-array limit on one tag pipeline queue; with the limit raised, both variants miss 575 MHz |
-| Coverage, formal invariants of the slice, layout | not yet run |
+| Top level `zf_slice`, variants C and U | 66 of 94 top-level cases pass (33 of 46 in C, 33 of 48 in U) |
+| C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
+| Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`; 1 waived |
+| Full-size synthesis | both variants at the default limits; both miss 575 MHz |
+| Coverage | `make coverage`, not in CI: 97.8 % of lines and 96.7 % of branches on a run that stopped with 85 of 92 cases done |
+| Slice invariant proofs | `make formal-slice`, not in CI: 6 proofs pass, 4 undecided |
 
 Everything not built, failing or not met is in the known-issues list
 (`doc/known_issues.rst`).
@@ -66,25 +67,27 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Compressor throughput | one block every 8 cycles | | `make test-codec` |
 | Decompressor, last segment to first output beat | at most 4 cycles | | `make test-codec` |
 | Data array, command to response without conflict | 4 cycles | | `make test-data_array` |
-| Replacement engine, tick and insert stream | 3.05 cycles per pair | one miss every 4 cycles | `make test-repl` |
+| Replacement engine, tick, insert and victim stream | 4.14 cycles per miss | one miss every 4 cycles | `make test-repl` (`stream_victims_rate`) |
 | Recompression on a full queue of compressible blocks | 7.87 cycles per block | 8 | `make test-recomp` |
-| Memory-side store, metadata hits | 3.06 cycles per block | 4 | `make test-mem_store` |
-| Miss engine, fill install rate | 32.00 bytes per cycle | 32 | `make test-miss` (variants C and U) |
+| Memory-side store, metadata hits | 3.09 cycles per block | 4 | `make test-mem_store` (`metadata_hit_rate`) |
+| Memory-side store, about half the lookups missing | 7.00 cycles per block | reported only | `make test-mem_store` (`metadata_miss_rate`) |
+| Miss engine, fill install rate | 32.00 bytes per cycle | 32 | `make test-miss` (variants C and U, raw and compressed fills) |
 | Tag pipeline, lookup to first port A command | 4 cycles, +1 per chain link (5 to 12 for 1 to 8 links) | | `make test-tag_pipe` |
 | Raw read hit, AR handshake to first R beat | 10 cycles without a chain, 11 to 18 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.00 bytes per cycle | at least 32 bytes per cycle | `make test-top` (`c_miss_bandwidth_58`, variant C) |
-| Miss bandwidth, as above, DRAM 200 cycles | 17.55 bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, variant C) |
-| Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0, because no block is recompressed at the top level yet | at most 5% | `make test-top-full` (windows an eighth of the stated length) |
+| Compressed read hit | 19 cycles | 18 | `make test-top` (`c_read_hit_latency`, variant C) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 31.91 bytes per cycle (C), 24.09 (U) | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, as above, DRAM 200 cycles | 17.55 (C), 9.49 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
+| Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`, variant C) |
+| DRAM read bytes per upstream read, variant C without compression | 120.80 | reference of the traffic target | `make test-top` (`c_dram_traffic`) |
+| Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (windows an eighth of the stated length) |
+| Worst slack at 575 MHz, slow corner, layout estimate | -556 ps (C), -532 ps (U) | 0 | `make synth` (full size) |
 
 Not met or not measured, each with its reason in the known-issues list: the
-compressed-hit latency (no block is recompressed at the top level yet), idle
-power (no macro enabled, but state still changes in 43 of 64 idle cycles),
-miss bandwidth into sets with full chains (14.54 bytes per cycle in variant C),
-and the DRAM traffic of variant U. The transaction model expects a traffic
-ratio of 0.960 against the target of at most 0.7 (`make traffic-estimate`).
-The RTL measurement (`c_dram_traffic`, `u_dram_traffic`) hangs before it
-reports. Full-size
-synthesis misses 575 MHz at the slow corner in both variants (`make synth`).
+compressed-hit latency, miss bandwidth in variant U and into sets with full
+chains, write-back bandwidth, the replacement engine's rate, the clock, and
+the DRAM traffic of variant U, which stops on a handshake assertion before
+its measured window. The transaction model expects a traffic ratio of 0.960
+against the target of at most 0.7 (`make traffic-estimate`).
 
 ## Use
 
@@ -102,8 +105,10 @@ of the tree and run against its test), all in parallel. It ends with a line
 `total: N passed, M failed`. Test cases that fail on the design as it stands
 are named in `dv/known_failures.txt` and listed with their reasons in the
 known-issues list; they do not fail the run. `make synth` synthesizes and
-times both variants at full size, `make formal` runs the SymbiYosys proofs and
-`make model` the Murphi ordering models; none of the three is part of CI. The
+times both variants at full size, `make formal` runs the SymbiYosys proofs of
+the codec, `make formal-slice` the slice invariant proofs, `make coverage`
+the top-level suite with line and branch coverage, and `make model` the
+Murphi ordering models; none of these is part of CI. The
 commands of the team's synthesis, simulation, layout and equivalence tools are
 kept in `tools/` (see its README).
 
