@@ -55,10 +55,10 @@ Variant C (``test-top``):
 * ``c_writeback_bandwidth``: 12.73 bytes per cycle of write-backs against 32.
 * ``c_tick_backlog``: 25.08 bytes per cycle of fills against 32 with ticks
   queued behind each other.
-* ``c_dram_traffic``: the case needs about 1,260 s on a loaded machine and
-  about 570 s on a quiet one, so it can run past the runner's limit. When it
-  finishes it reports 120.80 DRAM read bytes per upstream read (compression
-  off, the reference of the traffic target).
+* ``c_dram_traffic``: the case needed about 1,260 s on a loaded machine,
+  past the runner's limit of 600 s, so it stays listed. On the last
+  clean-clone run it passed in 197 s and reported 121.3 DRAM read bytes per
+  upstream read (compression off, the reference of the traffic target).
 * ``c_tag_entry_double_error`` and ``c_link_double_error_orphan``: kinds 2 and
   4 are logged with the block address instead of the set index in place. The
   rest of each case passes.
@@ -121,7 +121,7 @@ Targets
 =======
 
 * DRAM traffic of variant U: not measured on the RTL (see ``u_dram_traffic``).
-  The variant C reference is 120.80 DRAM read bytes per upstream read. The
+  The variant C reference is 121.3 DRAM read bytes per upstream read. The
   transaction model gives a ratio of 0.960 against at most 0.7 (``make
   traffic-estimate``), because floats, random data and ascending integers
   stay raw under the word code and most SMT lookups miss the metadata cache.
@@ -142,8 +142,13 @@ Targets
   variants (see Timing). Two attempts were made: the first synthesis run, and
   the pipelining of the replay queue, the walker, the issue stage and the
   upstream port's same-block compare.
-* CI time: the aim is ten minutes on 8 cores. See the README for the time of
-  the last clean-clone run.
+* CI time: ``make ci`` on a clean clone took 2,602 s (43 minutes) on 8 cores
+  against the aim of ten. ``test-top`` took 2,502 s of it: 13 minutes for the
+  two builds, then 30 minutes for cases whose own times add up to 1,808 s,
+  so the case runner ran them nearly one at a time instead of eight. The make
+  jobserver reported a lost token at the end of the run, which points at the
+  shared jobserver that the case runner draws from. ``u_dram_traffic`` alone
+  runs 600 s to its time-out after the 197 s of ``c_dram_traffic``.
 
 Timing
 ======

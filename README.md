@@ -47,7 +47,7 @@ it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 66 of 94 top-level cases pass (33 of 46 in C, 33 of 48 in U) |
+| Top level `zf_slice`, variants C and U | 67 of 94 top-level cases pass in `make ci` on a clean clone (34 of 46 in C, 33 of 48 in U) |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`; 1 waived |
 | Full-size synthesis | both variants at the default limits; both miss 575 MHz |
@@ -78,7 +78,7 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 31.91 bytes per cycle (C), 24.09 (U) | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
 | Miss bandwidth, as above, DRAM 200 cycles | 17.55 (C), 9.49 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`, variant C) |
-| DRAM read bytes per upstream read, variant C without compression | 120.80 | reference of the traffic target | `make test-top` (`c_dram_traffic`) |
+| DRAM read bytes per upstream read, variant C without compression | 121.3 | reference of the traffic target | `make test-top` (`c_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (windows an eighth of the stated length) |
 | Worst slack at 575 MHz, slow corner, layout estimate | -556 ps (C), -532 ps (U) | 0 | `make synth` (full size) |
 
@@ -102,7 +102,8 @@ and top-level test, including the SystemVerilog unit testbenches under the
 team's four-state simulator), `make elab` (the synthesis lint) and `make
 mutants` (the planted faults of `dv/mutants/table.tsv`, each applied to a copy
 of the tree and run against its test), all in parallel. It ends with a line
-`total: N passed, M failed`. Test cases that fail on the design as it stands
+`total: N passed, M failed`. The last run on a clean clone took 43 minutes on
+8 cores against the aim of ten (see the known-issues list). Test cases that fail on the design as it stands
 are named in `dv/known_failures.txt` and listed with their reasons in the
 known-issues list; they do not fail the run. `make synth` synthesizes and
 times both variants at full size, `make formal` runs the SymbiYosys proofs of
