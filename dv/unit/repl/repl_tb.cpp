@@ -181,6 +181,12 @@ class Bench {
     return wait_idle();
   }
 
+  // Insert a tag at the tail of a pool in the model and the design
+  bool insert(uint32_t id, unsigned pool = 0) {
+    model_.insert_tail(id, pool);
+    return send(kInsert, id, pool);
+  }
+
   // Compare the four lists, the flops and the link words with the model
   bool compare(std::string* why) {
     auto* r = root();
@@ -500,13 +506,11 @@ int main(int argc, char** argv) {
     std::string why;
     bool ok = true;
     for (uint32_t id = 0; id < 150 && ok; ++id) {
-      bench.model_.insert_tail(id, 0);
       bench.busy_.insert(id);
-      ok = bench.send(kInsert, id);
+      ok = bench.insert(id);
     }
     for (uint32_t id = 200; id < 210 && ok; ++id) {
-      bench.model_.insert_tail(id, 0);
-      ok = bench.send(kInsert, id);
+      ok = bench.insert(id);
     }
     std::mt19937 rng(7);
     for (int i = 0; i < 6 && ok; ++i) ok = bench.tick(&why);
@@ -522,8 +526,7 @@ int main(int argc, char** argv) {
     std::string why;
     bool ok = true;
     for (uint32_t id = 0; id < 40 && ok; ++id) {
-      bench.model_.insert_tail(id, 0);
-      ok = bench.send(kInsert, id);
+      ok = bench.insert(id);
       bench.model_.set_referenced(id, true);
       if (ok) ok = bench.send(kReference, id);
     }
@@ -548,8 +551,7 @@ int main(int argc, char** argv) {
     std::string why;
     bool ok = true;
     for (uint32_t id = 0; id < 8 && ok; ++id) {
-      bench.model_.insert_tail(id, 0);
-      ok = bench.send(kInsert, id);
+      ok = bench.insert(id);
     }
     if (!ok) why = "setup";
     for (unsigned i = 0; i < 16 && ok; ++i) {
@@ -573,8 +575,7 @@ int main(int argc, char** argv) {
     std::string why;
     bool ok = true;
     for (uint32_t id = 0; id < 8 && ok; ++id) {
-      bench.model_.insert_tail(id, 0);
-      ok = bench.send(kInsert, id);
+      ok = bench.insert(id);
     }
     if (!ok) why = "setup";
     bench.dut_->cmd = 4;  // pause
