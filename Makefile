@@ -39,12 +39,14 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-# The coverage build reuses the definitions of the top-level suite
-include $(filter-out mk/coverage.mk,$(sort $(wildcard mk/*.mk)))
+# The coverage build reuses the definitions of the top-level suite, and the
+# CI steps take the target lists of all
+include $(filter-out mk/coverage.mk mk/ci.mk,$(sort $(wildcard mk/*.mk)))
 include $(wildcard mk/coverage.mk)
 include tools/tools.mk
+include mk/ci.mk
 
-.PHONY: help lint lint-verilator lint-slang test formal mutants mutants-draw ci ci-run clean
+.PHONY: help lint lint-verilator lint-slang test formal mutants mutants-draw clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every lint build"
@@ -72,34 +74,6 @@ mutants-draw:
 	scripts/mutants.py draw
 
 mutants: test-mutants
-
-# CI parts: every elaboration build and simulator testbench is its own make call
-ELAB_PARTS := $(addprefix elab-part-,$(shell seq $(words $(ELAB_BUILDS))))
-SIM_PARTS := $(addprefix sim-part-,$(shell seq $(words $(SIM_TESTBENCHES))))
-
-.PHONY: $(ELAB_PARTS) $(SIM_PARTS)
-$(ELAB_PARTS): elab-part-%:
-	@$(MAKE) --no-print-directory elab ELAB_BUILDS="$(word $*,$(ELAB_BUILDS))"
-
-$(SIM_PARTS): sim-part-%:
-	@$(MAKE) --no-print-directory test-sim SIM_TESTBENCHES="$(word $*,$(SIM_TESTBENCHES))" \
-	  SIM_BUILD=$(BUILD)/sim/part_$*
-
-# Longest first; the logs are printed in this order. The smoke test links
-# against the suite's variant C build and goes last, so that it seldom holds
-# a job slot while it waits for that build.
-CI_FIRST := test-top test-mutants test-top-full test-top-sim lint-verilator
-CI_LAST := test-top-smoke
-CI_TARGETS := $(CI_FIRST) $(filter-out $(CI_FIRST) $(CI_LAST) test-sim,$(TEST_TARGETS)) \
-  lint-slang $(ELAB_PARTS) $(SIM_PARTS) $(CI_LAST)
-
-# Every target and every compile job inside it share one make jobserver of
-# JOBS slots
-ci:
-	@$(MAKE) --no-print-directory -j$(JOBS) ci-run
-
-ci-run:
-	+@scripts/run_tests.sh -j $(JOBS) $(addprefix -s ,$(ELAB_PARTS)) $(BUILD)/ci $(CI_TARGETS)
 
 clean:
 	rm -rf $(BUILD)

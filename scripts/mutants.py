@@ -2,11 +2,12 @@
 """Planted RTL faults, each run on a copy of the tree"""
 
 import argparse
-import concurrent.futures
 import csv
+import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -273,19 +274,32 @@ def make_shim(work):
 
 def make(copy, target, log, env, limit):
     """Run one make target in the copy; return its exit code, or None on a time-out."""
-    try:
-        with log.open("w") as handle:
-            done = subprocess.run(
-                ["make", "--no-print-directory", target],
-                cwd=copy,
-                stdout=handle,
-                stderr=subprocess.STDOUT,
-                timeout=limit,
-                env=env,
-                start_new_session=True,
-            )
-        return done.returncode
-    except subprocess.TimeoutExpired:
+    with log.open("w") as handle:
+        process = subprocess.Popen(
+            ["make", "--no-print-directory", target],
+            cwd=copy,
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+            env=env,
+            start_new_session=True,
+        )
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            pass
+
+        # Stop the whole build or test, not only its make
+        for signal_number, grace in ((signal.SIGTERM, 10), (signal.SIGKILL, None)):
+            try:
+                os.killpg(process.pid, signal_number)
+            except ProcessLookupError:
+                break
+            try:
+                process.wait(timeout=grace)
+                break
+            except subprocess.TimeoutExpired:
+                continue
+        process.wait()
         return None
 
 
@@ -350,45 +364,94 @@ def prove_equivalent(row, work):
     return done.returncode == 0 and "PASS" in (done.stdout + done.stderr)
 
 
-def run(args):
+def selected_rows(args):
     rows = read_rows(TABLE)
-    if not rows:
-        say("the table is empty or missing")
-        print("FAIL: mutant_table")
-        print("mutants: 0 passed, 1 failed")
-        return 1
     if args.unit:
         rows = [row for row in rows if row["unit"] in args.unit]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    waivers = {row["id"]: row["reason"] for row in read_rows(WAIVERS)}
-    work = ROOT / "build" / "mutants"
-    work.mkdir(parents=True, exist_ok=True)
-    shim = make_shim(work)
+    return rows
+
+
+def tracked_files():
     tracked = subprocess.run(
         ["git", "ls-files"], cwd=ROOT, capture_output=True, text=True, check=True
     ).stdout.split("\n")
-    tracked = [name for name in tracked if name and (ROOT / name).is_file()]
-    known = known_failures()
-    say(f"running {len(rows)} faults, {args.jobs} at a time")
-    start = time.monotonic()
+    return [name for name in tracked if name and (ROOT / name).is_file()]
 
-    # Run every fault on its own copy, in parallel
-    outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(run_one, row, work, tracked, shim, known, args.timeout): row for row in rows
-        }
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            outcomes[row["id"]] = future.result()
-            minutes = (time.monotonic() - start) / 60
-            say(f"{row['id']} {outcomes[row['id']][0]} ({minutes:.1f} min)")
+
+def run_fault(args):
+    """Run one fault on its copy and write its outcome for the run's report."""
+    work = ROOT / "build" / "mutants"
+    rows = [row for row in read_rows(TABLE) if row["id"] == args.id]
+    start = time.monotonic()
+    if rows:
+        outcome = run_one(rows[0], work, tracked_files(), work / "shim", known_failures(), args.timeout)
+    else:
+        outcome = ("no row", f"{args.id} is not in the table")
+    (work / f"{args.id}.outcome").write_text(json.dumps(list(outcome)))
+    minutes = (time.monotonic() - start) / 60
+    say(f"{args.id} {outcome[0]} ({minutes:.1f} min)")
+    return 0
+
+
+def jobserver_size():
+    """Slots of the calling make's jobserver: None without one, 0 when unknown."""
+    flags = os.environ.get("MAKEFLAGS", "")
+    if "--jobserver-auth=" not in flags:
+        return None
+    sizes = re.findall(r"(?:^|\s)-j(\d+)\b", flags)
+    return int(sizes[-1]) if sizes else 0
+
+
+def run(args):
+    rows = selected_rows(args)
+    if not read_rows(TABLE):
+        say("the table is empty or missing")
+        print("FAIL: mutant_table")
+        print("mutants: 0 passed, 1 failed")
+        return 1
+    waivers = {row["id"]: row["reason"] for row in read_rows(WAIVERS)}
+    work = ROOT / "build" / "mutants"
+    work.mkdir(parents=True, exist_ok=True)
+    make_shim(work)
+
+    # Write one make rule per fault. Under a calling make the faults take
+    # their slots from its jobserver, at most --jobs at once by chaining them
+    # into lanes, because each fault's build runs a parallel compile of its own.
+    outcomes = [work / f"{row['id']}.outcome" for row in rows]
+    for path in outcomes:
+        path.unlink(missing_ok=True)
+    pool = jobserver_size()
+    lanes = args.jobs if pool is not None and (pool == 0 or args.jobs < pool) else 0
+    lines = ["# Planted faults of this run, one rule each", ".PHONY: all"]
+    lines.append("all: " + " ".join(str(path) for path in outcomes))
+    for index, (row, path) in enumerate(zip(rows, outcomes)):
+        before = f" | {outcomes[index - lanes]}" if lanes and index >= lanes else ""
+        lines.append(f"{path}:{before}")
+        lines.append(
+            f"\t@{sys.executable} {Path(__file__).resolve()} run-one {row['id']} --timeout {args.timeout}"
+        )
+    makefile = work / "faults.mk"
+    makefile.write_text("\n".join(lines) + "\n")
+    command = ["make", "--no-print-directory", "-f", str(makefile), "all"]
+    if pool is None:
+        command.insert(1, f"-j{args.jobs}")
+    say(f"running {len(rows)} faults, {args.jobs} at a time")
+    subprocess.run(command, cwd=ROOT, check=False)
+
+    # Read the outcomes; a fault whose run ended without one fails
+    outcome_of = {}
+    for row, path in zip(rows, outcomes):
+        if path.exists():
+            outcome_of[row["id"]] = tuple(json.loads(path.read_text()))
+        else:
+            outcome_of[row["id"]] = ("no result", "the fault's run ended without an outcome")
 
     # Settle survivors by proof or waiver
     passed = failed = 0
     for row in rows:
-        result, detail = outcomes[row["id"]]
+        result, detail = outcome_of[row["id"]]
         if result == "survived":
             proof = prove_equivalent(row, work)
             if proof:
@@ -406,7 +469,7 @@ def run(args):
     if len(waivers) > MAX_WAIVERS:
         print(f"FAIL: mutant_waivers ({len(waivers)} waived, at most {MAX_WAIVERS})")
         failed += 1
-    if any(outcomes[row["id"]][0] == "line gone" for row in rows):
+    if any(outcome_of[row["id"]][0] == "line gone" for row in rows):
         say("retire a gone line with 'scripts/mutants.py retire ID --reason \"line gone\"'")
 
     say(f"{passed} passed, {failed} failed")
@@ -430,6 +493,9 @@ def main():
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_parser.add_argument("--timeout", type=int, default=1200)
+    one_parser = commands.add_parser("run-one", help="run one fault for the run's report")
+    one_parser.add_argument("id")
+    one_parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
@@ -437,6 +503,8 @@ def main():
     if args.command == "retire":
         retire(args)
         return 0
+    if args.command == "run-one":
+        return run_fault(args)
     return run(args)
 
 

@@ -1,10 +1,52 @@
 #!/usr/bin/env bash
-# Run the cases of one or more test binaries in parallel
+# Run the cases of one or more test programs in parallel
 # Usage: run_cases.sh LOGDIR JOBS TIMEOUT [-f CASE]... [-a CASE:BEFORE]...
 #          [-o CASE]... [-x CASE]... AREA:BINARY... [-- ARG...]
 #    or: run_cases.sh BINARY AREA LOGDIR JOBS TIMEOUT [-x CASE]... [-o CASE]... [ARG]...
+#
+# Every case becomes a rule of a makefile written into LOGDIR, and make runs
+# them. Under a calling make the cases take their slots from its jobserver,
+# otherwise make runs JOBS at a time.
 set -u
-source "$(dirname "$0")/jobserver.sh"
+script=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
+
+# Run one case into its log and note its exit code, time and how it ended.
+# The generated makefile calls this with --one; it always succeeds.
+if [[ ${1:-} == --one ]]; then
+  logs=$2
+  limit=$3
+  name=$4
+  binary=$5
+  shift 5
+  start=$SECONDS
+  stopped=""
+  timeout -k 10 "$limit" "$binary" "+test=$name" "$@" > "$logs/$name.log" 2>&1 &
+  child=$!
+  trap 'stopped=stopped; kill -TERM "$child" 2> /dev/null' TERM INT HUP
+  wait "$child" 2> /dev/null
+  rc=$?
+  if [[ -n $stopped ]]; then
+    wait "$child" 2> /dev/null
+    last=$?
+    ((last == 127)) || rc=$last
+  fi
+  how=${stopped:-done}
+  [[ -z $stopped ]] && ((rc == 124 || rc == 137)) && how=timeout
+  seconds=$((SECONDS - start))
+  echo "$rc $seconds $how" > "$logs/$name.rc"
+
+  # Report progress with the case's own verdict
+  if [[ $how == timeout ]]; then
+    echo "case $name: timed out after $limit s"
+  elif [[ $how == stopped ]]; then
+    echo "case $name: stopped from outside after $seconds s"
+  elif grep -qE "^pass: $name " "$logs/$name.log"; then
+    echo "case $name: pass ($seconds s)"
+  else
+    echo "case $name: FAIL ($seconds s, exit code $rc)"
+  fi
+  exit 0
+fi
 
 # Older form: BINARY AREA LOGDIR JOBS TIMEOUT [-x CASE]... [-o CASE]... [ARG]...
 if [[ -f $1 && -x $1 ]]; then
@@ -39,6 +81,7 @@ while (($#)); do
   esac
 done
 mkdir -p "$logs"
+logs=$(cd "$logs" && pwd)
 
 # List the cases of every binary. -o keeps only the named ones, -x leaves
 # the named ones out. A binary that lists no case fails under its area.
@@ -53,11 +96,11 @@ for entry in "${areas[@]}"; do
     [[ -n $name ]] || continue
     [[ $skip == *" $name "* ]] && continue
     [[ $only != " " && $only != *" $name "* ]] && continue
-    binary_of[$name]=$binary
+    binary_of[$name]=$(cd "$(dirname "$binary")" && pwd)/$(basename "$binary")
     area_of[$name]=$area
     cases+=("$name")
     count=$((count + 1))
-  done < <("$binary" +list)
+  done < <(timeout -k 10 120 "$binary" +list)
   if ((count == 0)); then
     echo "FAIL: ${area}_list (no case to run)"
     echo "$area: 0 passed, 1 failed"
@@ -73,66 +116,64 @@ done
 for name in "${cases[@]}"; do
   [[ " ${first[*]} " == *" $name "* ]] || order+=("$name")
 done
-echo "cases: running ${#order[@]} cases, $jobs at a time"
 
-# Run one case into its log and note its exit code and time
-run_case() {
-  local name=$1 start=$SECONDS
-  shift
-  timeout "$limit" "${binary_of[$name]}" "+test=$name" "$@" > "$logs/$name.log" 2>&1
-  echo "$? $((SECONDS - start))" > "$logs/$name.rc"
-}
+# Share the calling make's jobserver, or run JOBS at a time without one. A
+# smaller JOBS than the shared pool holds is kept by chaining the cases into
+# JOBS lanes.
+pool=""
+if [[ ${MAKEFLAGS:-} == *--jobserver-auth=* ]]; then
+  for word in $MAKEFLAGS; do
+    [[ $word =~ ^-j([0-9]+)$ ]] && pool=${BASH_REMATCH[1]}
+  done
+  parallel=()
+  lanes=0
+  ((jobs < ${pool:-0})) && lanes=$jobs
+  echo "cases: running ${#order[@]} cases in the calling make's ${pool:-shared} job slots${pool:+, at most $jobs at a time}"
+else
+  parallel=(-j "$jobs")
+  lanes=0
+  echo "cases: running ${#order[@]} cases, $jobs at a time"
+fi
 
-# A case waits for the case named after it with -a, if that one runs
-ready() {
-  local before=${after[$1]:-}
-  [[ -z $before || -z ${binary_of[$before]:-} || -f $logs/$before.rc ]]
-}
+# Write one rule per case. A case named with -a waits for the other case
+# when that one runs.
+makefile=$logs/cases.mk
+arguments=""
+for word in "$@"; do
+  arguments+=" $(printf '%q' "$word")"
+done
+{
+  echo "# Cases of this run, one rule each"
+  echo "RUN := $script --one $logs $limit"
+  echo ".PHONY: all"
+  printf 'all:'
+  for name in "${order[@]}"; do
+    printf ' %s' "$logs/$name.rc"
+  done
+  echo
+  index=0
+  for name in "${order[@]}"; do
+    prerequisites=""
+    before=${after[$name]:-}
+    if [[ -n $before && -n ${binary_of[$before]:-} ]]; then
+      prerequisites+=" $logs/$before.rc"
+    fi
+    if ((lanes > 0 && index >= lanes)); then
+      prerequisites+=" $logs/${order[index - lanes]}.rc"
+    fi
+    echo "$logs/$name.rc:${prerequisites:+ |$prerequisites}"
+    echo "	@\$(RUN) $name ${binary_of[$name]}${arguments//\$/\$\$}"
+    index=$((index + 1))
+  done
+} > "$makefile"
 
-# Start the cases, at most $jobs at a time and within the make jobserver.
-# The case in the own slot frees it when it finishes. With nothing running
-# and nothing ready, the first waiting case starts anyway.
+# Run the cases; every rule succeeds, so a failed make means a broken run
 for name in "${order[@]}"; do
   rm -f "$logs/$name.rc"
 done
-jobserver_open
-pending=("${order[@]}")
-running=0
-own_case=""
-while ((${#pending[@]})); do
-  chosen=""
-  if ((running < jobs)); then
-    for index in "${!pending[@]}"; do
-      if ready "${pending[$index]}" || ((running == 0)); then
-        chosen=$index
-        break
-      fi
-    done
-  fi
-  if [[ -z $chosen ]]; then
-    wait -n
-    running=$((running - 1))
-    continue
-  fi
-  name=${pending[$chosen]}
-  unset "pending[$chosen]"
-  pending=("${pending[@]}")
-
-  # Take the own slot or a token, whichever comes first
-  while :; do
-    [[ -n $own_case && -f $logs/$own_case.rc ]] && own_case=""
-    [[ -z $own_case ]] && break
-    jobserver_try && break
-  done
-  if [[ -z $own_case ]]; then
-    own_case=$name
-    jobserver_run "" run_case "$name" "$@" &
-  else
-    jobserver_run "$jobserver_token" run_case "$name" "$@" &
-  fi
-  running=$((running + 1))
-done
-wait
+if ((${#order[@]})); then
+  make --no-print-directory -f "$makefile" "${parallel[@]}" all || status=1
+fi
 
 # Print the logs in list order and add up the results per area. A case that
 # stops before its result line fails under its own name.
@@ -143,10 +184,28 @@ for entry in "${areas[@]}"; do
   for name in "${cases[@]}"; do
     [[ ${area_of[$name]} == "$area" ]] || continue
     log=$logs/$name.log
-    grep -vE "^$area: [0-9]+ passed, [0-9]+ failed$" "$log"
-    line=$(grep -E "^$area: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
+    rc=""
+    how=""
+    [[ -f $logs/$name.rc ]] && read -r rc _ how < "$logs/$name.rc"
+    [[ -f $log ]] && grep -vE "^$area: [0-9]+ passed, [0-9]+ failed$" "$log"
+    line=""
+    [[ -f $log ]] && line=$(grep -E "^$area: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
+    if [[ -z $rc ]]; then
+      echo "FAIL: $name (did not run to its end)"
+      failed=$((failed + 1))
+      continue
+    fi
+    if [[ $how == timeout ]]; then
+      echo "FAIL: $name (timed out after $limit s)"
+      failed=$((failed + 1))
+      continue
+    fi
+    if [[ $how == stopped ]]; then
+      echo "FAIL: $name (stopped from outside)"
+      failed=$((failed + 1))
+      continue
+    fi
     if [[ -z $line ]]; then
-      read -r rc _ < "$logs/$name.rc"
       echo "FAIL: $name (no result line, exit code $rc)"
       failed=$((failed + 1))
       continue
@@ -162,7 +221,8 @@ done
 # List the slowest cases, to choose the ones to start first
 echo "cases: slowest ten (s)"
 for name in "${cases[@]}"; do
-  read -r _ seconds < "$logs/$name.rc"
+  seconds=0
+  [[ -f $logs/$name.rc ]] && read -r _ seconds _ < "$logs/$name.rc"
   echo "$seconds $name"
 done | sort -rn | head -n 10 | sed 's/^/  /'
 exit $status

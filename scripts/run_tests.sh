@@ -1,17 +1,23 @@
 #!/usr/bin/env bash
 # Run make test targets and add up their result lines
-# Usage: run_tests.sh [-j JOBS] [-s TARGET]... RESULTS TARGET...
-
-# Cases named in dv/known_failures.txt are counted apart and do not fail the
-# run. A target given with -s prints no result line and counts by its exit code.
+# Usage: run_tests.sh [-s TARGET]... RESULTS TARGET...
+#    or: run_tests.sh -r [-s TARGET]... [-b STEP]... RESULTS TARGET...
+#
+# The first form runs the targets one after another. With -r the targets
+# have already run as steps of make (scripts/run_step.sh), and their logs and
+# status files in RESULTS are read in the given order. Cases named in
+# dv/known_failures.txt are counted apart and do not fail the run. A target
+# given with -s prints no result line and counts by its exit code. A step
+# given with -b builds for other targets and counts only when it failed.
 set -u
-source "$(dirname "$0")/jobserver.sh"
-jobs=1
+report=""
 status_only=" "
-while getopts "j:s:" option; do
+builds=()
+while getopts "rs:b:" option; do
   case $option in
-    j) jobs=$OPTARG ;;
+    r) report=yes ;;
     s) status_only+="$OPTARG " ;;
+    b) builds+=("$OPTARG") ;;
     *) exit 2 ;;
   esac
 done
@@ -24,82 +30,68 @@ total_pass=0
 total_fail=0
 total_known=0
 status=0
-run_start=$SECONDS
 
-# Seconds from the m and s form of the shell's times builtin
-to_seconds() {
-  local minutes=${1%%m*} rest=${1#*m}
-  echo "$minutes ${rest%s}" | awk '{ printf "%d", $1 * 60 + $2 + 0.5 }'
+# Count one failure of a step that gave no usable result
+fail_step() {
+  echo "FAIL: $1 ($2)"
+  total_fail=$((total_fail + 1))
+  status=1
 }
 
-# Run one target into its log and note its exit code, wall time and the CPU
-# time of all its processes
-run_target() {
-  local target=$1 log=$results/$1.log start=$SECONDS rc user system
-  make --no-print-directory "$target" > "$log" 2>&1
-  rc=$?
-  # A pipe would run times in a child shell with no finished children
-  times > "$results/$target.times"
-  read -r user system < <(tail -n 1 "$results/$target.times")
-  echo "$rc $((SECONDS - start)) $(($(to_seconds "$user") + $(to_seconds "$system")))" \
-    > "$results/$target.status"
+# Read how a step ended: exit code, wall and CPU seconds and done, timeout
+# or stopped; a step with no status file never finished
+read_status() {
+  rc=""
+  seconds=0
+  cpu=0
+  how=""
+  limit=""
+  if [[ -f $results/$1.status ]]; then
+    read -r rc seconds cpu how limit < "$results/$1.status"
+  fi
 }
 
-# Report every target that has finished since the last call
-report_finished() {
-  local target rc seconds
-  for target in "$@"; do
-    if [[ -f $results/$target.status && ! -f $results/$target.reported ]]; then
-      read -r rc seconds cpu < "$results/$target.status"
-      echo "finished $target in ${seconds} s, CPU ${cpu} s (exit code $rc)"
-      : > "$results/$target.reported"
-      [[ $target == "$own_target" ]] && own_target=""
-    fi
-  done
-}
-
-# Start the targets, at most $jobs at a time and within the make jobserver.
-# The target in the own slot frees it when it finishes.
-if ((jobs > 1)); then
-  rm -f "$results"/*.status "$results"/*.times "$results"/*.reported
-  jobserver_open
-  running=0
-  own_target=""
-  for target in "$@"; do
-    if ((running >= jobs)); then
-      wait -n
-      running=$((running - 1))
-      report_finished "$@"
-    fi
-
-    # Take the own slot or a token, whichever comes first
-    while [[ -n $own_target ]]; do
-      jobserver_try && break
-      report_finished "$@"
-    done
-    echo "started $target"
-    if [[ -z $own_target ]]; then
-      own_target=$target
-      jobserver_run "" run_target "$target" &
+# Describe a step that did not end by itself, or return false
+unfinished() {
+  if [[ -z $rc ]]; then
+    if [[ -f $results/$1.started ]]; then
+      echo "still running when the run was stopped"
     else
-      jobserver_run "$jobserver_token" run_target "$target" &
+      echo "never started"
     fi
-    running=$((running + 1))
-  done
-  while ((running > 0)); do
-    wait -n
-    running=$((running - 1))
-    report_finished "$@"
-  done
-  rm -f "$results"/*.reported
-fi
+  elif [[ $how == timeout ]]; then
+    echo "timed out at its limit of $limit s"
+  elif [[ $how == stopped ]]; then
+    echo "stopped from outside after $seconds s"
+  else
+    return 1
+  fi
+}
+
+# Builds for other targets: a failed one counts, a good one only shows its time
+for step in "${builds[@]}"; do
+  read_status "$step"
+  if why=$(unfinished "$step"); then
+    echo "=== $step (${seconds} s, CPU ${cpu} s)"
+    tail -n 40 "$results/$step.log" 2> /dev/null
+    fail_step "$step" "$why"
+  elif [[ $rc != 0 ]]; then
+    echo "=== $step (${seconds} s, CPU ${cpu} s)"
+    tail -n 40 "$results/$step.log"
+    fail_step "$step" "exit code $rc"
+  fi
+done
 
 for target in "$@"; do
   log="$results/$target.log"
-  if ((jobs > 1)); then
-    read -r rc seconds cpu < "$results/$target.status" || { rc=1; seconds=0; cpu=0; }
+  if [[ -n $report ]]; then
+    read_status "$target"
     echo "=== $target (${seconds} s, CPU ${cpu} s)"
-    cat "$log"
+    cat "$log" 2> /dev/null
+    if why=$(unfinished "$target"); then
+      fail_step "$target" "$why"
+      continue
+    fi
   else
     echo "=== $target"
     make --no-print-directory "$target" 2>&1 | tee "$log"
@@ -111,9 +103,7 @@ for target in "$@"; do
     if ((rc == 0)); then
       total_pass=$((total_pass + 1))
     else
-      echo "FAIL: $target (exit code $rc)"
-      total_fail=$((total_fail + 1))
-      status=1
+      fail_step "$target" "exit code $rc"
     fi
     continue
   fi
@@ -150,14 +140,37 @@ for target in "$@"; do
   ((new_fail == 0)) || status=1
 done
 
-# Print the wall and CPU time of every target once more, for the CI log
-if ((jobs > 1)); then
-  echo "target times (wall, CPU):"
-  for target in "$@"; do
-    read -r rc seconds cpu < "$results/$target.status" || { seconds=0; cpu=0; }
-    printf '  %-20s %5d s %6d s\n' "$target" "$seconds" "$cpu"
+# Print when every step started and ended, for the critical path, and its
+# wall and CPU time
+if [[ -n $report ]]; then
+  first=""
+  for step in "${builds[@]}" "$@"; do
+    [[ -f $results/$step.started ]] || continue
+    read -r begin < "$results/$step.started"
+    [[ -z $first || $begin -lt $first ]] && first=$begin
   done
-  echo "total wall time: $((SECONDS - run_start)) s"
+  echo "step times (start and end after the first start, wall, CPU; s):"
+  cpu_total=0
+  last=0
+  for step in "${builds[@]}" "$@"; do
+    read_status "$step"
+    begin=""
+    [[ -f $results/$step.started ]] && read -r begin < "$results/$step.started"
+    if [[ -z $begin ]]; then
+      printf '  %-24s never started\n' "$step"
+      continue
+    fi
+    if [[ -z $rc ]]; then
+      printf '  %-24s %5d     -     -      -  still running\n' "$step" $((begin - first))
+      continue
+    fi
+    end=$((begin - first + seconds))
+    ((end > last)) && last=$end
+    cpu_total=$((cpu_total + cpu))
+    printf '  %-24s %5d %5d %5d %6d%s\n' "$step" $((begin - first)) "$end" "$seconds" "$cpu" \
+      "$([[ $how == done ]] || echo "  $how")"
+  done
+  echo "steps: last end at $last s, CPU $cpu_total s in all"
 fi
 
 echo "known failures: $total_known (see the known-issues list)"

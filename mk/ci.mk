@@ -1,0 +1,64 @@
+# Continuous integration: every check is a make rule of its own
+
+CI_DIR := $(BUILD)/ci
+
+# Wall-clock limits in seconds: the whole run, a step without a limit of its
+# own, and the longer steps at about three times their time on a clean clone
+CI_LIMIT ?= 4800
+CI_STEP_LIMIT ?= 900
+CI_LIMITS := top-tests-c-bin:1500 top-tests-u-bin:1500 test-top:2700 test-top-full:2400 \
+  test-mutants:2400 test-top-sim:1500 lint-verilator:1200
+ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
+
+# Every elaboration build and simulator testbench is a step of its own
+ELAB_PARTS := $(addprefix elab-part-,$(shell seq $(words $(ELAB_BUILDS))))
+SIM_PARTS := $(addprefix sim-part-,$(shell seq $(words $(SIM_TESTBENCHES))))
+
+.PHONY: $(ELAB_PARTS) $(SIM_PARTS)
+$(ELAB_PARTS): elab-part-%:
+	@$(MAKE) --no-print-directory elab ELAB_BUILDS="$(word $*,$(ELAB_BUILDS))"
+
+$(SIM_PARTS): sim-part-%:
+	@$(MAKE) --no-print-directory test-sim SIM_TESTBENCHES="$(word $*,$(SIM_TESTBENCHES))" \
+	  SIM_BUILD=$(BUILD)/sim/part_$*
+
+# Builds shared by several checks, then the checks, longest chains first.
+# Make starts the steps in this order as job slots come free.
+CI_BUILDS := top-tests-c-bin top-tests-u-bin
+CI_FIRST := test-top test-top-smoke test-top-full test-mutants test-top-sim lint-verilator
+CI_TARGETS := $(CI_FIRST) $(filter-out $(CI_FIRST) test-sim,$(TEST_TARGETS)) \
+  lint-slang $(ELAB_PARTS) $(SIM_PARTS)
+CI_STEPS := $(addprefix ci-step-,$(CI_BUILDS) $(CI_TARGETS))
+
+.PHONY: ci ci-run $(CI_STEPS)
+
+# The suite and the smoke test run on the shared variant C build
+ci-step-test-top: ci-step-top-tests-c-bin ci-step-top-tests-u-bin
+ci-step-test-top-smoke: ci-step-top-tests-c-bin
+
+# A step runs one make target under its limit into its log and always
+# succeeds; the report afterwards counts it
+$(CI_STEPS): ci-step-%:
+	@scripts/run_step.sh $(CI_DIR) $* $(call ci_limit,$*) $(MAKE) --no-print-directory $*
+
+ci-run: $(CI_STEPS)
+
+# Run every step within one make jobserver of JOBS slots and the run limit,
+# then print the logs in the order above and add up the results
+ci:
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@echo "ci: $(words $(CI_STEPS)) steps on $(JOBS) job slots, run limit $(CI_LIMIT) s"
+	@timeout --foreground -k 120 $(CI_LIMIT) $(MAKE) --no-print-directory -j$(JOBS) ci-run; \
+	rc=$$?; \
+	if [ $$rc -ne 0 ]; then \
+	  echo "ci: the run stopped with exit code $$rc (124 is the run limit of $(CI_LIMIT) s)"; \
+	  for step in $(CI_BUILDS) $(CI_TARGETS); do \
+	    how=""; [ -f $(CI_DIR)/$$step.status ] && read -r _ _ _ how _ < $(CI_DIR)/$$step.status; \
+	    if [ -f $(CI_DIR)/$$step.started ] && [ "$$how" != done ] && [ "$$how" != timeout ]; then \
+	      echo "ci: still running at the stop: $$step"; \
+	    fi; \
+	  done; \
+	fi
+	@scripts/run_tests.sh -r $(addprefix -b ,$(CI_BUILDS)) $(addprefix -s ,$(ELAB_PARTS)) \
+	  $(CI_DIR) $(CI_TARGETS)
