@@ -10,6 +10,11 @@ CI_LIMITS := top-tests-c-bin:1500 top-tests-u-bin:1500 test-top:2700 test-top-fu
   test-mutants:2400 test-top-sim:1500 lint-verilator:1200
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 
+# The lint runs start their builds on their own, outside the jobserver, so
+# in CI each runs one build at a time in its one slot
+CI_ARGS := lint-verilator:JOBS=1 lint-slang:JOBS=1
+ci_args = $(patsubst $(1):%,%,$(filter $(1):%,$(CI_ARGS)))
+
 # Every elaboration build and simulator testbench is a step of its own
 ELAB_PARTS := $(addprefix elab-part-,$(shell seq $(words $(ELAB_BUILDS))))
 SIM_PARTS := $(addprefix sim-part-,$(shell seq $(words $(SIM_TESTBENCHES))))
@@ -39,7 +44,7 @@ ci-step-test-top-smoke: ci-step-top-tests-c-bin
 # A step runs one make target under its limit into its log and always
 # succeeds; the report afterwards counts it
 $(CI_STEPS): ci-step-%:
-	@scripts/run_step.sh $(CI_DIR) $* $(call ci_limit,$*) $(MAKE) --no-print-directory $*
+	@scripts/run_step.sh $(CI_DIR) $* $(call ci_limit,$*) $(MAKE) --no-print-directory $* $(call ci_args,$*)
 
 ci-run: $(CI_STEPS)
 
@@ -49,10 +54,10 @@ ci:
 	@rm -rf $(CI_DIR)
 	@mkdir -p $(CI_DIR)
 	@echo "ci: $(words $(CI_STEPS)) steps on $(JOBS) job slots, run limit $(CI_LIMIT) s"
-	@timeout --foreground -k 120 $(CI_LIMIT) $(MAKE) --no-print-directory -j$(JOBS) ci-run; \
-	rc=$$?; \
-	if [ $$rc -ne 0 ]; then \
-	  echo "ci: the run stopped with exit code $$rc (124 is the run limit of $(CI_LIMIT) s)"; \
+	@scripts/run_step.sh -o $(CI_DIR) ci-run $(CI_LIMIT) $(MAKE) --no-print-directory -j$(JOBS) ci-run
+	@read -r rc _ _ how _ < $(CI_DIR)/ci-run.status; \
+	if [ "$$how" != done ] || [ "$$rc" != 0 ]; then \
+	  echo "ci: the run ended by $$how with exit code $$rc, at a limit of $(CI_LIMIT) s"; \
 	  for step in $(CI_BUILDS) $(CI_TARGETS); do \
 	    how=""; [ -f $(CI_DIR)/$$step.status ] && read -r _ _ _ how _ < $(CI_DIR)/$$step.status; \
 	    if [ -f $(CI_DIR)/$$step.started ] && [ "$$how" != done ] && [ "$$how" != timeout ]; then \

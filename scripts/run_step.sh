@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
 # Run one CI step under a wall-clock limit
-# Usage: run_step.sh DIR NAME LIMIT COMMAND...
+# Usage: run_step.sh [-o] DIR NAME LIMIT COMMAND...
 #
-# The command's output goes to DIR/NAME.log. DIR/NAME.status receives its
-# exit code, wall and CPU seconds and how it ended (done, timeout or
-# stopped), and the script itself always succeeds, so that make goes on with
-# the other steps and the report counts this one.
+# The command's output goes to DIR/NAME.log, and with -o to the terminal as
+# well. DIR/NAME.status receives its exit code, wall and CPU seconds, how it
+# ended (done, timeout or stopped) and the limit. The script itself always
+# succeeds, so that make goes on with the other steps and the report counts
+# this one.
 set -u
+show=""
+if [[ $1 == -o ]]; then
+  show=yes
+  shift
+fi
 dir=$1
 name=$2
 limit=$3
@@ -24,8 +30,14 @@ stop() {
   stopped=stopped
   kill -TERM "$child" 2> /dev/null
 }
-marker="$dir/$name:$$:$(date +%s%N)"
-ZF_CI_STEP=$marker timeout -k 30 "$limit" "$@" > "$dir/$name.log" 2>&1 &
+# Mark every process of the step in its environment. A step within a step
+# adds to the marker, so that the outer one finds the inner ones' processes.
+marker="${ZF_CI_STEP:-}/$name:$$:$(date +%s%N)"
+if [[ -n $show ]]; then
+  ZF_CI_STEP=$marker timeout -k 30 "$limit" "$@" > >(tee "$dir/$name.log") 2>&1 &
+else
+  ZF_CI_STEP=$marker timeout -k 30 "$limit" "$@" > "$dir/$name.log" 2>&1 &
+fi
 child=$!
 trap stop TERM INT HUP
 wait "$child" 2> /dev/null
@@ -37,11 +49,11 @@ if [[ -n $stopped ]]; then
   last=$?
   ((last == 127)) || rc=$last
 fi
-trap - TERM INT HUP
 
 # Stop what is left of a step that did not end by itself. A nested limit
 # runs in a process group of its own, so the step's processes are found by
-# the marker in their environment.
+# the marker in their environment. The wait is longer than an inner step's
+# own limit takes to stop, so that the inner one still writes its status.
 sweep() {
   local signal=$1 pid found=""
   for pid in $(grep -lsF "ZF_CI_STEP=$marker" /proc/[0-9]*/environ | cut -d/ -f3); do
@@ -52,7 +64,7 @@ sweep() {
 if [[ -n $stopped ]] || ((rc == 124 || rc == 137)); then
   if sweep TERM; then
     echo "$name: stopped the processes left after the limit" >> "$dir/$name.log"
-    for _ in 1 2 3 4 5 6 7 8 9 10; do
+    for _ in $(seq 80); do
       sleep 0.5
       sweep 0 || break
     done
