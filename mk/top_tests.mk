@@ -29,14 +29,15 @@ top-tests-c-bin: $(TOP_TESTS_C_BIN)
 top-tests-u-bin: $(TOP_TESTS_U_BIN)
 
 # Every case runs in a process of its own, the cases of both variants in one
-# pool, the slowest first. u_dram_traffic reads the reference figure that
-# c_dram_traffic writes, so it waits for that case. A missing build or a case
+# pool, the slowest first by their times on the last clean clone.
+# u_dram_traffic reads the reference figure that c_dram_traffic writes, so it
+# waits for that case and comes next in the order. A missing build or a case
 # that stops before its result line counts as failed.
 TOP_TESTS_JOBS ?= $(JOBS)
-TOP_TESTS_FIRST ?= c_dram_traffic u_whole_clean_compare u_victim_search_busy_pool u_tick_backlog \
-  u_heap_high_run_base u_pool_lockstep u_random_large_footprint u_growth_empty_pool \
-  u_maint_by_address u_chained_miss_bandwidth c_pool_lockstep u_reservation_wait_idle \
-  u_writeback_same_block_order c_tick_backlog u_victim_picked_before_install_write
+TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_store_line_after_data \
+  u_heap_high_run_base u_pool_lockstep u_reset_write_read_back u_pending_victim_set_local \
+  u_maint_by_address c_pool_lockstep c_decompression_share u_write_stream_bandwidth \
+  u_growth_empty_pool u_miss_bandwidth_200 u_random_large_footprint u_victim_search_busy_pool
 TOP_TESTS_ORDER := -a u_dram_traffic:c_dram_traffic $(addprefix -f ,$(TOP_TESTS_FIRST))
 TOP_TESTS_RUN := scripts/run_cases.sh
 
