@@ -37,9 +37,15 @@ CI_STEPS := $(addprefix ci-step-,$(CI_BUILDS) $(CI_TARGETS))
 
 .PHONY: ci ci-run $(CI_STEPS)
 
-# The suite and the smoke test run on the shared variant C build
-ci-step-test-top: ci-step-top-tests-c-bin ci-step-top-tests-u-bin
-ci-step-test-top-smoke: ci-step-top-tests-c-bin
+# The suite and the smoke test run on the shared builds. The other builds of
+# the slice wait for these, which head the longest chain. The planted faults
+# wait for the unit tests, so that the copies find the unchanged files of each
+# testbench in the compiler cache.
+ci-step-test-top: $(filter ci-step-top-tests-c-bin ci-step-top-tests-u-bin,$(CI_STEPS))
+ci-step-test-top-smoke: $(filter ci-step-top-tests-c-bin,$(CI_STEPS))
+ci-step-test-top-full ci-step-test-top-sim: | \
+  $(filter ci-step-top-tests-c-bin ci-step-top-tests-u-bin,$(CI_STEPS))
+ci-step-test-mutants: | $(filter $(addprefix ci-step-,$(filter-out test-top%,$(TEST_TARGETS))),$(CI_STEPS))
 
 # A step runs one make target under its limit into its log and always
 # succeeds; the report afterwards counts it
