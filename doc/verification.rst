@@ -1515,90 +1515,104 @@ Continuous integration
 ======================
 
 ``.ci/run`` installs the packages the build uses (the compiler cache among
-them), checks that the tools are installed and runs ``make ci``. The target
-runs every lint build, every elaboration build, every test target, every
-simulator testbench and the mutants, each as a make call of its own, through
-``scripts/run_tests.sh``. Each call writes its log to ``build/ci``. When all
-have finished, the logs are printed in a fixed order, longest target first,
-followed by the wall-clock and CPU time of every target, the known failures
-and the line ``total: N passed, M failed``. An elaboration build prints no
-result line, so its exit code counts as one passed or failed check.
+them), checks that the tools are installed and runs ``make ci`` with one job
+slot per core. Every check of the run is a make rule of its own, called a
+step: each test target, the two lint runs, every elaboration build, every
+simulator testbench and the planted faults, and also the variant C and U
+builds of the top-level suite, which ``test-top`` and ``test-top-smoke``
+share. One make process schedules all steps through its jobserver, and every
+make below a step takes its slots from the same pool. Inside a step the work
+is split the same way. ``scripts/run_cases.sh`` writes one make rule per case
+of the top-level suite, ``scripts/mutants.py run`` writes one per planted
+fault, and a make call below the step runs them. No script takes slots from
+the jobserver by hand.
 
-All targets share one make jobserver of ``JOBS`` slots (the number of cores
-by default). A target takes a slot to start, and the compile jobs of the
-simulator builds and the cases of the top-level suite take theirs from the
-same pool, so the machine is never asked for more than ``JOBS`` jobs by
-these. The planted-fault run, the lint builds and the four-state simulator
-keep their own job counts.
+A step runs through ``scripts/run_step.sh``, which calls one make target
+under a wall-clock limit, writes its output to ``build/ci/<target>.log`` and
+notes its exit code, wall-clock and CPU time. The script always succeeds, so
+a failed step never stops the others. When every step has ended,
+``scripts/run_tests.sh -r`` prints the logs in a fixed order, adds up the
+result lines, counts the cases of ``dv/known_failures.txt`` apart and ends
+with the start and end of every step, its wall-clock and CPU time and the
+line ``total: N passed, M failed``. An elaboration build prints no result
+line, so its exit code counts as one passed or failed check. A shared build
+counts only when it failed. You can run a subset the same way, for example
+``make ci CI_BUILDS= CI_TARGETS="test-regs test-model"``.
 
-Within a target the work is split as well. ``lint-verilator`` and
-``lint-slang`` run their builds in parallel. The simulator builds of the
-slice verilate once and then compile the model's files (not grouped, so
-that they spread over the slots) at ``-O1``. ``test-top`` builds variants C
-and U at once and runs every case of the top-level suite as a process of its
-own, both variants in one pool, the longest cases first. The case
-``u_dram_traffic`` reads the reference figure that ``c_dram_traffic``
-writes, so it starts only after that case has finished. A case that stops
-before its result line fails under its own name, and its wall-clock limit is
-``TOP_TESTS_TIMEOUT`` (600 s). The run ends with the ten slowest cases.
-``test-top-smoke`` links its program against the variant C model of the
-suite instead of building a model of its own, and a lock keeps the two
-targets from building that folder at once. Every simulator build goes
-through ``ccache`` when it is installed, with the cache in the build folder,
-so the copies of the planted-fault run compile only the files that their
-fault changes.
+Make starts the steps in a fixed order as slots come free, the two builds of
+the suite first, because the suite's cases are the longest chain. The other
+builds of the slice (``test-top-full`` and ``test-top-sim``) wait for these
+two, and the planted faults wait for the unit tests, so that the copies find
+the unchanged files of every testbench in the compiler cache. The suite runs
+the cases of ``TOP_TESTS_FIRST`` first, longest first, and ``u_dram_traffic``
+starts only after ``c_dram_traffic`` has written its reference figure. The
+planted faults run at most ``MUTANTS_JOBS`` at once (half the slots), because
+each fault's testbench build runs a parallel compile of its own. For the same
+reason the lint runs, which start their builds on their own, run one build
+at a time in their one slot during CI.
 
-The aim for ``make ci`` on a clean clone is ten minutes on 8 cores, and it is
-missed. The last run of ``.ci/run`` on a clean clone of the older build, on an
-8-core machine with no other work, took 22 minutes 28 seconds. Its longest
-targets were ``test-top`` (1,347 s, most of it the two builds),
-``test-top-smoke`` (834 s), ``test-mutants`` (592 s), ``lint-verilator``
-(544 s) and ``test-top-full`` (428 s).
+Limits
+------
 
-The build was then measured by CPU time, on clean clones, on a machine shared
-with other work at a load average between 35 and 70 on 8 cores, so the wall
-times are far above those of an idle machine. Neither run was let finish the
-top-level targets. In the older build every top-level model was compiled at
-``-O2`` (the ``-O2`` of ``CXXFLAGS`` came after the ``-O1`` of the model's
-rules) in three large grouped files, and after 130 minutes the two builds of
-``test-top`` had taken more than 800 s of CPU time and the smoke test's own
-build more than 830 s, none of them finished. The variant C build of the
-current ``make top-tests-c-bin`` takes 419 s of CPU time from verilation to
-the linked program, and the smoke test links against it in 4 s. The later
-run was on a newer tree, with more RTL and more top-level cases, and the same
-30 planted faults and 37 lint builds.
+Every case, fault, step and the run as a whole has a wall-clock limit. A
+limit sends TERM and, when that is not enough, KILL 10 to 120 s later. A
+case, fault or step that reaches its limit fails under its own name as timed
+out. When the run limit is reached, every step still running is stopped and
+fails as stopped from outside, and the run lists these steps before the
+report. A nested ``timeout`` starts a process group of its own, so the step
+script also finds the processes of a stopped step by a marker in their
+environment and stops them.
 
-.. list-table:: CPU time of CI targets, older and current build
+.. list-table:: Wall-clock limits
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 50 15 35
 
-   * - Target
-     - Older (s)
-     - Current (s)
-     - Note
-   * - Variant C build of the top-level suite
-     - over 400, unfinished
-     - 419
-     - model at ``-O1``, not grouped
-   * - ``test-top-smoke`` build
-     - over 830, unfinished
-     - 4
-     - links against the suite's model
-   * - ``test-mutants``
-     - 3,508
-     - 2,587
-     - compiler cache; one fault's line is gone in the newer tree
+   * - Scope
+     - Limit (s)
+     - Variable
+   * - One case of the top-level suite
+     - 600
+     - ``TOP_TESTS_TIMEOUT``
+   * - The build and the test of one planted fault, each
+     - 1,200
+     - ``MUTANTS_TIMEOUT``
+   * - A step without a limit of its own
+     - 900
+     - ``CI_STEP_LIMIT``
+   * - ``test-top``
+     - 2,700
+     - ``CI_LIMITS``
+   * - ``test-top-full``, ``test-mutants``
+     - 2,400
+     - ``CI_LIMITS``
+   * - Variant builds of the suite, ``test-top-sim``
+     - 1,500
+     - ``CI_LIMITS``
    * - ``lint-verilator``
-     - 208
-     - 244
-     - same builds on the larger RTL of the newer tree
-   * - ``test-ctrl``, ``test-codec``, ``test-alloc``, ``test-data_array``
-     - 403
-     - 174
-     - compiler cache shared with the fault copies
+     - 1,200
+     - ``CI_LIMITS``
+   * - ``make ci`` as a whole
+     - 4,800
+     - ``CI_LIMIT``
+   * - ``make ci`` within ``.ci/run``
+     - 5,400
+     -
 
-Whether ten minutes is reached on an idle machine is not known yet, because
-no run has finished the top-level targets. The longest cases of the suite
-run for several minutes each under load (``u_whole_clean_compare``,
-``u_victim_search_busy_pool``, ``c_dram_traffic``), so the suite's cases
-alone come close to the aim once the two builds have finished.
+The CI of the earlier build did not finish within the runner's limit of two
+hours. Its scripts took slots from the make jobserver themselves, by reading
+one token at a time from the jobserver's named pipe with the shell's ``read``
+and a time-out of one second, and two of them did so at once. Bash waits for
+such a read in ``pselect`` and then reads from the blocking pipe. When one
+token comes back while two scripts wait, both wake up, one takes the token
+and the other blocks in the read past its time-out. When the next token
+comes, the blocked read takes it, finds its time-out passed and returns the
+time-out status with the token in its variable. The script took that as no
+token, so the token was lost. Once every token was lost, the runner blocked
+in its read for ever, and it did not report the steps that had finished
+meanwhile. This was reproduced outside the project with eight shells that
+wait 2 s for a token, one token given after 0.5 s and eight more after 3.5 s.
+In one of three rounds two reads returned the time-out status with a token
+in their variable, and those two tokens were gone from the pipe. A make process stopped by a
+limit loses the tokens of its running jobs as well, so a step that reaches
+its limit leaves the rest of the run with fewer slots. It cannot block the
+run, because every make always keeps one slot of its own.
