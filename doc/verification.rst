@@ -1573,6 +1573,9 @@ environment and stops them.
    * - One case of the top-level suite
      - 600
      - ``TOP_TESTS_TIMEOUT``
+   * - ``c_dram_traffic`` and ``u_dram_traffic``, each
+     - 1,500
+     - ``TOP_TESTS_LIMITS``
    * - The build and the test of one planted fault, each
      - 1,200
      - ``MUTANTS_TIMEOUT``
@@ -1580,7 +1583,7 @@ environment and stops them.
      - 900
      - ``CI_STEP_LIMIT``
    * - ``test-top``
-     - 2,700
+     - 3,300
      - ``CI_LIMITS``
    * - ``test-top-full``, ``test-mutants``
      - 2,400

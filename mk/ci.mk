@@ -6,7 +6,7 @@ CI_DIR := $(BUILD)/ci
 # own, and the longer steps at about three times their time on a clean clone
 CI_LIMIT ?= 4800
 CI_STEP_LIMIT ?= 900
-CI_LIMITS := top-tests-c-bin:1500 top-tests-u-bin:1500 test-top:2700 test-top-full:2400 \
+CI_LIMITS := top-tests-c-bin:1500 top-tests-u-bin:1500 test-top:3300 test-top-full:2400 \
   test-mutants:2400 test-top-sim:1500 lint-verilator:1200
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 

@@ -38,7 +38,11 @@ TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_store_l
   u_heap_high_run_base u_pool_lockstep u_reset_write_read_back u_pending_victim_set_local \
   u_maint_by_address c_pool_lockstep c_decompression_share u_write_stream_bandwidth \
   u_growth_empty_pool u_miss_bandwidth_200 u_random_large_footprint u_victim_search_busy_pool
-TOP_TESTS_ORDER := -a u_dram_traffic:c_dram_traffic $(addprefix -f ,$(TOP_TESTS_FIRST))
+# The two traffic cases run the mixed workload at its stated length, which
+# takes past the common limit on a loaded machine, so they have their own
+TOP_TESTS_LIMITS ?= c_dram_traffic:1500 u_dram_traffic:1500
+TOP_TESTS_ORDER := -a u_dram_traffic:c_dram_traffic $(addprefix -f ,$(TOP_TESTS_FIRST)) \
+  $(addprefix -l ,$(TOP_TESTS_LIMITS))
 TOP_TESTS_RUN := scripts/run_cases.sh
 
 # Build one variant under the lock that the smoke test takes as well

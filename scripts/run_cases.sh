@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run the cases of one or more test programs in parallel
 # Usage: run_cases.sh LOGDIR JOBS TIMEOUT [-f CASE]... [-a CASE:BEFORE]...
-#          [-o CASE]... [-x CASE]... AREA:BINARY... [-- ARG...]
+#          [-l CASE:TIMEOUT]... [-o CASE]... [-x CASE]... AREA:BINARY... [-- ARG...]
 #    or: run_cases.sh BINARY AREA LOGDIR JOBS TIMEOUT [-x CASE]... [-o CASE]... [ARG]...
 #
 # Every case becomes a rule of a makefile written into LOGDIR, and make runs
@@ -10,8 +10,8 @@
 set -u
 script=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
 
-# Run one case into its log and note its exit code, time and how it ended.
-# The generated makefile calls this with --one; it always succeeds.
+# Run one case into its log and note its exit code, time, how it ended and
+# its limit. The generated makefile calls this with --one; it always succeeds.
 if [[ ${1:-} == --one ]]; then
   logs=$2
   limit=$3
@@ -33,7 +33,7 @@ if [[ ${1:-} == --one ]]; then
   how=${stopped:-done}
   [[ -z $stopped ]] && ((rc == 124 || rc == 137)) && how=timeout
   seconds=$((SECONDS - start))
-  echo "$rc $seconds $how" > "$logs/$name.rc"
+  echo "$rc $seconds $how $limit" > "$logs/$name.rc"
 
   # Report progress with the case's own verdict
   if [[ $how == timeout ]]; then
@@ -66,6 +66,7 @@ jobs=$2
 limit=$3
 shift 3
 first=()
+declare -A limit_of
 only=" "
 skip=" "
 declare -A after
@@ -74,6 +75,7 @@ while (($#)); do
   case $1 in
     -f) first+=("$2"); shift 2 ;;
     -a) after[${2%%:*}]=${2#*:}; shift 2 ;;
+    -l) limit_of[${2%%:*}]=${2#*:}; shift 2 ;;
     -o) only+="$2 "; shift 2 ;;
     -x) skip+="$2 "; shift 2 ;;
     --) shift; break ;;
@@ -144,7 +146,7 @@ for word in "$@"; do
 done
 {
   echo "# Cases of this run, one rule each"
-  echo "RUN := $script --one $logs $limit"
+  echo "RUN := $script --one $logs"
   echo ".PHONY: all"
   printf 'all:'
   for name in "${order[@]}"; do
@@ -162,7 +164,7 @@ done
       prerequisites+=" $logs/${order[index - lanes]}.rc"
     fi
     echo "$logs/$name.rc:${prerequisites:+ |$prerequisites}"
-    echo "	@\$(RUN) $name ${binary_of[$name]}${arguments//\$/\$\$}"
+    echo "	@\$(RUN) ${limit_of[$name]:-$limit} $name ${binary_of[$name]}${arguments//\$/\$\$}"
     index=$((index + 1))
   done
 } > "$makefile"
@@ -186,7 +188,8 @@ for entry in "${areas[@]}"; do
     log=$logs/$name.log
     rc=""
     how=""
-    [[ -f $logs/$name.rc ]] && read -r rc _ how < "$logs/$name.rc"
+    case_limit=""
+    [[ -f $logs/$name.rc ]] && read -r rc _ how case_limit < "$logs/$name.rc"
     [[ -f $log ]] && grep -vE "^$area: [0-9]+ passed, [0-9]+ failed$" "$log"
     line=""
     [[ -f $log ]] && line=$(grep -E "^$area: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
@@ -196,7 +199,7 @@ for entry in "${areas[@]}"; do
       continue
     fi
     if [[ $how == timeout ]]; then
-      echo "FAIL: $name (timed out after $limit s)"
+      echo "FAIL: $name (timed out after $case_limit s)"
       failed=$((failed + 1))
       continue
     fi
