@@ -93,7 +93,7 @@ test-top-smoke:
 	  echo "FAIL: top_smoke_build"; echo "top-smoke: 0 passed, 1 failed"; exit 1; \
 	fi
 	@echo "top-smoke: running with seed $(TOP_SMOKE_SEED)"
-	@timeout 300 $(TOP_SMOKE_BIN) +seed=$(TOP_SMOKE_SEED) 2>&1 | tee $(TOP_BUILD)/smoke.log; \
+	@timeout -k 30 300 $(TOP_SMOKE_BIN) +seed=$(TOP_SMOKE_SEED) 2>&1 | tee $(TOP_BUILD)/smoke.log; \
 	rc=$${PIPESTATUS[0]}; \
 	if ! grep -qE '^top-smoke: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/smoke.log; then \
 	  echo "FAIL: top_smoke_run (exit code $$rc)"; echo "top-smoke: 0 passed, 1 failed"; exit 1; \

@@ -22,7 +22,7 @@ test-top-full:
 	  echo "FAIL: top_full_build_c"; echo "top_full_c: 0 passed, 1 failed"; exit 1; \
 	fi
 	@echo "top-full: running $(TOP_FULL_CASES)"
-	@ZF_TOP_OUT=$(TOP_FULL_BUILD) timeout $(TOP_FULL_TIMEOUT) $(TOP_FULL_C_BIN) \
+	@ZF_TOP_OUT=$(TOP_FULL_BUILD) timeout -k 30 $(TOP_FULL_TIMEOUT) $(TOP_FULL_C_BIN) \
 	  +test=$(TOP_FULL_CASES) 2>&1 | tee $(TOP_FULL_BUILD)/run_c.log; \
 	rc=$${PIPESTATUS[0]}; \
 	if ! grep -qE '^top_c: [0-9]+ passed, [0-9]+ failed$$' $(TOP_FULL_BUILD)/run_c.log; then \

@@ -71,8 +71,7 @@ test-top:
 	if [ -n "$$areas" ]; then \
 	  ZF_TOP_OUT=$(TOP_TESTS_BUILD) $(TOP_TESTS_RUN) $(TOP_TESTS_BUILD)/cases $(TOP_TESTS_JOBS) \
 	    $(TOP_TESTS_TIMEOUT) $(TOP_TESTS_ORDER) $$areas -- $(TOP_TESTS_ARGS) \
-	    > $(TOP_TESTS_BUILD)/run.log 2>&1; \
-	  cat $(TOP_TESTS_BUILD)/run.log; \
+	    2>&1 | tee $(TOP_TESTS_BUILD)/run.log; \
 	fi; \
 	passed=0; \
 	for area in $$areas; do \
