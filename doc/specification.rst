@@ -287,8 +287,11 @@ The replacement engine keeps, per tag ID, a next link and a previous link
 (each a tag ID with its own code, in two RAMs of four banks selected by the
 tag ID's low two bits) and a state word {pool[1:0], referenced} with a (7,3)
 code. It also keeps the tag bits of every tag ID with their own SECDED code, in
-a RAM with one read and one write port. An insert or a replace writes them
-when the engine carries it out, and a victim pick or an offer reads them. The
+two RAMs with one read and one write port each, selected by the tag ID's low
+bit. An insert or a replace writes them when the engine carries it out, and a
+victim pick or an offer reads them. A victim pick takes its RAM in the cycle of
+the pick, and the two oldest offers read in the same cycle from the RAMs left
+over, in queue order, so offers leave at one per cycle beside the picks. The
 heads and tails of the four pools, their occupancies and the next two IDs
 behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere

@@ -75,7 +75,8 @@ except the last four, and ``make <target>`` runs one.
        the head of pool 0, each against one pair per four cycles. Every insert
        and replace sends new tag bits, and every victim and offer must carry
        the bits of its tag ID's last insert
-     - 13 passed, 1 failed (``stream_victims_rate``, 4.14 cycles per pair)
+     - 14 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       2.85 with a victim every fourth pair)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable

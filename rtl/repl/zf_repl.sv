@@ -92,15 +92,15 @@ module zf_repl
   logic                                            backlog_step;
 
   // Tag store
-  logic                                            move_valid;
-  logic                                            move_pop;
-  zf_repl_move_t                                   move;
+  logic            [             1:0]              move_valid;
+  logic            [             1:0]              move_pop;
+  zf_repl_move_t   [             1:0]              move;
   logic                                            tag_write_valid;
   zf_tag_id_t                                      tag_write_id;
   zf_tag_t                                         tag_write_tag;
   zf_tag_t                                         victim_tag;
-  logic                                            tag_corrected;
-  logic                                            tag_uncorrectable;
+  logic            [COUNT_STEP_W-1:0]              tag_corrected;
+  logic            [COUNT_STEP_W-1:0]              tag_uncorrectable;
   zf_tag_id_t                                      tag_damaged_id;
   logic                                            tags_empty;
   logic            [COUNT_STEP_W-1:0]              list_corrected;
@@ -148,7 +148,7 @@ module zf_repl
       .search_start   (search_start),
       .search_run     (search_run),
       .offer_valid    (move_valid),
-      .offer_ready    (move_pop),
+      .offer_pop      (move_pop),
       .offer          (move),
       .tag_write_valid(tag_write_valid),
       .tag_write_id   (tag_write_id),
@@ -284,9 +284,9 @@ module zf_repl
   );
 
   // Merge the damaged words of the lists and the tag store
-  assign corrected = list_corrected + COUNT_STEP_W'(tag_corrected);
-  assign uncorrectable = list_uncorrectable + COUNT_STEP_W'(tag_uncorrectable);
-  assign damaged_id = tag_uncorrectable ? tag_damaged_id : list_damaged_id;
+  assign corrected = list_corrected + tag_corrected;
+  assign uncorrectable = list_uncorrectable + tag_uncorrectable;
+  assign damaged_id = tag_uncorrectable != '0 ? tag_damaged_id : list_damaged_id;
 
   // Link and state RAMs
   zf_repl_ram_group #(

@@ -7,7 +7,7 @@ module zf_repl_ram_group
     parameter  int unsigned READS  = 1,
     parameter  int unsigned DATA_W = TAG_ID_W,
     localparam int unsigned WRITES = CHANGES,
-    localparam int unsigned DEPTH  = 6,
+    localparam int unsigned DEPTH  = 8,
     localparam int unsigned FILL_W = $clog2(DEPTH + 1),
     localparam int unsigned CHK_W  = secded_chk_w(DATA_W),
     localparam int unsigned CODE_W = DATA_W + CHK_W,

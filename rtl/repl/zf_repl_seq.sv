@@ -42,10 +42,10 @@ module zf_repl_seq
     input  zf_repl_change_t               search_change,
     output logic                          search_start,
     output logic                          search_run,
-    // Recompression offers, before their tag bits are read
-    output logic                          offer_valid,
-    input  logic                          offer_ready,
-    output zf_repl_move_t                 offer,
+    // Two oldest recompression offers, before their tag bits are read
+    output logic            [        1:0] offer_valid,
+    input  logic            [        1:0] offer_pop,
+    output zf_repl_move_t   [        1:0] offer,
     // Tag bits of inserted and replaced blocks
     output logic                          tag_write_valid,
     output zf_tag_id_t                    tag_write_id,
@@ -66,40 +66,40 @@ module zf_repl_seq
   localparam int unsigned OWED_W = BACKLOG_W + $clog2(QUEUE + 1);
 
   // Operation queue, each entry behind the ticks that arrived before it
-  entry_t      [       QUEUE-1:0] queue_q;
-  logic        [     QUEUE_W-1:0] fill_q;
-  logic        [   BACKLOG_W-1:0] trailing_q;
-  logic        [   BACKLOG_W-1:0] front_ticks;
-  logic                           ticks_waiting;
-  logic        [      OWED_W-1:0] ticks_total;
+  entry_t        [       QUEUE-1:0] queue_q;
+  logic          [     QUEUE_W-1:0] fill_q;
+  logic          [   BACKLOG_W-1:0] trailing_q;
+  logic          [   BACKLOG_W-1:0] front_ticks;
+  logic                             ticks_waiting;
+  logic          [      OWED_W-1:0] ticks_total;
 
   // Ticks still owed to the oldest victim request
-  logic                           request_seen_q;
-  logic        [      OWED_W-1:0] owed_q;
-  logic        [      OWED_W-1:0] owed;
+  logic                             request_seen_q;
+  logic          [      OWED_W-1:0] owed_q;
+  logic          [      OWED_W-1:0] owed;
 
   // Tick in progress
-  logic                           tick_active_q;
-  logic        [       POOLS-1:0] remaining_q;
-  logic        [       POOLS-1:0] remaining;
-  logic        [       POOLS-1:0] remaining_next;
-  logic                           start_tick;
-  logic                           tick_finish;
+  logic                             tick_active_q;
+  logic          [       POOLS-1:0] remaining_q;
+  logic          [       POOLS-1:0] remaining;
+  logic          [       POOLS-1:0] remaining_next;
+  logic                             start_tick;
+  logic                             tick_finish;
 
   // Decisions of this cycle
-  logic                           run;
-  logic                           accept_tick;
-  logic                           accept_op;
-  logic                           pop;
-  logic                           op_turn;
-  logic                           side_kind;
-  logic                           slow_started_q;
-  zf_repl_op_e                    front_kind;
-  zf_tag_id_t                     front_id;
+  logic                             run;
+  logic                             accept_tick;
+  logic                             accept_op;
+  logic                             pop;
+  logic                             op_turn;
+  logic                             side_kind;
+  logic                             slow_started_q;
+  zf_repl_op_e                      front_kind;
+  zf_tag_id_t                       front_id;
 
   // Offer queue
-  zf_repl_move_t [    OFFERS-1:0] offers_q;
-  logic        [OFFER_FILL_W-1:0] offer_fill_q;
+  zf_repl_move_t [      OFFERS-1:0] offers_q;
+  logic          [OFFER_FILL_W-1:0] offer_fill_q;
 
   // Look at the oldest operation and the ticks ahead of it
   assign front_kind = queue_q[0].op.kind;
@@ -253,7 +253,7 @@ module zf_repl_seq
       (front_kind == REPL_VICTIM_DROPPED ||
        (pending_hit && (front_kind == REPL_REMOVE || front_kind == REPL_REFERENCE)));
 
-  assign slow_id   = front_id;
+  assign slow_id = front_id;
   assign lookup_id = front_id;
 
   // Store the tag bits once the insert or replace is carried out
@@ -312,7 +312,11 @@ module zf_repl_seq
     end else begin
       logic [OFFER_FILL_W-1:0] fill;
       fill = offer_fill_q;
-      if (offer_valid && offer_ready) begin
+      if (offer_pop[1]) begin
+        for (int unsigned entry = 0; entry + 2 < OFFERS; entry++)
+        offers_q[entry] <= offers_q[entry+2];
+        fill = fill - OFFER_FILL_W'(2);
+      end else if (offer_pop[0]) begin
         for (int unsigned entry = 0; entry + 1 < OFFERS; entry++)
         offers_q[entry] <= offers_q[entry+1];
         fill = fill - 1'b1;
@@ -329,8 +333,9 @@ module zf_repl_seq
     end
   end
 
-  assign offer_valid = offer_fill_q != '0;
-  assign offer = offers_q[0];
+  assign offer_valid[0] = offer_fill_q != '0;
+  assign offer_valid[1] = offer_fill_q >= OFFER_FILL_W'(2);
+  assign offer = offers_q[1:0];
 
   assign ticking = tick_active_q;
 

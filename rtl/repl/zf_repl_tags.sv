@@ -6,59 +6,113 @@ module zf_repl_tags
 #(
     localparam int unsigned CHK_W   = secded_chk_w(TAG_W),
     localparam int unsigned CODE_W  = TAG_W + CHK_W,
-    localparam int unsigned OUTPUTS = 3,
+    localparam int unsigned HALVES  = 2,
+    localparam int unsigned OUTPUTS = 4,
     localparam int unsigned OUT_W   = $clog2(OUTPUTS + 1)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    clear,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             clear,
     // Tag bits of an inserted or replaced block
-    input  logic                    write_valid,
-    input  zf_tag_id_t              write_id,
-    input  zf_tag_t                 write_tag,
+    input  logic                             write_valid,
+    input  zf_tag_id_t                       write_id,
+    input  zf_tag_t                          write_tag,
     // Victim read, answered in the next cycle
-    input  logic                    search_step,
-    input  logic                    pick,
-    input  zf_tag_id_t              pick_id,
-    output zf_tag_t                 victim_tag,
-    // Offer queue head of the sequencer
-    input  logic                    head_valid,
-    input  zf_repl_move_t           head,
-    output logic                    head_pop,
+    input  logic                             search_step,
+    input  logic                             pick,
+    input  zf_tag_id_t                       pick_id,
+    output zf_tag_t                          victim_tag,
+    // Two oldest entries of the sequencer's offer queue
+    input  logic          [             1:0] head_valid,
+    input  zf_repl_move_t [             1:0] head,
+    output logic          [             1:0] head_pop,
     // Offers with their tag bits
-    output logic                    offer_valid,
-    input  logic                    offer_ready,
-    output zf_offer_t               offer,
+    output logic                             offer_valid,
+    input  logic                             offer_ready,
+    output zf_offer_t                        offer,
     // Damaged words
-    output logic                    corrected,
-    output logic                    uncorrectable,
-    output zf_tag_id_t              damaged_id,
-    output logic                    empty
+    output logic          [COUNT_STEP_W-1:0] corrected,
+    output logic          [COUNT_STEP_W-1:0] uncorrectable,
+    output zf_tag_id_t                       damaged_id,
+    output logic                             empty
 );
 
-  logic                           read_en;
-  zf_tag_id_t                     read_id;
-  logic       [     CODE_W-1:0]   write_code;
-  logic       [     CODE_W-1:0]   read_code;
-  zf_tag_t                        decoded;
-  logic                           single;
-  logic                           double;
+  typedef logic [TAG_ID_W-2:0] half_addr_t;
 
-  logic                           victim_read_q;
-  logic                           offer_read_q;
-  zf_tag_id_t                     read_id_q;
-  zf_repl_move_t                  read_offer_q;
+  logic          [ HALVES-1:0]             read_en;
+  half_addr_t    [ HALVES-1:0]             read_addr;
+  logic          [ HALVES-1:0]             victim_half;
+  logic          [ HALVES-1:0]             write_half;
+  logic          [ CODE_W-1:0]             write_code;
+  logic          [ HALVES-1:0][CODE_W-1:0] read_code;
+  zf_tag_t       [ HALVES-1:0]             decoded;
+  logic          [ HALVES-1:0]             single;
+  logic          [ HALVES-1:0]             double;
+  logic          [  OUT_W-1:0]             reads_waiting;
 
-  zf_offer_t  [    OUTPUTS-1:0]   out_q;
-  logic       [      OUT_W-1:0]   out_count_q;
-  logic                           out_pop;
+  // Reads in flight
+  logic                                    victim_read_q;
+  logic                                    victim_half_q;
+  zf_tag_id_t                              victim_id_q;
+  logic          [        1:0]             offer_read_q;
+  zf_repl_move_t [        1:0]             read_offer_q;
 
-  // Give the port to the victim, and to the offers outside search steps
-  assign out_pop  = offer_valid && offer_ready;
-  assign head_pop = head_valid && !search_step &&
-      out_count_q + OUT_W'(offer_read_q) < OUT_W'(OUTPUTS);
-  assign read_en  = pick || head_pop;
-  assign read_id  = search_step ? pick_id : head.tag_id;
+  // Offers with their tag bits, oldest first
+  zf_offer_t     [OUTPUTS-1:0]             out_q;
+  logic          [  OUT_W-1:0]             out_count_q;
+  logic                                    out_pop;
+
+  // Split the tag bits into two RAMs by the low bit of the tag ID. The victim
+  // read takes its half in a search step, and the two oldest offers read the
+  // halves left over in order, because the offers of a tick and a victim
+  // together outrun one read port.
+  assign out_pop = offer_valid && offer_ready;
+  assign reads_waiting = out_count_q + OUT_W'(offer_read_q[0]) + OUT_W'(offer_read_q[1]);
+  assign head_pop[0] = head_valid[0] && !(search_step && head[0].tag_id[0] == pick_id[0]) &&
+      reads_waiting < OUT_W'(OUTPUTS);
+  assign head_pop[1] = head_pop[0] && head_valid[1] && !search_step &&
+      head[1].tag_id[0] != head[0].tag_id[0] && reads_waiting + OUT_W'(1) < OUT_W'(OUTPUTS);
+
+  for (genvar half = 0; half < HALVES; half++) begin : g_half
+    assign victim_half[half] = search_step && pick_id[0] == 1'(half);
+    assign write_half[half]  = write_valid && write_id[0] == 1'(half);
+
+    // Read the victim, else the offer that sits in this half
+    always_comb begin
+      read_en[half]   = pick && pick_id[0] == 1'(half);
+      read_addr[half] = pick_id[TAG_ID_W-1:1];
+      if (!victim_half[half]) begin
+        read_addr[half] = head[0].tag_id[TAG_ID_W-1:1];
+        if (head_pop[0] && head[0].tag_id[0] == 1'(half)) read_en[half] = 1'b1;
+        if (head_pop[1] && head[1].tag_id[0] == 1'(half)) begin
+          read_en[half]   = 1'b1;
+          read_addr[half] = head[1].tag_id[TAG_ID_W-1:1];
+        end
+      end
+    end
+
+    zf_ram_1r1w #(
+        .DEPTH(NUM_TAG_IDS / HALVES),
+        .WIDTH(CODE_W)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (write_half[half]),
+        .wr_addr(write_id[TAG_ID_W-1:1]),
+        .wr_data(write_code),
+        .rd_en  (read_en[half]),
+        .rd_addr(read_addr[half]),
+        .rd_data(read_code[half])
+    );
+
+    zf_secded_dec #(
+        .DATA_W(TAG_W)
+    ) u_dec (
+        .code_i        (read_code[half]),
+        .data_o        (decoded[half]),
+        .single_error_o(single[half]),
+        .double_error_o(double[half])
+    );
+  end
 
   zf_secded_enc #(
       .DATA_W(TAG_W)
@@ -67,33 +121,11 @@ module zf_repl_tags
       .code_o(write_code)
   );
 
-  zf_ram_1r1w #(
-      .DEPTH(NUM_TAG_IDS),
-      .WIDTH(CODE_W)
-  ) u_ram (
-      .clk    (clk),
-      .wr_en  (write_valid),
-      .wr_addr(write_id),
-      .wr_data(write_code),
-      .rd_en  (read_en),
-      .rd_addr(read_id),
-      .rd_data(read_code)
-  );
-
-  zf_secded_dec #(
-      .DATA_W(TAG_W)
-  ) u_dec (
-      .code_i        (read_code),
-      .data_o        (decoded),
-      .single_error_o(single),
-      .double_error_o(double)
-  );
-
-  // Track the read in flight
+  // Track the reads in flight
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       victim_read_q <= 1'b0;
-      offer_read_q  <= 1'b0;
+      offer_read_q  <= '0;
     end else begin
       victim_read_q <= pick;
       offer_read_q  <= head_pop;
@@ -101,11 +133,14 @@ module zf_repl_tags
   end
 
   always_ff @(posedge clk) begin
-    if (read_en) read_id_q <= read_id;
-    if (head_pop) read_offer_q <= head;
+    if (pick) begin
+      victim_half_q <= pick_id[0];
+      victim_id_q   <= pick_id;
+    end
+    if (head_pop[0]) read_offer_q <= head;
   end
 
-  assign victim_tag = decoded;
+  assign victim_tag = decoded[victim_half_q];
 
   // Queue the offers with their tags
   always_ff @(posedge clk) begin
@@ -118,11 +153,13 @@ module zf_repl_tags
         for (int unsigned entry = 0; entry + 1 < OUTPUTS; entry++) out_q[entry] <= out_q[entry+1];
         count = count - 1'b1;
       end
-      if (offer_read_q) begin
-        out_q[count].tag_id <= read_offer_q.tag_id;
-        out_q[count].tag <= decoded;
-        out_q[count].pool <= read_offer_q.pool;
-        count = count + 1'b1;
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (offer_read_q[slot]) begin
+          out_q[count].tag_id <= read_offer_q[slot].tag_id;
+          out_q[count].tag <= decoded[read_offer_q[slot].tag_id[0]];
+          out_q[count].pool <= read_offer_q[slot].pool;
+          count = count + 1'b1;
+        end
       end
       out_count_q <= count;
     end
@@ -131,11 +168,25 @@ module zf_repl_tags
   assign offer_valid = out_count_q != '0;
   assign offer = out_q[0];
 
-  // Report damaged words
-  assign corrected = (victim_read_q || offer_read_q) && single;
-  assign uncorrectable = (victim_read_q || offer_read_q) && double;
-  assign damaged_id = read_id_q;
+  // Report damaged words, the victim's first
+  always_comb begin
+    corrected = '0;
+    uncorrectable = '0;
+    damaged_id = read_offer_q[0].tag_id;
+    for (int slot = 1; slot >= 0; slot--) begin
+      if (offer_read_q[slot]) begin
+        corrected += COUNT_STEP_W'(single[read_offer_q[slot].tag_id[0]]);
+        uncorrectable += COUNT_STEP_W'(double[read_offer_q[slot].tag_id[0]]);
+        if (double[read_offer_q[slot].tag_id[0]]) damaged_id = read_offer_q[slot].tag_id;
+      end
+    end
+    if (victim_read_q) begin
+      corrected += COUNT_STEP_W'(single[victim_half_q]);
+      uncorrectable += COUNT_STEP_W'(double[victim_half_q]);
+      if (double[victim_half_q]) damaged_id = victim_id_q;
+    end
+  end
 
-  assign empty = !victim_read_q && !offer_read_q && out_count_q == '0;
+  assign empty = !victim_read_q && offer_read_q == '0 && out_count_q == '0;
 
 endmodule
