@@ -285,8 +285,10 @@ Replacement state
 
 The replacement engine keeps, per tag ID, a next link and a previous link
 (each a tag ID with its own code, in two RAMs of four banks selected by the
-tag ID's low two bits) and a state word {pool[1:0], referenced} with a (7,3)
-code. It also keeps the tag bits of every tag ID with their own SECDED code, in
+tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
+an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
+word names no pool. A picked victim and a removed tag get a cleared word, so a
+later operation on a tag that is in no pool never follows its stale links. It also keeps the tag bits of every tag ID with their own SECDED code, in
 two RAMs with one read and one write port each, selected by the tag ID's low
 bit. An insert or a replace writes them when the engine carries it out, and a
 victim pick or an offer reads them. A victim pick takes its RAM in the cycle of
@@ -336,8 +338,8 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
      - (21,15)
      - one link
    * - Pool state RAM
-     - (7,3)
-     - {pool, referenced}
+     - (8,4)
+     - {member, pool, referenced}
    * - Segment free lists
      - (18,12)
      - one row index
@@ -1084,8 +1086,10 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Pool tag bits
      - 10
      - The victim or offer leaves with the damaged bits. The write stage
-       drops such a victim, and the block leaves the pools as it does behind
-       a damaged link.
+       drops such a victim, and the block stays resident in no pool. Its state
+       word names no pool, so a later eviction, reference or replacement of
+       the block leaves the lists untouched, and a replacement puts the new
+       block at the tail of pool 0.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back

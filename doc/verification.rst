@@ -74,8 +74,11 @@ except the last four, and ``make <target>`` runs one.
        pick every fourth pair, and a stream with one victim per pair found at
        the head of pool 0, each against one pair per four cycles. Every insert
        and replace sends new tag bits, and every victim and offer must carry
-       the bits of its tag ID's last insert
-     - 14 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       the bits of its tag ID's last insert. A dropped victim that is then
+       referenced, evicted and replaced must leave the lists intact, and tag
+       bits damaged by back door must go out with the victim and an offer and
+       be counted and logged once each
+     - 16 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now

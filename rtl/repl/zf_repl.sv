@@ -13,6 +13,9 @@ module zf_repl
     zf_ctrl_if.unit    ctrl
 );
 
+  localparam int unsigned STEP_MAX = 2 ** COUNT_STEP_W - 1;
+  localparam int unsigned OWED_W = ERRORS_W + 2;
+
   logic                                            init_done_q;
   logic                                            clear;
   logic                                            enable;
@@ -30,8 +33,8 @@ module zf_repl
   zf_tag_id_t                                      slow_id;
   logic                                            slow_busy;
   logic                                            slow_done;
-  logic            [COUNT_STEP_W-1:0]              corrected;
-  logic            [COUNT_STEP_W-1:0]              uncorrectable;
+  logic            [    ERRORS_W-1:0]              corrected;
+  logic            [    ERRORS_W-1:0]              uncorrectable;
   zf_tag_id_t                                      damaged_id;
 
   // RAM ports
@@ -99,12 +102,18 @@ module zf_repl
   zf_tag_id_t                                      tag_write_id;
   zf_tag_t                                         tag_write_tag;
   zf_tag_t                                         victim_tag;
-  logic            [COUNT_STEP_W-1:0]              tag_corrected;
-  logic            [COUNT_STEP_W-1:0]              tag_uncorrectable;
+  logic            [    ERRORS_W-1:0]              tag_corrected;
+  logic            [    ERRORS_W-1:0]              tag_uncorrectable;
   zf_tag_id_t                                      tag_damaged_id;
   logic                                            tags_empty;
-  logic            [COUNT_STEP_W-1:0]              list_corrected;
-  logic            [COUNT_STEP_W-1:0]              list_uncorrectable;
+  logic            [    ERRORS_W-1:0]              list_corrected;
+  logic            [    ERRORS_W-1:0]              list_uncorrectable;
+  logic            [      OWED_W-1:0]              corrected_owed_q;
+  logic            [      OWED_W-1:0]              uncorrectable_owed_q;
+  logic            [      OWED_W-1:0]              corrected_total;
+  logic            [      OWED_W-1:0]              uncorrectable_total;
+  logic            [COUNT_STEP_W-1:0]              corrected_step;
+  logic            [COUNT_STEP_W-1:0]              uncorrectable_step;
   zf_tag_id_t                                      list_damaged_id;
   logic                                            seq_idle;
   logic                                            ticking;
@@ -374,12 +383,35 @@ module zf_repl
   assign ctrl.errlog_valid = errlog_valid_q;
   assign ctrl.errlog = errlog_q;
 
+  // Pass on at most one counter step of damaged words per cycle and carry the
+  // rest, because a cycle can find more words than a step holds
+  assign corrected_total = corrected_owed_q + OWED_W'(corrected);
+  assign uncorrectable_total = uncorrectable_owed_q + OWED_W'(uncorrectable);
+  assign corrected_step = corrected_total > OWED_W'(STEP_MAX) ? COUNT_STEP_W'(STEP_MAX) :
+      COUNT_STEP_W'(corrected_total);
+  assign uncorrectable_step = uncorrectable_total > OWED_W'(STEP_MAX) ?
+      COUNT_STEP_W'(STEP_MAX) : COUNT_STEP_W'(uncorrectable_total);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_owed_q <= '0;
+      uncorrectable_owed_q <= '0;
+    end else begin
+      if (corrected_total != '0) begin
+        corrected_owed_q <= corrected_total - OWED_W'(corrected_step);
+      end
+      if (uncorrectable_total != '0) begin
+        uncorrectable_owed_q <= uncorrectable_total - OWED_W'(uncorrectable_step);
+      end
+    end
+  end
+
   // Counter steps
   always_comb begin
     ctrl.count = '0;
     ctrl.count[CNT_TICK_BACKLOG] = COUNT_STEP_W'(backlog_step);
-    ctrl.count[CNT_CORRECTED_ERRORS] = corrected;
-    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = uncorrectable;
+    ctrl.count[CNT_CORRECTED_ERRORS] = corrected_step;
+    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = uncorrectable_step;
   end
 
   // Status
@@ -389,7 +421,7 @@ module zf_repl
   end
 
   assign engine_idle = seq_idle && !search_active && quiet && next_empty && prev_empty &&
-      state_empty && tags_empty;
+      state_empty && tags_empty && corrected_owed_q == '0 && uncorrectable_owed_q == '0;
 
   // Acknowledge a pause once the tick and the search in flight have ended
   always_comb begin

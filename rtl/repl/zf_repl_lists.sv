@@ -4,60 +4,60 @@ module zf_repl_lists
   import zf_pkg::*;
   import zf_repl_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            clear,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic                                          clear,
     // List changes of this cycle, in order
-    input  zf_repl_change_t [     CHANGES-1:0]              change,
+    input  zf_repl_change_t [   CHANGES-1:0]              change,
     // Operations that read the links of their tag first
-    input  logic                                            slow_valid,
-    input  zf_repl_slow_e                                   slow_kind,
-    input  zf_tag_id_t                                      slow_id,
-    output logic                                            slow_busy,
-    output logic                                            slow_done,
+    input  logic                                          slow_valid,
+    input  zf_repl_slow_e                                 slow_kind,
+    input  zf_tag_id_t                                    slow_id,
+    output logic                                          slow_busy,
+    output logic                                          slow_done,
     // Heads and occupancy
-    output zf_tag_id_t      [       POOLS-1:0]              head_id,
-    output logic            [       POOLS-1:0]              head_ref,
-    output logic            [       POOLS-1:0]              head_ready,
-    output zf_repl_count_t  [       POOLS-1:0]              count,
-    output logic                                            quiet,
+    output zf_tag_id_t      [     POOLS-1:0]              head_id,
+    output logic            [     POOLS-1:0]              head_ref,
+    output logic            [     POOLS-1:0]              head_ready,
+    output zf_repl_count_t  [     POOLS-1:0]              count,
+    output logic                                          quiet,
     // Damaged words
-    output logic            [COUNT_STEP_W-1:0]              corrected,
-    output logic            [COUNT_STEP_W-1:0]              uncorrectable,
-    output zf_tag_id_t                                      damaged_id,
+    output logic            [  ERRORS_W-1:0]              corrected,
+    output logic            [  ERRORS_W-1:0]              uncorrectable,
+    output zf_tag_id_t                                    damaged_id,
     // Next links
-    output logic            [     CHANGES-1:0]              next_wr_valid,
-    output zf_tag_id_t      [     CHANGES-1:0]              next_wr_id,
-    output zf_tag_id_t      [     CHANGES-1:0]              next_wr_data,
-    output logic            [  LIST_READS-1:0]              next_rd_valid,
-    output zf_tag_id_t      [  LIST_READS-1:0]              next_rd_id,
-    input  logic            [  LIST_READS-1:0]              next_rd_grant,
-    input  logic            [  LIST_READS-1:0]              next_rsp_valid,
-    input  zf_tag_id_t      [  LIST_READS-1:0]              next_rsp_data,
-    input  logic            [  LIST_READS-1:0]              next_rsp_single,
-    input  logic            [  LIST_READS-1:0]              next_rsp_double,
+    output logic            [   CHANGES-1:0]              next_wr_valid,
+    output zf_tag_id_t      [   CHANGES-1:0]              next_wr_id,
+    output zf_tag_id_t      [   CHANGES-1:0]              next_wr_data,
+    output logic            [LIST_READS-1:0]              next_rd_valid,
+    output zf_tag_id_t      [LIST_READS-1:0]              next_rd_id,
+    input  logic            [LIST_READS-1:0]              next_rd_grant,
+    input  logic            [LIST_READS-1:0]              next_rsp_valid,
+    input  zf_tag_id_t      [LIST_READS-1:0]              next_rsp_data,
+    input  logic            [LIST_READS-1:0]              next_rsp_single,
+    input  logic            [LIST_READS-1:0]              next_rsp_double,
     // Previous links
-    output logic            [     CHANGES-1:0]              prev_wr_valid,
-    output zf_tag_id_t      [     CHANGES-1:0]              prev_wr_id,
-    output zf_tag_id_t      [     CHANGES-1:0]              prev_wr_data,
-    output logic                                            prev_rd_valid,
-    output zf_tag_id_t                                      prev_rd_id,
-    input  logic                                            prev_rd_grant,
-    input  logic                                            prev_rsp_valid,
-    input  zf_tag_id_t                                      prev_rsp_data,
-    input  logic                                            prev_rsp_single,
-    input  logic                                            prev_rsp_double,
+    output logic            [   CHANGES-1:0]              prev_wr_valid,
+    output zf_tag_id_t      [   CHANGES-1:0]              prev_wr_id,
+    output zf_tag_id_t      [   CHANGES-1:0]              prev_wr_data,
+    output logic                                          prev_rd_valid,
+    output zf_tag_id_t                                    prev_rd_id,
+    input  logic                                          prev_rd_grant,
+    input  logic                                          prev_rsp_valid,
+    input  zf_tag_id_t                                    prev_rsp_data,
+    input  logic                                          prev_rsp_single,
+    input  logic                                          prev_rsp_double,
     // Pool and reference state
-    output logic            [     CHANGES-1:0]              state_wr_valid,
-    output zf_tag_id_t      [     CHANGES-1:0]              state_wr_id,
-    output logic            [     CHANGES-1:0][STATE_W-1:0] state_wr_data,
-    output logic            [  LIST_READS-1:0]              state_rd_valid,
-    output zf_tag_id_t      [  LIST_READS-1:0]              state_rd_id,
-    input  logic            [  LIST_READS-1:0]              state_rd_grant,
-    input  logic            [  LIST_READS-1:0]              state_rsp_valid,
-    input  logic            [  LIST_READS-1:0][STATE_W-1:0] state_rsp_data,
-    input  logic            [  LIST_READS-1:0]              state_rsp_single,
-    input  logic            [  LIST_READS-1:0]              state_rsp_double
+    output logic            [   CHANGES-1:0]              state_wr_valid,
+    output zf_tag_id_t      [   CHANGES-1:0]              state_wr_id,
+    output logic            [   CHANGES-1:0][STATE_W-1:0] state_wr_data,
+    output logic            [LIST_READS-1:0]              state_rd_valid,
+    output zf_tag_id_t      [LIST_READS-1:0]              state_rd_id,
+    input  logic            [LIST_READS-1:0]              state_rd_grant,
+    input  logic            [LIST_READS-1:0]              state_rsp_valid,
+    input  logic            [LIST_READS-1:0][STATE_W-1:0] state_rsp_data,
+    input  logic            [LIST_READS-1:0]              state_rsp_single,
+    input  logic            [LIST_READS-1:0]              state_rsp_double
 );
 
   typedef enum logic [2:0] {
@@ -92,6 +92,7 @@ module zf_repl_lists
   zf_tag_id_t                               link_next_q;
   zf_tag_id_t                               link_prev_q;
   zf_pool_t                                 link_pool_q;
+  logic                                     link_member_q;
   logic                                     next_single_q;
   logic                                     next_double_q;
   logic                                     prev_single_q;
@@ -212,8 +213,10 @@ module zf_repl_lists
   // tail's next link can be words that were never written.
   assign slow_at_head = ahead_q[link_pool_q][0] == slow_id_q;
   assign slow_at_tail = tail_q[link_pool_q] == slow_id_q;
-  assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && !slow_at_tail;
-  assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && !slow_at_head;
+  assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && link_member_q &&
+      !slow_at_tail;
+  assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && link_member_q &&
+      !slow_at_head;
   assign slow_damaged = state_double_q || (next_used && next_double_q) ||
       (prev_used && prev_double_q);
   assign slow_apply = slow_state_q == SLOW_APPLY && !slow_damaged;
@@ -266,19 +269,21 @@ module zf_repl_lists
           state_pos_q[pool_index];
     end
 
-    // Reference or remove the slow operation's tag
+    // Reference or remove the slow operation's tag. A tag in no pool, such
+    // as a victim that the write stage dropped, keeps its stale links, so
+    // they are never followed.
     pool = link_pool_q;
-    if (slow_apply && slow_kind_q == SLOW_REFERENCE) begin
+    if (slow_apply && link_member_q && slow_kind_q == SLOW_REFERENCE) begin
       state_wr_valid[0] = 1'b1;
       state_wr_id[0] = slow_id_q;
-      state_wr_data[0] = {pool, 1'b1};
+      state_wr_data[0] = {1'b1, pool, 1'b1};
       for (int unsigned position = 0; position < AHEAD; position++) begin
         if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) begin
           n_ref[pool][position]   = 1'b1;
           n_known[pool][position] = 1'b1;
         end
       end
-    end else if (slow_apply && n_count[pool] != '0) begin
+    end else if (slow_apply && link_member_q && n_count[pool] != '0) begin
       at_head = n_ahead[pool][0] == slow_id_q;
       at_tail = n_tail[pool] == slow_id_q;
       hit = 1'b0;
@@ -303,6 +308,12 @@ module zf_repl_lists
         prev_wr_data[0] = link_prev_q;
       end
       n_count[pool] = n_count[pool] - 1'b1;
+      // Mark a removed tag as in no pool
+      if (slow_kind_q == SLOW_REMOVE) begin
+        state_wr_valid[0] = 1'b1;
+        state_wr_id[0] = slow_id_q;
+        state_wr_data[0] = '0;
+      end
     end
 
     for (int unsigned slot = 0; slot < CHANGES; slot++) begin
@@ -319,6 +330,12 @@ module zf_repl_lists
         n_state_pos[source] = n_state_pos[source] - 1'b1;
         n_count[source] = n_count[source] - 1'b1;
         if (n_count[source] == '0) n_tail[source] = '0;
+        // Mark a picked victim as in no pool
+        if (!work[slot].append) begin
+          state_wr_valid[slot] = 1'b1;
+          state_wr_id[slot] = work[slot].tag_id;
+          state_wr_data[slot] = '0;
+        end
       end
       // Append at the tail
       if (work[slot].valid && work[slot].append) begin
@@ -332,7 +349,7 @@ module zf_repl_lists
         end
         state_wr_valid[slot] = 1'b1;
         state_wr_id[slot] = work[slot].tag_id;
-        state_wr_data[slot] = {dest, work[slot].referenced};
+        state_wr_data[slot] = {1'b1, dest, work[slot].referenced};
         if (POOL_COUNT_W'(n_filled[dest]) == n_count[dest] &&
             n_count[dest] < POOL_COUNT_W'(AHEAD)) begin
           n_ahead[dest][n_filled[dest]] = work[slot].tag_id;
@@ -419,17 +436,18 @@ module zf_repl_lists
       state_double_q <= 1'b0;
     end
     if (next_rsp_valid[SLOW_PORT]) begin
-      link_next_q <= next_rsp_data[SLOW_PORT];
+      link_next_q   <= next_rsp_data[SLOW_PORT];
       next_single_q <= next_rsp_single[SLOW_PORT];
       next_double_q <= next_rsp_double[SLOW_PORT];
     end
     if (prev_rsp_valid) begin
-      link_prev_q <= prev_rsp_data;
+      link_prev_q   <= prev_rsp_data;
       prev_single_q <= prev_rsp_single;
       prev_double_q <= prev_rsp_double;
     end
     if (state_rsp_valid[SLOW_PORT]) begin
-      link_pool_q <= state_rsp_data[SLOW_PORT][STATE_W-1:1];
+      link_pool_q <= state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
+      link_member_q <= state_rsp_data[SLOW_PORT][STATE_MEMBER];
       state_single_q <= state_rsp_single[SLOW_PORT];
       state_double_q <= state_rsp_double[SLOW_PORT];
     end
@@ -469,20 +487,20 @@ module zf_repl_lists
     uncorrectable = '0;
     damaged_id = slow_id_q;
     for (int unsigned port = 0; port < POOLS; port++) begin
-      corrected += COUNT_STEP_W'(next_rsp_valid[port] && next_rsp_single[port]);
-      corrected += COUNT_STEP_W'(state_rsp_valid[port] && state_rsp_single[port]);
-      uncorrectable += COUNT_STEP_W'(next_rsp_valid[port] && next_rsp_double[port]);
-      uncorrectable += COUNT_STEP_W'(state_rsp_valid[port] && state_rsp_double[port]);
+      corrected += ERRORS_W'(next_rsp_valid[port] && next_rsp_single[port]);
+      corrected += ERRORS_W'(state_rsp_valid[port] && state_rsp_single[port]);
+      uncorrectable += ERRORS_W'(next_rsp_valid[port] && next_rsp_double[port]);
+      uncorrectable += ERRORS_W'(state_rsp_valid[port] && state_rsp_double[port]);
     end
 
     // Count the slow operation's words once it knows which it uses
     if (slow_state_q == SLOW_APPLY) begin
-      corrected += COUNT_STEP_W'(state_single_q);
-      corrected += COUNT_STEP_W'(next_used && next_single_q);
-      corrected += COUNT_STEP_W'(prev_used && prev_single_q);
-      uncorrectable += COUNT_STEP_W'(state_double_q);
-      uncorrectable += COUNT_STEP_W'(next_used && next_double_q);
-      uncorrectable += COUNT_STEP_W'(prev_used && prev_double_q);
+      corrected += ERRORS_W'(state_single_q);
+      corrected += ERRORS_W'(next_used && next_single_q);
+      corrected += ERRORS_W'(prev_used && prev_single_q);
+      uncorrectable += ERRORS_W'(state_double_q);
+      uncorrectable += ERRORS_W'(next_used && next_double_q);
+      uncorrectable += ERRORS_W'(prev_used && prev_double_q);
     end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       if (cut[pool]) damaged_id = a_tail[pool];

@@ -10,7 +10,13 @@ package zf_repl_pkg;
   localparam int unsigned AHEAD = 3;
   localparam int unsigned AHEAD_W = 2;
 
-  localparam int unsigned STATE_W = POOL_W + 1;
+  // State word {member, pool, referenced}. A cleared word names no pool.
+  localparam int unsigned STATE_W = POOL_W + 2;
+  localparam int unsigned STATE_MEMBER = STATE_W - 1;
+
+  // Damaged words found in one cycle: four refills of each of two RAMs, the
+  // slow operation's three words and three tag-bit reads
+  localparam int unsigned ERRORS_W = 4;
 
   // Read ports: one refill per pool, then the slow operation
   localparam int unsigned LIST_READS = POOLS + 1;

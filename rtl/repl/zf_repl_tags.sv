@@ -10,31 +10,31 @@ module zf_repl_tags
     localparam int unsigned OUTPUTS = 4,
     localparam int unsigned OUT_W   = $clog2(OUTPUTS + 1)
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             clear,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clear,
     // Tag bits of an inserted or replaced block
-    input  logic                             write_valid,
-    input  zf_tag_id_t                       write_id,
-    input  zf_tag_t                          write_tag,
+    input  logic                         write_valid,
+    input  zf_tag_id_t                   write_id,
+    input  zf_tag_t                      write_tag,
     // Victim read, answered in the next cycle
-    input  logic                             search_step,
-    input  logic                             pick,
-    input  zf_tag_id_t                       pick_id,
-    output zf_tag_t                          victim_tag,
+    input  logic                         search_step,
+    input  logic                         pick,
+    input  zf_tag_id_t                   pick_id,
+    output zf_tag_t                      victim_tag,
     // Two oldest entries of the sequencer's offer queue
-    input  logic          [             1:0] head_valid,
-    input  zf_repl_move_t [             1:0] head,
-    output logic          [             1:0] head_pop,
+    input  logic          [         1:0] head_valid,
+    input  zf_repl_move_t [         1:0] head,
+    output logic          [         1:0] head_pop,
     // Offers with their tag bits
-    output logic                             offer_valid,
-    input  logic                             offer_ready,
-    output zf_offer_t                        offer,
+    output logic                         offer_valid,
+    input  logic                         offer_ready,
+    output zf_offer_t                    offer,
     // Damaged words
-    output logic          [COUNT_STEP_W-1:0] corrected,
-    output logic          [COUNT_STEP_W-1:0] uncorrectable,
-    output zf_tag_id_t                       damaged_id,
-    output logic                             empty
+    output logic          [ERRORS_W-1:0] corrected,
+    output logic          [ERRORS_W-1:0] uncorrectable,
+    output zf_tag_id_t                   damaged_id,
+    output logic                         empty
 );
 
   typedef logic [TAG_ID_W-2:0] half_addr_t;
@@ -175,14 +175,14 @@ module zf_repl_tags
     damaged_id = read_offer_q[0].tag_id;
     for (int slot = 1; slot >= 0; slot--) begin
       if (offer_read_q[slot]) begin
-        corrected += COUNT_STEP_W'(single[read_offer_q[slot].tag_id[0]]);
-        uncorrectable += COUNT_STEP_W'(double[read_offer_q[slot].tag_id[0]]);
+        corrected += ERRORS_W'(single[read_offer_q[slot].tag_id[0]]);
+        uncorrectable += ERRORS_W'(double[read_offer_q[slot].tag_id[0]]);
         if (double[read_offer_q[slot].tag_id[0]]) damaged_id = read_offer_q[slot].tag_id;
       end
     end
     if (victim_read_q) begin
-      corrected += COUNT_STEP_W'(single[victim_half_q]);
-      uncorrectable += COUNT_STEP_W'(double[victim_half_q]);
+      corrected += ERRORS_W'(single[victim_half_q]);
+      uncorrectable += ERRORS_W'(double[victim_half_q]);
       if (double[victim_half_q]) damaged_id = victim_id_q;
     end
   end

@@ -30,6 +30,9 @@ constexpr unsigned kRowBits = kIdBits - 2;
 constexpr unsigned kAhead = 3;
 constexpr unsigned kBacklogCounter = 14;  // CNT_TICK_BACKLOG
 constexpr unsigned kDroppedCounter = 11;  // CNT_RECOMP_DROPPED
+constexpr unsigned kCorrectedCounter = 19;  // CNT_CORRECTED_ERRORS
+constexpr unsigned kUncorrectableCounter = 20;  // CNT_UNCORRECTABLE_ERRORS
+constexpr unsigned kErrAddrBits = 48;  // address field below the error detail
 constexpr unsigned kTagBits = 48 - 7 - 7;  // TAG_W at 128 sets
 constexpr uint64_t kTagMask = (uint64_t(1) << kTagBits) - 1;
 
@@ -121,7 +124,7 @@ class Bench {
     snoop(r->ENGINE(u_prev__DOT__bank_en), r->ENGINE(u_prev__DOT__bank_we),
           r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kIdBits, prev_);
     snoop(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
-          r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 3, state_);
+          r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 4, state_);
     if (dut_->offer_valid && dut_->offer_ready) {
       uint64_t offer = dut_->offer;
       offers_.push_back({uint32_t(offer >> (kTagBits + 2)) & kIdMask, (offer >> 2) & kTagMask,
@@ -133,6 +136,11 @@ class Bench {
     ops_accepted_ += dut_->op_valid && dut_->op_ready;
     backlog_steps_ += counter(kBacklogCounter);
     dropped_offers_ += counter(kDroppedCounter);
+    corrected_ += counter(kCorrectedCounter);
+    uncorrectable_ += counter(kUncorrectableCounter);
+    if (dut_->errlog_valid && dut_->errlog_ready) {
+      logged_.push_back(wide_bits(dut_->errlog, kErrAddrBits, 16));
+    }
     dut_->clk = 1;
     dut_->eval();
     ++cycles_;
@@ -242,7 +250,8 @@ class Bench {
           return false;
         }
         unsigned state = state_[got[i]];
-        if ((state >> 1) != p || (state & 1) != unsigned(model_.referenced(got[i]))) {
+        if (!(state >> 3 & 1) || (state >> 1 & 3) != p ||
+            (state & 1) != unsigned(model_.referenced(got[i]))) {
           *why = "state of " + std::to_string(got[i]);
           return false;
         }
@@ -264,6 +273,13 @@ class Bench {
     if (dut_pending != want_pending) {
       *why = "pending table differs";
       return false;
+    }
+    // A pending victim belongs to no pool
+    for (uint32_t id : want_pending) {
+      if (state_[id] != 0) {
+        *why = "state of pending victim " + std::to_string(id) + " names a pool";
+        return false;
+      }
     }
     return true;
   }
@@ -404,6 +420,9 @@ class Bench {
   unsigned ops_accepted_ = 0;
   uint64_t backlog_steps_ = 0;
   uint64_t dropped_offers_ = 0;
+  uint64_t corrected_ = 0;
+  uint64_t uncorrectable_ = 0;
+  std::vector<uint32_t> logged_;
   uint64_t cycles_ = 0;
 };
 
@@ -595,6 +614,114 @@ int main(int argc, char** argv) {
     bench.dut_->cmd = 0;
     if (ok) ok = bench.search(&why) && bench.compare(&why);
     report("pause_request", ok, why);
+  }
+
+  // A victim that the write stage dropped stays resident in no pool, and its
+  // later reference, eviction and replacement leave the lists intact
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    for (uint32_t id = 0; id < 12 && ok; ++id) ok = bench.insert(id);
+    for (int i = 0; i < 2 && ok; ++i) ok = bench.tick(&why);
+    if (ok) ok = bench.search(&why) && bench.compare(&why);
+    uint32_t victim = ok && !bench.pending_.empty() ? bench.pending_.back().first : Pools::kNone;
+    if (ok && victim == Pools::kNone) ok = false, why = "no victim";
+    if (ok) {
+      bench.pending_.clear();
+      ok = bench.send(kDropped, victim) && bench.compare(&why);
+    }
+    if (ok) ok = bench.send(kReference, victim) && bench.compare(&why);
+    if (ok) ok = bench.send(kRemove, victim) && bench.compare(&why);
+    if (ok) {
+      bench.model_.insert_tail(victim, 0);
+      ok = bench.send(kReplace, victim) && bench.compare(&why);
+    }
+    for (int i = 0; i < 4 && ok; ++i) ok = bench.tick(&why) && bench.compare(&why);
+    if (!ok && why.empty()) why = "operation not finished";
+    report("dropped_victim_resident", ok, why);
+  }
+
+  // Damaged tag bits: a double error goes out with the victim and with an
+  // offer, both logged, and single errors of the promoted heads are corrected
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    for (uint32_t id = 0; id < 16 && ok; ++id) ok = bench.insert(id);
+    for (uint32_t id = 0; id < 4 && ok; ++id) {
+      bench.model_.set_referenced(id, true);
+      ok = bench.send(kReference, id);
+    }
+    if (!ok) why = "setup";
+    // Tag IDs 0 to 7 sit in row 0 of the two tag RAMs at 128 sets
+    auto& low = bench.root()->ENGINE(
+        u_tags__DOT__g_half__BRA__0__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
+    auto& high = bench.root()->ENGINE(
+        u_tags__DOT__g_half__BRA__1__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
+    auto flip = [&](uint32_t id, uint64_t bits) {
+      auto& mem = (id & 1) ? high : low;
+      mem[id >> 1] ^= bits;
+    };
+    flip(0, 0x5);
+    flip(1, 0x8);
+    flip(2, 0x10);
+    flip(3, 0x400);
+    flip(4, 0x30);
+    std::vector<uint32_t> moved;
+    auto picked = bench.model_.pick_victim([](uint32_t) { return false; }, moved);
+    bench.offers_.clear();
+    bench.corrected_ = 0;
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    bench.dut_->reclaim_valid = 1;
+    bool ended = false;
+    for (unsigned i = 0; i < 200 && ok && !ended; ++i) {
+      bench.cycle();
+      ended = bench.reclaim_taken_;
+    }
+    bench.dut_->reclaim_valid = 0;
+    bench.cycle();
+    if (ok && (!ended || !picked || *picked != 4 || moved.size() != 4)) {
+      ok = false, why = "search did not pick tag 4 behind four promotions";
+    }
+    if (ok && (!bench.dut_->victim_valid || victim_id(bench.dut_->victim) != 4)) {
+      ok = false, why = "no victim 4";
+    }
+    if (ok && victim_tag(bench.dut_->victim) == bench.tags_[4]) {
+      ok = false, why = "victim carries undamaged bits";
+    }
+    bench.dut_->victim_ready = 1;
+    bench.cycle();
+    bench.dut_->victim_ready = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    for (int i = 0; i < 8; ++i) bench.cycle();
+    if (ok && bench.offers_.size() != 4) ok = false, why = "four offers expected";
+    for (size_t i = 0; i < bench.offers_.size() && ok; ++i) {
+      bool intact = bench.offers_[i].tag == bench.tags_[bench.offers_[i].id];
+      if (intact != (bench.offers_[i].id != 0)) {
+        ok = false, why = "offer " + std::to_string(bench.offers_[i].id) + " bits";
+      }
+    }
+    if (ok && (bench.corrected_ != 3 || bench.uncorrectable_ != 2)) {
+      ok = false, why = "counted " + std::to_string(bench.corrected_) + " corrected and " +
+                        std::to_string(bench.uncorrectable_) + " uncorrectable";
+    }
+    std::sort(bench.logged_.begin(), bench.logged_.end());
+    if (ok && bench.logged_ != std::vector<uint32_t>{0, 4}) ok = false, why = "logged tag IDs";
+    // The write stage drops the victim, which is later evicted from its set
+    if (ok) ok = bench.send(kDropped, 4) && bench.compare(&why);
+    if (ok) ok = bench.send(kRemove, 4) && bench.compare(&why);
+    // Repair the words, so the ticks that follow offer intact bits
+    flip(0, 0x5);
+    flip(1, 0x8);
+    flip(2, 0x10);
+    flip(3, 0x400);
+    for (int i = 0; i < 4 && ok; ++i) ok = bench.tick(&why) && bench.compare(&why);
+    if (!ok && why.empty()) why = "operation not finished";
+    report("tag_bits_errors", ok, why);
   }
 
   // Streamed ticks and inserts with victim picks: the model follows the engine's
