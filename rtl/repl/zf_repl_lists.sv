@@ -62,7 +62,6 @@ module zf_repl_lists
 
   typedef enum logic [2:0] {
     SLOW_IDLE,
-    SLOW_WAIT,
     SLOW_READ,
     SLOW_RSP,
     SLOW_APPLY
@@ -105,6 +104,7 @@ module zf_repl_lists
   logic                                     prev_used;
   logic                                     slow_damaged;
   logic                                     slow_hold;
+  logic                                     slow_reading;
   logic                                     slow_apply;
 
   // Lists after the read results, then after the changes
@@ -199,16 +199,19 @@ module zf_repl_lists
         end
       end
     end
-    next_rd_valid[SLOW_PORT] = slow_state_q == SLOW_READ && !slow_asked_q[0];
+    next_rd_valid[SLOW_PORT] = slow_reading && !slow_asked_q[0];
     next_rd_id[SLOW_PORT] = slow_id_q;
-    state_rd_valid[SLOW_PORT] = slow_state_q == SLOW_READ && !slow_asked_q[2];
+    state_rd_valid[SLOW_PORT] = slow_reading && !slow_asked_q[2];
     state_rd_id[SLOW_PORT] = slow_id_q;
-    prev_rd_valid = slow_state_q == SLOW_READ && !slow_asked_q[1];
+    prev_rd_valid = slow_reading && !slow_asked_q[1];
     prev_rd_id = slow_id_q;
   end
 
-  assign slow_hold  = slow_state_q == SLOW_READ || slow_state_q == SLOW_RSP ||
-      slow_state_q == SLOW_APPLY;
+  // Hold the refills from the slow operation's turn on, and read its words
+  // once the refills in flight have returned, so no refill can return a link
+  // that the operation rewrites
+  assign slow_hold = slow_state_q != SLOW_IDLE;
+  assign slow_reading = slow_state_q == SLOW_READ && next_busy_q == '0 && state_busy_q == '0;
   // Judge only the words the operation uses. A head's previous link and a
   // tail's next link can be words that were never written.
   assign slow_at_head = ahead_q[link_pool_q][0] == slow_id_q;
@@ -388,7 +391,7 @@ module zf_repl_lists
     end
   end
 
-  // Slow operation: wait for a full lookahead, read, then apply
+  // Slow operation: read, then apply
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       slow_state_q <= SLOW_IDLE;
@@ -397,12 +400,8 @@ module zf_repl_lists
     end else begin
       unique case (slow_state_q)
         SLOW_IDLE: begin
-          if (slow_valid) slow_state_q <= SLOW_WAIT;
-        end
-        SLOW_WAIT: begin
           slow_asked_q <= '0;
-          slow_got_q   <= '0;
-          if (quiet) slow_state_q <= SLOW_READ;
+          if (slow_valid) slow_state_q <= SLOW_READ;
         end
         SLOW_READ: begin
           slow_asked_q <= slow_asked_q |
@@ -423,7 +422,7 @@ module zf_repl_lists
       endcase
       slow_got_q <= slow_got_q |
           {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]};
-      if (slow_state_q == SLOW_WAIT) slow_got_q <= '0;
+      if (slow_state_q == SLOW_IDLE) slow_got_q <= '0;
     end
   end
 
