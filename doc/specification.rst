@@ -852,6 +852,13 @@ An operation that reaches the write stage after the commit sees the compressed
 block. A recompressed block stays in its pool at its place. A clean does not
 set the abort flag, because it leaves the block's data as it is.
 
+The controller counts ``RECOMP_STARTED``, ``RECOMP_SKIPPED``,
+``RECOMP_COMMITTED`` and ``RECOMP_ABORTED`` from the answers it takes, one
+event for each answer. A commit that the controller cancels itself (no
+segments, uncorrectable data) is answered like any other and counted as
+aborted, so once no job is in flight the started count equals the committed
+count plus the aborted count.
+
 Eviction and write-back
 -----------------------
 

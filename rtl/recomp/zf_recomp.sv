@@ -225,7 +225,8 @@ module zf_recomp
   assign ctrl.errlog_valid = errlog_valid_q;
   assign ctrl.errlog = errlog_q;
 
-  // Count events
+  // Count events. The tag pipeline leaves the start and commit answers to this
+  // count, because only the controller sees cancelled commits.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;

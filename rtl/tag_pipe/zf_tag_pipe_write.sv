@@ -787,6 +787,8 @@ module zf_tag_pipe_write
         end
 
         // -----------------------------------------------------------------
+        // The recompression controller counts starts, skips, commits and
+        // aborts from these answers, cancelled commits included
         OPK_START: begin
           start_valid = 1'b1;
           start_data.block = block_of(entry.tag, op.set);
@@ -796,10 +798,8 @@ module zf_tag_pipe_write
               op.id_ptr_bad == '0 && recomp_match(recomp_active, recomp_id, op.tag_id) == '0) begin
             start_data.status = START_ACCEPTED;
             recomp_set = 1'b1;
-            count[CNT_RECOMP_STARTED] = COUNT_STEP_W'(1);
           end else begin
             start_data.status = START_SKIPPED;
-            count[CNT_RECOMP_SKIPPED] = COUNT_STEP_W'(1);
           end
         end
 
@@ -815,10 +815,8 @@ module zf_tag_pipe_write
             free_valid = op.size < SIZE_RAW && op.size != '0;
             free_data.mask = ptr_mask(op.size);
             free_data.ptrs = op.ptrs;
-            count[CNT_RECOMP_ABORTED] = COUNT_STEP_W'(1);
           end else begin
             commit_data.status = COMMIT_DONE;
-            count[CNT_RECOMP_COMMITTED] = COUNT_STEP_W'(1);
             new_entry = entry;
             row_write = 1'b1;
             if (op.size >= SIZE_RAW) begin
