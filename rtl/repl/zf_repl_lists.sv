@@ -63,8 +63,7 @@ module zf_repl_lists
   typedef enum logic [2:0] {
     SLOW_IDLE,
     SLOW_READ,
-    SLOW_RSP,
-    SLOW_APPLY
+    SLOW_RSP
   } slow_state_e;
 
   typedef zf_tag_id_t [AHEAD-1:0] ahead_ids_t;
@@ -98,6 +97,17 @@ module zf_repl_lists
   logic                                     prev_double_q;
   logic                                     state_single_q;
   logic                                     state_double_q;
+  logic                                     slow_answered;
+  zf_tag_id_t                               link_next;
+  zf_tag_id_t                               link_prev;
+  zf_pool_t                                 link_pool;
+  logic                                     link_member;
+  logic                                     next_single;
+  logic                                     next_double;
+  logic                                     prev_single;
+  logic                                     prev_double;
+  logic                                     state_single;
+  logic                                     state_double;
   logic                                     slow_at_head;
   logic                                     slow_at_tail;
   logic                                     next_used;
@@ -214,15 +224,29 @@ module zf_repl_lists
   assign slow_reading = slow_state_q == SLOW_READ && next_busy_q == '0 && state_busy_q == '0;
   // Judge only the words the operation uses. A head's previous link and a
   // tail's next link can be words that were never written.
-  assign slow_at_head = ahead_q[link_pool_q][0] == slow_id_q;
-  assign slow_at_tail = tail_q[link_pool_q] == slow_id_q;
-  assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && link_member_q &&
-      !slow_at_tail;
-  assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double_q && link_member_q &&
-      !slow_at_head;
-  assign slow_damaged = state_double_q || (next_used && next_double_q) ||
-      (prev_used && prev_double_q);
-  assign slow_apply = slow_state_q == SLOW_APPLY && !slow_damaged;
+  // Apply the slow operation in the cycle its last word arrives, taking the
+  // words of this cycle's answers and the registered ones of earlier cycles
+  assign slow_answered = slow_state_q == SLOW_RSP &&
+      (slow_got_q | {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]}) == '1;
+  assign link_next = next_rsp_valid[SLOW_PORT] ? next_rsp_data[SLOW_PORT] : link_next_q;
+  assign next_single = next_rsp_valid[SLOW_PORT] ? next_rsp_single[SLOW_PORT] : next_single_q;
+  assign next_double = next_rsp_valid[SLOW_PORT] ? next_rsp_double[SLOW_PORT] : next_double_q;
+  assign link_prev = prev_rsp_valid ? prev_rsp_data : link_prev_q;
+  assign prev_single = prev_rsp_valid ? prev_rsp_single : prev_single_q;
+  assign prev_double = prev_rsp_valid ? prev_rsp_double : prev_double_q;
+  assign link_pool = state_rsp_valid[SLOW_PORT] ? state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1] :
+      link_pool_q;
+  assign link_member = state_rsp_valid[SLOW_PORT] ? state_rsp_data[SLOW_PORT][STATE_MEMBER] :
+      link_member_q;
+  assign state_single = state_rsp_valid[SLOW_PORT] ? state_rsp_single[SLOW_PORT] : state_single_q;
+  assign state_double = state_rsp_valid[SLOW_PORT] ? state_rsp_double[SLOW_PORT] : state_double_q;
+
+  assign slow_at_head = ahead_q[link_pool][0] == slow_id_q;
+  assign slow_at_tail = tail_q[link_pool] == slow_id_q;
+  assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_tail;
+  assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_head;
+  assign slow_damaged = state_double || (next_used && next_double) || (prev_used && prev_double);
+  assign slow_apply = slow_answered && !slow_damaged;
 
   // Add the replace's append behind the removal
   always_comb begin
@@ -275,8 +299,8 @@ module zf_repl_lists
     // Reference or remove the slow operation's tag. A tag in no pool, such
     // as a victim that the write stage dropped, keeps its stale links, so
     // they are never followed.
-    pool = link_pool_q;
-    if (slow_apply && link_member_q && slow_kind_q == SLOW_REFERENCE) begin
+    pool = link_pool;
+    if (slow_apply && link_member && slow_kind_q == SLOW_REFERENCE) begin
       state_wr_valid[0] = 1'b1;
       state_wr_id[0] = slow_id_q;
       state_wr_data[0] = {1'b1, pool, 1'b1};
@@ -286,7 +310,7 @@ module zf_repl_lists
           n_known[pool][position] = 1'b1;
         end
       end
-    end else if (slow_apply && link_member_q && n_count[pool] != '0) begin
+    end else if (slow_apply && link_member && n_count[pool] != '0) begin
       at_head = n_ahead[pool][0] == slow_id_q;
       at_tail = n_tail[pool] == slow_id_q;
       hit = 1'b0;
@@ -299,16 +323,16 @@ module zf_repl_lists
         end
       end
       if (hit) n_filled[pool] = n_filled[pool] - 1'b1;
-      if (at_tail) n_tail[pool] = link_prev_q;
+      if (at_tail) n_tail[pool] = link_prev;
       // Relink the neighbours. A head's previous link and a tail's next link
       // are never read, so they are left stale.
       if (!at_head && !at_tail) begin
         next_wr_valid[0] = 1'b1;
-        next_wr_id[0] = link_prev_q;
-        next_wr_data[0] = link_next_q;
+        next_wr_id[0] = link_prev;
+        next_wr_data[0] = link_next;
         prev_wr_valid[0] = 1'b1;
-        prev_wr_id[0] = link_next_q;
-        prev_wr_data[0] = link_prev_q;
+        prev_wr_id[0] = link_next;
+        prev_wr_data[0] = link_prev;
       end
       n_count[pool] = n_count[pool] - 1'b1;
       // Mark a removed tag as in no pool
@@ -412,12 +436,8 @@ module zf_repl_lists
           end
         end
         SLOW_RSP: begin
-          if ((slow_got_q | {state_rsp_valid[SLOW_PORT], prev_rsp_valid,
-                             next_rsp_valid[SLOW_PORT]}) == '1) begin
-            slow_state_q <= SLOW_APPLY;
-          end
+          if (slow_answered) slow_state_q <= SLOW_IDLE;
         end
-        SLOW_APPLY: slow_state_q <= SLOW_IDLE;
         default: slow_state_q <= SLOW_IDLE;
       endcase
       slow_got_q <= slow_got_q |
@@ -453,7 +473,7 @@ module zf_repl_lists
   end
 
   assign slow_busy = slow_state_q != SLOW_IDLE;
-  assign slow_done = slow_state_q == SLOW_APPLY;
+  assign slow_done = slow_answered;
 
   // Quiet: every lookahead full and no read in flight
   always_comb begin
@@ -493,13 +513,13 @@ module zf_repl_lists
     end
 
     // Count the slow operation's words once it knows which it uses
-    if (slow_state_q == SLOW_APPLY) begin
-      corrected += ERRORS_W'(state_single_q);
-      corrected += ERRORS_W'(next_used && next_single_q);
-      corrected += ERRORS_W'(prev_used && prev_single_q);
-      uncorrectable += ERRORS_W'(state_double_q);
-      uncorrectable += ERRORS_W'(next_used && next_double_q);
-      uncorrectable += ERRORS_W'(prev_used && prev_double_q);
+    if (slow_answered) begin
+      corrected += ERRORS_W'(state_single);
+      corrected += ERRORS_W'(next_used && next_single);
+      corrected += ERRORS_W'(prev_used && prev_single);
+      uncorrectable += ERRORS_W'(state_double);
+      uncorrectable += ERRORS_W'(next_used && next_double);
+      uncorrectable += ERRORS_W'(prev_used && prev_double);
     end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       if (cut[pool]) damaged_id = a_tail[pool];

@@ -724,6 +724,91 @@ int main(int argc, char** argv) {
     report("tag_bits_errors", ok, why);
   }
 
+  // Ticks, replacements and references back to back, as a miss stream with
+  // set-local evictions and hits sends them; the model follows the engine's
+  // order
+  {
+    constexpr unsigned kPairs = 1000;
+    constexpr uint32_t kMembers = 2000;
+    Bench bench;
+    bench.reset();
+    std::mt19937 rng(21);
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    std::printf("repl: stream_replace setup\n");
+    for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
+    for (uint32_t id = 0; id < kMembers && ok; id += 3) {
+      model.set_referenced(id, true);
+      ok = bench.send(kReference, id);
+    }
+    for (int i = 0; i < 200 && ok; ++i) ok = bench.tick(&why);
+    if (!ok && why.empty()) why = "setup";
+    std::deque<std::pair<unsigned, uint32_t>> stream;
+    for (unsigned i = 0; i < kPairs; ++i) {
+      stream.push_back({kTick, 0});
+      stream.push_back({kReplace, uint32_t(rng() % kMembers)});
+      stream.push_back({kReference, uint32_t(rng() % kMembers)});
+    }
+    std::string stream_why;
+    unsigned moves = 0;
+    unsigned offers = 0;
+    bool accepted = false;
+    auto* r = bench.root();
+    bench.observer_ = [&]() {
+      auto* dut = bench.dut_.get();
+      accepted = dut->op_valid && dut->op_ready;
+      offers += dut->offer_valid && dut->offer_ready;
+      if (r->ENGINE(u_seq__DOT__start_tick)) {
+        std::vector<uint32_t> moved;
+        model.tick(moved);
+        moves += unsigned(moved.size());
+      }
+      if (r->ENGINE(u_seq__DOT__pop)) {
+        unsigned kind = r->ENGINE(u_seq__DOT__front_kind);
+        uint32_t id = r->ENGINE(u_seq__DOT__front_id);
+        if (kind == kReplace) {
+          model.remove(id);
+          model.insert_tail(id, 0);
+        } else if (kind == kReference) {
+          model.set_referenced(id, true);
+        } else {
+          stream_why = "unexpected operation kind " + std::to_string(kind);
+        }
+      }
+    };
+    uint64_t start = bench.cycles_;
+    bool holding = false;
+    while (ok && stream_why.empty() && !stream.empty() && bench.cycles_ < start + 40ull * kPairs) {
+      // Reference the head of pool 0 every other time, so the ticks move blocks
+      if (!holding && stream.front().first == kReference && rng() % 2 && model.size(0) != 0) {
+        stream.front().second = model.contents(0).front();
+      }
+      if (!holding) bench.dut_->op = bench.op_word(stream.front().first, stream.front().second);
+      holding = true;
+      bench.dut_->op_valid = 1;
+      bench.cycle();
+      if (accepted) {
+        holding = false;
+        stream.pop_front();
+      }
+    }
+    bench.dut_->op_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle after the stream";
+    uint64_t cycles = bench.cycles_ - start;
+    bench.observer_ = nullptr;
+    if (ok && !stream_why.empty()) ok = false, why = stream_why;
+    if (ok && !stream.empty()) ok = false, why = "stream not taken";
+    if (ok) ok = bench.compare(&why);
+    if (ok && offers != moves) {
+      ok = false, why = std::to_string(offers) + " offers for " + std::to_string(moves) + " moves";
+    }
+    std::printf("repl: %u ticks with a replacement and a reference each in %llu cycles, "
+                "%.2f cycles per tick, %u blocks changed pool\n",
+                kPairs, (unsigned long long)cycles, double(cycles) / kPairs, moves);
+    report("stream_replace_model", ok, why);
+  }
+
   // Streamed ticks and inserts with victim picks: the model follows the engine's
   // order of ticks, inserts and searches, and the rate must reach one pair per
   // four cycles, first with a victim every fourth pair, then with one per pair
