@@ -17,6 +17,7 @@ module zf_repl
   localparam int unsigned OWED_W = ERRORS_W + 2;
 
   logic                                            init_done_q;
+  zf_count_steps_t                                 count_q;
   logic                                            clear;
   logic                                            enable;
   logic                                            pause;
@@ -406,13 +407,20 @@ module zf_repl
     end
   end
 
-  // Counter steps
-  always_comb begin
-    ctrl.count = '0;
-    ctrl.count[CNT_TICK_BACKLOG] = COUNT_STEP_W'(backlog_step);
-    ctrl.count[CNT_CORRECTED_ERRORS] = corrected_step;
-    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = uncorrectable_step;
+  // Register the counter steps, because the damaged-word sums come late from
+  // the decoders and the counters add the steps of every unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= '0;
+      count_q[CNT_TICK_BACKLOG] <= COUNT_STEP_W'(backlog_step);
+      count_q[CNT_CORRECTED_ERRORS] <= corrected_step;
+      count_q[CNT_UNCORRECTABLE_ERRORS] <= uncorrectable_step;
+    end
   end
+
+  assign ctrl.count = count_q;
 
   // Status
   always_ff @(posedge clk) begin
