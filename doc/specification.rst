@@ -285,10 +285,15 @@ Replacement state
 
 The replacement engine keeps, per tag ID, a next link and a previous link
 (each a tag ID with its own code, in two RAMs of four banks selected by the
-tag ID's low two bits) and a state word {pool[1:0], referenced} with a (7,3)
-code. It also keeps the tag bits of every tag ID with their own SECDED code, in
-a RAM with one read and one write port. An insert or a replace writes them
-when the engine carries it out, and a victim pick or an offer reads them. The
+tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
+an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
+word names no pool. A picked victim and a removed tag get a cleared word, so a
+later operation on a tag that is in no pool never follows its stale links. It also keeps the tag bits of every tag ID with their own SECDED code, in
+two RAMs with one read and one write port each, selected by the tag ID's low
+bit. An insert or a replace writes them when the engine carries it out, and a
+victim pick or an offer reads them. A victim pick takes its RAM in the cycle of
+the pick, and the two oldest offers read in the same cycle from the RAMs left
+over, in queue order, so offers leave at one per cycle beside the picks. The
 heads and tails of the four pools, their occupancies and the next two IDs
 behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere
@@ -333,8 +338,8 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
      - (21,15)
      - one link
    * - Pool state RAM
-     - (7,3)
-     - {pool, referenced}
+     - (8,4)
+     - {member, pool, referenced}
    * - Segment free lists
      - (18,12)
      - one row index
@@ -847,6 +852,13 @@ An operation that reaches the write stage after the commit sees the compressed
 block. A recompressed block stays in its pool at its place. A clean does not
 set the abort flag, because it leaves the block's data as it is.
 
+The controller counts ``RECOMP_STARTED``, ``RECOMP_SKIPPED``,
+``RECOMP_COMMITTED`` and ``RECOMP_ABORTED`` from the answers it takes, one
+event for each answer. A commit that the controller cancels itself (no
+segments, uncorrectable data) is answered like any other and counted as
+aborted, so once no job is in flight the started count equals the committed
+count plus the aborted count.
+
 Eviction and write-back
 -----------------------
 
@@ -1081,8 +1093,10 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Pool tag bits
      - 10
      - The victim or offer leaves with the damaged bits. The write stage
-       drops such a victim, and the block leaves the pools as it does behind
-       a damaged link.
+       drops such a victim, and the block stays resident in no pool. Its state
+       word names no pool, so a later eviction, reference or replacement of
+       the block leaves the lists untouched, and a replacement puts the new
+       block at the tail of pool 0.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back
