@@ -218,14 +218,14 @@ module zf_tag_pipe
   zf_mshr_idx_t                            hold_mshr;
   zf_tag_id_t                              hold_id;
   logic                                    open_pending;
+  logic                                    jobs_pending;
   logic                                    queues_empty;
 
   // Data unit
   logic                                    write_done;
   zf_req_idx_t                             write_done_req;
   logic                                    write_done_error;
-  logic                                    slot_done;
-  logic               [    HIT_SLOT_W-1:0] slot_done_index;
+  logic               [     HIT_SLOTS-1:0] slot_done;
   logic                                    data_idle;
   logic                                    job_queue_empty;
   logic                                    ctx_job_push;
@@ -796,7 +796,9 @@ module zf_tag_pipe
     end else begin
       // Mark before the releases, because an early hit can lose its slot to a pointer error at once
       if (s3_valid_q && w_hit) slot_valid_q[free_slot] <= 1'b1;
-      if (slot_done) slot_valid_q[slot_done_index] <= 1'b0;
+      for (int unsigned i = 0; i < HIT_SLOTS; i++) begin
+        if (slot_done[i]) slot_valid_q[i] <= 1'b0;
+      end
       if (ptr_slot_free) slot_valid_q[ptr_slot_index] <= 1'b0;
       if (open_slot_free) slot_valid_q[open_slot_index] <= 1'b0;
       if (hold_set) hold_valid_q[hold_mshr] <= 1'b1;
@@ -831,7 +833,7 @@ module zf_tag_pipe
       wake_q <= 1'b0;
     end else begin
       pending_valid_q <= repl.pending.valid;
-      wake_q <= slot_done || ptr_slot_free || open_slot_free || (s3_valid_q && w_hold_clear) ||
+      wake_q <= slot_done != '0 || ptr_slot_free || open_slot_free || (s3_valid_q && w_hold_clear) ||
           (pending_valid_q & ~repl.pending.valid) != '0;
     end
   end
@@ -927,6 +929,7 @@ module zf_tag_pipe
       .hold_mshr          (hold_mshr),
       .hold_id            (hold_id),
       .open_pending       (open_pending),
+      .jobs_pending       (jobs_pending),
       .queues_empty       (queues_empty)
   );
 
@@ -965,7 +968,6 @@ module zf_tag_pipe
       .write_done_req  (write_done_req),
       .write_done_error(write_done_error),
       .slot_done       (slot_done),
-      .slot_done_index (slot_done_index),
       .drop_valid      (data_drop_valid),
       .drop_ready      (data_drop_ready),
       .drop_op         (data_drop_op),

@@ -36,7 +36,10 @@ bind zf_tag_pipe zf_tag_pipe_checker u_checker (
     .complete          (complete.complete),
     .install_resp_valid(miss.install_resp_valid),
     .install_resp_ready(miss.install_resp_ready),
-    .install_resp      (miss.install_resp)
+    .install_resp      (miss.install_resp),
+    .slot_valid        (slot_valid_q),
+    .jobs_pending      (jobs_pending),
+    .data_idle         (data_idle)
 );
 
 bind zf_tag_pipe_fifo zf_tag_pipe_fifo_checker #(

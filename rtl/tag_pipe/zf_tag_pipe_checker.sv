@@ -40,8 +40,13 @@ module zf_tag_pipe_checker
     input zf_complete_t                     complete,
     input logic                             install_resp_valid,
     input logic                             install_resp_ready,
-    input zf_install_resp_t                 install_resp
+    input zf_install_resp_t                 install_resp,
+    input logic             [HIT_SLOTS-1:0] slot_valid,
+    input logic                             jobs_pending,
+    input logic                             data_idle
 );
+
+  localparam int unsigned SLOT_FREE_BOUND = 4;
 
   // One operation per set between set read and write stage
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s2_valid |-> s1_set != s2_set);
@@ -80,6 +85,18 @@ module zf_tag_pipe_checker
 
   // A hit takes a busy slot only when one is free
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid && w_hit |-> free_slot_valid);
+
+  // Once no hit job is left in the pointer stage, the queues or the data unit, every hit slot
+  // is free within a few cycles
+  logic [$clog2(SLOT_FREE_BOUND+1)-1:0] stale_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) stale_q <= '0;
+    else if (slot_valid == '0 || (s3_valid && w_hit) || jobs_pending || !data_idle) stale_q <= '0;
+    else if (stale_q != SLOT_FREE_BOUND) stale_q <= stale_q + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) stale_q < SLOT_FREE_BOUND)
+  else $error("hit slot %b still busy with no job in flight", slot_valid);
 
   // An operation either parks or replays, never both
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !(w_park && w_replay));

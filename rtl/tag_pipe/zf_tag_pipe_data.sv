@@ -46,8 +46,7 @@ module zf_tag_pipe_data
     output logic                         write_done,
     output zf_req_idx_t                  write_done_req,
     output logic                         write_done_error,
-    output logic                         slot_done,
-    output logic        [HIT_SLOT_W-1:0] slot_done_index,
+    output logic        [ HIT_SLOTS-1:0] slot_done,
 
     // Compressed block with a damaged segment or format error, to be dropped
     output logic      drop_valid,
@@ -332,15 +331,13 @@ module zf_tag_pipe_data
   assign write_done_req = track_head.req;
   assign write_done_error = write_error_q || rsp.uncorrectable != '0;
 
-  // A size-0 block reads nothing, so its slot ends with the decompressor command
+  // A size-0 block reads nothing, so its slot ends with the decompressor command. That can
+  // happen in the cycle in which the last response of an earlier job ends another slot.
   always_comb begin
-    slot_done = 1'b0;
-    slot_done_index = track_head.hit_slot;
-    if (track_pop && track_head.last) begin
-      slot_done = 1'b1;
-    end else if (state_q == JOB_DCMD && dcmd_ready && used_ptrs(job_q.size) == '0) begin
-      slot_done = 1'b1;
-      slot_done_index = job_q.hit_slot;
+    slot_done = '0;
+    if (track_pop && track_head.last) slot_done[track_head.hit_slot] = 1'b1;
+    if (state_q == JOB_DCMD && dcmd_ready && used_ptrs(job_q.size) == '0) begin
+      slot_done[job_q.hit_slot] = 1'b1;
     end
   end
 

@@ -94,6 +94,7 @@ module zf_tag_pipe_queues
     output zf_tag_id_t                    hold_id,
 
     output logic open_pending,
+    output logic jobs_pending,
     output logic queues_empty
 );
 
@@ -616,6 +617,10 @@ module zf_tag_pipe_queues
   assign hold_id = ctx_head.tag_id;
   assign open_pending = ctx_valid;
 
+  // Hit jobs still on their way to the data unit
+  assign jobs_pending = t_hit_q || s4_hit_q || ctx_space != SPACE_W'(2 * OUT_DEPTH) ||
+      job_space != SPACE_W'(2 * OUT_DEPTH);
+
   // Nothing waits to leave, so a whole-slice reinitialization loses no release
   assign queues_empty = open_space == SPACE_W'(2 * OUT_DEPTH) &&
       complete_space == SPACE_W'(2 * OUT_DEPTH) && repl_space == SPACE_W'(2 * OUT_DEPTH) &&
@@ -626,6 +631,6 @@ module zf_tag_pipe_queues
 
   // Unused parts of the interfaces
   logic unused;
-  assign unused = ^{alloc.reserve_ready, alloc.grant_valid, alloc.grant, ctx_space};
+  assign unused = ^{alloc.reserve_ready, alloc.grant_valid, alloc.grant};
 
 endmodule

@@ -397,8 +397,9 @@ module zf_tag_pipe_tb;
     end
   endtask
 
-  // Recompress a resident raw block to size 1 through a start and a commit
-  task automatic compress(input zf_block_addr_t block, input zf_tag_id_t tag_id, output bit ok);
+  // Recompress a resident raw block to one segment, or to none, through a start and a commit
+  task automatic compress(input zf_block_addr_t block, input zf_tag_id_t tag_id, output bit ok,
+                          input bit zero = 1'b0);
     zf_recomp_commit_t cmd;
     start_resps.delete();
     commit_resps.delete();
@@ -414,11 +415,13 @@ module zf_tag_pipe_tb;
     cmd = '0;
     cmd.tag_id = tag_id;
     cmd.tag = block_tag(block);
-    cmd.size = zf_size_t'(1);
-    cmd.ptrs[0].row = BANK_ROW_W'(next_row);
-    cmd.ptrs[0].bank = '0;
-    seg_mem[cmd.ptrs[0]] = '0;
-    next_row++;
+    cmd.size = zero ? zf_size_t'(0) : zf_size_t'(1);
+    if (!zero) begin
+      cmd.ptrs[0].row = BANK_ROW_W'(next_row);
+      cmd.ptrs[0].bank = '0;
+      seg_mem[cmd.ptrs[0]] = '0;
+      next_row++;
+    end
     cmd.old_ptrs = block_ptrs[block];
     commit_cmd   <= cmd;
     commit_valid <= 1'b1;
@@ -1122,6 +1125,44 @@ module zf_tag_pipe_tb;
       check(ok, "damaged_block_leaves_pool");
       is_resident(blk(900, 25), resident);
       check(!resident, "damaged_block_misses");
+    end
+
+    // A size-0 read hit can end its slot in the cycle in which a raw read hit in another bank
+    // ends its own, so the two are sent at every spacing
+    $display("tag_pipe: size-0 read hit next to a raw read hit");
+    begin
+      bit ok;
+      bit all_ok;
+      zf_tag_id_t zero_id;
+      int spacing_beats;
+      do_install(blk(1700, 44), r);
+      do_install(blk(1701, 45), r);
+      zero_id = r.tag_id;
+      compress(blk(1701, 45), zero_id, ok, 1'b1);
+      check(ok, "size_zero_setup_compress");
+      repeat (8) @(posedge clk);
+      all_ok = 1'b1;
+      for (int spacing = 0; spacing <= 8; spacing++) begin
+        beats.delete();
+        completes.delete();
+        do_lookup(blk(1700, 44), REQ_READ, 6'd40, spacing == 0);
+        repeat (spacing) @(posedge clk);
+        do_lookup(blk(1701, 45), REQ_READ, 6'd41);
+        repeat (40) @(posedge clk);
+        spacing_beats = 0;
+        foreach (beats[i]) begin
+          if (beats[i].req == 6'd41) begin
+            spacing_beats++;
+            if (beats[i].data != '0 || beats[i].error) all_ok = 1'b0;
+          end
+        end
+        ok = completes.size() == 2 && beats.size() == 4 && spacing_beats == 2 &&
+            u_dut.slot_valid_q == '0 && u_ctrl.status.drained;
+        if (!ok) $display("tag_pipe: spacing %0d: %0d completions, %0d beats, slots %b",
+                          spacing, completes.size(), beats.size(), u_dut.slot_valid_q);
+        all_ok = all_ok && ok;
+      end
+      check(all_ok, "size_zero_next_to_raw_frees_slots");
     end
 
     repeat (20) @(posedge clk);
