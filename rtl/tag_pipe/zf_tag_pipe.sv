@@ -229,6 +229,8 @@ module zf_tag_pipe
   logic                                    data_idle;
   logic                                    job_queue_empty;
   logic                                    ctx_job_push;
+  logic                                    answer_push;
+  zf_tp_answer_t                           answer;
   logic                                    s3_fast_q;
   logic                                    fast_walk;
   zf_tag_entry_t                           fast_walk_entry;
@@ -916,6 +918,8 @@ module zf_tag_pipe
       .job_head           (job_head),
       .job_queue_empty    (job_queue_empty),
       .ctx_job_push       (ctx_job_push),
+      .answer_push        (answer_push),
+      .answer             (answer),
       .credit_ok          (credit_ok),
       .park_ptrs_valid    (park_ptrs_valid),
       .park_bank          (park_bank),
@@ -943,6 +947,8 @@ module zf_tag_pipe
       .job_ready       (job_ready),
       .job             (job_head),
       .job_queue_empty (job_queue_empty && !ctx_job_push),
+      .answer_push     (answer_push),
+      .answer          (answer),
       .fast_valid      (fast_valid),
       .fast_job        (fast_job),
       .fast_taken      (fast_taken),

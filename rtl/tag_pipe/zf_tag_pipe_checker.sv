@@ -47,6 +47,7 @@ module zf_tag_pipe_checker
 );
 
   localparam int unsigned SLOT_FREE_BOUND = 4;
+  localparam int unsigned STALE_W = $clog2(SLOT_FREE_BOUND + 1);
 
   // One operation per set between set read and write stage
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s2_valid |-> s1_set != s2_set);
@@ -88,14 +89,14 @@ module zf_tag_pipe_checker
 
   // Once no hit job is left in the pointer stage, the queues or the data unit, every hit slot
   // is free within a few cycles
-  logic [$clog2(SLOT_FREE_BOUND+1)-1:0] stale_q;
+  logic [STALE_W-1:0] stale_q;
   always_ff @(posedge clk) begin
     if (!rst_n) stale_q <= '0;
     else if (slot_valid == '0 || (s3_valid && w_hit) || jobs_pending || !data_idle) stale_q <= '0;
-    else if (stale_q != SLOT_FREE_BOUND) stale_q <= stale_q + 1'b1;
+    else if (stale_q != STALE_W'(SLOT_FREE_BOUND)) stale_q <= stale_q + 1'b1;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) stale_q < SLOT_FREE_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) stale_q < STALE_W'(SLOT_FREE_BOUND))
   else $error("hit slot %b still busy with no job in flight", slot_valid);
 
   // An operation either parks or replays, never both

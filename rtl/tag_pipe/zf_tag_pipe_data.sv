@@ -13,6 +13,10 @@ module zf_tag_pipe_data
     input  zf_tp_job_t job,
     input  logic       job_queue_empty,
 
+    // Store-back answers of compressed read hits, in job order
+    input logic          answer_push,
+    input zf_tp_answer_t answer,
+
     // Raw read hit from the write stage, taken only while the unit and its queue are idle
     input  logic       fast_valid,
     input  zf_tp_job_t fast_job,
@@ -65,6 +69,7 @@ module zf_tag_pipe_data
   } job_state_e;
 
   localparam int unsigned TRACK_DEPTH = 16;
+  localparam int unsigned ANSWER_DEPTH = 8;
 
   job_state_e                               state_q;
   zf_tp_job_t                               job_q;
@@ -86,8 +91,11 @@ module zf_tag_pipe_data
   logic         [$clog2(TRACK_DEPTH+1)-1:0] track_space;
 
   // Decompressor
+  logic                                     first_dcmd;
+  zf_tp_job_t                               dcmd_job;
   logic                                     dcmd_valid;
   logic                                     dcmd_ready;
+  logic                                     dcmd_fire;
   zf_tp_dtag_t                              dcmd_tag;
   logic                                     seg_valid;
   logic                                     seg_ready;
@@ -100,6 +108,13 @@ module zf_tag_pipe_data
   logic         [               DTAG_W-1:0] dout_tag_bits;
   zf_tp_dtag_t                              dout_tag;
   logic                                     dout_rbuf;
+  logic                                     dout_fill;
+  zf_mshr_idx_t                             dout_mshr;
+  logic                                     answer_wait;
+  logic                                     answer_valid;
+  zf_tp_answer_t                            answer_head;
+  logic                                     answer_pop;
+  logic         [$clog2(ANSWER_DEPTH+1)-1:0] answer_space;
   logic         [                      1:0] dout_count_q;
   logic                                     raw_beat;
   logic                                     hit_done_q;
@@ -131,11 +146,13 @@ module zf_tag_pipe_data
   logic                                     start_valid;
   zf_tp_job_t                               start_job;
 
-  assign idle = state_q == JOB_IDLE && !track_valid;
+  assign idle = state_q == JOB_IDLE && !track_valid && !djob_valid && !answer_valid;
   assign fast_taken = fast_valid && state_q == JOB_IDLE && job_queue_empty;
   assign start_job = fast_taken ? fast_job : job;
   assign start_valid = fast_taken || job_valid;
   assign first_read = state_q == JOB_IDLE && start_valid && start_job.kind == JOB_RAW_READ;
+  assign first_dcmd = state_q == JOB_IDLE && start_valid &&
+      start_job.kind inside {JOB_COMP_READ, JOB_GROWTH};
   assign job_ready = state_q == JOB_IDLE;
   assign total = (job_q.kind == JOB_RAW_READ) ? SEG_COUNT_W'(SECTOR_SEGS) : used_ptrs(job_q.size);
 
@@ -159,6 +176,14 @@ module zf_tag_pipe_data
       track_in.hit_slot = start_job.hit_slot;
       track_in.route = ROUTE_RBUF;
       track_in.beat = start_job.critical;
+    end else if (first_dcmd) begin
+      // Send the first segment of a compressed block with its decompressor command
+      cmd_valid = dcmd_fire && used_ptrs(start_job.size) != '0 && track_space != '0;
+      cmd.ptr = start_job.ptrs[0];
+      track_in.req = start_job.req;
+      track_in.hit_slot = start_job.hit_slot;
+      track_in.route = ROUTE_DECOMP;
+      track_in.last = used_ptrs(start_job.size) == SEG_COUNT_W'(1);
     end else if (state_q == JOB_READS) begin
       cmd_valid = track_space != '0;
       cmd.ptr = job_q.ptrs[read_seg];
@@ -184,11 +209,15 @@ module zf_tag_pipe_data
   assign wbuf_req.req = job_q.req;
   assign wbuf_req.beat = SECTOR_SEG_W'(wreq_beat_q);
 
-  assign dcmd_valid = state_q == JOB_DCMD && djob_space != '0;
-  assign dcmd_tag.req = job_q.req;
-  assign dcmd_tag.to_rbuf = job_q.kind == JOB_COMP_READ;
-  assign dcmd_tag.to_fill = job_q.kind == JOB_GROWTH || job_q.store_back;
-  assign dcmd_tag.mshr = job_q.mshr;
+  // A compressed job sends its decompressor command in the cycle it arrives, or waits for it
+  assign dcmd_job = first_dcmd ? start_job : job_q;
+  assign dcmd_valid = (first_dcmd || state_q == JOB_DCMD) && djob_space != '0;
+  assign dcmd_fire = dcmd_valid && dcmd_ready;
+  assign dcmd_tag.req = dcmd_job.req;
+  assign dcmd_tag.to_rbuf = dcmd_job.kind == JOB_COMP_READ;
+  assign dcmd_tag.to_fill = dcmd_job.kind == JOB_GROWTH;
+  assign dcmd_tag.answer = dcmd_job.kind == JOB_COMP_READ;
+  assign dcmd_tag.mshr = dcmd_job.mshr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -202,7 +231,10 @@ module zf_tag_pipe_data
             unique case (start_job.kind)
               JOB_RAW_READ: state_q <= JOB_READS;
               JOB_RAW_WRITE: state_q <= JOB_WREQ;
-              default: state_q <= JOB_DCMD;
+              default: begin
+                if (!dcmd_fire) state_q <= JOB_DCMD;
+                else if (used_ptrs(start_job.size) > SEG_COUNT_W'(track_push)) state_q <= JOB_READS;
+              end
             endcase
           end
         end
@@ -226,7 +258,7 @@ module zf_tag_pipe_data
   always_ff @(posedge clk) begin
     if (state_q == JOB_IDLE && start_valid) begin
       job_q <= start_job;
-      issued_q <= SEG_COUNT_W'(first_read && track_push);
+      issued_q <= SEG_COUNT_W'(track_push);
       wreq_beat_q <= 1'b0;
       wdata_count_q <= 1'b0;
     end
@@ -251,7 +283,7 @@ module zf_tag_pipe_data
   );
 
   // Remember each decompressor job until its last beat leaves
-  assign djob_push = dcmd_valid && dcmd_ready;
+  assign djob_push = dcmd_fire;
   assign djob_pop = dout_valid && dout_ready && dout_last;
 
   zf_tag_pipe_fifo #(
@@ -262,7 +294,7 @@ module zf_tag_pipe_data
       .rst_n    (rst_n),
       .flush    (1'b0),
       .push     (djob_push),
-      .push_data(job_q),
+      .push_data(dcmd_job),
       .pop_valid(djob_valid),
       .pop_ready(djob_pop),
       .pop_data (djob_head),
@@ -336,9 +368,7 @@ module zf_tag_pipe_data
   always_comb begin
     slot_done = '0;
     if (track_pop && track_head.last) slot_done[track_head.hit_slot] = 1'b1;
-    if (state_q == JOB_DCMD && dcmd_ready && used_ptrs(job_q.size) == '0) begin
-      slot_done[job_q.hit_slot] = 1'b1;
-    end
+    if (dcmd_fire && used_ptrs(dcmd_job.size) == '0) slot_done[dcmd_job.hit_slot] = 1'b1;
   end
 
   zf_decompressor #(
@@ -348,8 +378,8 @@ module zf_tag_pipe_data
       .rst_n     (rst_n),
       .cmd_valid (dcmd_valid),
       .cmd_ready (dcmd_ready),
-      .cmd_size  (job_q.size),
-      .cmd_sector(job_q.sector),
+      .cmd_size  (dcmd_job.size),
+      .cmd_sector(dcmd_job.sector),
       .cmd_tag   (dcmd_tag),
       .seg_valid (seg_valid),
       .seg_ready (seg_ready),
@@ -368,18 +398,39 @@ module zf_tag_pipe_data
   // The first two beats of a block are the requested sector
   assign dout_rbuf = dout_tag.to_rbuf && !dout_count_q[1];
 
+  // Answers to store-back opens arrive while the block is read, and are used from its first beat
+  zf_tag_pipe_fifo #(
+      .T    (zf_tp_answer_t),
+      .DEPTH(ANSWER_DEPTH)
+  ) u_answer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (answer_push),
+      .push_data(answer),
+      .pop_valid(answer_valid),
+      .pop_ready(answer_pop),
+      .pop_data (answer_head),
+      .space    (answer_space)
+  );
+
+  assign answer_wait = dout_tag.answer && !answer_valid;
+  assign answer_pop = djob_pop && dout_tag.answer;
+  assign dout_fill = dout_tag.to_fill || (dout_tag.answer && answer_head.accepted);
+  assign dout_mshr = dout_tag.answer ? answer_head.mshr : dout_tag.mshr;
+
   // A beat shown on either channel stays shown with the same payload until that
   // channel takes it, and leaves the decompressor once both channels have it.
   // A raw beat goes first only while no decompressed beat is shown.
   assign beat_started = hit_done_q || block_done_q || hit_shown_q || block_shown_q;
-  assign beat_open = dout_valid && (beat_started || !out_hold);
+  assign beat_open = dout_valid && !answer_wait && (beat_started || !out_hold);
   assign shown_error = beat_started ? error_q : beat_error;
 
   assign dec_hit_valid = beat_open && dout_rbuf && !hit_done_q && (hit_shown_q || !raw_beat);
-  assign block_data_valid = beat_open && dout_tag.to_fill && !block_done_q;
+  assign block_data_valid = beat_open && dout_fill && !block_done_q;
 
   assign hit_side_done = !dout_rbuf || hit_done_q || (dec_hit_valid && hit_data_ready);
-  assign block_side_done = !dout_tag.to_fill || block_done_q || (block_data_valid && block_data_ready);
+  assign block_side_done = !dout_fill || block_done_q || (block_data_valid && block_data_ready);
   assign dout_ready = beat_open && hit_side_done && block_side_done;
 
   always_ff @(posedge clk) begin
@@ -424,14 +475,14 @@ module zf_tag_pipe_data
     end
   end
 
-  assign block_data.mshr = dout_tag.mshr;
+  assign block_data.mshr = dout_mshr;
   assign block_data.seg = dout_index;
   assign block_data.data = dout_data;
   assign block_data.error = shown_error;
 
   // Response kind and corrected flags are not needed on this port
   logic unused;
-  assign unused = ^{rsp.write, rsp.corrected, rsp.id, wbuf_data.req, wbuf_data.beat, djob_valid,
-                   djob_head};
+  assign unused = ^{rsp.write, rsp.corrected, rsp.id, wbuf_data.req, wbuf_data.beat, djob_head,
+                   answer_space};
 
 endmodule

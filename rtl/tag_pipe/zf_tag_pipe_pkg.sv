@@ -139,7 +139,6 @@ package zf_tag_pipe_pkg;
     logic                  sector;
     logic                  critical;
     zf_seg_ptrs_t          ptrs;
-    logic                  store_back;
     zf_mshr_idx_t          mshr;
     zf_tag_id_t            tag_id;
     zf_block_addr_t        block;
@@ -167,13 +166,21 @@ package zf_tag_pipe_pkg;
     logic [HIT_SLOT_W-1:0] hit_slot;
   } zf_tp_track_t;
 
-  // Decompressor tag: request, store-back MSHR and where the beats go
+  // Decompressor tag: request, growth MSHR and where the beats go. A compressed read hit learns
+  // at its first beat whether it also feeds a store-back MSHR.
   typedef struct packed {
     zf_req_idx_t  req;
     logic         to_rbuf;
     logic         to_fill;
+    logic         answer;
     zf_mshr_idx_t mshr;
   } zf_tp_dtag_t;
+
+  // Miss engine's answer to a store-back open
+  typedef struct packed {
+    logic         accepted;
+    zf_mshr_idx_t mshr;
+  } zf_tp_answer_t;
 
   localparam int unsigned DTAG_W = $bits(zf_tp_dtag_t);
 

@@ -75,6 +75,10 @@ module zf_tag_pipe_queues
     output logic       job_queue_empty,
     output logic       ctx_job_push,
 
+    // Store-back answers for the data unit
+    output logic          answer_push,
+    output zf_tp_answer_t answer,
+
     // Room for every operation still in the pipeline
     output logic credit_ok,
 
@@ -251,8 +255,10 @@ module zf_tag_pipe_queues
     p_job_named.block = block_of(p_entry.tag, p_op.set);
   end
 
-  // The late job is built from the pointer stage's own flops only
-  assign late_job = s4_hit_q && (ptr_double & ptr_mask(s4_entry_q.size)) == '0 && !s4_job_open_q;
+  // A compressed read starts at once and learns the answer to its store-back open later. The
+  // late job is built from the pointer stage's own flops only.
+  assign late_job = s4_hit_q && (ptr_double & ptr_mask(s4_entry_q.size)) == '0 &&
+      (!s4_job_open_q || s4_job_q.kind == JOB_COMP_READ);
   always_comb begin
     late_job_data = s4_job_q;
     late_job_data.ptrs = ptr_rdata;
@@ -263,7 +269,7 @@ module zf_tag_pipe_queues
   assign s4_bad = ptr_double & ptr_mask(p_entry.size);
   assign s4_drop = p_hit && s4_bad != '0;
   assign s4_slot_free = s4_drop;
-  assign s4_job = p_hit && !s4_drop && !p_job_open;
+  assign s4_job = p_hit && !s4_drop && (!p_job_open || p_job.kind == JOB_COMP_READ);
 
   always_comb begin
     s4_complete = 1'b0;
@@ -378,7 +384,6 @@ module zf_tag_pipe_queues
     ctx_job = 1'b0;
     ctx_job_data = ctx_head.job;
     ctx_job_data.mshr = miss.open_resp.mshr;
-    ctx_job_data.store_back = ctx_head.kind == CTX_STORE_BACK && ctx_accept;
     ctx_slot_free = 1'b0;
     if (ctx_pop) begin
       unique case (ctx_head.kind)
@@ -386,7 +391,6 @@ module zf_tag_pipe_queues
           ctx_complete = 1'b1;
           ctx_complete_data.outcome = ctx_accept ? OUTCOME_PARKED : OUTCOME_RETRY;
         end
-        CTX_STORE_BACK: ctx_job = 1'b1;
         CTX_GROWTH: begin
           ctx_complete = 1'b1;
           ctx_complete_data.outcome = ctx_accept ? OUTCOME_PARKED : OUTCOME_RETRY;
@@ -602,6 +606,9 @@ module zf_tag_pipe_queues
 
   assign job_queue_empty = job_space == SPACE_W'(2 * OUT_DEPTH);
   assign ctx_job_push = ctx_job;
+  assign answer_push = ctx_pop && ctx_head.kind == CTX_STORE_BACK;
+  assign answer.accepted = ctx_accept;
+  assign answer.mshr = miss.open_resp.mshr;
 
   // Walker, hit slot and hold updates
   assign park_ptrs_valid = s4_park_q;

@@ -111,6 +111,9 @@ module zf_tag_pipe_tb;
   end
   assign u_miss.open_resp_valid = open_resp_q;
   assign u_miss.block_data_ready = 1'b1;
+  zf_fill_beat_t fill_beats[$];
+  always @(posedge clk)
+    if (rst_n && u_miss.block_data_valid) fill_beats.push_back(u_miss.block_data);
   assign u_miss.install_resp_ready = 1'b1;
 
   zf_install_resp_t install_resps[$];
@@ -123,9 +126,11 @@ module zf_tag_pipe_tb;
   zf_rbuf_beat_t beats[$];
   assign u_complete.complete_ready = 1'b1;
   assign u_complete.hit_data_ready = 1'b1;
+  longint first_beat_cycle = -1;
   always @(posedge clk) begin
     if (rst_n && u_complete.complete_valid) completes.push_back(u_complete.complete);
     if (rst_n && u_complete.hit_data_valid) beats.push_back(u_complete.hit_data);
+    if (rst_n && u_complete.hit_data_valid && first_beat_cycle < 0) first_beat_cycle = cycle;
   end
 
   function automatic zf_seg_data_t write_pattern(zf_req_idx_t req, logic [SECTOR_SEG_W-1:0] beat);
@@ -1125,6 +1130,73 @@ module zf_tag_pipe_tb;
       check(ok, "damaged_block_leaves_pool");
       is_resident(blk(900, 25), resident);
       check(!resident, "damaged_block_misses");
+    end
+
+    // A compressed read hit answers at most 6 cycles later than a raw hit in the same set
+    $display("tag_pipe: compressed read hit latency");
+    begin
+      bit ok;
+      longint raw_latency;
+      longint comp_latency;
+      zf_tag_id_t comp_id;
+      do_install(blk(1710, 46), r);
+      do_install(blk(1711, 46), r);
+      comp_id = r.tag_id;
+      compress(blk(1711, 46), comp_id, ok);
+      check(ok, "comp_latency_setup_compress");
+      repeat (8) @(posedge clk);
+      beats.delete();
+      first_beat_cycle = -1;
+      lookup_wait(blk(1710, 46), REQ_READ, 6'd42, c, got);
+      repeat (20) @(posedge clk);
+      raw_latency = first_beat_cycle - lookup_cycle;
+      beats.delete();
+      first_beat_cycle = -1;
+      lookup_wait(blk(1711, 46), REQ_READ, 6'd43, c, got);
+      repeat (30) @(posedge clk);
+      comp_latency = first_beat_cycle - lookup_cycle;
+      $display("tag_pipe: lookup handshake to first beat: raw %0d, compressed %0d cycles",
+               raw_latency, comp_latency);
+      check(got && beats.size() == 2 && raw_latency > 0 && comp_latency > 0 &&
+            comp_latency <= raw_latency + 6, "comp_hit_latency");
+
+      // The store-back answer may come after the block is read, or refuse the MSHR
+      for (int round = 0; round < 3; round++) begin
+        zf_mshr_idx_t mshr;
+        bit late;
+        late = round == 1;
+        accept_opens = round != 2;
+        opens.delete();
+        beats.delete();
+        fill_beats.delete();
+        completes.delete();
+        @(negedge clk);
+        open_ready = !late;
+        do_lookup(blk(1711, 46), REQ_READ, zf_req_idx_t'(44 + round));
+        repeat (30) @(posedge clk);
+        ok = !late || (beats.size() == 0 && fill_beats.size() == 0);
+        @(negedge clk);
+        open_ready = 1'b1;
+        repeat (30) @(posedge clk);
+        mshr = zf_mshr_idx_t'(opens.size());
+        ok = ok && opens.size() == 1 && opens[0].kind == OPEN_STORE_BACK &&
+            opens[0].tag_id == comp_id && beats.size() == 2 && completes.size() == 1;
+        foreach (beats[i]) if (beats[i].req != zf_req_idx_t'(44 + round)) ok = 1'b0;
+        if (round == 2) begin
+          ok = ok && fill_beats.size() == 0;
+        end else begin
+          ok = ok && fill_beats.size() == 4;
+          foreach (fill_beats[i]) begin
+            if (fill_beats[i].mshr != mshr || fill_beats[i].seg != 2'(i)) ok = 1'b0;
+          end
+        end
+        if (!ok) begin
+          $display("tag_pipe: store-back round %0d: %0d opens, %0d beats, %0d fill beats", round,
+                   opens.size(), beats.size(), fill_beats.size());
+        end
+        check(ok, $sformatf("comp_hit_store_back_round_%0d", round));
+      end
+      accept_opens = 1'b1;
     end
 
     // A size-0 read hit can end its slot in the cycle in which a raw read hit in another bank
