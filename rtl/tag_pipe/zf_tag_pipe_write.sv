@@ -413,6 +413,7 @@ module zf_tag_pipe_write
       replay_valid = 1'b1;
       count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(1);
       err_valid = 1'b1;
+      err_data.addr = block_base(block_of('0, op.set));
       if (entry_double != '0) begin
         edit.row.way[bad_way] = '0;
         err_data.kind = ERR_TAG_UNCORRECTABLE;
@@ -433,6 +434,7 @@ module zf_tag_pipe_write
           end
         end
         err_data.kind = ERR_LINK_UNCORRECTABLE;
+        err_data.detail = ERR_DETAIL_W'(walk.node[cut_len[CHAIN_LEN_W-2:0]]);
       end else begin
         edit.row.header.chain_valid[{bad_node, bad_slot}] = 1'b0;
         edit.row.header.partial[{bad_node, bad_slot}] = '0;
@@ -442,6 +444,7 @@ module zf_tag_pipe_write
         edit.node_data.set = op.set;
         edit.node_data.entry[bad_slot] = '0;
         err_data.kind = ERR_TAG_UNCORRECTABLE;
+        err_data.detail = ERR_DETAIL_W'(tag_id_chained(walk.node[bad_node], bad_slot));
         repl_valid = 1'b1;
         repl_op.kind = REPL_REMOVE;
         repl_op.tag_id = tag_id_chained(walk.node[bad_node], bad_slot);

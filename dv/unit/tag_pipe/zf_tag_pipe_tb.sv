@@ -779,10 +779,14 @@ module zf_tag_pipe_tb;
     begin
       bit ok;
       zf_complete_t oc;
+      errors.delete();
       force u_dut.link_double = '1;
       lookup_wait(blk(7 + 256 * 2, 3), REQ_READ, 6'd23, oc, got);
       release u_dut.link_double;
       check(got && oc.outcome == OUTCOME_PARKED, "orphan_cut_lookup_misses");
+      ok = errors.size() == 1 && errors[0].kind == ERR_LINK_UNCORRECTABLE &&
+          errors[0].addr == block_base(blk(0, 3)) && errors[0].source == UNIT_TAG_PIPE;
+      check(ok, "link_error_logged_at_set");
       repeat (8) @(posedge clk);
       frees.delete();
       repl_ops.delete();
@@ -804,6 +808,28 @@ module zf_tag_pipe_tb;
       foreach (repl_ops[i]) if (repl_ops[i].kind != REPL_VICTIM_DROPPED) ok = 1'b0;
       check(ok && repl_ops.size() == 1, "orphan_counted_and_dropped");
       repl_pending = '0;
+    end
+
+    // A damaged primary entry is logged with its set in place and its tag ID
+    $display("tag_pipe: damaged primary entry logged at its set");
+    begin
+      bit ok;
+      errors.delete();
+      fork
+        lookup_wait(blk(40, 5), REQ_READ, 6'd26, c, got);
+        begin
+          @(negedge clk);
+          while (!(u_dut.s1_valid_q && u_dut.s1_op_q.set == zf_set_t'(5))) @(negedge clk);
+          force u_dut.rd_entry_double = WAYS'(1);
+          @(negedge clk);
+          release u_dut.rd_entry_double;
+        end
+      join
+      repeat (8) @(posedge clk);
+      ok = errors.size() == 1 && errors[0].kind == ERR_TAG_UNCORRECTABLE &&
+          errors[0].addr == block_base(blk(0, 5)) &&
+          errors[0].detail == ERR_DETAIL_W'(tag_id_primary(zf_set_t'(5), '0));
+      check(ok && got && c.outcome == OUTCOME_PARKED, "tag_entry_error_logged_at_set");
     end
 
     // A read hit references its block in the replacement engine
