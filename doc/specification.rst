@@ -495,6 +495,12 @@ fill buffer as well, and the miss engine installs the block raw (see
 Store-back and growth). If no MSHR is free, the block stays compressed and the
 read is still answered.
 
+The segment reads do not wait for the miss engine's answer to the open. The
+decompressor command and the first segment read leave together in the cycle
+in which the hit job reaches port A. The answers come back in the order of the
+opens and are kept in a queue of eight, and the block's first decompressed beat
+waits only if its answer has not arrived by then.
+
 Raw write hit
 -------------
 
