@@ -527,6 +527,8 @@ module zf_miss
     ctrl.status.drained = !(|mshr_valid) && !wb_busy;
     ctrl.count = '0;
     ctrl.count[CNT_WRITE_BACKS] = COUNT_STEP_W'(write_back_sent);
+    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(wb_err_valid && wb_err_ready &&
+        wb_err.kind == ERR_WRITE_BACK_DISCARDED);
   end
 
   // Configuration and commands are not used by the miss engine

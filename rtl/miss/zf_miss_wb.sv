@@ -522,7 +522,7 @@ module zf_miss_wb
       err.addr   = block_base(resp_err_block_q);
     end else begin
       err.kind   = ERR_WRITE_BACK_DISCARDED;
-      err.detail = ERR_DETAIL_W'(slot_entry_q[send_slot_q]);
+      err.detail = '0;
       err.addr   = block_base(slot_block_q[send_slot_q]);
     end
   end
