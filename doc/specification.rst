@@ -1028,7 +1028,8 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Data word, read hit on a raw block
      - 1
      - Beats holding a byte of the word get SLVERR. The block stays, and the
-       word stays damaged.
+       word stays damaged. The upstream port logs one entry for every beat
+       read with a damaged word, with the segment pointer of that beat.
    * - Data word, compressed block (hit, store-back, growth)
      - 1
      - Every target gets SLVERR, no write is performed, and the block is

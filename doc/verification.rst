@@ -121,11 +121,15 @@ except the last four, and ``make <target>`` runs one.
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U.
    * - ``test-up_port``
-     - Readies in reset and before enable, same-block order, AR and AW in one
-       cycle, every unsupported burst form, 64 requests in flight, a data
-       error beat, maintenance by address, random traffic, reset in the
-       middle of traffic
-     - 32 passed, 0 failed
+     - Both variants. Readies in reset and before enable, same-block order,
+       AR and AW in one cycle, every unsupported burst form, the
+       ``SMT_SIZE`` limit (served in variant C), 64 requests in flight, a
+       data error beat, one error log entry and one counter step for every
+       damaged raw hit beat with the log holding back, no entry for a
+       decompressor error beat, the port's share of the hit latency,
+       maintenance by address, random traffic, reset in the middle of
+       traffic
+     - 72 passed, 0 failed (36 in C, 36 in U)
    * - ``test-tag_pipe``
      - Hits in primary ways and at every chain position with data, installs,
        chain growth to eight nodes, write hits, same-set serialization,
@@ -1368,10 +1372,10 @@ a second run of the three killed them.
    * - M23
      - up_port
      - data
-     - ``zf_up_port.sv:191``
+     - ``zf_up_port.sv:206``
      - lt_to_le
-     - survived
-     - waived, see below
+     - killed
+     - new case, see below
    * - M24
      - miss
      - data
@@ -1506,10 +1510,14 @@ The survivors and how each was dealt with:
 * M33. A read hit no longer sends its reference to the replacement engine.
   The new case reads a block it has just installed and checks that a
   reference with the block's tag ID reaches the replacement interface.
-* M23 is waived. The mutant moves the variant U address limit of the upstream port
-  by one, and the line is elaborated in variant U only, while the unit
-  testbench of the upstream port is built for variant C only. The range check
-  is left to the variant U cases of the top-level suite.
+* M23. The mutant moves the variant U address limit of the upstream port by
+  one. The line is elaborated in variant U only, and the unit testbench was
+  built for variant C only, so the mutant survived and was waived. The
+  testbench is now built and run for both variants, and the new case
+  ``smt_size_range`` sends reads and writes just below, at and above
+  ``SMT_SIZE``. It kills the mutant (``scripts/mutants.py run --unit
+  up_port``: M08 and M23 killed, 2 passed, 0 failed), and the waiver is
+  removed.
 
 Continuous integration
 ======================

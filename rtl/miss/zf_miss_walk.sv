@@ -196,6 +196,8 @@ module zf_miss_walk
   assign fill.beat  = beat_q;
   assign fill.data  = beat_q ? head.data[SEG_W+:SEG_W] : head.data[SEG_W-1:0];
   assign fill.error = 1'b0;
+  assign fill.damaged = 1'b0;
+  assign fill.ptr = '0;
   assign fill_mshr  = head.mshr;
 
   always_ff @(posedge clk) begin

@@ -404,12 +404,16 @@ package zf_pkg;
     zf_seg_mask_t            strb;
   } zf_wbuf_data_t;
 
-  // Read-buffer write, one 32-byte beat of the entry's sector
+  // Read-buffer write, one 32-byte beat of the entry's sector. A raw hit beat
+  // read with an uncorrectable word is marked damaged with its segment pointer,
+  // so the upstream port logs it. Decompressed and fill beats are never marked.
   typedef struct packed {
     zf_req_idx_t             req;
     logic [SECTOR_SEG_W-1:0] beat;
     zf_seg_data_t            data;
     logic                    error;
+    logic                    damaged;
+    zf_seg_ptr_t             ptr;
   } zf_rbuf_beat_t;
 
   typedef enum logic [1:0] {

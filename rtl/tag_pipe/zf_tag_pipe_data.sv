@@ -177,6 +177,7 @@ module zf_tag_pipe_data
       track_in.beat = wbuf_data.beat[0];
       track_in.last = wdata_count_q;
     end
+    track_in.ptr = cmd.ptr;
   end
 
   assign track_push = cmd_valid && cmd_ready;
@@ -424,6 +425,8 @@ module zf_tag_pipe_data
       hit_data.beat  = SECTOR_SEG_W'(track_head.beat);
       hit_data.data  = rsp.data;
       hit_data.error = rsp.uncorrectable != '0;
+      hit_data.damaged = rsp.uncorrectable != '0;
+      hit_data.ptr = track_head.ptr;
     end
   end
 

@@ -165,6 +165,7 @@ package zf_tag_pipe_pkg;
     logic                  beat;
     logic                  last;
     logic [HIT_SLOT_W-1:0] hit_slot;
+    zf_seg_ptr_t           ptr;
   } zf_tp_track_t;
 
   // Decompressor tag: request, store-back MSHR and where the beats go

@@ -130,9 +130,14 @@ module zf_up_port
   logic                             rvalid;
   logic                             bvalid;
 
-  // Unit status
+  // Unit status and error report
   logic                             init_done_q;
   logic                             request_seen_q;
+  logic                             damage_take;
+  logic                             damage_hold;
+  logic                             errlog_valid_q;
+  zf_err_event_t                    errlog_q;
+  logic                             uncorrectable_q;
 
   // Pick the lowest and the highest free entry
   function automatic zf_req_idx_t lowest(logic [REQ_ENTRIES-1:0] bits);
@@ -364,6 +369,7 @@ module zf_up_port
       .hit_valid        (complete.hit_data_valid),
       .hit_ready        (complete.hit_data_ready),
       .hit              (complete.hit_data),
+      .damage_hold      (damage_hold),
       .fill_valid       (miss.fill_valid),
       .fill_ready       (miss.fill_ready),
       .fill             (miss.fill),
@@ -400,8 +406,38 @@ module zf_up_port
     ctrl.status.request_seen = request_seen_q;
   end
 
-  assign ctrl.count = '0;
-  assign ctrl.errlog_valid = 1'b0;
-  assign ctrl.errlog = '0;
+  // Log a damaged word of a raw hit beat. A second damaged beat waits while the
+  // report before it has not been taken.
+  assign damage_hold = errlog_valid_q && !ctrl.errlog_ready;
+  assign damage_take = complete.hit_data_valid && complete.hit_data_ready &&
+      complete.hit_data.damaged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      errlog_valid_q  <= 1'b0;
+      uncorrectable_q <= 1'b0;
+    end else begin
+      if (damage_take) errlog_valid_q <= 1'b1;
+      else if (ctrl.errlog_ready) errlog_valid_q <= 1'b0;
+      uncorrectable_q <= damage_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (damage_take) begin
+      errlog_q.kind   <= ERR_DATA_UNCORRECTABLE;
+      errlog_q.source <= UNIT_UP_PORT;
+      errlog_q.detail <= ERR_DETAIL_W'(complete.hit_data.ptr);
+      errlog_q.addr   <= block_base(entry_block[complete.hit_data.req]);
+    end
+  end
+
+  assign ctrl.errlog_valid = errlog_valid_q;
+  assign ctrl.errlog = errlog_q;
+
+  always_comb begin
+    ctrl.count = '0;
+    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(uncorrectable_q);
+  end
 
 endmodule

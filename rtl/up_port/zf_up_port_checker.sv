@@ -50,6 +50,16 @@ module zf_up_port_checker
     input zf_req_idx_t                       m_free_entry,
     input logic                              burst_active,
     input zf_req_idx_t                       burst_entry,
+    // Hit data and error reports; only the flags and report fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                              hit_valid,
+    input logic                              hit_ready,
+    input zf_rbuf_beat_t                     hit,
+    input logic                              fill_valid,
+    input zf_rbuf_beat_t                     fill,
+    input logic                              errlog_valid,
+    input zf_err_event_t                     errlog,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Table state
     input logic            [REQ_ENTRIES-1:0] entry_valid,
     input logic            [REQ_ENTRIES-1:0] entry_unsupported,
@@ -92,6 +102,21 @@ module zf_up_port_checker
       {bid, bresp}
   ))
   else $error("%m: B changed before it was taken");
+
+  // A damaged beat is an error beat from a raw hit, and its report follows at once
+  damaged_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid && hit.damaged |-> hit.error)
+  else $error("%m: damaged hit beat without an error");
+
+  fill_not_damaged :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> !fill.damaged)
+  else $error("%m: fill beat marked damaged");
+
+  damage_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_valid && hit_ready && hit.damaged |=>
+      errlog_valid && errlog.kind == ERR_DATA_UNCORRECTABLE && errlog.source == UNIT_UP_PORT)
+  else $error("%m: damaged hit beat not reported");
 
   // W only for writes accepted in earlier cycles
   always_ff @(posedge clk) begin

@@ -21,6 +21,8 @@ module zf_up_port_rdata
     input  logic                            hit_valid,
     output logic                            hit_ready,
     input  zf_rbuf_beat_t                   hit,
+    // A damaged hit beat waits while its error report cannot be made
+    input  logic                            damage_hold,
     input  logic                            fill_valid,
     output logic                            fill_ready,
     input  zf_rbuf_beat_t                   fill,
@@ -81,7 +83,7 @@ module zf_up_port_rdata
   logic                           rzero_q;
 
   // Take hit and fill beats in turn when both come
-  assign write_hit  = hit_valid && (!fill_valid || !fill_turn_q);
+  assign write_hit  = hit_valid && (!fill_valid || !fill_turn_q) && !(hit.damaged && damage_hold);
   assign write_fill = fill_valid && !write_hit;
   assign hit_ready  = write_hit;
   assign fill_ready = write_fill;
@@ -201,5 +203,11 @@ module zf_up_port_rdata
   assign r_free_entry = r_entry_q;
   assign burst_active = burst_q;
   assign burst_entry = burst_entry_q;
+
+  // Damage reports are made by the port itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused = ^{write_beat.damaged, write_beat.ptr};
 
 endmodule

@@ -1,5 +1,6 @@
 // Upstream port unit testbench
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -16,6 +17,13 @@
 #include "verilated.h"
 
 namespace {
+
+// Variant U answers addresses at or above SMT_SIZE with SLVERR
+#ifdef ZF_TB_VARIANT_U
+constexpr bool kVariantU = true;
+#else
+constexpr bool kVariantU = false;
+#endif
 
 constexpr unsigned kBeatBytes = 32;
 constexpr unsigned kBlockBytes = 128;
@@ -81,9 +89,12 @@ struct Request {
   uint8_t burst = 1;
   std::vector<Beat> wdata;
   std::vector<uint32_t> wstrb;
-  bool supported() const {
+  bool form_supported() const {
     return len == 1 && size == 5 &&
            ((burst == 1 && (addr & 63) == 0) || (burst == 2 && (addr & 31) == 0));
+  }
+  bool supported(uint64_t smt_size) const {
+    return form_supported() && (!kVariantU || addr < smt_size);
   }
 };
 
@@ -114,6 +125,16 @@ struct HitBeat {
   unsigned beat;
   Beat data;
   bool error;
+  bool damaged = false;
+  unsigned ptr = 0;
+};
+
+// Error report of the port, as taken by the control unit
+struct Report {
+  unsigned kind;
+  unsigned source;
+  unsigned detail;
+  uint64_t addr;
 };
 
 struct Completion {
@@ -161,6 +182,8 @@ struct Config {
   double rready = 0.8;
   double bready = 0.8;
   double wbuf_data_ready = 0.8;
+  double errlog_ready = 1.0;
+  double standin_gap = 0.3;
   double request_gap = 0.3;
   unsigned max_latency = 8;
 };
@@ -178,6 +201,7 @@ class Bench {
   Vzf_up_port_lint_top& dut() { return *dut_; }
   uint64_t cycle() const { return cycle_; }
   Config config;
+  uint64_t smt_size = uint64_t(1) << 24;
   std::vector<std::string> errors;
   bool enable = false;
   bool hold_responses = false;
@@ -186,6 +210,10 @@ class Bench {
   unsigned maint_lookups = 0;
   unsigned maint_done_seen = 0;
   unsigned hit_error_next = 0;  // read hits whose beat 1 carries an error
+  bool hit_error_damaged = true;  // such a beat is a damaged raw read, not a decompressor error
+  std::vector<Report> reports;
+  std::vector<Report> damaged_sent;  // reports owed for the damaged beats taken
+  unsigned uncorrectable_counted = 0;
   std::function<void()> on_cycle;
 
   double uniform() { return std::uniform_real_distribution<>(0, 1)(rng_); }
@@ -305,6 +333,9 @@ class Bench {
     d.cfg_smt_size = 0;
     d.maint_valid = 0;
     d.maint_done_ready = 1;
+    d.errlog_ready = 1;
+    d.hit_damaged = 0;
+    d.hit_ptr = 0;
   }
 
   void drive_reset_inputs() {
@@ -330,6 +361,7 @@ class Bench {
     auto& d = *dut_;
     d.rst_n = 1;
     d.cfg_enable = enable;
+    d.cfg_smt_size = smt_size;
 
     // Master address channels
     ar_.gap = config.request_gap;
@@ -370,6 +402,8 @@ class Bench {
     // Stand-in side
     d.lookup_ready = uniform() < config.lookup_ready;
     process_ops();
+    complete_.gap = config.standin_gap;
+    hit_.gap = config.standin_gap;
     d.complete_valid = complete_.step(rng_);
     if (d.complete_valid) {
       auto& c = complete_.queue.front();
@@ -386,6 +420,8 @@ class Bench {
       d.hit_beat = h.beat;
       put_beat(d.hit_data, h.data);
       d.hit_error = h.error;
+      d.hit_damaged = h.damaged;
+      d.hit_ptr = h.ptr;
     }
     d.fill_valid = fill_.step(rng_);
     if (d.fill_valid) {
@@ -411,6 +447,7 @@ class Bench {
       d.miss_wbuf_req_beat = miss_wbuf_.queue.front().beat;
     }
     d.tag_wbuf_data_ready = uniform() < config.wbuf_data_ready;
+    d.errlog_ready = uniform() < config.errlog_ready;
     d.miss_wbuf_data_ready = uniform() < config.wbuf_data_ready;
     auto wake = wakes_.find(cycle_);
     d.wake = wake == wakes_.end() ? 0 : wake->second;
@@ -426,8 +463,8 @@ class Bench {
       Request r = ar_.queue.front();
       ar_.taken();
       ++accepted_;
-      Expected e{r, {}, !r.supported()};
-      if (r.supported()) {
+      Expected e{r, {}, !r.supported(smt_size)};
+      if (r.supported(smt_size)) {
         Block& block = reference_.at(r.addr / kBlockBytes);
         unsigned sector = (r.addr / 64) % 2;
         unsigned first = (r.addr / 32) % 2;
@@ -445,7 +482,7 @@ class Bench {
       aw_.taken();
       aw_shown_pushed_ = false;
       ++accepted_;
-      if (r.supported()) {
+      if (r.supported(smt_size)) {
         Block& block = reference_.at(r.addr / kBlockBytes);
         unsigned sector = (r.addr / 64) % 2;
         unsigned first = (r.addr / 32) % 2;
@@ -456,7 +493,7 @@ class Bench {
           }
         }
       }
-      b_expect_[r.id].push_back(Expected{r, {}, !r.supported()});
+      b_expect_[r.id].push_back(Expected{r, {}, !r.supported(smt_size)});
     }
     if (d.s_axi_wvalid && d.s_axi_wready) {
       if (w_.empty()) {
@@ -510,7 +547,7 @@ class Bench {
     Beat beat = get_beat(d.s_axi_rdata);
     if (e.error) {
       if (d.s_axi_rresp != kRespSlverr) error("unsupported read beat without SLVERR");
-      if (!e.request.supported() && beat != Beat{}) error("unsupported read beat with nonzero data");
+      if (beat != Beat{}) error("unsupported read beat with nonzero data");
     } else if (d.s_axi_rresp == kRespSlverr && hit_error_expected_ > 0) {
       --hit_error_expected_;
       ++hit_errors_seen_;
@@ -547,13 +584,22 @@ class Bench {
       op.block = d.lookup_block;
       op.sector = d.lookup_sector;
       op.due = cycle_ + 1 + below(config.max_latency);
+      ops_block_[op.req] = op.block;
       ++lookups_seen;
       if (op.kind == kKindWrite) ++lookups_write;
       if (op.kind & 4) ++maint_lookups;
       ops_.push_back(op);
     }
     if (d.complete_valid && d.complete_ready) complete_.taken();
-    if (d.hit_valid && d.hit_ready) hit_.taken();
+    if (d.hit_valid && d.hit_ready) {
+      const HitBeat& h = hit_.queue.front();
+      if (h.damaged) damaged_sent.push_back({1, 1, h.ptr, ops_block_[h.req] * kBlockBytes});
+      hit_.taken();
+    }
+    if (d.errlog_valid && d.errlog_ready) {
+      reports.push_back({d.errlog_kind, d.errlog_source, d.errlog_detail, d.errlog_addr});
+    }
+    uncorrectable_counted += d.count_uncorrectable;
     if (d.fill_valid && d.fill_ready) fill_.taken();
     if (d.target_done_valid && d.target_done_ready) target_.taken();
     if (d.tag_wbuf_req_valid && d.tag_wbuf_req_ready) tag_wbuf_.taken();
@@ -578,10 +624,12 @@ class Bench {
     }
   }
 
-  void read_beats(const Op& op, Source<HitBeat>& out, bool error_beat) {
+  void read_beats(const Op& op, Source<HitBeat>& out, bool error_beat, bool damaged = false) {
     Block& block = memory_.at(op.block);
     for (unsigned half = 0; half < 2; ++half) {
       HitBeat beat{op.req, half, {}, error_beat && half == 1};
+      beat.damaged = damaged && beat.error;
+      beat.ptr = damaged ? below(1u << 13) : 0;
       for (unsigned i = 0; i < kBeatBytes; ++i) beat.data[i] = block[op.sector * 64 + half * 32 + i];
       out.queue.push_back(beat);
     }
@@ -694,7 +742,7 @@ class Bench {
         --hit_error_next;
         ++hit_error_expected_;
       }
-      read_beats(op, hit_, error_beat);
+      read_beats(op, hit_, error_beat, error_beat && hit_error_damaged);
       complete_.queue.push_back({op.req, kOutcomeDone, 0, kRespOkay});
     } else {
       fetch(op, tag_wbuf_);
@@ -703,6 +751,29 @@ class Bench {
 
  public:
   unsigned hit_errors_seen() const { return hit_errors_seen_; }
+
+  // One report per damaged raw hit beat, in the order the beats were taken, each counted once
+  void check_reports() {
+    for (unsigned i = 0; i < 4; ++i) step();
+    if (reports.size() != damaged_sent.size()) {
+      error(std::to_string(reports.size()) + " error reports for " +
+            std::to_string(damaged_sent.size()) + " damaged beats");
+    }
+    for (size_t i = 0; i < reports.size() && i < damaged_sent.size(); ++i) {
+      const Report& got = reports[i];
+      const Report& want = damaged_sent[i];
+      if (got.kind != want.kind || got.source != want.source || got.detail != want.detail ||
+          got.addr != want.addr) {
+        char text[160];
+        std::snprintf(text, sizeof text, "report %zu: kind %u source %u detail %u address 0x%llx", i,
+                      got.kind, got.source, got.detail, (unsigned long long)got.addr);
+        error(text);
+      }
+    }
+    if (uncorrectable_counted != damaged_sent.size()) {
+      error("UNCORRECTABLE_ERRORS counted " + std::to_string(uncorrectable_counted) + " times");
+    }
+  }
 
  private:
   std::mt19937_64 rng_;
@@ -738,9 +809,13 @@ class Bench {
   Source<WbufReq> tag_wbuf_;
   Source<WbufReq> miss_wbuf_;
   std::map<uint64_t, unsigned> wakes_;
+  std::map<unsigned, uint64_t> ops_block_;
 };
 
 // Request builders
+
+// WRAP for an address in the upper half of a sector, INCR otherwise
+uint8_t burst_of(uint64_t addr) { return (addr & 32) ? 2 : 1; }
 Request make_read(uint8_t id, uint64_t addr, uint8_t burst = 1) {
   Request r;
   r.id = id;
@@ -790,6 +865,7 @@ struct Runner {
     Bench bench(seed + passed + failed);
     bench.reset();
     body(bench);
+    bench.check_reports();
     std::printf("  %u requests accepted, %u lookups, %llu cycles\n", bench.accepted(), bench.lookups_seen,
                 (unsigned long long)bench.cycle());
     bool ok = bench.errors.empty() && !bench.assertions_failed();
@@ -940,6 +1016,26 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Variant U serves only addresses below SMT_SIZE, variant C every address
+  runner.run("smt_size_range", [&](Bench& b) {
+    b.enable = true;
+    b.config.retry_rate = 0;
+    b.config.replay_rate = 0;
+    b.config.park_rate = 0;
+    b.smt_size = 0x70000;
+    const uint64_t limit = b.smt_size;
+    const uint64_t addrs[] = {limit - 0x80, limit - 0x40, limit - 0x20, limit, limit + 0x20,
+                              limit + 0x40, limit + 0x80, uint64_t(1) << 47};
+    for (uint64_t addr : addrs) {
+      b.push(make_read(1, addr, burst_of(addr)));
+      b.push(make_write(rng, 2, addr, burst_of(addr)));
+    }
+    b.run_until_idle(5000);
+    const unsigned in_range = kVariantU ? 6 : 16;
+    std::printf("  %u lookups for %u requests below the limit\n", b.lookups_seen, in_range);
+    if (b.lookups_seen != in_range) b.error("requests at or above SMT_SIZE reached the stand-in");
+  });
+
   // 64 requests held with R and B stalled, then drained
   runner.run("sixty_four_in_flight", [&](Bench& b) {
     b.enable = true;
@@ -967,6 +1063,71 @@ int main(int argc, char** argv) {
     b.push(make_read(9, 0x50000));
     b.run_until_idle(2000);
     if (b.hit_errors_seen() != 1) b.error("beat with hit error not answered SLVERR");
+  });
+
+  // The first R beat leaves two cycles after the later of the answer and the critical beat
+  runner.run("hit_latency", [&](Bench& b) {
+    b.enable = true;
+    b.config.park_rate = 0;
+    b.config.retry_rate = 0;
+    b.config.replay_rate = 0;
+    b.config.request_gap = 0;
+    b.config.rready = 1;
+    b.config.lookup_ready = 1;
+    b.config.max_latency = 1;
+    b.config.standin_gap = 0;
+    for (unsigned i = 0; i < 8; ++i) {
+      uint64_t accepted = 0, looked_up = 0, answered = 0, critical = 0, first_beat = 0;
+      bool in_burst = false;
+      const uint64_t addr = 0x5A000 + i * 0x80 + (i % 2) * 64 + ((i / 2) % 2) * 32;
+      b.on_cycle = [&]() {
+        auto& d = b.dut();
+        if (d.s_axi_arvalid && d.s_axi_arready) accepted = b.cycle();
+        if (d.lookup_valid && d.lookup_ready) looked_up = b.cycle();
+        if (d.complete_valid && d.complete_ready) answered = b.cycle();
+        if (d.hit_valid && d.hit_ready && d.hit_beat == ((addr >> 5) & 1)) critical = b.cycle();
+        if (d.s_axi_rvalid && !in_burst && first_beat == 0) first_beat = b.cycle();
+        if (d.s_axi_rvalid) in_burst = true;
+      };
+      b.push(make_read(uint8_t(i), addr, burst_of(addr)));
+      b.run_until_idle(500);
+      b.on_cycle = nullptr;
+      const uint64_t ready_at = std::max(answered, critical);
+      std::printf("  read 0x%llx: lookup +%llu, answer +%llu, critical beat +%llu, first R beat +%llu\n",
+                  (unsigned long long)addr, (unsigned long long)(looked_up - accepted),
+                  (unsigned long long)(answered - accepted), (unsigned long long)(critical - accepted),
+                  (unsigned long long)(first_beat - accepted));
+      if (looked_up != accepted + 1) b.error("lookup not in the cycle after the AR handshake");
+      if (first_beat != ready_at + 2) b.error("first R beat not two cycles after the answer and the critical beat");
+    }
+  });
+
+  // Damaged raw hit beats are logged and counted once each, also while the log holds back
+  runner.run("hit_damage_reports", [&](Bench& b) {
+    b.enable = true;
+    b.config.park_rate = 0;
+    b.config.retry_rate = 0;
+    b.config.replay_rate = 0;
+    b.config.errlog_ready = 0.3;
+    b.hit_error_next = 40;
+    for (unsigned i = 0; i < 60; ++i) b.push(make_read(uint8_t(i % 4), 0x58000 + (i % 9) * 0x80 + (i % 2) * 64));
+    b.run_until_idle(20000);
+    std::printf("  %zu damaged beats, %zu reports\n", b.damaged_sent.size(), b.reports.size());
+    if (b.hit_errors_seen() != 40) b.error("not every damaged beat answered SLVERR");
+    if (b.damaged_sent.size() != 40) b.error("the stand-in sent " + std::to_string(b.damaged_sent.size()) + " damaged beats");
+  });
+
+  // A decompressor error beat gets SLVERR but is no report of the port
+  runner.run("hit_error_not_damaged", [&](Bench& b) {
+    b.enable = true;
+    b.config.park_rate = 0;
+    b.config.retry_rate = 0;
+    b.config.replay_rate = 0;
+    b.hit_error_next = 5;
+    b.hit_error_damaged = false;
+    for (unsigned i = 0; i < 5; ++i) b.push(make_read(uint8_t(i), 0x5C000 + i * 0x80));
+    b.run_until_idle(5000);
+    if (b.hit_errors_seen() != 5) b.error("error beats not answered SLVERR");
   });
 
   // By-address maintenance step among requests to its block
@@ -1024,6 +1185,7 @@ int main(int argc, char** argv) {
     b.run_until_idle(100000);
   });
 
-  std::printf("up_port: %u passed, %u failed\n", runner.passed, runner.failed);
+  std::printf("up_port variant %s: %u passed, %u failed\n", kVariantU ? "U" : "C", runner.passed,
+              runner.failed);
   return runner.failed == 0 ? 0 : 1;
 }

@@ -77,6 +77,8 @@ module zf_up_port_lint_top
     input  logic                    hit_beat,
     input  logic [       SEG_W-1:0] hit_data,
     input  logic                    hit_error,
+    input  logic                    hit_damaged,
+    input  logic [   SEG_PTR_W-1:0] hit_ptr,
     // Miss engine
     input  logic                    miss_wbuf_req_valid,
     output logic                    miss_wbuf_req_ready,
@@ -106,6 +108,13 @@ module zf_up_port_lint_top
     output logic                    status_drained,
     output logic                    status_request_seen,
     output logic                    status_other,
+    output logic                    errlog_valid,
+    input  logic                    errlog_ready,
+    output logic [  ERR_KIND_W-1:0] errlog_kind,
+    output logic [ERR_SOURCE_W-1:0] errlog_source,
+    output logic [ERR_DETAIL_W-1:0] errlog_detail,
+    output logic [      ADDR_W-1:0] errlog_addr,
+    output logic [COUNT_STEP_W-1:0] count_uncorrectable,
     input  logic                    maint_valid,
     output logic                    maint_ready,
     input  logic [             1:0] maint_op,
@@ -177,6 +186,8 @@ module zf_up_port_lint_top
   assign u_complete.hit_data.beat = hit_beat;
   assign u_complete.hit_data.data = hit_data;
   assign u_complete.hit_data.error = hit_error;
+  assign u_complete.hit_data.damaged = hit_damaged;
+  assign u_complete.hit_data.ptr = hit_ptr;
 
   // Miss wiring
   assign u_miss.wbuf_req_valid = miss_wbuf_req_valid;
@@ -195,6 +206,8 @@ module zf_up_port_lint_top
   assign u_miss.fill.beat = fill_beat;
   assign u_miss.fill.data = fill_data;
   assign u_miss.fill.error = fill_error;
+  assign u_miss.fill.damaged = 1'b0;
+  assign u_miss.fill.ptr = '0;
   assign u_miss.target_done_valid = target_done_valid;
   assign target_done_ready = u_miss.target_done_ready;
   assign u_miss.target_done.req = target_done_req;
@@ -209,14 +222,27 @@ module zf_up_port_lint_top
   end
 
   assign u_ctrl.cmd = '0;
-  assign u_ctrl.errlog_ready = 1'b1;
+  assign u_ctrl.errlog_ready = errlog_ready;
   assign status_init_done = u_ctrl.status.init_done;
   assign status_drained = u_ctrl.status.drained;
   assign status_request_seen = u_ctrl.status.request_seen;
-  assign status_other = |{u_ctrl.count, u_ctrl.errlog_valid, u_ctrl.errlog,
+  assign errlog_valid = u_ctrl.errlog_valid;
+  assign errlog_kind = u_ctrl.errlog.kind;
+  assign errlog_source = u_ctrl.errlog.source;
+  assign errlog_detail = u_ctrl.errlog.detail;
+  assign errlog_addr = u_ctrl.errlog.addr;
+  assign count_uncorrectable = u_ctrl.count[CNT_UNCORRECTABLE_ERRORS];
+
+  // Counts other than UNCORRECTABLE_ERRORS must stay zero
+  always_comb begin
+    zf_count_steps_t others;
+    others = u_ctrl.count;
+    others[CNT_UNCORRECTABLE_ERRORS] = '0;
+    status_other = |{others,
       u_ctrl.status.heap_wait, u_ctrl.status.mshrs_empty, u_ctrl.status.reservation_waiting,
       u_ctrl.status.paused, u_ctrl.status.smt_cleared, u_ctrl.status.free_segs,
-      u_ctrl.status.fenced_segs, u_ctrl.status.pool_count};
+        u_ctrl.status.fenced_segs, u_ctrl.status.pool_count};
+  end
 
   assign u_maint.maint_valid = maint_valid;
   assign maint_ready = u_maint.maint_ready;
