@@ -1179,6 +1179,18 @@ were too deep for this period are cut by registers at these places:
        the new entry is held if the table holds a tail or an unresolved entry
        that could precede it. A request into a table without such entries is
        not held, so the latency of an unloaded read is unchanged.
+   * - Upstream port, free entries
+     - The two entries that the next AR (or maintenance step) and AW take
+       are picked a cycle ahead, into registers, for each of the four ways
+       in which this cycle's picks can be taken. The handshakes only select
+       one of the four. An entry freed by a response handshake in cycle
+       ``t`` can be taken by a new request in cycle ``t + 2``, so a full
+       table still takes one request for every entry freed.
+   * - Upstream port, same-ID links
+     - A new request is linked behind the youngest earlier request of its
+       ID and direction one cycle after insertion, from registered indices.
+       If that request frees in the same cycle, the new request is released
+       at once.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A

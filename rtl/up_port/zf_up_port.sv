@@ -66,6 +66,14 @@ module zf_up_port
   logic                             open;
   logic           [REQ_ENTRIES-1:0] entry_valid;
   logic           [REQ_ENTRIES-1:0] free_vec;
+  logic           [REQ_ENTRIES-1:0] low_mask;
+  logic           [REQ_ENTRIES-1:0] high_mask;
+  logic           [REQ_ENTRIES-1:0] free_left        [TAKE_CASES];
+  zf_req_idx_t                      low_left         [TAKE_CASES];
+  zf_req_idx_t                      high_left        [TAKE_CASES];
+  logic           [ TAKE_CASES-1:0] any_left;
+  logic           [ TAKE_CASES-1:0] two_left;
+  logic           [ TAKE_W-1:0]     taken;
   logic                             any_free;
   logic                             two_free;
   zf_req_idx_t                      low_free;
@@ -139,7 +147,7 @@ module zf_up_port
   zf_err_event_t                    errlog_q;
   logic                             uncorrectable_q;
 
-  // Pick the lowest and the highest free entry
+  // Lowest and highest set bit
   function automatic zf_req_idx_t lowest(logic [REQ_ENTRIES-1:0] bits);
     zf_req_idx_t index;
     index = '0;
@@ -166,11 +174,40 @@ module zf_up_port
          (burst == BURST_WRAP && offset[SECTOR_BIT-2:0] == '0));
   endfunction
 
-  assign free_vec = ~entry_valid;
-  assign any_free = |free_vec;
-  assign low_free = lowest(free_vec);
-  assign high_free = highest(free_vec);
-  assign two_free = any_free && low_free != high_free;
+  // Pick the free entries of the next cycle from registers. The lowest and the
+  // highest free entry are found for each way in which this cycle's picks can
+  // be taken, and the handshakes only select among them, so no search runs
+  // from the channel pins. An entry freed in this cycle can be picked one cycle
+  // later than it is free.
+  assign free_vec  = ~entry_valid;
+  assign low_mask  = REQ_ENTRIES'(1) << low_free;
+  assign high_mask = REQ_ENTRIES'(1) << high_free;
+
+  always_comb begin
+    for (int unsigned c = 0; c < TAKE_CASES; c++) begin
+      free_left[c] = free_vec & ~(c[0] ? low_mask : '0) & ~(c[1] ? high_mask : '0);
+      low_left[c] = lowest(free_left[c]);
+      high_left[c] = highest(free_left[c]);
+      any_left[c] = |free_left[c];
+      two_left[c] = any_left[c] && low_left[c] != high_left[c];
+    end
+  end
+
+  assign taken = {ins_b_valid, ins_a_valid};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_free  <= 1'b1;
+      two_free  <= 1'b1;
+      low_free  <= '0;
+      high_free <= REQ_W'(REQ_ENTRIES - 1);
+    end else begin
+      any_free  <= any_left[taken];
+      two_free  <= two_left[taken];
+      low_free  <= low_left[taken];
+      high_free <= high_left[taken];
+    end
+  end
 
   // Maintenance steps go first, in a cycle of their own
   assign open = ctrl.cfg.enable && !maint.maint_valid;
@@ -249,7 +286,8 @@ module zf_up_port
 
   assign ins_a_valid = ar_fire || maint_fire;
   assign ins_a_entry = low_free;
-  assign ins_a = maint_fire ? maint_insert : ar_insert;
+  // AR is closed while a step is shown, so the step's valid alone selects the record
+  assign ins_a = maint.maint_valid ? maint_insert : ar_insert;
   assign ins_b_valid = aw_fire;
   assign ins_b_entry = high_free;
   assign ins_b = aw_insert;

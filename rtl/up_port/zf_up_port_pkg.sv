@@ -12,6 +12,10 @@ package zf_up_port_pkg;
   localparam int unsigned PAIR_WAIT = 16;
   localparam int unsigned PAIR_WAIT_W = $clog2(PAIR_WAIT + 1);
 
+  // Ways in which the two free-entry picks of a cycle can be taken: none, A, B, both
+  localparam int unsigned TAKE_W = 2;
+  localparam int unsigned TAKE_CASES = 2 ** TAKE_W;
+
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [1:0] BURST_WRAP = 2'd2;
   localparam logic [2:0] SIZE_32_BYTES = 3'd5;

@@ -136,6 +136,10 @@ module zf_up_port_table
   logic                              b_id_link;
   zf_req_idx_t                       a_id_tail;
   zf_req_idx_t                       b_id_tail;
+  logic                              a_id_link_q;
+  logic                              b_id_link_q;
+  zf_req_idx_t                       a_id_tail_q;
+  zf_req_idx_t                       b_id_tail_q;
 
   // Issue
   logic                              issue_any;
@@ -252,6 +256,22 @@ module zf_up_port_table
   assign b_id_link = b_is_write && wr_tail_valid_q[ins_b.id] &&
       !(b_free_valid && b_free_entry == b_id_tail);
 
+  // Link the old tail to its successor one cycle after insertion, from registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_id_link_q <= 1'b0;
+      b_id_link_q <= 1'b0;
+    end else begin
+      a_id_link_q <= a_id_link;
+      b_id_link_q <= b_id_link;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_id_link) a_id_tail_q <= a_id_tail;
+    if (b_id_link) b_id_tail_q <= b_id_tail;
+  end
+
   // Wake-ups and link releases
   assign retry_woken = complete.retry == RETRY_REPLAY || wake[complete.retry] ||
       seen_wake_q[complete.req][complete.retry];
@@ -265,6 +285,13 @@ module zf_up_port_table
     end
     if (b_free_valid && id_succ_valid_q[b_free_entry]) begin
       id_pred_clear[id_succ_q[b_free_entry]] = 1'b1;
+    end
+    // A tail freed while its link is being made releases the new entry directly
+    if (a_id_link_q && r_free_valid && r_free_entry == a_id_tail_q) begin
+      id_pred_clear[link_a_entry_q] = 1'b1;
+    end
+    if (b_id_link_q && b_free_valid && b_free_entry == b_id_tail_q) begin
+      id_pred_clear[link_b_entry_q] = 1'b1;
     end
   end
 
@@ -408,7 +435,8 @@ module zf_up_port_table
           blk_tail_q[e] <= 1'b0;
           blk_succ_valid_q[e] <= 1'b1;
         end
-        if ((a_id_link && a_id_tail == REQ_W'(e)) || (b_id_link && b_id_tail == REQ_W'(e))) begin
+        if ((a_id_link_q && a_id_tail_q == REQ_W'(e)) ||
+            (b_id_link_q && b_id_tail_q == REQ_W'(e))) begin
           id_succ_valid_q[e] <= 1'b1;
         end
 
@@ -432,8 +460,8 @@ module zf_up_port_table
     for (int unsigned e = 0; e < N; e++) begin
       if (a_match[e]) blk_succ_q[e] <= link_a_entry_q;
       if (b_match[e]) blk_succ_q[e] <= link_b_entry_q;
-      if (a_id_link && a_id_tail == REQ_W'(e)) id_succ_q[e] <= ins_a_entry;
-      if (b_id_link && b_id_tail == REQ_W'(e)) id_succ_q[e] <= ins_b_entry;
+      if (a_id_link_q && a_id_tail_q == REQ_W'(e)) id_succ_q[e] <= link_a_entry_q;
+      if (b_id_link_q && b_id_tail_q == REQ_W'(e)) id_succ_q[e] <= link_b_entry_q;
     end
     if (ab_same_block) blk_succ_q[link_a_entry_q] <= link_b_entry_q;
   end
