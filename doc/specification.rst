@@ -950,9 +950,14 @@ An AR or AW offered alone takes the last entry at once.
 
 An R burst starts when its entry has been answered (its pipeline pass is done,
 or its MSHR has answered it) and its critical beat is in the read buffer. The
-raw hit latency given under Raw read hit includes this wait (12 cycles for a
-primary way, measured by ``c_read_hit_latency``). Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
-high: every read has its buffer space reserved before it is issued.
+port itself adds three cycles to a read that finds the table empty. The lookup
+goes to the tag pipeline in the cycle after the AR handshake, and the first R
+beat is offered two cycles after the later of the answer and the critical
+beat, because the beat is read from the buffer into the R register. The raw
+hit latency given under Raw read hit includes these cycles. The port's share
+is checked by the ``test-up_port`` case ``hit_latency`` and the whole by
+``c_read_hit_latency``. Downstream, ``m_axi_rready`` and ``m_axi_bready``
+stay high: every read has its buffer space reserved before it is issued.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go
 on leaves the tag pipeline and waits for its wake-up event.
