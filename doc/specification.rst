@@ -968,9 +968,14 @@ An AR or AW offered alone takes the last entry at once.
 
 An R burst starts when its entry has been answered (its pipeline pass is done,
 or its MSHR has answered it) and its critical beat is in the read buffer. The
-raw hit latency given under Raw read hit includes this wait (12 cycles for a
-primary way, measured by ``c_read_hit_latency``). Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
-high: every read has its buffer space reserved before it is issued.
+port itself adds three cycles to a read that finds the table empty. The lookup
+goes to the tag pipeline in the cycle after the AR handshake, and the first R
+beat is offered two cycles after the later of the answer and the critical
+beat, because the beat is read from the buffer into the R register. The raw
+hit latency given under Raw read hit includes these cycles. The port's share
+is checked by the ``test-up_port`` case ``hit_latency`` and the whole by
+``c_read_hit_latency``. Downstream, ``m_axi_rready`` and ``m_axi_bready``
+stay high: every read has its buffer space reserved before it is issued.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go
 on leaves the tag pipeline and waits for its wake-up event.
@@ -1046,7 +1051,8 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Data word, read hit on a raw block
      - 1
      - Beats holding a byte of the word get SLVERR. The block stays, and the
-       word stays damaged.
+       word stays damaged. The upstream port logs one entry for every beat
+       read with a damaged word, with the segment pointer of that beat.
    * - Data word, compressed block (hit, store-back, growth)
      - 1
      - Every target gets SLVERR, no write is performed, and the block is
@@ -1198,6 +1204,18 @@ were too deep for this period are cut by registers at these places:
        the new entry is held if the table holds a tail or an unresolved entry
        that could precede it. A request into a table without such entries is
        not held, so the latency of an unloaded read is unchanged.
+   * - Upstream port, free entries
+     - The two entries that the next AR (or maintenance step) and AW take
+       are picked a cycle ahead, into registers, for each of the four ways
+       in which this cycle's picks can be taken. The handshakes only select
+       one of the four. An entry freed by a response handshake in cycle
+       ``t`` can be taken by a new request in cycle ``t + 2``, so a full
+       table still takes one request for every entry freed.
+   * - Upstream port, same-ID links
+     - A new request is linked behind the youngest earlier request of its
+       ID and direction one cycle after insertion, from registered indices.
+       If that request frees in the same cycle, the new request is released
+       at once.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A
