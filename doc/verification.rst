@@ -643,37 +643,48 @@ pointer or a data word through the error injector.
      - 32 misses into a full set of dirty blocks write back each of the 32
        once
 
+In variant U a block that was never written has size 0, so its fill reads
+only its SMT entry and moves no block data. Cases whose stimulus needs fills
+that hold DRAM reads open or move bytes therefore write their blocks first in
+variant U: ``u_mshr_taken_twice``, ``u_flush_full_queues``,
+``u_chained_miss_bandwidth``, ``u_tick_backlog`` and both
+``u_miss_bandwidth`` cases. Both sectors of every block that the case later
+fills get random data, which stays raw, and a whole-slice clean-invalidate
+then leaves the slice empty. Each fill then reads four beats, as in variant
+C, and the later reads are checked against the written data. The fill
+figures of rows 7 and 8 count block data only, so the SMT line reads and
+stack beats of variant U are left out. The variant C runs are unchanged.
+
 Ordering
 --------
 
 Each test below reproduces one counterexample of the Ordering models at the
 top level. Its stimulus and expected outcome are described in the file of the
-same name, without the ``test_`` or ``test_u_`` prefix, in
-``dv/tests/cases/ordering/``.
+same name, without the variant prefix, in ``dv/tests/cases/ordering/``.
 
 .. list-table::
    :header-rows: 1
    :widths: 42 58
 
-   * - Test
+   * - Cases
      - Checks
-   * - test_mshr_merge_after_port_b_write
+   * - ``c_mshr_merge_after_port_b_write``, ``u_mshr_merge_after_port_b_write``
      - A write whose lookup arrives after the MSHR's port B write has started
        is retried and hits the installed block, so a later read returns it
-   * - test_u_store_write_back_order
+   * - ``c_store_write_back_order``, ``u_store_write_back_order``
      - Two write-backs of one block in one run, with DRAM completing them in
        reverse order, leave the newer data in memory
-   * - test_walker_replay_issue_stall
+   * - ``c_walker_replay_issue_stall``, ``u_walker_replay_issue_stall``
      - A lookup in the walker while an eviction of its set waits at the issue
        stage, and the pipeline drains
-   * - test_mshr_taken_twice
+   * - ``c_mshr_taken_twice``, ``u_mshr_taken_twice``
      - Two misses in consecutive cycles with one MSHR free, and only the
        first takes it
-   * - test_writeback_response_before_write_stage
+   * - ``c_writeback_response_before_write_stage``, ``u_writeback_response_before_write_stage``
      - A miss whose block leaves the write-back table between its compare and
        write stages, swept over a few cycles, and no request waits for a
        wake-up that has passed
-   * - test_victim_picked_before_install_write
+   * - ``c_victim_picked_before_install_write``, ``u_victim_picked_before_install_write``
      - A global victim picked between an install's compare and write stages
        is not evicted by the install, and the pool lists stay intact
 

@@ -1,6 +1,7 @@
 // Miss bandwidth on streaming reads of distinct blocks
 
 #include <cstdio>
+#include <vector>
 
 #include "zf_top_rig.h"
 
@@ -10,21 +11,6 @@ namespace {
 
 constexpr unsigned kBandwidthBlocks = 1024;
 constexpr uint64_t kBandwidthBase = 0x100000;
-
-// Variant U moves no data for a block that was never written, so every block
-// is first written with random data, which stays raw, and cleaned and
-// invalidated to DRAM
-bool store_raw_blocks(TopRig& rig, TestContext& context) {
-  Random random(context.seed);
-  std::printf("  %u blocks written and cleaned to DRAM first\n", kBandwidthBlocks);
-  for (unsigned i = 0; i < kBandwidthBlocks; ++i) {
-    const uint64_t block = kBandwidthBase + kBlockBytes * i;
-    rig.master().push(write_full(uint8_t(i % kIdCount), block, random_sector(random)));
-    rig.master().push(write_full(uint8_t(i % kIdCount), block + kSectorBytes, random_sector(random)));
-  }
-  if (!rig.drain(150000)) return false;
-  return rig.maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0, 400000) && rig.settle();
-}
 
 // Reads sector 0 of distinct blocks on IDs 0 to 63 with a fixed DRAM latency
 // and takes DRAM block data bytes per cycle over the middle half of the fill
@@ -39,7 +25,13 @@ void miss_bandwidth(TestContext& context, unsigned dram_latency, bool target) {
   options.smt_size = uint64_t(1) << 21;
   TopRig rig(context, options);
   if (!rig.start()) return;
-  if (kVariantU && !store_raw_blocks(rig, context)) return;
+  // Variant U moves no data for a block that was never written
+  if (kVariantU) {
+    Random random(context.seed);
+    std::vector<uint64_t> blocks;
+    for (unsigned i = 0; i < kBandwidthBlocks; ++i) blocks.push_back(kBandwidthBase + kBlockBytes * i);
+    if (!rig.store_raw_blocks(random, blocks, 400000)) return;
+  }
 
   // Time stamps at a quarter and three quarters of the fill bytes
   const uint64_t total = uint64_t(kBandwidthBlocks) * kBlockBytes;

@@ -2,6 +2,7 @@
 
 #include <cstdio>
 #include <cstring>
+#include <vector>
 
 #include "zf_top_rig.h"
 
@@ -127,6 +128,16 @@ void flush_full_queues(TestContext& context) {
   if (!rig.start()) return;
   Random random(context.seed);
   Bench& bench = rig.bench();
+
+  // Variant U fills only blocks that were written: the misses, the writes and
+  // the reads after START
+  if (kVariantU) {
+    std::vector<uint64_t> blocks;
+    for (unsigned i = 0; i < 64; ++i) blocks.push_back(0x80000 + kBlockBytes * i);
+    for (unsigned i = 0; i < 16; ++i) blocks.push_back(0x90000 + kBlockBytes * i);
+    for (unsigned i = 0; i < 8; ++i) blocks.push_back(0xA0000 + kBlockBytes * i);
+    if (!rig.store_raw_blocks(random, blocks, 200000)) return;
+  }
 
   // 64 compressible blocks in memory, then resident and referenced
   rig.push_compressible(0, 64);

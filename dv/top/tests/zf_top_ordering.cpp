@@ -1,6 +1,7 @@
 // Ordering cases found by the ordering models, driven at the ports
 
 #include <cstdio>
+#include <vector>
 
 #include "zf_top_rig.h"
 
@@ -49,16 +50,32 @@ void mshr_taken_twice(TestContext& context) {
   TopRig rig(context, options);
   if (!rig.start()) return;
   Random random(context.seed);
+  auto filled = [](unsigned round, unsigned i) {
+    return 0x40000 * (round + 1) + kBlockBytes * 3 * i;
+  };
+  auto written = [](unsigned round) { return 0xE0000 + kBlockBytes * (2 * round + 1); };
+  auto missed = [](unsigned round) { return 0xF0000 + kBlockBytes * (2 * round + 7); };
+
+  // Variant U fills only blocks that were written
+  if (kVariantU) {
+    std::vector<uint64_t> blocks;
+    for (unsigned round = 0; round < 3; ++round) {
+      for (unsigned i = 0; i < 31; ++i) blocks.push_back(filled(round, i));
+      blocks.push_back(written(round));
+      blocks.push_back(missed(round));
+    }
+    if (!rig.store_raw_blocks(random, blocks, 200000)) return;
+  }
+
   for (unsigned round = 0; round < 3 && !rig.bench().stopped(); ++round) {
     // 31 fills held by the slow memory
-    for (unsigned i = 0; i < 31; ++i)
-      rig.master().push(UpRequest::read(uint8_t(i), 0x40000 * (round + 1) + kBlockBytes * 3 * i));
+    for (unsigned i = 0; i < 31; ++i) rig.master().push(UpRequest::read(uint8_t(i), filled(round, i)));
     rig.bench().run_until([&] { return rig.downstream->reads_outstanding >= 31; }, 5000,
                           "31 fills outstanding");
 
     // A write and a read miss back to back
-    const uint64_t a = 0xE0000 + kBlockBytes * (2 * round + 1);
-    const uint64_t c = 0xF0000 + kBlockBytes * (2 * round + 7);
+    const uint64_t a = written(round);
+    const uint64_t c = missed(round);
     rig.master().push(write_full(40, a, random_sector(random)));
     rig.bench().run(round);
     rig.master().push(UpRequest::read(41, c));

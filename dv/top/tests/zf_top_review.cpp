@@ -61,6 +61,8 @@ uint64_t compared_bytes(const TopRig& rig) { return kVariantU ? rig.layout.smt_s
 struct StreamRate {
   uint64_t cycles = 0;
   double read_per_cycle = 0;
+  // Block data of fills, without the SMT lines and stack beats of variant U
+  double fill_per_cycle = 0;
   double write_per_cycle = 0;
 };
 
@@ -72,11 +74,17 @@ StreamRate measure_stream(TopRig& rig, const std::vector<UpRequest>& requests) {
   for (const UpRequest& request : requests) rig.master().push(request);
   if (!rig.drain(4000000)) return rate;
   rate.cycles = rig.bench().cycle() - start;
-  rate.read_per_cycle = double(rig.downstream->read_bytes) / double(rate.cycles);
-  rate.write_per_cycle = double(rig.downstream->write_bytes) / double(rate.cycles);
+  const DownstreamMeter& down = *rig.downstream;
+  rate.read_per_cycle = double(down.read_bytes) / double(rate.cycles);
+  rate.fill_per_cycle = double(down.data_read_bytes) / double(rate.cycles);
+  rate.write_per_cycle = double(down.write_bytes) / double(rate.cycles);
   std::printf("  %zu requests in %llu cycles: DRAM reads %.2f, writes %.2f bytes per cycle\n",
               requests.size(), static_cast<unsigned long long>(rate.cycles), rate.read_per_cycle,
               rate.write_per_cycle);
+  if (kVariantU)
+    std::printf("  reads by region: block data %.2f, SMT lines %.2f, stacks %.2f bytes per cycle\n",
+                rate.fill_per_cycle, double(down.smt_read_bytes) / double(rate.cycles),
+                double(down.stack_read_bytes) / double(rate.cycles));
   return rate;
 }
 
@@ -253,6 +261,17 @@ void chained_miss_bandwidth(TestContext& context) {
   if (!rig.start()) return;
   const unsigned sets = 32;
 
+  // Variant U fills only blocks that were written
+  if (kVariantU) {
+    Random random(context.seed);
+    std::vector<uint64_t> blocks;
+    for (unsigned t = 1; t <= 32; ++t)
+      for (unsigned set = 0; set < sets; ++set) blocks.push_back(block_in_set(t, set));
+    for (unsigned t = 100; t < 164; ++t)
+      for (unsigned set = 0; set < sets; ++set) blocks.push_back(block_in_set(t, set));
+    if (!rig.store_raw_blocks(random, blocks, 2000000)) return;
+  }
+
   // 32 blocks in each of the first sets: 16 ways and 8 full nodes
   std::vector<UpRequest> fill;
   for (unsigned t = 1; t <= 32; ++t)
@@ -268,10 +287,10 @@ void chained_miss_bandwidth(TestContext& context) {
   const StreamRate rate = measure_stream(rig, misses);
   print_figure(kVariantU ? "chained_miss_fill_bytes_per_cycle_u"
                          : "chained_miss_fill_bytes_per_cycle_c",
-               rate.read_per_cycle, ">= 32");
+               rate.fill_per_cycle, ">= 32");
   context.require(rate.cycles > 0, "stream measured");
-  context.require(rate.read_per_cycle >= kNeededBytesPerCycle,
-                  strf("fill bandwidth %.2f bytes per cycle below 32", rate.read_per_cycle));
+  context.require(rate.fill_per_cycle >= kNeededBytesPerCycle,
+                  strf("fill bandwidth %.2f bytes per cycle below 32", rate.fill_per_cycle));
   rig.finish();
 }
 
@@ -279,10 +298,19 @@ void chained_miss_bandwidth(TestContext& context) {
 void tick_backlog(TestContext& context) {
   TopRig rig(context, bandwidth_options());
   if (!rig.start()) return;
+  const uint64_t blocks = 4 * kArrayBytes / kBlockBytes;
+
+  // Variant U fills only blocks that were written
+  if (kVariantU) {
+    Random random(context.seed);
+    std::vector<uint64_t> stored;
+    for (uint64_t i = 0; i < blocks; ++i) stored.push_back(kBlockBytes * i);
+    if (!rig.store_raw_blocks(random, stored, 2000000)) return;
+  }
 
   // Reads of sector 0 of consecutive blocks: every one a miss that ticks the pools
   std::vector<UpRequest> misses;
-  for (uint64_t i = 0; i < 4 * kArrayBytes / kBlockBytes; ++i)
+  for (uint64_t i = 0; i < blocks; ++i)
     misses.push_back(UpRequest::read(uint8_t(i % kIdCount), kBlockBytes * i));
   rig.regs().clear_counters();
   const StreamRate rate = measure_stream(rig, misses);
@@ -290,10 +318,10 @@ void tick_backlog(TestContext& context) {
   std::printf("  ticks that waited %u, read misses %u\n", rig.counter(ZF_CNT_TICK_BACKLOG),
               rig.counter(ZF_CNT_READ_MISSES));
   print_figure(kVariantU ? "miss_fill_bytes_per_cycle_u" : "miss_fill_bytes_per_cycle_c",
-               rate.read_per_cycle, ">= 32");
+               rate.fill_per_cycle, ">= 32");
   context.require(settled, "background work settles after the stream");
-  context.require(rate.read_per_cycle >= kNeededBytesPerCycle,
-                  strf("fill bandwidth %.2f bytes per cycle below 32", rate.read_per_cycle));
+  context.require(rate.fill_per_cycle >= kNeededBytesPerCycle,
+                  strf("fill bandwidth %.2f bytes per cycle below 32", rate.fill_per_cycle));
   rig.finish();
 }
 

@@ -229,6 +229,20 @@ void TopRig::push_compressible(uint64_t base, unsigned count) {
   }
 }
 
+bool TopRig::store_raw_blocks(Random& random, const std::vector<uint64_t>& blocks,
+                              uint64_t limit) {
+  std::printf("  %zu blocks written with random data and cleaned to DRAM first\n", blocks.size());
+  for (size_t i = 0; i < blocks.size(); ++i) {
+    const uint8_t id = uint8_t(i % kIdCount);
+    master().push(write_full(id, blocks[i], random_sector(random)));
+    master().push(write_full(id, blocks[i] + kSectorBytes, random_sector(random)));
+  }
+  if (!drain(limit)) return false;
+  if (!maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0, limit) || !settle(100000)) return false;
+  std::printf("  blocks stored at cycle %llu\n", static_cast<unsigned long long>(bench().cycle()));
+  return true;
+}
+
 unsigned TopRig::compare_memory(uint64_t base, uint64_t bytes) {
   if (kVariantU) {
     const unsigned bad = decoder->compare(expected(), base, bytes);

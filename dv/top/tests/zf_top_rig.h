@@ -213,6 +213,10 @@ class TopRig {
   void push_sector_writes(Random& random, uint64_t base, uint64_t blocks, unsigned ids);
   // Queues both sectors of blocks that compress to one segment, one ID per block
   void push_compressible(uint64_t base, unsigned count);
+  // Writes random data, which stays raw, to both sectors of every block and
+  // cleans and invalidates the whole slice, so that later misses fill stored
+  // blocks. Variant U moves no data for a block that was never written.
+  bool store_raw_blocks(Random& random, const std::vector<uint64_t>& blocks, uint64_t limit);
   // Memory compared with the scoreboard, decoded through the SMT in variant U
   unsigned compare_memory(uint64_t base, uint64_t bytes);
   // Drain, whole-slice clean, then compare_memory; returns the bad blocks or bytes
