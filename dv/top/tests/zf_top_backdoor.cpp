@@ -7,7 +7,9 @@
 #include <cstdlib>
 #include <map>
 
+#if ZF_TOP_BACKDOOR
 #include "verilated_syms.h"
+#endif
 
 namespace zf::top {
 
@@ -20,6 +22,7 @@ unsigned loop_index(const std::string& scope, const std::string& loop) {
   return unsigned(std::strtoul(scope.c_str() + at + loop.size() + 1, nullptr, 10));
 }
 
+#if ZF_TOP_BACKDOOR
 unsigned element_bytes(const VerilatedVar& var, unsigned width) {
   switch (var.vltype()) {
     case VLVT_UINT8: return 1;
@@ -30,6 +33,8 @@ unsigned element_bytes(const VerilatedVar& var, unsigned width) {
     default: return 0;
   }
 }
+
+#endif
 
 }  // namespace
 
@@ -80,6 +85,7 @@ uint64_t BackdoorRam::field(uint64_t word, unsigned first, unsigned count) const
   return value;
 }
 
+#if ZF_TOP_BACKDOOR
 Backdoor::Backdoor(VerilatedContext& context) {
   // Group the arrays by the scope of their wrapper. A macro tile sits below
   // the wrapper's g_macros block, a flop RAM in its g_flops block.
@@ -112,6 +118,9 @@ Backdoor::Backdoor(VerilatedContext& context) {
   }
   for (auto& [name, ram] : found) rams_.push_back(std::move(ram));
 }
+#else
+Backdoor::Backdoor(VerilatedContext&) {}
+#endif
 
 std::vector<BackdoorRam*> Backdoor::find(const std::vector<std::string>& parts) {
   std::vector<BackdoorRam*> matches;

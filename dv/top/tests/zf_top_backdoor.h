@@ -9,6 +9,17 @@
 
 #include "verilated.h"
 
+// The back door walks Verilator's scope table. A simulator build whose model
+// has no symbol table sets ZF_TOP_BACKDOOR to 0, and its error cases then fail
+// at once instead of planting errors.
+#ifndef ZF_TOP_BACKDOOR
+#if __has_include("verilated_syms.h")
+#define ZF_TOP_BACKDOOR 1
+#else
+#define ZF_TOP_BACKDOOR 0
+#endif
+#endif
+
 namespace zf::top {
 
 // One logical RAM behind a wrapper: its macro tiles, or its flop array

@@ -2,6 +2,8 @@
 
 #include <cstdio>
 #include <cstring>
+#include <iterator>
+#include <utility>
 #include <vector>
 
 #include "zf_top_backdoor.h"
@@ -423,11 +425,23 @@ void data_error_recomp(TestContext& context) {
 }  // namespace
 
 void register_error_tests(TestRegistry& registry) {
-  registry.add(variant_name("tag_entry_double_error"), tag_entry_double_error, 810);
-  registry.add(variant_name("link_double_error_orphan"), link_double_error_orphan, 811);
-  registry.add(variant_name("data_error_masked_write"), data_error_masked_write, 819);
-  registry.add(variant_name("data_error_write_back"), data_error_write_back, 820);
-  registry.add(variant_name("data_error_recomp"), data_error_recomp, 821);
+  const std::pair<const char*, TestFunction> cases[] = {
+      {"tag_entry_double_error", tag_entry_double_error},
+      {"link_double_error_orphan", link_double_error_orphan},
+      {"data_error_masked_write", data_error_masked_write},
+      {"data_error_write_back", data_error_write_back},
+      {"data_error_recomp", data_error_recomp},
+  };
+  const uint64_t seeds[] = {810, 811, 819, 820, 821};
+  for (size_t i = 0; i < std::size(cases); ++i) {
+    TestFunction function = cases[i].second;
+    // Fail rather than skip a case that cannot plant its error
+    if (!ZF_TOP_BACKDOOR)
+      function = [](TestContext& context) {
+        context.errors.fail("top.backdoor", "this build has no scope table for the back door");
+      };
+    registry.add(variant_name(cases[i].first), function, seeds[i]);
+  }
 }
 
 }  // namespace zf::top
