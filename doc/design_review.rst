@@ -16,12 +16,16 @@ breaks the AXI protocol, and major when it misses a stated target or wastes
 capacity. The last column names every test that covers the case now: a case of
 a unit test target, a run of ``make model`` or ``make model-faults``, or a case
 of the model test ``test-model``. Where a test covers only part of the case,
-the part is named. Every row also gets a top-level test, which is a case of
-``test-top`` at 128 sets named with the prefix of its variant (``c_`` or
-``u_``). Cases that fail on the design as it stands are named in the Known
-issues.
+the part is named. Every row also names the top-level cases that run it, each
+a case of ``test-top`` at 128 sets named with the prefix of its variant
+(``c_`` or ``u_``). Every case named here is registered and runs in the suite,
+and no row is without one. Cases that fail on the design as it stands are
+named in the Known issues.
+
 For rows 10, 11 and 19 the testbench plants a double-bit error by back door,
 flipping two bits of one code word in the RAM model behind the RAM wrapper.
+In variant U the cases of rows 7, 8, 12 and 26 first write every block they
+later fill, because a block that was never written moves no data.
 
 .. list-table::
    :header-rows: 1
@@ -113,7 +117,8 @@ flipping two bits of one code word in the RAM model behind the RAM wrapper.
        without a walk. Set and link RAMs are split into four banks, each link
        bank with its own walker and node list.
      - Top level: ``c_chained_miss_bandwidth`` and ``u_chained_miss_bandwidth``
-       (fill bytes per cycle of misses into sets with full chains, against 32)
+       (block data bytes per cycle of fills into sets with full chains,
+       against 32)
    * - 8
      - Four head moves, an insert and a victim pick take about 10 cycles of a
        single-port pool RAM per miss, while misses arrive every 4 cycles.
@@ -122,9 +127,9 @@ flipping two bits of one code word in the RAM model behind the RAM wrapper.
        head are held in flops. Backlog is counted.
      - Part: ``test-repl`` case ``stream_rate`` measures tick and insert pairs
        with victim picks on the engine alone against a limit of 4 cycles per
-       pair. Top level: ``c_tick_backlog`` and ``u_tick_backlog`` (fill bytes
-       per cycle of a miss stream, against 32, and background work settled
-       after it)
+       pair. Top level: ``c_tick_backlog`` and ``u_tick_backlog`` (block data
+       bytes per cycle of fills of a miss stream, against 32, and background
+       work settled after it)
    * - 9
      - The lowest non-empty pool holds only busy blocks (growth MSHRs waiting
        for segments). The rotation bound runs out, idle blocks in higher pools
