@@ -103,14 +103,11 @@ TOP_SIM_CASES ?= c_enable_and_reset_values c_read_after_write_same_cycle c_sixty
   c_unsupported_bursts c_per_id_order c_strobe_patterns c_reset_mid_traffic
 TOP_SIM_JOBS ?= 2
 
-# The simulator's model has no symbol table, so the back-door RAM access and
-# the error-injection cases built on it are left out
-TOP_SIM_LEFT_OUT := $(TOP_TESTS_DIR)/zf_top_backdoor.cpp $(TOP_TESTS_DIR)/zf_top_errors.cpp
-
+# The simulator's model has no symbol table. The harness sees that
+# verilated_syms.h is missing and builds the error-injection cases as cases
+# that fail at once, so the sources are those of the Verilator build.
 $(TOP_SIM_C_BIN): VERILATOR = $(POPPY) verilate
-$(TOP_SIM_C_BIN): TOP_TESTS_SOURCES = $(filter-out $(TOP_SIM_LEFT_OUT),$(TOP_TESTS_CPP)) \
-  $(HARNESS_CPP) $(TOP_TESTS_MODEL_CPP) tools/zf_top_no_backdoor.cpp
-$(TOP_SIM_C_BIN): rtl/zf_slice_c.f $(TOP_TESTS_DEPS) tools/zf_top_no_backdoor.cpp \
+$(TOP_SIM_C_BIN): rtl/zf_slice_c.f $(TOP_TESTS_DEPS) \
   $(shell cat rtl/zf_slice_c.f 2>/dev/null | grep -E '\.s?v$$')
 	$(call TOP_TESTS_VERILATE,rtl/zf_slice_c.f,0,$@)
 
