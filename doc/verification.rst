@@ -478,6 +478,11 @@ Directed
      - ENABLE cleared and set with traffic, COMP_ENABLE off and on
    * - test_counters
      - Every counter against the model, COUNTER_CLEAR
+   * - ``c_miss_counts``, ``u_miss_counts``
+     - 4,096 reads and then 4,096 full-sector writes of distinct blocks at the
+       full request rate, DRAM at 58 cycles, so the MSHRs stay full:
+       ``READ_MISSES`` and ``WRITE_MISSES`` each count exactly the 4,096
+       requests, and no hit is counted
    * - test_error_log
      - Fill to 8 entries, overflow, pop order
 

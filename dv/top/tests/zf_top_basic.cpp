@@ -2,6 +2,7 @@
 
 #include <cstdio>
 #include <functional>
+#include <vector>
 
 #include "zf_top_rig.h"
 
@@ -381,6 +382,49 @@ void unsupported_bursts(TestContext& context) {
   rig.finish();
 }
 
+// Streams of misses at the full request rate, with the MSHRs kept full: every
+// accepted read and write is counted once, as a miss
+void miss_counts(TestContext& context) {
+  TopRig rig(context, RigOptions().steady().latency(58, 58).arrays(8).limits(3000000, 20000));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  const uint64_t blocks = 2 * kArrayBytes / kBlockBytes;
+  const uint64_t write_base = 4 * kArrayBytes;
+
+  // Variant U fills only blocks that were written
+  if (kVariantU) {
+    std::vector<uint64_t> stored;
+    for (uint64_t i = 0; i < blocks; ++i) stored.push_back(kBlockBytes * i);
+    if (!rig.store_raw_blocks(random, stored, 1000000)) return;
+  }
+
+  // Reads of sector 0 of distinct blocks
+  rig.regs().clear_counters();
+  for (uint64_t i = 0; i < blocks; ++i)
+    rig.master().push(UpRequest::read(uint8_t(i % kIdCount), kBlockBytes * i));
+  rig.drain(1000000);
+  rig.settle(100000);
+  const uint32_t read_hits = rig.counter(ZF_CNT_READ_HITS);
+  const uint32_t read_misses = rig.counter(ZF_CNT_READ_MISSES);
+  std::printf("  %llu reads of distinct blocks: read hits %u, read misses %u\n",
+              static_cast<unsigned long long>(blocks), read_hits, read_misses);
+  context.require(read_hits == 0 && read_misses == blocks, "every read counted once, as a miss");
+
+  // Full-sector writes of distinct blocks that were never touched
+  rig.regs().clear_counters();
+  for (uint64_t i = 0; i < blocks; ++i)
+    rig.master().push(write_full(uint8_t(i % kIdCount), write_base + kBlockBytes * i,
+                                 random_sector(random)));
+  rig.drain(1000000);
+  rig.settle(100000);
+  const uint32_t write_hits = rig.counter(ZF_CNT_WRITE_HITS);
+  const uint32_t write_misses = rig.counter(ZF_CNT_WRITE_MISSES);
+  std::printf("  %llu writes of distinct blocks: write hits %u, write misses %u\n",
+              static_cast<unsigned long long>(blocks), write_hits, write_misses);
+  context.require(write_hits == 0 && write_misses == blocks, "every write counted once, as a miss");
+  rig.finish();
+}
+
 }  // namespace
 
 void register_basic_tests(TestRegistry& registry) {
@@ -390,6 +434,7 @@ void register_basic_tests(TestRegistry& registry) {
   registry.add(variant_name("per_id_order"), per_id_order, 104);
   registry.add(variant_name("sixty_four_in_flight"), sixty_four_in_flight, 105);
   registry.add(variant_name("unsupported_bursts"), unsupported_bursts, 106);
+  registry.add(variant_name("miss_counts"), miss_counts, 107);
 }
 
 }  // namespace zf::top
