@@ -528,7 +528,10 @@ Corner cases of the requirements
      - Whole-slice clean-invalidate with full MSHRs, a full recompression
        queue and writes in the request table. Reads queued after START are
        not accepted until the operation ends, and memory then holds every
-       write accepted before START
+       write accepted before START. Acceptance may reopen as soon as
+       ``MAINT_BUSY`` falls, a few cycles before the STATUS read that shows it
+       returns, so an accept counts against the slice only up to the last
+       STATUS read that returned ``MAINT_BUSY`` set
    * - test_pointer_double_error
      - A double error in each pointer position is reported, the block dropped
        and the pointer never followed

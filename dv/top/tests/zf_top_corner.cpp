@@ -163,11 +163,20 @@ void flush_full_queues(TestContext& context) {
   // Every write in the request table before START, so memory must hold it afterwards
   bench.run_until([&] { return rig.master().queued() == 0; }, 5000, "every request accepted");
 
-  // START: reads queued behind it are not accepted until the operation ends
+  // START: reads queued behind it are not accepted until the operation ends.
+  // Acceptance may reopen as soon as MAINT_BUSY falls, which is before the
+  // STATUS read that shows it returns, so only accepts up to the last STATUS
+  // read that returned MAINT_BUSY set count against the slice.
+  const ApbPins& apb = bench.pins.apb;
   bool flushing = false;
-  unsigned accepted_during = 0;
+  uint64_t last_busy_cycle = 0;
+  std::vector<uint64_t> accept_cycles;
   Watcher watcher([&] {
-    if (flushing && (bench.pins.up.ar.fire() || bench.pins.up.aw.fire())) ++accepted_during;
+    if (!flushing || bench.in_reset()) return;
+    if (bench.pins.up.ar.fire() || bench.pins.up.aw.fire()) accept_cycles.push_back(bench.cycle());
+    if (apb.psel && apb.penable && apb.pready && !apb.pwrite && apb.paddr == ZF_REG_STATUS &&
+        (apb.prdata & ZF_STATUS_MAINT_BUSY_MASK))
+      last_busy_cycle = bench.cycle();
   });
   bench.attach(watcher);
   context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0, 0), "START accepted");
@@ -176,8 +185,13 @@ void flush_full_queues(TestContext& context) {
     rig.master().push(UpRequest::read(uint8_t(i), 0xA0000 + kBlockBytes * i));
   rig.wait_maint_idle(200000);
   flushing = false;
-  std::printf("  requests accepted during the flush: %u; recompressions dropped %u\n",
-              accepted_during, rig.counter(ZF_CNT_RECOMP_DROPPED));
+  unsigned accepted_during = 0;
+  for (uint64_t cycle : accept_cycles) accepted_during += cycle <= last_busy_cycle;
+  std::printf("  MAINT_BUSY last read set at cycle %llu; requests accepted up to then %u, "
+              "after it %zu; recompressions dropped %u\n",
+              static_cast<unsigned long long>(last_busy_cycle), accepted_during,
+              accept_cycles.size() - accepted_during, rig.counter(ZF_CNT_RECOMP_DROPPED));
+  context.require(last_busy_cycle > 0, "MAINT_BUSY seen set after START");
   context.require(accepted_during == 0, "no request accepted while the whole-slice operation runs");
   context.require(rig.counter(ZF_CNT_RECOMP_DROPPED) > 0, "the recompression queue filled");
   rig.drain();
