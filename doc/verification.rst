@@ -167,9 +167,11 @@ except the last four, and ``make <target>`` runs one.
      - 293 passed, 0 failed
    * - ``test-top-sim``
      - The top-level C++ harness of variant C at 128 sets built by the
-       simulator, without the back-door error cases: enable and reset
-       values, AR and AW in one cycle, 64 in flight, unsupported bursts,
-       per-ID order, strobes, reset in mid-traffic
+       simulator from the same sources as the Verilator build: enable and
+       reset values, AR and AW in one cycle, 64 in flight, unsupported
+       bursts, per-ID order, strobes, reset in mid-traffic. The back-door
+       error cases are not run there, because they fail at once without the
+       symbol table
      - 7 passed, 0 failed
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
@@ -218,8 +220,9 @@ Harness
 The top-level testbench is a C++ harness around ``zf_slice``. It runs under
 Verilator through a thin adapter, and the simulator builds the same harness
 through its Verilator-compatible front end (``test-top-sim``, variant C).
-Its model has no symbol table, so that build leaves out the back-door RAM
-access and the error cases that use it. Line and branch coverage are
+Its model has no symbol table, so the harness, which looks for Verilator's
+symbol-table header, builds the back-door RAM access without its scope walk
+and registers the error cases that use it as cases that fail at once. Line and branch coverage are
 counted under Verilator only.
 Every bound checker of the design is compiled in, and an assertion failure
 fails the test. Flops and RAM models start from random values drawn from the
