@@ -177,9 +177,11 @@ except the last four, and ``make <target>`` runs one.
      - 293 passed, 0 failed
    * - ``test-top-sim``
      - The top-level C++ harness of variant C at 128 sets built by the
-       simulator, without the back-door error cases: enable and reset
-       values, AR and AW in one cycle, 64 in flight, unsupported bursts,
-       per-ID order, strobes, reset in mid-traffic
+       simulator from the same sources as the Verilator build: enable and
+       reset values, AR and AW in one cycle, 64 in flight, unsupported
+       bursts, per-ID order, strobes, reset in mid-traffic. The back-door
+       error cases are not run there, because they fail at once without the
+       symbol table
      - 7 passed, 0 failed
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
@@ -228,8 +230,9 @@ Harness
 The top-level testbench is a C++ harness around ``zf_slice``. It runs under
 Verilator through a thin adapter, and the simulator builds the same harness
 through its Verilator-compatible front end (``test-top-sim``, variant C).
-Its model has no symbol table, so that build leaves out the back-door RAM
-access and the error cases that use it. Line and branch coverage are
+Its model has no symbol table, so the harness, which looks for Verilator's
+symbol-table header, builds the back-door RAM access without its scope walk
+and registers the error cases that use it as cases that fail at once. Line and branch coverage are
 counted under Verilator only.
 Every bound checker of the design is compiled in, and an assertion failure
 fails the test. Flops and RAM models start from random values drawn from the
@@ -488,6 +491,11 @@ Directed
      - ENABLE cleared and set with traffic, COMP_ENABLE off and on
    * - test_counters
      - Every counter against the model, COUNTER_CLEAR
+   * - ``c_miss_counts``, ``u_miss_counts``
+     - 4,096 reads and then 4,096 full-sector writes of distinct blocks at the
+       full request rate, DRAM at 58 cycles, so the MSHRs stay full:
+       ``READ_MISSES`` and ``WRITE_MISSES`` each count exactly the 4,096
+       requests, and no hit is counted
    * - test_error_log
      - Fill to 8 entries, overflow, pop order
 
@@ -533,7 +541,10 @@ Corner cases of the requirements
      - Whole-slice clean-invalidate with full MSHRs, a full recompression
        queue and writes in the request table. Reads queued after START are
        not accepted until the operation ends, and memory then holds every
-       write accepted before START
+       write accepted before START. Acceptance may reopen as soon as
+       ``MAINT_BUSY`` falls, a few cycles before the STATUS read that shows it
+       returns, so an accept counts against the slice only up to the last
+       STATUS read that returned ``MAINT_BUSY`` set
    * - test_pointer_double_error
      - A double error in each pointer position is reported, the block dropped
        and the pointer never followed
@@ -653,37 +664,48 @@ pointer or a data word through the error injector.
      - 32 misses into a full set of dirty blocks write back each of the 32
        once
 
+In variant U a block that was never written has size 0, so its fill reads
+only its SMT entry and moves no block data. Cases whose stimulus needs fills
+that hold DRAM reads open or move bytes therefore write their blocks first in
+variant U: ``u_mshr_taken_twice``, ``u_flush_full_queues``,
+``u_chained_miss_bandwidth``, ``u_tick_backlog`` and both
+``u_miss_bandwidth`` cases. Both sectors of every block that the case later
+fills get random data, which stays raw, and a whole-slice clean-invalidate
+then leaves the slice empty. Each fill then reads four beats, as in variant
+C, and the later reads are checked against the written data. The fill
+figures of rows 7 and 8 count block data only, so the SMT line reads and
+stack beats of variant U are left out. The variant C runs are unchanged.
+
 Ordering
 --------
 
 Each test below reproduces one counterexample of the Ordering models at the
 top level. Its stimulus and expected outcome are described in the file of the
-same name, without the ``test_`` or ``test_u_`` prefix, in
-``dv/tests/cases/ordering/``.
+same name, without the variant prefix, in ``dv/tests/cases/ordering/``.
 
 .. list-table::
    :header-rows: 1
    :widths: 42 58
 
-   * - Test
+   * - Cases
      - Checks
-   * - test_mshr_merge_after_port_b_write
+   * - ``c_mshr_merge_after_port_b_write``, ``u_mshr_merge_after_port_b_write``
      - A write whose lookup arrives after the MSHR's port B write has started
        is retried and hits the installed block, so a later read returns it
-   * - test_u_store_write_back_order
+   * - ``c_store_write_back_order``, ``u_store_write_back_order``
      - Two write-backs of one block in one run, with DRAM completing them in
        reverse order, leave the newer data in memory
-   * - test_walker_replay_issue_stall
+   * - ``c_walker_replay_issue_stall``, ``u_walker_replay_issue_stall``
      - A lookup in the walker while an eviction of its set waits at the issue
        stage, and the pipeline drains
-   * - test_mshr_taken_twice
+   * - ``c_mshr_taken_twice``, ``u_mshr_taken_twice``
      - Two misses in consecutive cycles with one MSHR free, and only the
        first takes it
-   * - test_writeback_response_before_write_stage
+   * - ``c_writeback_response_before_write_stage``, ``u_writeback_response_before_write_stage``
      - A miss whose block leaves the write-back table between its compare and
        write stages, swept over a few cycles, and no request waits for a
        wake-up that has passed
-   * - test_victim_picked_before_install_write
+   * - ``c_victim_picked_before_install_write``, ``u_victim_picked_before_install_write``
      - A global victim picked between an install's compare and write stages
        is not evicted by the install, and the pool lists stay intact
 
