@@ -1422,6 +1422,18 @@ If the read fails, the operation that missed is answered with SLVERR and kind
 5 (fill) or 6 (write-back) is logged. A victim already written back stays in
 its way, clean, and the parked operations look up again.
 
+Fills of consecutive SMT lines are served ahead of time. When a fill's line
+is the line after that of the fill before it, for the second time in a row,
+the store fetches the lines up to 6 past it that are not yet cached or on
+their way. Write-backs leave this record alone, because they arrive in
+eviction order. A prefetch is looked up like an operation, ahead of the
+waiting operations but at most one at a time, and it takes a miss entry only
+while more than two are free, so that two are always left to the operations.
+A prefetch that finds the set busy or no spare entry is tried again. A failed
+prefetch read answers no operation. Its parked operations look up again and
+miss, and the failure is then logged with their own line read. No line past
+the SMT end is fetched.
+
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. Up to 4 SMT line writes wait
 for their response, each under its own ID.
@@ -1435,9 +1447,14 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.00 cycles
+where about half of the lookups miss, it moves one block every 7.04 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
-requirements set no target for this workload.
+requirements set no target for this workload. On a stream of fills of 1,024
+consecutive raw blocks, whose 256 SMT lines are twice the metadata cache, it
+moves one fill every 4.44 cycles against the 4.25 that the read data port
+allows with one line beat for every four blocks (case ``stream_prefetch``, at
+most 5). Without the prefetch the same stream took 6.40 cycles. Each rate
+case runs in a process of its own (Test plan, unit tests).
 
 Metadata cache
 --------------

@@ -102,10 +102,13 @@ except the last four, and ``make <target>`` runs one.
        their entries, one line read for every op of a missing line, hits
        under a miss, six line misses at once with two in one set, op order on
        one block across misses and behind a block write in flight, and the
-       store rate with half of the lookups missing, and fills with the read
-       data ready held. Every case watches that no SMT line write describes
-       a run whose data write has no response yet.
-     - 18 passed, 0 failed
+       store rate with half of the lookups missing, fills with the read data
+       ready held, and a stream of fills whose SMT lines are fetched ahead.
+       Every case watches that no SMT line write describes a run whose data
+       write has no response yet. The three rate cases run in processes of
+       their own, so that the random answer order of the DRAM model in them
+       does not depend on the other cases.
+     - 19 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

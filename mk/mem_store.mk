@@ -33,20 +33,34 @@ $(MEM_STORE_BIN): $(MEM_STORE_LIST) rtl/mem_store.f $(MEM_STORE_CPP) \
 .PHONY: mem-store-tb-bin test-mem_store
 mem-store-tb-bin: $(MEM_STORE_BIN)
 
-# A run that stops before its result line counts as one failure
+# The rate cases run in processes of their own, so that their figures do not
+# depend on the cases before. A part that stops before its result line counts
+# as one failure.
+MEM_STORE_PARTS := hitrate rate stream functional
+
 test-mem_store:
 	@mkdir -p $(MEM_STORE_BUILD)
 	@echo "mem_store: building the unit testbench"
 	@if ! $(MAKE) --no-print-directory mem-store-tb-bin; then \
 	  echo "FAIL: mem_store_build"; echo "mem_store: 0 passed, 1 failed"; exit 1; \
 	fi
-	@echo "mem_store: running"
-	@timeout 120 $(MEM_STORE_BIN) > $(MEM_STORE_BUILD)/unit.log 2>&1; \
-	status=$$?; cat $(MEM_STORE_BUILD)/unit.log; \
-	if ! grep -qE '^mem_store: [0-9]+ passed, [0-9]+ failed$$' $(MEM_STORE_BUILD)/unit.log; then \
-	  echo "FAIL: mem_store_run (exit code $$status)"; echo "mem_store: 0 passed, 1 failed"; \
-	  exit 1; \
-	fi; \
-	exit $$status
+	@passed=0; failed=0; \
+	for part in $(MEM_STORE_PARTS); do \
+	  echo "mem_store: running $$part"; \
+	  log=$(MEM_STORE_BUILD)/unit_$$part.log; \
+	  ZF_CASE=$$part timeout 300 $(MEM_STORE_BIN) > $$log 2>&1; \
+	  status=$$?; grep -v '^mem_store: [0-9]* passed, [0-9]* failed$$' $$log; \
+	  line=$$(grep -E '^mem_store: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
+	  if [ -z "$$line" ]; then \
+	    echo "FAIL: mem_store_$$part (exit code $$status)"; failed=$$((failed + 1)); continue; \
+	  fi; \
+	  passed=$$((passed + $$(echo "$$line" | awk '{print $$2}'))); \
+	  failed=$$((failed + $$(echo "$$line" | awk '{print $$4}'))); \
+	  if [ $$status -ne 0 ] && [ "$$(echo "$$line" | awk '{print $$4}')" = 0 ]; then \
+	    echo "FAIL: mem_store_$$part (exit code $$status)"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "mem_store: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
 
 TEST_TARGETS += test-mem_store

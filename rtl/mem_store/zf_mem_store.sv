@@ -93,6 +93,13 @@ module zf_mem_store
     limit_q <= heap_span[ADDR_W] ? '0 : heap_span[RUN_W+4:5];
   end
 
+  // SMT lines covered, for the prefetch bound
+  zf_line_num_t smt_lines_q;
+
+  always_ff @(posedge clk) begin
+    smt_lines_q <= zf_line_num_t'(ctrl.cfg.smt_size >> (BLOCK_OFF_W + ENTRY_IDX_W));
+  end
+
   // Metadata cache
   logic                                md_lookup;
   zf_line_num_t                        md_lookup_line;
@@ -389,6 +396,7 @@ module zf_mem_store
       .rst_n                  (rst_n),
       .enabled                (cleared_q && !clear_busy),
       .smt_base               (ctrl.cfg.smt_base),
+      .smt_lines              (smt_lines_q),
       .heap_base              (ctrl.cfg.heap_base),
       .req_valid              (xfer.req_valid),
       .req_ready              (xfer.req_ready),

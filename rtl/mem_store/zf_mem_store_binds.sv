@@ -59,6 +59,8 @@ bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (
     .entry_loc     (u_pipe.miss_loc),
     .alloc         (u_pipe.miss_alloc),
     .free_found    (u_pipe.miss_free_found),
+    .alloc_prefetch(u_pipe.miss_alloc && u_pipe.l3_ref.prefetch),
+    .spare         (u_pipe.miss_spare),
     .wake          (u_pipe.wake),
     .response      (u_pipe.u_lines.response),
     .response_known(u_pipe.u_lines.sent_valid_q[u_pipe.u_lines.response_slot])

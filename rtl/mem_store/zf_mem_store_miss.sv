@@ -18,6 +18,7 @@ module zf_mem_store_miss
     output zf_miss_idx_t                   set_entry,
     output logic                           free_found,
     output zf_miss_idx_t                   free_entry,
+    output logic                           spare,
     output logic          [ MD_MISSES-1:0] busy,
     output logic          [ MD_MISSES-1:0] wake,
     // New miss, with the victim way picked by the lookup
@@ -125,6 +126,18 @@ module zf_mem_store_miss
     end
   end
 
+  // A prefetch takes an entry only while more than the spare ones are free
+  logic [MISS_W:0] free_count;
+
+  always_comb begin
+    free_count = '0;
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      free_count = free_count + (MISS_W + 1)'(!busy[entry]);
+    end
+  end
+
+  assign spare = free_count > (MISS_W + 1)'(PREFETCH_SPARE);
+
   // Victim capture, lowest entry first
   logic         [MD_MISSES-1:0] wants_victim;
   zf_miss_idx_t                 victim_entry;
@@ -186,10 +199,12 @@ module zf_mem_store_miss
   assign md_install_tag  = line_q[fetched_entry_q][LINE_NUM_W-1:MD_SET_W];
   assign md_install_line = fetched_line_q;
 
-  // Failed line reads answer their op, lowest entry first
+  // Failed line reads answer their op, lowest entry first. A failed
+  // prefetch answers nobody and only ends; its parked ops then miss again.
   logic                         fail_valid;
   logic         [MD_MISSES-1:0] failing;
   zf_miss_idx_t                 fail_entry;
+  logic                         fail_end;
 
   always_comb begin
     fail_entry = '0;
@@ -201,9 +216,10 @@ module zf_mem_store_miss
 
   assign fail_valid = |failing;
   assign fail_ref = ref_q[fail_entry];
-  assign fail_fire = fail_valid
+  assign fail_fire = fail_valid && !fail_ref.prefetch
       && (fail_req.write ? answer_ready_b && (fail_req.size == '0 || slot_filled[fail_slot])
           : answer_ready_r);
+  assign fail_end = fail_fire || (fail_valid && fail_ref.prefetch);
   assign fail_answer = '{
           kind: fail_req.write ? ANSWER_WRITE : ANSWER_ERROR,
           id: fail_req.id,
@@ -213,7 +229,7 @@ module zf_mem_store_miss
       };
 
   // A victim written before a failed read stays, clean
-  assign md_clean = fail_fire && written_q[fail_entry];
+  assign md_clean = fail_end && written_q[fail_entry];
   assign md_clean_loc = entry_loc[fail_entry];
 
   // Entry sequences
@@ -241,7 +257,7 @@ module zf_mem_store_miss
             end
           end
           F_SETTLE: if (settle_q[entry] == '0) state_q[entry] <= F_IDLE;
-          F_ERROR:  if (fail_fire && fail_entry == zf_miss_idx_t'(entry)) state_q[entry] <= F_IDLE;
+          F_ERROR:  if (fail_end && fail_entry == zf_miss_idx_t'(entry)) state_q[entry] <= F_IDLE;
           default:  ;
         endcase
       end
@@ -278,7 +294,7 @@ module zf_mem_store_miss
   always_comb begin
     for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
       wake[entry] = (state_q[entry] == F_SETTLE && settle_q[entry] == '0)
-          || (fail_fire && fail_entry == zf_miss_idx_t'(entry));
+          || (fail_end && fail_entry == zf_miss_idx_t'(entry));
     end
   end
 

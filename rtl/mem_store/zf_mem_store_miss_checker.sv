@@ -10,6 +10,8 @@ module zf_mem_store_miss_checker
     input zf_md_loc_t                 entry_loc     [MD_MISSES],
     input logic                       alloc,
     input logic                       free_found,
+    input logic                       alloc_prefetch,
+    input logic                       spare,
     input logic       [MD_MISSES-1:0] wake,
     // SMT line writes waiting for their response
     input logic                       response,
@@ -32,6 +34,10 @@ module zf_mem_store_miss_checker
   one_miss_per_set :
   assert property (@(posedge clk) disable iff (!rst_n) !set_shared)
   else $error("%m: two line misses in one metadata set");
+
+  prefetch_leaves_spare :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_prefetch |-> spare)
+  else $error("%m: prefetch took one of the spare line miss entries");
 
   alloc_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> free_found)

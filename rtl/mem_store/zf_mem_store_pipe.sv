@@ -8,6 +8,7 @@ module zf_mem_store_pipe
     input  logic                                  rst_n,
     input  logic                                  enabled,
     input  zf_addr_t                              smt_base,
+    input  zf_line_num_t                          smt_lines,
     input  zf_addr_t                              heap_base,
     // Block requests
     input  logic                                  req_valid,
@@ -226,6 +227,7 @@ module zf_mem_store_pipe
   logic                          set_busy;
   zf_miss_idx_t                  set_entry;
   logic                          miss_free_found;
+  logic                          miss_spare;
   zf_miss_idx_t                  miss_free_entry;
   logic          [MD_MISSES-1:0] miss_busy;
   logic                          miss_alloc;
@@ -298,7 +300,30 @@ module zf_mem_store_pipe
       .count_pos    (read_pos[1])
   );
 
-  // Lookup issue: the allocation queue head first, then the oldest waiting op
+  // Stream prefetch
+  logic         prefetch_valid;
+  zf_line_num_t prefetch_line;
+  logic         prefetch_in_lookup;
+  logic         prefetch_done;
+
+  zf_mem_store_stream u_stream (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .smt_lines         (smt_lines),
+      .accept            (accept),
+      .accept_write      (req.write),
+      .accept_line       (req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W]),
+      .prefetch_valid    (prefetch_valid),
+      .prefetch_line     (prefetch_line),
+      .prefetch_in_lookup(prefetch_in_lookup),
+      .spare             (miss_spare),
+      .prefetch_done     (prefetch_done),
+      .cancel            (flush_valid)
+  );
+
+  // Lookup issue: the allocation queue head first, then a prefetch, then the
+  // oldest waiting op. Only one prefetch is looked up at a time, so ops keep
+  // at least three lookups in four.
   logic         cand_valid;
   zf_op_ref_t   cand;
   zf_line_num_t cand_line;
@@ -308,7 +333,7 @@ module zf_mem_store_pipe
 
   always_comb begin
     cand_valid = 1'b0;
-    cand = '{replay: 1'b0, pos: (OP_W + 1)'(ops_cand_pos)};
+    cand = '{prefetch: 1'b0, replay: 1'b0, pos: (OP_W + 1)'(ops_cand_pos)};
     cand_line = ops_cand_line;
     cand_writer = ops_cand_write;
     if (replay_valid && replay_state_q == OP_WAIT && !flush_valid) begin
@@ -316,6 +341,11 @@ module zf_mem_store_pipe
       cand.replay = 1'b1;
       cand_line   = replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
       cand_writer = 1'b1;
+    end else if (prefetch_valid && !flush_valid) begin
+      cand_valid = 1'b1;
+      cand.prefetch = 1'b1;
+      cand_line = prefetch_line;
+      cand_writer = 1'b0;
     end else if (ops_cand_valid) begin
       cand_valid = 1'b1;
     end
@@ -343,7 +373,7 @@ module zf_mem_store_pipe
   // The tag RAM is written by an install, so no lookup starts in that cycle
   assign issue = cand_valid && !interlock && !flushing && !md_install && !squash_all
       && !squash_lookup;
-  assign issue_queued = issue && !cand.replay;
+  assign issue_queued = issue && !cand.replay && !cand.prefetch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) lk_valid_q <= '0;
@@ -373,7 +403,8 @@ module zf_mem_store_pipe
 
   always_ff @(posedge clk) begin
     if (lk_valid_q[LOOKUP_STAGES-1]) begin
-      lk_older_q <= lk_ref_q[LOOKUP_STAGES-1].replay ? '0 : order_older;
+      lk_older_q <= lk_ref_q[LOOKUP_STAGES-1].replay || lk_ref_q[LOOKUP_STAGES-1].prefetch ?
+          '0 : order_older;
     end
   end
 
@@ -392,7 +423,8 @@ module zf_mem_store_pipe
 
   assign l3_ref = lk_ref_q[LOOKUP_STAGES];
   assign read_pos[1] = l3_ref.pos[OP_W-1:0];
-  assign l3_block = l3_ref.replay ? replay_head.req.block : read_req[1].block;
+  assign l3_block = l3_ref.prefetch ? {lk_line_q[LOOKUP_STAGES], ENTRY_IDX_W'(0)}
+      : l3_ref.replay ? replay_head.req.block : read_req[1].block;
   assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
   assign l3_live = lk_valid_q[LOOKUP_STAGES] && md_result_valid && !squash_all;
 
@@ -414,7 +446,10 @@ module zf_mem_store_pipe
     miss_alloc = 1'b0;
     resolve_state = OP_WAIT;
     resolve_entry = '0;
-    if (line_pending) begin
+    if (l3_ref.prefetch) begin
+      // A prefetch only fetches a missing line, and leaves spare entries
+      miss_alloc = !md_result_hit && !line_pending && !set_busy && miss_spare;
+    end else if (line_pending) begin
       resolve_state  = OP_PARK;
       resolve_entry  = line_entry;
       l3_counts_miss = 1'b1;
@@ -452,12 +487,23 @@ module zf_mem_store_pipe
 
   assign l3_read = l3_hit_go && !wait_valid_q && !ram_taken;
 
+  // A prefetch lookup ends when its line is there, on its way or taken; it
+  // is tried again when it found no spare entry or a busy set
+  always_comb begin
+    prefetch_in_lookup = 1'b0;
+    for (int unsigned stage = 1; stage <= LOOKUP_STAGES; stage++) begin
+      if (lk_valid_q[stage] && lk_ref_q[stage].prefetch) prefetch_in_lookup = 1'b1;
+    end
+  end
+
+  assign prefetch_done = l3_live && l3_ref.prefetch && (md_result_hit || line_pending || miss_alloc);
+
   // A hit that finds no room starts again together with the lookups behind
   // it, so that younger ops do not take the room ahead of it
   assign squash_lookup = l3_no_room;
 
-  assign resolve_queued = l3_live && !l3_ref.replay;
-  assign count_queued = l3_live && !l3_ref.replay && (l3_hit_go || l3_counts_miss);
+  assign resolve_queued = l3_live && !l3_ref.replay && !l3_ref.prefetch;
+  assign count_queued = resolve_queued && (l3_hit_go || l3_counts_miss);
 
   // Wait register
   always_ff @(posedge clk) begin
@@ -679,7 +725,7 @@ module zf_mem_store_pipe
   assign read_pos[2] = fail_ref.pos[OP_W-1:0];
   assign fail_req = fail_ref.replay ? replay_head.req : read_req[2];
   assign fail_slot = fail_ref.replay ? replay_head.slot : read_slot[2];
-  assign fail_queued = fail_fire && !fail_ref.replay;
+  assign fail_queued = fail_fire && !fail_ref.replay && !fail_ref.prefetch;
   assign replay_error = fail_fire && fail_ref.replay;
   assign ram_free = !md_install && !md_update;
 
@@ -697,6 +743,7 @@ module zf_mem_store_pipe
       .set_entry       (set_entry),
       .free_found      (miss_free_found),
       .free_entry      (miss_free_entry),
+      .spare           (miss_spare),
       .busy            (miss_busy),
       .wake            (wake),
       .alloc           (miss_alloc),
@@ -825,7 +872,7 @@ module zf_mem_store_pipe
       front_event_valid = 1'b1;
     end else if (bad_fill) begin
       front_event_valid = 1'b1;
-    end else if (l3_live && md_result_damaged && resolve_state != OP_WAIT) begin
+    end else if (l3_live && md_result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
       front_event_valid = 1'b1;
       front_event_addr  = block_base(l3_block);
     end
@@ -833,19 +880,24 @@ module zf_mem_store_pipe
 
   assign count_hit = l3_hit_go && !l3_counted;
   assign count_miss = l3_counts_miss && !l3_counted;
-  assign count_corrected = (l3_live && resolve_state != OP_WAIT && md_result_corrected)
+  assign count_corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
+      && md_result_corrected)
       || (d_done && lq_corrected_q[lq_head_q]);
-  assign count_uncorrectable = (l3_live && resolve_state != OP_WAIT && md_result_damaged)
-      || drop_start;
+  assign count_uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
+      && md_result_damaged) || drop_start;
 
-  assign idle = ops_empty && lk_valid_q == '0 && back_empty && miss_quiet && lines_idle;
+  assign idle = ops_empty && lk_valid_q == '0 && back_empty && miss_quiet && lines_idle
+      && !prefetch_valid;
 
-  // The victim is read back from the dirty flags, so the lookup copies are unused
+  // The victim is read back from the dirty flags, so the lookup copies are
+  // unused, and a prefetch never reaches the decision
   /* verilator lint_off UNUSEDSIGNAL */
   logic [MD_WAYS-1:0] unused_valid_ways;
   logic               unused_victim_dirty;
-  assign unused_valid_ways   = md_result_valid_ways;
-  assign unused_victim_dirty = md_result_victim_dirty;
+  logic               unused_decide_prefetch;
+  assign unused_valid_ways      = md_result_valid_ways;
+  assign unused_victim_dirty    = md_result_victim_dirty;
+  assign unused_decide_prefetch = d_ref.prefetch;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

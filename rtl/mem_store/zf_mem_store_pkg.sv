@@ -29,6 +29,11 @@ package zf_mem_store_pkg;
   localparam int unsigned MISS_W = $clog2(MD_MISSES);
   localparam int unsigned LINE_WRITES = 4;
 
+  // Stream prefetch: lines fetched ahead of a run of consecutive lines, and
+  // miss entries it leaves to demand misses
+  localparam int unsigned PREFETCH_DISTANCE = 6;
+  localparam int unsigned PREFETCH_SPARE = 2;
+
   // Free-run stacks, capacities 1 to 3
   localparam int unsigned STACKS = 3;
   localparam int unsigned STACK_CACHE = 8;
@@ -124,9 +129,10 @@ package zf_mem_store_pkg;
     OP_DONE
   } zf_op_state_e;
 
-  // Op in the pipeline: an operation queue position, or the allocation
-  // queue head passing again
+  // Op in the pipeline: an operation queue position, the allocation queue
+  // head passing again, or a prefetch lookup without an op
   typedef struct packed {
+    logic          prefetch;
     logic          replay;
     logic [OP_W:0] pos;
   } zf_op_ref_t;

@@ -1208,6 +1208,51 @@ class Test {
   }
 
   // Block rate on a footprint twice the metadata cache
+  // Fills of consecutive raw blocks over twice the metadata cache, whose
+  // lines were written back before. With the lines fetched ahead of the
+  // stream the read data port is the limit, at 17 beats for every four
+  // blocks (4.25 cycles a fill). Without them every fill holds its op for a
+  // line read, and 16 ops that each wait about 100 cycles allow one fill
+  // every 6 cycles or so.
+  void case_stream_prefetch() {
+    std::printf("mem_store: SMT lines fetched ahead of a fill stream\n");
+    RateDram dram(dram_->config());
+    bool ok = start(kHeapLimit);
+    Random data(43);
+    for (unsigned block = 0; block < kBlocks; ++block) {
+      issue_write(block, sized_block(data, 4));
+      if (driver_.queue.size() > 4) ok = run_until([&] { return driver_.queue.size() <= 4; }, 10000) && ok;
+    }
+    ok = drain() && ok && flush();
+    monitor_.line_reads_by_addr.clear();
+    uint64_t misses_before = md_misses_;
+    uint64_t hits_before = md_hits_;
+
+    // Stream the fills, up to 32 open
+    const uint64_t deadline = bench_.cycle() + 200000;
+    uint64_t accepted = driver_.accepted;
+    uint64_t first = 0;
+    for (unsigned block = 0; block < kBlocks && ok; ++block) {
+      while (ok && driver_.reads.size() + driver_.queue.size() >= 32) {
+        step();
+        if (!first && driver_.accepted != accepted) first = bench_.cycle() - 1;
+        if (bench_.cycle() > deadline) ok = false;
+      }
+      issue_read(block);
+    }
+    ok = drain() && ok;
+    const uint64_t cycles = bench_.cycle() - first;
+    ok = check_reads() == 0 && ok;
+    unsigned repeated = 0;
+    for (const auto& entry : monitor_.line_reads_by_addr) repeated += entry.second > 1;
+    const double rate = double(cycles) / kBlocks;
+    std::printf("  %u fills in %llu cycles, %.2f cycles per fill (at most 5), metadata %llu hits %llu misses\n",
+                kBlocks, (unsigned long long)cycles, rate, (unsigned long long)(md_hits_ - hits_before),
+                (unsigned long long)(md_misses_ - misses_before));
+    std::printf("  %zu SMT lines read, %u of them more than once\n", monitor_.line_reads_by_addr.size(), repeated);
+    result("stream_prefetch", ok && rate <= 5.0 && repeated == 0);
+  }
+
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
     RateDram dram(dram_->config());
@@ -1235,6 +1280,8 @@ class Test {
     std::printf("  at most %llu SMT line reads open\n", (unsigned long long)monitor_.max_line_reads);
     result("metadata_miss_rate", ok);
   }
+
+  unsigned cases_run() const { return passed_ + failed_; }
 
   int finish() {
     std::printf("mem_store: %u passed, %u failed\n", passed_, failed_);
@@ -1268,7 +1315,7 @@ int main(int argc, char** argv) {
   Verilated::fatalOnError(false);
   Test test;
   const char* only = std::getenv("ZF_CASE");
-  if (only && *only) {
+  if (only && *only && std::string(only) != "functional") {
     std::string name = only;
     if (name == "errors") test.case_errors();
     if (name == "line") test.case_line_after_data();
@@ -1279,13 +1326,28 @@ int main(int argc, char** argv) {
     if (name == "mum") test.case_miss_under_miss();
     if (name == "order") test.case_block_order();
     if (name == "rate") test.case_miss_rate();
+    if (name == "stream") test.case_stream_prefetch();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "rstall") {
       test.start(kHeapLimit);
       test.case_read_data_stall();
     }
     if (name == "hitrate") test.case_hit_rate();
+    if (test.cases_run() == 0) {
+      std::printf("FAIL: no case named %s\n", only);
+      std::printf("mem_store: 0 passed, 1 failed\n");
+      return 1;
+    }
     return test.finish();
+  }
+  // Each rate case runs in a process of its own when ZF_CASE names it, so
+  // that the random answer order of the DRAM model in it does not depend on
+  // the cases before; ZF_CASE=functional runs the others
+  const bool rates = !(only && std::string(only) == "functional");
+  if (rates) {
+    test.case_hit_rate();
+    test.case_miss_rate();
+    test.case_stream_prefetch();
   }
   test.case_smt_clear();
   test.case_four_k();
@@ -1295,7 +1357,6 @@ int main(int argc, char** argv) {
   test.case_read_data_stall();
   test.case_write_back_and_decode();
   test.case_exhaustion();
-  test.case_hit_rate();
   test.case_line_after_data();
   test.case_errors();
   test.case_heap_waits();
@@ -1304,6 +1365,5 @@ int main(int argc, char** argv) {
   test.case_hit_under_miss();
   test.case_miss_under_miss();
   test.case_block_order();
-  test.case_miss_rate();
   return test.finish();
 }
