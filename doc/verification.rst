@@ -115,9 +115,11 @@ except the last four, and ``make <target>`` runs one.
        requests are held while the memory side is not ready, the fill
        install rate on the miss fill rate workload, no RAM enable or
        register change when idle. Variant U adds write-back images and
-       compressed fills against a memory-side store model, and the fill
-       install rate of compressed fills.
-     - 134 passed, 0 failed (57 in C, 77 in U). Fill install rate
+       compressed fills against a memory-side store model, fills of every
+       size opened with the memory side held so that their commands wait for
+       the busy fill decompressor (each waiting command must stay unchanged
+       until it is taken), and the fill install rate of compressed fills.
+     - 140 passed, 0 failed (57 in C, 83 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U.
    * - ``test-up_port``

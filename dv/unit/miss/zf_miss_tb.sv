@@ -419,6 +419,38 @@ module zf_miss_tb;
     end
   end
 
+  // Fill decompressor commands that wait at the transfer port, and commands
+  // that change or drop before they are taken
+  int unsigned fill_cmd_waits = 0;
+  int unsigned fill_cmd_changes = 0;
+
+  if (VARIANT == VARIANT_U) begin : g_fill_watch
+    logic                      waited_q;
+    logic [SIZE_W+MSHR_W:0]    held_q;
+    logic [SIZE_W+MSHR_W:0]    command;
+    logic                      command_valid;
+    logic                      command_ready;
+
+    assign command_valid = u_dut.u_miss.u_fill.g_compressed.u_fill_decompressor.cmd_valid;
+    assign command_ready = u_dut.u_miss.u_fill.g_compressed.u_fill_decompressor.cmd_ready;
+    assign command = {
+      u_dut.u_miss.u_fill.g_compressed.u_fill_decompressor.cmd_size,
+      u_dut.u_miss.u_fill.g_compressed.u_fill_decompressor.cmd_sector,
+      u_dut.u_miss.u_fill.g_compressed.u_fill_decompressor.cmd_tag
+    };
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        waited_q <= 1'b0;
+      end else begin
+        if (waited_q && !(command_valid && command == held_q)) fill_cmd_changes++;
+        if (command_valid && !command_ready) fill_cmd_waits++;
+        waited_q <= command_valid && !command_ready;
+      end
+      held_q <= command;
+    end
+  end
+
   // Segment memory behind ports B and D
   zf_seg_data_t seg_mem[zf_seg_ptr_t];
   bit seg_damaged[zf_seg_ptr_t];

@@ -646,6 +646,86 @@ task automatic case_fill_rate(input bit images);
   fast_grants = 1'b0;
 endtask
 
+// Variant U: fills of every size arrive back to back while the fill
+// decompressor is busy, so their commands wait at the transfer port
+task automatic case_fill_commands();
+  localparam int unsigned SHAPES = 4;
+  localparam int unsigned BATCH = 24;
+  localparam int unsigned BLOCKS = 5 * BATCH;
+  zf_block_addr_t base = 41'h68000;
+  zf_block_addr_t req_block[BATCH];
+  logic req_sector[BATCH];
+  block_data_t shape_data[SHAPES];
+  image_t shape_image[SHAPES];
+  bit sizes_seen[SIZE_RAW+1];
+  int unsigned sizes = 0;
+  int unsigned bad_reads = 0;
+  int unsigned refused = 0;
+  int unsigned waits_before;
+  int unsigned changes_before;
+  zf_mshr_open_resp_t resp;
+
+  // Make one image of each shape with the engine's own write-backs
+  for (int unsigned s = 0; s < SHAPES; s++) begin
+    zf_block_addr_t block = 41'h67f0 + s;
+    zf_seg_ptrs_t ptrs = fresh_ptrs(4900 + 8 * s);
+    shape_data[s] = shaped_block(s);
+    place_block(ptrs, shape_data[s]);
+    set_memory(block, random_block());
+    open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+              resp);
+    wait_idle(2000);
+    shape_image[s] = stored_image(block);
+    if (!sizes_seen[shape_image[s].size]) sizes++;
+    sizes_seen[shape_image[s].size] = 1'b1;
+  end
+  check(sizes_seen[0] && sizes_seen[SIZE_RAW] && sizes >= 3, "commands_images_of_three_sizes");
+
+  // Shapes in random order, so every size follows every other
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    int unsigned s = $urandom_range(SHAPES - 1);
+    dram[base+k]  = shape_data[s];
+    store[base+k] = shape_image[s];
+  end
+
+  $display("miss: case fill commands held, %0d fills of sizes 0 to 4 with back-pressure", BLOCKS);
+  pressure = 30;
+  waits_before = fill_cmd_waits;
+  changes_before = fill_cmd_changes;
+
+  // Open each batch with the memory side held, so its answers come back to back
+  for (int unsigned batch = 0; batch < BLOCKS / BATCH; batch++) begin
+    hold_req = 1'b1;
+    for (int unsigned i = 0; i < BATCH; i++) begin
+      int unsigned k = batch * BATCH + i;
+      req_block[i]  = base + k;
+      req_sector[i] = $urandom_range(1);
+      clear_done(zf_req_idx_t'(i));
+      open_mshr(OPEN_MISS, '0, base + k, zf_req_idx_t'(i), REQ_READ, req_sector[i], '0, '0, resp);
+      if (!resp.accepted) refused++;
+    end
+    hold_req = 1'b0;
+    for (int unsigned i = 0; i < BATCH; i++) begin
+      wait_done(zf_req_idx_t'(i), 4000);
+      if (!done_seen[i] || done_resp[i] != RESP_OKAY ||
+          {read_result[i][1], read_result[i][0]} != sector_of(
+          dram_read(req_block[i]), req_sector[i]
+      )) begin
+        bad_reads++;
+      end
+    end
+  end
+  wait_idle(4000);
+  $display("miss: fill commands waited for the decompressor in %0d cycles",
+           fill_cmd_waits - waits_before);
+  check(refused == 0, "commands_opens_accepted");
+  check(bad_reads == 0, "commands_read_data");
+  check(fill_cmd_waits - waits_before >= BLOCKS / 10, "commands_waited");
+  check(fill_cmd_changes == changes_before, "commands_held_until_taken");
+  check(store_errors == 0, "commands_store_protocol");
+  pressure = 0;
+endtask
+
 // Variant U images: raw dirty blocks are compressed, compressed ones go out as
 // they are, and fills are decompressed
 task automatic case_store_images();
@@ -749,6 +829,7 @@ task automatic run_cases();
   case_overlap();
   case_request_hold();
   if (VARIANT == VARIANT_U) case_store_images();
+  if (VARIANT == VARIANT_U) case_fill_commands();
   case_fill_rate(1'b0);
   if (VARIANT == VARIANT_U) case_fill_rate(1'b1);
   case_idle();
