@@ -1629,7 +1629,10 @@ environment and stops them.
    * - ``test-top-full``, ``test-mutants``
      - 2,400
      - ``CI_LIMITS``
-   * - Variant builds of the suite, ``test-top-sim``
+   * - Variant builds of the suite
+     - 2,400
+     - ``CI_LIMITS``
+   * - ``test-top-sim``
      - 1,500
      - ``CI_LIMITS``
    * - ``lint-verilator``

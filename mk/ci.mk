@@ -3,10 +3,11 @@
 CI_DIR := $(BUILD)/ci
 
 # Wall-clock limits in seconds: the whole run, a step without a limit of its
-# own, and the longer steps at about three times their time on a clean clone
+# own, and the longer steps. A suite build took 340 s on three slots and over
+# 1,500 s on a machine loaded four times over, so the builds have 2,400 s.
 CI_LIMIT ?= 4800
 CI_STEP_LIMIT ?= 900
-CI_LIMITS := top-tests-c-bin:1500 top-tests-u-bin:1500 test-top:3300 test-top-full:2400 \
+CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 test-top:3300 test-top-full:2400 \
   test-mutants:2400 test-top-sim:1500 lint-verilator:1200
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 

@@ -390,6 +390,11 @@ def run_fault(args):
     else:
         outcome = ("no row", f"{args.id} is not in the table")
     (work / f"{args.id}.outcome").write_text(json.dumps(list(outcome)))
+
+    # Drop the build folder of a killed fault's copy, which is several hundred
+    # megabytes; its logs stay beside it
+    if outcome[0] == "killed":
+        shutil.rmtree(work / args.id / "build", ignore_errors=True)
     minutes = (time.monotonic() - start) / 60
     say(f"{args.id} {outcome[0]} ({minutes:.1f} min)")
     return 0
