@@ -1645,6 +1645,60 @@ environment and stops them.
      - 5,400
      -
 
+Last run
+--------
+
+A run of ``.ci/run`` on a clean clone took 2,934 s and 6,002 s of CPU time in
+its steps. The machine was shared with other work at a load average of about
+20 on 8 cores, so the wall-clock times are far above those of an idle
+machine. Its disk ran full for some minutes during the run, and four builds
+failed on it (the variant C build of the suite and the testbenches of
+``test-tag_pipe``, ``test-repl`` and ``test-up_port``). The variant U build
+of the suite reached its limit, then 1,500 s, and ``test-top`` built both
+variants again within its own step. The longest chain was that build and
+``test-top`` (1,431 s), in which ``c_dram_traffic`` took 449 s and
+``u_dram_traffic``, which waits for it, 504 s. The planted faults took
+1,491 s of CPU time, against 2,909 s in the run before, now that their copies
+start after the unit tests, whose objects the compiler cache holds. No step
+hung and no jobserver token was reported lost. The aim of ten minutes on 8
+cores was not reached, and the run has not been repeated on an idle machine.
+
+.. list-table:: Longest steps of the last run
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Start (s)
+     - Wall-clock (s)
+     - CPU (s)
+   * - Variant U build of the suite
+     - 0
+     - 1,500 (limit)
+     - 45
+   * - ``test-top``
+     - 1,500
+     - 1,431
+     - 1,623
+   * - ``test-top-full``
+     - 1,513
+     - 1,086
+     - 616
+   * - ``lint-verilator``
+     - 1,038
+     - 994
+     - 223
+   * - ``test-mutants``
+     - 1,411
+     - 657
+     - 1,491
+   * - ``test-miss``
+     - 468
+     - 808
+     - 254
+
+Token loss in the earlier runner
+--------------------------------
+
 The CI of the earlier build did not finish within the runner's limit of two
 hours. Its scripts took slots from the make jobserver themselves, by reading
 one token at a time from the jobserver's named pipe with the shell's ``read``
