@@ -1614,6 +1614,9 @@ environment and stops them.
    * - One case of the top-level suite
      - 600
      - ``TOP_TESTS_TIMEOUT``
+   * - ``c_dram_traffic`` and ``u_dram_traffic``, each
+     - 1,500
+     - ``TOP_TESTS_LIMITS``
    * - The build and the test of one planted fault, each
      - 1,200
      - ``MUTANTS_TIMEOUT``
@@ -1621,12 +1624,15 @@ environment and stops them.
      - 900
      - ``CI_STEP_LIMIT``
    * - ``test-top``
-     - 2,700
+     - 3,300
      - ``CI_LIMITS``
    * - ``test-top-full``, ``test-mutants``
      - 2,400
      - ``CI_LIMITS``
-   * - Variant builds of the suite, ``test-top-sim``
+   * - Variant builds of the suite
+     - 2,400
+     - ``CI_LIMITS``
+   * - ``test-top-sim``
      - 1,500
      - ``CI_LIMITS``
    * - ``lint-verilator``
