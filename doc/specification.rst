@@ -500,6 +500,12 @@ fill buffer as well, and the miss engine installs the block raw (see
 Store-back and growth). If no MSHR is free, the block stays compressed and the
 read is still answered.
 
+The segment reads do not wait for the miss engine's answer to the open. The
+decompressor command and the first segment read leave together in the cycle
+in which the hit job reaches port A. The answers come back in the order of the
+opens and are kept in a queue of eight, and the block's first decompressed beat
+waits only if its answer has not arrived by then.
+
 Raw write hit
 -------------
 
@@ -962,9 +968,14 @@ An AR or AW offered alone takes the last entry at once.
 
 An R burst starts when its entry has been answered (its pipeline pass is done,
 or its MSHR has answered it) and its critical beat is in the read buffer. The
-raw hit latency given under Raw read hit includes this wait (12 cycles for a
-primary way, measured by ``c_read_hit_latency``). Downstream, ``m_axi_rready`` and ``m_axi_bready`` stay
-high: every read has its buffer space reserved before it is issued.
+port itself adds three cycles to a read that finds the table empty. The lookup
+goes to the tag pipeline in the cycle after the AR handshake, and the first R
+beat is offered two cycles after the later of the answer and the critical
+beat, because the beat is read from the buffer into the R register. The raw
+hit latency given under Raw read hit includes these cycles. The port's share
+is checked by the ``test-up_port`` case ``hit_latency`` and the whole by
+``c_read_hit_latency``. Downstream, ``m_axi_rready`` and ``m_axi_bready``
+stay high: every read has its buffer space reserved before it is issued.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go
 on leaves the tag pipeline and waits for its wake-up event.
@@ -1040,7 +1051,8 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Data word, read hit on a raw block
      - 1
      - Beats holding a byte of the word get SLVERR. The block stays, and the
-       word stays damaged.
+       word stays damaged. The upstream port logs one entry for every beat
+       read with a damaged word, with the segment pointer of that beat.
    * - Data word, compressed block (hit, store-back, growth)
      - 1
      - Every target gets SLVERR, no write is performed, and the block is
@@ -1192,6 +1204,18 @@ were too deep for this period are cut by registers at these places:
        the new entry is held if the table holds a tail or an unresolved entry
        that could precede it. A request into a table without such entries is
        not held, so the latency of an unloaded read is unchanged.
+   * - Upstream port, free entries
+     - The two entries that the next AR (or maintenance step) and AW take
+       are picked a cycle ahead, into registers, for each of the four ways
+       in which this cycle's picks can be taken. The handshakes only select
+       one of the four. An entry freed by a response handshake in cycle
+       ``t`` can be taken by a new request in cycle ``t + 2``, so a full
+       table still takes one request for every entry freed.
+   * - Upstream port, same-ID links
+     - A new request is linked behind the youngest earlier request of its
+       ID and direction one cycle after insertion, from registered indices.
+       If that request frees in the same cycle, the new request is released
+       at once.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A
@@ -1436,6 +1460,18 @@ If the read fails, the operation that missed is answered with SLVERR and kind
 5 (fill) or 6 (write-back) is logged. A victim already written back stays in
 its way, clean, and the parked operations look up again.
 
+Fills of consecutive SMT lines are served ahead of time. When a fill's line
+is the line after that of the fill before it, for the second time in a row,
+the store fetches the lines up to 6 past it that are not yet cached or on
+their way. Write-backs leave this record alone, because they arrive in
+eviction order. A prefetch is looked up like an operation, ahead of the
+waiting operations but at most one at a time, and it takes a miss entry only
+while more than two are free, so that two are always left to the operations.
+A prefetch that finds the set busy or no spare entry is tried again. A failed
+prefetch read answers no operation. Its parked operations look up again and
+miss, and the failure is then logged with their own line read. No line past
+the SMT end is fetched.
+
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. Up to 4 SMT line writes wait
 for their response, each under its own ID.
@@ -1449,9 +1485,14 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.00 cycles
+where about half of the lookups miss, it moves one block every 7.04 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
-requirements set no target for this workload.
+requirements set no target for this workload. On a stream of fills of 1,024
+consecutive raw blocks, whose 256 SMT lines are twice the metadata cache, it
+moves one fill every 4.44 cycles against the 4.25 that the read data port
+allows with one line beat for every four blocks (case ``stream_prefetch``, at
+most 5). Without the prefetch the same stream took 6.40 cycles. Each rate
+case runs in a process of its own (Test plan, unit tests).
 
 Metadata cache
 --------------
