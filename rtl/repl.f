@@ -15,4 +15,5 @@ rtl/repl/zf_repl.sv
 rtl/repl/zf_repl_checker.sv
 rtl/repl/zf_repl_lists_checker.sv
 rtl/repl/zf_repl_ram_group_checker.sv
+rtl/repl/zf_repl_tags_checker.sv
 rtl/repl/zf_repl_binds.sv

@@ -31,6 +31,7 @@ rtl/alloc/zf_alloc_binds.sv
 rtl/repl/zf_repl_checker.sv
 rtl/repl/zf_repl_lists_checker.sv
 rtl/repl/zf_repl_ram_group_checker.sv
+rtl/repl/zf_repl_tags_checker.sv
 rtl/repl/zf_repl_binds.sv
 rtl/recomp/zf_recomp_checker.sv
 rtl/recomp/zf_recomp_binds.sv

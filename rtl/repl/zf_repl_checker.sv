@@ -2,20 +2,25 @@
 
 module zf_repl_checker
   import zf_pkg::*;
-(
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          reclaim_valid,
-    input logic                                          reclaim_ready,
-    input logic                                          victim_valid,
-    input zf_tag_id_t                                    victim_id,
-    input zf_pending_idx_t                               victim_index,
-    input zf_pending_t                                   pending,
-    input logic                                          op_valid,
-    input logic                                          op_ready,
-    input zf_repl_op_e                                   op_kind,
-    input logic            [      7:0]                   trailing,
-    input logic            [POOLS-1:0][POOL_COUNT_W-1:0] pool_count
+#(
+    parameter int unsigned OWED_W   = 6,
+    parameter int unsigned ERRORS_W = 4
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           reclaim_valid,
+    input logic                                           reclaim_ready,
+    input logic                                           victim_valid,
+    input zf_tag_id_t                                     victim_id,
+    input zf_pending_idx_t                                victim_index,
+    input zf_pending_t                                    pending,
+    input logic                                           op_valid,
+    input logic                                           op_ready,
+    input zf_repl_op_e                                    op_kind,
+    input logic            [       7:0]                   trailing,
+    input logic            [ POOLS-1:0][POOL_COUNT_W-1:0] pool_count,
+    input logic            [OWED_W-1:0]                   corrected_owed,
+    input logic            [OWED_W-1:0]                   uncorrectable_owed
 );
 
   localparam int unsigned TOTAL_W = POOL_COUNT_W + 2;
@@ -62,6 +67,13 @@ module zf_repl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       trailing == 8'hff && op_valid && op_kind == REPL_TICK |-> !op_ready)
   else $error("%m: tick accepted with a full counter");
+
+  // Keep room for one more cycle of damaged words in the carried counts
+  owed_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corrected_owed <= OWED_W'(2 ** OWED_W - 2 ** ERRORS_W) &&
+      uncorrectable_owed <= OWED_W'(2 ** OWED_W - 2 ** ERRORS_W))
+  else $error("%m: carried damaged-word count about to wrap");
 
   victim_seen :
   cover property (@(posedge clk) disable iff (!rst_n) victim_valid);
