@@ -77,9 +77,11 @@ except the last four, and ``make <target>`` runs one.
        the bits of its tag ID's last insert. A dropped victim that is then
        referenced, evicted and replaced must leave the lists intact, and tag
        bits damaged by back door must go out with the victim and an offer and
-       be counted and logged once each. A stream of ticks, replacements and
-       references back to back must match the model
-     - 17 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       be counted and logged once each, and single errors planted in the link
+       and state words of every member must be counted once for every read.
+       A stream of ticks, replacements and references back to back must match
+       the model
+     - 18 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 10.78 cycles per tick with a
        replacement and a reference)
    * - ``test-recomp``

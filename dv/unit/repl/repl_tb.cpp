@@ -112,6 +112,20 @@ class Bench {
     }
   }
 
+  // Reads of words marked damaged in one RAM group; a write repairs the word
+  template <typename Addr>
+  static unsigned count_damaged(uint8_t en, uint8_t we, Addr addr, std::vector<uint8_t>& damaged) {
+    unsigned reads = 0;
+    for (unsigned bank = 0; bank < 4; ++bank) {
+      if (!(en >> bank & 1)) continue;
+      uint32_t row = uint32_t(uint64_t(addr) >> (bank * kRowBits)) & ((1u << kRowBits) - 1);
+      uint32_t id = (row << 2) | bank;
+      if (we >> bank & 1) damaged[id] = 0;
+      else reads += damaged[id];
+    }
+    return reads;
+  }
+
   // One clock, recording RAM writes, offers and victims at the edge
   void cycle() {
     dut_->clk = 0;
@@ -125,6 +139,12 @@ class Bench {
           r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kIdBits, prev_);
     snoop(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
           r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 4, state_);
+    unsigned damaged = count_damaged(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
+                                     r->ENGINE(u_next__DOT__bank_addr), damaged_next_) +
+                       count_damaged(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
+                                     r->ENGINE(u_state__DOT__bank_addr), damaged_state_);
+    damaged_reads_ += damaged;
+    damaged_peak_ = std::max(damaged_peak_, damaged);
     if (dut_->offer_valid && dut_->offer_ready) {
       uint64_t offer = dut_->offer;
       offers_.push_back({uint32_t(offer >> (kTagBits + 2)) & kIdMask, (offer >> 2) & kTagMask,
@@ -421,6 +441,10 @@ class Bench {
   uint64_t backlog_steps_ = 0;
   uint64_t dropped_offers_ = 0;
   uint64_t corrected_ = 0;
+  std::vector<uint8_t> damaged_next_ = std::vector<uint8_t>(kIds, 0);
+  std::vector<uint8_t> damaged_state_ = std::vector<uint8_t>(kIds, 0);
+  uint64_t damaged_reads_ = 0;
+  unsigned damaged_peak_ = 0;
   uint64_t uncorrectable_ = 0;
   std::vector<uint32_t> logged_;
   uint64_t cycles_ = 0;
@@ -807,6 +831,86 @@ int main(int argc, char** argv) {
                 "%.2f cycles per tick, %u blocks changed pool\n",
                 kPairs, (unsigned long long)cycles, double(cycles) / kPairs, moves);
     report("stream_replace_model", ok, why);
+  }
+
+  // Single errors in the next and state words of every member, read by the
+  // refills of several pools at once: every damaged read is counted exactly
+  // once
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    constexpr uint32_t kMembers = 64;
+    for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
+    // Spread the tags over the pools by referencing the lower heads before each tick
+    for (int round = 0; round < 40 && ok; ++round) {
+      for (unsigned pool = 0; pool < 3 && ok; ++pool) {
+        if (model.size(pool) == 0) continue;
+        uint32_t head = model.contents(pool).front();
+        model.set_referenced(head, true);
+        ok = bench.send(kReference, head);
+      }
+      if (ok) ok = bench.tick(&why);
+    }
+    if (!ok && why.empty()) why = "setup";
+    std::printf("repl: damaged_links_counted with pools of %u, %u, %u, %u tags\n", model.size(0),
+                model.size(1), model.size(2), model.size(3));
+    // Tag IDs below 2048 sit in tile row 0 of every bank at 128 sets
+    auto* r = bench.root();
+#define ZF_TILE(group, bank)                                                                 \
+  r->ENGINE(u_##group##__DOT__g_bank__BRA__##bank##__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeram_512x8__DOT__u_macro__DOT__u_model__DOT__mem)
+    auto flip = [&](bool state, uint32_t id) {
+      uint32_t addr = id >> 2;
+      switch ((state ? 4 : 0) + (id & 3)) {
+        case 0: ZF_TILE(next, 0)[addr] ^= 1; break;
+        case 1: ZF_TILE(next, 1)[addr] ^= 1; break;
+        case 2: ZF_TILE(next, 2)[addr] ^= 1; break;
+        case 3: ZF_TILE(next, 3)[addr] ^= 1; break;
+        case 4: ZF_TILE(state, 0)[addr] ^= 1; break;
+        case 5: ZF_TILE(state, 1)[addr] ^= 1; break;
+        case 6: ZF_TILE(state, 2)[addr] ^= 1; break;
+        default: ZF_TILE(state, 3)[addr] ^= 1; break;
+      }
+    };
+#undef ZF_TILE
+    for (uint32_t id = 0; id < kMembers; ++id) {
+      flip(false, id);
+      flip(true, id);
+      bench.damaged_next_[id] = 1;
+      bench.damaged_state_[id] = 1;
+    }
+    for (int i = 0; i < 8; ++i) bench.cycle();
+    bench.corrected_ = 0;
+    bench.uncorrectable_ = 0;
+    bench.damaged_reads_ = 0;
+    bench.damaged_peak_ = 0;
+    // Ticks back to back, so the refills of all pools overlap
+    bench.dut_->op = bench.op_word(kTick, 0);
+    bench.dut_->op_valid = 1;
+    unsigned first = bench.ops_accepted_;
+    for (int i = 0; i < 24 && ok; ++i) {
+      std::vector<uint32_t> moved;
+      model.tick(moved);
+      for (int wait = 0; wait < 100 && bench.ops_accepted_ == first + unsigned(i); ++wait) {
+        bench.cycle();
+      }
+      if (bench.ops_accepted_ != first + unsigned(i) + 1) ok = false, why = "tick not taken";
+      if (i == 23) bench.dut_->op_valid = 0;
+    }
+    bench.dut_->op_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    for (int i = 0; i < 8; ++i) bench.cycle();
+    std::printf("repl: %llu damaged words read, at most %u in one cycle, %llu corrected counted\n",
+                (unsigned long long)bench.damaged_reads_, bench.damaged_peak_,
+                (unsigned long long)bench.corrected_);
+    if (ok && bench.damaged_reads_ == 0) ok = false, why = "no damaged word was read";
+    if (ok && (bench.corrected_ != bench.damaged_reads_ || bench.uncorrectable_ != 0)) {
+      ok = false, why = "corrected count differs from the damaged reads";
+    }
+    if (ok) ok = bench.compare(&why);
+    report("damaged_links_counted", ok, why);
   }
 
   // Streamed ticks and inserts with victim picks: the model follows the engine's
