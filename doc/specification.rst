@@ -288,14 +288,16 @@ The replacement engine keeps, per tag ID, a next link and a previous link
 tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
 an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
 word names no pool. A picked victim and a removed tag get a cleared word, so a
-later operation on a tag that is in no pool never follows its stale links. It also keeps the tag bits of every tag ID with their own SECDED code, in
-two RAMs with one read and one write port each, selected by the tag ID's low
-bit. An insert or a replace writes them when the engine carries it out, and a
-victim pick or an offer reads them. A victim pick takes its RAM in the cycle of
-the pick, and the two oldest offers read in the same cycle from the RAMs left
-over, in queue order, so offers leave at one per cycle beside the picks. The
-heads and tails of the four pools, their occupancies and the next two IDs
-behind every head are held in flops. A tag is in exactly one of three
+later operation on a tag that is in no pool never follows its stale links.
+
+The engine also keeps the tag bits of every tag ID with their own SECDED code,
+in two RAMs with one read and one write port each, selected by the tag ID's
+low bit. An insert or a replace writes them when the engine carries it out,
+and a victim pick or an offer reads them. A victim pick takes its RAM in the
+cycle of the pick, and the two oldest offers read in the same cycle from the
+RAMs left over, in queue order, so offers leave at one per cycle beside the
+picks. The heads and tails of the four pools, their occupancies and the next
+two IDs behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere
 (invalid).
 
