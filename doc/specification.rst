@@ -711,6 +711,13 @@ searches that its own reservation causes, and later ticks wait behind the
 search. Once started, a search runs to its end before any other operation
 continues.
 
+A reference reads only the tag's state word and writes it back with the bit
+set, so references follow each other at one per cycle. While references are
+in flight no other operation starts, because each one's state word is read
+before it is written. A reference to a word whose earlier write still waits is
+held back until that write is done. A removal or a replacement reads the
+tag's links as well and takes four cycles.
+
 The engine never drops an offer. It holds its list changes while its own offer
 queue is nearly full, so the offers wait instead. Only the recompression queue
 drops offers, and ``RECOMP_DROPPED`` counts those.

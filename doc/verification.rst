@@ -80,10 +80,11 @@ except the last four, and ``make <target>`` runs one.
        be counted and logged once each, and single errors planted in the link
        and state words of every member must be counted once for every read.
        A stream of ticks, replacements and references back to back must match
-       the model
-     - 18 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       the model, and so must a stream of references, which must take under
+       two cycles each
+     - 19 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 10.78 cycles per tick with a
-       replacement and a reference)
+       replacement and a reference, 1.09 cycles per reference)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable

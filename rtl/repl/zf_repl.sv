@@ -34,6 +34,9 @@ module zf_repl
   zf_tag_id_t                                      slow_id;
   logic                                            slow_busy;
   logic                                            slow_done;
+  logic                                            ref_valid;
+  logic                                            ref_space;
+  logic                                            refs_busy;
   logic            [    ERRORS_W-1:0]              corrected;
   logic            [    ERRORS_W-1:0]              uncorrectable;
   zf_tag_id_t                                      damaged_id;
@@ -147,6 +150,9 @@ module zf_repl
       .slow_id        (slow_id),
       .slow_busy      (slow_busy),
       .slow_done      (slow_done),
+      .ref_valid      (ref_valid),
+      .ref_space      (ref_space),
+      .refs_busy      (refs_busy),
       .lookup_id      (lookup_id),
       .pending_hit    (pending_hit),
       .pending_pool   (pending_pool),
@@ -230,6 +236,10 @@ module zf_repl
       .slow_id         (slow_id),
       .slow_busy       (slow_busy),
       .slow_done       (slow_done),
+      .ref_valid       (ref_valid),
+      .ref_id          (lookup_id),
+      .ref_space       (ref_space),
+      .refs_busy       (refs_busy),
       .head_id         (head_id),
       .head_ref        (head_ref),
       .head_ready      (head_ready),

@@ -15,6 +15,11 @@ module zf_repl_lists
     input  zf_tag_id_t                                    slow_id,
     output logic                                          slow_busy,
     output logic                                          slow_done,
+    // References that only set the referenced bit, one per cycle
+    input  logic                                          ref_valid,
+    input  zf_tag_id_t                                    ref_id,
+    output logic                                          ref_space,
+    output logic                                          refs_busy,
     // Heads and occupancy
     output zf_tag_id_t      [     POOLS-1:0]              head_id,
     output logic            [     POOLS-1:0]              head_ref,
@@ -68,76 +73,88 @@ module zf_repl_lists
 
   typedef zf_tag_id_t [AHEAD-1:0] ahead_ids_t;
 
+  localparam int unsigned REF_WAIT = 2;
+
   // Head lookahead, tail and occupancy per pool
-  ahead_ids_t      [  POOLS-1:0]            ahead_q;
-  logic            [  POOLS-1:0][AHEAD-1:0] ref_q;
-  logic            [  POOLS-1:0][AHEAD-1:0] known_q;
-  zf_repl_ahead_t  [  POOLS-1:0]            filled_q;
-  zf_tag_id_t      [  POOLS-1:0]            tail_q;
-  zf_repl_count_t  [  POOLS-1:0]            count_q;
+  ahead_ids_t      [   POOLS-1:0]            ahead_q;
+  logic            [   POOLS-1:0][AHEAD-1:0] ref_q;
+  logic            [   POOLS-1:0][AHEAD-1:0] known_q;
+  zf_repl_ahead_t  [   POOLS-1:0]            filled_q;
+  zf_tag_id_t      [   POOLS-1:0]            tail_q;
+  zf_repl_count_t  [   POOLS-1:0]            count_q;
 
   // Refill reads in flight
-  logic            [  POOLS-1:0]            next_busy_q;
-  logic            [  POOLS-1:0]            state_busy_q;
-  zf_repl_ahead_t  [  POOLS-1:0]            state_pos_q;
+  logic            [   POOLS-1:0]            next_busy_q;
+  logic            [   POOLS-1:0]            state_busy_q;
+  zf_repl_ahead_t  [   POOLS-1:0]            state_pos_q;
 
   // Slow operation
-  slow_state_e                              slow_state_q;
-  zf_repl_slow_e                            slow_kind_q;
-  zf_tag_id_t                               slow_id_q;
-  logic            [        2:0]            slow_asked_q;
-  logic            [        2:0]            slow_got_q;
-  zf_tag_id_t                               link_next_q;
-  zf_tag_id_t                               link_prev_q;
-  zf_pool_t                                 link_pool_q;
-  logic                                     link_member_q;
-  logic                                     next_single_q;
-  logic                                     next_double_q;
-  logic                                     prev_single_q;
-  logic                                     prev_double_q;
-  logic                                     state_single_q;
-  logic                                     state_double_q;
-  logic                                     slow_answered;
-  zf_tag_id_t                               link_next;
-  zf_tag_id_t                               link_prev;
-  zf_pool_t                                 link_pool;
-  logic                                     link_member;
-  logic                                     next_single;
-  logic                                     next_double;
-  logic                                     prev_single;
-  logic                                     prev_double;
-  logic                                     state_single;
-  logic                                     state_double;
-  logic                                     slow_at_head;
-  logic                                     slow_at_tail;
-  logic                                     next_used;
-  logic                                     prev_used;
-  logic                                     slow_damaged;
-  logic                                     slow_hold;
-  logic                                     slow_reading;
-  logic                                     slow_apply;
+  slow_state_e                               slow_state_q;
+  zf_repl_slow_e                             slow_kind_q;
+  zf_tag_id_t                                slow_id_q;
+  logic            [         2:0]            slow_asked_q;
+  logic            [         2:0]            slow_got_q;
+  zf_tag_id_t                                link_next_q;
+  zf_tag_id_t                                link_prev_q;
+  zf_pool_t                                  link_pool_q;
+  logic                                      link_member_q;
+  logic                                      next_single_q;
+  logic                                      next_double_q;
+  logic                                      prev_single_q;
+  logic                                      prev_double_q;
+  logic                                      state_single_q;
+  logic                                      state_double_q;
+  logic                                      slow_answered;
+
+  // Reference pipe: two waiting for their state read, then the read in flight
+  logic            [REF_WAIT-1:0]            ref_wait_q;
+  zf_tag_id_t      [REF_WAIT-1:0]            ref_wait_id_q;
+  logic                                      ref_read;
+  logic            [         1:0]            ref_flight_q;
+  zf_tag_id_t      [         1:0]            ref_flight_id_q;
+  logic                                      ref_apply;
+  zf_tag_id_t                                ref_apply_id;
+  zf_pool_t                                  ref_pool;
+  zf_tag_id_t                                link_next;
+  zf_tag_id_t                                link_prev;
+  zf_pool_t                                  link_pool;
+  logic                                      link_member;
+  logic                                      next_single;
+  logic                                      next_double;
+  logic                                      prev_single;
+  logic                                      prev_double;
+  logic                                      state_single;
+  logic                                      state_double;
+  logic                                      slow_at_head;
+  logic                                      slow_at_tail;
+  logic                                      next_used;
+  logic                                      prev_used;
+  logic                                      slow_damaged;
+  logic                                      slow_hold;
+  logic                                      slow_reading;
+  logic                                      slow_apply;
 
   // Lists after the read results, then after the changes
-  ahead_ids_t      [  POOLS-1:0]            a_ahead;
-  logic            [  POOLS-1:0][AHEAD-1:0] a_ref;
-  logic            [  POOLS-1:0][AHEAD-1:0] a_known;
-  zf_repl_ahead_t  [  POOLS-1:0]            a_filled;
-  zf_tag_id_t      [  POOLS-1:0]            a_tail;
-  zf_repl_count_t  [  POOLS-1:0]            a_count;
-  logic            [  POOLS-1:0]            a_next_busy;
-  logic            [  POOLS-1:0]            a_state_busy;
-  ahead_ids_t      [  POOLS-1:0]            n_ahead;
-  logic            [  POOLS-1:0][AHEAD-1:0] n_ref;
-  logic            [  POOLS-1:0][AHEAD-1:0] n_known;
-  zf_repl_ahead_t  [  POOLS-1:0]            n_filled;
-  zf_tag_id_t      [  POOLS-1:0]            n_tail;
-  zf_repl_count_t  [  POOLS-1:0]            n_count;
-  zf_repl_ahead_t  [  POOLS-1:0]            n_state_pos;
-  zf_repl_ahead_t  [  POOLS-1:0]            state_issue_pos;
-  zf_repl_change_t [CHANGES-1:0]            work;
+  ahead_ids_t      [   POOLS-1:0]            a_ahead;
+  logic            [   POOLS-1:0][AHEAD-1:0] a_ref;
+  logic            [   POOLS-1:0][AHEAD-1:0] a_known;
+  zf_repl_ahead_t  [   POOLS-1:0]            a_filled;
+  zf_tag_id_t      [   POOLS-1:0]            a_tail;
+  zf_repl_count_t  [   POOLS-1:0]            a_count;
+  logic            [   POOLS-1:0]            a_next_busy;
+  logic            [   POOLS-1:0]            a_state_busy;
+  ahead_ids_t      [   POOLS-1:0]            n_ahead;
+  logic            [   POOLS-1:0][AHEAD-1:0] n_ref;
+  logic            [   POOLS-1:0][AHEAD-1:0] n_known;
+  zf_repl_ahead_t  [   POOLS-1:0]            n_filled;
+  zf_tag_id_t      [   POOLS-1:0]            n_tail;
+  zf_repl_count_t  [   POOLS-1:0]            n_count;
+  zf_repl_ahead_t  [   POOLS-1:0]            n_state_pos;
+  zf_repl_ahead_t  [   POOLS-1:0]            state_issue_pos;
+  zf_repl_change_t [ CHANGES-1:0]            work;
 
-  logic            [  POOLS-1:0]            pool_full;
-  logic            [  POOLS-1:0]            cut;
+  logic            [   POOLS-1:0]            pool_full;
+  logic            [   POOLS-1:0]            cut;
 
   // Last of the first known entries, or entry 0 when none is known
   function automatic zf_tag_id_t last_known(ahead_ids_t ids, zf_repl_ahead_t known);
@@ -213,6 +230,12 @@ module zf_repl_lists
     next_rd_id[SLOW_PORT] = slow_id_q;
     state_rd_valid[SLOW_PORT] = slow_reading && !slow_asked_q[2];
     state_rd_id[SLOW_PORT] = slow_id_q;
+    // A waiting reference reads its state word on the slow port, which no slow
+    // operation uses while references are in the pipe
+    if (slow_state_q == SLOW_IDLE) begin
+      state_rd_valid[SLOW_PORT] = ref_wait_q[0] && next_busy_q == '0 && state_busy_q == '0;
+      state_rd_id[SLOW_PORT] = ref_wait_id_q[0];
+    end
     prev_rd_valid = slow_reading && !slow_asked_q[1];
     prev_rd_id = slow_id_q;
   end
@@ -220,7 +243,7 @@ module zf_repl_lists
   // Hold the refills from the slow operation's turn on, and read its words
   // once the refills in flight have returned, so no refill can return a link
   // that the operation rewrites
-  assign slow_hold = slow_state_q != SLOW_IDLE;
+  assign slow_hold = slow_state_q != SLOW_IDLE || refs_busy;
   assign slow_reading = slow_state_q == SLOW_READ && next_busy_q == '0 && state_busy_q == '0;
   // Judge only the words the operation uses. A head's previous link and a
   // tail's next link can be words that were never written.
@@ -296,21 +319,11 @@ module zf_repl_lists
           state_pos_q[pool_index];
     end
 
-    // Reference or remove the slow operation's tag. A tag in no pool, such
-    // as a victim that the write stage dropped, keeps its stale links, so
-    // they are never followed.
+    // Remove the slow operation's tag. A tag in no pool, such as a victim that
+    // the write stage dropped, keeps its stale links, so they are never
+    // followed.
     pool = link_pool;
-    if (slow_apply && link_member && slow_kind_q == SLOW_REFERENCE) begin
-      state_wr_valid[0] = 1'b1;
-      state_wr_id[0] = slow_id_q;
-      state_wr_data[0] = {1'b1, pool, 1'b1};
-      for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) begin
-          n_ref[pool][position]   = 1'b1;
-          n_known[pool][position] = 1'b1;
-        end
-      end
-    end else if (slow_apply && link_member && n_count[pool] != '0) begin
+    if (slow_apply && link_member && slow_kind_q != SLOW_REFERENCE && n_count[pool] != '0) begin
       at_head = n_ahead[pool][0] == slow_id_q;
       at_tail = n_tail[pool] == slow_id_q;
       hit = 1'b0;
@@ -340,6 +353,19 @@ module zf_repl_lists
         state_wr_valid[0] = 1'b1;
         state_wr_id[0] = slow_id_q;
         state_wr_data[0] = '0;
+      end
+    end
+
+    // Set the referenced bit of a member whose state word has arrived
+    if (ref_apply) begin
+      state_wr_valid[0] = 1'b1;
+      state_wr_id[0] = ref_apply_id;
+      state_wr_data[0] = {1'b1, ref_pool, 1'b1};
+      for (int unsigned position = 0; position < AHEAD; position++) begin
+        if (AHEAD_W'(position) < n_filled[ref_pool] && n_ahead[ref_pool][position] == ref_apply_id) begin
+          n_ref[ref_pool][position]   = 1'b1;
+          n_known[ref_pool][position] = 1'b1;
+        end
       end
     end
 
@@ -472,6 +498,50 @@ module zf_repl_lists
     end
   end
 
+  // Reference pipe
+  assign ref_read = slow_state_q == SLOW_IDLE && state_rd_grant[SLOW_PORT];
+  assign ref_apply_id = ref_flight_id_q[1];
+  assign ref_pool = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
+  assign ref_apply = ref_flight_q[1] && state_rsp_data[SLOW_PORT][STATE_MEMBER] &&
+      !state_rsp_double[SLOW_PORT];
+  assign ref_space = !ref_wait_q[REF_WAIT-1];
+  assign refs_busy = ref_wait_q != '0 || ref_flight_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ref_wait_q   <= '0;
+      ref_flight_q <= '0;
+    end else begin
+      logic [REF_WAIT-1:0] waiting;
+      waiting = ref_wait_q;
+      if (ref_read) waiting = {1'b0, waiting[REF_WAIT-1:1]};
+      if (ref_valid) begin
+        for (int entry = REF_WAIT - 1; entry >= 0; entry--) begin
+          if (!waiting[entry] && (entry == 0 || waiting[entry-1])) waiting[entry] = 1'b1;
+        end
+      end
+      ref_wait_q   <= waiting;
+      ref_flight_q <= {ref_flight_q[0], ref_read};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [REF_WAIT-1:0] waiting;
+    waiting = ref_wait_q;
+    if (ref_read) begin
+      for (int unsigned entry = 0; entry + 1 < REF_WAIT; entry++) begin
+        ref_wait_id_q[entry] <= ref_wait_id_q[entry+1];
+      end
+      waiting = {1'b0, waiting[REF_WAIT-1:1]};
+    end
+    if (ref_valid) begin
+      for (int entry = REF_WAIT - 1; entry >= 0; entry--) begin
+        if (!waiting[entry] && (entry == 0 || waiting[entry-1])) ref_wait_id_q[entry] <= ref_id;
+      end
+    end
+    ref_flight_id_q <= {ref_flight_id_q[0], ref_wait_id_q[0]};
+  end
+
   assign slow_busy = slow_state_q != SLOW_IDLE;
   assign slow_done = slow_answered;
 
@@ -486,7 +556,7 @@ module zf_repl_lists
     end
   end
 
-  assign quiet = pool_full == '1;
+  assign quiet = pool_full == '1 && !refs_busy;
 
   // Heads: a head may move when its successor is known or on its way
   always_comb begin
@@ -510,6 +580,12 @@ module zf_repl_lists
       corrected += ERRORS_W'(state_rsp_valid[port] && state_rsp_single[port]);
       uncorrectable += ERRORS_W'(next_rsp_valid[port] && next_rsp_double[port]);
       uncorrectable += ERRORS_W'(state_rsp_valid[port] && state_rsp_double[port]);
+    end
+
+    if (ref_flight_q[1]) begin
+      corrected += ERRORS_W'(state_rsp_single[SLOW_PORT]);
+      uncorrectable += ERRORS_W'(state_rsp_double[SLOW_PORT]);
+      if (state_rsp_double[SLOW_PORT]) damaged_id = ref_apply_id;
     end
 
     // Count the slow operation's words once it knows which it uses

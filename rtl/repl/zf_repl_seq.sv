@@ -30,6 +30,10 @@ module zf_repl_seq
     output zf_tag_id_t                    slow_id,
     input  logic                          slow_busy,
     input  logic                          slow_done,
+    // References that only set the referenced bit
+    output logic                          ref_valid,
+    input  logic                          ref_space,
+    input  logic                          refs_busy,
     // Pending table lookup of the waiting operation
     output zf_tag_id_t                    lookup_id,
     input  logic                          pending_hit,
@@ -88,6 +92,8 @@ module zf_repl_seq
 
   // Decisions of this cycle
   logic                             run;
+  logic                             run_refs;
+  logic                             ref_turn;
   logic                             accept_tick;
   logic                             accept_op;
   logic                             pop;
@@ -123,8 +129,13 @@ module zf_repl_seq
   assign backlog_step = accept_tick && (ticks_waiting || tick_active_q);
 
   // Hold the changes while the offer queue cannot take a full cycle of them
-  assign run = enable && !slow_busy && !slow_started_q && write_space &&
+  // While references are in their pipe only further references go on, because
+  // their state words are read before they are written
+  assign run_refs = enable && !slow_busy && !slow_started_q && write_space &&
       offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
+  assign run = run_refs && !refs_busy;
+  assign ref_turn = run_refs && refs_busy && !search_active && fill_q != '0 &&
+      queue_q[0].ticks == '0 && front_kind == REPL_REFERENCE && !pending_hit && ref_space;
 
   // Start a search only after the ticks that waited when it was asked for
   assign owed = request_seen_q ? owed_q : ticks_total;
@@ -198,7 +209,7 @@ module zf_repl_seq
         end
         REPL_REFERENCE: begin
           if (pending_hit) pop = 1'b1;
-          else if (slot == 0) slow_valid = 1'b1;
+          else if (ref_space) pop = 1'b1;
         end
         REPL_REMOVE: begin
           slow_kind = SLOW_REMOVE;
@@ -246,6 +257,8 @@ module zf_repl_seq
       pop = 1'b1;
     end
     if (slow_started_q && slow_done) pop = 1'b1;
+    if (ref_turn) pop = 1'b1;
+    ref_valid = (op_turn || ref_turn) && front_kind == REPL_REFERENCE && !pending_hit && pop;
     if (search_run) change[0] = search_change;
   end
 

@@ -913,6 +913,59 @@ int main(int argc, char** argv) {
     report("damaged_links_counted", ok, why);
   }
 
+  // References back to back, as a stream of hits sends them, each setting the
+  // bit in the state word and in the look-ahead. They must take under half the
+  // four cycles of an operation that reads its links, a reference to a word
+  // whose write still waits being held back until it is written.
+  {
+    constexpr unsigned kRefs = 1000;
+    constexpr uint32_t kMembers = 300;
+    Bench bench;
+    bench.reset();
+    std::mt19937 rng(31);
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    bool accepted = false;
+    std::string stream_why;
+    auto* r = bench.root();
+    bench.observer_ = [&]() {
+      accepted = bench.dut_->op_valid && bench.dut_->op_ready;
+      if (r->ENGINE(u_seq__DOT__pop)) {
+        if (r->ENGINE(u_seq__DOT__front_kind) != kReference) stream_why = "unexpected operation";
+        model.set_referenced(r->ENGINE(u_seq__DOT__front_id), true);
+      }
+    };
+    uint64_t start = bench.cycles_;
+    unsigned sent = 0;
+    bool holding = false;
+    while (ok && sent < kRefs && bench.cycles_ < start + 20ull * kRefs) {
+      // Reference the pool heads now and then, so the look-ahead takes bits
+      if (!holding) {
+        uint32_t id = uint32_t(rng() % kMembers);
+        if (rng() % 4 == 0) id = model.contents(0)[rng() % 3];
+        bench.dut_->op = bench.op_word(kReference, id);
+      }
+      holding = true;
+      bench.dut_->op_valid = 1;
+      bench.cycle();
+      if (accepted) holding = false, ++sent;
+    }
+    bench.dut_->op_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    uint64_t cycles = bench.cycles_ - start;
+    bench.observer_ = nullptr;
+    if (ok && !stream_why.empty()) ok = false, why = stream_why;
+    if (ok && sent != kRefs) ok = false, why = "references not taken";
+    if (ok) ok = bench.compare(&why);
+    double rate = double(cycles) / kRefs;
+    std::printf("repl: %u references in %llu cycles, %.2f cycles each (limit 2.0)\n", kRefs,
+                (unsigned long long)cycles, rate);
+    report("reference_stream", ok && rate < 2.0, ok ? "measured " + std::to_string(rate) : why);
+  }
+
   // Streamed ticks and inserts with victim picks: the model follows the engine's
   // order of ticks, inserts and searches, and the rate must reach one pair per
   // four cycles, first with a victim every fourth pair, then with one per pair
