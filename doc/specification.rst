@@ -288,14 +288,16 @@ The replacement engine keeps, per tag ID, a next link and a previous link
 tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
 an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
 word names no pool. A picked victim and a removed tag get a cleared word, so a
-later operation on a tag that is in no pool never follows its stale links. It also keeps the tag bits of every tag ID with their own SECDED code, in
-two RAMs with one read and one write port each, selected by the tag ID's low
-bit. An insert or a replace writes them when the engine carries it out, and a
-victim pick or an offer reads them. A victim pick takes its RAM in the cycle of
-the pick, and the two oldest offers read in the same cycle from the RAMs left
-over, in queue order, so offers leave at one per cycle beside the picks. The
-heads and tails of the four pools, their occupancies and the next two IDs
-behind every head are held in flops. A tag is in exactly one of three
+later operation on a tag that is in no pool never follows its stale links.
+
+The engine also keeps the tag bits of every tag ID with their own SECDED code,
+in two RAMs with one read and one write port each, selected by the tag ID's
+low bit. An insert or a replace writes them when the engine carries it out,
+and a victim pick or an offer reads them. A victim pick takes its RAM in the
+cycle of the pick, and the two oldest offers read in the same cycle from the
+RAMs left over, in queue order, so offers leave at one per cycle beside the
+picks. The heads and tails of the four pools, their occupancies and the next
+two IDs behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere
 (invalid).
 
@@ -708,6 +710,13 @@ when the allocator asked for it, so the tick of a miss always comes before the
 searches that its own reservation causes, and later ticks wait behind the
 search. Once started, a search runs to its end before any other operation
 continues.
+
+A reference reads only the tag's state word and writes it back with the bit
+set, so references follow each other at one per cycle. While references are
+in flight no other operation starts, because each one's state word is read
+before it is written. A reference to a word whose earlier write still waits is
+held back until that write is done. A removal or a replacement reads the
+tag's links as well and takes four cycles.
 
 The engine never drops an offer. It holds its list changes while its own offer
 queue is nearly full, so the offers wait instead. Only the recompression queue
