@@ -231,6 +231,7 @@ module zf_tag_pipe
   logic                                    ctx_job_push;
   logic                                    answer_push;
   zf_tp_answer_t                           answer;
+  zf_count_steps_t                         ctx_count;
   logic                                    s3_fast_q;
   logic                                    fast_walk;
   zf_tag_entry_t                           fast_walk_entry;
@@ -920,6 +921,8 @@ module zf_tag_pipe
       .ctx_job_push       (ctx_job_push),
       .answer_push        (answer_push),
       .answer             (answer),
+      .hold_valid         (hold_valid_q),
+      .ctx_count          (ctx_count),
       .credit_ok          (credit_ok),
       .park_ptrs_valid    (park_ptrs_valid),
       .park_bank          (park_bank),
@@ -983,9 +986,15 @@ module zf_tag_pipe
   // ---------------------------------------------------------------------------
   // Status and counters
 
+  // Add the counts of taken opens to those of the write stage
   always_ff @(posedge clk) begin
-    if (!rst_n) count_q <= '0;
-    else count_q <= s3_valid_q ? w_count : '0;
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_COUNTERS; i++) begin
+        count_q[i] <= (s3_valid_q ? w_count[i] : '0) + ctx_count[i];
+      end
+    end
   end
 
   assign ctrl.count = count_q;

@@ -146,6 +146,8 @@ package zf_tag_pipe_pkg;
 
   typedef struct packed {
     zf_tp_ctx_e            kind;
+    logic                  merge;
+    logic                  write;
     logic [TAG_BANK_W-1:0] bank;
     zf_tag_id_t            tag_id;
     zf_tp_job_t            job;

@@ -79,6 +79,10 @@ module zf_tag_pipe_queues
     output logic          answer_push,
     output zf_tp_answer_t answer,
 
+    // Store-back and growth MSHRs, and the misses and merges counted as their opens are taken
+    input  logic            [MSHRS-1:0] hold_valid,
+    output zf_count_steps_t             ctx_count,
+
     // Room for every operation still in the pipeline
     output logic credit_ok,
 
@@ -371,6 +375,20 @@ module zf_tag_pipe_queues
   );
 
   assign miss.open_resp_ready = 1'b1;
+
+  // Count a miss or merge once its open is taken, so that a lookup replayed for want of an MSHR
+  // counts once. A merge into a store-back or growth MSHR counts as a hit.
+  always_comb begin
+    ctx_count = '0;
+    if (ctx_pop && ctx_head.kind == CTX_LOOKUP && miss.open_resp.accepted) begin
+      if (ctx_head.merge && hold_valid[miss.open_resp.mshr]) begin
+        ctx_count[ctx_head.write ? CNT_WRITE_HITS : CNT_READ_HITS] = COUNT_STEP_W'(1);
+      end else begin
+        ctx_count[ctx_head.write ? CNT_WRITE_MISSES : CNT_READ_MISSES] = COUNT_STEP_W'(1);
+      end
+    end
+  end
+
   assign ctx_pop = miss.open_resp_valid && ctx_valid;
   assign ctx_accept = miss.open_resp.accepted;
 

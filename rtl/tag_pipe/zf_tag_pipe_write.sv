@@ -357,6 +357,7 @@ module zf_tag_pipe_write
     open_data.sector = op.sector;
     ctx = '0;
     ctx.kind = CTX_LOOKUP;
+    ctx.write = op.req_kind == REQ_WRITE;
     ctx.job.req = op.req;
     install_valid = 1'b0;
     install_data = '0;
@@ -565,6 +566,7 @@ module zf_tag_pipe_write
             open_valid = 1'b1;
             open_data.kind = OPEN_MERGE;
             open_data.mshr = query_mshr;
+            ctx.merge = 1'b1;
           end else if (hit_found && !free_slot_valid) begin
             complete_valid = 1'b1;
             complete_data.outcome = OUTCOME_RETRY;
@@ -608,8 +610,6 @@ module zf_tag_pipe_write
             open_data.kind = OPEN_MISS;
             repl_valid = 1'b1;
             repl_op.kind = REPL_TICK;
-            if (op.req_kind == REQ_WRITE) count[CNT_WRITE_MISSES] = COUNT_STEP_W'(1);
-            else count[CNT_READ_MISSES] = COUNT_STEP_W'(1);
           end
         end
 

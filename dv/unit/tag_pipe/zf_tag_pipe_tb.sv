@@ -252,9 +252,11 @@ module zf_tag_pipe_tb;
   // Install wake-ups and dropped orphans as they happen
   int wakes = 0;
   int orphans = 0;
+  int read_misses = 0;
   always @(posedge clk) begin
     if (rst_n && u_miss.install_wake) wakes++;
     if (rst_n) orphans += int'(u_ctrl.count[CNT_DROPPED_ORPHANS]);
+    if (rst_n) read_misses += int'(u_ctrl.count[CNT_READ_MISSES]);
   end
 
   // Recompression idle, control
@@ -1223,6 +1225,22 @@ module zf_tag_pipe_tb;
         check(ok, $sformatf("comp_hit_store_back_round_%0d", round));
       end
       accept_opens = 1'b1;
+    end
+
+    // A read miss refused an MSHR is counted only on the pass whose open is taken
+    $display("tag_pipe: read miss counted once over a retry");
+    begin
+      bit ok;
+      read_misses = 0;
+      accept_opens = 1'b0;
+      lookup_wait(blk(1720, 47), REQ_READ, 6'd48, c, got);
+      ok = got && c.outcome == OUTCOME_RETRY && read_misses == 0;
+      accept_opens = 1'b1;
+      repeat (4) @(posedge clk);
+      lookup_wait(blk(1720, 47), REQ_READ, 6'd48, c, got);
+      repeat (4) @(posedge clk);
+      check(ok && got && c.outcome == OUTCOME_PARKED && read_misses == 1,
+            "read_miss_counted_once");
     end
 
     // A size-0 read hit can end its slot in the cycle in which a raw read hit in another bank
