@@ -186,8 +186,17 @@ module zf_tag_pipe_queues
   zf_tp_job_t                         ctx_job_data;
   logic                               ctx_slot_free;
 
-  // Every queue keeps room for all operations that can still push
-  assign credit_ok = complete_space >= SPACE_W'(CREDITS) && repl_space >= SPACE_W'(CREDITS) &&
+  // Completions of the write stage and the pointer stage, one cycle late
+  logic                               w_complete_q;
+  zf_complete_t                       w_complete_data_q;
+  logic                               s4_complete_q;
+  zf_complete_t                       s4_complete_data_q;
+
+  // Every queue keeps room for all operations that can still push, the registered completion
+  // included
+  assign credit_ok =
+      complete_space >= SPACE_W'(CREDITS) + SPACE_W'(w_complete_q) + SPACE_W'(s4_complete_q) &&
+      repl_space >= SPACE_W'(CREDITS) &&
       install_space >= SPACE_W'(CREDITS) && start_space >= SPACE_W'(CREDITS) &&
       commit_space >= SPACE_W'(CREDITS) && node_free_space >= SPACE_W'(CREDITS) &&
       free_space >= SPACE_W'(CREDITS) && err_space >= SPACE_W'(CREDITS) &&
@@ -422,10 +431,29 @@ module zf_tag_pipe_queues
 
   // Output queues
 
+  // Register the completions of the write stage and of an early hit before they are steered
+  // into the queue, because both are decided late in the cycle. Completions of one request
+  // never overtake each other, since a request makes its next pass only after its completion
+  // has left.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_complete_q  <= 1'b0;
+      s4_complete_q <= 1'b0;
+    end else begin
+      w_complete_q  <= s3_valid && w_complete;
+      s4_complete_q <= s4_complete;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid && w_complete) w_complete_data_q <= w_complete_data;
+    if (s4_complete) s4_complete_data_q <= s4_complete_data;
+  end
+
   always_comb begin
-    complete_push = {write_done, ctx_complete, s4_complete, s3_valid && w_complete};
-    complete_push_data[0] = w_complete_data;
-    complete_push_data[1] = s4_complete_data;
+    complete_push = {write_done, ctx_complete, s4_complete_q, w_complete_q};
+    complete_push_data[0] = w_complete_data_q;
+    complete_push_data[1] = s4_complete_data_q;
     complete_push_data[2] = ctx_complete_data;
     complete_push_data[3] = '0;
     complete_push_data[3].req = write_done_req;
@@ -652,7 +680,8 @@ module zf_tag_pipe_queues
       install_space == SPACE_W'(2 * OUT_DEPTH) && start_space == SPACE_W'(2 * OUT_DEPTH) &&
       commit_space == SPACE_W'(2 * OUT_DEPTH) && node_free_space == SPACE_W'(2 * OUT_DEPTH) &&
       free_space == SPACE_W'(2 * OUT_DEPTH) && err_space == SPACE_W'(2 * OUT_DEPTH) &&
-      job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q;
+      job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q &&
+      !w_complete_q && !s4_complete_q;
 
   // Unused parts of the interfaces
   logic unused;
