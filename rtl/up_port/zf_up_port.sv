@@ -66,6 +66,14 @@ module zf_up_port
   logic                             open;
   logic           [REQ_ENTRIES-1:0] entry_valid;
   logic           [REQ_ENTRIES-1:0] free_vec;
+  logic           [REQ_ENTRIES-1:0] low_mask;
+  logic           [REQ_ENTRIES-1:0] high_mask;
+  logic           [REQ_ENTRIES-1:0] free_left        [TAKE_CASES];
+  zf_req_idx_t                      low_left         [TAKE_CASES];
+  zf_req_idx_t                      high_left        [TAKE_CASES];
+  logic           [ TAKE_CASES-1:0] any_left;
+  logic           [ TAKE_CASES-1:0] two_left;
+  logic           [ TAKE_W-1:0]     taken;
   logic                             any_free;
   logic                             two_free;
   zf_req_idx_t                      low_free;
@@ -130,11 +138,16 @@ module zf_up_port
   logic                             rvalid;
   logic                             bvalid;
 
-  // Unit status
+  // Unit status and error report
   logic                             init_done_q;
   logic                             request_seen_q;
+  logic                             damage_take;
+  logic                             damage_hold;
+  logic                             errlog_valid_q;
+  zf_err_event_t                    errlog_q;
+  logic                             uncorrectable_q;
 
-  // Pick the lowest and the highest free entry
+  // Lowest and highest set bit
   function automatic zf_req_idx_t lowest(logic [REQ_ENTRIES-1:0] bits);
     zf_req_idx_t index;
     index = '0;
@@ -161,11 +174,40 @@ module zf_up_port
          (burst == BURST_WRAP && offset[SECTOR_BIT-2:0] == '0));
   endfunction
 
-  assign free_vec = ~entry_valid;
-  assign any_free = |free_vec;
-  assign low_free = lowest(free_vec);
-  assign high_free = highest(free_vec);
-  assign two_free = any_free && low_free != high_free;
+  // Pick the free entries of the next cycle from registers. The lowest and the
+  // highest free entry are found for each way in which this cycle's picks can
+  // be taken, and the handshakes only select among them, so no search runs
+  // from the channel pins. An entry freed in this cycle can be picked one cycle
+  // later than it is free.
+  assign free_vec  = ~entry_valid;
+  assign low_mask  = REQ_ENTRIES'(1) << low_free;
+  assign high_mask = REQ_ENTRIES'(1) << high_free;
+
+  always_comb begin
+    for (int unsigned c = 0; c < TAKE_CASES; c++) begin
+      free_left[c] = free_vec & ~(c[0] ? low_mask : '0) & ~(c[1] ? high_mask : '0);
+      low_left[c] = lowest(free_left[c]);
+      high_left[c] = highest(free_left[c]);
+      any_left[c] = |free_left[c];
+      two_left[c] = any_left[c] && low_left[c] != high_left[c];
+    end
+  end
+
+  assign taken = {ins_b_valid, ins_a_valid};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_free  <= 1'b1;
+      two_free  <= 1'b1;
+      low_free  <= '0;
+      high_free <= REQ_W'(REQ_ENTRIES - 1);
+    end else begin
+      any_free  <= any_left[taken];
+      two_free  <= two_left[taken];
+      low_free  <= low_left[taken];
+      high_free <= high_left[taken];
+    end
+  end
 
   // Maintenance steps go first, in a cycle of their own
   assign open = ctrl.cfg.enable && !maint.maint_valid;
@@ -244,7 +286,8 @@ module zf_up_port
 
   assign ins_a_valid = ar_fire || maint_fire;
   assign ins_a_entry = low_free;
-  assign ins_a = maint_fire ? maint_insert : ar_insert;
+  // AR is closed while a step is shown, so the step's valid alone selects the record
+  assign ins_a = maint.maint_valid ? maint_insert : ar_insert;
   assign ins_b_valid = aw_fire;
   assign ins_b_entry = high_free;
   assign ins_b = aw_insert;
@@ -364,6 +407,7 @@ module zf_up_port
       .hit_valid        (complete.hit_data_valid),
       .hit_ready        (complete.hit_data_ready),
       .hit              (complete.hit_data),
+      .damage_hold      (damage_hold),
       .fill_valid       (miss.fill_valid),
       .fill_ready       (miss.fill_ready),
       .fill             (miss.fill),
@@ -400,8 +444,38 @@ module zf_up_port
     ctrl.status.request_seen = request_seen_q;
   end
 
-  assign ctrl.count = '0;
-  assign ctrl.errlog_valid = 1'b0;
-  assign ctrl.errlog = '0;
+  // Log a damaged word of a raw hit beat. A second damaged beat waits while the
+  // report before it has not been taken.
+  assign damage_hold = errlog_valid_q && !ctrl.errlog_ready;
+  assign damage_take = complete.hit_data_valid && complete.hit_data_ready &&
+      complete.hit_data.damaged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      errlog_valid_q  <= 1'b0;
+      uncorrectable_q <= 1'b0;
+    end else begin
+      if (damage_take) errlog_valid_q <= 1'b1;
+      else if (ctrl.errlog_ready) errlog_valid_q <= 1'b0;
+      uncorrectable_q <= damage_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (damage_take) begin
+      errlog_q.kind   <= ERR_DATA_UNCORRECTABLE;
+      errlog_q.source <= UNIT_UP_PORT;
+      errlog_q.detail <= ERR_DETAIL_W'(complete.hit_data.ptr);
+      errlog_q.addr   <= block_base(entry_block[complete.hit_data.req]);
+    end
+  end
+
+  assign ctrl.errlog_valid = errlog_valid_q;
+  assign ctrl.errlog = errlog_q;
+
+  always_comb begin
+    ctrl.count = '0;
+    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(uncorrectable_q);
+  end
 
 endmodule
