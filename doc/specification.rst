@@ -389,7 +389,11 @@ Cycle  Stage      Work
 ====== ========== ===========================================================
 
 The row, node and pointer RAM accesses of the write stage are made one cycle
-later from registers, and the bank stays busy for that cycle. The issue stage
+later from registers, and the bank stays busy for that cycle. Completions
+decided by the write stage, or by the pointer stage of a hit whose pointers
+were read early, also enter the completion queue one cycle later from
+registers. The hit latencies that ``c_read_hit_latency`` measures in
+``test-top`` did not change with this register. The issue stage
 checks registered per-bank flags, set for every bank that an issue, a stage or
 a walker can occupy in the next cycle. A bank therefore also stays blocked for
 one cycle after an operation without a RAM write leaves the write stage, and
