@@ -945,8 +945,10 @@ blocking other entries.
 
 When only one entry is free and an AR and an AW are offered together, the port
 holds both for up to 16 cycles, so that the pair can be taken in one cycle once
-a second entry frees. After that wait, AR and AW take the last entry in turn.
-An AR or AW offered alone takes the last entry at once.
+a second entry frees. It holds them only while a second entry is on its way: a
+last R beat or a B is offered, or an entry freed in the cycle before is not yet
+free for a new request. Otherwise, and after the 16 cycles, AR and AW take the
+last entry in turn. An AR or AW offered alone takes the last entry at once.
 
 An R burst starts when its entry has been answered (its pipeline pass is done,
 or its MSHR has answered it) and its critical beat is in the read buffer. The

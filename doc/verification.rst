@@ -122,14 +122,15 @@ except the last four, and ``make <target>`` runs one.
        fills in variant U.
    * - ``test-up_port``
      - Both variants. Readies in reset and before enable, same-block order,
-       AR and AW in one cycle, every unsupported burst form, the
+       AR and AW in one cycle, a pair at the last entry with no response on
+       its way, every unsupported burst form, the
        ``SMT_SIZE`` limit (served in variant C), 64 requests in flight, a
        data error beat, one error log entry and one counter step for every
        damaged raw hit beat with the log holding back, no entry for a
        decompressor error beat, the port's share of the hit latency,
        maintenance by address, random traffic, reset in the middle of
        traffic
-     - 72 passed, 0 failed (36 in C, 36 in U)
+     - 74 passed, 0 failed (37 in C, 37 in U)
    * - ``test-tag_pipe``
      - Hits in primary ways and at every chain position with data, installs,
        chain growth to eight nodes, write hits, same-set serialization,

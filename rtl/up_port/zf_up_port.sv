@@ -83,6 +83,8 @@ module zf_up_port
   logic                             one_left;
   logic                             both_valid;
   logic                             pair_hold;
+  logic                             free_soon;
+  logic                             freed_q;
   logic                             arready;
   logic                             awready;
   logic                             maint_ready;
@@ -213,11 +215,19 @@ module zf_up_port
   assign open = ctrl.cfg.enable && !maint.maint_valid;
 
   // Hold an AR and AW that come together while one entry is left, so that the pair
-  // can be taken in one cycle once a second entry frees. The wait is bounded because
-  // the entries may not free while the master holds its responses.
+  // can be taken in one cycle once a second entry frees. They wait only while a last
+  // R beat or a B is offered, or an entry freed in the cycle before is not yet
+  // picked. The wait is bounded because the master may hold its responses.
+  always_ff @(posedge clk) begin
+    if (!rst_n) freed_q <= 1'b0;
+    else freed_q <= r_free_valid || b_free_valid || m_free_valid;
+  end
+
+  assign free_soon = (rvalid && s_axi_rlast) || bvalid || freed_q;
   assign one_left = any_free && !two_free;
   assign both_valid = s_axi_arvalid && s_axi_awvalid;
-  assign pair_hold = one_left && both_valid && pair_wait_q != PAIR_WAIT_W'(PAIR_WAIT);
+  assign pair_hold = one_left && both_valid && free_soon &&
+      pair_wait_q != PAIR_WAIT_W'(PAIR_WAIT);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !(open && one_left && both_valid)) pair_wait_q <= '0;

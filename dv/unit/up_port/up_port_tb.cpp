@@ -186,6 +186,7 @@ struct Config {
   double standin_gap = 0.3;
   double request_gap = 0.3;
   unsigned max_latency = 8;
+  unsigned fill_delay = 5;  // fewest cycles from a park to its fill, 40 more at random
 };
 
 class Bench {
@@ -731,7 +732,7 @@ class Bench {
     pick -= config.replay_rate;
     if (pick < config.park_rate) {
       Mshr& m = mshrs_[op.block];
-      m.fill_time = cycle_ + 5 + below(40);
+      m.fill_time = cycle_ + config.fill_delay + below(40);
       m.targets.push_back(op);
       complete_.queue.push_back({op.req, kOutcomeParked, 0, kRespOkay});
       return;
@@ -985,6 +986,27 @@ int main(int argc, char** argv) {
     std::printf("  %u of %u pairs met in one cycle\n", same_cycle, kPairs);
     if (!full_seen) b.error("the table never filled");
     if (same_cycle < kPairs * 3 / 4) b.error("only " + std::to_string(same_cycle) + " same-cycle pairs");
+  });
+
+  // With one entry left and no response on its way, a pair does not wait for a second entry
+  runner.run("last_entry_pair_no_response", [&](Bench& b) {
+    b.enable = true;
+    b.config.park_rate = 1;
+    b.config.retry_rate = 0;
+    b.config.replay_rate = 0;
+    b.config.request_gap = 0;
+    b.config.fill_delay = 3000;
+    for (unsigned i = 0; i < kEntries - 1; ++i) b.push(make_read(uint8_t(i % 8), 0x70000 + i * 0x80));
+    for (unsigned i = 0; i < 500 && b.accepted() < kEntries - 1; ++i) b.step();
+    const uint64_t offered = b.cycle();
+    b.push(make_read(9, 0x78000));
+    b.push(make_write(rng, 9, 0x78080));
+    for (unsigned i = 0; i < 100 && b.accepted() < kEntries; ++i) b.step();
+    std::printf("  last entry taken %llu cycles after the pair was queued\n",
+                (unsigned long long)(b.cycle() - offered));
+    if (b.accepted() != kEntries) b.error("the last entry was not taken");
+    else if (b.cycle() - offered > 3) b.error("the pair waited for a second entry with none on its way");
+    b.run_until_idle(20000);
   });
 
   // Every unsupported form gets SLVERR with all its beats
