@@ -285,10 +285,15 @@ Replacement state
 
 The replacement engine keeps, per tag ID, a next link and a previous link
 (each a tag ID with its own code, in two RAMs of four banks selected by the
-tag ID's low two bits) and a state word {pool[1:0], referenced} with a (7,3)
-code. It also keeps the tag bits of every tag ID with their own SECDED code, in
-a RAM with one read and one write port. An insert or a replace writes them
-when the engine carries it out, and a victim pick or an offer reads them. The
+tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
+an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
+word names no pool. A picked victim and a removed tag get a cleared word, so a
+later operation on a tag that is in no pool never follows its stale links. It also keeps the tag bits of every tag ID with their own SECDED code, in
+two RAMs with one read and one write port each, selected by the tag ID's low
+bit. An insert or a replace writes them when the engine carries it out, and a
+victim pick or an offer reads them. A victim pick takes its RAM in the cycle of
+the pick, and the two oldest offers read in the same cycle from the RAMs left
+over, in queue order, so offers leave at one per cycle beside the picks. The
 heads and tails of the four pools, their occupancies and the next two IDs
 behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere
@@ -333,8 +338,8 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
      - (21,15)
      - one link
    * - Pool state RAM
-     - (7,3)
-     - {pool, referenced}
+     - (8,4)
+     - {member, pool, referenced}
    * - Segment free lists
      - (18,12)
      - one row index
@@ -494,6 +499,12 @@ If an MSHR is free, the hit also opens a store-back MSHR for the block. The deco
 fill buffer as well, and the miss engine installs the block raw (see
 Store-back and growth). If no MSHR is free, the block stays compressed and the
 read is still answered.
+
+The segment reads do not wait for the miss engine's answer to the open. The
+decompressor command and the first segment read leave together in the cycle
+in which the hit job reaches port A. The answers come back in the order of the
+opens and are kept in a queue of eight, and the block's first decompressed beat
+waits only if its answer has not arrived by then.
 
 Raw write hit
 -------------
@@ -847,6 +858,13 @@ An operation that reaches the write stage after the commit sees the compressed
 block. A recompressed block stays in its pool at its place. A clean does not
 set the abort flag, because it leaves the block's data as it is.
 
+The controller counts ``RECOMP_STARTED``, ``RECOMP_SKIPPED``,
+``RECOMP_COMMITTED`` and ``RECOMP_ABORTED`` from the answers it takes, one
+event for each answer. A commit that the controller cancels itself (no
+segments, uncorrectable data) is answered like any other and counted as
+aborted, so once no job is in flight the started count equals the committed
+count plus the aborted count.
+
 Eviction and write-back
 -----------------------
 
@@ -1089,8 +1107,10 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
    * - Pool tag bits
      - 10
      - The victim or offer leaves with the damaged bits. The write stage
-       drops such a victim, and the block leaves the pools as it does behind
-       a damaged link.
+       drops such a victim, and the block stays resident in no pool. Its state
+       word names no pool, so a later eviction, reference or replacement of
+       the block leaves the lists untouched, and a replacement puts the new
+       block at the tail of pool 0.
    * - Metadata cache line (U)
      - 11
      - A clean line is dropped and read again. A dirty line is written back
@@ -1442,6 +1462,18 @@ If the read fails, the operation that missed is answered with SLVERR and kind
 5 (fill) or 6 (write-back) is logged. A victim already written back stays in
 its way, clean, and the parked operations look up again.
 
+Fills of consecutive SMT lines are served ahead of time. When a fill's line
+is the line after that of the fill before it, for the second time in a row,
+the store fetches the lines up to 6 past it that are not yet cached or on
+their way. Write-backs leave this record alone, because they arrive in
+eviction order. A prefetch is looked up like an operation, ahead of the
+waiting operations but at most one at a time, and it takes a miss entry only
+while more than two are free, so that two are always left to the operations.
+A prefetch that finds the set busy or no spare entry is tried again. A failed
+prefetch read answers no operation. Its parked operations look up again and
+miss, and the failure is then logged with their own line read. No line past
+the SMT end is fetched.
+
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. Up to 4 SMT line writes wait
 for their response, each under its own ID.
@@ -1455,9 +1487,14 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.00 cycles
+where about half of the lookups miss, it moves one block every 7.04 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
-requirements set no target for this workload.
+requirements set no target for this workload. On a stream of fills of 1,024
+consecutive raw blocks, whose 256 SMT lines are twice the metadata cache, it
+moves one fill every 4.44 cycles against the 4.25 that the read data port
+allows with one line beat for every four blocks (case ``stream_prefetch``, at
+most 5). Without the prefetch the same stream took 6.40 cycles. Each rate
+case runs in a process of its own (Test plan, unit tests).
 
 Metadata cache
 --------------

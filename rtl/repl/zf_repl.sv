@@ -13,7 +13,11 @@ module zf_repl
     zf_ctrl_if.unit    ctrl
 );
 
+  localparam int unsigned STEP_MAX = 2 ** COUNT_STEP_W - 1;
+  localparam int unsigned OWED_W = ERRORS_W + 2;
+
   logic                                            init_done_q;
+  zf_count_steps_t                                 count_q;
   logic                                            clear;
   logic                                            enable;
   logic                                            pause;
@@ -30,8 +34,8 @@ module zf_repl
   zf_tag_id_t                                      slow_id;
   logic                                            slow_busy;
   logic                                            slow_done;
-  logic            [COUNT_STEP_W-1:0]              corrected;
-  logic            [COUNT_STEP_W-1:0]              uncorrectable;
+  logic            [    ERRORS_W-1:0]              corrected;
+  logic            [    ERRORS_W-1:0]              uncorrectable;
   zf_tag_id_t                                      damaged_id;
 
   // RAM ports
@@ -92,19 +96,25 @@ module zf_repl
   logic                                            backlog_step;
 
   // Tag store
-  logic                                            move_valid;
-  logic                                            move_pop;
-  zf_repl_move_t                                   move;
+  logic            [             1:0]              move_valid;
+  logic            [             1:0]              move_pop;
+  zf_repl_move_t   [             1:0]              move;
   logic                                            tag_write_valid;
   zf_tag_id_t                                      tag_write_id;
   zf_tag_t                                         tag_write_tag;
   zf_tag_t                                         victim_tag;
-  logic                                            tag_corrected;
-  logic                                            tag_uncorrectable;
+  logic            [    ERRORS_W-1:0]              tag_corrected;
+  logic            [    ERRORS_W-1:0]              tag_uncorrectable;
   zf_tag_id_t                                      tag_damaged_id;
   logic                                            tags_empty;
-  logic            [COUNT_STEP_W-1:0]              list_corrected;
-  logic            [COUNT_STEP_W-1:0]              list_uncorrectable;
+  logic            [    ERRORS_W-1:0]              list_corrected;
+  logic            [    ERRORS_W-1:0]              list_uncorrectable;
+  logic            [      OWED_W-1:0]              corrected_owed_q;
+  logic            [      OWED_W-1:0]              uncorrectable_owed_q;
+  logic            [      OWED_W-1:0]              corrected_total;
+  logic            [      OWED_W-1:0]              uncorrectable_total;
+  logic            [COUNT_STEP_W-1:0]              corrected_step;
+  logic            [COUNT_STEP_W-1:0]              uncorrectable_step;
   zf_tag_id_t                                      list_damaged_id;
   logic                                            seq_idle;
   logic                                            ticking;
@@ -148,7 +158,7 @@ module zf_repl
       .search_start   (search_start),
       .search_run     (search_run),
       .offer_valid    (move_valid),
-      .offer_ready    (move_pop),
+      .offer_pop      (move_pop),
       .offer          (move),
       .tag_write_valid(tag_write_valid),
       .tag_write_id   (tag_write_id),
@@ -284,9 +294,9 @@ module zf_repl
   );
 
   // Merge the damaged words of the lists and the tag store
-  assign corrected = list_corrected + COUNT_STEP_W'(tag_corrected);
-  assign uncorrectable = list_uncorrectable + COUNT_STEP_W'(tag_uncorrectable);
-  assign damaged_id = tag_uncorrectable ? tag_damaged_id : list_damaged_id;
+  assign corrected = list_corrected + tag_corrected;
+  assign uncorrectable = list_uncorrectable + tag_uncorrectable;
+  assign damaged_id = tag_uncorrectable != '0 ? tag_damaged_id : list_damaged_id;
 
   // Link and state RAMs
   zf_repl_ram_group #(
@@ -374,13 +384,43 @@ module zf_repl
   assign ctrl.errlog_valid = errlog_valid_q;
   assign ctrl.errlog = errlog_q;
 
-  // Counter steps
-  always_comb begin
-    ctrl.count = '0;
-    ctrl.count[CNT_TICK_BACKLOG] = COUNT_STEP_W'(backlog_step);
-    ctrl.count[CNT_CORRECTED_ERRORS] = corrected;
-    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = uncorrectable;
+  // Pass on at most one counter step of damaged words per cycle and carry the
+  // rest, because a cycle can find more words than a step holds
+  assign corrected_total = corrected_owed_q + OWED_W'(corrected);
+  assign uncorrectable_total = uncorrectable_owed_q + OWED_W'(uncorrectable);
+  assign corrected_step = corrected_total > OWED_W'(STEP_MAX) ? COUNT_STEP_W'(STEP_MAX) :
+      COUNT_STEP_W'(corrected_total);
+  assign uncorrectable_step = uncorrectable_total > OWED_W'(STEP_MAX) ?
+      COUNT_STEP_W'(STEP_MAX) : COUNT_STEP_W'(uncorrectable_total);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_owed_q <= '0;
+      uncorrectable_owed_q <= '0;
+    end else begin
+      if (corrected_total != '0) begin
+        corrected_owed_q <= corrected_total - OWED_W'(corrected_step);
+      end
+      if (uncorrectable_total != '0) begin
+        uncorrectable_owed_q <= uncorrectable_total - OWED_W'(uncorrectable_step);
+      end
+    end
   end
+
+  // Register the counter steps, because the damaged-word sums come late from
+  // the decoders and the counters add the steps of every unit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= '0;
+      count_q[CNT_TICK_BACKLOG] <= COUNT_STEP_W'(backlog_step);
+      count_q[CNT_CORRECTED_ERRORS] <= corrected_step;
+      count_q[CNT_UNCORRECTABLE_ERRORS] <= uncorrectable_step;
+    end
+  end
+
+  assign ctrl.count = count_q;
 
   // Status
   always_ff @(posedge clk) begin
@@ -389,7 +429,7 @@ module zf_repl
   end
 
   assign engine_idle = seq_idle && !search_active && quiet && next_empty && prev_empty &&
-      state_empty && tags_empty;
+      state_empty && tags_empty && corrected_owed_q == '0 && uncorrectable_owed_q == '0;
 
   // Acknowledge a pause once the tick and the search in flight have ended
   always_comb begin

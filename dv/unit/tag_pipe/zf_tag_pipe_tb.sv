@@ -111,6 +111,9 @@ module zf_tag_pipe_tb;
   end
   assign u_miss.open_resp_valid = open_resp_q;
   assign u_miss.block_data_ready = 1'b1;
+  zf_fill_beat_t fill_beats[$];
+  always @(posedge clk)
+    if (rst_n && u_miss.block_data_valid) fill_beats.push_back(u_miss.block_data);
   assign u_miss.install_resp_ready = 1'b1;
 
   zf_install_resp_t install_resps[$];
@@ -123,9 +126,11 @@ module zf_tag_pipe_tb;
   zf_rbuf_beat_t beats[$];
   assign u_complete.complete_ready = 1'b1;
   assign u_complete.hit_data_ready = 1'b1;
+  longint first_beat_cycle = -1;
   always @(posedge clk) begin
     if (rst_n && u_complete.complete_valid) completes.push_back(u_complete.complete);
     if (rst_n && u_complete.hit_data_valid) beats.push_back(u_complete.hit_data);
+    if (rst_n && u_complete.hit_data_valid && first_beat_cycle < 0) first_beat_cycle = cycle;
   end
 
   function automatic zf_seg_data_t write_pattern(zf_req_idx_t req, logic [SECTOR_SEG_W-1:0] beat);
@@ -397,8 +402,9 @@ module zf_tag_pipe_tb;
     end
   endtask
 
-  // Recompress a resident raw block to size 1 through a start and a commit
-  task automatic compress(input zf_block_addr_t block, input zf_tag_id_t tag_id, output bit ok);
+  // Recompress a resident raw block to one segment, or to none, through a start and a commit
+  task automatic compress(input zf_block_addr_t block, input zf_tag_id_t tag_id, output bit ok,
+                          input bit zero = 1'b0);
     zf_recomp_commit_t cmd;
     start_resps.delete();
     commit_resps.delete();
@@ -414,11 +420,13 @@ module zf_tag_pipe_tb;
     cmd = '0;
     cmd.tag_id = tag_id;
     cmd.tag = block_tag(block);
-    cmd.size = zf_size_t'(1);
-    cmd.ptrs[0].row = BANK_ROW_W'(next_row);
-    cmd.ptrs[0].bank = '0;
-    seg_mem[cmd.ptrs[0]] = '0;
-    next_row++;
+    cmd.size = zero ? zf_size_t'(0) : zf_size_t'(1);
+    if (!zero) begin
+      cmd.ptrs[0].row = BANK_ROW_W'(next_row);
+      cmd.ptrs[0].bank = '0;
+      seg_mem[cmd.ptrs[0]] = '0;
+      next_row++;
+    end
     cmd.old_ptrs = block_ptrs[block];
     commit_cmd   <= cmd;
     commit_valid <= 1'b1;
@@ -771,10 +779,14 @@ module zf_tag_pipe_tb;
     begin
       bit ok;
       zf_complete_t oc;
+      errors.delete();
       force u_dut.link_double = '1;
       lookup_wait(blk(7 + 256 * 2, 3), REQ_READ, 6'd23, oc, got);
       release u_dut.link_double;
       check(got && oc.outcome == OUTCOME_PARKED, "orphan_cut_lookup_misses");
+      ok = errors.size() == 1 && errors[0].kind == ERR_LINK_UNCORRECTABLE &&
+          errors[0].addr == block_base(blk(0, 3)) && errors[0].source == UNIT_TAG_PIPE;
+      check(ok, "link_error_logged_at_set");
       repeat (8) @(posedge clk);
       frees.delete();
       repl_ops.delete();
@@ -796,6 +808,28 @@ module zf_tag_pipe_tb;
       foreach (repl_ops[i]) if (repl_ops[i].kind != REPL_VICTIM_DROPPED) ok = 1'b0;
       check(ok && repl_ops.size() == 1, "orphan_counted_and_dropped");
       repl_pending = '0;
+    end
+
+    // A damaged primary entry is logged with its set in place and its tag ID
+    $display("tag_pipe: damaged primary entry logged at its set");
+    begin
+      bit ok;
+      errors.delete();
+      fork
+        lookup_wait(blk(40, 5), REQ_READ, 6'd26, c, got);
+        begin
+          @(negedge clk);
+          while (!(u_dut.s1_valid_q && u_dut.s1_op_q.set == zf_set_t'(5))) @(negedge clk);
+          force u_dut.rd_entry_double = WAYS'(1);
+          @(negedge clk);
+          release u_dut.rd_entry_double;
+        end
+      join
+      repeat (8) @(posedge clk);
+      ok = errors.size() == 1 && errors[0].kind == ERR_TAG_UNCORRECTABLE &&
+          errors[0].addr == block_base(blk(0, 5)) &&
+          errors[0].detail == ERR_DETAIL_W'(tag_id_primary(zf_set_t'(5), '0));
+      check(ok && got && c.outcome == OUTCOME_PARKED, "tag_entry_error_logged_at_set");
     end
 
     // A read hit references its block in the replacement engine
@@ -1122,6 +1156,111 @@ module zf_tag_pipe_tb;
       check(ok, "damaged_block_leaves_pool");
       is_resident(blk(900, 25), resident);
       check(!resident, "damaged_block_misses");
+    end
+
+    // A compressed read hit answers at most 6 cycles later than a raw hit in the same set
+    $display("tag_pipe: compressed read hit latency");
+    begin
+      bit ok;
+      longint raw_latency;
+      longint comp_latency;
+      zf_tag_id_t comp_id;
+      do_install(blk(1710, 46), r);
+      do_install(blk(1711, 46), r);
+      comp_id = r.tag_id;
+      compress(blk(1711, 46), comp_id, ok);
+      check(ok, "comp_latency_setup_compress");
+      repeat (8) @(posedge clk);
+      beats.delete();
+      first_beat_cycle = -1;
+      lookup_wait(blk(1710, 46), REQ_READ, 6'd42, c, got);
+      repeat (20) @(posedge clk);
+      raw_latency = first_beat_cycle - lookup_cycle;
+      beats.delete();
+      first_beat_cycle = -1;
+      lookup_wait(blk(1711, 46), REQ_READ, 6'd43, c, got);
+      repeat (30) @(posedge clk);
+      comp_latency = first_beat_cycle - lookup_cycle;
+      $display("tag_pipe: lookup handshake to first beat: raw %0d, compressed %0d cycles",
+               raw_latency, comp_latency);
+      check(got && beats.size() == 2 && raw_latency > 0 && comp_latency > 0 &&
+            comp_latency <= raw_latency + 6, "comp_hit_latency");
+
+      // The store-back answer may come after the block is read, or refuse the MSHR
+      for (int round = 0; round < 3; round++) begin
+        zf_mshr_idx_t mshr;
+        bit late;
+        late = round == 1;
+        accept_opens = round != 2;
+        opens.delete();
+        beats.delete();
+        fill_beats.delete();
+        completes.delete();
+        @(negedge clk);
+        open_ready = !late;
+        do_lookup(blk(1711, 46), REQ_READ, zf_req_idx_t'(44 + round));
+        repeat (30) @(posedge clk);
+        ok = !late || (beats.size() == 0 && fill_beats.size() == 0);
+        @(negedge clk);
+        open_ready = 1'b1;
+        repeat (30) @(posedge clk);
+        mshr = zf_mshr_idx_t'(opens.size());
+        ok = ok && opens.size() == 1 && opens[0].kind == OPEN_STORE_BACK &&
+            opens[0].tag_id == comp_id && beats.size() == 2 && completes.size() == 1;
+        foreach (beats[i]) if (beats[i].req != zf_req_idx_t'(44 + round)) ok = 1'b0;
+        if (round == 2) begin
+          ok = ok && fill_beats.size() == 0;
+        end else begin
+          ok = ok && fill_beats.size() == 4;
+          foreach (fill_beats[i]) begin
+            if (fill_beats[i].mshr != mshr || fill_beats[i].seg != 2'(i)) ok = 1'b0;
+          end
+        end
+        if (!ok) begin
+          $display("tag_pipe: store-back round %0d: %0d opens, %0d beats, %0d fill beats", round,
+                   opens.size(), beats.size(), fill_beats.size());
+        end
+        check(ok, $sformatf("comp_hit_store_back_round_%0d", round));
+      end
+      accept_opens = 1'b1;
+    end
+
+    // A size-0 read hit can end its slot in the cycle in which a raw read hit in another bank
+    // ends its own, so the two are sent at every spacing
+    $display("tag_pipe: size-0 read hit next to a raw read hit");
+    begin
+      bit ok;
+      bit all_ok;
+      zf_tag_id_t zero_id;
+      int spacing_beats;
+      do_install(blk(1700, 44), r);
+      do_install(blk(1701, 45), r);
+      zero_id = r.tag_id;
+      compress(blk(1701, 45), zero_id, ok, 1'b1);
+      check(ok, "size_zero_setup_compress");
+      repeat (8) @(posedge clk);
+      all_ok = 1'b1;
+      for (int spacing = 0; spacing <= 8; spacing++) begin
+        beats.delete();
+        completes.delete();
+        do_lookup(blk(1700, 44), REQ_READ, 6'd40, spacing == 0);
+        repeat (spacing) @(posedge clk);
+        do_lookup(blk(1701, 45), REQ_READ, 6'd41);
+        repeat (40) @(posedge clk);
+        spacing_beats = 0;
+        foreach (beats[i]) begin
+          if (beats[i].req == 6'd41) begin
+            spacing_beats++;
+            if (beats[i].data != '0 || beats[i].error) all_ok = 1'b0;
+          end
+        end
+        ok = completes.size() == 2 && beats.size() == 4 && spacing_beats == 2 &&
+            u_dut.slot_valid_q == '0 && u_ctrl.status.drained;
+        if (!ok) $display("tag_pipe: spacing %0d: %0d completions, %0d beats, slots %b",
+                          spacing, completes.size(), beats.size(), u_dut.slot_valid_q);
+        all_ok = all_ok && ok;
+      end
+      check(all_ok, "size_zero_next_to_raw_frees_slots");
     end
 
     repeat (20) @(posedge clk);
