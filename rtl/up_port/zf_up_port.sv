@@ -68,12 +68,12 @@ module zf_up_port
   logic           [REQ_ENTRIES-1:0] free_vec;
   logic           [REQ_ENTRIES-1:0] low_mask;
   logic           [REQ_ENTRIES-1:0] high_mask;
-  logic           [REQ_ENTRIES-1:0] free_left        [TAKE_CASES];
-  zf_req_idx_t                      low_left         [TAKE_CASES];
-  zf_req_idx_t                      high_left        [TAKE_CASES];
+  logic           [REQ_ENTRIES-1:0] free_left         [ TAKE_CASES];
+  zf_req_idx_t                      low_left          [ TAKE_CASES];
+  zf_req_idx_t                      high_left         [ TAKE_CASES];
   logic           [ TAKE_CASES-1:0] any_left;
   logic           [ TAKE_CASES-1:0] two_left;
-  logic           [ TAKE_W-1:0]     taken;
+  logic           [     TAKE_W-1:0] taken;
   logic                             any_free;
   logic                             two_free;
   zf_req_idx_t                      low_free;
@@ -188,10 +188,10 @@ module zf_up_port
   always_comb begin
     for (int unsigned c = 0; c < TAKE_CASES; c++) begin
       free_left[c] = free_vec & ~(c[0] ? low_mask : '0) & ~(c[1] ? high_mask : '0);
-      low_left[c] = lowest(free_left[c]);
+      low_left[c]  = lowest(free_left[c]);
       high_left[c] = highest(free_left[c]);
-      any_left[c] = |free_left[c];
-      two_left[c] = any_left[c] && low_left[c] != high_left[c];
+      any_left[c]  = |free_left[c];
+      two_left[c]  = any_left[c] && low_left[c] != high_left[c];
     end
   end
 
@@ -223,11 +223,10 @@ module zf_up_port
     else freed_q <= r_free_valid || b_free_valid || m_free_valid;
   end
 
-  assign free_soon = (rvalid && s_axi_rlast) || bvalid || freed_q;
-  assign one_left = any_free && !two_free;
+  assign free_soon  = (rvalid && s_axi_rlast) || bvalid || freed_q;
+  assign one_left   = any_free && !two_free;
   assign both_valid = s_axi_arvalid && s_axi_awvalid;
-  assign pair_hold = one_left && both_valid && free_soon &&
-      pair_wait_q != PAIR_WAIT_W'(PAIR_WAIT);
+  assign pair_hold  = one_left && both_valid && free_soon && pair_wait_q != PAIR_WAIT_W'(PAIR_WAIT);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !(open && one_left && both_valid)) pair_wait_q <= '0;
