@@ -34,7 +34,7 @@ top-tests-u-bin: $(TOP_TESTS_U_BIN)
 # waits for that case and comes next in the order. A missing build or a case
 # that stops before its result line counts as failed.
 TOP_TESTS_JOBS ?= $(JOBS)
-TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_store_line_after_data \
+TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_tick_backlog u_store_line_after_data \
   u_heap_high_run_base u_pool_lockstep u_reset_write_read_back u_pending_victim_set_local \
   u_maint_by_address c_pool_lockstep c_decompression_share u_write_stream_bandwidth \
   u_growth_empty_pool u_miss_bandwidth_200 u_random_large_footprint u_victim_search_busy_pool
