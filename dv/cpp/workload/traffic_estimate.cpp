@@ -94,8 +94,9 @@ RunStats run_workload(const std::string& name, const Config& config, const wl::D
   return stats;
 }
 
-Config make_config(Variant variant, bool comp_enable, uint64_t footprint) {
+Config make_config(Variant variant, bool comp_enable, uint64_t footprint, unsigned sets = 1024) {
   Config config;
+  config.num_sets = sets;
   config.variant = variant;
   config.comp_enable = comp_enable;
   config.store.covered_bytes = footprint;
@@ -197,24 +198,38 @@ bool healthy(const RunStats& run) {
 
 }  // namespace
 
-int main() {
+int main(int argc, char** argv) {
   bool ok = true;
 
+  // A set count below 1,024 scales the footprint and the windows with the
+  // array, as the top-level traffic case does, and runs only the ratio's builds
+  const unsigned sets = argc > 1 ? unsigned(std::stoul(argv[1])) : 1024;
+  if (sets == 0 || sets > 1024 || 1024 % sets) {
+    std::printf("traffic: set count %u is not a power of two up to 1024\n", sets);
+    return 1;
+  }
+  const uint64_t scale = 1024 / sets;
+  const uint64_t footprint = wl::kMixedFootprint / scale;
+  const uint64_t warmup = wl::kMixedWarmupRequests / scale;
+  const uint64_t measured = wl::kMixedMeasuredRequests / scale;
+
   // Estimate DRAM traffic on the mixed workload
-  wl::DataMap mixed(wl::kMixedFootprint, wl::kMixedDataSeed);
-  std::printf("traffic: mixed workload, %llu MiB, data seed %llu, stream seed %llu\n",
-              (unsigned long long)(wl::kMixedFootprint >> 20), (unsigned long long)wl::kMixedDataSeed,
-              (unsigned long long)wl::kMixedStreamSeed);
+  wl::DataMap mixed(footprint, wl::kMixedDataSeed);
+  std::printf("traffic: mixed workload, %llu KiB at %u sets, data seed %llu, stream seed %llu, "
+              "warm-up %llu, measured %llu requests\n",
+              (unsigned long long)(footprint >> 10), sets, (unsigned long long)wl::kMixedDataSeed,
+              (unsigned long long)wl::kMixedStreamSeed, (unsigned long long)warmup,
+              (unsigned long long)measured);
   print_histogram(mixed);
   std::vector<RunStats> runs;
   const std::array<std::pair<Variant, bool>, 4> builds{
       {{Variant::U, true}, {Variant::C, false}, {Variant::U, false}, {Variant::C, true}}};
   for (auto [variant, comp] : builds) {
+    if (scale > 1 && runs.size() == 2) break;
     std::string name = std::string("variant ") + (variant == Variant::U ? "U" : "C") + ", compression " +
                        (comp ? "on" : "off");
-    runs.push_back(run_workload(name, make_config(variant, comp, wl::kMixedFootprint), mixed,
-                                wl::kMixedStreamSeed, wl::kMixedWarmupRequests, wl::kMixedMeasuredRequests,
-                                false));
+    runs.push_back(run_workload(name, make_config(variant, comp, footprint, sets), mixed,
+                                wl::kMixedStreamSeed, warmup, measured, false));
     ok = healthy(runs.back()) && ok;
   }
   print_runs(runs);
@@ -232,6 +247,10 @@ int main() {
   std::printf("traffic ratio: %.3f (target at most 0.700, %s)\n", ratio, ratio <= 0.7 ? "met" : "not met");
   std::printf("traffic ratio of block data alone, without SMT and stack bytes: %.3f\n",
               u.per_read(u.traffic.read_bytes[0]) / c.read_bytes_per_read());
+  if (scale > 1) {
+    std::printf("traffic: %s\n", ok ? "model checks clean" : "model checks failed");
+    return ok ? 0 : 1;
+  }
 
   // Measure the decompression share with the 1 MiB working set
   wl::DataMap share_map(wl::kShareFootprint, wl::kShareDataSeed);
