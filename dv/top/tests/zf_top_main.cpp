@@ -1,8 +1,14 @@
 // Top-level tests of the slice
 
+#include <cstdio>
+
 #include "zf_top_rig.h"
 
 int main(int argc, char** argv) {
+  // Line buffering, so that a case stopped by its wall-clock limit still
+  // leaves every line it printed, its figures among them
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+
   zf::harness::TestRegistry registry;
   zf::top::register_basic_tests(registry);
   zf::top::register_random_tests(registry);
