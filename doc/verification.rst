@@ -576,7 +576,9 @@ pointer or a data word through the error injector.
    * - 2
      - ``c_mshr_target_order``, ``u_mshr_target_order``
      - Read, write, read on one sector in a miss MSHR, and write, read, write
-       on a compressed block in a growth MSHR, against the scoreboard
+       on a compressed block in a growth MSHR, against the scoreboard. The
+       growth write is accepted alone first, because an AR and an AW of one
+       cycle count as read first and the read would open a store-back
    * - 3
      - ``c_pending_victim_set_local``, ``u_pending_victim_set_local``
      - Misses into a full set while reclaim picks global victims, then every
@@ -667,7 +669,8 @@ pointer or a data word through the error injector.
    * - 22
      - ``c_set_local_victim_rotation``
      - 32 misses into a full set of dirty blocks write back each of the 32
-       once
+       once. The count waits for ``WRITE_BACKS`` to rise by 32, because
+       ``BACKGROUND_PAUSED`` does not wait for write-backs on their way
 
 In variant U a block that was never written has size 0, so its fill reads
 only its SMT entry and moves no block data. Cases whose stimulus needs fills

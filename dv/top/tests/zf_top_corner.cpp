@@ -164,19 +164,22 @@ void flush_full_queues(TestContext& context) {
   bench.run_until([&] { return rig.master().queued() == 0; }, 5000, "every request accepted");
 
   // START: reads queued behind it are not accepted until the operation ends.
-  // Acceptance may reopen as soon as MAINT_BUSY falls, which is before the
-  // STATUS read that shows it returns, so only accepts up to the last STATUS
-  // read that returned MAINT_BUSY set count against the slice.
+  // Acceptance may reopen as soon as MAINT_BUSY falls, and a STATUS read may
+  // sample it in any cycle from its setup phase on, so an accept counts
+  // against the slice only before the setup of the last read that returned
+  // MAINT_BUSY set.
   const ApbPins& apb = bench.pins.apb;
   bool flushing = false;
+  uint64_t status_setup_cycle = 0;
   uint64_t last_busy_cycle = 0;
   std::vector<uint64_t> accept_cycles;
   Watcher watcher([&] {
     if (!flushing || bench.in_reset()) return;
     if (bench.pins.up.ar.fire() || bench.pins.up.aw.fire()) accept_cycles.push_back(bench.cycle());
-    if (apb.psel && apb.penable && apb.pready && !apb.pwrite && apb.paddr == ZF_REG_STATUS &&
-        (apb.prdata & ZF_STATUS_MAINT_BUSY_MASK))
-      last_busy_cycle = bench.cycle();
+    const bool status_read = apb.psel && !apb.pwrite && apb.paddr == ZF_REG_STATUS;
+    if (status_read && !apb.penable) status_setup_cycle = bench.cycle();
+    if (status_read && apb.penable && apb.pready && (apb.prdata & ZF_STATUS_MAINT_BUSY_MASK))
+      last_busy_cycle = status_setup_cycle;
   });
   bench.attach(watcher);
   context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0, 0), "START accepted");
@@ -186,9 +189,9 @@ void flush_full_queues(TestContext& context) {
   rig.wait_maint_idle(200000);
   flushing = false;
   unsigned accepted_during = 0;
-  for (uint64_t cycle : accept_cycles) accepted_during += cycle <= last_busy_cycle;
-  std::printf("  MAINT_BUSY last read set at cycle %llu; requests accepted up to then %u, "
-              "after it %zu; recompressions dropped %u\n",
+  for (uint64_t cycle : accept_cycles) accepted_during += cycle < last_busy_cycle;
+  std::printf("  last STATUS read with MAINT_BUSY set began at cycle %llu; requests accepted "
+              "before it %u, after it %zu; recompressions dropped %u\n",
               static_cast<unsigned long long>(last_busy_cycle), accepted_during,
               accept_cycles.size() - accepted_during, rig.counter(ZF_CNT_RECOMP_DROPPED));
   context.require(last_busy_cycle > 0, "MAINT_BUSY seen set after START");

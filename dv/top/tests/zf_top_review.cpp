@@ -150,7 +150,11 @@ void mshr_target_order(TestContext& context) {
               rig.counter(ZF_CNT_RECOMP_STARTED), rig.counter(ZF_CNT_RECOMP_COMMITTED),
               rig.counter(ZF_CNT_RECOMP_ABORTED), rig.counter(ZF_CNT_RECOMP_SKIPPED));
   const uint32_t growth = rig.counter(ZF_CNT_GROWTH_INSTALLS);
+
+  // The write is accepted alone first. An AR and an AW of one cycle count as
+  // read first, and a read would open a store-back in place of the growth.
   rig.master().push(write_full(1, x, random_sector(random)));
+  rig.bench().run_until([&] { return rig.master().queued() == 0; }, 1000, "growth write accepted");
   rig.master().push(UpRequest::read(2, x));
   rig.master().push(write_full(3, x, random_sector(random)));
   rig.master().push(UpRequest::read(4, x + kSectorBytes));
@@ -551,9 +555,14 @@ void set_local_victim_rotation(TestContext& context) {
   });
   bench.attach(watcher);
 
-  // 32 clean misses into the set, one at a time
+  // 32 clean misses into the set, one at a time. The last write-back can
+  // leave after the background work has paused, so the count waits for the
+  // write-back counter.
+  const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
   for (unsigned t = 100; t < 132; ++t) rig.run_one(UpRequest::read(0, block_in_set(t, set)));
   rig.settle();
+  rig.wait_counter(ZF_CNT_WRITE_BACKS, write_backs + 32, 20000);
+  rig.bench().run_until([&] { return written_back.size() >= 32; }, 2000, "32 write-back AW handshakes");
   std::set<uint64_t> distinct(written_back.begin(), written_back.end());
   unsigned foreign = 0;
   for (uint64_t addr : written_back) foreign += original.count(addr) == 0;
