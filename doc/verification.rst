@@ -169,8 +169,9 @@ except the last four, and ``make <target>`` runs one.
        the six ordering cases, the four corner cases of the requirements, the
        design review cases and the read-hit latency, idle power and DRAM
        traffic targets
-     - 34 passed, 48 failed (known failures): 18 of 41 cases pass in
-       variant C and 16 of 41 in variant U
+     - 67 passed, 27 failed (known failures) on the clean-clone run before
+       the miss-count cases were added: 34 of 46 cases pass in variant C and
+       33 of 48 in variant U
    * - ``test-top-full``
      - Variant C at 1,024 sets: the decompression share on the 1 MiB working
        set
@@ -948,6 +949,15 @@ issues list.
      - ``test-top``, 128 sets
      - zero enabled macros and zero open datapath clock gates from the 64th
        idle cycle on
+
+The DRAM traffic cases were run on the merged design, one after the other:
+``c_dram_traffic`` gives 121.30 DRAM read bytes per upstream read and
+``u_dram_traffic`` 115.71 (block data 84.93, SMT lines 30.78, stack beats
+0), a ratio of 0.954 against at most 0.7. The Target workloads document
+compares these figures with the transaction model at 128 sets. Every read
+byte at the downstream pins is counted, fills caused by write misses
+included, and each byte is put in a region by its address (the SMT and stack
+regions of the layout, the rest as block data).
 
 Formal properties
 =================

@@ -655,7 +655,7 @@ and fails when its figure misses the target or cannot be measured.
      - ``test-top-full``
      - 1,024 sets, 1 MiB working set, windows shortened as stated above
    * - DRAM traffic ratio, variant U over variant C without compression
-     - not measured: neither build finishes the write pass (see below)
+     - 0.954 (115.71 against 121.30 DRAM read bytes per upstream read)
      - at most 0.7
      - ``test-top``
      - 128 sets, footprint of eight arrays (2 MiB)
@@ -664,13 +664,49 @@ The decompression share agrees with the expected figure and for the same
 reason: after the write pass every request of the window hits, so no tick moves
 a block and nothing is recompressed.
 
-The DRAM traffic ratio could not be measured. The variant C reference run
-(``c_dram_traffic``) stops on the cycle watchdog in the write pass, once the
-write misses pass the capacity of the array and reclaim must find victims. The
-variant U run (``u_dram_traffic``) stops in the write pass as well, after a
-bound handshake checker on the transfer interface between the miss engine and
-the memory-side store fires. The breakdown that the test prints (block data,
-SMT lines and free-run stack bytes per read, metadata-cache hits and misses,
-reads by kind and the stored size of every block by kind after a whole-slice
-clean) is therefore not yet available from the RTL, and the expected figures
-above remain the only breakdown.
+The DRAM traffic ratio misses its target on the RTL by about as much as the
+transaction model expects. The figures come from ``c_dram_traffic`` and
+``u_dram_traffic`` run one after the other on the same tree. For the model's
+column you run ``build/model_cpp/traffic_estimate 128`` after ``make
+traffic-estimate``. Given a set count, the program runs the same requests at
+that size, one at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Bytes per upstream read (98,221 reads)
+     - RTL
+     - Model, 128 sets
+   * - Variant C without compression, block data
+     - 121.30
+     - 111.81
+   * - Variant U, block data
+     - 84.93
+     - 78.93
+   * - Variant U, SMT lines
+     - 30.78
+     - 27.95
+   * - Variant U, free-run stack beats
+     - 0.00
+     - 0.00
+   * - Ratio
+     - 0.954
+     - 0.956
+   * - Read hit rate, variant C
+     - 0.246
+     - 0.346
+   * - Read hit rate, variant U
+     - 0.179
+     - 0.354
+
+Block data alone gives a ratio of 0.700 on the RTL, so the SMT line reads
+decide the miss, as in the model. The metadata cache hit 13,798 of 120,195
+SMT lookups. Both RTL hit rates are below the model's. The likely cause, not
+traced, is that the RTL case keeps up to 64 requests in flight and a read
+that merges into an open fill counts as a miss, while the model serves one
+request at a time. Variant U would then lose more, because each of its fills
+waits for an SMT line read before its block read. After the run a whole-slice clean leaves every block
+readable through the SMT with the sizes of the codec. The two cases took 305 s
+and 952 s of wall-clock time on a loaded machine, so ``u_dram_traffic`` runs
+past the suite's limit of 600 s.
