@@ -80,10 +80,26 @@ std::vector<Spot> find_code(const std::vector<BackdoorRam*>& rams, uint64_t data
   return found;
 }
 
-// The code word of a valid raw block's tag entry, in either field order
+// The code word of a valid raw block's tag entry, in either field order. A
+// recompression may have set the incompressible bit, and the entry of a block
+// with other flags is reported, so that the case says what it found.
 std::vector<Spot> find_entry(TestContext& context, const std::vector<BackdoorRam*>& rams,
                              uint64_t block_addr, bool dirty) {
+  const uint64_t incompressible = uint64_t(1) << (kTagBits + 5);
   std::vector<Spot> found = find_code(rams, raw_entry(block_addr, dirty), kEntryDataBits);
+  const std::vector<Spot> marked =
+      find_code(rams, raw_entry(block_addr, dirty) | incompressible, kEntryDataBits);
+  found.insert(found.end(), marked.begin(), marked.end());
+  if (found.empty()) {
+    for (uint64_t flags = 0; flags < 64; ++flags) {
+      const uint64_t entry = tag_of(block_addr) | flags << kTagBits;
+      if (!find_code(rams, entry, kEntryDataBits).empty())
+        std::printf("  note: the entry of 0x%llx holds flags 0x%llx (valid, dirty, size, "
+                    "incompressible from bit 0)\n",
+                    static_cast<unsigned long long>(block_addr),
+                    static_cast<unsigned long long>(flags));
+    }
+  }
   if (found.empty()) {
     found = find_code(rams, raw_entry_tag_high(block_addr, dirty), kEntryDataBits);
     if (!found.empty())
@@ -239,8 +255,12 @@ void link_double_error_orphan(TestContext& context) {
   Random random(context.seed);
   const unsigned set = 77;
 
-  // 16 primary blocks and one node of two, all dirty
-  for (unsigned t = 1; t <= kPrimaryWays + 2; ++t)
+  // 16 primary blocks and one node of two, all dirty. The primary ways are
+  // filled first, because installs follow the order in which fills return.
+  for (unsigned t = 1; t <= kPrimaryWays; ++t)
+    write_block(rig, uint8_t(t), block_in_set(t, set), random);
+  rig.drain();
+  for (unsigned t = kPrimaryWays + 1; t <= kPrimaryWays + 2; ++t)
     write_block(rig, uint8_t(t), block_in_set(t, set), random);
   rig.drain();
   const uint64_t a = block_in_set(kPrimaryWays + 1, set);
