@@ -613,9 +613,9 @@ pointer or a data word through the error injector.
        before, and ``IRQ_STATUS.UNCORRECTABLE`` is set
    * - 11
      - ``c_link_double_error_orphan``, ``u_link_double_error_orphan``
-     - A set with 16 dirty primary blocks and one node of two (A and B), two
-       bits of the node's set field flipped. A read of A logs kind 4 and
-       returns A's memory copy. A is written again and evicted by 80 misses
+     - A set with 16 dirty primary blocks, written first, and one node of two
+       (A and B), two bits of the node's set field flipped. A read of A logs
+       kind 4 and returns A's memory copy. A is written again and evicted by 80 misses
        into the set, then misses over twice the array make reclaim pick the
        cut-off tags: ``DROPPED_ORPHAN_TAGS`` is 2, and A reads its newer data
        and B its memory copy
