@@ -169,9 +169,10 @@ except the last four, and ``make <target>`` runs one.
        the six ordering cases, the four corner cases of the requirements, the
        design review cases and the read-hit latency, idle power and DRAM
        traffic targets
-     - 67 passed, 27 failed (known failures) on the clean-clone run before
-       the miss-count cases were added: 34 of 46 cases pass in variant C and
-       33 of 48 in variant U
+     - 86 passed, 10 failed (known failures), each case run on its own with
+       its registered seed on the merged design of 03:00: 43 of 47 cases pass
+       in variant C and 43 of 49 in variant U. ``make test-top`` itself was
+       not run on that tree
    * - ``test-top-full``
      - Variant C at 1,024 sets: the decompression share on the 1 MiB working
        set
