@@ -170,9 +170,9 @@ except the last four, and ``make <target>`` runs one.
        design review cases and the read-hit latency, idle power and DRAM
        traffic targets
      - 86 passed, 10 failed (known failures), each case run on its own with
-       its registered seed on the merged design of 03:00: 43 of 47 cases pass
-       in variant C and 43 of 49 in variant U. ``make test-top`` itself was
-       not run on that tree
+       its registered seed on the merged design (main at fe63dae): 43 of 47
+       cases pass in variant C and 43 of 49 in variant U. ``make test-top``
+       itself was not run on that tree
    * - ``test-top-full``
      - Variant C at 1,024 sets: the decompression share on the 1 MiB working
        set
