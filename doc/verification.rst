@@ -173,8 +173,10 @@ except the last four, and ``make <target>`` runs one.
        the six ordering cases, the four corner cases of the requirements, the
        design review cases and the read-hit latency, idle power and DRAM
        traffic targets
-     - 34 passed, 48 failed (known failures): 18 of 41 cases pass in
-       variant C and 16 of 41 in variant U
+     - 86 passed, 10 failed (known failures), each case run on its own with
+       its registered seed on the merged design (main at fe63dae): 43 of 47
+       cases pass in variant C and 43 of 49 in variant U. ``make test-top``
+       itself was not run on that tree
    * - ``test-top-full``
      - Variant C at 1,024 sets: the decompression share on the 1 MiB working
        set
@@ -580,7 +582,9 @@ pointer or a data word through the error injector.
    * - 2
      - ``c_mshr_target_order``, ``u_mshr_target_order``
      - Read, write, read on one sector in a miss MSHR, and write, read, write
-       on a compressed block in a growth MSHR, against the scoreboard
+       on a compressed block in a growth MSHR, against the scoreboard. The
+       growth write is accepted alone first, because an AR and an AW of one
+       cycle count as read first and the read would open a store-back
    * - 3
      - ``c_pending_victim_set_local``, ``u_pending_victim_set_local``
      - Misses into a full set while reclaim picks global victims, then every
@@ -614,9 +618,9 @@ pointer or a data word through the error injector.
        before, and ``IRQ_STATUS.UNCORRECTABLE`` is set
    * - 11
      - ``c_link_double_error_orphan``, ``u_link_double_error_orphan``
-     - A set with 16 dirty primary blocks and one node of two (A and B), two
-       bits of the node's set field flipped. A read of A logs kind 4 and
-       returns A's memory copy. A is written again and evicted by 80 misses
+     - A set with 16 dirty primary blocks, written first, and one node of two
+       (A and B), two bits of the node's set field flipped. A read of A logs
+       kind 4 and returns A's memory copy. A is written again and evicted by 80 misses
        into the set, then misses over twice the array make reclaim pick the
        cut-off tags: ``DROPPED_ORPHAN_TAGS`` is 2, and A reads its newer data
        and B its memory copy
@@ -671,7 +675,8 @@ pointer or a data word through the error injector.
    * - 22
      - ``c_set_local_victim_rotation``
      - 32 misses into a full set of dirty blocks write back each of the 32
-       once
+       once. The count waits for ``WRITE_BACKS`` to rise by 32, because
+       ``BACKGROUND_PAUSED`` does not wait for write-backs on their way
 
 In variant U a block that was never written has size 0, so its fill reads
 only its SMT entry and moves no block data. Cases whose stimulus needs fills
@@ -949,6 +954,15 @@ issues list.
      - ``test-top``, 128 sets
      - zero enabled macros and zero open datapath clock gates from the 64th
        idle cycle on
+
+The DRAM traffic cases were run on the merged design, one after the other:
+``c_dram_traffic`` gives 121.30 DRAM read bytes per upstream read and
+``u_dram_traffic`` 115.71 (block data 84.93, SMT lines 30.78, stack beats
+0), a ratio of 0.954 against at most 0.7. The Target workloads document
+compares these figures with the transaction model at 128 sets. Every read
+byte at the downstream pins is counted, fills caused by write misses
+included, and each byte is put in a region by its address (the SMT and stack
+regions of the layout, the rest as block data).
 
 Formal properties
 =================
