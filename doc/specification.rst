@@ -1460,10 +1460,13 @@ If the read fails, the operation that missed is answered with SLVERR and kind
 5 (fill) or 6 (write-back) is logged. A victim already written back stays in
 its way, clean, and the parked operations look up again.
 
-Fills of consecutive SMT lines are served ahead of time. When a fill's line
-is the line after that of the fill before it, for the second time in a row,
-the store fetches the lines up to 6 past it that are not yet cached or on
-their way. Write-backs leave this record alone, because they arrive in
+Fills of consecutive SMT lines are served ahead of time. The store keeps the
+newest line of the fills it accepts. A fill up to 4 lines past it moves the
+stream on, a fill up to 32 lines before it leaves it alone (the miss engine
+sends the fills of a stream somewhat out of order), and any other fill starts
+a new stream. On the fourth move in a row, and on every move after it, the
+store fetches the lines up to 6 past the newest one that are not yet cached
+or on their way. Write-backs are not counted, because they arrive in
 eviction order. A prefetch is looked up like an operation, ahead of the
 waiting operations but at most one at a time, and it takes a miss entry only
 while more than two are free, so that two are always left to the operations.
@@ -1488,11 +1491,12 @@ reads in flight downstream. On the store miss workload of the same document,
 where about half of the lookups miss, it moves one block every 7.04 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
-consecutive raw blocks, whose 256 SMT lines are twice the metadata cache, it
-moves one fill every 4.44 cycles against the 4.25 that the read data port
-allows with one line beat for every four blocks (case ``stream_prefetch``, at
-most 5). Without the prefetch the same stream took 6.40 cycles. Each rate
-case runs in a process of its own (Test plan, unit tests).
+consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
+each fill sent up to 8 lines late at random, it moves one fill every 4.56
+cycles against the 4.25 that the read data port allows with one line beat
+for every four blocks (case ``stream_prefetch``, at most 5). Without the
+prefetch the same stream took 5.77 cycles. Each rate case runs in a process
+of its own (Test plan, unit tests).
 
 Metadata cache
 --------------

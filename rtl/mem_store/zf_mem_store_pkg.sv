@@ -29,9 +29,12 @@ package zf_mem_store_pkg;
   localparam int unsigned MISS_W = $clog2(MD_MISSES);
   localparam int unsigned LINE_WRITES = 4;
 
-  // Stream prefetch: lines fetched ahead of a run of consecutive lines, and
-  // miss entries it leaves to demand misses
+  // Stream prefetch: lines fetched ahead of the newest line of a stream,
+  // the largest step and the span behind it that still count as the stream,
+  // and miss entries left to demand misses
   localparam int unsigned PREFETCH_DISTANCE = 6;
+  localparam int unsigned PREFETCH_STEP = 4;
+  localparam int unsigned PREFETCH_SPAN = 32;
   localparam int unsigned PREFETCH_SPARE = 2;
 
   // Free-run stacks, capacities 1 to 3

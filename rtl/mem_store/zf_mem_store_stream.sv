@@ -24,75 +24,88 @@ module zf_mem_store_stream
     input  logic         cancel
 );
 
-  // Last and next line of the fills. Write-backs leave the record alone,
-  // because they arrive in eviction order. A stream counts from its second
-  // step to the next line, so random traffic rarely starts a prefetch.
-  logic         fill;
-  zf_line_num_t line;
-  logic         seen_q;
-  logic         stepped_q;
-  zf_line_num_t last_q;
-  zf_line_num_t expect_q;
-  logic         step;
-  logic         same;
+  localparam int unsigned LEFT_W = $clog2(PREFETCH_DISTANCE + 1);
+  localparam int unsigned STEP_W = $clog2(PREFETCH_STEP + 1);
 
-  assign fill = accept && !accept_write;
-  assign line = accept_line;
-  assign step = seen_q && line == expect_q;
-  assign same = seen_q && line == last_q;
+  typedef logic signed [LINE_NUM_W-1:0] line_offset_t;
+
+  // Register the fills. Write-backs are left out, because they arrive in
+  // eviction order.
+  logic         fill_q;
+  zf_line_num_t line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_q <= 1'b0;
+    else fill_q <= accept && !accept_write;
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && !accept_write) line_q <= accept_line;
+  end
+
+  // Place the fill against the newest line of the stream. The miss engine
+  // sends the fills of a stream a few lines out of order, so a fill up to
+  // PREFETCH_STEP lines ahead moves the stream on, and one up to
+  // PREFETCH_SPAN lines behind leaves it alone. Any other fill starts a new
+  // stream. The prefetch opens on the fourth move in a row, so that random
+  // fills over a few dozen lines rarely start it.
+  logic                      seen_q;
+  logic         [       1:0] moves_q;
+  zf_line_num_t              newest_q;
+  line_offset_t              offset;
+  logic                      ahead;
+  logic                      behind_newest;
+  logic         [STEP_W-1:0] step;
+
+  assign offset = line_offset_t'(line_q - newest_q);
+  assign ahead = seen_q && offset > 0 && offset <= line_offset_t'(PREFETCH_STEP);
+  assign behind_newest = seen_q && offset <= 0 && offset >= -line_offset_t'(PREFETCH_SPAN);
+  assign step = STEP_W'(offset);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seen_q    <= 1'b0;
-      stepped_q <= 1'b0;
-    end else if (fill) begin
+      seen_q  <= 1'b0;
+      moves_q <= '0;
+    end else if (fill_q) begin
       seen_q <= 1'b1;
-      if (!same) stepped_q <= step;
+      if (ahead && moves_q != '1) moves_q <= moves_q + 1'b1;
+      else if (!ahead && !behind_newest) moves_q <= '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fill) begin
-      last_q   <= line;
-      expect_q <= line + 1'b1;
-    end
-  end
-
-  // Register the second step, then fetch the line ahead if it lies in the
-  // SMT
-  logic         match_q;
-  zf_line_num_t match_line_q;
-  zf_line_num_t last_start_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) match_q <= 1'b0;
-    else match_q <= fill && step && stepped_q;
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill) match_line_q <= line;
-    last_start_q <= smt_lines > LINE_NUM_W'(PREFETCH_DISTANCE) ?
-        smt_lines - LINE_NUM_W'(PREFETCH_DISTANCE) : '0;
+    if (fill_q && !behind_newest) newest_q <= line_q;
   end
 
   // Window of lines to fetch: the next line not yet fetched and how many
-  // lines are left up to PREFETCH_DISTANCE past the newest step. Every step
-  // widens the window by one line, and a stream that overtakes it restarts
-  // it at its next line.
-  localparam int unsigned LEFT_W = $clog2(PREFETCH_DISTANCE + 1);
+  // lines are left up to PREFETCH_DISTANCE past the newest line. A move
+  // widens the window by its step, and a stream that overtakes the window
+  // restarts it at its next line.
+  logic         last_start_ok_q;
+  zf_line_num_t last_start_q;
+
+  always_ff @(posedge clk) begin
+    last_start_ok_q <= smt_lines > LINE_NUM_W'(PREFETCH_DISTANCE);
+    last_start_q <= smt_lines - LINE_NUM_W'(PREFETCH_DISTANCE);
+  end
 
   logic                      active_q;
   zf_line_num_t              next_q;
   logic         [LEFT_W-1:0] left_q;
   logic                      trigger;
-  logic                      behind;
-  logic                      widen;
-  logic                      narrow;
+  logic                      overtaken;
+  logic         [  LEFT_W:0] widened;
+  logic         [LEFT_W-1:0] left_next;
 
-  assign trigger = match_q && match_line_q < last_start_q;
-  assign behind  = !active_q || next_q <= match_line_q;
-  assign widen   = trigger && left_q != LEFT_W'(PREFETCH_DISTANCE);
-  assign narrow  = prefetch_done && left_q != '0;
+  assign trigger   = fill_q && ahead && moves_q == '1 && last_start_ok_q && line_q < last_start_q;
+  assign overtaken = !active_q || next_q <= line_q;
+
+  always_comb begin
+    widened = (LEFT_W + 1)'(left_q) + (LEFT_W + 1)'(step);
+    if (prefetch_done && left_q != '0) widened = widened - 1'b1;
+    left_next = widened > (LEFT_W + 1)'(PREFETCH_DISTANCE) ?
+        LEFT_W'(PREFETCH_DISTANCE) : LEFT_W'(widened);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,18 +114,18 @@ module zf_mem_store_stream
     end else if (cancel) begin
       active_q <= 1'b0;
       left_q   <= '0;
-    end else if (trigger && behind) begin
+    end else if (trigger && overtaken) begin
       active_q <= 1'b1;
       left_q   <= LEFT_W'(PREFETCH_DISTANCE);
-    end else if (widen && !narrow) begin
-      left_q <= left_q + 1'b1;
-    end else if (narrow && !widen) begin
+    end else if (trigger) begin
+      left_q <= left_next;
+    end else if (prefetch_done && left_q != '0) begin
       left_q <= left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (trigger && behind) next_q <= match_line_q + 1'b1;
+    if (trigger && overtaken) next_q <= line_q + 1'b1;
     else if (prefetch_done) next_q <= next_q + 1'b1;
   end
 

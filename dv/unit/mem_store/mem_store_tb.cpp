@@ -1107,8 +1107,11 @@ class Test {
         ++repeated;
       }
     }
-    bool all = monitor_.line_reads_by_addr.size() == 6;
-    std::printf("  %zu SMT lines read, %u of them more than once\n", monitor_.line_reads_by_addr.size(), repeated);
+    // Lines 1 to 6 are read once each; a prefetch may read lines past them
+    bool all = true;
+    for (unsigned line = 1; line <= 6; ++line) all = monitor_.line_reads_by_addr.count(kSmtBase + 32 * line) && all;
+    std::printf("  %zu SMT lines read, %u of them more than once, lines 1 to 6 read %d\n",
+                monitor_.line_reads_by_addr.size(), repeated, all);
     result("one_fetch_per_line", ok && repeated == 0 && all);
   }
 
@@ -1209,13 +1212,13 @@ class Test {
 
   // Block rate on a footprint twice the metadata cache
   // Fills of consecutive raw blocks over twice the metadata cache, whose
-  // lines were written back before. With the lines fetched ahead of the
+  // lines were written back before, a few lines out of order. With the lines fetched ahead of the
   // stream the read data port is the limit, at 17 beats for every four
   // blocks (4.25 cycles a fill). Without them every fill holds its op for a
   // line read, and 16 ops that each wait about 100 cycles allow one fill
   // every 6 cycles or so.
   void case_stream_prefetch() {
-    std::printf("mem_store: SMT lines fetched ahead of a fill stream\n");
+    std::printf("mem_store: SMT lines fetched ahead of a fill stream out of order\n");
     RateDram dram(dram_->config());
     bool ok = start(kHeapLimit);
     Random data(43);
@@ -1228,11 +1231,20 @@ class Test {
     uint64_t misses_before = md_misses_;
     uint64_t hits_before = md_hits_;
 
-    // Stream the fills, up to 32 open
+    // Stream the fills, up to 32 open, each moved back by up to 32 blocks (8
+    // lines) at random, as the miss engine sends a stream of misses
+    std::vector<std::pair<uint64_t, unsigned>> keyed;
+    Random shuffle(44);
+    for (unsigned block = 0; block < kBlocks; ++block) keyed.push_back({block + shuffle.below(32), block});
+    std::stable_sort(keyed.begin(), keyed.end(),
+                     [](const auto& a, const auto& b) { return a.first < b.first; });
+    std::vector<unsigned> order;
+    for (const auto& entry : keyed) order.push_back(entry.second);
     const uint64_t deadline = bench_.cycle() + 200000;
     uint64_t accepted = driver_.accepted;
     uint64_t first = 0;
-    for (unsigned block = 0; block < kBlocks && ok; ++block) {
+    for (unsigned block : order) {
+      if (!ok) break;
       while (ok && driver_.reads.size() + driver_.queue.size() >= 32) {
         step();
         if (!first && driver_.accepted != accepted) first = bench_.cycle() - 1;
