@@ -122,8 +122,6 @@ module zf_mem_store_pipe
 );
 
   localparam int unsigned LOOKUP_STAGES = 3;
-  localparam int unsigned READ_STAGES = 2;
-  localparam int unsigned LQ_W = $clog2(LINE_QUEUE);
 
   // Operation queue
   logic                          ops_full;
@@ -161,55 +159,28 @@ module zf_mem_store_pipe
   assign slot_take = accept && req.write && req.size != '0;
 
   // Lookup stages
-  logic         [LOOKUP_STAGES:1]                       lk_valid_q;
-  zf_op_ref_t                                           lk_ref_q         [LOOKUP_STAGES+1];
-  zf_line_num_t                                         lk_line_q        [LOOKUP_STAGES+1];
-  logic         [LOOKUP_STAGES:1]                       lk_writer_q;
-  logic         [   OP_SLOTS-1:0]                       lk_older_q;
-
-  // Line read stages
-  logic         [  READ_STAGES:1]                       rd_stage_valid_q;
-  zf_op_ref_t                                           rd_ref_q         [  READ_STAGES+1];
-  zf_line_num_t                                         rd_line_q        [  READ_STAGES+1];
-  zf_md_way_t                                           rd_way_q         [  READ_STAGES+1];
-  logic         [  READ_STAGES:1]                       rd_writer_q;
-
-  // Ops with their line, waiting for the decision
-  logic         [ LINE_QUEUE-1:0]                       lq_valid_q;
-  zf_op_ref_t                                           lq_ref_q         [     LINE_QUEUE];
-  zf_line_num_t                                         lq_line_num_q    [     LINE_QUEUE];
-  zf_md_way_t                                           lq_way_q         [     LINE_QUEUE];
-  logic         [ LINE_QUEUE-1:0]                       lq_writer_q;
-  zf_smt_line_t                                         lq_data_q        [     LINE_QUEUE];
-  logic         [ LINE_QUEUE-1:0]                       lq_corrected_q;
-  logic         [ LINE_QUEUE-1:0][ENTRIES_PER_LINE-1:0] lq_damaged_q;
-  logic         [       LQ_W-1:0]                       lq_head_q;
-  logic         [       LQ_W-1:0]                       lq_tail_q;
-  logic         [         LQ_W:0]                       lq_count;
-
-  always_comb begin
-    lq_count = '0;
-    for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
-      lq_count = lq_count + (LQ_W + 1)'(lq_valid_q[entry]);
-    end
-  end
+  logic         [LOOKUP_STAGES:1] lk_valid_q;
+  zf_op_ref_t                     lk_ref_q     [LOOKUP_STAGES+1];
+  zf_line_num_t                   lk_line_q    [LOOKUP_STAGES+1];
+  logic         [LOOKUP_STAGES:1] lk_writer_q;
+  logic         [   OP_SLOTS-1:0] lk_older_q;
 
   // Issue stage
-  logic         x_valid;
-  logic         x_fire;
-  logic         line_x_write;
+  logic                           x_valid;
+  logic                           x_fire;
+  logic                           line_x_write;
 
-  // A hit whose line read waits one cycle for the data RAM
-  logic         wait_valid_q;
-  zf_op_ref_t   wait_ref_q;
-  zf_line_num_t wait_line_q;
-  zf_md_way_t   wait_way_q;
-  logic         wait_writer_q;
+  // Line read stages and line queue
+  logic                           lq_room;
+  logic                           wait_busy;
+  logic                           wait_read;
+  logic                           l3_read;
+  zf_md_loc_t                     read_loc;
+  logic                           back_writer;
+  logic                           lineq_empty;
+  logic                           back_empty;
 
-  // Drained below the lookup
-  logic         back_empty;
-
-  assign back_empty = !wait_valid_q && rd_stage_valid_q == '0 && lq_valid_q == '0 && !x_valid;
+  assign back_empty = lineq_empty && !x_valid;
 
   // Replay of the allocation queue head
   zf_op_state_e                  replay_state_q;
@@ -359,15 +330,7 @@ module zf_mem_store_pipe
       if (lk_valid_q[stage] && lk_writer_q[stage] && lk_line_q[stage] == cand_line)
         interlock = 1'b1;
     end
-    if (wait_valid_q && wait_writer_q && wait_line_q == cand_line) interlock = 1'b1;
-    for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
-      if (rd_stage_valid_q[stage] && rd_writer_q[stage] && rd_line_q[stage] == cand_line)
-        interlock = 1'b1;
-    end
-    for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
-      if (lq_valid_q[entry] && lq_writer_q[entry] && lq_line_num_q[entry] == cand_line)
-        interlock = 1'b1;
-    end
+    if (back_writer) interlock = 1'b1;
   end
 
   // The tag RAM is written by an install, so no lookup starts in that cycle
@@ -413,10 +376,7 @@ module zf_mem_store_pipe
   zf_block_addr_t l3_block;
   logic           l3_live;
   logic           l3_counted;
-  logic           lq_room;
   logic           ram_taken;
-  logic           wait_read;
-  logic           l3_read;
   logic           l3_hit_go;
   logic           l3_no_room;
   logic           l3_counts_miss;
@@ -428,15 +388,11 @@ module zf_mem_store_pipe
   assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
   assign l3_live = lk_valid_q[LOOKUP_STAGES] && md_result_valid && !squash_all;
 
-  // Room for the op and for those whose line read is on its way
-  assign lq_room = lq_count + (LQ_W + 1)'(wait_valid_q) + (LQ_W + 1)'(rd_stage_valid_q[1])
-      + (LQ_W + 1)'(rd_stage_valid_q[2]) < (LQ_W + 1)'(LINE_QUEUE);
 
   // An install, an entry update or a victim read takes the data RAM first.
   // A hit that finds it taken waits one cycle in the wait register instead
   // of looking up again.
   assign ram_taken = md_install || md_update || victim_taken;
-  assign wait_read = wait_valid_q && !ram_taken && !squash_all;
 
   // Outcome: pass to the line read, park on a line miss, or look up again
   always_comb begin
@@ -463,7 +419,7 @@ module zf_mem_store_pipe
       resolve_entry  = way_entry;
       l3_counts_miss = 1'b1;
     end else if (md_result_hit) begin
-      l3_hit_go = lq_room && (!wait_valid_q || wait_read);
+      l3_hit_go = lq_room && (!wait_busy || wait_read);
       l3_no_room = !l3_hit_go;
       resolve_state = l3_hit_go ? OP_PAST : OP_WAIT;
     end else if (set_busy) begin
@@ -485,8 +441,6 @@ module zf_mem_store_pipe
     end
   end
 
-  assign l3_read = l3_hit_go && !wait_valid_q && !ram_taken;
-
   // A prefetch lookup ends when its line is there, on its way or taken; it
   // is tried again when it found no spare entry or a busy set
   always_comb begin
@@ -505,84 +459,57 @@ module zf_mem_store_pipe
   assign resolve_queued = l3_live && !l3_ref.replay && !l3_ref.prefetch;
   assign count_queued = resolve_queued && (l3_hit_go || l3_counts_miss);
 
-  // Wait register
-  always_ff @(posedge clk) begin
-    if (!rst_n) wait_valid_q <= 1'b0;
-    else if (squash_all) wait_valid_q <= 1'b0;
-    else wait_valid_q <= (l3_hit_go && !l3_read) || (wait_valid_q && !wait_read);
-  end
-
-  always_ff @(posedge clk) begin
-    if (l3_hit_go && !l3_read) begin
-      wait_ref_q <= l3_ref;
-      wait_line_q <= lk_line_q[LOOKUP_STAGES];
-      wait_way_q <= md_result_way;
-      wait_writer_q <= lk_writer_q[LOOKUP_STAGES];
-    end
-  end
-
-  // Line read, the waiting op first
-  always_ff @(posedge clk) begin
-    if (!rst_n) rd_stage_valid_q <= '0;
-    else if (squash_all) rd_stage_valid_q <= '0;
-    else rd_stage_valid_q <= {rd_stage_valid_q[READ_STAGES-1:1], wait_read || l3_read};
-  end
-
-  always_ff @(posedge clk) begin
-    if (wait_read) begin
-      rd_ref_q[1] <= wait_ref_q;
-      rd_line_q[1] <= wait_line_q;
-      rd_way_q[1] <= wait_way_q;
-      rd_writer_q[1] <= wait_writer_q;
-    end else if (l3_read) begin
-      rd_ref_q[1] <= l3_ref;
-      rd_line_q[1] <= lk_line_q[LOOKUP_STAGES];
-      rd_way_q[1] <= md_result_way;
-      rd_writer_q[1] <= lk_writer_q[LOOKUP_STAGES];
-    end
-    if (rd_stage_valid_q[1]) begin
-      rd_ref_q[2] <= rd_ref_q[1];
-      rd_line_q[2] <= rd_line_q[1];
-      rd_way_q[2] <= rd_way_q[1];
-      rd_writer_q[2] <= rd_writer_q[1];
-    end
-  end
-
-  // Victim ways still read or written by ops past the lookup
-  always_comb begin
-    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
-      way_in_use[entry] = wait_valid_q && wait_line_q[MD_SET_W-1:0] == miss_loc[entry].set
-          && wait_way_q == miss_loc[entry].way;
-      for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
-        if (rd_stage_valid_q[stage] && rd_line_q[stage][MD_SET_W-1:0] == miss_loc[entry].set
-            && rd_way_q[stage] == miss_loc[entry].way) begin
-          way_in_use[entry] = 1'b1;
-        end
-      end
-      for (int unsigned slot = 0; slot < LINE_QUEUE; slot++) begin
-        if (lq_valid_q[slot] && lq_line_num_q[slot][MD_SET_W-1:0] == miss_loc[entry].set
-            && lq_way_q[slot] == miss_loc[entry].way) begin
-          way_in_use[entry] = 1'b1;
-        end
-      end
-    end
-  end
-
   // Oldest op with its line
-  logic           d_valid;
-  zf_op_ref_t     d_ref;
-  zf_block_addr_t d_block;
-  zf_line_num_t   d_line_num;
-  logic           d_done;
-  logic           drop_start;
-  zf_md_loc_t     drop_loc;
-  zf_smt_line_t   drop_data;
-  logic           bad_fill;
+  logic                                  d_valid;
+  zf_op_ref_t                            d_ref;
+  zf_line_num_t                          d_line_num;
+  zf_md_way_t                            d_way;
+  zf_smt_line_t                          d_line;
+  logic                                  d_corrected;
+  logic           [ENTRIES_PER_LINE-1:0] d_damaged;
+  zf_block_addr_t                        d_block;
+  logic                                  d_done;
+  logic                                  drop_start;
+  zf_md_loc_t                            drop_loc;
+  zf_smt_line_t                          drop_data;
+  logic                                  bad_fill;
 
-  assign d_valid     = lq_valid_q[lq_head_q];
-  assign d_ref       = lq_ref_q[lq_head_q];
+  // Line read and line queue
+  zf_mem_store_lineq u_lineq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .squash_all    (squash_all),
+      .hit_go        (l3_hit_go),
+      .hit_ref       (l3_ref),
+      .hit_line      (lk_line_q[LOOKUP_STAGES]),
+      .hit_way       (md_result_way),
+      .hit_writer    (lk_writer_q[LOOKUP_STAGES]),
+      .wait_busy     (wait_busy),
+      .room          (lq_room),
+      .ram_taken     (ram_taken),
+      .hit_read      (l3_read),
+      .wait_read     (wait_read),
+      .read_loc      (read_loc),
+      .data_valid    (md_data_valid),
+      .data_line     (md_data_line),
+      .data_corrected(md_data_corrected),
+      .data_damaged  (md_data_damaged_entries),
+      .head_valid    (d_valid),
+      .head_ref      (d_ref),
+      .head_line_num (d_line_num),
+      .head_way      (d_way),
+      .head_line     (d_line),
+      .head_corrected(d_corrected),
+      .head_damaged  (d_damaged),
+      .head_done     (d_done),
+      .query_line    (cand_line),
+      .query_writer  (back_writer),
+      .miss_loc      (miss_loc),
+      .way_in_use    (way_in_use),
+      .empty         (lineq_empty)
+  );
+
   assign read_pos[0] = d_ref.pos[OP_W-1:0];
-  assign d_line_num  = lq_line_num_q[lq_head_q];
 
   zf_mem_store_decide u_decide (
       .clk              (clk),
@@ -592,9 +519,9 @@ module zf_mem_store_pipe
       .d_replay         (d_ref.replay),
       .op_req           (read_req[0]),
       .op_slot          (read_slot[0]),
-      .d_line           (lq_data_q[lq_head_q]),
-      .d_loc            ('{set: d_line_num[MD_SET_W-1:0], way: lq_way_q[lq_head_q]}),
-      .d_damaged_entries(lq_damaged_q[lq_head_q]),
+      .d_line           (d_line),
+      .d_loc            ('{set: d_line_num[MD_SET_W-1:0], way: d_way}),
+      .d_damaged_entries(d_damaged),
       .hold             (md_install || flushing),
       .d_done           (d_done),
       .d_block          (d_block),
@@ -660,40 +587,6 @@ module zf_mem_store_pipe
   assign squash_all = drop_start;
   assign md_drop = drop_start;
   assign md_drop_loc = drop_loc;
-
-  // Line queue
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lq_valid_q <= '0;
-      lq_head_q  <= '0;
-      lq_tail_q  <= '0;
-    end else if (squash_all) begin
-      lq_valid_q <= '0;
-      lq_head_q  <= '0;
-      lq_tail_q  <= '0;
-    end else begin
-      if (d_done) begin
-        lq_valid_q[lq_head_q] <= 1'b0;
-        lq_head_q <= lq_head_q + 1'b1;
-      end
-      if (rd_stage_valid_q[READ_STAGES] && md_data_valid) begin
-        lq_valid_q[lq_tail_q] <= 1'b1;
-        lq_tail_q <= lq_tail_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_stage_valid_q[READ_STAGES] && md_data_valid) begin
-      lq_ref_q[lq_tail_q] <= rd_ref_q[READ_STAGES];
-      lq_line_num_q[lq_tail_q] <= rd_line_q[READ_STAGES];
-      lq_way_q[lq_tail_q] <= rd_way_q[READ_STAGES];
-      lq_writer_q[lq_tail_q] <= rd_writer_q[READ_STAGES];
-      lq_data_q[lq_tail_q] <= md_data_line;
-      lq_corrected_q[lq_tail_q] <= md_data_corrected;
-      lq_damaged_q[lq_tail_q] <= md_data_damaged_entries;
-    end
-  end
 
   // Replay state
   always_ff @(posedge clk) begin
@@ -848,12 +741,6 @@ module zf_mem_store_pipe
   assign md_lookup_line = flushing ? flush_lookup_line : cand_line;
 
   // Data RAM reads, which also set the pseudo-LRU bits of a hit
-  zf_md_loc_t read_loc;
-
-  assign read_loc = wait_read ?
-      '{set: wait_line_q[MD_SET_W-1:0], way: wait_way_q}
-      : '{set: lk_line_q[LOOKUP_STAGES][MD_SET_W-1:0], way: md_result_way};
-
   assign md_data_read = wait_read || l3_read || lines_data_read;
   assign md_data_loc = lines_data_read ? lines_data_loc : read_loc;
 
@@ -882,7 +769,7 @@ module zf_mem_store_pipe
   assign count_miss = l3_counts_miss && !l3_counted;
   assign count_corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md_result_corrected)
-      || (d_done && lq_corrected_q[lq_head_q]);
+      || (d_done && d_corrected);
   assign count_uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md_result_damaged) || drop_start;
 
