@@ -89,6 +89,7 @@ rtl/ctrl/zf_ctrl_seq.sv
 rtl/ctrl/zf_ctrl_maint.sv
 rtl/ctrl/zf_ctrl.sv
 rtl/mem_store/zf_mem_store_pkg.sv
+rtl/mem_store/zf_mem_store_md_if.sv
 rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv

@@ -4,48 +4,10 @@ module zf_mem_store_mdcache
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    output logic                                init_done,
-    // Tag lookup, result three cycles later
-    input  logic                                lookup_valid,
-    input  zf_line_num_t                        lookup_line,
-    output logic                                result_valid,
-    output logic                                result_hit,
-    output zf_md_way_t                          result_way,
-    output zf_md_way_t                          result_victim,
-    output logic                                result_victim_dirty,
-    output zf_md_row_t                          result_row,
-    output logic         [         MD_WAYS-1:0] result_valid_ways,
-    output logic         [         MD_WAYS-1:0] result_dirty_ways,
-    output logic                                result_corrected,
-    output logic                                result_damaged,
-    // Line read, result two cycles later
-    input  logic                                data_read,
-    input  zf_md_loc_t                          data_loc,
-    output logic                                data_valid,
-    output zf_smt_line_t                        data_line,
-    output logic                                data_corrected,
-    output logic         [ENTRIES_PER_LINE-1:0] data_damaged_entries,
-    // Entry update of a resident line, which makes it dirty
-    input  logic                                update_valid,
-    input  zf_md_loc_t                          update_loc,
-    input  zf_smt_line_t                        update_line,
-    // Install of a fetched line, clean
-    input  logic                                install_valid,
-    input  zf_md_loc_t                          install_loc,
-    input  zf_md_tag_t                          install_tag,
-    input  zf_smt_line_t                        install_line,
-    // Way state changes
-    input  logic                                clean_valid,
-    input  zf_md_loc_t                          clean_loc,
-    input  logic                                drop_valid,
-    input  zf_md_loc_t                          drop_loc,
-    // Dirty bits of every way, set major
-    output logic         [        MD_LINES-1:0] dirty_ways,
-    // Pseudo-LRU update
-    input  logic                                touch_valid,
-    input  zf_md_loc_t                          touch_loc
+    input  logic                    clk,
+    input  logic                    rst_n,
+    output logic                    init_done,
+           zf_mem_store_md_if.cache md
 );
 
   localparam int unsigned DATA_ROW_W = ENTRIES_PER_LINE * MD_ENTRY_CODE_W;
@@ -79,7 +41,7 @@ module zf_mem_store_mdcache
   zf_secded_enc #(
       .DATA_W(MD_TAG_W)
   ) u_tag_enc (
-      .data_i(install_tag),
+      .data_i(md.install_tag),
       .code_o(tag_encoded)
   );
 
@@ -91,16 +53,16 @@ module zf_mem_store_mdcache
     always_comb begin
       tag_en   = 1'b0;
       tag_we   = 1'b0;
-      tag_addr = lookup_line[MD_SET_W-1:0];
+      tag_addr = md.lookup_line[MD_SET_W-1:0];
       if (init_q) begin
         tag_en   = 1'b1;
         tag_we   = 1'b1;
         tag_addr = init_set_q;
-      end else if (install_valid && install_loc.way == MD_WAY_W'(way)) begin
+      end else if (md.install_valid && md.install_loc.way == MD_WAY_W'(way)) begin
         tag_en   = 1'b1;
         tag_we   = 1'b1;
-        tag_addr = install_loc.set;
-      end else if (lookup_valid) begin
+        tag_addr = md.install_loc.set;
+      end else if (md.lookup_valid) begin
         tag_en = 1'b1;
       end
     end
@@ -126,7 +88,7 @@ module zf_mem_store_mdcache
   logic         [    DATA_ROW_W-1:0] data_rdata;
   zf_smt_line_t                      write_line;
 
-  assign write_line = install_valid ? install_line : update_line;
+  assign write_line = md.install_valid ? md.install_line : md.update_line;
 
   for (genvar entry = 0; entry < ENTRIES_PER_LINE; entry++) begin : g_data_enc
     zf_secded_enc #(
@@ -140,16 +102,16 @@ module zf_mem_store_mdcache
   always_comb begin
     data_en   = 1'b0;
     data_we   = 1'b0;
-    data_addr = data_loc;
-    if (install_valid) begin
+    data_addr = md.data_loc;
+    if (md.install_valid) begin
       data_en   = 1'b1;
       data_we   = 1'b1;
-      data_addr = install_loc;
-    end else if (update_valid) begin
+      data_addr = md.install_loc;
+    end else if (md.update_valid) begin
       data_en   = 1'b1;
       data_we   = 1'b1;
-      data_addr = update_loc;
-    end else if (data_read) begin
+      data_addr = md.update_loc;
+    end else if (md.data_read) begin
       data_en = 1'b1;
     end
   end
@@ -172,11 +134,11 @@ module zf_mem_store_mdcache
 
   always_ff @(posedge clk) begin
     if (!rst_n) stage1_q <= 1'b0;
-    else stage1_q <= lookup_valid && !install_valid && !init_q;
+    else stage1_q <= md.lookup_valid && !md.install_valid && !init_q;
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_valid) line1_q <= lookup_line;
+    if (md.lookup_valid) line1_q <= md.lookup_line;
   end
 
   // Lookup stage 2: correct every way
@@ -241,26 +203,26 @@ module zf_mem_store_mdcache
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) result_valid <= 1'b0;
-    else result_valid <= stage2_q;
+    if (!rst_n) md.result_valid <= 1'b0;
+    else md.result_valid <= stage2_q;
   end
 
   always_ff @(posedge clk) begin
     if (stage2_q) begin
-      result_hit <= |way_hit;
-      result_way <= hit_way;
-      result_victim <= victim_way;
-      result_victim_dirty <= way_live[victim_way] && dirty_q[set2][victim_way];
-      result_row <= row2_q;
-      result_valid_ways <= way_live;
-      result_dirty_ways <= dirty_q[set2] & way_live;
-      result_corrected <= |(single2_q & valid_q[set2]);
-      result_damaged <= |(double2_q & valid_q[set2]);
+      md.result_hit <= |way_hit;
+      md.result_way <= hit_way;
+      md.result_victim <= victim_way;
+      md.result_victim_dirty <= way_live[victim_way] && dirty_q[set2][victim_way];
+      md.result_row <= row2_q;
+      md.result_valid_ways <= way_live;
+      md.result_dirty_ways <= dirty_q[set2] & way_live;
+      md.result_corrected <= |(single2_q & valid_q[set2]);
+      md.result_damaged <= |(double2_q & valid_q[set2]);
     end
   end
 
   for (genvar set = 0; set < MD_SETS; set++) begin : g_dirty_out
-    assign dirty_ways[set*MD_WAYS+:MD_WAYS] = dirty_q[set];
+    assign md.dirty_ways[set*MD_WAYS+:MD_WAYS] = dirty_q[set];
   end
 
   // Way state updates
@@ -277,22 +239,22 @@ module zf_mem_store_mdcache
           if (double2_q[way]) valid_q[set2][way] <= 1'b0;
         end
       end
-      if (update_valid) dirty_q[update_loc.set][update_loc.way] <= 1'b1;
-      if (clean_valid) dirty_q[clean_loc.set][clean_loc.way] <= 1'b0;
-      if (drop_valid) begin
-        valid_q[drop_loc.set][drop_loc.way] <= 1'b0;
-        dirty_q[drop_loc.set][drop_loc.way] <= 1'b0;
+      if (md.update_valid) dirty_q[md.update_loc.set][md.update_loc.way] <= 1'b1;
+      if (md.clean_valid) dirty_q[md.clean_loc.set][md.clean_loc.way] <= 1'b0;
+      if (md.drop_valid) begin
+        valid_q[md.drop_loc.set][md.drop_loc.way] <= 1'b0;
+        dirty_q[md.drop_loc.set][md.drop_loc.way] <= 1'b0;
       end
-      if (install_valid) begin
-        valid_q[install_loc.set][install_loc.way] <= 1'b1;
-        dirty_q[install_loc.set][install_loc.way] <= 1'b0;
+      if (md.install_valid) begin
+        valid_q[md.install_loc.set][md.install_loc.way] <= 1'b1;
+        dirty_q[md.install_loc.set][md.install_loc.way] <= 1'b0;
       end
-      if (touch_valid) begin
-        unique case (touch_loc.way)
-          2'd0: plru_q[touch_loc.set] <= {plru_q[touch_loc.set][2], 2'b11};
-          2'd1: plru_q[touch_loc.set] <= {plru_q[touch_loc.set][2], 2'b01};
-          2'd2: plru_q[touch_loc.set] <= {1'b1, plru_q[touch_loc.set][1], 1'b0};
-          default: plru_q[touch_loc.set] <= {1'b0, plru_q[touch_loc.set][1], 1'b0};
+      if (md.touch_valid) begin
+        unique case (md.touch_loc.way)
+          2'd0: plru_q[md.touch_loc.set] <= {plru_q[md.touch_loc.set][2], 2'b11};
+          2'd1: plru_q[md.touch_loc.set] <= {plru_q[md.touch_loc.set][2], 2'b01};
+          2'd2: plru_q[md.touch_loc.set] <= {1'b1, plru_q[md.touch_loc.set][1], 1'b0};
+          default: plru_q[md.touch_loc.set] <= {1'b0, plru_q[md.touch_loc.set][1], 1'b0};
         endcase
       end
     end
@@ -318,18 +280,18 @@ module zf_mem_store_mdcache
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       data1_q <= 1'b0;
-      data_valid <= 1'b0;
+      md.data_valid <= 1'b0;
     end else begin
-      data1_q <= data_read && !install_valid && !update_valid;
-      data_valid <= data1_q;
+      data1_q <= md.data_read && !md.install_valid && !md.update_valid;
+      md.data_valid <= data1_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (data1_q) begin
-      data_line <= line_decoded;
-      data_corrected <= |entry_single;
-      data_damaged_entries <= entry_double;
+      md.data_line <= line_decoded;
+      md.data_corrected <= |entry_single;
+      md.data_damaged_entries <= entry_double;
     end
   end
 

@@ -4,121 +4,90 @@ module zf_mem_store_pipe
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  enabled,
-    input  zf_addr_t                              smt_base,
-    input  zf_line_num_t                          smt_lines,
-    input  zf_addr_t                              heap_base,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    enabled,
+    input  zf_addr_t                                smt_base,
+    input  zf_line_num_t                            smt_lines,
+    input  zf_addr_t                                heap_base,
     // Block requests
-    input  logic                                  req_valid,
-    output logic                                  req_ready,
-    input  zf_xfer_req_t                          req,
+    input  logic                                    req_valid,
+    output logic                                    req_ready,
+    input  zf_xfer_req_t                            req,
     // Write data slots
-    input  logic                                  slot_free_found,
-    input  zf_data_slot_t                         slot_free,
-    output logic                                  slot_take,
-    input  logic                                  slot_receiving,
-    input  logic           [      DATA_SLOTS-1:0] slot_filled,
-    output logic                                  slot_release,
-    output zf_data_slot_t                         slot_release_idx,
-    output logic                                  block_read,
-    output zf_data_slot_t                         block_slot,
-    input  logic                                  block_held,
-    output logic                                  block_taken,
+    input  logic                                    slot_free_found,
+    input  zf_data_slot_t                           slot_free,
+    output logic                                    slot_take,
+    input  logic                                    slot_receiving,
+    input  logic                   [DATA_SLOTS-1:0] slot_filled,
+    output logic                                    slot_release,
+    output zf_data_slot_t                           slot_release_idx,
+    output logic                                    block_read,
+    output zf_data_slot_t                           block_slot,
+    input  logic                                    block_held,
+    output logic                                    block_taken,
     // Local answers
-    output logic                                  answer_valid,
-    output zf_answer_t                            answer,
-    input  logic                                  answer_ready_r,
-    input  logic                                  answer_ready_b,
+    output logic                                    answer_valid,
+    output zf_answer_t                              answer,
+    input  logic                                    answer_ready_r,
+    input  logic                                    answer_ready_b,
     // Metadata write-back of the whole cache
-    input  logic                                  flush_valid,
-    output logic                                  flush_ready,
-    output logic                                  flush_done,
-    input  logic                                  flush_done_ready,
-    output logic                                  flush_error,
+    input  logic                                    flush_valid,
+    output logic                                    flush_ready,
+    output logic                                    flush_done,
+    input  logic                                    flush_done_ready,
+    output logic                                    flush_error,
     // Metadata cache
-    output logic                                  md_lookup,
-    output zf_line_num_t                          md_lookup_line,
-    input  logic                                  md_result_valid,
-    input  logic                                  md_result_hit,
-    input  zf_md_way_t                            md_result_way,
-    input  zf_md_way_t                            md_result_victim,
-    input  logic                                  md_result_victim_dirty,
-    input  zf_md_row_t                            md_result_row,
-    input  logic           [         MD_WAYS-1:0] md_result_valid_ways,
-    input  logic           [         MD_WAYS-1:0] md_result_dirty_ways,
-    input  logic                                  md_result_corrected,
-    input  logic                                  md_result_damaged,
-    output logic                                  md_data_read,
-    output zf_md_loc_t                            md_data_loc,
-    input  logic                                  md_data_valid,
-    input  zf_smt_line_t                          md_data_line,
-    input  logic                                  md_data_corrected,
-    input  logic           [ENTRIES_PER_LINE-1:0] md_data_damaged_entries,
-    output logic                                  md_update,
-    output zf_md_loc_t                            md_update_loc,
-    output zf_smt_line_t                          md_update_line,
-    output logic                                  md_install,
-    output zf_md_loc_t                            md_install_loc,
-    output zf_md_tag_t                            md_install_tag,
-    output zf_smt_line_t                          md_install_line,
-    output logic                                  md_clean,
-    output zf_md_loc_t                            md_clean_loc,
-    output logic                                  md_drop,
-    output zf_md_loc_t                            md_drop_loc,
-    output logic                                  md_touch,
-    output zf_md_loc_t                            md_touch_loc,
-    input  logic           [        MD_LINES-1:0] md_dirty_ways,
+           zf_mem_store_md_if.user                  md,
     // Allocation queue
-    output logic                                  hq_push,
-    output zf_heap_push_t                         hq_entry,
-    output zf_block_addr_t                        hq_query_block,
-    input  logic                                  hq_match,
-    input  zf_data_slot_t                         hq_match_slot,
-    input  zf_size_t                              hq_match_size,
-    input  logic                                  replay_valid,
-    input  zf_heap_head_t                         replay_head,
-    output logic                                  replay_done,
-    output logic                                  replay_error,
-    output logic                                  replay_need_run,
+    output logic                                    hq_push,
+    output zf_heap_push_t                           hq_entry,
+    output zf_block_addr_t                          hq_query_block,
+    input  logic                                    hq_match,
+    input  zf_data_slot_t                           hq_match_slot,
+    input  zf_size_t                                hq_match_size,
+    input  logic                                    replay_valid,
+    input  zf_heap_head_t                           replay_head,
+    output logic                                    replay_done,
+    output logic                                    replay_error,
+    output logic                                    replay_need_run,
     // Downstream commands
-    output logic                                  rd_valid,
-    input  logic                                  rd_ready,
-    output zf_down_cmd_t                          rd_cmd,
-    output logic                                  wr_valid,
-    input  logic                                  wr_ready,
-    output zf_down_cmd_t                          wr_cmd,
-    output logic                                  wr_line,
-    output zf_smt_line_t                          wr_line_data,
-    output zf_run_t                               check_base,
-    output zf_run_t                               check_end,
-    output logic                                  check_write,
-    output zf_block_addr_t                        track_block,
-    input  logic                                  hazard,
-    output zf_line_num_t                          query_line,
-    input  logic                                  line_busy,
-    input  logic                                  meta_r_valid,
-    input  logic           [       DOWN_ID_W-1:0] meta_r_id,
-    input  zf_seg_data_t                          meta_r_data,
-    input  logic                                  meta_r_error,
-    input  logic                                  meta_b_valid,
-    input  logic           [       DOWN_ID_W-1:0] meta_b_id,
-    input  logic                                  meta_b_error,
+    output logic                                    rd_valid,
+    input  logic                                    rd_ready,
+    output zf_down_cmd_t                            rd_cmd,
+    output logic                                    wr_valid,
+    input  logic                                    wr_ready,
+    output zf_down_cmd_t                            wr_cmd,
+    output logic                                    wr_line,
+    output zf_smt_line_t                            wr_line_data,
+    output zf_run_t                                 check_base,
+    output zf_run_t                                 check_end,
+    output logic                                    check_write,
+    output zf_block_addr_t                          track_block,
+    input  logic                                    hazard,
+    output zf_line_num_t                            query_line,
+    input  logic                                    line_busy,
+    input  logic                                    meta_r_valid,
+    input  logic                   [ DOWN_ID_W-1:0] meta_r_id,
+    input  zf_seg_data_t                            meta_r_data,
+    input  logic                                    meta_r_error,
+    input  logic                                    meta_b_valid,
+    input  logic                   [ DOWN_ID_W-1:0] meta_b_id,
+    input  logic                                    meta_b_error,
     // Events
-    output logic                                  front_event_valid,
-    output zf_err_kind_e                          front_event_kind,
-    output zf_addr_t                              front_event_addr,
-    output logic                                  line_event_valid,
-    output zf_err_kind_e                          line_event_kind,
-    output zf_addr_t                              line_event_addr,
-    output logic                                  write_event_valid,
-    output zf_addr_t                              write_event_addr,
-    output logic                                  count_hit,
-    output logic                                  count_miss,
-    output logic                                  count_corrected,
-    output logic                                  count_uncorrectable,
-    output logic                                  idle
+    output logic                                    front_event_valid,
+    output zf_err_kind_e                            front_event_kind,
+    output zf_addr_t                                front_event_addr,
+    output logic                                    line_event_valid,
+    output zf_err_kind_e                            line_event_kind,
+    output zf_addr_t                                line_event_addr,
+    output logic                                    write_event_valid,
+    output zf_addr_t                                write_event_addr,
+    output logic                                    count_hit,
+    output logic                                    count_miss,
+    output logic                                    count_corrected,
+    output logic                                    count_uncorrectable,
+    output logic                                    idle
 );
 
   localparam int unsigned LOOKUP_STAGES = 3;
@@ -334,7 +303,7 @@ module zf_mem_store_pipe
   end
 
   // The tag RAM is written by an install, so no lookup starts in that cycle
-  assign issue = cand_valid && !interlock && !flushing && !md_install && !squash_all
+  assign issue = cand_valid && !interlock && !flushing && !md.install_valid && !squash_all
       && !squash_lookup;
   assign issue_queued = issue && !cand.replay && !cand.prefetch;
 
@@ -386,13 +355,13 @@ module zf_mem_store_pipe
   assign l3_block = l3_ref.prefetch ? {lk_line_q[LOOKUP_STAGES], ENTRY_IDX_W'(0)}
       : l3_ref.replay ? replay_head.req.block : read_req[1].block;
   assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
-  assign l3_live = lk_valid_q[LOOKUP_STAGES] && md_result_valid && !squash_all;
+  assign l3_live = lk_valid_q[LOOKUP_STAGES] && md.result_valid && !squash_all;
 
 
   // An install, an entry update or a victim read takes the data RAM first.
   // A hit that finds it taken waits one cycle in the wait register instead
   // of looking up again.
-  assign ram_taken = md_install || md_update || victim_taken;
+  assign ram_taken = md.install_valid || md.update_valid || victim_taken;
 
   // Outcome: pass to the line read, park on a line miss, or look up again
   always_comb begin
@@ -404,7 +373,7 @@ module zf_mem_store_pipe
     resolve_entry = '0;
     if (l3_ref.prefetch) begin
       // A prefetch only fetches a missing line, and leaves spare entries
-      miss_alloc = !md_result_hit && !line_pending && !set_busy && miss_spare;
+      miss_alloc = !md.result_hit && !line_pending && !set_busy && miss_spare;
     end else if (line_pending) begin
       resolve_state  = OP_PARK;
       resolve_entry  = line_entry;
@@ -414,11 +383,11 @@ module zf_mem_store_pipe
       resolve_entry = order_entry;
     end else if (order_wait || order_park) begin
       resolve_state = OP_WAIT;
-    end else if (md_result_hit && way_reserved) begin
+    end else if (md.result_hit && way_reserved) begin
       resolve_state  = OP_PARK;
       resolve_entry  = way_entry;
       l3_counts_miss = 1'b1;
-    end else if (md_result_hit) begin
+    end else if (md.result_hit) begin
       l3_hit_go = lq_room && (!wait_busy || wait_read);
       l3_no_room = !l3_hit_go;
       resolve_state = l3_hit_go ? OP_PAST : OP_WAIT;
@@ -450,7 +419,7 @@ module zf_mem_store_pipe
     end
   end
 
-  assign prefetch_done = l3_live && l3_ref.prefetch && (md_result_hit || line_pending || miss_alloc);
+  assign prefetch_done = l3_live && l3_ref.prefetch && (md.result_hit || line_pending || miss_alloc);
 
   // A hit that finds no room starts again together with the lookups behind
   // it, so that younger ops do not take the room ahead of it
@@ -482,7 +451,7 @@ module zf_mem_store_pipe
       .hit_go        (l3_hit_go),
       .hit_ref       (l3_ref),
       .hit_line      (lk_line_q[LOOKUP_STAGES]),
-      .hit_way       (md_result_way),
+      .hit_way       (md.result_way),
       .hit_writer    (lk_writer_q[LOOKUP_STAGES]),
       .wait_busy     (wait_busy),
       .room          (lq_room),
@@ -490,10 +459,10 @@ module zf_mem_store_pipe
       .hit_read      (l3_read),
       .wait_read     (wait_read),
       .read_loc      (read_loc),
-      .data_valid    (md_data_valid),
-      .data_line     (md_data_line),
-      .data_corrected(md_data_corrected),
-      .data_damaged  (md_data_damaged_entries),
+      .data_valid    (md.data_valid),
+      .data_line     (md.data_line),
+      .data_corrected(md.data_corrected),
+      .data_damaged  (md.data_damaged_entries),
       .head_valid    (d_valid),
       .head_ref      (d_ref),
       .head_line_num (d_line_num),
@@ -522,16 +491,16 @@ module zf_mem_store_pipe
       .d_line           (d_line),
       .d_loc            ('{set: d_line_num[MD_SET_W-1:0], way: d_way}),
       .d_damaged_entries(d_damaged),
-      .hold             (md_install || flushing),
+      .hold             (md.install_valid || flushing),
       .d_done           (d_done),
       .d_block          (d_block),
       .drop_ready       (drop_ready),
       .drop_start       (drop_start),
       .drop_loc         (drop_loc),
       .drop_data        (drop_data),
-      .md_update        (md_update),
-      .md_update_loc    (md_update_loc),
-      .md_update_line   (md_update_line),
+      .md_update        (md.update_valid),
+      .md_update_loc    (md.update_loc),
+      .md_update_line   (md.update_line),
       .hq_push          (hq_push),
       .hq_entry         (hq_entry),
       .hq_query_block   (hq_query_block),
@@ -585,8 +554,8 @@ module zf_mem_store_pipe
 
   // A damaged line is dropped, and the ops past the lookup look up again
   assign squash_all = drop_start;
-  assign md_drop = drop_start;
-  assign md_drop_loc = drop_loc;
+  assign md.drop_valid = drop_start;
+  assign md.drop_loc = drop_loc;
 
   // Replay state
   always_ff @(posedge clk) begin
@@ -620,14 +589,14 @@ module zf_mem_store_pipe
   assign fail_slot = fail_ref.replay ? replay_head.slot : read_slot[2];
   assign fail_queued = fail_fire && !fail_ref.replay && !fail_ref.prefetch;
   assign replay_error = fail_fire && fail_ref.replay;
-  assign ram_free = !md_install && !md_update;
+  assign ram_free = !md.install_valid && !md.update_valid;
 
   zf_mem_store_miss u_miss (
       .clk             (clk),
       .rst_n           (rst_n),
       .smt_base        (smt_base),
       .query_line      (lk_line_q[LOOKUP_STAGES]),
-      .query_way       (md_result_way),
+      .query_way       (md.result_way),
       .line_pending    (line_pending),
       .line_entry      (line_entry),
       .way_reserved    (way_reserved),
@@ -641,12 +610,12 @@ module zf_mem_store_pipe
       .wake            (wake),
       .alloc           (miss_alloc),
       .alloc_ref       (l3_ref),
-      .alloc_victim    (md_result_victim),
-      .alloc_victim_tag(md_result_row[md_result_victim]),
+      .alloc_victim    (md.result_victim),
+      .alloc_victim_tag(md.result_row[md.result_victim]),
       .entry_loc       (miss_loc),
       .way_in_use      (way_in_use),
       .hold            (flushing),
-      .dirty_ways      (md_dirty_ways),
+      .dirty_ways      (md.dirty_ways),
       .victim_valid    (victim_valid),
       .victim_loc      (victim_loc),
       .victim_line     (victim_line),
@@ -660,10 +629,10 @@ module zf_mem_store_pipe
       .meta_r_id       (meta_r_id),
       .meta_r_data     (meta_r_data),
       .meta_r_error    (meta_r_error),
-      .md_install      (md_install),
-      .md_install_loc  (md_install_loc),
-      .md_install_tag  (md_install_tag),
-      .md_install_line (md_install_line),
+      .md_install      (md.install_valid),
+      .md_install_loc  (md.install_loc),
+      .md_install_tag  (md.install_tag),
+      .md_install_line (md.install_line),
       .fail_ref        (fail_ref),
       .fail_req        (fail_req),
       .fail_slot       (fail_slot),
@@ -698,7 +667,7 @@ module zf_mem_store_pipe
       .victim_taken        (victim_taken),
       .drop_ready          (drop_ready),
       .drop_valid          (drop_start),
-      .drop_dirty          (md_dirty_ways[drop_loc]),
+      .drop_dirty          (md.dirty_ways[drop_loc]),
       .drop_line           (d_line_num),
       .drop_data           (drop_data),
       .flush_valid         (flush_valid),
@@ -710,14 +679,14 @@ module zf_mem_store_pipe
       .flushing            (flushing),
       .md_lookup           (flush_lookup),
       .md_lookup_line      (flush_lookup_line),
-      .md_result_valid     (md_result_valid),
-      .md_result_row       (md_result_row),
-      .md_result_dirty_ways(md_result_dirty_ways),
+      .md_result_valid     (md.result_valid),
+      .md_result_row       (md.result_row),
+      .md_result_dirty_ways(md.result_dirty_ways),
       .md_data_read        (lines_data_read),
       .md_data_loc         (lines_data_loc),
-      .md_data_valid       (md_data_valid),
-      .md_data_line        (md_data_line),
-      .md_data_damaged     (md_data_damaged_entries),
+      .md_data_valid       (md.data_valid),
+      .md_data_line        (md.data_line),
+      .md_data_damaged     (md.data_damaged_entries),
       .md_clean            (flush_clean),
       .md_clean_loc        (flush_clean_loc),
       .fetch_line          (fetch_line),
@@ -737,18 +706,18 @@ module zf_mem_store_pipe
   );
 
   // Metadata cache commands
-  assign md_lookup = issue || flush_lookup;
-  assign md_lookup_line = flushing ? flush_lookup_line : cand_line;
+  assign md.lookup_valid = issue || flush_lookup;
+  assign md.lookup_line = flushing ? flush_lookup_line : cand_line;
 
   // Data RAM reads, which also set the pseudo-LRU bits of a hit
-  assign md_data_read = wait_read || l3_read || lines_data_read;
-  assign md_data_loc = lines_data_read ? lines_data_loc : read_loc;
+  assign md.data_read = wait_read || l3_read || lines_data_read;
+  assign md.data_loc = lines_data_read ? lines_data_loc : read_loc;
 
-  assign md_touch = wait_read || l3_read || md_install;
-  assign md_touch_loc = md_install ? md_install_loc : read_loc;
+  assign md.touch_valid = wait_read || l3_read || md.install_valid;
+  assign md.touch_loc = md.install_valid ? md.install_loc : read_loc;
 
-  assign md_clean = miss_clean || flush_clean;
-  assign md_clean_loc = miss_clean ? miss_clean_loc : flush_clean_loc;
+  assign md.clean_valid = miss_clean || flush_clean;
+  assign md.clean_loc = miss_clean ? miss_clean_loc : flush_clean_loc;
 
   // Events and counters
   always_comb begin
@@ -759,7 +728,7 @@ module zf_mem_store_pipe
       front_event_valid = 1'b1;
     end else if (bad_fill) begin
       front_event_valid = 1'b1;
-    end else if (l3_live && md_result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
+    end else if (l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
       front_event_valid = 1'b1;
       front_event_addr  = block_base(l3_block);
     end
@@ -768,10 +737,10 @@ module zf_mem_store_pipe
   assign count_hit = l3_hit_go && !l3_counted;
   assign count_miss = l3_counts_miss && !l3_counted;
   assign count_corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
-      && md_result_corrected)
+      && md.result_corrected)
       || (d_done && d_corrected);
   assign count_uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
-      && md_result_damaged) || drop_start;
+      && md.result_damaged) || drop_start;
 
   assign idle = ops_empty && lk_valid_q == '0 && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
@@ -782,8 +751,8 @@ module zf_mem_store_pipe
   logic [MD_WAYS-1:0] unused_valid_ways;
   logic               unused_victim_dirty;
   logic               unused_decide_prefetch;
-  assign unused_valid_ways      = md_result_valid_ways;
-  assign unused_victim_dirty    = md_result_victim_dirty;
+  assign unused_valid_ways      = md.result_valid_ways;
+  assign unused_victim_dirty    = md.result_victim_dirty;
   assign unused_decide_prefetch = d_ref.prefetch;
   /* verilator lint_on UNUSEDSIGNAL */
 
