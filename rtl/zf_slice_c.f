@@ -100,6 +100,7 @@ rtl/mem_store/zf_mem_store_ops.sv
 rtl/mem_store/zf_mem_store_miss.sv
 rtl/mem_store/zf_mem_store_stream.sv
 rtl/mem_store/zf_mem_store_lines.sv
+rtl/mem_store/zf_mem_store_lookup.sv
 rtl/mem_store/zf_mem_store_lineq.sv
 rtl/mem_store/zf_mem_store_decide.sv
 rtl/mem_store/zf_mem_store_pipe.sv

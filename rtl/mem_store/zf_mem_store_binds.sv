@@ -36,7 +36,7 @@ bind zf_mem_store zf_mem_store_checker u_checker (
 bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .l3_valid       (u_pipe.lk_valid_q[3]),
+    .l3_valid       (u_pipe.u_lookup.lk_valid_q[3]),
     .result_valid   (md.result_valid),
     .read_last_valid(u_pipe.u_lineq.rd_stage_valid_q[2]),
     .data_valid     (md.data_valid),

@@ -90,7 +90,6 @@ module zf_mem_store_pipe
     output logic                                    idle
 );
 
-  localparam int unsigned LOOKUP_STAGES = 3;
 
   // Operation queue
   logic                          ops_full;
@@ -128,26 +127,31 @@ module zf_mem_store_pipe
   assign slot_take = accept && req.write && req.size != '0;
 
   // Lookup stages
-  logic         [LOOKUP_STAGES:1] lk_valid_q;
-  zf_op_ref_t                     lk_ref_q     [LOOKUP_STAGES+1];
-  zf_line_num_t                   lk_line_q    [LOOKUP_STAGES+1];
-  logic         [LOOKUP_STAGES:1] lk_writer_q;
-  logic         [   OP_SLOTS-1:0] lk_older_q;
+  logic                        issue;
+  logic                        cand_replay;
+  logic                        cand_prefetch;
+  zf_line_num_t                cand_line;
+  logic         [OP_SLOTS-1:0] lk_older_q;
+  logic                        l3_valid;
+  zf_op_ref_t                  l3_ref;
+  zf_line_num_t                l3_line;
+  logic                        l3_writer;
+  logic                        lookup_empty;
 
   // Issue stage
-  logic                           x_valid;
-  logic                           x_fire;
-  logic                           line_x_write;
+  logic                        x_valid;
+  logic                        x_fire;
+  logic                        line_x_write;
 
   // Line read stages and line queue
-  logic                           lq_room;
-  logic                           wait_busy;
-  logic                           wait_read;
-  logic                           l3_read;
-  zf_md_loc_t                     read_loc;
-  logic                           back_writer;
-  logic                           lineq_empty;
-  logic                           back_empty;
+  logic                        lq_room;
+  logic                        wait_busy;
+  logic                        wait_read;
+  logic                        l3_read;
+  zf_md_loc_t                  read_loc;
+  logic                        back_writer;
+  logic                        lineq_empty;
+  logic                        back_empty;
 
   assign back_empty = lineq_empty && !x_valid;
 
@@ -222,7 +226,7 @@ module zf_mem_store_pipe
       .order_park   (order_park),
       .order_entry  (order_entry),
       .resolve      (resolve_queued),
-      .resolve_pos  (lk_ref_q[LOOKUP_STAGES].pos[OP_W-1:0]),
+      .resolve_pos  (l3_ref.pos[OP_W-1:0]),
       .resolve_state(resolve_state),
       .resolve_entry(resolve_entry),
       .squash_all   (squash_all),
@@ -261,87 +265,42 @@ module zf_mem_store_pipe
       .cancel            (flush_valid)
   );
 
-  // Lookup issue: the allocation queue head first, then a prefetch, then the
-  // oldest waiting op. Only one prefetch is looked up at a time, so ops keep
-  // at least three lookups in four.
-  logic         cand_valid;
-  zf_op_ref_t   cand;
-  zf_line_num_t cand_line;
-  logic         cand_writer;
-  logic         interlock;
-  logic         issue;
+  // Lookup issue and stages
+  zf_mem_store_lookup u_lookup (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .replay_valid      (replay_valid && replay_state_q == OP_WAIT),
+      .replay_line       (replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W]),
+      .prefetch_valid    (prefetch_valid),
+      .prefetch_line     (prefetch_line),
+      .ops_valid         (ops_cand_valid),
+      .ops_pos           (ops_cand_pos),
+      .ops_line          (ops_cand_line),
+      .ops_write         (ops_cand_write),
+      .flush_valid       (flush_valid),
+      .back_writer       (back_writer),
+      .hold              (flushing || md.install_valid),
+      .squash_all        (squash_all),
+      .squash_lookup     (squash_lookup),
+      .issue             (issue),
+      .issue_replay      (cand_replay),
+      .issue_prefetch    (cand_prefetch),
+      .issue_line        (cand_line),
+      .order_pos         (order_pos),
+      .order_line        (order_line),
+      .order_older       (order_older),
+      .older             (lk_older_q),
+      .end_valid         (l3_valid),
+      .end_ref           (l3_ref),
+      .end_line          (l3_line),
+      .end_writer        (l3_writer),
+      .prefetch_in_lookup(prefetch_in_lookup),
+      .empty             (lookup_empty)
+  );
 
-  always_comb begin
-    cand_valid = 1'b0;
-    cand = '{prefetch: 1'b0, replay: 1'b0, pos: (OP_W + 1)'(ops_cand_pos)};
-    cand_line = ops_cand_line;
-    cand_writer = ops_cand_write;
-    if (replay_valid && replay_state_q == OP_WAIT && !flush_valid) begin
-      cand_valid  = 1'b1;
-      cand.replay = 1'b1;
-      cand_line   = replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
-      cand_writer = 1'b1;
-    end else if (prefetch_valid && !flush_valid) begin
-      cand_valid = 1'b1;
-      cand.prefetch = 1'b1;
-      cand_line = prefetch_line;
-      cand_writer = 1'b0;
-    end else if (ops_cand_valid) begin
-      cand_valid = 1'b1;
-    end
-  end
-
-  // A later op of a line waits until every earlier write to it has updated
-  // the cached line, so a line read never needs forwarding
-  always_comb begin
-    interlock = 1'b0;
-    for (int unsigned stage = 1; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage] && lk_writer_q[stage] && lk_line_q[stage] == cand_line)
-        interlock = 1'b1;
-    end
-    if (back_writer) interlock = 1'b1;
-  end
-
-  // The tag RAM is written by an install, so no lookup starts in that cycle
-  assign issue = cand_valid && !interlock && !flushing && !md.install_valid && !squash_all
-      && !squash_lookup;
-  assign issue_queued = issue && !cand.replay && !cand.prefetch;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) lk_valid_q <= '0;
-    else if (squash_all || squash_lookup) lk_valid_q <= '0;
-    else lk_valid_q <= {lk_valid_q[LOOKUP_STAGES-1:1], issue};
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      lk_ref_q[1] <= cand;
-      lk_line_q[1] <= cand_line;
-      lk_writer_q[1] <= cand_writer;
-    end
-    for (int unsigned stage = 2; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage-1]) begin
-        lk_ref_q[stage] <= lk_ref_q[stage-1];
-        lk_line_q[stage] <= lk_line_q[stage-1];
-        lk_writer_q[stage] <= lk_writer_q[stage-1];
-      end
-    end
-  end
-
-  // Older ops of the same line are found one stage ahead, and their states
-  // are checked at the end of the lookup
-  assign order_pos  = lk_ref_q[LOOKUP_STAGES-1].pos[OP_W-1:0];
-  assign order_line = lk_line_q[LOOKUP_STAGES-1];
-
-  always_ff @(posedge clk) begin
-    if (lk_valid_q[LOOKUP_STAGES-1]) begin
-      lk_older_q <= lk_ref_q[LOOKUP_STAGES-1].replay || lk_ref_q[LOOKUP_STAGES-1].prefetch ?
-          '0 : order_older;
-    end
-  end
+  assign issue_queued = issue && !cand_replay && !cand_prefetch;
 
   // Lookup result
-  zf_op_ref_t     l3_ref;
   zf_block_addr_t l3_block;
   logic           l3_live;
   logic           l3_counted;
@@ -350,12 +309,11 @@ module zf_mem_store_pipe
   logic           l3_no_room;
   logic           l3_counts_miss;
 
-  assign l3_ref = lk_ref_q[LOOKUP_STAGES];
   assign read_pos[1] = l3_ref.pos[OP_W-1:0];
-  assign l3_block = l3_ref.prefetch ? {lk_line_q[LOOKUP_STAGES], ENTRY_IDX_W'(0)}
+  assign l3_block = l3_ref.prefetch ? {l3_line, ENTRY_IDX_W'(0)}
       : l3_ref.replay ? replay_head.req.block : read_req[1].block;
   assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
-  assign l3_live = lk_valid_q[LOOKUP_STAGES] && md.result_valid && !squash_all;
+  assign l3_live = l3_valid && md.result_valid && !squash_all;
 
 
   // An install, an entry update or a victim read takes the data RAM first.
@@ -412,12 +370,6 @@ module zf_mem_store_pipe
 
   // A prefetch lookup ends when its line is there, on its way or taken; it
   // is tried again when it found no spare entry or a busy set
-  always_comb begin
-    prefetch_in_lookup = 1'b0;
-    for (int unsigned stage = 1; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage] && lk_ref_q[stage].prefetch) prefetch_in_lookup = 1'b1;
-    end
-  end
 
   assign prefetch_done = l3_live && l3_ref.prefetch && (md.result_hit || line_pending || miss_alloc);
 
@@ -450,9 +402,9 @@ module zf_mem_store_pipe
       .squash_all    (squash_all),
       .hit_go        (l3_hit_go),
       .hit_ref       (l3_ref),
-      .hit_line      (lk_line_q[LOOKUP_STAGES]),
+      .hit_line      (l3_line),
       .hit_way       (md.result_way),
-      .hit_writer    (lk_writer_q[LOOKUP_STAGES]),
+      .hit_writer    (l3_writer),
       .wait_busy     (wait_busy),
       .room          (lq_room),
       .ram_taken     (ram_taken),
@@ -566,7 +518,7 @@ module zf_mem_store_pipe
       if (squash_all && replay_state_q inside {OP_LOOK, OP_PAST}) replay_state_q <= OP_WAIT;
       if (squash_lookup && replay_state_q == OP_LOOK) replay_state_q <= OP_WAIT;
       if (replay_state_q == OP_PARK && wake[replay_entry_q]) replay_state_q <= OP_WAIT;
-      if (issue && cand.replay) replay_state_q <= OP_LOOK;
+      if (issue && cand_replay) replay_state_q <= OP_LOOK;
       if (l3_live && l3_ref.replay) begin
         if (resolve_state == OP_PARK && wake[resolve_entry]) replay_state_q <= OP_WAIT;
         else replay_state_q <= resolve_state;
@@ -595,7 +547,7 @@ module zf_mem_store_pipe
       .clk             (clk),
       .rst_n           (rst_n),
       .smt_base        (smt_base),
-      .query_line      (lk_line_q[LOOKUP_STAGES]),
+      .query_line      (l3_line),
       .query_way       (md.result_way),
       .line_pending    (line_pending),
       .line_entry      (line_entry),
@@ -671,7 +623,7 @@ module zf_mem_store_pipe
       .drop_line           (d_line_num),
       .drop_data           (drop_data),
       .flush_valid         (flush_valid),
-      .flush_allowed       (ops_empty && lk_valid_q == '0 && back_empty && miss_quiet),
+      .flush_allowed       (ops_empty && lookup_empty && back_empty && miss_quiet),
       .flush_ready         (flush_ready),
       .flush_done          (flush_done),
       .flush_done_ready    (flush_done_ready),
@@ -742,7 +694,7 @@ module zf_mem_store_pipe
   assign count_uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md.result_damaged) || drop_start;
 
-  assign idle = ops_empty && lk_valid_q == '0 && back_empty && miss_quiet && lines_idle
+  assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
 
   // The victim is read back from the dirty flags, so the lookup copies are
