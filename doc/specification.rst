@@ -1461,10 +1461,10 @@ If the read fails, the operation that missed is answered with SLVERR and kind
 its way, clean, and the parked operations look up again.
 
 Fills of consecutive SMT lines are served ahead of time. The store keeps the
-newest line of the fills it accepts. A fill up to 4 lines past it moves the
-stream on, a fill up to 32 lines before it leaves it alone (the miss engine
-sends the fills of a stream somewhat out of order), and any other fill starts
-a new stream. On the fourth move in a row, and on every move after it, the
+newest line of the fills it accepts. A fill up to 8 lines past it moves the
+stream on, a fill up to 48 lines before it leaves it alone (the miss engine
+sends the fills of a stream out of order by up to about 30 lines), and any
+other fill starts a new stream. On the fourth move in a row, and on every move after it, the
 store fetches the lines up to 6 past the newest one that are not yet cached
 or on their way. Write-backs are not counted, because they arrive in
 eviction order. A prefetch is looked up like an operation, ahead of the
@@ -1497,6 +1497,13 @@ cycles against the 4.25 that the read data port allows with one line beat
 for every four blocks (case ``stream_prefetch``, at most 5). Without the
 prefetch the same stream took 5.77 cycles. Each rate case runs in a process
 of its own (Test plan, unit tests).
+
+For the same reason a stream of raw fills whose SMT lines all miss the
+metadata cache can carry at most 16 block beats in every 17 beats of the
+read data port, which is 30.1 bytes of block data per cycle. The top-level
+miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.28
+bytes per cycle, a little above that because some of its lines are still
+cached, against the target of 32.
 
 Metadata cache
 --------------

@@ -33,8 +33,8 @@ package zf_mem_store_pkg;
   // the largest step and the span behind it that still count as the stream,
   // and miss entries left to demand misses
   localparam int unsigned PREFETCH_DISTANCE = 6;
-  localparam int unsigned PREFETCH_STEP = 4;
-  localparam int unsigned PREFETCH_SPAN = 32;
+  localparam int unsigned PREFETCH_STEP = 8;
+  localparam int unsigned PREFETCH_SPAN = 48;
   localparam int unsigned PREFETCH_SPARE = 2;
 
   // Free-run stacks, capacities 1 to 3
