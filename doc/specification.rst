@@ -1473,7 +1473,11 @@ while more than two are free, so that two are always left to the operations.
 A prefetch that finds the set busy or no spare entry is tried again. A failed
 prefetch read answers no operation. Its parked operations look up again and
 miss, and the failure is then logged with their own line read. No line past
-the SMT end is fetched.
+the SMT end is fetched. The window runs from the next line not yet
+fetched to 6 lines past the newest line, and a window that the stream has
+overtaken or that lies past that reach starts again at the line after the
+newest one. The window is emptied when the store is disabled or a metadata
+write-back is asked for.
 
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. Up to 4 SMT line writes wait

@@ -49,7 +49,9 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .x_valid        (u_pipe.x_valid),
     .x_fire         (u_pipe.x_fire),
     .block_taken    (block_taken),
-    .block_held     (block_held)
+    .block_held     (block_held),
+    .prefetch_issue (u_pipe.issue && u_pipe.cand_prefetch),
+    .prefetch_inside(u_pipe.cand_line < u_pipe.smt_lines)
 );
 
 bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (

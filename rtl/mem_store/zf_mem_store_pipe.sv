@@ -262,7 +262,7 @@ module zf_mem_store_pipe
       .prefetch_in_lookup(prefetch_in_lookup),
       .spare             (miss_spare),
       .prefetch_done     (prefetch_done),
-      .cancel            (flush_valid)
+      .cancel            (flush_valid || !enabled)
   );
 
   // Lookup issue and stages

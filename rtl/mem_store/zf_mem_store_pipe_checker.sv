@@ -21,7 +21,10 @@ module zf_mem_store_pipe_checker (
     input logic x_fire,
     // Block writes and their slot data
     input logic block_taken,
-    input logic block_held
+    input logic block_held,
+    // Prefetch lookups
+    input logic prefetch_issue,
+    input logic prefetch_inside
 );
 
   result_in_step :
@@ -47,6 +50,10 @@ module zf_mem_store_pipe_checker (
   block_data_held :
   assert property (@(posedge clk) disable iff (!rst_n) block_taken |-> block_held)
   else $error("%m: block write issued without its slot data");
+
+  prefetch_in_smt :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_issue |-> prefetch_inside)
+  else $error("%m: prefetch of a line past the SMT end");
 
   issue_moves :
   cover property (@(posedge clk) disable iff (!rst_n) x_valid && x_fire);

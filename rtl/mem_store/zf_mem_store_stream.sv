@@ -25,7 +25,6 @@ module zf_mem_store_stream
 );
 
   localparam int unsigned LEFT_W = $clog2(PREFETCH_DISTANCE + 1);
-  localparam int unsigned STEP_W = $clog2(PREFETCH_STEP + 1);
 
   typedef logic signed [LINE_NUM_W-1:0] line_offset_t;
 
@@ -49,18 +48,16 @@ module zf_mem_store_stream
   // PREFETCH_SPAN lines behind leaves it alone. Any other fill starts a new
   // stream. The prefetch opens on the fourth move in a row, so that random
   // fills over a few dozen lines rarely start it.
-  logic                      seen_q;
-  logic         [       1:0] moves_q;
-  zf_line_num_t              newest_q;
-  line_offset_t              offset;
-  logic                      ahead;
-  logic                      behind_newest;
-  logic         [STEP_W-1:0] step;
+  logic               seen_q;
+  logic         [1:0] moves_q;
+  zf_line_num_t       newest_q;
+  line_offset_t       offset;
+  logic               ahead;
+  logic               behind_newest;
 
   assign offset = line_offset_t'(line_q - newest_q);
   assign ahead = seen_q && offset > 0 && offset <= line_offset_t'(PREFETCH_STEP);
   assign behind_newest = seen_q && offset <= 0 && offset >= -line_offset_t'(PREFETCH_SPAN);
-  assign step = STEP_W'(offset);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -77,10 +74,11 @@ module zf_mem_store_stream
     if (fill_q && !behind_newest) newest_q <= line_q;
   end
 
-  // Window of lines to fetch: the next line not yet fetched and how many
-  // lines are left up to PREFETCH_DISTANCE past the newest line. A move
-  // widens the window by its step, and a stream that overtakes the window
-  // restarts it at its next line.
+  // Window of lines to fetch, from the next line not yet fetched up to
+  // PREFETCH_DISTANCE lines past the newest line. A window that the stream
+  // has overtaken, or that lies past its reach, restarts at the line after
+  // the newest one, so the window never passes the newest line by more than
+  // PREFETCH_DISTANCE and never passes the SMT end.
   logic         last_start_ok_q;
   zf_line_num_t last_start_q;
 
@@ -93,19 +91,14 @@ module zf_mem_store_stream
   zf_line_num_t              next_q;
   logic         [LEFT_W-1:0] left_q;
   logic                      trigger;
-  logic                      overtaken;
-  logic         [  LEFT_W:0] widened;
-  logic         [LEFT_W-1:0] left_next;
+  line_offset_t              gap;
+  logic                      restart;
+  logic         [LEFT_W-1:0] left_kept;
 
-  assign trigger   = fill_q && ahead && moves_q == '1 && last_start_ok_q && line_q < last_start_q;
-  assign overtaken = !active_q || next_q <= line_q;
-
-  always_comb begin
-    widened = (LEFT_W + 1)'(left_q) + (LEFT_W + 1)'(step);
-    if (prefetch_done && left_q != '0) widened = widened - 1'b1;
-    left_next = widened > (LEFT_W + 1)'(PREFETCH_DISTANCE) ?
-        LEFT_W'(PREFETCH_DISTANCE) : LEFT_W'(widened);
-  end
+  assign trigger = fill_q && ahead && moves_q == '1 && last_start_ok_q && line_q < last_start_q;
+  assign gap = line_offset_t'(next_q - line_q);
+  assign restart = !active_q || gap <= 0 || gap > line_offset_t'(PREFETCH_DISTANCE);
+  assign left_kept = LEFT_W'(PREFETCH_DISTANCE + 1) - LEFT_W'(gap) - LEFT_W'(prefetch_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,18 +107,18 @@ module zf_mem_store_stream
     end else if (cancel) begin
       active_q <= 1'b0;
       left_q   <= '0;
-    end else if (trigger && overtaken) begin
+    end else if (trigger && restart) begin
       active_q <= 1'b1;
       left_q   <= LEFT_W'(PREFETCH_DISTANCE);
     end else if (trigger) begin
-      left_q <= left_next;
+      left_q <= left_kept;
     end else if (prefetch_done && left_q != '0) begin
       left_q <= left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (trigger && overtaken) next_q <= line_q + 1'b1;
+    if (trigger && restart) next_q <= line_q + 1'b1;
     else if (prefetch_done) next_q <= next_q + 1'b1;
   end
 

@@ -1262,6 +1262,18 @@ class Test {
                 kBlocks, (unsigned long long)cycles, rate, (unsigned long long)(md_hits_ - hits_before),
                 (unsigned long long)(md_misses_ - misses_before));
     std::printf("  %zu SMT lines read, %u of them more than once\n", monitor_.line_reads_by_addr.size(), repeated);
+
+    // A second stream from block 0, after the first reached the SMT end, must
+    // not go on fetching past the end (the DRAM model flags such a read)
+    for (unsigned block = 0; block < 256 && ok; ++block) {
+      while (ok && driver_.reads.size() + driver_.queue.size() >= 32) {
+        step();
+        if (bench_.cycle() > deadline) ok = false;
+      }
+      issue_read(block);
+    }
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
     result("stream_prefetch", ok && rate <= 5.0 && repeated == 0);
   }
 
