@@ -1475,17 +1475,24 @@ If the read fails, the operation that missed is answered with SLVERR and kind
 5 (fill) or 6 (write-back) is logged. A victim already written back stays in
 its way, clean, and the parked operations look up again.
 
-Fills of consecutive SMT lines are served ahead of time. When a fill's line
-is the line after that of the fill before it, for the second time in a row,
-the store fetches the lines up to 6 past it that are not yet cached or on
-their way. Write-backs leave this record alone, because they arrive in
+Fills of consecutive SMT lines are served ahead of time. The store keeps the
+newest line of the fills it accepts. A fill up to 8 lines past it moves the
+stream on, a fill up to 48 lines before it leaves it alone (the miss engine
+sends the fills of a stream out of order by up to about 30 lines), and any
+other fill starts a new stream. On the fourth move in a row, and on every move after it, the
+store fetches the lines up to 6 past the newest one that are not yet cached
+or on their way. Write-backs are not counted, because they arrive in
 eviction order. A prefetch is looked up like an operation, ahead of the
 waiting operations but at most one at a time, and it takes a miss entry only
 while more than two are free, so that two are always left to the operations.
 A prefetch that finds the set busy or no spare entry is tried again. A failed
 prefetch read answers no operation. Its parked operations look up again and
 miss, and the failure is then logged with their own line read. No line past
-the SMT end is fetched.
+the SMT end is fetched. The window runs from the next line not yet
+fetched to 6 lines past the newest line, and a window that the stream has
+overtaken or that lies past that reach starts again at the line after the
+newest one. The window is emptied when the store is disabled or a metadata
+write-back is asked for.
 
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. Up to 4 SMT line writes wait
@@ -1503,11 +1510,19 @@ reads in flight downstream. On the store miss workload of the same document,
 where about half of the lookups miss, it moves one block every 7.04 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
-consecutive raw blocks, whose 256 SMT lines are twice the metadata cache, it
-moves one fill every 4.44 cycles against the 4.25 that the read data port
-allows with one line beat for every four blocks (case ``stream_prefetch``, at
-most 5). Without the prefetch the same stream took 6.40 cycles. Each rate
-case runs in a process of its own (Test plan, unit tests).
+consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
+each fill sent up to 8 lines late at random, it moves one fill every 4.56
+cycles against the 4.25 that the read data port allows with one line beat
+for every four blocks (case ``stream_prefetch``, at most 5). Without the
+prefetch the same stream took 5.77 cycles. Each rate case runs in a process
+of its own (Test plan, unit tests).
+
+For the same reason a stream of raw fills whose SMT lines all miss the
+metadata cache can carry at most 16 block beats in every 17 beats of the
+read data port, which is 30.1 bytes of block data per cycle. The top-level
+miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.28
+bytes per cycle, a little above that because some of its lines are still
+cached, against the target of 32.
 
 Metadata cache
 --------------

@@ -36,12 +36,12 @@ bind zf_mem_store zf_mem_store_checker u_checker (
 bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .l3_valid       (u_pipe.lk_valid_q[3]),
-    .result_valid   (md_result_valid),
-    .read_last_valid(u_pipe.rd_stage_valid_q[2]),
-    .data_valid     (md_data_valid),
-    .line_push      (u_pipe.rd_stage_valid_q[2] && md_data_valid),
-    .line_tail_busy (u_pipe.lq_valid_q[u_pipe.lq_tail_q]),
+    .l3_valid       (u_pipe.u_lookup.lk_valid_q[3]),
+    .result_valid   (md.result_valid),
+    .read_last_valid(u_pipe.u_lineq.rd_stage_valid_q[2]),
+    .data_valid     (md.data_valid),
+    .line_push      (u_pipe.u_lineq.push),
+    .line_tail_busy (u_pipe.u_lineq.lq_valid_q[u_pipe.u_lineq.lq_tail_q]),
     .heap_push      (hq_push),
     .heap_tail_busy (u_heapq.valid_q[u_heapq.tail_q]),
     .line_write     (pipe_wr_valid && pipe_wr_ready && pipe_wr_line),
@@ -49,7 +49,9 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .x_valid        (u_pipe.x_valid),
     .x_fire         (u_pipe.x_fire),
     .block_taken    (block_taken),
-    .block_held     (block_held)
+    .block_held     (block_held),
+    .prefetch_issue (u_pipe.issue && u_pipe.cand_prefetch),
+    .prefetch_inside(u_pipe.cand_line < u_pipe.smt_lines)
 );
 
 bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (
