@@ -1004,7 +1004,9 @@ Downstream
 ----------
 
 A failed fill answers every target of the MSHR with SLVERR, performs none of
-its writes and installs nothing. The reservation is returned. A failed
+its writes and installs nothing. The reservation is returned. If it has not
+been granted yet when the targets are answered, the MSHR stays busy until the
+grant arrives and then returns the segments. A failed
 write-back is logged. The block has already left the cache, so its memory copy
 is undefined until it is written again. The outcome of every failed transaction
 and the kinds logged are given in the Interface specification, section

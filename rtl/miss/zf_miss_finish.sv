@@ -81,21 +81,21 @@ module zf_miss_finish
         // Answer the writes of an installed block, then free
         FINISH_ANSWER: if (writes_q == '0) state_q <= FINISH_IDLE;
 
-        // Failed MSHR, every target left gets SLVERR
+        // Failed MSHR, every target left gets SLVERR. Leave the MSHR busy
+        // while its reservation waits, because the grant still arrives for
+        // it; the MSHR is picked again once granted.
         FINISH_ERROR: begin
           if (!error_left) begin
-            if (fill_failed[mshr_q]) begin
-              state_q <= FINISH_LOG;
-            end else if (resv_granted[mshr_q]) begin
-              state_q <= FINISH_RELEASE;
-            end else begin
+            if (!resv_granted[mshr_q]) begin
               state_q <= FINISH_IDLE;
+            end else if (fill_failed[mshr_q]) begin
+              state_q <= FINISH_LOG;
+            end else begin
+              state_q <= FINISH_RELEASE;
             end
           end
         end
-        FINISH_LOG: begin
-          if (err_ready) state_q <= resv_granted[mshr_q] ? FINISH_RELEASE : FINISH_IDLE;
-        end
+        FINISH_LOG: if (err_ready) state_q <= FINISH_RELEASE;
         FINISH_RELEASE: if (release_ready) state_q <= FINISH_IDLE;
         default: state_q <= FINISH_IDLE;
       endcase
@@ -116,8 +116,6 @@ module zf_miss_finish
     free_valid = 1'b0;
     case (state_q)
       FINISH_ANSWER:  free_valid = writes_q == '0;
-      FINISH_ERROR:   free_valid = !error_left && !fill_failed[mshr_q] && !resv_granted[mshr_q];
-      FINISH_LOG:     free_valid = err_ready && !resv_granted[mshr_q];
       FINISH_RELEASE: free_valid = release_ready;
       default:        free_valid = 1'b0;
     endcase

@@ -246,6 +246,21 @@ task automatic case_fill_error();
   check(frees.size() == frees_before + 1 && frees[frees_before].mask == 4'hf,
         "fill_error_returns_reservation");
   check(logged(ERR_FILL_DOWNSTREAM, block), "fill_error_logged");
+
+  // A failed fill whose reservation is granted late keeps its MSHR until the
+  // grant, so the segments come back
+  frees_before = frees.size();
+  hold_grants = 1'b1;
+  clear_done(42);
+  open_mshr(OPEN_MISS, '0, block, 42, REQ_READ, 1'b1, '0, '0, resp);
+  wait_done(42, 2000);
+  wait_cycles(20);
+  check(done_seen[42] && done_resp[42] == RESP_SLVERR && !status.mshrs_empty,
+        "fill_error_waits_for_grant");
+  hold_grants = 1'b0;
+  wait_idle(500);
+  check(status.mshrs_empty && frees.size() == frees_before + 1 && frees[frees_before].mask == 4'hf,
+        "fill_error_late_grant_returned");
   fail_block.delete(block);
 endtask
 
