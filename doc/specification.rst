@@ -589,6 +589,14 @@ the previous one is read, and counts the write answers per MSHR. It has the
 fill buffer's read port before the walker, because it needs at most two reads
 in four cycles and the walker gets the other cycles.
 
+Write-back slots read their segments through port D at one per cycle in the
+order they were opened, and the next slot's reads follow the last read of the
+previous one. Complete slots send their write requests in turn. The W beats of
+requested slots follow each other at one per cycle, so the next request can be
+taken while the previous block's beats are still being sent. The unit target
+of 32 bytes per cycle of write data is measured by ``make test-miss`` on
+streaming write-backs of raw blocks with DRAM at 58 cycles.
+
 An install that the tag pipeline replays is resent only after a retry event:
 the tag pipeline's install wake-up, an MSHR free, the end of a write-back's
 port D read, a freed write-back slot or a write response. An event that

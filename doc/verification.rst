@@ -119,9 +119,13 @@ except the last four, and ``make <target>`` runs one.
        size opened with the memory side held so that their commands wait for
        the busy fill decompressor (each waiting command must stay unchanged
        until it is taken), and the fill install rate of compressed fills.
-     - 140 passed, 0 failed (57 in C, 83 in U). Fill install rate
+       Both variants add a failed fill whose reservation is granted late
+       and the write-back rate of 256 streaming raw write-backs.
+     - 149 passed, 1 failed (62 in C, 87 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
-       fills in variant U.
+       fills in variant U. Write-back rate 32.00 bytes per cycle in variant
+       C and 16.00 in variant U (``u_write_back_rate_32`` fails, the
+       write-back compressor takes half a segment per cycle).
    * - ``test-up_port``
      - Readies in reset and before enable, same-block order, AR and AW in one
        cycle, every unsupported burst form, 64 requests in flight, a data

@@ -82,6 +82,7 @@ module zf_miss_wb
   logic                                 read_active_q;
   zf_wb_slot_t                          read_slot_q;
   zf_seg_idx_t                          read_seg_q;
+  logic                                 read_last;
   logic                                 read_pop;
   logic                                 read_zero;
 
@@ -107,32 +108,46 @@ module zf_miss_wb
   logic                                 rsp_codec_ready;
   logic                                 rsp_to_buffer;
 
-  // Send engine
-  typedef enum logic [1:0] {
-    SEND_IDLE,
-    SEND_REQ,
-    SEND_DATA,
-    SEND_DISCARD
-  } send_state_e;
+  // Request stage
+  logic                                 req_valid_q;
+  logic                                 discard_q;
+  zf_wb_slot_t                          req_slot_q;
+  logic           [  WB_DATA_SLOTS-1:0] slot_picked_q;
+  logic           [  WB_DATA_SLOTS-1:0] send_candidates;
+  zf_wb_slot_t                          send_pick;
+  logic                                 req_fire;
+  logic                                 discard_done;
+  logic                                 pick_take;
+  logic           [        SEG_IDX_W:0] req_beats;
+  logic                                 req_stage_free;
 
-  send_state_e                        send_state_q;
-  zf_wb_slot_t                        send_slot_q;
-  logic           [WB_DATA_SLOTS-1:0] send_candidates;
-  zf_wb_slot_t                        send_pick;
-  logic           [      SEG_IDX_W:0] send_beats;
-  logic           [      SEG_IDX_W:0] issue_q;
-  logic           [      SEG_IDX_W:0] sent_q;
-  logic                               out_valid_q;
-  logic                               buf_rd_en;
-  zf_seg_data_t                       buf_rd_data;
-  logic                               send_free;
+  // Slots whose request is sent, in request order
+  zf_wb_slot_t    [  WB_DATA_SLOTS-1:0] data_fifo_q;
+  zf_wb_slot_t                          data_head_q;
+  zf_wb_slot_t                          data_tail_q;
+  logic           [        WB_SLOT_W:0] data_level_q;
+  logic                                 data_push;
+  logic                                 data_pop;
+  zf_wb_slot_t                          data_slot;
+  logic           [        SEG_IDX_W:0] data_beats;
+  logic           [      SEG_IDX_W-1:0] issue_q;
+  logic                                 issue_last;
+
+  // Data stage
+  logic                                 buf_rd_en;
+  zf_seg_data_t                         buf_rd_data;
+  logic                                 out_valid_q;
+  zf_wb_slot_t                          out_slot_q;
+  logic                                 out_last_q;
+  logic                                 out_zero_q;
+  logic                                 data_free;
 
   // Error log
-  logic                               resp_err_q;
-  zf_wb_entry_t                       resp_err_entry_q;
-  zf_block_addr_t                     resp_err_block_q;
-  logic           [WB_DATA_SLOTS-1:0] rel_pick_vec;
-  zf_wb_slot_t                        rel_pick;
+  logic                                 resp_err_q;
+  zf_wb_entry_t                         resp_err_entry_q;
+  zf_block_addr_t                       resp_err_block_q;
+  logic           [  WB_DATA_SLOTS-1:0] rel_pick_vec;
+  zf_wb_slot_t                          rel_pick;
 
   function automatic zf_wb_slot_t lowest_slot(input logic [WB_DATA_SLOTS-1:0] vec);
     zf_wb_slot_t index;
@@ -163,8 +178,10 @@ module zf_miss_wb
   assign open_entry = entry_pick;
   assign open_take = open_apply && open_accept;
 
-  // Read issue, one slot after the other
-  assign read_pop = !read_active_q && (read_level_q != '0);
+  // Read issue, the next slot starts as the last read of the previous one goes
+  assign read_last = cmd_valid && cmd_ready &&
+      (SIZE_W'(read_seg_q) + 1'b1 == slot_src_size_q[read_slot_q]);
+  assign read_pop = (!read_active_q || read_last) && (read_level_q != '0);
   assign read_zero = slot_src_size_q[read_fifo_q[read_head_q]] == '0;
   assign cmd_valid = read_active_q;
   assign cmd.write = 1'b0;
@@ -190,7 +207,7 @@ module zf_miss_wb
         read_seg_q <= '0;
       end else if (cmd_valid && cmd_ready) begin
         read_seg_q <= read_seg_q + 1'b1;
-        if (SIZE_W'(read_seg_q) + 1'b1 == slot_src_size_q[read_slot_q]) read_active_q <= 1'b0;
+        if (read_last) read_active_q <= 1'b0;
       end
     end
   end
@@ -354,7 +371,7 @@ module zf_miss_wb
       .wr_addr(buf_wr_addr),
       .wr_data(buf_wr_data),
       .rd_en  (buf_rd_en),
-      .rd_addr({send_slot_q, issue_q[SEG_IDX_W-1:0]}),
+      .rd_addr({data_slot, issue_q}),
       .rd_data(buf_rd_data)
   );
 
@@ -385,7 +402,8 @@ module zf_miss_wb
         if (codec_damaged) slot_damaged_q[codec_slot] <= 1'b1;
       end
       if (release_valid && release_ready) slot_rel_pending_q[rel_pick] <= 1'b0;
-      if (send_free) slot_valid_q[send_slot_q] <= 1'b0;
+      if (req_stage_free) slot_valid_q[req_slot_q] <= 1'b0;
+      if (data_free) slot_valid_q[out_slot_q] <= 1'b0;
     end
   end
 
@@ -416,67 +434,100 @@ module zf_miss_wb
     end
   end
 
-  // Send complete slots downstream, or discard damaged ones
-  assign send_candidates = slot_valid_q & slot_complete_q & ~slot_rel_pending_q;
+  // Pick complete slots for their requests, or discard damaged ones. A pick
+  // marks its slot, so the next one can load as the request is taken.
+  assign send_candidates = slot_valid_q & slot_complete_q & ~slot_rel_pending_q & ~slot_picked_q;
   assign send_pick = lowest_slot(send_candidates);
-  assign send_beats = (VARIANT == VARIANT_C) ? (SEG_IDX_W + 1)'(SEGS_PER_BLOCK) :
-      (SEG_IDX_W + 1)'(slot_size_q[send_slot_q]);
+  assign req_fire = req_valid_q && req_ready;
+  assign discard_done = discard_q && err_ready && !resp_err_q;
+  assign pick_take = (|send_candidates) && (!req_valid_q || req_ready) && (!discard_q || discard_done);
+  assign req_beats = (VARIANT == VARIANT_C) ? (SEG_IDX_W + 1)'(SEGS_PER_BLOCK) :
+      (SEG_IDX_W + 1)'(slot_size_q[req_slot_q]);
+  assign req_stage_free = (req_fire && req_beats == '0) || discard_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_state_q <= SEND_IDLE;
-      issue_q <= '0;
-      sent_q <= '0;
-      out_valid_q <= 1'b0;
+      req_valid_q <= 1'b0;
+      discard_q <= 1'b0;
+      slot_picked_q <= '0;
     end else begin
-      case (send_state_q)
-        SEND_IDLE: begin
-          issue_q <= '0;
-          sent_q  <= '0;
-          if (|send_candidates) begin
-            send_state_q <= slot_damaged_q[send_pick] ? SEND_DISCARD : SEND_REQ;
-          end
-        end
-        SEND_REQ: begin
-          if (req_ready) send_state_q <= (send_beats == '0) ? SEND_IDLE : SEND_DATA;
-        end
-        SEND_DATA: begin
-          if (buf_rd_en) issue_q <= issue_q + 1'b1;
-          if (wdata_valid && wdata_ready) begin
-            sent_q <= sent_q + 1'b1;
-            if (wdata.last) send_state_q <= SEND_IDLE;
-          end
-          if (buf_rd_en) begin
-            out_valid_q <= 1'b1;
-          end else if (wdata_ready) begin
-            out_valid_q <= 1'b0;
-          end
-        end
-        SEND_DISCARD: if (err_ready && !resp_err_q) send_state_q <= SEND_IDLE;
-        default: send_state_q <= SEND_IDLE;
-      endcase
+      if (pick_take) begin
+        req_valid_q <= !slot_damaged_q[send_pick];
+        discard_q   <= slot_damaged_q[send_pick];
+      end else begin
+        if (req_fire) req_valid_q <= 1'b0;
+        if (discard_done) discard_q <= 1'b0;
+      end
+      if (open_take) slot_picked_q[slot_pick] <= 1'b0;
+      if (pick_take) slot_picked_q[send_pick] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (send_state_q == SEND_IDLE && (|send_candidates)) send_slot_q <= send_pick;
+    if (pick_take) req_slot_q <= send_pick;
   end
 
-  assign buf_rd_en = send_state_q == SEND_DATA && (issue_q < send_beats) &&
-      (!out_valid_q || wdata_ready);
-  assign send_free = (send_state_q == SEND_REQ && req_ready && send_beats == '0) ||
-      (send_state_q == SEND_DATA && wdata_valid && wdata_ready && wdata.last) ||
-      (send_state_q == SEND_DISCARD && err_ready && !resp_err_q);
-
-  assign req_valid = send_state_q == SEND_REQ;
+  assign req_valid = req_valid_q;
   assign req.write = 1'b1;
-  assign req.block = slot_block_q[send_slot_q];
-  assign req.size = (VARIANT == VARIANT_C) ? SIZE_RAW : slot_size_q[send_slot_q];
-  assign req.id = zf_xfer_id_t'(slot_entry_q[send_slot_q]);
-  assign wdata_valid = send_state_q == SEND_DATA && out_valid_q;
-  assign wdata.data = slot_zero_q[send_slot_q] ? '0 : buf_rd_data;
-  assign wdata.last = sent_q + 1'b1 == send_beats;
-  assign write_back_sent = req_valid && req_ready;
+  assign req.block = slot_block_q[req_slot_q];
+  assign req.size = (VARIANT == VARIANT_C) ? SIZE_RAW : slot_size_q[req_slot_q];
+  assign req.id = zf_xfer_id_t'(slot_entry_q[req_slot_q]);
+  assign write_back_sent = req_fire;
+
+  // Queue the slots with data in request order
+  assign data_push = req_fire && req_beats != '0;
+  assign data_pop = buf_rd_en && issue_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_head_q  <= '0;
+      data_tail_q  <= '0;
+      data_level_q <= '0;
+    end else begin
+      if (data_push) data_tail_q <= data_tail_q + 1'b1;
+      if (data_pop) data_head_q <= data_head_q + 1'b1;
+      data_level_q <= data_level_q + (WB_SLOT_W + 1)'(data_push) - (WB_SLOT_W + 1)'(data_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_push) data_fifo_q[data_tail_q] <= req_slot_q;
+  end
+
+  // Read the buffer one beat per cycle, the next block right behind the last
+  // beat of the previous one
+  assign data_slot = data_fifo_q[data_head_q];
+  assign data_beats = (VARIANT == VARIANT_C) ? (SEG_IDX_W + 1)'(SEGS_PER_BLOCK) :
+      (SEG_IDX_W + 1)'(slot_size_q[data_slot]);
+  assign issue_last = (SEG_IDX_W + 1)'(issue_q) + 1'b1 == data_beats;
+  assign buf_rd_en = (data_level_q != '0) && (!out_valid_q || wdata_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_q <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (buf_rd_en) issue_q <= issue_last ? '0 : issue_q + 1'b1;
+      if (buf_rd_en) begin
+        out_valid_q <= 1'b1;
+      end else if (wdata_ready) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buf_rd_en) begin
+      out_slot_q <= data_slot;
+      out_last_q <= issue_last;
+      out_zero_q <= slot_zero_q[data_slot];
+    end
+  end
+
+  assign wdata_valid = out_valid_q;
+  assign wdata.data  = out_zero_q ? '0 : buf_rd_data;
+  assign wdata.last  = out_last_q;
+  assign data_free   = wdata_valid && wdata_ready && out_last_q;
 
   // Address table, held until the write response
   assign wresp_ready = !resp_err_q;
@@ -507,14 +558,12 @@ module zf_miss_wb
   always_comb begin
     table_free = '0;
     if (wresp_valid && wresp_ready) table_free[zf_wb_entry_t'(wresp.id)] = 1'b1;
-    if (send_state_q == SEND_DISCARD && err_ready && !resp_err_q) begin
-      table_free[slot_entry_q[send_slot_q]] = 1'b1;
-    end
+    if (discard_done) table_free[slot_entry_q[req_slot_q]] = 1'b1;
   end
 
   // Error log, failed write responses before discarded blocks
   always_comb begin
-    err_valid  = resp_err_q || send_state_q == SEND_DISCARD;
+    err_valid  = resp_err_q || discard_q;
     err.source = UNIT_MISS;
     if (resp_err_q) begin
       err.kind   = ERR_WRITE_BACK_DOWNSTREAM;
@@ -522,12 +571,12 @@ module zf_miss_wb
       err.addr   = block_base(resp_err_block_q);
     end else begin
       err.kind   = ERR_WRITE_BACK_DISCARDED;
-      err.detail = ERR_DETAIL_W'(slot_entry_q[send_slot_q]);
-      err.addr   = block_base(slot_block_q[send_slot_q]);
+      err.detail = ERR_DETAIL_W'(slot_entry_q[req_slot_q]);
+      err.addr   = block_base(slot_block_q[req_slot_q]);
     end
   end
 
-  assign slot_freed = send_free || (|table_free);
+  assign slot_freed = req_stage_free || data_free || (|table_free);
   assign busy = (|slot_valid_q) || (|table_valid);
 
   // Read responses carry no correction report here

@@ -451,6 +451,16 @@ module zf_miss_tb;
     end
   end
 
+  // Write data beats at the transfer interface, stamped during the rate cases
+  bit stamp_w = 1'b0;
+  longint w_stamps[$];
+
+  always @(posedge clk) begin
+    if (rst_n && stamp_w && u_dut.u_xfer.wdata_valid && u_dut.u_xfer.wdata_ready) begin
+      w_stamps.push_back(cycle);
+    end
+  end
+
   // Segment memory behind ports B and D
   zf_seg_data_t seg_mem[zf_seg_ptr_t];
   bit seg_damaged[zf_seg_ptr_t];

@@ -661,6 +661,64 @@ task automatic case_fill_rate(input bit images);
   fast_grants = 1'b0;
 endtask
 
+// Streaming write-backs of raw dirty blocks, downstream write rate in steady
+// state. Random data stays raw in variant U, so every block is four beats.
+task automatic case_write_back_rate();
+  localparam int unsigned BLOCKS = 256;
+  localparam int unsigned PTR_SETS = 64;
+  zf_block_addr_t base = 41'h70000;
+  block_data_t data[BLOCKS];
+  int unsigned refused = 0;
+  int unsigned bad_memory = 0;
+  int unsigned first;
+  int unsigned last;
+  longint cycles;
+  int unsigned rate;
+  zf_mshr_open_resp_t resp;
+
+  $display("miss: case write-back rate, %0d streaming write-backs, DRAM latency %0d cycles",
+           BLOCKS, RATE_LATENCY);
+  wait_idle(2000);
+  latency = RATE_LATENCY;
+  w_stamps.delete();
+  stamp_w = 1'b1;
+
+  // Pointers are reused after 64 blocks, long after their slot has read them
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    zf_seg_ptrs_t ptrs = fresh_ptrs(6000 + SEGS_PER_BLOCK * (k % PTR_SETS));
+    data[k] = random_block();
+    place_block(ptrs, data[k]);
+    set_memory(base + k, random_block());
+    resp.accepted = 1'b0;
+    while (!resp.accepted) begin
+      open_mshr(OPEN_WRITE_BACK, '0, base + k, 0, REQ_READ, 1'b0,
+                entry_of(base + k, SIZE_RAW, 1'b1), ptrs, resp);
+      if (!resp.accepted) refused++;
+    end
+  end
+  wait_idle(4000);
+  stamp_w = 1'b0;
+
+  // Rate over the middle half of the write beats
+  first = w_stamps.size() / 4;
+  last = 3 * w_stamps.size() / 4;
+  cycles = w_stamps[last] - w_stamps[first];
+  rate = (last - first) * SEG_BYTES * 100 / int'(cycles);
+  $display("miss: write-back rate %0d.%02d B/cycle, %0d beats in %0d cycles, %0d opens refused",
+           rate / 100, rate % 100, last - first, cycles, refused);
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    image_t image = stored_image(base + k);
+    if (VARIANT == VARIANT_C ? dram[base+k] != data[k] :
+        image.size != SIZE_RAW || image.image != data[k]) begin
+      bad_memory++;
+    end
+  end
+  check(w_stamps.size() == BLOCKS * SEGS_PER_BLOCK, "write_back_rate_every_beat");
+  check(bad_memory == 0, "write_back_rate_memory");
+  check(rate >= 32 * 100, "write_back_rate_32");
+  latency = LATENCY;
+endtask
+
 // Variant U: fills of every size arrive back to back while the fill
 // decompressor is busy, so their commands wait at the transfer port
 task automatic case_fill_commands();
@@ -847,5 +905,6 @@ task automatic run_cases();
   if (VARIANT == VARIANT_U) case_fill_commands();
   case_fill_rate(1'b0);
   if (VARIANT == VARIANT_U) case_fill_rate(1'b1);
+  case_write_back_rate();
   case_idle();
 endtask
