@@ -74,8 +74,14 @@ except the last four, and ``make <target>`` runs one.
        pick every fourth pair, and a stream with one victim per pair found at
        the head of pool 0, each against one pair per four cycles. Every insert
        and replace sends new tag bits, and every victim and offer must carry
-       the bits of its tag ID's last insert
-     - 13 passed, 1 failed (``stream_victims_rate``, 4.14 cycles per pair)
+       the bits of its tag ID's last insert. A dropped victim that is then
+       referenced, evicted and replaced must leave the lists intact, and tag
+       bits damaged by back door must go out with the victim and an offer and
+       be counted and logged once each. A stream of ticks, replacements and
+       references back to back must match the model
+     - 17 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       2.85 with a victim every fourth pair, 10.78 cycles per tick with a
+       replacement and a reference)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable
@@ -102,10 +108,13 @@ except the last four, and ``make <target>`` runs one.
        their entries, one line read for every op of a missing line, hits
        under a miss, six line misses at once with two in one set, op order on
        one block across misses and behind a block write in flight, and the
-       store rate with half of the lookups missing, and fills with the read
-       data ready held. Every case watches that no SMT line write describes
-       a run whose data write has no response yet.
-     - 18 passed, 0 failed
+       store rate with half of the lookups missing, fills with the read data
+       ready held, and a stream of fills whose SMT lines are fetched ahead.
+       Every case watches that no SMT line write describes a run whose data
+       write has no response yet. The three rate cases run in processes of
+       their own, so that the random answer order of the DRAM model in them
+       does not depend on the other cases.
+     - 19 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
@@ -127,11 +136,15 @@ except the last four, and ``make <target>`` runs one.
        C and 16.00 in variant U (``u_write_back_rate_32`` fails, the
        write-back compressor takes half a segment per cycle).
    * - ``test-up_port``
-     - Readies in reset and before enable, same-block order, AR and AW in one
-       cycle, every unsupported burst form, 64 requests in flight, a data
-       error beat, maintenance by address, random traffic, reset in the
-       middle of traffic
-     - 32 passed, 0 failed
+     - Both variants. Readies in reset and before enable, same-block order,
+       AR and AW in one cycle, every unsupported burst form, the
+       ``SMT_SIZE`` limit (served in variant C), 64 requests in flight, a
+       data error beat, one error log entry and one counter step for every
+       damaged raw hit beat with the log holding back, no entry for a
+       decompressor error beat, the port's share of the hit latency,
+       maintenance by address, random traffic, reset in the middle of
+       traffic
+     - 72 passed, 0 failed (36 in C, 36 in U)
    * - ``test-tag_pipe``
      - Hits in primary ways and at every chain position with data, installs,
        chain growth to eight nodes, write hits, same-set serialization,
@@ -173,9 +186,11 @@ except the last four, and ``make <target>`` runs one.
      - 293 passed, 0 failed
    * - ``test-top-sim``
      - The top-level C++ harness of variant C at 128 sets built by the
-       simulator, without the back-door error cases: enable and reset
-       values, AR and AW in one cycle, 64 in flight, unsupported bursts,
-       per-ID order, strobes, reset in mid-traffic
+       simulator from the same sources as the Verilator build: enable and
+       reset values, AR and AW in one cycle, 64 in flight, unsupported
+       bursts, per-ID order, strobes, reset in mid-traffic. The back-door
+       error cases are not run there, because they fail at once without the
+       symbol table
      - 7 passed, 0 failed
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
@@ -224,8 +239,9 @@ Harness
 The top-level testbench is a C++ harness around ``zf_slice``. It runs under
 Verilator through a thin adapter, and the simulator builds the same harness
 through its Verilator-compatible front end (``test-top-sim``, variant C).
-Its model has no symbol table, so that build leaves out the back-door RAM
-access and the error cases that use it. Line and branch coverage are
+Its model has no symbol table, so the harness, which looks for Verilator's
+symbol-table header, builds the back-door RAM access without its scope walk
+and registers the error cases that use it as cases that fail at once. Line and branch coverage are
 counted under Verilator only.
 Every bound checker of the design is compiled in, and an assertion failure
 fails the test. Flops and RAM models start from random values drawn from the
@@ -484,6 +500,11 @@ Directed
      - ENABLE cleared and set with traffic, COMP_ENABLE off and on
    * - test_counters
      - Every counter against the model, COUNTER_CLEAR
+   * - ``c_miss_counts``, ``u_miss_counts``
+     - 4,096 reads and then 4,096 full-sector writes of distinct blocks at the
+       full request rate, DRAM at 58 cycles, so the MSHRs stay full:
+       ``READ_MISSES`` and ``WRITE_MISSES`` each count exactly the 4,096
+       requests, and no hit is counted
    * - test_error_log
      - Fill to 8 entries, overflow, pop order
 
@@ -529,7 +550,10 @@ Corner cases of the requirements
      - Whole-slice clean-invalidate with full MSHRs, a full recompression
        queue and writes in the request table. Reads queued after START are
        not accepted until the operation ends, and memory then holds every
-       write accepted before START
+       write accepted before START. Acceptance may reopen as soon as
+       ``MAINT_BUSY`` falls, a few cycles before the STATUS read that shows it
+       returns, so an accept counts against the slice only up to the last
+       STATUS read that returned ``MAINT_BUSY`` set
    * - test_pointer_double_error
      - A double error in each pointer position is reported, the block dropped
        and the pointer never followed
@@ -649,37 +673,48 @@ pointer or a data word through the error injector.
      - 32 misses into a full set of dirty blocks write back each of the 32
        once
 
+In variant U a block that was never written has size 0, so its fill reads
+only its SMT entry and moves no block data. Cases whose stimulus needs fills
+that hold DRAM reads open or move bytes therefore write their blocks first in
+variant U: ``u_mshr_taken_twice``, ``u_flush_full_queues``,
+``u_chained_miss_bandwidth``, ``u_tick_backlog`` and both
+``u_miss_bandwidth`` cases. Both sectors of every block that the case later
+fills get random data, which stays raw, and a whole-slice clean-invalidate
+then leaves the slice empty. Each fill then reads four beats, as in variant
+C, and the later reads are checked against the written data. The fill
+figures of rows 7 and 8 count block data only, so the SMT line reads and
+stack beats of variant U are left out. The variant C runs are unchanged.
+
 Ordering
 --------
 
 Each test below reproduces one counterexample of the Ordering models at the
 top level. Its stimulus and expected outcome are described in the file of the
-same name, without the ``test_`` or ``test_u_`` prefix, in
-``dv/tests/cases/ordering/``.
+same name, without the variant prefix, in ``dv/tests/cases/ordering/``.
 
 .. list-table::
    :header-rows: 1
    :widths: 42 58
 
-   * - Test
+   * - Cases
      - Checks
-   * - test_mshr_merge_after_port_b_write
+   * - ``c_mshr_merge_after_port_b_write``, ``u_mshr_merge_after_port_b_write``
      - A write whose lookup arrives after the MSHR's port B write has started
        is retried and hits the installed block, so a later read returns it
-   * - test_u_store_write_back_order
+   * - ``c_store_write_back_order``, ``u_store_write_back_order``
      - Two write-backs of one block in one run, with DRAM completing them in
        reverse order, leave the newer data in memory
-   * - test_walker_replay_issue_stall
+   * - ``c_walker_replay_issue_stall``, ``u_walker_replay_issue_stall``
      - A lookup in the walker while an eviction of its set waits at the issue
        stage, and the pipeline drains
-   * - test_mshr_taken_twice
+   * - ``c_mshr_taken_twice``, ``u_mshr_taken_twice``
      - Two misses in consecutive cycles with one MSHR free, and only the
        first takes it
-   * - test_writeback_response_before_write_stage
+   * - ``c_writeback_response_before_write_stage``, ``u_writeback_response_before_write_stage``
      - A miss whose block leaves the write-back table between its compare and
        write stages, swept over a few cycles, and no request waits for a
        wake-up that has passed
-   * - test_victim_picked_before_install_write
+   * - ``c_victim_picked_before_install_write``, ``u_victim_picked_before_install_write``
      - A global victim picked between an install's compare and write stages
        is not evicted by the install, and the pool lists stay intact
 
@@ -1374,10 +1409,10 @@ a second run of the three killed them.
    * - M23
      - up_port
      - data
-     - ``zf_up_port.sv:191``
+     - ``zf_up_port.sv:206``
      - lt_to_le
-     - survived
-     - waived, see below
+     - killed
+     - new case, see below
    * - M24
      - miss
      - data
@@ -1512,99 +1547,117 @@ The survivors and how each was dealt with:
 * M33. A read hit no longer sends its reference to the replacement engine.
   The new case reads a block it has just installed and checks that a
   reference with the block's tag ID reaches the replacement interface.
-* M23 is waived. The mutant moves the variant U address limit of the upstream port
-  by one, and the line is elaborated in variant U only, while the unit
-  testbench of the upstream port is built for variant C only. The range check
-  is left to the variant U cases of the top-level suite.
+* M23. The mutant moves the variant U address limit of the upstream port by
+  one. The line is elaborated in variant U only, and the unit testbench was
+  built for variant C only, so the mutant survived and was waived. The
+  testbench is now built and run for both variants, and the new case
+  ``smt_size_range`` sends reads and writes just below, at and above
+  ``SMT_SIZE``. It kills the mutant (``scripts/mutants.py run --unit
+  up_port``: M08 and M23 killed, 2 passed, 0 failed), and the waiver is
+  removed.
 
 Continuous integration
 ======================
 
 ``.ci/run`` installs the packages the build uses (the compiler cache among
-them), checks that the tools are installed and runs ``make ci``. The target
-runs every lint build, every elaboration build, every test target, every
-simulator testbench and the mutants, each as a make call of its own, through
-``scripts/run_tests.sh``. Each call writes its log to ``build/ci``. When all
-have finished, the logs are printed in a fixed order, longest target first,
-followed by the wall-clock and CPU time of every target, the known failures
-and the line ``total: N passed, M failed``. An elaboration build prints no
-result line, so its exit code counts as one passed or failed check.
+them), checks that the tools are installed and runs ``make ci`` with one job
+slot per core. Every check of the run is a make rule of its own, called a
+step: each test target, the two lint runs, every elaboration build, every
+simulator testbench and the planted faults, and also the variant C and U
+builds of the top-level suite, which ``test-top`` and ``test-top-smoke``
+share. One make process schedules all steps through its jobserver, and every
+make below a step takes its slots from the same pool. Inside a step the work
+is split the same way. ``scripts/run_cases.sh`` writes one make rule per case
+of the top-level suite, ``scripts/mutants.py run`` writes one per planted
+fault, and a make call below the step runs them. No script takes slots from
+the jobserver by hand.
 
-All targets share one make jobserver of ``JOBS`` slots (the number of cores
-by default). A target takes a slot to start, and the compile jobs of the
-simulator builds and the cases of the top-level suite take theirs from the
-same pool, so the machine is never asked for more than ``JOBS`` jobs by
-these. The planted-fault run, the lint builds and the four-state simulator
-keep their own job counts.
+A step runs through ``scripts/run_step.sh``, which calls one make target
+under a wall-clock limit, writes its output to ``build/ci/<target>.log`` and
+notes its exit code, wall-clock and CPU time. The script always succeeds, so
+a failed step never stops the others. When every step has ended,
+``scripts/run_tests.sh -r`` prints the logs in a fixed order, adds up the
+result lines, counts the cases of ``dv/known_failures.txt`` apart and ends
+with the start and end of every step, its wall-clock and CPU time and the
+line ``total: N passed, M failed``. An elaboration build prints no result
+line, so its exit code counts as one passed or failed check. A shared build
+counts only when it failed. You can run a subset the same way, for example
+``make ci CI_BUILDS= CI_TARGETS="test-regs test-model"``.
 
-Within a target the work is split as well. ``lint-verilator`` and
-``lint-slang`` run their builds in parallel. The simulator builds of the
-slice verilate once and then compile the model's files (not grouped, so
-that they spread over the slots) at ``-O1``. ``test-top`` builds variants C
-and U at once and runs every case of the top-level suite as a process of its
-own, both variants in one pool, the longest cases first. The case
-``u_dram_traffic`` reads the reference figure that ``c_dram_traffic``
-writes, so it starts only after that case has finished. A case that stops
-before its result line fails under its own name, and its wall-clock limit is
-``TOP_TESTS_TIMEOUT`` (600 s). The run ends with the ten slowest cases.
-``test-top-smoke`` links its program against the variant C model of the
-suite instead of building a model of its own, and a lock keeps the two
-targets from building that folder at once. Every simulator build goes
-through ``ccache`` when it is installed, with the cache in the build folder,
-so the copies of the planted-fault run compile only the files that their
-fault changes.
+Make starts the steps in a fixed order as slots come free, the two builds of
+the suite first, because the suite's cases are the longest chain. The other
+builds of the slice (``test-top-full`` and ``test-top-sim``) wait for these
+two, and the planted faults wait for the unit tests, so that the copies find
+the unchanged files of every testbench in the compiler cache. The suite runs
+the cases of ``TOP_TESTS_FIRST`` first, longest first, and ``u_dram_traffic``
+starts only after ``c_dram_traffic`` has written its reference figure. The
+planted faults run at most ``MUTANTS_JOBS`` at once (half the slots), because
+each fault's testbench build runs a parallel compile of its own. For the same
+reason the lint runs, which start their builds on their own, run one build
+at a time in their one slot during CI.
 
-The aim for ``make ci`` on a clean clone is ten minutes on 8 cores, and it is
-missed. The last run of ``.ci/run`` on a clean clone of the older build, on an
-8-core machine with no other work, took 22 minutes 28 seconds. Its longest
-targets were ``test-top`` (1,347 s, most of it the two builds),
-``test-top-smoke`` (834 s), ``test-mutants`` (592 s), ``lint-verilator``
-(544 s) and ``test-top-full`` (428 s).
+Limits
+------
 
-The build was then measured by CPU time, on clean clones, on a machine shared
-with other work at a load average between 35 and 70 on 8 cores, so the wall
-times are far above those of an idle machine. Neither run was let finish the
-top-level targets. In the older build every top-level model was compiled at
-``-O2`` (the ``-O2`` of ``CXXFLAGS`` came after the ``-O1`` of the model's
-rules) in three large grouped files, and after 130 minutes the two builds of
-``test-top`` had taken more than 800 s of CPU time and the smoke test's own
-build more than 830 s, none of them finished. The variant C build of the
-current ``make top-tests-c-bin`` takes 419 s of CPU time from verilation to
-the linked program, and the smoke test links against it in 4 s. The later
-run was on a newer tree, with more RTL and more top-level cases, and the same
-30 planted faults and 37 lint builds.
+Every case, fault, step and the run as a whole has a wall-clock limit. A
+limit sends TERM and, when that is not enough, KILL 10 to 120 s later. A
+case, fault or step that reaches its limit fails under its own name as timed
+out. When the run limit is reached, every step still running is stopped and
+fails as stopped from outside, and the run lists these steps before the
+report. A nested ``timeout`` starts a process group of its own, so the step
+script also finds the processes of a stopped step by a marker in their
+environment and stops them.
 
-.. list-table:: CPU time of CI targets, older and current build
+.. list-table:: Wall-clock limits
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 50 15 35
 
-   * - Target
-     - Older (s)
-     - Current (s)
-     - Note
-   * - Variant C build of the top-level suite
-     - over 400, unfinished
-     - 419
-     - model at ``-O1``, not grouped
-   * - ``test-top-smoke`` build
-     - over 830, unfinished
-     - 4
-     - links against the suite's model
-   * - ``test-mutants``
-     - 3,508
-     - 2,587
-     - compiler cache; one fault's line is gone in the newer tree
+   * - Scope
+     - Limit (s)
+     - Variable
+   * - One case of the top-level suite
+     - 600
+     - ``TOP_TESTS_TIMEOUT``
+   * - The build and the test of one planted fault, each
+     - 1,200
+     - ``MUTANTS_TIMEOUT``
+   * - A step without a limit of its own
+     - 900
+     - ``CI_STEP_LIMIT``
+   * - ``test-top``
+     - 2,700
+     - ``CI_LIMITS``
+   * - ``test-top-full``, ``test-mutants``
+     - 2,400
+     - ``CI_LIMITS``
+   * - Variant builds of the suite, ``test-top-sim``
+     - 1,500
+     - ``CI_LIMITS``
    * - ``lint-verilator``
-     - 208
-     - 244
-     - same builds on the larger RTL of the newer tree
-   * - ``test-ctrl``, ``test-codec``, ``test-alloc``, ``test-data_array``
-     - 403
-     - 174
-     - compiler cache shared with the fault copies
+     - 1,200
+     - ``CI_LIMITS``
+   * - ``make ci`` as a whole
+     - 4,800
+     - ``CI_LIMIT``
+   * - ``make ci`` within ``.ci/run``
+     - 5,400
+     -
 
-Whether ten minutes is reached on an idle machine is not known yet, because
-no run has finished the top-level targets. The longest cases of the suite
-run for several minutes each under load (``u_whole_clean_compare``,
-``u_victim_search_busy_pool``, ``c_dram_traffic``), so the suite's cases
-alone come close to the aim once the two builds have finished.
+The CI of the earlier build did not finish within the runner's limit of two
+hours. Its scripts took slots from the make jobserver themselves, by reading
+one token at a time from the jobserver's named pipe with the shell's ``read``
+and a time-out of one second, and two of them did so at once. Bash waits for
+such a read in ``pselect`` and then reads from the blocking pipe. When one
+token comes back while two scripts wait, both wake up, one takes the token
+and the other blocks in the read past its time-out. When the next token
+comes, the blocked read takes it, finds its time-out passed and returns the
+time-out status with the token in its variable. The script took that as no
+token, so the token was lost. Once every token was lost, the runner blocked
+in its read for ever, and it did not report the steps that had finished
+meanwhile. This was reproduced outside the project with eight shells that
+wait 2 s for a token, one token given after 0.5 s and eight more after 3.5 s.
+In one of three rounds two reads returned the time-out status with a token
+in their variable, and those two tokens were gone from the pipe. A make process stopped by a
+limit loses the tokens of its running jobs as well, so a step that reaches
+its limit leaves the rest of the run with fewer slots. It cannot block the
+run, because every make always keeps one slot of its own.

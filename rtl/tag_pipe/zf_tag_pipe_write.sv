@@ -413,6 +413,7 @@ module zf_tag_pipe_write
       replay_valid = 1'b1;
       count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(1);
       err_valid = 1'b1;
+      err_data.addr = block_base(block_of('0, op.set));
       if (entry_double != '0) begin
         edit.row.way[bad_way] = '0;
         err_data.kind = ERR_TAG_UNCORRECTABLE;
@@ -433,6 +434,7 @@ module zf_tag_pipe_write
           end
         end
         err_data.kind = ERR_LINK_UNCORRECTABLE;
+        err_data.detail = ERR_DETAIL_W'(walk.node[cut_len[CHAIN_LEN_W-2:0]]);
       end else begin
         edit.row.header.chain_valid[{bad_node, bad_slot}] = 1'b0;
         edit.row.header.partial[{bad_node, bad_slot}] = '0;
@@ -442,6 +444,7 @@ module zf_tag_pipe_write
         edit.node_data.set = op.set;
         edit.node_data.entry[bad_slot] = '0;
         err_data.kind = ERR_TAG_UNCORRECTABLE;
+        err_data.detail = ERR_DETAIL_W'(tag_id_chained(walk.node[bad_node], bad_slot));
         repl_valid = 1'b1;
         repl_op.kind = REPL_REMOVE;
         repl_op.tag_id = tag_id_chained(walk.node[bad_node], bad_slot);
@@ -787,6 +790,8 @@ module zf_tag_pipe_write
         end
 
         // -----------------------------------------------------------------
+        // The recompression controller counts starts, skips, commits and
+        // aborts from these answers, cancelled commits included
         OPK_START: begin
           start_valid = 1'b1;
           start_data.block = block_of(entry.tag, op.set);
@@ -796,10 +801,8 @@ module zf_tag_pipe_write
               op.id_ptr_bad == '0 && recomp_match(recomp_active, recomp_id, op.tag_id) == '0) begin
             start_data.status = START_ACCEPTED;
             recomp_set = 1'b1;
-            count[CNT_RECOMP_STARTED] = COUNT_STEP_W'(1);
           end else begin
             start_data.status = START_SKIPPED;
-            count[CNT_RECOMP_SKIPPED] = COUNT_STEP_W'(1);
           end
         end
 
@@ -815,10 +818,8 @@ module zf_tag_pipe_write
             free_valid = op.size < SIZE_RAW && op.size != '0;
             free_data.mask = ptr_mask(op.size);
             free_data.ptrs = op.ptrs;
-            count[CNT_RECOMP_ABORTED] = COUNT_STEP_W'(1);
           end else begin
             commit_data.status = COMMIT_DONE;
-            count[CNT_RECOMP_COMMITTED] = COUNT_STEP_W'(1);
             new_entry = entry;
             row_write = 1'b1;
             if (op.size >= SIZE_RAW) begin
