@@ -288,14 +288,16 @@ The replacement engine keeps, per tag ID, a next link and a previous link
 tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
 an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
 word names no pool. A picked victim and a removed tag get a cleared word, so a
-later operation on a tag that is in no pool never follows its stale links. It also keeps the tag bits of every tag ID with their own SECDED code, in
-two RAMs with one read and one write port each, selected by the tag ID's low
-bit. An insert or a replace writes them when the engine carries it out, and a
-victim pick or an offer reads them. A victim pick takes its RAM in the cycle of
-the pick, and the two oldest offers read in the same cycle from the RAMs left
-over, in queue order, so offers leave at one per cycle beside the picks. The
-heads and tails of the four pools, their occupancies and the next two IDs
-behind every head are held in flops. A tag is in exactly one of three
+later operation on a tag that is in no pool never follows its stale links.
+
+The engine also keeps the tag bits of every tag ID with their own SECDED code,
+in two RAMs with one read and one write port each, selected by the tag ID's
+low bit. An insert or a replace writes them when the engine carries it out,
+and a victim pick or an offer reads them. A victim pick takes its RAM in the
+cycle of the pick, and the two oldest offers read in the same cycle from the
+RAMs left over, in queue order, so offers leave at one per cycle beside the
+picks. The heads and tails of the four pools, their occupancies and the next
+two IDs behind every head are held in flops. A tag is in exactly one of three
 places: a pool list, the pending-victim table (8 entries), or nowhere
 (invalid).
 
@@ -389,7 +391,11 @@ Cycle  Stage      Work
 ====== ========== ===========================================================
 
 The row, node and pointer RAM accesses of the write stage are made one cycle
-later from registers, and the bank stays busy for that cycle. The issue stage
+later from registers, and the bank stays busy for that cycle. Completions
+decided by the write stage, or by the pointer stage of a hit whose pointers
+were read early, also enter the completion queue one cycle later from
+registers. The hit latencies that ``c_read_hit_latency`` measures in
+``test-top`` did not change with this register. The issue stage
 checks registered per-bank flags, set for every bank that an issue, a stage or
 a walker can occupy in the next cycle. A bank therefore also stays blocked for
 one cycle after an operation without a RAM write leaves the write stage, and
@@ -600,6 +606,14 @@ the previous one is read, and counts the write answers per MSHR. It has the
 fill buffer's read port before the walker, because it needs at most two reads
 in four cycles and the walker gets the other cycles.
 
+Write-back slots read their segments through port D at one per cycle in the
+order they were opened, and the next slot's reads follow the last read of the
+previous one. Complete slots send their write requests in turn. The W beats of
+requested slots follow each other at one per cycle, so the next request can be
+taken while the previous block's beats are still being sent. The unit target
+of 32 bytes per cycle of write data is measured by ``make test-miss`` on
+streaming write-backs of raw blocks with DRAM at 58 cycles.
+
 An install that the tag pipeline replays is resent only after a retry event:
 the tag pipeline's install wake-up, an MSHR free, the end of a write-back's
 port D read, a freed write-back slot or a write response. An event that
@@ -708,6 +722,13 @@ when the allocator asked for it, so the tick of a miss always comes before the
 searches that its own reservation causes, and later ticks wait behind the
 search. Once started, a search runs to its end before any other operation
 continues.
+
+A reference reads only the tag's state word and writes it back with the bit
+set, so references follow each other at one per cycle. While references are
+in flight no other operation starts, because each one's state word is read
+before it is written. A reference to a word whose earlier write still waits is
+held back until that write is done. A removal or a replacement reads the
+tag's links as well and takes four cycles.
 
 The engine never drops an offer. It holds its list changes while its own offer
 queue is nearly full, so the offers wait instead. Only the recompression queue
@@ -963,8 +984,10 @@ blocking other entries.
 
 When only one entry is free and an AR and an AW are offered together, the port
 holds both for up to 16 cycles, so that the pair can be taken in one cycle once
-a second entry frees. After that wait, AR and AW take the last entry in turn.
-An AR or AW offered alone takes the last entry at once.
+a second entry frees. It holds them only while a second entry is on its way: a
+last R beat or a B is offered, or an entry freed in the cycle before is not yet
+free for a new request. Otherwise, and after the 16 cycles, AR and AW take the
+last entry in turn. An AR or AW offered alone takes the last entry at once.
 
 An R burst starts when its entry has been answered (its pipeline pass is done,
 or its MSHR has answered it) and its critical beat is in the read buffer. The
@@ -1027,7 +1050,9 @@ Downstream
 ----------
 
 A failed fill answers every target of the MSHR with SLVERR, performs none of
-its writes and installs nothing. The reservation is returned. A failed
+its writes and installs nothing. The reservation is returned. If it has not
+been granted yet when the targets are answered, the MSHR stays busy until the
+grant arrives and then returns the segments. A failed
 write-back is logged. The block has already left the cache, so its memory copy
 is undefined until it is written again. The outcome of every failed transaction
 and the kinds logged are given in the Interface specification, section
@@ -1460,17 +1485,24 @@ If the read fails, the operation that missed is answered with SLVERR and kind
 5 (fill) or 6 (write-back) is logged. A victim already written back stays in
 its way, clean, and the parked operations look up again.
 
-Fills of consecutive SMT lines are served ahead of time. When a fill's line
-is the line after that of the fill before it, for the second time in a row,
-the store fetches the lines up to 6 past it that are not yet cached or on
-their way. Write-backs leave this record alone, because they arrive in
+Fills of consecutive SMT lines are served ahead of time. The store keeps the
+newest line of the fills it accepts. A fill up to 8 lines past it moves the
+stream on, a fill up to 48 lines before it leaves it alone (the miss engine
+sends the fills of a stream out of order by up to about 30 lines), and any
+other fill starts a new stream. On the fourth move in a row, and on every move after it, the
+store fetches the lines up to 6 past the newest one that are not yet cached
+or on their way. Write-backs are not counted, because they arrive in
 eviction order. A prefetch is looked up like an operation, ahead of the
 waiting operations but at most one at a time, and it takes a miss entry only
 while more than two are free, so that two are always left to the operations.
 A prefetch that finds the set busy or no spare entry is tried again. A failed
 prefetch read answers no operation. Its parked operations look up again and
 miss, and the failure is then logged with their own line read. No line past
-the SMT end is fetched.
+the SMT end is fetched. The window runs from the next line not yet
+fetched to 6 lines past the newest line, and a window that the stream has
+overtaken or that lies past that reach starts again at the line after the
+newest one. The window is emptied when the store is disabled or a metadata
+write-back is asked for.
 
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. Up to 4 SMT line writes wait
@@ -1488,11 +1520,19 @@ reads in flight downstream. On the store miss workload of the same document,
 where about half of the lookups miss, it moves one block every 7.04 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
-consecutive raw blocks, whose 256 SMT lines are twice the metadata cache, it
-moves one fill every 4.44 cycles against the 4.25 that the read data port
-allows with one line beat for every four blocks (case ``stream_prefetch``, at
-most 5). Without the prefetch the same stream took 6.40 cycles. Each rate
-case runs in a process of its own (Test plan, unit tests).
+consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
+each fill sent up to 8 lines late at random, it moves one fill every 4.56
+cycles against the 4.25 that the read data port allows with one line beat
+for every four blocks (case ``stream_prefetch``, at most 5). Without the
+prefetch the same stream took 5.77 cycles. Each rate case runs in a process
+of its own (Test plan, unit tests).
+
+For the same reason a stream of raw fills whose SMT lines all miss the
+metadata cache can carry at most 16 block beats in every 17 beats of the
+read data port, which is 30.1 bytes of block data per cycle. The top-level
+miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.28
+bytes per cycle, a little above that because some of its lines are still
+cached, against the target of 32.
 
 Metadata cache
 --------------

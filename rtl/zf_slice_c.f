@@ -89,6 +89,7 @@ rtl/ctrl/zf_ctrl_seq.sv
 rtl/ctrl/zf_ctrl_maint.sv
 rtl/ctrl/zf_ctrl.sv
 rtl/mem_store/zf_mem_store_pkg.sv
+rtl/mem_store/zf_mem_store_md_if.sv
 rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv
@@ -99,6 +100,8 @@ rtl/mem_store/zf_mem_store_ops.sv
 rtl/mem_store/zf_mem_store_miss.sv
 rtl/mem_store/zf_mem_store_stream.sv
 rtl/mem_store/zf_mem_store_lines.sv
+rtl/mem_store/zf_mem_store_lookup.sv
+rtl/mem_store/zf_mem_store_lineq.sv
 rtl/mem_store/zf_mem_store_decide.sv
 rtl/mem_store/zf_mem_store_pipe.sv
 rtl/mem_store/zf_mem_store_events.sv

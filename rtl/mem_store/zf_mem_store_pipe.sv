@@ -4,126 +4,92 @@ module zf_mem_store_pipe
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  enabled,
-    input  zf_addr_t                              smt_base,
-    input  zf_line_num_t                          smt_lines,
-    input  zf_addr_t                              heap_base,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    enabled,
+    input  zf_addr_t                                smt_base,
+    input  zf_line_num_t                            smt_lines,
+    input  zf_addr_t                                heap_base,
     // Block requests
-    input  logic                                  req_valid,
-    output logic                                  req_ready,
-    input  zf_xfer_req_t                          req,
+    input  logic                                    req_valid,
+    output logic                                    req_ready,
+    input  zf_xfer_req_t                            req,
     // Write data slots
-    input  logic                                  slot_free_found,
-    input  zf_data_slot_t                         slot_free,
-    output logic                                  slot_take,
-    input  logic                                  slot_receiving,
-    input  logic           [      DATA_SLOTS-1:0] slot_filled,
-    output logic                                  slot_release,
-    output zf_data_slot_t                         slot_release_idx,
-    output logic                                  block_read,
-    output zf_data_slot_t                         block_slot,
-    input  logic                                  block_held,
-    output logic                                  block_taken,
+    input  logic                                    slot_free_found,
+    input  zf_data_slot_t                           slot_free,
+    output logic                                    slot_take,
+    input  logic                                    slot_receiving,
+    input  logic                   [DATA_SLOTS-1:0] slot_filled,
+    output logic                                    slot_release,
+    output zf_data_slot_t                           slot_release_idx,
+    output logic                                    block_read,
+    output zf_data_slot_t                           block_slot,
+    input  logic                                    block_held,
+    output logic                                    block_taken,
     // Local answers
-    output logic                                  answer_valid,
-    output zf_answer_t                            answer,
-    input  logic                                  answer_ready_r,
-    input  logic                                  answer_ready_b,
+    output logic                                    answer_valid,
+    output zf_answer_t                              answer,
+    input  logic                                    answer_ready_r,
+    input  logic                                    answer_ready_b,
     // Metadata write-back of the whole cache
-    input  logic                                  flush_valid,
-    output logic                                  flush_ready,
-    output logic                                  flush_done,
-    input  logic                                  flush_done_ready,
-    output logic                                  flush_error,
+    input  logic                                    flush_valid,
+    output logic                                    flush_ready,
+    output logic                                    flush_done,
+    input  logic                                    flush_done_ready,
+    output logic                                    flush_error,
     // Metadata cache
-    output logic                                  md_lookup,
-    output zf_line_num_t                          md_lookup_line,
-    input  logic                                  md_result_valid,
-    input  logic                                  md_result_hit,
-    input  zf_md_way_t                            md_result_way,
-    input  zf_md_way_t                            md_result_victim,
-    input  logic                                  md_result_victim_dirty,
-    input  zf_md_row_t                            md_result_row,
-    input  logic           [         MD_WAYS-1:0] md_result_valid_ways,
-    input  logic           [         MD_WAYS-1:0] md_result_dirty_ways,
-    input  logic                                  md_result_corrected,
-    input  logic                                  md_result_damaged,
-    output logic                                  md_data_read,
-    output zf_md_loc_t                            md_data_loc,
-    input  logic                                  md_data_valid,
-    input  zf_smt_line_t                          md_data_line,
-    input  logic                                  md_data_corrected,
-    input  logic           [ENTRIES_PER_LINE-1:0] md_data_damaged_entries,
-    output logic                                  md_update,
-    output zf_md_loc_t                            md_update_loc,
-    output zf_smt_line_t                          md_update_line,
-    output logic                                  md_install,
-    output zf_md_loc_t                            md_install_loc,
-    output zf_md_tag_t                            md_install_tag,
-    output zf_smt_line_t                          md_install_line,
-    output logic                                  md_clean,
-    output zf_md_loc_t                            md_clean_loc,
-    output logic                                  md_drop,
-    output zf_md_loc_t                            md_drop_loc,
-    output logic                                  md_touch,
-    output zf_md_loc_t                            md_touch_loc,
-    input  logic           [        MD_LINES-1:0] md_dirty_ways,
+           zf_mem_store_md_if.user                  md,
     // Allocation queue
-    output logic                                  hq_push,
-    output zf_heap_push_t                         hq_entry,
-    output zf_block_addr_t                        hq_query_block,
-    input  logic                                  hq_match,
-    input  zf_data_slot_t                         hq_match_slot,
-    input  zf_size_t                              hq_match_size,
-    input  logic                                  replay_valid,
-    input  zf_heap_head_t                         replay_head,
-    output logic                                  replay_done,
-    output logic                                  replay_error,
-    output logic                                  replay_need_run,
+    output logic                                    hq_push,
+    output zf_heap_push_t                           hq_entry,
+    output zf_block_addr_t                          hq_query_block,
+    input  logic                                    hq_match,
+    input  zf_data_slot_t                           hq_match_slot,
+    input  zf_size_t                                hq_match_size,
+    input  logic                                    replay_valid,
+    input  zf_heap_head_t                           replay_head,
+    output logic                                    replay_done,
+    output logic                                    replay_error,
+    output logic                                    replay_need_run,
     // Downstream commands
-    output logic                                  rd_valid,
-    input  logic                                  rd_ready,
-    output zf_down_cmd_t                          rd_cmd,
-    output logic                                  wr_valid,
-    input  logic                                  wr_ready,
-    output zf_down_cmd_t                          wr_cmd,
-    output logic                                  wr_line,
-    output zf_smt_line_t                          wr_line_data,
-    output zf_run_t                               check_base,
-    output zf_run_t                               check_end,
-    output logic                                  check_write,
-    output zf_block_addr_t                        track_block,
-    input  logic                                  hazard,
-    output zf_line_num_t                          query_line,
-    input  logic                                  line_busy,
-    input  logic                                  meta_r_valid,
-    input  logic           [       DOWN_ID_W-1:0] meta_r_id,
-    input  zf_seg_data_t                          meta_r_data,
-    input  logic                                  meta_r_error,
-    input  logic                                  meta_b_valid,
-    input  logic           [       DOWN_ID_W-1:0] meta_b_id,
-    input  logic                                  meta_b_error,
+    output logic                                    rd_valid,
+    input  logic                                    rd_ready,
+    output zf_down_cmd_t                            rd_cmd,
+    output logic                                    wr_valid,
+    input  logic                                    wr_ready,
+    output zf_down_cmd_t                            wr_cmd,
+    output logic                                    wr_line,
+    output zf_smt_line_t                            wr_line_data,
+    output zf_run_t                                 check_base,
+    output zf_run_t                                 check_end,
+    output logic                                    check_write,
+    output zf_block_addr_t                          track_block,
+    input  logic                                    hazard,
+    output zf_line_num_t                            query_line,
+    input  logic                                    line_busy,
+    input  logic                                    meta_r_valid,
+    input  logic                   [ DOWN_ID_W-1:0] meta_r_id,
+    input  zf_seg_data_t                            meta_r_data,
+    input  logic                                    meta_r_error,
+    input  logic                                    meta_b_valid,
+    input  logic                   [ DOWN_ID_W-1:0] meta_b_id,
+    input  logic                                    meta_b_error,
     // Events
-    output logic                                  front_event_valid,
-    output zf_err_kind_e                          front_event_kind,
-    output zf_addr_t                              front_event_addr,
-    output logic                                  line_event_valid,
-    output zf_err_kind_e                          line_event_kind,
-    output zf_addr_t                              line_event_addr,
-    output logic                                  write_event_valid,
-    output zf_addr_t                              write_event_addr,
-    output logic                                  count_hit,
-    output logic                                  count_miss,
-    output logic                                  count_corrected,
-    output logic                                  count_uncorrectable,
-    output logic                                  idle
+    output logic                                    front_event_valid,
+    output zf_err_kind_e                            front_event_kind,
+    output zf_addr_t                                front_event_addr,
+    output logic                                    line_event_valid,
+    output zf_err_kind_e                            line_event_kind,
+    output zf_addr_t                                line_event_addr,
+    output logic                                    write_event_valid,
+    output zf_addr_t                                write_event_addr,
+    output logic                                    count_hit,
+    output logic                                    count_miss,
+    output logic                                    count_corrected,
+    output logic                                    count_uncorrectable,
+    output logic                                    idle
 );
 
-  localparam int unsigned LOOKUP_STAGES = 3;
-  localparam int unsigned READ_STAGES = 2;
-  localparam int unsigned LQ_W = $clog2(LINE_QUEUE);
 
   // Operation queue
   logic                          ops_full;
@@ -161,55 +127,33 @@ module zf_mem_store_pipe
   assign slot_take = accept && req.write && req.size != '0;
 
   // Lookup stages
-  logic         [LOOKUP_STAGES:1]                       lk_valid_q;
-  zf_op_ref_t                                           lk_ref_q         [LOOKUP_STAGES+1];
-  zf_line_num_t                                         lk_line_q        [LOOKUP_STAGES+1];
-  logic         [LOOKUP_STAGES:1]                       lk_writer_q;
-  logic         [   OP_SLOTS-1:0]                       lk_older_q;
-
-  // Line read stages
-  logic         [  READ_STAGES:1]                       rd_stage_valid_q;
-  zf_op_ref_t                                           rd_ref_q         [  READ_STAGES+1];
-  zf_line_num_t                                         rd_line_q        [  READ_STAGES+1];
-  zf_md_way_t                                           rd_way_q         [  READ_STAGES+1];
-  logic         [  READ_STAGES:1]                       rd_writer_q;
-
-  // Ops with their line, waiting for the decision
-  logic         [ LINE_QUEUE-1:0]                       lq_valid_q;
-  zf_op_ref_t                                           lq_ref_q         [     LINE_QUEUE];
-  zf_line_num_t                                         lq_line_num_q    [     LINE_QUEUE];
-  zf_md_way_t                                           lq_way_q         [     LINE_QUEUE];
-  logic         [ LINE_QUEUE-1:0]                       lq_writer_q;
-  zf_smt_line_t                                         lq_data_q        [     LINE_QUEUE];
-  logic         [ LINE_QUEUE-1:0]                       lq_corrected_q;
-  logic         [ LINE_QUEUE-1:0][ENTRIES_PER_LINE-1:0] lq_damaged_q;
-  logic         [       LQ_W-1:0]                       lq_head_q;
-  logic         [       LQ_W-1:0]                       lq_tail_q;
-  logic         [         LQ_W:0]                       lq_count;
-
-  always_comb begin
-    lq_count = '0;
-    for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
-      lq_count = lq_count + (LQ_W + 1)'(lq_valid_q[entry]);
-    end
-  end
+  logic                        issue;
+  logic                        cand_replay;
+  logic                        cand_prefetch;
+  zf_line_num_t                cand_line;
+  logic         [OP_SLOTS-1:0] lk_older_q;
+  logic                        l3_valid;
+  zf_op_ref_t                  l3_ref;
+  zf_line_num_t                l3_line;
+  logic                        l3_writer;
+  logic                        lookup_empty;
 
   // Issue stage
-  logic         x_valid;
-  logic         x_fire;
-  logic         line_x_write;
+  logic                        x_valid;
+  logic                        x_fire;
+  logic                        line_x_write;
 
-  // A hit whose line read waits one cycle for the data RAM
-  logic         wait_valid_q;
-  zf_op_ref_t   wait_ref_q;
-  zf_line_num_t wait_line_q;
-  zf_md_way_t   wait_way_q;
-  logic         wait_writer_q;
+  // Line read stages and line queue
+  logic                        lq_room;
+  logic                        wait_busy;
+  logic                        wait_read;
+  logic                        l3_read;
+  zf_md_loc_t                  read_loc;
+  logic                        back_writer;
+  logic                        lineq_empty;
+  logic                        back_empty;
 
-  // Drained below the lookup
-  logic         back_empty;
-
-  assign back_empty = !wait_valid_q && rd_stage_valid_q == '0 && lq_valid_q == '0 && !x_valid;
+  assign back_empty = lineq_empty && !x_valid;
 
   // Replay of the allocation queue head
   zf_op_state_e                  replay_state_q;
@@ -282,7 +226,7 @@ module zf_mem_store_pipe
       .order_park   (order_park),
       .order_entry  (order_entry),
       .resolve      (resolve_queued),
-      .resolve_pos  (lk_ref_q[LOOKUP_STAGES].pos[OP_W-1:0]),
+      .resolve_pos  (l3_ref.pos[OP_W-1:0]),
       .resolve_state(resolve_state),
       .resolve_entry(resolve_entry),
       .squash_all   (squash_all),
@@ -318,125 +262,64 @@ module zf_mem_store_pipe
       .prefetch_in_lookup(prefetch_in_lookup),
       .spare             (miss_spare),
       .prefetch_done     (prefetch_done),
-      .cancel            (flush_valid)
+      .cancel            (flush_valid || !enabled)
   );
 
-  // Lookup issue: the allocation queue head first, then a prefetch, then the
-  // oldest waiting op. Only one prefetch is looked up at a time, so ops keep
-  // at least three lookups in four.
-  logic         cand_valid;
-  zf_op_ref_t   cand;
-  zf_line_num_t cand_line;
-  logic         cand_writer;
-  logic         interlock;
-  logic         issue;
+  // Lookup issue and stages
+  zf_mem_store_lookup u_lookup (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .replay_valid      (replay_valid && replay_state_q == OP_WAIT),
+      .replay_line       (replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W]),
+      .prefetch_valid    (prefetch_valid),
+      .prefetch_line     (prefetch_line),
+      .ops_valid         (ops_cand_valid),
+      .ops_pos           (ops_cand_pos),
+      .ops_line          (ops_cand_line),
+      .ops_write         (ops_cand_write),
+      .flush_valid       (flush_valid),
+      .back_writer       (back_writer),
+      .hold              (flushing || md.install_valid),
+      .squash_all        (squash_all),
+      .squash_lookup     (squash_lookup),
+      .issue             (issue),
+      .issue_replay      (cand_replay),
+      .issue_prefetch    (cand_prefetch),
+      .issue_line        (cand_line),
+      .order_pos         (order_pos),
+      .order_line        (order_line),
+      .order_older       (order_older),
+      .older             (lk_older_q),
+      .end_valid         (l3_valid),
+      .end_ref           (l3_ref),
+      .end_line          (l3_line),
+      .end_writer        (l3_writer),
+      .prefetch_in_lookup(prefetch_in_lookup),
+      .empty             (lookup_empty)
+  );
 
-  always_comb begin
-    cand_valid = 1'b0;
-    cand = '{prefetch: 1'b0, replay: 1'b0, pos: (OP_W + 1)'(ops_cand_pos)};
-    cand_line = ops_cand_line;
-    cand_writer = ops_cand_write;
-    if (replay_valid && replay_state_q == OP_WAIT && !flush_valid) begin
-      cand_valid  = 1'b1;
-      cand.replay = 1'b1;
-      cand_line   = replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
-      cand_writer = 1'b1;
-    end else if (prefetch_valid && !flush_valid) begin
-      cand_valid = 1'b1;
-      cand.prefetch = 1'b1;
-      cand_line = prefetch_line;
-      cand_writer = 1'b0;
-    end else if (ops_cand_valid) begin
-      cand_valid = 1'b1;
-    end
-  end
-
-  // A later op of a line waits until every earlier write to it has updated
-  // the cached line, so a line read never needs forwarding
-  always_comb begin
-    interlock = 1'b0;
-    for (int unsigned stage = 1; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage] && lk_writer_q[stage] && lk_line_q[stage] == cand_line)
-        interlock = 1'b1;
-    end
-    if (wait_valid_q && wait_writer_q && wait_line_q == cand_line) interlock = 1'b1;
-    for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
-      if (rd_stage_valid_q[stage] && rd_writer_q[stage] && rd_line_q[stage] == cand_line)
-        interlock = 1'b1;
-    end
-    for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
-      if (lq_valid_q[entry] && lq_writer_q[entry] && lq_line_num_q[entry] == cand_line)
-        interlock = 1'b1;
-    end
-  end
-
-  // The tag RAM is written by an install, so no lookup starts in that cycle
-  assign issue = cand_valid && !interlock && !flushing && !md_install && !squash_all
-      && !squash_lookup;
-  assign issue_queued = issue && !cand.replay && !cand.prefetch;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) lk_valid_q <= '0;
-    else if (squash_all || squash_lookup) lk_valid_q <= '0;
-    else lk_valid_q <= {lk_valid_q[LOOKUP_STAGES-1:1], issue};
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      lk_ref_q[1] <= cand;
-      lk_line_q[1] <= cand_line;
-      lk_writer_q[1] <= cand_writer;
-    end
-    for (int unsigned stage = 2; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage-1]) begin
-        lk_ref_q[stage] <= lk_ref_q[stage-1];
-        lk_line_q[stage] <= lk_line_q[stage-1];
-        lk_writer_q[stage] <= lk_writer_q[stage-1];
-      end
-    end
-  end
-
-  // Older ops of the same line are found one stage ahead, and their states
-  // are checked at the end of the lookup
-  assign order_pos  = lk_ref_q[LOOKUP_STAGES-1].pos[OP_W-1:0];
-  assign order_line = lk_line_q[LOOKUP_STAGES-1];
-
-  always_ff @(posedge clk) begin
-    if (lk_valid_q[LOOKUP_STAGES-1]) begin
-      lk_older_q <= lk_ref_q[LOOKUP_STAGES-1].replay || lk_ref_q[LOOKUP_STAGES-1].prefetch ?
-          '0 : order_older;
-    end
-  end
+  assign issue_queued = issue && !cand_replay && !cand_prefetch;
 
   // Lookup result
-  zf_op_ref_t     l3_ref;
   zf_block_addr_t l3_block;
   logic           l3_live;
   logic           l3_counted;
-  logic           lq_room;
   logic           ram_taken;
-  logic           wait_read;
-  logic           l3_read;
   logic           l3_hit_go;
   logic           l3_no_room;
   logic           l3_counts_miss;
 
-  assign l3_ref = lk_ref_q[LOOKUP_STAGES];
   assign read_pos[1] = l3_ref.pos[OP_W-1:0];
-  assign l3_block = l3_ref.prefetch ? {lk_line_q[LOOKUP_STAGES], ENTRY_IDX_W'(0)}
+  assign l3_block = l3_ref.prefetch ? {l3_line, ENTRY_IDX_W'(0)}
       : l3_ref.replay ? replay_head.req.block : read_req[1].block;
   assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
-  assign l3_live = lk_valid_q[LOOKUP_STAGES] && md_result_valid && !squash_all;
+  assign l3_live = l3_valid && md.result_valid && !squash_all;
 
-  // Room for the op and for those whose line read is on its way
-  assign lq_room = lq_count + (LQ_W + 1)'(wait_valid_q) + (LQ_W + 1)'(rd_stage_valid_q[1])
-      + (LQ_W + 1)'(rd_stage_valid_q[2]) < (LQ_W + 1)'(LINE_QUEUE);
 
   // An install, an entry update or a victim read takes the data RAM first.
   // A hit that finds it taken waits one cycle in the wait register instead
   // of looking up again.
-  assign ram_taken = md_install || md_update || victim_taken;
-  assign wait_read = wait_valid_q && !ram_taken && !squash_all;
+  assign ram_taken = md.install_valid || md.update_valid || victim_taken;
 
   // Outcome: pass to the line read, park on a line miss, or look up again
   always_comb begin
@@ -448,7 +331,7 @@ module zf_mem_store_pipe
     resolve_entry = '0;
     if (l3_ref.prefetch) begin
       // A prefetch only fetches a missing line, and leaves spare entries
-      miss_alloc = !md_result_hit && !line_pending && !set_busy && miss_spare;
+      miss_alloc = !md.result_hit && !line_pending && !set_busy && miss_spare;
     end else if (line_pending) begin
       resolve_state  = OP_PARK;
       resolve_entry  = line_entry;
@@ -458,12 +341,12 @@ module zf_mem_store_pipe
       resolve_entry = order_entry;
     end else if (order_wait || order_park) begin
       resolve_state = OP_WAIT;
-    end else if (md_result_hit && way_reserved) begin
+    end else if (md.result_hit && way_reserved) begin
       resolve_state  = OP_PARK;
       resolve_entry  = way_entry;
       l3_counts_miss = 1'b1;
-    end else if (md_result_hit) begin
-      l3_hit_go = lq_room && (!wait_valid_q || wait_read);
+    end else if (md.result_hit) begin
+      l3_hit_go = lq_room && (!wait_busy || wait_read);
       l3_no_room = !l3_hit_go;
       resolve_state = l3_hit_go ? OP_PAST : OP_WAIT;
     end else if (set_busy) begin
@@ -485,18 +368,10 @@ module zf_mem_store_pipe
     end
   end
 
-  assign l3_read = l3_hit_go && !wait_valid_q && !ram_taken;
-
   // A prefetch lookup ends when its line is there, on its way or taken; it
   // is tried again when it found no spare entry or a busy set
-  always_comb begin
-    prefetch_in_lookup = 1'b0;
-    for (int unsigned stage = 1; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage] && lk_ref_q[stage].prefetch) prefetch_in_lookup = 1'b1;
-    end
-  end
 
-  assign prefetch_done = l3_live && l3_ref.prefetch && (md_result_hit || line_pending || miss_alloc);
+  assign prefetch_done = l3_live && l3_ref.prefetch && (md.result_hit || line_pending || miss_alloc);
 
   // A hit that finds no room starts again together with the lookups behind
   // it, so that younger ops do not take the room ahead of it
@@ -505,84 +380,57 @@ module zf_mem_store_pipe
   assign resolve_queued = l3_live && !l3_ref.replay && !l3_ref.prefetch;
   assign count_queued = resolve_queued && (l3_hit_go || l3_counts_miss);
 
-  // Wait register
-  always_ff @(posedge clk) begin
-    if (!rst_n) wait_valid_q <= 1'b0;
-    else if (squash_all) wait_valid_q <= 1'b0;
-    else wait_valid_q <= (l3_hit_go && !l3_read) || (wait_valid_q && !wait_read);
-  end
-
-  always_ff @(posedge clk) begin
-    if (l3_hit_go && !l3_read) begin
-      wait_ref_q <= l3_ref;
-      wait_line_q <= lk_line_q[LOOKUP_STAGES];
-      wait_way_q <= md_result_way;
-      wait_writer_q <= lk_writer_q[LOOKUP_STAGES];
-    end
-  end
-
-  // Line read, the waiting op first
-  always_ff @(posedge clk) begin
-    if (!rst_n) rd_stage_valid_q <= '0;
-    else if (squash_all) rd_stage_valid_q <= '0;
-    else rd_stage_valid_q <= {rd_stage_valid_q[READ_STAGES-1:1], wait_read || l3_read};
-  end
-
-  always_ff @(posedge clk) begin
-    if (wait_read) begin
-      rd_ref_q[1] <= wait_ref_q;
-      rd_line_q[1] <= wait_line_q;
-      rd_way_q[1] <= wait_way_q;
-      rd_writer_q[1] <= wait_writer_q;
-    end else if (l3_read) begin
-      rd_ref_q[1] <= l3_ref;
-      rd_line_q[1] <= lk_line_q[LOOKUP_STAGES];
-      rd_way_q[1] <= md_result_way;
-      rd_writer_q[1] <= lk_writer_q[LOOKUP_STAGES];
-    end
-    if (rd_stage_valid_q[1]) begin
-      rd_ref_q[2] <= rd_ref_q[1];
-      rd_line_q[2] <= rd_line_q[1];
-      rd_way_q[2] <= rd_way_q[1];
-      rd_writer_q[2] <= rd_writer_q[1];
-    end
-  end
-
-  // Victim ways still read or written by ops past the lookup
-  always_comb begin
-    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
-      way_in_use[entry] = wait_valid_q && wait_line_q[MD_SET_W-1:0] == miss_loc[entry].set
-          && wait_way_q == miss_loc[entry].way;
-      for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
-        if (rd_stage_valid_q[stage] && rd_line_q[stage][MD_SET_W-1:0] == miss_loc[entry].set
-            && rd_way_q[stage] == miss_loc[entry].way) begin
-          way_in_use[entry] = 1'b1;
-        end
-      end
-      for (int unsigned slot = 0; slot < LINE_QUEUE; slot++) begin
-        if (lq_valid_q[slot] && lq_line_num_q[slot][MD_SET_W-1:0] == miss_loc[entry].set
-            && lq_way_q[slot] == miss_loc[entry].way) begin
-          way_in_use[entry] = 1'b1;
-        end
-      end
-    end
-  end
-
   // Oldest op with its line
-  logic           d_valid;
-  zf_op_ref_t     d_ref;
-  zf_block_addr_t d_block;
-  zf_line_num_t   d_line_num;
-  logic           d_done;
-  logic           drop_start;
-  zf_md_loc_t     drop_loc;
-  zf_smt_line_t   drop_data;
-  logic           bad_fill;
+  logic                                  d_valid;
+  zf_op_ref_t                            d_ref;
+  zf_line_num_t                          d_line_num;
+  zf_md_way_t                            d_way;
+  zf_smt_line_t                          d_line;
+  logic                                  d_corrected;
+  logic           [ENTRIES_PER_LINE-1:0] d_damaged;
+  zf_block_addr_t                        d_block;
+  logic                                  d_done;
+  logic                                  drop_start;
+  zf_md_loc_t                            drop_loc;
+  zf_smt_line_t                          drop_data;
+  logic                                  bad_fill;
 
-  assign d_valid     = lq_valid_q[lq_head_q];
-  assign d_ref       = lq_ref_q[lq_head_q];
+  // Line read and line queue
+  zf_mem_store_lineq u_lineq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .squash_all    (squash_all),
+      .hit_go        (l3_hit_go),
+      .hit_ref       (l3_ref),
+      .hit_line      (l3_line),
+      .hit_way       (md.result_way),
+      .hit_writer    (l3_writer),
+      .wait_busy     (wait_busy),
+      .room          (lq_room),
+      .ram_taken     (ram_taken),
+      .hit_read      (l3_read),
+      .wait_read     (wait_read),
+      .read_loc      (read_loc),
+      .data_valid    (md.data_valid),
+      .data_line     (md.data_line),
+      .data_corrected(md.data_corrected),
+      .data_damaged  (md.data_damaged_entries),
+      .head_valid    (d_valid),
+      .head_ref      (d_ref),
+      .head_line_num (d_line_num),
+      .head_way      (d_way),
+      .head_line     (d_line),
+      .head_corrected(d_corrected),
+      .head_damaged  (d_damaged),
+      .head_done     (d_done),
+      .query_line    (cand_line),
+      .query_writer  (back_writer),
+      .miss_loc      (miss_loc),
+      .way_in_use    (way_in_use),
+      .empty         (lineq_empty)
+  );
+
   assign read_pos[0] = d_ref.pos[OP_W-1:0];
-  assign d_line_num  = lq_line_num_q[lq_head_q];
 
   zf_mem_store_decide u_decide (
       .clk              (clk),
@@ -592,19 +440,19 @@ module zf_mem_store_pipe
       .d_replay         (d_ref.replay),
       .op_req           (read_req[0]),
       .op_slot          (read_slot[0]),
-      .d_line           (lq_data_q[lq_head_q]),
-      .d_loc            ('{set: d_line_num[MD_SET_W-1:0], way: lq_way_q[lq_head_q]}),
-      .d_damaged_entries(lq_damaged_q[lq_head_q]),
-      .hold             (md_install || flushing),
+      .d_line           (d_line),
+      .d_loc            ('{set: d_line_num[MD_SET_W-1:0], way: d_way}),
+      .d_damaged_entries(d_damaged),
+      .hold             (md.install_valid || flushing),
       .d_done           (d_done),
       .d_block          (d_block),
       .drop_ready       (drop_ready),
       .drop_start       (drop_start),
       .drop_loc         (drop_loc),
       .drop_data        (drop_data),
-      .md_update        (md_update),
-      .md_update_loc    (md_update_loc),
-      .md_update_line   (md_update_line),
+      .md_update        (md.update_valid),
+      .md_update_loc    (md.update_loc),
+      .md_update_line   (md.update_line),
       .hq_push          (hq_push),
       .hq_entry         (hq_entry),
       .hq_query_block   (hq_query_block),
@@ -658,42 +506,8 @@ module zf_mem_store_pipe
 
   // A damaged line is dropped, and the ops past the lookup look up again
   assign squash_all = drop_start;
-  assign md_drop = drop_start;
-  assign md_drop_loc = drop_loc;
-
-  // Line queue
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lq_valid_q <= '0;
-      lq_head_q  <= '0;
-      lq_tail_q  <= '0;
-    end else if (squash_all) begin
-      lq_valid_q <= '0;
-      lq_head_q  <= '0;
-      lq_tail_q  <= '0;
-    end else begin
-      if (d_done) begin
-        lq_valid_q[lq_head_q] <= 1'b0;
-        lq_head_q <= lq_head_q + 1'b1;
-      end
-      if (rd_stage_valid_q[READ_STAGES] && md_data_valid) begin
-        lq_valid_q[lq_tail_q] <= 1'b1;
-        lq_tail_q <= lq_tail_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rd_stage_valid_q[READ_STAGES] && md_data_valid) begin
-      lq_ref_q[lq_tail_q] <= rd_ref_q[READ_STAGES];
-      lq_line_num_q[lq_tail_q] <= rd_line_q[READ_STAGES];
-      lq_way_q[lq_tail_q] <= rd_way_q[READ_STAGES];
-      lq_writer_q[lq_tail_q] <= rd_writer_q[READ_STAGES];
-      lq_data_q[lq_tail_q] <= md_data_line;
-      lq_corrected_q[lq_tail_q] <= md_data_corrected;
-      lq_damaged_q[lq_tail_q] <= md_data_damaged_entries;
-    end
-  end
+  assign md.drop_valid = drop_start;
+  assign md.drop_loc = drop_loc;
 
   // Replay state
   always_ff @(posedge clk) begin
@@ -704,7 +518,7 @@ module zf_mem_store_pipe
       if (squash_all && replay_state_q inside {OP_LOOK, OP_PAST}) replay_state_q <= OP_WAIT;
       if (squash_lookup && replay_state_q == OP_LOOK) replay_state_q <= OP_WAIT;
       if (replay_state_q == OP_PARK && wake[replay_entry_q]) replay_state_q <= OP_WAIT;
-      if (issue && cand.replay) replay_state_q <= OP_LOOK;
+      if (issue && cand_replay) replay_state_q <= OP_LOOK;
       if (l3_live && l3_ref.replay) begin
         if (resolve_state == OP_PARK && wake[resolve_entry]) replay_state_q <= OP_WAIT;
         else replay_state_q <= resolve_state;
@@ -727,14 +541,14 @@ module zf_mem_store_pipe
   assign fail_slot = fail_ref.replay ? replay_head.slot : read_slot[2];
   assign fail_queued = fail_fire && !fail_ref.replay && !fail_ref.prefetch;
   assign replay_error = fail_fire && fail_ref.replay;
-  assign ram_free = !md_install && !md_update;
+  assign ram_free = !md.install_valid && !md.update_valid;
 
   zf_mem_store_miss u_miss (
       .clk             (clk),
       .rst_n           (rst_n),
       .smt_base        (smt_base),
-      .query_line      (lk_line_q[LOOKUP_STAGES]),
-      .query_way       (md_result_way),
+      .query_line      (l3_line),
+      .query_way       (md.result_way),
       .line_pending    (line_pending),
       .line_entry      (line_entry),
       .way_reserved    (way_reserved),
@@ -748,12 +562,12 @@ module zf_mem_store_pipe
       .wake            (wake),
       .alloc           (miss_alloc),
       .alloc_ref       (l3_ref),
-      .alloc_victim    (md_result_victim),
-      .alloc_victim_tag(md_result_row[md_result_victim]),
+      .alloc_victim    (md.result_victim),
+      .alloc_victim_tag(md.result_row[md.result_victim]),
       .entry_loc       (miss_loc),
       .way_in_use      (way_in_use),
       .hold            (flushing),
-      .dirty_ways      (md_dirty_ways),
+      .dirty_ways      (md.dirty_ways),
       .victim_valid    (victim_valid),
       .victim_loc      (victim_loc),
       .victim_line     (victim_line),
@@ -767,10 +581,10 @@ module zf_mem_store_pipe
       .meta_r_id       (meta_r_id),
       .meta_r_data     (meta_r_data),
       .meta_r_error    (meta_r_error),
-      .md_install      (md_install),
-      .md_install_loc  (md_install_loc),
-      .md_install_tag  (md_install_tag),
-      .md_install_line (md_install_line),
+      .md_install      (md.install_valid),
+      .md_install_loc  (md.install_loc),
+      .md_install_tag  (md.install_tag),
+      .md_install_line (md.install_line),
       .fail_ref        (fail_ref),
       .fail_req        (fail_req),
       .fail_slot       (fail_slot),
@@ -805,11 +619,11 @@ module zf_mem_store_pipe
       .victim_taken        (victim_taken),
       .drop_ready          (drop_ready),
       .drop_valid          (drop_start),
-      .drop_dirty          (md_dirty_ways[drop_loc]),
+      .drop_dirty          (md.dirty_ways[drop_loc]),
       .drop_line           (d_line_num),
       .drop_data           (drop_data),
       .flush_valid         (flush_valid),
-      .flush_allowed       (ops_empty && lk_valid_q == '0 && back_empty && miss_quiet),
+      .flush_allowed       (ops_empty && lookup_empty && back_empty && miss_quiet),
       .flush_ready         (flush_ready),
       .flush_done          (flush_done),
       .flush_done_ready    (flush_done_ready),
@@ -817,14 +631,14 @@ module zf_mem_store_pipe
       .flushing            (flushing),
       .md_lookup           (flush_lookup),
       .md_lookup_line      (flush_lookup_line),
-      .md_result_valid     (md_result_valid),
-      .md_result_row       (md_result_row),
-      .md_result_dirty_ways(md_result_dirty_ways),
+      .md_result_valid     (md.result_valid),
+      .md_result_row       (md.result_row),
+      .md_result_dirty_ways(md.result_dirty_ways),
       .md_data_read        (lines_data_read),
       .md_data_loc         (lines_data_loc),
-      .md_data_valid       (md_data_valid),
-      .md_data_line        (md_data_line),
-      .md_data_damaged     (md_data_damaged_entries),
+      .md_data_valid       (md.data_valid),
+      .md_data_line        (md.data_line),
+      .md_data_damaged     (md.data_damaged_entries),
       .md_clean            (flush_clean),
       .md_clean_loc        (flush_clean_loc),
       .fetch_line          (fetch_line),
@@ -844,24 +658,18 @@ module zf_mem_store_pipe
   );
 
   // Metadata cache commands
-  assign md_lookup = issue || flush_lookup;
-  assign md_lookup_line = flushing ? flush_lookup_line : cand_line;
+  assign md.lookup_valid = issue || flush_lookup;
+  assign md.lookup_line = flushing ? flush_lookup_line : cand_line;
 
   // Data RAM reads, which also set the pseudo-LRU bits of a hit
-  zf_md_loc_t read_loc;
+  assign md.data_read = wait_read || l3_read || lines_data_read;
+  assign md.data_loc = lines_data_read ? lines_data_loc : read_loc;
 
-  assign read_loc = wait_read ?
-      '{set: wait_line_q[MD_SET_W-1:0], way: wait_way_q}
-      : '{set: lk_line_q[LOOKUP_STAGES][MD_SET_W-1:0], way: md_result_way};
+  assign md.touch_valid = wait_read || l3_read || md.install_valid;
+  assign md.touch_loc = md.install_valid ? md.install_loc : read_loc;
 
-  assign md_data_read = wait_read || l3_read || lines_data_read;
-  assign md_data_loc = lines_data_read ? lines_data_loc : read_loc;
-
-  assign md_touch = wait_read || l3_read || md_install;
-  assign md_touch_loc = md_install ? md_install_loc : read_loc;
-
-  assign md_clean = miss_clean || flush_clean;
-  assign md_clean_loc = miss_clean ? miss_clean_loc : flush_clean_loc;
+  assign md.clean_valid = miss_clean || flush_clean;
+  assign md.clean_loc = miss_clean ? miss_clean_loc : flush_clean_loc;
 
   // Events and counters
   always_comb begin
@@ -872,7 +680,7 @@ module zf_mem_store_pipe
       front_event_valid = 1'b1;
     end else if (bad_fill) begin
       front_event_valid = 1'b1;
-    end else if (l3_live && md_result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
+    end else if (l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
       front_event_valid = 1'b1;
       front_event_addr  = block_base(l3_block);
     end
@@ -881,12 +689,12 @@ module zf_mem_store_pipe
   assign count_hit = l3_hit_go && !l3_counted;
   assign count_miss = l3_counts_miss && !l3_counted;
   assign count_corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
-      && md_result_corrected)
-      || (d_done && lq_corrected_q[lq_head_q]);
+      && md.result_corrected)
+      || (d_done && d_corrected);
   assign count_uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
-      && md_result_damaged) || drop_start;
+      && md.result_damaged) || drop_start;
 
-  assign idle = ops_empty && lk_valid_q == '0 && back_empty && miss_quiet && lines_idle
+  assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
 
   // The victim is read back from the dirty flags, so the lookup copies are
@@ -895,8 +703,8 @@ module zf_mem_store_pipe
   logic [MD_WAYS-1:0] unused_valid_ways;
   logic               unused_victim_dirty;
   logic               unused_decide_prefetch;
-  assign unused_valid_ways      = md_result_valid_ways;
-  assign unused_victim_dirty    = md_result_victim_dirty;
+  assign unused_valid_ways      = md.result_valid_ways;
+  assign unused_victim_dirty    = md.result_victim_dirty;
   assign unused_decide_prefetch = d_ref.prefetch;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -79,6 +79,10 @@ module zf_tag_pipe_queues
     output logic          answer_push,
     output zf_tp_answer_t answer,
 
+    // Store-back and growth MSHRs, and the misses and merges counted as their opens are taken
+    input  logic            [MSHRS-1:0] hold_valid,
+    output zf_count_steps_t             ctx_count,
+
     // Room for every operation still in the pipeline
     output logic credit_ok,
 
@@ -182,8 +186,17 @@ module zf_tag_pipe_queues
   zf_tp_job_t                         ctx_job_data;
   logic                               ctx_slot_free;
 
-  // Every queue keeps room for all operations that can still push
-  assign credit_ok = complete_space >= SPACE_W'(CREDITS) && repl_space >= SPACE_W'(CREDITS) &&
+  // Completions of the write stage and the pointer stage, one cycle late
+  logic                               w_complete_q;
+  zf_complete_t                       w_complete_data_q;
+  logic                               s4_complete_q;
+  zf_complete_t                       s4_complete_data_q;
+
+  // Every queue keeps room for all operations that can still push, the registered completion
+  // included
+  assign credit_ok =
+      complete_space >= SPACE_W'(CREDITS) + SPACE_W'(w_complete_q) + SPACE_W'(s4_complete_q) &&
+      repl_space >= SPACE_W'(CREDITS) &&
       install_space >= SPACE_W'(CREDITS) && start_space >= SPACE_W'(CREDITS) &&
       commit_space >= SPACE_W'(CREDITS) && node_free_space >= SPACE_W'(CREDITS) &&
       free_space >= SPACE_W'(CREDITS) && err_space >= SPACE_W'(CREDITS) &&
@@ -371,6 +384,20 @@ module zf_tag_pipe_queues
   );
 
   assign miss.open_resp_ready = 1'b1;
+
+  // Count a miss or merge once its open is taken, so that a lookup replayed for want of an MSHR
+  // counts once. A merge into a store-back or growth MSHR counts as a hit.
+  always_comb begin
+    ctx_count = '0;
+    if (ctx_pop && ctx_head.kind == CTX_LOOKUP && miss.open_resp.accepted) begin
+      if (ctx_head.merge && hold_valid[miss.open_resp.mshr]) begin
+        ctx_count[ctx_head.write ? CNT_WRITE_HITS : CNT_READ_HITS] = COUNT_STEP_W'(1);
+      end else begin
+        ctx_count[ctx_head.write ? CNT_WRITE_MISSES : CNT_READ_MISSES] = COUNT_STEP_W'(1);
+      end
+    end
+  end
+
   assign ctx_pop = miss.open_resp_valid && ctx_valid;
   assign ctx_accept = miss.open_resp.accepted;
 
@@ -404,10 +431,29 @@ module zf_tag_pipe_queues
 
   // Output queues
 
+  // Register the completions of the write stage and of an early hit before they are steered
+  // into the queue, because both are decided late in the cycle. Completions of one request
+  // never overtake each other, since a request makes its next pass only after its completion
+  // has left.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_complete_q  <= 1'b0;
+      s4_complete_q <= 1'b0;
+    end else begin
+      w_complete_q  <= s3_valid && w_complete;
+      s4_complete_q <= s4_complete;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid && w_complete) w_complete_data_q <= w_complete_data;
+    if (s4_complete) s4_complete_data_q <= s4_complete_data;
+  end
+
   always_comb begin
-    complete_push = {write_done, ctx_complete, s4_complete, s3_valid && w_complete};
-    complete_push_data[0] = w_complete_data;
-    complete_push_data[1] = s4_complete_data;
+    complete_push = {write_done, ctx_complete, s4_complete_q, w_complete_q};
+    complete_push_data[0] = w_complete_data_q;
+    complete_push_data[1] = s4_complete_data_q;
     complete_push_data[2] = ctx_complete_data;
     complete_push_data[3] = '0;
     complete_push_data[3].req = write_done_req;
@@ -634,7 +680,8 @@ module zf_tag_pipe_queues
       install_space == SPACE_W'(2 * OUT_DEPTH) && start_space == SPACE_W'(2 * OUT_DEPTH) &&
       commit_space == SPACE_W'(2 * OUT_DEPTH) && node_free_space == SPACE_W'(2 * OUT_DEPTH) &&
       free_space == SPACE_W'(2 * OUT_DEPTH) && err_space == SPACE_W'(2 * OUT_DEPTH) &&
-      job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q;
+      job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q &&
+      !w_complete_q && !s4_complete_q;
 
   // Unused parts of the interfaces
   logic unused;
