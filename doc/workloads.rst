@@ -708,5 +708,7 @@ that merges into an open fill counts as a miss, while the model serves one
 request at a time. Variant U would then lose more, because each of its fills
 waits for an SMT line read before its block read. After the run a whole-slice clean leaves every block
 readable through the SMT with the sizes of the codec. The two cases took 305 s
-and 952 s of wall-clock time on a loaded machine, so ``u_dram_traffic`` runs
-past the suite's limit of 600 s.
+and 952 s of wall-clock time on a loaded machine, so ``u_dram_traffic`` can
+run past the suite's limit of 600 s. A second run on a later merge (main at
+ecee5dc) gave 115.73 against 121.25 bytes per read, the same ratio of 0.954,
+in 241 s and 531 s.
