@@ -110,7 +110,8 @@ except the last four, and ``make <target>`` runs one.
        one block across misses and behind a block write in flight, and the
        store rate with half of the lookups missing, fills with the read data
        ready held, and a stream of fills, sent somewhat out of order, whose
-       SMT lines are fetched ahead.
+       SMT lines are fetched ahead, followed by a second stream from the
+       start that must not fetch past the SMT end.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The three rate cases run in processes of
        their own, so that the random answer order of the DRAM model in them
