@@ -77,11 +77,14 @@ except the last four, and ``make <target>`` runs one.
        the bits of its tag ID's last insert. A dropped victim that is then
        referenced, evicted and replaced must leave the lists intact, and tag
        bits damaged by back door must go out with the victim and an offer and
-       be counted and logged once each. A stream of ticks, replacements and
-       references back to back must match the model
-     - 17 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       be counted and logged once each, and single errors planted in the link
+       and state words of every member must be counted once for every read.
+       A stream of ticks, replacements and references back to back must match
+       the model, and so must a stream of references, which must take under
+       two cycles each
+     - 19 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 10.78 cycles per tick with a
-       replacement and a reference)
+       replacement and a reference, 1.09 cycles per reference)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable
@@ -130,19 +133,24 @@ except the last four, and ``make <target>`` runs one.
        size opened with the memory side held so that their commands wait for
        the busy fill decompressor (each waiting command must stay unchanged
        until it is taken), and the fill install rate of compressed fills.
-     - 140 passed, 0 failed (57 in C, 83 in U). Fill install rate
+       Both variants add a failed fill whose reservation is granted late
+       and the write-back rate of 256 streaming raw write-backs.
+     - 149 passed, 1 failed (62 in C, 87 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
-       fills in variant U.
+       fills in variant U. Write-back rate 32.00 bytes per cycle in variant
+       C and 16.00 in variant U (``u_write_back_rate_32`` fails, the
+       write-back compressor takes half a segment per cycle).
    * - ``test-up_port``
      - Both variants. Readies in reset and before enable, same-block order,
-       AR and AW in one cycle, every unsupported burst form, the
+       AR and AW in one cycle, a pair at the last entry with no response on
+       its way, every unsupported burst form, the
        ``SMT_SIZE`` limit (served in variant C), 64 requests in flight, a
        data error beat, one error log entry and one counter step for every
        damaged raw hit beat with the log holding back, no entry for a
        decompressor error beat, the port's share of the hit latency,
        maintenance by address, random traffic, reset in the middle of
        traffic
-     - 72 passed, 0 failed (36 in C, 36 in U)
+     - 74 passed, 0 failed (37 in C, 37 in U)
    * - ``test-tag_pipe``
      - Hits in primary ways and at every chain position with data, installs,
        chain growth to eight nodes, write hits, same-set serialization,
@@ -171,8 +179,10 @@ except the last four, and ``make <target>`` runs one.
        the six ordering cases, the four corner cases of the requirements, the
        design review cases and the read-hit latency, idle power and DRAM
        traffic targets
-     - 34 passed, 48 failed (known failures): 18 of 41 cases pass in
-       variant C and 16 of 41 in variant U
+     - 86 passed, 10 failed (known failures), each case run on its own with
+       its registered seed on the merged design (main at fe63dae): 43 of 47
+       cases pass in variant C and 43 of 49 in variant U. ``make test-top``
+       itself was not run on that tree
    * - ``test-top-full``
      - Variant C at 1,024 sets: the decompression share on the 1 MiB working
        set
@@ -578,7 +588,9 @@ pointer or a data word through the error injector.
    * - 2
      - ``c_mshr_target_order``, ``u_mshr_target_order``
      - Read, write, read on one sector in a miss MSHR, and write, read, write
-       on a compressed block in a growth MSHR, against the scoreboard
+       on a compressed block in a growth MSHR, against the scoreboard. The
+       growth write is accepted alone first, because an AR and an AW of one
+       cycle count as read first and the read would open a store-back
    * - 3
      - ``c_pending_victim_set_local``, ``u_pending_victim_set_local``
      - Misses into a full set while reclaim picks global victims, then every
@@ -612,9 +624,9 @@ pointer or a data word through the error injector.
        before, and ``IRQ_STATUS.UNCORRECTABLE`` is set
    * - 11
      - ``c_link_double_error_orphan``, ``u_link_double_error_orphan``
-     - A set with 16 dirty primary blocks and one node of two (A and B), two
-       bits of the node's set field flipped. A read of A logs kind 4 and
-       returns A's memory copy. A is written again and evicted by 80 misses
+     - A set with 16 dirty primary blocks, written first, and one node of two
+       (A and B), two bits of the node's set field flipped. A read of A logs
+       kind 4 and returns A's memory copy. A is written again and evicted by 80 misses
        into the set, then misses over twice the array make reclaim pick the
        cut-off tags: ``DROPPED_ORPHAN_TAGS`` is 2, and A reads its newer data
        and B its memory copy
@@ -669,7 +681,8 @@ pointer or a data word through the error injector.
    * - 22
      - ``c_set_local_victim_rotation``
      - 32 misses into a full set of dirty blocks write back each of the 32
-       once
+       once. The count waits for ``WRITE_BACKS`` to rise by 32, because
+       ``BACKGROUND_PAUSED`` does not wait for write-backs on their way
 
 In variant U a block that was never written has size 0, so its fill reads
 only its SMT entry and moves no block data. Cases whose stimulus needs fills
@@ -947,6 +960,15 @@ issues list.
      - ``test-top``, 128 sets
      - zero enabled macros and zero open datapath clock gates from the 64th
        idle cycle on
+
+The DRAM traffic cases were run on the merged design, one after the other:
+``c_dram_traffic`` gives 121.30 DRAM read bytes per upstream read and
+``u_dram_traffic`` 115.71 (block data 84.93, SMT lines 30.78, stack beats
+0), a ratio of 0.954 against at most 0.7. The Target workloads document
+compares these figures with the transaction model at 128 sets. Every read
+byte at the downstream pins is counted, fills caused by write misses
+included, and each byte is put in a region by its address (the SMT and stack
+regions of the layout, the rest as block data).
 
 Formal properties
 =================
@@ -1616,6 +1638,9 @@ environment and stops them.
    * - One case of the top-level suite
      - 600
      - ``TOP_TESTS_TIMEOUT``
+   * - ``c_dram_traffic`` and ``u_dram_traffic``, each
+     - 1,500
+     - ``TOP_TESTS_LIMITS``
    * - The build and the test of one planted fault, each
      - 1,200
      - ``MUTANTS_TIMEOUT``
@@ -1623,12 +1648,15 @@ environment and stops them.
      - 900
      - ``CI_STEP_LIMIT``
    * - ``test-top``
-     - 2,700
+     - 3,300
      - ``CI_LIMITS``
    * - ``test-top-full``, ``test-mutants``
      - 2,400
      - ``CI_LIMITS``
-   * - Variant builds of the suite, ``test-top-sim``
+   * - Variant builds of the suite
+     - 2,400
+     - ``CI_LIMITS``
+   * - ``test-top-sim``
      - 1,500
      - ``CI_LIMITS``
    * - ``lint-verilator``
