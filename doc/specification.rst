@@ -583,7 +583,11 @@ fill buffer because it has nothing to decompress.
 The walker starts at most one target per cycle, taken from any MSHR whose fill
 has arrived. A read target reads its sector in one access and is sent upstream
 as two beats in consecutive cycles, so read targets of different MSHRs
-overlap. Write targets are merged one at a time beside the reads. Only one
+overlap. Write targets of up to four MSHRs are merged at once beside the reads:
+each reads its sector, the walker asks the upstream port's write buffer for the
+two beats of each write in turn, merges the beats as they return and writes the
+oldest merged sector back. A write target starts in preference to a read
+target when both could take the fill buffer's read port. Only one
 target of an MSHR is in the walker at a time, and it stays there until its last
 action is taken: a read until its answer is sent, a write until the merged
 sector is written back. Targets are therefore walked in acceptance order, and

@@ -130,6 +130,8 @@ module zf_miss_mshr
   zf_mshr_idx_t fill_pick;
   zf_mshr_idx_t fill_mshr_q;
   logic [MSHRS-1:0] install_candidates;
+  logic install_load;
+  logic fill_load;
   zf_mshr_idx_t install_pick;
   zf_mshr_idx_t install_mshr_q;
   logic install_replay;
@@ -271,8 +273,7 @@ module zf_miss_mshr
         if (wait_table_q[m] && table_free[wait_entry_q[m]]) wait_table_q[m] <= 1'b0;
       end
 
-      if (fill_req_valid && fill_req_ready) fill_sent_q[fill_mshr_q] <= 1'b1;
-      if (!fill_req_valid && (|fill_candidates)) fill_sent_q[fill_pick] <= 1'b1;
+      if (fill_load) fill_sent_q[fill_pick] <= 1'b1;
 
       // Fill data from downstream
       if (fill_beat_valid) begin
@@ -393,11 +394,14 @@ module zf_miss_mshr
     if (resv_push) resv_fifo_q[resv_tail_q] <= free_index;
   end
 
-  // Fill requests, held stable until taken
+  // Fill requests, held stable until taken. A pick marks its MSHR sent, so
+  // the next one can load as the request is taken.
+  assign fill_load = (!fill_req_valid || fill_req_ready) && (|fill_candidates);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fill_req_valid <= 1'b0;
-    end else if (!fill_req_valid && (|fill_candidates)) begin
+    end else if (fill_load) begin
       fill_req_valid <= 1'b1;
     end else if (fill_req_ready) begin
       fill_req_valid <= 1'b0;
@@ -405,7 +409,7 @@ module zf_miss_mshr
   end
 
   always_ff @(posedge clk) begin
-    if (!fill_req_valid && (|fill_candidates)) fill_mshr_q <= fill_pick;
+    if (fill_load) fill_mshr_q <= fill_pick;
   end
 
   assign fill_req.write = 1'b0;
@@ -413,13 +417,16 @@ module zf_miss_mshr
   assign fill_req.size = SIZE_RAW;
   assign fill_req.id = zf_xfer_id_t'(fill_mshr_q);
 
-  // Installs, one at a time to the tag pipeline
+  // Installs, one at a time to the tag pipeline. The cycle between two
+  // installs leaves the issue stage to its lower sources, because an install
+  // outranks them there and installs into full sets wait for their victims.
   assign install_replay = install_resp_valid && (install_resp.result == INSTALL_REPLAY);
+  assign install_load = !install_valid && (|install_candidates);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       install_valid <= 1'b0;
-    end else if (!install_valid && (|install_candidates)) begin
+    end else if (install_load) begin
       install_valid <= 1'b1;
     end else if (install_ready) begin
       install_valid <= 1'b0;
@@ -427,7 +434,7 @@ module zf_miss_mshr
   end
 
   always_ff @(posedge clk) begin
-    if (!install_valid && (|install_candidates)) install_mshr_q <= install_pick;
+    if (install_load) install_mshr_q <= install_pick;
   end
 
   assign install_resp_ready = 1'b1;

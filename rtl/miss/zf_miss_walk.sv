@@ -7,7 +7,9 @@ module zf_miss_walk
     localparam int unsigned ROW_W = MSHR_W + 1,
     localparam int unsigned SECTOR_W = SECTOR_SEGS * SEG_W,
     localparam int unsigned ANSWER_DEPTH = 4,
-    localparam int unsigned ANSWER_W = $clog2(ANSWER_DEPTH)
+    localparam int unsigned ANSWER_W = $clog2(ANSWER_DEPTH),
+    localparam int unsigned MERGE_DEPTH = 4,
+    localparam int unsigned MERGE_W = $clog2(MERGE_DEPTH)
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,14 +59,11 @@ module zf_miss_walk
     logic [SECTOR_W-1:0] data;
   } answer_t;
 
-  typedef enum logic [2:0] {
-    MERGE_IDLE,
-    MERGE_READ,
-    MERGE_LATCH,
-    MERGE_REQ,
-    MERGE_DATA,
-    MERGE_WRITE
-  } merge_state_e;
+  typedef struct packed {
+    zf_mshr_idx_t mshr;
+    zf_req_idx_t  req;
+    logic         sector;
+  } merge_t;
 
   // Targets in the walker, one per MSHR
   logic         [       MSHRS-1:0] in_flight_q;
@@ -95,15 +94,25 @@ module zf_miss_walk
   zf_mshr_idx_t                    done_mshr_q;
   zf_req_idx_t                     done_req_q;
 
-  // Write merge
-  merge_state_e                    merge_state_q;
-  zf_mshr_idx_t                    merge_mshr_q;
-  logic                            merge_beat_q;
-  logic         [    SECTOR_W-1:0] merge_data_q;
+  // Write merge queue, oldest first. Pointers carry a wrap bit.
+  merge_t       [ MERGE_DEPTH-1:0] merge_q;
+  logic         [ MERGE_DEPTH-1:0] merged_q;
+  logic         [    SECTOR_W-1:0] merge_data_q   [MERGE_DEPTH];
+  logic         [       MERGE_W:0] merge_head_q;
+  logic         [       MERGE_W:0] merge_tail_q;
+  logic         [       MERGE_W:0] request_ptr_q;
+  logic                            request_beat_q;
+  logic         [       MERGE_W:0] data_ptr_q;
+  logic                            data_beat_q;
+  logic         [       MERGE_W:0] merge_level;
   logic                            merge_start;
+  logic                            start_q;
+  merge_t                          start_entry_q;
+  merge_t                          start_entry;
   logic                            merge_step;
-  logic         [    TARGET_W-1:0] merge_target;
-  logic                            merge_read;
+  logic                            data_fire;
+  merge_t                          head_entry;
+  merge_t                          request_entry;
 
   // Pick the lowest candidate at or above the rotating start
   function automatic zf_mshr_idx_t rotate_pick(input logic [MSHRS-1:0] vec,
@@ -138,13 +147,19 @@ module zf_miss_walk
   assign read_target = target_walked[read_pick][TARGET_W-1:0];
   assign write_pick = rotate_pick(write_cand, rotate_q);
 
-  // Issue a read when the answer queue has room for it
-  assign merge_read = merge_state_q == MERGE_READ;
-  assign issue = (|read_cand) && !merge_read &&
+  // Start a write merge when its queue has room, else issue a read when the
+  // answer queue has room for it
+  assign merge_level = merge_tail_q - merge_head_q;
+  assign merge_start = (|write_cand) &&
+      ((MERGE_W + 1)'(merge_level) + (MERGE_W + 1)'(start_q) < (MERGE_W + 1)'(MERGE_DEPTH));
+  assign start_entry.mshr = write_pick;
+  assign start_entry.req = target_req[write_pick][target_walked[write_pick][TARGET_W-1:0]];
+  assign start_entry.sector = target_sector[write_pick][target_walked[write_pick][TARGET_W-1:0]];
+  assign issue = (|read_cand) && !merge_start &&
       ((ANSWER_W + 1)'(answer_level_q) + (ANSWER_W + 1)'(issue_q) < (ANSWER_W + 1)'(ANSWER_DEPTH));
 
-  assign fb_rd_req = merge_read || issue;
-  assign fb_rd_row = merge_read ? {merge_mshr_q, target_sector[merge_mshr_q][merge_target]} :
+  assign fb_rd_req = merge_start || issue;
+  assign fb_rd_row = merge_start ? {write_pick, start_entry.sector} :
       {read_pick, target_sector[read_pick][read_target]};
 
   always_ff @(posedge clk) begin
@@ -192,13 +207,13 @@ module zf_miss_walk
 
   // Send both beats, the second only when the answer register is free
   assign fill_valid = (answer_level_q != '0) && (!beat_q || !done_valid_q || done_ready);
-  assign fill.req   = head.req;
-  assign fill.beat  = beat_q;
-  assign fill.data  = beat_q ? head.data[SEG_W+:SEG_W] : head.data[SEG_W-1:0];
+  assign fill.req = head.req;
+  assign fill.beat = beat_q;
+  assign fill.data = beat_q ? head.data[SEG_W+:SEG_W] : head.data[SEG_W-1:0];
   assign fill.error = 1'b0;
   assign fill.damaged = 1'b0;
   assign fill.ptr = '0;
-  assign fill_mshr  = head.mshr;
+  assign fill_mshr = head.mshr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -221,54 +236,72 @@ module zf_miss_walk
   assign done.req = done_req_q;
   assign done.resp = RESP_OKAY;
 
-  // Merge one write target at a time, beat by beat from the write buffer
-  assign merge_start = merge_state_q == MERGE_IDLE && (|write_cand);
-  assign merge_target = target_walked[merge_mshr_q][TARGET_W-1:0];
-  assign merge_step = merge_state_q == MERGE_WRITE && fb_wr_grant;
+  // Queue each started write with its sector, ask the write buffer for both
+  // beats in queue order, merge the beats as they return in that order, and
+  // write the oldest merged sector back
+  assign head_entry = merge_q[merge_head_q[MERGE_W-1:0]];
+  assign request_entry = merge_q[request_ptr_q[MERGE_W-1:0]];
+  assign data_fire = wbuf_data_valid && wbuf_data_ready;
+  assign merge_step = fb_wr_req && fb_wr_grant;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      merge_state_q <= MERGE_IDLE;
-      merge_beat_q  <= 1'b0;
+      start_q <= 1'b0;
+      merge_head_q <= '0;
+      merge_tail_q <= '0;
+      request_ptr_q <= '0;
+      request_beat_q <= 1'b0;
+      data_ptr_q <= '0;
+      data_beat_q <= 1'b0;
+      merged_q <= '0;
     end else begin
-      case (merge_state_q)
-        MERGE_IDLE: begin
-          merge_beat_q <= 1'b0;
-          if (|write_cand) merge_state_q <= MERGE_READ;
+      start_q <= merge_start && fb_rd_grant;
+      if (start_q) begin
+        merge_tail_q <= merge_tail_q + 1'b1;
+        merged_q[merge_tail_q[MERGE_W-1:0]] <= 1'b0;
+      end
+      if (wbuf_req_valid && wbuf_req_ready) begin
+        request_beat_q <= !request_beat_q;
+        if (request_beat_q) request_ptr_q <= request_ptr_q + 1'b1;
+      end
+      if (data_fire) begin
+        data_beat_q <= !data_beat_q;
+        if (data_beat_q) begin
+          data_ptr_q <= data_ptr_q + 1'b1;
+          merged_q[data_ptr_q[MERGE_W-1:0]] <= 1'b1;
         end
-        MERGE_READ:  if (fb_rd_grant) merge_state_q <= MERGE_LATCH;
-        MERGE_LATCH: merge_state_q <= MERGE_REQ;
-        MERGE_REQ:   if (wbuf_req_ready) merge_state_q <= MERGE_DATA;
-        MERGE_DATA: begin
-          if (wbuf_data_valid) begin
-            merge_beat_q  <= 1'b1;
-            merge_state_q <= merge_beat_q ? MERGE_WRITE : MERGE_REQ;
-          end
-        end
-        MERGE_WRITE: if (fb_wr_grant) merge_state_q <= MERGE_IDLE;
-        default:     merge_state_q <= MERGE_IDLE;
-      endcase
+      end
+      if (merge_step) merge_head_q <= merge_head_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (merge_start) merge_mshr_q <= write_pick;
-    if (merge_state_q == MERGE_LATCH) merge_data_q <= fb_rd_data;
-    if (merge_state_q == MERGE_DATA && wbuf_data_valid) begin
-      for (int unsigned b = 0; b < SEG_BYTES; b++) begin
-        if (wbuf_data.strb[b]) merge_data_q[merge_beat_q*SEG_W+8*b+:8] <= wbuf_data.data[8*b+:8];
+    if (merge_start && fb_rd_grant) start_entry_q <= start_entry;
+    if (start_q) merge_q[merge_tail_q[MERGE_W-1:0]] <= start_entry_q;
+  end
+
+  // The sector lands one cycle after its read, before any beat of its own
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < MERGE_DEPTH; entry++) begin
+      if (start_q && merge_tail_q[MERGE_W-1:0] == MERGE_W'(entry)) begin
+        merge_data_q[entry] <= fb_rd_data;
+      end else if (data_fire && data_ptr_q[MERGE_W-1:0] == MERGE_W'(entry)) begin
+        for (int unsigned b = 0; b < SEG_BYTES; b++) begin
+          if (wbuf_data.strb[b])
+            merge_data_q[entry][data_beat_q*SEG_W+8*b+:8] <= wbuf_data.data[8*b+:8];
+        end
       end
     end
   end
 
-  assign wbuf_req_valid = merge_state_q == MERGE_REQ;
-  assign wbuf_req.req = target_req[merge_mshr_q][merge_target];
-  assign wbuf_req.beat = merge_beat_q;
-  assign wbuf_data_ready = merge_state_q == MERGE_DATA;
+  assign wbuf_req_valid = request_ptr_q != merge_tail_q;
+  assign wbuf_req.req = request_entry.req;
+  assign wbuf_req.beat = request_beat_q;
+  assign wbuf_data_ready = (data_ptr_q != request_ptr_q) || (data_beat_q != request_beat_q);
 
-  assign fb_wr_req = merge_state_q == MERGE_WRITE;
-  assign fb_wr_row = {merge_mshr_q, target_sector[merge_mshr_q][merge_target]};
-  assign fb_wr_data = merge_data_q;
+  assign fb_wr_req = (merge_head_q != merge_tail_q) && merged_q[merge_head_q[MERGE_W-1:0]];
+  assign fb_wr_row = {head_entry.mshr, head_entry.sector};
+  assign fb_wr_data = merge_data_q[merge_head_q[MERGE_W-1:0]];
 
   // A target stays in the walker until its last action
   always_comb begin
@@ -276,8 +309,8 @@ module zf_miss_walk
     walk_dirty = '0;
     if (done_valid_q && done_ready) walk_step[done_mshr_q] = 1'b1;
     if (merge_step) begin
-      walk_step[merge_mshr_q]  = 1'b1;
-      walk_dirty[merge_mshr_q] = 1'b1;
+      walk_step[head_entry.mshr]  = 1'b1;
+      walk_dirty[head_entry.mshr] = 1'b1;
     end
   end
 
@@ -287,7 +320,7 @@ module zf_miss_walk
     end else begin
       in_flight_q <= (in_flight_q & ~walk_step) |
           ({MSHRS{issue && fb_rd_grant}} & (MSHRS'(1) << read_pick)) |
-          ({MSHRS{merge_start}} & (MSHRS'(1) << write_pick));
+          ({MSHRS{merge_start && fb_rd_grant}} & (MSHRS'(1) << write_pick));
     end
   end
 
@@ -295,6 +328,7 @@ module zf_miss_walk
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused = ^{wbuf_data.req, wbuf_data.beat};
+  assign unused = ^{wbuf_data.req, wbuf_data.beat, head_entry.req, request_entry.mshr,
+      request_entry.sector};
 
 endmodule

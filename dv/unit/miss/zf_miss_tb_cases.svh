@@ -878,7 +878,11 @@ endtask
 function automatic logic [8191:0] idle_state();
   return {
     u_dut.u_miss.u_walk.answer_q,
-    u_dut.u_miss.u_walk.merge_data_q,
+    u_dut.u_miss.u_walk.merge_data_q[0],
+    u_dut.u_miss.u_walk.merge_data_q[1],
+    u_dut.u_miss.u_walk.merge_data_q[2],
+    u_dut.u_miss.u_walk.merge_data_q[3],
+    u_dut.u_miss.u_walk.merge_q,
     u_dut.u_miss.u_walk.issue_req_q,
     u_dut.u_miss.u_install.slot_q,
     u_dut.u_miss.u_cam.query_q,
