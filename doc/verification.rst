@@ -110,16 +110,17 @@ except the last four, and ``make <target>`` runs one.
        space, a dirty line with one damaged entry whose other blocks keep
        their entries, one line read for every op of a missing line, hits
        under a miss, six line misses at once with two in one set, op order on
-       one block across misses and behind a block write in flight, and the
-       store rate with half of the lookups missing, fills with the read data
-       ready held, and a stream of fills, sent somewhat out of order, whose
-       SMT lines are fetched ahead, followed by a second stream from the
-       start that must not fetch past the SMT end.
+       one block across misses and behind a block write in flight, a failed
+       SMT line read whose dirty victim, already written back, is not written
+       again, and the store rate with half of the lookups missing, fills with
+       the read data ready held, and a stream of fills, sent somewhat out of
+       order, whose SMT lines are fetched ahead, followed by a second stream
+       from the start that must not fetch past the SMT end.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The three rate cases run in processes of
        their own, so that the random answer order of the DRAM model in them
        does not depend on the other cases.
-     - 19 passed, 0 failed
+     - 20 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

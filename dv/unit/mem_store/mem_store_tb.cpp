@@ -259,6 +259,7 @@ class OrderMonitor : public Agent {
     if (down.aw.fire()) {
       writes_[down.aw.id] = {down.aw.addr, down.aw.len, down.aw.id};
       aw_seen_ = false;
+      if (in_smt(down.aw.addr)) ++line_writes_by_addr[down.aw.addr];
     }
     if (down.w.fire() && !w_order_.empty()) {
       const Write write = w_order_.front();
@@ -304,6 +305,7 @@ class OrderMonitor : public Agent {
   uint64_t max_reads = 0;
   uint64_t max_line_reads = 0;
   std::map<uint64_t, unsigned> line_reads_by_addr;
+  std::map<uint64_t, unsigned> line_writes_by_addr;
 
  private:
   struct Write {
@@ -1305,6 +1307,69 @@ class Test {
     result("metadata_miss_rate", ok);
   }
 
+  // A line miss whose dirty victim was written back, then whose own line
+  // read fails. The victim stays in its way, clean, so neither the next miss
+  // in the set nor a metadata write-back may write it again.
+  void case_failed_read_after_victim() {
+    std::printf("mem_store: failed line read after a dirty victim write-back\n");
+    bool ok = start(kHeapLimit);
+    Random local(47);
+    errkinds_.clear();
+
+    // Lines 20 + 32 j share set 20
+    auto block_of = [](unsigned j) { return uint64_t(4 * (20 + 32 * j)); };
+    const uint64_t victim_addr = line_address(20);
+    const uint64_t missing_addr = line_address(20 + 32 * 4);
+
+    // Fill the empty set in way order, the dirty victim line first
+    issue_write(block_of(0) + 2, sized_block(local, 2));
+    ok = drain() && ok;
+    for (unsigned j = 1; j < 4; ++j) {
+      issue_read(block_of(j));
+      ok = drain() && ok;
+    }
+    ok = check_reads() == 0 && ok;
+    monitor_.line_writes_by_addr.clear();
+    monitor_.line_reads_by_addr.clear();
+
+    // Fail the first read of the missing line
+    DramErrorRule rule;
+    rule.base = missing_addr;
+    rule.bytes = 32;
+    rule.writes = false;
+    rule.count = 1;
+    dram_->add_error(rule);
+    issue_read(block_of(4) + 1);
+    ok = drain() && ok;
+    unsigned failed = failed_reads();
+    bool logged = run_until([&] { return kind_count(5) == 1; }, 100);
+    unsigned written = monitor_.line_writes_by_addr[victim_addr];
+    dram_->clear_errors();
+    std::printf("  fill failed %u, kind 5 logged %d, victim line written %u times\n", failed, logged, written);
+
+    // Miss the line again, write back the cache and refetch the victim
+    issue_read(block_of(4) + 1);
+    issue_read(block_of(4));
+    ok = drain() && ok && flush();
+    issue_read(block_of(0) + 2);
+    issue_read(block_of(0) + 3);
+    ok = drain() && ok;
+    unsigned bad = check_reads();
+
+    // Place a block in the line that failed and read it back
+    issue_write(block_of(4) + 1, sized_block(local, 3));
+    ok = drain() && ok;
+    issue_read(block_of(4) + 1);
+    ok = drain() && ok;
+    bad += check_reads();
+    unsigned total = monitor_.line_writes_by_addr[victim_addr];
+    unsigned reads = monitor_.line_reads_by_addr[missing_addr];
+    std::printf("  victim line written %u times in all, missing line read %u times, fills wrong %u\n", total,
+                reads, bad);
+    result("failed_read_after_victim", ok && failed == 1 && logged && written == 1 && total == 1 && reads == 2 &&
+                                           bad == 0);
+  }
+
   unsigned cases_run() const { return passed_ + failed_; }
 
   int finish() {
@@ -1352,6 +1417,7 @@ int main(int argc, char** argv) {
     if (name == "rate") test.case_miss_rate();
     if (name == "stream") test.case_stream_prefetch();
     if (name == "damaged") test.case_damaged_entry();
+    if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
       test.start(kHeapLimit);
       test.case_read_data_stall();
@@ -1389,5 +1455,6 @@ int main(int argc, char** argv) {
   test.case_hit_under_miss();
   test.case_miss_under_miss();
   test.case_block_order();
+  test.case_failed_read_after_victim();
   return test.finish();
 }
