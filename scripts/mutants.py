@@ -343,8 +343,11 @@ def run_one(row, work, tracked, shim, known, limit):
         return "killed", ", ".join(sorted(named - known))
     if counted > len(named & known):
         return "killed", f"{counted} failed cases, {len(named & known)} of them known failures"
-    if status != 0:
+    # A test target with a known failure exits non-zero on the product too
+    if status != 0 and not named & known:
         return "error", f"exit code {status} with no failed case, see {log.relative_to(ROOT)}"
+    if named & known:
+        return "survived", "only known failures failed"
     return "survived", "every case passed"
 
 
