@@ -3,14 +3,13 @@ Known issues
 ============
 
 Every unit of the slice is written, has a unit testbench, and runs at the top
-level ``zf_slice`` in both variants. Victims carry their tag bits, blocks move
-between pools on ticks and are recompressed at the top level, the tag pipeline
-serves maintenance by address and for the whole slice, and the idle-power
-target is met. Most cases of the top-level suite pass in both variants. What
-remains is listed below, one line each, with the reason: what is not built,
-which tests fail, which targets are missed and which weaknesses are known.
-Test cases that fail on the design as it stands are also named in
-``dv/known_failures.txt`` so that the test run lists them apart.
+level ``zf_slice`` in both variants. Most cases of the top-level suite pass in
+both variants, among them every maintenance, error, ordering, latency and
+idle-power case. What remains is listed below, one line each, with the
+reason: what is not built, which tests fail, which targets are missed and
+which weaknesses are known. Test cases that fail on the design as it stands
+are also named in ``dv/known_failures.txt`` so that the test run lists them
+apart.
 
 Not built yet
 =============
@@ -18,148 +17,134 @@ Not built yet
 * Clock gating covers the walker datapath registers of the tag pipeline and
   the bank access and write data registers of the data array. Other register
   groups are not gated.
-* The upstream port's free-entry pick and its same-ID links are not yet
-  registered (see Timing).
 * Coverage and the slice invariant proofs have make targets (``make
   coverage``, ``make formal-slice``) but are not part of ``make ci``. The
   layout and equivalence runs are not written.
-* The top-level harness builds under the team simulator for variant C only,
-  without the back-door error cases, because the back door needs Verilator's
-  symbol table.
+* The top-level harness builds under the team simulator from the same
+  sources as the Verilator build, but the back door for planted double-bit
+  errors needs Verilator's symbol table. In the simulator build the error
+  cases are registered and fail at once, and ``test-top-sim`` runs the seven
+  basic cases only.
+* The tag-miss interface still carries ``query_ready`` and
+  ``query_resp_ready``, which one side ignores. The tag pipeline reads the
+  MSHR match at a fixed three cycles, which the Interface specification
+  states and the checker asserts. Removing the two signals touches the
+  interface, the tag pipeline's issue stage, the checker and three
+  testbenches, and was not done.
 
 Failing tests
 =============
 
 Variant C (``test-top``):
 
-* ``c_miss_bandwidth_58``: 31.91 bytes per cycle against 32 (2,054 cycles
-  for the middle half of the stream against 2,048). It measured 32.00 before
-  the tag pipeline's issue stage moved to registered bank flags and the
-  upstream port began to hold a new entry for its same-block link. Which of
-  these costs the six cycles is not traced.
-* ``c_read_hit_latency``: a compressed read hit takes 19 cycles against 18
-  (12 + 6). Raw hits meet their target.
-* ``c_set_local_victim_rotation``: 31 write-backs for 32 dirty blocks of one
-  set evicted by 32 misses. The block at the head of the searched pool was
-  never a set-local victim, and the tag pipeline now excludes it only while a
-  victim search runs, but one block is still missed. Not traced further.
-* ``c_mshr_target_order``: no growth install after a write to a recompressed
-  block. The recompression commits, so either another block was committed or
-  the write did not take the growth path. Not traced.
-* ``c_flush_full_queues``: one read pushed after a whole-slice START is
-  accepted while the operation runs, and no recompression is dropped in the
-  case's window.
-* ``c_chained_miss_bandwidth``: 13.89 bytes per cycle of fills into sets with
-  full chains against 32. Only 16 to 19 of the 32 MSHRs are busy, because the
-  tag pipeline takes about one install every 8.8 cycles into full chains.
-* ``c_writeback_bandwidth``: 12.73 bytes per cycle of write-backs against 32.
-* ``c_tick_backlog``: 25.08 bytes per cycle of fills against 32 with ticks
-  queued behind each other.
-* ``c_dram_traffic``: the case needed about 1,260 s on a loaded machine,
-  past the runner's limit of 600 s, so it stays listed. On the last
-  clean-clone run it passed in 197 s and reported 121.3 DRAM read bytes per
-  upstream read (compression off, the reference of the traffic target).
-* ``c_tag_entry_double_error`` and ``c_link_double_error_orphan``: kinds 2 and
-  4 are logged with the block address instead of the set index in place. The
-  rest of each case passes.
-* ``c_data_error_masked_write``: a damaged word on a raw read hit gets SLVERR,
-  but is neither logged nor counted, and no interrupt is raised.
-* ``c_data_error_write_back``: a write-back discarded for a damaged word is
-  logged as kind 8 but not counted in ``UNCORRECTABLE_ERRORS``.
+* ``c_writeback_bandwidth``: 15.29 bytes per cycle of write-backs against 32.
+  The miss engine writes back at 32.00 in its own testbench (``make
+  test-miss``), but the misses that cause the write-backs reach it from the
+  tag pipeline only once per 8.4 cycles.
+* ``c_chained_miss_bandwidth``: the slice stops answering after about 8,900
+  cycles (the case's watchdog fires with 64 requests open). The tag
+  pipeline's issue stage waits for room in its queue toward the replacement
+  engine, which stays one entry short, so no install is taken. It appeared
+  when the miss engine began to send fill requests back to back; before
+  that the case ran to its end at 14.12 bytes per cycle against 32, with the
+  tag pipeline accepting about one install every 8.8 cycles into full
+  chains.
+* ``c_tick_backlog``: 25.04 bytes per cycle of fills against 32 with ticks
+  queued. The replacement engine never holds the tag pipeline back, but its
+  pending-victim table is full for about a third of the run, because the tag
+  pipeline's issue stage ranks victims below installs and replays. Holding
+  four victims instead of two did not help (24.88).
 
 Variant U (``test-top``):
 
-* ``u_maint_by_address`` and ``u_whole_clean_compare``: the whole-slice clean
-  never finishes. A probe showed every unit drained except the tag pipeline,
-  where one hit slot stays busy after its job has ended. Which job leaks the
-  slot is not traced. ``u_whole_clean_compare`` passed earlier in the day,
-  before compressed hits reached the tag pipeline's data unit at the top
-  level.
-* ``u_random_large_footprint``: 356 recompressions started against 354
-  committed and 1 aborted once the slice is quiet, so one job is lost or not
-  counted. Variant C passes the same case.
-* ``u_heap_high_run_base``: runs past its limit of 400,000 cycles, and the
-  decoded DRAM image then lacks blocks. It passed on a build earlier in the
-  day. Not traced.
-* ``u_mshr_taken_twice``: the case reads blocks that were never written, and
-  in variant U such blocks move no data, so 31 fills never wait downstream at
-  once. The memory-side store also takes at most 16 requests at a time. The
-  case needs written blocks in variant U.
-* ``u_flush_full_queues``: 32 fills outstanding are never reached, for the
-  same reason.
-* ``u_miss_bandwidth_58``: 24.09 bytes per cycle against 32, 9.49 at 200
-  cycles. Each fill waits for an SMT line read before its block read, and the
-  figures fit 32 MSHRs that each wait about two DRAM round trips.
-* ``u_chained_miss_bandwidth``: 0.91 bytes per cycle. The case's blocks were
-  never written, so every fill is size 0 and moves no block data; counted as
-  filled blocks the rate is about that of variant C.
-* ``u_write_stream_bandwidth``: 8.26 bytes per cycle of write-backs against 32.
-* ``u_tick_backlog``: 1.57 bytes per cycle of fills against 32, for the same
-  reason as ``u_chained_miss_bandwidth``.
-* ``u_dram_traffic``: stops in its warm-up on two handshake assertions: the
-  memory-side store's block-transfer read data changes while it waits, and the
-  fill decompressor's command changes before it is taken. It also needs the
-  variant C reference, see ``c_dram_traffic``.
-* Four double-bit error cases fail as in variant C
-  (``u_tag_entry_double_error``, ``u_link_double_error_orphan``,
-  ``u_data_error_masked_write``, ``u_data_error_write_back``).
+* ``u_miss_bandwidth_58``: 30.02 bytes per cycle against 32 (14.1 at 200
+  cycles). The case's 256 SMT lines do not fit the 128-line metadata cache,
+  so every line is read once from DRAM, and the SMT line reads take one
+  downstream read beat in every 17. That bounds the block data to about 30.1
+  bytes per cycle. The memory-side store now fetches SMT lines ahead of a
+  stream of fills, which raised the figure from 24.09.
+* ``u_write_stream_bandwidth``: 8.27 bytes per cycle of write-backs against
+  32. The write-back compressor takes half a segment per cycle, which caps raw
+  write-backs in variant U at 16 bytes per cycle; the tag pipeline's miss
+  rate limits the rest, as in variant C.
+* ``u_chained_miss_bandwidth``: stops answering as in variant C. Before the
+  miss engine's change it measured 13.47 bytes per cycle against 32.
+* ``u_tick_backlog``: 23.96 bytes per cycle against 32, for the same reason as
+  in variant C.
+* ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
+  case runs to its end, the closing whole-slice clean completes and every
+  block decodes through the SMT.
 
 Unit tests:
 
-* ``stream_victims_rate`` (``test-repl``): a tick, an insert and a victim take
-  4.14 cycles against one miss every 4 cycles. Each pool head's look-ahead
-  refills with one read in flight.
+* ``u_write_back_rate_32`` (``test-miss``, and ``sim_u_write_back_rate_32``
+  under the team simulator): raw write-backs in variant U reach 16.00 bytes
+  per cycle against 32, the rate of the one write-back compressor. Two
+  compressors and a second image buffer would be needed.
 
 Proofs (``make formal-slice``, not in ``make ci``):
 
 * ``tag_write_one_tag_install`` and ``tag_write_one_tag_other`` (one tag per
   block) ran past 50 minutes without an answer, and ``tag_write_miss_walked``
   and ``tag_write_miss_not_walked`` were stopped after 44 minutes without one.
-  The target therefore fails.
+  The target therefore fails. The proofs were not run again on the merged
+  design.
 
 Targets
 =======
 
-* DRAM traffic of variant U: not measured on the RTL (see ``u_dram_traffic``).
-  The variant C reference is 121.3 DRAM read bytes per upstream read. The
-  transaction model gives a ratio of 0.960 against at most 0.7 (``make
-  traffic-estimate``), because floats, random data and ascending integers
-  stay raw under the word code and most SMT lookups miss the metadata cache.
-  The Target workloads document gives the breakdown.
-* Compressed-hit latency: 19 cycles against 18 (``c_read_hit_latency``).
+* DRAM traffic of variant U: 0.953 of variant C without compression against
+  at most 0.7 (``make test-top``, ``c_dram_traffic`` and ``u_dram_traffic``,
+  128 sets, last clean-clone run). On an earlier merge the ratio was 0.954:
+  per upstream read, variant C moved 121.30 bytes and variant U 115.71, of
+  which 84.93 were block data and 30.78 SMT lines. Block data alone
+  would give 0.700, so the SMT line reads decide the miss: the metadata cache
+  hit 13,798 of 120,195 lookups on the 16 MiB footprint. The transaction
+  model gives 0.956 at the same size (``make traffic-estimate``). The Target
+  workloads document gives the breakdown.
+* Miss bandwidth of variant U: 30.02 bytes per cycle against 32
+  (``u_miss_bandwidth_58``). Two attempts were made: overlapped metadata
+  misses with hits under them, and the SMT line prefetch. Variant C meets the
+  target at 32.03 (``c_miss_bandwidth_58``); the case times its window by
+  address handshakes, so this figure can move a few cycles either way.
+* Miss bandwidth into sets with full chains: 14.12 (C) and 13.47 (U) bytes
+  per cycle against 32 before the slice began to stop on these cases (see
+  Failing tests).
+* Write-back bandwidth: 15.29 bytes per cycle in variant C and 8.27 in
+  variant U against 32.
 * Decompression share: ``test-top-full`` reports 0 at 1,024 sets on the
   1 MiB working set. The working set fits the array, so the measured window
   has no miss, no tick moves a block and nothing is recompressed. The figure
   meets the target but says little about the recompression policy.
-* Miss bandwidth: variant C meets 32 bytes per cycle into empty sets only to
-  within 0.3 % (``c_miss_bandwidth_58``), variant U reaches 24.09. Into sets
-  with full chains 13.89 in variant C.
-* Write-back bandwidth: 12.73 bytes per cycle in variant C and 8.26 in variant
-  U against 32.
-* Replacement engine rate: 4.14 cycles per miss against 4 in its unit
-  testbench.
 * Clock: the full-size slice misses 575 MHz at the slow corner in both
-  variants (see Timing). Two attempts were made: the first synthesis run, and
-  the pipelining of the replay queue, the walker, the issue stage and the
-  upstream port's same-block compare.
-* CI time: ``make ci`` on a clean clone took 2,602 s (43 minutes) on 8 cores
-  against the aim of ten. ``test-top`` took 2,502 s of it: 13 minutes for the
-  two builds, then 30 minutes for cases whose own times add up to 1,808 s,
-  so the case runner ran them nearly one at a time instead of eight. The make
-  jobserver reported a lost token at the end of the run, which points at the
-  shared jobserver that the case runner draws from. ``u_dram_traffic`` alone
-  runs 600 s to its time-out after the 197 s of ``c_dram_traffic``.
+  variants (see Timing). Two attempts were made before, and the write-stage
+  completions are now registered as a third step.
+* CI time: ``make ci`` on a clean clone took 1,265 s (21 minutes) and
+  5,949 CPU seconds on 8 cores, against the aim of ten minutes. Its longest
+  chain is the two suite builds (about 330 s), then ``c_dram_traffic``
+  (288 s) and ``u_dram_traffic`` (540 s), which waits for the reference
+  figure of the first and runs the stated workload. Two attempts were made:
+  running the checks in parallel, and scheduling every step, case and fault
+  through one make jobserver.
 
 Timing
 ======
 
-``make synth`` now runs at the default register-array limit of 4,096 bits in
-both variants, because queues above it keep their entries in RAM banks behind
-the wrapper. The layout estimate of the synthesis tool, with buffers counted,
-gives a worst slack of -556 ps in variant C and -532 ps in variant U. In both
-variants the worst path runs from the tag pipeline's write-stage operation
-register through about 55 cells of write-stage decisions into the completion
-queue.
+``make synth`` runs at the default register-array limit of 4,096 bits in both
+variants, because queues above it keep their entries in RAM banks behind the
+wrapper. On the design before this round of changes, the layout estimate of
+the synthesis tool, with buffers counted, gave a worst slack of -556 ps in
+variant C and -532 ps in variant U. In both variants the worst path ran from
+the tag pipeline's write-stage operation register through about 55 cells of
+write-stage decisions into the completion queue.
+
+The write stage and the early hit now enter the completion queue from
+registers. ``make synth SYNTH_VARIANTS=c`` on the tag pipeline's changes gave
+-443 ps, with the worst paths from the same operation register into the job
+queue count (-443 ps), the replay queue count (-428 ps) and the error and open
+queue rows (-427 ps). Registering the early-hit job would cut the first of
+these but costs one cycle on the compressed hit. Variant U and the merged
+design were not synthesized again.
 
 .. list-table:: Ideal-wire slacks before buffering
    :header-rows: 1
@@ -174,9 +159,6 @@ queue.
        pointer RAM address
      - -1,545
      - -1,418
-   * - Tag pipeline write stage into the queues
-     - -1,195
-     - -1,117
    * - Tag pipeline write-stage park into the walker registers
      - -1,074
      - -881
@@ -186,49 +168,97 @@ queue.
    * - Upstream port inputs into the request table
      - -351
      - -269
+   * - Upstream port AW handshake into the 64 same-ID successor flags
+     - -401
+     -
+   * - Control unit maintenance state through AR acceptance into the same-ID
+       predecessor registers
+     - -498
+     -
+   * - Upstream port issue arbiter through the tag pipeline's lookup ready
+     - -336
+     -
 
 The pointer RAM address paths end on a 48-pin net that costs about 1.7 ns
-before buffering, so most of their slack is fan-out. The replacement engine's
-paths were not re-timed after its changes. Hold was not timed.
+before buffering, so most of their slack is fan-out. The upstream port's
+free-entry pick and its same-ID links now come from registers (+313 and
++409 ps). The last three rows of the table are handshake fan-outs, measured
+in a later full-slice run of variant C only; the other rows come from the
+earlier run of both variants. Registering the AR and AW
+channels would cut them at one cycle of latency. The replacement engine,
+synthesized alone at 1,024 sets outside the repository, meets 575 MHz by
+7 ps in the layout estimate, with its ``busy`` input budgeted at a fifth of
+the period. In the slice that input arrives later from the tag pipeline's
+compare, so that path is not checked. Hold was not timed.
 
 Weaknesses
 ==========
 
 * Synthesis lint: ``make elab`` passes with 69 same-edge race warnings, all
-  in the enable cones of the two new clock gates. The gate latches its enable
+  in the enable cones of the two clock gates. The gate latches its enable
   while the clock is high, and the unit tests pass in both simulators, but
   the warnings stand.
+* Tag pipeline: a masked write that meets a damaged word is answered with
+  SLVERR, but is neither logged nor counted in ``UNCORRECTABLE_ERRORS``,
+  against the row "Data word, masked write" of the Slice specification's
+  error table. Found by reading the RTL; no case checks it yet.
 * Tag pipeline: a by-address maintenance step on a busy block or a pending
   victim retries at once, so it cycles through the pipeline until the block
   is free. A whole-slice step on a set with n dirty blocks takes n + 1 passes.
 * Tag pipeline: the registered bank flags keep a bank blocked one cycle more
   after an operation without a RAM write, or after its walker frees.
+* Tag pipeline: a compressed hit holds its hit-channel beats until the
+  store-back answer arrives, although they do not need it. Retry and hit
+  completions reach the upstream port one cycle later since the completions
+  are registered.
+* Tag pipeline: the hit-slot check fires only once no hit job is left
+  anywhere, not per slot.
 * Tag pipeline: a data-error drop flags only the beats sent after the damaged
-  segment arrives.
+  segment arrives. A damaged tag dropped by a lookup that is sent round again
+  is not logged.
 * Tag pipeline: stored tag entries put the tag bits at the top of the word,
   while the Slice specification's Tag entry table puts them at bit 0. The
   order is not visible at the ports.
-* Replacement engine: a double-bit error in the stored tag bits sends the
-  victim out with wrong bits. The write stage drops it, so the block leaves
-  the pools, and a later set-local eviction of it relinks stale neighbours.
-  The per-cycle error count is 3 bits wide and can overflow when several
-  reads carry errors in one cycle. The tag-bit RAM adds about 1.2 Mbit at
-  full size.
-* Miss engine: ``query_resp_ready`` stays in the tag-miss interface, held
-  high and asserted so. The engine sends a fill request every 2 to 3 cycles
-  and hands installs to the tag pipeline one at a time.
+* Replacement engine: a member behind a damaged link keeps its pool, and a
+  set-local eviction of it relinks its neighbours and lowers the pool count
+  wrongly. A removal whose own link words are damaged is skipped, so the tag
+  ID stays listed and a later install into it appends it twice.
+* Replacement engine: a tick with a set-local replacement takes exactly the
+  four cycles of the miss rate, with no margin, and no other operation starts
+  while references are in flight. The carry of more than seven damaged words
+  in one cycle is checked only by its assertion. The tag-bit RAMs add about
+  1.2 Mbit at full size.
+* Miss engine: the write merge queue adds 2 Kbit of flops, and a write takes
+  the fill buffer's read port ahead of a read when both want it.
 * Memory-side store: one dirty victim metadata line is held at a time for
-  write-back, and at most one line miss is open per metadata set.
-* Upstream port: with one table entry left, an AR and AW pair can wait up to
-  16 cycles so that both are taken together.
-* Planted faults: one survivor is waived. M23 (variant U address range of the
-  upstream port) survives because the upstream port testbench builds variant
-  C only.
-* Style: ``zf_mem_store_pipe`` is about 860 lines, of which about 290 are
-  logic.
+  write-back, and at most one line miss is open per metadata set. The
+  prefetch's settings (six lines ahead, eight forward, 48 back, two entries
+  kept free) were tuned on ``u_miss_bandwidth_58`` only, and its stream
+  detector does a 39-bit subtract and a compare in one cycle that has not
+  been synthesized.
+* Memory-side store: signal groups are still passed by name between
+  ``zf_mem_store``, ``zf_mem_store_pipe`` and ``zf_mem_store_decide``, and
+  ``zf_mem_store_pipe`` holds about 620 lines of logic.
+* Upstream port: an entry freed by a response can take a new request two
+  cycles later instead of one. In variant C, synthesis warns that the
+  store's error-log input registers have no load; those entries are never
+  valid there.
+* Top-level suite: the read hit rates of ``c_dram_traffic`` and
+  ``u_dram_traffic`` (0.246 and 0.179) are below the transaction model's
+  (about 0.35). The likely cause, not traced, is that the RTL case keeps up to
+  64 requests in flight and a read that merges into an open fill counts as a
+  miss, while the model serves one request at a time.
+* Top-level suite: the miss bandwidth cases time their window by address
+  handshakes, not by data beats, which moves the figure by a few cycles.
 * The back-door error injector finds RAMs by fragments of their instance
   names, so renaming an instance makes those cases fail with the list of RAMs
   printed.
+* CI: a step stopped by its limit loses the job slots its make was holding,
+  so the rest of the run has fewer slots, though it cannot hang. The CPU time
+  of a stopped step is under-counted. The unit testbench builds start their
+  own parallel compiles beside the shared slots. A shared build that failed
+  is built a second time inside ``test-top``. The planted-fault copies take
+  several GB of disk while they run.
 
 Stated limitations
 ==================

@@ -1673,20 +1673,13 @@ environment and stops them.
 Last run
 --------
 
-A run of ``.ci/run`` on a clean clone took 2,934 s and 6,002 s of CPU time in
-its steps. The machine was shared with other work at a load average of about
-20 on 8 cores, so the wall-clock times are far above those of an idle
-machine. Its disk ran full for some minutes during the run, and four builds
-failed on it (the variant C build of the suite and the testbenches of
-``test-tag_pipe``, ``test-repl`` and ``test-up_port``). The variant U build
-of the suite reached its limit, then 1,500 s, and ``test-top`` built both
-variants again within its own step. The longest chain was that build and
-``test-top`` (1,431 s), in which ``c_dram_traffic`` took 449 s and
-``u_dram_traffic``, which waits for it, 504 s. The planted faults took
-1,491 s of CPU time, against 2,909 s in the run before, now that their copies
-start after the unit tests, whose objects the compiler cache holds. No step
-hung and no jobserver token was reported lost. The aim of ten minutes on 8
-cores was not reached, and the run has not been repeated on an idle machine.
+A run of ``.ci/run`` on a clean clone of the merged design, on an otherwise
+idle machine, took 1,265 s from the first step to the last and 5,949 s of CPU
+time in its steps. The longest chain was the variant U build of the suite
+(327 s) and ``test-top`` (938 s), in which ``c_dram_traffic`` took 288 s and
+``u_dram_traffic``, which waits for it, 540 s. No step reached its limit and
+no jobserver token was reported lost. The aim of ten minutes on 8 cores was
+not reached.
 
 .. list-table:: Longest steps of the last run
    :header-rows: 1
@@ -1698,28 +1691,32 @@ cores was not reached, and the run has not been repeated on an idle machine.
      - CPU (s)
    * - Variant U build of the suite
      - 0
-     - 1,500 (limit)
-     - 45
+     - 327
+     - 370
    * - ``test-top``
-     - 1,500
-     - 1,431
-     - 1,623
+     - 327
+     - 938
+     - 1,537
    * - ``test-top-full``
-     - 1,513
-     - 1,086
-     - 616
-   * - ``lint-verilator``
-     - 1,038
-     - 994
-     - 223
+     - 327
+     - 619
+     - 583
    * - ``test-mutants``
-     - 1,411
-     - 657
-     - 1,491
-   * - ``test-miss``
-     - 468
-     - 808
-     - 254
+     - 298
+     - 408
+     - 1,404
+   * - ``lint-verilator``
+     - 170
+     - 311
+     - 209
+   * - ``test-up_port``
+     - 129
+     - 166
+     - 192
+
+An earlier run on a machine shared with other work, at a load average of
+about 20, took 2,934 s, and its disk ran full for some minutes, which failed
+four builds.
 
 Token loss in the earlier runner
 --------------------------------
