@@ -136,7 +136,10 @@ except the last four, and ``make <target>`` runs one.
        until it is taken), and the fill install rate of compressed fills.
        Both variants add a failed fill whose reservation is granted late
        and the write-back rate of 256 streaming raw write-backs.
-     - 149 passed, 1 failed (62 in C, 87 in U). Fill install rate
+       Four failed fills granted after their answer, released one cycle
+       apart, must each keep the MSHR until the grant and then return their
+       four segments.
+     - 165 passed, 1 failed (70 in C, 95 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in variant
        C and 16.00 in variant U (``u_write_back_rate_32`` fails, the

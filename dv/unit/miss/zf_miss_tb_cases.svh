@@ -264,6 +264,52 @@ task automatic case_fill_error();
   fail_block.delete(block);
 endtask
 
+// Failed fills whose grant comes only after their answer. The release moves
+// by one cycle each round, so the grant meets the finish stage in both of
+// its phases. Each round has its own block, so a round that keeps its MSHR
+// does not disturb the next.
+task automatic case_fill_error_late_grant();
+  zf_mshr_open_resp_t resp;
+  zf_mshr_match_t match;
+  $display("miss: case failed fills granted after their answer, four release times");
+  fast_grants = 1'b1;
+  for (int unsigned round = 0; round < 4; round++) begin
+    zf_block_addr_t block = 41'h610 + round;
+    int unsigned frees_before;
+    int unsigned first_seg;
+    int unsigned n = 0;
+    wait_idle(500);
+    fail_block[block] = 1'b1;
+    frees_before = frees.size();
+
+    // Hold the grant past the answer
+    hold_grants = 1'b1;
+    clear_done(43);
+    open_mshr(OPEN_MISS, '0, block, 43, REQ_READ, round % 2, '0, '0, resp);
+    wait_done(43, 2000);
+    wait_cycles(20 + round);
+    query_block(block, match);
+    check(resp.accepted && done_seen[43] && done_resp[43] == RESP_SLVERR && match.hit &&
+          match.mshr == resp.mshr && frees.size() == frees_before,
+          $sformatf("late_grant_mshr_held_%0d", round));
+
+    // Release the grant and expect its segments back
+    first_seg = next_seg;
+    hold_grants = 1'b0;
+    while (frees.size() == frees_before && n < 100) begin
+      @(posedge clk);
+      n++;
+    end
+    #0.1;
+    query_block(block, match);
+    check(!match.hit && frees.size() == frees_before + 1 && frees[frees_before].mask == 4'hf &&
+          frees[frees_before].ptrs == fresh_ptrs(first_seg),
+          $sformatf("late_grant_segments_returned_%0d", round));
+    fail_block.delete(block);
+  end
+  fast_grants = 1'b0;
+endtask
+
 // Damaged word in a write-back discards the block
 task automatic case_damaged_write_back();
   zf_block_addr_t block = 41'h706;
@@ -901,6 +947,7 @@ task automatic run_cases();
   case_table_wait();
   case_second_write_back();
   case_fill_error();
+  case_fill_error_late_grant();
   case_damaged_write_back();
   case_random(400);
   case_overlap();
