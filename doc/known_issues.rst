@@ -49,7 +49,7 @@ Variant C (``test-top``):
 * ``c_flush_full_queues``: one read pushed after a whole-slice START is
   accepted while the operation runs, and no recompression is dropped in the
   case's window.
-* ``c_chained_miss_bandwidth``: 13.89 bytes per cycle of fills into sets with
+* ``c_chained_miss_bandwidth``: 13.65 bytes per cycle of fills into sets with
   full chains against 32. Only 16 to 19 of the 32 MSHRs are busy, because the
   tag pipeline takes about one install every 8.8 cycles into full chains.
 * ``c_writeback_bandwidth``: 12.73 bytes per cycle of write-backs against 32.
@@ -90,12 +90,11 @@ Variant U (``test-top``):
 * ``u_miss_bandwidth_58``: 24.09 bytes per cycle against 32, 9.49 at 200
   cycles. Each fill waits for an SMT line read before its block read, and the
   figures fit 32 MSHRs that each wait about two DRAM round trips.
-* ``u_chained_miss_bandwidth``: 0.91 bytes per cycle. The case's blocks were
-  never written, so every fill is size 0 and moves no block data; counted as
-  filled blocks the rate is about that of variant C.
+* ``u_chained_miss_bandwidth``: 13.82 bytes per cycle of fills into sets with
+  full chains against 32, about the rate of variant C.
 * ``u_write_stream_bandwidth``: 8.26 bytes per cycle of write-backs against 32.
-* ``u_tick_backlog``: 1.57 bytes per cycle of fills against 32, for the same
-  reason as ``u_chained_miss_bandwidth``.
+* ``u_tick_backlog``: 23.96 bytes per cycle of fills against 32 with ticks
+  queued behind each other.
 * ``u_dram_traffic``: stops in its warm-up on two handshake assertions: the
   memory-side store's block-transfer read data changes while it waits, and the
   fill decompressor's command changes before it is taken. It also needs the
@@ -133,7 +132,7 @@ Targets
   meets the target but says little about the recompression policy.
 * Miss bandwidth: variant C meets 32 bytes per cycle into empty sets only to
   within 0.3 % (``c_miss_bandwidth_58``), variant U reaches 24.09. Into sets
-  with full chains 13.89 in variant C.
+  with full chains 13.65 in variant C.
 * Write-back bandwidth: 12.73 bytes per cycle in variant C and 8.26 in variant
   U against 32.
 * Replacement engine rate: 4.14 cycles per miss against 4 in its unit

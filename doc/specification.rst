@@ -297,9 +297,11 @@ and a victim pick or an offer reads them. A victim pick takes its RAM in the
 cycle of the pick, and the two oldest offers read in the same cycle from the
 RAMs left over, in queue order, so offers leave at one per cycle beside the
 picks. The heads and tails of the four pools, their occupancies and the next
-two IDs behind every head are held in flops. A tag is in exactly one of three
-places: a pool list, the pending-victim table (8 entries), or nowhere
-(invalid).
+two IDs behind every head are held in flops. These IDs are refilled by
+reading the next link of the last one held, so a removal or a replacement that
+takes the last held ID puts that tag's next link in its place. A tag is in
+exactly one of three places: a pool list, the pending-victim table (8
+entries), or nowhere (invalid).
 
 Free lists
 ----------

@@ -30,6 +30,7 @@ bind zf_repl_lists zf_repl_lists_checker u_checker (
     .filled    (filled_q),
     .tail      (tail_q),
     .pool_count(count_q),
+    .next_busy (next_busy_q),
     .slow_busy (slow_busy)
 );
 

@@ -288,6 +288,7 @@ module zf_repl_lists
   // Apply the slow operation and the changes in order
   always_comb begin
     logic hit;
+    logic hit_last;
     logic at_head;
     logic at_tail;
     zf_pool_t pool;
@@ -295,6 +296,7 @@ module zf_repl_lists
     zf_pool_t source;
 
     hit = 1'b0;
+    hit_last = 1'b0;
     at_head = 1'b0;
     at_tail = 1'b0;
     source = '0;
@@ -328,7 +330,10 @@ module zf_repl_lists
       at_tail = n_tail[pool] == slow_id_q;
       hit = 1'b0;
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) hit = 1'b1;
+        if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) begin
+          hit = 1'b1;
+          hit_last = AHEAD_W'(position + 1) == n_filled[pool];
+        end
         if (hit && position + 1 < AHEAD) begin
           n_ahead[pool][position] = n_ahead[pool][position+1];
           n_ref[pool][position]   = n_ref[pool][position+1];
@@ -348,6 +353,14 @@ module zf_repl_lists
         prev_wr_data[0] = link_prev;
       end
       n_count[pool] = n_count[pool] - 1'b1;
+      // Put the removed tag's successor behind the remaining lookahead. Refills read behind
+      // the last entry, so a pool whose only entry was removed could never refill.
+      if (hit_last && !at_tail) begin
+        n_ahead[pool][n_filled[pool]] = link_next;
+        n_ref[pool][n_filled[pool]]   = 1'b0;
+        n_known[pool][n_filled[pool]] = 1'b0;
+        n_filled[pool] = n_filled[pool] + 1'b1;
+      end
       // Mark a removed tag as in no pool
       if (slow_kind_q == SLOW_REMOVE) begin
         state_wr_valid[0] = 1'b1;

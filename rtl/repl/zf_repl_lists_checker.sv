@@ -12,6 +12,7 @@ module zf_repl_lists_checker
     input zf_repl_ahead_t  [  POOLS-1:0]            filled,
     input zf_tag_id_t      [  POOLS-1:0]            tail,
     input zf_repl_count_t  [  POOLS-1:0]            pool_count,
+    input logic            [  POOLS-1:0]            next_busy,
     input logic                                     slow_busy
 );
 
@@ -41,6 +42,12 @@ module zf_repl_lists_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         POOL_COUNT_W'(filled[pool]) <= pool_count[pool])
     else $error("%m: lookahead longer than its pool");
+
+    // A pool with members can always refill its head
+    refill_anchor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pool_count[pool] != '0 |-> filled[pool] != '0 || next_busy[pool])
+    else $error("%m: pool with members has neither a lookahead entry nor a refill in flight");
 
     last_is_tail :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -578,6 +578,35 @@ int main(int argc, char** argv) {
     report("promotion_bound", ok, why);
   }
 
+  // Replaces of the whole lookahead, back to back and last entry first: each
+  // removal's relink write holds off the refill until the next replace has
+  // started, so the pool must keep its head from the removed tag's next link
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    for (uint32_t id = 0; id < 10 && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    std::printf("repl: replacing the lookahead of a pool of 10 back to back\n");
+    const uint32_t order[] = {2, 1, 0};
+    for (uint32_t id : order) {
+      if (!ok) break;
+      bench.model_.remove(id);
+      bench.model_.insert_tail(id, 0);
+      bench.dut_->op = bench.op_word(kReplace, id);
+      bench.dut_->op_valid = 1;
+      unsigned before = bench.ops_accepted_;
+      for (unsigned i = 0; i < 1000 && bench.ops_accepted_ == before; ++i) bench.cycle();
+      if (bench.ops_accepted_ == before) ok = false, why = "replace not taken";
+    }
+    bench.dut_->op_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle after the replaces";
+    if (ok) ok = bench.compare(&why);
+    for (int i = 0; i < 2 && ok; ++i) ok = bench.tick(&why) && bench.compare(&why);
+    report("replace_lookahead", ok, why);
+  }
+
   // Search over empty pools answers nothing
   {
     Bench bench;
