@@ -41,14 +41,10 @@ Variant C (``test-top``):
   The miss engine writes back at 32.00 in its own testbench (``make
   test-miss``), but the misses that cause the write-backs reach it from the
   tag pipeline only once per 8.4 cycles.
-* ``c_chained_miss_bandwidth``: the slice stops answering after about 8,900
-  cycles (the case's watchdog fires with 64 requests open). The tag
-  pipeline's issue stage waits for room in its queue toward the replacement
-  engine, which stays one entry short, so no install is taken. It appeared
-  when the miss engine began to send fill requests back to back; before
-  that the case ran to its end at 14.12 bytes per cycle against 32, with the
-  tag pipeline accepting about one install every 8.8 cycles into full
-  chains.
+* ``c_chained_miss_bandwidth``: 13.65 bytes per cycle of fills into sets with
+  full chains against 32. The tag pipeline accepts about one install every
+  8.8 cycles into full chains. Installs outrank evictions in its issue stage,
+  so the miss engine hands them over one at a time.
 * ``c_tick_backlog``: 25.04 bytes per cycle of fills against 32 with ticks
   queued. The replacement engine never holds the tag pipeline back, but its
   pending-victim table is full for about a third of the run, because the tag
@@ -67,8 +63,8 @@ Variant U (``test-top``):
   32. The write-back compressor takes half a segment per cycle, which caps raw
   write-backs in variant U at 16 bytes per cycle; the tag pipeline's miss
   rate limits the rest, as in variant C.
-* ``u_chained_miss_bandwidth``: stops answering as in variant C. Before the
-  miss engine's change it measured 13.47 bytes per cycle against 32.
+* ``u_chained_miss_bandwidth``: 13.82 bytes per cycle against 32, about the
+  rate of variant C.
 * ``u_tick_backlog``: 23.96 bytes per cycle against 32, for the same reason as
   in variant C.
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
@@ -107,9 +103,8 @@ Targets
   misses with hits under them, and the SMT line prefetch. Variant C meets the
   target at 32.03 (``c_miss_bandwidth_58``); the case times its window by
   address handshakes, so this figure can move a few cycles either way.
-* Miss bandwidth into sets with full chains: 14.12 (C) and 13.47 (U) bytes
-  per cycle against 32 before the slice began to stop on these cases (see
-  Failing tests).
+* Miss bandwidth into sets with full chains: 13.65 (C) and 13.82 (U) bytes
+  per cycle against 32.
 * Write-back bandwidth: 15.29 bytes per cycle in variant C and 8.27 in
   variant U against 32.
 * Decompression share: ``test-top-full`` reports 0 at 1,024 sets on the

@@ -37,8 +37,7 @@ Every unit is written, tested on its own, and runs at the top level
 the error cases with planted double-bit errors, per-ID ordering, the read-hit
 latencies and the idle-power target pass at the top level in both variants.
 The slice still misses several rate targets, the DRAM traffic target of
-variant U and the clock, and it stops answering on misses into sets with full
-chains; all of it is in the known-issues list.
+variant U and the clock; all of it is in the known-issues list.
 
 | Part | State |
 |---|---|
