@@ -53,7 +53,7 @@ Variant C (``test-top``):
 
 Variant U (``test-top``):
 
-* ``u_miss_bandwidth_58``: 30.02 bytes per cycle against 32 (14.1 at 200
+* ``u_miss_bandwidth_58``: 30.31 bytes per cycle against 32 (14.2 at 200
   cycles). The case's 256 SMT lines do not fit the 128-line metadata cache,
   so every line is read once from DRAM, and the SMT line reads take one
   downstream read beat in every 17. That bounds the block data to about 30.1
@@ -98,11 +98,12 @@ Targets
   hit 13,798 of 120,195 lookups on the 16 MiB footprint. The transaction
   model gives 0.956 at the same size (``make traffic-estimate``). The Target
   workloads document gives the breakdown.
-* Miss bandwidth of variant U: 30.02 bytes per cycle against 32
-  (``u_miss_bandwidth_58``). Two attempts were made: overlapped metadata
-  misses with hits under them, and the SMT line prefetch. Variant C meets the
-  target at 32.03 (``c_miss_bandwidth_58``); the case times its window by
-  address handshakes, so this figure can move a few cycles either way.
+* Miss bandwidth of variant U: 30.31 bytes per cycle against 32
+  (``u_miss_bandwidth_58``, 30.02 on an earlier merge). Two attempts were
+  made: overlapped metadata misses with hits under them, and the SMT line
+  prefetch. Variant C meets the target at 32.03 (``c_miss_bandwidth_58``);
+  the case times its window by address handshakes, so this figure can move a
+  few cycles either way.
 * Miss bandwidth into sets with full chains: 13.65 (C) and 13.82 (U) bytes
   per cycle against 32.
 * Write-back bandwidth: 15.29 bytes per cycle in variant C and 8.27 in
@@ -114,10 +115,10 @@ Targets
 * Clock: the full-size slice misses 575 MHz at the slow corner in both
   variants (see Timing). Two attempts were made before, and the write-stage
   completions are now registered as a third step.
-* CI time: ``make ci`` on a clean clone took 1,265 s (21 minutes) and
-  5,949 CPU seconds on 8 cores, against the aim of ten minutes. Its longest
-  chain is the two suite builds (about 330 s), then ``c_dram_traffic``
-  (288 s) and ``u_dram_traffic`` (540 s), which waits for the reference
+* CI time: ``make ci`` on a clean clone took 1,186 s (20 minutes) and
+  6,211 CPU seconds on 8 cores, against the aim of ten minutes. Its longest
+  chain is the variant U build of the suite (313 s), then ``c_dram_traffic``
+  (295 s) and ``u_dram_traffic`` (497 s), which waits for the reference
   figure of the first and runs the stated workload. Two attempts were made:
   running the checks in parallel, and scheduling every step, case and fault
   through one make jobserver.

@@ -1677,10 +1677,10 @@ Last run
 --------
 
 A run of ``.ci/run`` on a clean clone of the merged design, on an otherwise
-idle machine, took 1,265 s from the first step to the last and 5,949 s of CPU
+idle machine, took 1,186 s from the first step to the last and 6,211 s of CPU
 time in its steps. The longest chain was the variant U build of the suite
-(327 s) and ``test-top`` (938 s), in which ``c_dram_traffic`` took 288 s and
-``u_dram_traffic``, which waits for it, 540 s. No step reached its limit and
+(313 s) and ``test-top`` (873 s), in which ``c_dram_traffic`` took 295 s and
+``u_dram_traffic``, which waits for it, 497 s. No step reached its limit and
 no jobserver token was reported lost. The aim of ten minutes on 8 cores was
 not reached.
 
@@ -1694,28 +1694,28 @@ not reached.
      - CPU (s)
    * - Variant U build of the suite
      - 0
-     - 327
-     - 370
+     - 313
+     - 378
    * - ``test-top``
-     - 327
-     - 938
-     - 1,537
+     - 313
+     - 873
+     - 1,589
    * - ``test-top-full``
-     - 327
-     - 619
-     - 583
+     - 313
+     - 586
+     - 595
    * - ``test-mutants``
-     - 298
-     - 408
-     - 1,404
+     - 286
+     - 379
+     - 1,443
    * - ``lint-verilator``
-     - 170
-     - 311
-     - 209
-   * - ``test-up_port``
-     - 129
-     - 166
-     - 192
+     - 161
+     - 303
+     - 235
+   * - ``test-miss``
+     - 66
+     - 142
+     - 238
 
 An earlier run on a machine shared with other work, at a load average of
 about 20, took 2,934 s, and its disk ran full for some minutes, which failed

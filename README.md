@@ -74,7 +74,7 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Tag pipeline, lookup to first port A command | 4 cycles, +1 per chain link (5 to 12 for 1 to 8 links) | | `make test-tag_pipe` |
 | Raw read hit, AR handshake to first R beat | 10 cycles without a chain, 11 to 18 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
 | Compressed read hit | 15 cycles | 18 (12 + 6) | `make test-top` (`c_read_hit_latency`, variant C) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.03 (C), 30.02 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.03 (C), 30.31 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
 | Miss bandwidth, as above, DRAM 200 cycles | 17.49 (C), 14.2 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
 | Write-back bandwidth at the top level | 15.29 (C), 8.27 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`, variant C) |
@@ -105,7 +105,7 @@ top-level suite and the planted faults. Each step, case and fault runs under
 a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
-`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last run on a clean clone took 21 minutes on 8 cores (5,949 CPU seconds) against the aim of ten. Test cases
+`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last run on a clean clone took 20 minutes on 8 cores (6,211 CPU seconds) against the aim of ten. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
 `make synth` synthesizes and times both variants at full size, `make formal`
