@@ -116,7 +116,8 @@ Targets
   variants (see Timing). Two attempts were made before, and the write-stage
   completions are now registered as a third step.
 * CI time: ``make ci`` on a clean clone took 1,186 s (20 minutes) and
-  6,211 CPU seconds on 8 cores, against the aim of ten minutes. Its longest
+  6,211 CPU seconds on 8 cores, and 1,425 s in a second run of the same
+  tree, against the aim of ten minutes. Its longest
   chain is the variant U build of the suite (313 s), then ``c_dram_traffic``
   (295 s) and ``u_dram_traffic`` (497 s), which waits for the reference
   figure of the first and runs the stated workload. Two attempts were made:

@@ -1682,7 +1682,8 @@ time in its steps. The longest chain was the variant U build of the suite
 (313 s) and ``test-top`` (873 s), in which ``c_dram_traffic`` took 295 s and
 ``u_dram_traffic``, which waits for it, 497 s. No step reached its limit and
 no jobserver token was reported lost. The aim of ten minutes on 8 cores was
-not reached.
+not reached. A second run of the same tree took 1,425 s and 7,632 s of CPU
+time.
 
 .. list-table:: Longest steps of the last run
    :header-rows: 1

@@ -105,7 +105,7 @@ top-level suite and the planted faults. Each step, case and fault runs under
 a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
-`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last run on a clean clone took 20 minutes on 8 cores (6,211 CPU seconds) against the aim of ten. Test cases
+`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last two runs on a clean clone took 20 and 24 minutes on 8 cores (6,211 and 7,632 CPU seconds) against the aim of ten. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
 `make synth` synthesizes and times both variants at full size, `make formal`
