@@ -1685,7 +1685,7 @@ no jobserver token was reported lost. The aim of ten minutes on 8 cores was
 not reached. A second run of the same tree took 1,425 s and 7,632 s of CPU
 time.
 
-.. list-table:: Longest steps of the last run
+.. list-table:: Longest steps of the run of 1,186 s
    :header-rows: 1
    :widths: 40 20 20 20
 
