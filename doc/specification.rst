@@ -631,7 +631,7 @@ MSHR match
 
 The tag pipeline matches every lookup against the MSHRs and the write-back
 address table. It reads the answer in its compare cycle, so the match has a
-fixed latency.
+fixed latency and no ready in either direction.
 
 .. list-table::
    :header-rows: 1
@@ -640,18 +640,16 @@ fixed latency.
    * - Signal
      - Rule
    * - ``query_valid``
-     - One query per cycle at most. The miss engine holds ``query_ready``
-       high.
+     - A strobe, at most one query per cycle. The miss engine takes every
+       query.
    * - ``query_resp_valid``
      - A strobe exactly three cycles after each query, never at another time
-   * - ``query_resp_ready``
-     - Held high by the tag pipeline. The answer cannot be stalled.
    * - ``query_resp``
      - Valid in the cycle of the strobe. The compare sees the MSHRs and table
        entries as they are in the cycle after the query.
 
-The interface checker asserts that both readies stay high and that the strobe
-comes exactly three cycles after each query and at no other time.
+The interface checker asserts that the answer comes exactly three cycles after
+each query and at no other time.
 
 Install
 -------

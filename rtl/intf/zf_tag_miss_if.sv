@@ -6,14 +6,11 @@ interface zf_tag_miss_if (
 );
   import zf_pkg::*;
 
-  // MSHR file and write-back table match. The answer follows each query by
-  // exactly three cycles and cannot stall: query_resp_valid is a strobe, and
-  // both readies are held high.
+  // MSHR file and write-back table match. Both directions are strobes with no
+  // ready, because the answer follows each query by exactly three cycles.
   logic               query_valid;
-  logic               query_ready;
   zf_mshr_query_t     query;
   logic               query_resp_valid;
-  logic               query_resp_ready;
   zf_mshr_match_t     query_resp;
 
   // Miss, merge, store-back, growth and write-back opens
@@ -42,10 +39,8 @@ interface zf_tag_miss_if (
 
   modport tag_pipe(
       output query_valid,
-      input query_ready,
       output query,
       input query_resp_valid,
-      output query_resp_ready,
       input query_resp,
       output open_valid,
       input open_ready,
@@ -67,10 +62,8 @@ interface zf_tag_miss_if (
 
   modport miss(
       input query_valid,
-      output query_ready,
       input query,
       output query_resp_valid,
-      input query_resp_ready,
       output query_resp,
       input open_valid,
       output open_ready,
@@ -94,10 +87,8 @@ interface zf_tag_miss_if (
       input clk,
       input rst_n,
       input query_valid,
-      input query_ready,
       input query,
       input query_resp_valid,
-      input query_resp_ready,
       input query_resp,
       input open_valid,
       input open_ready,

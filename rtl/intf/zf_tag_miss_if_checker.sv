@@ -6,29 +6,9 @@ module zf_tag_miss_if_checker
     zf_tag_miss_if.monitor bus
 );
 
-  // Channel handshakes
-  zf_handshake_checker #(
-      .PAYLOAD_W($bits(zf_mshr_query_t))
-  ) u_query (
-      .clk(bus.clk),
-      .rst_n(bus.rst_n),
-      .valid(bus.query_valid),
-      .ready(bus.query_ready),
-      .payload(bus.query)
-  );
-
-  // The match answer is a strobe exactly three cycles after each query, and
-  // both readies stay high because neither side can stall it
-  query_ready_high :
-  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_ready)
-  else $error("%m: query_ready low");
-
-  query_resp_ready_high :
-  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_ready)
-  else $error("%m: query_resp_ready low");
-
-  // Count the three cycles in a shift register that rests while empty, so the
-  // checker holds still in an idle slice
+  // Count the three cycles of the match in a shift register that rests while
+  // empty, so the checker holds still in an idle slice. Neither strobe has a
+  // ready, because neither side can stall the match.
   logic [2:0] query_due_q;
 
   always_ff @(posedge bus.clk) begin
@@ -44,6 +24,12 @@ module zf_tag_miss_if_checker
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid |-> query_due_q[2])
   else $error("%m: match answer without a query three cycles before");
 
+  query_payload_known :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_valid |-> !$isunknown(
+      bus.query
+  ))
+  else $error("%m: query payload unknown");
+
   query_known :
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(
       {bus.query_valid, bus.query_resp_valid}
@@ -56,6 +42,11 @@ module zf_tag_miss_if_checker
 
   query_resp_seen :
   cover property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid);
+
+  query_back_to_back_seen :
+  cover property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_valid && query_due_q[0]);
+
+  // Open and install channels
 
   zf_handshake_checker #(
       .PAYLOAD_W($bits(zf_mshr_open_t))

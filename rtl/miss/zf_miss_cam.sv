@@ -8,10 +8,8 @@ module zf_miss_cam
 
     // Query from the tag pipeline
     input  logic           query_valid,
-    output logic           query_ready,
     input  zf_mshr_query_t query,
     output logic           query_resp_valid,
-    input  logic           query_resp_ready,
     output zf_mshr_match_t query_resp,
 
     // Blocks held by the MSHRs and the write-back address table
@@ -28,11 +26,9 @@ module zf_miss_cam
   logic           [WB_ADDR_ENTRIES-1:0] compare_table_q;
   zf_mshr_idx_t                         match_index;
 
-  // The answer comes exactly three cycles after the query, with no stall,
-  // because the tag pipeline reads it in its compare cycle. The registered
-  // query also lets the compare see MSHRs opened in the meantime.
-  assign query_ready = 1'b1;
-
+  // Answer exactly three cycles after the query, with no stall, because the
+  // tag pipeline reads it in its compare cycle. The registered query also lets
+  // the compare see MSHRs opened in the meantime.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       query_valid_q <= 1'b0;
@@ -76,11 +72,5 @@ module zf_miss_cam
       query_resp.write_back_pending <= |compare_table_q;
     end
   end
-
-  // The tag pipeline holds the answer ready high
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused = query_resp_ready;
 
 endmodule

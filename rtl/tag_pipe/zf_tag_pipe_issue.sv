@@ -116,7 +116,7 @@ module zf_tag_pipe_issue
     pick_op = '0;
     if (init_busy || walker_wait) begin
       pick = SRC_NONE;
-    end else if (replay_valid && !bank_busy[set_bank(replay_head.set)] && miss.query_ready) begin
+    end else if (replay_valid && !bank_busy[set_bank(replay_head.set)]) begin
       pick = SRC_REPLAY;
       pick_op = replay_head;
     end else if (!credit_ok) begin
@@ -139,7 +139,7 @@ module zf_tag_pipe_issue
       pick = SRC_START;
     end else if (lookup.lookup_valid && !bank_busy[set_bank(
             block_set(lookup.lookup.block)
-        )] && miss.query_ready) begin
+        )]) begin
       pick = SRC_LOOKUP;
     end
     unique case (pick)
@@ -204,7 +204,6 @@ module zf_tag_pipe_issue
   // Lookups ask the MSHR file, which answers at the write stage
   assign miss.query_valid = issue && pick_op.kind == OPK_LOOKUP;
   assign miss.query.block = block_of(pick_op.tag, pick_op.set);
-  assign miss.query_resp_ready = 1'b1;
 
   // Commands by a chained tag ID read the node first for its set
   always_comb begin

@@ -159,9 +159,14 @@ module zf_intf_tb;
   `ZF_TB_CHANNEL(6, u_up_miss_if, wbuf_data, zf_wbuf_data_t)
   `ZF_TB_CHANNEL(7, u_up_miss_if, fill, zf_rbuf_beat_t)
   `ZF_TB_CHANNEL(8, u_up_miss_if, target_done, zf_target_done_t)
-  // MSHR match: queries are always taken, answers are strobes three cycles later
+  // MSHR match: both directions are strobes, so the sinks take every beat and
+  // their readies stay in the testbench
   logic [2:0] query_fired;
   int unsigned answer_index;
+  logic query_taken;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic query_resp_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   zf_tb_source #(
       .WIDTH($bits(zf_mshr_query_t)),
@@ -171,7 +176,7 @@ module zf_intf_tb;
       .rst_n  (rst_n),
       .fault  (channel_fault[9]),
       .valid  (u_tag_miss_if.query_valid),
-      .ready  (u_tag_miss_if.query_ready),
+      .ready  (query_taken),
       .payload(u_tag_miss_if.query)
   );
   zf_tb_sink #(
@@ -182,7 +187,7 @@ module zf_intf_tb;
       .clk       (clk),
       .rst_n     (rst_n),
       .valid     (u_tag_miss_if.query_valid),
-      .ready     (u_tag_miss_if.query_ready),
+      .ready     (query_taken),
       .payload   (u_tag_miss_if.query),
       .received  (received[9]),
       .mismatches(mismatches[9])
@@ -193,7 +198,7 @@ module zf_intf_tb;
       query_fired  <= '0;
       answer_index <= 0;
     end else begin
-      query_fired <= {query_fired[1:0], u_tag_miss_if.query_valid && u_tag_miss_if.query_ready};
+      query_fired <= {query_fired[1:0], u_tag_miss_if.query_valid};
       if (query_fired[2]) answer_index <= answer_index + 1;
     end
   end
@@ -209,7 +214,7 @@ module zf_intf_tb;
       .clk       (clk),
       .rst_n     (rst_n),
       .valid     (u_tag_miss_if.query_resp_valid),
-      .ready     (u_tag_miss_if.query_resp_ready),
+      .ready     (query_resp_taken),
       .payload   (u_tag_miss_if.query_resp),
       .received  (received[10]),
       .mismatches(mismatches[10])

@@ -7,10 +7,8 @@ module zf_miss_lint_top
     input logic rst_n,
 
     input logic tag_query_valid,
-    output logic tag_query_ready,
     input zf_mshr_query_t tag_query,
     output logic tag_query_resp_valid,
-    input logic tag_query_resp_ready,
     output zf_mshr_match_t tag_query_resp,
     input logic tag_open_valid,
     output logic tag_open_ready,
@@ -166,10 +164,8 @@ module zf_miss_lint_top
   // Connect the plain ports to the interfaces
   assign u_tag.query_valid = tag_query_valid;
   assign u_tag.query = tag_query;
-  assign tag_query_ready = u_tag.query_ready;
   assign tag_query_resp_valid = u_tag.query_resp_valid;
   assign tag_query_resp = u_tag.query_resp;
-  assign u_tag.query_resp_ready = tag_query_resp_ready;
   assign u_tag.open_valid = tag_open_valid;
   assign u_tag.open = tag_open;
   assign tag_open_ready = u_tag.open_ready;

@@ -15,10 +15,8 @@ module zf_miss_tb;
 
   // Tag pipeline side
   logic tag_query_valid;
-  logic tag_query_ready;
   zf_mshr_query_t tag_query;
   logic tag_query_resp_valid;
-  logic tag_query_resp_ready;
   zf_mshr_match_t tag_query_resp;
   logic tag_open_valid;
   logic tag_open_ready;
@@ -798,7 +796,6 @@ module zf_miss_tb;
   initial begin
     tag_query_valid = 1'b0;
     tag_query = '0;
-    tag_query_resp_ready = 1'b1;
     tag_open_valid = 1'b0;
     tag_open = '0;
     tag_open_resp_ready = 1'b1;

@@ -10,7 +10,6 @@ task automatic query_block(input zf_block_addr_t block, output zf_mshr_match_t m
   tag_query_valid = 1'b1;
   tag_query.block = block;
   @(posedge clk);
-  while (!tag_query_ready) @(posedge clk);
   #0.1 tag_query_valid = 1'b0;
   while (!tag_query_resp_valid) @(posedge clk);
   match = tag_query_resp;

@@ -26,10 +26,8 @@ module zf_tag_pipe_lint_top
     output zf_rbuf_beat_t hit_data,
 
     output logic               query_valid,
-    input  logic               query_ready,
     output zf_mshr_query_t     query,
     input  logic               query_resp_valid,
-    output logic               query_resp_ready,
     input  zf_mshr_match_t     query_resp,
     output logic               open_valid,
     input  logic               open_ready,
@@ -176,10 +174,8 @@ module zf_tag_pipe_lint_top
 
   // Miss engine
   assign query_valid = u_miss.query_valid;
-  assign u_miss.query_ready = query_ready;
   assign query = u_miss.query;
   assign u_miss.query_resp_valid = query_resp_valid;
-  assign query_resp_ready = u_miss.query_resp_ready;
   assign u_miss.query_resp = query_resp;
   assign open_valid = u_miss.open_valid;
   assign u_miss.open_ready = open_ready;

@@ -78,7 +78,6 @@ module zf_tag_pipe_tb;
   zf_block_addr_t mshr_block[$];
   logic [QUERY_LATENCY-1:0] q_valid_q;
   zf_block_addr_t q_block_q[QUERY_LATENCY];
-  assign u_miss.query_ready = 1'b1;
   always @(posedge clk) begin
     q_valid_q <= {q_valid_q[QUERY_LATENCY-2:0], u_miss.query_valid};
     q_block_q[0] <= u_miss.query.block;
