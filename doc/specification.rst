@@ -787,6 +787,15 @@ Segments are taken one at a time, round-robin from the banks that now hold
 allocated segments, starting at the bank after the one used last. The lowest
 bank with none is opened only when those banks have no free row.
 
+The allocator has two kinds of client. The miss engine and the recompression
+controller reserve and release through ``zf_alloc_if``. The miss engine asks
+for four segments with a hold for every miss, store-back and growth MSHR, and
+the recompression controller asks for the size of its result without a hold,
+so that it is refused rather than kept waiting. The tag pipeline never
+reserves, because installs and growth bring segments that the miss engine has
+already reserved. It only releases the segments of the blocks that it removes
+or shrinks, through the release-only interface ``zf_release_if``.
+
 Released segments pass a fence. They return to their free list only after every
 data-array read issued before the release has completed. A read counts against
 the fence from the write stage that decides it, even when its port issues it

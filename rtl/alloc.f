@@ -1,5 +1,6 @@
 -f rtl/common.f
 rtl/intf/zf_alloc_if.sv
+rtl/intf/zf_release_if.sv
 rtl/intf/zf_node_if.sv
 rtl/intf/zf_fence_if.sv
 rtl/intf/zf_reclaim_if.sv

@@ -4,6 +4,7 @@ rtl/intf/zf_complete_if.sv
 rtl/intf/zf_up_miss_if.sv
 rtl/intf/zf_tag_miss_if.sv
 rtl/intf/zf_alloc_if.sv
+rtl/intf/zf_release_if.sv
 rtl/intf/zf_node_if.sv
 rtl/intf/zf_fence_if.sv
 rtl/intf/zf_reclaim_if.sv
@@ -21,6 +22,7 @@ rtl/intf/zf_complete_if_checker.sv
 rtl/intf/zf_up_miss_if_checker.sv
 rtl/intf/zf_tag_miss_if_checker.sv
 rtl/intf/zf_alloc_if_checker.sv
+rtl/intf/zf_release_if_checker.sv
 rtl/intf/zf_node_if_checker.sv
 rtl/intf/zf_fence_if_checker.sv
 rtl/intf/zf_reclaim_if_checker.sv

@@ -6,6 +6,7 @@ rtl/intf/zf_lookup_if.sv
 rtl/intf/zf_complete_if.sv
 rtl/intf/zf_tag_miss_if.sv
 rtl/intf/zf_alloc_if.sv
+rtl/intf/zf_release_if.sv
 rtl/intf/zf_node_if.sv
 rtl/intf/zf_repl_if.sv
 rtl/intf/zf_recomp_if.sv

@@ -3,20 +3,24 @@
 module zf_alloc
   import zf_pkg::*;
 #(
-    parameter  int unsigned CLIENTS       = 3,
-    parameter  int unsigned LOW_WATERMARK = 128,
-    parameter  int unsigned STAGE_DEPTH   = 8,
-    parameter  int unsigned FENCE_DEPTH   = 16,
-    localparam int unsigned TOTAL_W       = $clog2(NUM_SEGS + 1),
-    localparam int unsigned STAGE_W       = $clog2(STAGE_DEPTH + 1),
-    localparam int unsigned FENCE_SEGS_W  = $clog2(FENCE_DEPTH * SEGS_PER_BLOCK + 1),
-    localparam int unsigned WAIT_W        = $clog2(CLIENTS * SEGS_PER_BLOCK + 1)
+    parameter  int unsigned RESERVE_CLIENTS = 2,
+    parameter  int unsigned RELEASE_CLIENTS = 1,
+    parameter  int unsigned LOW_WATERMARK   = 128,
+    parameter  int unsigned STAGE_DEPTH     = 8,
+    parameter  int unsigned FENCE_DEPTH     = 16,
+    localparam int unsigned CLIENTS         = RESERVE_CLIENTS + RELEASE_CLIENTS,
+    localparam int unsigned TOTAL_W         = $clog2(NUM_SEGS + 1),
+    localparam int unsigned STAGE_W         = $clog2(STAGE_DEPTH + 1),
+    localparam int unsigned FENCE_SEGS_W    = $clog2(FENCE_DEPTH * SEGS_PER_BLOCK + 1),
+    localparam int unsigned WAIT_W          = $clog2(RESERVE_CLIENTS * SEGS_PER_BLOCK + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Clients: miss engine, recompression, tag pipeline
-    zf_alloc_if.alloc   client [CLIENTS],
+    // Reserving clients (miss engine, recompression) and release-only clients
+    // (tag pipeline)
+    zf_alloc_if.alloc   client  [RESERVE_CLIENTS],
+    zf_release_if.alloc releaser[RELEASE_CLIENTS],
     zf_node_if.alloc    node,
     zf_fence_if.alloc   fence,
     zf_reclaim_if.alloc reclaim,
@@ -25,55 +29,55 @@ module zf_alloc
 
   localparam int unsigned SUM_W = TOTAL_W + 1;
 
-  // Client channels as arrays
-  logic         [     CLIENTS-1:0] reserve_valid;
-  logic         [     CLIENTS-1:0] reserve_ready;
-  zf_reserve_t  [     CLIENTS-1:0] reserve;
-  logic         [     CLIENTS-1:0] grant_valid;
-  logic         [     CLIENTS-1:0] grant_ready;
-  zf_grant_t    [     CLIENTS-1:0] grant;
-  logic         [     CLIENTS-1:0] free_valid;
-  logic         [     CLIENTS-1:0] free_ready;
-  zf_seg_free_t [     CLIENTS-1:0] free;
+  // Client channels as arrays, releases numbered after the reserving clients
+  logic         [RESERVE_CLIENTS-1:0] reserve_valid;
+  logic         [RESERVE_CLIENTS-1:0] reserve_ready;
+  zf_reserve_t  [RESERVE_CLIENTS-1:0] reserve;
+  logic         [RESERVE_CLIENTS-1:0] grant_valid;
+  logic         [RESERVE_CLIENTS-1:0] grant_ready;
+  zf_grant_t    [RESERVE_CLIENTS-1:0] grant;
+  logic         [        CLIENTS-1:0] free_valid;
+  logic         [        CLIENTS-1:0] free_ready;
+  zf_seg_free_t [        CLIENTS-1:0] free;
 
   // Release arbitration
-  logic         [     CLIENTS-1:0] free_rotated;
-  logic         [     CLIENTS-1:0] free_pick;
-  logic         [     CLIENTS-1:0] free_turn_q;
-  logic                            fence_in_valid;
-  logic                            fence_in_ready;
-  zf_seg_free_t                    fence_in;
+  logic         [        CLIENTS-1:0] free_rotated;
+  logic         [        CLIENTS-1:0] free_pick;
+  logic         [        CLIENTS-1:0] free_turn_q;
+  logic                               fence_in_valid;
+  logic                               fence_in_ready;
+  zf_seg_free_t                       fence_in;
 
   // Segment lists
-  logic                            clear;
-  logic         [     STAGE_W-1:0] stage_count;
-  zf_seg_ptrs_t                    stage_head;
-  logic         [ SEG_COUNT_W-1:0] stage_take;
-  logic                            return_valid;
-  logic                            return_ready;
-  zf_seg_ptr_t                     return_ptr;
-  logic         [     TOTAL_W-1:0] free_total;
-  logic         [  DATA_BANKS-1:0] seg_corrected;
-  logic         [  DATA_BANKS-1:0] seg_dropped;
-  logic                            fence_empty;
-  logic         [FENCE_SEGS_W-1:0] fence_count;
+  logic                               clear;
+  logic         [        STAGE_W-1:0] stage_count;
+  zf_seg_ptrs_t                       stage_head;
+  logic         [    SEG_COUNT_W-1:0] stage_take;
+  logic                               return_valid;
+  logic                               return_ready;
+  zf_seg_ptr_t                        return_ptr;
+  logic         [        TOTAL_W-1:0] free_total;
+  logic         [     DATA_BANKS-1:0] seg_corrected;
+  logic         [     DATA_BANKS-1:0] seg_dropped;
+  logic                               fence_empty;
+  logic         [   FENCE_SEGS_W-1:0] fence_count;
 
   // Node lists
-  logic         [   TAG_BANKS-1:0] node_corrected;
-  logic         [   TAG_BANKS-1:0] node_dropped;
+  logic         [      TAG_BANKS-1:0] node_corrected;
+  logic         [      TAG_BANKS-1:0] node_dropped;
 
   // Reservations and reclaim
-  logic                            hold_waiting;
-  logic         [      WAIT_W-1:0] waiting_segs;
-  logic                            resv_idle;
-  logic                            below_q;
-  logic                            reclaim_valid_q;
-  zf_reclaim_t                     reclaim_q;
-  logic                            init_done_q;
+  logic                               hold_waiting;
+  logic         [         WAIT_W-1:0] waiting_segs;
+  logic                               resv_idle;
+  logic                               below_q;
+  logic                               reclaim_valid_q;
+  zf_reclaim_t                        reclaim_q;
+  logic                               init_done_q;
 
   assign clear = ctrl.cmd.reinit;
 
-  for (genvar index = 0; index < CLIENTS; index++) begin : g_client
+  for (genvar index = 0; index < RESERVE_CLIENTS; index++) begin : g_client
     assign reserve_valid[index] = client[index].reserve_valid;
     assign reserve[index] = client[index].reserve;
     assign client[index].reserve_ready = reserve_ready[index];
@@ -85,9 +89,15 @@ module zf_alloc
     assign client[index].free_ready = free_ready[index];
   end
 
+  for (genvar index = 0; index < RELEASE_CLIENTS; index++) begin : g_releaser
+    assign free_valid[RESERVE_CLIENTS+index] = releaser[index].free_valid;
+    assign free[RESERVE_CLIENTS+index] = releaser[index].free;
+    assign releaser[index].free_ready = free_ready[RESERVE_CLIENTS+index];
+  end
+
   // Reservations
   zf_alloc_resv #(
-      .CLIENTS(CLIENTS),
+      .CLIENTS(RESERVE_CLIENTS),
       .STAGE_W(STAGE_W)
   ) u_resv (
       .clk          (clk),

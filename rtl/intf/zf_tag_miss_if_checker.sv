@@ -13,7 +13,8 @@ module zf_tag_miss_if_checker
 
   always_ff @(posedge bus.clk) begin
     if (!bus.rst_n) query_due_q <= '0;
-    else if (query_due_q != '0 || bus.query_valid) query_due_q <= {query_due_q[1:0], bus.query_valid};
+    else if (query_due_q != '0 || bus.query_valid)
+      query_due_q <= {query_due_q[1:0], bus.query_valid};
   end
 
   query_resp_after_three :

@@ -10,7 +10,7 @@ module zf_tag_pipe
           zf_lookup_if.tag_pipe   lookup,
           zf_complete_if.tag_pipe complete,
           zf_tag_miss_if.tag_pipe miss,
-          zf_alloc_if.client      alloc,
+          zf_release_if.client    alloc,
           zf_node_if.tag_pipe     node,
           zf_repl_if.tag_pipe     repl,
           zf_recomp_if.tag_pipe   recomp,

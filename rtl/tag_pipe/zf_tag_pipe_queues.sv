@@ -10,7 +10,7 @@ module zf_tag_pipe_queues
     // Unit interfaces served from the queues
     zf_complete_if.tag_pipe complete,
     zf_tag_miss_if.tag_pipe miss,
-    zf_alloc_if.client      alloc,
+    zf_release_if.client    alloc,
     zf_node_if.tag_pipe     node,
     zf_repl_if.tag_pipe     repl,
     zf_recomp_if.tag_pipe   recomp,
@@ -576,11 +576,6 @@ module zf_tag_pipe_queues
       .space    (free_space)
   );
 
-  // Installs reserve their segments in the miss engine, so the pipeline itself reserves none
-  assign alloc.reserve_valid = 1'b0;
-  assign alloc.reserve = '0;
-  assign alloc.grant_ready = 1'b1;
-
   always_comb begin
     err_push = {s4_drop, s3_valid && w_err};
     err_push_data[0] = w_err_data;
@@ -682,9 +677,5 @@ module zf_tag_pipe_queues
       free_space == SPACE_W'(2 * OUT_DEPTH) && err_space == SPACE_W'(2 * OUT_DEPTH) &&
       job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q &&
       !w_complete_q && !s4_complete_q;
-
-  // Unused parts of the interfaces
-  logic unused;
-  assign unused = ^{alloc.reserve_ready, alloc.grant_valid, alloc.grant};
 
 endmodule

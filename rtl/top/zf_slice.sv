@@ -97,10 +97,11 @@ module zf_slice #(
 );
 
   // Allocator clients
-  localparam int unsigned ALLOC_CLIENTS = 3;
+  localparam int unsigned ALLOC_CLIENTS = 2;
   localparam int unsigned ALLOC_MISS = 0;
   localparam int unsigned ALLOC_RECOMP = 1;
-  localparam int unsigned ALLOC_TAG_PIPE = 2;
+  localparam int unsigned RELEASE_CLIENTS = 1;
+  localparam int unsigned RELEASE_TAG_PIPE = 0;
 
   // The units size themselves from the package, so the parameters must match it
   if (NUM_SETS != zf_pkg::NUM_SETS) begin : g_num_sets_check
@@ -128,6 +129,10 @@ module zf_slice #(
       .rst_n(rst_n)
   );
   zf_alloc_if u_alloc[ALLOC_CLIENTS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zf_release_if u_release[RELEASE_CLIENTS] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -279,7 +284,7 @@ module zf_slice #(
       .lookup         (u_lookup),
       .complete       (u_complete),
       .miss           (u_tag_miss),
-      .alloc          (u_alloc[ALLOC_TAG_PIPE]),
+      .alloc          (u_release[RELEASE_TAG_PIPE]),
       .node           (u_node),
       .repl           (u_repl),
       .recomp         (u_recomp),
@@ -289,15 +294,17 @@ module zf_slice #(
 
   // Allocator
   zf_alloc #(
-      .CLIENTS(ALLOC_CLIENTS)
+      .RESERVE_CLIENTS(ALLOC_CLIENTS),
+      .RELEASE_CLIENTS(RELEASE_CLIENTS)
   ) u_alloc_unit (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client (u_alloc),
-      .node   (u_node),
-      .fence  (u_fence),
-      .reclaim(u_reclaim),
-      .ctrl   (u_ctrl_alloc)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .client  (u_alloc),
+      .releaser(u_release),
+      .node    (u_node),
+      .fence   (u_fence),
+      .reclaim (u_reclaim),
+      .ctrl    (u_ctrl_alloc)
   );
 
   // Replacement engine

@@ -7,7 +7,7 @@ bind zf_slice zf_up_miss_if_checker u_up_miss_checker (.bus(u_up_miss));
 bind zf_slice zf_tag_miss_if_checker u_tag_miss_checker (.bus(u_tag_miss));
 bind zf_slice zf_alloc_if_checker u_alloc_miss_checker (.bus(u_alloc[ALLOC_MISS]));
 bind zf_slice zf_alloc_if_checker u_alloc_recomp_checker (.bus(u_alloc[ALLOC_RECOMP]));
-bind zf_slice zf_alloc_if_checker u_alloc_tag_pipe_checker (.bus(u_alloc[ALLOC_TAG_PIPE]));
+bind zf_slice zf_release_if_checker u_alloc_tag_pipe_checker (.bus(u_release[RELEASE_TAG_PIPE]));
 bind zf_slice zf_node_if_checker u_node_checker (.bus(u_node));
 bind zf_slice zf_fence_if_checker u_fence_checker (.bus(u_fence));
 bind zf_slice zf_reclaim_if_checker u_reclaim_checker (.bus(u_reclaim));

@@ -3,7 +3,9 @@
 module zf_alloc_own_formal
   import zf_pkg::*;
 #(
-    parameter int unsigned CLIENTS      = 3,
+    parameter  int unsigned RESERVE_CLIENTS = 2,
+    parameter  int unsigned RELEASE_CLIENTS = 1,
+    localparam int unsigned CLIENTS         = RESERVE_CLIENTS + RELEASE_CLIENTS,
     parameter int unsigned STAGE_DEPTH  = 8,
     parameter int unsigned FENCE_DEPTH  = 16,
     parameter int unsigned RESET_CYCLES = 1
@@ -65,7 +67,11 @@ module zf_alloc_own_formal
   end
 
   // Design under proof
-  zf_alloc_if client_if[CLIENTS] (
+  zf_alloc_if client_if[RESERVE_CLIENTS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zf_release_if release_if[RELEASE_CLIENTS] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -91,7 +97,7 @@ module zf_alloc_own_formal
   zf_grant_t [CLIENTS-1:0] grant;
   logic      [CLIENTS-1:0] free_ready;
 
-  for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+  for (genvar c = 0; c < RESERVE_CLIENTS; c++) begin : g_client
     assign client_if[c].reserve_valid = reserve_valid[c];
     assign client_if[c].reserve = reserve[c];
     assign client_if[c].grant_ready = grant_ready[c];
@@ -101,6 +107,16 @@ module zf_alloc_own_formal
     assign grant_valid[c] = client_if[c].grant_valid;
     assign grant[c] = client_if[c].grant;
     assign free_ready[c] = client_if[c].free_ready;
+  end
+
+  // Release-only clients never reserve, so their reserve inputs are left free
+  for (genvar c = RESERVE_CLIENTS; c < CLIENTS; c++) begin : g_releaser
+    assign release_if[c-RESERVE_CLIENTS].free_valid = free_valid[c];
+    assign release_if[c-RESERVE_CLIENTS].free = free[c];
+    assign reserve_ready[c] = 1'b0;
+    assign grant_valid[c] = 1'b0;
+    assign grant[c] = '0;
+    assign free_ready[c] = release_if[c-RESERVE_CLIENTS].free_ready;
   end
 
   assign node_if.node_req_valid = node_req_valid;
@@ -116,17 +132,19 @@ module zf_alloc_own_formal
   assign ctrl_if.errlog_ready = errlog_ready;
 
   zf_alloc #(
-      .CLIENTS    (CLIENTS),
-      .STAGE_DEPTH(STAGE_DEPTH),
-      .FENCE_DEPTH(FENCE_DEPTH)
+      .RESERVE_CLIENTS(RESERVE_CLIENTS),
+      .RELEASE_CLIENTS(RELEASE_CLIENTS),
+      .STAGE_DEPTH    (STAGE_DEPTH),
+      .FENCE_DEPTH    (FENCE_DEPTH)
   ) u_alloc (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client (client_if),
-      .node   (node_if.alloc),
-      .fence  (fence_if.alloc),
-      .reclaim(reclaim_if.alloc),
-      .ctrl   (ctrl_if.unit)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .client  (client_if),
+      .releaser(release_if),
+      .node    (node_if.alloc),
+      .fence   (fence_if.alloc),
+      .reclaim (reclaim_if.alloc),
+      .ctrl    (ctrl_if.unit)
   );
 
   // Hold valid and payload until ready, as the interface rules ask
@@ -291,7 +309,9 @@ module zf_alloc_own_formal
   logic [CLIENTS-1:0][SEGS_PER_BLOCK-1:0] granted_valid;
 
   always_comb begin
-    for (int unsigned c = 0; c < CLIENTS; c++) begin
+    granted_valid = '0;
+    seg_in_grants = '0;
+    for (int unsigned c = 0; c < RESERVE_CLIENTS; c++) begin
       for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
         granted_valid[c][i] = u_alloc.u_resv.grant_valid_q[c] && u_alloc.u_resv.grant_q[c].granted &&
             SEG_COUNT_W'(i) < u_alloc.u_resv.grant_q[c].count;

@@ -3,20 +3,22 @@
 module zf_alloc_lint_top
   import zf_pkg::*;
 #(
-    parameter int unsigned CLIENTS = 3
+    parameter  int unsigned RESERVE_CLIENTS = 2,
+    parameter  int unsigned RELEASE_CLIENTS = 1,
+    localparam int unsigned CLIENTS         = RESERVE_CLIENTS + RELEASE_CLIENTS
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic         [CLIENTS-1:0] reserve_valid,
-    output logic         [CLIENTS-1:0] reserve_ready,
-    input  zf_reserve_t  [CLIENTS-1:0] reserve,
-    output logic         [CLIENTS-1:0] grant_valid,
-    input  logic         [CLIENTS-1:0] grant_ready,
-    output zf_grant_t    [CLIENTS-1:0] grant,
-    input  logic         [CLIENTS-1:0] free_valid,
-    output logic         [CLIENTS-1:0] free_ready,
-    input  zf_seg_free_t [CLIENTS-1:0] free,
+    input  logic         [RESERVE_CLIENTS-1:0] reserve_valid,
+    output logic         [RESERVE_CLIENTS-1:0] reserve_ready,
+    input  zf_reserve_t  [RESERVE_CLIENTS-1:0] reserve,
+    output logic         [RESERVE_CLIENTS-1:0] grant_valid,
+    input  logic         [RESERVE_CLIENTS-1:0] grant_ready,
+    output zf_grant_t    [RESERVE_CLIENTS-1:0] grant,
+    input  logic         [        CLIENTS-1:0] free_valid,
+    output logic         [        CLIENTS-1:0] free_ready,
+    input  zf_seg_free_t [        CLIENTS-1:0] free,
 
     input  logic                           node_req_valid,
     output logic                           node_req_ready,
@@ -45,7 +47,12 @@ module zf_alloc_lint_top
     output zf_err_event_t   errlog
 );
 
-  zf_alloc_if u_client[CLIENTS] (
+  zf_alloc_if u_client[RESERVE_CLIENTS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  zf_release_if u_release[RELEASE_CLIENTS] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -71,7 +78,7 @@ module zf_alloc_lint_top
   );
 
   // Connect the plain ports to the interfaces
-  for (genvar index = 0; index < CLIENTS; index++) begin : g_client
+  for (genvar index = 0; index < RESERVE_CLIENTS; index++) begin : g_client
     assign u_client[index].reserve_valid = reserve_valid[index];
     assign u_client[index].reserve = reserve[index];
     assign u_client[index].grant_ready = grant_ready[index];
@@ -81,6 +88,12 @@ module zf_alloc_lint_top
     assign grant_valid[index] = u_client[index].grant_valid;
     assign grant[index] = u_client[index].grant;
     assign free_ready[index] = u_client[index].free_ready;
+  end
+
+  for (genvar index = 0; index < RELEASE_CLIENTS; index++) begin : g_release
+    assign u_release[index].free_valid = free_valid[RESERVE_CLIENTS+index];
+    assign u_release[index].free = free[RESERVE_CLIENTS+index];
+    assign free_ready[RESERVE_CLIENTS+index] = u_release[index].free_ready;
   end
 
   assign u_node.node_req_valid = node_req_valid;
@@ -110,8 +123,12 @@ module zf_alloc_lint_top
   assign errlog = u_ctrl.errlog;
 
   // Interface checks, which also read the interface clocks
-  for (genvar index = 0; index < CLIENTS; index++) begin : g_client_checker
+  for (genvar index = 0; index < RESERVE_CLIENTS; index++) begin : g_client_checker
     zf_alloc_if_checker u_checker (.bus(u_client[index]));
+  end
+
+  for (genvar index = 0; index < RELEASE_CLIENTS; index++) begin : g_release_checker
+    zf_release_if_checker u_checker (.bus(u_release[index]));
   end
 
   zf_node_if_checker u_node_checker (.bus(u_node));
@@ -123,15 +140,17 @@ module zf_alloc_lint_top
   zf_ctrl_if_checker u_ctrl_checker (.bus(u_ctrl));
 
   zf_alloc #(
-      .CLIENTS(CLIENTS)
+      .RESERVE_CLIENTS(RESERVE_CLIENTS),
+      .RELEASE_CLIENTS(RELEASE_CLIENTS)
   ) u_alloc (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client (u_client),
-      .node   (u_node),
-      .fence  (u_fence),
-      .reclaim(u_reclaim),
-      .ctrl   (u_ctrl)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .client  (u_client),
+      .releaser(u_release),
+      .node    (u_node),
+      .fence   (u_fence),
+      .reclaim (u_reclaim),
+      .ctrl    (u_ctrl)
   );
 
 endmodule

@@ -3,7 +3,7 @@
 module zf_alloc_tb;
   import zf_pkg::*;
 
-  localparam int unsigned CLIENTS = 3;
+  localparam int unsigned CLIENTS = 2;
   localparam int unsigned BANK_NODES = NUM_NODES / TAG_BANKS;
   localparam int unsigned WATERMARK = 128;
 
@@ -19,6 +19,10 @@ module zf_alloc_tb;
   always #1 clk = ~clk;
 
   zf_alloc_if u_client[CLIENTS] (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zf_release_if u_release[1] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -42,6 +46,7 @@ module zf_alloc_tb;
   for (genvar index = 0; index < CLIENTS; index++) begin : g_client_checker
     zf_alloc_if_checker u_checker (.bus(u_client[index]));
   end
+  zf_release_if_checker u_release_checker (.bus(u_release[0]));
   zf_node_if_checker u_node_checker (.bus(u_node));
   zf_fence_if_checker u_fence_checker (.bus(u_fence));
   zf_reclaim_if_checker u_reclaim_checker (.bus(u_reclaim));
@@ -54,15 +59,17 @@ module zf_alloc_tb;
   assign fence_segs = u_ctrl.status.fenced_segs;
 
   zf_alloc #(
-      .CLIENTS(CLIENTS)
+      .RESERVE_CLIENTS(CLIENTS),
+      .RELEASE_CLIENTS(1)
   ) u_alloc (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .client (u_client),
-      .node   (u_node),
-      .fence  (u_fence),
-      .reclaim(u_reclaim),
-      .ctrl   (u_ctrl)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .client  (u_client),
+      .releaser(u_release),
+      .node    (u_node),
+      .fence   (u_fence),
+      .reclaim (u_reclaim),
+      .ctrl    (u_ctrl)
   );
 
   // Reference state
@@ -135,11 +142,13 @@ module zf_alloc_tb;
   endfunction
 
   // Client drives
-  logic         reserve_valid[CLIENTS] = '{default: 1'b0};
-  zf_reserve_t  reserve_req  [CLIENTS] = '{default: '0};
-  logic         grant_ready  [CLIENTS] = '{default: 1'b0};
-  logic         free_valid   [CLIENTS] = '{default: 1'b0};
-  zf_seg_free_t free_req     [CLIENTS] = '{default: '0};
+  logic         reserve_valid        [CLIENTS] = '{default: 1'b0};
+  zf_reserve_t  reserve_req          [CLIENTS] = '{default: '0};
+  logic         grant_ready          [CLIENTS] = '{default: 1'b0};
+  logic         free_valid           [CLIENTS] = '{default: 1'b0};
+  zf_seg_free_t free_req             [CLIENTS] = '{default: '0};
+  logic         release_valid = 1'b0;
+  zf_seg_free_t release_req = '0;
 
   for (genvar index = 0; index < CLIENTS; index++) begin : g_drive
     assign u_client[index].reserve_valid = reserve_valid[index];
@@ -148,16 +157,18 @@ module zf_alloc_tb;
     assign u_client[index].free_valid = free_valid[index];
     assign u_client[index].free = free_req[index];
   end
+  assign u_release[0].free_valid = release_valid;
+  assign u_release[0].free = release_req;
 
-  // Release through the tag-pipeline client
+  // Release through the release-only client, as the tag pipeline does
   task automatic release_group(input zf_seg_ptrs_t ptrs, input logic [3:0] mask);
     @(negedge clk);
-    free_valid[2] = 1'b1;
-    free_req[2].ptrs = ptrs;
-    free_req[2].mask = mask;
-    do @(posedge clk); while (!u_client[2].free_ready);
+    release_valid = 1'b1;
+    release_req.ptrs = ptrs;
+    release_req.mask = mask;
+    do @(posedge clk); while (!u_release[0].free_ready);
     @(negedge clk);
-    free_valid[2] = 1'b0;
+    release_valid = 1'b0;
   endtask
 
   // Release up to four random held segments
@@ -474,11 +485,11 @@ module zf_alloc_tb;
       end
 
       // Releases
-      if (u_client[2].free_valid && u_client[2].free_ready) begin
+      if (u_release[0].free_valid && u_release[0].free_ready) begin
         for (int unsigned index = 0; index < 4; index++) begin
-          if (u_client[2].free.mask[index]) begin
+          if (u_release[0].free.mask[index]) begin
             zf_seg_ptr_t ptr;
-            ptr = u_client[2].free.ptrs[index];
+            ptr = u_release[0].free.ptrs[index];
             if (state[ptr] != SEG_HELD) error("release_held");
             state[ptr] = SEG_FENCE;
             held_count--;
@@ -1017,8 +1028,8 @@ module zf_alloc_tb;
              fence_segs, u_alloc.stage_count, u_alloc.u_resv.state_q, u_alloc.u_resv.order_level_q);
     $display("alloc: rel_step %0d clients_done %0d", rel_step, clients_done);
     $display("alloc: fence level %0d clear %0d free valid %0d ready %0d issued %p done %p",
-             u_alloc.u_fence.level_q, u_alloc.u_fence.head_clear, u_client[2].free_valid,
-             u_client[2].free_ready, u_alloc.u_fence.issued_q, u_alloc.u_fence.done_q);
+             u_alloc.u_fence.level_q, u_alloc.u_fence.head_clear, u_release[0].free_valid,
+             u_release[0].free_ready, u_alloc.u_fence.issued_q, u_alloc.u_fence.done_q);
     $display("alloc: %0d passed, %0d failed", passed, failed + 1);
     $finish;
   end

@@ -29,7 +29,7 @@ module zf_intf_tb;
   import zf_pkg::*;
   import zf_intf_tb_pkg::*;
 
-  localparam int unsigned CHANNELS = 41;
+  localparam int unsigned CHANNELS = 42;
   localparam int unsigned FIRST_RUN = 1500;
   localparam int unsigned SECOND_RUN = 1000;
   localparam int unsigned MIN_TRANSFERS = 100;
@@ -70,6 +70,10 @@ module zf_intf_tb;
       .rst_n(rst_n)
   );
   zf_alloc_if u_alloc_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zf_release_if u_release_if (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -124,6 +128,7 @@ module zf_intf_tb;
   zf_up_miss_if_checker u_up_miss_checker (.bus(u_up_miss_if));
   zf_tag_miss_if_checker u_tag_miss_checker (.bus(u_tag_miss_if));
   zf_alloc_if_checker u_alloc_checker (.bus(u_alloc_if));
+  zf_release_if_checker u_release_checker (.bus(u_release_if));
   zf_node_if_checker u_node_checker (.bus(u_node_if));
   zf_fence_if_checker u_fence_checker (.bus(u_fence_if));
   zf_reclaim_if_checker u_reclaim_checker (.bus(u_reclaim_if));
@@ -274,6 +279,7 @@ module zf_intf_tb;
   `ZF_TB_CHANNEL(38, u_ctrl_if, errlog, zf_err_event_t)
   `ZF_TB_CHANNEL(39, u_maint_if, maint, zf_maint_cmd_t)
   `ZF_TB_CHANNEL(40, u_maint_if, maint_done, zf_maint_done_t)
+  `ZF_TB_CHANNEL(41, u_release_if, free, zf_seg_free_t)
 
   // Random levels and fence pulses. The fence fault answers port 0 with no read in flight.
   logic [DATA_PORTS-1:0][OUTSTANDING_W-1:0] outstanding;

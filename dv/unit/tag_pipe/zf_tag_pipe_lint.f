@@ -5,6 +5,7 @@ rtl/intf/zf_lookup_if_checker.sv
 rtl/intf/zf_complete_if_checker.sv
 rtl/intf/zf_tag_miss_if_checker.sv
 rtl/intf/zf_alloc_if_checker.sv
+rtl/intf/zf_release_if_checker.sv
 rtl/intf/zf_node_if_checker.sv
 rtl/intf/zf_repl_if_checker.sv
 rtl/intf/zf_recomp_if_checker.sv

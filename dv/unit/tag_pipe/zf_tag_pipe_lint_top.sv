@@ -46,12 +46,6 @@ module zf_tag_pipe_lint_top
     output zf_install_resp_t   install_resp,
     output logic               install_wake,
 
-    output logic         reserve_valid,
-    input  logic         reserve_ready,
-    output zf_reserve_t  reserve,
-    input  logic         grant_valid,
-    output logic         grant_ready,
-    input  zf_grant_t    grant,
     output logic         free_valid,
     input  logic         free_ready,
     output zf_seg_free_t free,
@@ -121,7 +115,7 @@ module zf_tag_pipe_lint_top
       .rst_n(rst_n)
   );
 
-  zf_alloc_if u_alloc (
+  zf_release_if u_alloc (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -195,12 +189,6 @@ module zf_tag_pipe_lint_top
   assign install_wake = u_miss.install_wake;
 
   // Allocator
-  assign reserve_valid = u_alloc.reserve_valid;
-  assign u_alloc.reserve_ready = reserve_ready;
-  assign reserve = u_alloc.reserve;
-  assign u_alloc.grant_valid = grant_valid;
-  assign grant_ready = u_alloc.grant_ready;
-  assign u_alloc.grant = grant;
   assign free_valid = u_alloc.free_valid;
   assign u_alloc.free_ready = free_ready;
   assign free = u_alloc.free;
@@ -267,7 +255,7 @@ module zf_tag_pipe_lint_top
 
   zf_tag_miss_if_checker u_miss_checker (.bus(u_miss));
 
-  zf_alloc_if_checker u_alloc_checker (.bus(u_alloc));
+  zf_release_if_checker u_alloc_checker (.bus(u_alloc));
 
   zf_node_if_checker u_node_checker (.bus(u_node));
 

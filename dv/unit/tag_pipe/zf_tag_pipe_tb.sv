@@ -21,7 +21,7 @@ module zf_tag_pipe_tb;
       .clk  (clk),
       .rst_n(rst_n)
   );
-  zf_alloc_if u_alloc (
+  zf_release_if u_alloc (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -205,9 +205,6 @@ module zf_tag_pipe_tb;
   // Allocator and node stacks
   bit free_ready = 1'b1;
   assign u_alloc.free_ready = free_ready;
-  assign u_alloc.reserve_ready = 1'b1;
-  assign u_alloc.grant_valid = 1'b0;
-  assign u_alloc.grant = '0;
   zf_seg_free_t frees[$];
   always @(posedge clk) if (rst_n && u_alloc.free_valid && free_ready) frees.push_back(u_alloc.free);
 
