@@ -1101,7 +1101,9 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - Undamaged words are written. A damaged word written with all strobes
        set is repaired. A damaged word with some strobes low is written back
        with its merged data and a poisoned code (check bits 0 and 1 inverted),
-       so it stays uncorrectable, and the write gets SLVERR.
+       so it stays uncorrectable, and the write gets SLVERR. The tag pipeline
+       logs one entry for every segment written with such a word, with the
+       segment pointer.
    * - Data word, recompression
      - 1
      - The recompression aborts and the block stays raw.

@@ -63,7 +63,8 @@ except the last four, and ``make <target>`` runs one.
        code, bank fairness, bank enables, fence pulses
      - 15 passed, 0 failed
    * - ``test-alloc``
-     - Order of fresh entries, reservations, the fence, bank preference,
+     - Order of fresh entries, reservations of two reserving clients and
+       releases through a release-only client, the fence, bank preference,
        watermarks and reclaim requests, node lists, stack errors, pause,
        reinitialization
      - 22 passed, 0 failed
@@ -170,8 +171,11 @@ except the last four, and ``make <target>`` runs one.
        block per pass in way and chain order, a parked step holding its
        block, a set-local victim that skips the head under examination by
        the victim search, the drained level waiting for a queued release,
-       and a start, commit and eviction that finish under a pause
-     - 128 passed, 0 failed
+       a start, commit and eviction that finish under a pause, and a masked
+       write that leaves a damaged word in place (SLVERR, one kind 1 entry
+       with the block address and segment pointer, one
+       ``UNCORRECTABLE_ERRORS`` step)
+     - 143 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
@@ -664,7 +668,8 @@ pointer or a data word through the error injector.
        slice has gone quiet
    * - 19
      - ``c_data_error_recomp``, ``c_data_error_masked_write``,
-       ``c_data_error_write_back`` and the same in variant U
+       ``c_data_error_write_back``, ``c_masked_write_double_error`` and the
+       same in variant U
      - A word of a referenced compressible block damaged before a tick offers
        it: the recompression aborts, kind 1 is logged by source 5, nothing is
        committed and the block is read raw with SLVERR on the damaged beat
@@ -673,7 +678,12 @@ pointer or a data word through the error injector.
        strobes (repaired). A damaged word in a dirty block that is then
        cleaned and invalidated by address: one kind 8 entry and no kind 1, no
        downstream write at its address, and the block then reads its memory
-       copy
+       copy. A masked write over a damaged word with four of its strobes low:
+       one SLVERR response, one kind 1 entry by source 2 at the block
+       address, ``UNCORRECTABLE_ERRORS`` one higher and
+       ``IRQ_STATUS.UNCORRECTABLE`` set after being cleared, then the other
+       sector, and the written words once the damaged one is rewritten whole,
+       read back right
    * - 20
      - ``c_writeback_same_block_order``, ``u_writeback_same_block_order``
      - Write and clean of one block three times in a row, DRAM answering in

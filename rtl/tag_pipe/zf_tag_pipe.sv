@@ -225,6 +225,9 @@ module zf_tag_pipe
   logic                                    write_done;
   zf_req_idx_t                             write_done_req;
   logic                                    write_done_error;
+  logic                                    write_err_valid;
+  logic                                    write_err_ready;
+  zf_err_event_t                           write_err;
   logic               [     HIT_SLOTS-1:0] slot_done;
   logic                                    data_idle;
   logic                                    job_queue_empty;
@@ -908,6 +911,9 @@ module zf_tag_pipe
       .write_done         (write_done),
       .write_done_req     (write_done_req),
       .write_done_error   (write_done_error),
+      .write_err_valid    (write_err_valid),
+      .write_err_ready    (write_err_ready),
+      .write_err          (write_err),
       .drop_valid         (data_drop_valid),
       .drop_ready         (data_drop_ready),
       .drop_op            (data_drop_op),
@@ -977,6 +983,9 @@ module zf_tag_pipe
       .write_done_req  (write_done_req),
       .write_done_error(write_done_error),
       .slot_done       (slot_done),
+      .write_err_valid (write_err_valid),
+      .write_err_ready (write_err_ready),
+      .write_err       (write_err),
       .drop_valid      (data_drop_valid),
       .drop_ready      (data_drop_ready),
       .drop_op         (data_drop_op),
@@ -986,13 +995,17 @@ module zf_tag_pipe
   // ---------------------------------------------------------------------------
   // Status and counters
 
-  // Add the counts of taken opens to those of the write stage
+  // Add the counts of taken opens and masked-write errors to those of the write stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NUM_COUNTERS; i++) begin
         count_q[i] <= (s3_valid_q ? w_count[i] : '0) + ctx_count[i];
+      end
+      if (write_err_valid && write_err_ready) begin
+        count_q[CNT_UNCORRECTABLE_ERRORS] <= (s3_valid_q ? w_count[CNT_UNCORRECTABLE_ERRORS] : '0)
+            + ctx_count[CNT_UNCORRECTABLE_ERRORS] + COUNT_STEP_W'(1);
       end
     end
   end

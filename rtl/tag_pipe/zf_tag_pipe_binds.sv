@@ -42,6 +42,16 @@ bind zf_tag_pipe zf_tag_pipe_checker u_checker (
     .data_idle         (data_idle)
 );
 
+bind zf_tag_pipe_data zf_tag_pipe_data_checker u_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .write_ack        (rsp_valid && track_head.route == ROUTE_WACK),
+    .write_block_valid(wblock_valid),
+    .write_err_valid  (write_err_valid),
+    .write_err_ready  (write_err_ready),
+    .write_err        (write_err)
+);
+
 bind zf_tag_pipe_fifo zf_tag_pipe_fifo_checker #(
     .DEPTH (DEPTH),
     .PUSHES(PUSHES)

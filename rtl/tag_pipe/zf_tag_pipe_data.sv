@@ -52,6 +52,11 @@ module zf_tag_pipe_data
     output logic                         write_done_error,
     output logic        [ HIT_SLOTS-1:0] slot_done,
 
+    // Damaged word left poisoned by a masked write, one event per segment
+    output logic          write_err_valid,
+    input  logic          write_err_ready,
+    output zf_err_event_t write_err,
+
     // Compressed block with a damaged segment or format error, to be dropped
     output logic      drop_valid,
     input  logic      drop_ready,
@@ -70,6 +75,7 @@ module zf_tag_pipe_data
 
   localparam int unsigned TRACK_DEPTH = 16;
   localparam int unsigned ANSWER_DEPTH = 8;
+  localparam int unsigned WRITE_DEPTH = TRACK_DEPTH / SECTOR_SEGS;
 
   job_state_e                               state_q;
   zf_tp_job_t                               job_q;
@@ -89,6 +95,13 @@ module zf_tag_pipe_data
   logic                                     track_pop;
   zf_tp_track_t                             track_head;
   logic         [$clog2(TRACK_DEPTH+1)-1:0] track_space;
+
+  // Blocks of the writes with responses outstanding
+  logic                                     wblock_push;
+  logic                                     wblock_valid;
+  zf_block_addr_t                           wblock_head;
+  logic         [$clog2(WRITE_DEPTH+1)-1:0] wblock_space;
+  logic                                     wack_damaged;
 
   // Decompressor
   logic                                     first_dcmd;
@@ -346,11 +359,44 @@ module zf_tag_pipe_data
     unique case (track_head.route)
       ROUTE_RBUF: rsp_ready = hit_data_ready && !dec_hit_valid;
       ROUTE_DECOMP: rsp_ready = seg_ready;
-      default: rsp_ready = 1'b1;
+      default: rsp_ready = !wack_damaged || write_err_ready;
     endcase
   end
 
   assign track_pop = rsp_valid && rsp_ready;
+
+  // A write holds its block from its first command to its last response. Every
+  // write in flight holds two track entries but the newest, so WRITE_DEPTH is
+  // enough.
+  assign wblock_push = state_q == JOB_WDATA && track_push && !wdata_count_q;
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_block_addr_t),
+      .DEPTH(WRITE_DEPTH)
+  ) u_wblock (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (wblock_push),
+      .push_data(job_q.block),
+      .pop_valid(wblock_valid),
+      .pop_ready(write_done),
+      .pop_data (wblock_head),
+      .space    (wblock_space)
+  );
+
+  // Report a word that stays damaged with its block and segment pointer. The
+  // response waits while the report cannot be taken.
+  assign wack_damaged = rsp_valid && track_head.route == ROUTE_WACK && rsp.uncorrectable != '0;
+  assign write_err_valid = wack_damaged;
+
+  always_comb begin
+    write_err = '0;
+    write_err.kind = ERR_DATA_UNCORRECTABLE;
+    write_err.source = UNIT_TAG_PIPE;
+    write_err.detail = ERR_DETAIL_W'(track_head.ptr);
+    write_err.addr = block_base(wblock_head);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -486,6 +532,6 @@ module zf_tag_pipe_data
   // Response kind and corrected flags are not needed on this port
   logic unused;
   assign unused = ^{rsp.write, rsp.corrected, rsp.id, wbuf_data.req, wbuf_data.beat, djob_head,
-                   answer_space};
+                   answer_space, wblock_valid, wblock_space};
 
 endmodule

@@ -60,6 +60,11 @@ module zf_tag_pipe_queues
     input zf_req_idx_t write_done_req,
     input logic        write_done_error,
 
+    // Damaged words left by masked writes, logged beside the write stage's errors
+    input  logic          write_err_valid,
+    output logic          write_err_ready,
+    input  zf_err_event_t write_err,
+
     // Compressed blocks with damaged data, dropped through the replay queue
     input  logic      drop_valid,
     output logic      drop_ready,
@@ -168,8 +173,8 @@ module zf_tag_pipe_queues
   logic          [               1:0] free_push;
   zf_seg_free_t  [               1:0] free_push_data;
   logic          [       SPACE_W-1:0] free_space;
-  logic          [               1:0] err_push;
-  zf_err_event_t [               1:0] err_push_data;
+  logic          [               2:0] err_push;
+  zf_err_event_t [               2:0] err_push_data;
   logic          [       SPACE_W-1:0] err_space;
   logic          [               2:0] replay_push;
   zf_tp_op_t     [               2:0] replay_push_data;
@@ -576,20 +581,24 @@ module zf_tag_pipe_queues
       .space    (free_space)
   );
 
+  // Masked-write reports take only the room left over by the operations in flight
+  assign write_err_ready = err_space > SPACE_W'(CREDITS);
+
   always_comb begin
-    err_push = {s4_drop, s3_valid && w_err};
+    err_push = {write_err_valid && write_err_ready, s4_drop, s3_valid && w_err};
     err_push_data[0] = w_err_data;
     err_push_data[1] = '0;
     err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
     err_push_data[1].source = UNIT_TAG_PIPE;
     err_push_data[1].detail = ERR_DETAIL_W'(p_id);
     err_push_data[1].addr = block_base(block_of(p_entry.tag, p_op.set));
+    err_push_data[2] = write_err;
   end
 
   zf_tag_pipe_fifo #(
       .T     (zf_err_event_t),
       .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .PUSHES(3)
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

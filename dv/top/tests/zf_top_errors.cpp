@@ -353,6 +353,61 @@ void data_error_masked_write(TestContext& context) {
   rig.finish();
 }
 
+// Row 19: a masked write that leaves a damaged word poisoned is answered with
+// SLVERR, logged once as kind 1 by the tag pipeline and counted
+void masked_write_double_error(TestContext& context) {
+  TopRig rig(context, error_options());
+  if (!rig.start()) return;
+  Backdoor backdoor(*rig.verilated);
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  const uint64_t x = block_in_set(6, 61);
+  write_block(rig, 1, x, random);
+  rig.drain();
+
+  // Damage word 2 (bytes 16 to 23)
+  Spot spot;
+  if (!find_data_word(context, rig, backdoor, x + 16, &spot)) return;
+  plant_double(spot, 7, 50);
+  rig.env->scoreboard.mark_damaged(x + 16);
+
+  // Start from an empty log and a clear interrupt
+  pop_log(rig);
+  rig.regs().clear_irq(ZF_IRQ_ALL_MASK);
+  context.require(!(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK),
+                  "IRQ_STATUS.UNCORRECTABLE clear before the write");
+  const uint32_t uncorrectable = rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS);
+
+  // Count the B responses of the masked write
+  const uint8_t write_id = 3;
+  unsigned slverr = 0;
+  unsigned okay = 0;
+  Watcher watcher([&] {
+    if (!bench.in_reset() && bench.pins.up.b.fire() && bench.pins.up.b.id == write_id)
+      ++(bench.pins.up.b.resp == 2 ? slverr : okay);
+  });
+  bench.attach(watcher);
+
+  // Every byte of the sector but four of the damaged word
+  rig.run_one(write_strobed(write_id, x, random_sector(random), ~(uint64_t(0x0F) << 16)));
+  std::printf("  masked write answered: %u SLVERR, %u OKAY\n", slverr, okay);
+  context.require(slverr == 1 && okay == 0, "the masked write gets SLVERR");
+  context.require(rig.env->scoreboard.damaged(x + 16), "word still damaged after a masked write");
+  expect_uncorrectable_irq(rig);
+  const uint32_t counted = rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS) - uncorrectable;
+  context.require(counted == 1, strf("UNCORRECTABLE_ERRORS grew by 1, %u seen", counted));
+  expect_logged(rig, kKindData, 2, x, -1);
+
+  // The other words of the block read back right, and once the damaged word is
+  // written whole the merged words of its beat do too
+  rig.run_one(UpRequest::read(4, x + kSectorBytes));
+  rig.run_one(write_strobed(5, x, random_sector(random), uint64_t(0xFF) << 16));
+  context.require(!rig.env->scoreboard.damaged(x + 16), "word repaired by a full-strobe write");
+  rig.run_one(UpRequest::read(6, x));
+  rig.run_one(UpRequest::read(7, x + kSectorBytes));
+  rig.finish();
+}
+
 // Row 19: a dirty block with a damaged word is not written back
 void data_error_write_back(TestContext& context) {
   TopRig rig(context, error_options());
@@ -451,8 +506,9 @@ void register_error_tests(TestRegistry& registry) {
       {"data_error_masked_write", data_error_masked_write},
       {"data_error_write_back", data_error_write_back},
       {"data_error_recomp", data_error_recomp},
+      {"masked_write_double_error", masked_write_double_error},
   };
-  const uint64_t seeds[] = {810, 811, 819, 820, 821};
+  const uint64_t seeds[] = {810, 811, 819, 820, 821, 822};
   for (size_t i = 0; i < std::size(cases); ++i) {
     TestFunction function = cases[i].second;
     // Fail rather than skip a case that cannot plant its error

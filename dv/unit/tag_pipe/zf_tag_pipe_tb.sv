@@ -249,10 +249,12 @@ module zf_tag_pipe_tb;
   int wakes = 0;
   int orphans = 0;
   int read_misses = 0;
+  int uncorrectable = 0;
   always @(posedge clk) begin
     if (rst_n && u_miss.install_wake) wakes++;
     if (rst_n) orphans += int'(u_ctrl.count[CNT_DROPPED_ORPHANS]);
     if (rst_n) read_misses += int'(u_ctrl.count[CNT_READ_MISSES]);
+    if (rst_n) uncorrectable += int'(u_ctrl.count[CNT_UNCORRECTABLE_ERRORS]);
   end
 
   // Recompression idle, control
@@ -1154,6 +1156,42 @@ module zf_tag_pipe_tb;
       check(ok, "damaged_block_leaves_pool");
       is_resident(blk(900, 25), resident);
       check(!resident, "damaged_block_misses");
+    end
+
+    // A masked write that leaves a damaged word poisoned is answered with SLVERR, logged with
+    // its block and segment pointer, and counted
+    $display("tag_pipe: masked write meets a damaged word");
+    begin
+      bit ok;
+      zf_seg_ptr_t word_ptr;
+      int uncorrectable_before;
+      do_install(blk(910, 26), r);
+      check(r.result == INSTALL_DONE, "masked_write_setup_install");
+      word_ptr = block_ptrs[blk(910, 26)][1];
+      repeat (8) @(posedge clk);
+      errors.delete();
+      uncorrectable_before = uncorrectable;
+      bad_ptr = word_ptr;
+      bad_ptr_valid = 1'b1;
+      lookup_wait(blk(910, 26), REQ_WRITE, 6'd27, c, got);
+      repeat (20) @(posedge clk);
+      bad_ptr_valid = 1'b0;
+      check(got && c.req == 6'd27 && c.outcome == OUTCOME_DONE && c.resp == RESP_SLVERR,
+            "masked_write_slverr");
+      ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE &&
+          errors[0].source == UNIT_TAG_PIPE && errors[0].addr == block_base(blk(910, 26)) &&
+          errors[0].detail == ERR_DETAIL_W'(word_ptr);
+      if (!ok) begin
+        foreach (errors[i])
+          $display("tag_pipe: logged kind %0d source %0d addr %h detail %h", errors[i].kind,
+                   errors[i].source, errors[i].addr, errors[i].detail);
+      end
+      check(ok, "masked_write_logged");
+      check(uncorrectable - uncorrectable_before == 1, "masked_write_counted");
+      errors.delete();
+      lookup_wait(blk(910, 26), REQ_WRITE, 6'd28, c, got);
+      repeat (20) @(posedge clk);
+      check(got && c.resp == RESP_OKAY && errors.size() == 0, "masked_write_clean_after");
     end
 
     // A compressed read hit answers at most 6 cycles later than a raw hit in the same set
