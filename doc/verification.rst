@@ -171,11 +171,13 @@ except the last four, and ``make <target>`` runs one.
        block per pass in way and chain order, a parked step holding its
        block, a set-local victim that skips the head under examination by
        the victim search, the drained level waiting for a queued release,
-       a start, commit and eviction that finish under a pause, and a masked
+       a start, commit and eviction that finish under a pause, a masked
        write that leaves a damaged word in place (SLVERR, one kind 1 entry
        with the block address and segment pointer, one
-       ``UNCORRECTABLE_ERRORS`` step)
-     - 143 passed, 0 failed
+       ``UNCORRECTABLE_ERRORS`` step), and a compressed hit with a damaged
+       segment right behind a clean one, of which only the damaged one is
+       flagged on every beat and dropped
+     - 151 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard

@@ -142,15 +142,19 @@ module zf_tag_pipe_data
   logic                                     hit_side_done;
   logic                                     block_side_done;
 
-  // Decompressor jobs in order, and the damage seen in the current one
-  localparam int unsigned DJOB_DEPTH = 4;
+  // Decompressor jobs in order, numbered by their place in the queue, and the damage seen
+  // in the segments of each
+  localparam int unsigned DJOB_DEPTH = DECOMP_JOBS;
   logic                                     djob_push;
   logic                                     djob_valid;
   zf_tp_job_t                               djob_head;
   logic         [$clog2(DJOB_DEPTH+1)-1:0]  djob_space;
   logic                                     djob_pop;
+  logic         [         DECOMP_SEQ_W-1:0] push_seq_q;
+  logic         [         DECOMP_SEQ_W-1:0] pop_seq_q;
+  logic         [         DECOMP_SEQ_W-1:0] job_seq_q;
   logic                                     seg_damaged;
-  logic                                     damaged_q;
+  logic         [           DJOB_DEPTH-1:0] damaged_q;
   logic                                     beat_error;
   logic                                     drop_pending_q;
   zf_tp_op_t                                drop_op_q;
@@ -197,12 +201,14 @@ module zf_tag_pipe_data
       track_in.hit_slot = start_job.hit_slot;
       track_in.route = ROUTE_DECOMP;
       track_in.last = used_ptrs(start_job.size) == SEG_COUNT_W'(1);
+      track_in.seq = push_seq_q;
     end else if (state_q == JOB_READS) begin
       cmd_valid = track_space != '0;
       cmd.ptr = job_q.ptrs[read_seg];
       track_in.route = (job_q.kind == JOB_RAW_READ) ? ROUTE_RBUF : ROUTE_DECOMP;
       track_in.beat = read_beat;
       track_in.last = issued_q + 1'b1 == total;
+      track_in.seq = job_seq_q;
     end else if (state_q == JOB_WDATA) begin
       cmd_valid = wbuf_data_valid && track_space != '0;
       wbuf_data_ready = cmd_ready && track_space != '0;
@@ -279,6 +285,7 @@ module zf_tag_pipe_data
     if (state_q == JOB_READS && track_push) issued_q <= issued_q + 1'b1;
     if (state_q == JOB_WREQ && wbuf_req_ready) wreq_beat_q <= 1'b1;
     if (state_q == JOB_WDATA && track_push) wdata_count_q <= 1'b1;
+    if (dcmd_fire) job_seq_q <= push_seq_q;
   end
 
   zf_tag_pipe_fifo #(
@@ -315,17 +322,25 @@ module zf_tag_pipe_data
       .space    (djob_space)
   );
 
-  // Segments reach the decompressor in job order, so the damage belongs to the job at the head
+  // A damaged segment marks the job that read it, which can be younger than the job whose beats
+  // leave the decompressor. Every segment of a job arrives before its first beat leaves, so
+  // every beat of a damaged job is flagged.
   assign seg_damaged = seg_valid && seg_ready && rsp.uncorrectable != '0;
-  assign beat_error = dout_error || damaged_q || seg_damaged;
+  assign beat_error = dout_error || damaged_q[pop_seq_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      damaged_q <= 1'b0;
+      push_seq_q <= '0;
+      pop_seq_q <= '0;
+      damaged_q <= '0;
       drop_pending_q <= 1'b0;
     end else begin
-      if (djob_pop) damaged_q <= 1'b0;
-      else if (seg_damaged || (dout_valid && dout_ready && dout_error)) damaged_q <= 1'b1;
+      if (djob_push) begin
+        push_seq_q <= push_seq_q + 1'b1;
+        damaged_q[push_seq_q] <= 1'b0;
+      end
+      if (seg_damaged) damaged_q[track_head.seq] <= 1'b1;
+      if (djob_pop) pop_seq_q <= pop_seq_q + 1'b1;
       if (drop_valid && drop_ready) drop_pending_q <= 1'b0;
       if (djob_pop && beat_error) drop_pending_q <= 1'b1;
     end

@@ -160,13 +160,18 @@ package zf_tag_pipe_pkg;
     ROUTE_DECOMP = 2'd2
   } zf_tp_route_e;
 
+  // Decompressor jobs of the data unit in flight, and the width of their sequence numbers
+  localparam int unsigned DECOMP_JOBS = 4;
+  localparam int unsigned DECOMP_SEQ_W = $clog2(DECOMP_JOBS);
+
   typedef struct packed {
-    zf_tp_route_e          route;
-    zf_req_idx_t           req;
-    logic                  beat;
-    logic                  last;
-    logic [HIT_SLOT_W-1:0] hit_slot;
-    zf_seg_ptr_t           ptr;
+    zf_tp_route_e            route;
+    zf_req_idx_t             req;
+    logic                    beat;
+    logic                    last;
+    logic [HIT_SLOT_W-1:0]   hit_slot;
+    zf_seg_ptr_t             ptr;
+    logic [DECOMP_SEQ_W-1:0] seq;
   } zf_tp_track_t;
 
   // Decompressor tag: request, growth MSHR and where the beats go. A compressed read hit learns

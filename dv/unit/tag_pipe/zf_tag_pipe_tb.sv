@@ -1158,6 +1158,62 @@ module zf_tag_pipe_tb;
       check(!resident, "damaged_block_misses");
     end
 
+    // Two compressed read hits back to back, the second with a damaged segment: only the second
+    // is flagged on every beat and dropped, although its segment arrives while the first one's
+    // beats leave the decompressor
+    $display("tag_pipe: damaged compressed hit behind a clean one");
+    begin
+      bit ok;
+      bit resident;
+      zf_tag_id_t clean_id;
+      zf_tag_id_t bad_id;
+      zf_seg_ptr_t bad_seg;
+      do_install(blk(920, 27), r);
+      clean_id = r.tag_id;
+      compress(blk(920, 27), clean_id, ok);
+      check(ok, "overlap_setup_clean");
+      do_install(blk(921, 28), r);
+      bad_id = r.tag_id;
+      compress(blk(921, 28), bad_id, ok);
+      check(ok, "overlap_setup_damaged");
+      bad_seg.row = BANK_ROW_W'(next_row - 1);
+      bad_seg.bank = '0;
+      repeat (8) @(posedge clk);
+      beats.delete();
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      completes.delete();
+      bad_ptr = bad_seg;
+      bad_ptr_valid = 1'b1;
+      do_lookup(blk(920, 27), REQ_READ, 6'd40, 1'b1);
+      do_lookup(blk(921, 28), REQ_READ, 6'd41);
+      repeat (80) @(posedge clk);
+      bad_ptr_valid = 1'b0;
+      ok = beats.size() == 4;
+      foreach (beats[i]) begin
+        if (beats[i].req == 6'd40 && beats[i].error) ok = 1'b0;
+        if (beats[i].req == 6'd41 && !beats[i].error) ok = 1'b0;
+      end
+      if (!ok) begin
+        foreach (beats[i])
+          $display("tag_pipe: beat of request %0d, error %0d", beats[i].req, beats[i].error);
+      end
+      check(ok, "overlap_only_damaged_beats_flagged");
+      ok = frees.size() == 1 && frees[0].mask == 4'b0001 && frees[0].ptrs[0] == bad_seg;
+      check(ok, "overlap_damaged_segments_released");
+      ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE &&
+          errors[0].detail == ERR_DETAIL_W'(bad_id);
+      check(ok, "overlap_damaged_logged");
+      ok = 1'b1;
+      foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_REMOVE && repl_ops[i].tag_id == clean_id) ok = 1'b0;
+      check(ok, "overlap_clean_block_kept");
+      is_resident(blk(920, 27), resident);
+      check(resident, "overlap_clean_block_hits");
+      is_resident(blk(921, 28), resident);
+      check(!resident, "overlap_damaged_block_misses");
+    end
+
     // A masked write that leaves a damaged word poisoned is answered with SLVERR, logged with
     // its block and segment pointer, and counted
     $display("tag_pipe: masked write meets a damaged word");
