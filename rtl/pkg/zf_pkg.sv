@@ -211,13 +211,13 @@ package zf_pkg;
     zf_chained_id_t chained;
   } zf_tag_id_t;
 
-  // Tag entry, held in a set row or a link node
+  // Tag entry, held in a set row or a link node, with the tag bits from bit 0
   typedef struct packed {
-    zf_tag_t  tag;
-    logic     valid;
-    logic     dirty;
-    zf_size_t size;
     logic     incompressible;
+    zf_size_t size;
+    logic     dirty;
+    logic     valid;
+    zf_tag_t  tag;
   } zf_tag_entry_t;
 
   localparam int unsigned TAG_ENTRY_W = $bits(zf_tag_entry_t);

@@ -35,11 +35,6 @@ uint64_t raw_entry(uint64_t block_addr, bool dirty) {
          uint64_t(4) << (kTagBits + 2);
 }
 
-// The same entry with the tag in the top bits and incompressible in bit 0
-uint64_t raw_entry_tag_high(uint64_t block_addr, bool dirty) {
-  return tag_of(block_addr) << 6 | uint64_t(1) << 5 | uint64_t(dirty) << 4 | uint64_t(4) << 1;
-}
-
 struct Spot {
   BackdoorRam* ram = nullptr;
   uint64_t word = 0;
@@ -80,9 +75,9 @@ std::vector<Spot> find_code(const std::vector<BackdoorRam*>& rams, uint64_t data
   return found;
 }
 
-// The code word of a valid raw block's tag entry, in either field order. A
-// recompression may have set the incompressible bit, and the entry of a block
-// with other flags is reported, so that the case says what it found.
+// The code word of a valid raw block's tag entry, laid out as in the Tag entry
+// table. A recompression may have set the incompressible bit, and the entry of
+// a block with other flags is reported, so that the case says what it found.
 std::vector<Spot> find_entry(TestContext& context, const std::vector<BackdoorRam*>& rams,
                              uint64_t block_addr, bool dirty) {
   const uint64_t incompressible = uint64_t(1) << (kTagBits + 5);
@@ -99,12 +94,6 @@ std::vector<Spot> find_entry(TestContext& context, const std::vector<BackdoorRam
                     static_cast<unsigned long long>(block_addr),
                     static_cast<unsigned long long>(flags));
     }
-  }
-  if (found.empty()) {
-    found = find_code(rams, raw_entry_tag_high(block_addr, dirty), kEntryDataBits);
-    if (!found.empty())
-      std::printf("  note: the entry holds the tag in its top bits, not as in the Tag entry "
-                  "table\n");
   }
   context.require(found.size() == 1, strf("entry of 0x%llx found once (%zu)",
                                           static_cast<unsigned long long>(block_addr),
