@@ -170,8 +170,7 @@ module zf_tag_pipe_queues
   logic          [       SPACE_W-1:0] start_space;
   logic          [       SPACE_W-1:0] commit_space;
   logic          [       SPACE_W-1:0] node_free_space;
-  logic          [               1:0] free_push;
-  zf_seg_free_t  [               1:0] free_push_data;
+  zf_seg_idx_t                        s4_bad_index;
   logic          [       SPACE_W-1:0] free_space;
   logic          [               2:0] err_push;
   zf_err_event_t [               2:0] err_push_data;
@@ -285,6 +284,14 @@ module zf_tag_pipe_queues
   end
 
   assign s4_bad = ptr_double & ptr_mask(p_entry.size);
+
+  // Name the first damaged pointer in the error log
+  always_comb begin
+    s4_bad_index = '0;
+    for (int i = SEGS_PER_BLOCK - 1; i >= 0; i--) begin
+      if (s4_bad[i]) s4_bad_index = zf_seg_idx_t'(i);
+    end
+  end
   assign s4_drop = p_hit && s4_bad != '0;
   assign s4_slot_free = s4_drop;
   assign s4_job = p_hit && !s4_drop && (!p_job_open || p_job.kind == JOB_COMP_READ);
@@ -557,24 +564,17 @@ module zf_tag_pipe_queues
       .space    (node_free_space)
   );
 
-  // Pointer errors release the undamaged pointers
-  always_comb begin
-    free_push = {s4_drop, s3_valid && w_free};
-    free_push_data[0] = w_free_data;
-    free_push_data[1].mask = ptr_mask(p_entry.size) & ~s4_bad;
-    free_push_data[1].ptrs = ptr_rdata;
-  end
-
+  // A pointer error releases the undamaged pointers later, when its drop removes the tag, so
+  // that no hit reads a released segment and nothing is released twice
   zf_tag_pipe_fifo #(
-      .T     (zf_seg_free_t),
-      .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .T    (zf_seg_free_t),
+      .DEPTH(2 * OUT_DEPTH)
   ) u_free_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (free_push),
-      .push_data(free_push_data),
+      .push     (s3_valid && w_free),
+      .push_data(w_free_data),
       .pop_valid(alloc.free_valid),
       .pop_ready(alloc.free_ready),
       .pop_data (alloc.free),
@@ -590,7 +590,7 @@ module zf_tag_pipe_queues
     err_push_data[1] = '0;
     err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
     err_push_data[1].source = UNIT_TAG_PIPE;
-    err_push_data[1].detail = ERR_DETAIL_W'(p_id);
+    err_push_data[1].detail = ERR_DETAIL_W'(s4_bad_index);
     err_push_data[1].addr = block_base(block_of(p_entry.tag, p_op.set));
     err_push_data[2] = write_err;
   end

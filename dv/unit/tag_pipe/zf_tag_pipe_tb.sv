@@ -250,11 +250,13 @@ module zf_tag_pipe_tb;
   int orphans = 0;
   int read_misses = 0;
   int uncorrectable = 0;
+  int leaked = 0;
   always @(posedge clk) begin
     if (rst_n && u_miss.install_wake) wakes++;
     if (rst_n) orphans += int'(u_ctrl.count[CNT_DROPPED_ORPHANS]);
     if (rst_n) read_misses += int'(u_ctrl.count[CNT_READ_MISSES]);
     if (rst_n) uncorrectable += int'(u_ctrl.count[CNT_UNCORRECTABLE_ERRORS]);
+    if (rst_n) leaked += int'(u_ctrl.count[CNT_LEAKED_SEGMENTS]);
   end
 
   // Recompression idle, control
@@ -1212,6 +1214,61 @@ module zf_tag_pipe_tb;
       check(resident, "overlap_clean_block_hits");
       is_resident(blk(921, 28), resident);
       check(!resident, "overlap_damaged_block_misses");
+    end
+
+    // A damaged segment pointer found by a read hit: SLVERR, kind 3 with the pointer index, one
+    // leaked segment, and the three undamaged pointers released exactly once when the block is
+    // dropped
+    $display("tag_pipe: read hit meets a damaged segment pointer");
+    begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int released;
+      zf_seg_ptrs_t ptrs;
+      do_install(blk(930, 29), r);
+      check(r.result == INSTALL_DONE, "pointer_error_setup_install");
+      ptrs = block_ptrs[blk(930, 29)];
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      leaked_before = leaked;
+      fork
+        lookup_wait(blk(930, 29), REQ_READ, 6'd29, c, got);
+        begin
+          force u_dut.ptr_double = 4'b0010;
+          repeat (12) @(posedge clk);
+          release u_dut.ptr_double;
+        end
+      join
+      repeat (40) @(posedge clk);
+      check(got && c.req == 6'd29 && c.resp == RESP_SLVERR, "pointer_error_slverr");
+      ok = errors.size() == 1 && errors[0].kind == ERR_POINTER_UNCORRECTABLE &&
+          errors[0].source == UNIT_TAG_PIPE && errors[0].addr == block_base(blk(930, 29)) &&
+          errors[0].detail == ERR_DETAIL_W'(1);
+      if (!ok) begin
+        foreach (errors[i])
+          $display("tag_pipe: logged kind %0d source %0d addr %h detail %h", errors[i].kind,
+                   errors[i].source, errors[i].addr, errors[i].detail);
+      end
+      check(ok, "pointer_error_logged_with_index");
+      check(leaked - leaked_before == 1, "pointer_error_one_segment_leaked");
+      released = 0;
+      ok = 1'b1;
+      foreach (frees[i]) begin
+        for (int k = 0; k < SEGS_PER_BLOCK; k++) begin
+          if (frees[i].mask[k]) begin
+            released++;
+            if (k == 1 || frees[i].ptrs[k] != ptrs[k]) ok = 1'b0;
+          end
+        end
+      end
+      if (!ok || released != 3) begin
+        foreach (frees[i]) $display("tag_pipe: release mask %b", frees[i].mask);
+      end
+      check(ok && released == 3, "pointer_error_undamaged_released_once");
+      is_resident(blk(930, 29), resident);
+      check(!resident, "pointer_error_block_dropped");
     end
 
     // A masked write that leaves a damaged word poisoned is answered with SLVERR, logged with
