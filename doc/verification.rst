@@ -174,10 +174,14 @@ except the last four, and ``make <target>`` runs one.
        a start, commit and eviction that finish under a pause, a masked
        write that leaves a damaged word in place (SLVERR, one kind 1 entry
        with the block address and segment pointer, one
-       ``UNCORRECTABLE_ERRORS`` step), and a compressed hit with a damaged
+       ``UNCORRECTABLE_ERRORS`` step), a compressed hit with a damaged
        segment right behind a clean one, of which only the damaged one is
-       flagged on every beat and dropped
-     - 151 passed, 0 failed
+       flagged on every beat and dropped, and a read hit on a damaged segment
+       pointer (SLVERR, kind 3 with the pointer index, one leaked segment,
+       the three other pointers released once). A bound checker asserts that
+       every hit slot is freed within four cycles once no job of its own is
+       left in the pointer stage, the queues or the data unit
+     - 157 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard

@@ -42,6 +42,43 @@ bind zf_tag_pipe zf_tag_pipe_checker u_checker (
     .data_idle         (data_idle)
 );
 
+bind zf_tag_pipe zf_tag_pipe_slot_checker u_slot_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .slot_valid(slot_valid_q),
+    .t_hit(u_queues.t_hit_q),
+    .t_slot(u_queues.t_job_q.hit_slot),
+    .s4_hit(u_queues.s4_hit_q),
+    .s4_slot(u_queues.s4_job_q.hit_slot),
+    .job_push(u_queues.job_push),
+    .job_push_slot({
+      u_queues.job_push_data[2].hit_slot,
+      u_queues.job_push_data[1].hit_slot,
+      u_queues.job_push_data[0].hit_slot
+    }),
+    .job_pop(job_valid && job_ready),
+    .job_pop_slot(job_head.hit_slot),
+    .growth_push({
+      u_queues.open_push[1] && u_queues.ctx_push_data[1].kind == CTX_GROWTH,
+      u_queues.open_push[0] && u_queues.ctx_push_data[0].kind == CTX_GROWTH
+    }),
+    .growth_push_slot({
+      u_queues.ctx_push_data[1].job.hit_slot, u_queues.ctx_push_data[0].job.hit_slot
+    }),
+    .growth_pop(u_queues.ctx_pop && u_queues.ctx_head.kind == CTX_GROWTH),
+    .growth_pop_slot(u_queues.ctx_head.job.hit_slot),
+    .data_busy(!job_ready),
+    .data_slot(u_data.job_q.hit_slot),
+    .track_push(u_data.track_push),
+    .track_push_slot(u_data.track_in.hit_slot),
+    .track_pop(u_data.track_pop),
+    .track_pop_slot(u_data.track_head.hit_slot),
+    .djob_push(u_data.djob_push),
+    .djob_push_slot(u_data.dcmd_job.hit_slot),
+    .djob_pop(u_data.djob_pop),
+    .djob_pop_slot(u_data.djob_head.hit_slot)
+);
+
 bind zf_tag_pipe_data zf_tag_pipe_data_checker u_checker (
     .clk              (clk),
     .rst_n            (rst_n),
