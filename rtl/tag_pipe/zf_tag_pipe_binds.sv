@@ -59,13 +59,13 @@ bind zf_tag_pipe zf_tag_pipe_slot_checker u_slot_checker (
     .job_pop(job_valid && job_ready),
     .job_pop_slot(job_head.hit_slot),
     .growth_push({
-      u_queues.open_push[1] && u_queues.ctx_push_data[1].kind == CTX_GROWTH,
-      u_queues.open_push[0] && u_queues.ctx_push_data[0].kind == CTX_GROWTH
+      u_queues.open_push[1] && u_queues.ctx_push_data[1].kind == zf_tag_pipe_pkg::CTX_GROWTH,
+      u_queues.open_push[0] && u_queues.ctx_push_data[0].kind == zf_tag_pipe_pkg::CTX_GROWTH
     }),
     .growth_push_slot({
       u_queues.ctx_push_data[1].job.hit_slot, u_queues.ctx_push_data[0].job.hit_slot
     }),
-    .growth_pop(u_queues.ctx_pop && u_queues.ctx_head.kind == CTX_GROWTH),
+    .growth_pop(u_queues.ctx_pop && u_queues.ctx_head.kind == zf_tag_pipe_pkg::CTX_GROWTH),
     .growth_pop_slot(u_queues.ctx_head.job.hit_slot),
     .data_busy(!job_ready),
     .data_slot(u_data.job_q.hit_slot),
