@@ -670,8 +670,8 @@ errors found close together by different units can be logged in either order.
 ==== =============================== ======= ==================== =====================
 Kind Event                           Source  Address              Detail
 ==== =============================== ======= ==================== =====================
-1    data uncorrectable              1, 2,   block address        segment pointer, or
-                                     5, 6                         tag ID (see below)
+1    data uncorrectable              1, 2,   block address        segment pointer
+                                     5, 6
 2    tag entry uncorrectable         2       set index in place   tag ID
 3    segment pointer uncorrectable   2       block address        [1:0] pointer index
 4    link next pointer uncorrectable 2       set index in place   node index
@@ -691,9 +691,10 @@ Kind Event                           Source  Address              Detail
 Kind 0 means no entry. A damaged word found while a dirty block is read for
 write-back makes one entry of kind 8 and none of kind 1. The tag pipeline logs
 kind 1 for a masked write that leaves a damaged word in place, one entry for
-every segment that keeps such a word, with that segment's pointer, and for a
-compressed block that it drops, with the block's tag ID. "In place" means that
-the set index sits at address bits [SET_W+6:7] and the other bits are zero.
+every segment that keeps such a word, and for a compressed block that it
+drops, with the first damaged segment (the block's first segment for a format
+error). "In place" means that the set index sits at address bits
+[SET_W+6:7] and the other bits are zero.
 
 Source codes name the unit whose operation found the event: 1 upstream port
 (hit data), 2 tag pipeline, 3 allocator, 4 replacement engine, 5 recompression

@@ -155,6 +155,7 @@ module zf_tag_pipe_data
   logic         [         DECOMP_SEQ_W-1:0] job_seq_q;
   logic                                     seg_damaged;
   logic         [           DJOB_DEPTH-1:0] damaged_q;
+  zf_seg_ptr_t  [           DJOB_DEPTH-1:0] damaged_ptr_q;
   logic                                     beat_error;
   logic                                     drop_pending_q;
   zf_tp_op_t                                drop_op_q;
@@ -346,7 +347,14 @@ module zf_tag_pipe_data
     end
   end
 
-  // Drop the block by its tag ID: invalidated, segments released, no write-back
+  // Keep the pointer of the first damaged segment of each job for the error log
+  always_ff @(posedge clk) begin
+    if (seg_damaged && !damaged_q[track_head.seq]) damaged_ptr_q[track_head.seq] <= track_head.ptr;
+  end
+
+  // Drop the block by its tag ID: invalidated, segments released, no write-back. The drop
+  // names the segment to log in its install pointers, which a drop does not use otherwise, and
+  // a format error names the block's first segment.
   always_ff @(posedge clk) begin
     if (djob_pop && beat_error) begin
       drop_op_q <= '0;
@@ -357,6 +365,7 @@ module zf_tag_pipe_data
       drop_op_q.size <= djob_head.size;
       drop_op_q.id_ptrs <= djob_head.ptrs;
       drop_op_q.data_error <= 1'b1;
+      drop_op_q.ptrs[0] <= damaged_q[pop_seq_q] ? damaged_ptr_q[pop_seq_q] : djob_head.ptrs[0];
     end
   end
 

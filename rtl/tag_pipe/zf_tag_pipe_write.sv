@@ -783,7 +783,7 @@ module zf_tag_pipe_write
             if (op.data_error) begin
               err_valid = 1'b1;
               err_data.kind = ERR_DATA_UNCORRECTABLE;
-              err_data.detail = ERR_DETAIL_W'(op.tag_id);
+              err_data.detail = ERR_DETAIL_W'(op.ptrs[0]);
               count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(1);
             end
           end

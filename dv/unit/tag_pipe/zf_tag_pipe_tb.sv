@@ -1151,7 +1151,8 @@ module zf_tag_pipe_tb;
       check(ok, "damaged_read_beats_flagged");
       ok = frees.size() == 1 && frees[0].mask == 4'b0001 && frees[0].ptrs[0] == comp_ptr;
       check(ok, "damaged_segments_released");
-      ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE;
+      ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE &&
+          errors[0].detail == ERR_DETAIL_W'(comp_ptr);
       check(ok, "damaged_error_logged");
       ok = 1'b0;
       foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_REMOVE && repl_ops[i].tag_id == comp_id) ok = 1'b1;
@@ -1205,7 +1206,8 @@ module zf_tag_pipe_tb;
       ok = frees.size() == 1 && frees[0].mask == 4'b0001 && frees[0].ptrs[0] == bad_seg;
       check(ok, "overlap_damaged_segments_released");
       ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE &&
-          errors[0].detail == ERR_DETAIL_W'(bad_id);
+          errors[0].source == UNIT_TAG_PIPE && errors[0].addr == block_base(blk(921, 28)) &&
+          errors[0].detail == ERR_DETAIL_W'(bad_seg);
       check(ok, "overlap_damaged_logged");
       ok = 1'b1;
       foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_REMOVE && repl_ops[i].tag_id == clean_id) ok = 1'b0;
