@@ -787,6 +787,15 @@ Segments are taken one at a time, round-robin from the banks that now hold
 allocated segments, starting at the bank after the one used last. The lowest
 bank with none is opened only when those banks have no free row.
 
+The allocator has two kinds of client. The miss engine and the recompression
+controller reserve and release through ``zf_alloc_if``. The miss engine asks
+for four segments with a hold for every miss, store-back and growth MSHR, and
+the recompression controller asks for the size of its result without a hold,
+so that it is refused rather than kept waiting. The tag pipeline never
+reserves, because installs and growth bring segments that the miss engine has
+already reserved. It only releases the segments of the blocks that it removes
+or shrinks, through the release-only interface ``zf_release_if``.
+
 Released segments pass a fence. They return to their free list only after every
 data-array read issued before the release has completed. A read counts against
 the fence from the write stage that decides it, even when its port issues it
@@ -1092,7 +1101,9 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - Undamaged words are written. A damaged word written with all strobes
        set is repaired. A damaged word with some strobes low is written back
        with its merged data and a poisoned code (check bits 0 and 1 inverted),
-       so it stays uncorrectable, and the write gets SLVERR.
+       so it stays uncorrectable, and the write gets SLVERR. The tag pipeline
+       logs one entry for every segment written with such a word, with the
+       segment pointer.
    * - Data word, recompression
      - 1
      - The recompression aborts and the block stays raw.
