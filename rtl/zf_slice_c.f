@@ -7,6 +7,7 @@ rtl/common/zf_ram_sp_macro.sv
 rtl/common/zf_ram_rf_macro.sv
 rtl/common/zf_ram_sp.sv
 rtl/common/zf_ram_1r1w.sv
+rtl/common/zf_clock_gate_cell.sv
 rtl/common/zf_clock_gate.sv
 rtl/intf/zf_lookup_if.sv
 rtl/intf/zf_complete_if.sv

@@ -1,4 +1,4 @@
-// Latch-based clock gate
+// Clock gate wrapper
 
 module zf_clock_gate (
     input  logic clk_i,
@@ -7,13 +7,15 @@ module zf_clock_gate (
     output logic clk_o
 );
 
-  logic enable_latched;
-
-  // Hold the enable while the clock is high so that clk_o cannot glitch
-  always_latch begin
-    if (!clk_i) enable_latched = enable_i | test_enable_i;
-  end
-
-  assign clk_o = clk_i & enable_latched;
+  // Keep the pin names of a clock gating cell on the latch. The synthesis
+  // lint keeps this cell as a black box and knows its enable as latched only
+  // by these names; under any other names it takes the enable as a
+  // combinational path into the gated clock and reports a race.
+  zf_clock_gate_cell u_cell (
+      .clk        (clk_i),
+      .gate       (enable_i),
+      .test_enable(test_enable_i),
+      .gclk       (clk_o)
+  );
 
 endmodule
