@@ -14,8 +14,8 @@ elab:
 	@set -e; for entry in $(ELAB_BUILDS); do \
 	  IFS=: read -r list top <<< "$$entry"; \
 	  echo "elab: $$list --top $$top"; \
-	  blackbox=""; cat $$list $$(sed -n 's/^-f *//p' $$list) | grep -q zf_clock_gate.sv \
-	    && blackbox="--blackbox zf_clock_gate"; \
+	  blackbox=""; cat $$list $$(sed -n 's/^-f *//p' $$list) | grep -q zf_clock_gate_cell.sv \
+	    && blackbox="--blackbox zf_clock_gate_cell"; \
 	  $(GATESYN) lint --top $$top --rules chip --no-latches $$blackbox $(ELAB_OURS) -f $$list; \
 	done
 	@echo "elab: clean"
