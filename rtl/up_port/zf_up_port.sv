@@ -146,6 +146,7 @@ module zf_up_port
   logic                             damage_take;
   logic                             damage_hold;
   logic                             errlog_valid_q;
+  logic                             errlog_clk;
   zf_err_event_t                    errlog_q;
   logic                             uncorrectable_q;
 
@@ -470,7 +471,15 @@ module zf_up_port
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the error report, which loads only for a damaged beat
+  zf_clock_gate u_errlog_gate (
+      .clk_i        (clk),
+      .enable_i     (damage_take),
+      .test_enable_i(1'b0),
+      .clk_o        (errlog_clk)
+  );
+
+  always_ff @(posedge errlog_clk) begin
     if (damage_take) begin
       errlog_q.kind   <= ERR_DATA_UNCORRECTABLE;
       errlog_q.source <= UNIT_UP_PORT;

@@ -75,6 +75,7 @@ module zf_up_port_rdata
   logic          [     SEG_W-1:0] buf_rd_data;
 
   // R register
+  logic                           send_clk;
   logic                           rvalid_q;
   zf_req_idx_t                    r_entry_q;
   logic          [   UP_ID_W-1:0] rid_q;
@@ -169,7 +170,15 @@ module zf_up_port_rdata
     else if (send) burst_q <= !cur_last;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the burst position and the R register, which load only when a beat is sent
+  zf_clock_gate u_send_gate (
+      .clk_i        (clk),
+      .enable_i     (send),
+      .test_enable_i(1'b0),
+      .clk_o        (send_clk)
+  );
+
+  always_ff @(posedge send_clk) begin
     if (send) begin
       burst_entry_q <= cur_entry;
       burst_beat_q  <= cur_beat + 1'b1;
@@ -183,7 +192,7 @@ module zf_up_port_rdata
     else if (rready) rvalid_q <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge send_clk) begin
     if (send) begin
       r_entry_q <= cur_entry;
       rid_q <= entry_id[cur_entry];

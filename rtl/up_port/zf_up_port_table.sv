@@ -97,6 +97,11 @@ module zf_up_port_table
   logic           [     UP_ID_W-1:0] id_q             [     N];
   logic           [   AXI_LEN_W-1:0] len_q            [     N];
 
+  // Gated clocks of the datapath registers
+  logic                              insert_clk;
+  logic                              link_clk;
+  logic                              b_clk;
+
   // Youngest entry per ID and direction
   logic           [      UP_IDS-1:0] rd_tail_valid_q;
   zf_req_idx_t                       rd_tail_q        [UP_IDS];
@@ -222,7 +227,15 @@ module zf_up_port_table
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the registers that load only with a new entry
+  zf_clock_gate u_insert_gate (
+      .clk_i        (clk),
+      .enable_i     (ins_a_valid || ins_b_valid),
+      .test_enable_i(1'b0),
+      .clk_o        (insert_clk)
+  );
+
+  always_ff @(posedge insert_clk) begin
     if (ins_a_valid) begin
       link_a_entry_q <= ins_a_entry;
       link_a_block_q <= ins_a.block;
@@ -267,7 +280,7 @@ module zf_up_port_table
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge insert_clk) begin
     if (a_id_link) a_id_tail_q <= a_id_tail;
     if (b_id_link) b_id_tail_q <= b_id_tail;
   end
@@ -455,8 +468,16 @@ module zf_up_port_table
     end
   end
 
+  // Gate the successor indices, which load only in the cycle after an insertion
+  zf_clock_gate u_link_gate (
+      .clk_i        (clk),
+      .enable_i     (link_a_q || link_b_q),
+      .test_enable_i(1'b0),
+      .clk_o        (link_clk)
+  );
+
   // Successor indices and fields
-  always_ff @(posedge clk) begin
+  always_ff @(posedge link_clk) begin
     for (int unsigned e = 0; e < N; e++) begin
       if (a_match[e]) blk_succ_q[e] <= link_a_entry_q;
       if (b_match[e]) blk_succ_q[e] <= link_b_entry_q;
@@ -466,7 +487,7 @@ module zf_up_port_table
     if (ab_same_block) blk_succ_q[link_a_entry_q] <= link_b_entry_q;
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge insert_clk) begin
     if (ins_a_valid) begin
       kind_q[ins_a_entry] <= ins_a.kind;
       block_q[ins_a_entry] <= ins_a.block;
@@ -503,15 +524,14 @@ module zf_up_port_table
           wr_tail_q[id_q[b_free_entry]] == b_free_entry) begin
         wr_tail_valid_q[id_q[b_free_entry]] <= 1'b0;
       end
-      if (a_is_read) begin
-        rd_tail_valid_q[ins_a.id] <= 1'b1;
-        rd_tail_q[ins_a.id] <= ins_a_entry;
-      end
-      if (b_is_write) begin
-        wr_tail_valid_q[ins_b.id] <= 1'b1;
-        wr_tail_q[ins_b.id] <= ins_b_entry;
-      end
+      if (a_is_read) rd_tail_valid_q[ins_a.id] <= 1'b1;
+      if (b_is_write) wr_tail_valid_q[ins_b.id] <= 1'b1;
     end
+  end
+
+  always_ff @(posedge insert_clk) begin
+    if (a_is_read) rd_tail_q[ins_a.id] <= ins_a_entry;
+    if (b_is_write) wr_tail_q[ins_b.id] <= ins_b_entry;
   end
 
   // Write responses in per-ID order, one register
@@ -534,7 +554,15 @@ module zf_up_port_table
     else if (bready) bvalid_q <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the response register, which loads only with a new response
+  zf_clock_gate u_b_gate (
+      .clk_i        (clk),
+      .enable_i     (b_load),
+      .test_enable_i(1'b0),
+      .clk_o        (b_clk)
+  );
+
+  always_ff @(posedge b_clk) begin
     if (b_load) begin
       b_entry_q <= b_pick;
       bid_q <= id_q[b_pick];

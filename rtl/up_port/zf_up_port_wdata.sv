@@ -39,6 +39,7 @@ module zf_up_port_wdata
   localparam int unsigned COUNT_W = REQ_W + 1;
 
   // Writes waiting for data
+  logic                        push_clk;
   zf_up_wjob_t                 queue_q [N];
   zf_req_idx_t                 head_q;
   zf_req_idx_t                 tail_q;
@@ -73,6 +74,7 @@ module zf_up_port_wdata
   zf_wbuf_data_t                    data_out    [READERS];
   logic                             grant_tag;
   logic                             grant_miss;
+  logic                             hold_clk;
   logic          [  BUF_ADDR_W-1:0] rd_addr;
   logic          [      WBUF_W-1:0] rd_data;
 
@@ -82,7 +84,15 @@ module zf_up_port_wdata
   assign w_fire = wvalid && wready;
   assign w_last = head.unsupported ? beat_q == head.len : beat_q[0];
 
-  always_ff @(posedge clk) begin
+  // Gate the queue, which loads only with an accepted write
+  zf_clock_gate u_push_gate (
+      .clk_i        (clk),
+      .enable_i     (push_valid),
+      .test_enable_i(1'b0),
+      .clk_o        (push_clk)
+  );
+
+  always_ff @(posedge push_clk) begin
     if (push_valid) queue_q[tail_q] <= push;
   end
 
@@ -189,7 +199,15 @@ module zf_up_port_wdata
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the held words, which move only on a push or a pop
+  zf_clock_gate u_hold_gate (
+      .clk_i        (clk),
+      .enable_i     (hold_push != '0 || hold_pop != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
     for (int unsigned r = 0; r < READERS; r++) begin
       if (hold_pop[r]) hold_q[r][0] <= hold_q[r][1];
       if (hold_push[r]) begin
