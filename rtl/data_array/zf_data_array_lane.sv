@@ -82,6 +82,11 @@ module zf_data_array_lane
   logic                           corrected_valid_q;
   logic          [FLAG_SUM_W-1:0] corrected_count_q;
 
+  logic                           acc_clk;
+  logic                           rd_clk;
+  logic                           chk_clk;
+  logic                           wb_clk;
+
   logic                           full_write;
   zf_seg_data_t                   chk_data;
   zf_ecc_flags_t                  chk_single;
@@ -131,8 +136,16 @@ module zf_data_array_lane
     end
   end
 
+  // Gate each stage's registers, which load only when the stage takes a command
+  zf_clock_gate u_acc_gate (
+      .clk_i        (clk),
+      .enable_i     (accepted),
+      .test_enable_i(1'b0),
+      .clk_o        (acc_clk)
+  );
+
   // Hold the command while the bank reads
-  always_ff @(posedge clk) begin
+  always_ff @(posedge acc_clk) begin
     if (accepted) begin
       acc_q.read  <= !cmd.write;
       acc_q.merge <= request_merge;
@@ -143,14 +156,30 @@ module zf_data_array_lane
       acc_merge_q <= '{mask: cmd.mask, poison: cmd.poison, data: cmd.data};
   end
 
+  // Gate the read stage
+  zf_clock_gate u_rd_gate (
+      .clk_i        (clk),
+      .enable_i     (acc_valid_q),
+      .test_enable_i(1'b0),
+      .clk_o        (rd_clk)
+  );
+
   // Pass the command to the read stage
-  always_ff @(posedge clk) begin
+  always_ff @(posedge rd_clk) begin
     if (acc_valid_q) rd_q <= acc_q;
     if (acc_valid_q && acc_q.merge) rd_merge_q <= acc_merge_q;
   end
 
+  // Gate the check stage
+  zf_clock_gate u_chk_gate (
+      .clk_i        (clk),
+      .enable_i     (rd_valid_q),
+      .test_enable_i(1'b0),
+      .clk_o        (chk_clk)
+  );
+
   // Capture the row of the addressed bank
-  always_ff @(posedge clk) begin
+  always_ff @(posedge chk_clk) begin
     if (rd_valid_q) chk_q <= rd_q;
     if (rd_valid_q && rd_q.merge) chk_merge_q <= rd_merge_q;
     if (rd_valid_q && (rd_q.read || rd_q.merge)) chk_raw_q <= bank_rdata[rd_q.bank];
@@ -196,8 +225,16 @@ module zf_data_array_lane
   // Poison a damaged word unless it is rewritten whole, so that it stays uncorrectable
   assign merged_poison = chk_merge_q.poison | uncorrectable;
 
+  // Gate the merged row
+  zf_clock_gate u_wb_gate (
+      .clk_i        (clk),
+      .enable_i     (chk_valid_q && chk_q.merge),
+      .test_enable_i(1'b0),
+      .clk_o        (wb_clk)
+  );
+
   // Register the merged row
-  always_ff @(posedge clk) begin
+  always_ff @(posedge wb_clk) begin
     if (chk_valid_q && chk_q.merge) begin
       wb_bank_q   <= chk_q.bank;
       wb_data_q   <= merged;

@@ -25,6 +25,7 @@ module zf_data_array_rsp_fifo
   logic [INDEX_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
   logic pop;
+  logic push_clk;
 
   assign rsp_valid = count_q != '0;
   assign pop = rsp_valid && rsp_ready;
@@ -49,8 +50,16 @@ module zf_data_array_rsp_fifo
     end
   end
 
+  // Gate the entries, which load only on a push
+  zf_clock_gate u_push_gate (
+      .clk_i        (clk),
+      .enable_i     (push),
+      .test_enable_i(1'b0),
+      .clk_o        (push_clk)
+  );
+
   // Write only the entry being filled
-  always_ff @(posedge clk) begin
+  always_ff @(posedge push_clk) begin
     for (int unsigned index = 0; index < DEPTH; index++) begin
       if (push && 32'(tail_q) == index) entry_q[index] <= push_rsp;
     end
