@@ -75,6 +75,7 @@ module zf_recomp
   logic                                dropped;
   logic                                damaged;
   logic                                errlog_valid_q;
+  logic                                errlog_clk;
   zf_err_event_t                       errlog_q;
   zf_count_steps_t                     count_q;
   logic                                init_done_q;
@@ -213,7 +214,15 @@ module zf_recomp
     else if (ctrl.errlog_ready) errlog_valid_q <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the error report, which loads only for a damaged result
+  zf_clock_gate u_errlog_gate (
+      .clk_i        (clk),
+      .enable_i     (damaged),
+      .test_enable_i(1'b0),
+      .clk_o        (errlog_clk)
+  );
+
+  always_ff @(posedge errlog_clk) begin
     if (damaged) begin
       errlog_q.kind   <= ERR_DATA_UNCORRECTABLE;
       errlog_q.source <= UNIT_RECOMP;

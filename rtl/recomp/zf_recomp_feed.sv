@@ -71,6 +71,7 @@ module zf_recomp_feed
   logic                              rsp_fire;
   logic                              read_rsp;
   read_id_t                          rsp_id;
+  logic                              buffer_clk;
 
   // Issue a read only with room in the buffer, so read answers never wait
   assign read_want  = read_valid && credits_used_q < CREDIT_W'(BUFFER_SEGS);
@@ -145,7 +146,15 @@ module zf_recomp_feed
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the segment buffer, which loads only with a read answer
+  zf_clock_gate u_buffer_gate (
+      .clk_i        (clk),
+      .enable_i     (read_rsp),
+      .test_enable_i(1'b0),
+      .clk_o        (buffer_clk)
+  );
+
+  always_ff @(posedge buffer_clk) begin
     if (read_rsp) begin
       buffer_data_q[buffer_tail_q] <= data.rsp.data;
       buffer_job_q[buffer_tail_q]  <= rsp_id.job;

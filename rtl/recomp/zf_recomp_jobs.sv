@@ -93,6 +93,11 @@ module zf_recomp_jobs
   zf_recomp_slot_t                                   commit_spare_job_q;
   logic                                              commit_free;
 
+  // Gated clocks of the datapath registers
+  logic                                              answer_clk;
+  logic                                              start_clk;
+  logic                                              record_clk;
+
   // Read order
   zf_recomp_slot_t    [   JOBS-1:0]                  order_q;
   zf_recomp_slot_t                                   order_head_q;
@@ -132,7 +137,15 @@ module zf_recomp_jobs
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the answer registers, which load only with an answer
+  zf_clock_gate u_answer_gate (
+      .clk_i        (clk),
+      .enable_i     (recomp.start_resp_valid || recomp.commit_resp_valid),
+      .test_enable_i(1'b0),
+      .clk_o        (answer_clk)
+  );
+
+  always_ff @(posedge answer_clk) begin
     if (recomp.start_resp_valid) start_answer_q <= recomp.start_resp;
     if (recomp.commit_resp_valid) commit_answer_q <= recomp.commit_resp;
   end
@@ -177,7 +190,14 @@ module zf_recomp_jobs
   end
 
   // Move the spare forward, or take the new start where it fits
-  always_ff @(posedge clk) begin
+  zf_clock_gate u_start_gate (
+      .clk_i        (clk),
+      .enable_i     (start_load || start_spare_valid_q),
+      .test_enable_i(1'b0),
+      .clk_o        (start_clk)
+  );
+
+  always_ff @(posedge start_clk) begin
     if (start_free && start_spare_valid_q) begin
       start_job_q <= start_spare_job_q;
       start_tag_q <= start_spare_tag_q;
@@ -256,8 +276,15 @@ module zf_recomp_jobs
     end
   end
 
-  // Record the job as it advances
-  always_ff @(posedge clk) begin
+  // Record the job as it advances, through a gate that opens only for a step that loads
+  zf_clock_gate u_record_gate (
+      .clk_i        (clk),
+      .enable_i     (start_load || start_accepted || damage_valid || result_grant || result_close),
+      .test_enable_i(1'b0),
+      .clk_o        (record_clk)
+  );
+
+  always_ff @(posedge record_clk) begin
     for (int job = 0; job < JOBS; job++) begin
       if (start_load && free_pick == RECOMP_SLOT_W'(job)) begin
         tag_id_q[job]   <= queue_tag_id;
@@ -308,7 +335,7 @@ module zf_recomp_jobs
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge record_clk) begin
     if (start_accepted) order_q[order_tail_q] <= start_resp_job;
   end
 

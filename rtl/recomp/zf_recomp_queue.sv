@@ -32,6 +32,7 @@ module zf_recomp_queue
   logic       [COUNT_W-1:0] count_q;
   logic                     push_fire;
   logic                     pop_fire;
+  logic                     push_clk;
 
   assign full = count_q == COUNT_W'(DEPTH);
   assign empty = count_q == '0;
@@ -51,8 +52,16 @@ module zf_recomp_queue
     end
   end
 
+  // Gate the entries, which load only on a push
+  zf_clock_gate u_push_gate (
+      .clk_i        (clk),
+      .enable_i     (push_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (push_clk)
+  );
+
   // Store entries
-  always_ff @(posedge clk) begin
+  always_ff @(posedge push_clk) begin
     if (push_fire) begin
       entry_q[write_q] <= push_tag_id;
       tag_q[write_q]   <= push_tag;

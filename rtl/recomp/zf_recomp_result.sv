@@ -55,6 +55,9 @@ module zf_recomp_result
   logic                                 grant_fire;
   logic                                 last_write;
   zf_seg_data_t    [SEGS_PER_BLOCK-1:0] image_segs;
+  logic                                 take;
+  logic                                 image_clk;
+  logic                                 write_clk;
 
   // Take every result off the compressor at once, so its next block never waits on the
   // reservation and the image writes of this one
@@ -66,8 +69,18 @@ module zf_recomp_result
     else if (result_close) held_q <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
-    if (comp_out_valid && !held_q) begin
+  assign take = comp_out_valid && !held_q;
+
+  // Gate the result, which loads only when it is taken
+  zf_clock_gate u_image_gate (
+      .clk_i        (clk),
+      .enable_i     (take),
+      .test_enable_i(1'b0),
+      .clk_o        (image_clk)
+  );
+
+  always_ff @(posedge image_clk) begin
+    if (take) begin
       size_q  <= comp_out_size;
       image_q <= comp_out_image;
       job_q   <= comp_out_job;
@@ -96,7 +109,15 @@ module zf_recomp_result
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the pointers and write position, which move only on a grant or a write
+  zf_clock_gate u_write_gate (
+      .clk_i        (clk),
+      .enable_i     (grant_fire || write_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (write_clk)
+  );
+
+  always_ff @(posedge write_clk) begin
     if (grant_fire) ptrs_q <= alloc.grant.ptrs;
     if (grant_fire) seg_q <= '0;
     else if (write_fire) seg_q <= seg_q + 1'b1;
