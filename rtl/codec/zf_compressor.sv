@@ -58,6 +58,13 @@ module zf_compressor
   logic pack_done_q;
   logic finish_fire;
 
+  // Gated clocks of the stage registers
+  logic capture_clk;
+  logic compare_clk;
+  logic classify_clk;
+  logic pack_clk;
+  logic result_clk;
+
   // A finished block waits in the pack stage while the previous result is still held, so the
   // whole pipeline stops. The stall uses registered state only, which keeps out_ready off the
   // in_ready path.
@@ -84,7 +91,15 @@ module zf_compressor
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate each stage's registers, which load only when the stage takes a beat
+  zf_clock_gate u_capture_gate (
+      .clk_i        (clk),
+      .enable_i     (in_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (capture_clk)
+  );
+
+  always_ff @(posedge capture_clk) begin
     if (in_fire) begin
       capture_beat_q <= beat_count_q;
       for (int lane = 0; lane < BEAT_WORDS; lane++) begin
@@ -117,7 +132,15 @@ module zf_compressor
     else if (advance) compare_valid_q <= capture_valid_q;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the compare registers
+  zf_clock_gate u_compare_gate (
+      .clk_i        (clk),
+      .enable_i     (advance && capture_valid_q),
+      .test_enable_i(1'b0),
+      .clk_o        (compare_clk)
+  );
+
+  always_ff @(posedge compare_clk) begin
     if (advance && capture_valid_q) begin
       compare_beat_q <= capture_beat_q;
       for (int lane = 0; lane < BEAT_WORDS; lane++) begin
@@ -170,7 +193,15 @@ module zf_compressor
     else if (advance) classify_valid_q <= compare_valid_q;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the classify registers
+  zf_clock_gate u_classify_gate (
+      .clk_i        (clk),
+      .enable_i     (advance && compare_valid_q),
+      .test_enable_i(1'b0),
+      .clk_o        (classify_clk)
+  );
+
+  always_ff @(posedge classify_clk) begin
     if (advance && compare_valid_q) begin
       classify_beat_q   <= compare_beat_q;
       beat_literals_q   <= beat_literals_d;
@@ -252,7 +283,15 @@ module zf_compressor
       pack_done_q <= (pack_done_q && !finish_fire) || (pack_accept && classify_beat_q == LAST_BEAT);
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the pack registers
+  zf_clock_gate u_pack_gate (
+      .clk_i        (clk),
+      .enable_i     (pack_accept),
+      .test_enable_i(1'b0),
+      .clk_o        (pack_clk)
+  );
+
+  always_ff @(posedge pack_clk) begin
     if (pack_accept) begin
       pack_literal_count_q   <= literal_base << beat_literals_q;
       pack_reference_count_q <= reference_base << beat_references_q;
@@ -336,7 +375,15 @@ module zf_compressor
     else if (out_ready) out_valid_q <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the result register
+  zf_clock_gate u_result_gate (
+      .clk_i        (clk),
+      .enable_i     (finish_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (result_clk)
+  );
+
+  always_ff @(posedge result_clk) begin
     if (finish_fire) begin
       out_size_q  <= finish_size;
       out_image_q <= finish_image;

@@ -52,6 +52,13 @@ module zf_decompressor
   logic emit_fire;
   logic hold_finish;
 
+  // Gated clocks of the stage registers
+  logic command_clk;
+  logic fill_clk;
+  logic rank_clk;
+  logic hold_clk;
+  logic out_clk;
+
   // Command stage
   logic command_valid_q;
   logic [SIZE_W-1:0] command_size_q;
@@ -67,7 +74,15 @@ module zf_decompressor
     else if (fill_load) command_valid_q <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate each stage's registers, which load only when the stage takes data
+  zf_clock_gate u_command_gate (
+      .clk_i        (clk),
+      .enable_i     (cmd_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (command_clk)
+  );
+
+  always_ff @(posedge command_clk) begin
     if (cmd_fire) begin
       command_size_q   <= cmd_size;
       command_sector_q <= cmd_sector;
@@ -115,7 +130,15 @@ module zf_decompressor
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the fill registers
+  zf_clock_gate u_fill_gate (
+      .clk_i        (clk),
+      .enable_i     (fill_load || seg_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (fill_clk)
+  );
+
+  always_ff @(posedge fill_clk) begin
     if (fill_load) begin
       fill_size_q   <= command_size_q;
       fill_sector_q <= command_sector_q;
@@ -139,7 +162,15 @@ module zf_decompressor
       .reference_count(rank_reference_d)
   );
 
-  always_ff @(posedge clk) begin
+  // Gate the rank registers
+  zf_clock_gate u_rank_gate (
+      .clk_i        (clk),
+      .enable_i     (rank_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (rank_clk)
+  );
+
+  always_ff @(posedge rank_clk) begin
     if (rank_fire) begin
       rank_kind_q      <= rank_kind_d;
       rank_literal_q   <= rank_literal_d;
@@ -200,7 +231,15 @@ module zf_decompressor
   end
 
   // Load only the segments the block owns; a zero block keeps no data and no error
-  always_ff @(posedge clk) begin
+  // Gate the hold registers
+  zf_clock_gate u_hold_gate (
+      .clk_i        (clk),
+      .enable_i     (resolve_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (hold_clk)
+  );
+
+  always_ff @(posedge hold_clk) begin
     if (resolve_fire) begin
       hold_raw_q    <= fill_size_q == SIZE_RAW;
       hold_sector_q <= fill_sector_q;
@@ -279,7 +318,15 @@ module zf_decompressor
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the output and skid registers, which load only with a beat
+  zf_clock_gate u_out_gate (
+      .clk_i        (clk),
+      .enable_i     (out_take_skid || emit_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
     if (out_take_skid) begin
       out_data_q  <= skid_data_q;
       out_index_q <= skid_index_q;
