@@ -1,4 +1,6 @@
 -f rtl/intf.f
+rtl/common/zf_clock_gate_cell.sv
+rtl/common/zf_clock_gate.sv
 rtl/ctrl/zf_ctrl_pkg.sv
 rtl/ctrl/zf_ctrl_apb.sv
 rtl/ctrl/zf_ctrl_regs.sv

@@ -30,6 +30,7 @@ module zf_ctrl_counters
       logic [STEP_SUM_W-1:0] sum_d;
       logic [STEP_SUM_W-1:0] sum_q;
       logic [ COUNTER_W-1:0] count_q;
+      logic                  count_clk;
 
       // Add the steps of every unit, then the counter
       always_comb begin
@@ -37,8 +38,16 @@ module zf_ctrl_counters
         for (int unsigned u = 0; u < UNITS; u++) sum_d += STEP_SUM_W'(steps[u][c]);
       end
 
+      // Gate the counter and its sum, which change only with a step, a clear or the reset
+      zf_clock_gate u_count_gate (
+          .clk_i        (clk),
+          .enable_i     (!rst_n || clear || sum_d != '0 || sum_q != '0),
+          .test_enable_i(1'b0),
+          .clk_o        (count_clk)
+      );
+
       // Clearing drops the steps of the cycle before, so nothing older survives
-      always_ff @(posedge clk) begin
+      always_ff @(posedge count_clk) begin
         if (!rst_n) begin
           sum_q   <= '0;
           count_q <= '0;

@@ -28,6 +28,8 @@ module zf_ctrl_errlog
   logic             [          UNIT_W:0] offered;
   logic             [          UNIT_W:0] pushed;
   zf_errlog_entry_t                      head;
+  logic                                  in_clk;
+  logic                                  entry_clk;
 
   // Take every offered event in the cycle it is offered, so the log keeps the
   // order in which the units report
@@ -38,7 +40,15 @@ module zf_ctrl_errlog
     else in_valid_q <= valid;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the offered events, which load only with an event
+  zf_clock_gate u_in_gate (
+      .clk_i        (clk),
+      .enable_i     (valid != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (in_clk)
+  );
+
+  always_ff @(posedge in_clk) begin
     for (int unsigned u = 0; u < UNITS; u++) begin
       if (valid[u]) begin
         in_entry_q[u].kind   <= events[u].kind;
@@ -76,17 +86,31 @@ module zf_ctrl_errlog
     count_next = slot;
   end
 
+  // Gate the entries, which move only on a push, a pop or the reset
+  zf_clock_gate u_entry_gate (
+      .clk_i        (clk),
+      .enable_i     (!rst_n || write_en != '0 || pop_ok),
+      .test_enable_i(1'b0),
+      .clk_o        (entry_clk)
+  );
+
   // Shift toward the head on a pop
-  always_ff @(posedge clk) begin
+  always_ff @(posedge entry_clk) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) entry_q[i] <= '0;
-      count_q <= '0;
-      overflow_q <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) begin
         if (write_en[i]) entry_q[i] <= write_entry[i];
         else if (pop_ok) entry_q[i] <= (i + 1 < ERRLOG_DEPTH) ? entry_q[i+1] : '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      overflow_q <= 1'b0;
+    end else begin
       count_q <= count_next;
       if (drop) overflow_q <= 1'b1;
       else if (pop_ok && count_next == '0) overflow_q <= 1'b0;
