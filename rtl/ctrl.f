@@ -11,4 +11,5 @@ rtl/ctrl/zf_ctrl_seq.sv
 rtl/ctrl/zf_ctrl_maint.sv
 rtl/ctrl/zf_ctrl.sv
 rtl/ctrl/zf_ctrl_checker.sv
+rtl/ctrl/zf_ctrl_maint_checker.sv
 rtl/ctrl/zf_ctrl_binds.sv

@@ -42,6 +42,7 @@ rtl/data_array/zf_data_array_bank_checker.sv
 rtl/data_array/zf_data_array_lane_checker.sv
 rtl/data_array/zf_data_array_binds.sv
 rtl/ctrl/zf_ctrl_checker.sv
+rtl/ctrl/zf_ctrl_maint_checker.sv
 rtl/ctrl/zf_ctrl_binds.sv
 rtl/mem_store/zf_mem_store_checker.sv
 rtl/mem_store/zf_mem_store_pipe_checker.sv

@@ -27,3 +27,10 @@ bind zf_ctrl zf_ctrl_checker u_checker (
     .fifo_pop_request(errlog_pop),
     .fifo_head       (u_errlog.head)
 );
+
+bind zf_ctrl_maint zf_ctrl_maint_checker u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .step_valid(step_valid),
+    .step_state(state_q == M_ADDR_STEP || (state_q == M_WALK && issuing_q))
+);

@@ -58,6 +58,8 @@ module zf_ctrl_maint
   logic                           cleaning;
   logic                           step_fire;
   logic                           walk_done;
+  logic                           step_valid_q;
+  logic                           step_valid_next;
 
   assign invalidating = op inside {MAINT_INVALIDATE, MAINT_CLEAN_INVALIDATE};
   assign cleaning = op inside {MAINT_CLEAN, MAINT_CLEAN_INVALIDATE};
@@ -151,7 +153,18 @@ module zf_ctrl_maint
     end
   end
 
-  assign step_valid = state_q == M_ADDR_STEP || (state_q == M_WALK && issuing_q);
+  // Show the step from a flop, because the upstream port closes AR on it. The flop holds
+  // exactly state M_ADDR_STEP, or M_WALK while sets are issued.
+  assign step_valid_next = (state_q == M_IDLE && start && !start_whole) ||
+      (state_q == M_ADDR_STEP && !step_ready) || (state_q == M_DRAIN && held) ||
+      (state_q == M_WALK && issuing_q && !(step_fire && set_q == SET_W'(NUM_SETS - 1)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) step_valid_q <= 1'b0;
+    else step_valid_q <= step_valid_next;
+  end
+
+  assign step_valid = step_valid_q;
 
   // Metadata-cache write-back request
   always_comb begin
