@@ -13,9 +13,10 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang --top zf_codec_roundtrip_formal  -f rtl/codec.f dv/formal/codec/zf_codec_formal_reduce.sv dv/formal/codec/zf_codec_roundtrip_harness.sv dv/formal/codec/zf_codec_roundtrip_checker.sv dv/formal/codec/zf_codec_roundtrip_bind.sv dv/formal/codec/zf_codec_roundtrip_formal.sv
+read_slang --top zf_codec_roundtrip_formal  rtl/pkg/zf_pkg.sv dv/formal/common/zf_clock_gate_model.sv rtl/codec/zf_compressor.sv rtl/codec/zf_decompressor_rank.sv rtl/codec/zf_decompressor_resolve.sv rtl/codec/zf_decompressor.sv dv/formal/codec/zf_codec_formal_reduce.sv dv/formal/codec/zf_codec_roundtrip_harness.sv dv/formal/codec/zf_codec_roundtrip_checker.sv dv/formal/codec/zf_codec_roundtrip_bind.sv dv/formal/codec/zf_codec_roundtrip_formal.sv
 prep -top zf_codec_roundtrip_formal
 
 [files]
 rtl rtl
 dv/formal/codec dv/formal/codec
+dv/formal/common dv/formal/common
