@@ -10,6 +10,8 @@ module zf_up_port_table
     input  logic                              ins_a_valid,
     input  zf_req_idx_t                       ins_a_entry,
     input  zf_up_insert_t                     ins_a,
+    // ID on the AR channel, which is the ID of every read at A
+    input  logic            [    UP_ID_W-1:0] ar_id,
     input  logic                              ins_b_valid,
     input  zf_req_idx_t                       ins_b_entry,
     input  zf_up_insert_t                     ins_b,
@@ -128,8 +130,11 @@ module zf_up_port_table
   zf_req_idx_t                       link_b_entry_q;
   zf_block_addr_t                    link_a_block_q;
   zf_block_addr_t                    link_b_block_q;
+  logic                              a_read;
   logic                              a_is_read;
   logic                              b_is_write;
+  logic                              a_link_ready;
+  logic                              b_link_ready;
   logic           [           N-1:0] a_match;
   logic           [           N-1:0] b_match;
   logic                              ab_same_block;
@@ -259,15 +264,20 @@ module zf_up_port_table
   assign a_held = |(a_match & ~passed_next);
   assign b_held = ab_same_block || |(b_match & ~passed_next);
 
-  // Same-ID links, reads and writes apart
-  assign a_is_read = ins_a_valid && ins_a.kind == REQ_READ;
+  // Same-ID links, reads and writes apart. Whether a new entry links is decided from the
+  // channel's ID before the handshake, and the handshake only selects the entry, so the
+  // acceptance logic stays off the tail lookup.
+  assign a_read = ins_a.kind == REQ_READ;
+  assign a_is_read = ins_a_valid && a_read;
   assign b_is_write = ins_b_valid && ins_b.kind == REQ_WRITE;
-  assign a_id_tail = rd_tail_q[ins_a.id];
+  assign a_id_tail = rd_tail_q[ar_id];
   assign b_id_tail = wr_tail_q[ins_b.id];
-  assign a_id_link = a_is_read && rd_tail_valid_q[ins_a.id] &&
+  assign a_link_ready = a_read && rd_tail_valid_q[ar_id] &&
       !(r_free_valid && r_free_entry == a_id_tail);
-  assign b_id_link = b_is_write && wr_tail_valid_q[ins_b.id] &&
+  assign b_link_ready = ins_b.kind == REQ_WRITE && wr_tail_valid_q[ins_b.id] &&
       !(b_free_valid && b_free_entry == b_id_tail);
+  assign a_id_link = ins_a_valid && a_link_ready;
+  assign b_id_link = ins_b_valid && b_link_ready;
 
   // Link the old tail to its successor one cycle after insertion, from registers
   always_ff @(posedge clk) begin
@@ -387,12 +397,12 @@ module zf_up_port_table
           stage_q[e] <= ins_a.unsupported ? ST_DONE : ST_WAIT;
           error_q[e] <= ins_a.unsupported;
           held_q[e] <= link_wait;
-          id_pred_q[e] <= a_id_link;
+          id_pred_q[e] <= a_link_ready;
         end else begin
           stage_q[e] <= ins_b.unsupported ? ST_DONE : ST_WAIT;
           error_q[e] <= ins_b.unsupported;
           held_q[e] <= link_wait || ins_a_valid;
-          id_pred_q[e] <= b_id_link;
+          id_pred_q[e] <= b_link_ready;
         end
       end else begin
         // Issue, pass, retry and answer
@@ -524,13 +534,13 @@ module zf_up_port_table
           wr_tail_q[id_q[b_free_entry]] == b_free_entry) begin
         wr_tail_valid_q[id_q[b_free_entry]] <= 1'b0;
       end
-      if (a_is_read) rd_tail_valid_q[ins_a.id] <= 1'b1;
+      if (a_is_read) rd_tail_valid_q[ar_id] <= 1'b1;
       if (b_is_write) wr_tail_valid_q[ins_b.id] <= 1'b1;
     end
   end
 
   always_ff @(posedge insert_clk) begin
-    if (a_is_read) rd_tail_q[ins_a.id] <= ins_a_entry;
+    if (a_is_read) rd_tail_q[ar_id] <= ins_a_entry;
     if (b_is_write) wr_tail_q[ins_b.id] <= ins_b_entry;
   end
 
