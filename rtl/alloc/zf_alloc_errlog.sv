@@ -27,6 +27,7 @@ module zf_alloc_errlog
   logic                         load;
   logic                         valid_q;
   zf_err_event_t                event_q;
+  logic                         event_clk;
   logic            [ SUM_W-1:0] corrected_sum;
   logic            [ SUM_W-1:0] dropped_sum;
   logic            [ SUM_W-1:0] leaked_sum;
@@ -54,7 +55,15 @@ module zf_alloc_errlog
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the error report, which loads only for a new report
+  zf_clock_gate u_event_gate (
+      .clk_i        (clk),
+      .enable_i     (load),
+      .test_enable_i(1'b0),
+      .clk_o        (event_clk)
+  );
+
+  always_ff @(posedge event_clk) begin
     if (load) begin
       event_q.kind   <= ERR_FREE_LIST_UNCORRECTABLE;
       event_q.source <= UNIT_ALLOC;

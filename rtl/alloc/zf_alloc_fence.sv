@@ -33,6 +33,7 @@ module zf_alloc_fence
   // Released groups with the read counts at release
   zf_seg_free_t                      group_q     [DEPTH];
   snap_t                             snap_q      [DEPTH];
+  logic                              group_clk;
   logic         [         PTR_W-1:0] head_q;
   logic         [         PTR_W-1:0] tail_q;
   logic         [       LEVEL_W-1:0] level_q;
@@ -125,8 +126,16 @@ module zf_alloc_fence
     end
   end
 
+  // Gate the fenced groups, which load only when a group is accepted
+  zf_clock_gate u_group_gate (
+      .clk_i        (clk),
+      .enable_i     (accept),
+      .test_enable_i(1'b0),
+      .clk_o        (group_clk)
+  );
+
   // Group storage needs no reset
-  always_ff @(posedge clk) begin
+  always_ff @(posedge group_clk) begin
     if (accept) begin
       group_q[tail_q] <= in;
       snap_q[tail_q]  <= snap_now;

@@ -36,6 +36,7 @@ module zf_alloc_nodes
   logic                                           take;
   logic                                           grant_valid_q;
   zf_node_grant_t                                 grant_q;
+  logic                                           grant_clk;
 
   assign free_ready = 1'b1;
 
@@ -77,7 +78,15 @@ module zf_alloc_nodes
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the grant register, which loads only when a node is taken
+  zf_clock_gate u_grant_gate (
+      .clk_i        (clk),
+      .enable_i     (take),
+      .test_enable_i(1'b0),
+      .clk_o        (grant_clk)
+  );
+
+  always_ff @(posedge grant_clk) begin
     if (take) begin
       grant_q.node.row  <= top[req.bank];
       grant_q.node.bank <= req.bank;

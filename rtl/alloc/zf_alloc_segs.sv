@@ -59,6 +59,7 @@ module zf_alloc_segs
 
   // Staging ring
   zf_seg_ptr_t                                   stage_q       [STAGE_DEPTH];
+  logic                                          stage_clk;
   logic        [STAGE_PTR_W-1:0]                 stage_head_q;
   logic        [STAGE_PTR_W-1:0]                 stage_tail_q;
   logic        [    STAGE_W-1:0]                 stage_count_q;
@@ -157,7 +158,15 @@ module zf_alloc_segs
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the staged pointers, which load only with a pick
+  zf_clock_gate u_stage_gate (
+      .clk_i        (clk),
+      .enable_i     (pick_valid),
+      .test_enable_i(1'b0),
+      .clk_o        (stage_clk)
+  );
+
+  always_ff @(posedge stage_clk) begin
     if (pick_valid) stage_q[stage_tail_q] <= pick_ptr;
   end
 

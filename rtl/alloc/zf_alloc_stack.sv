@@ -55,6 +55,7 @@ module zf_alloc_stack
   logic               ram_en;
   logic [  ROW_W-1:0] ram_addr;
   logic [COUNT_W-1:0] depth_less;
+  logic               cache_clk;
 
   // Check the refilled entry
   zf_secded_dec #(
@@ -147,8 +148,16 @@ module zf_alloc_stack
     end
   end
 
+  // Gate the cache, which moves only when a row is inserted or pushed
+  zf_clock_gate u_cache_gate (
+      .clk_i        (clk),
+      .enable_i     (insert || push),
+      .test_enable_i(1'b0),
+      .clk_o        (cache_clk)
+  );
+
   // Cache contents need no reset
-  always_ff @(posedge clk) begin
+  always_ff @(posedge cache_clk) begin
     for (int unsigned index = 0; index < CACHE_DEPTH; index++) begin
       cache_q[index] <= next_cache[index];
     end

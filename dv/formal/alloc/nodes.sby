@@ -14,9 +14,10 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang --top zf_alloc_nodes_formal -D ZF_NUM_SETS=8 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv rtl/alloc/zf_alloc_stack.sv rtl/alloc/zf_alloc_nodes.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_nodes_formal.sv
+read_slang --top zf_alloc_nodes_formal -D ZF_NUM_SETS=8 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv dv/formal/common/zf_clock_gate_model.sv rtl/alloc/zf_alloc_stack.sv rtl/alloc/zf_alloc_nodes.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_nodes_formal.sv
 prep -top zf_alloc_nodes_formal
 
 [files]
 rtl rtl
 dv/formal/alloc dv/formal/alloc
+dv/formal/common dv/formal/common

@@ -23,10 +23,11 @@ timeout 1200
 smtbmc yices
 
 [script]
-rows32: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=32 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_stack_formal.sv
-rows16: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=16 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_stack_formal.sv
+rows32: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=32 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv dv/formal/common/zf_clock_gate_model.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_stack_formal.sv
+rows16: read_slang --top zf_alloc_stack_formal -D ZF_NUM_SETS=8 -G ROWS=16 rtl/pkg/zf_pkg.sv rtl/common/zf_secded_pkg.sv rtl/common/zf_ram_pkg.sv rtl/common/zf_secded_enc.sv rtl/common/zf_secded_dec.sv rtl/common/zf_ram_sp_macro.sv rtl/common/zf_ram_sp.sv dv/formal/common/zf_clock_gate_model.sv rtl/alloc/zf_alloc_stack.sv dv/formal/alloc/zf_alloc_stack_places.sv dv/formal/alloc/zf_alloc_stack_facts.sv dv/formal/alloc/zf_alloc_stack_formal.sv
 prep -top zf_alloc_stack_formal
 
 [files]
 rtl rtl
 dv/formal/alloc dv/formal/alloc
+dv/formal/common dv/formal/common
