@@ -156,23 +156,33 @@ module zf_up_port
   zf_err_event_t                    errlog_q;
   logic                             uncorrectable_q;
 
-  // Lowest and highest set bit
+  // Lowest and highest set bit, as balanced trees; 0 when no bit is set
   function automatic zf_req_idx_t lowest(logic [REQ_ENTRIES-1:0] bits);
-    zf_req_idx_t index;
+    logic [REQ_ENTRIES-1:0] found;
+    zf_req_idx_t [REQ_ENTRIES-1:0] index;
+    found = bits;
     index = '0;
-    for (int i = REQ_ENTRIES - 1; i >= 0; i--) begin
-      if (bits[i]) index = REQ_W'(i);
+    for (int level = 0; level < REQ_W; level++) begin
+      for (int node = 0; node < (REQ_ENTRIES >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | REQ_W'(1 << level));
+        found[node] = found[2*node] | found[2*node+1];
+      end
     end
-    return index;
+    return found[0] ? index[0] : '0;
   endfunction
 
   function automatic zf_req_idx_t highest(logic [REQ_ENTRIES-1:0] bits);
-    zf_req_idx_t index;
+    logic [REQ_ENTRIES-1:0] found;
+    zf_req_idx_t [REQ_ENTRIES-1:0] index;
+    found = bits;
     index = '0;
-    for (int unsigned i = 0; i < REQ_ENTRIES; i++) begin
-      if (bits[i]) index = REQ_W'(i);
+    for (int level = 0; level < REQ_W; level++) begin
+      for (int node = 0; node < (REQ_ENTRIES >> (level + 1)); node++) begin
+        index[node] = found[2*node+1] ? (index[2*node+1] | REQ_W'(1 << level)) : index[2*node];
+        found[node] = found[2*node] | found[2*node+1];
+      end
     end
-    return index;
+    return index[0];
   endfunction
 
   // Supported form: two 32-byte beats, INCR at 64 bytes or WRAP at 32 bytes

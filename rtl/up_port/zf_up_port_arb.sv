@@ -2,7 +2,8 @@
 
 module zf_up_port_arb #(
     parameter  int unsigned N = 64,
-    localparam int unsigned W = $clog2(N)
+    localparam int unsigned W = $clog2(N),
+    localparam int unsigned LEAVES = 2 ** W
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -18,14 +19,19 @@ module zf_up_port_arb #(
   logic [W-1:0] masked_first;
   logic [W-1:0] any_first;
 
-  // Lowest set bit
+  // Lowest set bit, as a balanced tree; 0 when no bit is set
   function automatic logic [W-1:0] first_set(logic [N-1:0] bits);
-    logic [W-1:0] index;
+    logic [LEAVES-1:0] found;
+    logic [LEAVES-1:0][W-1:0] index;
+    found = LEAVES'(bits);
     index = '0;
-    for (int i = N - 1; i >= 0; i--) begin
-      if (bits[i]) index = W'(i);
+    for (int level = 0; level < W; level++) begin
+      for (int node = 0; node < (LEAVES >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | W'(1 << level));
+        found[node] = found[2*node] | found[2*node+1];
+      end
     end
-    return index;
+    return found[0] ? index[0] : '0;
   endfunction
 
   // Requests at or after the pointer go first
