@@ -1239,14 +1239,22 @@ were too deep for this period are cut by registers at these places:
      - The two entries that the next AR (or maintenance step) and AW take
        are picked a cycle ahead, into registers, for each of the four ways
        in which this cycle's picks can be taken. The handshakes only select
-       one of the four. An entry freed by a response handshake in cycle
-       ``t`` can be taken by a new request in cycle ``t + 2``, so a full
-       table still takes one request for every entry freed.
+       one of the four. An entry that the last R beat or a B response frees
+       in cycle ``t`` is held in the R or B register, so it is merged into
+       each of the four picks from registers, and the response handshakes
+       only select the merged picks. Such an entry can be taken by a new
+       request in cycle ``t + 1``. An entry freed by a maintenance answer in
+       cycle ``t`` can be taken in cycle ``t + 2``.
    * - Upstream port, same-ID links
      - A new request is linked behind the youngest earlier request of its
        ID and direction one cycle after insertion, from registered indices.
        If that request frees in the same cycle, the new request is released
-       at once.
+       at once. Whether a new request has such a predecessor is decided
+       from the ID on its channel before the handshake, so the acceptance
+       logic only selects the entry.
+   * - Control unit, maintenance steps
+     - The step's valid comes from a flop, so the upstream port closes AR
+       from registers in the cycles in which a step is shown.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A
@@ -1263,14 +1271,85 @@ banks have one write port each and at least one bank per push port, so
 consecutive pushes never share a bank. The replay queue (16 entries) is the only one at
 the full size.
 
-A macro is enabled only in a cycle in which it is read or written. Two
-datapath register groups sit behind a clock gate (``zf_clock_gate``): the
-registers of each walker, whose gate is open only while the walker is busy or
-is being started or parked, and the access and write data registers of each
-data-array bank, whose gate is open only for a grant or a write-back. Both are
-closed in the idle state described in Background work. The other register
-groups load only with an enable and are not gated yet.
+A macro is enabled only in a cycle in which it is read or written. The
+datapath register groups listed below sit behind a clock gate
+(``zf_clock_gate``), one gate for each group. A gate's enable is the condition
+under which its group loads, so a gate never changes what a register holds,
+and every gate is closed in the idle state described in Background work.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Gated register group
+     - Gate open when
+   * - Upstream port
+     - Request table fields, the links of the new entries and the youngest
+       entry of each ID
+     - a request or maintenance step is inserted
+   * - Upstream port
+     - Same-block and same-ID successor indices
+     - in the cycle after an insertion
+   * - Upstream port
+     - Write response register
+     - a response is loaded
+   * - Upstream port
+     - Burst position and R register
+     - a beat is sent
+   * - Upstream port
+     - Queue of writes waiting for data
+     - an AW is accepted
+   * - Upstream port
+     - Write-buffer words held for the tag pipeline and the miss engine
+     - a word is pushed or popped
+   * - Upstream port, recompression controller, allocator
+     - Error report of the unit
+     - a report is loaded
+   * - Tag pipeline
+     - Walker registers
+     - the walker is busy, or is being started or parked
+   * - Data array
+     - Access and write data registers of each bank
+     - a grant or a write-back
+   * - Data array
+     - Command, read, check and merged-row registers of each port, and the
+       entries of its response FIFO
+     - the stage takes a command, or a response is pushed
+   * - Compressor
+     - Capture, compare, classify, pack and result registers
+     - the stage takes a beat or a block
+   * - Decompressor
+     - Command, fill, rank, hold, output and skid registers
+     - the stage takes a command, a segment or a beat
+   * - Recompression controller
+     - Queue entries, segment buffer, answer registers, start registers, job
+       records with the read order, result image, and image write pointers
+     - the group takes an entry, an answer, a start, a job step, a result, a
+       grant or a write
+   * - Allocator
+     - Flop cache of each free stack, staged segment pointers, fenced groups
+       and the node grant register
+     - a row is inserted or pushed, a pointer is picked, a group is accepted,
+       or a node is taken
+   * - Control unit
+     - Each event counter with its step sum, the error log entries and the
+       offered error events
+     - the counter has a step, a clear or the reset, or the log takes, drops
+       or shifts an entry
+
+Valid bits, state machines, pointers and occupancy counts are control state.
+They are reset and stay ungated. The event counters are control state as well,
+but each loads only for an event, a clear or the reset, so each has a gate of
+its own. Registers of a few bits that load with an enable (the request table's
+lock index, the write buffer's read request, the recompression commit
+registers and a data-array port's corrected count) stay ungated, because a
+gate costs more than it saves there.
+
+The synthesis lint keeps the latch and AND gate of ``zf_clock_gate`` in a cell
+(``zf_clock_gate_cell``) with the pin names of a clock gating cell. Under
+these names it takes the enable as latched, and so reports no race between
+the registers that produce the enable and the registers behind the gate.
 
 Maintenance
 ===========

@@ -1174,6 +1174,13 @@ of set RAM reads and writes across the pipeline stages (checked in
 simulation by the tag pipeline's bound checker), the pointer RAM and the
 segments the tag pipeline releases, or the replacement pools.
 
+The allocator and codec proofs read a model of the clock gate that passes the
+clock through, because the proofs take each clock edge as one step and cannot
+follow a derived clock. Every gated register group keeps its own load
+condition, so the proofs see the registers that the gates hold. Whether a
+gate opens for every load is not proved. The unit and top-level tests run the
+real gate.
+
 Mutants
 =======
 
