@@ -1239,12 +1239,9 @@ were too deep for this period are cut by registers at these places:
      - The two entries that the next AR (or maintenance step) and AW take
        are picked a cycle ahead, into registers, for each of the four ways
        in which this cycle's picks can be taken. The handshakes only select
-       one of the four. An entry that the last R beat or a B response frees
-       in cycle ``t`` is held in the R or B register, so it is merged into
-       each of the four picks from registers, and the response handshakes
-       only select the merged picks. Such an entry can be taken by a new
-       request in cycle ``t + 1``. An entry freed by a maintenance answer in
-       cycle ``t`` can be taken in cycle ``t + 2``.
+       one of the four. An entry freed by a response handshake in cycle
+       ``t`` can be taken by a new request in cycle ``t + 2``, so a full
+       table still takes one request for every entry freed.
    * - Upstream port, same-ID links
      - A new request is linked behind the youngest earlier request of its
        ID and direction one cycle after insertion, from registered indices.

@@ -73,12 +73,6 @@ module zf_up_port
   zf_req_idx_t                      high_left         [ TAKE_CASES];
   logic           [ TAKE_CASES-1:0] any_left;
   logic           [ TAKE_CASES-1:0] two_left;
-  zf_req_idx_t                      low_r             [ TAKE_CASES];
-  zf_req_idx_t                      high_r            [ TAKE_CASES];
-  zf_req_idx_t                      low_b             [ TAKE_CASES];
-  zf_req_idx_t                      high_b            [ TAKE_CASES];
-  zf_req_idx_t                      low_rb            [ TAKE_CASES];
-  zf_req_idx_t                      high_rb           [ TAKE_CASES];
   logic           [     TAKE_W-1:0] taken;
   logic                             any_free;
   logic                             two_free;
@@ -196,10 +190,8 @@ module zf_up_port
   // Pick the free entries of the next cycle from registers. The lowest and the
   // highest free entry are found for each way in which this cycle's picks can
   // be taken, and the handshakes only select among them, so no search runs
-  // from the channel pins. An entry that the last R beat or the B response frees
-  // in this cycle comes from the R or B register, so it is merged into each
-  // pick ahead of the handshake and can be taken in the next cycle. An entry
-  // freed by a maintenance answer is found by the search a cycle later.
+  // from the channel pins. An entry freed in this cycle can be picked one cycle
+  // later than it is free.
   assign free_vec  = ~entry_valid;
   assign low_mask  = REQ_ENTRIES'(1) << low_free;
   assign high_mask = REQ_ENTRIES'(1) << high_free;
@@ -214,19 +206,6 @@ module zf_up_port
     end
   end
 
-  // Merge the entries that the R and B registers may free; they differ, because one
-  // holds a read and the other a write
-  always_comb begin
-    for (int unsigned c = 0; c < TAKE_CASES; c++) begin
-      low_r[c] = (!any_left[c] || r_free_entry < low_left[c]) ? r_free_entry : low_left[c];
-      high_r[c] = (!any_left[c] || r_free_entry > high_left[c]) ? r_free_entry : high_left[c];
-      low_b[c] = (!any_left[c] || b_free_entry < low_left[c]) ? b_free_entry : low_left[c];
-      high_b[c] = (!any_left[c] || b_free_entry > high_left[c]) ? b_free_entry : high_left[c];
-      low_rb[c] = b_free_entry < low_r[c] ? b_free_entry : low_r[c];
-      high_rb[c] = b_free_entry > high_r[c] ? b_free_entry : high_r[c];
-    end
-  end
-
   assign taken = {ins_b_valid, ins_a_valid};
 
   always_ff @(posedge clk) begin
@@ -235,21 +214,6 @@ module zf_up_port
       two_free  <= 1'b1;
       low_free  <= '0;
       high_free <= REQ_W'(REQ_ENTRIES - 1);
-    end else if (r_free_valid && b_free_valid) begin
-      any_free  <= 1'b1;
-      two_free  <= 1'b1;
-      low_free  <= low_rb[taken];
-      high_free <= high_rb[taken];
-    end else if (r_free_valid) begin
-      any_free  <= 1'b1;
-      two_free  <= any_left[taken];
-      low_free  <= low_r[taken];
-      high_free <= high_r[taken];
-    end else if (b_free_valid) begin
-      any_free  <= 1'b1;
-      two_free  <= any_left[taken];
-      low_free  <= low_b[taken];
-      high_free <= high_b[taken];
     end else begin
       any_free  <= any_left[taken];
       two_free  <= two_left[taken];
@@ -263,11 +227,11 @@ module zf_up_port
 
   // Hold an AR and AW that come together while one entry is left, so that the pair
   // can be taken in one cycle once a second entry frees. They wait only while a last
-  // R beat or a B is offered, or an entry that a maintenance answer freed in the cycle
-  // before is not yet picked. The wait is bounded because the master may hold its responses.
+  // R beat or a B is offered, or an entry freed in the cycle before is not yet
+  // picked. The wait is bounded because the master may hold its responses.
   always_ff @(posedge clk) begin
     if (!rst_n) freed_q <= 1'b0;
-    else freed_q <= m_free_valid;
+    else freed_q <= r_free_valid || b_free_valid || m_free_valid;
   end
 
   assign free_soon  = (rvalid && s_axi_rlast) || bvalid || freed_q;
