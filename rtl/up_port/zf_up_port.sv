@@ -146,26 +146,37 @@ module zf_up_port
   logic                             damage_take;
   logic                             damage_hold;
   logic                             errlog_valid_q;
+  logic                             errlog_clk;
   zf_err_event_t                    errlog_q;
   logic                             uncorrectable_q;
 
-  // Lowest and highest set bit
+  // Lowest and highest set bit, as balanced trees; 0 when no bit is set
   function automatic zf_req_idx_t lowest(logic [REQ_ENTRIES-1:0] bits);
-    zf_req_idx_t index;
+    logic [REQ_ENTRIES-1:0] found;
+    zf_req_idx_t [REQ_ENTRIES-1:0] index;
+    found = bits;
     index = '0;
-    for (int i = REQ_ENTRIES - 1; i >= 0; i--) begin
-      if (bits[i]) index = REQ_W'(i);
+    for (int level = 0; level < REQ_W; level++) begin
+      for (int node = 0; node < (REQ_ENTRIES >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : (index[2*node+1] | REQ_W'(1 << level));
+        found[node] = found[2*node] | found[2*node+1];
+      end
     end
-    return index;
+    return found[0] ? index[0] : '0;
   endfunction
 
   function automatic zf_req_idx_t highest(logic [REQ_ENTRIES-1:0] bits);
-    zf_req_idx_t index;
+    logic [REQ_ENTRIES-1:0] found;
+    zf_req_idx_t [REQ_ENTRIES-1:0] index;
+    found = bits;
     index = '0;
-    for (int unsigned i = 0; i < REQ_ENTRIES; i++) begin
-      if (bits[i]) index = REQ_W'(i);
+    for (int level = 0; level < REQ_W; level++) begin
+      for (int node = 0; node < (REQ_ENTRIES >> (level + 1)); node++) begin
+        index[node] = found[2*node+1] ? (index[2*node+1] | REQ_W'(1 << level)) : index[2*node];
+        found[node] = found[2*node] | found[2*node+1];
+      end
     end
-    return index;
+    return index[0];
   endfunction
 
   // Supported form: two 32-byte beats, INCR at 64 bytes or WRAP at 32 bytes
@@ -314,6 +325,7 @@ module zf_up_port
       .ins_a_valid      (ins_a_valid),
       .ins_a_entry      (ins_a_entry),
       .ins_a            (ins_a),
+      .ar_id            (s_axi_arid),
       .ins_b_valid      (ins_b_valid),
       .ins_b_entry      (ins_b_entry),
       .ins_b            (ins_b),
@@ -470,7 +482,15 @@ module zf_up_port
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the error report, which loads only for a damaged beat
+  zf_clock_gate u_errlog_gate (
+      .clk_i        (clk),
+      .enable_i     (damage_take),
+      .test_enable_i(1'b0),
+      .clk_o        (errlog_clk)
+  );
+
+  always_ff @(posedge errlog_clk) begin
     if (damage_take) begin
       errlog_q.kind   <= ERR_DATA_UNCORRECTABLE;
       errlog_q.source <= UNIT_UP_PORT;
