@@ -24,9 +24,7 @@ module zf_repl
 
   // Lists
   zf_repl_change_t [     CHANGES-1:0]              change;
-  zf_tag_id_t      [       POOLS-1:0]              head_id;
-  logic            [       POOLS-1:0]              head_ref;
-  logic            [       POOLS-1:0]              head_ready;
+  zf_repl_head_t   [       POOLS-1:0]              heads;
   zf_repl_count_t  [       POOLS-1:0]              pool_count;
   logic                                            quiet;
   logic                                            slow_valid;
@@ -139,10 +137,7 @@ module zf_repl
       .op_valid       (repl.op_valid),
       .op_ready       (repl.op_ready),
       .op             (repl.op),
-      .head_id        (head_id),
-      .head_ref       (head_ref),
-      .head_ready     (head_ready),
-      .count          (pool_count),
+      .heads          (heads),
       .write_space    (next_space && prev_space && state_space),
       .change         (change),
       .slow_valid     (slow_valid),
@@ -177,24 +172,21 @@ module zf_repl
   assign search_request = reclaim.reclaim_valid && pending_space;
 
   zf_repl_search u_search (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .pause     (pause),
-      .start     (search_start),
-      .step      (search_run),
-      .active    (search_active),
-      .head_id   (head_id),
-      .head_ref  (head_ref),
-      .head_ready(head_ready),
-      .count     (pool_count),
-      .busy_id   (repl.busy_id),
-      .busy      (repl.busy),
-      .change    (search_change),
-      .pick      (pick),
-      .pick_id   (pick_id),
-      .pick_pool (pick_pool),
-      .finish    (search_finish)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .pause    (pause),
+      .start    (search_start),
+      .step     (search_run),
+      .active   (search_active),
+      .heads    (heads),
+      .busy_id  (repl.busy_id),
+      .busy     (repl.busy),
+      .change   (search_change),
+      .pick     (pick),
+      .pick_id  (pick_id),
+      .pick_pool(pick_pool),
+      .finish   (search_finish)
   );
 
   // End a request that finds the engine paused at once, without a victim, so
@@ -240,10 +232,7 @@ module zf_repl
       .ref_id          (lookup_id),
       .ref_space       (ref_space),
       .refs_busy       (refs_busy),
-      .head_id         (head_id),
-      .head_ref        (head_ref),
-      .head_ready      (head_ready),
-      .count           (pool_count),
+      .heads           (heads),
       .quiet           (quiet),
       .corrected       (list_corrected),
       .uncorrectable   (list_uncorrectable),
@@ -302,6 +291,10 @@ module zf_repl
       .damaged_id   (tag_damaged_id),
       .empty        (tags_empty)
   );
+
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) pool_count[pool] = heads[pool].count;
+  end
 
   // Merge the damaged words of the lists and the tag store
   assign corrected = list_corrected + tag_corrected;

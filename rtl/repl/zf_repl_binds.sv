@@ -22,16 +22,12 @@ bind zf_repl zf_repl_checker #(
 );
 
 bind zf_repl_lists zf_repl_lists_checker u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .change    (change),
-    .head_ready(head_ready),
-    .ahead     (ahead_q),
-    .filled    (filled_q),
-    .tail      (tail_q),
-    .pool_count(count_q),
-    .next_busy (next_busy_q),
-    .slow_busy (slow_busy)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .change   (change),
+    .heads    (heads),
+    .lists    (list_q),
+    .slow_busy(slow_busy)
 );
 
 bind zf_repl_ram_group zf_repl_ram_group_checker #(

@@ -21,10 +21,7 @@ module zf_repl_lists
     output logic                                          ref_space,
     output logic                                          refs_busy,
     // Heads and occupancy
-    output zf_tag_id_t      [     POOLS-1:0]              head_id,
-    output logic            [     POOLS-1:0]              head_ref,
-    output logic            [     POOLS-1:0]              head_ready,
-    output zf_repl_count_t  [     POOLS-1:0]              count,
+    output zf_repl_head_t   [     POOLS-1:0]              heads,
     output logic                                          quiet,
     // Damaged words
     output logic            [  ERRORS_W-1:0]              corrected,
@@ -75,86 +72,64 @@ module zf_repl_lists
 
   localparam int unsigned REF_WAIT = 2;
 
-  // Head lookahead, tail and occupancy per pool
-  ahead_ids_t      [   POOLS-1:0]            ahead_q;
-  logic            [   POOLS-1:0][AHEAD-1:0] ref_q;
-  logic            [   POOLS-1:0][AHEAD-1:0] known_q;
-  zf_repl_ahead_t  [   POOLS-1:0]            filled_q;
-  zf_tag_id_t      [   POOLS-1:0]            tail_q;
-  zf_repl_count_t  [   POOLS-1:0]            count_q;
-
-  // Refill reads in flight
-  logic            [   POOLS-1:0]            next_busy_q;
-  logic            [   POOLS-1:0]            state_busy_q;
-  zf_repl_ahead_t  [   POOLS-1:0]            state_pos_q;
+  // Pool lists
+  zf_repl_list_t   [   POOLS-1:0] list_q;
+  logic                           refills_busy;
 
   // Slow operation
-  slow_state_e                               slow_state_q;
-  zf_repl_slow_e                             slow_kind_q;
-  zf_tag_id_t                                slow_id_q;
-  logic            [         2:0]            slow_asked_q;
-  logic            [         2:0]            slow_got_q;
-  zf_tag_id_t                                link_next_q;
-  zf_tag_id_t                                link_prev_q;
-  zf_pool_t                                  link_pool_q;
-  logic                                      link_member_q;
-  logic                                      next_single_q;
-  logic                                      next_double_q;
-  logic                                      prev_single_q;
-  logic                                      prev_double_q;
-  logic                                      state_single_q;
-  logic                                      state_double_q;
-  logic                                      slow_answered;
+  slow_state_e                    slow_state_q;
+  zf_repl_slow_e                  slow_kind_q;
+  zf_tag_id_t                     slow_id_q;
+  logic            [         2:0] slow_asked_q;
+  logic            [         2:0] slow_got_q;
+  zf_tag_id_t                     link_next_q;
+  zf_tag_id_t                     link_prev_q;
+  zf_pool_t                       link_pool_q;
+  logic                           link_member_q;
+  logic                           next_single_q;
+  logic                           next_double_q;
+  logic                           prev_single_q;
+  logic                           prev_double_q;
+  logic                           state_single_q;
+  logic                           state_double_q;
+  logic                           slow_answered;
 
   // Reference pipe: two waiting for their state read, then the read in flight
-  logic            [REF_WAIT-1:0]            ref_wait_q;
-  zf_tag_id_t      [REF_WAIT-1:0]            ref_wait_id_q;
-  logic                                      ref_read;
-  logic            [         1:0]            ref_flight_q;
-  zf_tag_id_t      [         1:0]            ref_flight_id_q;
-  logic                                      ref_apply;
-  zf_tag_id_t                                ref_apply_id;
-  zf_pool_t                                  ref_pool;
-  zf_tag_id_t                                link_next;
-  zf_tag_id_t                                link_prev;
-  zf_pool_t                                  link_pool;
-  logic                                      link_member;
-  logic                                      next_single;
-  logic                                      next_double;
-  logic                                      prev_single;
-  logic                                      prev_double;
-  logic                                      state_single;
-  logic                                      state_double;
-  logic                                      slow_at_head;
-  logic                                      slow_at_tail;
-  logic                                      next_used;
-  logic                                      prev_used;
-  logic                                      slow_damaged;
-  logic                                      slow_hold;
-  logic                                      slow_reading;
-  logic                                      slow_apply;
+  logic            [REF_WAIT-1:0] ref_wait_q;
+  zf_tag_id_t      [REF_WAIT-1:0] ref_wait_id_q;
+  logic                           ref_read;
+  logic            [         1:0] ref_flight_q;
+  zf_tag_id_t      [         1:0] ref_flight_id_q;
+  logic                           ref_apply;
+  zf_tag_id_t                     ref_apply_id;
+  zf_pool_t                       ref_pool;
+  zf_tag_id_t                     link_next;
+  zf_tag_id_t                     link_prev;
+  zf_pool_t                       link_pool;
+  logic                           link_member;
+  logic                           next_single;
+  logic                           next_double;
+  logic                           prev_single;
+  logic                           prev_double;
+  logic                           state_single;
+  logic                           state_double;
+  logic                           slow_at_head;
+  logic                           slow_at_tail;
+  logic                           next_used;
+  logic                           prev_used;
+  logic                           slow_damaged;
+  logic                           slow_hold;
+  logic                           slow_reading;
+  logic                           slow_apply;
 
   // Lists after the read results, then after the changes
-  ahead_ids_t      [   POOLS-1:0]            a_ahead;
-  logic            [   POOLS-1:0][AHEAD-1:0] a_ref;
-  logic            [   POOLS-1:0][AHEAD-1:0] a_known;
-  zf_repl_ahead_t  [   POOLS-1:0]            a_filled;
-  zf_tag_id_t      [   POOLS-1:0]            a_tail;
-  zf_repl_count_t  [   POOLS-1:0]            a_count;
-  logic            [   POOLS-1:0]            a_next_busy;
-  logic            [   POOLS-1:0]            a_state_busy;
-  ahead_ids_t      [   POOLS-1:0]            n_ahead;
-  logic            [   POOLS-1:0][AHEAD-1:0] n_ref;
-  logic            [   POOLS-1:0][AHEAD-1:0] n_known;
-  zf_repl_ahead_t  [   POOLS-1:0]            n_filled;
-  zf_tag_id_t      [   POOLS-1:0]            n_tail;
-  zf_repl_count_t  [   POOLS-1:0]            n_count;
-  zf_repl_ahead_t  [   POOLS-1:0]            n_state_pos;
-  zf_repl_ahead_t  [   POOLS-1:0]            state_issue_pos;
-  zf_repl_change_t [ CHANGES-1:0]            work;
+  zf_repl_list_t   [   POOLS-1:0] a_list;
+  zf_repl_list_t   [   POOLS-1:0] n_list;
+  zf_repl_ahead_t  [   POOLS-1:0] state_issue_pos;
+  zf_repl_change_t [ CHANGES-1:0] work;
 
-  logic            [   POOLS-1:0]            pool_full;
-  logic            [   POOLS-1:0]            cut;
+  logic            [   POOLS-1:0] pool_full;
+  logic            [   POOLS-1:0] cut;
 
   // Last of the first known entries, or entry 0 when none is known
   function automatic zf_tag_id_t last_known(ahead_ids_t ids, zf_repl_ahead_t known);
@@ -167,42 +142,36 @@ module zf_repl_lists
 
   // Apply the read results of the lookahead
   always_comb begin
-    a_ahead = ahead_q;
-    a_ref = ref_q;
-    a_known = known_q;
-    a_filled = filled_q;
-    a_tail = tail_q;
-    a_count = count_q;
-    a_next_busy = next_busy_q;
-    a_state_busy = state_busy_q;
+    a_list = list_q;
     cut = '0;
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (next_rsp_valid[pool] && next_busy_q[pool]) begin
-        a_next_busy[pool] = 1'b0;
+      if (next_rsp_valid[pool] && list_q[pool].next_busy) begin
+        a_list[pool].next_busy = 1'b0;
         // End the pool at its last good member on a damaged link
         if (next_rsp_double[pool]) begin
           cut[pool] = 1'b1;
-          a_count[pool] = POOL_COUNT_W'(a_filled[pool]);
-          a_tail[pool] = a_filled[pool] != '0 ? last_known(a_ahead[pool], a_filled[pool]) : '0;
-        end else if (POOL_COUNT_W'(a_filled[pool]) < a_count[pool]) begin
-          a_ahead[pool][a_filled[pool]] = next_rsp_data[pool];
-          a_ref[pool][a_filled[pool]] = 1'b0;
-          a_known[pool][a_filled[pool]] = 1'b0;
-          a_filled[pool] = a_filled[pool] + 1'b1;
+          a_list[pool].count = POOL_COUNT_W'(a_list[pool].filled);
+          a_list[pool].tail = a_list[pool].filled != '0 ?
+              last_known(a_list[pool].ahead, a_list[pool].filled) : '0;
+        end else if (POOL_COUNT_W'(a_list[pool].filled) < a_list[pool].count) begin
+          a_list[pool].ahead[a_list[pool].filled] = next_rsp_data[pool];
+          a_list[pool].referenced[a_list[pool].filled] = 1'b0;
+          a_list[pool].known[a_list[pool].filled] = 1'b0;
+          a_list[pool].filled = a_list[pool].filled + 1'b1;
         end
       end
-      if (state_rsp_valid[pool] && state_busy_q[pool]) begin
-        a_state_busy[pool] = 1'b0;
-        if (state_pos_q[pool] < a_filled[pool]) begin
+      if (state_rsp_valid[pool] && list_q[pool].state_busy) begin
+        a_list[pool].state_busy = 1'b0;
+        if (list_q[pool].state_pos < a_list[pool].filled) begin
           if (state_rsp_double[pool]) begin
             cut[pool] = 1'b1;
-            a_count[pool] = POOL_COUNT_W'(state_pos_q[pool]);
-            a_filled[pool] = state_pos_q[pool];
-            a_tail[pool] = state_pos_q[pool] != '0 ? last_known(a_ahead[pool], state_pos_q[pool]) :
-                '0;
+            a_list[pool].count = POOL_COUNT_W'(list_q[pool].state_pos);
+            a_list[pool].filled = list_q[pool].state_pos;
+            a_list[pool].tail = list_q[pool].state_pos != '0 ?
+                last_known(a_list[pool].ahead, list_q[pool].state_pos) : '0;
           end else begin
-            a_ref[pool][state_pos_q[pool]]   = state_rsp_data[pool][0];
-            a_known[pool][state_pos_q[pool]] = 1'b1;
+            a_list[pool].referenced[list_q[pool].state_pos] = state_rsp_data[pool][0];
+            a_list[pool].known[list_q[pool].state_pos] = 1'b1;
           end
         end
       end
@@ -212,16 +181,16 @@ module zf_repl_lists
   // Ask for the next ID behind the last known one, and for unknown states
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      next_rd_valid[pool] = !slow_hold && !a_next_busy[pool] && a_filled[pool] != '0 &&
-          a_filled[pool] < AHEAD_W'(AHEAD) && POOL_COUNT_W'(a_filled[pool]) < a_count[pool];
-      next_rd_id[pool] = last_known(a_ahead[pool], a_filled[pool]);
+      next_rd_valid[pool] = !slow_hold && !a_list[pool].next_busy && a_list[pool].filled != '0 &&
+          a_list[pool].filled < AHEAD_W'(AHEAD) && POOL_COUNT_W'(a_list[pool].filled) < a_list[pool].count;
+      next_rd_id[pool] = last_known(a_list[pool].ahead, a_list[pool].filled);
       state_rd_valid[pool] = 1'b0;
-      state_rd_id[pool] = a_ahead[pool][0];
+      state_rd_id[pool] = a_list[pool].ahead[0];
       state_issue_pos[pool] = '0;
       for (int position = AHEAD - 1; position >= 0; position--) begin
-        if (AHEAD_W'(position) < a_filled[pool] && !a_known[pool][position]) begin
-          state_rd_valid[pool] = !slow_hold && !a_state_busy[pool];
-          state_rd_id[pool] = a_ahead[pool][position];
+        if (AHEAD_W'(position) < a_list[pool].filled && !a_list[pool].known[position]) begin
+          state_rd_valid[pool] = !slow_hold && !a_list[pool].state_busy;
+          state_rd_id[pool] = a_list[pool].ahead[position];
           state_issue_pos[pool] = AHEAD_W'(position);
         end
       end
@@ -233,7 +202,7 @@ module zf_repl_lists
     // A waiting reference reads its state word on the slow port, which no slow
     // operation uses while references are in the pipe
     if (slow_state_q == SLOW_IDLE) begin
-      state_rd_valid[SLOW_PORT] = ref_wait_q[0] && next_busy_q == '0 && state_busy_q == '0;
+      state_rd_valid[SLOW_PORT] = ref_wait_q[0] && !refills_busy;
       state_rd_id[SLOW_PORT] = ref_wait_id_q[0];
     end
     prev_rd_valid = slow_reading && !slow_asked_q[1];
@@ -244,7 +213,7 @@ module zf_repl_lists
   // once the refills in flight have returned, so no refill can return a link
   // that the operation rewrites
   assign slow_hold = slow_state_q != SLOW_IDLE || refs_busy;
-  assign slow_reading = slow_state_q == SLOW_READ && next_busy_q == '0 && state_busy_q == '0;
+  assign slow_reading = slow_state_q == SLOW_READ && !refills_busy;
   // Judge only the words the operation uses. A head's previous link and a
   // tail's next link can be words that were never written.
   // Apply the slow operation in the cycle its last word arrives, taking the
@@ -264,8 +233,8 @@ module zf_repl_lists
   assign state_single = state_rsp_valid[SLOW_PORT] ? state_rsp_single[SLOW_PORT] : state_single_q;
   assign state_double = state_rsp_valid[SLOW_PORT] ? state_rsp_double[SLOW_PORT] : state_double_q;
 
-  assign slow_at_head = ahead_q[link_pool][0] == slow_id_q;
-  assign slow_at_tail = tail_q[link_pool] == slow_id_q;
+  assign slow_at_head = list_q[link_pool].ahead[0] == slow_id_q;
+  assign slow_at_tail = list_q[link_pool].tail == slow_id_q;
   assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_tail;
   assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_head;
   assign slow_damaged = state_double || (next_used && next_double) || (prev_used && prev_double);
@@ -301,12 +270,7 @@ module zf_repl_lists
     at_tail = 1'b0;
     source = '0;
     dest = '0;
-    n_ahead = a_ahead;
-    n_ref = a_ref;
-    n_known = a_known;
-    n_filled = a_filled;
-    n_tail = a_tail;
-    n_count = a_count;
+    n_list = a_list;
     next_wr_valid = '0;
     next_wr_id = '0;
     next_wr_data = '0;
@@ -317,31 +281,33 @@ module zf_repl_lists
     state_wr_id = '0;
     state_wr_data = '0;
     for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
-      n_state_pos[pool_index] = state_rd_grant[pool_index] ? state_issue_pos[pool_index] :
-          state_pos_q[pool_index];
+      n_list[pool_index].state_pos = state_rd_grant[pool_index] ? state_issue_pos[pool_index] :
+          list_q[pool_index].state_pos;
+      n_list[pool_index].next_busy = a_list[pool_index].next_busy | next_rd_grant[pool_index];
+      n_list[pool_index].state_busy = a_list[pool_index].state_busy | state_rd_grant[pool_index];
     end
 
     // Remove the slow operation's tag. A tag in no pool, such as a victim that
     // the write stage dropped, keeps its stale links, so they are never
     // followed.
     pool = link_pool;
-    if (slow_apply && link_member && slow_kind_q != SLOW_REFERENCE && n_count[pool] != '0) begin
-      at_head = n_ahead[pool][0] == slow_id_q;
-      at_tail = n_tail[pool] == slow_id_q;
+    if (slow_apply && link_member && slow_kind_q != SLOW_REFERENCE && n_list[pool].count != '0) begin
+      at_head = n_list[pool].ahead[0] == slow_id_q;
+      at_tail = n_list[pool].tail == slow_id_q;
       hit = 1'b0;
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) begin
+        if (AHEAD_W'(position) < n_list[pool].filled && n_list[pool].ahead[position] == slow_id_q) begin
           hit = 1'b1;
-          hit_last = AHEAD_W'(position + 1) == n_filled[pool];
+          hit_last = AHEAD_W'(position + 1) == n_list[pool].filled;
         end
         if (hit && position + 1 < AHEAD) begin
-          n_ahead[pool][position] = n_ahead[pool][position+1];
-          n_ref[pool][position]   = n_ref[pool][position+1];
-          n_known[pool][position] = n_known[pool][position+1];
+          n_list[pool].ahead[position] = n_list[pool].ahead[position+1];
+          n_list[pool].referenced[position] = n_list[pool].referenced[position+1];
+          n_list[pool].known[position] = n_list[pool].known[position+1];
         end
       end
-      if (hit) n_filled[pool] = n_filled[pool] - 1'b1;
-      if (at_tail) n_tail[pool] = link_prev;
+      if (hit) n_list[pool].filled = n_list[pool].filled - 1'b1;
+      if (at_tail) n_list[pool].tail = link_prev;
       // Relink the neighbours. A head's previous link and a tail's next link
       // are never read, so they are left stale.
       if (!at_head && !at_tail) begin
@@ -352,14 +318,14 @@ module zf_repl_lists
         prev_wr_id[0] = link_next;
         prev_wr_data[0] = link_prev;
       end
-      n_count[pool] = n_count[pool] - 1'b1;
+      n_list[pool].count = n_list[pool].count - 1'b1;
       // Put the removed tag's successor behind the remaining lookahead. Refills read behind
       // the last entry, so a pool whose only entry was removed could never refill.
       if (hit_last && !at_tail) begin
-        n_ahead[pool][n_filled[pool]] = link_next;
-        n_ref[pool][n_filled[pool]]   = 1'b0;
-        n_known[pool][n_filled[pool]] = 1'b0;
-        n_filled[pool] = n_filled[pool] + 1'b1;
+        n_list[pool].ahead[n_list[pool].filled] = link_next;
+        n_list[pool].referenced[n_list[pool].filled] = 1'b0;
+        n_list[pool].known[n_list[pool].filled] = 1'b0;
+        n_list[pool].filled = n_list[pool].filled + 1'b1;
       end
       // Mark a removed tag as in no pool
       if (slow_kind_q == SLOW_REMOVE) begin
@@ -375,9 +341,9 @@ module zf_repl_lists
       state_wr_id[0] = ref_apply_id;
       state_wr_data[0] = {1'b1, ref_pool, 1'b1};
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_filled[ref_pool] && n_ahead[ref_pool][position] == ref_apply_id) begin
-          n_ref[ref_pool][position]   = 1'b1;
-          n_known[ref_pool][position] = 1'b1;
+        if (AHEAD_W'(position) < n_list[ref_pool].filled && n_list[ref_pool].ahead[position] == ref_apply_id) begin
+          n_list[ref_pool].referenced[position] = 1'b1;
+          n_list[ref_pool].known[position] = 1'b1;
         end
       end
     end
@@ -388,14 +354,14 @@ module zf_repl_lists
       // Unlink the head, which is known
       if (work[slot].valid && work[slot].unlink) begin
         for (int unsigned position = 0; position + 1 < AHEAD; position++) begin
-          n_ahead[source][position] = n_ahead[source][position+1];
-          n_ref[source][position]   = n_ref[source][position+1];
-          n_known[source][position] = n_known[source][position+1];
+          n_list[source].ahead[position] = n_list[source].ahead[position+1];
+          n_list[source].referenced[position] = n_list[source].referenced[position+1];
+          n_list[source].known[position] = n_list[source].known[position+1];
         end
-        n_filled[source] = n_filled[source] - 1'b1;
-        n_state_pos[source] = n_state_pos[source] - 1'b1;
-        n_count[source] = n_count[source] - 1'b1;
-        if (n_count[source] == '0) n_tail[source] = '0;
+        n_list[source].filled = n_list[source].filled - 1'b1;
+        n_list[source].state_pos = n_list[source].state_pos - 1'b1;
+        n_list[source].count = n_list[source].count - 1'b1;
+        if (n_list[source].count == '0) n_list[source].tail = '0;
         // Mark a picked victim as in no pool
         if (!work[slot].append) begin
           state_wr_valid[slot] = 1'b1;
@@ -405,26 +371,26 @@ module zf_repl_lists
       end
       // Append at the tail
       if (work[slot].valid && work[slot].append) begin
-        if (n_count[dest] != '0) begin
+        if (n_list[dest].count != '0) begin
           next_wr_valid[slot] = 1'b1;
-          next_wr_id[slot] = n_tail[dest];
+          next_wr_id[slot] = n_list[dest].tail;
           next_wr_data[slot] = work[slot].tag_id;
           prev_wr_valid[slot] = 1'b1;
           prev_wr_id[slot] = work[slot].tag_id;
-          prev_wr_data[slot] = n_tail[dest];
+          prev_wr_data[slot] = n_list[dest].tail;
         end
         state_wr_valid[slot] = 1'b1;
         state_wr_id[slot] = work[slot].tag_id;
         state_wr_data[slot] = {1'b1, dest, work[slot].referenced};
-        if (POOL_COUNT_W'(n_filled[dest]) == n_count[dest] &&
-            n_count[dest] < POOL_COUNT_W'(AHEAD)) begin
-          n_ahead[dest][n_filled[dest]] = work[slot].tag_id;
-          n_ref[dest][n_filled[dest]] = work[slot].referenced;
-          n_known[dest][n_filled[dest]] = 1'b1;
-          n_filled[dest] = n_filled[dest] + 1'b1;
+        if (POOL_COUNT_W'(n_list[dest].filled) == n_list[dest].count &&
+            n_list[dest].count < POOL_COUNT_W'(AHEAD)) begin
+          n_list[dest].ahead[n_list[dest].filled] = work[slot].tag_id;
+          n_list[dest].referenced[n_list[dest].filled] = work[slot].referenced;
+          n_list[dest].known[n_list[dest].filled] = 1'b1;
+          n_list[dest].filled = n_list[dest].filled + 1'b1;
         end
-        n_tail[dest]  = work[slot].tag_id;
-        n_count[dest] = n_count[dest] + 1'b1;
+        n_list[dest].tail  = work[slot].tag_id;
+        n_list[dest].count = n_list[dest].count + 1'b1;
       end
     end
   end
@@ -432,25 +398,9 @@ module zf_repl_lists
   // Pool lists
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      ahead_q <= '0;
-      ref_q <= '0;
-      known_q <= '0;
-      filled_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
-      next_busy_q <= '0;
-      state_busy_q <= '0;
-      state_pos_q <= '0;
+      list_q <= '0;
     end else begin
-      ahead_q <= n_ahead;
-      ref_q <= n_ref;
-      known_q <= n_known;
-      filled_q <= n_filled;
-      tail_q <= n_tail;
-      count_q <= n_count;
-      next_busy_q <= a_next_busy | next_rd_grant[POOLS-1:0];
-      state_busy_q <= a_state_busy | state_rd_grant[POOLS-1:0];
-      state_pos_q <= n_state_pos;
+      list_q <= n_list;
     end
   end
 
@@ -558,13 +508,21 @@ module zf_repl_lists
   assign slow_busy = slow_state_q != SLOW_IDLE;
   assign slow_done = slow_answered;
 
+  always_comb begin
+    refills_busy = 1'b0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (list_q[pool].next_busy || list_q[pool].state_busy) refills_busy = 1'b1;
+    end
+  end
+
   // Quiet: every lookahead full and no read in flight
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      pool_full[pool] = !next_busy_q[pool] && !state_busy_q[pool] &&
-          (POOL_COUNT_W'(filled_q[pool]) == count_q[pool] || filled_q[pool] == AHEAD_W'(AHEAD));
+      pool_full[pool] = !list_q[pool].next_busy && !list_q[pool].state_busy &&
+          (POOL_COUNT_W'(list_q[pool].filled) == list_q[pool].count || list_q[pool].filled == AHEAD_W'(AHEAD));
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < filled_q[pool] && !known_q[pool][position]) pool_full[pool] = 1'b0;
+        if (AHEAD_W'(position) < list_q[pool].filled && !list_q[pool].known[position])
+          pool_full[pool] = 1'b0;
       end
     end
   end
@@ -574,14 +532,13 @@ module zf_repl_lists
   // Heads: a head may move when its successor is known or on its way
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      head_id[pool] = ahead_q[pool][0];
-      head_ref[pool] = ref_q[pool][0];
-      head_ready[pool] = filled_q[pool] != '0 && known_q[pool][0] &&
-          (filled_q[pool] >= AHEAD_W'(2) || count_q[pool] == POOL_COUNT_W'(1) || next_busy_q[pool]);
+      heads[pool].id = list_q[pool].ahead[0];
+      heads[pool].referenced = list_q[pool].referenced[0];
+      heads[pool].count = list_q[pool].count;
+      heads[pool].ready = list_q[pool].filled != '0 && list_q[pool].known[0] &&
+          (list_q[pool].filled >= AHEAD_W'(2) || list_q[pool].count == POOL_COUNT_W'(1) || list_q[pool].next_busy);
     end
   end
-
-  assign count = count_q;
 
   // Count the corrected and uncorrectable words
   always_comb begin
@@ -611,7 +568,7 @@ module zf_repl_lists
       uncorrectable += ERRORS_W'(prev_used && prev_double);
     end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (cut[pool]) damaged_id = a_tail[pool];
+      if (cut[pool]) damaged_id = a_list[pool].tail;
     end
   end
 

@@ -4,23 +4,19 @@ module zf_repl_lists_checker
   import zf_pkg::*;
   import zf_repl_pkg::*;
 (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input zf_repl_change_t [CHANGES-1:0]            change,
-    input logic            [  POOLS-1:0]            head_ready,
-    input zf_tag_id_t      [  POOLS-1:0][AHEAD-1:0] ahead,
-    input zf_repl_ahead_t  [  POOLS-1:0]            filled,
-    input zf_tag_id_t      [  POOLS-1:0]            tail,
-    input zf_repl_count_t  [  POOLS-1:0]            pool_count,
-    input logic            [  POOLS-1:0]            next_busy,
-    input logic                                     slow_busy
+    input logic                          clk,
+    input logic                          rst_n,
+    input zf_repl_change_t [CHANGES-1:0] change,
+    input zf_repl_head_t   [  POOLS-1:0] heads,
+    input zf_repl_list_t   [  POOLS-1:0] lists,
+    input logic                          slow_busy
 );
 
   // Unlink only a known head, one per pool and cycle
   for (genvar slot = 0; slot < CHANGES; slot++) begin : g_slot
     unlink_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-        change[slot].valid && change[slot].unlink |-> head_ready[change[slot].source])
+        change[slot].valid && change[slot].unlink |-> heads[change[slot].source].ready)
     else $error("%m: unlink of a head that is not ready");
 
     no_change_in_slow :
@@ -40,30 +36,30 @@ module zf_repl_lists_checker
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
     filled_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        POOL_COUNT_W'(filled[pool]) <= pool_count[pool])
+        POOL_COUNT_W'(lists[pool].filled) <= lists[pool].count)
     else $error("%m: lookahead longer than its pool");
 
     // A pool with members can always refill its head
     refill_anchor :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pool_count[pool] != '0 |-> filled[pool] != '0 || next_busy[pool])
+        lists[pool].count != '0 |-> lists[pool].filled != '0 || lists[pool].next_busy)
     else $error("%m: pool with members has neither a lookahead entry nor a refill in flight");
 
     last_is_tail :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pool_count[pool] != '0 && POOL_COUNT_W'(filled[pool]) == pool_count[pool]
-        |-> ahead[pool][filled[pool]-1] == tail[pool])
+        lists[pool].count != '0 && POOL_COUNT_W'(lists[pool].filled) == lists[pool].count
+        |-> lists[pool].ahead[lists[pool].filled-1] == lists[pool].tail)
     else $error("%m: whole pool in the lookahead but its last entry is not the tail");
 
     second_distinct :
     assert property (@(posedge clk) disable iff (!rst_n)
-        filled[pool] >= AHEAD_W'(2) |-> ahead[pool][0] != ahead[pool][1])
+        lists[pool].filled >= AHEAD_W'(2) |-> lists[pool].ahead[0] != lists[pool].ahead[1])
     else $error("%m: head repeated behind itself");
 
     third_distinct :
     assert property (@(posedge clk) disable iff (!rst_n)
-        filled[pool] == AHEAD_W'(3)
-        |-> ahead[pool][2] != ahead[pool][0] && ahead[pool][2] != ahead[pool][1])
+        lists[pool].filled == AHEAD_W'(3)
+        |-> lists[pool].ahead[2] != lists[pool].ahead[0] && lists[pool].ahead[2] != lists[pool].ahead[1])
     else $error("%m: third entry repeats the head or second");
   end
 

@@ -27,6 +27,28 @@ package zf_repl_pkg;
   typedef logic [POOL_COUNT_W-1:0] zf_repl_count_t;
   typedef logic [AHEAD_W-1:0] zf_repl_ahead_t;
 
+  // One pool list: the head and the IDs behind it with their reference bits,
+  // the tail, the occupancy and the refill reads in flight
+  typedef struct packed {
+    zf_tag_id_t [AHEAD-1:0] ahead;
+    logic [AHEAD-1:0]       referenced;
+    logic [AHEAD-1:0]       known;
+    zf_repl_ahead_t         filled;
+    zf_tag_id_t             tail;
+    zf_repl_count_t         count;
+    logic                   next_busy;
+    logic                   state_busy;
+    zf_repl_ahead_t         state_pos;
+  } zf_repl_list_t;
+
+  // Head of one pool as the sequencer and the search see it
+  typedef struct packed {
+    zf_tag_id_t     id;
+    logic           referenced;
+    logic           ready;
+    zf_repl_count_t count;
+  } zf_repl_head_t;
+
   // One list change: unlink the head of the source pool, append an ID at the
   // tail of the destination pool, or both
   typedef struct packed {

@@ -18,10 +18,7 @@ module zf_repl_search
     input  logic                        step,
     output logic                        active,
     // Pool heads
-    input  zf_tag_id_t      [POOLS-1:0] head_id,
-    input  logic            [POOLS-1:0] head_ref,
-    input  logic            [POOLS-1:0] head_ready,
-    input  zf_repl_count_t  [POOLS-1:0] count,
+    input  zf_repl_head_t   [POOLS-1:0] heads,
     // Busy lookup of the head under examination
     output zf_tag_id_t                  busy_id,
     input  logic                        busy,
@@ -48,15 +45,15 @@ module zf_repl_search
   logic                       promote;
 
   // Leave a pool when it is empty or its bounds are reached
-  assign leave = count[pool_q] == '0 || promotions_q >= PROMOTION_W'(MAX_PROMOTIONS) ||
+  assign leave = heads[pool_q].count == '0 || promotions_q >= PROMOTION_W'(MAX_PROMOTIONS) ||
       rotations_q >= ROTATION_W'(MAX_ROTATIONS);
-  assign examine = step && !pause && !leave && head_ready[pool_q];
+  assign examine = step && !pause && !leave && heads[pool_q].ready;
   assign rotate = examine && busy;
-  assign promote = examine && !busy && head_ref[pool_q];
-  assign pick = examine && !busy && !head_ref[pool_q];
+  assign promote = examine && !busy && heads[pool_q].referenced;
+  assign pick = examine && !busy && !heads[pool_q].referenced;
 
-  assign busy_id = head_id[pool_q];
-  assign pick_id = head_id[pool_q];
+  assign busy_id = heads[pool_q].id;
+  assign pick_id = heads[pool_q].id;
   assign pick_pool = pool_q;
 
   // Rotate a busy head, promote a referenced one, or take the head
@@ -67,8 +64,8 @@ module zf_repl_search
     change.append = rotate || promote;
     change.source = pool_q;
     change.dest = pool_q;
-    change.tag_id = head_id[pool_q];
-    change.referenced = rotate && head_ref[pool_q];
+    change.tag_id = heads[pool_q].id;
+    change.referenced = rotate && heads[pool_q].referenced;
     if (promote && pool_q != TOP_POOL) change.dest = pool_q + 1'b1;
   end
 

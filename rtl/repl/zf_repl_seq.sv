@@ -17,10 +17,7 @@ module zf_repl_seq
     output logic                          op_ready,
     input  zf_repl_op_t                   op,
     // Pool heads
-    input  zf_tag_id_t      [  POOLS-1:0] head_id,
-    input  logic            [  POOLS-1:0] head_ref,
-    input  logic            [  POOLS-1:0] head_ready,
-    input  zf_repl_count_t  [  POOLS-1:0] count,
+    input  zf_repl_head_t   [  POOLS-1:0] heads,
     input  logic                          write_space,
     // Changes of this cycle
     output zf_repl_change_t [CHANGES-1:0] change,
@@ -159,26 +156,27 @@ module zf_repl_seq
     op_turn = 1'b0;
     remaining = tick_active_q ? remaining_q : '0;
     if (start_tick) begin
-      for (int unsigned pool = 0; pool < POOLS; pool++) remaining[pool] = count[pool] != '0;
+      for (int unsigned pool = 0; pool < POOLS; pool++) remaining[pool] = heads[pool].count != '0;
     end
     remaining_next = remaining;
     blocked = !run || search_active;
     slot = 0;
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       if (remaining[pool] && !blocked) begin
-        if (!head_ready[pool]) begin
+        if (!heads[pool].ready) begin
           blocked = 1'b1;
-        end else if (!head_ref[pool] && pool == 0) begin
+        end else if (!heads[pool].referenced && pool == 0) begin
           remaining_next[pool] = 1'b0;
         end else if (slot < CHANGES) begin
-          if (head_ref[pool]) dest = pool == POOLS - 1 ? zf_pool_t'(pool) : zf_pool_t'(pool + 1);
+          if (heads[pool].referenced)
+            dest = pool == POOLS - 1 ? zf_pool_t'(pool) : zf_pool_t'(pool + 1);
           else dest = zf_pool_t'(pool - 1);
           change[slot].valid = 1'b1;
           change[slot].unlink = 1'b1;
           change[slot].append = 1'b1;
           change[slot].source = zf_pool_t'(pool);
           change[slot].dest = dest;
-          change[slot].tag_id = head_id[pool];
+          change[slot].tag_id = heads[pool].id;
           change[slot].referenced = 1'b0;
           remaining_next[pool] = 1'b0;
           slot++;

@@ -4,7 +4,7 @@
 bind zf_repl zf_top_pool_probe u_pool_probe_remove (
     .clk      (clk),
     .valid    (rst_n && !clear && u_lists.slow_apply && u_lists.link_member &&
-               u_lists.slow_kind_q != zf_repl_pkg::SLOW_REFERENCE && u_lists.a_count[u_lists.link_pool] != '0),
+               u_lists.slow_kind_q != zf_repl_pkg::SLOW_REFERENCE && u_lists.a_list[u_lists.link_pool].count != '0),
     .kind     (3'd5),
     .tag_id   (16'(u_lists.slow_id_q)),
     .pool_from(3'(u_lists.link_pool)),

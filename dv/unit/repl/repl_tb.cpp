@@ -28,6 +28,15 @@ constexpr unsigned kPools = 4;
 constexpr unsigned kPending = 8;
 constexpr unsigned kRowBits = kIdBits - 2;
 constexpr unsigned kAhead = 3;
+// Bit positions in a pool's list record
+constexpr unsigned kListStatePos = 0;
+constexpr unsigned kListCount = kListStatePos + 2 + 2;
+constexpr unsigned kListTail = kListCount + kCountBits;
+constexpr unsigned kListFilled = kListTail + kIdBits;
+constexpr unsigned kListKnown = kListFilled + 2;
+constexpr unsigned kListReferenced = kListKnown + kAhead;
+constexpr unsigned kListAhead = kListReferenced + kAhead;
+constexpr unsigned kListBits = kListAhead + kAhead * kIdBits;
 constexpr unsigned kBacklogCounter = 14;  // CNT_TICK_BACKLOG
 constexpr unsigned kDroppedCounter = 11;  // CNT_RECOMP_DROPPED
 constexpr unsigned kCorrectedCounter = 19;  // CNT_CORRECTED_ERRORS
@@ -169,10 +178,6 @@ class Bench {
   // Counter step of this cycle
   unsigned counter(unsigned index) { return wide_bits(dut_->count, index * 3, 3); }
 
-  static uint32_t field(uint64_t word, unsigned index) {
-    return uint32_t(word >> (index * kIdBits)) & kIdMask;
-  }
-
   bool idle() {
     auto* r = root();
     return r->ENGINE(engine_idle) && !dut_->offer_valid;
@@ -215,22 +220,21 @@ class Bench {
     return send(kInsert, id, pool);
   }
 
+  // Field of pool p's list record {ahead, referenced, known, filled, tail,
+  // count, next_busy, state_busy, state_pos}
+  uint32_t list_field(unsigned p, unsigned lsb, unsigned width) {
+    return wide_bits(root()->ENGINE(u_lists__DOT__list_q), p * kListBits + lsb, width);
+  }
+
   // Compare the four lists, the flops and the link words with the model
   bool compare(std::string* why) {
-    auto* r = root();
-    const auto& ahead = r->ENGINE(u_lists__DOT__ahead_q);
-    uint32_t filled = r->ENGINE(u_lists__DOT__filled_q);
-    uint32_t known = r->ENGINE(u_lists__DOT__known_q);
-    uint32_t refs = r->ENGINE(u_lists__DOT__ref_q);
-    uint64_t tails = r->ENGINE(u_lists__DOT__tail_q);
-    uint64_t counts = r->ENGINE(u_lists__DOT__count_q);
     std::string model_why;
     if (!model_.check(&model_why)) {
       *why = "model: " + model_why;
       return false;
     }
     for (unsigned p = 0; p < kPools; ++p) {
-      uint32_t count = uint32_t(counts >> (p * kCountBits)) & ((1u << kCountBits) - 1);
+      uint32_t count = list_field(p, kListCount, kCountBits);
       std::vector<uint32_t> want = model_.contents(p);
       if (count != want.size()) {
         *why = "pool " + std::to_string(p) + " count " + std::to_string(count) + " want " +
@@ -238,16 +242,17 @@ class Bench {
         return false;
       }
       // The lookahead holds the first three members with their reference bits
-      uint32_t pool_filled = filled >> (2 * p) & 3;
+      uint32_t pool_filled = list_field(p, kListFilled, 2);
+      uint32_t known = list_field(p, kListKnown, kAhead);
+      uint32_t refs = list_field(p, kListReferenced, kAhead);
       if (pool_filled != std::min<uint32_t>(count, kAhead)) {
         *why = "lookahead of pool " + std::to_string(p) + " holds " +
                std::to_string(pool_filled) + " entries";
         return false;
       }
       for (uint32_t i = 0; i < pool_filled; ++i) {
-        unsigned bit = p * kAhead + i;
-        if (wide_bits(ahead, bit * kIdBits, kIdBits) != want[i] || !(known >> bit & 1) ||
-            (refs >> bit & 1) != unsigned(model_.referenced(want[i]))) {
+        if (list_field(p, kListAhead + i * kIdBits, kIdBits) != want[i] || !(known >> i & 1) ||
+            (refs >> i & 1) != unsigned(model_.referenced(want[i]))) {
           *why = "lookahead entry " + std::to_string(i) + " of pool " + std::to_string(p);
           return false;
         }
@@ -276,7 +281,7 @@ class Bench {
           return false;
         }
       }
-      if (field(tails, p) != want.back()) {
+      if (list_field(p, kListTail, kIdBits) != want.back()) {
         *why = "tail flop of pool " + std::to_string(p);
         return false;
       }
