@@ -284,11 +284,19 @@ Replacement state
 -----------------
 
 The replacement engine keeps, per tag ID, a next link and a previous link
-(each a tag ID with its own code, in two RAMs of four banks selected by the
-tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
-an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
-word names no pool. A picked victim and a removed tag get a cleared word, so a
+(each with its own code, in two RAMs of four banks selected by the tag ID's
+low two bits) and a state word {member, pool[1:0], referenced} with an (8,4)
+code. The member bit is set while the tag is in a pool, and a cleared word
+names no pool. A picked victim and a removed tag get a cleared word, so a
 later operation on a tag that is in no pool never follows its stale links.
+
+Each pool has a 4-bit generation, which advances whenever the pool is cut at
+a damaged word (see Errors). Every append writes the previous link together
+with the generation of the pool it enters, even into an empty pool. A tag
+whose state word names a pool is listed in it when it is one of the IDs held
+behind the head, the tail, or carries the pool's current generation. A member
+lost behind a cut carries an older one. The generation wraps after 16 cuts of
+one pool, after which a member lost 16 cuts earlier is taken as listed again.
 
 The engine also keeps the tag bits of every tag ID with their own SECDED code,
 in two RAMs with one read and one write port each, selected by the tag ID's
@@ -338,9 +346,12 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
    * - Pointer RAM
      - (22,16) per pointer
      - one pointer
-   * - Pool next and prev RAMs
+   * - Pool next RAM
      - (21,15)
      - one link
+   * - Pool prev RAM
+     - (25,19)
+     - {generation, link}
    * - Pool state RAM
      - (8,4)
      - {member, pool, referenced}
@@ -1127,12 +1138,20 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - The entry is discarded (its segment or node is leaked).
    * - Pool link or state
      - 10
-     - The link is not followed. The pool ends at its last good member. Only
+     - The link is not followed. A refill that reads a damaged word ends the
+       pool at its last good member. A removal or replacement whose own
+       state word, or whose previous or next link that it needs, is damaged
+       ends the pool before the tag, or at the IDs held behind the head when
+       the tag is not among them. A damaged state word ends every pool so,
+       because its pool is unknown. The tag itself is then handled as a tag
+       in no pool, so a replacement puts the new block at the tail of pool 0.
+       Every cut advances the pool's generation, and the pool
+       count keeps only the members before the cut. Members behind a cut
+       stay resident and are served, but are no longer ticked or picked as
+       global victims until a whole-slice invalidate. Their set-local
+       eviction, replacement or reference leaves the pools untouched. Only
        the words that an operation uses are judged and counted, because a
-       head's previous link and a tail's next link can be words never written.
-       Members behind the break stay resident and are served, but are no
-       longer ticked or picked as global victims until a whole-slice
-       invalidate. Set-local choice can still evict them.
+       tail's next link can be a word never written.
    * - Pool tag bits
      - 10
      - The victim or offer leaves with the damaged bits. The write stage
@@ -1763,13 +1782,17 @@ and configuration.
      - 32,768 x 88
      - 4,096 x 76
      - single-port
-   * - Pool next, pool prev
-     - 2 x 4 x 8,192 x 21
-     - 2 x 4 x 1,024 x 18
+   * - Pool next
+     - 4 x 8,192 x 21
+     - 4 x 1,024 x 18
+     - single-port
+   * - Pool prev
+     - 4 x 8,192 x 25
+     - 4 x 1,024 x 22
      - single-port
    * - Pool state
-     - 4 x 8,192 x 7
-     - 4 x 1,024 x 7
+     - 4 x 8,192 x 8
+     - 4 x 1,024 x 8
      - single-port
    * - Segment free lists
      - 16 x 4,096 x 18

@@ -79,10 +79,16 @@ except the last four, and ``make <target>`` runs one.
        bits damaged by back door must go out with the victim and an offer and
        be counted and logged once each, and single errors planted in the link
        and state words of every member must be counted once for every read.
-       A stream of ticks, replacements and references back to back must match
-       the model, and so must a stream of references, which must take under
-       two cycles each
-     - 19 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       A double error in a link that a refill reads must end the pool at its
+       last good member, and the members lost behind it must be evicted,
+       replaced and referenced without touching the pool. A removal whose
+       next link, previous link or state word holds a double error must end
+       the pool before the tag (every pool for the state word), and the tag
+       must be listed once when it is installed again. Both cases then run
+       400 mixed operations against the model. A stream of ticks,
+       replacements and references back to back must match the model, and
+       so must a stream of references, which must take under two cycles each
+     - 22 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 10.78 cycles per tick with a
        replacement and a reference, 1.09 cycles per reference)
    * - ``test-recomp``

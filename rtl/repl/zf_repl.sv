@@ -52,12 +52,12 @@ module zf_repl
   logic            [  LIST_READS-1:0]              next_rsp_double;
   logic            [     CHANGES-1:0]              prev_wr_valid;
   zf_tag_id_t      [     CHANGES-1:0]              prev_wr_id;
-  zf_tag_id_t      [     CHANGES-1:0]              prev_wr_data;
+  zf_repl_prev_t   [     CHANGES-1:0]              prev_wr_data;
   logic                                            prev_rd_valid;
   zf_tag_id_t                                      prev_rd_id;
   logic                                            prev_rd_grant;
   logic                                            prev_rsp_valid;
-  zf_tag_id_t                                      prev_rsp_data;
+  zf_repl_prev_t                                   prev_rsp_data;
   logic                                            prev_rsp_single;
   logic                                            prev_rsp_double;
   logic            [     CHANGES-1:0]              state_wr_valid;
@@ -325,7 +325,7 @@ module zf_repl
 
   zf_repl_ram_group #(
       .READS (1),
-      .DATA_W(TAG_ID_W)
+      .DATA_W(PREV_W)
   ) u_prev (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -41,12 +41,12 @@ module zf_repl_lists
     // Previous links
     output logic            [   CHANGES-1:0]              prev_wr_valid,
     output zf_tag_id_t      [   CHANGES-1:0]              prev_wr_id,
-    output zf_tag_id_t      [   CHANGES-1:0]              prev_wr_data,
+    output zf_repl_prev_t   [   CHANGES-1:0]              prev_wr_data,
     output logic                                          prev_rd_valid,
     output zf_tag_id_t                                    prev_rd_id,
     input  logic                                          prev_rd_grant,
     input  logic                                          prev_rsp_valid,
-    input  zf_tag_id_t                                    prev_rsp_data,
+    input  zf_repl_prev_t                                 prev_rsp_data,
     input  logic                                          prev_rsp_single,
     input  logic                                          prev_rsp_double,
     // Pool and reference state
@@ -83,7 +83,7 @@ module zf_repl_lists
   logic            [         2:0] slow_asked_q;
   logic            [         2:0] slow_got_q;
   zf_tag_id_t                     link_next_q;
-  zf_tag_id_t                     link_prev_q;
+  zf_repl_prev_t                  link_prev_q;
   zf_pool_t                       link_pool_q;
   logic                           link_member_q;
   logic                           next_single_q;
@@ -104,7 +104,7 @@ module zf_repl_lists
   zf_tag_id_t                     ref_apply_id;
   zf_pool_t                       ref_pool;
   zf_tag_id_t                     link_next;
-  zf_tag_id_t                     link_prev;
+  zf_repl_prev_t                  link_prev;
   zf_pool_t                       link_pool;
   logic                           link_member;
   logic                           next_single;
@@ -113,11 +113,15 @@ module zf_repl_lists
   logic                           prev_double;
   logic                           state_single;
   logic                           state_double;
+  logic            [   POOLS-1:0] slow_found;
+  zf_repl_ahead_t  [   POOLS-1:0] slow_position;
   logic                           slow_at_head;
   logic                           slow_at_tail;
+  logic                           slow_listed;
   logic                           next_used;
   logic                           prev_used;
-  logic                           slow_damaged;
+  logic            [   POOLS-1:0] slow_cut;
+  logic                           slow_unlink;
   logic                           slow_hold;
   logic                           slow_reading;
   logic                           slow_apply;
@@ -175,6 +179,7 @@ module zf_repl_lists
           end
         end
       end
+      if (cut[pool]) a_list[pool].generation = a_list[pool].generation + 1'b1;
     end
   end
 
@@ -214,8 +219,8 @@ module zf_repl_lists
   // that the operation rewrites
   assign slow_hold = slow_state_q != SLOW_IDLE || refs_busy;
   assign slow_reading = slow_state_q == SLOW_READ && !refills_busy;
-  // Judge only the words the operation uses. A head's previous link and a
-  // tail's next link can be words that were never written.
+  // Judge only the words the operation uses. A tail's next link can be a word
+  // that was never written.
   // Apply the slow operation in the cycle its last word arrives, taking the
   // words of this cycle's answers and the registered ones of earlier cycles
   assign slow_answered = slow_state_q == SLOW_RSP &&
@@ -233,12 +238,47 @@ module zf_repl_lists
   assign state_single = state_rsp_valid[SLOW_PORT] ? state_rsp_single[SLOW_PORT] : state_single_q;
   assign state_double = state_rsp_valid[SLOW_PORT] ? state_rsp_double[SLOW_PORT] : state_double_q;
 
-  assign slow_at_head = list_q[link_pool].ahead[0] == slow_id_q;
-  assign slow_at_tail = list_q[link_pool].tail == slow_id_q;
-  assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_tail;
+  // Find the slow operation's tag in the lookaheads
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      slow_found[pool] = 1'b0;
+      slow_position[pool] = '0;
+      for (int position = AHEAD - 1; position >= 0; position--) begin
+        if (AHEAD_W'(position) < list_q[pool].filled && list_q[pool].ahead[position] == slow_id_q) begin
+          slow_found[pool] = 1'b1;
+          slow_position[pool] = AHEAD_W'(position);
+        end
+      end
+    end
+  end
+
+  // A member is listed when it sits in the lookahead or at the tail, or when
+  // its previous link carries the pool's generation. A member lost behind a
+  // cut carries an older one.
+  assign slow_at_head = slow_found[link_pool] && slow_position[link_pool] == '0;
+  assign slow_at_tail = list_q[link_pool].count != '0 && list_q[link_pool].tail == slow_id_q;
+  assign slow_listed = !state_double && link_member && list_q[link_pool].count != '0 &&
+      (slow_found[link_pool] || slow_at_tail ||
+       (!prev_double && link_prev.generation == list_q[link_pool].generation));
   assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_head;
-  assign slow_damaged = state_double || (next_used && next_double) || (prev_used && prev_double);
-  assign slow_apply = slow_answered && !slow_damaged;
+  assign next_used = slow_kind_q != SLOW_REFERENCE && slow_listed && !slow_at_tail;
+
+  // Cut the pool before the tag when a word that the removal needs is
+  // damaged, and every pool when its state word is, because its pool is then
+  // unknown. The cut drops the tag and the members behind it from the pool.
+  always_comb begin
+    slow_cut = '0;
+    if (slow_kind_q != SLOW_REFERENCE) begin
+      if (state_double) begin
+        slow_cut = '1;
+      end else if (link_member && (prev_used && prev_double || next_used && next_double)) begin
+        slow_cut[link_pool] = 1'b1;
+      end
+    end
+  end
+
+  assign slow_apply = slow_answered;
+  assign slow_unlink = slow_apply && slow_kind_q != SLOW_REFERENCE && slow_listed && slow_cut == '0;
 
   // Add the replace's append behind the removal
   always_comb begin
@@ -263,8 +303,10 @@ module zf_repl_lists
     zf_pool_t pool;
     zf_pool_t dest;
     zf_pool_t source;
+    zf_repl_ahead_t keep;
 
     hit = 1'b0;
+    keep = '0;
     hit_last = 1'b0;
     at_head = 1'b0;
     at_tail = 1'b0;
@@ -287,13 +329,24 @@ module zf_repl_lists
       n_list[pool_index].state_busy = a_list[pool_index].state_busy | state_rd_grant[pool_index];
     end
 
+    // Cut the pools before the slow operation's tag
+    for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+      if (slow_apply && slow_cut[pool_index]) begin
+        keep = slow_found[pool_index] ? slow_position[pool_index] : n_list[pool_index].filled;
+        n_list[pool_index].count = POOL_COUNT_W'(keep);
+        n_list[pool_index].filled = keep;
+        n_list[pool_index].tail = keep != '0 ? last_known(n_list[pool_index].ahead, keep) : '0;
+        n_list[pool_index].generation = n_list[pool_index].generation + 1'b1;
+      end
+    end
+
     // Remove the slow operation's tag. A tag in no pool, such as a victim that
-    // the write stage dropped, keeps its stale links, so they are never
-    // followed.
+    // the write stage dropped or a member lost behind a cut, keeps its stale
+    // links, so they are never followed.
     pool = link_pool;
-    if (slow_apply && link_member && slow_kind_q != SLOW_REFERENCE && n_list[pool].count != '0) begin
-      at_head = n_list[pool].ahead[0] == slow_id_q;
-      at_tail = n_list[pool].tail == slow_id_q;
+    if (slow_unlink) begin
+      at_head = slow_at_head;
+      at_tail = slow_at_tail;
       hit = 1'b0;
       for (int unsigned position = 0; position < AHEAD; position++) begin
         if (AHEAD_W'(position) < n_list[pool].filled && n_list[pool].ahead[position] == slow_id_q) begin
@@ -307,16 +360,17 @@ module zf_repl_lists
         end
       end
       if (hit) n_list[pool].filled = n_list[pool].filled - 1'b1;
-      if (at_tail) n_list[pool].tail = link_prev;
+      if (at_tail) n_list[pool].tail = link_prev.id;
       // Relink the neighbours. A head's previous link and a tail's next link
       // are never read, so they are left stale.
       if (!at_head && !at_tail) begin
         next_wr_valid[0] = 1'b1;
-        next_wr_id[0] = link_prev;
+        next_wr_id[0] = link_prev.id;
         next_wr_data[0] = link_next;
         prev_wr_valid[0] = 1'b1;
         prev_wr_id[0] = link_next;
-        prev_wr_data[0] = link_prev;
+        prev_wr_data[0].generation = n_list[pool].generation;
+        prev_wr_data[0].id = link_prev.id;
       end
       n_list[pool].count = n_list[pool].count - 1'b1;
       // Put the removed tag's successor behind the remaining lookahead. Refills read behind
@@ -327,12 +381,13 @@ module zf_repl_lists
         n_list[pool].known[n_list[pool].filled] = 1'b0;
         n_list[pool].filled = n_list[pool].filled + 1'b1;
       end
-      // Mark a removed tag as in no pool
-      if (slow_kind_q == SLOW_REMOVE) begin
-        state_wr_valid[0] = 1'b1;
-        state_wr_id[0] = slow_id_q;
-        state_wr_data[0] = '0;
-      end
+    end
+
+    // Mark a removed tag as in no pool
+    if (slow_apply && slow_kind_q == SLOW_REMOVE) begin
+      state_wr_valid[0] = 1'b1;
+      state_wr_id[0] = slow_id_q;
+      state_wr_data[0] = '0;
     end
 
     // Set the referenced bit of a member whose state word has arrived
@@ -375,10 +430,12 @@ module zf_repl_lists
           next_wr_valid[slot] = 1'b1;
           next_wr_id[slot] = n_list[dest].tail;
           next_wr_data[slot] = work[slot].tag_id;
-          prev_wr_valid[slot] = 1'b1;
-          prev_wr_id[slot] = work[slot].tag_id;
-          prev_wr_data[slot] = n_list[dest].tail;
         end
+        // Write the previous link even into an empty pool, for its generation
+        prev_wr_valid[slot] = 1'b1;
+        prev_wr_id[slot] = work[slot].tag_id;
+        prev_wr_data[slot].generation = n_list[dest].generation;
+        prev_wr_data[slot].id = n_list[dest].tail;
         state_wr_valid[slot] = 1'b1;
         state_wr_id[slot] = work[slot].tag_id;
         state_wr_data[slot] = {1'b1, dest, work[slot].referenced};

@@ -27,6 +27,19 @@ package zf_repl_pkg;
   typedef logic [POOL_COUNT_W-1:0] zf_repl_count_t;
   typedef logic [AHEAD_W-1:0] zf_repl_ahead_t;
 
+  // A pool's generation advances whenever the pool is cut at a damaged word
+  localparam int unsigned GENERATION_W = 4;
+  typedef logic [GENERATION_W-1:0] zf_repl_generation_t;
+
+  // Previous link word. An append stores the pool's generation beside the
+  // link, so a member lost behind a cut is told apart from a listed one.
+  typedef struct packed {
+    zf_repl_generation_t generation;
+    zf_tag_id_t          id;
+  } zf_repl_prev_t;
+
+  localparam int unsigned PREV_W = $bits(zf_repl_prev_t);
+
   // One pool list: the head and the IDs behind it with their reference bits,
   // the tail, the occupancy and the refill reads in flight
   typedef struct packed {
@@ -39,6 +52,7 @@ package zf_repl_pkg;
     logic                   next_busy;
     logic                   state_busy;
     zf_repl_ahead_t         state_pos;
+    zf_repl_generation_t    generation;
   } zf_repl_list_t;
 
   // Head of one pool as the sequencer and the search see it

@@ -3,8 +3,7 @@
 // Removal of the slow operation's tag from the middle of its list
 bind zf_repl zf_top_pool_probe u_pool_probe_remove (
     .clk      (clk),
-    .valid    (rst_n && !clear && u_lists.slow_apply && u_lists.link_member &&
-               u_lists.slow_kind_q != zf_repl_pkg::SLOW_REFERENCE && u_lists.a_list[u_lists.link_pool].count != '0),
+    .valid    (rst_n && !clear && u_lists.slow_unlink),
     .kind     (3'd5),
     .tag_id   (16'(u_lists.slow_id_q)),
     .pool_from(3'(u_lists.link_pool)),

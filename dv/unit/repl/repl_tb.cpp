@@ -29,7 +29,10 @@ constexpr unsigned kPending = 8;
 constexpr unsigned kRowBits = kIdBits - 2;
 constexpr unsigned kAhead = 3;
 // Bit positions in a pool's list record
-constexpr unsigned kListStatePos = 0;
+constexpr unsigned kGenerationBits = 4;
+constexpr unsigned kPrevBits = kIdBits + kGenerationBits;
+constexpr unsigned kListGeneration = 0;
+constexpr unsigned kListStatePos = kListGeneration + kGenerationBits;
 constexpr unsigned kListCount = kListStatePos + 2 + 2;
 constexpr unsigned kListTail = kListCount + kCountBits;
 constexpr unsigned kListFilled = kListTail + kIdBits;
@@ -145,7 +148,7 @@ class Bench {
     snoop(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
           r->ENGINE(u_next__DOT__bank_addr), r->ENGINE(u_next__DOT__bank_data), kIdBits, next_);
     snoop(r->ENGINE(u_prev__DOT__bank_en), r->ENGINE(u_prev__DOT__bank_we),
-          r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kIdBits, prev_);
+          r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kPrevBits, prev_);
     snoop(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
           r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 4, state_);
     unsigned damaged = count_damaged(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
@@ -221,7 +224,7 @@ class Bench {
   }
 
   // Field of pool p's list record {ahead, referenced, known, filled, tail,
-  // count, next_busy, state_busy, state_pos}
+  // count, next_busy, state_busy, state_pos, generation}
   uint32_t list_field(unsigned p, unsigned lsb, unsigned width) {
     return wide_bits(root()->ENGINE(u_lists__DOT__list_q), p * kListBits + lsb, width);
   }
@@ -270,7 +273,7 @@ class Bench {
                  std::to_string(got[i]) + " want " + std::to_string(want[i]);
           return false;
         }
-        if (i > 0 && prev_[got[i]] != got[i - 1]) {
+        if (i > 0 && (prev_[got[i]] & kIdMask) != got[i - 1]) {
           *why = "prev link of " + std::to_string(got[i]);
           return false;
         }
@@ -427,6 +430,51 @@ class Bench {
       if (!held) return id;
     }
     return Pools::kNone;
+  }
+
+  // Flip bits of one word of the next, previous or state RAM. Tag IDs below
+  // 2048 sit in tile row 0 of every bank at 128 sets.
+  void flip_word(char group, uint32_t id, uint8_t bits) {
+    auto* r = root();
+    uint32_t addr = id >> 2;
+#define ZF_TILE(group, bank)                                                                 \
+  r->ENGINE(u_##group##__DOT__g_bank__BRA__##bank##__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeram_512x8__DOT__u_macro__DOT__u_model__DOT__mem)
+    unsigned index = (group == 'n' ? 0 : group == 'p' ? 4 : 8) + (id & 3);
+    switch (index) {
+      case 0: ZF_TILE(next, 0)[addr] ^= bits; break;
+      case 1: ZF_TILE(next, 1)[addr] ^= bits; break;
+      case 2: ZF_TILE(next, 2)[addr] ^= bits; break;
+      case 3: ZF_TILE(next, 3)[addr] ^= bits; break;
+      case 4: ZF_TILE(prev, 0)[addr] ^= bits; break;
+      case 5: ZF_TILE(prev, 1)[addr] ^= bits; break;
+      case 6: ZF_TILE(prev, 2)[addr] ^= bits; break;
+      case 7: ZF_TILE(prev, 3)[addr] ^= bits; break;
+      case 8: ZF_TILE(state, 0)[addr] ^= bits; break;
+      case 9: ZF_TILE(state, 1)[addr] ^= bits; break;
+      case 10: ZF_TILE(state, 2)[addr] ^= bits; break;
+      default: ZF_TILE(state, 3)[addr] ^= bits; break;
+    }
+#undef ZF_TILE
+  }
+
+  // Drop members from the model's pool as a cut list loses them
+  void lose(const std::vector<uint32_t>& ids) {
+    for (uint32_t id : ids) model_.remove(id);
+  }
+
+  // Expect the damaged words counted and the tag IDs logged since the last clear
+  bool damage_reported(unsigned words, std::vector<uint32_t> ids, std::string* why) {
+    for (int i = 0; i < 8; ++i) cycle();
+    std::sort(logged_.begin(), logged_.end());
+    std::sort(ids.begin(), ids.end());
+    if (uncorrectable_ != words || logged_ != ids) {
+      *why = "counted " + std::to_string(uncorrectable_) + " uncorrectable words and logged " +
+             std::to_string(logged_.size()) + " events";
+      return false;
+    }
+    uncorrectable_ = 0;
+    logged_.clear();
+    return true;
   }
 
   std::unique_ptr<Vzf_repl_lint_top> dut_;
@@ -945,6 +993,92 @@ int main(int argc, char** argv) {
     }
     if (ok) ok = bench.compare(&why);
     report("damaged_links_counted", ok, why);
+  }
+
+  // A double error in a next link that a refill reads ends the pool at its
+  // last good member. The members behind the break are in no pool, so their
+  // set-local eviction, replacement and reference leave the pool alone.
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    std::mt19937 rng(41);
+    for (uint32_t id = 0; id < 20 && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    std::printf("repl: damaged_link_lost_members, next link of tag 2 damaged\n");
+    bench.flip_word('n', 2, 0x3);
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    // Evict the head, so the refill reads the damaged link behind tag 2
+    bench.model_.remove(0);
+    if (ok) ok = bench.send(kRemove, 0);
+    std::vector<uint32_t> lost;
+    for (uint32_t id = 3; id < 20; ++id) lost.push_back(id);
+    bench.lose(lost);
+    if (ok) ok = bench.compare(&why) && bench.damage_reported(1, {2}, &why);
+    if (ok) ok = bench.send(kRemove, 10) && bench.compare(&why);
+    if (ok && bench.state_[10] != 0) ok = false, why = "state of evicted tag 10 names a pool";
+    bench.model_.insert_tail(11, 0);
+    if (ok) ok = bench.send(kReplace, 11) && bench.compare(&why);
+    if (ok) ok = bench.send(kReference, 12) && bench.compare(&why);
+    if (ok) ok = bench.send(kRemove, 19) && bench.compare(&why);
+    for (unsigned step = 0; step < 400 && ok; ++step) {
+      ok = random_step(bench, rng, 10, &why) && bench.compare(&why);
+      if (!ok) why = "step " + std::to_string(step) + ": " + why;
+    }
+    if (!ok && why.empty()) why = "operation not finished";
+    report("damaged_link_lost_members", ok, why);
+  }
+
+  // A removal whose own words are damaged ends the pool before the removed
+  // tag, so the tag is listed once when it is installed again
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    std::mt19937 rng(43);
+    for (uint32_t id = 0; id < 20 && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    // Next link of a member behind the lookahead
+    std::printf("repl: damaged_removal, next link of tag 8 damaged\n");
+    bench.flip_word('n', 8, 0x3);
+    std::vector<uint32_t> lost = {8};
+    for (uint32_t id = 3; id < 20; ++id) lost.push_back(id);
+    bench.lose(lost);
+    if (ok) ok = bench.send(kRemove, 8) && bench.compare(&why);
+    if (ok) ok = bench.damage_reported(1, {8}, &why);
+    bench.model_.insert_tail(8, 0);
+    if (ok) ok = bench.send(kInsert, 8) && bench.compare(&why);
+    // Previous link of the second member of the lookahead
+    std::printf("repl: damaged_removal, previous link of tag 1 damaged\n");
+    for (uint32_t id = 30; id < 36 && ok; ++id) ok = bench.insert(id);
+    bench.flip_word('p', 1, 0x3);
+    bench.lose({1, 2, 8, 30, 31, 32, 33, 34, 35});
+    if (ok) ok = bench.send(kRemove, 1) && bench.compare(&why);
+    if (ok) ok = bench.damage_reported(1, {1}, &why);
+    bench.model_.insert_tail(1, 0);
+    if (ok) ok = bench.send(kReplace, 1) && bench.compare(&why);
+    // State word, whose pool is unknown: every pool ends at its lookahead
+    std::printf("repl: damaged_removal, state word of tag 50 damaged\n");
+    for (uint32_t id = 40; id < 60 && ok; ++id) ok = bench.insert(id);
+    bench.flip_word('s', 50, 0x3);
+    lost.clear();
+    for (uint32_t id = 41; id < 60; ++id) lost.push_back(id);
+    bench.lose(lost);
+    if (ok) ok = bench.send(kRemove, 50) && bench.compare(&why);
+    if (ok) ok = bench.damage_reported(1, {50}, &why);
+    bench.model_.insert_tail(50, 0);
+    if (ok) ok = bench.send(kInsert, 50) && bench.compare(&why);
+    for (unsigned step = 0; step < 400 && ok; ++step) {
+      ok = random_step(bench, rng, 10, &why) && bench.compare(&why);
+      if (!ok) why = "step " + std::to_string(step) + ": " + why;
+    }
+    if (!ok && why.empty()) why = "operation not finished";
+    report("damaged_removal", ok, why);
   }
 
   // References back to back, as a stream of hits sends them, each setting the
