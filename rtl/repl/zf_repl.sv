@@ -27,11 +27,13 @@ module zf_repl
   zf_repl_head_t   [       POOLS-1:0]              heads;
   zf_repl_count_t  [       POOLS-1:0]              pool_count;
   logic                                            quiet;
+  logic            [     FETCHES-1:0]              fetch_valid;
+  zf_tag_id_t      [     FETCHES-1:0]              fetch_id;
+  logic                                            fetch_turn;
+  logic                                            front_pop;
+  logic                                            slow_ready;
   logic                                            slow_valid;
   zf_repl_slow_e                                   slow_kind;
-  zf_tag_id_t                                      slow_id;
-  logic                                            slow_busy;
-  logic                                            slow_done;
   logic                                            ref_valid;
   logic                                            ref_space;
   logic                                            refs_busy;
@@ -140,11 +142,13 @@ module zf_repl
       .heads          (heads),
       .write_space    (next_space && prev_space && state_space),
       .change         (change),
+      .fetch_valid    (fetch_valid),
+      .fetch_turn     (fetch_turn),
+      .front_pop      (front_pop),
+      .fetch_id       (fetch_id),
+      .slow_ready     (slow_ready),
       .slow_valid     (slow_valid),
       .slow_kind      (slow_kind),
-      .slow_id        (slow_id),
-      .slow_busy      (slow_busy),
-      .slow_done      (slow_done),
       .ref_valid      (ref_valid),
       .ref_space      (ref_space),
       .refs_busy      (refs_busy),
@@ -223,11 +227,13 @@ module zf_repl
       .rst_n           (rst_n),
       .clear           (clear),
       .change          (change),
+      .fetch_valid     (fetch_valid),
+      .fetch_turn      (fetch_turn),
+      .front_pop       (front_pop),
+      .fetch_id        (fetch_id),
+      .slow_ready      (slow_ready),
       .slow_valid      (slow_valid),
       .slow_kind       (slow_kind),
-      .slow_id         (slow_id),
-      .slow_busy       (slow_busy),
-      .slow_done       (slow_done),
       .ref_valid       (ref_valid),
       .ref_id          (lookup_id),
       .ref_space       (ref_space),

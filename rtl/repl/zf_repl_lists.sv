@@ -9,12 +9,15 @@ module zf_repl_lists
     input  logic                                          clear,
     // List changes of this cycle, in order
     input  zf_repl_change_t [   CHANGES-1:0]              change,
-    // Operations that read the links of their tag first
+    // Operations that read the links of their tag first. The words are
+    // fetched while the operation waits at the front of the queue.
+    input  logic            [   FETCHES-1:0]              fetch_valid,
+    input  zf_tag_id_t      [   FETCHES-1:0]              fetch_id,
+    input  logic                                          fetch_turn,
+    input  logic                                          front_pop,
+    output logic                                          slow_ready,
     input  logic                                          slow_valid,
     input  zf_repl_slow_e                                 slow_kind,
-    input  zf_tag_id_t                                    slow_id,
-    output logic                                          slow_busy,
-    output logic                                          slow_done,
     // References that only set the referenced bit, one per cycle
     input  logic                                          ref_valid,
     input  zf_tag_id_t                                    ref_id,
@@ -62,78 +65,87 @@ module zf_repl_lists
     input  logic            [LIST_READS-1:0]              state_rsp_double
 );
 
-  typedef enum logic [2:0] {
-    SLOW_IDLE,
-    SLOW_READ,
-    SLOW_RSP
-  } slow_state_e;
+  // Words of the slow operation
+  localparam int unsigned WORD_NEXT = 0;
+  localparam int unsigned WORD_PREV = 1;
+  localparam int unsigned WORD_STATE = 2;
+  localparam int unsigned WORDS = 3;
 
   typedef zf_tag_id_t [AHEAD-1:0] ahead_ids_t;
 
   localparam int unsigned REF_WAIT = 2;
 
   // Pool lists
-  zf_repl_list_t   [   POOLS-1:0] list_q;
-  logic                           refills_busy;
+  zf_repl_list_t [POOLS-1:0] list_q;
+  logic                      refills_busy;
 
-  // Slow operation
-  slow_state_e                    slow_state_q;
-  zf_repl_slow_e                  slow_kind_q;
-  zf_tag_id_t                     slow_id_q;
-  logic            [         2:0] slow_asked_q;
-  logic            [         2:0] slow_got_q;
-  zf_tag_id_t                     link_next_q;
-  zf_repl_prev_t                  link_prev_q;
-  zf_pool_t                       link_pool_q;
-  logic                           link_member_q;
-  logic                           next_single_q;
-  logic                           next_double_q;
-  logic                           prev_single_q;
-  logic                           prev_double_q;
-  logic                           state_single_q;
-  logic                           state_double_q;
-  logic                           slow_answered;
+  // Words of the two oldest operations: asked, in flight for two cycles,
+  // then held
+  typedef struct packed {
+    zf_tag_id_t    next;
+    logic          next_single;
+    logic          next_double;
+    zf_repl_prev_t prev;
+    logic          prev_single;
+    logic          prev_double;
+    zf_pool_t      pool;
+    logic          member;
+    logic          state_single;
+    logic          state_double;
+  } words_t;
+
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_asked_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_flight_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_arrive_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_got_q;
+  words_t          [ FETCHES-1:0]            words_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_grant;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_arrived;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_written;
+  logic            [   WORDS-1:0]            read_second;
+  logic                                      fetch_state_read;
+  logic                                      slow_fetched;
+  zf_tag_id_t                                slow_id;
 
   // Reference pipe: two waiting for their state read, then the read in flight
-  logic            [REF_WAIT-1:0] ref_wait_q;
-  zf_tag_id_t      [REF_WAIT-1:0] ref_wait_id_q;
-  logic                           ref_read;
-  logic            [         1:0] ref_flight_q;
-  zf_tag_id_t      [         1:0] ref_flight_id_q;
-  logic                           ref_apply;
-  zf_tag_id_t                     ref_apply_id;
-  zf_pool_t                       ref_pool;
-  zf_tag_id_t                     link_next;
-  zf_repl_prev_t                  link_prev;
-  zf_pool_t                       link_pool;
-  logic                           link_member;
-  logic                           next_single;
-  logic                           next_double;
-  logic                           prev_single;
-  logic                           prev_double;
-  logic                           state_single;
-  logic                           state_double;
-  logic            [   POOLS-1:0] slow_found;
-  zf_repl_ahead_t  [   POOLS-1:0] slow_position;
-  logic                           slow_at_head;
-  logic                           slow_at_tail;
-  logic                           slow_listed;
-  logic                           next_used;
-  logic                           prev_used;
-  logic            [   POOLS-1:0] slow_cut;
-  logic                           slow_unlink;
-  logic                           slow_hold;
-  logic                           slow_reading;
-  logic                           slow_apply;
+  logic            [REF_WAIT-1:0]            ref_wait_q;
+  zf_tag_id_t      [REF_WAIT-1:0]            ref_wait_id_q;
+  logic                                      ref_read;
+  logic            [         1:0]            ref_flight_q;
+  zf_tag_id_t      [         1:0]            ref_flight_id_q;
+  logic                                      ref_apply;
+  zf_tag_id_t                                ref_apply_id;
+  zf_pool_t                                  ref_pool;
+  zf_tag_id_t                                link_next;
+  zf_repl_prev_t                             link_prev;
+  zf_pool_t                                  link_pool;
+  logic                                      link_member;
+  logic                                      next_single;
+  logic                                      next_double;
+  logic                                      prev_single;
+  logic                                      prev_double;
+  logic                                      state_single;
+  logic                                      state_double;
+  logic            [   POOLS-1:0]            slow_found;
+  zf_repl_ahead_t  [   POOLS-1:0]            slow_position;
+  logic                                      slow_at_head;
+  logic                                      slow_at_tail;
+  logic                                      slow_listed;
+  logic                                      next_used;
+  logic                                      prev_used;
+  logic            [   POOLS-1:0]            slow_cut;
+  logic                                      slow_unlink;
+  logic                                      slow_hold;
+  logic                                      slow_apply;
 
   // Lists after the read results, then after the changes
-  zf_repl_list_t   [   POOLS-1:0] a_list;
-  zf_repl_list_t   [   POOLS-1:0] n_list;
-  zf_repl_ahead_t  [   POOLS-1:0] state_issue_pos;
-  zf_repl_change_t [ CHANGES-1:0] work;
+  zf_repl_list_t   [   POOLS-1:0]            a_list;
+  zf_repl_list_t   [   POOLS-1:0]            n_list;
+  zf_repl_ahead_t  [   POOLS-1:0]            state_issue_pos;
+  zf_repl_change_t [ CHANGES-1:0]            work;
 
-  logic            [   POOLS-1:0] pool_full;
-  logic            [   POOLS-1:0] cut;
+  logic            [   POOLS-1:0]            pool_full;
+  logic            [   POOLS-1:0]            cut;
 
   // Last of the first known entries, or entry 0 when none is known
   function automatic zf_tag_id_t last_known(ahead_ids_t ids, zf_repl_ahead_t known);
@@ -200,43 +212,51 @@ module zf_repl_lists
         end
       end
     end
-    next_rd_valid[SLOW_PORT] = slow_reading && !slow_asked_q[0];
-    next_rd_id[SLOW_PORT] = slow_id_q;
-    state_rd_valid[SLOW_PORT] = slow_reading && !slow_asked_q[2];
-    state_rd_id[SLOW_PORT] = slow_id_q;
-    // A waiting reference reads its state word on the slow port, which no slow
-    // operation uses while references are in the pipe
-    if (slow_state_q == SLOW_IDLE) begin
-      state_rd_valid[SLOW_PORT] = ref_wait_q[0] && !refills_busy;
-      state_rd_id[SLOW_PORT] = ref_wait_id_q[0];
+    // Read the oldest operation's words first
+    for (int unsigned word = 0; word < WORDS; word++) begin
+      read_second[word] = !(fetch_valid[0] && !slow_asked_q[0][word]);
     end
-    prev_rd_valid = slow_reading && !slow_asked_q[1];
-    prev_rd_id = slow_id_q;
+    next_rd_valid[SLOW_PORT] = fetch_valid[read_second[WORD_NEXT]] &&
+        !slow_asked_q[read_second[WORD_NEXT]][WORD_NEXT];
+    next_rd_id[SLOW_PORT] = fetch_id[read_second[WORD_NEXT]];
+    prev_rd_valid = fetch_valid[read_second[WORD_PREV]] &&
+        !slow_asked_q[read_second[WORD_PREV]][WORD_PREV];
+    prev_rd_id = fetch_id[read_second[WORD_PREV]];
+    // A waiting reference reads its state word on the slow port ahead of the
+    // slow operations
+    fetch_state_read = !(ref_wait_q[0] && !refills_busy);
+    state_rd_valid[SLOW_PORT] = fetch_state_read ? fetch_valid[read_second[WORD_STATE]] &&
+        !slow_asked_q[read_second[WORD_STATE]][WORD_STATE] : 1'b1;
+    state_rd_id[SLOW_PORT] = fetch_state_read ? fetch_id[read_second[WORD_STATE]] :
+        ref_wait_id_q[0];
   end
 
-  // Hold the refills from the slow operation's turn on, and read its words
-  // once the refills in flight have returned, so no refill can return a link
-  // that the operation rewrites
-  assign slow_hold = slow_state_q != SLOW_IDLE || refs_busy;
-  assign slow_reading = slow_state_q == SLOW_READ && !refills_busy;
+  // Hold the refills once the fetched operation is next, so no refill can
+  // return a link that the operation rewrites. The operation waits for the
+  // refills in flight to return, and takes its last word as it arrives.
+  assign slow_fetched = (slow_got_q[0] | slow_arrived[0]) == '1;
+  assign slow_hold = refs_busy || (fetch_turn && slow_fetched);
+  assign slow_ready = fetch_turn && slow_fetched && !refills_busy;
+
   // Judge only the words the operation uses. A tail's next link can be a word
   // that was never written.
-  // Apply the slow operation in the cycle its last word arrives, taking the
-  // words of this cycle's answers and the registered ones of earlier cycles
-  assign slow_answered = slow_state_q == SLOW_RSP &&
-      (slow_got_q | {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]}) == '1;
-  assign link_next = next_rsp_valid[SLOW_PORT] ? next_rsp_data[SLOW_PORT] : link_next_q;
-  assign next_single = next_rsp_valid[SLOW_PORT] ? next_rsp_single[SLOW_PORT] : next_single_q;
-  assign next_double = next_rsp_valid[SLOW_PORT] ? next_rsp_double[SLOW_PORT] : next_double_q;
-  assign link_prev = prev_rsp_valid ? prev_rsp_data : link_prev_q;
-  assign prev_single = prev_rsp_valid ? prev_rsp_single : prev_single_q;
-  assign prev_double = prev_rsp_valid ? prev_rsp_double : prev_double_q;
-  assign link_pool = state_rsp_valid[SLOW_PORT] ? state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1] :
-      link_pool_q;
-  assign link_member = state_rsp_valid[SLOW_PORT] ? state_rsp_data[SLOW_PORT][STATE_MEMBER] :
-      link_member_q;
-  assign state_single = state_rsp_valid[SLOW_PORT] ? state_rsp_single[SLOW_PORT] : state_single_q;
-  assign state_double = state_rsp_valid[SLOW_PORT] ? state_rsp_double[SLOW_PORT] : state_double_q;
+  assign slow_id = fetch_id[0];
+  assign link_next = slow_arrived[0][WORD_NEXT] ? next_rsp_data[SLOW_PORT] : words_q[0].next;
+  assign next_single = slow_arrived[0][WORD_NEXT] ? next_rsp_single[SLOW_PORT] :
+      words_q[0].next_single;
+  assign next_double = slow_arrived[0][WORD_NEXT] ? next_rsp_double[SLOW_PORT] :
+      words_q[0].next_double;
+  assign link_prev = slow_arrived[0][WORD_PREV] ? prev_rsp_data : words_q[0].prev;
+  assign prev_single = slow_arrived[0][WORD_PREV] ? prev_rsp_single : words_q[0].prev_single;
+  assign prev_double = slow_arrived[0][WORD_PREV] ? prev_rsp_double : words_q[0].prev_double;
+  assign link_pool = slow_arrived[0][WORD_STATE] ? state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1] :
+      words_q[0].pool;
+  assign link_member = slow_arrived[0][WORD_STATE] ? state_rsp_data[SLOW_PORT][STATE_MEMBER] :
+      words_q[0].member;
+  assign state_single = slow_arrived[0][WORD_STATE] ? state_rsp_single[SLOW_PORT] :
+      words_q[0].state_single;
+  assign state_double = slow_arrived[0][WORD_STATE] ? state_rsp_double[SLOW_PORT] :
+      words_q[0].state_double;
 
   // Find the slow operation's tag in the lookaheads
   always_comb begin
@@ -244,7 +264,7 @@ module zf_repl_lists
       slow_found[pool] = 1'b0;
       slow_position[pool] = '0;
       for (int position = AHEAD - 1; position >= 0; position--) begin
-        if (AHEAD_W'(position) < list_q[pool].filled && list_q[pool].ahead[position] == slow_id_q) begin
+        if (AHEAD_W'(position) < list_q[pool].filled && list_q[pool].ahead[position] == slow_id) begin
           slow_found[pool] = 1'b1;
           slow_position[pool] = AHEAD_W'(position);
         end
@@ -256,40 +276,38 @@ module zf_repl_lists
   // its previous link carries the pool's generation. A member lost behind a
   // cut carries an older one.
   assign slow_at_head = slow_found[link_pool] && slow_position[link_pool] == '0;
-  assign slow_at_tail = list_q[link_pool].count != '0 && list_q[link_pool].tail == slow_id_q;
+  assign slow_at_tail = list_q[link_pool].count != '0 && list_q[link_pool].tail == slow_id;
   assign slow_listed = !state_double && link_member && list_q[link_pool].count != '0 &&
       (slow_found[link_pool] || slow_at_tail ||
        (!prev_double && link_prev.generation == list_q[link_pool].generation));
-  assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_head;
-  assign next_used = slow_kind_q != SLOW_REFERENCE && slow_listed && !slow_at_tail;
+  assign prev_used = !state_double && link_member && !slow_at_head;
+  assign next_used = slow_listed && !slow_at_tail;
 
   // Cut the pool before the tag when a word that the removal needs is
   // damaged, and every pool when its state word is, because its pool is then
   // unknown. The cut drops the tag and the members behind it from the pool.
   always_comb begin
     slow_cut = '0;
-    if (slow_kind_q != SLOW_REFERENCE) begin
-      if (state_double) begin
-        slow_cut = '1;
-      end else if (link_member && (prev_used && prev_double || next_used && next_double)) begin
-        slow_cut[link_pool] = 1'b1;
-      end
+    if (state_double) begin
+      slow_cut = '1;
+    end else if (link_member && (prev_used && prev_double || next_used && next_double)) begin
+      slow_cut[link_pool] = 1'b1;
     end
   end
 
-  assign slow_apply = slow_answered;
-  assign slow_unlink = slow_apply && slow_kind_q != SLOW_REFERENCE && slow_listed && slow_cut == '0;
+  assign slow_apply  = slow_valid;
+  assign slow_unlink = slow_apply && slow_listed && slow_cut == '0;
 
   // Add the replace's append behind the removal
   always_comb begin
     work = change;
-    if (slow_apply && slow_kind_q == SLOW_REPLACE) begin
+    if (slow_apply && slow_kind == SLOW_REPLACE) begin
       work[CHANGES-1].valid = 1'b1;
       work[CHANGES-1].unlink = 1'b0;
       work[CHANGES-1].append = 1'b1;
       work[CHANGES-1].source = '0;
       work[CHANGES-1].dest = '0;
-      work[CHANGES-1].tag_id = slow_id_q;
+      work[CHANGES-1].tag_id = slow_id;
       work[CHANGES-1].referenced = 1'b0;
     end
   end
@@ -349,7 +367,7 @@ module zf_repl_lists
       at_tail = slow_at_tail;
       hit = 1'b0;
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_list[pool].filled && n_list[pool].ahead[position] == slow_id_q) begin
+        if (AHEAD_W'(position) < n_list[pool].filled && n_list[pool].ahead[position] == slow_id) begin
           hit = 1'b1;
           hit_last = AHEAD_W'(position + 1) == n_list[pool].filled;
         end
@@ -384,9 +402,9 @@ module zf_repl_lists
     end
 
     // Mark a removed tag as in no pool
-    if (slow_apply && slow_kind_q == SLOW_REMOVE) begin
+    if (slow_apply && slow_kind == SLOW_REMOVE) begin
       state_wr_valid[0] = 1'b1;
-      state_wr_id[0] = slow_id_q;
+      state_wr_id[0] = slow_id;
       state_wr_data[0] = '0;
     end
 
@@ -461,65 +479,100 @@ module zf_repl_lists
     end
   end
 
-  // Slow operation: read, then apply
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      slow_state_q <= SLOW_IDLE;
-      slow_asked_q <= '0;
-      slow_got_q   <= '0;
-    end else begin
-      unique case (slow_state_q)
-        SLOW_IDLE: begin
-          slow_asked_q <= '0;
-          if (slow_valid) slow_state_q <= SLOW_READ;
-        end
-        SLOW_READ: begin
-          slow_asked_q <= slow_asked_q |
-              {state_rd_grant[SLOW_PORT], prev_rd_grant, next_rd_grant[SLOW_PORT]};
-          if ((slow_asked_q | {state_rd_grant[SLOW_PORT], prev_rd_grant,
-                               next_rd_grant[SLOW_PORT]}) == '1) begin
-            slow_state_q <= SLOW_RSP;
-          end
-        end
-        SLOW_RSP: begin
-          if (slow_answered) slow_state_q <= SLOW_IDLE;
-        end
-        default: slow_state_q <= SLOW_IDLE;
-      endcase
-      slow_got_q <= slow_got_q |
+  // Fetch the words of the two oldest operations. A word whose RAM is written
+  // for the tag from its read on is read again. The second operation's words
+  // move to the first place when the oldest operation leaves.
+  always_comb begin
+    for (int unsigned entry = 0; entry < FETCHES; entry++) begin
+      slow_grant[entry][WORD_NEXT] = next_rd_grant[SLOW_PORT] &&
+          read_second[WORD_NEXT] == 1'(entry);
+      slow_grant[entry][WORD_PREV] = prev_rd_grant && read_second[WORD_PREV] == 1'(entry);
+      slow_grant[entry][WORD_STATE] = state_rd_grant[SLOW_PORT] && fetch_state_read &&
+          read_second[WORD_STATE] == 1'(entry);
+      slow_arrived[entry] = slow_arrive_q[entry] &
           {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]};
-      if (slow_state_q == SLOW_IDLE) slow_got_q <= '0;
+      slow_written[entry] = '0;
+      for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+        if (next_wr_valid[slot] && next_wr_id[slot] == fetch_id[entry]) begin
+          slow_written[entry][WORD_NEXT] = 1'b1;
+        end
+        if (prev_wr_valid[slot] && prev_wr_id[slot] == fetch_id[entry]) begin
+          slow_written[entry][WORD_PREV] = 1'b1;
+        end
+        if (state_wr_valid[slot] && state_wr_id[slot] == fetch_id[entry]) begin
+          slow_written[entry][WORD_STATE] = 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slow_state_q == SLOW_IDLE) begin
-      slow_kind_q <= slow_kind;
-      slow_id_q <= slow_id;
-      next_double_q <= 1'b0;
-      prev_double_q <= 1'b0;
-      state_double_q <= 1'b0;
+    if (!rst_n || clear) begin
+      slow_asked_q  <= '0;
+      slow_flight_q <= '0;
+      slow_arrive_q <= '0;
+      slow_got_q    <= '0;
+    end else begin
+      logic [FETCHES-1:0][WORDS-1:0] asked;
+      logic [FETCHES-1:0][WORDS-1:0] flight;
+      logic [FETCHES-1:0][WORDS-1:0] arrive;
+      logic [FETCHES-1:0][WORDS-1:0] got;
+      for (int unsigned entry = 0; entry < FETCHES; entry++) begin
+        for (int unsigned word = 0; word < WORDS; word++) begin
+          if (slow_written[entry][word] &&
+              (slow_asked_q[entry][word] || slow_grant[entry][word])) begin
+            asked[entry][word]  = 1'b0;
+            flight[entry][word] = 1'b0;
+            arrive[entry][word] = 1'b0;
+            got[entry][word]    = 1'b0;
+          end else begin
+            asked[entry][word]  = slow_asked_q[entry][word] || slow_grant[entry][word];
+            flight[entry][word] = slow_grant[entry][word];
+            arrive[entry][word] = slow_flight_q[entry][word];
+            got[entry][word]    = slow_got_q[entry][word] || slow_arrived[entry][word];
+          end
+        end
+      end
+      if (front_pop) begin
+        asked  = {{WORDS{1'b0}}, asked[1]};
+        flight = {{WORDS{1'b0}}, flight[1]};
+        arrive = {{WORDS{1'b0}}, arrive[1]};
+        got    = {{WORDS{1'b0}}, got[1]};
+      end
+      slow_asked_q  <= asked;
+      slow_flight_q <= flight;
+      slow_arrive_q <= arrive;
+      slow_got_q    <= got;
     end
-    if (next_rsp_valid[SLOW_PORT]) begin
-      link_next_q   <= next_rsp_data[SLOW_PORT];
-      next_single_q <= next_rsp_single[SLOW_PORT];
-      next_double_q <= next_rsp_double[SLOW_PORT];
+  end
+
+  always_ff @(posedge clk) begin
+    words_t [FETCHES-1:0] words;
+    words = words_q;
+    for (int unsigned entry = 0; entry < FETCHES; entry++) begin
+      if (slow_arrived[entry][WORD_NEXT]) begin
+        words[entry].next        = next_rsp_data[SLOW_PORT];
+        words[entry].next_single = next_rsp_single[SLOW_PORT];
+        words[entry].next_double = next_rsp_double[SLOW_PORT];
+      end
+      if (slow_arrived[entry][WORD_PREV]) begin
+        words[entry].prev        = prev_rsp_data;
+        words[entry].prev_single = prev_rsp_single;
+        words[entry].prev_double = prev_rsp_double;
+      end
+      if (slow_arrived[entry][WORD_STATE]) begin
+        words[entry].pool         = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
+        words[entry].member       = state_rsp_data[SLOW_PORT][STATE_MEMBER];
+        words[entry].state_single = state_rsp_single[SLOW_PORT];
+        words[entry].state_double = state_rsp_double[SLOW_PORT];
+      end
     end
-    if (prev_rsp_valid) begin
-      link_prev_q   <= prev_rsp_data;
-      prev_single_q <= prev_rsp_single;
-      prev_double_q <= prev_rsp_double;
-    end
-    if (state_rsp_valid[SLOW_PORT]) begin
-      link_pool_q <= state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
-      link_member_q <= state_rsp_data[SLOW_PORT][STATE_MEMBER];
-      state_single_q <= state_rsp_single[SLOW_PORT];
-      state_double_q <= state_rsp_double[SLOW_PORT];
-    end
+    if (front_pop) words[0] = words[1];
+    words_q <= words;
   end
 
   // Reference pipe
-  assign ref_read = slow_state_q == SLOW_IDLE && state_rd_grant[SLOW_PORT];
+  assign ref_read = state_rd_grant[SLOW_PORT] && !fetch_state_read;
   assign ref_apply_id = ref_flight_id_q[1];
   assign ref_pool = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
   assign ref_apply = ref_flight_q[1] && state_rsp_data[SLOW_PORT][STATE_MEMBER] &&
@@ -562,8 +615,6 @@ module zf_repl_lists
     ref_flight_id_q <= {ref_flight_id_q[0], ref_wait_id_q[0]};
   end
 
-  assign slow_busy = slow_state_q != SLOW_IDLE;
-  assign slow_done = slow_answered;
 
   always_comb begin
     refills_busy = 1'b0;
@@ -601,7 +652,7 @@ module zf_repl_lists
   always_comb begin
     corrected = '0;
     uncorrectable = '0;
-    damaged_id = slow_id_q;
+    damaged_id = slow_id;
     for (int unsigned port = 0; port < POOLS; port++) begin
       corrected += ERRORS_W'(next_rsp_valid[port] && next_rsp_single[port]);
       corrected += ERRORS_W'(state_rsp_valid[port] && state_rsp_single[port]);
@@ -616,7 +667,7 @@ module zf_repl_lists
     end
 
     // Count the slow operation's words once it knows which it uses
-    if (slow_answered) begin
+    if (slow_apply) begin
       corrected += ERRORS_W'(state_single);
       corrected += ERRORS_W'(next_used && next_single);
       corrected += ERRORS_W'(prev_used && prev_single);

@@ -9,7 +9,7 @@ module zf_repl_lists_checker
     input zf_repl_change_t [CHANGES-1:0] change,
     input zf_repl_head_t   [  POOLS-1:0] heads,
     input zf_repl_list_t   [  POOLS-1:0] lists,
-    input logic                          slow_busy
+    input logic                          slow_apply
 );
 
   // Unlink only a known head, one per pool and cycle
@@ -20,8 +20,8 @@ module zf_repl_lists_checker
     else $error("%m: unlink of a head that is not ready");
 
     no_change_in_slow :
-    assert property (@(posedge clk) disable iff (!rst_n) change[slot].valid |-> !slow_busy)
-    else $error("%m: list change during a slow operation");
+    assert property (@(posedge clk) disable iff (!rst_n) change[slot].valid |-> !slow_apply)
+    else $error("%m: list change beside a slow operation");
 
     for (genvar other = slot + 1; other < CHANGES; other++) begin : g_other
       one_unlink_per_pool :

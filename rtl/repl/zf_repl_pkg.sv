@@ -18,7 +18,10 @@ package zf_repl_pkg;
   // slow operation's three words and three tag-bit reads
   localparam int unsigned ERRORS_W = 4;
 
-  // Read ports: one refill per pool, then the slow operation
+  // Operations whose words are fetched ahead: the two oldest
+  localparam int unsigned FETCHES = 2;
+
+  // Read ports: one refill per pool, then the slow operations
   localparam int unsigned LIST_READS = POOLS + 1;
   localparam int unsigned SLOW_PORT = POOLS;
 
@@ -82,8 +85,7 @@ package zf_repl_pkg;
   } zf_repl_move_t;
 
   // Operations that read the links of their tag first
-  typedef enum logic [1:0] {
-    SLOW_REFERENCE,
+  typedef enum logic {
     SLOW_REMOVE,
     SLOW_REPLACE
   } zf_repl_slow_e;

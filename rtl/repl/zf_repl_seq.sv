@@ -21,12 +21,14 @@ module zf_repl_seq
     input  logic                          write_space,
     // Changes of this cycle
     output zf_repl_change_t [CHANGES-1:0] change,
-    // Slow operations
+    // Slow operations, fetched at the front of the queue
+    output logic            [FETCHES-1:0] fetch_valid,
+    output zf_tag_id_t      [FETCHES-1:0] fetch_id,
+    output logic                          fetch_turn,
+    output logic                          front_pop,
+    input  logic                          slow_ready,
     output logic                          slow_valid,
     output zf_repl_slow_e                 slow_kind,
-    output zf_tag_id_t                    slow_id,
-    input  logic                          slow_busy,
-    input  logic                          slow_done,
     // References that only set the referenced bit
     output logic                          ref_valid,
     input  logic                          ref_space,
@@ -96,7 +98,6 @@ module zf_repl_seq
   logic                             pop;
   logic                             op_turn;
   logic                             side_kind;
-  logic                             slow_started_q;
   zf_repl_op_e                      front_kind;
   zf_tag_id_t                       front_id;
 
@@ -128,8 +129,7 @@ module zf_repl_seq
   // Hold the changes while the offer queue cannot take a full cycle of them
   // While references are in their pipe only further references go on, because
   // their state words are read before they are written
-  assign run_refs = enable && !slow_busy && !slow_started_q && write_space &&
-      offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
+  assign run_refs = enable && write_space && offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
   assign run = run_refs && !refs_busy;
   assign ref_turn = run_refs && refs_busy && !search_active && fill_q != '0 &&
       queue_q[0].ticks == '0 && front_kind == REPL_REFERENCE && !pending_hit && ref_space;
@@ -194,7 +194,7 @@ module zf_repl_seq
     pop = 1'b0;
     pending_release = 1'b0;
     slow_valid = 1'b0;
-    slow_kind = SLOW_REFERENCE;
+    slow_kind = SLOW_REMOVE;
     if (op_turn) begin
       unique case (front_kind)
         REPL_INSERT: begin
@@ -214,8 +214,9 @@ module zf_repl_seq
           if (pending_hit) begin
             pending_release = 1'b1;
             pop = 1'b1;
-          end else if (slot == 0) begin
+          end else if (slot == 0 && slow_ready) begin
             slow_valid = 1'b1;
+            pop = 1'b1;
           end
         end
         REPL_REPLACE: begin
@@ -226,8 +227,9 @@ module zf_repl_seq
             change[slot].tag_id = front_id;
             pending_release = 1'b1;
             pop = 1'b1;
-          end else if (!pending_hit && slot == 0) begin
+          end else if (!pending_hit && slot == 0 && slow_ready) begin
             slow_valid = 1'b1;
+            pop = 1'b1;
           end
         end
         REPL_VICTIM_REFUSED: begin
@@ -254,7 +256,6 @@ module zf_repl_seq
       pending_release = pending_hit && front_kind != REPL_REFERENCE;
       pop = 1'b1;
     end
-    if (slow_started_q && slow_done) pop = 1'b1;
     if (ref_turn) pop = 1'b1;
     ref_valid = (op_turn || ref_turn) && front_kind == REPL_REFERENCE && !pending_hit && pop;
     if (search_run) change[0] = search_change;
@@ -264,7 +265,18 @@ module zf_repl_seq
       (front_kind == REPL_VICTIM_DROPPED ||
        (pending_hit && (front_kind == REPL_REMOVE || front_kind == REPL_REFERENCE)));
 
-  assign slow_id = front_id;
+  // Fetch the words of the removals and replacements among the two oldest
+  // operations, and let the oldest hold the refills once no tick or search
+  // can come before it. The second one's pending-table entry is not looked
+  // up, so the words of a pending victim's eviction can be read in vain.
+  assign fetch_valid[0] = fill_q != '0 && !pending_hit &&
+      (front_kind == REPL_REMOVE || front_kind == REPL_REPLACE);
+  assign fetch_valid[1] = fill_q == QUEUE_W'(2) &&
+      (queue_q[1].op.kind == REPL_REMOVE || queue_q[1].op.kind == REPL_REPLACE);
+  assign fetch_id[0] = front_id;
+  assign fetch_id[1] = queue_q[1].op.tag_id;
+  assign fetch_turn = fetch_valid[0] && queue_q[0].ticks == '0 && !tick_active_q && !search_active;
+  assign front_pop = pop;
   assign lookup_id = front_id;
 
   // Store the tag bits once the insert or replace is carried out
@@ -279,7 +291,6 @@ module zf_repl_seq
       trailing_q <= '0;
       tick_active_q <= 1'b0;
       remaining_q <= '0;
-      slow_started_q <= 1'b0;
       request_seen_q <= 1'b0;
       owed_q <= '0;
     end else begin
@@ -311,8 +322,6 @@ module zf_repl_seq
         request_seen_q <= 1'b1;
         owed_q <= owed - OWED_W'(start_tick && owed != '0);
       end
-      if (slow_valid) slow_started_q <= 1'b1;
-      if (slow_done) slow_started_q <= 1'b0;
     end
   end
 
@@ -350,7 +359,6 @@ module zf_repl_seq
 
   assign ticking = tick_active_q;
 
-  assign idle = fill_q == '0 && !ticks_waiting && !tick_active_q && !slow_busy &&
-      !slow_started_q && offer_fill_q == '0;
+  assign idle = fill_q == '0 && !ticks_waiting && !tick_active_q && offer_fill_q == '0;
 
 endmodule

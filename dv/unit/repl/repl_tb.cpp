@@ -830,10 +830,18 @@ int main(int argc, char** argv) {
     report("tag_bits_errors", ok, why);
   }
 
-  // Ticks, replacements and references back to back, as a miss stream with
-  // set-local evictions and hits sends them; the model follows the engine's
-  // order
-  {
+  // Ticks and replacements back to back, as a miss stream with set-local
+  // evictions sends them, first alone and then with a reference each, as hits
+  // send them; the model follows the engine's order. A miss every four cycles
+  // must leave the engine one cycle of margin.
+  struct ReplaceStream {
+    const char* name;
+    bool references;
+    double limit;
+  };
+  const ReplaceStream replace_streams[] = {{"stream_replace", false, 3.0},
+                                           {"stream_replace_refs", true, 4.0}};
+  for (const ReplaceStream& run : replace_streams) {
     constexpr unsigned kPairs = 1000;
     constexpr uint32_t kMembers = 2000;
     Bench bench;
@@ -842,7 +850,8 @@ int main(int argc, char** argv) {
     std::string why;
     bool ok = true;
     auto& model = bench.model_;
-    std::printf("repl: stream_replace setup\n");
+    const std::string name = run.name;
+    std::printf("repl: %s setup\n", run.name);
     for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
     for (uint32_t id = 0; id < kMembers && ok; id += 3) {
       model.set_referenced(id, true);
@@ -854,7 +863,7 @@ int main(int argc, char** argv) {
     for (unsigned i = 0; i < kPairs; ++i) {
       stream.push_back({kTick, 0});
       stream.push_back({kReplace, uint32_t(rng() % kMembers)});
-      stream.push_back({kReference, uint32_t(rng() % kMembers)});
+      if (run.references) stream.push_back({kReference, uint32_t(rng() % kMembers)});
     }
     std::string stream_why;
     unsigned moves = 0;
@@ -909,10 +918,13 @@ int main(int argc, char** argv) {
     if (ok && offers != moves) {
       ok = false, why = std::to_string(offers) + " offers for " + std::to_string(moves) + " moves";
     }
-    std::printf("repl: %u ticks with a replacement and a reference each in %llu cycles, "
-                "%.2f cycles per tick, %u blocks changed pool\n",
-                kPairs, (unsigned long long)cycles, double(cycles) / kPairs, moves);
-    report("stream_replace_model", ok, why);
+    double rate = double(cycles) / kPairs;
+    std::printf("repl: %u ticks with a replacement%s each in %llu cycles, %.2f cycles per tick "
+                "(limit %.1f), %u blocks changed pool\n",
+                kPairs, run.references ? " and a reference" : "", (unsigned long long)cycles, rate,
+                run.limit, moves);
+    report(name + "_model", ok, why);
+    report(name + "_rate", ok && rate <= run.limit, "measured " + std::to_string(rate));
   }
 
   // Single errors in the next and state words of every member, read by the
