@@ -36,7 +36,7 @@ module zf_repl
   zf_repl_slow_e                                   slow_kind;
   logic                                            ref_valid;
   logic                                            ref_space;
-  logic                                            refs_busy;
+  logic                                            ref_applying;
   logic            [    ERRORS_W-1:0]              corrected;
   logic            [    ERRORS_W-1:0]              uncorrectable;
   zf_tag_id_t                                      damaged_id;
@@ -151,7 +151,7 @@ module zf_repl
       .slow_kind      (slow_kind),
       .ref_valid      (ref_valid),
       .ref_space      (ref_space),
-      .refs_busy      (refs_busy),
+      .ref_applying   (ref_applying),
       .lookup_id      (lookup_id),
       .pending_hit    (pending_hit),
       .pending_pool   (pending_pool),
@@ -237,7 +237,7 @@ module zf_repl
       .ref_valid       (ref_valid),
       .ref_id          (lookup_id),
       .ref_space       (ref_space),
-      .refs_busy       (refs_busy),
+      .ref_applying    (ref_applying),
       .heads           (heads),
       .quiet           (quiet),
       .corrected       (list_corrected),

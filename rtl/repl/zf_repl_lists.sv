@@ -22,7 +22,7 @@ module zf_repl_lists
     input  logic                                          ref_valid,
     input  zf_tag_id_t                                    ref_id,
     output logic                                          ref_space,
-    output logic                                          refs_busy,
+    output logic                                          ref_applying,
     // Heads and occupancy
     output zf_repl_head_t   [     POOLS-1:0]              heads,
     output logic                                          quiet,
@@ -78,6 +78,7 @@ module zf_repl_lists
   // Pool lists
   zf_repl_list_t [POOLS-1:0] list_q;
   logic                      refills_busy;
+  logic                      refs_busy;
 
   // Words of the two oldest operations: asked, in flight for two cycles,
   // then held
@@ -105,6 +106,8 @@ module zf_repl_lists
   logic            [   WORDS-1:0]            read_second;
   logic                                      fetch_state_read;
   logic                                      slow_fetched;
+  logic                                      slow_damaged;
+  logic                                      slow_conflict;
   zf_tag_id_t                                slow_id;
 
   // Reference pipe: two waiting for their state read, then the read in flight
@@ -113,9 +116,15 @@ module zf_repl_lists
   logic                                      ref_read;
   logic            [         1:0]            ref_flight_q;
   zf_tag_id_t      [         1:0]            ref_flight_id_q;
+  logic            [REF_WAIT-1:0]            ref_wait_stale_q;
+  logic            [         1:0]            ref_flight_stale_q;
+  logic            [REF_WAIT-1:0]            ref_wait_written;
+  logic                                      ref_flight_written;
   logic                                      ref_apply;
+  logic                                      ref_write;
   zf_tag_id_t                                ref_apply_id;
   zf_pool_t                                  ref_pool;
+  logic            [   POOLS-1:0]            ref_listed;
   zf_tag_id_t                                link_next;
   zf_repl_prev_t                             link_prev;
   zf_pool_t                                  link_pool;
@@ -186,7 +195,8 @@ module zf_repl_lists
             a_list[pool].tail = list_q[pool].state_pos != '0 ?
                 last_known(a_list[pool].ahead, list_q[pool].state_pos) : '0;
           end else begin
-            a_list[pool].referenced[list_q[pool].state_pos] = state_rsp_data[pool][0];
+            a_list[pool].referenced[list_q[pool].state_pos] = state_rsp_data[pool][0] ||
+                a_list[pool].referenced[list_q[pool].state_pos] || ref_listed[pool];
             a_list[pool].known[list_q[pool].state_pos] = 1'b1;
           end
         end
@@ -224,7 +234,7 @@ module zf_repl_lists
     prev_rd_id = fetch_id[read_second[WORD_PREV]];
     // A waiting reference reads its state word on the slow port ahead of the
     // slow operations
-    fetch_state_read = !(ref_wait_q[0] && !refills_busy);
+    fetch_state_read = !ref_wait_q[0];
     state_rd_valid[SLOW_PORT] = fetch_state_read ? fetch_valid[read_second[WORD_STATE]] &&
         !slow_asked_q[read_second[WORD_STATE]][WORD_STATE] : 1'b1;
     state_rd_id[SLOW_PORT] = fetch_state_read ? fetch_id[read_second[WORD_STATE]] :
@@ -232,11 +242,20 @@ module zf_repl_lists
   end
 
   // Hold the refills once the fetched operation is next, so no refill can
-  // return a link that the operation rewrites. The operation waits for the
-  // refills in flight to return, and takes its last word as it arrives.
+  // return a link that the operation rewrites. The operation waits for a
+  // refill in flight that reads the link ahead of its tag or behind it, or
+  // the state word of an entry that its removal shifts, and for every refill
+  // when a word is damaged. It takes its last word as it arrives.
   assign slow_fetched = (slow_got_q[0] | slow_arrived[0]) == '1;
-  assign slow_hold = refs_busy || (fetch_turn && slow_fetched);
-  assign slow_ready = fetch_turn && slow_fetched && !refills_busy;
+  assign slow_hold = fetch_turn && slow_fetched;
+  assign slow_damaged = state_double || prev_used && prev_double || next_used && next_double;
+  assign slow_conflict = slow_listed &&
+      (list_q[link_pool].next_busy && (slow_found[link_pool] ||
+       link_prev.id == last_known(
+      list_q[link_pool].ahead, list_q[link_pool].filled
+  )) || list_q[link_pool].state_busy && slow_found[link_pool] &&
+      slow_position[link_pool] <= list_q[link_pool].state_pos);
+  assign slow_ready = fetch_turn && slow_fetched && (slow_damaged ? !refills_busy : !slow_conflict);
 
   // Judge only the words the operation uses. A tail's next link can be a word
   // that was never written.
@@ -408,19 +427,6 @@ module zf_repl_lists
       state_wr_data[0] = '0;
     end
 
-    // Set the referenced bit of a member whose state word has arrived
-    if (ref_apply) begin
-      state_wr_valid[0] = 1'b1;
-      state_wr_id[0] = ref_apply_id;
-      state_wr_data[0] = {1'b1, ref_pool, 1'b1};
-      for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_list[ref_pool].filled && n_list[ref_pool].ahead[position] == ref_apply_id) begin
-          n_list[ref_pool].referenced[position] = 1'b1;
-          n_list[ref_pool].known[position] = 1'b1;
-        end
-      end
-    end
-
     for (int unsigned slot = 0; slot < CHANGES; slot++) begin
       source = work[slot].source;
       dest   = work[slot].dest;
@@ -466,6 +472,39 @@ module zf_repl_lists
         end
         n_list[dest].tail  = work[slot].tag_id;
         n_list[dest].count = n_list[dest].count + 1'b1;
+      end
+    end
+
+    // Set the referenced bit of a member whose state word has arrived, unless
+    // a later operation has written the word since the reference was taken.
+    // Later operations saw the bit in the lookahead already.
+    ref_write = ref_apply && !ref_flight_stale_q[1];
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      if (state_wr_valid[slot] && state_wr_id[slot] == ref_apply_id) ref_write = 1'b0;
+    end
+    if (ref_write) begin
+      state_wr_valid[CHANGES-1] = 1'b1;
+      state_wr_id[CHANGES-1] = ref_apply_id;
+      state_wr_data[CHANGES-1] = {1'b1, ref_pool, 1'b1};
+      for (int unsigned position = 0; position < AHEAD; position++) begin
+        if (AHEAD_W'(position) < n_list[ref_pool].filled &&
+            n_list[ref_pool].ahead[position] == ref_apply_id) begin
+          n_list[ref_pool].referenced[position] = 1'b1;
+          n_list[ref_pool].known[position] = 1'b1;
+        end
+      end
+    end
+
+    // Set the bit of a lookahead entry at once when its reference is taken,
+    // so the operations behind the reference see it
+    if (ref_valid) begin
+      for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+        for (int unsigned position = 0; position < AHEAD; position++) begin
+          if (AHEAD_W'(position) < n_list[pool_index].filled &&
+              n_list[pool_index].ahead[position] == ref_id) begin
+            n_list[pool_index].referenced[position] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -579,6 +618,43 @@ module zf_repl_lists
       !state_rsp_double[SLOW_PORT];
   assign ref_space = !ref_wait_q[REF_WAIT-1];
   assign refs_busy = ref_wait_q != '0 || ref_flight_q != '0;
+  assign ref_applying = ref_flight_q[1];
+
+  // A refill that reads the state word of a tag with a reference in the pipe
+  // takes the bit from the reference, because the word may not be written yet
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      ref_listed[pool] = 1'b0;
+      for (int unsigned entry = 0; entry < REF_WAIT; entry++) begin
+        if (ref_wait_q[entry] && !ref_wait_stale_q[entry] &&
+            ref_wait_id_q[entry] == list_q[pool].ahead[list_q[pool].state_pos]) begin
+          ref_listed[pool] = 1'b1;
+        end
+      end
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (ref_flight_q[entry] && !ref_flight_stale_q[entry] &&
+            ref_flight_id_q[entry] == list_q[pool].ahead[list_q[pool].state_pos]) begin
+          ref_listed[pool] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark the references whose state word another operation writes
+  always_comb begin
+    ref_wait_written   = '0;
+    ref_flight_written = '0;
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      for (int unsigned entry = 0; entry < REF_WAIT; entry++) begin
+        if (state_wr_valid[slot] && state_wr_id[slot] == ref_wait_id_q[entry]) begin
+          ref_wait_written[entry] = 1'b1;
+        end
+      end
+      if (state_wr_valid[slot] && state_wr_id[slot] == ref_flight_id_q[0]) begin
+        ref_flight_written = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -613,6 +689,24 @@ module zf_repl_lists
       end
     end
     ref_flight_id_q <= {ref_flight_id_q[0], ref_wait_id_q[0]};
+  end
+
+  always_ff @(posedge clk) begin
+    logic [REF_WAIT-1:0] stale;
+    logic [REF_WAIT-1:0] waiting;
+    stale   = ref_wait_stale_q | ref_wait_written;
+    waiting = ref_wait_q;
+    ref_flight_stale_q <= {ref_flight_stale_q[0] || ref_flight_written, stale[0]};
+    if (ref_read) begin
+      stale   = {1'b0, stale[REF_WAIT-1:1]};
+      waiting = {1'b0, waiting[REF_WAIT-1:1]};
+    end
+    if (ref_valid) begin
+      for (int entry = REF_WAIT - 1; entry >= 0; entry--) begin
+        if (!waiting[entry] && (entry == 0 || waiting[entry-1])) stale[entry] = 1'b0;
+      end
+    end
+    ref_wait_stale_q <= stale;
   end
 
 

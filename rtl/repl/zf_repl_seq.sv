@@ -32,7 +32,7 @@ module zf_repl_seq
     // References that only set the referenced bit
     output logic                          ref_valid,
     input  logic                          ref_space,
-    input  logic                          refs_busy,
+    input  logic                          ref_applying,
     // Pending table lookup of the waiting operation
     output zf_tag_id_t                    lookup_id,
     input  logic                          pending_hit,
@@ -91,8 +91,7 @@ module zf_repl_seq
 
   // Decisions of this cycle
   logic                             run;
-  logic                             run_refs;
-  logic                             ref_turn;
+  int unsigned                      slots;
   logic                             accept_tick;
   logic                             accept_op;
   logic                             pop;
@@ -127,12 +126,10 @@ module zf_repl_seq
   assign backlog_step = accept_tick && (ticks_waiting || tick_active_q);
 
   // Hold the changes while the offer queue cannot take a full cycle of them
-  // While references are in their pipe only further references go on, because
-  // their state words are read before they are written
-  assign run_refs = enable && write_space && offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
-  assign run = run_refs && !refs_busy;
-  assign ref_turn = run_refs && refs_busy && !search_active && fill_q != '0 &&
-      queue_q[0].ticks == '0 && front_kind == REPL_REFERENCE && !pending_hit && ref_space;
+  assign run = enable && write_space && offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
+
+  // Leave the last state write port to a reference that ends in this cycle
+  assign slots = ref_applying ? CHANGES - 1 : CHANGES;
 
   // Start a search only after the ticks that waited when it was asked for
   assign owed = request_seen_q ? owed_q : ticks_total;
@@ -167,7 +164,7 @@ module zf_repl_seq
           blocked = 1'b1;
         end else if (!heads[pool].referenced && pool == 0) begin
           remaining_next[pool] = 1'b0;
-        end else if (slot < CHANGES) begin
+        end else if (slot < slots) begin
           if (heads[pool].referenced)
             dest = pool == POOLS - 1 ? zf_pool_t'(pool) : zf_pool_t'(pool + 1);
           else dest = zf_pool_t'(pool - 1);
@@ -198,7 +195,7 @@ module zf_repl_seq
     if (op_turn) begin
       unique case (front_kind)
         REPL_INSERT: begin
-          if (slot < CHANGES) begin
+          if (slot < slots) begin
             change[slot].valid = 1'b1;
             change[slot].append = 1'b1;
             change[slot].tag_id = front_id;
@@ -214,20 +211,20 @@ module zf_repl_seq
           if (pending_hit) begin
             pending_release = 1'b1;
             pop = 1'b1;
-          end else if (slot == 0 && slow_ready) begin
+          end else if (slot == 0 && slow_ready && !ref_applying) begin
             slow_valid = 1'b1;
             pop = 1'b1;
           end
         end
         REPL_REPLACE: begin
           slow_kind = SLOW_REPLACE;
-          if (pending_hit && slot < CHANGES) begin
+          if (pending_hit && slot < slots) begin
             change[slot].valid = 1'b1;
             change[slot].append = 1'b1;
             change[slot].tag_id = front_id;
             pending_release = 1'b1;
             pop = 1'b1;
-          end else if (!pending_hit && slot == 0 && slow_ready) begin
+          end else if (!pending_hit && slot == 0 && slow_ready && !ref_applying) begin
             slow_valid = 1'b1;
             pop = 1'b1;
           end
@@ -235,7 +232,7 @@ module zf_repl_seq
         REPL_VICTIM_REFUSED: begin
           if (!pending_hit) begin
             pop = 1'b1;
-          end else if (slot < CHANGES) begin
+          end else if (slot < slots) begin
             change[slot].valid = 1'b1;
             change[slot].append = 1'b1;
             change[slot].dest = pending_pool;
@@ -256,8 +253,7 @@ module zf_repl_seq
       pending_release = pending_hit && front_kind != REPL_REFERENCE;
       pop = 1'b1;
     end
-    if (ref_turn) pop = 1'b1;
-    ref_valid = (op_turn || ref_turn) && front_kind == REPL_REFERENCE && !pending_hit && pop;
+    ref_valid = op_turn && front_kind == REPL_REFERENCE && !pending_hit && pop;
     if (search_run) change[0] = search_change;
   end
 

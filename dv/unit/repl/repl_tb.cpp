@@ -1146,6 +1146,150 @@ int main(int argc, char** argv) {
     report("reference_stream", ok && rate < 2.0, ok ? "measured " + std::to_string(rate) : why);
   }
 
+  // Every kind of operation back to back in random order, with victim
+  // searches, so removals, replacements and references overlap ticks,
+  // refills and each other; the model follows the order in which the engine
+  // takes the operations
+  for (unsigned seed : {51u, 52u, 53u}) {
+    constexpr unsigned kOps = 6000;
+    constexpr uint32_t kMembers = 600;
+    const std::string name = "stream_mixed_" + std::to_string(seed);
+    Bench bench;
+    bench.reset();
+    std::mt19937 rng(seed);
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    std::printf("repl: %s, %u operations\n", name.c_str(), kOps);
+    for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    uint32_t fresh = kMembers;
+    std::deque<std::pair<unsigned, uint32_t>> stream;
+    std::deque<int64_t> expected_victims;
+    std::string stream_why;
+    bool accepted = false;
+    bool reclaim_done = false;
+    unsigned victims = 0;
+    auto* r = bench.root();
+    auto pending_erase = [&](uint32_t id) {
+      for (auto it = bench.pending_.begin(); it != bench.pending_.end(); ++it) {
+        if (it->first == id) {
+          bench.pending_.erase(it);
+          return true;
+        }
+      }
+      return false;
+    };
+    bench.observer_ = [&]() {
+      auto* dut = bench.dut_.get();
+      accepted = dut->op_valid && dut->op_ready;
+      reclaim_done = dut->reclaim_valid && dut->reclaim_ready;
+      if (r->ENGINE(u_seq__DOT__start_tick)) {
+        std::vector<uint32_t> moved;
+        model.tick(moved);
+      }
+      if (r->ENGINE(u_seq__DOT__search_start)) {
+        std::vector<uint32_t> moved;
+        auto picked = model.pick_victim([](uint32_t) { return false; }, moved);
+        expected_victims.push_back(picked ? int64_t(*picked) : -1);
+      }
+      if (r->ENGINE(u_seq__DOT__pop)) {
+        unsigned kind = r->ENGINE(u_seq__DOT__front_kind);
+        uint32_t id = r->ENGINE(u_seq__DOT__front_id);
+        bool pending = pending_erase(id);
+        if (kind == kInsert) {
+          model.insert_tail(id, 0);
+        } else if (kind == kRemove) {
+          model.remove(id);
+        } else if (kind == kReplace) {
+          model.remove(id);
+          model.insert_tail(id, 0);
+        } else if (kind == kReference) {
+          if (pending) bench.pending_.push_back({id, 0});
+          else if (model.member(id)) model.set_referenced(id, true);
+        } else {
+          stream_why = "unexpected operation kind " + std::to_string(kind);
+        }
+      }
+      if (dut->victim_valid && dut->victim_ready) {
+        uint32_t got = victim_id(dut->victim);
+        while (!expected_victims.empty() && expected_victims.front() < 0) {
+          expected_victims.pop_front();
+        }
+        if (expected_victims.empty() || expected_victims.front() != int64_t(got)) {
+          stream_why = "victim " + std::to_string(got) + " not the model's";
+        } else {
+          expected_victims.pop_front();
+        }
+        bench.pending_.push_back({got, victim_pool(dut->victim)});
+        ++victims;
+      }
+    };
+    // Draw the operations as they are sent. Removals and replacements take
+    // members behind the first eight of their pool, so no search picks them
+    // while they wait: one that reaches the engine in the cycle after its
+    // tag's pick releases the pending entry of the victim being handed out.
+    auto draw = [&]() -> std::pair<unsigned, uint32_t> {
+      unsigned choice = rng() % 100;
+      uint32_t member = bench.random_member(rng);
+      if (member != Pools::kNone && choice >= 40 && choice < 64) {
+        auto list = model.contents(unsigned(model.pool_of(member)));
+        if (std::find(list.begin(), list.begin() + std::min<size_t>(8, list.size()), member) !=
+            list.begin() + std::min<size_t>(8, list.size())) {
+          return {kTick, 0};
+        }
+      }
+      if (choice < 25) return {kTick, 0};
+      if (choice < 40 || member == Pools::kNone) return {kInsert, fresh++};
+      if (choice < 52) return {kRemove, member};
+      if (choice < 64) return {kReplace, member};
+      if (choice < 70 && model.size(0) != 0) return {kReference, model.contents(0).front()};
+      return {kReference, member};
+    };
+    uint64_t start = bench.cycles_;
+    bool holding = false;
+    bool reclaim_gap = false;
+    bool asking = false;
+    unsigned sent = 0;
+    bench.dut_->victim_ready = 1;
+    while (ok && stream_why.empty() && bench.cycles_ < start + 20ull * kOps) {
+      auto* dut = bench.dut_.get();
+      if (!holding && sent < kOps) {
+        auto next = draw();
+        dut->op = bench.op_word(next.first, next.second);
+        holding = true;
+      }
+      dut->op_valid = holding;
+      // Ask for a victim now and then while the pending table has room, and
+      // hold the request until it is answered
+      if (!asking && !reclaim_gap && sent < kOps && bench.pending_.size() < 6) {
+        asking = rng() % 16 == 0;
+      }
+      dut->reclaim_valid = asking;
+      bench.cycle();
+      reclaim_gap = reclaim_done;
+      if (reclaim_done) asking = false;
+      if (accepted) holding = false, ++sent;
+      // Evict a pending victim now and then, as the write stage does
+      if (!holding && !bench.pending_.empty() && rng() % 4 == 0) {
+        dut->op = bench.op_word(kRemove, bench.pending_.front().first);
+        holding = true;
+        --sent;
+      }
+      if (sent >= kOps && !holding && !asking) break;
+    }
+    bench.dut_->op_valid = 0;
+    bench.dut_->reclaim_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle after the stream";
+    bench.observer_ = nullptr;
+    if (ok && !stream_why.empty()) ok = false, why = stream_why;
+    if (ok && sent < kOps) ok = false, why = "stream not taken";
+    if (ok) ok = bench.compare(&why);
+    std::printf("repl: %s took %llu cycles with %u victims\n", name.c_str(),
+                (unsigned long long)(bench.cycles_ - start), victims);
+    report(name, ok, why);
+  }
+
   // Streamed ticks and inserts with victim picks: the model follows the engine's
   // order of ticks, inserts and searches, and the rate must reach one pair per
   // four cycles, first with a victim every fourth pair, then with one per pair
