@@ -54,6 +54,8 @@ module zf_repl_ram_group
   logic       [TAG_BANKS-1:0][CODE_W-1:0]             bank_rdata;
   logic       [TAG_BANKS-1:0]                         bank_read;
   logic       [TAG_BANKS-1:0]                         drain;
+  logic                                               data_enable;
+  logic                                               data_clk;
 
   logic       [    READS-1:0]                         rd_blocked;
   logic       [    READS-1:0]                         read_q;
@@ -99,7 +101,7 @@ module zf_repl_ram_group
     end
   end
 
-  // Move the stage into the queues behind the drained entries
+  // Count the queued writes
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       stage_valid_q <= '0;
@@ -109,20 +111,10 @@ module zf_repl_ram_group
       stage_valid_q <= wr_valid;
       fill = fill_q;
       for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
-        if (drain[bank]) begin
-          for (int unsigned entry = 0; entry + 1 < DEPTH; entry++) begin
-            queue_row_q[bank][entry]  <= queue_row_q[bank][entry+1];
-            queue_data_q[bank][entry] <= queue_data_q[bank][entry+1];
-          end
-          fill[bank] = fill[bank] - 1'b1;
-        end
+        if (drain[bank]) fill[bank] = fill[bank] - 1'b1;
       end
       for (int unsigned write = 0; write < WRITES; write++) begin
         if (stage_valid_q[write]) begin
-          queue_row_q[stage_id_q[write][TAG_BANK_W-1:0]][fill[stage_id_q[write][TAG_BANK_W-1:0]]] <=
-              stage_id_q[write][TAG_ID_W-1:TAG_BANK_W];
-          queue_data_q[stage_id_q[write][TAG_BANK_W-1:0]][fill[stage_id_q[write][TAG_BANK_W-1:0]]] <=
-              stage_data_q[write];
           fill[stage_id_q[write][TAG_BANK_W-1:0]] = fill[stage_id_q[write][TAG_BANK_W-1:0]] + 1'b1;
         end
       end
@@ -130,7 +122,38 @@ module zf_repl_ram_group
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Clock the stage and the queues only while the group has writes
+  assign data_enable = wr_valid != '0 || stage_valid_q != '0 || drain != '0;
+
+  zf_clock_gate u_data_gate (
+      .clk_i        (clk),
+      .enable_i     (data_enable),
+      .test_enable_i(1'b0),
+      .clk_o        (data_clk)
+  );
+
+  // Move the stage into the queues behind the drained entries
+  always_ff @(posedge data_clk) begin
+    logic [TAG_BANKS-1:0][FILL_W-1:0] fill;
+    fill = fill_q;
+    for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+      if (drain[bank]) begin
+        for (int unsigned entry = 0; entry + 1 < DEPTH; entry++) begin
+          queue_row_q[bank][entry]  <= queue_row_q[bank][entry+1];
+          queue_data_q[bank][entry] <= queue_data_q[bank][entry+1];
+        end
+        fill[bank] = fill[bank] - 1'b1;
+      end
+    end
+    for (int unsigned write = 0; write < WRITES; write++) begin
+      if (stage_valid_q[write]) begin
+        queue_row_q[stage_id_q[write][TAG_BANK_W-1:0]][fill[stage_id_q[write][TAG_BANK_W-1:0]]] <=
+            stage_id_q[write][TAG_ID_W-1:TAG_BANK_W];
+        queue_data_q[stage_id_q[write][TAG_BANK_W-1:0]][fill[stage_id_q[write][TAG_BANK_W-1:0]]] <=
+            stage_data_q[write];
+        fill[stage_id_q[write][TAG_BANK_W-1:0]] = fill[stage_id_q[write][TAG_BANK_W-1:0]] + 1'b1;
+      end
+    end
     stage_id_q   <= wr_id;
     stage_data_q <= wr_data;
   end
