@@ -740,12 +740,25 @@ searches that its own reservation causes, and later ticks wait behind the
 search. Once started, a search runs to its end before any other operation
 continues.
 
-A reference reads only the tag's state word and writes it back with the bit
-set, so references follow each other at one per cycle. While references are
-in flight no other operation starts, because each one's state word is read
-before it is written. A reference to a word whose earlier write still waits is
-held back until that write is done. A removal or a replacement reads the
-tag's links as well and takes four cycles.
+A reference sets the tag's bit at once among the IDs held behind the heads,
+then reads the tag's state word and writes it back with the bit set, so
+references follow each other at one per cycle and the operations behind them
+go on while they are in flight. A reference drops its write when another
+operation writes the same state word in the meantime, because that operation
+already saw the bit. A refill that reads the state word of a tag with a
+reference in flight takes the bit from the reference. A reference to a word
+whose earlier write still waits is held back until that write is done. In the
+cycle in which a reference writes its word, the other operations use only one
+of the two state write ports.
+
+A removal or a replacement needs the tag's state word and both links. These
+words are read while the operation is one of the two oldest in the queue, and
+a word is read again when another operation writes it meanwhile, so the
+operation itself takes one cycle. Once it is the next operation and its words
+are in, the refills of all pools are held. It waits for a refill in flight
+that reads the link ahead of its tag or behind it, or the state word of an
+entry that the removal shifts, and for every refill when one of its words is
+damaged.
 
 The engine never drops an offer. It holds its list changes while its own offer
 queue is nearly full, so the offers wait instead. Only the recompression queue
@@ -1282,12 +1295,14 @@ banks have one write port each and at least one bank per push port, so
 consecutive pushes never share a bank. The replay queue (16 entries) is the only one at
 the full size.
 
-A macro is enabled only in a cycle in which it is read or written. Two
+A macro is enabled only in a cycle in which it is read or written. These
 datapath register groups sit behind a clock gate (``zf_clock_gate``): the
 registers of each walker, whose gate is open only while the walker is busy or
-is being started or parked, and the access and write data registers of each
-data-array bank, whose gate is open only for a grant or a write-back. Both are
-closed in the idle state described in Background work. The other register
+is being started or parked, the access and write data registers of each
+data-array bank, whose gate is open only for a grant or a write-back, and the
+write stage and write queues of each replacement link and state RAM, whose
+gate is open only while a write arrives, is staged or drains. All are closed
+in the idle state described in Background work. The other register
 groups load only with an enable and are not gated yet.
 
 
