@@ -79,6 +79,8 @@ module zf_repl_lists
   zf_repl_list_t [POOLS-1:0] list_q;
   logic                      refills_busy;
   logic                      refs_busy;
+  logic                      words_clk;
+  logic                      ref_clk;
 
   // Words of the two oldest operations: asked, in flight for two cycles,
   // then held
@@ -585,7 +587,15 @@ module zf_repl_lists
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Clock the fetched words only as they arrive or move up
+  zf_clock_gate u_words_gate (
+      .clk_i        (clk),
+      .enable_i     (slow_arrived != '0 || front_pop),
+      .test_enable_i(1'b0),
+      .clk_o        (words_clk)
+  );
+
+  always_ff @(posedge words_clk) begin
     words_t [FETCHES-1:0] words;
     words = words_q;
     for (int unsigned entry = 0; entry < FETCHES; entry++) begin
@@ -674,7 +684,15 @@ module zf_repl_lists
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Clock the reference IDs only while references are taken or in the pipe
+  zf_clock_gate u_ref_gate (
+      .clk_i        (clk),
+      .enable_i     (ref_valid || refs_busy),
+      .test_enable_i(1'b0),
+      .clk_o        (ref_clk)
+  );
+
+  always_ff @(posedge ref_clk) begin
     logic [REF_WAIT-1:0] waiting;
     waiting = ref_wait_q;
     if (ref_read) begin

@@ -25,22 +25,23 @@ module zf_repl_pending
     output logic        empty
 );
 
-  logic            [PENDING_VICTIMS-1:0] valid_q;
-  zf_tag_id_t      [PENDING_VICTIMS-1:0] id_q;
-  zf_pool_t        [PENDING_VICTIMS-1:0] pool_q;
+  logic       [PENDING_VICTIMS-1:0] valid_q;
+  zf_tag_id_t [PENDING_VICTIMS-1:0] id_q;
+  zf_pool_t   [PENDING_VICTIMS-1:0] pool_q;
   localparam int unsigned HELD = 2;
   localparam int unsigned HELD_W = $clog2(HELD + 1);
 
-  logic                                  load_q;
-  zf_tag_id_t                            load_id_q;
-  zf_pool_t                              load_pool_q;
-  zf_pending_idx_t                       load_index_q;
-  zf_victim_t      [          HELD-1:0]  held_q;
-  logic            [        HELD_W-1:0]  held_count_q;
-  logic                                  victim_fire;
-  zf_pending_idx_t                       hit_index;
-  zf_pending_idx_t                       free_index;
-  logic                                  free;
+  logic                         load_q;
+  zf_tag_id_t                   load_id_q;
+  zf_pool_t                     load_pool_q;
+  zf_pending_idx_t              load_index_q;
+  zf_victim_t      [  HELD-1:0] held_q;
+  logic            [HELD_W-1:0] held_count_q;
+  logic                         victim_fire;
+  zf_pending_idx_t              hit_index;
+  zf_pending_idx_t              free_index;
+  logic                         free;
+  logic                         entry_clk;
 
   // Find the tag and the lowest free entry
   always_comb begin
@@ -81,7 +82,15 @@ module zf_repl_pending
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Clock the entries only for a pick, a victim load or a handover
+  zf_clock_gate u_entry_gate (
+      .clk_i        (clk),
+      .enable_i     (pick || load_q || victim_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (entry_clk)
+  );
+
+  always_ff @(posedge entry_clk) begin
     logic [HELD_W-1:0] count;
     if (pick) begin
       id_q[free_index] <= pick_id;

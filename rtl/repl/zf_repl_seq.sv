@@ -103,6 +103,8 @@ module zf_repl_seq
   // Offer queue
   zf_repl_move_t [      OFFERS-1:0] offers_q;
   logic          [OFFER_FILL_W-1:0] offer_fill_q;
+  logic          [     CHANGES-1:0] offer_new;
+  logic                             offer_clk;
 
   // Look at the oldest operation and the ticks ahead of it
   assign front_kind = queue_q[0].op.kind;
@@ -322,30 +324,53 @@ module zf_repl_seq
   end
 
   // Offer every block that lands in another pool
+  always_comb begin
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      offer_new[slot] = change[slot].valid && change[slot].unlink && change[slot].append &&
+          change[slot].dest != change[slot].source;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       offer_fill_q <= '0;
     end else begin
       logic [OFFER_FILL_W-1:0] fill;
       fill = offer_fill_q;
-      if (offer_pop[1]) begin
-        for (int unsigned entry = 0; entry + 2 < OFFERS; entry++)
-        offers_q[entry] <= offers_q[entry+2];
-        fill = fill - OFFER_FILL_W'(2);
-      end else if (offer_pop[0]) begin
-        for (int unsigned entry = 0; entry + 1 < OFFERS; entry++)
-        offers_q[entry] <= offers_q[entry+1];
-        fill = fill - 1'b1;
-      end
-      for (int unsigned slot = 0; slot < CHANGES; slot++) begin
-        if (change[slot].valid && change[slot].unlink && change[slot].append &&
-            change[slot].dest != change[slot].source) begin
-          offers_q[fill].tag_id <= change[slot].tag_id;
-          offers_q[fill].pool   <= change[slot].dest;
-          fill = fill + 1'b1;
-        end
-      end
+      if (offer_pop[1]) fill = fill - OFFER_FILL_W'(2);
+      else if (offer_pop[0]) fill = fill - 1'b1;
+      for (int unsigned slot = 0; slot < CHANGES; slot++)
+      fill = fill + OFFER_FILL_W'(offer_new[slot]);
       offer_fill_q <= fill;
+    end
+  end
+
+  // Clock the offer queue only while offers enter or leave
+  zf_clock_gate u_offer_gate (
+      .clk_i        (clk),
+      .enable_i     (offer_pop[0] || offer_new != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (offer_clk)
+  );
+
+  always_ff @(posedge offer_clk) begin
+    logic [OFFER_FILL_W-1:0] fill;
+    fill = offer_fill_q;
+    if (offer_pop[1]) begin
+      for (int unsigned entry = 0; entry + 2 < OFFERS; entry++)
+      offers_q[entry] <= offers_q[entry+2];
+      fill = fill - OFFER_FILL_W'(2);
+    end else if (offer_pop[0]) begin
+      for (int unsigned entry = 0; entry + 1 < OFFERS; entry++)
+      offers_q[entry] <= offers_q[entry+1];
+      fill = fill - 1'b1;
+    end
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      if (offer_new[slot]) begin
+        offers_q[fill].tag_id <= change[slot].tag_id;
+        offers_q[fill].pool   <= change[slot].dest;
+        fill = fill + 1'b1;
+      end
     end
   end
 

@@ -61,6 +61,7 @@ module zf_repl_tags
   zf_offer_t     [OUTPUTS-1:0]             out_q;
   logic          [  OUT_W-1:0]             out_count_q;
   logic                                    out_pop;
+  logic                                    out_clk;
 
   // Split the tag bits into two RAMs by the low bit of the tag ID. The victim
   // read takes its half in a search step, and the two oldest offers read the
@@ -147,21 +148,33 @@ module zf_repl_tags
     if (!rst_n || clear) begin
       out_count_q <= '0;
     end else begin
-      logic [OUT_W-1:0] count;
-      count = out_count_q;
-      if (out_pop) begin
-        for (int unsigned entry = 0; entry + 1 < OUTPUTS; entry++) out_q[entry] <= out_q[entry+1];
-        count = count - 1'b1;
+      out_count_q <= out_count_q - OUT_W'(out_pop) + OUT_W'(offer_read_q[0]) +
+          OUT_W'(offer_read_q[1]);
+    end
+  end
+
+  // Clock the queue only while offers enter or leave
+  zf_clock_gate u_out_gate (
+      .clk_i        (clk),
+      .enable_i     (out_pop || offer_read_q != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    logic [OUT_W-1:0] count;
+    count = out_count_q;
+    if (out_pop) begin
+      for (int unsigned entry = 0; entry + 1 < OUTPUTS; entry++) out_q[entry] <= out_q[entry+1];
+      count = count - 1'b1;
+    end
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      if (offer_read_q[slot]) begin
+        out_q[count].tag_id <= read_offer_q[slot].tag_id;
+        out_q[count].tag <= decoded[read_offer_q[slot].tag_id[0]];
+        out_q[count].pool <= read_offer_q[slot].pool;
+        count = count + 1'b1;
       end
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        if (offer_read_q[slot]) begin
-          out_q[count].tag_id <= read_offer_q[slot].tag_id;
-          out_q[count].tag <= decoded[read_offer_q[slot].tag_id[0]];
-          out_q[count].pool <= read_offer_q[slot].pool;
-          count = count + 1'b1;
-        end
-      end
-      out_count_q <= count;
     end
   end
 
