@@ -110,6 +110,9 @@ module zf_repl_lists
   logic                                      slow_fetched;
   logic                                      slow_damaged;
   logic                                      slow_conflict;
+  zf_tag_id_t                                slow_last;
+  logic                                      next_conflict;
+  logic                                      state_conflict;
   zf_tag_id_t                                slow_id;
 
   // Reference pipe: two waiting for their state read, then the read in flight
@@ -251,12 +254,12 @@ module zf_repl_lists
   assign slow_fetched = (slow_got_q[0] | slow_arrived[0]) == '1;
   assign slow_hold = fetch_turn && slow_fetched;
   assign slow_damaged = state_double || prev_used && prev_double || next_used && next_double;
-  assign slow_conflict = slow_listed &&
-      (list_q[link_pool].next_busy && (slow_found[link_pool] ||
-       link_prev.id == last_known(
-      list_q[link_pool].ahead, list_q[link_pool].filled
-  )) || list_q[link_pool].state_busy && slow_found[link_pool] &&
-      slow_position[link_pool] <= list_q[link_pool].state_pos);
+  assign slow_last = last_known(list_q[link_pool].ahead, list_q[link_pool].filled);
+  assign next_conflict = list_q[link_pool].next_busy &&
+      (slow_found[link_pool] || link_prev.id == slow_last);
+  assign state_conflict = list_q[link_pool].state_busy && slow_found[link_pool] &&
+      slow_position[link_pool] <= list_q[link_pool].state_pos;
+  assign slow_conflict = slow_listed && (next_conflict || state_conflict);
   assign slow_ready = fetch_turn && slow_fetched && (slow_damaged ? !refills_busy : !slow_conflict);
 
   // Judge only the words the operation uses. A tail's next link can be a word
