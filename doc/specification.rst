@@ -795,7 +795,9 @@ the pause too.
 
 A picked victim leaves its pool and waits in the pending-victim table until its
 eviction passes the tag pipeline. It enters the table in the cycle of the pick
-and is handed on one cycle later, once its tag bits have been read. Set-local victim choice and recompression
+and is handed on one cycle later, once its tag bits have been read. A removal
+or replacement of the same tag that the engine carries out in between
+releases the entry, and the victim is not handed on. Set-local victim choice and recompression
 starts skip pending victims. The eviction carries the victim's tag bits, and
 the write stage drops it if the entry is invalid or holds another block. A
 refused eviction (busy victim, no write-back slot, full table, address in the

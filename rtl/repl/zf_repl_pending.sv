@@ -42,6 +42,8 @@ module zf_repl_pending
   zf_pending_idx_t              free_index;
   logic                         free;
   logic                         entry_clk;
+  zf_victim_t      [  HELD-1:0] held_next;
+  logic            [HELD_W-1:0] held_next_count;
 
   // Find the tag and the lowest free entry
   always_comb begin
@@ -68,6 +70,27 @@ module zf_repl_pending
   assign space = free && HELD_W'(load_q) + held_count_q < HELD_W'(HELD);
   assign victim_fire = held_count_q != '0 && victim_ready;
 
+  // Drop a victim not yet handed on whose entry is released, because an
+  // eviction or a replacement from its set has taken the block meanwhile
+  always_comb begin
+    held_next = held_q;
+    held_next_count = '0;
+    for (int unsigned entry = 0; entry < HELD; entry++) begin
+      if (HELD_W'(entry) < held_count_q && !(entry == 0 && victim_fire) &&
+          !(release_hit && held_q[entry].pending == hit_index)) begin
+        held_next[held_next_count] = held_q[entry];
+        held_next_count = held_next_count + 1'b1;
+      end
+    end
+    if (load_q && !(release_hit && load_index_q == hit_index)) begin
+      held_next[held_next_count].tag_id = load_id_q;
+      held_next[held_next_count].tag = pick_tag;
+      held_next[held_next_count].pool = load_pool_q;
+      held_next[held_next_count].pending = load_index_q;
+      held_next_count = held_next_count + 1'b1;
+    end
+  end
+
   // Enter the pick at once and hand it on once its tag bits are read
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -78,20 +101,19 @@ module zf_repl_pending
       if (release_hit) valid_q[hit_index] <= 1'b0;
       if (pick) valid_q[free_index] <= 1'b1;
       load_q <= pick;
-      held_count_q <= held_count_q + HELD_W'(load_q) - HELD_W'(victim_fire);
+      held_count_q <= held_next_count;
     end
   end
 
-  // Clock the entries only for a pick, a victim load or a handover
+  // Clock the entries only for a pick, a victim load, a handover or a release
   zf_clock_gate u_entry_gate (
       .clk_i        (clk),
-      .enable_i     (pick || load_q || victim_fire),
+      .enable_i     (pick || load_q || victim_fire || release_hit),
       .test_enable_i(1'b0),
       .clk_o        (entry_clk)
   );
 
   always_ff @(posedge entry_clk) begin
-    logic [HELD_W-1:0] count;
     if (pick) begin
       id_q[free_index] <= pick_id;
       pool_q[free_index] <= pick_pool;
@@ -99,17 +121,7 @@ module zf_repl_pending
       load_pool_q <= pick_pool;
       load_index_q <= free_index;
     end
-    count = held_count_q;
-    if (victim_fire) begin
-      held_q[0] <= held_q[1];
-      count = count - 1'b1;
-    end
-    if (load_q) begin
-      held_q[count].tag_id <= load_id_q;
-      held_q[count].tag <= pick_tag;
-      held_q[count].pool <= load_pool_q;
-      held_q[count].pending <= load_index_q;
-    end
+    held_q <= held_next;
   end
 
   assign victim_valid = held_count_q != '0;

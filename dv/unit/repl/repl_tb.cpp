@@ -1170,6 +1170,7 @@ int main(int argc, char** argv) {
     bool accepted = false;
     bool reclaim_done = false;
     unsigned victims = 0;
+    unsigned taken_back = 0;
     auto* r = bench.root();
     auto pending_erase = [&](uint32_t id) {
       for (auto it = bench.pending_.begin(); it != bench.pending_.end(); ++it) {
@@ -1193,10 +1194,28 @@ int main(int argc, char** argv) {
         auto picked = model.pick_victim([](uint32_t) { return false; }, moved);
         expected_victims.push_back(picked ? int64_t(*picked) : -1);
       }
+      if (dut->victim_valid && dut->victim_ready) {
+        uint32_t got = victim_id(dut->victim);
+        while (!expected_victims.empty() && expected_victims.front() < 0) {
+          expected_victims.pop_front();
+        }
+        if (expected_victims.empty() || expected_victims.front() != int64_t(got)) {
+          stream_why = "victim " + std::to_string(got) + " not the model's";
+        } else {
+          expected_victims.pop_front();
+        }
+        bench.pending_.push_back({got, victim_pool(dut->victim)});
+        ++victims;
+      }
       if (r->ENGINE(u_seq__DOT__pop)) {
         unsigned kind = r->ENGINE(u_seq__DOT__front_kind);
         uint32_t id = r->ENGINE(u_seq__DOT__front_id);
         bool pending = pending_erase(id);
+        // A victim not handed on yet is taken back by its tag's removal
+        if (!pending && (kind == kRemove || kind == kReplace)) {
+          auto it = std::find(expected_victims.begin(), expected_victims.end(), int64_t(id));
+          if (it != expected_victims.end()) expected_victims.erase(it), ++taken_back;
+        }
         if (kind == kInsert) {
           model.insert_tail(id, 0);
         } else if (kind == kRemove) {
@@ -1211,34 +1230,13 @@ int main(int argc, char** argv) {
           stream_why = "unexpected operation kind " + std::to_string(kind);
         }
       }
-      if (dut->victim_valid && dut->victim_ready) {
-        uint32_t got = victim_id(dut->victim);
-        while (!expected_victims.empty() && expected_victims.front() < 0) {
-          expected_victims.pop_front();
-        }
-        if (expected_victims.empty() || expected_victims.front() != int64_t(got)) {
-          stream_why = "victim " + std::to_string(got) + " not the model's";
-        } else {
-          expected_victims.pop_front();
-        }
-        bench.pending_.push_back({got, victim_pool(dut->victim)});
-        ++victims;
-      }
     };
-    // Draw the operations as they are sent. Removals and replacements take
-    // members behind the first eight of their pool, so no search picks them
-    // while they wait: one that reaches the engine in the cycle after its
-    // tag's pick releases the pending entry of the victim being handed out.
+    // Draw the operations as they are sent. A removal or replacement can
+    // reach the engine after a search has picked its tag, and then takes the
+    // victim back if it has not been handed on yet.
     auto draw = [&]() -> std::pair<unsigned, uint32_t> {
       unsigned choice = rng() % 100;
       uint32_t member = bench.random_member(rng);
-      if (member != Pools::kNone && choice >= 40 && choice < 64) {
-        auto list = model.contents(unsigned(model.pool_of(member)));
-        if (std::find(list.begin(), list.begin() + std::min<size_t>(8, list.size()), member) !=
-            list.begin() + std::min<size_t>(8, list.size())) {
-          return {kTick, 0};
-        }
-      }
       if (choice < 25) return {kTick, 0};
       if (choice < 40 || member == Pools::kNone) return {kInsert, fresh++};
       if (choice < 52) return {kRemove, member};
@@ -1285,8 +1283,8 @@ int main(int argc, char** argv) {
     if (ok && !stream_why.empty()) ok = false, why = stream_why;
     if (ok && sent < kOps) ok = false, why = "stream not taken";
     if (ok) ok = bench.compare(&why);
-    std::printf("repl: %s took %llu cycles with %u victims\n", name.c_str(),
-                (unsigned long long)(bench.cycles_ - start), victims);
+    std::printf("repl: %s took %llu cycles with %u victims, %u taken back before handover\n",
+                name.c_str(), (unsigned long long)(bench.cycles_ - start), victims, taken_back);
     report(name, ok, why);
   }
 
