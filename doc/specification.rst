@@ -284,11 +284,19 @@ Replacement state
 -----------------
 
 The replacement engine keeps, per tag ID, a next link and a previous link
-(each a tag ID with its own code, in two RAMs of four banks selected by the
-tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
-an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
-word names no pool. A picked victim and a removed tag get a cleared word, so a
+(each with its own code, in two RAMs of four banks selected by the tag ID's
+low two bits) and a state word {member, pool[1:0], referenced} with an (8,4)
+code. The member bit is set while the tag is in a pool, and a cleared word
+names no pool. A picked victim and a removed tag get a cleared word, so a
 later operation on a tag that is in no pool never follows its stale links.
+
+Each pool has a 4-bit generation, which advances whenever the pool is cut at
+a damaged word (see Errors). Every append writes the previous link together
+with the generation of the pool it enters, even into an empty pool. A tag
+whose state word names a pool is listed in it when it is one of the IDs held
+behind the head, the tail, or carries the pool's current generation. A member
+lost behind a cut carries an older one. The generation wraps after 16 cuts of
+one pool, after which a member lost 16 cuts earlier is taken as listed again.
 
 The engine also keeps the tag bits of every tag ID with their own SECDED code,
 in two RAMs with one read and one write port each, selected by the tag ID's
@@ -338,9 +346,12 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
    * - Pointer RAM
      - (22,16) per pointer
      - one pointer
-   * - Pool next and prev RAMs
+   * - Pool next RAM
      - (21,15)
      - one link
+   * - Pool prev RAM
+     - (25,19)
+     - {generation, link}
    * - Pool state RAM
      - (8,4)
      - {member, pool, referenced}
@@ -727,12 +738,25 @@ searches that its own reservation causes, and later ticks wait behind the
 search. Once started, a search runs to its end before any other operation
 continues.
 
-A reference reads only the tag's state word and writes it back with the bit
-set, so references follow each other at one per cycle. While references are
-in flight no other operation starts, because each one's state word is read
-before it is written. A reference to a word whose earlier write still waits is
-held back until that write is done. A removal or a replacement reads the
-tag's links as well and takes four cycles.
+A reference sets the tag's bit at once among the IDs held behind the heads,
+then reads the tag's state word and writes it back with the bit set, so
+references follow each other at one per cycle and the operations behind them
+go on while they are in flight. A reference drops its write when another
+operation writes the same state word in the meantime, because that operation
+already saw the bit. A refill that reads the state word of a tag with a
+reference in flight takes the bit from the reference. A reference to a word
+whose earlier write still waits is held back until that write is done. In the
+cycle in which a reference writes its word, the other operations use only one
+of the two state write ports.
+
+A removal or a replacement needs the tag's state word and both links. These
+words are read while the operation is one of the two oldest in the queue, and
+a word is read again when another operation writes it meanwhile, so the
+operation itself takes one cycle. Once it is the next operation and its words
+are in, the refills of all pools are held. It waits for a refill in flight
+that reads the link ahead of its tag or behind it, or the state word of an
+entry that the removal shifts, and for every refill when one of its words is
+damaged.
 
 The engine never drops an offer. It holds its list changes while its own offer
 queue is nearly full, so the offers wait instead. Only the recompression queue
@@ -771,7 +795,9 @@ the pause too.
 
 A picked victim leaves its pool and waits in the pending-victim table until its
 eviction passes the tag pipeline. It enters the table in the cycle of the pick
-and is handed on one cycle later, once its tag bits have been read. Set-local victim choice and recompression
+and is handed on one cycle later, once its tag bits have been read. A removal
+or replacement of the same tag that the engine carries out in between
+releases the entry, and the victim is not handed on. Set-local victim choice and recompression
 starts skip pending victims. The eviction carries the victim's tag bits, and
 the write stage drops it if the entry is invalid or holds another block. A
 refused eviction (busy victim, no write-back slot, full table, address in the
@@ -1136,12 +1162,20 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - The entry is discarded (its segment or node is leaked).
    * - Pool link or state
      - 10
-     - The link is not followed. The pool ends at its last good member. Only
+     - The link is not followed. A refill that reads a damaged word ends the
+       pool at its last good member. A removal or replacement whose own
+       state word, or whose previous or next link that it needs, is damaged
+       ends the pool before the tag, or at the IDs held behind the head when
+       the tag is not among them. A damaged state word ends every pool so,
+       because its pool is unknown. The tag itself is then handled as a tag
+       in no pool, so a replacement puts the new block at the tail of pool 0.
+       Every cut advances the pool's generation, and the pool
+       count keeps only the members before the cut. Members behind a cut
+       stay resident and are served, but are no longer ticked or picked as
+       global victims until a whole-slice invalidate. Their set-local
+       eviction, replacement or reference leaves the pools untouched. Only
        the words that an operation uses are judged and counted, because a
-       head's previous link and a tail's next link can be words never written.
-       Members behind the break stay resident and are served, but are no
-       longer ticked or picked as global victims until a whole-slice
-       invalidate. Set-local choice can still evict them.
+       tail's next link can be a word never written.
    * - Pool tag bits
      - 10
      - The victim or offer leaves with the damaged bits. The write stage
@@ -1338,6 +1372,13 @@ and every gate is closed in the idle state described in Background work.
        and the node grant register
      - a row is inserted or pushed, a pointer is picked, a group is accepted,
        or a node is taken
+   * - Replacement engine
+     - Write stage and write queues of each link and state RAM group
+     - a write arrives, is staged or drains
+   * - Replacement engine
+     - Offer queues, pending-victim entries, fetched link and state words
+       and the IDs of references in flight
+     - the group takes or drops an entry
    * - Control unit
      - Each event counter with its step sum, the error log entries and the
        offered error events
@@ -1848,13 +1889,17 @@ and configuration.
      - 32,768 x 88
      - 4,096 x 76
      - single-port
-   * - Pool next, pool prev
-     - 2 x 4 x 8,192 x 21
-     - 2 x 4 x 1,024 x 18
+   * - Pool next
+     - 4 x 8,192 x 21
+     - 4 x 1,024 x 18
+     - single-port
+   * - Pool prev
+     - 4 x 8,192 x 25
+     - 4 x 1,024 x 22
      - single-port
    * - Pool state
-     - 4 x 8,192 x 7
-     - 4 x 1,024 x 7
+     - 4 x 8,192 x 8
+     - 4 x 1,024 x 8
      - single-port
    * - Segment free lists
      - 16 x 4,096 x 18
