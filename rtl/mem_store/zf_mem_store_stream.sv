@@ -42,20 +42,61 @@ module zf_mem_store_stream
     if (accept && !accept_write) line_q <= accept_line;
   end
 
+  // Stream state, updated by the fill in the second stage
+  logic                      seen_q;
+  logic         [       1:0] moves_q;
+  zf_line_num_t              newest_q;
+  logic                      active_q;
+  zf_line_num_t              next_q;
+  logic         [LEFT_W-1:0] left_q;
+  logic                      last_start_ok_q;
+  zf_line_num_t              last_start_q;
+
+  always_ff @(posedge clk) begin
+    last_start_ok_q <= smt_lines > LINE_NUM_W'(PREFETCH_DISTANCE);
+    last_start_q <= smt_lines - LINE_NUM_W'(PREFETCH_DISTANCE);
+  end
+
+  // Subtract in the first stage and compare in the second, to keep the wide
+  // carry chains apart. The second stage may change the newest line and the
+  // window in the cycle between, so the first stage also takes the offset
+  // against the fill ahead of it, and the second picks the one that holds.
+  logic         fill2_q;
+  zf_line_num_t line2_q;
+  line_offset_t offset_kept_q;
+  line_offset_t offset_moved_q;
+  line_offset_t gap_kept_q;
+  logic         below_last_q;
+  logic         newest_moved_q;
+  logic         window_restarted_q;
+  logic         window_stepped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill2_q <= 1'b0;
+    else fill2_q <= fill_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_q) begin
+      line2_q <= line_q;
+      offset_kept_q <= line_offset_t'(line_q - newest_q);
+      offset_moved_q <= line_offset_t'(line_q - line2_q);
+      gap_kept_q <= line_offset_t'(next_q - line_q);
+      below_last_q <= last_start_ok_q && line_q < last_start_q;
+    end
+  end
+
   // Place the fill against the newest line of the stream. The miss engine
   // sends the fills of a stream a few lines out of order, so a fill up to
   // PREFETCH_STEP lines ahead moves the stream on, and one up to
   // PREFETCH_SPAN lines behind leaves it alone. Any other fill starts a new
   // stream. The prefetch opens on the fourth move in a row, so that random
   // fills over a few dozen lines rarely start it.
-  logic               seen_q;
-  logic         [1:0] moves_q;
-  zf_line_num_t       newest_q;
-  line_offset_t       offset;
-  logic               ahead;
-  logic               behind_newest;
+  line_offset_t offset;
+  logic         ahead;
+  logic         behind_newest;
 
-  assign offset = line_offset_t'(line_q - newest_q);
+  assign offset = newest_moved_q ? offset_moved_q : offset_kept_q;
   assign ahead = seen_q && offset > 0 && offset <= line_offset_t'(PREFETCH_STEP);
   assign behind_newest = seen_q && offset <= 0 && offset >= -line_offset_t'(PREFETCH_SPAN);
 
@@ -63,7 +104,7 @@ module zf_mem_store_stream
     if (!rst_n) begin
       seen_q  <= 1'b0;
       moves_q <= '0;
-    end else if (fill_q) begin
+    end else if (fill2_q) begin
       seen_q <= 1'b1;
       if (ahead && moves_q != '1) moves_q <= moves_q + 1'b1;
       else if (!ahead && !behind_newest) moves_q <= '0;
@@ -71,34 +112,48 @@ module zf_mem_store_stream
   end
 
   always_ff @(posedge clk) begin
-    if (fill_q && !behind_newest) newest_q <= line_q;
+    if (fill2_q && !behind_newest) newest_q <= line2_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) newest_moved_q <= 1'b0;
+    else newest_moved_q <= fill2_q && !behind_newest;
   end
 
   // Window of lines to fetch, from the next line not yet fetched up to
   // PREFETCH_DISTANCE lines past the newest line. A window that the stream
   // has overtaken, or that lies past its reach, restarts at the line after
   // the newest one, so the window never passes the newest line by more than
-  // PREFETCH_DISTANCE and never passes the SMT end.
-  logic         last_start_ok_q;
-  zf_line_num_t last_start_q;
+  // PREFETCH_DISTANCE and never passes the SMT end. The gap to the window is
+  // taken from the first stage, moved on by a fetch or a restart since then.
+  logic              trigger;
+  logic              gap_low;
+  logic              gap_high;
+  logic [LEFT_W-1:0] gap_size;
+  logic              restart;
+  logic [LEFT_W-1:0] left_kept;
 
-  always_ff @(posedge clk) begin
-    last_start_ok_q <= smt_lines > LINE_NUM_W'(PREFETCH_DISTANCE);
-    last_start_q <= smt_lines - LINE_NUM_W'(PREFETCH_DISTANCE);
+  always_comb begin
+    if (window_restarted_q) begin
+      // The window starts at the line after the fill ahead, so the gap is
+      // 1 - offset_moved_q
+      gap_low  = offset_moved_q > 0;
+      gap_high = offset_moved_q < 1 - line_offset_t'(PREFETCH_DISTANCE);
+      gap_size = LEFT_W'(1) - LEFT_W'(offset_moved_q);
+    end else if (window_stepped_q) begin
+      gap_low  = gap_kept_q < 0;
+      gap_high = gap_kept_q >= line_offset_t'(PREFETCH_DISTANCE);
+      gap_size = LEFT_W'(gap_kept_q) + 1'b1;
+    end else begin
+      gap_low  = gap_kept_q <= 0;
+      gap_high = gap_kept_q > line_offset_t'(PREFETCH_DISTANCE);
+      gap_size = LEFT_W'(gap_kept_q);
+    end
   end
 
-  logic                      active_q;
-  zf_line_num_t              next_q;
-  logic         [LEFT_W-1:0] left_q;
-  logic                      trigger;
-  line_offset_t              gap;
-  logic                      restart;
-  logic         [LEFT_W-1:0] left_kept;
-
-  assign trigger = fill_q && ahead && moves_q == '1 && last_start_ok_q && line_q < last_start_q;
-  assign gap = line_offset_t'(next_q - line_q);
-  assign restart = !active_q || gap <= 0 || gap > line_offset_t'(PREFETCH_DISTANCE);
-  assign left_kept = LEFT_W'(PREFETCH_DISTANCE + 1) - LEFT_W'(gap) - LEFT_W'(prefetch_done);
+  assign trigger   = fill2_q && ahead && moves_q == '1 && below_last_q;
+  assign restart   = !active_q || gap_low || gap_high;
+  assign left_kept = LEFT_W'(PREFETCH_DISTANCE + 1) - gap_size - LEFT_W'(prefetch_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,8 +173,18 @@ module zf_mem_store_stream
   end
 
   always_ff @(posedge clk) begin
-    if (trigger && restart) next_q <= line_q + 1'b1;
+    if (trigger && restart) next_q <= line2_q + 1'b1;
     else if (prefetch_done) next_q <= next_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_restarted_q <= 1'b0;
+      window_stepped_q   <= 1'b0;
+    end else begin
+      window_restarted_q <= trigger && restart;
+      window_stepped_q   <= !(trigger && restart) && prefetch_done;
+    end
   end
 
   assign prefetch_valid = left_q != '0 && !prefetch_in_lookup && spare && !cancel;

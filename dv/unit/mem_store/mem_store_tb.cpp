@@ -1279,6 +1279,40 @@ class Test {
     result("stream_prefetch", ok && rate <= 5.0 && repeated == 0);
   }
 
+  // Fills accepted in consecutive cycles: ten of lines far apart start no
+  // prefetch, and ten of consecutive lines fetch the six lines past the last
+  void case_stream_detector() {
+    std::printf("mem_store: stream detection with fills in consecutive cycles\n");
+    FixedLatency latency(dram_->config(), 200);
+    bool ok = start(kHeapLimit);
+    monitor_.line_reads_by_addr.clear();
+    const std::vector<unsigned> scattered = {10, 100, 30, 120, 60, 140, 80, 160, 20, 180};
+    for (unsigned line : scattered) issue_read(4 * line);
+    ok = drain() && ok;
+    unsigned stray = 0;
+    for (const auto& entry : monitor_.line_reads_by_addr) {
+      const uint64_t line = (entry.first - kSmtBase) / 32;
+      if (std::find(scattered.begin(), scattered.end(), unsigned(line)) == scattered.end()) {
+        std::printf("  line %llu read after scattered fills\n", (unsigned long long)line);
+        ++stray;
+      }
+    }
+    monitor_.line_reads_by_addr.clear();
+    for (unsigned line = 200; line < 210; ++line) issue_read(4 * line + 1);
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    unsigned ahead = 0;
+    unsigned beyond = 0;
+    for (const auto& entry : monitor_.line_reads_by_addr) {
+      const uint64_t line = (entry.first - kSmtBase) / 32;
+      if (line >= 210 && line <= 215) ++ahead;
+      if (line > 215 || line < 200) ++beyond;
+    }
+    std::printf("  %u stray line reads after scattered fills, %u of lines 210 to 215 fetched ahead, "
+                "%u outside the window\n", stray, ahead, beyond);
+    result("stream_detector", ok && stray == 0 && ahead == 6 && beyond == 0);
+  }
+
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
     RateDram dram(dram_->config());
@@ -1416,6 +1450,7 @@ int main(int argc, char** argv) {
     if (name == "order") test.case_block_order();
     if (name == "rate") test.case_miss_rate();
     if (name == "stream") test.case_stream_prefetch();
+    if (name == "detector") test.case_stream_detector();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
@@ -1456,5 +1491,6 @@ int main(int argc, char** argv) {
   test.case_miss_under_miss();
   test.case_block_order();
   test.case_failed_read_after_victim();
+  test.case_stream_detector();
   return test.finish();
 }
