@@ -4,6 +4,9 @@ rtl/intf/zf_ctrl_if.sv
 rtl/intf/zf_maint_if.sv
 rtl/mem_store/zf_mem_store_pkg.sv
 rtl/mem_store/zf_mem_store_md_if.sv
+rtl/mem_store/zf_mem_store_down_if.sv
+rtl/mem_store/zf_mem_store_hq_if.sv
+rtl/mem_store/zf_mem_store_slot_if.sv
 rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv

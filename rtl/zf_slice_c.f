@@ -90,6 +90,9 @@ rtl/ctrl/zf_ctrl_maint.sv
 rtl/ctrl/zf_ctrl.sv
 rtl/mem_store/zf_mem_store_pkg.sv
 rtl/mem_store/zf_mem_store_md_if.sv
+rtl/mem_store/zf_mem_store_down_if.sv
+rtl/mem_store/zf_mem_store_hq_if.sv
+rtl/mem_store/zf_mem_store_slot_if.sv
 rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv

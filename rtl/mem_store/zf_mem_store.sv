@@ -53,28 +53,20 @@ module zf_mem_store
 
   // Controls and requests this unit does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  zf_ctrl_cmd_t  unused_cmd;
-  zf_maint_cmd_t unused_maint;
-  logic          unused_comp_enable;
+  zf_ctrl_cmd_t unused_cmd;
+  logic         unused_comp_enable;
   assign unused_cmd = ctrl.cmd;
-  assign unused_maint = store_maint.maint;
   assign unused_comp_enable = ctrl.cfg.comp_enable;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Metadata responses from the AXI master
-  logic                         meta_r_valid;
-  logic         [DOWN_ID_W-1:0] meta_r_id;
-  zf_seg_data_t                 meta_r_data;
-  logic                         meta_r_error;
-  logic                         meta_b_valid;
-  logic         [DOWN_ID_W-1:0] meta_b_id;
-  logic                         meta_b_error;
+  zf_meta_rsp_t meta;
 
   // SMT clear on the first enable after reset
-  logic                         cleared_q;
-  logic                         clear_start;
-  logic                         clear_busy;
-  logic                         md_init_done;
+  logic         cleared_q;
+  logic         clear_start;
+  logic         clear_busy;
+  logic         md_init_done;
 
   assign clear_start = ctrl.cfg.enable && !cleared_q && md_init_done;
 
@@ -157,7 +149,7 @@ module zf_mem_store
       .refill_addr (refill_addr),
       .refill_done (refill_done),
       .refill_error(refill_error),
-      .refill_data (meta_r_data),
+      .refill_data (meta.r_data),
       .bump        (bump),
       .busy        (runs_busy)
   );
@@ -185,30 +177,16 @@ module zf_mem_store
       .wr_ready(clear_wr_ready),
       .wr_id   (clear_wr_id),
       .wr_addr (clear_wr_addr),
-      .b_valid (meta_b_valid),
-      .b_id    (meta_b_id),
-      .b_error (meta_b_error),
+      .b_valid (meta.b_valid),
+      .b_id    (meta.b_id),
+      .b_error (meta.b_error),
       .error   (clear_error),
       .busy    (clear_busy)
   );
 
   // Write data slots and local answers
-  logic                                slot_free_found;
-  zf_data_slot_t                       slot_free;
-  logic                                slot_take;
-  logic                                slot_receiving;
-  logic           [    DATA_SLOTS-1:0] slot_filled;
-  logic                                slot_release;
-  zf_data_slot_t                       slot_release_idx;
-  logic                                block_read;
-  zf_data_slot_t                       block_slot;
-  logic                                block_held;
-  logic                                block_taken;
+  zf_mem_store_slot_if slot ();
   zf_seg_data_t   [SEGS_PER_BLOCK-1:0] write_data;
-  logic                                answer_valid;
-  zf_answer_t                          answer;
-  logic                                answer_ready_r;
-  logic                                answer_ready_b;
   logic                                local_r_valid;
   logic                                local_r_ready;
   zf_xfer_rdata_t                      local_r;
@@ -218,49 +196,25 @@ module zf_mem_store
   logic                                slots_idle;
 
   zf_mem_store_slots u_slots (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .free_found    (slot_free_found),
-      .free_slot     (slot_free),
-      .take          (slot_take),
-      .take_size     (xfer.req.size),
-      .receiving     (slot_receiving),
-      .wdata_valid   (xfer.wdata_valid),
-      .wdata_ready   (xfer.wdata_ready),
-      .wdata         (xfer.wdata),
-      .filled        (slot_filled),
-      .release_valid (slot_release),
-      .release_slot  (slot_release_idx),
-      .block_read    (block_read),
-      .block_slot    (block_slot),
-      .block_held    (block_held),
-      .block_taken   (block_taken),
-      .write_data    (write_data),
-      .answer_valid  (answer_valid),
-      .answer        (answer),
-      .answer_ready_r(answer_ready_r),
-      .answer_ready_b(answer_ready_b),
-      .local_r_valid (local_r_valid),
-      .local_r_ready (local_r_ready),
-      .local_r       (local_r),
-      .local_b_valid (local_b_valid),
-      .local_b_ready (local_b_ready),
-      .local_b       (local_b),
-      .idle          (slots_idle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot         (slot.slots),
+      .take_size    (xfer.req.size),
+      .wdata_valid  (xfer.wdata_valid),
+      .wdata_ready  (xfer.wdata_ready),
+      .wdata        (xfer.wdata),
+      .write_data   (write_data),
+      .local_r_valid(local_r_valid),
+      .local_r_ready(local_r_ready),
+      .local_r      (local_r),
+      .local_b_valid(local_b_valid),
+      .local_b_ready(local_b_ready),
+      .local_b      (local_b),
+      .idle         (slots_idle)
   );
 
   // Allocation queue
-  logic           hq_push;
-  zf_heap_push_t  hq_entry;
-  zf_block_addr_t hq_query_block;
-  logic           hq_match;
-  zf_data_slot_t  hq_match_slot;
-  zf_size_t       hq_match_size;
-  logic           replay_valid;
-  zf_heap_head_t  replay_head;
-  logic           replay_done;
-  logic           replay_error;
-  logic           replay_need_run;
+  zf_mem_store_hq_if hq ();
   logic           heap_wait;
   logic           heap_exhausted;
   zf_block_addr_t heap_exhausted_block;
@@ -271,17 +225,7 @@ module zf_mem_store
       .rst_n          (rst_n),
       .clear          (clear_start),
       .limit          (limit_q),
-      .push           (hq_push),
-      .push_entry     (hq_entry),
-      .query_block    (hq_query_block),
-      .match          (hq_match),
-      .match_slot     (hq_match_slot),
-      .match_size     (hq_match_size),
-      .replay_valid   (replay_valid),
-      .replay_head    (replay_head),
-      .replay_done    (replay_done),
-      .replay_error   (replay_error),
-      .replay_need_run(replay_need_run),
+      .hq             (hq.queue),
       .run_valid      (run_valid),
       .run_ready      (run_ready),
       .run_take       (run_take),
@@ -297,115 +241,35 @@ module zf_mem_store
   );
 
   // Request pipeline
-  logic           pipe_rd_valid;
-  logic           pipe_rd_ready;
-  zf_down_cmd_t   pipe_rd_cmd;
-  logic           pipe_wr_valid;
-  logic           pipe_wr_ready;
-  zf_down_cmd_t   pipe_wr_cmd;
-  logic           pipe_wr_line;
-  zf_smt_line_t   pipe_wr_line_data;
-  zf_run_t        check_base;
-  zf_run_t        check_end;
-  logic           check_write;
-  zf_block_addr_t track_block;
-  logic           hazard;
-  logic           tracked_any;
-  zf_line_num_t   query_line;
-  logic           line_busy;
-  logic           front_event_valid;
-  zf_err_kind_e   front_event_kind;
-  zf_addr_t       front_event_addr;
-  logic           line_event_valid;
-  zf_err_kind_e   line_event_kind;
-  zf_addr_t       line_event_addr;
-  logic           write_event_valid;
-  zf_addr_t       write_event_addr;
-  logic           count_hit;
-  logic           count_miss;
-  logic           count_corrected;
-  logic           count_uncorrectable;
-  logic           pipe_idle;
-  logic           flush_done;
-  logic           flush_error;
+  zf_mem_store_down_if down ();
+  logic            tracked_any;
+  zf_store_event_t front_event;
+  zf_store_event_t line_event;
+  zf_store_event_t write_event;
+  zf_md_count_t    count;
+  logic            pipe_idle;
 
   zf_mem_store_pipe u_pipe (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .enabled            (cleared_q && !clear_busy),
-      .smt_base           (ctrl.cfg.smt_base),
-      .smt_lines          (smt_lines_q),
-      .heap_base          (ctrl.cfg.heap_base),
-      .req_valid          (xfer.req_valid),
-      .req_ready          (xfer.req_ready),
-      .req                (xfer.req),
-      .slot_free_found    (slot_free_found),
-      .slot_free          (slot_free),
-      .slot_take          (slot_take),
-      .slot_receiving     (slot_receiving),
-      .slot_filled        (slot_filled),
-      .slot_release       (slot_release),
-      .slot_release_idx   (slot_release_idx),
-      .block_read         (block_read),
-      .block_slot         (block_slot),
-      .block_held         (block_held),
-      .block_taken        (block_taken),
-      .answer_valid       (answer_valid),
-      .answer             (answer),
-      .answer_ready_r     (answer_ready_r),
-      .answer_ready_b     (answer_ready_b),
-      .flush_valid        (store_maint.maint_valid),
-      .flush_ready        (store_maint.maint_ready),
-      .flush_done         (flush_done),
-      .flush_done_ready   (store_maint.maint_done_ready),
-      .flush_error        (flush_error),
-      .md                 (md.user),
-      .hq_push            (hq_push),
-      .hq_entry           (hq_entry),
-      .hq_query_block     (hq_query_block),
-      .hq_match           (hq_match),
-      .hq_match_slot      (hq_match_slot),
-      .hq_match_size      (hq_match_size),
-      .replay_valid       (replay_valid),
-      .replay_head        (replay_head),
-      .replay_done        (replay_done),
-      .replay_error       (replay_error),
-      .replay_need_run    (replay_need_run),
-      .rd_valid           (pipe_rd_valid),
-      .rd_ready           (pipe_rd_ready),
-      .rd_cmd             (pipe_rd_cmd),
-      .wr_valid           (pipe_wr_valid),
-      .wr_ready           (pipe_wr_ready),
-      .wr_cmd             (pipe_wr_cmd),
-      .wr_line            (pipe_wr_line),
-      .wr_line_data       (pipe_wr_line_data),
-      .check_base         (check_base),
-      .check_end          (check_end),
-      .check_write        (check_write),
-      .track_block        (track_block),
-      .hazard             (hazard),
-      .query_line         (query_line),
-      .line_busy          (line_busy),
-      .meta_r_valid       (meta_r_valid),
-      .meta_r_id          (meta_r_id),
-      .meta_r_data        (meta_r_data),
-      .meta_r_error       (meta_r_error),
-      .meta_b_valid       (meta_b_valid),
-      .meta_b_id          (meta_b_id),
-      .meta_b_error       (meta_b_error),
-      .front_event_valid  (front_event_valid),
-      .front_event_kind   (front_event_kind),
-      .front_event_addr   (front_event_addr),
-      .line_event_valid   (line_event_valid),
-      .line_event_kind    (line_event_kind),
-      .line_event_addr    (line_event_addr),
-      .write_event_valid  (write_event_valid),
-      .write_event_addr   (write_event_addr),
-      .count_hit          (count_hit),
-      .count_miss         (count_miss),
-      .count_corrected    (count_corrected),
-      .count_uncorrectable(count_uncorrectable),
-      .idle               (pipe_idle)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enabled    (cleared_q && !clear_busy),
+      .smt_base   (ctrl.cfg.smt_base),
+      .smt_lines  (smt_lines_q),
+      .heap_base  (ctrl.cfg.heap_base),
+      .req_valid  (xfer.req_valid),
+      .req_ready  (xfer.req_ready),
+      .req        (xfer.req),
+      .slot       (slot.user),
+      .store_maint(store_maint),
+      .md         (md.user),
+      .hq         (hq.user),
+      .down       (down.pipe),
+      .meta       (meta),
+      .front_event(front_event),
+      .line_event (line_event),
+      .write_event(write_event),
+      .count      (count),
+      .idle       (pipe_idle)
   );
 
   // Downstream command sources: stack beats while the allocator runs, the
@@ -419,44 +283,44 @@ module zf_mem_store
   zf_seg_data_t [SEGS_PER_BLOCK-1:0] wr_data;
 
   always_comb begin
-    rd_valid = pipe_rd_valid;
-    rd_cmd = pipe_rd_cmd;
+    rd_valid = down.rd_valid;
+    rd_cmd = down.rd_cmd;
     refill_ready = 1'b0;
-    pipe_rd_ready = rd_ready;
+    down.rd_ready = rd_ready;
     if (refill_valid) begin
       rd_valid = 1'b1;
       rd_cmd = meta_cmd(ID_STACK, refill_addr);
       refill_ready = rd_ready;
-      pipe_rd_ready = 1'b0;
+      down.rd_ready = 1'b0;
     end
   end
 
   always_comb begin
-    wr_valid = pipe_wr_valid;
-    wr_cmd = pipe_wr_cmd;
-    wr_data = pipe_wr_line ? {{(SEGS_PER_BLOCK - 1) * SEG_W{1'b0}}, pipe_wr_line_data} : write_data;
+    wr_valid = down.wr_valid;
+    wr_cmd = down.wr_cmd;
+    wr_data = down.wr_line ? {{(SEGS_PER_BLOCK - 1) * SEG_W{1'b0}}, down.wr_line_data} : write_data;
     clear_wr_ready = 1'b0;
     spill_ready = 1'b0;
-    pipe_wr_ready = wr_ready;
+    down.wr_ready = wr_ready;
     if (clear_busy) begin
       wr_valid = clear_wr_valid;
       wr_cmd = meta_cmd(clear_wr_id, clear_wr_addr);
       wr_data = '0;
       clear_wr_ready = wr_ready;
-      pipe_wr_ready = 1'b0;
+      down.wr_ready = 1'b0;
     end else if (spill_valid) begin
       wr_valid = 1'b1;
       wr_cmd = meta_cmd(ID_STACK, spill_addr);
       wr_data = '0;
       wr_data[0] = spill_data;
       spill_ready = wr_ready;
-      pipe_wr_ready = 1'b0;
+      down.wr_ready = 1'b0;
     end
   end
 
-  assign refill_done  = meta_r_valid && meta_r_id == ID_STACK;
-  assign refill_error = meta_r_error;
-  assign spill_done   = meta_b_valid && meta_b_id == ID_STACK;
+  assign refill_done  = meta.r_valid && meta.r_id == ID_STACK;
+  assign refill_error = meta.r_error;
+  assign spill_done   = meta.b_valid && meta.b_id == ID_STACK;
 
   // AXI master
   logic           read_fail;
@@ -470,30 +334,30 @@ module zf_mem_store
       .rd_valid        (rd_valid),
       .rd_ready        (rd_ready),
       .rd_cmd          (rd_cmd),
-      .rd_base         (check_base),
-      .rd_end          (check_end),
-      .rd_block        (track_block),
+      .rd_base         (down.check_base),
+      .rd_end          (down.check_end),
+      .rd_block        (down.track_block),
       .wr_valid        (wr_valid),
       .wr_ready        (wr_ready),
       .wr_cmd          (wr_cmd),
       .wr_data         (wr_data),
-      .wr_base         (check_base),
-      .wr_end          (check_end),
-      .wr_block        (track_block),
-      .check_base      (check_base),
-      .check_end       (check_end),
-      .check_write     (check_write),
-      .hazard          (hazard),
+      .wr_base         (down.check_base),
+      .wr_end          (down.check_end),
+      .wr_block        (down.track_block),
+      .check_base      (down.check_base),
+      .check_end       (down.check_end),
+      .check_write     (down.check_write),
+      .hazard          (down.hazard),
       .tracked_any     (tracked_any),
-      .query_line      (query_line),
-      .line_busy       (line_busy),
-      .meta_r_valid    (meta_r_valid),
-      .meta_r_id       (meta_r_id),
-      .meta_r_data     (meta_r_data),
-      .meta_r_error    (meta_r_error),
-      .meta_b_valid    (meta_b_valid),
-      .meta_b_id       (meta_b_id),
-      .meta_b_error    (meta_b_error),
+      .query_line      (down.query_line),
+      .line_busy       (down.line_busy),
+      .meta_r_valid    (meta.r_valid),
+      .meta_r_id       (meta.r_id),
+      .meta_r_data     (meta.r_data),
+      .meta_r_error    (meta.r_error),
+      .meta_b_valid    (meta.b_valid),
+      .meta_b_id       (meta.b_id),
+      .meta_b_error    (meta.b_error),
       .xfer_r_valid    (xfer.rdata_valid),
       .xfer_r_ready    (xfer.rdata_ready),
       .xfer_r          (xfer.rdata),
@@ -553,14 +417,15 @@ module zf_mem_store
   zf_mem_store_events u_events (
       .clk             (clk),
       .rst_n           (rst_n),
-      .front_valid     (front_event_valid),
-      .front_kind      (front_event_kind),
-      .front_addr      (front_event_addr),
-      .line_valid      (line_event_valid),
-      .line_kind       (line_event_kind),
-      .line_addr       (line_event_addr),
-      .line_write_valid(write_event_valid),
-      .line_write_addr (write_event_addr),
+      .front_valid     (front_event.valid),
+      .front_kind      (front_event.kind),
+      .front_addr      (front_event.addr),
+      .line_valid      (line_event.valid),
+      .line_kind       (line_event.kind),
+      .line_addr       (line_event.addr),
+      .line_write_valid(write_event.valid),
+      .line_write_kind (write_event.kind),
+      .line_write_addr (write_event.addr),
       .heap_valid      (heap_exhausted),
       .heap_addr       (block_base(heap_exhausted_block)),
       .read_fail       (read_fail),
@@ -569,7 +434,7 @@ module zf_mem_store
       .write_fail_block(write_fail_block),
       .clear_error     (clear_error),
       .smt_base        (ctrl.cfg.smt_base),
-      .spill_error     (spill_done && meta_b_error),
+      .spill_error     (spill_done && meta.b_error),
       .spill_addr      (spill_addr),
       .refill_error    (refill_done && refill_error),
       .refill_addr     (refill_addr),
@@ -581,11 +446,11 @@ module zf_mem_store
   // Counter steps
   always_comb begin
     ctrl.count = '0;
-    ctrl.count[CNT_MDCACHE_HITS] = COUNT_STEP_W'(count_hit);
-    ctrl.count[CNT_MDCACHE_MISSES] = COUNT_STEP_W'(count_miss);
+    ctrl.count[CNT_MDCACHE_HITS] = COUNT_STEP_W'(count.hit);
+    ctrl.count[CNT_MDCACHE_MISSES] = COUNT_STEP_W'(count.miss);
     ctrl.count[CNT_HEAP_EXHAUSTION] = COUNT_STEP_W'(heap_exhausted);
-    ctrl.count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(count_corrected);
-    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(count_uncorrectable);
+    ctrl.count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(count.corrected);
+    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(count.uncorrectable);
   end
 
   // Status
@@ -597,9 +462,5 @@ module zf_mem_store
     ctrl.status.heap_wait = heap_wait;
     ctrl.status.smt_cleared = cleared_q && !clear_busy;
   end
-
-  // Metadata write-back answer
-  assign store_maint.maint_done_valid = flush_done;
-  assign store_maint.maint_done.resp  = flush_error ? RESP_SLVERR : RESP_OKAY;
 
 endmodule

@@ -4,82 +4,51 @@ module zf_mem_store_decide
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  zf_addr_t                              heap_base,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  zf_addr_t                                        heap_base,
     // Oldest op with its line
-    input  logic                                  d_valid,
-    input  logic                                  d_replay,
-    input  zf_xfer_req_t                          op_req,
-    input  zf_data_slot_t                         op_slot,
-    input  zf_smt_line_t                          d_line,
-    input  zf_md_loc_t                            d_loc,
-    input  logic           [ENTRIES_PER_LINE-1:0] d_damaged_entries,
-    input  logic                                  hold,
-    output logic                                  d_done,
-    output zf_block_addr_t                        d_block,
+    input  logic                                            d_valid,
+    input  logic                                            d_replay,
+    input  zf_xfer_req_t                                    op_req,
+    input  zf_data_slot_t                                   op_slot,
+    input  zf_smt_line_t                                    d_line,
+    input  zf_md_loc_t                                      d_loc,
+    input  logic                     [ENTRIES_PER_LINE-1:0] d_damaged_entries,
+    input  logic                                            hold,
+    output logic                                            d_done,
+    output zf_block_addr_t                                  d_block,
     // Damaged line
-    input  logic                                  drop_ready,
-    output logic                                  drop_start,
-    output zf_md_loc_t                            drop_loc,
-    output zf_smt_line_t                          drop_data,
+    input  logic                                            drop_ready,
+    output logic                                            drop_start,
+    output zf_md_loc_t                                      drop_loc,
+    output zf_smt_line_t                                    drop_data,
     // Entry update of the cached line
-    output logic                                  md_update,
-    output zf_md_loc_t                            md_update_loc,
-    output zf_smt_line_t                          md_update_line,
-    // Allocation queue
-    output logic                                  hq_push,
-    output zf_heap_push_t                         hq_entry,
-    output zf_block_addr_t                        hq_query_block,
-    input  logic                                  hq_match,
-    input  zf_data_slot_t                         hq_match_slot,
-    input  zf_size_t                              hq_match_size,
-    input  zf_heap_head_t                         replay_head,
-    output logic                                  replay_done,
-    output logic                                  replay_need_run,
-    // Write data slots and local answers
-    input  logic           [      DATA_SLOTS-1:0] slot_filled,
-    output logic                                  slot_release,
-    output zf_data_slot_t                         slot_release_idx,
-    output logic                                  block_read,
-    output zf_data_slot_t                         block_slot,
-    input  logic                                  block_held,
-    output logic                                  block_taken,
-    output logic                                  answer_valid,
-    output zf_answer_t                            answer,
-    input  logic                                  answer_ready_r,
-    input  logic                                  answer_ready_b,
+    output logic                                            md_update,
+    output zf_md_loc_t                                      md_update_loc,
+    output zf_smt_line_t                                    md_update_line,
+    // Allocation queue, write data slots and local answers
+           zf_mem_store_hq_if.user                          hq,
+           zf_mem_store_slot_if.user                        slot,
     // Error answer of a failed line read, which goes first
-    input  logic                                  fail_fire,
-    input  zf_answer_t                            fail_answer,
-    input  logic                                  fail_release,
-    input  zf_data_slot_t                         fail_slot,
-    output logic                                  x_fire,
+    input  logic                                            fail_fire,
+    input  zf_answer_t                                      fail_answer,
+    input  logic                                            fail_release,
+    input  zf_data_slot_t                                   fail_slot,
+    output logic                                            x_fire,
     // SMT lines go downstream ahead of block transfers
-    input  logic                                  line_rd_valid,
-    input  zf_down_cmd_t                          line_rd_cmd,
-    input  logic                                  line_wr_valid,
-    input  zf_down_cmd_t                          line_wr_cmd,
-    input  zf_smt_line_t                          line_wr_data,
-    input  zf_line_num_t                          line_query,
-    output logic                                  line_x_write,
+    input  logic                                            line_rd_valid,
+    input  zf_down_cmd_t                                    line_rd_cmd,
+    input  logic                                            line_wr_valid,
+    input  zf_down_cmd_t                                    line_wr_cmd,
+    input  zf_smt_line_t                                    line_wr_data,
+    input  zf_line_num_t                                    line_query,
+    output logic                                            line_x_write,
     // Downstream commands
-    output logic                                  rd_valid,
-    input  logic                                  rd_ready,
-    output zf_down_cmd_t                          rd_cmd,
-    output logic                                  wr_valid,
-    input  logic                                  wr_ready,
-    output zf_down_cmd_t                          wr_cmd,
-    output logic                                  wr_line,
-    output zf_smt_line_t                          wr_line_data,
-    output zf_run_t                               check_base,
-    output zf_run_t                               check_end,
-    output logic                                  check_write,
-    output zf_block_addr_t                        track_block,
-    input  logic                                  hazard,
+           zf_mem_store_down_if.pipe                        down,
     // A fill of an invalid entry
-    output logic                                  bad_fill,
-    output logic                                  x_valid
+    output logic                                            bad_fill,
+    output logic                                            x_valid
 );
 
   typedef enum logic [1:0] {
@@ -92,8 +61,8 @@ module zf_mem_store_decide
   zf_xfer_req_t  d_req;
   zf_data_slot_t d_slot;
 
-  assign d_req   = d_replay ? replay_head.req : op_req;
-  assign d_slot  = d_replay ? replay_head.slot : op_slot;
+  assign d_req   = d_replay ? hq.replay_head.req : op_req;
+  assign d_slot  = d_replay ? hq.replay_head.slot : op_slot;
   assign d_block = d_req.block;
 
   logic          [ENTRY_IDX_W-1:0] d_index;
@@ -110,8 +79,8 @@ module zf_mem_store_decide
   assign d_bad          = smt_invalid(d_entry);
   assign d_cap_now      = d_bad ? '0 : d_entry.capacity;
   assign d_fits         = d_req.size == '0 || CAP_W'(d_req.size) <= d_cap_now;
-  assign hq_query_block = d_req.block;
-  assign d_forward      = !d_replay && hq_match;
+  assign hq.query_block = d_req.block;
+  assign d_forward      = !d_replay && hq.match;
 
   // Decision outcome
   logic                          d_to_x;
@@ -134,13 +103,13 @@ module zf_mem_store_decide
     d_base = d_entry.base;
     d_len = SEG_IDX_W'(d_req.size - 1'b1);
     d_release = 1'b0;
-    replay_need_run = 1'b0;
+    hq.replay_need_run = 1'b0;
     if (!d_req.write) begin
       d_to_x = 1'b1;
       if (d_forward) begin
         d_answer.kind = ANSWER_FORWARD;
-        d_answer.size = hq_match_size;
-        d_answer.slot = hq_match_slot;
+        d_answer.size = hq.match_size;
+        d_answer.slot = hq.match_slot;
       end else if (d_bad) begin
         d_answer.kind = ANSWER_ERROR;
         d_answer.resp = RESP_SLVERR;
@@ -151,14 +120,14 @@ module zf_mem_store_decide
     end else if (d_forward) begin
       // A later write-back of a block already queued for a run waits behind it
       d_to_queue = 1'b1;
-    end else if (d_replay && replay_head.have_run) begin
+    end else if (d_replay && hq.replay_head.have_run) begin
       d_to_x = 1'b1;
       d_update = 1'b1;
       d_new_entry = '0;
       d_new_entry.size = d_req.size;
-      d_new_entry.capacity = replay_head.cap;
-      d_new_entry.base = replay_head.run;
-      d_base = replay_head.run;
+      d_new_entry.capacity = hq.replay_head.cap;
+      d_new_entry.base = hq.replay_head.run;
+      d_base = hq.replay_head.run;
       d_x_kind = X_WRITE;
       d_release = 1'b1;
     end else if (d_fits) begin
@@ -170,7 +139,7 @@ module zf_mem_store_decide
       d_answer.kind = ANSWER_WRITE;
       d_release = d_req.size != '0;
     end else if (d_replay) begin
-      replay_need_run = 1'b1;
+      hq.replay_need_run = 1'b1;
     end else begin
       d_to_queue = 1'b1;
     end
@@ -208,8 +177,8 @@ module zf_mem_store_decide
   assign md_update_line = updated_line;
 
   // Allocation queue entries
-  assign hq_push = d_done && d_to_queue;
-  assign hq_entry = '{
+  assign hq.push = d_done && d_to_queue;
+  assign hq.push_entry = '{
           req: d_req,
           slot: d_slot,
           need_run: !d_forward,
@@ -218,7 +187,7 @@ module zf_mem_store_decide
           old_base: d_entry.base
       };
 
-  assign replay_done = d_done && d_replay;
+  assign hq.replay_done = d_done && d_replay;
 
   // A damaged line is dropped, its damaged entries marked invalid
   assign drop_start = d_valid && d_damaged && !hold && drop_ready;
@@ -230,16 +199,16 @@ module zf_mem_store_decide
   // Issue
   logic x_answer_room;
 
-  assign x_answer_room = x_answer_q.kind == ANSWER_WRITE ? answer_ready_b : answer_ready_r;
+  assign x_answer_room = x_answer_q.kind == ANSWER_WRITE ? slot.answer_ready_b : slot.answer_ready_r;
 
   always_comb begin
     x_fire = 1'b0;
     if (x_valid_q && !fail_fire) begin
       unique case (x_kind_q)
-        X_READ:  x_fire = x_checked_q && !hazard && rd_ready && !line_rd_valid;
+        X_READ:  x_fire = x_checked_q && !down.hazard && down.rd_ready && !line_rd_valid;
         X_WRITE: begin
-          x_fire = x_checked_q && !hazard && wr_ready && answer_ready_b
-              && block_held && !line_wr_valid;
+          x_fire = x_checked_q && !down.hazard && down.wr_ready && slot.answer_ready_b
+              && slot.block_held && !line_wr_valid;
         end
         default: x_fire = x_answer_room;
       endcase
@@ -281,15 +250,15 @@ module zf_mem_store_decide
     end
   end
 
-  assign check_base = x_base_q;
-  assign check_end = x_end_q;
-  assign check_write = x_kind_q == X_WRITE;
-  assign track_block = x_block_q;
-  assign block_slot = x_slot_q;
+  assign down.check_base = x_base_q;
+  assign down.check_end = x_end_q;
+  assign down.check_write = x_kind_q == X_WRITE;
+  assign down.track_block = x_block_q;
+  assign slot.block_slot = x_slot_q;
 
   // The slot data of a block write is read in the cycle before its issue
-  assign block_read = x_valid_q && x_kind_q == X_WRITE && slot_filled[x_slot_q] && !block_held;
-  assign block_taken = x_fire && x_kind_q == X_WRITE;
+  assign slot.block_read = x_valid_q && x_kind_q == X_WRITE && slot.filled[x_slot_q] && !slot.block_held;
+  assign slot.block_taken = x_fire && x_kind_q == X_WRITE;
 
   // A line write also waits for a block write of its line held here
   assign line_x_write = x_valid_q && x_kind_q == X_WRITE
@@ -301,44 +270,44 @@ module zf_mem_store_decide
   assign block_cmd = '{id: DOWN_ID_W'(x_id_q), addr: x_addr_q, len: x_len_q, track: 1'b1};
 
   always_comb begin
-    rd_valid = 1'b0;
-    rd_cmd   = block_cmd;
+    down.rd_valid = 1'b0;
+    down.rd_cmd   = block_cmd;
     if (line_rd_valid) begin
-      rd_valid = 1'b1;
-      rd_cmd   = line_rd_cmd;
+      down.rd_valid = 1'b1;
+      down.rd_cmd   = line_rd_cmd;
     end else if (x_valid_q && x_kind_q == X_READ) begin
-      rd_valid = x_checked_q && !hazard && !fail_fire;
+      down.rd_valid = x_checked_q && !down.hazard && !fail_fire;
     end
   end
 
   always_comb begin
-    wr_valid = 1'b0;
-    wr_cmd = block_cmd;
-    wr_line = 1'b0;
-    wr_line_data = line_wr_data;
+    down.wr_valid = 1'b0;
+    down.wr_cmd = block_cmd;
+    down.wr_line = 1'b0;
+    down.wr_line_data = line_wr_data;
     if (line_wr_valid) begin
-      wr_valid = 1'b1;
-      wr_cmd   = line_wr_cmd;
-      wr_line  = 1'b1;
+      down.wr_valid = 1'b1;
+      down.wr_cmd   = line_wr_cmd;
+      down.wr_line  = 1'b1;
     end else if (x_valid_q && x_kind_q == X_WRITE) begin
-      wr_valid = x_checked_q && !hazard && answer_ready_b && block_held && !fail_fire;
+      down.wr_valid = x_checked_q && !down.hazard && slot.answer_ready_b && slot.block_held && !fail_fire;
     end
   end
 
   // Answers and slot release
   always_comb begin
-    answer_valid = 1'b0;
-    answer = x_answer_q;
-    slot_release = 1'b0;
-    slot_release_idx = x_slot_q;
+    slot.answer_valid = 1'b0;
+    slot.answer = x_answer_q;
+    slot.release_valid = 1'b0;
+    slot.release_slot = x_slot_q;
     if (fail_fire) begin
-      answer_valid = 1'b1;
-      answer = fail_answer;
-      slot_release = fail_release;
-      slot_release_idx = fail_slot;
+      slot.answer_valid = 1'b1;
+      slot.answer = fail_answer;
+      slot.release_valid = fail_release;
+      slot.release_slot = fail_slot;
     end else if (x_fire) begin
-      answer_valid = x_kind_q != X_READ;
-      slot_release = x_release_q;
+      slot.answer_valid  = x_kind_q != X_READ;
+      slot.release_valid = x_release_q;
     end
   end
 

@@ -12,6 +12,7 @@ module zf_mem_store_events
     input  zf_err_kind_e   line_kind,
     input  zf_addr_t       line_addr,
     input  logic           line_write_valid,
+    input  zf_err_kind_e   line_write_kind,
     input  zf_addr_t       line_write_addr,
     input  logic           heap_valid,
     input  zf_addr_t       heap_addr,
@@ -74,7 +75,7 @@ module zf_mem_store_events
     source_valid[SRC_REFILL] = refill_error;
     source_event[SRC_REFILL] = make_event(ERR_FILL_DOWNSTREAM, refill_addr);
     source_valid[SRC_LINE_WRITE] = line_write_valid;
-    source_event[SRC_LINE_WRITE] = make_event(ERR_WRITE_BACK_DOWNSTREAM, line_write_addr);
+    source_event[SRC_LINE_WRITE] = make_event(line_write_kind, line_write_addr);
   end
 
   // The lowest pending source goes first

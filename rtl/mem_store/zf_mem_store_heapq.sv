@@ -4,38 +4,26 @@ module zf_mem_store_heapq
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           clear,
-    input  zf_run_t        limit,
-    // New entries from the decision stage
-    input  logic           push,
-    input  zf_heap_push_t  push_entry,
-    // Newest entry of a block
-    input  zf_block_addr_t query_block,
-    output logic           match,
-    output zf_data_slot_t  match_slot,
-    output zf_size_t       match_size,
-    // Head replayed through the pipeline
-    output logic           replay_valid,
-    output zf_heap_head_t  replay_head,
-    input  logic           replay_done,
-    input  logic           replay_error,
-    input  logic           replay_need_run,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    clear,
+    input  zf_run_t                 limit,
+    // Entries from the decision, queries and the head passing again
+           zf_mem_store_hq_if.queue hq,
     // Run allocator
-    output logic           run_valid,
-    input  logic           run_ready,
-    output logic           run_take,
-    output zf_cap_t        run_capacity,
-    output zf_run_t        run_base,
-    input  logic           run_done,
-    input  logic           run_ok,
-    input  zf_run_t        run_result,
+    output logic                    run_valid,
+    input  logic                    run_ready,
+    output logic                    run_take,
+    output zf_cap_t                 run_capacity,
+    output zf_run_t                 run_base,
+    input  logic                    run_done,
+    input  logic                    run_ok,
+    input  zf_run_t                 run_result,
     // Exhaustion
-    output logic           heap_wait,
-    output logic           exhausted,
-    output zf_block_addr_t exhausted_block,
-    output logic           empty
+    output logic                    heap_wait,
+    output logic                    exhausted,
+    output zf_block_addr_t          exhausted_block,
+    output logic                    empty
 );
 
   typedef enum logic [1:0] {
@@ -77,22 +65,22 @@ module zf_mem_store_heapq
   // Newest entry of the queried block
   always_comb begin
     entry_idx_t index;
-    match = 1'b0;
-    match_slot = '0;
-    match_size = '0;
+    hq.match = 1'b0;
+    hq.match_slot = '0;
+    hq.match_size = '0;
     for (int unsigned age = 0; age < HEAP_QUEUE; age++) begin
       index = head_q + entry_idx_t'(age);
-      if (valid_q[index] && req_q[index].block == query_block) begin
-        match = 1'b1;
-        match_slot = slot_q[index];
-        match_size = req_q[index].size;
+      if (valid_q[index] && req_q[index].block == hq.query_block) begin
+        hq.match = 1'b1;
+        hq.match_slot = slot_q[index];
+        hq.match_size = req_q[index].size;
       end
     end
   end
 
   // Head replay
-  assign replay_valid = valid_q[head_q] && state_q[head_q] inside {E_REPLAY, E_HAVE_RUN};
-  assign replay_head = '{
+  assign hq.replay_valid = valid_q[head_q] && state_q[head_q] inside {E_REPLAY, E_HAVE_RUN};
+  assign hq.replay_head = '{
           req: req_q[head_q],
           slot: slot_q[head_q],
           have_run: state_q[head_q] == E_HAVE_RUN,
@@ -113,7 +101,7 @@ module zf_mem_store_heapq
   logic took;
   logic refused;
 
-  assign pop = (replay_done && !replay_need_run) || replay_error;
+  assign pop = (hq.replay_done && !hq.replay_need_run) || hq.replay_error;
   assign took = run_done && run_busy_take_q && run_ok;
   assign refused = run_done && run_busy_take_q && !run_ok;
 
@@ -131,7 +119,7 @@ module zf_mem_store_heapq
       run_busy_take_q <= 1'b0;
       waiting_q <= 1'b0;
     end else begin
-      if (push) begin
+      if (hq.push) begin
         valid_q[tail_q] <= 1'b1;
         tail_q <= tail_q + 1'b1;
       end
@@ -148,7 +136,7 @@ module zf_mem_store_heapq
         run_busy_q <= 1'b0;
       end
 
-      if (replay_done && !replay_need_run && state_q[head_q] == E_HAVE_RUN
+      if (hq.replay_done && !hq.replay_need_run && state_q[head_q] == E_HAVE_RUN
           && old_cap_q[head_q] != '0) begin
         release_q <= 1'b1;
       end
@@ -162,19 +150,19 @@ module zf_mem_store_heapq
   end
 
   always_ff @(posedge clk) begin
-    if (push) begin
-      req_q[tail_q] <= push_entry.req;
-      slot_q[tail_q] <= push_entry.slot;
-      state_q[tail_q] <= push_entry.need_run ? E_NEED_RUN : E_REPLAY;
-      cap_q[tail_q] <= push_entry.cap;
-      old_cap_q[tail_q] <= push_entry.old_cap;
-      old_base_q[tail_q] <= push_entry.old_base;
+    if (hq.push) begin
+      req_q[tail_q] <= hq.push_entry.req;
+      slot_q[tail_q] <= hq.push_entry.slot;
+      state_q[tail_q] <= hq.push_entry.need_run ? E_NEED_RUN : E_REPLAY;
+      cap_q[tail_q] <= hq.push_entry.cap;
+      old_cap_q[tail_q] <= hq.push_entry.old_cap;
+      old_base_q[tail_q] <= hq.push_entry.old_base;
     end
-    if (replay_done && replay_need_run) begin
+    if (hq.replay_done && hq.replay_need_run) begin
       state_q[head_q] <= E_NEED_RUN;
-      cap_q[head_q] <= push_entry.cap;
-      old_cap_q[head_q] <= push_entry.old_cap;
-      old_base_q[head_q] <= push_entry.old_base;
+      cap_q[head_q] <= hq.push_entry.cap;
+      old_cap_q[head_q] <= hq.push_entry.old_cap;
+      old_base_q[head_q] <= hq.push_entry.old_base;
     end
     if (run_valid && run_take) state_q[head_q] <= E_TAKING;
     if (took) begin
@@ -185,7 +173,7 @@ module zf_mem_store_heapq
       state_q[head_q] <= E_NEED_RUN;
       wait_limit_q <= limit;
     end
-    if (replay_done && !replay_need_run && state_q[head_q] == E_HAVE_RUN) begin
+    if (hq.replay_done && !hq.replay_need_run && state_q[head_q] == E_HAVE_RUN) begin
       release_cap_q  <= old_cap_q[head_q];
       release_base_q <= old_base_q[head_q];
     end

@@ -4,90 +4,32 @@ module zf_mem_store_pipe
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    enabled,
-    input  zf_addr_t                                smt_base,
-    input  zf_line_num_t                            smt_lines,
-    input  zf_addr_t                                heap_base,
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     enabled,
+    input  zf_addr_t                 smt_base,
+    input  zf_line_num_t             smt_lines,
+    input  zf_addr_t                 heap_base,
     // Block requests
-    input  logic                                    req_valid,
-    output logic                                    req_ready,
-    input  zf_xfer_req_t                            req,
-    // Write data slots
-    input  logic                                    slot_free_found,
-    input  zf_data_slot_t                           slot_free,
-    output logic                                    slot_take,
-    input  logic                                    slot_receiving,
-    input  logic                   [DATA_SLOTS-1:0] slot_filled,
-    output logic                                    slot_release,
-    output zf_data_slot_t                           slot_release_idx,
-    output logic                                    block_read,
-    output zf_data_slot_t                           block_slot,
-    input  logic                                    block_held,
-    output logic                                    block_taken,
-    // Local answers
-    output logic                                    answer_valid,
-    output zf_answer_t                              answer,
-    input  logic                                    answer_ready_r,
-    input  logic                                    answer_ready_b,
+    input  logic                     req_valid,
+    output logic                     req_ready,
+    input  zf_xfer_req_t             req,
+    // Write data slots and local answers
+           zf_mem_store_slot_if.user slot,
     // Metadata write-back of the whole cache
-    input  logic                                    flush_valid,
-    output logic                                    flush_ready,
-    output logic                                    flush_done,
-    input  logic                                    flush_done_ready,
-    output logic                                    flush_error,
-    // Metadata cache
-           zf_mem_store_md_if.user                  md,
-    // Allocation queue
-    output logic                                    hq_push,
-    output zf_heap_push_t                           hq_entry,
-    output zf_block_addr_t                          hq_query_block,
-    input  logic                                    hq_match,
-    input  zf_data_slot_t                           hq_match_slot,
-    input  zf_size_t                                hq_match_size,
-    input  logic                                    replay_valid,
-    input  zf_heap_head_t                           replay_head,
-    output logic                                    replay_done,
-    output logic                                    replay_error,
-    output logic                                    replay_need_run,
-    // Downstream commands
-    output logic                                    rd_valid,
-    input  logic                                    rd_ready,
-    output zf_down_cmd_t                            rd_cmd,
-    output logic                                    wr_valid,
-    input  logic                                    wr_ready,
-    output zf_down_cmd_t                            wr_cmd,
-    output logic                                    wr_line,
-    output zf_smt_line_t                            wr_line_data,
-    output zf_run_t                                 check_base,
-    output zf_run_t                                 check_end,
-    output logic                                    check_write,
-    output zf_block_addr_t                          track_block,
-    input  logic                                    hazard,
-    output zf_line_num_t                            query_line,
-    input  logic                                    line_busy,
-    input  logic                                    meta_r_valid,
-    input  logic                   [ DOWN_ID_W-1:0] meta_r_id,
-    input  zf_seg_data_t                            meta_r_data,
-    input  logic                                    meta_r_error,
-    input  logic                                    meta_b_valid,
-    input  logic                   [ DOWN_ID_W-1:0] meta_b_id,
-    input  logic                                    meta_b_error,
+           zf_maint_if.unit          store_maint,
+    // Metadata cache and allocation queue
+           zf_mem_store_md_if.user   md,
+           zf_mem_store_hq_if.user   hq,
+    // Downstream commands and metadata responses
+           zf_mem_store_down_if.pipe down,
+    input  zf_meta_rsp_t             meta,
     // Events
-    output logic                                    front_event_valid,
-    output zf_err_kind_e                            front_event_kind,
-    output zf_addr_t                                front_event_addr,
-    output logic                                    line_event_valid,
-    output zf_err_kind_e                            line_event_kind,
-    output zf_addr_t                                line_event_addr,
-    output logic                                    write_event_valid,
-    output zf_addr_t                                write_event_addr,
-    output logic                                    count_hit,
-    output logic                                    count_miss,
-    output logic                                    count_corrected,
-    output logic                                    count_uncorrectable,
-    output logic                                    idle
+    output zf_store_event_t          front_event,
+    output zf_store_event_t          line_event,
+    output zf_store_event_t          write_event,
+    output zf_md_count_t             count,
+    output logic                     idle
 );
 
 
@@ -122,9 +64,9 @@ module zf_mem_store_pipe
   // Acceptance
   logic                          accept;
 
-  assign req_ready = enabled && !ops_full && !slot_receiving && slot_free_found;
+  assign req_ready = enabled && !ops_full && !slot.receiving && slot.free_found;
   assign accept = req_valid && req_ready;
-  assign slot_take = accept && req.write && req.size != '0;
+  assign slot.take = accept && req.write && req.size != '0;
 
   // Lookup stages
   logic                        issue;
@@ -162,6 +104,7 @@ module zf_mem_store_pipe
 
   // Metadata misses and line writes
   logic                          flushing;
+  logic                          flush_error;
   logic                          lines_idle;
   logic                          miss_quiet;
   logic                          line_pending;
@@ -210,7 +153,7 @@ module zf_mem_store_pipe
       .rst_n        (rst_n),
       .accept       (accept),
       .accept_req   (req),
-      .accept_slot  (slot_free),
+      .accept_slot  (slot.free_slot),
       .full         (ops_full),
       .empty        (ops_empty),
       .cand_valid   (ops_cand_valid),
@@ -262,22 +205,22 @@ module zf_mem_store_pipe
       .prefetch_in_lookup(prefetch_in_lookup),
       .spare             (miss_spare),
       .prefetch_done     (prefetch_done),
-      .cancel            (flush_valid || !enabled)
+      .cancel            (store_maint.maint_valid || !enabled)
   );
 
   // Lookup issue and stages
   zf_mem_store_lookup u_lookup (
       .clk               (clk),
       .rst_n             (rst_n),
-      .replay_valid      (replay_valid && replay_state_q == OP_WAIT),
-      .replay_line       (replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W]),
+      .replay_valid      (hq.replay_valid && replay_state_q == OP_WAIT),
+      .replay_line       (hq.replay_head.req.block[BLOCK_ADDR_W-1:ENTRY_IDX_W]),
       .prefetch_valid    (prefetch_valid),
       .prefetch_line     (prefetch_line),
       .ops_valid         (ops_cand_valid),
       .ops_pos           (ops_cand_pos),
       .ops_line          (ops_cand_line),
       .ops_write         (ops_cand_write),
-      .flush_valid       (flush_valid),
+      .flush_valid       (store_maint.maint_valid),
       .back_writer       (back_writer),
       .hold              (flushing || md.install_valid),
       .squash_all        (squash_all),
@@ -311,7 +254,7 @@ module zf_mem_store_pipe
 
   assign read_pos[1] = l3_ref.pos[OP_W-1:0];
   assign l3_block = l3_ref.prefetch ? {l3_line, ENTRY_IDX_W'(0)}
-      : l3_ref.replay ? replay_head.req.block : read_req[1].block;
+      : l3_ref.replay ? hq.replay_head.req.block : read_req[1].block;
   assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
   assign l3_live = l3_valid && md.result_valid && !squash_all;
 
@@ -453,26 +396,8 @@ module zf_mem_store_pipe
       .md_update        (md.update_valid),
       .md_update_loc    (md.update_loc),
       .md_update_line   (md.update_line),
-      .hq_push          (hq_push),
-      .hq_entry         (hq_entry),
-      .hq_query_block   (hq_query_block),
-      .hq_match         (hq_match),
-      .hq_match_slot    (hq_match_slot),
-      .hq_match_size    (hq_match_size),
-      .replay_head      (replay_head),
-      .replay_done      (replay_done),
-      .replay_need_run  (replay_need_run),
-      .slot_filled      (slot_filled),
-      .slot_release     (slot_release),
-      .slot_release_idx (slot_release_idx),
-      .block_read       (block_read),
-      .block_slot       (block_slot),
-      .block_held       (block_held),
-      .block_taken      (block_taken),
-      .answer_valid     (answer_valid),
-      .answer           (answer),
-      .answer_ready_r   (answer_ready_r),
-      .answer_ready_b   (answer_ready_b),
+      .hq               (hq),
+      .slot             (slot),
       .fail_fire        (fail_fire),
       .fail_answer      (fail_answer),
       .fail_release     (fail_req.write && fail_req.size != '0),
@@ -485,19 +410,7 @@ module zf_mem_store_pipe
       .line_wr_data     (line_wr_data),
       .line_query       (writer_line),
       .line_x_write     (line_x_write),
-      .rd_valid         (rd_valid),
-      .rd_ready         (rd_ready),
-      .rd_cmd           (rd_cmd),
-      .wr_valid         (wr_valid),
-      .wr_ready         (wr_ready),
-      .wr_cmd           (wr_cmd),
-      .wr_line          (wr_line),
-      .wr_line_data     (wr_line_data),
-      .check_base       (check_base),
-      .check_end        (check_end),
-      .check_write      (check_write),
-      .track_block      (track_block),
-      .hazard           (hazard),
+      .down             (down),
       .bad_fill         (bad_fill),
       .x_valid          (x_valid)
   );
@@ -524,7 +437,7 @@ module zf_mem_store_pipe
         else replay_state_q <= resolve_state;
         if (l3_hit_go || l3_counts_miss) replay_counted_q <= 1'b1;
       end
-      if (replay_done || replay_error) begin
+      if (hq.replay_done || hq.replay_error) begin
         replay_state_q   <= OP_WAIT;
         replay_counted_q <= 1'b0;
       end
@@ -537,10 +450,10 @@ module zf_mem_store_pipe
 
   // Line misses
   assign read_pos[2] = fail_ref.pos[OP_W-1:0];
-  assign fail_req = fail_ref.replay ? replay_head.req : read_req[2];
-  assign fail_slot = fail_ref.replay ? replay_head.slot : read_slot[2];
+  assign fail_req = fail_ref.replay ? hq.replay_head.req : read_req[2];
+  assign fail_slot = fail_ref.replay ? hq.replay_head.slot : read_slot[2];
   assign fail_queued = fail_fire && !fail_ref.replay && !fail_ref.prefetch;
-  assign replay_error = fail_fire && fail_ref.replay;
+  assign hq.replay_error = fail_fire && fail_ref.replay;
   assign ram_free = !md.install_valid && !md.update_valid;
 
   zf_mem_store_miss u_miss (
@@ -575,12 +488,12 @@ module zf_mem_store_pipe
       .fetch_line      (fetch_line),
       .fetch_blocked   (fetch_blocked),
       .line_rd_valid   (line_rd_valid),
-      .rd_ready        (rd_ready),
+      .rd_ready        (down.rd_ready),
       .line_rd_cmd     (line_rd_cmd),
-      .meta_r_valid    (meta_r_valid),
-      .meta_r_id       (meta_r_id),
-      .meta_r_data     (meta_r_data),
-      .meta_r_error    (meta_r_error),
+      .meta_r_valid    (meta.r_valid),
+      .meta_r_id       (meta.r_id),
+      .meta_r_data     (meta.r_data),
+      .meta_r_error    (meta.r_error),
       .md_install      (md.install_valid),
       .md_install_loc  (md.install_loc),
       .md_install_tag  (md.install_tag),
@@ -590,14 +503,14 @@ module zf_mem_store_pipe
       .fail_slot       (fail_slot),
       .fail_fire       (fail_fire),
       .fail_answer     (fail_answer),
-      .answer_ready_r  (answer_ready_r),
-      .answer_ready_b  (answer_ready_b),
-      .slot_filled     (slot_filled),
+      .answer_ready_r  (slot.answer_ready_r),
+      .answer_ready_b  (slot.answer_ready_b),
+      .slot_filled     (slot.filled),
       .md_clean        (miss_clean),
       .md_clean_loc    (miss_clean_loc),
-      .event_valid     (line_event_valid),
-      .event_kind      (line_event_kind),
-      .event_addr      (line_event_addr),
+      .event_valid     (line_event.valid),
+      .event_kind      (line_event.kind),
+      .event_addr      (line_event.addr),
       .quiet           (miss_quiet)
   );
 
@@ -605,8 +518,8 @@ module zf_mem_store_pipe
   // one that waits in the issue stage
   logic line_writes_pending;
 
-  assign query_line = writer_line;
-  assign line_writes_pending = line_busy || line_x_write;
+  assign down.query_line = writer_line;
+  assign line_writes_pending = down.line_busy || line_x_write;
 
   zf_mem_store_lines u_lines (
       .clk                 (clk),
@@ -622,11 +535,11 @@ module zf_mem_store_pipe
       .drop_dirty          (md.dirty_ways[drop_loc]),
       .drop_line           (d_line_num),
       .drop_data           (drop_data),
-      .flush_valid         (flush_valid),
+      .flush_valid         (store_maint.maint_valid),
       .flush_allowed       (ops_empty && lookup_empty && back_empty && miss_quiet),
-      .flush_ready         (flush_ready),
-      .flush_done          (flush_done),
-      .flush_done_ready    (flush_done_ready),
+      .flush_ready         (store_maint.maint_ready),
+      .flush_done          (store_maint.maint_done_valid),
+      .flush_done_ready    (store_maint.maint_done_ready),
       .flush_error         (flush_error),
       .flushing            (flushing),
       .md_lookup           (flush_lookup),
@@ -644,16 +557,16 @@ module zf_mem_store_pipe
       .fetch_line          (fetch_line),
       .fetch_blocked       (fetch_blocked),
       .line_wr_valid       (line_wr_valid),
-      .wr_ready            (wr_ready),
+      .wr_ready            (down.wr_ready),
       .line_wr_cmd         (line_wr_cmd),
       .line_wr_data        (line_wr_data),
       .query_line          (writer_line),
       .line_busy           (line_writes_pending),
-      .meta_b_valid        (meta_b_valid),
-      .meta_b_id           (meta_b_id),
-      .meta_b_error        (meta_b_error),
-      .event_valid         (write_event_valid),
-      .event_addr          (write_event_addr),
+      .meta_b_valid        (meta.b_valid),
+      .meta_b_id           (meta.b_id),
+      .meta_b_error        (meta.b_error),
+      .event_valid         (write_event.valid),
+      .event_addr          (write_event.addr),
       .idle                (lines_idle)
   );
 
@@ -671,38 +584,46 @@ module zf_mem_store_pipe
   assign md.clean_valid = miss_clean || flush_clean;
   assign md.clean_loc = miss_clean ? miss_clean_loc : flush_clean_loc;
 
+  // Metadata write-back answer
+  assign store_maint.maint_done.resp = flush_error ? RESP_SLVERR : RESP_OKAY;
+
   // Events and counters
+  assign write_event.kind = ERR_WRITE_BACK_DOWNSTREAM;
+
   always_comb begin
-    front_event_valid = 1'b0;
-    front_event_kind  = ERR_MDCACHE_UNCORRECTABLE;
-    front_event_addr  = block_base(d_block);
+    front_event.valid = 1'b0;
+    front_event.kind  = ERR_MDCACHE_UNCORRECTABLE;
+    front_event.addr  = block_base(d_block);
     if (drop_start) begin
-      front_event_valid = 1'b1;
+      front_event.valid = 1'b1;
     end else if (bad_fill) begin
-      front_event_valid = 1'b1;
+      front_event.valid = 1'b1;
     end else if (l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
-      front_event_valid = 1'b1;
-      front_event_addr  = block_base(l3_block);
+      front_event.valid = 1'b1;
+      front_event.addr  = block_base(l3_block);
     end
   end
 
-  assign count_hit = l3_hit_go && !l3_counted;
-  assign count_miss = l3_counts_miss && !l3_counted;
-  assign count_corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
+  assign count.hit = l3_hit_go && !l3_counted;
+  assign count.miss = l3_counts_miss && !l3_counted;
+  assign count.corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md.result_corrected)
       || (d_done && d_corrected);
-  assign count_uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
+  assign count.uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md.result_damaged) || drop_start;
 
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
 
   // The victim is read back from the dirty flags, so the lookup copies are
-  // unused, and a prefetch never reaches the decision
+  // unused, a prefetch never reaches the decision, and the only step taken
+  // here is the metadata write-back
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [MD_WAYS-1:0] unused_valid_ways;
-  logic               unused_victim_dirty;
-  logic               unused_decide_prefetch;
+  logic          [MD_WAYS-1:0] unused_valid_ways;
+  logic                        unused_victim_dirty;
+  logic                        unused_decide_prefetch;
+  zf_maint_cmd_t               unused_maint;
+  assign unused_maint           = store_maint.maint;
   assign unused_valid_ways      = md.result_valid_ways;
   assign unused_victim_dirty    = md.result_victim_dirty;
   assign unused_decide_prefetch = d_ref.prefetch;

@@ -176,6 +176,32 @@ package zf_mem_store_pkg;
     zf_data_slot_t slot;
   } zf_answer_t;
 
+  // Metadata responses: SMT line and stack beats, clear and line writes
+  typedef struct packed {
+    logic                 r_valid;
+    logic [DOWN_ID_W-1:0] r_id;
+    zf_seg_data_t         r_data;
+    logic                 r_error;
+    logic                 b_valid;
+    logic [DOWN_ID_W-1:0] b_id;
+    logic                 b_error;
+  } zf_meta_rsp_t;
+
+  // Error log event of the pipeline
+  typedef struct packed {
+    logic         valid;
+    zf_err_kind_e kind;
+    zf_addr_t     addr;
+  } zf_store_event_t;
+
+  // Metadata cache counter steps
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    logic corrected;
+    logic uncorrectable;
+  } zf_md_count_t;
+
   // Damaged entries of a dropped line are marked invalid before it is written
   // back, and the others keep their values
   localparam int unsigned POISON_BIT = SMT_ENTRY_W - 1;

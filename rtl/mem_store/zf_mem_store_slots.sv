@@ -4,41 +4,27 @@ module zf_mem_store_slots
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    // Slot for a new write-back and its data beats
-    output logic                                free_found,
-    output zf_data_slot_t                       free_slot,
-    input  logic                                take,
-    input  zf_size_t                            take_size,
-    output logic                                receiving,
-    input  logic                                wdata_valid,
-    output logic                                wdata_ready,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    // Slots, data beats of a new write-back and local answers
+           zf_mem_store_slot_if.slots                      slot,
+    input  zf_size_t                                       take_size,
+    input  logic                                           wdata_valid,
+    output logic                                           wdata_ready,
     // Beats are counted from the size, so the last flag is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  zf_xfer_wdata_t                      wdata,
+    input  zf_xfer_wdata_t                                 wdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic           [    DATA_SLOTS-1:0] filled,
-    input  logic                                release_valid,
-    input  zf_data_slot_t                       release_slot,
-    // Data of the block write being issued, read one cycle ahead
-    input  logic                                block_read,
-    input  zf_data_slot_t                       block_slot,
-    output logic                                block_held,
-    input  logic                                block_taken,
-    output zf_seg_data_t   [SEGS_PER_BLOCK-1:0] write_data,
-    // Answers
-    input  logic                                answer_valid,
-    input  zf_answer_t                          answer,
-    output logic                                answer_ready_r,
-    output logic                                answer_ready_b,
-    output logic                                local_r_valid,
-    input  logic                                local_r_ready,
-    output zf_xfer_rdata_t                      local_r,
-    output logic                                local_b_valid,
-    input  logic                                local_b_ready,
-    output zf_xfer_wresp_t                      local_b,
-    output logic                                idle
+    // Data of the block write being issued
+    output zf_seg_data_t              [SEGS_PER_BLOCK-1:0] write_data,
+    // Answers to the miss engine
+    output logic                                           local_r_valid,
+    input  logic                                           local_r_ready,
+    output zf_xfer_rdata_t                                 local_r,
+    output logic                                           local_b_valid,
+    input  logic                                           local_b_ready,
+    output zf_xfer_wresp_t                                 local_b,
+    output logic                                           idle
 );
 
   localparam int unsigned QUEUE_W = $clog2(ANSWER_QUEUE);
@@ -58,17 +44,17 @@ module zf_mem_store_slots
   zf_seg_data_t                   forward_beat_q;
 
   always_comb begin
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int slot = DATA_SLOTS - 1; slot >= 0; slot--) begin
-      if (!busy_q[slot]) begin
-        free_found = 1'b1;
-        free_slot  = zf_data_slot_t'(slot);
+    slot.free_found = 1'b0;
+    slot.free_slot  = '0;
+    for (int index = DATA_SLOTS - 1; index >= 0; index--) begin
+      if (!busy_q[index]) begin
+        slot.free_found = 1'b1;
+        slot.free_slot  = zf_data_slot_t'(index);
       end
     end
   end
 
-  assign wdata_ready = receiving;
+  assign wdata_ready = slot.receiving;
 
   // Read answers, with the slots they forward from
   logic        [ANSWER_QUEUE-1:0] r_valid_q;
@@ -93,34 +79,34 @@ module zf_mem_store_slots
     if (!rst_n) begin
       busy_q <= '0;
       release_q <= '0;
-      filled <= '0;
-      receiving <= 1'b0;
+      slot.filled <= '0;
+      slot.receiving <= 1'b0;
     end else begin
-      for (int unsigned slot = 0; slot < DATA_SLOTS; slot++) begin
-        if (release_q[slot] && !referenced[slot]) begin
-          busy_q[slot] <= 1'b0;
-          release_q[slot] <= 1'b0;
-          filled[slot] <= 1'b0;
+      for (int unsigned index = 0; index < DATA_SLOTS; index++) begin
+        if (release_q[index] && !referenced[index]) begin
+          busy_q[index] <= 1'b0;
+          release_q[index] <= 1'b0;
+          slot.filled[index] <= 1'b0;
         end
       end
-      if (release_valid) release_q[release_slot] <= 1'b1;
-      if (take) begin
-        busy_q[free_slot] <= 1'b1;
-        filled[free_slot] <= 1'b0;
-        receiving <= 1'b1;
-      end else if (wdata_valid && receiving && SIZE_W'(fill_beat_q) + 1'b1 == fill_size_q) begin
-        filled[fill_slot_q] <= 1'b1;
-        receiving <= 1'b0;
+      if (slot.release_valid) release_q[slot.release_slot] <= 1'b1;
+      if (slot.take) begin
+        busy_q[slot.free_slot] <= 1'b1;
+        slot.filled[slot.free_slot] <= 1'b0;
+        slot.receiving <= 1'b1;
+      end else if (wdata_valid && slot.receiving && SIZE_W'(fill_beat_q) + 1'b1 == fill_size_q) begin
+        slot.filled[fill_slot_q] <= 1'b1;
+        slot.receiving <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      fill_slot_q <= free_slot;
+    if (slot.take) begin
+      fill_slot_q <= slot.free_slot;
       fill_beat_q <= '0;
       fill_size_q <= take_size;
-    end else if (wdata_valid && receiving) begin
+    end else if (wdata_valid && slot.receiving) begin
       fill_beat_q <= fill_beat_q + 1'b1;
     end
   end
@@ -133,8 +119,8 @@ module zf_mem_store_slots
   logic       r_pop;
 
   assign r_head = r_entry_q[r_head_q];
-  assign r_push = answer_valid && answer.kind != ANSWER_WRITE;
-  assign answer_ready_r = !r_valid_q[r_tail_q];
+  assign r_push = slot.answer_valid && slot.answer.kind != ANSWER_WRITE;
+  assign slot.answer_ready_r = !r_valid_q[r_tail_q];
   assign r_data_ready = r_head.kind != ANSWER_FORWARD || r_head.size == '0 || forward_held_q;
   assign local_r_valid = r_valid_q[r_head_q] && r_data_ready;
   assign r_last = r_head.kind != ANSWER_FORWARD || r_head.size == '0
@@ -176,7 +162,7 @@ module zf_mem_store_slots
   end
 
   always_ff @(posedge clk) begin
-    if (r_push) r_entry_q[r_tail_q] <= answer;
+    if (r_push) r_entry_q[r_tail_q] <= slot.answer;
   end
 
   // Slot data, one RAM per beat, so a block write reads its whole block at
@@ -186,19 +172,19 @@ module zf_mem_store_slots
   zf_seg_data_t  [SEGS_PER_BLOCK-1:0] beat_data;
 
   assign forward_read = r_valid_q[r_head_q] && r_head.kind == ANSWER_FORWARD && r_head.size != '0
-      && filled[r_head.slot] && !forward_held_q && !forward_wait_q && !block_read;
+      && slot.filled[r_head.slot] && !forward_held_q && !forward_wait_q && !slot.block_read;
 
-  assign read_slot = block_read ? block_slot : r_head.slot;
+  assign read_slot = slot.block_read ? slot.block_slot : r_head.slot;
 
   for (genvar beat = 0; beat < SEGS_PER_BLOCK; beat++) begin : g_beat_ram
-    assign beat_read[beat] = block_read || (forward_read && r_beat_q == SEG_IDX_W'(beat));
+    assign beat_read[beat] = slot.block_read || (forward_read && r_beat_q == SEG_IDX_W'(beat));
 
     zf_ram_1r1w #(
         .DEPTH(DATA_SLOTS),
         .WIDTH(SEG_W)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (wdata_valid && receiving && fill_beat_q == SEG_IDX_W'(beat)),
+        .wr_en  (wdata_valid && slot.receiving && fill_beat_q == SEG_IDX_W'(beat)),
         .wr_addr(fill_slot_q),
         .wr_data(wdata.data),
         .rd_en  (beat_read[beat]),
@@ -212,7 +198,7 @@ module zf_mem_store_slots
   // The block read goes first. A forward read in between takes the RAM
   // outputs, so the block is read again.
 
-  assign block_held = block_held_q;
+  assign slot.block_held = block_held_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -220,7 +206,7 @@ module zf_mem_store_slots
       forward_wait_q <= 1'b0;
       forward_held_q <= 1'b0;
     end else begin
-      block_held_q   <= block_read || (block_held_q && !forward_read && !block_taken);
+      block_held_q   <= slot.block_read || (block_held_q && !forward_read && !slot.block_taken);
       forward_wait_q <= forward_read;
       if (forward_wait_q) forward_held_q <= 1'b1;
       else if (local_r_valid && local_r_ready) forward_held_q <= 1'b0;
@@ -238,8 +224,8 @@ module zf_mem_store_slots
   logic           [     QUEUE_W-1:0] b_tail_q;
   logic                              b_push;
 
-  assign b_push = answer_valid && answer.kind == ANSWER_WRITE;
-  assign answer_ready_b = !b_valid_q[b_tail_q];
+  assign b_push = slot.answer_valid && slot.answer.kind == ANSWER_WRITE;
+  assign slot.answer_ready_b = !b_valid_q[b_tail_q];
   assign local_b_valid = b_valid_q[b_head_q];
   assign local_b = b_entry_q[b_head_q];
 
@@ -261,9 +247,9 @@ module zf_mem_store_slots
   end
 
   always_ff @(posedge clk) begin
-    if (b_push) b_entry_q[b_tail_q] <= '{id: answer.id, resp: answer.resp};
+    if (b_push) b_entry_q[b_tail_q] <= '{id: slot.answer.id, resp: slot.answer.resp};
   end
 
-  assign idle = busy_q == '0 && r_valid_q == '0 && b_valid_q == '0 && !receiving;
+  assign idle = busy_q == '0 && r_valid_q == '0 && b_valid_q == '0 && !slot.receiving;
 
 endmodule
