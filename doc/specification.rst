@@ -1268,8 +1268,10 @@ datapath register groups sit behind a clock gate (``zf_clock_gate``): the
 registers of each walker, whose gate is open only while the walker is busy or
 is being started or parked, and the access and write data registers of each
 data-array bank, whose gate is open only for a grant or a write-back. Both are
-closed in the idle state described in Background work. The other register
-groups load only with an enable and are not gated yet.
+closed in the idle state described in Background work. In variant U the
+memory-side store gates seven more groups (section Variant U memory-side
+store, Clock gates). The other register groups load only with an enable and
+are not gated yet.
 
 
 Maintenance
@@ -1665,6 +1667,35 @@ region, sets the bump pointer to ``HEAP_BASE`` and empties the stacks before
 upstream acceptance opens, so all covered memory then reads as zero. This is
 what makes the SMT agree with the heap after a reset. Later enables do not
 clear.
+
+Clock gates
+-----------
+
+Seven datapath register groups of the store sit behind clock gates
+(``zf_clock_gate``). Each gate is open only in a cycle in which its group can
+load, so all seven are closed while the store is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Group
+     - Gate open
+   * - Operation queue requests
+     - a request is accepted
+   * - Lookup stage registers
+     - a lookup starts or is in its first two stages
+   * - Line read stages, wait register and line queue
+     - a hit passes the lookup, or an op is in the wait register or the
+       line read stages
+   * - Issue stage
+     - an op passes the decision to the issue stage
+   * - Downstream command and write beat registers
+     - a read or write command is offered to the AXI master
+   * - Downstream read beat and write response registers
+     - ``RVALID`` or ``BVALID`` is high
+   * - Tracked transfer contents (run, block, ID and length of each slot)
+     - a block read or write is issued
 
 
 Sizes

@@ -7,6 +7,7 @@ MEM_STORE_BIN := $(MEM_STORE_BUILD)/obj/zf_mem_store_tb
 MEM_STORE_CPP := $(MEM_STORE_DIR)/mem_store_tb.cpp \
   dv/harness/zf_bench.cpp dv/harness/zf_dram.cpp dv/harness/zf_errors.cpp \
   dv/harness/zf_flat_memory.cpp dv/harness/zf_u_decoder.cpp dv/cpp/codec/zf_codec.cpp
+MEM_STORE_PROBE := $(MEM_STORE_DIR)/zf_mem_store_gate_probe.sv
 MEM_STORE_INCLUDES := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/cpp/codec -I$(CURDIR)/sw
 MEM_STORE_VERILATOR_MAKE := CXX=$(CXX) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
@@ -18,12 +19,12 @@ LINT_BUILDS += \
 
 ELAB_BUILDS += rtl/mem_store.f:zf_mem_store
 
-$(MEM_STORE_BIN): $(MEM_STORE_LIST) rtl/mem_store.f $(MEM_STORE_CPP) \
+$(MEM_STORE_BIN): $(MEM_STORE_LIST) rtl/mem_store.f $(MEM_STORE_CPP) $(MEM_STORE_PROBE) \
   $(shell cat $(MEM_STORE_LIST) rtl/mem_store.f 2>/dev/null | grep -E '\.s?v$$') \
   $(wildcard dv/harness/*.h)
 	@mkdir -p $(MEM_STORE_BUILD)
 	$(VERILATOR) --cc --exe --build --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
-	  -f $(MEM_STORE_LIST) --top-module zf_mem_store_lint_top \
+	  -f $(MEM_STORE_LIST) $(MEM_STORE_PROBE) --top-module zf_mem_store_lint_top \
 	  -CFLAGS "$(CXXFLAGS) $(MEM_STORE_INCLUDES)" \
 	  -Mdir $(MEM_STORE_BUILD)/obj -o zf_mem_store_tb \
 	  -MAKEFLAGS "$(MEM_STORE_VERILATOR_MAKE)" \

@@ -205,7 +205,18 @@ module zf_mem_store_axi
     else if (m_axi_arready) m_axi_arvalid <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the command and write beat registers, which load only with a
+  // command
+  logic command_clk;
+
+  zf_clock_gate u_command_gate (
+      .clk_i        (clk),
+      .enable_i     (rd_valid || wr_valid),
+      .test_enable_i(1'b0),
+      .clk_o        (command_clk)
+  );
+
+  always_ff @(posedge command_clk) begin
     if (rd_fire) begin
       m_axi_arid   <= rd_cmd.id;
       m_axi_araddr <= rd_cmd.addr;
@@ -249,7 +260,7 @@ module zf_mem_store_axi
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge command_clk) begin
     if (wr_fire) begin
       m_axi_awid <= wr_id_used;
       m_axi_awaddr <= wr_cmd.addr;
@@ -292,7 +303,17 @@ module zf_mem_store_axi
     else if (r_take) r_valid_q <= 1'b0;
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the response registers, which load only with a beat or a response
+  logic response_clk;
+
+  zf_clock_gate u_response_gate (
+      .clk_i        (clk),
+      .enable_i     (m_axi_rvalid || m_axi_bvalid),
+      .test_enable_i(1'b0),
+      .clk_o        (response_clk)
+  );
+
+  always_ff @(posedge response_clk) begin
     if (m_axi_rvalid && m_axi_rready) begin
       r_id_q <= m_axi_rid;
       r_data_q <= m_axi_rdata;
@@ -370,7 +391,7 @@ module zf_mem_store_axi
     else b_valid_q <= m_axi_bvalid;
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge response_clk) begin
     if (m_axi_bvalid) begin
       b_id_q <= m_axi_bid;
       b_error_q <= m_axi_bresp[1];
@@ -398,9 +419,11 @@ module zf_mem_store_axi
   // Slot updates: allocate at the command, retire at the last beat or the response
   logic r_retire;
   logic b_retire;
+  logic track_new;
 
-  assign r_retire = r_block && xfer_r_ready && r_last;
-  assign b_retire = b_valid_q && !b_meta;
+  assign r_retire  = r_block && xfer_r_ready && r_last;
+  assign b_retire  = b_valid_q && !b_meta;
+  assign track_new = rd_track_fire || (wr_fire && wr_cmd.track);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -422,24 +445,39 @@ module zf_mem_store_axi
       end
       if (r_retire) slot_valid_q[r_slot] <= 1'b0;
       if (b_retire) slot_valid_q[b_slot] <= 1'b0;
-      if (rd_track_fire || (wr_fire && wr_cmd.track)) begin
+      if (track_new) begin
         slot_valid_q[free_slot]  <= 1'b1;
-        slot_write_q[free_slot]  <= !rd_track_fire;
         slot_failed_q[free_slot] <= 1'b0;
         slot_beat_q[free_slot]   <= '0;
-        if (rd_track_fire) begin
-          slot_id_q[free_slot] <= rd_cmd.id;
-          slot_base_q[free_slot] <= rd_base;
-          slot_end_q[free_slot] <= rd_end;
-          slot_block_q[free_slot] <= rd_block;
-          slot_len_q[free_slot] <= rd_cmd.len;
-        end else begin
-          slot_id_q[free_slot] <= wr_id_used;
-          slot_base_q[free_slot] <= wr_base;
-          slot_end_q[free_slot] <= wr_end;
-          slot_block_q[free_slot] <= wr_block;
-          slot_len_q[free_slot] <= wr_cmd.len;
-        end
+      end
+    end
+  end
+
+  // Gate the slot contents, which load only when a tracked command is taken
+  logic track_clk;
+
+  zf_clock_gate u_track_gate (
+      .clk_i        (clk),
+      .enable_i     (track_new),
+      .test_enable_i(1'b0),
+      .clk_o        (track_clk)
+  );
+
+  always_ff @(posedge track_clk) begin
+    if (track_new) begin
+      slot_write_q[free_slot] <= !rd_track_fire;
+      if (rd_track_fire) begin
+        slot_id_q[free_slot] <= rd_cmd.id;
+        slot_base_q[free_slot] <= rd_base;
+        slot_end_q[free_slot] <= rd_end;
+        slot_block_q[free_slot] <= rd_block;
+        slot_len_q[free_slot] <= rd_cmd.len;
+      end else begin
+        slot_id_q[free_slot] <= wr_id_used;
+        slot_base_q[free_slot] <= wr_base;
+        slot_end_q[free_slot] <= wr_end;
+        slot_block_q[free_slot] <= wr_block;
+        slot_len_q[free_slot] <= wr_cmd.len;
       end
     end
   end

@@ -233,8 +233,22 @@ module zf_mem_store_decide
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (d_done && d_to_x) begin
+  // Gate the issue stage registers, which load only when an op passes the
+  // decision
+  logic x_load;
+  logic x_clk;
+
+  assign x_load = d_done && d_to_x;
+
+  zf_clock_gate u_issue_gate (
+      .clk_i        (clk),
+      .enable_i     (x_load),
+      .test_enable_i(1'b0),
+      .clk_o        (x_clk)
+  );
+
+  always_ff @(posedge x_clk) begin
+    if (x_load) begin
       x_kind_q <= d_x_kind;
       x_id_q <= d_req.id;
       x_block_q <= d_req.block;

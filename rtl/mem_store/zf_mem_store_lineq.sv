@@ -98,7 +98,17 @@ module zf_mem_store_lineq
     else wait_valid_q <= (hit_go && !hit_read) || (wait_valid_q && !wait_read);
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the op and line registers while no op is on its way here
+  logic data_clk;
+
+  zf_clock_gate u_data_gate (
+      .clk_i        (clk),
+      .enable_i     (hit_go || wait_valid_q || rd_stage_valid_q != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
     if (hit_go && !hit_read) begin
       wait_ref_q <= hit_ref;
       wait_line_q <= hit_line;
@@ -114,7 +124,7 @@ module zf_mem_store_lineq
     else rd_stage_valid_q <= {rd_stage_valid_q[READ_STAGES-1:1], wait_read || hit_read};
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (wait_read) begin
       rd_ref_q[1] <= wait_ref_q;
       rd_line_q[1] <= wait_line_q;
@@ -160,7 +170,7 @@ module zf_mem_store_lineq
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (push) begin
       lq_ref_q[lq_tail_q] <= rd_ref_q[READ_STAGES];
       lq_line_num_q[lq_tail_q] <= rd_line_q[READ_STAGES];

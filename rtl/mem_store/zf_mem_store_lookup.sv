@@ -97,7 +97,17 @@ module zf_mem_store_lookup
     else lk_valid_q <= {lk_valid_q[LOOKUP_STAGES-1:1], issue};
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the stage registers while no lookup is in flight
+  logic data_clk;
+
+  zf_clock_gate u_data_gate (
+      .clk_i        (clk),
+      .enable_i     (issue || lk_valid_q[LOOKUP_STAGES-1:1] != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
     if (issue) begin
       lk_ref_q[1] <= cand;
       lk_line_q[1] <= issue_line;
@@ -117,7 +127,7 @@ module zf_mem_store_lookup
   assign order_pos  = lk_ref_q[LOOKUP_STAGES-1].pos[OP_W-1:0];
   assign order_line = lk_line_q[LOOKUP_STAGES-1];
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (lk_valid_q[LOOKUP_STAGES-1]) begin
       older <= lk_ref_q[LOOKUP_STAGES-1].replay || lk_ref_q[LOOKUP_STAGES-1].prefetch ?
           '0 : order_older;

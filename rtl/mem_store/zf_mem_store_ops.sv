@@ -153,7 +153,17 @@ module zf_mem_store_ops
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the request registers, which load only with a new op
+  logic accept_clk;
+
+  zf_clock_gate u_accept_gate (
+      .clk_i        (clk),
+      .enable_i     (accept),
+      .test_enable_i(1'b0),
+      .clk_o        (accept_clk)
+  );
+
+  always_ff @(posedge accept_clk) begin
     if (accept) begin
       req_q[tail_q[OP_W-1:0]]  <= accept_req;
       slot_q[tail_q[OP_W-1:0]] <= accept_slot;

@@ -26,6 +26,15 @@ using zf::codec::Block;
 
 namespace {
 
+// Cycles with each clock gate open, by the probe's instance name
+std::map<std::string, uint64_t> gate_open_cycles;
+
+}  // namespace
+
+extern "C" void zf_mem_store_probe_gate(const char* name) { ++gate_open_cycles[name]; }
+
+namespace {
+
 // Packed struct fields on Verilator wide ports
 template <class Wide>
 void set_bits(Wide& wide, unsigned lsb, unsigned width, uint64_t value) {
@@ -1313,6 +1322,41 @@ class Test {
     result("stream_detector", ok && stray == 0 && ahead == 6 && beyond == 0);
   }
 
+  // Every clock gate opens under traffic, and none is open from the 64th
+  // idle cycle on
+  void case_idle_gates() {
+    std::printf("mem_store: clock gates under traffic and when idle\n");
+    bool ok = start(kHeapLimit);
+    Random local(61);
+    gate_open_cycles.clear();
+    for (unsigned n = 0; n < 600 && ok; ++n) {
+      uint64_t block = local.below(kBlocks);
+      while (block_busy(block) || driver_.reads.size() + driver_.writes.size() + driver_.queue.size() >= 12) {
+        step();
+        if (bench_.cycle() > 4000000) ok = false;
+        if (!ok) break;
+      }
+      if (local.chance(0.5)) issue_write(block, make_block(local, unsigned(local.below(5))));
+      else issue_read(block);
+    }
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    const size_t opened = gate_open_cycles.size();
+    for (const auto& entry : gate_open_cycles)
+      std::printf("  %s open in %llu cycles\n", entry.first.c_str(), (unsigned long long)entry.second);
+    for (int i = 0; i < 64; ++i) step();
+    gate_open_cycles.clear();
+    for (int i = 0; i < 64; ++i) step();
+    uint64_t idle_open = 0;
+    for (const auto& entry : gate_open_cycles) {
+      std::printf("  %s open in idle cycle 64 to 127\n", entry.first.c_str());
+      idle_open += entry.second;
+    }
+    std::printf("  %zu clock gates opened under traffic (7 expected), %llu open gate cycles when idle\n",
+                opened, (unsigned long long)idle_open);
+    result("idle_gates", ok && opened == 7 && idle_open == 0);
+  }
+
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
     RateDram dram(dram_->config());
@@ -1451,6 +1495,7 @@ int main(int argc, char** argv) {
     if (name == "rate") test.case_miss_rate();
     if (name == "stream") test.case_stream_prefetch();
     if (name == "detector") test.case_stream_detector();
+    if (name == "gates") test.case_idle_gates();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
@@ -1492,5 +1537,6 @@ int main(int argc, char** argv) {
   test.case_block_order();
   test.case_failed_read_after_victim();
   test.case_stream_detector();
+  test.case_idle_gates();
   return test.finish();
 }
