@@ -1533,7 +1533,7 @@ where about half of the lookups miss, it moves one block every 7.00 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
 consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
-each fill sent up to 8 lines late at random, it moves one fill every 4.65
+each fill sent up to 8 lines late at random, it moves one fill every 4.56
 cycles against the 4.25 that the read data port allows with one line beat
 for every four blocks (case ``stream_prefetch``, at most 5). Without the
 prefetch the same stream took 5.77 cycles. Each rate case runs in a process

@@ -28,19 +28,11 @@ module zf_mem_store_stream
 
   typedef logic signed [LINE_NUM_W-1:0] line_offset_t;
 
-  // Register the fills. Write-backs are left out, because they arrive in
-  // eviction order.
-  logic         fill_q;
-  zf_line_num_t line_q;
+  // Fills only. Write-backs are left out, because they arrive in eviction
+  // order.
+  logic accept_fill;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) fill_q <= 1'b0;
-    else fill_q <= accept && !accept_write;
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept && !accept_write) line_q <= accept_line;
-  end
+  assign accept_fill = accept && !accept_write;
 
   // Stream state, updated by the fill in the second stage
   logic                      seen_q;
@@ -57,10 +49,10 @@ module zf_mem_store_stream
     last_start_q <= smt_lines - LINE_NUM_W'(PREFETCH_DISTANCE);
   end
 
-  // Subtract in the first stage and compare in the second, to keep the wide
-  // carry chains apart. The second stage may change the newest line and the
-  // window in the cycle between, so the first stage also takes the offset
-  // against the fill ahead of it, and the second picks the one that holds.
+  // Subtract in the cycle of acceptance and compare in the next, to keep the
+  // wide carry chains apart. The fill ahead may change the newest line and
+  // the window in the cycle between, so the offset against that fill is
+  // taken as well, and the second stage picks the one that holds.
   logic         fill2_q;
   zf_line_num_t line2_q;
   line_offset_t offset_kept_q;
@@ -73,16 +65,16 @@ module zf_mem_store_stream
 
   always_ff @(posedge clk) begin
     if (!rst_n) fill2_q <= 1'b0;
-    else fill2_q <= fill_q;
+    else fill2_q <= accept_fill;
   end
 
   always_ff @(posedge clk) begin
-    if (fill_q) begin
-      line2_q <= line_q;
-      offset_kept_q <= line_offset_t'(line_q - newest_q);
-      offset_moved_q <= line_offset_t'(line_q - line2_q);
-      gap_kept_q <= line_offset_t'(next_q - line_q);
-      below_last_q <= last_start_ok_q && line_q < last_start_q;
+    if (accept_fill) begin
+      line2_q <= accept_line;
+      offset_kept_q <= line_offset_t'(accept_line - newest_q);
+      offset_moved_q <= line_offset_t'(accept_line - line2_q);
+      gap_kept_q <= line_offset_t'(next_q - accept_line);
+      below_last_q <= last_start_ok_q && accept_line < last_start_q;
     end
   end
 
