@@ -1379,6 +1379,10 @@ and every gate is closed in the idle state described in Background work.
      - Offer queues, pending-victim entries, fetched link and state words
        and the IDs of references in flight
      - the group takes or drops an entry
+   * - Memory-side store (variant U)
+     - Seven groups, listed in section Variant U memory-side store, Clock
+       gates
+     - the group can load
    * - Control unit
      - Each event counter with its step sum, the error log entries and the
        offered error events
@@ -1589,8 +1593,9 @@ operation goes one of three ways.
        data RAM in that cycle, the line read waits one cycle in a wait
        register.
    * - Park
-     - Its line is being read, its way is the victim of a miss in flight, its
-       metadata set already has a miss in flight, or it misses. It also parks
+     - Its line is being read, its way is the victim of a miss in flight, every
+       way of its metadata set is the victim of a miss in flight, or it
+       misses. It also parks
        behind an older operation of its line that is parked. A parked
        operation starts its lookup again when the miss it waits on ends.
    * - Lookup again
@@ -1603,8 +1608,9 @@ Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
 them while they wait.
 
-Up to 8 line misses are in flight, at most one per metadata set. A miss
-entry holds the missing line, the victim way chosen by the lookup and the
+Up to 8 line misses are in flight, each replacing a way of its own, so a
+metadata set can have a miss in flight for each of its ways. A miss entry
+holds the missing line, the victim way chosen by the lookup and the
 operation that missed. The entry waits until no operation past the lookup
 still uses the victim way. If the victim is dirty, its line is then copied to
 the line writer. The missing line is read (one beat) once every earlier write
@@ -1627,7 +1633,8 @@ or on their way. Write-backs are not counted, because they arrive in
 eviction order. A prefetch is looked up like an operation, ahead of the
 waiting operations but at most one at a time, and it takes a miss entry only
 while more than two are free, so that two are always left to the operations.
-A prefetch that finds the set busy or no spare entry is tried again. A failed
+A prefetch that finds a miss in flight in its set, or no spare entry, is
+tried again. A failed
 prefetch read answers no operation. Its parked operations look up again and
 miss, and the failure is then logged with their own line read. No line past
 the SMT end is fetched. The window runs from the next line not yet
@@ -1637,8 +1644,12 @@ newest one. The window is emptied when the store is disabled or a metadata
 write-back is asked for.
 
 Dirty victims, dropped lines and the metadata write-back are written through
-one line writer, which holds one line at a time. Up to 4 SMT line writes wait
-for their response, each under its own ID.
+one line writer, which holds up to two lines. A held line is written once
+every block write to a block of that line has its response, the lowest ready
+one first, so a victim whose block writes are still in flight does not hold
+back the next dirty victim. Only one victim at a time is copied from the data
+RAM, and a damaged dirty line is dropped only into an empty writer. Up to 4 SMT
+line writes wait for their response, each under its own ID.
 
 A write-back that needs a run leaves the pipeline for the allocation queue
 (see Run allocation), so the lookups behind it go on. The block transfers in
@@ -1649,7 +1660,7 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.04 cycles
+where about half of the lookups miss, it moves one block every 6.53 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
 consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
@@ -1677,9 +1688,11 @@ the line (one beat) and may first write back a dirty victim line (one beat).
 A miss fills the lowest invalid way of its set. When all four ways are valid,
 it replaces the way chosen by the set's 3-bit tree pseudo-LRU: bit 0 selects
 ways 0 and 1 when clear and ways 2 and 3 when set, bit 1 then selects way 0
-when clear and way 1 when set, and bit 2 likewise way 2 or way 3. Every lookup sets the bits on the path of the way
-it hit or filled so that they point away from that way. The bits are 0 after
-reset.
+when clear and way 1 when set, and bit 2 likewise way 2 or way 3. If a miss
+in flight already replaces that way, the new miss takes the lowest way of the
+set that no miss replaces, an invalid one first. Every lookup sets the bits
+on the path of the way it hit or filled so that they point away from that
+way. The bits are 0 after reset.
 
 Each way has its valid and dirty bit in flops. The tags are held in one
 small RAM per way with SECDED. A tag with an uncorrectable error drops its
@@ -1791,6 +1804,35 @@ region, sets the bump pointer to ``HEAP_BASE`` and empties the stacks before
 upstream acceptance opens, so all covered memory then reads as zero. This is
 what makes the SMT agree with the heap after a reset. Later enables do not
 clear.
+
+Clock gates
+-----------
+
+Seven datapath register groups of the store sit behind clock gates
+(``zf_clock_gate``). Each gate is open only in a cycle in which its group can
+load, so all seven are closed while the store is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Group
+     - Gate open
+   * - Operation queue requests
+     - a request is accepted
+   * - Lookup stage registers
+     - a lookup starts or is in its first two stages
+   * - Line read stages, wait register and line queue
+     - a hit passes the lookup, or an op is in the wait register or the
+       line read stages
+   * - Issue stage
+     - an op passes the decision to the issue stage
+   * - Downstream command and write beat registers
+     - a read or write command is offered to the AXI master
+   * - Downstream read beat and write response registers
+     - ``RVALID`` or ``BVALID`` is high
+   * - Tracked transfer contents (run, block, ID and length of each slot)
+     - a block read or write is issued
 
 
 Sizes
