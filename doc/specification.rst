@@ -59,7 +59,7 @@ Block diagram
        |   decompressor  |              zf_miss               |
        |   (to read      | 32 MSHRs, fill buffers, write-back |
        |    buffer and   | buffer and address table, second   |
-       |    fill buffer) | decompressor, U: second compressor |
+       |    fill buffer) | decompressor, U: two compressors   |
        |                 +------------------------------------+
        +----------------------------- | block transfers (0..4 segments)
          reservations, releases       v
@@ -101,7 +101,7 @@ Units and data flow
    * - Compressor
      - ``zf_compressor``
      - 16 bytes per cycle in, image and size out. One instance serves
-       recompression, and in variant U a second one serves write-backs
+       recompression, and in variant U two more serve write-backs
    * - Decompressor
      - ``zf_decompressor``
      - 32 bytes per cycle out, critical sector first. One instance on the
@@ -613,12 +613,27 @@ fill buffer's read port before the walker, because it needs at most two reads
 in four cycles and the walker gets the other cycles.
 
 Write-back slots read their segments through port D at one per cycle in the
-order they were opened, and the next slot's reads follow the last read of the
-previous one. Complete slots send their write requests in turn. The W beats of
+order they were opened. In variant C one slot reads at a time, and the next
+slot's reads follow the last read of the previous one. In variant U the reads
+run in two lanes, each with its own write-back compressor. A slot takes a free
+lane in open order, a lane issues at most every other cycle, and two busy
+lanes take turns. The responses of two blocks therefore interleave, and each
+compressor takes its block at its own rate of half a segment per cycle. A raw
+block is copied into its slot as its compressor takes it. Each compressor
+finishes its blocks in the order they entered it, and the two write their
+images into an image buffer beside the slot buffer, one segment per cycle and
+a started image to its end. The W beats of an image are read from the image
+buffer, and all other blocks from the slot buffer. Two write-backs of one
+block are never in the slots at the same time, because the address table
+refuses the second (see Eviction and write-back), so the two compressors
+cannot reorder the writes of a block. Complete slots send their write
+requests in turn. The W beats of
 requested slots follow each other at one per cycle, so the next request can be
 taken while the previous block's beats are still being sent. The unit target
 of 32 bytes per cycle of write data is measured by ``make test-miss`` on
-streaming write-backs of raw blocks with DRAM at 58 cycles.
+streaming write-backs of raw blocks with DRAM at 58 cycles. In variant U the
+same test also streams raw blocks that compress to every size and measures
+32 bytes per cycle of raw blocks taken.
 
 An install that the tag pipeline replays is resent only after a retry event:
 the tag pipeline's install wake-up, an MSHR free, the end of a write-back's
@@ -916,8 +931,9 @@ cannot reach DRAM out of order.
 The eviction hands the block's pointers to its write-back slot at its write
 stage. The slot reads the segments through port D and releases them through
 the fence once that read has completed. In variant C a compressed block passes
-the downstream-side decompressor on the way. In variant U a raw block passes the
-write-back compressor. The downstream write starts only when the whole block
+the downstream-side decompressor on the way. In variant U a raw block passes
+one of the two write-back compressors (see Miss engine pipeline). The
+downstream write starts only when the whole block
 is in the slot and checked. The slot frees when the last W beat is accepted
 (variant U: when the store has sent the block's last W beat, or has taken a
 size-0 block). The address stays in the table until the write response. In

@@ -138,12 +138,17 @@ except the last four, and ``make <target>`` runs one.
        and the write-back rate of 256 streaming raw write-backs.
        Four failed fills granted after their answer, released one cycle
        apart, must each keep the MSHR until the grant and then return their
-       four segments.
-     - 165 passed, 1 failed (70 in C, 95 in U). Fill install rate
+       four segments. Variant U also streams 192 raw write-backs of blocks
+       that compress to every size through both write-back compressors:
+       every image must equal the one made for the same data alone, the
+       first eight must decode through a fill, and raw blocks must be taken
+       at 32 bytes per cycle. The idle case checks that neither
+       compressor's clock runs and the image buffer is not enabled.
+     - 173 passed, 0 failed (71 in C, 102 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
-       fills in variant U. Write-back rate 32.00 bytes per cycle in variant
-       C and 16.00 in variant U (``u_write_back_rate_32`` fails, the
-       write-back compressor takes half a segment per cycle).
+       fills in variant U. Write-back rate 32.00 bytes per cycle in both
+       variants, and 32.00 bytes per cycle of raw blocks taken for the
+       compressible stream in variant U.
    * - ``test-up_port``
      - Both variants. Readies in reset and before enable, same-block order,
        AR and AW in one cycle, a pair at the last entry with no response on

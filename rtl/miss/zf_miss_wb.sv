@@ -3,7 +3,9 @@
 module zf_miss_wb
   import zf_pkg::*;
 #(
-    localparam int unsigned WB_ADDR_W = WB_SLOT_W + SEG_IDX_W
+    localparam int unsigned WB_ADDR_W = WB_SLOT_W + SEG_IDX_W,
+    localparam int unsigned READ_LANES = (VARIANT == VARIANT_U) ? 2 : 1,
+    localparam int unsigned LANE_W = (READ_LANES > 1) ? $clog2(READ_LANES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,6 +67,8 @@ module zf_miss_wb
   logic           [  WB_DATA_SLOTS-1:0] slot_damaged_q;
   logic           [  WB_DATA_SLOTS-1:0] slot_complete_q;
   logic           [  WB_DATA_SLOTS-1:0] slot_rel_pending_q;
+  logic           [  WB_DATA_SLOTS-1:0] slot_image_q;
+  logic           [  WB_DATA_SLOTS-1:0][LANE_W-1:0] slot_lane_q;
 
   // Open evaluation
   logic           [  WB_DATA_SLOTS-1:0] slot_free_vec;
@@ -74,14 +78,25 @@ module zf_miss_wb
   logic                                 in_table;
   logic                                 open_take;
 
-  // Port D reads in open order
+  // Port D reads in open order, spread over the read lanes
   zf_wb_slot_t    [  WB_DATA_SLOTS-1:0] read_fifo_q;
   zf_wb_slot_t                          read_head_q;
   zf_wb_slot_t                          read_tail_q;
   logic           [        WB_SLOT_W:0] read_level_q;
-  logic                                 read_active_q;
-  zf_wb_slot_t                          read_slot_q;
-  zf_seg_idx_t                          read_seg_q;
+  logic           [     READ_LANES-1:0] lane_active_q;
+  logic           [     READ_LANES-1:0] lane_issued_q;
+  logic           [     READ_LANES-1:0] lane_ready;
+  zf_wb_slot_t    [     READ_LANES-1:0] lane_slot_q;
+  zf_seg_idx_t    [     READ_LANES-1:0] lane_seg_q;
+  logic                                 lane_turn_q;
+  logic                                 issue_wait_q;
+  logic           [         LANE_W-1:0] issue_wait_lane_q;
+  logic           [         LANE_W-1:0] issue_lane;
+  logic           [         LANE_W-1:0] pop_lane;
+  logic           [     READ_LANES-1:0] lane_free;
+  zf_wb_slot_t                          read_slot;
+  zf_seg_idx_t                          read_seg;
+  logic                                 read_fire;
   logic                                 read_last;
   logic                                 read_pop;
   logic                                 read_zero;
@@ -100,11 +115,15 @@ module zf_miss_wb
   logic                                 codec_wr_en;
   logic           [      WB_ADDR_W-1:0] codec_wr_addr;
   zf_seg_data_t                         codec_wr_data;
-  logic                                 codec_done;
-  zf_wb_slot_t                          codec_slot;
-  logic                                 codec_damaged;
-  logic                                 codec_resize;
-  zf_size_t                             codec_size;
+  logic                                 image_wr_en;
+  logic           [      WB_ADDR_W-1:0] image_wr_addr;
+  zf_seg_data_t                         image_wr_data;
+  logic           [     READ_LANES-1:0] codec_done;
+  zf_wb_slot_t    [     READ_LANES-1:0] codec_slot;
+  logic           [     READ_LANES-1:0] codec_damaged;
+  logic           [     READ_LANES-1:0] codec_resize;
+  zf_size_t       [     READ_LANES-1:0] codec_size;
+  logic                                 codec_busy;
   logic                                 rsp_codec_ready;
   logic                                 rsp_to_buffer;
 
@@ -134,8 +153,13 @@ module zf_miss_wb
   logic                                 issue_last;
 
   // Data stage
+  logic                                 data_read;
+  logic                                 data_image;
   logic                                 buf_rd_en;
   zf_seg_data_t                         buf_rd_data;
+  logic                                 image_rd_en;
+  zf_seg_data_t                         image_rd_data;
+  logic                                 out_image_q;
   logic                                 out_valid_q;
   zf_wb_slot_t                          out_slot_q;
   logic                                 out_last_q;
@@ -178,43 +202,89 @@ module zf_miss_wb
   assign open_entry = entry_pick;
   assign open_take = open_apply && open_accept;
 
-  // Read issue, the next slot starts as the last read of the previous one goes
-  assign read_last = cmd_valid && cmd_ready &&
-      (SIZE_W'(read_seg_q) + 1'b1 == slot_src_size_q[read_slot_q]);
-  assign read_pop = (!read_active_q || read_last) && (read_level_q != '0);
+  // Read issue. A slot takes a free lane in open order. With two lanes a lane
+  // reads at most every other cycle, the rate of its compressor, so the
+  // responses of two blocks interleave and neither compressor holds up the
+  // other. A command that waits for ready keeps its lane.
+  always_comb begin
+    issue_lane = '0;
+    pop_lane = '0;
+    for (int lane = READ_LANES - 1; lane >= 0; lane--) begin
+      lane_ready[lane] = lane_active_q[lane] && !(READ_LANES > 1 && lane_issued_q[lane]);
+      if (lane_ready[lane]) issue_lane = LANE_W'(lane);
+      if (lane_free[lane]) pop_lane = LANE_W'(lane);
+    end
+    if (READ_LANES > 1 && (&lane_ready)) issue_lane = LANE_W'(lane_turn_q);
+    if (issue_wait_q) issue_lane = issue_wait_lane_q;
+  end
+
+  // Select the issuing lane's slot and segment
+  always_comb begin
+    read_slot = '0;
+    read_seg  = '0;
+    for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
+      if (issue_lane == LANE_W'(lane)) begin
+        read_slot = lane_slot_q[lane];
+        read_seg  = lane_seg_q[lane];
+      end
+    end
+  end
+
+  assign read_fire = cmd_valid && cmd_ready;
+  assign read_last = read_fire && (SIZE_W'(read_seg) + 1'b1 == slot_src_size_q[read_slot]);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
+      lane_free[lane] = !lane_active_q[lane] || (read_last && issue_lane == LANE_W'(lane));
+    end
+  end
+
+  assign read_pop = (|lane_free) && (read_level_q != '0);
   assign read_zero = slot_src_size_q[read_fifo_q[read_head_q]] == '0;
-  assign cmd_valid = read_active_q;
+  assign cmd_valid = |lane_ready;
   assign cmd.write = 1'b0;
-  assign cmd.ptr = slot_ptrs_q[read_slot_q][read_seg_q];
+  assign cmd.ptr = slot_ptrs_q[read_slot][read_seg];
   assign cmd.mask = '0;
   assign cmd.poison = '0;
   assign cmd.data = '0;
-  assign cmd.id = DATA_ID_W'({read_slot_q, read_seg_q});
+  assign cmd.id = DATA_ID_W'({read_slot, read_seg});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_head_q <= '0;
       read_tail_q <= '0;
       read_level_q <= '0;
-      read_active_q <= 1'b0;
-      read_seg_q <= '0;
+      lane_active_q <= '0;
+      lane_issued_q <= '0;
+      lane_seg_q <= '0;
+      lane_turn_q <= 1'b0;
+      issue_wait_q <= 1'b0;
     end else begin
+      issue_wait_q <= cmd_valid && !cmd_ready;
       if (open_take) read_tail_q <= read_tail_q + 1'b1;
       if (read_pop) read_head_q <= read_head_q + 1'b1;
       read_level_q <= read_level_q + (WB_SLOT_W + 1)'(open_take) - (WB_SLOT_W + 1)'(read_pop);
-      if (read_pop) begin
-        read_active_q <= !read_zero;
-        read_seg_q <= '0;
-      end else if (cmd_valid && cmd_ready) begin
-        read_seg_q <= read_seg_q + 1'b1;
-        if (read_last) read_active_q <= 1'b0;
+      if (read_fire) lane_turn_q <= !issue_lane[0];
+      for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
+        lane_issued_q[lane] <= read_fire && issue_lane == LANE_W'(lane);
+        if (read_pop && pop_lane == LANE_W'(lane)) begin
+          lane_active_q[lane] <= !read_zero;
+          lane_seg_q[lane] <= '0;
+        end else if (read_fire && issue_lane == LANE_W'(lane)) begin
+          lane_seg_q[lane] <= read_seg + 1'b1;
+          if (read_last) lane_active_q[lane] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (open_take) read_fifo_q[read_tail_q] <= slot_pick;
-    if (read_pop) read_slot_q <= read_fifo_q[read_head_q];
+    if (cmd_valid) issue_wait_lane_q <= issue_lane;
+    for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
+      if (read_pop && pop_lane == LANE_W'(lane)) lane_slot_q[lane] <= read_fifo_q[read_head_q];
+    end
+    if (read_pop) slot_lane_q[read_fifo_q[read_head_q]] <= pop_lane;
   end
 
   // Response bookkeeping
@@ -224,139 +294,37 @@ module zf_miss_wb
   assign rsp_raw  = slot_src_size_q[rsp_slot] == SIZE_RAW;
   assign rsp_take = rsp_valid && rsp_ready;
 
-  // Codec path per variant
-  if (VARIANT == VARIANT_C) begin : g_decompress
-    logic         cmd_sent_q;
-    logic         dec_cmd_valid;
-    logic         dec_cmd_ready;
-    logic         dec_seg_valid;
-    logic         dec_seg_ready;
-    logic         dec_out_valid;
-    zf_seg_data_t dec_out_data;
-    zf_seg_idx_t  dec_out_index;
-    logic         dec_out_last;
-    logic         dec_out_error;
-    zf_wb_slot_t  dec_out_tag;
+  // Decompressor in variant C, two compressors in variant U
+  zf_miss_wb_codec u_codec (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rsp_valid      (rsp_valid),
+      .rsp_data       (rsp.data),
+      .rsp_slot       (rsp_slot),
+      .rsp_seg        (rsp_seg),
+      .rsp_last       (rsp_last),
+      .rsp_raw        (rsp_raw),
+      .rsp_size       (slot_src_size_q[rsp_slot]),
+      .rsp_lane       (slot_lane_q[rsp_slot]),
+      .rsp_codec_ready(rsp_codec_ready),
+      .rsp_to_buffer  (rsp_to_buffer),
+      .buf_wr_en      (codec_wr_en),
+      .buf_wr_addr    (codec_wr_addr),
+      .buf_wr_data    (codec_wr_data),
+      .image_wr_en    (image_wr_en),
+      .image_wr_addr  (image_wr_addr),
+      .image_wr_data  (image_wr_data),
+      .done_valid     (codec_done),
+      .done_slot      (codec_slot),
+      .done_damaged   (codec_damaged),
+      .done_resize    (codec_resize),
+      .done_size      (codec_size),
+      .busy           (codec_busy)
+  );
 
-    // Compressed blocks pass the decompressor, raw ones go to the buffer
-    assign dec_cmd_valid   = rsp_valid && !rsp_raw && !cmd_sent_q;
-    assign dec_seg_valid   = rsp_valid && !rsp_raw && cmd_sent_q;
-    assign rsp_codec_ready = dec_seg_valid && dec_seg_ready;
-    assign rsp_to_buffer   = rsp_raw;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        cmd_sent_q <= 1'b0;
-      end else if (dec_cmd_valid && dec_cmd_ready) begin
-        cmd_sent_q <= 1'b1;
-      end else if (dec_seg_valid && dec_seg_ready && rsp_last) begin
-        cmd_sent_q <= 1'b0;
-      end
-    end
-
-    zf_decompressor #(
-        .TAG_W(WB_SLOT_W)
-    ) u_wb_decompressor (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .cmd_valid (dec_cmd_valid),
-        .cmd_ready (dec_cmd_ready),
-        .cmd_size  (slot_src_size_q[rsp_slot]),
-        .cmd_sector(1'b0),
-        .cmd_tag   (rsp_slot),
-        .seg_valid (dec_seg_valid),
-        .seg_ready (dec_seg_ready),
-        .seg_data  (rsp.data),
-        .out_valid (dec_out_valid),
-        .out_ready (1'b1),
-        .out_data  (dec_out_data),
-        .out_index (dec_out_index),
-        .out_last  (dec_out_last),
-        .out_error (dec_out_error),
-        .out_tag   (dec_out_tag)
-    );
-
-    assign codec_wr_en = dec_out_valid;
-    assign codec_wr_addr = {dec_out_tag, dec_out_index};
-    assign codec_wr_data = dec_out_data;
-    assign codec_done = dec_out_valid && dec_out_last;
-    assign codec_slot = dec_out_tag;
-    assign codec_damaged = dec_out_error;
-    assign codec_resize = 1'b0;
-    assign codec_size = SIZE_RAW;
-  end else begin : g_compress
-    logic                            half_q;
-    logic                            comp_in_valid;
-    logic                            comp_in_ready;
-    logic                            comp_out_valid;
-    logic                            comp_out_ready;
-    zf_size_t                        comp_out_size;
-    logic        [CODEC_IMAGE_W-1:0] comp_out_image;
-    zf_wb_slot_t                     comp_out_tag;
-    logic        [    SEG_IDX_W-1:0] image_seg_q;
-    logic                            image_write;
-
-    // Raw blocks are compressed while they are copied to the buffer
-    assign comp_in_valid   = rsp_valid && rsp_raw && (!half_q || !codec_wr_en);
-    assign rsp_codec_ready = comp_in_valid && comp_in_ready && half_q;
-    assign rsp_to_buffer   = !rsp_raw;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        half_q <= 1'b0;
-      end else if (comp_in_valid && comp_in_ready) begin
-        half_q <= !half_q;
-      end
-    end
-
-    zf_compressor #(
-        .TAG_W(WB_SLOT_W)
-    ) u_wb_compressor (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (comp_in_valid),
-        .in_ready (comp_in_ready),
-        .in_data  (half_q ? rsp.data[SEG_W-1:CODEC_BEAT_W] : rsp.data[CODEC_BEAT_W-1:0]),
-        .in_tag   (rsp_slot),
-        .out_valid(comp_out_valid),
-        .out_ready(comp_out_ready),
-        .out_size (comp_out_size),
-        .out_image(comp_out_image),
-        .out_tag  (comp_out_tag)
-    );
-
-    // Write the image over the raw copy, one segment per cycle
-    assign image_write = comp_out_valid && (comp_out_size != '0) && (comp_out_size != SIZE_RAW);
-    assign comp_out_ready = !image_write || (SIZE_W'(image_seg_q) + 1'b1 == comp_out_size);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        image_seg_q <= '0;
-      end else if (image_write) begin
-        image_seg_q <= comp_out_ready ? '0 : image_seg_q + 1'b1;
-      end
-    end
-
-    assign codec_wr_en   = image_write;
-    assign codec_wr_addr = {comp_out_tag, image_seg_q};
-    // Select the image segment without indexing past the third
-    always_comb begin
-      codec_wr_data = '0;
-      for (int unsigned segment = 0; segment < IMAGE_SEGS; segment++) begin
-        if (image_seg_q == SEG_IDX_W'(segment)) begin
-          codec_wr_data = comp_out_image[segment*SEG_W+:SEG_W];
-        end
-      end
-    end
-    assign codec_done = comp_out_valid && comp_out_ready;
-    assign codec_slot = comp_out_tag;
-    assign codec_damaged = 1'b0;
-    assign codec_resize = 1'b1;
-    assign codec_size = comp_out_size;
-  end
-
-  // Buffer write, codec results first. Qualify ready with valid, because the
-  // path choice reads the response ID, which is undefined between responses.
+  // Write the slot buffer, codec results first. Qualify ready with valid,
+  // because the path choice reads the response ID, which is undefined between
+  // responses.
   assign rsp_ready   = rsp_valid && (rsp_to_buffer ? !codec_wr_en : rsp_codec_ready);
   assign buf_wr_en   = codec_wr_en || (rsp_take && (rsp_raw || VARIANT == VARIANT_U));
   assign buf_wr_addr = codec_wr_en ? codec_wr_addr : {rsp_slot, rsp_seg};
@@ -374,6 +342,30 @@ module zf_miss_wb
       .rd_addr({data_slot, issue_q}),
       .rd_data(buf_rd_data)
   );
+
+  // Images of compressed write-backs, variant U only
+  if (VARIANT == VARIANT_U) begin : g_image_buffer
+    zf_ram_1r1w #(
+        .DEPTH(WB_DATA_SLOTS * SEGS_PER_BLOCK),
+        .WIDTH(SEG_W)
+    ) u_image_buffer (
+        .clk    (clk),
+        .wr_en  (image_wr_en),
+        .wr_addr(image_wr_addr),
+        .wr_data(image_wr_data),
+        .rd_en  (image_rd_en),
+        .rd_addr({data_slot, issue_q}),
+        .rd_data(image_rd_data)
+    );
+  end else begin : g_no_image_buffer
+    assign image_rd_data = '0;
+
+    // Variant C writes no image
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_image;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_image = ^{image_wr_en, image_wr_addr, image_wr_data, image_rd_en};
+  end
 
   // Slot state
   always_ff @(posedge clk) begin
@@ -397,9 +389,11 @@ module zf_miss_wb
           if (rsp_raw == (VARIANT == VARIANT_C)) slot_complete_q[rsp_slot] <= 1'b1;
         end
       end
-      if (codec_done) begin
-        slot_complete_q[codec_slot] <= 1'b1;
-        if (codec_damaged) slot_damaged_q[codec_slot] <= 1'b1;
+      for (int unsigned codec = 0; codec < READ_LANES; codec++) begin
+        if (codec_done[codec]) begin
+          slot_complete_q[codec_slot[codec]] <= 1'b1;
+          if (codec_damaged[codec]) slot_damaged_q[codec_slot[codec]] <= 1'b1;
+        end
       end
       if (release_valid && release_ready) slot_rel_pending_q[rel_pick] <= 1'b0;
       if (req_stage_free) slot_valid_q[req_slot_q] <= 1'b0;
@@ -416,8 +410,15 @@ module zf_miss_wb
       slot_ptrs_q[slot_pick] <= open_q.ptrs;
       slot_release_q[slot_pick] <= open_q.req_kind != REQ_CLEAN;
       slot_zero_q[slot_pick] <= open_q.entry.size == '0;
+      slot_image_q[slot_pick] <= 1'b0;
     end
-    if (codec_done && codec_resize) slot_size_q[codec_slot] <= codec_size;
+    for (int unsigned codec = 0; codec < READ_LANES; codec++) begin
+      if (codec_done[codec] && codec_resize[codec]) begin
+        slot_size_q[codec_slot[codec]] <= codec_size[codec];
+        slot_image_q[codec_slot[codec]] <= (codec_size[codec] != '0) &&
+            (codec_size[codec] != SIZE_RAW);
+      end
+    end
   end
 
   // Port D reads done, the block may be released and stops being busy
@@ -476,7 +477,7 @@ module zf_miss_wb
 
   // Queue the slots with data in request order
   assign data_push = req_fire && req_beats != '0;
-  assign data_pop = buf_rd_en && issue_last;
+  assign data_pop = data_read && issue_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -494,21 +495,25 @@ module zf_miss_wb
     if (data_push) data_fifo_q[data_tail_q] <= req_slot_q;
   end
 
-  // Read the buffer one beat per cycle, the next block right behind the last
-  // beat of the previous one
+  // Read one beat per cycle, the next block right behind the last beat of the
+  // previous one. An image is read from the image buffer, anything else from
+  // the slot buffer.
   assign data_slot = data_fifo_q[data_head_q];
   assign data_beats = (VARIANT == VARIANT_C) ? (SEG_IDX_W + 1)'(SEGS_PER_BLOCK) :
       (SEG_IDX_W + 1)'(slot_size_q[data_slot]);
   assign issue_last = (SEG_IDX_W + 1)'(issue_q) + 1'b1 == data_beats;
-  assign buf_rd_en = (data_level_q != '0) && (!out_valid_q || wdata_ready);
+  assign data_read = (data_level_q != '0) && (!out_valid_q || wdata_ready);
+  assign data_image = (VARIANT == VARIANT_U) && slot_image_q[data_slot];
+  assign buf_rd_en = data_read && !data_image;
+  assign image_rd_en = data_read && data_image;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_q <= '0;
       out_valid_q <= 1'b0;
     end else begin
-      if (buf_rd_en) issue_q <= issue_last ? '0 : issue_q + 1'b1;
-      if (buf_rd_en) begin
+      if (data_read) issue_q <= issue_last ? '0 : issue_q + 1'b1;
+      if (data_read) begin
         out_valid_q <= 1'b1;
       end else if (wdata_ready) begin
         out_valid_q <= 1'b0;
@@ -517,15 +522,16 @@ module zf_miss_wb
   end
 
   always_ff @(posedge clk) begin
-    if (buf_rd_en) begin
-      out_slot_q <= data_slot;
-      out_last_q <= issue_last;
-      out_zero_q <= slot_zero_q[data_slot];
+    if (data_read) begin
+      out_slot_q  <= data_slot;
+      out_last_q  <= issue_last;
+      out_zero_q  <= slot_zero_q[data_slot];
+      out_image_q <= data_image;
     end
   end
 
   assign wdata_valid = out_valid_q;
-  assign wdata.data  = out_zero_q ? '0 : buf_rd_data;
+  assign wdata.data  = out_zero_q ? '0 : (out_image_q ? image_rd_data : buf_rd_data);
   assign wdata.last  = out_last_q;
   assign data_free   = wdata_valid && wdata_ready && out_last_q;
 
@@ -577,7 +583,7 @@ module zf_miss_wb
   end
 
   assign slot_freed = req_stage_free || data_free || (|table_free);
-  assign busy = (|slot_valid_q) || (|table_valid);
+  assign busy = (|slot_valid_q) || (|table_valid) || codec_busy;
 
   // Read responses carry no correction report here
   /* verilator lint_off UNUSEDSIGNAL */

@@ -419,6 +419,26 @@ module zf_miss_tb;
     end
   end
 
+  // Write-back codec clock edges and image buffer enables, counted while the
+  // idle case watches
+  bit watch_idle = 1'b0;
+  int unsigned codec_edges = 0;
+  int unsigned image_enables = 0;
+
+  if (VARIANT == VARIANT_U) begin : g_codec_watch
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      always @(posedge u_dut.u_miss.u_wb.u_codec.g_compress.codec_clk[lane]) begin
+        if (watch_idle) codec_edges++;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (watch_idle && (u_dut.u_miss.u_wb.image_wr_en || u_dut.u_miss.u_wb.image_rd_en)) begin
+        image_enables++;
+      end
+    end
+  end
+
   // Fill decompressor commands that wait at the transfer port, and commands
   // that change or drop before they are taken
   int unsigned fill_cmd_waits = 0;

@@ -765,6 +765,96 @@ task automatic case_write_back_rate();
   latency = LATENCY;
 endtask
 
+// Variant U: streaming write-backs of raw blocks that compress to every size,
+// so both compressors write images at once. Every image must equal the one the
+// engine made for the same data alone, and blocks must leave at the raw rate.
+task automatic case_write_back_images();
+  localparam int unsigned SHAPES = 4;
+  localparam int unsigned BLOCKS = 192;
+  localparam int unsigned PTR_SETS = 64;
+  localparam int unsigned CHECKED = 8;
+  zf_block_addr_t base = 41'h74000;
+  block_data_t shape_data[SHAPES];
+  image_t shape_image[SHAPES];
+  int unsigned shape_of[BLOCKS];
+  longint open_stamps[$];
+  bit sizes_seen[SIZE_RAW+1];
+  int unsigned sizes = 0;
+  int unsigned bad_images = 0;
+  int unsigned bad_reads = 0;
+  int unsigned first;
+  int unsigned last;
+  longint cycles;
+  int unsigned rate;
+  zf_mshr_open_resp_t resp;
+
+  // Make one image of each shape, one write-back at a time
+  $display("miss: case write-back images, %0d streaming write-backs of four shapes", BLOCKS);
+  wait_idle(2000);
+  for (int unsigned s = 0; s < SHAPES; s++) begin
+    zf_block_addr_t block = 41'h73ff0 + s;
+    zf_seg_ptrs_t ptrs = fresh_ptrs(5200 + 8 * s);
+    shape_data[s] = shaped_block(s);
+    place_block(ptrs, shape_data[s]);
+    set_memory(block, random_block());
+    open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+              resp);
+    wait_idle(2000);
+    shape_image[s] = stored_image(block);
+    if (!sizes_seen[shape_image[s].size]) sizes++;
+    sizes_seen[shape_image[s].size] = 1'b1;
+  end
+  check(sizes_seen[0] && sizes_seen[SIZE_RAW] && sizes >= 3, "images_of_three_sizes");
+
+  // Stream the shapes in random order
+  latency = RATE_LATENCY;
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    zf_seg_ptrs_t ptrs = fresh_ptrs(5400 + SEGS_PER_BLOCK * (k % PTR_SETS));
+    shape_of[k] = $urandom_range(SHAPES - 1);
+    place_block(ptrs, shape_data[shape_of[k]]);
+    set_memory(base + k, random_block());
+    resp.accepted = 1'b0;
+    while (!resp.accepted) begin
+      open_mshr(OPEN_WRITE_BACK, '0, base + k, 0, REQ_READ, 1'b0,
+                entry_of(base + k, SIZE_RAW, 1'b1), ptrs, resp);
+    end
+    open_stamps.push_back(cycle);
+  end
+  wait_idle(4000);
+  latency = LATENCY;
+
+  // Raw bytes per cycle over the middle half of the opens
+  first = open_stamps.size() / 4;
+  last = 3 * open_stamps.size() / 4;
+  cycles = open_stamps[last] - open_stamps[first];
+  rate = (last - first) * BLOCK_BYTES * 100 / int'(cycles);
+  $display("miss: image write-back rate %0d.%02d raw B/cycle, %0d blocks in %0d cycles",
+           rate / 100, rate % 100, last - first, cycles);
+
+  // Compare every image, and decode the first few through a fill
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    image_t image = stored_image(base + k);
+    image_t expected = shape_image[shape_of[k]];
+    bit same = image.size == expected.size;
+    for (int unsigned segment = 0; segment < SEGS_PER_BLOCK; segment++) begin
+      if (same && segment < int'(image.size) &&
+          image.image[segment*SEG_W+:SEG_W] != expected.image[segment*SEG_W+:SEG_W]) begin
+        same = 1'b0;
+      end
+    end
+    if (!same) bad_images++;
+  end
+  for (int unsigned k = 0; k < CHECKED; k++) begin
+    block_data_t back;
+    read_back(base + k, back);
+    if (back != shape_data[shape_of[k]]) bad_reads++;
+  end
+  check(bad_images == 0, "write_back_images_match");
+  check(bad_reads == 0, "write_back_images_decode");
+  check(store_errors == 0, "write_back_images_store_protocol");
+  check(rate >= 32 * 100, "write_back_image_rate_32");
+endtask
+
 // Variant U: fills of every size arrive back to back while the fill
 // decompressor is busy, so their commands wait at the transfer port
 task automatic case_fill_commands();
@@ -905,6 +995,9 @@ task automatic case_idle();
   wait_idle(2000);
   wait_cycles(64);
   previous = idle_state();
+  codec_edges = 0;
+  image_enables = 0;
+  watch_idle = 1'b1;
   repeat (64) begin
     @(posedge clk);
     #0.1;
@@ -916,8 +1009,10 @@ task automatic case_idle();
     if (current !== previous) changes++;
     previous = current;
   end
-  check(enables == 0, "idle_no_ram_enabled");
+  watch_idle = 1'b0;
+  check(enables == 0 && image_enables == 0, "idle_no_ram_enabled");
   check(changes == 0, "idle_no_register_change");
+  check(codec_edges == 0, "idle_codec_clock_stopped");
 endtask
 
 // Datapath registers folded into one vector
@@ -957,5 +1052,6 @@ task automatic run_cases();
   case_fill_rate(1'b0);
   if (VARIANT == VARIANT_U) case_fill_rate(1'b1);
   case_write_back_rate();
+  if (VARIANT == VARIANT_U) case_write_back_images();
   case_idle();
 endtask
