@@ -594,8 +594,8 @@ as two beats in consecutive cycles, so read targets of different MSHRs
 overlap. Write targets of up to four MSHRs are merged at once beside the reads:
 each reads its sector, the walker asks the upstream port's write buffer for the
 two beats of each write in turn, merges the beats as they return and writes the
-oldest merged sector back. A write target starts in preference to a read
-target when both could take the fill buffer's read port. Only one
+oldest merged sector back. When a write target and a read target both could
+take the fill buffer's read port, they take it in turns. Only one
 target of an MSHR is in the walker at a time, and it stays there until its last
 action is taken: a read until its answer is sent, a write until the merged
 sector is written back. Targets are therefore walked in acceptance order, and

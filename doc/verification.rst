@@ -138,13 +138,17 @@ except the last four, and ``make <target>`` runs one.
        and the write-back rate of 256 streaming raw write-backs.
        Four failed fills granted after their answer, released one cycle
        apart, must each keep the MSHR until the grant and then return their
-       four segments. Variant U also streams 192 raw write-backs of blocks
+       four segments. Sixteen MSHRs, half with read targets and half with
+       write targets, get their fills together. In the cycles in which a
+       read and a write merge both want the fill buffer's read port, each
+       must win at least a third, and every target must be served. Variant
+       U also streams 192 raw write-backs of blocks
        that compress to every size through both write-back compressors:
        every image must equal the one made for the same data alone, the
        first eight must decode through a fill, and raw blocks must be taken
        at 32 bytes per cycle. The idle case checks that neither
        compressor's clock runs and the image buffer is not enabled.
-     - 173 passed, 0 failed (71 in C, 102 in U). Fill install rate
+     - 179 passed, 0 failed (74 in C, 105 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

@@ -75,6 +75,9 @@ module zf_miss_walk
   logic         [    TARGET_W-1:0] read_target;
   zf_mshr_idx_t                    write_pick;
   zf_mshr_idx_t                    rotate_q;
+  logic                            write_want;
+  logic                            read_want;
+  logic                            read_turn_q;
 
   // Read pipeline
   logic                            issue;
@@ -147,16 +150,19 @@ module zf_miss_walk
   assign read_target = target_walked[read_pick][TARGET_W-1:0];
   assign write_pick = rotate_pick(write_cand, rotate_q);
 
-  // Start a write merge when its queue has room, else issue a read when the
-  // answer queue has room for it
+  // Start a write merge when its queue has room and issue a read when the
+  // answer queue has room. When both want the read port they take turns, so
+  // neither starves the other.
   assign merge_level = merge_tail_q - merge_head_q;
-  assign merge_start = (|write_cand) &&
+  assign write_want = (|write_cand) &&
       ((MERGE_W + 1)'(merge_level) + (MERGE_W + 1)'(start_q) < (MERGE_W + 1)'(MERGE_DEPTH));
+  assign read_want = (|read_cand) &&
+      ((ANSWER_W + 1)'(answer_level_q) + (ANSWER_W + 1)'(issue_q) < (ANSWER_W + 1)'(ANSWER_DEPTH));
+  assign merge_start = write_want && !(read_want && read_turn_q);
   assign start_entry.mshr = write_pick;
   assign start_entry.req = target_req[write_pick][target_walked[write_pick][TARGET_W-1:0]];
   assign start_entry.sector = target_sector[write_pick][target_walked[write_pick][TARGET_W-1:0]];
-  assign issue = (|read_cand) && !merge_start &&
-      ((ANSWER_W + 1)'(answer_level_q) + (ANSWER_W + 1)'(issue_q) < (ANSWER_W + 1)'(ANSWER_DEPTH));
+  assign issue = read_want && !merge_start;
 
   assign fb_rd_req = merge_start || issue;
   assign fb_rd_row = merge_start ? {write_pick, start_entry.sector} :
@@ -166,8 +172,10 @@ module zf_miss_walk
     if (!rst_n) begin
       rotate_q <= '0;
       issue_q  <= 1'b0;
+      read_turn_q <= 1'b0;
     end else begin
       issue_q <= issue && fb_rd_grant;
+      if (fb_rd_grant && read_want && write_want) read_turn_q <= merge_start;
       if (issue && fb_rd_grant) rotate_q <= read_pick + 1'b1;
     end
   end

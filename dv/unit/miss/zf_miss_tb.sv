@@ -417,6 +417,20 @@ module zf_miss_tb;
     end
   end
 
+  // Walker cycles in which a read and a write merge both want the fill
+  // buffer's read port and the port is granted, by winner
+  bit watch_turns = 1'b0;
+  int unsigned contested_reads = 0;
+  int unsigned contested_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_turns && u_dut.u_miss.u_walk.read_want &&
+        u_dut.u_miss.u_walk.write_want && u_dut.u_miss.u_walk.fb_rd_grant) begin
+      if (u_dut.u_miss.u_walk.merge_start) contested_writes++;
+      else contested_reads++;
+    end
+  end
+
   // Write-back codec clock edges and image buffer enables, counted while the
   // idle case watches
   bit watch_idle = 1'b0;

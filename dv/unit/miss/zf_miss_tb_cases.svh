@@ -547,6 +547,72 @@ task automatic case_overlap();
   pressure = 0;
 endtask
 
+// Fills of read and write MSHRs arrive together, so reads and write merges
+// want the fill buffer's read port in the same cycles. Neither may take every
+// contested cycle, and every target must still be served correctly.
+task automatic case_read_turn();
+  localparam int unsigned BLOCKS = 16;
+  zf_block_addr_t base = 41'h5600;
+  block_data_t running[BLOCKS];
+  logic [2*SEG_W-1:0] req_expect[REQ_ENTRIES];
+  bit req_read[REQ_ENTRIES];
+  zf_mshr_idx_t mshr_of[BLOCKS];
+  int next_req = 0;
+  int unsigned bad = 0;
+  int unsigned refused = 0;
+  zf_mshr_open_resp_t resp;
+
+  $display("miss: case reads and write merges contending, %0d MSHRs with four targets each",
+           BLOCKS);
+  wait_idle(2000);
+  installs.delete();
+  for (int b = 0; b < BLOCKS; b++) begin
+    running[b] = random_block();
+    set_memory(base + b, running[b]);
+  end
+
+  // Open every MSHR with the memory side held, half of them with writes only
+  hold_req = 1'b1;
+  for (int round = 0; round < MSHR_TARGETS; round++) begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      zf_req_idx_t req = zf_req_idx_t'(next_req++);
+      bit write = b % 2 == 1;
+      logic sector = $urandom_range(1);
+      if (write) set_write(req, $urandom_range(1));
+      clear_done(req);
+      open_mshr(round == 0 ? OPEN_MISS : OPEN_MERGE, mshr_of[b], base + b, req,
+                write ? REQ_WRITE : REQ_READ, sector, '0, '0, resp);
+      if (!resp.accepted) refused++;
+      if (round == 0) mshr_of[b] = resp.mshr;
+      req_read[req] = !write;
+      req_expect[req] = sector_of(running[b], sector);
+      if (write) running[b] = merge_write(running[b], req, sector);
+    end
+  end
+  contested_reads = 0;
+  contested_writes = 0;
+  watch_turns = 1'b1;
+  hold_req = 1'b0;
+  for (int r = 0; r < next_req; r++) wait_done(zf_req_idx_t'(r), 4000);
+  wait_idle(4000);
+  watch_turns = 1'b0;
+
+  for (int r = 0; r < next_req; r++) begin
+    if (!done_seen[r] || done_resp[r] != RESP_OKAY) bad++;
+    else if (req_read[r] && {read_result[r][1], read_result[r][0]} != req_expect[r]) bad++;
+  end
+  for (int b = 0; b < BLOCKS; b++) begin
+    int index = find_install(base + b);
+    if (index < 0 || seg_block(installs[index].ptrs) != running[b]) bad++;
+  end
+  $display("miss: contested read port cycles %0d, won by reads %0d and by writes %0d",
+           contested_reads + contested_writes, contested_reads, contested_writes);
+  check(refused == 0 && bad == 0, "read_turn_targets_served");
+  check(contested_reads + contested_writes >= 8, "read_turn_contended");
+  check(3 * contested_reads >= contested_reads + contested_writes &&
+        3 * contested_writes >= contested_reads + contested_writes, "read_turn_shared");
+endtask
+
 // Fills and write-backs wait for the memory side with their requests held
 task automatic case_request_hold();
   localparam int unsigned MISSES = 6;
@@ -1046,6 +1112,7 @@ task automatic run_cases();
   case_random(400);
   case_overlap();
   case_request_hold();
+  case_read_turn();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
   case_fill_rate(1'b0);
