@@ -146,9 +146,10 @@ except the last four, and ``make <target>`` runs one.
        that compress to every size through both write-back compressors:
        every image must equal the one made for the same data alone, the
        first eight must decode through a fill, and raw blocks must be taken
-       at 32 bytes per cycle. The idle case checks that neither
-       compressor's clock runs and the image buffer is not enabled.
-     - 179 passed, 0 failed (74 in C, 105 in U). Fill install rate
+       at 32 bytes per cycle. The idle case also checks that no
+       gated clock of the miss engine runs (the compressors' in variant U)
+       and that the image buffer is not enabled.
+     - 181 passed, 0 failed (75 in C, 106 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

@@ -64,6 +64,7 @@ module zf_miss_install
   // Write answers per MSHR
   logic         [MSHRS-1:0][RSP_COUNT_W-1:0] rsp_count_q;
   zf_mshr_idx_t                              rsp_mshr;
+  logic                                      data_clk;
 
   always_comb begin
     pick = '0;
@@ -98,7 +99,15 @@ module zf_miss_install
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the block and sector registers while no block is read or queued
+  zf_clock_gate u_data_gate (
+      .clk_i        (clk),
+      .enable_i     (load || (read && fb_rd_grant) || read_q),
+      .test_enable_i(1'b0),
+      .clk_o        (data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
     if (load) mshr_q <= pick;
     if (read && fb_rd_grant) begin
       read_mshr_q   <= mshr_q;
@@ -127,7 +136,7 @@ module zf_miss_install
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge data_clk) begin
     if (read_q) begin
       slot_q[tail_q].mshr   <= read_mshr_q;
       slot_q[tail_q].sector <= read_sector_q;

@@ -78,6 +78,8 @@ module zf_miss_walk
   logic                            write_want;
   logic                            read_want;
   logic                            read_turn_q;
+  logic                            answer_clk;
+  logic                            merge_clk;
 
   // Read pipeline
   logic                            issue;
@@ -180,7 +182,15 @@ module zf_miss_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the read answer registers while no read is issued, queued or sent
+  zf_clock_gate u_answer_gate (
+      .clk_i        (clk),
+      .enable_i     ((issue && fb_rd_grant) || issue_q || answer_pop),
+      .test_enable_i(1'b0),
+      .clk_o        (answer_clk)
+  );
+
+  always_ff @(posedge answer_clk) begin
     if (issue && fb_rd_grant) begin
       issue_mshr_q <= read_pick;
       issue_req_q  <= target_req[read_pick][read_target];
@@ -205,7 +215,7 @@ module zf_miss_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge answer_clk) begin
     if (issue_q) begin
       answer_q[answer_tail_q].mshr <= issue_mshr_q;
       answer_q[answer_tail_q].req  <= issue_req_q;
@@ -233,7 +243,7 @@ module zf_miss_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge answer_clk) begin
     if (answer_pop) begin
       done_mshr_q <= head.mshr;
       done_req_q  <= head.req;
@@ -283,13 +293,21 @@ module zf_miss_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the merge registers while no write is started, landing or merging
+  zf_clock_gate u_merge_gate (
+      .clk_i        (clk),
+      .enable_i     ((merge_start && fb_rd_grant) || start_q || data_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (merge_clk)
+  );
+
+  always_ff @(posedge merge_clk) begin
     if (merge_start && fb_rd_grant) start_entry_q <= start_entry;
     if (start_q) merge_q[merge_tail_q[MERGE_W-1:0]] <= start_entry_q;
   end
 
   // The sector lands one cycle after its read, before any beat of its own
-  always_ff @(posedge clk) begin
+  always_ff @(posedge merge_clk) begin
     for (int unsigned entry = 0; entry < MERGE_DEPTH; entry++) begin
       if (start_q && merge_tail_q[MERGE_W-1:0] == MERGE_W'(entry)) begin
         merge_data_q[entry] <= fb_rd_data;

@@ -160,6 +160,7 @@ module zf_miss_wb
   logic                                 image_rd_en;
   zf_seg_data_t                         image_rd_data;
   logic                                 out_image_q;
+  logic                                 slot_clk;
   logic                                 out_valid_q;
   zf_wb_slot_t                          out_slot_q;
   logic                                 out_last_q;
@@ -401,7 +402,16 @@ module zf_miss_wb
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the slot and beat registers while no slot opens, no codec finishes
+  // and no beat is read
+  zf_clock_gate u_slot_gate (
+      .clk_i        (clk),
+      .enable_i     (open_take || (|codec_done) || data_read),
+      .test_enable_i(1'b0),
+      .clk_o        (slot_clk)
+  );
+
+  always_ff @(posedge slot_clk) begin
     if (open_take) begin
       slot_entry_q[slot_pick] <= entry_pick;
       slot_block_q[slot_pick] <= open_q.block;
@@ -521,7 +531,7 @@ module zf_miss_wb
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge slot_clk) begin
     if (data_read) begin
       out_slot_q  <= data_slot;
       out_last_q  <= issue_last;
@@ -553,8 +563,11 @@ module zf_miss_wb
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge slot_clk) begin
     if (open_take) table_block[entry_pick] <= open_q.block;
+  end
+
+  always_ff @(posedge clk) begin
     if (wresp_valid && wresp_ready) begin
       resp_err_entry_q <= zf_wb_entry_t'(wresp.id);
       resp_err_block_q <= table_block[zf_wb_entry_t'(wresp.id)];

@@ -431,11 +431,17 @@ module zf_miss_tb;
     end
   end
 
-  // Write-back codec clock edges and image buffer enables, counted while the
-  // idle case watches
+  // Gated clock edges and image buffer enables, counted while the idle case
+  // watches
   bit watch_idle = 1'b0;
+  int unsigned gated_edges = 0;
   int unsigned codec_edges = 0;
   int unsigned image_enables = 0;
+
+  always @(posedge u_dut.u_miss.u_walk.answer_clk) if (watch_idle) gated_edges++;
+  always @(posedge u_dut.u_miss.u_walk.merge_clk) if (watch_idle) gated_edges++;
+  always @(posedge u_dut.u_miss.u_install.data_clk) if (watch_idle) gated_edges++;
+  always @(posedge u_dut.u_miss.u_wb.slot_clk) if (watch_idle) gated_edges++;
 
   if (VARIANT == VARIANT_U) begin : g_codec_watch
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane

@@ -1060,6 +1060,7 @@ task automatic case_idle();
   wait_idle(2000);
   wait_cycles(64);
   previous = idle_state();
+  gated_edges = 0;
   codec_edges = 0;
   image_enables = 0;
   watch_idle = 1'b1;
@@ -1078,6 +1079,7 @@ task automatic case_idle();
   check(enables == 0 && image_enables == 0, "idle_no_ram_enabled");
   check(changes == 0, "idle_no_register_change");
   check(codec_edges == 0, "idle_codec_clock_stopped");
+  check(gated_edges == 0, "idle_datapath_clocks_stopped");
 endtask
 
 // Datapath registers folded into one vector
