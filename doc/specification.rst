@@ -1084,7 +1084,10 @@ grant arrives and then returns the segments. A failed
 write-back is logged. The block has already left the cache, so its memory copy
 is undefined until it is written again. The outcome of every failed transaction
 and the kinds logged are given in the Interface specification, section
-Downstream errors.
+Downstream errors. In variant C the miss engine logs failed fills and
+write-backs with the response and traffic class 0 in the detail. In variant U
+the memory-side store logs every failed transaction it makes, and the miss
+engine adds no entry when the store answers it with an error.
 
 Single and double errors
 ------------------------

@@ -138,7 +138,9 @@ except the last four, and ``make <target>`` runs one.
        and the write-back rate of 256 streaming raw write-backs.
        Four failed fills granted after their answer, released one cycle
        apart, must each keep the MSHR until the grant and then return their
-       four segments. Sixteen MSHRs, half with read targets and half with
+       four segments. A failed fill and a write-back answered with SLVERR
+       must each be logged once with the response in the detail in variant
+       C, and not by the miss engine in variant U. Sixteen MSHRs, half with read targets and half with
        write targets, get their fills together. In the cycles in which a
        read and a write merge both want the fill buffer's read port, each
        must win at least a third, and every target must be served. Variant
@@ -149,7 +151,7 @@ except the last four, and ``make <target>`` runs one.
        at 32 bytes per cycle. The idle case also checks that no
        gated clock of the miss engine runs (the compressors' in variant U)
        and that the image buffer is not enabled.
-     - 181 passed, 0 failed (75 in C, 106 in U). Fill install rate
+     - 187 passed, 0 failed (78 in C, 109 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

@@ -67,6 +67,7 @@ module zf_miss
   logic            [           MSHRS-1:0][     COUNT_W-1:0] target_walked;
   logic            [           MSHRS-1:0]                   resv_granted;
   logic            [           MSHRS-1:0]                   fill_failed;
+  zf_resp_e        [           MSHRS-1:0]                   fill_resp_q;
   logic            [           MSHRS-1:0]                   crit_sector;
   logic            [           MSHRS-1:0]                   walk_step;
   logic            [           MSHRS-1:0]                   walk_dirty;
@@ -292,6 +293,7 @@ module zf_miss
       .target_walked (target_walked),
       .resv_granted  (resv_granted),
       .fill_failed   (fill_failed),
+      .fill_resp     (fill_resp_q),
       .new_ptrs      (new_ptrs),
       .mshr_block    (mshr_block),
       .finish_step   (finish_step),
@@ -369,6 +371,18 @@ module zf_miss
       .fill_fail_valid(fill_fail_valid),
       .fill_fail_mshr (fill_fail_mshr)
   );
+
+  // Keep the response of a failed fill beat for the error log. Variant U logs
+  // failed fills in the memory-side store.
+  if (VARIANT == VARIANT_C) begin : g_fill_resp
+    always_ff @(posedge clk) begin
+      if (xfer.rdata_valid && xfer.rdata_ready && xfer.rdata.resp[1]) begin
+        fill_resp_q[zf_mshr_idx_t'(xfer.rdata.id)] <= xfer.rdata.resp;
+      end
+    end
+  end else begin : g_no_fill_resp
+    assign fill_resp_q = '{default: RESP_OKAY};
+  end
 
   // Fill buffer read port, port B writer first. It reads at most two sectors
   // per four cycles, so the walker still gets every other cycle.

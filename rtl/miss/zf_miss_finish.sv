@@ -20,6 +20,7 @@ module zf_miss_finish
     input logic           [MSHRS-1:0]                   fill_failed,
     input zf_seg_ptrs_t   [MSHRS-1:0]                   new_ptrs,
     input zf_block_addr_t [MSHRS-1:0]                   mshr_block,
+    input zf_resp_e       [MSHRS-1:0]                   fill_resp,
 
     // MSHR updates
     output logic         [MSHRS-1:0] finish_step,
@@ -39,6 +40,8 @@ module zf_miss_finish
     input  logic          err_ready,
     output zf_err_event_t err
 );
+
+  localparam logic [1:0] CLASS_BLOCK_DATA = 2'd0;
 
   typedef enum logic [2:0] {
     FINISH_IDLE,
@@ -83,12 +86,13 @@ module zf_miss_finish
 
         // Failed MSHR, every target left gets SLVERR. Leave the MSHR busy
         // while its reservation waits, because the grant still arrives for
-        // it; the MSHR is picked again once granted.
+        // it; the MSHR is picked again once granted. In variant U the
+        // memory-side store has logged the failure itself.
         FINISH_ERROR: begin
           if (!error_left) begin
             if (!resv_granted[mshr_q]) begin
               state_q <= FINISH_IDLE;
-            end else if (fill_failed[mshr_q]) begin
+            end else if (fill_failed[mshr_q] && VARIANT == VARIANT_C) begin
               state_q <= FINISH_LOG;
             end else begin
               state_q <= FINISH_RELEASE;
@@ -149,7 +153,7 @@ module zf_miss_finish
   assign err_valid = state_q == FINISH_LOG;
   assign err.kind = ERR_FILL_DOWNSTREAM;
   assign err.source = UNIT_MISS;
-  assign err.detail = ERR_DETAIL_W'(mshr_q);
+  assign err.detail = ERR_DETAIL_W'({CLASS_BLOCK_DATA, fill_resp[mshr_q]});
   assign err.addr = block_base(mshr_block[mshr_q]);
 
 endmodule

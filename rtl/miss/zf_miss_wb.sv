@@ -5,7 +5,8 @@ module zf_miss_wb
 #(
     localparam int unsigned WB_ADDR_W = WB_SLOT_W + SEG_IDX_W,
     localparam int unsigned READ_LANES = (VARIANT == VARIANT_U) ? 2 : 1,
-    localparam int unsigned LANE_W = (READ_LANES > 1) ? $clog2(READ_LANES) : 1
+    localparam int unsigned LANE_W = (READ_LANES > 1) ? $clog2(READ_LANES) : 1,
+    localparam logic [1:0] CLASS_BLOCK_DATA = 2'd0
 ) (
     input logic clk,
     input logic rst_n,
@@ -169,7 +170,7 @@ module zf_miss_wb
 
   // Error log
   logic                                 resp_err_q;
-  zf_wb_entry_t                         resp_err_entry_q;
+  zf_resp_e                             resp_err_code_q;
   zf_block_addr_t                       resp_err_block_q;
   logic           [  WB_DATA_SLOTS-1:0] rel_pick_vec;
   zf_wb_slot_t                          rel_pick;
@@ -545,7 +546,8 @@ module zf_miss_wb
   assign wdata.last  = out_last_q;
   assign data_free   = wdata_valid && wdata_ready && out_last_q;
 
-  // Address table, held until the write response
+  // Address table, held until the write response. In variant U a failed
+  // write is logged by the memory-side store, so only variant C logs here.
   assign wresp_ready = !resp_err_q;
 
   always_ff @(posedge clk) begin
@@ -555,7 +557,7 @@ module zf_miss_wb
     end else begin
       table_valid <= (table_valid | ({WB_ADDR_ENTRIES{open_take}} &
           (WB_ADDR_ENTRIES'(1) << entry_pick))) & ~table_free;
-      if (wresp_valid && wresp_ready && wresp.resp[1]) begin
+      if (wresp_valid && wresp_ready && wresp.resp[1] && VARIANT == VARIANT_C) begin
         resp_err_q <= 1'b1;
       end else if (err_ready) begin
         resp_err_q <= 1'b0;
@@ -569,7 +571,7 @@ module zf_miss_wb
 
   always_ff @(posedge clk) begin
     if (wresp_valid && wresp_ready) begin
-      resp_err_entry_q <= zf_wb_entry_t'(wresp.id);
+      resp_err_code_q  <= wresp.resp;
       resp_err_block_q <= table_block[zf_wb_entry_t'(wresp.id)];
     end
   end
@@ -586,7 +588,7 @@ module zf_miss_wb
     err.source = UNIT_MISS;
     if (resp_err_q) begin
       err.kind   = ERR_WRITE_BACK_DOWNSTREAM;
-      err.detail = ERR_DETAIL_W'(resp_err_entry_q);
+      err.detail = ERR_DETAIL_W'({CLASS_BLOCK_DATA, resp_err_code_q});
       err.addr   = block_base(resp_err_block_q);
     end else begin
       err.kind   = ERR_WRITE_BACK_DISCARDED;

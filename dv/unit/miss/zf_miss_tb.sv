@@ -161,6 +161,7 @@ module zf_miss_tb;
   // DRAM model: flat block memory, fixed latency, optional held write responses
   block_data_t dram[zf_block_addr_t];
   bit fail_block[zf_block_addr_t];
+  bit fail_write[zf_block_addr_t];
   bit hold_b = 1'b0;
   bit hold_req = 1'b0;
   int unsigned latency = LATENCY;
@@ -264,7 +265,7 @@ module zf_miss_tb;
       if (b_queue.size() != 0 && b_queue[0].due <= cycle && !hold_b) begin
         m_axi_bvalid <= 1'b1;
         m_axi_bid <= b_queue[0].id;
-        m_axi_bresp <= RESP_OKAY;
+        m_axi_bresp <= fail_write.exists(b_queue[0].block) ? RESP_SLVERR : RESP_OKAY;
       end else begin
         m_axi_bvalid <= 1'b0;
       end
@@ -396,7 +397,7 @@ module zf_miss_tb;
         if (wresp_jobs.size() != 0 && wresp_jobs[0].due <= cycle && !hold_b) begin
           xfer_wresp_valid <= 1'b1;
           xfer_wresp.id <= wresp_jobs[0].req.id;
-          xfer_wresp.resp <= RESP_OKAY;
+          xfer_wresp.resp <= fail_write.exists(wresp_jobs[0].req.block) ? RESP_SLVERR : RESP_OKAY;
         end else begin
           xfer_wresp_valid <= 1'b0;
         end

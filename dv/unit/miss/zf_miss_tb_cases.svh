@@ -6,6 +6,18 @@ function automatic bit logged(input zf_err_kind_e kind, input zf_block_addr_t bl
   return 1'b0;
 endfunction
 
+// Downstream errors carry the response in detail [1:0] and the traffic class,
+// block data here, in [3:2]
+function automatic bit logged_response(input zf_err_kind_e kind, input zf_block_addr_t block,
+                                       input zf_resp_e response);
+  foreach (errors[i])
+  if (errors[i].kind == kind && errors[i].addr == block_base(block) &&
+      errors[i].source == UNIT_MISS && errors[i].detail == ERR_DETAIL_W'(response)) begin
+    return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 task automatic query_block(input zf_block_addr_t block, output zf_mshr_match_t match);
   tag_query_valid = 1'b1;
   tag_query.block = block;
@@ -244,7 +256,12 @@ task automatic case_fill_error();
   check(installs.size() == installs_before, "fill_error_installs_nothing");
   check(frees.size() == frees_before + 1 && frees[frees_before].mask == 4'hf,
         "fill_error_returns_reservation");
-  check(logged(ERR_FILL_DOWNSTREAM, block), "fill_error_logged");
+  // Variant U leaves the log entry to the memory-side store
+  if (VARIANT == VARIANT_C) begin
+    check(logged_response(ERR_FILL_DOWNSTREAM, block, RESP_SLVERR), "fill_error_logged");
+  end else begin
+    check(!logged(ERR_FILL_DOWNSTREAM, block), "fill_error_left_to_store");
+  end
 
   // A failed fill whose reservation is granted late keeps its MSHR until the
   // grant, so the segments come back
@@ -331,6 +348,35 @@ task automatic case_damaged_write_back();
   open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
             resp);
   check(resp.accepted, "damaged_write_back_frees_entry");
+  wait_idle(1000);
+endtask
+
+// Write-back whose write response is SLVERR: variant C logs it with the
+// response, variant U leaves it to the memory-side store. The table entry is
+// freed in both, so the block can be written back again.
+task automatic case_write_back_error();
+  zf_block_addr_t block = 41'h707;
+  zf_seg_ptrs_t ptrs = fresh_ptrs(4420);
+  zf_mshr_open_resp_t resp;
+  int unsigned errors_before = errors.size();
+  $display("miss: case write-back answered with SLVERR");
+  set_memory(block, random_block());
+  place_block(ptrs, random_block());
+  fail_write[block] = 1'b1;
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "write_back_error_open");
+  wait_idle(1000);
+  if (VARIANT == VARIANT_C) begin
+    check(logged_response(ERR_WRITE_BACK_DOWNSTREAM, block, RESP_SLVERR) &&
+          errors.size() == errors_before + 1, "write_back_error_logged_once");
+  end else begin
+    check(errors.size() == errors_before, "write_back_error_left_to_store");
+  end
+  fail_write.delete(block);
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "write_back_error_frees_entry");
   wait_idle(1000);
 endtask
 
@@ -1111,6 +1157,7 @@ task automatic run_cases();
   case_fill_error();
   case_fill_error_late_grant();
   case_damaged_write_back();
+  case_write_back_error();
   case_random(400);
   case_overlap();
   case_request_hold();
