@@ -158,12 +158,24 @@ except the last four, and ``make <target>`` runs one.
        and the write-back rate of 256 streaming raw write-backs.
        Four failed fills granted after their answer, released one cycle
        apart, must each keep the MSHR until the grant and then return their
-       four segments.
-     - 165 passed, 1 failed (70 in C, 95 in U). Fill install rate
+       four segments. A failed fill and a write-back answered with SLVERR
+       must each be logged once with the response in the detail in variant
+       C, and not by the miss engine in variant U. Sixteen MSHRs, half with read targets and half with
+       write targets, get their fills together. In the cycles in which a
+       read and a write merge both want the fill buffer's read port, each
+       must win at least a third, and every target must be served. Variant
+       U also streams 192 raw write-backs of blocks
+       that compress to every size through both write-back compressors:
+       every image must equal the one made for the same data alone, the
+       first eight must decode through a fill, and raw blocks must be taken
+       at 32 bytes per cycle. The idle case also checks that no
+       gated clock of the miss engine runs (the compressors' in variant U)
+       and that the image buffer is not enabled.
+     - 187 passed, 0 failed (78 in C, 109 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
-       fills in variant U. Write-back rate 32.00 bytes per cycle in variant
-       C and 16.00 in variant U (``u_write_back_rate_32`` fails, the
-       write-back compressor takes half a segment per cycle).
+       fills in variant U. Write-back rate 32.00 bytes per cycle in both
+       variants, and 32.00 bytes per cycle of raw blocks taken for the
+       compressible stream in variant U.
    * - ``test-up_port``
      - Both variants. Readies in reset and before enable, same-block order,
        AR and AW in one cycle, a pair at the last entry with no response on
