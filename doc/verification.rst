@@ -644,8 +644,9 @@ pointer or a data word through the error injector.
    * - 14
      - ``u_heap_growth``, ``u_heap_exhausted``
      - One block written back at sizes 1, 2, 3, 4, 1, 0 and 2 with the run
-       policy checked at each step, and a heap of 64 segments that runs out,
-       is logged, raises the interrupt and recovers when the limit is raised
+       policy checked at each step, and a heap of one 4 KiB page (128
+       segments, the smallest limit the register holds) that runs out, is
+       logged, raises the interrupt and recovers when the limit is raised
    * - 15
      - ``c_dram_traffic``, ``u_dram_traffic``
      - See Targets
@@ -792,6 +793,80 @@ Errors and variant U
      - Requests at and above SMT_SIZE answered as unsupported
    * - test_u_smt_decode
      - Memory decoded through the SMT after random traffic and a clean
+
+Rules without an earlier case
+-----------------------------
+
+The cases below were written for rules of the Slice and Interface
+specifications that no earlier case checked. They run in both variants
+unless their name starts with ``u_``, and every one is a case of
+``test-top`` at 128 sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cases
+     - Checks
+   * - ``c_downstream_errors``, ``u_downstream_errors``
+     - A read, a write and a read of one block share an MSHR whose fill gets
+       SLVERR: all three get SLVERR, the write is not performed, nothing is
+       installed and the next read misses. Exactly one entry of kind 5 with
+       the downstream address, SLVERR and traffic class 0 is logged. Then a
+       clean by address whose write-back gets SLVERR completes, logs kind 6
+       at the address of the block write, leaves the block resident and
+       clean (a second clean writes nothing), and both failures raise
+       ``IRQ_STATUS.DOWNSTREAM_ERROR`` and ``irq``. A clear with its byte
+       strobe low leaves the bit set
+   * - ``c_errlog_overflow``, ``u_errlog_overflow``
+     - Ten failed fills, one at a time (variant U fails the SMT line read of
+       a block never written): the log counts to 8, then sets
+       ``OVERFLOW`` and ``IRQ_STATUS.ERRLOG_OVERFLOW`` and keeps the oldest
+       eight, which pop in order. ``irq`` stays low while the causes are
+       masked and follows ``IRQ_ENABLE``. A pop with its strobe low does
+       nothing, the pop that empties the log clears ``OVERFLOW``, and a pop
+       of the empty log has no effect
+   * - ``c_enable_toggle``, ``u_enable_toggle``
+     - ``ENABLE`` cleared while requests are offered: no AR or AW is accepted
+       after the cycle in which the APB write completes, accepted requests
+       finish, ``READY`` is clear, a clean by address completes and
+       background work pauses. Set again, ``READY`` returns within 64 cycles
+       with no SMT line written, and blocks resident before still hit
+   * - ``c_comp_enable_off``, ``u_comp_enable_off``
+     - With ``COMP_ENABLE`` clear and the work in flight settled, a miss
+       stream that moves referenced compressible blocks between pools changes
+       none of the five recompression counters. Set again, recompressions
+       start
+   * - ``c_pause_resume_ticks``, ``u_pause_resume_ticks``
+     - A burst of 1,024 read misses: from the 64th idle cycle after the last
+       response no macro is enabled, no clock gate opens and the model state
+       does not change. ``BACKGROUND_PAUSED`` is set, the pool occupancies
+       and recompression counters hold for 2,000 cycles, the bit is clear
+       right after the next AR handshake and set again after it
+   * - ``c_register_rules``, ``u_register_rules``
+     - START refused before ``INIT_DONE``, address bits [1:0] ignored,
+       ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing
+       the pool occupancies, the fields of ``MAINT_ADDR``, ``MAINT_CTRL``
+       reading ``START`` as ``MAINT_BUSY``, and writes refused while busy
+   * - ``c_random_maintenance``, ``u_random_maintenance``
+     - 48 cleans and clean-invalidates, by address and now and then for the
+       whole slice, started among random traffic on 64 KiB with back-pressure
+       on every channel, then memory compared after a whole-slice clean
+   * - ``c_pointer_double_error``, ``u_pointer_double_error``
+     - A double error planted in segment pointer 1 of a dirty raw block: the
+       read of sector 0 gets SLVERR, kind 3 is logged with pointer index 1,
+       ``LEAKED_SEGMENTS`` is 1, the block is not written back and its next
+       read misses and returns the memory copy
+   * - ``u_heap_raise_fills_go_on``
+     - A heap of one 4 KiB page filled by 32 raw blocks, then a clean by
+       address that waits for a run: fills of stored and never-written
+       blocks, hits and write misses all finish while ``HEAP_WAIT`` stays
+       set. A ``HEAP_LIMIT_LO`` write is held until ``HEAP_LIMIT_HI``, a
+       high half that lowers the limit is refused and drops it, and the
+       raise lets the clean finish with one exhaustion event
+
+Counter wrap is not checked, because a 32-bit counter needs more than four
+billion events.
 
 Cover points
 ============

@@ -391,11 +391,13 @@ void u_heap_growth(TestContext& context) {
 void u_heap_exhausted(TestContext& context) {
   TopRig rig(context);
   const uint64_t full_limit = rig.layout.heap_limit;
-  rig.layout.heap_limit = rig.layout.heap_base + 64 * kBeatBytes;
+  // HEAP_LIMIT has 4 KiB granularity, so one page (128 segments) is the
+  // smallest heap above zero
+  rig.layout.heap_limit = rig.layout.heap_base + 4096;
   if (!rig.start()) return;
   Random random(context.seed);
 
-  // 64 random blocks need 256 segments against a heap of 64
+  // 64 random blocks need 256 segments against a heap of 128
   for (unsigned i = 0; i < 64; ++i) {
     rig.master().push(write_full(uint8_t(i), kBlockBytes * i, random_sector(random)));
     rig.master().push(write_full(uint8_t(i), kBlockBytes * i + 64, random_sector(random)));

@@ -7,6 +7,8 @@
 #include <cstdlib>
 #include <cstring>
 
+#include "Vzf_slice__Syms.h"
+
 namespace {
 
 zf::top::Activity probe_counts;
@@ -20,6 +22,12 @@ extern "C" void zf_top_probe_gate() { ++probe_counts.gate_open_cycles; }
 namespace zf::top {
 
 Activity activity() { return probe_counts; }
+
+std::vector<uint8_t> design_state(Vzf_slice& top) {
+  const auto* syms = top.rootp->vlSymsp;
+  const auto* bytes = reinterpret_cast<const uint8_t*>(syms);
+  return std::vector<uint8_t>(bytes, bytes + sizeof(*syms));
+}
 
 std::string variant_name(const char* base) { return std::string(kVariantU ? "u_" : "c_") + base; }
 

@@ -166,6 +166,9 @@ struct Activity {
 };
 Activity activity();
 
+// Whole model state of the Verilated design, as bytes
+std::vector<uint8_t> design_state(Vzf_slice& top);
+
 // One slice with its environment
 class TopRig {
  public:
@@ -249,6 +252,7 @@ void register_lockstep_tests(TestRegistry& registry);
 void register_review_tests(TestRegistry& registry);
 void register_bandwidth_tests(TestRegistry& registry);
 void register_error_tests(TestRegistry& registry);
+void register_rule_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 

@@ -5,9 +5,11 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <fstream>
+#include <unordered_map>
+#include <unordered_set>
 
-#include "Vzf_slice__Syms.h"
 #include "zf_slice_model.h"
 #include "zf_top_rig.h"
 #include "zf_workload.h"
@@ -44,6 +46,103 @@ UpRequest from_workload(const workload::Request& request, uint8_t id) {
   if (request.write) return UpRequest::write_sector(id, request.addr, request.data.data(), request.strobes);
   return UpRequest::read(id, request.addr);
 }
+
+// Requests accepted while an older request to their block is still
+// unanswered. In variant C a fill read of the block during that time marks
+// the older request as a miss, so a request behind it merged into its MSHR
+// and was counted as a miss, where a one-at-a-time run would hit. Fills of a
+// block soon after its previous fill are counted as well.
+class SameBlockMeter : public Agent {
+ public:
+  explicit SameBlockMeter(Bench& bench) : bench_(bench) {}
+
+  uint64_t reads = 0;
+  uint64_t reads_behind = 0;
+  uint64_t reads_behind_miss = 0;
+  uint64_t writes_behind_miss = 0;
+  uint64_t fills = 0;
+  uint64_t early_refills = 0;
+  static constexpr uint64_t kRefillWindow = 64;
+  void clear() { reads = reads_behind = reads_behind_miss = writes_behind_miss = fills = early_refills = 0; }
+
+  void observe() override {
+    if (bench_.in_reset()) return;
+    const AxiPins& up = bench_.pins.up;
+
+    // Responses end their requests before new ones are counted
+    if (up.r.fire() && up.r.last) release(reads_[up.r.id & (kIdCount - 1)], false);
+    if (up.b.fire()) release(writes_[up.b.id & (kIdCount - 1)], true);
+    if (up.ar.fire()) {
+      ++reads;
+      reads_behind += accept(up.ar.addr, reads_[up.ar.id & (kIdCount - 1)]);
+    }
+    if (up.aw.fire()) accept(up.aw.addr, writes_[up.aw.id & (kIdCount - 1)]);
+
+    // Variant C fills: one 4-beat read per primary miss
+    const AxiPins& down = bench_.pins.down;
+    if (!kVariantU && down.ar.fire()) {
+      const uint64_t block = (down.ar.addr & kAddrMask) / kBlockBytes;
+      ++fills;
+      const auto open = open_.find(block);
+      if (open != open_.end()) missed_groups_.insert(open->second.group);
+      const auto last = last_fill_.find(block);
+      if (last != last_fill_.end() && accepted_ - last->second <= kRefillWindow) ++early_refills;
+      last_fill_[block] = accepted_;
+    }
+  }
+
+  void on_reset() override {
+    open_.clear();
+    last_fill_.clear();
+    missed_groups_.clear();
+    for (auto& queue : reads_) queue.clear();
+    for (auto& queue : writes_) queue.clear();
+  }
+
+ private:
+  struct Open {
+    unsigned count = 0;
+    uint64_t group = 0;
+  };
+  struct Held {
+    uint64_t block = 0;
+    uint64_t group = 0;
+    bool behind = false;
+  };
+
+  // Returns whether the request waits behind an older one to its block
+  bool accept(uint64_t addr, std::deque<Held>& queue) {
+    const uint64_t block = (addr & kAddrMask) / kBlockBytes;
+    Open& open = open_[block];
+    const bool behind = open.count > 0;
+    if (!behind) open.group = ++groups_;
+    ++open.count;
+    queue.push_back({block, open.group, behind});
+    ++accepted_;
+    return behind;
+  }
+
+  void release(std::deque<Held>& queue, bool write) {
+    if (queue.empty()) return;
+    const Held held = queue.front();
+    queue.pop_front();
+    if (held.behind && missed_groups_.count(held.group)) ++(write ? writes_behind_miss : reads_behind_miss);
+    const auto open = open_.find(held.block);
+    if (open != open_.end() && --open->second.count == 0) {
+      missed_groups_.erase(open->second.group);
+      open_.erase(open);
+    }
+  }
+
+  Bench& bench_;
+  uint64_t accepted_ = 0;
+  uint64_t groups_ = 0;
+  std::unordered_map<uint64_t, Open> open_;
+  std::unordered_set<uint64_t> missed_groups_;
+  std::unordered_map<uint64_t, uint64_t> last_fill_;
+  std::array<std::deque<Held>, kIdCount> reads_;
+  std::array<std::deque<Held>, kIdCount> writes_;
+};
 
 // Single-outstanding reads classified by the model
 void read_hit_latency(TestContext& context) {
@@ -126,13 +225,6 @@ void read_hit_latency(TestContext& context) {
   rig.finish();
 }
 
-// Whole model state of the Verilated design, as bytes
-std::vector<uint8_t> model_state(Vzf_slice& top) {
-  const auto* syms = top.rootp->vlSymsp;
-  const auto* bytes = reinterpret_cast<const uint8_t*>(syms);
-  return std::vector<uint8_t>(bytes, bytes + sizeof(*syms));
-}
-
 // Activity from idle cycle 64 to 128 after a miss stream that fills the queue
 void idle_power(TestContext& context) {
   RigOptions options;
@@ -166,14 +258,14 @@ void idle_power(TestContext& context) {
   Bench& bench = rig.bench();
   const uint64_t idle_start = bench.cycle();
   bench.run(64);
-  const std::vector<uint8_t> reference = model_state(*rig.top);
+  const std::vector<uint8_t> reference = design_state(*rig.top);
   const Activity before = activity();
   uint64_t changed_cycles = 0;
   uint64_t changed_bytes = 0;
   size_t first_offset = 0;
   for (unsigned cycle = 64; cycle < 128 && !bench.stopped(); ++cycle) {
     bench.step();
-    const std::vector<uint8_t> now = model_state(*rig.top);
+    const std::vector<uint8_t> now = design_state(*rig.top);
     uint64_t differ = 0;
     for (size_t i = 0; i < now.size(); ++i)
       if (now[i] != reference[i]) {
@@ -281,6 +373,8 @@ void dram_traffic(TestContext& context) {
   options.cycle_limit = 40000000;
   TopRig rig(context, options);
   if (!rig.start(kVariantU)) return;
+  SameBlockMeter same_block(rig.bench());
+  rig.bench().attach(same_block);
   workload::DataMap map(footprint, workload::kMixedDataSeed);
   std::printf("  footprint %llu KiB, warm-up %llu, measured %llu requests; %s\n",
               static_cast<unsigned long long>(footprint >> 10),
@@ -320,6 +414,7 @@ void dram_traffic(TestContext& context) {
 
   // Measured requests from cleared counters
   rig.downstream->clear();
+  same_block.clear();
   rig.regs().clear_counters();
   reads = 0;
   kind_reads.fill(0);
@@ -344,6 +439,31 @@ void dram_traffic(TestContext& context) {
     std::printf("  metadata cache hits %u, misses %u; evictions %u, write-backs %u\n",
                 rig.counter(ZF_CNT_METADATA_CACHE_HITS), rig.counter(ZF_CNT_METADATA_CACHE_MISSES),
                 rig.counter(ZF_CNT_EVICTIONS), rig.counter(ZF_CNT_WRITE_BACKS));
+  const double read_misses = rig.counter(ZF_CNT_READ_MISSES);
+  const double write_misses = rig.counter(ZF_CNT_WRITE_MISSES);
+  std::printf("  read misses %.0f, write misses %.0f; reads accepted behind an unanswered "
+              "request to their block %llu (%.4f of reads)\n",
+              read_misses, write_misses, static_cast<unsigned long long>(same_block.reads_behind),
+              double(same_block.reads_behind) / double(reads));
+  unsigned pooled = 0;
+  for (unsigned pool = 0; pool < 4; ++pool) pooled += rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool)));
+  std::printf("  blocks in the pools at the end %u, evictions %u; %llu raw blocks fit the array\n",
+              pooled, rig.counter(ZF_CNT_EVICTIONS),
+              static_cast<unsigned long long>(kArrayBytes / kBlockBytes));
+  if (!kVariantU) {
+    std::printf("  fills %llu (%.4f per read), misses merged into an open fill %.0f, fills "
+                "within %llu requests of the block's previous fill %llu\n",
+                static_cast<unsigned long long>(same_block.fills),
+                double(same_block.fills) / double(reads),
+                read_misses + write_misses - double(same_block.fills),
+                static_cast<unsigned long long>(SameBlockMeter::kRefillWindow),
+                static_cast<unsigned long long>(same_block.early_refills));
+    std::printf("  reads behind a miss of their block %llu, writes %llu; read hit rate with "
+                "the reads behind a miss counted as hits %.4f\n",
+                static_cast<unsigned long long>(same_block.reads_behind_miss),
+                static_cast<unsigned long long>(same_block.writes_behind_miss),
+                (hits + double(same_block.reads_behind_miss)) / double(reads));
+  }
   for (unsigned k = 0; k < workload::kKinds; ++k)
     std::printf("  reads of %s: %llu\n", workload::kind_name(workload::Kind(k)),
                 static_cast<unsigned long long>(kind_reads[k]));

@@ -1,0 +1,765 @@
+// Register, interrupt, error-log, enable and background-work rules
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <functional>
+#include <vector>
+
+#include "zf_top_backdoor.h"
+#include "zf_top_rig.h"
+
+namespace zf::top {
+
+namespace {
+
+constexpr uint64_t kAllBytes = ~uint64_t(0);
+
+struct LogCheck {
+  unsigned kind;
+  uint64_t addr;
+  unsigned traffic_class;
+};
+
+// Sources allowed for a downstream error: the miss engine, and in variant U
+// also the memory-side store
+bool downstream_source(unsigned source) {
+  return source == ZF_SRC_MISS_ENGINE || (kVariantU && source == ZF_SRC_MEMORY_STORE);
+}
+
+// Pops one entry and checks it against a downstream error
+void expect_downstream_entry(TopRig& rig, const LogCheck& check, const char* what) {
+  ErrlogEntry entry;
+  const bool popped = rig.regs().pop_errlog(&entry);
+  const unsigned resp = (entry.detail & ZF_ERR_DETAIL_RESP_MASK) >> ZF_ERR_DETAIL_RESP_SHIFT;
+  const unsigned traffic =
+      (entry.detail & ZF_ERR_DETAIL_CLASS_MASK) >> ZF_ERR_DETAIL_CLASS_SHIFT;
+  std::printf("  %s: log kind %u, source %u, address 0x%012llx, detail 0x%x\n", what, entry.kind,
+              entry.source, static_cast<unsigned long long>(entry.addr), entry.detail);
+  rig.context.require(popped, strf("%s: an error log entry", what));
+  if (!popped) return;
+  rig.context.require(entry.kind == check.kind, strf("%s: kind %u logged", what, check.kind));
+  rig.context.require(downstream_source(entry.source), strf("%s: source of a downstream error", what));
+  rig.context.require(entry.addr == check.addr,
+                      strf("%s: downstream address 0x%012llx logged", what,
+                           static_cast<unsigned long long>(check.addr)));
+  rig.context.require(resp == kRespSlvErr && traffic == check.traffic_class,
+                      strf("%s: detail holds SLVERR and traffic class %u", what,
+                           check.traffic_class));
+}
+
+// Downstream address of a block's data: the block itself in variant C, the
+// start of its run in variant U
+uint64_t data_address(TopRig& rig, uint64_t block) {
+  if (!kVariantU) return block;
+  const SmtEntry entry = rig.decoder->entry(block);
+  return rig.layout.heap_base + kBeatBytes * entry.run_base;
+}
+
+uint64_t smt_line_address(TopRig& rig, uint64_t block) {
+  return (rig.layout.smt_base + ZF_SMT_ENTRY_BYTES * (block / kBlockBytes)) & ~uint64_t(31);
+}
+
+// Requests to one block fail while a flag is set: reads get SLVERR on every
+// beat and writes get SLVERR and are not performed
+void fail_block_while(TopRig& rig, const uint64_t& block, const bool& failing) {
+  rig.env->scoreboard.set_hook([&block, &failing](const UpTxn& txn) {
+    Outcome outcome;
+    if (failing && txn.addr / kBlockBytes == block / kBlockBytes) {
+      outcome.resp = Expect::kSlverr;
+      outcome.error_bytes = kAllBytes;
+      outcome.effect = WriteEffect::kDiscard;
+    }
+    return outcome;
+  });
+}
+
+bool irq_settles(TopRig& rig, bool level) {
+  rig.bench().run(2);
+  return rig.env->irq.level() == level;
+}
+
+// A failed fill with three merged targets and a failed write-back by a clean
+void downstream_errors(TestContext& context) {
+  TopRig rig(context, RigOptions().steady().latency(150, 150));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  const uint64_t fill_block = 0x20000;
+  const uint64_t clean_block = 0x30000;
+  if (kVariantU && !rig.store_raw_blocks(random, {fill_block, clean_block}, 400000)) return;
+  rig.regs().clear_irq(ZF_IRQ_ALL_MASK);
+  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_DOWNSTREAM_ERROR_MASK);
+
+  // Fill fails: read, write and read of one block share its MSHR
+  const uint64_t fill_address = data_address(rig, fill_block);
+  DramErrorRule read_error;
+  read_error.base = fill_address;
+  read_error.bytes = kBlockBytes;
+  read_error.writes = false;
+  read_error.count = 1;
+  rig.dram().add_error(read_error);
+  bool failing = true;
+  fail_block_while(rig, fill_block, failing);
+  rig.master().push(UpRequest::read(1, fill_block));
+  rig.master().push(write_full(2, fill_block + 64, random_sector(random)));
+  rig.master().push(UpRequest::read(3, fill_block + 64, kBurstWrap));
+  rig.drain();
+  failing = false;
+  std::printf("  failed fill answered at cycle %llu\n",
+              static_cast<unsigned long long>(bench.cycle()));
+  context.require((rig.counter(ZF_REG_ERRLOG_STATUS) & ZF_ERRLOG_STATUS_COUNT_MASK) == 1,
+                  "one error log entry for the failed fill");
+  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_READ, fill_address, ZF_TRAFFIC_BLOCK_DATA},
+                          "failed fill");
+  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
+                  "IRQ_STATUS.DOWNSTREAM_ERROR raised by the failed fill");
+  context.require(irq_settles(rig, true), "irq high with DOWNSTREAM_ERROR enabled");
+
+  // W1C: a clear with its strobe low has no effect
+  rig.regs().write(ZF_REG_IRQ_STATUS, ZF_IRQ_DOWNSTREAM_ERROR_MASK, 0x0);
+  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
+                  "a clear with its strobe low keeps the bit");
+  rig.regs().clear_irq(ZF_IRQ_DOWNSTREAM_ERROR_MASK);
+  context.require(!(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK), "W1C clears the bit");
+  context.require(irq_settles(rig, false), "irq low once the bit is cleared");
+
+  // Nothing was installed: the next read misses and returns the memory copy
+  rig.regs().clear_counters();
+  rig.run_one(UpRequest::read(4, fill_block + 64));
+  context.require(rig.counter(ZF_CNT_READ_MISSES) == 1 && rig.counter(ZF_CNT_READ_HITS) == 0,
+                  "the block of the failed fill is not resident");
+
+  // Write-back fails under a clean by address
+  rig.run_one(write_full(5, clean_block, random_sector(random)));
+  rig.run_one(write_full(5, clean_block + 64, random_sector(random)));
+  DramErrorRule write_error;
+  write_error.base = kVariantU ? rig.layout.heap_base : clean_block;
+  write_error.bytes = kVariantU ? rig.layout.heap_limit - rig.layout.heap_base : kBlockBytes;
+  write_error.reads = false;
+  write_error.count = 1;
+  rig.dram().add_error(write_error);
+  uint64_t failed_write_address = ~uint64_t(0);
+  unsigned data_writes = 0;
+  const AxiPins& down = bench.pins.down;
+  Watcher watcher([&] {
+    if (bench.in_reset() || !down.aw.fire()) return;
+    const uint64_t addr = down.aw.addr;
+    if (addr < write_error.base || addr >= write_error.base + write_error.bytes) return;
+    if (!data_writes++) failed_write_address = addr;
+  });
+  bench.attach(watcher);
+  context.require(rig.maintain(ZF_MAINT_OP_CLEAN, false, clean_block, 100000),
+                  "the clean completes after its write-back failed");
+  context.require(data_writes == 1, strf("one block write for the clean (%u)", data_writes));
+  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_WRITE, failed_write_address,
+                                ZF_TRAFFIC_BLOCK_DATA},
+                          "failed write-back");
+  const uint32_t irq_status = rig.regs().irq_status();
+  context.require(irq_status & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
+                  "IRQ_STATUS.DOWNSTREAM_ERROR raised by the failed write-back");
+  context.require(irq_status & ZF_IRQ_MAINT_DONE_MASK, "MAINT_DONE raised");
+  context.require(irq_settles(rig, true), "irq high again");
+
+  // The block counts as written: it stays resident and clean
+  rig.maintain(ZF_MAINT_OP_CLEAN, false, clean_block, 100000);
+  context.require(data_writes == 1, "a second clean writes nothing back");
+  rig.regs().clear_counters();
+  rig.run_one(UpRequest::read(6, clean_block));
+  rig.run_one(UpRequest::read(6, clean_block + 64));
+  context.require(rig.counter(ZF_CNT_READ_HITS) == 2, "the cleaned block stays resident");
+  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "no further log entry");
+  rig.env->scoreboard.set_hook(nullptr);
+  rig.finish();
+}
+
+// Ten failed fills, one at a time, against a log of eight entries
+void errlog_overflow(TestContext& context) {
+  TopRig rig(context, RigOptions().steady().latency(40, 40));
+  if (!rig.start()) return;
+  rig.regs().write(ZF_REG_IRQ_ENABLE, 0);
+  constexpr unsigned kFills = 10;
+  constexpr unsigned kDepth = unsigned(ZF_ERRLOG_DEPTH);
+
+  // Variant C fails the block read, variant U the SMT line read of a block
+  // that was never written, whose fill reads nothing else
+  std::vector<uint64_t> addresses;
+  uint64_t block = 0;
+  bool failing = false;
+  fail_block_while(rig, block, failing);
+  for (unsigned i = 0; i < kFills && !rig.bench().stopped(); ++i) {
+    block = 0x8000 + 0x10000 * uint64_t(i);
+    const uint64_t address = kVariantU ? smt_line_address(rig, block) : block;
+    addresses.push_back(address);
+    DramErrorRule rule;
+    rule.base = address;
+    rule.bytes = kVariantU ? kBeatBytes : kBlockBytes;
+    rule.writes = false;
+    rule.count = 1;
+    rig.dram().add_error(rule);
+    failing = true;
+    rig.run_one(UpRequest::read(uint8_t(i), block));
+    failing = false;
+    const uint32_t status = rig.counter(ZF_REG_ERRLOG_STATUS);
+    const unsigned count = (status & ZF_ERRLOG_STATUS_COUNT_MASK) >> ZF_ERRLOG_STATUS_COUNT_SHIFT;
+    const bool overflow = status & ZF_ERRLOG_STATUS_OVERFLOW_MASK;
+    const bool overflow_irq = rig.regs().irq_status() & ZF_IRQ_ERRLOG_OVERFLOW_MASK;
+    std::printf("  failed fill %u: ERRLOG_STATUS 0x%x\n", i, status);
+    context.require(count == std::min(i + 1, kDepth), strf("log holds %u entries after fill %u",
+                                                          std::min(i + 1, kDepth), i));
+    context.require(overflow == (i >= kDepth), strf("OVERFLOW after fill %u", i));
+    context.require(overflow_irq == (i >= kDepth), strf("IRQ_STATUS.ERRLOG_OVERFLOW after fill %u", i));
+  }
+  rig.env->scoreboard.set_hook(nullptr);
+
+  // Masked causes keep irq low; enabling one raises it
+  const uint32_t pending = rig.regs().irq_status();
+  context.require(pending == (ZF_IRQ_DOWNSTREAM_ERROR_MASK | ZF_IRQ_ERRLOG_OVERFLOW_MASK),
+                  strf("IRQ_STATUS 0x%x holds DOWNSTREAM_ERROR and ERRLOG_OVERFLOW", pending));
+  context.require(irq_settles(rig, false), "irq low while every cause is masked");
+  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_ERRLOG_OVERFLOW_MASK);
+  context.require(irq_settles(rig, true), "irq high once ERRLOG_OVERFLOW is enabled");
+  rig.regs().clear_irq(ZF_IRQ_DOWNSTREAM_ERROR_MASK);
+  context.require(irq_settles(rig, true), "irq stays high while the enabled cause is set");
+  rig.regs().clear_irq(ZF_IRQ_ERRLOG_OVERFLOW_MASK);
+  context.require(irq_settles(rig, false), "irq low once the enabled cause is cleared");
+
+  // A pop with its strobe low has no effect
+  rig.regs().write(ZF_REG_ERRLOG_POP, ZF_ERRLOG_POP_MASK, 0x0);
+  context.require((rig.counter(ZF_REG_ERRLOG_STATUS) & ZF_ERRLOG_STATUS_COUNT_MASK) == kDepth,
+                  "a pop with its strobe low removes nothing");
+
+  // The oldest entries were kept, in order; the last pop clears OVERFLOW
+  for (unsigned i = 0; i < kDepth && !rig.bench().stopped(); ++i) {
+    const uint32_t status = rig.counter(ZF_REG_ERRLOG_STATUS);
+    context.require(bool(status & ZF_ERRLOG_STATUS_OVERFLOW_MASK),
+                    strf("OVERFLOW still set before pop %u", i));
+    expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_READ, addresses[i],
+                                  kVariantU ? unsigned(ZF_TRAFFIC_SMT_LINE)
+                                            : unsigned(ZF_TRAFFIC_BLOCK_DATA)},
+                            strf("entry %u", i).c_str());
+  }
+  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "empty log, OVERFLOW cleared");
+  for (uint16_t offset : {ZF_REG_ERRLOG_INFO, ZF_REG_ERRLOG_ADDR_LO, ZF_REG_ERRLOG_ADDR_HI})
+    context.require(rig.counter(offset) == 0, strf("empty log reads 0 at 0x%03x", offset));
+  context.require(rig.regs().write(ZF_REG_ERRLOG_POP, ZF_ERRLOG_POP_MASK),
+                  "a pop of the empty log is accepted");
+  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "a pop of the empty log has no effect");
+  context.require(rig.regs().irq_status() == 0, "no new cause");
+
+  // The blocks were not installed and read their memory copies now
+  for (unsigned i = 0; i < kFills; ++i)
+    rig.master().push(UpRequest::read(uint8_t(i), 0x8000 + 0x10000 * uint64_t(i)));
+  rig.finish();
+}
+
+// ENABLE cleared among traffic and set again, with maintenance while it is clear
+void enable_toggle(TestContext& context) {
+  TopRig rig(context);
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  const uint64_t footprint = kArrayBytes / 2;
+  const uint64_t resident = footprint;
+  TrafficConfig traffic;
+  traffic.base = 0;
+  traffic.bytes = footprint;
+  TrafficGenerator generator(context.seed, traffic);
+
+  // Blocks made resident, one of them dirty
+  for (unsigned i = 0; i < 16; ++i) rig.master().push(UpRequest::read(uint8_t(i), resident + kBlockBytes * i));
+  rig.drain();
+  const uint64_t dirty = resident + 16 * kBlockBytes;
+  rig.run_one(write_full(0, dirty, random_sector(random)));
+
+  // Clear ENABLE while requests are offered
+  const ApbPins& apb = bench.pins.apb;
+  const AxiPins& up = bench.pins.up;
+  uint64_t disabled_at = 0;
+  std::vector<uint64_t> late_accepts;
+  bool watching = false;
+  Watcher watcher([&] {
+    if (!watching || bench.in_reset()) return;
+    if (!disabled_at && apb.psel && apb.penable && apb.pready && apb.pwrite &&
+        apb.paddr == ZF_REG_CTRL)
+      disabled_at = bench.cycle();
+    else if (disabled_at && (up.ar.fire() || up.aw.fire()))
+      late_accepts.push_back(bench.cycle());
+  });
+  bench.attach(watcher);
+  for (unsigned i = 0; i < 800; ++i) rig.master().push(generator.next());
+  bench.run(random.range(200, 600));
+  watching = true;
+  const bool cleared = rig.regs().set_enable(false, true);
+  context.require(cleared, "CTRL write that clears ENABLE accepted");
+
+  // Accepted requests finish, W beats included; the rest stay offered
+  bench.run_until([&] { return rig.env->scoreboard.idle(); }, 200000,
+                  "requests accepted before ENABLE was cleared answered");
+  watching = false;
+  const unsigned waiting = rig.master().queued();
+  std::printf("  ENABLE cleared at cycle %llu; %u requests still offered, %zu accepted after\n",
+              static_cast<unsigned long long>(disabled_at), waiting, late_accepts.size());
+  context.require(disabled_at > 0, "the CTRL write seen at the APB port");
+  context.require(late_accepts.empty(),
+                  strf("no AR or AW accepted after the write completed (first at cycle %llu)",
+                       static_cast<unsigned long long>(late_accepts.empty() ? 0 : late_accepts[0])));
+  context.require(waiting > 0, "requests were still offered");
+  context.require(!(rig.regs().read(ZF_REG_STATUS) & ZF_STATUS_READY_MASK), "READY clear");
+
+  // Maintenance and background work go on while ENABLE is clear
+  context.require(rig.maintain(ZF_MAINT_OP_CLEAN, false, dirty, 100000),
+                  "a clean by address completes while ENABLE is clear");
+  if (!kVariantU) {
+    uint64_t first = 0;
+    const uint64_t differ = rig.dram().memory().compare_known(rig.expected(), dirty, kBlockBytes, &first);
+    context.require(differ == 0, "memory holds the cleaned block");
+  }
+  context.require(rig.settle(100000), "background work settles while ENABLE is clear");
+
+  // Set again: no initialization, the cache kept its contents
+  const uint64_t meta_writes = rig.downstream->meta_writes;
+  const uint64_t enable_cycle = bench.cycle();
+  context.require(rig.regs().set_enable(true, true), "CTRL write that sets ENABLE accepted");
+  const bool ready = rig.regs().wait_status(ZF_STATUS_READY_MASK, 64, "STATUS.READY");
+  std::printf("  READY again %llu cycles after the CTRL write began\n",
+              static_cast<unsigned long long>(bench.cycle() - enable_cycle));
+  context.require(ready, "READY within 64 cycles of the second enable");
+  context.require(rig.downstream->meta_writes == meta_writes, "the second enable writes no SMT line");
+  rig.drain(400000);
+  rig.regs().clear_counters();
+  for (unsigned i = 0; i < 16; ++i) rig.master().push(UpRequest::read(uint8_t(i), resident + kBlockBytes * i + 64));
+  rig.drain();
+  context.require(rig.counter(ZF_CNT_READ_HITS) == 16 && rig.counter(ZF_CNT_READ_MISSES) == 0,
+                  "blocks resident before ENABLE was cleared still hit");
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : resident + kBlockBytes * 17);
+  rig.finish();
+}
+
+struct RecompCounts {
+  uint32_t started, committed, aborted, skipped, dropped;
+  bool operator==(const RecompCounts& other) const {
+    return started == other.started && committed == other.committed &&
+           aborted == other.aborted && skipped == other.skipped && dropped == other.dropped;
+  }
+};
+
+RecompCounts recomp_counts(TopRig& rig) {
+  return {rig.counter(ZF_CNT_RECOMP_STARTED), rig.counter(ZF_CNT_RECOMP_COMMITTED),
+          rig.counter(ZF_CNT_RECOMP_ABORTED), rig.counter(ZF_CNT_RECOMP_SKIPPED),
+          rig.counter(ZF_CNT_RECOMP_DROPPED)};
+}
+
+void print_recomp(const char* what, const RecompCounts& counts) {
+  std::printf("  %s: started %u, committed %u, aborted %u, skipped %u, dropped %u\n", what,
+              counts.started, counts.committed, counts.aborted, counts.skipped, counts.dropped);
+}
+
+// COMP_ENABLE cleared: pool changes queue and count nothing until it is set again
+void comp_enable_off(TestContext& context) {
+  TopRig rig(context, RigOptions().limits(3000000, 20000));
+  if (!rig.start()) return;
+  TrafficConfig traffic;
+  traffic.base = 0;
+  traffic.bytes = 2 * kArrayBytes;
+  traffic.hot_blocks = 0;
+  TrafficGenerator generator(context.seed, traffic);
+
+  // Compressible blocks, referenced, then misses that tick them out of pool 0
+  auto pool_traffic = [&](uint64_t base) {
+    rig.push_compressible(base, 64);
+    rig.drain();
+    for (unsigned i = 0; i < 64; ++i) rig.master().push(UpRequest::read(uint8_t(i), base + kBlockBytes * i));
+    rig.drain();
+    for (unsigned i = 0; i < 1500; ++i) rig.master().push(generator.next());
+    rig.drain(400000);
+  };
+  pool_traffic(4 * kArrayBytes);
+  rig.settle(100000);
+  const RecompCounts on = recomp_counts(rig);
+  print_recomp("compression on", on);
+  context.require(on.started > 0, "recompressions started while COMP_ENABLE is set");
+
+  // Cleared: work in flight ends, then nothing more is started, skipped or dropped
+  context.require(rig.regs().set_enable(true, false), "COMP_ENABLE cleared");
+  rig.settle(100000);
+  const RecompCounts drained = recomp_counts(rig);
+  const uint32_t evictions = rig.counter(ZF_CNT_EVICTIONS);
+  pool_traffic(4 * kArrayBytes + 0x10000);
+  rig.settle(100000);
+  const RecompCounts off = recomp_counts(rig);
+  print_recomp("compression off", off);
+  std::printf("  evictions while off: %u\n", rig.counter(ZF_CNT_EVICTIONS) - evictions);
+  context.require(rig.counter(ZF_CNT_EVICTIONS) > evictions, "blocks left the slice while off");
+  context.require(off == drained, "no recompression counter moves while COMP_ENABLE is clear");
+  context.require(off.started == off.committed + off.aborted, "RECOMP_STARTED = COMMITTED + ABORTED");
+
+  // Set again: recompression resumes
+  context.require(rig.regs().set_enable(true, true), "COMP_ENABLE set again");
+  pool_traffic(4 * kArrayBytes + 0x20000);
+  rig.settle(100000);
+  const RecompCounts again = recomp_counts(rig);
+  print_recomp("compression on again", again);
+  context.require(again.started > off.started, "recompressions start again");
+  rig.finish();
+}
+
+// A burst of misses that leaves ticks queued, the pause after it and the
+// resume at the next handshake
+void pause_resume_ticks(TestContext& context) {
+  TopRig rig(context, RigOptions().steady().latency(58, 58).limits(2000000, 20000));
+  if (!rig.start()) return;
+  Bench& bench = rig.bench();
+  constexpr unsigned kMisses = 1024;
+  const uint64_t base = 2 * kArrayBytes;
+
+  // Burst of read misses at the full request rate
+  rig.regs().clear_counters();
+  for (unsigned i = 0; i < kMisses; ++i)
+    rig.master().push(UpRequest::read(uint8_t(i % kIdCount), base + kBlockBytes * i));
+  rig.drain(400000);
+  const uint64_t last_response = bench.cycle();
+
+  // From idle cycle 64 nothing toggles and no macro is enabled
+  bench.run(64);
+  const std::vector<uint8_t> reference = design_state(*rig.top);
+  const Activity before = activity();
+  uint64_t changed_cycles = 0;
+  for (unsigned cycle = 64; cycle < 256 && !bench.stopped(); ++cycle) {
+    bench.step();
+    changed_cycles += design_state(*rig.top) != reference;
+  }
+  const Activity after = activity();
+  std::printf("  idle cycles 64 to 256 after the last response at cycle %llu: %llu macro "
+              "enables, %llu gate-open cycles, %llu cycles with a state change\n",
+              static_cast<unsigned long long>(last_response),
+              static_cast<unsigned long long>(after.macro_enables - before.macro_enables),
+              static_cast<unsigned long long>(after.gate_open_cycles - before.gate_open_cycles),
+              static_cast<unsigned long long>(changed_cycles));
+  context.require(after.macro_enables == before.macro_enables, "no macro enabled while idle");
+  context.require(after.gate_open_cycles == before.gate_open_cycles, "no clock gate open while idle");
+  context.require(changed_cycles == 0, "no flop toggles while idle");
+
+  // Paused, and nothing moves over a long quiet stretch
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  context.require(status & ZF_STATUS_BACKGROUND_PAUSED_MASK, "BACKGROUND_PAUSED set when idle");
+  std::array<uint32_t, 4> pools{};
+  for (unsigned pool = 0; pool < 4; ++pool)
+    pools[pool] = rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool)));
+  const RecompCounts paused = recomp_counts(rig);
+  std::printf("  paused: pools %u %u %u %u, tick backlog counted %u\n", pools[0], pools[1],
+              pools[2], pools[3], rig.counter(ZF_CNT_TICK_BACKLOG));
+  bench.run(2000);
+  for (unsigned pool = 0; pool < 4; ++pool)
+    context.require(rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool))) == pools[pool],
+                    strf("pool %u unchanged while paused", pool));
+  context.require(recomp_counts(rig) == paused, "no recompression while paused");
+  context.require(paused.started == paused.committed + paused.aborted,
+                  "RECOMP_STARTED = COMMITTED + ABORTED while paused");
+
+  // A hit resumes the work at its handshake, and the slice pauses again after it
+  const AxiPins& up = bench.pins.up;
+  bool accepted = false;
+  Watcher watcher([&] { accepted = accepted || (!bench.in_reset() && up.ar.fire()); });
+  bench.attach(watcher);
+  rig.master().push(UpRequest::read(0, base + 64));
+  bench.run_until([&] { return accepted; }, 1000, "read accepted");
+  const uint32_t resumed = rig.regs().read(ZF_REG_STATUS);
+  context.require(!(resumed & ZF_STATUS_BACKGROUND_PAUSED_MASK),
+                  "BACKGROUND_PAUSED clear right after an AR handshake");
+  rig.drain();
+  context.require(rig.settle(100000), "pauses again after the hit");
+  rig.finish();
+}
+
+// Write-backs wait for heap while fills, hits and other write-backs go on;
+// the limit is then raised in halves, one lowering write refused
+void u_heap_raise_fills_go_on(TestContext& context) {
+  TopRig rig(context, RigOptions().limits(2000000, 20000));
+  const uint64_t full_limit = rig.layout.heap_limit;
+  // One 4 KiB page of heap: 32 raw blocks fill it exactly
+  rig.layout.heap_limit = rig.layout.heap_base + 4096;
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  std::vector<uint64_t> stored;
+  for (unsigned i = 0; i < 32; ++i) stored.push_back(kBlockBytes * 3 * i);
+  if (!rig.store_raw_blocks(random, stored, 400000)) return;
+  context.require(!(rig.regs().read(ZF_REG_STATUS) & ZF_STATUS_HEAP_WAIT_MASK),
+                  "32 raw blocks fit the page of heap");
+
+  // A new raw block cleaned by address needs a run that is not there
+  const uint64_t waiting_block = 0x40000;
+  rig.run_one(write_full(1, waiting_block, random_sector(random)));
+  rig.run_one(write_full(1, waiting_block + 64, random_sector(random)));
+  context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN, false, waiting_block, 0), "START accepted");
+  context.require(rig.regs().wait_status(ZF_STATUS_HEAP_WAIT_MASK, 100000, "STATUS.HEAP_WAIT"),
+                  "HEAP_WAIT set");
+  ErrlogEntry entry;
+  context.require(rig.regs().pop_errlog(&entry) && entry.kind == ZF_ERR_HEAP_EXHAUSTED &&
+                      entry.addr == waiting_block,
+                  "kind 7 logged with the block address");
+  context.require(rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS) == 1, "one exhaustion event");
+
+  // Fills of stored blocks, fills of blocks never written, hits and writes
+  for (unsigned i = 0; i < 32; ++i) {
+    rig.master().push(UpRequest::read(uint8_t(i), stored[i] + 64));
+    rig.master().push(UpRequest::read(uint8_t(32 + i), 0x80000 + kBlockBytes * i));
+    rig.master().push(write_full(uint8_t(i), 0xC0000 + kBlockBytes * i, random_sector(random)));
+  }
+  rig.drain(200000);
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  std::printf("  96 requests answered at cycle %llu, STATUS 0x%x\n",
+              static_cast<unsigned long long>(bench.cycle()), status);
+  context.require(status & ZF_STATUS_HEAP_WAIT_MASK, "HEAP_WAIT still set after the requests");
+  context.require(status & ZF_STATUS_MAINT_BUSY_MASK, "the clean still waits for its run");
+
+  // Low half held until the high half; a lowering high half is refused and drops it
+  const uint64_t old_limit = rig.layout.heap_limit;
+  auto limit_in_use = [&] {
+    return uint64_t(rig.regs().read(ZF_REG_HEAP_LIMIT_LO)) |
+           (uint64_t(rig.regs().read(ZF_REG_HEAP_LIMIT_HI) & ZF_LAYOUT_HI_MASK) << 32);
+  };
+  context.require(rig.regs().write(ZF_REG_HEAP_LIMIT_LO, uint32_t(full_limit) & ZF_LAYOUT_LO_MASK),
+                  "HEAP_LIMIT_LO written while enabled");
+  context.require(limit_in_use() == old_limit, "the low half is held until the high half");
+  const uint32_t lower_high = uint32_t(old_limit >> 32) - 1;
+  context.require(!rig.regs().write(ZF_REG_HEAP_LIMIT_HI, lower_high),
+                  "a high half that lowers the limit is refused");
+  context.require(limit_in_use() == old_limit, "the refused write leaves the limit");
+  context.require(!rig.regs().write(ZF_REG_SMT_BASE_LO, 0), "SMT_BASE refused while enabled");
+  bench.run(500);
+  context.require(rig.regs().read(ZF_REG_STATUS) & ZF_STATUS_HEAP_WAIT_MASK,
+                  "HEAP_WAIT still set before the raise");
+
+  // The raise lets the write-back go
+  context.require(rig.regs().write_pair(ZF_REG_HEAP_LIMIT_LO, ZF_REG_HEAP_LIMIT_HI, full_limit),
+                  "limit raised");
+  context.require(limit_in_use() == full_limit, "the raised limit reads back");
+  context.require(rig.wait_maint_idle(100000), "the clean finishes after the raise");
+  context.require(!(rig.regs().read(ZF_REG_STATUS) & ZF_STATUS_HEAP_WAIT_MASK), "HEAP_WAIT clear");
+  context.require(rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS) == 1, "no second exhaustion event");
+  rig.checkpoint(0, 0x100000);
+  rig.finish();
+}
+
+// APB rules: refused START before INIT_DONE, ignored address bits, byte
+// strobes on trigger bits, MAINT_CTRL fields and occupancies across a clear
+void register_rules(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(150, 200));
+  Bench& bench = rig.bench();
+  bench.reset(8);
+  bool error = false;
+  const bool refused = !rig.regs().write(ZF_REG_MAINT_CTRL, ZF_MAINT_CTRL_START_MASK | ZF_MAINT_OP_CLEAN);
+  const uint32_t early_status = rig.regs().read(ZF_REG_STATUS);
+  context.require(!(early_status & ZF_STATUS_INIT_DONE_MASK), "INIT_DONE still 0 early after reset");
+  context.require(refused, "START refused while INIT_DONE is 0");
+  context.require(!(early_status & ZF_STATUS_MAINT_BUSY_MASK), "no operation started before INIT_DONE");
+  const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (rig.layout.smt_size / 512) : 0);
+  if (!rig.regs().bring_up(kVariantU ? &rig.layout : nullptr, limit)) {
+    context.require(false, "enable sequence completes");
+    return;
+  }
+  Random random(context.seed);
+
+  // Address bits [1:0] are ignored
+  for (uint16_t low = 1; low < 4; ++low) {
+    const uint32_t id = rig.regs().read(uint16_t(ZF_REG_ID + low), &error);
+    context.require(id == ZF_ID_VALUE && !error, strf("ID read at offset %u", low));
+  }
+  context.require(rig.regs().write(uint16_t(ZF_REG_IRQ_ENABLE + 3), ZF_IRQ_MAINT_DONE_MASK),
+                  "write with address bits [1:0] set accepted");
+  context.require(rig.regs().read(ZF_REG_IRQ_ENABLE) == ZF_IRQ_MAINT_DONE_MASK,
+                  "it reaches the whole register");
+  rig.regs().write(ZF_REG_IRQ_ENABLE, 0);
+
+  // COUNTER_CLEAR only with the strobe of its byte
+  for (unsigned i = 0; i < 32; ++i) rig.master().push(UpRequest::read(uint8_t(i), 0x10000 + kBlockBytes * i));
+  rig.drain();
+  rig.settle(100000);
+  const uint32_t misses = rig.counter(ZF_CNT_READ_MISSES);
+  const uint32_t ctrl = ZF_CTRL_ENABLE_MASK | ZF_CTRL_COMP_ENABLE_MASK;
+  rig.regs().write(ZF_REG_CTRL, ctrl | ZF_CTRL_COUNTER_CLEAR_MASK, 0x1);
+  context.require(rig.counter(ZF_CNT_READ_MISSES) == misses && misses == 32,
+                  "COUNTER_CLEAR with its byte strobe low clears nothing");
+  std::array<uint32_t, 4> pools{};
+  for (unsigned pool = 0; pool < 4; ++pool)
+    pools[pool] = rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool)));
+  rig.regs().write(ZF_REG_CTRL, ZF_CTRL_COUNTER_CLEAR_MASK, 0x2);
+  context.require(rig.counter(ZF_CNT_READ_MISSES) == 0, "COUNTER_CLEAR with its strobe clears");
+  context.require(rig.regs().read(ZF_REG_CTRL) == ctrl,
+                  "CTRL keeps ENABLE and COMP_ENABLE and reads COUNTER_CLEAR as 0");
+  for (unsigned pool = 0; pool < 4; ++pool)
+    context.require(rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool))) == pools[pool],
+                    strf("pool %u occupancy not cleared", pool));
+  context.require(pools[0] + pools[1] + pools[2] + pools[3] == 32, "the 32 blocks are in the pools");
+
+  // MAINT_ADDR fields
+  rig.regs().write(ZF_REG_MAINT_ADDR_LO, 0xFFFFFFFF);
+  rig.regs().write(ZF_REG_MAINT_ADDR_HI, 0xFFFFFFFF);
+  context.require(rig.regs().read(ZF_REG_MAINT_ADDR_LO) == ZF_MAINT_ADDR_LO_MASK,
+                  "MAINT_ADDR_LO bits [6:0] read 0");
+  context.require(rig.regs().read(ZF_REG_MAINT_ADDR_HI) == ZF_MAINT_ADDR_HI_MASK,
+                  "MAINT_ADDR_HI holds bits [15:0]");
+
+  // MAINT_CTRL fields, and START reading MAINT_BUSY
+  rig.regs().write(ZF_REG_MAINT_CTRL, ZF_MAINT_OP_INVALIDATE);
+  context.require(rig.regs().read(ZF_REG_MAINT_CTRL) == ZF_MAINT_OP_INVALIDATE,
+                  "OP reads back without START");
+  const uint64_t block = 0x10000;
+  rig.run_one(write_full(1, block, random_sector(random)));
+  context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN, false, block, 0), "START accepted");
+  const uint32_t busy_ctrl = rig.regs().read(ZF_REG_MAINT_CTRL);
+  context.require(busy_ctrl == (ZF_MAINT_CTRL_START_MASK | ZF_MAINT_OP_CLEAN),
+                  strf("MAINT_CTRL reads 0x%08x while the clean waits for its write-back", busy_ctrl));
+  context.require(!rig.regs().write(ZF_REG_MAINT_CTRL, ZF_MAINT_OP_INVALIDATE),
+                  "MAINT_CTRL write refused while busy");
+  context.require(!rig.regs().write(ZF_REG_MAINT_ADDR_HI, 0), "MAINT_ADDR_HI write refused while busy");
+  rig.wait_maint_idle(100000);
+  context.require(rig.regs().read(ZF_REG_MAINT_CTRL) == ZF_MAINT_OP_CLEAN,
+                  "MAINT_CTRL keeps OP and reads START as 0 when done");
+  context.require(rig.regs().read(ZF_REG_MAINT_ADDR_LO) == (block & ZF_MAINT_ADDR_LO_MASK) &&
+                      rig.regs().read(ZF_REG_MAINT_ADDR_HI) == 0,
+                  "MAINT_ADDR unchanged by the refused write");
+  context.require(rig.regs().irq_status() == ZF_IRQ_MAINT_DONE_MASK, "MAINT_DONE raised alone");
+  rig.finish();
+}
+
+// A double error in segment pointer 1 of a dirty raw block, found by a read
+// of its sector 0
+void pointer_double_error(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(60, 120).arrays(16).limits(3000000, 20000));
+  if (!rig.start()) return;
+  Backdoor backdoor(*rig.verilated);
+  Random random(context.seed);
+  const unsigned set = 53;
+  const uint64_t x = block_in_set(7, set);
+  rig.master().push(write_full(1, x, random_sector(random)));
+  rig.master().push(write_full(1, x + kSectorBytes, random_sector(random)));
+  rig.drain();
+
+  // The pointer RAM has one word per tag ID and four coded pointers in it; X
+  // took way 0 of its empty set, so its tag ID is {0, set, 0}
+  constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
+  constexpr unsigned kPointerBits = kSetBits + 6;
+  const unsigned code_bits = kPointerBits + secded_check_bits(kPointerBits);
+  const uint64_t tag_id = uint64_t(set) << 4;
+  std::vector<BackdoorRam*> found;
+  for (BackdoorRam* ram : backdoor.find({})) {
+    // Macro tiles can pad the word by a few bits above the four pointers
+    if (ram->depth() != 32 * uint64_t(kNumSets) || ram->width() < 4 * code_bits ||
+        ram->width() >= 4 * code_bits + 8)
+      continue;
+    bool coded = true;
+    for (unsigned k = 0; k < 4; ++k) {
+      const uint64_t data = ram->field(tag_id, k * code_bits, kPointerBits);
+      const uint64_t check = ram->field(tag_id, k * code_bits + kPointerBits, code_bits - kPointerBits);
+      coded = coded && check == secded_check(data, kPointerBits);
+    }
+    if (coded) found.push_back(ram);
+  }
+  if (found.size() != 1) backdoor.print();
+  context.require(found.size() == 1, strf("the pointer RAM word of X found once (%zu)", found.size()));
+  if (found.size() != 1) return;
+  BackdoorRam& pointers = *found.front();
+  std::printf("  pointers of X in %s word %llu: %llu %llu %llu %llu\n", pointers.name.c_str(),
+              static_cast<unsigned long long>(tag_id),
+              static_cast<unsigned long long>(pointers.field(tag_id, 0, kPointerBits)),
+              static_cast<unsigned long long>(pointers.field(tag_id, code_bits, kPointerBits)),
+              static_cast<unsigned long long>(pointers.field(tag_id, 2 * code_bits, kPointerBits)),
+              static_cast<unsigned long long>(pointers.field(tag_id, 3 * code_bits, kPointerBits)));
+  pointers.flip(tag_id, code_bits + 0);
+  pointers.flip(tag_id, code_bits + 2);
+
+  // The read gets SLVERR, the block is dropped and one segment is leaked
+  bool failing = true;
+  fail_block_while(rig, x, failing);
+  const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
+  rig.run_one(UpRequest::read(2, x));
+  failing = false;
+  rig.env->scoreboard.set_hook(nullptr);
+  const uint32_t leaked = rig.counter(ZF_CNT_LEAKED_SEGMENTS);
+  std::printf("  leaked segments %u, IRQ_STATUS 0x%x\n", leaked, rig.regs().irq_status());
+  context.require(leaked == 1, strf("LEAKED_SEGMENTS 1 for one pointer, %u seen", leaked));
+  context.require(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
+  ErrlogEntry entry;
+  const bool logged = rig.regs().pop_errlog(&entry);
+  std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind, entry.source,
+              static_cast<unsigned long long>(entry.addr), entry.detail);
+  context.require(logged && entry.kind == ZF_ERR_POINTER && entry.source == ZF_SRC_TAG_PIPELINE &&
+                      entry.addr == x && entry.detail == 1,
+                  "kind 3 logged by the tag pipeline with X and pointer index 1");
+  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "one log entry");
+
+  // X's writes are lost: it misses and reads its memory copy, with no write-back
+  if (kVariantU) {
+    const uint8_t zero[kBlockBytes] = {};
+    rig.expected().write_bytes(x, zero, kBlockBytes);
+  } else {
+    rig.expect_dram_copy(x);
+  }
+  const uint32_t misses = rig.counter(ZF_CNT_READ_MISSES);
+  const uint32_t hits = rig.counter(ZF_CNT_READ_HITS);
+  rig.run_one(UpRequest::read(3, x + kSectorBytes));
+  rig.run_one(UpRequest::read(4, x));
+  context.require(rig.counter(ZF_CNT_READ_MISSES) == misses + 1 &&
+                      rig.counter(ZF_CNT_READ_HITS) == hits + 1,
+                  "X missed once and was filled again");
+  context.require(rig.counter(ZF_CNT_WRITE_BACKS) == write_backs, "X was not written back");
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : x + kBlockBytes);
+  rig.finish();
+}
+
+// Clean and clean-invalidate, by address and whole slice, started at random
+// points of random traffic on a small footprint, then memory compared
+void random_maintenance(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(20, 200).limits(4000000, 20000));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  TrafficConfig traffic;
+  traffic.base = 0;
+  traffic.bytes = 64 * 1024;
+  traffic.write_share = 0.5;
+  TrafficGenerator generator(context.seed, traffic);
+  constexpr unsigned kOperations = 48;
+  unsigned whole = 0;
+
+  for (unsigned op_index = 0; op_index < kOperations && rig.ok(); ++op_index) {
+    for (unsigned i = 0; i < 150; ++i) rig.master().push(generator.next());
+    bench.run(random.range(20, 400));
+    const unsigned op = random.chance(0.5) ? ZF_MAINT_OP_CLEAN : ZF_MAINT_OP_CLEAN_INVALIDATE;
+    const bool whole_slice = random.below(8) == 0;
+    const uint64_t block = kBlockBytes * random.below(traffic.bytes / kBlockBytes);
+    whole += whole_slice;
+    context.require(rig.regs().maintain(op, whole_slice, block, 0),
+                    strf("START of operation %u accepted", op_index));
+    context.require(rig.wait_maint_idle(400000), strf("operation %u completes", op_index));
+  }
+  std::printf("  %u operations, %u of them whole-slice, among %llu requests\n", kOperations,
+              whole, static_cast<unsigned long long>(rig.master().accepted()));
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : traffic.bytes);
+  rig.finish();
+}
+
+}  // namespace
+
+void register_rule_tests(TestRegistry& registry) {
+  registry.add(variant_name("downstream_errors"), downstream_errors, 801);
+  registry.add(variant_name("errlog_overflow"), errlog_overflow, 802);
+  registry.add(variant_name("enable_toggle"), enable_toggle, 803);
+  registry.add(variant_name("comp_enable_off"), comp_enable_off, 804);
+  registry.add(variant_name("pause_resume_ticks"), pause_resume_ticks, 805);
+  registry.add(variant_name("register_rules"), register_rules, 806);
+  registry.add(variant_name("random_maintenance"), random_maintenance, 809);
+  if (kVariantU) registry.add("u_heap_raise_fills_go_on", u_heap_raise_fills_go_on, 807);
+  // Fail rather than skip when the build has no scope table for the back door
+  TestFunction pointer_case = pointer_double_error;
+  if (!ZF_TOP_BACKDOOR)
+    pointer_case = [](TestContext& context) {
+      context.errors.fail("top.backdoor", "this build has no scope table for the back door");
+    };
+  registry.add(variant_name("pointer_double_error"), pointer_case, 808);
+}
+
+}  // namespace zf::top
