@@ -857,6 +857,14 @@ unless their name starts with ``u_``, and every one is a case of
        read of sector 0 gets SLVERR, kind 3 is logged with pointer index 1,
        ``LEAKED_SEGMENTS`` is 1, the block is not written back and its next
        read misses and returns the memory copy
+   * - ``c_zero_strobe_writes``, ``u_zero_strobe_writes``
+     - A write with every strobe low hits a clean block and makes it dirty, so
+       a clean by address writes it back where a clean before it wrote
+       nothing, and on a miss it allocates the block, whose sectors then hit
+   * - ``c_merge_counts``, ``u_merge_counts``
+     - For 16 blocks a read of each sector and a write, all accepted while the
+       fill is on its way (DRAM at 250 cycles): every read counts as a read
+       miss and every write as a write miss, and no hit is counted
    * - ``u_heap_raise_fills_go_on``
      - A heap of one 4 KiB page filled by 32 raw blocks, then a clean by
        address that waits for a run: fills of stored and never-written

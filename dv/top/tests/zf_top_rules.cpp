@@ -365,7 +365,8 @@ void comp_enable_off(TestContext& context) {
   traffic.hot_blocks = 0;
   TrafficGenerator generator(context.seed, traffic);
 
-  // Compressible blocks, referenced, then misses that tick them out of pool 0
+  // Compressible blocks below SMT_SIZE of variant U, referenced, then misses
+  // that tick them out of pool 0
   auto pool_traffic = [&](uint64_t base) {
     rig.push_compressible(base, 64);
     rig.drain();
@@ -374,7 +375,7 @@ void comp_enable_off(TestContext& context) {
     for (unsigned i = 0; i < 1500; ++i) rig.master().push(generator.next());
     rig.drain(400000);
   };
-  pool_traffic(4 * kArrayBytes);
+  pool_traffic(3 * kArrayBytes);
   rig.settle(100000);
   const RecompCounts on = recomp_counts(rig);
   print_recomp("compression on", on);
@@ -385,7 +386,7 @@ void comp_enable_off(TestContext& context) {
   rig.settle(100000);
   const RecompCounts drained = recomp_counts(rig);
   const uint32_t evictions = rig.counter(ZF_CNT_EVICTIONS);
-  pool_traffic(4 * kArrayBytes + 0x10000);
+  pool_traffic(3 * kArrayBytes + 0x10000);
   rig.settle(100000);
   const RecompCounts off = recomp_counts(rig);
   print_recomp("compression off", off);
@@ -396,7 +397,7 @@ void comp_enable_off(TestContext& context) {
 
   // Set again: recompression resumes
   context.require(rig.regs().set_enable(true, true), "COMP_ENABLE set again");
-  pool_traffic(4 * kArrayBytes + 0x20000);
+  pool_traffic(3 * kArrayBytes + 0x20000);
   rig.settle(100000);
   const RecompCounts again = recomp_counts(rig);
   print_recomp("compression on again", again);
@@ -742,6 +743,78 @@ void random_maintenance(TestContext& context) {
   rig.finish();
 }
 
+// Writes whose strobes are all low: a hit marks the block dirty, and a miss
+// allocates the block
+void zero_strobe_writes(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(60, 120));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  const uint64_t resident = 0x24000;
+  const uint64_t missing = 0x28000;
+  rig.run_one(UpRequest::read(1, resident));
+  rig.settle(100000);
+  rig.regs().clear_counters();
+
+  // A clean by address of the clean block writes nothing back
+  rig.maintain(ZF_MAINT_OP_CLEAN, false, resident, 100000);
+  context.require(rig.counter(ZF_CNT_WRITE_BACKS) == 0, "a clean block is not written back");
+
+  // No strobe: the hit makes it dirty, so the next clean writes it back
+  rig.run_one(write_strobed(2, resident + kSectorBytes, random_sector(random), 0));
+  context.require(rig.counter(ZF_CNT_WRITE_HITS) == 1, "the write hits");
+  rig.maintain(ZF_MAINT_OP_CLEAN, false, resident, 100000);
+  context.require(rig.counter(ZF_CNT_WRITE_BACKS) == 1,
+                  strf("the block written with no strobe is written back (%u)",
+                       rig.counter(ZF_CNT_WRITE_BACKS)));
+
+  // No strobe on a miss: the block is allocated, then both sectors hit
+  rig.run_one(write_strobed(3, missing, random_sector(random), 0));
+  rig.run_one(UpRequest::read(3, missing));
+  rig.run_one(UpRequest::read(3, missing + kSectorBytes));
+  context.require(rig.counter(ZF_CNT_WRITE_MISSES) == 1 && rig.counter(ZF_CNT_READ_HITS) == 2,
+                  "the write miss allocates the block");
+  rig.maintain(ZF_MAINT_OP_CLEAN, false, missing, 100000);
+  context.require(rig.counter(ZF_CNT_WRITE_BACKS) == 2, "and marks it dirty");
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : 0x30000);
+  rig.finish();
+}
+
+// Requests that merge into an open fill count as misses: per block a read of
+// each sector and a write, all accepted while its fill is on its way
+void merge_counts(TestContext& context) {
+  TopRig rig(context, RigOptions().steady().latency(250, 250));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  constexpr unsigned kBlocks = 16;
+  rig.regs().clear_counters();
+  const uint64_t downstream_reads = rig.dram().bytes_read();
+  for (unsigned i = 0; i < kBlocks; ++i) {
+    const uint64_t block = 0x40000 + kBlockBytes * 5 * i;
+    rig.master().push(UpRequest::read(uint8_t(i), block));
+    rig.master().push(UpRequest::read(uint8_t(16 + i), block + kSectorBytes));
+    rig.master().push(write_full(uint8_t(32 + i), block + kSectorBytes, random_sector(random)));
+  }
+  const uint64_t start = bench.cycle();
+  bench.run_until([&] { return rig.master().accepted() >= 3 * kBlocks; }, 1000, "every request accepted");
+  std::printf("  %u requests accepted in %llu cycles, fills answer after 250\n", 3 * kBlocks,
+              static_cast<unsigned long long>(bench.cycle() - start));
+  rig.drain();
+  rig.settle(100000);
+  const uint32_t read_hits = rig.counter(ZF_CNT_READ_HITS);
+  const uint32_t read_misses = rig.counter(ZF_CNT_READ_MISSES);
+  const uint32_t write_hits = rig.counter(ZF_CNT_WRITE_HITS);
+  const uint32_t write_misses = rig.counter(ZF_CNT_WRITE_MISSES);
+  std::printf("  read hits %u, read misses %u, write hits %u, write misses %u; %llu DRAM read bytes\n",
+              read_hits, read_misses, write_hits, write_misses,
+              static_cast<unsigned long long>(rig.dram().bytes_read() - downstream_reads));
+  context.require(read_misses == 2 * kBlocks && read_hits == 0,
+                  "every read that opened or merged into a fill counted as a read miss");
+  context.require(write_misses == kBlocks && write_hits == 0,
+                  "every write merged into a fill counted as a write miss");
+  rig.finish();
+}
+
 }  // namespace
 
 void register_rule_tests(TestRegistry& registry) {
@@ -752,6 +825,8 @@ void register_rule_tests(TestRegistry& registry) {
   registry.add(variant_name("pause_resume_ticks"), pause_resume_ticks, 805);
   registry.add(variant_name("register_rules"), register_rules, 806);
   registry.add(variant_name("random_maintenance"), random_maintenance, 809);
+  registry.add(variant_name("zero_strobe_writes"), zero_strobe_writes, 810);
+  registry.add(variant_name("merge_counts"), merge_counts, 811);
   if (kVariantU) registry.add("u_heap_raise_fills_go_on", u_heap_raise_fills_go_on, 807);
   // Fail rather than skip when the build has no scope table for the back door
   TestFunction pointer_case = pointer_double_error;
