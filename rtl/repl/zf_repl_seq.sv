@@ -17,23 +17,22 @@ module zf_repl_seq
     output logic                          op_ready,
     input  zf_repl_op_t                   op,
     // Pool heads
-    input  zf_tag_id_t      [  POOLS-1:0] head_id,
-    input  logic            [  POOLS-1:0] head_ref,
-    input  logic            [  POOLS-1:0] head_ready,
-    input  zf_repl_count_t  [  POOLS-1:0] count,
+    input  zf_repl_head_t   [  POOLS-1:0] heads,
     input  logic                          write_space,
     // Changes of this cycle
     output zf_repl_change_t [CHANGES-1:0] change,
-    // Slow operations
+    // Slow operations, fetched at the front of the queue
+    output logic            [FETCHES-1:0] fetch_valid,
+    output zf_tag_id_t      [FETCHES-1:0] fetch_id,
+    output logic                          fetch_turn,
+    output logic                          front_pop,
+    input  logic                          slow_ready,
     output logic                          slow_valid,
     output zf_repl_slow_e                 slow_kind,
-    output zf_tag_id_t                    slow_id,
-    input  logic                          slow_busy,
-    input  logic                          slow_done,
     // References that only set the referenced bit
     output logic                          ref_valid,
     input  logic                          ref_space,
-    input  logic                          refs_busy,
+    input  logic                          ref_applying,
     // Pending table lookup of the waiting operation
     output zf_tag_id_t                    lookup_id,
     input  logic                          pending_hit,
@@ -92,20 +91,20 @@ module zf_repl_seq
 
   // Decisions of this cycle
   logic                             run;
-  logic                             run_refs;
-  logic                             ref_turn;
+  int unsigned                      slots;
   logic                             accept_tick;
   logic                             accept_op;
   logic                             pop;
   logic                             op_turn;
   logic                             side_kind;
-  logic                             slow_started_q;
   zf_repl_op_e                      front_kind;
   zf_tag_id_t                       front_id;
 
   // Offer queue
   zf_repl_move_t [      OFFERS-1:0] offers_q;
   logic          [OFFER_FILL_W-1:0] offer_fill_q;
+  logic          [     CHANGES-1:0] offer_new;
+  logic                             offer_clk;
 
   // Look at the oldest operation and the ticks ahead of it
   assign front_kind = queue_q[0].op.kind;
@@ -129,13 +128,10 @@ module zf_repl_seq
   assign backlog_step = accept_tick && (ticks_waiting || tick_active_q);
 
   // Hold the changes while the offer queue cannot take a full cycle of them
-  // While references are in their pipe only further references go on, because
-  // their state words are read before they are written
-  assign run_refs = enable && !slow_busy && !slow_started_q && write_space &&
-      offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
-  assign run = run_refs && !refs_busy;
-  assign ref_turn = run_refs && refs_busy && !search_active && fill_q != '0 &&
-      queue_q[0].ticks == '0 && front_kind == REPL_REFERENCE && !pending_hit && ref_space;
+  assign run = enable && write_space && offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
+
+  // Leave the last state write port to a reference that ends in this cycle
+  assign slots = ref_applying ? CHANGES - 1 : CHANGES;
 
   // Start a search only after the ticks that waited when it was asked for
   assign owed = request_seen_q ? owed_q : ticks_total;
@@ -159,26 +155,27 @@ module zf_repl_seq
     op_turn = 1'b0;
     remaining = tick_active_q ? remaining_q : '0;
     if (start_tick) begin
-      for (int unsigned pool = 0; pool < POOLS; pool++) remaining[pool] = count[pool] != '0;
+      for (int unsigned pool = 0; pool < POOLS; pool++) remaining[pool] = heads[pool].count != '0;
     end
     remaining_next = remaining;
     blocked = !run || search_active;
     slot = 0;
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       if (remaining[pool] && !blocked) begin
-        if (!head_ready[pool]) begin
+        if (!heads[pool].ready) begin
           blocked = 1'b1;
-        end else if (!head_ref[pool] && pool == 0) begin
+        end else if (!heads[pool].referenced && pool == 0) begin
           remaining_next[pool] = 1'b0;
-        end else if (slot < CHANGES) begin
-          if (head_ref[pool]) dest = pool == POOLS - 1 ? zf_pool_t'(pool) : zf_pool_t'(pool + 1);
+        end else if (slot < slots) begin
+          if (heads[pool].referenced)
+            dest = pool == POOLS - 1 ? zf_pool_t'(pool) : zf_pool_t'(pool + 1);
           else dest = zf_pool_t'(pool - 1);
           change[slot].valid = 1'b1;
           change[slot].unlink = 1'b1;
           change[slot].append = 1'b1;
           change[slot].source = zf_pool_t'(pool);
           change[slot].dest = dest;
-          change[slot].tag_id = head_id[pool];
+          change[slot].tag_id = heads[pool].id;
           change[slot].referenced = 1'b0;
           remaining_next[pool] = 1'b0;
           slot++;
@@ -196,11 +193,11 @@ module zf_repl_seq
     pop = 1'b0;
     pending_release = 1'b0;
     slow_valid = 1'b0;
-    slow_kind = SLOW_REFERENCE;
+    slow_kind = SLOW_REMOVE;
     if (op_turn) begin
       unique case (front_kind)
         REPL_INSERT: begin
-          if (slot < CHANGES) begin
+          if (slot < slots) begin
             change[slot].valid = 1'b1;
             change[slot].append = 1'b1;
             change[slot].tag_id = front_id;
@@ -216,26 +213,28 @@ module zf_repl_seq
           if (pending_hit) begin
             pending_release = 1'b1;
             pop = 1'b1;
-          end else if (slot == 0) begin
+          end else if (slot == 0 && slow_ready && !ref_applying) begin
             slow_valid = 1'b1;
+            pop = 1'b1;
           end
         end
         REPL_REPLACE: begin
           slow_kind = SLOW_REPLACE;
-          if (pending_hit && slot < CHANGES) begin
+          if (pending_hit && slot < slots) begin
             change[slot].valid = 1'b1;
             change[slot].append = 1'b1;
             change[slot].tag_id = front_id;
             pending_release = 1'b1;
             pop = 1'b1;
-          end else if (!pending_hit && slot == 0) begin
+          end else if (!pending_hit && slot == 0 && slow_ready && !ref_applying) begin
             slow_valid = 1'b1;
+            pop = 1'b1;
           end
         end
         REPL_VICTIM_REFUSED: begin
           if (!pending_hit) begin
             pop = 1'b1;
-          end else if (slot < CHANGES) begin
+          end else if (slot < slots) begin
             change[slot].valid = 1'b1;
             change[slot].append = 1'b1;
             change[slot].dest = pending_pool;
@@ -256,9 +255,7 @@ module zf_repl_seq
       pending_release = pending_hit && front_kind != REPL_REFERENCE;
       pop = 1'b1;
     end
-    if (slow_started_q && slow_done) pop = 1'b1;
-    if (ref_turn) pop = 1'b1;
-    ref_valid = (op_turn || ref_turn) && front_kind == REPL_REFERENCE && !pending_hit && pop;
+    ref_valid = op_turn && front_kind == REPL_REFERENCE && !pending_hit && pop;
     if (search_run) change[0] = search_change;
   end
 
@@ -266,7 +263,18 @@ module zf_repl_seq
       (front_kind == REPL_VICTIM_DROPPED ||
        (pending_hit && (front_kind == REPL_REMOVE || front_kind == REPL_REFERENCE)));
 
-  assign slow_id = front_id;
+  // Fetch the words of the removals and replacements among the two oldest
+  // operations, and let the oldest hold the refills once no tick or search
+  // can come before it. The second one's pending-table entry is not looked
+  // up, so the words of a pending victim's eviction can be read in vain.
+  assign fetch_valid[0] = fill_q != '0 && !pending_hit &&
+      (front_kind == REPL_REMOVE || front_kind == REPL_REPLACE);
+  assign fetch_valid[1] = fill_q == QUEUE_W'(2) &&
+      (queue_q[1].op.kind == REPL_REMOVE || queue_q[1].op.kind == REPL_REPLACE);
+  assign fetch_id[0] = front_id;
+  assign fetch_id[1] = queue_q[1].op.tag_id;
+  assign fetch_turn = fetch_valid[0] && queue_q[0].ticks == '0 && !tick_active_q && !search_active;
+  assign front_pop = pop;
   assign lookup_id = front_id;
 
   // Store the tag bits once the insert or replace is carried out
@@ -281,7 +289,6 @@ module zf_repl_seq
       trailing_q <= '0;
       tick_active_q <= 1'b0;
       remaining_q <= '0;
-      slow_started_q <= 1'b0;
       request_seen_q <= 1'b0;
       owed_q <= '0;
     end else begin
@@ -313,36 +320,57 @@ module zf_repl_seq
         request_seen_q <= 1'b1;
         owed_q <= owed - OWED_W'(start_tick && owed != '0);
       end
-      if (slow_valid) slow_started_q <= 1'b1;
-      if (slow_done) slow_started_q <= 1'b0;
     end
   end
 
   // Offer every block that lands in another pool
+  always_comb begin
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      offer_new[slot] = change[slot].valid && change[slot].unlink && change[slot].append &&
+          change[slot].dest != change[slot].source;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       offer_fill_q <= '0;
     end else begin
       logic [OFFER_FILL_W-1:0] fill;
       fill = offer_fill_q;
-      if (offer_pop[1]) begin
-        for (int unsigned entry = 0; entry + 2 < OFFERS; entry++)
-        offers_q[entry] <= offers_q[entry+2];
-        fill = fill - OFFER_FILL_W'(2);
-      end else if (offer_pop[0]) begin
-        for (int unsigned entry = 0; entry + 1 < OFFERS; entry++)
-        offers_q[entry] <= offers_q[entry+1];
-        fill = fill - 1'b1;
-      end
-      for (int unsigned slot = 0; slot < CHANGES; slot++) begin
-        if (change[slot].valid && change[slot].unlink && change[slot].append &&
-            change[slot].dest != change[slot].source) begin
-          offers_q[fill].tag_id <= change[slot].tag_id;
-          offers_q[fill].pool   <= change[slot].dest;
-          fill = fill + 1'b1;
-        end
-      end
+      if (offer_pop[1]) fill = fill - OFFER_FILL_W'(2);
+      else if (offer_pop[0]) fill = fill - 1'b1;
+      for (int unsigned slot = 0; slot < CHANGES; slot++)
+      fill = fill + OFFER_FILL_W'(offer_new[slot]);
       offer_fill_q <= fill;
+    end
+  end
+
+  // Clock the offer queue only while offers enter or leave
+  zf_clock_gate u_offer_gate (
+      .clk_i        (clk),
+      .enable_i     (offer_pop[0] || offer_new != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (offer_clk)
+  );
+
+  always_ff @(posedge offer_clk) begin
+    logic [OFFER_FILL_W-1:0] fill;
+    fill = offer_fill_q;
+    if (offer_pop[1]) begin
+      for (int unsigned entry = 0; entry + 2 < OFFERS; entry++)
+      offers_q[entry] <= offers_q[entry+2];
+      fill = fill - OFFER_FILL_W'(2);
+    end else if (offer_pop[0]) begin
+      for (int unsigned entry = 0; entry + 1 < OFFERS; entry++)
+      offers_q[entry] <= offers_q[entry+1];
+      fill = fill - 1'b1;
+    end
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      if (offer_new[slot]) begin
+        offers_q[fill].tag_id <= change[slot].tag_id;
+        offers_q[fill].pool   <= change[slot].dest;
+        fill = fill + 1'b1;
+      end
     end
   end
 
@@ -352,7 +380,6 @@ module zf_repl_seq
 
   assign ticking = tick_active_q;
 
-  assign idle = fill_q == '0 && !ticks_waiting && !tick_active_q && !slow_busy &&
-      !slow_started_q && offer_fill_q == '0;
+  assign idle = fill_q == '0 && !ticks_waiting && !tick_active_q && offer_fill_q == '0;
 
 endmodule
