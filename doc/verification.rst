@@ -140,7 +140,10 @@ except the last four, and ``make <target>`` runs one.
        apart, must each keep the MSHR until the grant and then return their
        four segments. A failed fill and a write-back answered with SLVERR
        must each be logged once with the response in the detail in variant
-       C, and not by the miss engine in variant U. Sixteen MSHRs, half with read targets and half with
+       C, and not by the miss engine in variant U. 48 streaming write-backs
+       whose segment releases are held back at random must each release
+       their own four segments once, and the interface checker sees that a
+       waiting release never changes. Sixteen MSHRs, half with read targets and half with
        write targets, get their fills together. In the cycles in which a
        read and a write merge both want the fill buffer's read port, each
        must win at least a third, and every target must be served. Variant
@@ -151,7 +154,7 @@ except the last four, and ``make <target>`` runs one.
        at 32 bytes per cycle. The idle case also checks that no
        gated clock of the miss engine runs (the compressors' in variant U)
        and that the image buffer is not enabled.
-     - 187 passed, 0 failed (78 in C, 109 in U). Fill install rate
+     - 189 passed, 0 failed (79 in C, 110 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

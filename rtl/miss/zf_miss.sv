@@ -124,6 +124,8 @@ module zf_miss
   logic                                                     walk_rel_ready;
   zf_seg_free_t                                             walk_rel;
   logic                                                     wb_rel_valid;
+  logic                                                     rel_pick_wb;
+  logic                                                     rel_wb_hold_q;
   logic                                                     wb_rel_ready;
   zf_seg_free_t                                             wb_rel;
   logic                                                     walk_err_valid;
@@ -490,11 +492,21 @@ module zf_miss
     end
   end
 
-  // Segment releases
+  // Segment releases, reservation returns first. A write-back release that
+  // waits for ready keeps the channel, so the payload holds.
+  assign rel_pick_wb = wb_rel_valid && (rel_wb_hold_q || !walk_rel_valid);
   assign alloc.free_valid = walk_rel_valid || wb_rel_valid;
-  assign alloc.free = walk_rel_valid ? walk_rel : wb_rel;
-  assign walk_rel_ready = alloc.free_ready;
-  assign wb_rel_ready = alloc.free_ready && !walk_rel_valid;
+  assign alloc.free = rel_pick_wb ? wb_rel : walk_rel;
+  assign walk_rel_ready = alloc.free_ready && !rel_pick_wb;
+  assign wb_rel_ready = alloc.free_ready && rel_pick_wb;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rel_wb_hold_q <= 1'b0;
+    end else begin
+      rel_wb_hold_q <= rel_pick_wb && !alloc.free_ready;
+    end
+  end
 
   // Error log
   assign ctrl.errlog_valid = walk_err_valid || wb_err_valid;

@@ -174,6 +174,8 @@ module zf_miss_wb
   zf_block_addr_t                       resp_err_block_q;
   logic           [  WB_DATA_SLOTS-1:0] rel_pick_vec;
   zf_wb_slot_t                          rel_pick;
+  logic                                 rel_wait_q;
+  zf_wb_slot_t                          rel_wait_slot_q;
 
   function automatic zf_wb_slot_t lowest_slot(input logic [WB_DATA_SLOTS-1:0] vec);
     zf_wb_slot_t index;
@@ -435,10 +437,24 @@ module zf_miss_wb
   // Port D reads done, the block may be released and stops being busy
   assign read_done_valid = rsp_take && rsp_last;
 
-  // Segment release once every read has returned
+  // Segment release once every read has returned. A release that waits for
+  // ready keeps its slot, because the two lanes finish their reads out of
+  // slot order.
   assign rel_pick_vec = slot_rel_pending_q;
-  assign rel_pick = lowest_slot(rel_pick_vec);
+  assign rel_pick = rel_wait_q ? rel_wait_slot_q : lowest_slot(rel_pick_vec);
   assign release_valid = |slot_rel_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rel_wait_q <= 1'b0;
+    end else begin
+      rel_wait_q <= release_valid && !release_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_valid) rel_wait_slot_q <= rel_pick;
+  end
   always_comb begin
     release_segs.ptrs = slot_ptrs_q[rel_pick];
     for (int unsigned k = 0; k < SEGS_PER_BLOCK; k++) begin

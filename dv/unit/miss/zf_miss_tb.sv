@@ -588,7 +588,13 @@ module zf_miss_tb;
       alloc_reserve_ready <= !resv_open;
     end
   end
-  assign alloc_free_ready = 1'b1;
+  // Segment releases, held back at random while free_pressure is set
+  int unsigned free_pressure = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) alloc_free_ready <= 1'b0;
+    else alloc_free_ready <= $urandom_range(99) >= free_pressure;
+  end
 
   // Tag pipeline install answers
   zf_install_t installs[$];

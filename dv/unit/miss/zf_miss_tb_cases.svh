@@ -380,6 +380,43 @@ task automatic case_write_back_error();
   wait_idle(1000);
 endtask
 
+// Streaming write-backs whose segment releases are held back at random. Every
+// release must come once with its own pointers, and the interface checker
+// sees that a waiting release never changes.
+task automatic case_release_hold();
+  localparam int unsigned BLOCKS = 48;
+  zf_block_addr_t base = 41'h76000;
+  zf_seg_ptrs_t ptrs[BLOCKS];
+  int unsigned frees_before;
+  int unsigned found = 0;
+  zf_mshr_open_resp_t resp;
+  $display("miss: case write-back releases held back, %0d streaming write-backs", BLOCKS);
+  wait_idle(2000);
+  frees_before = frees.size();
+  free_pressure = 70;
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    ptrs[k] = fresh_ptrs(5800 + SEGS_PER_BLOCK * k);
+    place_block(ptrs[k], random_block());
+    set_memory(base + k, random_block());
+    resp.accepted = 1'b0;
+    while (!resp.accepted) begin
+      open_mshr(OPEN_WRITE_BACK, '0, base + k, 0, REQ_READ, 1'b0,
+                entry_of(base + k, SIZE_RAW, 1'b1), ptrs[k], resp);
+    end
+  end
+  wait_idle(4000);
+  free_pressure = 0;
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    for (int unsigned f = frees_before; f < frees.size(); f++) begin
+      if (frees[f].ptrs == ptrs[k] && frees[f].mask == 4'hf) begin
+        found++;
+        break;
+      end
+    end
+  end
+  check(frees.size() == frees_before + BLOCKS && found == BLOCKS, "release_hold_every_block_once");
+endtask
+
 // Random misses, merges and write-backs against a flat memory
 typedef enum int {
   BLOCK_IN_MEMORY,
@@ -1158,6 +1195,7 @@ task automatic run_cases();
   case_fill_error_late_grant();
   case_damaged_write_back();
   case_write_back_error();
+  case_release_hold();
   case_random(400);
   case_overlap();
   case_request_hold();
