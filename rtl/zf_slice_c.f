@@ -7,12 +7,14 @@ rtl/common/zf_ram_sp_macro.sv
 rtl/common/zf_ram_rf_macro.sv
 rtl/common/zf_ram_sp.sv
 rtl/common/zf_ram_1r1w.sv
+rtl/common/zf_clock_gate_cell.sv
 rtl/common/zf_clock_gate.sv
 rtl/intf/zf_lookup_if.sv
 rtl/intf/zf_complete_if.sv
 rtl/intf/zf_up_miss_if.sv
 rtl/intf/zf_tag_miss_if.sv
 rtl/intf/zf_alloc_if.sv
+rtl/intf/zf_release_if.sv
 rtl/intf/zf_node_if.sv
 rtl/intf/zf_fence_if.sv
 rtl/intf/zf_reclaim_if.sv
@@ -91,6 +93,9 @@ rtl/ctrl/zf_ctrl_maint.sv
 rtl/ctrl/zf_ctrl.sv
 rtl/mem_store/zf_mem_store_pkg.sv
 rtl/mem_store/zf_mem_store_md_if.sv
+rtl/mem_store/zf_mem_store_down_if.sv
+rtl/mem_store/zf_mem_store_hq_if.sv
+rtl/mem_store/zf_mem_store_slot_if.sv
 rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv

@@ -25,13 +25,9 @@ bind zf_repl_lists zf_repl_lists_checker u_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .change    (change),
-    .head_ready(head_ready),
-    .ahead     (ahead_q),
-    .filled    (filled_q),
-    .tail      (tail_q),
-    .pool_count(count_q),
-    .next_busy (next_busy_q),
-    .slow_busy (slow_busy)
+    .heads     (heads),
+    .lists     (list_q),
+    .slow_apply(slow_apply)
 );
 
 bind zf_repl_ram_group zf_repl_ram_group_checker #(

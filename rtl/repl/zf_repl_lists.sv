@@ -9,22 +9,22 @@ module zf_repl_lists
     input  logic                                          clear,
     // List changes of this cycle, in order
     input  zf_repl_change_t [   CHANGES-1:0]              change,
-    // Operations that read the links of their tag first
+    // Operations that read the links of their tag first. The words are
+    // fetched while the operation waits at the front of the queue.
+    input  logic            [   FETCHES-1:0]              fetch_valid,
+    input  zf_tag_id_t      [   FETCHES-1:0]              fetch_id,
+    input  logic                                          fetch_turn,
+    input  logic                                          front_pop,
+    output logic                                          slow_ready,
     input  logic                                          slow_valid,
     input  zf_repl_slow_e                                 slow_kind,
-    input  zf_tag_id_t                                    slow_id,
-    output logic                                          slow_busy,
-    output logic                                          slow_done,
     // References that only set the referenced bit, one per cycle
     input  logic                                          ref_valid,
     input  zf_tag_id_t                                    ref_id,
     output logic                                          ref_space,
-    output logic                                          refs_busy,
+    output logic                                          ref_applying,
     // Heads and occupancy
-    output zf_tag_id_t      [     POOLS-1:0]              head_id,
-    output logic            [     POOLS-1:0]              head_ref,
-    output logic            [     POOLS-1:0]              head_ready,
-    output zf_repl_count_t  [     POOLS-1:0]              count,
+    output zf_repl_head_t   [     POOLS-1:0]              heads,
     output logic                                          quiet,
     // Damaged words
     output logic            [  ERRORS_W-1:0]              corrected,
@@ -44,12 +44,12 @@ module zf_repl_lists
     // Previous links
     output logic            [   CHANGES-1:0]              prev_wr_valid,
     output zf_tag_id_t      [   CHANGES-1:0]              prev_wr_id,
-    output zf_tag_id_t      [   CHANGES-1:0]              prev_wr_data,
+    output zf_repl_prev_t   [   CHANGES-1:0]              prev_wr_data,
     output logic                                          prev_rd_valid,
     output zf_tag_id_t                                    prev_rd_id,
     input  logic                                          prev_rd_grant,
     input  logic                                          prev_rsp_valid,
-    input  zf_tag_id_t                                    prev_rsp_data,
+    input  zf_repl_prev_t                                 prev_rsp_data,
     input  logic                                          prev_rsp_single,
     input  logic                                          prev_rsp_double,
     // Pool and reference state
@@ -65,46 +65,55 @@ module zf_repl_lists
     input  logic            [LIST_READS-1:0]              state_rsp_double
 );
 
-  typedef enum logic [2:0] {
-    SLOW_IDLE,
-    SLOW_READ,
-    SLOW_RSP
-  } slow_state_e;
+  // Words of the slow operation
+  localparam int unsigned WORD_NEXT = 0;
+  localparam int unsigned WORD_PREV = 1;
+  localparam int unsigned WORD_STATE = 2;
+  localparam int unsigned WORDS = 3;
 
   typedef zf_tag_id_t [AHEAD-1:0] ahead_ids_t;
 
   localparam int unsigned REF_WAIT = 2;
 
-  // Head lookahead, tail and occupancy per pool
-  ahead_ids_t      [   POOLS-1:0]            ahead_q;
-  logic            [   POOLS-1:0][AHEAD-1:0] ref_q;
-  logic            [   POOLS-1:0][AHEAD-1:0] known_q;
-  zf_repl_ahead_t  [   POOLS-1:0]            filled_q;
-  zf_tag_id_t      [   POOLS-1:0]            tail_q;
-  zf_repl_count_t  [   POOLS-1:0]            count_q;
+  // Pool lists
+  zf_repl_list_t [POOLS-1:0] list_q;
+  logic                      refills_busy;
+  logic                      refs_busy;
+  logic                      words_clk;
+  logic                      ref_clk;
 
-  // Refill reads in flight
-  logic            [   POOLS-1:0]            next_busy_q;
-  logic            [   POOLS-1:0]            state_busy_q;
-  zf_repl_ahead_t  [   POOLS-1:0]            state_pos_q;
+  // Words of the two oldest operations: asked, in flight for two cycles,
+  // then held
+  typedef struct packed {
+    zf_tag_id_t    next;
+    logic          next_single;
+    logic          next_double;
+    zf_repl_prev_t prev;
+    logic          prev_single;
+    logic          prev_double;
+    zf_pool_t      pool;
+    logic          member;
+    logic          state_single;
+    logic          state_double;
+  } words_t;
 
-  // Slow operation
-  slow_state_e                               slow_state_q;
-  zf_repl_slow_e                             slow_kind_q;
-  zf_tag_id_t                                slow_id_q;
-  logic            [         2:0]            slow_asked_q;
-  logic            [         2:0]            slow_got_q;
-  zf_tag_id_t                                link_next_q;
-  zf_tag_id_t                                link_prev_q;
-  zf_pool_t                                  link_pool_q;
-  logic                                      link_member_q;
-  logic                                      next_single_q;
-  logic                                      next_double_q;
-  logic                                      prev_single_q;
-  logic                                      prev_double_q;
-  logic                                      state_single_q;
-  logic                                      state_double_q;
-  logic                                      slow_answered;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_asked_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_flight_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_arrive_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_got_q;
+  words_t          [ FETCHES-1:0]            words_q;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_grant;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_arrived;
+  logic            [ FETCHES-1:0][WORDS-1:0] slow_written;
+  logic            [   WORDS-1:0]            read_second;
+  logic                                      fetch_state_read;
+  logic                                      slow_fetched;
+  logic                                      slow_damaged;
+  logic                                      slow_conflict;
+  zf_tag_id_t                                slow_last;
+  logic                                      next_conflict;
+  logic                                      state_conflict;
+  zf_tag_id_t                                slow_id;
 
   // Reference pipe: two waiting for their state read, then the read in flight
   logic            [REF_WAIT-1:0]            ref_wait_q;
@@ -112,11 +121,17 @@ module zf_repl_lists
   logic                                      ref_read;
   logic            [         1:0]            ref_flight_q;
   zf_tag_id_t      [         1:0]            ref_flight_id_q;
+  logic            [REF_WAIT-1:0]            ref_wait_stale_q;
+  logic            [         1:0]            ref_flight_stale_q;
+  logic            [REF_WAIT-1:0]            ref_wait_written;
+  logic                                      ref_flight_written;
   logic                                      ref_apply;
+  logic                                      ref_write;
   zf_tag_id_t                                ref_apply_id;
   zf_pool_t                                  ref_pool;
+  logic            [   POOLS-1:0]            ref_listed;
   zf_tag_id_t                                link_next;
-  zf_tag_id_t                                link_prev;
+  zf_repl_prev_t                             link_prev;
   zf_pool_t                                  link_pool;
   logic                                      link_member;
   logic                                      next_single;
@@ -125,31 +140,21 @@ module zf_repl_lists
   logic                                      prev_double;
   logic                                      state_single;
   logic                                      state_double;
+  logic            [   POOLS-1:0]            slow_found;
+  zf_repl_ahead_t  [   POOLS-1:0]            slow_position;
   logic                                      slow_at_head;
   logic                                      slow_at_tail;
+  logic                                      slow_listed;
   logic                                      next_used;
   logic                                      prev_used;
-  logic                                      slow_damaged;
+  logic            [   POOLS-1:0]            slow_cut;
+  logic                                      slow_unlink;
   logic                                      slow_hold;
-  logic                                      slow_reading;
   logic                                      slow_apply;
 
   // Lists after the read results, then after the changes
-  ahead_ids_t      [   POOLS-1:0]            a_ahead;
-  logic            [   POOLS-1:0][AHEAD-1:0] a_ref;
-  logic            [   POOLS-1:0][AHEAD-1:0] a_known;
-  zf_repl_ahead_t  [   POOLS-1:0]            a_filled;
-  zf_tag_id_t      [   POOLS-1:0]            a_tail;
-  zf_repl_count_t  [   POOLS-1:0]            a_count;
-  logic            [   POOLS-1:0]            a_next_busy;
-  logic            [   POOLS-1:0]            a_state_busy;
-  ahead_ids_t      [   POOLS-1:0]            n_ahead;
-  logic            [   POOLS-1:0][AHEAD-1:0] n_ref;
-  logic            [   POOLS-1:0][AHEAD-1:0] n_known;
-  zf_repl_ahead_t  [   POOLS-1:0]            n_filled;
-  zf_tag_id_t      [   POOLS-1:0]            n_tail;
-  zf_repl_count_t  [   POOLS-1:0]            n_count;
-  zf_repl_ahead_t  [   POOLS-1:0]            n_state_pos;
+  zf_repl_list_t   [   POOLS-1:0]            a_list;
+  zf_repl_list_t   [   POOLS-1:0]            n_list;
   zf_repl_ahead_t  [   POOLS-1:0]            state_issue_pos;
   zf_repl_change_t [ CHANGES-1:0]            work;
 
@@ -167,120 +172,166 @@ module zf_repl_lists
 
   // Apply the read results of the lookahead
   always_comb begin
-    a_ahead = ahead_q;
-    a_ref = ref_q;
-    a_known = known_q;
-    a_filled = filled_q;
-    a_tail = tail_q;
-    a_count = count_q;
-    a_next_busy = next_busy_q;
-    a_state_busy = state_busy_q;
+    a_list = list_q;
     cut = '0;
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (next_rsp_valid[pool] && next_busy_q[pool]) begin
-        a_next_busy[pool] = 1'b0;
+      if (next_rsp_valid[pool] && list_q[pool].next_busy) begin
+        a_list[pool].next_busy = 1'b0;
         // End the pool at its last good member on a damaged link
         if (next_rsp_double[pool]) begin
           cut[pool] = 1'b1;
-          a_count[pool] = POOL_COUNT_W'(a_filled[pool]);
-          a_tail[pool] = a_filled[pool] != '0 ? last_known(a_ahead[pool], a_filled[pool]) : '0;
-        end else if (POOL_COUNT_W'(a_filled[pool]) < a_count[pool]) begin
-          a_ahead[pool][a_filled[pool]] = next_rsp_data[pool];
-          a_ref[pool][a_filled[pool]] = 1'b0;
-          a_known[pool][a_filled[pool]] = 1'b0;
-          a_filled[pool] = a_filled[pool] + 1'b1;
+          a_list[pool].count = POOL_COUNT_W'(a_list[pool].filled);
+          a_list[pool].tail = a_list[pool].filled != '0 ?
+              last_known(a_list[pool].ahead, a_list[pool].filled) : '0;
+        end else if (POOL_COUNT_W'(a_list[pool].filled) < a_list[pool].count) begin
+          a_list[pool].ahead[a_list[pool].filled] = next_rsp_data[pool];
+          a_list[pool].referenced[a_list[pool].filled] = 1'b0;
+          a_list[pool].known[a_list[pool].filled] = 1'b0;
+          a_list[pool].filled = a_list[pool].filled + 1'b1;
         end
       end
-      if (state_rsp_valid[pool] && state_busy_q[pool]) begin
-        a_state_busy[pool] = 1'b0;
-        if (state_pos_q[pool] < a_filled[pool]) begin
+      if (state_rsp_valid[pool] && list_q[pool].state_busy) begin
+        a_list[pool].state_busy = 1'b0;
+        if (list_q[pool].state_pos < a_list[pool].filled) begin
           if (state_rsp_double[pool]) begin
             cut[pool] = 1'b1;
-            a_count[pool] = POOL_COUNT_W'(state_pos_q[pool]);
-            a_filled[pool] = state_pos_q[pool];
-            a_tail[pool] = state_pos_q[pool] != '0 ? last_known(a_ahead[pool], state_pos_q[pool]) :
-                '0;
+            a_list[pool].count = POOL_COUNT_W'(list_q[pool].state_pos);
+            a_list[pool].filled = list_q[pool].state_pos;
+            a_list[pool].tail = list_q[pool].state_pos != '0 ?
+                last_known(a_list[pool].ahead, list_q[pool].state_pos) : '0;
           end else begin
-            a_ref[pool][state_pos_q[pool]]   = state_rsp_data[pool][0];
-            a_known[pool][state_pos_q[pool]] = 1'b1;
+            a_list[pool].referenced[list_q[pool].state_pos] = state_rsp_data[pool][0] ||
+                a_list[pool].referenced[list_q[pool].state_pos] || ref_listed[pool];
+            a_list[pool].known[list_q[pool].state_pos] = 1'b1;
           end
         end
       end
+      if (cut[pool]) a_list[pool].generation = a_list[pool].generation + 1'b1;
     end
   end
 
   // Ask for the next ID behind the last known one, and for unknown states
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      next_rd_valid[pool] = !slow_hold && !a_next_busy[pool] && a_filled[pool] != '0 &&
-          a_filled[pool] < AHEAD_W'(AHEAD) && POOL_COUNT_W'(a_filled[pool]) < a_count[pool];
-      next_rd_id[pool] = last_known(a_ahead[pool], a_filled[pool]);
+      next_rd_valid[pool] = !slow_hold && !a_list[pool].next_busy && a_list[pool].filled != '0 &&
+          a_list[pool].filled < AHEAD_W'(AHEAD) && POOL_COUNT_W'(a_list[pool].filled) < a_list[pool].count;
+      next_rd_id[pool] = last_known(a_list[pool].ahead, a_list[pool].filled);
       state_rd_valid[pool] = 1'b0;
-      state_rd_id[pool] = a_ahead[pool][0];
+      state_rd_id[pool] = a_list[pool].ahead[0];
       state_issue_pos[pool] = '0;
       for (int position = AHEAD - 1; position >= 0; position--) begin
-        if (AHEAD_W'(position) < a_filled[pool] && !a_known[pool][position]) begin
-          state_rd_valid[pool] = !slow_hold && !a_state_busy[pool];
-          state_rd_id[pool] = a_ahead[pool][position];
+        if (AHEAD_W'(position) < a_list[pool].filled && !a_list[pool].known[position]) begin
+          state_rd_valid[pool] = !slow_hold && !a_list[pool].state_busy;
+          state_rd_id[pool] = a_list[pool].ahead[position];
           state_issue_pos[pool] = AHEAD_W'(position);
         end
       end
     end
-    next_rd_valid[SLOW_PORT] = slow_reading && !slow_asked_q[0];
-    next_rd_id[SLOW_PORT] = slow_id_q;
-    state_rd_valid[SLOW_PORT] = slow_reading && !slow_asked_q[2];
-    state_rd_id[SLOW_PORT] = slow_id_q;
-    // A waiting reference reads its state word on the slow port, which no slow
-    // operation uses while references are in the pipe
-    if (slow_state_q == SLOW_IDLE) begin
-      state_rd_valid[SLOW_PORT] = ref_wait_q[0] && next_busy_q == '0 && state_busy_q == '0;
-      state_rd_id[SLOW_PORT] = ref_wait_id_q[0];
+    // Read the oldest operation's words first
+    for (int unsigned word = 0; word < WORDS; word++) begin
+      read_second[word] = !(fetch_valid[0] && !slow_asked_q[0][word]);
     end
-    prev_rd_valid = slow_reading && !slow_asked_q[1];
-    prev_rd_id = slow_id_q;
+    next_rd_valid[SLOW_PORT] = fetch_valid[read_second[WORD_NEXT]] &&
+        !slow_asked_q[read_second[WORD_NEXT]][WORD_NEXT];
+    next_rd_id[SLOW_PORT] = fetch_id[read_second[WORD_NEXT]];
+    prev_rd_valid = fetch_valid[read_second[WORD_PREV]] &&
+        !slow_asked_q[read_second[WORD_PREV]][WORD_PREV];
+    prev_rd_id = fetch_id[read_second[WORD_PREV]];
+    // A waiting reference reads its state word on the slow port ahead of the
+    // slow operations
+    fetch_state_read = !ref_wait_q[0];
+    state_rd_valid[SLOW_PORT] = fetch_state_read ? fetch_valid[read_second[WORD_STATE]] &&
+        !slow_asked_q[read_second[WORD_STATE]][WORD_STATE] : 1'b1;
+    state_rd_id[SLOW_PORT] = fetch_state_read ? fetch_id[read_second[WORD_STATE]] :
+        ref_wait_id_q[0];
   end
 
-  // Hold the refills from the slow operation's turn on, and read its words
-  // once the refills in flight have returned, so no refill can return a link
-  // that the operation rewrites
-  assign slow_hold = slow_state_q != SLOW_IDLE || refs_busy;
-  assign slow_reading = slow_state_q == SLOW_READ && next_busy_q == '0 && state_busy_q == '0;
-  // Judge only the words the operation uses. A head's previous link and a
-  // tail's next link can be words that were never written.
-  // Apply the slow operation in the cycle its last word arrives, taking the
-  // words of this cycle's answers and the registered ones of earlier cycles
-  assign slow_answered = slow_state_q == SLOW_RSP &&
-      (slow_got_q | {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]}) == '1;
-  assign link_next = next_rsp_valid[SLOW_PORT] ? next_rsp_data[SLOW_PORT] : link_next_q;
-  assign next_single = next_rsp_valid[SLOW_PORT] ? next_rsp_single[SLOW_PORT] : next_single_q;
-  assign next_double = next_rsp_valid[SLOW_PORT] ? next_rsp_double[SLOW_PORT] : next_double_q;
-  assign link_prev = prev_rsp_valid ? prev_rsp_data : link_prev_q;
-  assign prev_single = prev_rsp_valid ? prev_rsp_single : prev_single_q;
-  assign prev_double = prev_rsp_valid ? prev_rsp_double : prev_double_q;
-  assign link_pool = state_rsp_valid[SLOW_PORT] ? state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1] :
-      link_pool_q;
-  assign link_member = state_rsp_valid[SLOW_PORT] ? state_rsp_data[SLOW_PORT][STATE_MEMBER] :
-      link_member_q;
-  assign state_single = state_rsp_valid[SLOW_PORT] ? state_rsp_single[SLOW_PORT] : state_single_q;
-  assign state_double = state_rsp_valid[SLOW_PORT] ? state_rsp_double[SLOW_PORT] : state_double_q;
+  // Hold the refills once the fetched operation is next, so no refill can
+  // return a link that the operation rewrites. The operation waits for a
+  // refill in flight that reads the link ahead of its tag or behind it, or
+  // the state word of an entry that its removal shifts, and for every refill
+  // when a word is damaged. It takes its last word as it arrives.
+  assign slow_fetched = (slow_got_q[0] | slow_arrived[0]) == '1;
+  assign slow_hold = fetch_turn && slow_fetched;
+  assign slow_damaged = state_double || prev_used && prev_double || next_used && next_double;
+  assign slow_last = last_known(list_q[link_pool].ahead, list_q[link_pool].filled);
+  assign next_conflict = list_q[link_pool].next_busy &&
+      (slow_found[link_pool] || link_prev.id == slow_last);
+  assign state_conflict = list_q[link_pool].state_busy && slow_found[link_pool] &&
+      slow_position[link_pool] <= list_q[link_pool].state_pos;
+  assign slow_conflict = slow_listed && (next_conflict || state_conflict);
+  assign slow_ready = fetch_turn && slow_fetched && (slow_damaged ? !refills_busy : !slow_conflict);
 
-  assign slow_at_head = ahead_q[link_pool][0] == slow_id_q;
-  assign slow_at_tail = tail_q[link_pool] == slow_id_q;
-  assign next_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_tail;
-  assign prev_used = slow_kind_q != SLOW_REFERENCE && !state_double && link_member && !slow_at_head;
-  assign slow_damaged = state_double || (next_used && next_double) || (prev_used && prev_double);
-  assign slow_apply = slow_answered && !slow_damaged;
+  // Judge only the words the operation uses. A tail's next link can be a word
+  // that was never written.
+  assign slow_id = fetch_id[0];
+  assign link_next = slow_arrived[0][WORD_NEXT] ? next_rsp_data[SLOW_PORT] : words_q[0].next;
+  assign next_single = slow_arrived[0][WORD_NEXT] ? next_rsp_single[SLOW_PORT] :
+      words_q[0].next_single;
+  assign next_double = slow_arrived[0][WORD_NEXT] ? next_rsp_double[SLOW_PORT] :
+      words_q[0].next_double;
+  assign link_prev = slow_arrived[0][WORD_PREV] ? prev_rsp_data : words_q[0].prev;
+  assign prev_single = slow_arrived[0][WORD_PREV] ? prev_rsp_single : words_q[0].prev_single;
+  assign prev_double = slow_arrived[0][WORD_PREV] ? prev_rsp_double : words_q[0].prev_double;
+  assign link_pool = slow_arrived[0][WORD_STATE] ? state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1] :
+      words_q[0].pool;
+  assign link_member = slow_arrived[0][WORD_STATE] ? state_rsp_data[SLOW_PORT][STATE_MEMBER] :
+      words_q[0].member;
+  assign state_single = slow_arrived[0][WORD_STATE] ? state_rsp_single[SLOW_PORT] :
+      words_q[0].state_single;
+  assign state_double = slow_arrived[0][WORD_STATE] ? state_rsp_double[SLOW_PORT] :
+      words_q[0].state_double;
+
+  // Find the slow operation's tag in the lookaheads
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      slow_found[pool] = 1'b0;
+      slow_position[pool] = '0;
+      for (int position = AHEAD - 1; position >= 0; position--) begin
+        if (AHEAD_W'(position) < list_q[pool].filled && list_q[pool].ahead[position] == slow_id) begin
+          slow_found[pool] = 1'b1;
+          slow_position[pool] = AHEAD_W'(position);
+        end
+      end
+    end
+  end
+
+  // A member is listed when it sits in the lookahead or at the tail, or when
+  // its previous link carries the pool's generation. A member lost behind a
+  // cut carries an older one.
+  assign slow_at_head = slow_found[link_pool] && slow_position[link_pool] == '0;
+  assign slow_at_tail = list_q[link_pool].count != '0 && list_q[link_pool].tail == slow_id;
+  assign slow_listed = !state_double && link_member && list_q[link_pool].count != '0 &&
+      (slow_found[link_pool] || slow_at_tail ||
+       (!prev_double && link_prev.generation == list_q[link_pool].generation));
+  assign prev_used = !state_double && link_member && !slow_at_head;
+  assign next_used = slow_listed && !slow_at_tail;
+
+  // Cut the pool before the tag when a word that the removal needs is
+  // damaged, and every pool when its state word is, because its pool is then
+  // unknown. The cut drops the tag and the members behind it from the pool.
+  always_comb begin
+    slow_cut = '0;
+    if (state_double) begin
+      slow_cut = '1;
+    end else if (link_member && (prev_used && prev_double || next_used && next_double)) begin
+      slow_cut[link_pool] = 1'b1;
+    end
+  end
+
+  assign slow_apply  = slow_valid;
+  assign slow_unlink = slow_apply && slow_listed && slow_cut == '0;
 
   // Add the replace's append behind the removal
   always_comb begin
     work = change;
-    if (slow_apply && slow_kind_q == SLOW_REPLACE) begin
+    if (slow_apply && slow_kind == SLOW_REPLACE) begin
       work[CHANGES-1].valid = 1'b1;
       work[CHANGES-1].unlink = 1'b0;
       work[CHANGES-1].append = 1'b1;
       work[CHANGES-1].source = '0;
       work[CHANGES-1].dest = '0;
-      work[CHANGES-1].tag_id = slow_id_q;
+      work[CHANGES-1].tag_id = slow_id;
       work[CHANGES-1].referenced = 1'b0;
     end
   end
@@ -294,19 +345,16 @@ module zf_repl_lists
     zf_pool_t pool;
     zf_pool_t dest;
     zf_pool_t source;
+    zf_repl_ahead_t keep;
 
     hit = 1'b0;
+    keep = '0;
     hit_last = 1'b0;
     at_head = 1'b0;
     at_tail = 1'b0;
     source = '0;
     dest = '0;
-    n_ahead = a_ahead;
-    n_ref = a_ref;
-    n_known = a_known;
-    n_filled = a_filled;
-    n_tail = a_tail;
-    n_count = a_count;
+    n_list = a_list;
     next_wr_valid = '0;
     next_wr_id = '0;
     next_wr_data = '0;
@@ -317,69 +365,71 @@ module zf_repl_lists
     state_wr_id = '0;
     state_wr_data = '0;
     for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
-      n_state_pos[pool_index] = state_rd_grant[pool_index] ? state_issue_pos[pool_index] :
-          state_pos_q[pool_index];
+      n_list[pool_index].state_pos = state_rd_grant[pool_index] ? state_issue_pos[pool_index] :
+          list_q[pool_index].state_pos;
+      n_list[pool_index].next_busy = a_list[pool_index].next_busy | next_rd_grant[pool_index];
+      n_list[pool_index].state_busy = a_list[pool_index].state_busy | state_rd_grant[pool_index];
+    end
+
+    // Cut the pools before the slow operation's tag
+    for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+      if (slow_apply && slow_cut[pool_index]) begin
+        keep = slow_found[pool_index] ? slow_position[pool_index] : n_list[pool_index].filled;
+        n_list[pool_index].count = POOL_COUNT_W'(keep);
+        n_list[pool_index].filled = keep;
+        n_list[pool_index].tail = keep != '0 ? last_known(n_list[pool_index].ahead, keep) : '0;
+        n_list[pool_index].generation = n_list[pool_index].generation + 1'b1;
+      end
     end
 
     // Remove the slow operation's tag. A tag in no pool, such as a victim that
-    // the write stage dropped, keeps its stale links, so they are never
-    // followed.
+    // the write stage dropped or a member lost behind a cut, keeps its stale
+    // links, so they are never followed.
     pool = link_pool;
-    if (slow_apply && link_member && slow_kind_q != SLOW_REFERENCE && n_count[pool] != '0) begin
-      at_head = n_ahead[pool][0] == slow_id_q;
-      at_tail = n_tail[pool] == slow_id_q;
+    if (slow_unlink) begin
+      at_head = slow_at_head;
+      at_tail = slow_at_tail;
       hit = 1'b0;
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_filled[pool] && n_ahead[pool][position] == slow_id_q) begin
+        if (AHEAD_W'(position) < n_list[pool].filled && n_list[pool].ahead[position] == slow_id) begin
           hit = 1'b1;
-          hit_last = AHEAD_W'(position + 1) == n_filled[pool];
+          hit_last = AHEAD_W'(position + 1) == n_list[pool].filled;
         end
         if (hit && position + 1 < AHEAD) begin
-          n_ahead[pool][position] = n_ahead[pool][position+1];
-          n_ref[pool][position]   = n_ref[pool][position+1];
-          n_known[pool][position] = n_known[pool][position+1];
+          n_list[pool].ahead[position] = n_list[pool].ahead[position+1];
+          n_list[pool].referenced[position] = n_list[pool].referenced[position+1];
+          n_list[pool].known[position] = n_list[pool].known[position+1];
         end
       end
-      if (hit) n_filled[pool] = n_filled[pool] - 1'b1;
-      if (at_tail) n_tail[pool] = link_prev;
+      if (hit) n_list[pool].filled = n_list[pool].filled - 1'b1;
+      if (at_tail) n_list[pool].tail = link_prev.id;
       // Relink the neighbours. A head's previous link and a tail's next link
       // are never read, so they are left stale.
       if (!at_head && !at_tail) begin
         next_wr_valid[0] = 1'b1;
-        next_wr_id[0] = link_prev;
+        next_wr_id[0] = link_prev.id;
         next_wr_data[0] = link_next;
         prev_wr_valid[0] = 1'b1;
         prev_wr_id[0] = link_next;
-        prev_wr_data[0] = link_prev;
+        prev_wr_data[0].generation = n_list[pool].generation;
+        prev_wr_data[0].id = link_prev.id;
       end
-      n_count[pool] = n_count[pool] - 1'b1;
+      n_list[pool].count = n_list[pool].count - 1'b1;
       // Put the removed tag's successor behind the remaining lookahead. Refills read behind
       // the last entry, so a pool whose only entry was removed could never refill.
       if (hit_last && !at_tail) begin
-        n_ahead[pool][n_filled[pool]] = link_next;
-        n_ref[pool][n_filled[pool]]   = 1'b0;
-        n_known[pool][n_filled[pool]] = 1'b0;
-        n_filled[pool] = n_filled[pool] + 1'b1;
-      end
-      // Mark a removed tag as in no pool
-      if (slow_kind_q == SLOW_REMOVE) begin
-        state_wr_valid[0] = 1'b1;
-        state_wr_id[0] = slow_id_q;
-        state_wr_data[0] = '0;
+        n_list[pool].ahead[n_list[pool].filled] = link_next;
+        n_list[pool].referenced[n_list[pool].filled] = 1'b0;
+        n_list[pool].known[n_list[pool].filled] = 1'b0;
+        n_list[pool].filled = n_list[pool].filled + 1'b1;
       end
     end
 
-    // Set the referenced bit of a member whose state word has arrived
-    if (ref_apply) begin
+    // Mark a removed tag as in no pool
+    if (slow_apply && slow_kind == SLOW_REMOVE) begin
       state_wr_valid[0] = 1'b1;
-      state_wr_id[0] = ref_apply_id;
-      state_wr_data[0] = {1'b1, ref_pool, 1'b1};
-      for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_filled[ref_pool] && n_ahead[ref_pool][position] == ref_apply_id) begin
-          n_ref[ref_pool][position]   = 1'b1;
-          n_known[ref_pool][position] = 1'b1;
-        end
-      end
+      state_wr_id[0] = slow_id;
+      state_wr_data[0] = '0;
     end
 
     for (int unsigned slot = 0; slot < CHANGES; slot++) begin
@@ -388,14 +438,14 @@ module zf_repl_lists
       // Unlink the head, which is known
       if (work[slot].valid && work[slot].unlink) begin
         for (int unsigned position = 0; position + 1 < AHEAD; position++) begin
-          n_ahead[source][position] = n_ahead[source][position+1];
-          n_ref[source][position]   = n_ref[source][position+1];
-          n_known[source][position] = n_known[source][position+1];
+          n_list[source].ahead[position] = n_list[source].ahead[position+1];
+          n_list[source].referenced[position] = n_list[source].referenced[position+1];
+          n_list[source].known[position] = n_list[source].known[position+1];
         end
-        n_filled[source] = n_filled[source] - 1'b1;
-        n_state_pos[source] = n_state_pos[source] - 1'b1;
-        n_count[source] = n_count[source] - 1'b1;
-        if (n_count[source] == '0) n_tail[source] = '0;
+        n_list[source].filled = n_list[source].filled - 1'b1;
+        n_list[source].state_pos = n_list[source].state_pos - 1'b1;
+        n_list[source].count = n_list[source].count - 1'b1;
+        if (n_list[source].count == '0) n_list[source].tail = '0;
         // Mark a picked victim as in no pool
         if (!work[slot].append) begin
           state_wr_valid[slot] = 1'b1;
@@ -405,26 +455,61 @@ module zf_repl_lists
       end
       // Append at the tail
       if (work[slot].valid && work[slot].append) begin
-        if (n_count[dest] != '0) begin
+        if (n_list[dest].count != '0) begin
           next_wr_valid[slot] = 1'b1;
-          next_wr_id[slot] = n_tail[dest];
+          next_wr_id[slot] = n_list[dest].tail;
           next_wr_data[slot] = work[slot].tag_id;
-          prev_wr_valid[slot] = 1'b1;
-          prev_wr_id[slot] = work[slot].tag_id;
-          prev_wr_data[slot] = n_tail[dest];
         end
+        // Write the previous link even into an empty pool, for its generation
+        prev_wr_valid[slot] = 1'b1;
+        prev_wr_id[slot] = work[slot].tag_id;
+        prev_wr_data[slot].generation = n_list[dest].generation;
+        prev_wr_data[slot].id = n_list[dest].tail;
         state_wr_valid[slot] = 1'b1;
         state_wr_id[slot] = work[slot].tag_id;
         state_wr_data[slot] = {1'b1, dest, work[slot].referenced};
-        if (POOL_COUNT_W'(n_filled[dest]) == n_count[dest] &&
-            n_count[dest] < POOL_COUNT_W'(AHEAD)) begin
-          n_ahead[dest][n_filled[dest]] = work[slot].tag_id;
-          n_ref[dest][n_filled[dest]] = work[slot].referenced;
-          n_known[dest][n_filled[dest]] = 1'b1;
-          n_filled[dest] = n_filled[dest] + 1'b1;
+        if (POOL_COUNT_W'(n_list[dest].filled) == n_list[dest].count &&
+            n_list[dest].count < POOL_COUNT_W'(AHEAD)) begin
+          n_list[dest].ahead[n_list[dest].filled] = work[slot].tag_id;
+          n_list[dest].referenced[n_list[dest].filled] = work[slot].referenced;
+          n_list[dest].known[n_list[dest].filled] = 1'b1;
+          n_list[dest].filled = n_list[dest].filled + 1'b1;
         end
-        n_tail[dest]  = work[slot].tag_id;
-        n_count[dest] = n_count[dest] + 1'b1;
+        n_list[dest].tail  = work[slot].tag_id;
+        n_list[dest].count = n_list[dest].count + 1'b1;
+      end
+    end
+
+    // Set the referenced bit of a member whose state word has arrived, unless
+    // a later operation has written the word since the reference was taken.
+    // Later operations saw the bit in the lookahead already.
+    ref_write = ref_apply && !ref_flight_stale_q[1];
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      if (state_wr_valid[slot] && state_wr_id[slot] == ref_apply_id) ref_write = 1'b0;
+    end
+    if (ref_write) begin
+      state_wr_valid[CHANGES-1] = 1'b1;
+      state_wr_id[CHANGES-1] = ref_apply_id;
+      state_wr_data[CHANGES-1] = {1'b1, ref_pool, 1'b1};
+      for (int unsigned position = 0; position < AHEAD; position++) begin
+        if (AHEAD_W'(position) < n_list[ref_pool].filled &&
+            n_list[ref_pool].ahead[position] == ref_apply_id) begin
+          n_list[ref_pool].referenced[position] = 1'b1;
+          n_list[ref_pool].known[position] = 1'b1;
+        end
+      end
+    end
+
+    // Set the bit of a lookahead entry at once when its reference is taken,
+    // so the operations behind the reference see it
+    if (ref_valid) begin
+      for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+        for (int unsigned position = 0; position < AHEAD; position++) begin
+          if (AHEAD_W'(position) < n_list[pool_index].filled &&
+              n_list[pool_index].ahead[position] == ref_id) begin
+            n_list[pool_index].referenced[position] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -432,93 +517,157 @@ module zf_repl_lists
   // Pool lists
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      ahead_q <= '0;
-      ref_q <= '0;
-      known_q <= '0;
-      filled_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
-      next_busy_q <= '0;
-      state_busy_q <= '0;
-      state_pos_q <= '0;
+      list_q <= '0;
     end else begin
-      ahead_q <= n_ahead;
-      ref_q <= n_ref;
-      known_q <= n_known;
-      filled_q <= n_filled;
-      tail_q <= n_tail;
-      count_q <= n_count;
-      next_busy_q <= a_next_busy | next_rd_grant[POOLS-1:0];
-      state_busy_q <= a_state_busy | state_rd_grant[POOLS-1:0];
-      state_pos_q <= n_state_pos;
+      list_q <= n_list;
     end
   end
 
-  // Slow operation: read, then apply
+  // Fetch the words of the two oldest operations. A word whose RAM is written
+  // for the tag from its read on is read again. The second operation's words
+  // move to the first place when the oldest operation leaves.
+  always_comb begin
+    for (int unsigned entry = 0; entry < FETCHES; entry++) begin
+      slow_grant[entry][WORD_NEXT] = next_rd_grant[SLOW_PORT] &&
+          read_second[WORD_NEXT] == 1'(entry);
+      slow_grant[entry][WORD_PREV] = prev_rd_grant && read_second[WORD_PREV] == 1'(entry);
+      slow_grant[entry][WORD_STATE] = state_rd_grant[SLOW_PORT] && fetch_state_read &&
+          read_second[WORD_STATE] == 1'(entry);
+      slow_arrived[entry] = slow_arrive_q[entry] &
+          {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]};
+      slow_written[entry] = '0;
+      for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+        if (next_wr_valid[slot] && next_wr_id[slot] == fetch_id[entry]) begin
+          slow_written[entry][WORD_NEXT] = 1'b1;
+        end
+        if (prev_wr_valid[slot] && prev_wr_id[slot] == fetch_id[entry]) begin
+          slow_written[entry][WORD_PREV] = 1'b1;
+        end
+        if (state_wr_valid[slot] && state_wr_id[slot] == fetch_id[entry]) begin
+          slow_written[entry][WORD_STATE] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      slow_state_q <= SLOW_IDLE;
-      slow_asked_q <= '0;
-      slow_got_q   <= '0;
+      slow_asked_q  <= '0;
+      slow_flight_q <= '0;
+      slow_arrive_q <= '0;
+      slow_got_q    <= '0;
     end else begin
-      unique case (slow_state_q)
-        SLOW_IDLE: begin
-          slow_asked_q <= '0;
-          if (slow_valid) slow_state_q <= SLOW_READ;
-        end
-        SLOW_READ: begin
-          slow_asked_q <= slow_asked_q |
-              {state_rd_grant[SLOW_PORT], prev_rd_grant, next_rd_grant[SLOW_PORT]};
-          if ((slow_asked_q | {state_rd_grant[SLOW_PORT], prev_rd_grant,
-                               next_rd_grant[SLOW_PORT]}) == '1) begin
-            slow_state_q <= SLOW_RSP;
+      logic [FETCHES-1:0][WORDS-1:0] asked;
+      logic [FETCHES-1:0][WORDS-1:0] flight;
+      logic [FETCHES-1:0][WORDS-1:0] arrive;
+      logic [FETCHES-1:0][WORDS-1:0] got;
+      for (int unsigned entry = 0; entry < FETCHES; entry++) begin
+        for (int unsigned word = 0; word < WORDS; word++) begin
+          if (slow_written[entry][word] &&
+              (slow_asked_q[entry][word] || slow_grant[entry][word])) begin
+            asked[entry][word]  = 1'b0;
+            flight[entry][word] = 1'b0;
+            arrive[entry][word] = 1'b0;
+            got[entry][word]    = 1'b0;
+          end else begin
+            asked[entry][word]  = slow_asked_q[entry][word] || slow_grant[entry][word];
+            flight[entry][word] = slow_grant[entry][word];
+            arrive[entry][word] = slow_flight_q[entry][word];
+            got[entry][word]    = slow_got_q[entry][word] || slow_arrived[entry][word];
           end
         end
-        SLOW_RSP: begin
-          if (slow_answered) slow_state_q <= SLOW_IDLE;
-        end
-        default: slow_state_q <= SLOW_IDLE;
-      endcase
-      slow_got_q <= slow_got_q |
-          {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]};
-      if (slow_state_q == SLOW_IDLE) slow_got_q <= '0;
+      end
+      if (front_pop) begin
+        asked  = {{WORDS{1'b0}}, asked[1]};
+        flight = {{WORDS{1'b0}}, flight[1]};
+        arrive = {{WORDS{1'b0}}, arrive[1]};
+        got    = {{WORDS{1'b0}}, got[1]};
+      end
+      slow_asked_q  <= asked;
+      slow_flight_q <= flight;
+      slow_arrive_q <= arrive;
+      slow_got_q    <= got;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (slow_state_q == SLOW_IDLE) begin
-      slow_kind_q <= slow_kind;
-      slow_id_q <= slow_id;
-      next_double_q <= 1'b0;
-      prev_double_q <= 1'b0;
-      state_double_q <= 1'b0;
+  // Clock the fetched words only as they arrive or move up
+  zf_clock_gate u_words_gate (
+      .clk_i        (clk),
+      .enable_i     (slow_arrived != '0 || front_pop),
+      .test_enable_i(1'b0),
+      .clk_o        (words_clk)
+  );
+
+  always_ff @(posedge words_clk) begin
+    words_t [FETCHES-1:0] words;
+    words = words_q;
+    for (int unsigned entry = 0; entry < FETCHES; entry++) begin
+      if (slow_arrived[entry][WORD_NEXT]) begin
+        words[entry].next        = next_rsp_data[SLOW_PORT];
+        words[entry].next_single = next_rsp_single[SLOW_PORT];
+        words[entry].next_double = next_rsp_double[SLOW_PORT];
+      end
+      if (slow_arrived[entry][WORD_PREV]) begin
+        words[entry].prev        = prev_rsp_data;
+        words[entry].prev_single = prev_rsp_single;
+        words[entry].prev_double = prev_rsp_double;
+      end
+      if (slow_arrived[entry][WORD_STATE]) begin
+        words[entry].pool         = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
+        words[entry].member       = state_rsp_data[SLOW_PORT][STATE_MEMBER];
+        words[entry].state_single = state_rsp_single[SLOW_PORT];
+        words[entry].state_double = state_rsp_double[SLOW_PORT];
+      end
     end
-    if (next_rsp_valid[SLOW_PORT]) begin
-      link_next_q   <= next_rsp_data[SLOW_PORT];
-      next_single_q <= next_rsp_single[SLOW_PORT];
-      next_double_q <= next_rsp_double[SLOW_PORT];
-    end
-    if (prev_rsp_valid) begin
-      link_prev_q   <= prev_rsp_data;
-      prev_single_q <= prev_rsp_single;
-      prev_double_q <= prev_rsp_double;
-    end
-    if (state_rsp_valid[SLOW_PORT]) begin
-      link_pool_q <= state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
-      link_member_q <= state_rsp_data[SLOW_PORT][STATE_MEMBER];
-      state_single_q <= state_rsp_single[SLOW_PORT];
-      state_double_q <= state_rsp_double[SLOW_PORT];
-    end
+    if (front_pop) words[0] = words[1];
+    words_q <= words;
   end
 
   // Reference pipe
-  assign ref_read = slow_state_q == SLOW_IDLE && state_rd_grant[SLOW_PORT];
+  assign ref_read = state_rd_grant[SLOW_PORT] && !fetch_state_read;
   assign ref_apply_id = ref_flight_id_q[1];
   assign ref_pool = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
   assign ref_apply = ref_flight_q[1] && state_rsp_data[SLOW_PORT][STATE_MEMBER] &&
       !state_rsp_double[SLOW_PORT];
   assign ref_space = !ref_wait_q[REF_WAIT-1];
   assign refs_busy = ref_wait_q != '0 || ref_flight_q != '0;
+  assign ref_applying = ref_flight_q[1];
+
+  // A refill that reads the state word of a tag with a reference in the pipe
+  // takes the bit from the reference, because the word may not be written yet
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      ref_listed[pool] = 1'b0;
+      for (int unsigned entry = 0; entry < REF_WAIT; entry++) begin
+        if (ref_wait_q[entry] && !ref_wait_stale_q[entry] &&
+            ref_wait_id_q[entry] == list_q[pool].ahead[list_q[pool].state_pos]) begin
+          ref_listed[pool] = 1'b1;
+        end
+      end
+      for (int unsigned entry = 0; entry < 2; entry++) begin
+        if (ref_flight_q[entry] && !ref_flight_stale_q[entry] &&
+            ref_flight_id_q[entry] == list_q[pool].ahead[list_q[pool].state_pos]) begin
+          ref_listed[pool] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark the references whose state word another operation writes
+  always_comb begin
+    ref_wait_written   = '0;
+    ref_flight_written = '0;
+    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+      for (int unsigned entry = 0; entry < REF_WAIT; entry++) begin
+        if (state_wr_valid[slot] && state_wr_id[slot] == ref_wait_id_q[entry]) begin
+          ref_wait_written[entry] = 1'b1;
+        end
+      end
+      if (state_wr_valid[slot] && state_wr_id[slot] == ref_flight_id_q[0]) begin
+        ref_flight_written = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -538,7 +687,15 @@ module zf_repl_lists
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Clock the reference IDs only while references are taken or in the pipe
+  zf_clock_gate u_ref_gate (
+      .clk_i        (clk),
+      .enable_i     (ref_valid || refs_busy),
+      .test_enable_i(1'b0),
+      .clk_o        (ref_clk)
+  );
+
+  always_ff @(posedge ref_clk) begin
     logic [REF_WAIT-1:0] waiting;
     waiting = ref_wait_q;
     if (ref_read) begin
@@ -555,16 +712,40 @@ module zf_repl_lists
     ref_flight_id_q <= {ref_flight_id_q[0], ref_wait_id_q[0]};
   end
 
-  assign slow_busy = slow_state_q != SLOW_IDLE;
-  assign slow_done = slow_answered;
+  always_ff @(posedge clk) begin
+    logic [REF_WAIT-1:0] stale;
+    logic [REF_WAIT-1:0] waiting;
+    stale   = ref_wait_stale_q | ref_wait_written;
+    waiting = ref_wait_q;
+    ref_flight_stale_q <= {ref_flight_stale_q[0] || ref_flight_written, stale[0]};
+    if (ref_read) begin
+      stale   = {1'b0, stale[REF_WAIT-1:1]};
+      waiting = {1'b0, waiting[REF_WAIT-1:1]};
+    end
+    if (ref_valid) begin
+      for (int entry = REF_WAIT - 1; entry >= 0; entry--) begin
+        if (!waiting[entry] && (entry == 0 || waiting[entry-1])) stale[entry] = 1'b0;
+      end
+    end
+    ref_wait_stale_q <= stale;
+  end
+
+
+  always_comb begin
+    refills_busy = 1'b0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (list_q[pool].next_busy || list_q[pool].state_busy) refills_busy = 1'b1;
+    end
+  end
 
   // Quiet: every lookahead full and no read in flight
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      pool_full[pool] = !next_busy_q[pool] && !state_busy_q[pool] &&
-          (POOL_COUNT_W'(filled_q[pool]) == count_q[pool] || filled_q[pool] == AHEAD_W'(AHEAD));
+      pool_full[pool] = !list_q[pool].next_busy && !list_q[pool].state_busy &&
+          (POOL_COUNT_W'(list_q[pool].filled) == list_q[pool].count || list_q[pool].filled == AHEAD_W'(AHEAD));
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < filled_q[pool] && !known_q[pool][position]) pool_full[pool] = 1'b0;
+        if (AHEAD_W'(position) < list_q[pool].filled && !list_q[pool].known[position])
+          pool_full[pool] = 1'b0;
       end
     end
   end
@@ -574,20 +755,19 @@ module zf_repl_lists
   // Heads: a head may move when its successor is known or on its way
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      head_id[pool] = ahead_q[pool][0];
-      head_ref[pool] = ref_q[pool][0];
-      head_ready[pool] = filled_q[pool] != '0 && known_q[pool][0] &&
-          (filled_q[pool] >= AHEAD_W'(2) || count_q[pool] == POOL_COUNT_W'(1) || next_busy_q[pool]);
+      heads[pool].id = list_q[pool].ahead[0];
+      heads[pool].referenced = list_q[pool].referenced[0];
+      heads[pool].count = list_q[pool].count;
+      heads[pool].ready = list_q[pool].filled != '0 && list_q[pool].known[0] &&
+          (list_q[pool].filled >= AHEAD_W'(2) || list_q[pool].count == POOL_COUNT_W'(1) || list_q[pool].next_busy);
     end
   end
-
-  assign count = count_q;
 
   // Count the corrected and uncorrectable words
   always_comb begin
     corrected = '0;
     uncorrectable = '0;
-    damaged_id = slow_id_q;
+    damaged_id = slow_id;
     for (int unsigned port = 0; port < POOLS; port++) begin
       corrected += ERRORS_W'(next_rsp_valid[port] && next_rsp_single[port]);
       corrected += ERRORS_W'(state_rsp_valid[port] && state_rsp_single[port]);
@@ -602,7 +782,7 @@ module zf_repl_lists
     end
 
     // Count the slow operation's words once it knows which it uses
-    if (slow_answered) begin
+    if (slow_apply) begin
       corrected += ERRORS_W'(state_single);
       corrected += ERRORS_W'(next_used && next_single);
       corrected += ERRORS_W'(prev_used && prev_single);
@@ -611,7 +791,7 @@ module zf_repl_lists
       uncorrectable += ERRORS_W'(prev_used && prev_double);
     end
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (cut[pool]) damaged_id = a_tail[pool];
+      if (cut[pool]) damaged_id = a_list[pool].tail;
     end
   end
 
