@@ -649,10 +649,10 @@ same test also streams raw blocks that compress to every size and measures
 The miss engine's datapath registers sit behind clock gates (``zf_clock_gate``)
 in five groups: the walker's read answers, the walker's write merges, the port
 B writer's sector staging, the write-back slots with their W beat register,
-and in variant U each write-back compressor with its hold register. A gate is
-open only in a cycle in which its group loads, and a compressor's gate also
-while it holds a block or a port D response waits. The fill buffer, the slot
-buffer and the image buffer are enabled only for a read or a write.
+and in variant U the hold register of each compressor lane. A gate is open
+only in a cycle in which its group loads. The compressors and decompressors
+gate their own stages. The fill buffer, the slot buffer and the image buffer
+are enabled only for a read or a write.
 
 An install that the tag pipeline replays is resent only after a retry event:
 the tag pipeline's install wake-up, an MSHR free, the end of a write-back's

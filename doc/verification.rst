@@ -172,7 +172,8 @@ except the last four, and ``make <target>`` runs one.
        every image must equal the one made for the same data alone, the
        first eight must decode through a fill, and raw blocks must be taken
        at 32 bytes per cycle. The idle case also checks that no
-       gated clock of the miss engine runs (the compressors' in variant U)
+       gated clock of the miss engine runs (with the lanes' hold registers in
+       variant U)
        and that the image buffer is not enabled.
      - 189 passed, 0 failed (79 in C, 110 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed

@@ -305,7 +305,6 @@ module zf_miss_wb
       .rsp_valid      (rsp_valid),
       .rsp_data       (rsp.data),
       .rsp_slot       (rsp_slot),
-      .rsp_seg        (rsp_seg),
       .rsp_last       (rsp_last),
       .rsp_raw        (rsp_raw),
       .rsp_size       (slot_src_size_q[rsp_slot]),

@@ -14,7 +14,6 @@ module zf_miss_wb_codec
     input  logic                 rsp_valid,
     input  zf_seg_data_t         rsp_data,
     input  zf_wb_slot_t          rsp_slot,
-    input  zf_seg_idx_t          rsp_seg,
     input  logic                 rsp_last,
     input  logic                 rsp_raw,
     input  zf_size_t             rsp_size,
@@ -108,10 +107,8 @@ module zf_miss_wb_codec
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused = ^{rsp_lane, rsp_seg};
+    assign unused = rsp_lane;
   end else begin : g_compress
-    localparam int unsigned JOBS_W = 3;
-
     // Lane inputs
     logic        [CODECS-1:0]                    lane_rsp;
     logic        [CODECS-1:0]                    lane_take;
@@ -120,8 +117,7 @@ module zf_miss_wb_codec
     logic        [CODECS-1:0][ CODEC_BEAT_W-1:0] comp_in_data;
     logic        [CODECS-1:0]                    comp_in_valid;
     logic        [CODECS-1:0]                    comp_in_ready;
-    logic        [CODECS-1:0][       JOBS_W-1:0] jobs_q;
-    logic        [CODECS-1:0]                    codec_clk;
+    logic        [CODECS-1:0]                    hold_clk;
 
     // Results and the image writer
     logic        [CODECS-1:0]                    comp_out_valid;
@@ -146,39 +142,33 @@ module zf_miss_wb_codec
           rsp_data[CODEC_BEAT_W-1:0];
       assign lane_take[lane] = lane_rsp[lane] && !hold_valid_q[lane] && comp_in_ready[lane];
 
-      // Run the compressor's clock only while it holds a block or a response
-      // waits. The enable uses registers only, so that it does not depend on
-      // the slot state of the response.
-      zf_clock_gate u_codec_gate (
-          .clk_i        (clk),
-          .enable_i     (!rst_n || rsp_valid || hold_valid_q[lane] || (jobs_q[lane] != '0)),
-          .test_enable_i(1'b0),
-          .clk_o        (codec_clk[lane])
-      );
-
       always_ff @(posedge clk) begin
         if (!rst_n) begin
           hold_valid_q[lane] <= 1'b0;
-          jobs_q[lane] <= '0;
-        end else begin
-          if (lane_take[lane]) begin
-            hold_valid_q[lane] <= 1'b1;
-          end else if (comp_in_ready[lane]) begin
-            hold_valid_q[lane] <= 1'b0;
-          end
-          jobs_q[lane] <= jobs_q[lane] + JOBS_W'(lane_take[lane] && rsp_seg == '0)
-              - JOBS_W'(comp_out_valid[lane] && comp_out_ready[lane]);
+        end else if (lane_take[lane]) begin
+          hold_valid_q[lane] <= 1'b1;
+        end else if (comp_in_ready[lane]) begin
+          hold_valid_q[lane] <= 1'b0;
         end
       end
 
-      always_ff @(posedge codec_clk[lane]) begin
+      // Gate the hold register while it takes no segment. The compressor
+      // gates its own stages.
+      zf_clock_gate u_hold_gate (
+          .clk_i        (clk),
+          .enable_i     (lane_take[lane]),
+          .test_enable_i(1'b0),
+          .clk_o        (hold_clk[lane])
+      );
+
+      always_ff @(posedge hold_clk[lane]) begin
         if (lane_take[lane]) hold_data_q[lane] <= rsp_data[SEG_W-1:CODEC_BEAT_W];
       end
 
       zf_compressor #(
           .TAG_W(WB_SLOT_W)
       ) u_wb_compressor (
-          .clk      (codec_clk[lane]),
+          .clk      (clk),
           .rst_n    (rst_n),
           .in_valid (comp_in_valid[lane]),
           .in_ready (comp_in_ready[lane]),
@@ -238,7 +228,7 @@ module zf_miss_wb_codec
       end
     end
 
-    assign busy = (|hold_valid_q) || (|jobs_q);
+    assign busy = |hold_valid_q;
 
     // The decompressor's size input has no use here
     /* verilator lint_off UNUSEDSIGNAL */

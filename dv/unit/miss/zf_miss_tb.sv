@@ -446,7 +446,7 @@ module zf_miss_tb;
 
   if (VARIANT == VARIANT_U) begin : g_codec_watch
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-      always @(posedge u_dut.u_miss.u_wb.u_codec.g_compress.codec_clk[lane]) begin
+      always @(posedge u_dut.u_miss.u_wb.u_codec.g_compress.hold_clk[lane]) begin
         if (watch_idle) codec_edges++;
       end
     end

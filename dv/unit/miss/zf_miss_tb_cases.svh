@@ -1161,7 +1161,7 @@ task automatic case_idle();
   watch_idle = 1'b0;
   check(enables == 0 && image_enables == 0, "idle_no_ram_enabled");
   check(changes == 0, "idle_no_register_change");
-  check(codec_edges == 0, "idle_codec_clock_stopped");
+  check(codec_edges == 0, "idle_hold_clock_stopped");
   check(gated_edges == 0, "idle_datapath_clocks_stopped");
 endtask
 
