@@ -1406,6 +1406,9 @@ and every gate is closed in the idle state described in Background work.
      - Offer queues, pending-victim entries, fetched link and state words
        and the IDs of references in flight
      - the group takes or drops an entry
+   * - Miss engine
+     - Five groups, listed in section Miss engine pipeline
+     - the group loads
    * - Memory-side store (variant U)
      - Seven groups, listed in section Variant U memory-side store, Clock
        gates
