@@ -446,7 +446,7 @@ module zf_miss_tb;
 
   if (VARIANT == VARIANT_U) begin : g_codec_watch
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-      always @(posedge u_dut.u_miss.u_wb.u_codec.g_compress.codec_clk[lane]) begin
+      always @(posedge u_dut.u_miss.u_wb.u_codec.g_compress.hold_clk[lane]) begin
         if (watch_idle) codec_edges++;
       end
     end
@@ -588,7 +588,13 @@ module zf_miss_tb;
       alloc_reserve_ready <= !resv_open;
     end
   end
-  assign alloc_free_ready = 1'b1;
+  // Segment releases, held back at random while free_pressure is set
+  int unsigned free_pressure = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) alloc_free_ready <= 1'b0;
+    else alloc_free_ready <= $urandom_range(99) >= free_pressure;
+  end
 
   // Tag pipeline install answers
   zf_install_t installs[$];
