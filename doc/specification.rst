@@ -738,8 +738,8 @@ searches that its own reservation causes, and later ticks wait behind the
 search. Once started, a search runs to its end before any other operation
 continues.
 
-A reference sets the tag's bit at once among the IDs held behind the heads,
-then reads the tag's state word and writes it back with the bit set, so
+A reference sets the tag's bit at once if the tag is a head or one of the IDs
+held behind a head, then reads the tag's state word and writes it back with the bit set, so
 references follow each other at one per cycle and the operations behind them
 go on while they are in flight. A reference drops its write when another
 operation writes the same state word in the meantime, because that operation
@@ -747,7 +747,7 @@ already saw the bit. A refill that reads the state word of a tag with a
 reference in flight takes the bit from the reference. A reference to a word
 whose earlier write still waits is held back until that write is done. In the
 cycle in which a reference writes its word, the other operations use only one
-of the two state write ports.
+of the two state write ports, and no removal or replacement is carried out.
 
 A removal or a replacement needs the tag's state word and both links. These
 words are read while the operation is one of the two oldest in the queue, and
