@@ -170,6 +170,15 @@ module zf_repl_lists
     endcase
   endfunction
 
+  // Entry of the lookahead at a position, which is below three wherever it is used
+  function automatic zf_tag_id_t entry_at(ahead_ids_t ids, zf_repl_ahead_t position);
+    unique case (position)
+      2'd0: return ids[0];
+      2'd1: return ids[1];
+      default: return ids[2];
+    endcase
+  endfunction
+
   // Apply the read results of the lookahead
   always_comb begin
     a_list = list_q;
@@ -201,7 +210,8 @@ module zf_repl_lists
                 last_known(a_list[pool].ahead, list_q[pool].state_pos) : '0;
           end else begin
             a_list[pool].referenced[list_q[pool].state_pos] = state_rsp_data[pool][0] ||
-                a_list[pool].referenced[list_q[pool].state_pos] || ref_listed[pool];
+                (list_q[pool].referenced & (AHEAD'(1) << list_q[pool].state_pos)) != '0 ||
+                ref_listed[pool];
             a_list[pool].known[list_q[pool].state_pos] = 1'b1;
           end
         end
@@ -639,14 +649,16 @@ module zf_repl_lists
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
       ref_listed[pool] = 1'b0;
       for (int unsigned entry = 0; entry < REF_WAIT; entry++) begin
-        if (ref_wait_q[entry] && !ref_wait_stale_q[entry] &&
-            ref_wait_id_q[entry] == list_q[pool].ahead[list_q[pool].state_pos]) begin
+        if (ref_wait_q[entry] && !ref_wait_stale_q[entry] && ref_wait_id_q[entry] == entry_at(
+                list_q[pool].ahead, list_q[pool].state_pos
+            )) begin
           ref_listed[pool] = 1'b1;
         end
       end
       for (int unsigned entry = 0; entry < 2; entry++) begin
-        if (ref_flight_q[entry] && !ref_flight_stale_q[entry] &&
-            ref_flight_id_q[entry] == list_q[pool].ahead[list_q[pool].state_pos]) begin
+        if (ref_flight_q[entry] && !ref_flight_stale_q[entry] && ref_flight_id_q[entry] == entry_at(
+                list_q[pool].ahead, list_q[pool].state_pos
+            )) begin
           ref_listed[pool] = 1'b1;
         end
       end
