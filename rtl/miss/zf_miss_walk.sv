@@ -75,6 +75,11 @@ module zf_miss_walk
   logic         [    TARGET_W-1:0] read_target;
   zf_mshr_idx_t                    write_pick;
   zf_mshr_idx_t                    rotate_q;
+  logic                            write_want;
+  logic                            read_want;
+  logic                            read_turn_q;
+  logic                            answer_clk;
+  logic                            merge_clk;
 
   // Read pipeline
   logic                            issue;
@@ -147,16 +152,19 @@ module zf_miss_walk
   assign read_target = target_walked[read_pick][TARGET_W-1:0];
   assign write_pick = rotate_pick(write_cand, rotate_q);
 
-  // Start a write merge when its queue has room, else issue a read when the
-  // answer queue has room for it
+  // Start a write merge when its queue has room and issue a read when the
+  // answer queue has room. When both want the read port they take turns, so
+  // neither starves the other.
   assign merge_level = merge_tail_q - merge_head_q;
-  assign merge_start = (|write_cand) &&
+  assign write_want = (|write_cand) &&
       ((MERGE_W + 1)'(merge_level) + (MERGE_W + 1)'(start_q) < (MERGE_W + 1)'(MERGE_DEPTH));
+  assign read_want = (|read_cand) &&
+      ((ANSWER_W + 1)'(answer_level_q) + (ANSWER_W + 1)'(issue_q) < (ANSWER_W + 1)'(ANSWER_DEPTH));
+  assign merge_start = write_want && !(read_want && read_turn_q);
   assign start_entry.mshr = write_pick;
   assign start_entry.req = target_req[write_pick][target_walked[write_pick][TARGET_W-1:0]];
   assign start_entry.sector = target_sector[write_pick][target_walked[write_pick][TARGET_W-1:0]];
-  assign issue = (|read_cand) && !merge_start &&
-      ((ANSWER_W + 1)'(answer_level_q) + (ANSWER_W + 1)'(issue_q) < (ANSWER_W + 1)'(ANSWER_DEPTH));
+  assign issue = read_want && !merge_start;
 
   assign fb_rd_req = merge_start || issue;
   assign fb_rd_row = merge_start ? {write_pick, start_entry.sector} :
@@ -166,13 +174,23 @@ module zf_miss_walk
     if (!rst_n) begin
       rotate_q <= '0;
       issue_q  <= 1'b0;
+      read_turn_q <= 1'b0;
     end else begin
       issue_q <= issue && fb_rd_grant;
+      if (fb_rd_grant && read_want && write_want) read_turn_q <= merge_start;
       if (issue && fb_rd_grant) rotate_q <= read_pick + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the read answer registers while no read is issued, queued or sent
+  zf_clock_gate u_answer_gate (
+      .clk_i        (clk),
+      .enable_i     ((issue && fb_rd_grant) || issue_q || answer_pop),
+      .test_enable_i(1'b0),
+      .clk_o        (answer_clk)
+  );
+
+  always_ff @(posedge answer_clk) begin
     if (issue && fb_rd_grant) begin
       issue_mshr_q <= read_pick;
       issue_req_q  <= target_req[read_pick][read_target];
@@ -197,7 +215,7 @@ module zf_miss_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge answer_clk) begin
     if (issue_q) begin
       answer_q[answer_tail_q].mshr <= issue_mshr_q;
       answer_q[answer_tail_q].req  <= issue_req_q;
@@ -225,7 +243,7 @@ module zf_miss_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge answer_clk) begin
     if (answer_pop) begin
       done_mshr_q <= head.mshr;
       done_req_q  <= head.req;
@@ -275,13 +293,21 @@ module zf_miss_walk
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Gate the merge registers while no write is started, landing or merging
+  zf_clock_gate u_merge_gate (
+      .clk_i        (clk),
+      .enable_i     ((merge_start && fb_rd_grant) || start_q || data_fire),
+      .test_enable_i(1'b0),
+      .clk_o        (merge_clk)
+  );
+
+  always_ff @(posedge merge_clk) begin
     if (merge_start && fb_rd_grant) start_entry_q <= start_entry;
     if (start_q) merge_q[merge_tail_q[MERGE_W-1:0]] <= start_entry_q;
   end
 
   // The sector lands one cycle after its read, before any beat of its own
-  always_ff @(posedge clk) begin
+  always_ff @(posedge merge_clk) begin
     for (int unsigned entry = 0; entry < MERGE_DEPTH; entry++) begin
       if (start_q && merge_tail_q[MERGE_W-1:0] == MERGE_W'(entry)) begin
         merge_data_q[entry] <= fb_rd_data;

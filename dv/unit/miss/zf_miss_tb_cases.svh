@@ -6,6 +6,18 @@ function automatic bit logged(input zf_err_kind_e kind, input zf_block_addr_t bl
   return 1'b0;
 endfunction
 
+// Downstream errors carry the response in detail [1:0] and the traffic class,
+// block data here, in [3:2]
+function automatic bit logged_response(input zf_err_kind_e kind, input zf_block_addr_t block,
+                                       input zf_resp_e response);
+  foreach (errors[i])
+  if (errors[i].kind == kind && errors[i].addr == block_base(block) &&
+      errors[i].source == UNIT_MISS && errors[i].detail == ERR_DETAIL_W'(response)) begin
+    return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 task automatic query_block(input zf_block_addr_t block, output zf_mshr_match_t match);
   tag_query_valid = 1'b1;
   tag_query.block = block;
@@ -244,7 +256,12 @@ task automatic case_fill_error();
   check(installs.size() == installs_before, "fill_error_installs_nothing");
   check(frees.size() == frees_before + 1 && frees[frees_before].mask == 4'hf,
         "fill_error_returns_reservation");
-  check(logged(ERR_FILL_DOWNSTREAM, block), "fill_error_logged");
+  // Variant U leaves the log entry to the memory-side store
+  if (VARIANT == VARIANT_C) begin
+    check(logged_response(ERR_FILL_DOWNSTREAM, block, RESP_SLVERR), "fill_error_logged");
+  end else begin
+    check(!logged(ERR_FILL_DOWNSTREAM, block), "fill_error_left_to_store");
+  end
 
   // A failed fill whose reservation is granted late keeps its MSHR until the
   // grant, so the segments come back
@@ -331,6 +348,35 @@ task automatic case_damaged_write_back();
   open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
             resp);
   check(resp.accepted, "damaged_write_back_frees_entry");
+  wait_idle(1000);
+endtask
+
+// Write-back whose write response is SLVERR: variant C logs it with the
+// response, variant U leaves it to the memory-side store. The table entry is
+// freed in both, so the block can be written back again.
+task automatic case_write_back_error();
+  zf_block_addr_t block = 41'h707;
+  zf_seg_ptrs_t ptrs = fresh_ptrs(4420);
+  zf_mshr_open_resp_t resp;
+  int unsigned errors_before = errors.size();
+  $display("miss: case write-back answered with SLVERR");
+  set_memory(block, random_block());
+  place_block(ptrs, random_block());
+  fail_write[block] = 1'b1;
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "write_back_error_open");
+  wait_idle(1000);
+  if (VARIANT == VARIANT_C) begin
+    check(logged_response(ERR_WRITE_BACK_DOWNSTREAM, block, RESP_SLVERR) &&
+          errors.size() == errors_before + 1, "write_back_error_logged_once");
+  end else begin
+    check(errors.size() == errors_before, "write_back_error_left_to_store");
+  end
+  fail_write.delete(block);
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  check(resp.accepted, "write_back_error_frees_entry");
   wait_idle(1000);
 endtask
 
@@ -545,6 +591,72 @@ task automatic case_overlap();
   check(bad_installs == 0, "overlap_install_data");
   latency  = LATENCY;
   pressure = 0;
+endtask
+
+// Fills of read and write MSHRs arrive together, so reads and write merges
+// want the fill buffer's read port in the same cycles. Neither may take every
+// contested cycle, and every target must still be served correctly.
+task automatic case_read_turn();
+  localparam int unsigned BLOCKS = 16;
+  zf_block_addr_t base = 41'h5600;
+  block_data_t running[BLOCKS];
+  logic [2*SEG_W-1:0] req_expect[REQ_ENTRIES];
+  bit req_read[REQ_ENTRIES];
+  zf_mshr_idx_t mshr_of[BLOCKS];
+  int next_req = 0;
+  int unsigned bad = 0;
+  int unsigned refused = 0;
+  zf_mshr_open_resp_t resp;
+
+  $display("miss: case reads and write merges contending, %0d MSHRs with four targets each",
+           BLOCKS);
+  wait_idle(2000);
+  installs.delete();
+  for (int b = 0; b < BLOCKS; b++) begin
+    running[b] = random_block();
+    set_memory(base + b, running[b]);
+  end
+
+  // Open every MSHR with the memory side held, half of them with writes only
+  hold_req = 1'b1;
+  for (int round = 0; round < MSHR_TARGETS; round++) begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      zf_req_idx_t req = zf_req_idx_t'(next_req++);
+      bit write = b % 2 == 1;
+      logic sector = $urandom_range(1);
+      if (write) set_write(req, $urandom_range(1));
+      clear_done(req);
+      open_mshr(round == 0 ? OPEN_MISS : OPEN_MERGE, mshr_of[b], base + b, req,
+                write ? REQ_WRITE : REQ_READ, sector, '0, '0, resp);
+      if (!resp.accepted) refused++;
+      if (round == 0) mshr_of[b] = resp.mshr;
+      req_read[req] = !write;
+      req_expect[req] = sector_of(running[b], sector);
+      if (write) running[b] = merge_write(running[b], req, sector);
+    end
+  end
+  contested_reads = 0;
+  contested_writes = 0;
+  watch_turns = 1'b1;
+  hold_req = 1'b0;
+  for (int r = 0; r < next_req; r++) wait_done(zf_req_idx_t'(r), 4000);
+  wait_idle(4000);
+  watch_turns = 1'b0;
+
+  for (int r = 0; r < next_req; r++) begin
+    if (!done_seen[r] || done_resp[r] != RESP_OKAY) bad++;
+    else if (req_read[r] && {read_result[r][1], read_result[r][0]} != req_expect[r]) bad++;
+  end
+  for (int b = 0; b < BLOCKS; b++) begin
+    int index = find_install(base + b);
+    if (index < 0 || seg_block(installs[index].ptrs) != running[b]) bad++;
+  end
+  $display("miss: contested read port cycles %0d, won by reads %0d and by writes %0d",
+           contested_reads + contested_writes, contested_reads, contested_writes);
+  check(refused == 0 && bad == 0, "read_turn_targets_served");
+  check(contested_reads + contested_writes >= 8, "read_turn_contended");
+  check(3 * contested_reads >= contested_reads + contested_writes &&
+        3 * contested_writes >= contested_reads + contested_writes, "read_turn_shared");
 endtask
 
 // Fills and write-backs wait for the memory side with their requests held
@@ -764,6 +876,96 @@ task automatic case_write_back_rate();
   latency = LATENCY;
 endtask
 
+// Variant U: streaming write-backs of raw blocks that compress to every size,
+// so both compressors write images at once. Every image must equal the one the
+// engine made for the same data alone, and blocks must leave at the raw rate.
+task automatic case_write_back_images();
+  localparam int unsigned SHAPES = 4;
+  localparam int unsigned BLOCKS = 192;
+  localparam int unsigned PTR_SETS = 64;
+  localparam int unsigned CHECKED = 8;
+  zf_block_addr_t base = 41'h74000;
+  block_data_t shape_data[SHAPES];
+  image_t shape_image[SHAPES];
+  int unsigned shape_of[BLOCKS];
+  longint open_stamps[$];
+  bit sizes_seen[SIZE_RAW+1];
+  int unsigned sizes = 0;
+  int unsigned bad_images = 0;
+  int unsigned bad_reads = 0;
+  int unsigned first;
+  int unsigned last;
+  longint cycles;
+  int unsigned rate;
+  zf_mshr_open_resp_t resp;
+
+  // Make one image of each shape, one write-back at a time
+  $display("miss: case write-back images, %0d streaming write-backs of four shapes", BLOCKS);
+  wait_idle(2000);
+  for (int unsigned s = 0; s < SHAPES; s++) begin
+    zf_block_addr_t block = 41'h73ff0 + s;
+    zf_seg_ptrs_t ptrs = fresh_ptrs(5200 + 8 * s);
+    shape_data[s] = shaped_block(s);
+    place_block(ptrs, shape_data[s]);
+    set_memory(block, random_block());
+    open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+              resp);
+    wait_idle(2000);
+    shape_image[s] = stored_image(block);
+    if (!sizes_seen[shape_image[s].size]) sizes++;
+    sizes_seen[shape_image[s].size] = 1'b1;
+  end
+  check(sizes_seen[0] && sizes_seen[SIZE_RAW] && sizes >= 3, "images_of_three_sizes");
+
+  // Stream the shapes in random order
+  latency = RATE_LATENCY;
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    zf_seg_ptrs_t ptrs = fresh_ptrs(5400 + SEGS_PER_BLOCK * (k % PTR_SETS));
+    shape_of[k] = $urandom_range(SHAPES - 1);
+    place_block(ptrs, shape_data[shape_of[k]]);
+    set_memory(base + k, random_block());
+    resp.accepted = 1'b0;
+    while (!resp.accepted) begin
+      open_mshr(OPEN_WRITE_BACK, '0, base + k, 0, REQ_READ, 1'b0,
+                entry_of(base + k, SIZE_RAW, 1'b1), ptrs, resp);
+    end
+    open_stamps.push_back(cycle);
+  end
+  wait_idle(4000);
+  latency = LATENCY;
+
+  // Raw bytes per cycle over the middle half of the opens
+  first = open_stamps.size() / 4;
+  last = 3 * open_stamps.size() / 4;
+  cycles = open_stamps[last] - open_stamps[first];
+  rate = (last - first) * BLOCK_BYTES * 100 / int'(cycles);
+  $display("miss: image write-back rate %0d.%02d raw B/cycle, %0d blocks in %0d cycles",
+           rate / 100, rate % 100, last - first, cycles);
+
+  // Compare every image, and decode the first few through a fill
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    image_t image = stored_image(base + k);
+    image_t expected = shape_image[shape_of[k]];
+    bit same = image.size == expected.size;
+    for (int unsigned segment = 0; segment < SEGS_PER_BLOCK; segment++) begin
+      if (same && segment < int'(image.size) &&
+          image.image[segment*SEG_W+:SEG_W] != expected.image[segment*SEG_W+:SEG_W]) begin
+        same = 1'b0;
+      end
+    end
+    if (!same) bad_images++;
+  end
+  for (int unsigned k = 0; k < CHECKED; k++) begin
+    block_data_t back;
+    read_back(base + k, back);
+    if (back != shape_data[shape_of[k]]) bad_reads++;
+  end
+  check(bad_images == 0, "write_back_images_match");
+  check(bad_reads == 0, "write_back_images_decode");
+  check(store_errors == 0, "write_back_images_store_protocol");
+  check(rate >= 32 * 100, "write_back_image_rate_32");
+endtask
+
 // Variant U: fills of every size arrive back to back while the fill
 // decompressor is busy, so their commands wait at the transfer port
 task automatic case_fill_commands();
@@ -904,6 +1106,10 @@ task automatic case_idle();
   wait_idle(2000);
   wait_cycles(64);
   previous = idle_state();
+  gated_edges = 0;
+  codec_edges = 0;
+  image_enables = 0;
+  watch_idle = 1'b1;
   repeat (64) begin
     @(posedge clk);
     #0.1;
@@ -915,8 +1121,11 @@ task automatic case_idle();
     if (current !== previous) changes++;
     previous = current;
   end
-  check(enables == 0, "idle_no_ram_enabled");
+  watch_idle = 1'b0;
+  check(enables == 0 && image_enables == 0, "idle_no_ram_enabled");
   check(changes == 0, "idle_no_register_change");
+  check(codec_edges == 0, "idle_codec_clock_stopped");
+  check(gated_edges == 0, "idle_datapath_clocks_stopped");
 endtask
 
 // Datapath registers folded into one vector
@@ -948,13 +1157,16 @@ task automatic run_cases();
   case_fill_error();
   case_fill_error_late_grant();
   case_damaged_write_back();
+  case_write_back_error();
   case_random(400);
   case_overlap();
   case_request_hold();
+  case_read_turn();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
   case_fill_rate(1'b0);
   if (VARIANT == VARIANT_U) case_fill_rate(1'b1);
   case_write_back_rate();
+  if (VARIANT == VARIANT_U) case_write_back_images();
   case_idle();
 endtask
