@@ -1093,6 +1093,48 @@ int main(int argc, char** argv) {
     report("damaged_removal", ok, why);
   }
 
+  // A removal with a damaged previous link sent right behind a tick that
+  // moves the head, so the refill that reads the link to the removed tag can
+  // still be in flight: the removal must wait for it and cut the pool before
+  // the tag
+  for (unsigned attempt = 0; attempt < 12; ++attempt) {
+    const unsigned gap = attempt / 2;
+    const unsigned kind = attempt % 2 ? kReplace : kRemove;
+    const std::string name = std::string("damaged_removal_refill_") +
+                             (kind == kRemove ? "remove_" : "replace_") + std::to_string(gap);
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    for (uint32_t id = 0; id < 20 && ok; ++id) ok = bench.insert(id);
+    model.set_referenced(0, true);
+    if (ok) ok = bench.send(kReference, 0);
+    if (!ok) why = "setup";
+    bench.flip_word('p', 3, 0x3);
+    std::vector<uint32_t> moved;
+    model.tick(moved);
+    std::vector<uint32_t> lost = {3};
+    for (uint32_t id = 4; id < 20; ++id) lost.push_back(id);
+    bench.lose(lost);
+    if (kind == kReplace) model.insert_tail(3, 0);
+    const unsigned kinds[] = {kTick, kind};
+    for (unsigned index = 0; index < 2 && ok; ++index) {
+      if (index == 1) {
+        for (unsigned wait = 0; wait < gap; ++wait) bench.cycle();
+      }
+      bench.dut_->op = bench.op_word(kinds[index], 3);
+      bench.dut_->op_valid = 1;
+      unsigned before = bench.ops_accepted_;
+      for (unsigned i = 0; i < 100 && bench.ops_accepted_ == before; ++i) bench.cycle();
+      bench.dut_->op_valid = 0;
+      if (bench.ops_accepted_ == before) ok = false, why = "operation not taken";
+    }
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    if (ok) ok = bench.compare(&why);
+    report(name, ok, why);
+  }
+
   // References back to back, as a stream of hits sends them, each setting the
   // bit in the state word and in the look-ahead. They must take under half the
   // four cycles of an operation that reads its links, a reference to a word
