@@ -86,14 +86,17 @@ except the last four, and ``make <target>`` runs one.
        next link, previous link or state word holds a double error must end
        the pool before the tag (every pool for the state word), and the tag
        must be listed once when it is installed again. Both cases then run
-       400 mixed operations against the model. Streams of ticks with a
+       400 mixed operations against the model. A removal or replacement
+       with a damaged previous link, sent zero to five cycles behind a tick
+       that moves the head, must wait for the refill that reads the link to
+       its tag and cut the pool before the tag. Streams of ticks with a
        replacement each, alone and with a reference each, must match the
        model and take at most three and four cycles per tick, so a miss
        every four cycles leaves the engine a cycle of margin without
        references. Three streams of 6,000 operations of every kind back to
        back, with victim searches, must match the model. A stream of
        references must take under two cycles each
-     - 28 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+     - 40 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
        replacement, 3.58 with a replacement and a reference, 1.08 cycles
        per reference)
