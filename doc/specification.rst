@@ -371,13 +371,15 @@ Every operation that reads or changes tag state passes through the tag
 pipeline. It takes one new operation per cycle from these sources, in this
 priority order: replays from its own write stage, installs from the miss
 engine, evictions, recompression commits and starts, and lookups from the
-upstream port. Maintenance steps come as lookups, because the control unit
-hands them to the upstream port's request table (see Maintenance).
+upstream port. Installs and evictions take turns when both can go, so that
+reclaim keeps up with a stream of fills. Maintenance steps come as lookups,
+because the control unit hands them to the upstream port's request table (see
+Maintenance).
 
 An operation is issued only when no other operation on its set is between the
 set read and the write stage, walks included. A younger operation on a busy
-set waits at the issue stage, while operations on other sets pass it. The
-stages are:
+set waits at the issue stage, while operations on other sets pass it, also
+those of the same link bank. The stages are:
 
 ====== ========== ===========================================================
 Cycle  Stage      Work
@@ -393,15 +395,28 @@ Cycle  Stage      Work
 ====== ========== ===========================================================
 
 The row, node and pointer RAM accesses of the write stage are made one cycle
-later from registers, and the bank stays busy for that cycle. Completions
-decided by the write stage, or by the pointer stage of a hit whose pointers
-were read early, also enter the completion queue one cycle later from
-registers. The hit latencies that ``c_read_hit_latency`` measures in
-``test-top`` did not change with this register. The issue stage
-checks registered per-bank flags, set for every bank that an issue, a stage or
-a walker can occupy in the next cycle. A bank therefore also stays blocked for
-one cycle after an operation without a RAM write leaves the write stage, and
-for one cycle after its walker frees.
+later from registers. Completions decided by the write stage, or by the
+pointer stage of a hit whose pointers were read early, also enter the
+completion queue one cycle later from registers. The hit latencies that
+``c_read_hit_latency`` measures in ``test-top`` did not change with this
+register. The issue stage compares the set of every source with the sets in
+the set read, compare and write stages and in the busy walkers. It does not
+read a set RAM bank in the cycle in which the registered row write takes that
+bank.
+
+Each link bank has one walker, which walks the chains of the bank's sets and
+holds the operations parked there. The issue stage hands the walker's token
+to an operation when the walker is idle and nothing else can claim it first:
+no other token holder is in the set read, compare or write stage, no
+operation without a token is in the compare stage, and none that may park is
+in the write stage. Every source takes the token when it is free, except read
+and write lookups. An operation without a token may still start a walk at the
+compare stage, or park at the write stage, when the walker is idle and no
+token holder or waiting replay needs it. Otherwise it passes the write stage
+without effect and goes to the replay queue. A replay waits for the token of
+its bank, and no other operation takes that token meanwhile. Once that walker
+is idle, other operations on the bank wait at the issue stage as well, so the
+stages empty and the replay gets the token.
 
 The miss engine answers the MSHR query exactly three cycles after issue, which
 is the write stage of an operation that does not walk.
@@ -409,8 +424,13 @@ is the write stage of an operation that does not walk.
 A partial match hands the operation to the walker of its link bank. The walker
 reads the head node in the compare cycle and then one node per cycle, each
 address taken from the next field of the node read in the cycle before. A
-lookup stops at the first node that holds a partial match, and any other
-operation walks the whole chain. The walker keeps the row, the nodes it read
+lookup stops at the first node that holds a partial match. A fill stops at the
+first node with an empty slot, or, on a full chain, at the node that the
+victim pointer names. It does not walk at all when the victim pointer names a
+way or a new node can be linked at the head. If the victim lies further along
+because the named position is busy or a pending victim, the write stage sends
+the fill on along the chain, or back through the replay queue to walk the
+whole chain. Any other operation walks the whole chain. The walker keeps the row, the nodes it read
 and the MSHR answer that arrived during the walk, and hands the operation to
 the write stage in the cycle after the last node arrives. A walk that ends on
 node ``k`` (``k`` = 0 at the head) therefore reaches the write stage ``k + 1``
@@ -420,9 +440,11 @@ which goes on to the next node with a partial match.
 
 The walked operation keeps its set busy from the set read to its write stage,
 so the row read at the compare stage is still the row in the set RAM when the
-walk ends. A finished walk takes the write stage in any cycle in which the
-compare stage does not pass an operation on, and while it waits the issue
-stage starts nothing, so the wait is at most three cycles. The walker never
+walk ends. A finished walk, or a park whose last answer arrives, takes the
+write stage in any cycle in which the compare stage does not pass an
+operation on. While one waits, the issue stage starts nothing in the cycles in
+which both the set read and the compare stage are occupied, so a gap reaches
+the compare stage within two cycles. The walker never
 passes the issue stage again. If it did, an eviction that waits there for the
 set the walker keeps busy would stop the pipeline (see the Ordering models,
 section Counterexamples).
@@ -431,9 +453,9 @@ A lookup that hits a primary way reads the tag's pointers at the compare stage,
 and a walk that ends on a node with exactly one partial match reads them in
 its last cycle. A raw read hit with these pointers is recognised from
 registered compare results, so its first port A command leaves in the write
-stage's own cycle. In every other case, and when an earlier write stage uses
-the pointer RAM in that cycle, the pointers are read in cycle 4 and the hit
-job follows in cycle 5.
+stage's own cycle. In every other case, and when an earlier write stage or the
+issue stage uses the pointer RAM in that cycle, the pointers are read in
+cycle 4 and the hit job follows in cycle 5.
 
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
@@ -682,8 +704,11 @@ Checking a chained position needs its tag ID, so when the choice can reach a
 chained position the walker reads the chain, one node per cycle, up to the
 node needed. The victim is evicted by the same write stage that installs the
 new block in its slot, and busy and the pending-victim table are checked
-there as they stand in that cycle. The install first parks in its walker while
-the victim's pointers are read and, for a dirty victim, a write-back slot is
+there as they stand in that cycle. A fill into a full set reads the pointers
+of the position that the victim pointer names one cycle ahead of its write
+stage. If that position is the victim and it is clean, the fill replaces it in
+its first pass. Otherwise the install first parks in its walker while the
+victim's pointers are read and, for a dirty victim, a write-back slot is
 opened. During that time the victim counts as busy, so the global victim
 search rotates it instead of picking it. If a clean victim has become busy or
 a pending victim by the second pass, the install replays. A dirty victim whose
@@ -914,7 +939,9 @@ most one write-back per block is outstanding and two write-backs of one block
 cannot reach DRAM out of order.
 
 The eviction hands the block's pointers to its write-back slot at its write
-stage. The slot reads the segments through port D and releases them through
+stage. A global victim asks for its slot one cycle after its first write
+stage with the pointers read at its issue, and parks in its walker only until
+the answer arrives. The slot reads the segments through port D and releases them through
 the fence once that read has completed. In variant C a compressed block passes
 the downstream-side decompressor on the way. In variant U a raw block passes the
 write-back compressor. The downstream write starts only when the whole block

@@ -170,8 +170,11 @@ except the last four, and ``make <target>`` runs one.
        block per pass in way and chain order, a parked step holding its
        block, a set-local victim that skips the head under examination by
        the victim search, the drained level waiting for a queued release,
-       and a start, commit and eviction that finish under a pause
-     - 128 passed, 0 failed
+       a start, commit and eviction that finish under a pause, lookups to
+       two sets of one bank in consecutive cycles, a walk sent round again
+       because another set of its bank holds the walker, and 64 fills into
+       full chains of four sets at no more than four cycles each
+     - 146 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard

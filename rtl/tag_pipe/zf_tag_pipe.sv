@@ -103,6 +103,9 @@ module zf_tag_pipe
   logic               [     TAG_BANKS-1:0] slot_open_resp;
   logic               [     TAG_BANKS-1:0] slot_ptrs_valid;
   logic                                    walk_begin;
+  logic                                    fill_walk;
+  logic                                    fill_victim_way;
+  logic                                    s2_ways_full;
   logic                                    walk_lookup;
   logic               [   CHAIN_SLOTS-1:0] partial_hit;
 
@@ -127,6 +130,10 @@ module zf_tag_pipe
   logic                                    pick_ptr;
   logic                                    pick_ptr_read;
   logic                                    replay_pop;
+  logic                                    s2_walk_ok;
+  logic                                    s3_park_ok;
+  logic                                    s3_bounce_q;
+  zf_set_t                                 walker_set          [TAG_BANKS];
   logic                                    credit_ok;
   logic                                    ptr_port_free;
   logic                                    node_write_busy;
@@ -300,12 +307,16 @@ module zf_tag_pipe
       .walker_wait    (walker_wait != '0),
       .init_busy      (init_busy_q),
       .s1_valid       (s1_valid_q),
-      .s1_set         (s1_op_q.set),
+      .s1_op          (s1_op_q),
       .s2_valid       (s2_valid_q),
-      .s2_set         (s2_op_q.set),
+      .s2_op          (s2_op_q),
+      .s2_advance     (s2_advance),
       .s3_valid       (s3_valid_q),
-      .s3_set         (s3_op_q.set),
+      .s3_op          (s3_op_q),
+      .row_write      (row_write_q),
+      .row_set        (s4_set_q),
       .walker_busy    (walker_busy),
+      .walker_set     (walker_set),
       .credit_ok      (credit_ok),
       .ptr_port_free  (ptr_port_free),
       .walk_rd_req    (walk_rd_req),
@@ -319,18 +330,20 @@ module zf_tag_pipe
       .pick_ptr       (pick_ptr),
       .pick_ptr_read  (pick_ptr_read),
       .replay_pop     (replay_pop),
+      .s2_walk_ok     (s2_walk_ok),
+      .s3_park_ok     (s3_park_ok),
       .locate_go      (locate_go),
       .locate_node    (locate_node)
   );
 
   // Leave the pointer RAM to the early reads of lookups and walks in flight
   assign s3_ptr_busy = s3_valid_q && (w_ptr_write || (w_ptr_read && !early_hit));
-  assign ptr_port_free = !ptr_access_q && !(s2_valid_q && s2_op_q.kind == OPK_LOOKUP) &&
-      walker_walking == '0;
+  assign ptr_port_free = !ptr_access_q;
   assign node_write_busy = node_write_q;
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_link_set
     assign link_set[b] = link_rdata[b].set;
+    assign walker_set[b] = enter_op[b].set;
   end
 
   // ---------------------------------------------------------------------------
@@ -439,7 +452,7 @@ module zf_tag_pipe
     end
   end
 
-  // Pointer RAM: the write stage access first, then the early read, then the issue stage
+  // Pointer RAM: the write stage access first, then the issue stage, then the early read
   always_comb begin
     ptr_en = 1'b0;
     ptr_we = 1'b0;
@@ -449,11 +462,11 @@ module zf_tag_pipe
       ptr_en   = 1'b1;
       ptr_we   = ptr_write_q;
       ptr_addr = ptr_id_q;
+    end else if (pick_ptr_read) begin
+      ptr_en = 1'b1;
     end else if (early_fire) begin
       ptr_en   = 1'b1;
       ptr_addr = early_id;
-    end else if (pick_ptr_read) begin
-      ptr_en = 1'b1;
     end
   end
 
@@ -473,10 +486,13 @@ module zf_tag_pipe
   // write stage reaches the same decision through its own search, and the checker compares the two.
   always_ff @(posedge clk) begin
     if (s2_advance) begin
-      s3_fast_q <= early_fire && s2_op_q.req_kind == REQ_READ && !s2_op_q.whole &&
+      s3_bounce_q <= walk_begin;
+      s3_fast_q <= early_fire && s2_op_q.kind == OPK_LOOKUP && s2_op_q.req_kind == REQ_READ &&
+          !s2_op_q.whole &&
           s2_row_q.way[primary_way].size >= SIZE_RAW && s2_entry_double_q == '0 &&
           !s2_header_double_q;
     end else if (walker_enter) begin
+      s3_bounce_q <= 1'b0;
       s3_fast_q <= 1'b0;
     end
   end
@@ -539,6 +555,21 @@ module zf_tag_pipe
   // ---------------------------------------------------------------------------
   // Compare stage: hand chain walks to the bank's walker
 
+  // A fill walks only up to a node with an empty slot, or up to the set-local victim when the
+  // chain is full and the victim pointer is past the ways
+  always_comb begin
+    s2_ways_full = 1'b1;
+    for (int unsigned w = 0; w < WAYS; w++) if (!s2_row_q.way[w].valid) s2_ways_full = 1'b0;
+  end
+
+  assign fill_victim_way = s2_op_q.kind == OPK_INSTALL && s2_op_q.install_kind == INSTALL_FILL &&
+      s2_ways_full && s2_entry_double_q == '0 &&
+      s2_row_q.header.len == CHAIN_LEN_W'(MAX_NODES_PER_SET) &&
+      s2_row_q.header.victim < POS_W'(WAYS);
+  assign fill_walk = (~s2_row_q.header.chain_valid & chain_slot_mask(s2_row_q.header.len)) != '0 ||
+      (s2_row_q.header.len == CHAIN_LEN_W'(MAX_NODES_PER_SET) &&
+       s2_row_q.header.victim >= POS_W'(WAYS));
+
   always_comb begin
     logic primary_free;
     walk_begin = 1'b0;
@@ -567,14 +598,16 @@ module zf_tag_pipe
         end
         OPK_INSTALL: begin
           walk_begin = s2_op_q.install_kind != INSTALL_FILL ?
-              tag_id_is_chained(s2_op_q.tag_id) || !primary_free : !primary_free;
+              tag_id_is_chained(s2_op_q.tag_id) || !primary_free :
+              !primary_free && (s2_op_q.walk_all || fill_walk);
         end
         default: walk_begin = tag_id_is_chained(s2_op_q.tag_id);
       endcase
     end
   end
 
-  assign s2_advance = s2_valid_q && !walk_begin;
+  // A walk without a free walker goes on to the write stage, which sends it round again
+  assign s2_advance = s2_valid_q && !(walk_begin && s2_walk_ok);
 
   // A finished walk takes the write stage when the compare stage leaves it free
   always_comb begin
@@ -591,21 +624,28 @@ module zf_tag_pipe
     end
   end
 
-  // Read the hit's pointers in the cycle before the write stage
+  // Read the hit's pointers in the cycle before the write stage, and those of the way that the
+  // victim pointer names for a fill into a full set
   always_comb begin
     early_fire = 1'b0;
     early_id = tag_id_primary(s2_op_q.set, primary_way);
     if (s2_advance) begin
       early_fire = s2_op_q.kind == OPK_LOOKUP && primary_hit;
+      if (fill_victim_way) begin
+        early_fire = 1'b1;
+        early_id = tag_id_primary(s2_op_q.set, s2_row_q.header.victim[WAY_W-1:0]);
+      end
     end else if (walker_enter) begin
       early_fire = walker_early_req[enter_bank];
       early_id   = walker_early_id[enter_bank];
     end
-    if (ptr_access_q) early_fire = 1'b0;
+    // The pointer reads of the write stage and of the issue stage go first; a hit without
+    // early pointers reads them in the write stage
+    if (ptr_access_q || pick_ptr_read) early_fire = 1'b0;
   end
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_link
-    assign walk_start[b] = walk_begin && set_bank(s2_op_q.set) == TAG_BANK_W'(b);
+    assign walk_start[b] = walk_begin && s2_walk_ok && set_bank(s2_op_q.set) == TAG_BANK_W'(b);
     assign walk_on[b] = s3_valid_q && w_walk_on && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
     assign park[b] = s3_valid_q && w_park && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
     assign release_slot[b] = s3_valid_q && w_release && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
@@ -722,6 +762,12 @@ module zf_tag_pipe
       .entry_double    (s3_entry_double_q),
       .header_double   (s3_header_double_q),
       .row_single      (s3_single_q),
+      .bounce          (s3_bounce_q),
+      .park_ok         (s3_park_ok),
+      .early_valid     (early_valid_q),
+      .early_id        (early_id_q),
+      .early_ptrs      (ptr_rdata),
+      .early_ptrs_bad  (ptr_double),
       .walk            (w_walk),
       .query_hit       (w_query.hit),
       .query_mshr      (w_query.mshr),
@@ -1009,6 +1055,6 @@ module zf_tag_pipe
 
   // Unused parts of the interfaces
   logic unused;
-  assign unused = ^{ptr_single, ctrl.cfg, ctrl.cmd.pause, ctrl.cmd.drain};
+  assign unused = ^{ptr_single, walker_walking, ctrl.cfg, ctrl.cmd.pause, ctrl.cmd.drain};
 
 endmodule

@@ -18,6 +18,11 @@ module zf_tag_pipe_checker
     input logic                             issue,
     input zf_set_t                          issue_set,
     input logic             [TAG_BANKS-1:0] walker_busy,
+    input zf_set_t                          walker_set        [TAG_BANKS],
+    input logic             [TAG_BANKS-1:0] walk_start,
+    input logic             [TAG_BANKS-1:0] park,
+    input logic                             s3_held,
+    input logic                             row_write,
     input logic                             s2_advance,
     input logic             [TAG_BANKS-1:0] enter_grant,
     input logic                             early_fire,
@@ -54,20 +59,24 @@ module zf_tag_pipe_checker
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s3_valid |-> s1_set != s3_set);
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s3_valid |-> s2_set != s3_set);
 
-  // A walked set is not also read by another operation
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s2_valid |-> set_bank(
-      s1_set
-  ) != set_bank(
-      s2_set
-  ));
+  // An issued set is in no stage and no walker, and its set RAM bank is not being written
+  always_comb begin
+    if (rst_n && issue) begin
+      for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+        assert (!(walker_busy[b] && walker_set[b] == issue_set));
+      end
+      assert (!(s1_valid && s1_set == issue_set));
+      assert (!(s2_valid && s2_set == issue_set));
+      assert (!(s3_valid && s3_set == issue_set));
+      assert (!(row_write && set_bank(s4_set) == set_bank(issue_set)));
+    end
+  end
 
-  // The registered bank flags never let an operation into a bank that is still occupied
+  // A walk starts, and an operation that has not walked parks, only on an idle walker
+  assert property (@(posedge clk) disable iff (!rst_n) (walk_start & walker_busy) == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   issue |-> !walker_busy[set_bank(issue_set)] &&
-                   !(s1_valid && set_bank(s1_set) == set_bank(issue_set)) &&
-                   !(s2_valid && set_bank(s2_set) == set_bank(issue_set)) &&
-                   !(s3_valid && set_bank(s3_set) == set_bank(issue_set)) &&
-                   !(s4_valid && set_bank(s4_set) == set_bank(issue_set)));
+                   s3_valid && !s3_held |-> (park & walker_busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(walk_start));
 
   // A finished walk takes the write stage only when the compare stage leaves it free
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(enter_grant));
@@ -126,6 +135,6 @@ module zf_tag_pipe_checker
   ));
 
   logic unused;
-  assign unused = replay_ready ^ (^walker_busy) ^ (^s3_row.header);
+  assign unused = replay_ready ^ s4_valid ^ (^s3_row.header);
 
 endmodule

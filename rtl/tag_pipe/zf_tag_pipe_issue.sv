@@ -17,16 +17,20 @@ module zf_tag_pipe_issue
     input logic                                   walker_wait,
 
     // Pipeline occupancy and resources
-    input logic                    init_busy,
-    input logic                    s1_valid,
-    input zf_set_t                 s1_set,
-    input logic                    s2_valid,
-    input zf_set_t                 s2_set,
-    input logic                    s3_valid,
-    input zf_set_t                 s3_set,
-    input logic    [TAG_BANKS-1:0] walker_busy,
-    input logic                    credit_ok,
-    input logic                    ptr_port_free,
+    input logic                      init_busy,
+    input logic                      s1_valid,
+    input zf_tp_op_t                 s1_op,
+    input logic                      s2_valid,
+    input zf_tp_op_t                 s2_op,
+    input logic                      s2_advance,
+    input logic                      s3_valid,
+    input zf_tp_op_t                 s3_op,
+    input logic                      row_write,
+    input zf_set_t                   row_set,
+    input logic      [TAG_BANKS-1:0] walker_busy,
+    input zf_set_t                   walker_set    [TAG_BANKS],
+    input logic                      credit_ok,
+    input logic                      ptr_port_free,
 
     // Link RAM use by the walkers and the write stage, node sets read back
     input logic    [ TAG_BANKS-1:0] walk_rd_req,
@@ -42,6 +46,10 @@ module zf_tag_pipe_issue
     output logic                      pick_ptr,
     output logic                      pick_ptr_read,
     output logic                      replay_pop,
+
+    // Walker use by operations that hold no walker token
+    output logic s2_walk_ok,
+    output logic s3_park_ok,
 
     // Node read for the set of a chained tag ID
     output logic     locate_go,
@@ -59,13 +67,39 @@ module zf_tag_pipe_issue
   } src_e;
 
   src_e                     pick;
-  logic    [ TAG_BANKS-1:0] bank_busy;
+  logic                     pick_token;
   logic                     victim_known;
   logic                     commit_known;
   logic                     start_known;
   zf_set_t                  victim_set;
   zf_set_t                  commit_set;
   zf_set_t                  start_set;
+  zf_set_t                  install_set;
+  zf_set_t                  lookup_set;
+
+  // Walker tokens of the operations in the set read, compare and write stages
+  logic                     token1_q;
+  logic                     token2_q;
+  logic                     token3_q;
+  logic    [ TAG_BANKS-1:0] held1;
+  logic    [ TAG_BANKS-1:0] held2;
+  logic    [ TAG_BANKS-1:0] held3;
+  logic    [ TAG_BANKS-1:0] free_walk2;
+  logic    [ TAG_BANKS-1:0] free_park3;
+  logic    [ TAG_BANKS-1:0] token_free;
+  logic    [ TAG_BANKS-1:0] reserved;
+  logic    [ TAG_BANKS-1:0] replay_block;
+  logic                     replay_ok;
+  logic                     install_ok;
+  logic                     victim_ok;
+  logic                     commit_ok;
+  logic                     start_ok;
+  logic                     lookup_ok;
+  logic                     lookup_plain;
+  logic                     replay_ptr;
+  logic                     install_go;
+  logic                     victim_go;
+  logic                     victim_turn_q;
 
   // Located sets of chained tag IDs
   logic    [           2:0] located_q;
@@ -79,23 +113,67 @@ module zf_tag_pipe_issue
   logic                     located_entry_ok_q;
   logic    [           2:0] located_stale;
 
-  // One operation per link bank from set read to write stage, walks included. Register the
-  // banks that can be occupied in the next cycle, so that the pick does not wait for the stage
-  // sets and the walkers. The flags are a superset of the occupancy: a bank stays blocked for
-  // one more cycle after an operation without a RAM write leaves the write stage, or after its
-  // walker frees.
+  // An operation may park in its walker from the write stage when it has not walked
+  function automatic logic may_park(zf_tp_op_t op);
+    return !op.walked && !op.second && (op.kind inside {OPK_INSTALL, OPK_EVICT} ||
+        (op.kind == OPK_LOOKUP && (op.whole || op.req_kind[2])));
+  endfunction
+
+  // One operation per set from set read to write stage, walks included, and no read of a set
+  // RAM bank that the row write of the cycle takes
+  function automatic logic set_free(zf_set_t set, logic v1, zf_set_t set1, logic v2,
+                                    zf_set_t set2, logic v3, zf_set_t set3, logic wr,
+                                    zf_set_t wr_set, logic [TAG_BANKS-1:0] walking,
+                                    zf_set_t walked [TAG_BANKS]);
+    logic free;
+    free = !(v1 && set1 == set) && !(v2 && set2 == set) && !(v3 && set3 == set) &&
+        !(wr && set_bank(wr_set) == set_bank(set));
+    for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+      if (walking[b] && walked[b] == set) free = 1'b0;
+    end
+    return free;
+  endfunction
+
+  // Track the walker token of every operation in the stages. A finished walk that enters the
+  // write stage has its walker anyway.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_busy <= '0;
+      token1_q <= 1'b0;
+      token2_q <= 1'b0;
+      token3_q <= 1'b0;
     end else begin
-      for (int unsigned b = 0; b < TAG_BANKS; b++) begin
-        bank_busy[b] <= walker_busy[b] || (issue && set_bank(pick_op.set) == TAG_BANK_W'(b)) ||
-            (s1_valid && set_bank(s1_set) == TAG_BANK_W'(b)) ||
-            (s2_valid && set_bank(s2_set) == TAG_BANK_W'(b)) ||
-            (s3_valid && set_bank(s3_set) == TAG_BANK_W'(b));
-      end
+      token1_q <= issue && pick_token;
+      token2_q <= token1_q;
+      token3_q <= s2_advance && token2_q;
     end
   end
+
+  // A token is handed out only while nothing else can take its walker before the holder needs
+  // it: the walker is idle, no other holder is on its way, no operation without a token sits in
+  // the compare stage, and none that may park sits in the write stage
+  always_comb begin
+    for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+      held1[b] = s1_valid && token1_q && set_bank(s1_op.set) == TAG_BANK_W'(b);
+      held2[b] = s2_valid && token2_q && set_bank(s2_op.set) == TAG_BANK_W'(b);
+      held3[b] = s3_valid && token3_q && set_bank(s3_op.set) == TAG_BANK_W'(b);
+      free_walk2[b] = s2_valid && !token2_q && set_bank(s2_op.set) == TAG_BANK_W'(b);
+      free_park3[b] = s3_valid && !token3_q && may_park(s3_op) &&
+          set_bank(s3_op.set) == TAG_BANK_W'(b);
+      token_free[b] = !walker_busy[b] && !held1[b] && !held2[b] && !held3[b] && !free_walk2[b] &&
+          !free_park3[b];
+      reserved[b] = replay_valid && set_bank(replay_head.set) == TAG_BANK_W'(b);
+      replay_block[b] = reserved[b] && !walker_busy[b];
+    end
+  end
+
+  // Without a token, a walk or a park takes an idle walker that no holder is about to need.
+  // Otherwise the operation is sent round again through the replay queue.
+  assign s2_walk_ok = token2_q || (!walker_busy[set_bank(s2_op.set)] &&
+      !held1[set_bank(s2_op.set)] && !held3[set_bank(s2_op.set)] &&
+      !free_park3[set_bank(s2_op.set)] && !reserved[set_bank(s2_op.set)]);
+  assign s3_park_ok = token3_q || s3_op.walked || s3_op.second ||
+      (!walker_busy[set_bank(s3_op.set)] && !held1[set_bank(s3_op.set)] &&
+       !held2[set_bank(s3_op.set)] && !reserved[set_bank(s3_op.set)]);
 
   assign victim_known = !tag_id_is_chained(repl.victim.tag_id) || located_q[0];
   assign commit_known = !tag_id_is_chained(recomp.commit.tag_id) || located_q[1];
@@ -109,37 +187,68 @@ module zf_tag_pipe_issue
   assign start_set = tag_id_is_chained(
       recomp.start.tag_id
   ) ? located_set_q[2] : recomp.start.tag_id.primary.set;
+  assign install_set = block_set(miss.install.block);
+  assign lookup_set = block_set(lookup.lookup.block);
+  assign lookup_plain = !lookup.lookup_whole && !lookup.lookup.kind[2];
+
+  // Replays wait for a token, which no other operation takes meanwhile. Once the walker is idle,
+  // other operations on the bank wait as well, so that the stages empty and the token frees.
+  // Maintenance steps need a token too, other operations take one when free.
+  // Operations by tag ID read their pointers again, as the tag may have changed meanwhile
+  assign replay_ptr = replay_head.kind inside {OPK_EVICT, OPK_COMMIT, OPK_START} ||
+      (replay_head.kind == OPK_INSTALL && replay_head.install_kind != INSTALL_FILL);
+  assign replay_ok = replay_valid && token_free[set_bank(replay_head.set)] &&
+      (ptr_port_free || !replay_ptr) &&
+      set_free(replay_head.set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+               row_write, row_set, walker_busy, walker_set);
+  assign install_ok = miss.install_valid && !replay_block[set_bank(install_set)] &&
+      set_free(install_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+               row_write, row_set, walker_busy, walker_set);
+  assign victim_ok = repl.victim_valid && victim_known && !replay_block[set_bank(victim_set)] &&
+      set_free(victim_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+               row_write, row_set, walker_busy, walker_set);
+  assign commit_ok = recomp.commit_valid && commit_known && !replay_block[set_bank(commit_set)] &&
+      set_free(commit_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+               row_write, row_set, walker_busy, walker_set);
+  assign start_ok = recomp.start_valid && start_known && !replay_block[set_bank(start_set)] &&
+      set_free(start_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+               row_write, row_set, walker_busy, walker_set);
+  assign lookup_ok = lookup.lookup_valid && !replay_block[set_bank(lookup_set)] &&
+      (lookup_plain || (token_free[set_bank(lookup_set)] && !reserved[set_bank(lookup_set)])) &&
+      set_free(lookup_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+               row_write, row_set, walker_busy, walker_set);
+
+  // Installs and victims take turns when both can go, so that reclaim keeps up with the fills
+  assign install_go = install_ok && (ptr_port_free || miss.install.kind == INSTALL_FILL);
+  assign victim_go = victim_ok && ptr_port_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) victim_turn_q <= 1'b0;
+    else if (pick == SRC_INSTALL && victim_go) victim_turn_q <= 1'b1;
+    else if (pick == SRC_VICTIM) victim_turn_q <= 1'b0;
+  end
 
   // Sources in priority order
   always_comb begin
     pick = SRC_NONE;
     pick_op = '0;
-    if (init_busy || walker_wait) begin
+    if (init_busy || (walker_wait && s1_valid && s2_valid)) begin
+      // Leave a gap for a finished walk, which enters the write stage behind the compare stage
       pick = SRC_NONE;
-    end else if (replay_valid && !bank_busy[set_bank(replay_head.set)] && miss.query_ready) begin
+    end else if (replay_ok && miss.query_ready) begin
       pick = SRC_REPLAY;
       pick_op = replay_head;
     end else if (!credit_ok) begin
       pick = SRC_NONE;
-    end else if (miss.install_valid && !bank_busy[set_bank(
-            block_set(miss.install.block)
-        )] && (ptr_port_free || miss.install.kind == INSTALL_FILL)) begin
+    end else if (install_go && !(victim_go && victim_turn_q)) begin
       pick = SRC_INSTALL;
-    end else if (repl.victim_valid && victim_known && !bank_busy[set_bank(
-            victim_set
-        )] && ptr_port_free) begin
+    end else if (victim_go) begin
       pick = SRC_VICTIM;
-    end else if (recomp.commit_valid && commit_known && !bank_busy[set_bank(
-            commit_set
-        )] && ptr_port_free) begin
+    end else if (commit_ok && ptr_port_free) begin
       pick = SRC_COMMIT;
-    end else if (recomp.start_valid && start_known && !bank_busy[set_bank(
-            start_set
-        )] && ptr_port_free) begin
+    end else if (start_ok && ptr_port_free) begin
       pick = SRC_START;
-    end else if (lookup.lookup_valid && !bank_busy[set_bank(
-            block_set(lookup.lookup.block)
-        )] && miss.query_ready) begin
+    end else if (lookup_ok && miss.query_ready) begin
       pick = SRC_LOOKUP;
     end
     unique case (pick)
@@ -192,6 +301,13 @@ module zf_tag_pipe_issue
       end
       default: ;
     endcase
+  end
+
+  // Plain lookups walk only on a free walker, everything else takes the token when it is free
+  always_comb begin
+    pick_token = token_free[set_bank(pick_op.set)] &&
+        (pick == SRC_REPLAY || !reserved[set_bank(pick_op.set)]);
+    if (pick == SRC_LOOKUP && lookup_plain) pick_token = 1'b0;
   end
 
   assign issue = pick != SRC_NONE;
@@ -272,7 +388,8 @@ module zf_tag_pipe_issue
 
   // Pointer reads at issue for the operations that carry a tag ID
   assign pick_ptr = pick inside {SRC_VICTIM, SRC_COMMIT, SRC_START} ||
-      (pick == SRC_INSTALL && pick_op.install_kind != INSTALL_FILL);
+      (pick == SRC_INSTALL && pick_op.install_kind != INSTALL_FILL) ||
+      (pick == SRC_REPLAY && replay_ptr);
   assign pick_ptr_read = issue && pick_ptr;
   assign replay_pop = pick == SRC_REPLAY;
 

@@ -94,6 +94,7 @@ package zf_tag_pipe_pkg;
     zf_mshr_idx_t              query_mshr;
     logic                      query_wb;
     // walked, or second pass after a park
+    logic                      walk_all;
     logic                      walked;
     logic                      second;
     logic                      wb_ok;
@@ -196,6 +197,13 @@ package zf_tag_pipe_pkg;
   function automatic logic [SEGS_PER_BLOCK-1:0] ptr_mask(zf_size_t size);
     logic [SEGS_PER_BLOCK-1:0] mask;
     for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) mask[i] = zf_size_t'(i) < size;
+    return mask;
+  endfunction
+
+  // Chained slots of the nodes on a chain of the given length
+  function automatic logic [CHAIN_SLOTS-1:0] chain_slot_mask(logic [CHAIN_LEN_W-1:0] len);
+    logic [CHAIN_SLOTS-1:0] mask;
+    for (int unsigned p = 0; p < CHAIN_SLOTS; p++) mask[p] = p < 2 * 32'(len);
     return mask;
   endfunction
 

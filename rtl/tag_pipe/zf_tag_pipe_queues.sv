@@ -106,7 +106,7 @@ module zf_tag_pipe_queues
     output logic queues_empty
 );
 
-  localparam int unsigned CREDITS = 8;
+  localparam int unsigned CREDITS = 10;
   localparam int unsigned SPACE_W = $clog2(2 * OUT_DEPTH + 1);
 
   // Pointer stage, fed by the write stage when its pointers were read early
@@ -147,11 +147,14 @@ module zf_tag_pipe_queues
   zf_tp_ctx_t                         s4_ctx;
   zf_tp_op_t                          s4_drop_op;
   logic                               s4_slot_free;
+  logic                               t_open;
+  zf_mshr_open_t                      t_open_data;
+  zf_tp_ctx_t                         t_ctx;
 
   // Queues
-  logic          [               1:0] open_push;
-  zf_mshr_open_t [               1:0] open_push_data;
-  zf_tp_ctx_t    [               1:0] ctx_push_data;
+  logic          [               2:0] open_push;
+  zf_mshr_open_t [               2:0] open_push_data;
+  zf_tp_ctx_t    [               2:0] ctx_push_data;
   logic          [       SPACE_W-1:0] open_space;
   logic                               ctx_valid;
   zf_tp_ctx_t                         ctx_head;
@@ -328,13 +331,33 @@ module zf_tag_pipe_queues
       s4_open = 1'b1;
       s4_open_data.kind = (p_job.kind == JOB_GROWTH) ? OPEN_GROWTH : OPEN_STORE_BACK;
       s4_ctx.kind = (p_job.kind == JOB_GROWTH) ? CTX_GROWTH : CTX_STORE_BACK;
-    end else if (s4_park_q && s4_park_open_q) begin
+    end else if (s4_park_q && s4_park_open_q && s4_op_q.kind != OPK_EVICT) begin
       s4_open = 1'b1;
       s4_open_data.kind = OPEN_WRITE_BACK;
       s4_ctx.kind = CTX_SIDE;
       // A whole-slice step keeps the block, so its slot releases nothing
       if (p_op.whole) s4_open_data.req_kind = REQ_CLEAN;
     end
+  end
+
+  // An eviction carries the pointers read at its issue, so its write-back slot is asked for one
+  // cycle after its write stage
+  always_comb begin
+    t_open = t_park_q && t_park_open_q && t_op_q.kind == OPK_EVICT;
+    t_open_data = '0;
+    t_open_data.kind = OPEN_WRITE_BACK;
+    t_open_data.block = block_of(t_entry_q.tag, t_op_q.set);
+    t_open_data.req = t_op_q.req;
+    t_open_data.req_kind = t_op_q.req_kind;
+    t_open_data.sector = t_op_q.sector;
+    t_open_data.tag_id = t_id_q;
+    t_open_data.entry = t_entry_q;
+    t_open_data.ptrs = t_op_q.id_ptrs;
+    t_ctx = '0;
+    t_ctx.kind = CTX_SIDE;
+    t_ctx.tag_id = t_id_q;
+    t_ctx.bank = set_bank(t_op_q.set);
+    t_ctx.job.req = t_op_q.req;
   end
 
   always_comb begin
@@ -345,16 +368,19 @@ module zf_tag_pipe_queues
 
   // Opens and their answers, in order
 
+  // Opens from flops pass an empty queue in their own cycle, those of the write stage do not
   always_comb begin
-    open_push = {s4_open, s3_valid && w_open};
-    open_push_data = {s4_open_data, w_open_data};
-    ctx_push_data = {s4_ctx, w_ctx};
+    open_push = {s3_valid && w_open, s4_open, t_open};
+    open_push_data = {w_open_data, s4_open_data, t_open_data};
+    ctx_push_data = {w_ctx, s4_ctx, t_ctx};
   end
 
   zf_tag_pipe_fifo #(
-      .T     (zf_mshr_open_t),
-      .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .T           (zf_mshr_open_t),
+      .DEPTH       (2 * OUT_DEPTH),
+      .PUSHES      (3),
+      .BYPASS      (1'b1),
+      .BYPASS_PORTS(3'b011)
   ) u_open_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -370,7 +396,7 @@ module zf_tag_pipe_queues
   zf_tag_pipe_fifo #(
       .T     (zf_tp_ctx_t),
       .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .PUSHES(3)
   ) u_ctx_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

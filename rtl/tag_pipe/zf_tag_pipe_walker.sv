@@ -94,6 +94,7 @@ module zf_tag_pipe_walker
   logic                                  open_wait_q;
   logic                                  stop_clean;
   logic                                  stop_now;
+  logic                                  wait_done;
   zf_tp_walk_t                           walk_q;
   zf_node_t                              cur_node;
   logic          [    CHAIN_LEN_W-2:0]   cur_index;
@@ -101,6 +102,11 @@ module zf_tag_pipe_walker
   logic          [ SLOTS_PER_NODE-1:0]   arrive_partial_q;
   logic                                  arrive_stop_q;
   logic          [MAX_NODES_PER_SET-1:0] start_mask;
+  logic          [MAX_NODES_PER_SET-1:0] fill_mask;
+  logic                                  fill_stop;
+  logic                                  fill_victim;
+  logic                                  fill_victim_q;
+  zf_slot_t                              fill_slot_q;
 
   // Status flags come straight from flops, because the issue stage starts its pick from them
   assign busy = busy_q;
@@ -134,20 +140,49 @@ module zf_tag_pipe_walker
       (state_q == WALKER_WALK && !stop_now);
   assign link_rd_row = cur_node.row;
 
+  // A fill stops at the first node with an empty slot, else at the node of the victim pointer.
+  // The write stage sends it on when the victim lies further along.
+  always_comb begin
+    logic [CHAIN_SLOTS-1:0] empty;
+    logic found;
+    empty = ~walk_row.header.chain_valid & chain_slot_mask(walk_row.header.len);
+    fill_mask = '0;
+    found = 1'b0;
+    for (int unsigned k = 0; k < MAX_NODES_PER_SET; k++) begin
+      if (!found && (empty[2*k] || empty[2*k+1])) begin
+        fill_mask[k] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    fill_victim = !found && walk_row.header.victim >= POS_W'(WAYS);
+    if (fill_victim) fill_mask[walk_row.header.victim[POS_W-2:1]] = 1'b1;
+  end
+
+  assign fill_stop = walk_op.kind == OPK_INSTALL && walk_op.install_kind == INSTALL_FILL &&
+      !walk_op.walk_all;
+
   // Lookups stop at every node that holds a partial match
   always_comb begin
     for (int unsigned k = 0; k < MAX_NODES_PER_SET; k++) begin
-      start_mask[k] = walk_lookup && (walk_partial_hit[2*k] || walk_partial_hit[2*k+1]);
+      start_mask[k] = walk_lookup ? (walk_partial_hit[2*k] || walk_partial_hit[2*k+1]) :
+          fill_stop && fill_mask[k];
     end
   end
 
   // Read the pointers of a single partial match while its node arrives
   // The node arriving now is the one in next_q, read in the cycle before
-  assign early_req = state_q == WALKER_WALK && read_q && lookup_q && $onehot(arrive_partial_q);
-  assign early_id = tag_id_chained(next_q, zf_slot_t'(arrive_partial_q[1]));
+  assign early_req = state_q == WALKER_WALK && read_q &&
+      ((lookup_q && $onehot(arrive_partial_q)) || (fill_victim_q && arrive_stop_q));
+  assign early_id = tag_id_chained(next_q, lookup_q ? zf_slot_t'(arrive_partial_q[1]) :
+                                   fill_slot_q);
 
-  assign enter_req = stop_clean || state_q == WALKER_DONE;
-  // A walk that ends on the head enters the write stage in the cycle the answer arrives
+  // A park ends once the pointers and the open answer it waits for are in
+  assign wait_done = state_q == WALKER_WAIT && (!ptrs_wait_q || park_ptrs_valid) &&
+      (!open_wait_q || open_resp_valid);
+
+  assign enter_req = stop_clean || state_q == WALKER_DONE || wait_done;
+  // A walk that ends on the head enters the write stage in the cycle the answer arrives, and a
+  // park in the cycle its last answer arrives
   always_comb begin
     enter_op = op_q;
     if (capture_q) begin
@@ -155,6 +190,11 @@ module zf_tag_pipe_walker
       enter_op.query_mshr = query_resp.mshr;
       enter_op.query_wb   = query_resp.write_back_pending;
     end
+    if (state_q == WALKER_WAIT && park_ptrs_valid) begin
+      enter_op.victim_ptrs = park_ptrs;
+      enter_op.victim_ptr_bad = park_ptrs_bad;
+    end
+    if (state_q == WALKER_WAIT && open_resp_valid) enter_op.wb_ok = open_resp_accepted;
   end
   assign enter_row = row_q;
   assign enter_row_single = row_single_q;
@@ -178,9 +218,7 @@ module zf_tag_pipe_walker
         else if (release_slot) state_d = WALKER_IDLE;
       end
       WALKER_WAIT: begin
-        if ((!ptrs_wait_q || park_ptrs_valid) && (!open_wait_q || open_resp_valid)) begin
-          state_d = WALKER_DONE;
-        end
+        if (wait_done) state_d = enter_grant ? WALKER_HOLD : WALKER_DONE;
       end
       default: state_d = WALKER_IDLE;
     endcase
@@ -248,6 +286,8 @@ module zf_tag_pipe_walker
       stop_mask_q <= start_mask;
       partial_hit_q <= walk_partial_hit;
       lookup_q <= walk_lookup;
+      fill_victim_q <= fill_stop && fill_victim;
+      fill_slot_q <= walk_row.header.victim[0];
       walk_q <= '0;
     end
     if (capture_q) begin

@@ -9,6 +9,13 @@ module zf_tag_pipe_write
     input logic         [     WAYS-1:0] entry_double,
     input logic                         header_double,
     input logic                         row_single,
+    input logic                         bounce,
+    input logic                         park_ok,
+    // Pointers read one cycle ahead, and the tag ID they belong to
+    input logic                         early_valid,
+    input zf_tag_id_t                   early_id,
+    input zf_seg_ptrs_t                 early_ptrs,
+    input logic    [SEGS_PER_BLOCK-1:0] early_ptrs_bad,
     input zf_tp_walk_t                  walk,
     input logic                         query_hit,
     input zf_mshr_idx_t                 query_mshr,
@@ -94,6 +101,9 @@ module zf_tag_pipe_write
   logic          [      POS_W-1:0] empty_pos;
   logic                            more_partial;
   logic                            victim_found;
+  logic                            victim_unknown;
+  logic                            early_victim;
+  logic          [  POSITIONS-1:0] unknown;
   logic          [      POS_W-1:0] victim_pos;
   logic                            dirty_found;
   logic          [      POS_W-1:0] dirty_pos;
@@ -202,25 +212,34 @@ module zf_tag_pipe_write
   end
 
   // Set-local victim: first candidate at or after the rotating pointer. Skip the head that the
-  // victim search examines in this cycle, because it can be picked before the hold is seen.
+  // victim search examines in this cycle, because it can be picked before the hold is seen. A
+  // chained slot not walked yet ends the search as well, and the walk then goes on.
   always_comb begin
     logic [2*POSITIONS-1:0] doubled;
+    logic [2*POSITIONS-1:0] doubled_unknown;
     logic [POS_W:0] offset;
     for (int unsigned p = 0; p < POSITIONS; p++) begin
       candidate[p] = pos_known[p] && pos_valid[p] && pos_entry[p].valid &&
           !pos_busy[p] && !pos_pending[p] && !(search_live && pos_id[p] == search_id);
+      unknown[p] = !pos_known[p] && pos_valid[p];
     end
-    doubled = {candidate, candidate} >> row.header.victim;
+    doubled = {candidate | unknown, candidate | unknown} >> row.header.victim;
+    doubled_unknown = {unknown, unknown} >> row.header.victim;
     victim_found = 1'b0;
+    victim_unknown = 1'b0;
     offset = '0;
     for (int p = POSITIONS - 1; p >= 0; p--) begin
       if (doubled[p]) begin
-        victim_found = 1'b1;
+        victim_found = !doubled_unknown[p];
+        victim_unknown = doubled_unknown[p];
         offset = (POS_W + 1)'(p);
       end
     end
     victim_pos = POS_W'(offset + (POS_W + 1)'(row.header.victim));
   end
+
+  // The victim's pointers are on the pointer RAM output when they were read ahead for it
+  assign early_victim = early_valid && pos_known[victim_pos] && pos_id[victim_pos] == early_id;
 
   // Uncorrectable errors found by this pass
   always_comb begin
@@ -332,6 +351,9 @@ module zf_tag_pipe_write
     logic [POS_W-1:0] target;
     logic install_slot;
     logic ptrs_same;
+    logic replace;
+    zf_seg_ptrs_t replace_ptrs;
+    logic [SEGS_PER_BLOCK-1:0] replace_bad;
 
     edit = '0;
     edit.row = row;
@@ -403,13 +425,19 @@ module zf_tag_pipe_write
     target = '0;
     install_slot = 1'b0;
     ptrs_same = 1'b1;
+    replace = 1'b0;
+    replace_ptrs = op.victim_ptrs;
+    replace_bad = op.victim_ptr_bad;
 
     if (row_single || (op.walked && (walk.entry_single != '0 || walk.link_single != '0))) begin
       count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(1);
     end
 
-    // Uncorrectable errors: repair the row, then run the operation again
-    if (entry_double != '0 || header_double || bad_entry || node_error) begin
+    if (bounce) begin
+      // A walk found its walker taken and comes back from the replay queue
+      replay_valid = 1'b1;
+    end else if (entry_double != '0 || header_double || bad_entry || node_error) begin
+      // Uncorrectable errors: repair the row, then run the operation again
       row_write = 1'b1;
       replay_valid = 1'b1;
       count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(1);
@@ -654,7 +682,8 @@ module zf_tag_pipe_write
             end else if (empty_found) begin
               target = empty_pos;
               install_slot = 1'b1;
-            end else if (row.header.len < CHAIN_LEN_W'(MAX_NODES_PER_SET) && spare_valid) begin
+            end else if (row.header.len < CHAIN_LEN_W'(MAX_NODES_PER_SET) && spare_valid &&
+                         !op.second) begin
               // New node at the head; its slots take chain positions 0 and 1
               spare_take = 1'b1;
               row_write = 1'b1;
@@ -677,10 +706,23 @@ module zf_tag_pipe_write
               repl_op.kind = REPL_INSERT;
               repl_op.tag_id = ptr_id;
             end else if (!op.second) begin
-              if (!victim_found) begin
+              if (victim_unknown) begin
+                // Walk on to the victim, or walk the whole chain on the next pass
+                install_valid = 1'b0;
+                hold_clear = 1'b0;
+                walk_on = op.walked;
+                replay_valid = !op.walked;
+                replay_op.walk_all = 1'b1;
+              end else if (!victim_found) begin
                 install_data.result = INSTALL_REPLAY;
                 install_valid = 1'b1;
                 hold_clear = 1'b0;
+              end else if (!pos_entry[victim_pos].dirty && early_victim) begin
+                // The clean victim's pointers were read ahead, so it is replaced in this pass
+                replace = 1'b1;
+                target = victim_pos;
+                replace_ptrs = early_ptrs;
+                replace_bad = early_ptrs_bad;
               end else begin
                 // Read the victim's pointers and wait for a write-back slot if dirty
                 install_valid = 1'b0;
@@ -707,19 +749,24 @@ module zf_tag_pipe_write
               install_data.result = INSTALL_REPLAY;
               hold_clear = 1'b0;
             end else begin
+              replace = 1'b1;
               target = op.victim_pos;
+              replace_ptrs = op.victim_ptrs;
+              replace_bad = op.victim_ptr_bad;
+            end
+            if (replace) begin
               row_write = 1'b1;
               edit = put_entry(edit, target, new_entry);
               ptr_write = 1'b1;
               ptr_id = pos_id[target];
               install_data.tag_id = ptr_id;
-              edit.row.header.victim = op.victim_pos + 1'b1;
+              edit.row.header.victim = target + 1'b1;
               repl_valid = 1'b1;
               repl_op.kind = REPL_REPLACE;
               repl_op.tag_id = ptr_id;
               free_valid = !pos_entry[target].dirty && pos_entry[target].size != '0;
-              free_data.mask = ptr_mask(pos_entry[target].size) & ~op.victim_ptr_bad;
-              free_data.ptrs = op.victim_ptrs;
+              free_data.mask = ptr_mask(pos_entry[target].size) & ~replace_bad;
+              free_data.ptrs = replace_ptrs;
               recomp_set_abort |= recomp_match(recomp_active, recomp_id, ptr_id);
               count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
             end
@@ -755,14 +802,13 @@ module zf_tag_pipe_write
           end else if (op.kind == OPK_EVICT && op_busy) begin
             repl_op.kind = REPL_VICTIM_REFUSED;
           end else if (op.kind == OPK_EVICT && entry.dirty && !op.second) begin
+            // Wait for a write-back slot, asked for with the pointers read at issue
             repl_valid = 1'b0;
             park = 1'b1;
             park_open = 1'b1;
             park_op.second = 1'b1;
             park_op.victim_pos = id_pos;
             release_slot = 1'b0;
-            ptr_read = 1'b1;
-            ptr_id = op.tag_id;
             hit_id = op.tag_id;
             hit_entry = entry;
           end else if (op.kind == OPK_EVICT && entry.dirty && !op.wb_ok) begin
@@ -842,6 +888,15 @@ module zf_tag_pipe_write
     end
 
     if (park || walk_on) release_slot = 1'b0;
+
+    // Send a park round again when its walker is taken
+    if (bounce || (park && !park_ok)) begin
+      park = 1'b0;
+      park_open = 1'b0;
+      ptr_read = 1'b0;
+      replay_valid = 1'b1;
+      count = '0;
+    end
   end
 
 endmodule

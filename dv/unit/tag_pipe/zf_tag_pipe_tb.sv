@@ -1281,6 +1281,116 @@ module zf_tag_pipe_tb;
       check(all_ok, "size_zero_next_to_raw_frees_slots");
     end
 
+    // Two sets of one bank are looked up in consecutive cycles
+    $display("tag_pipe: lookups to two sets of one bank");
+    begin
+      bit ok;
+      do_install(blk(70, 10), r);
+      repeat (4) @(posedge clk);
+      completes.delete();
+      beats.delete();
+      handshakes.delete();
+      do_lookup(blk(50, 6), REQ_READ, 6'd14, 1'b1);
+      do_lookup(blk(70, 10), REQ_READ, 6'd15);
+      for (int i = 0; i < 60 && (completes.size() < 2 || beats.size() < 4); i++) @(posedge clk);
+      $display("tag_pipe: handshakes %0d cycle(s) apart", handshakes.size() == 2 ?
+               handshakes[1] - handshakes[0] : -1);
+      check(handshakes.size() == 2 && handshakes[1] - handshakes[0] == 1, "same_bank_back_to_back");
+      ok = completes.size() == 2 && beats.size() == 4;
+      foreach (completes[i]) if (completes[i].outcome != OUTCOME_DONE) ok = 1'b0;
+      foreach (beats[i]) begin
+        if (beats[i].data != fill_pattern(
+                beats[i].req == 6'd14 ? blk(50, 6) : blk(70, 10), beats[i].beat
+            ))
+          ok = 1'b0;
+      end
+      check(ok, "same_bank_back_to_back_data");
+    end
+
+    // A chain walk whose walker is taken by another set of the bank is sent round again
+    $display("tag_pipe: walk with its walker taken");
+    begin
+      bit ok;
+      int bounces;
+      fill_set(31, 4000, ok);
+      check(ok, "walker_taken_fill_first_set");
+      fill_set(35, 5000, ok);
+      check(ok, "walker_taken_fill_second_set");
+      repeat (4) @(posedge clk);
+      completes.delete();
+      beats.delete();
+      bounces = 0;
+      fork
+        begin
+          do_lookup(blk(4016, 31), REQ_READ, 6'd16, 1'b1);
+          do_lookup(blk(5016, 35), REQ_READ, 6'd17);
+        end
+        begin
+          for (int i = 0; i < 80; i++) begin
+            @(posedge clk);
+            if (u_dut.s3_valid_q && u_dut.s3_bounce_q) bounces++;
+          end
+        end
+      join
+      $display("tag_pipe: %0d walk(s) sent round again", bounces);
+      ok = completes.size() == 2 && beats.size() == 4 && bounces > 0;
+      foreach (completes[i]) if (completes[i].outcome != OUTCOME_DONE) ok = 1'b0;
+      foreach (beats[i]) begin
+        if (beats[i].data != fill_pattern(
+                beats[i].req == 6'd16 ? blk(4016, 31) : blk(5016, 35), beats[i].beat
+            ))
+          ok = 1'b0;
+      end
+      check(ok, "walker_taken_lookup_replayed");
+    end
+
+    // Fills into full chains of four sets, one per bank, take at most four cycles each, the
+    // rate at which the miss engine needs them for 32 bytes per cycle
+    $display("tag_pipe: fill install rate into full chains");
+    begin
+      bit ok;
+      bit all_ok;
+      zf_install_t ins;
+      longint first;
+      real per_install;
+      int unsigned rate_installs = 64;
+      all_ok = 1'b1;
+      for (int unsigned set = 40; set < 44; set++) begin
+        fill_set(set, 6000 + 100 * (set - 40), ok);
+        all_ok = all_ok && ok;
+      end
+      check(all_ok, "full_chain_rate_fill_sets");
+      repeat (4) @(posedge clk);
+      install_resps.delete();
+      first = -1;
+      for (int unsigned i = 0; i < rate_installs; i++) begin
+        ins = '0;
+        ins.kind = INSTALL_FILL;
+        ins.block = blk(7000 + i, 40 + i % 4);
+        ins.entry.valid = 1'b1;
+        ins.entry.size = SIZE_RAW;
+        for (int k = 0; k < SEGS_PER_BLOCK; k++) begin
+          ins.ptrs[k].row = BANK_ROW_W'(next_row);
+          ins.ptrs[k].bank = BANK_W'(k);
+        end
+        next_row++;
+        u_miss.install_valid <= 1'b1;
+        u_miss.install <= ins;
+        @(posedge clk);
+        while (!u_miss.install_ready) @(posedge clk);
+        if (first < 0) first = cycle - 1;
+      end
+      u_miss.install_valid <= 1'b0;
+      for (int i = 0; i < 4000 && install_resps.size() < rate_installs; i++) @(posedge clk);
+      per_install = real'(cycle - first) / real'(rate_installs);
+      $display("tag_pipe: %0d fills into full chains in %0d cycles, %0.2f cycles each",
+               install_resps.size(), cycle - first, per_install);
+      ok = install_resps.size() == rate_installs;
+      foreach (install_resps[i]) if (install_resps[i].result != INSTALL_DONE) ok = 1'b0;
+      check(ok, "full_chain_fills_done");
+      check(ok && per_install <= 4.0, "full_chain_fill_rate");
+    end
+
     repeat (20) @(posedge clk);
 
     // Idle: from cycle 64 on, no tag, pointer or link RAM is enabled
