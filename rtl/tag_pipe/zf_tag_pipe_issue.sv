@@ -235,7 +235,7 @@ module zf_tag_pipe_issue
     if (init_busy || (walker_wait && s1_valid && s2_valid)) begin
       // Leave a gap for a finished walk, which enters the write stage behind the compare stage
       pick = SRC_NONE;
-    end else if (replay_ok && miss.query_ready) begin
+    end else if (replay_ok) begin
       pick = SRC_REPLAY;
       pick_op = replay_head;
     end else if (!credit_ok) begin
@@ -248,7 +248,7 @@ module zf_tag_pipe_issue
       pick = SRC_COMMIT;
     end else if (start_ok && ptr_port_free) begin
       pick = SRC_START;
-    end else if (lookup_ok && miss.query_ready) begin
+    end else if (lookup_ok) begin
       pick = SRC_LOOKUP;
     end
     unique case (pick)
@@ -320,7 +320,6 @@ module zf_tag_pipe_issue
   // Lookups ask the MSHR file, which answers at the write stage
   assign miss.query_valid = issue && pick_op.kind == OPK_LOOKUP;
   assign miss.query.block = block_of(pick_op.tag, pick_op.set);
-  assign miss.query_resp_ready = 1'b1;
 
   // Commands by a chained tag ID read the node first for its set
   always_comb begin
