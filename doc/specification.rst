@@ -397,7 +397,8 @@ Cycle  Stage      Work
 The row, node and pointer RAM accesses of the write stage are made one cycle
 later from registers. Completions decided by the write stage, or by the
 pointer stage of a hit whose pointers were read early, also enter the
-completion queue one cycle later from registers. The hit latencies that
+completion queue one cycle later from registers, and so do the replays and
+error events of the write stage. The hit latencies that
 ``c_read_hit_latency`` measures in ``test-top`` did not change with this
 register. The issue stage compares the set of every source with the sets in
 the set read, compare and write stages and in the busy walkers. It does not
@@ -451,7 +452,8 @@ section Counterexamples).
 
 A lookup that hits a primary way reads the tag's pointers at the compare stage,
 and a walk that ends on a node with exactly one partial match reads them in
-its last cycle. A raw read hit with these pointers is recognised from
+its last cycle, or in the cycle in which a finished walk that had to wait
+enters the write stage. A raw read hit with these pointers is recognised from
 registered compare results, so its first port A command leaves in the write
 stage's own cycle. In every other case, and when an earlier write stage or the
 issue stage uses the pointer RAM in that cycle, the pointers are read in

@@ -194,6 +194,10 @@ module zf_tag_pipe_queues
   zf_complete_t                       w_complete_data_q;
   logic                               s4_complete_q;
   zf_complete_t                       s4_complete_data_q;
+  logic                               w_replay_q;
+  zf_tp_op_t                          w_replay_op_q;
+  logic                               w_err_q;
+  zf_err_event_t                      w_err_data_q;
 
   // Every queue keeps room for all operations that can still push, the registered completion
   // included
@@ -202,9 +206,9 @@ module zf_tag_pipe_queues
       repl_space >= SPACE_W'(CREDITS) &&
       install_space >= SPACE_W'(CREDITS) && start_space >= SPACE_W'(CREDITS) &&
       commit_space >= SPACE_W'(CREDITS) && node_free_space >= SPACE_W'(CREDITS) &&
-      free_space >= SPACE_W'(CREDITS) && err_space >= SPACE_W'(CREDITS) &&
-      replay_space >= SPACE_W'(CREDITS) && open_space >= SPACE_W'(CREDITS) &&
-      job_space >= SPACE_W'(CREDITS);
+      free_space >= SPACE_W'(CREDITS) && err_space >= SPACE_W'(CREDITS) + SPACE_W'(w_err_q) &&
+      replay_space >= SPACE_W'(CREDITS) + SPACE_W'(w_replay_q) &&
+      open_space >= SPACE_W'(CREDITS) && job_space >= SPACE_W'(CREDITS);
 
   // Pointer stage: hit jobs, victim pointers and pointer errors
 
@@ -476,6 +480,22 @@ module zf_tag_pipe_queues
     if (s4_complete) s4_complete_data_q <= s4_complete_data;
   end
 
+  // Register the replays and error events of the write stage as well, which need no early start
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) w_replay_q <= 1'b0;
+    else w_replay_q <= s3_valid && w_replay;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_err_q <= 1'b0;
+    else w_err_q <= s3_valid && w_err;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid && w_replay) w_replay_op_q <= w_replay_op;
+    if (s3_valid && w_err) w_err_data_q <= w_err_data;
+  end
+
   always_comb begin
     complete_push = {write_done, ctx_complete, s4_complete_q, w_complete_q};
     complete_push_data[0] = w_complete_data_q;
@@ -608,8 +628,8 @@ module zf_tag_pipe_queues
   assign alloc.grant_ready = 1'b1;
 
   always_comb begin
-    err_push = {s4_drop, s3_valid && w_err};
-    err_push_data[0] = w_err_data;
+    err_push = {s4_drop, w_err_q};
+    err_push_data[0] = w_err_data_q;
     err_push_data[1] = '0;
     err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
     err_push_data[1].source = UNIT_TAG_PIPE;
@@ -634,12 +654,12 @@ module zf_tag_pipe_queues
   );
 
   always_comb begin
-    replay_push = {drop_valid && drop_ready, s4_drop, s3_valid && w_replay};
-    replay_push_data = {drop_op, s4_drop_op, w_replay_op};
+    replay_push = {drop_valid && drop_ready, s4_drop, w_replay_q};
+    replay_push_data = {drop_op, s4_drop_op, w_replay_op_q};
   end
 
   // Drops take only the room left over by the operations in flight
-  assign drop_ready = replay_space > SPACE_W'(CREDITS);
+  assign drop_ready = replay_space > SPACE_W'(CREDITS) + SPACE_W'(w_replay_q);
 
   zf_tag_pipe_fifo #(
       .T     (zf_tp_op_t),
@@ -707,7 +727,7 @@ module zf_tag_pipe_queues
       commit_space == SPACE_W'(2 * OUT_DEPTH) && node_free_space == SPACE_W'(2 * OUT_DEPTH) &&
       free_space == SPACE_W'(2 * OUT_DEPTH) && err_space == SPACE_W'(2 * OUT_DEPTH) &&
       job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q &&
-      !w_complete_q && !s4_complete_q;
+      !w_complete_q && !s4_complete_q && !w_replay_q && !w_err_q;
 
   // Unused parts of the interfaces
   logic unused;

@@ -106,6 +106,8 @@ module zf_tag_pipe_walker
   logic                                  fill_stop;
   logic                                  fill_victim;
   logic                                  fill_victim_q;
+  logic                                  early_wanted;
+  zf_slot_t                              early_slot;
   zf_slot_t                              fill_slot_q;
 
   // Status flags come straight from flops, because the issue stage starts its pick from them
@@ -171,10 +173,14 @@ module zf_tag_pipe_walker
 
   // Read the pointers of a single partial match while its node arrives
   // The node arriving now is the one in next_q, read in the cycle before
-  assign early_req = state_q == WALKER_WALK && read_q &&
-      ((lookup_q && $onehot(arrive_partial_q)) || (fill_victim_q && arrive_stop_q));
-  assign early_id = tag_id_chained(next_q, lookup_q ? zf_slot_t'(arrive_partial_q[1]) :
-                                   fill_slot_q);
+  // A finished walk that waits for the write stage reads them when it enters
+  assign early_slot = lookup_q ? zf_slot_t'(arrive_partial_q[1]) : fill_slot_q;
+  assign early_wanted = (lookup_q && $onehot(arrive_partial_q)) ||
+      (fill_victim_q && arrive_stop_q);
+  assign early_req = early_wanted && ((state_q == WALKER_WALK && read_q) ||
+      (state_q == WALKER_DONE && !op_q.second));
+  assign early_id = tag_id_chained(state_q == WALKER_DONE ? walk_q.node[arrive_index - 1'b1] :
+                                   next_q, early_slot);
 
   // A park ends once the pointers and the open answer it waits for are in
   assign wait_done = state_q == WALKER_WAIT && (!ptrs_wait_q || park_ptrs_valid) &&
