@@ -410,8 +410,9 @@ holds the operations parked there. The issue stage hands the walker's token
 to an operation when the walker is idle and nothing else can claim it first:
 no other token holder is in the set read, compare or write stage, no
 operation without a token is in the compare stage, and none that may park is
-in the write stage. Every source takes the token when it is free, except read
-and write lookups. An operation without a token may still start a walk at the
+in the write stage. Maintenance steps wait at the issue stage for the token.
+Installs, evictions, commits and starts take it when it is free, and read and
+write lookups never take it. An operation without a token may still start a walk at the
 compare stage, or park at the write stage, when the walker is idle and no
 token holder or waiting replay needs it. Otherwise it passes the write stage
 without effect and goes to the replay queue. A replay waits for the token of
@@ -445,7 +446,10 @@ walk ends. A finished walk, or a park whose last answer arrives, takes the
 write stage in any cycle in which the compare stage does not pass an
 operation on. While one waits, the issue stage starts nothing in the cycles in
 which both the set read and the compare stage are occupied, so a gap reaches
-the compare stage within two cycles. The walker never
+the compare stage within two cycles. The issue stage also starts nothing in
+the cycle in which the miss engine takes a write-back open, because the miss
+engine answers two cycles later and the parked operation can then enter
+through the gap at once. The walker never
 passes the issue stage again. If it did, an eviction that waits there for the
 set the walker keeps busy would stop the pipeline (see the Ordering models,
 section Counterexamples).

@@ -19,9 +19,9 @@ module zf_tag_pipe_issue
     // Pipeline occupancy and resources
     input logic                      init_busy,
     input logic                      s1_valid,
-    input zf_tp_op_t                 s1_op,
+    input zf_set_t                   s1_set,
     input logic                      s2_valid,
-    input zf_tp_op_t                 s2_op,
+    input zf_set_t                   s2_set,
     input logic                      s2_advance,
     input logic                      s3_valid,
     input zf_tp_op_t                 s3_op,
@@ -100,6 +100,8 @@ module zf_tag_pipe_issue
   logic                     install_go;
   logic                     victim_go;
   logic                     victim_turn_q;
+  logic                     open_due;
+  logic                     s3_may_park;
 
   // Located sets of chained tag IDs
   logic    [           2:0] located_q;
@@ -113,25 +115,19 @@ module zf_tag_pipe_issue
   logic                     located_entry_ok_q;
   logic    [           2:0] located_stale;
 
-  // An operation may park in its walker from the write stage when it has not walked
-  function automatic logic may_park(zf_tp_op_t op);
-    return !op.walked && !op.second && (op.kind inside {OPK_INSTALL, OPK_EVICT} ||
-        (op.kind == OPK_LOOKUP && (op.whole || op.req_kind[2])));
-  endfunction
-
   // One operation per set from set read to write stage, walks included, and no read of a set
   // RAM bank that the row write of the cycle takes
   function automatic logic set_free(zf_set_t set, logic v1, zf_set_t set1, logic v2,
                                     zf_set_t set2, logic v3, zf_set_t set3, logic wr,
                                     zf_set_t wr_set, logic [TAG_BANKS-1:0] walking,
                                     zf_set_t walked [TAG_BANKS]);
-    logic free;
-    free = !(v1 && set1 == set) && !(v2 && set2 == set) && !(v3 && set3 == set) &&
+    logic clear;
+    clear = !(v1 && set1 == set) && !(v2 && set2 == set) && !(v3 && set3 == set) &&
         !(wr && set_bank(wr_set) == set_bank(set));
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
-      if (walking[b] && walked[b] == set) free = 1'b0;
+      if (walking[b] && walked[b] == set) clear = 1'b0;
     end
-    return free;
+    return clear;
   endfunction
 
   // Track the walker token of every operation in the stages. A finished walk that enters the
@@ -151,13 +147,18 @@ module zf_tag_pipe_issue
   // A token is handed out only while nothing else can take its walker before the holder needs
   // it: the walker is idle, no other holder is on its way, no operation without a token sits in
   // the compare stage, and none that may park sits in the write stage
+  // An operation that has not walked may park in its walker from the write stage
+  assign s3_may_park = !s3_op.walked && !s3_op.second &&
+      (s3_op.kind inside {OPK_INSTALL, OPK_EVICT} ||
+       (s3_op.kind == OPK_LOOKUP && (s3_op.whole || s3_op.req_kind[2])));
+
   always_comb begin
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
-      held1[b] = s1_valid && token1_q && set_bank(s1_op.set) == TAG_BANK_W'(b);
-      held2[b] = s2_valid && token2_q && set_bank(s2_op.set) == TAG_BANK_W'(b);
+      held1[b] = s1_valid && token1_q && set_bank(s1_set) == TAG_BANK_W'(b);
+      held2[b] = s2_valid && token2_q && set_bank(s2_set) == TAG_BANK_W'(b);
       held3[b] = s3_valid && token3_q && set_bank(s3_op.set) == TAG_BANK_W'(b);
-      free_walk2[b] = s2_valid && !token2_q && set_bank(s2_op.set) == TAG_BANK_W'(b);
-      free_park3[b] = s3_valid && !token3_q && may_park(s3_op) &&
+      free_walk2[b] = s2_valid && !token2_q && set_bank(s2_set) == TAG_BANK_W'(b);
+      free_park3[b] = s3_valid && !token3_q && s3_may_park &&
           set_bank(s3_op.set) == TAG_BANK_W'(b);
       token_free[b] = !walker_busy[b] && !held1[b] && !held2[b] && !held3[b] && !free_walk2[b] &&
           !free_park3[b];
@@ -168,9 +169,9 @@ module zf_tag_pipe_issue
 
   // Without a token, a walk or a park takes an idle walker that no holder is about to need.
   // Otherwise the operation is sent round again through the replay queue.
-  assign s2_walk_ok = token2_q || (!walker_busy[set_bank(s2_op.set)] &&
-      !held1[set_bank(s2_op.set)] && !held3[set_bank(s2_op.set)] &&
-      !free_park3[set_bank(s2_op.set)] && !reserved[set_bank(s2_op.set)]);
+  assign s2_walk_ok = token2_q || (!walker_busy[set_bank(s2_set)] &&
+      !held1[set_bank(s2_set)] && !held3[set_bank(s2_set)] &&
+      !free_park3[set_bank(s2_set)] && !reserved[set_bank(s2_set)]);
   assign s3_park_ok = token3_q || s3_op.walked || s3_op.second ||
       (!walker_busy[set_bank(s3_op.set)] && !held1[set_bank(s3_op.set)] &&
        !held2[set_bank(s3_op.set)] && !reserved[set_bank(s3_op.set)]);
@@ -199,24 +200,28 @@ module zf_tag_pipe_issue
       (replay_head.kind == OPK_INSTALL && replay_head.install_kind != INSTALL_FILL);
   assign replay_ok = replay_valid && token_free[set_bank(replay_head.set)] &&
       (ptr_port_free || !replay_ptr) &&
-      set_free(replay_head.set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+      set_free(replay_head.set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
                row_write, row_set, walker_busy, walker_set);
   assign install_ok = miss.install_valid && !replay_block[set_bank(install_set)] &&
-      set_free(install_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+      set_free(install_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
                row_write, row_set, walker_busy, walker_set);
   assign victim_ok = repl.victim_valid && victim_known && !replay_block[set_bank(victim_set)] &&
-      set_free(victim_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+      set_free(victim_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
                row_write, row_set, walker_busy, walker_set);
   assign commit_ok = recomp.commit_valid && commit_known && !replay_block[set_bank(commit_set)] &&
-      set_free(commit_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+      set_free(commit_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
                row_write, row_set, walker_busy, walker_set);
   assign start_ok = recomp.start_valid && start_known && !replay_block[set_bank(start_set)] &&
-      set_free(start_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+      set_free(start_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
                row_write, row_set, walker_busy, walker_set);
   assign lookup_ok = lookup.lookup_valid && !replay_block[set_bank(lookup_set)] &&
       (lookup_plain || (token_free[set_bank(lookup_set)] && !reserved[set_bank(lookup_set)])) &&
-      set_free(lookup_set, s1_valid, s1_op.set, s2_valid, s2_op.set, s3_valid, s3_op.set,
+      set_free(lookup_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
                row_write, row_set, walker_busy, walker_set);
+
+  // The miss engine answers an open two cycles after taking it. A gap issued now reaches the
+  // compare stage in the cycle the answer arrives, so the parked operation enters at once.
+  assign open_due = miss.open_valid && miss.open_ready && miss.open.kind == OPEN_WRITE_BACK;
 
   // Installs and victims take turns when both can go, so that reclaim keeps up with the fills
   assign install_go = install_ok && (ptr_port_free || miss.install.kind == INSTALL_FILL);
@@ -232,8 +237,9 @@ module zf_tag_pipe_issue
   always_comb begin
     pick = SRC_NONE;
     pick_op = '0;
-    if (init_busy || (walker_wait && s1_valid && s2_valid)) begin
-      // Leave a gap for a finished walk, which enters the write stage behind the compare stage
+    if (init_busy || (walker_wait && s1_valid && s2_valid) || open_due) begin
+      // Leave a gap for a finished walk, which enters the write stage behind the compare stage,
+      // and for a park whose write-back slot is asked for now
       pick = SRC_NONE;
     end else if (replay_ok) begin
       pick = SRC_REPLAY;
@@ -394,6 +400,6 @@ module zf_tag_pipe_issue
 
   // Unused parts of the interfaces
   logic unused;
-  assign unused = ^{miss.query_resp_valid, repl.victim.pool, repl.victim.pending};
+  assign unused = ^{miss.query_resp_valid, repl.victim.pool, repl.victim.pending, s3_op};
 
 endmodule
