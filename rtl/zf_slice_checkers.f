@@ -10,6 +10,7 @@ rtl/intf/zf_complete_if_checker.sv
 rtl/intf/zf_up_miss_if_checker.sv
 rtl/intf/zf_tag_miss_if_checker.sv
 rtl/intf/zf_alloc_if_checker.sv
+rtl/intf/zf_release_if_checker.sv
 rtl/intf/zf_node_if_checker.sv
 rtl/intf/zf_fence_if_checker.sv
 rtl/intf/zf_reclaim_if_checker.sv
@@ -24,6 +25,7 @@ rtl/intf/zf_maint_if_checker.sv
 rtl/up_port/zf_up_port_checker.sv
 rtl/up_port/zf_up_port_binds.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
+rtl/tag_pipe/zf_tag_pipe_data_checker.sv
 rtl/tag_pipe/zf_tag_pipe_fifo_checker.sv
 rtl/tag_pipe/zf_tag_pipe_binds.sv
 rtl/alloc/zf_alloc_checker.sv
@@ -42,6 +44,7 @@ rtl/data_array/zf_data_array_bank_checker.sv
 rtl/data_array/zf_data_array_lane_checker.sv
 rtl/data_array/zf_data_array_binds.sv
 rtl/ctrl/zf_ctrl_checker.sv
+rtl/ctrl/zf_ctrl_maint_checker.sv
 rtl/ctrl/zf_ctrl_binds.sv
 rtl/mem_store/zf_mem_store_checker.sv
 rtl/mem_store/zf_mem_store_pipe_checker.sv

@@ -24,19 +24,19 @@ module zf_repl
 
   // Lists
   zf_repl_change_t [     CHANGES-1:0]              change;
-  zf_tag_id_t      [       POOLS-1:0]              head_id;
-  logic            [       POOLS-1:0]              head_ref;
-  logic            [       POOLS-1:0]              head_ready;
+  zf_repl_head_t   [       POOLS-1:0]              heads;
   zf_repl_count_t  [       POOLS-1:0]              pool_count;
   logic                                            quiet;
+  logic            [     FETCHES-1:0]              fetch_valid;
+  zf_tag_id_t      [     FETCHES-1:0]              fetch_id;
+  logic                                            fetch_turn;
+  logic                                            front_pop;
+  logic                                            slow_ready;
   logic                                            slow_valid;
   zf_repl_slow_e                                   slow_kind;
-  zf_tag_id_t                                      slow_id;
-  logic                                            slow_busy;
-  logic                                            slow_done;
   logic                                            ref_valid;
   logic                                            ref_space;
-  logic                                            refs_busy;
+  logic                                            ref_applying;
   logic            [    ERRORS_W-1:0]              corrected;
   logic            [    ERRORS_W-1:0]              uncorrectable;
   zf_tag_id_t                                      damaged_id;
@@ -54,12 +54,12 @@ module zf_repl
   logic            [  LIST_READS-1:0]              next_rsp_double;
   logic            [     CHANGES-1:0]              prev_wr_valid;
   zf_tag_id_t      [     CHANGES-1:0]              prev_wr_id;
-  zf_tag_id_t      [     CHANGES-1:0]              prev_wr_data;
+  zf_repl_prev_t   [     CHANGES-1:0]              prev_wr_data;
   logic                                            prev_rd_valid;
   zf_tag_id_t                                      prev_rd_id;
   logic                                            prev_rd_grant;
   logic                                            prev_rsp_valid;
-  zf_tag_id_t                                      prev_rsp_data;
+  zf_repl_prev_t                                   prev_rsp_data;
   logic                                            prev_rsp_single;
   logic                                            prev_rsp_double;
   logic            [     CHANGES-1:0]              state_wr_valid;
@@ -139,20 +139,19 @@ module zf_repl
       .op_valid       (repl.op_valid),
       .op_ready       (repl.op_ready),
       .op             (repl.op),
-      .head_id        (head_id),
-      .head_ref       (head_ref),
-      .head_ready     (head_ready),
-      .count          (pool_count),
+      .heads          (heads),
       .write_space    (next_space && prev_space && state_space),
       .change         (change),
+      .fetch_valid    (fetch_valid),
+      .fetch_turn     (fetch_turn),
+      .front_pop      (front_pop),
+      .fetch_id       (fetch_id),
+      .slow_ready     (slow_ready),
       .slow_valid     (slow_valid),
       .slow_kind      (slow_kind),
-      .slow_id        (slow_id),
-      .slow_busy      (slow_busy),
-      .slow_done      (slow_done),
       .ref_valid      (ref_valid),
       .ref_space      (ref_space),
-      .refs_busy      (refs_busy),
+      .ref_applying   (ref_applying),
       .lookup_id      (lookup_id),
       .pending_hit    (pending_hit),
       .pending_pool   (pending_pool),
@@ -177,24 +176,21 @@ module zf_repl
   assign search_request = reclaim.reclaim_valid && pending_space;
 
   zf_repl_search u_search (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (clear),
-      .pause     (pause),
-      .start     (search_start),
-      .step      (search_run),
-      .active    (search_active),
-      .head_id   (head_id),
-      .head_ref  (head_ref),
-      .head_ready(head_ready),
-      .count     (pool_count),
-      .busy_id   (repl.busy_id),
-      .busy      (repl.busy),
-      .change    (search_change),
-      .pick      (pick),
-      .pick_id   (pick_id),
-      .pick_pool (pick_pool),
-      .finish    (search_finish)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .pause    (pause),
+      .start    (search_start),
+      .step     (search_run),
+      .active   (search_active),
+      .heads    (heads),
+      .busy_id  (repl.busy_id),
+      .busy     (repl.busy),
+      .change   (search_change),
+      .pick     (pick),
+      .pick_id  (pick_id),
+      .pick_pool(pick_pool),
+      .finish   (search_finish)
   );
 
   // End a request that finds the engine paused at once, without a victim, so
@@ -231,19 +227,18 @@ module zf_repl
       .rst_n           (rst_n),
       .clear           (clear),
       .change          (change),
+      .fetch_valid     (fetch_valid),
+      .fetch_turn      (fetch_turn),
+      .front_pop       (front_pop),
+      .fetch_id        (fetch_id),
+      .slow_ready      (slow_ready),
       .slow_valid      (slow_valid),
       .slow_kind       (slow_kind),
-      .slow_id         (slow_id),
-      .slow_busy       (slow_busy),
-      .slow_done       (slow_done),
       .ref_valid       (ref_valid),
       .ref_id          (lookup_id),
       .ref_space       (ref_space),
-      .refs_busy       (refs_busy),
-      .head_id         (head_id),
-      .head_ref        (head_ref),
-      .head_ready      (head_ready),
-      .count           (pool_count),
+      .ref_applying    (ref_applying),
+      .heads           (heads),
       .quiet           (quiet),
       .corrected       (list_corrected),
       .uncorrectable   (list_uncorrectable),
@@ -303,6 +298,10 @@ module zf_repl
       .empty        (tags_empty)
   );
 
+  always_comb begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) pool_count[pool] = heads[pool].count;
+  end
+
   // Merge the damaged words of the lists and the tag store
   assign corrected = list_corrected + tag_corrected;
   assign uncorrectable = list_uncorrectable + tag_uncorrectable;
@@ -332,7 +331,7 @@ module zf_repl
 
   zf_repl_ram_group #(
       .READS (1),
-      .DATA_W(TAG_ID_W)
+      .DATA_W(PREV_W)
   ) u_prev (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -21,7 +21,7 @@ module zf_tag_pipe_tb;
       .clk  (clk),
       .rst_n(rst_n)
   );
-  zf_alloc_if u_alloc (
+  zf_release_if u_alloc (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -205,9 +205,6 @@ module zf_tag_pipe_tb;
   // Allocator and node stacks
   bit free_ready = 1'b1;
   assign u_alloc.free_ready = free_ready;
-  assign u_alloc.reserve_ready = 1'b1;
-  assign u_alloc.grant_valid = 1'b0;
-  assign u_alloc.grant = '0;
   zf_seg_free_t frees[$];
   always @(posedge clk) if (rst_n && u_alloc.free_valid && free_ready) frees.push_back(u_alloc.free);
 
@@ -252,10 +249,12 @@ module zf_tag_pipe_tb;
   int wakes = 0;
   int orphans = 0;
   int read_misses = 0;
+  int uncorrectable = 0;
   always @(posedge clk) begin
     if (rst_n && u_miss.install_wake) wakes++;
     if (rst_n) orphans += int'(u_ctrl.count[CNT_DROPPED_ORPHANS]);
     if (rst_n) read_misses += int'(u_ctrl.count[CNT_READ_MISSES]);
+    if (rst_n) uncorrectable += int'(u_ctrl.count[CNT_UNCORRECTABLE_ERRORS]);
   end
 
   // Recompression idle, control
@@ -1157,6 +1156,98 @@ module zf_tag_pipe_tb;
       check(ok, "damaged_block_leaves_pool");
       is_resident(blk(900, 25), resident);
       check(!resident, "damaged_block_misses");
+    end
+
+    // Two compressed read hits back to back, the second with a damaged segment: only the second
+    // is flagged on every beat and dropped, although its segment arrives while the first one's
+    // beats leave the decompressor
+    $display("tag_pipe: damaged compressed hit behind a clean one");
+    begin
+      bit ok;
+      bit resident;
+      zf_tag_id_t clean_id;
+      zf_tag_id_t bad_id;
+      zf_seg_ptr_t bad_seg;
+      do_install(blk(920, 27), r);
+      clean_id = r.tag_id;
+      compress(blk(920, 27), clean_id, ok);
+      check(ok, "overlap_setup_clean");
+      do_install(blk(921, 28), r);
+      bad_id = r.tag_id;
+      compress(blk(921, 28), bad_id, ok);
+      check(ok, "overlap_setup_damaged");
+      bad_seg.row = BANK_ROW_W'(next_row - 1);
+      bad_seg.bank = '0;
+      repeat (8) @(posedge clk);
+      beats.delete();
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      completes.delete();
+      bad_ptr = bad_seg;
+      bad_ptr_valid = 1'b1;
+      do_lookup(blk(920, 27), REQ_READ, 6'd40, 1'b1);
+      do_lookup(blk(921, 28), REQ_READ, 6'd41);
+      repeat (80) @(posedge clk);
+      bad_ptr_valid = 1'b0;
+      ok = beats.size() == 4;
+      foreach (beats[i]) begin
+        if (beats[i].req == 6'd40 && beats[i].error) ok = 1'b0;
+        if (beats[i].req == 6'd41 && !beats[i].error) ok = 1'b0;
+      end
+      if (!ok) begin
+        foreach (beats[i])
+          $display("tag_pipe: beat of request %0d, error %0d", beats[i].req, beats[i].error);
+      end
+      check(ok, "overlap_only_damaged_beats_flagged");
+      ok = frees.size() == 1 && frees[0].mask == 4'b0001 && frees[0].ptrs[0] == bad_seg;
+      check(ok, "overlap_damaged_segments_released");
+      ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE &&
+          errors[0].detail == ERR_DETAIL_W'(bad_id);
+      check(ok, "overlap_damaged_logged");
+      ok = 1'b1;
+      foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_REMOVE && repl_ops[i].tag_id == clean_id) ok = 1'b0;
+      check(ok, "overlap_clean_block_kept");
+      is_resident(blk(920, 27), resident);
+      check(resident, "overlap_clean_block_hits");
+      is_resident(blk(921, 28), resident);
+      check(!resident, "overlap_damaged_block_misses");
+    end
+
+    // A masked write that leaves a damaged word poisoned is answered with SLVERR, logged with
+    // its block and segment pointer, and counted
+    $display("tag_pipe: masked write meets a damaged word");
+    begin
+      bit ok;
+      zf_seg_ptr_t word_ptr;
+      int uncorrectable_before;
+      do_install(blk(910, 26), r);
+      check(r.result == INSTALL_DONE, "masked_write_setup_install");
+      word_ptr = block_ptrs[blk(910, 26)][1];
+      repeat (8) @(posedge clk);
+      errors.delete();
+      uncorrectable_before = uncorrectable;
+      bad_ptr = word_ptr;
+      bad_ptr_valid = 1'b1;
+      lookup_wait(blk(910, 26), REQ_WRITE, 6'd27, c, got);
+      repeat (20) @(posedge clk);
+      bad_ptr_valid = 1'b0;
+      check(got && c.req == 6'd27 && c.outcome == OUTCOME_DONE && c.resp == RESP_SLVERR,
+            "masked_write_slverr");
+      ok = errors.size() == 1 && errors[0].kind == ERR_DATA_UNCORRECTABLE &&
+          errors[0].source == UNIT_TAG_PIPE && errors[0].addr == block_base(blk(910, 26)) &&
+          errors[0].detail == ERR_DETAIL_W'(word_ptr);
+      if (!ok) begin
+        foreach (errors[i])
+          $display("tag_pipe: logged kind %0d source %0d addr %h detail %h", errors[i].kind,
+                   errors[i].source, errors[i].addr, errors[i].detail);
+      end
+      check(ok, "masked_write_logged");
+      check(uncorrectable - uncorrectable_before == 1, "masked_write_counted");
+      errors.delete();
+      lookup_wait(blk(910, 26), REQ_WRITE, 6'd28, c, got);
+      repeat (20) @(posedge clk);
+      check(got && c.resp == RESP_OKAY && errors.size() == 0, "masked_write_clean_after");
     end
 
     // A compressed read hit answers at most 6 cycles later than a raw hit in the same set
