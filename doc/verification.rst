@@ -214,12 +214,15 @@ except the last four, and ``make <target>`` runs one.
        with the block address and segment pointer, one
        ``UNCORRECTABLE_ERRORS`` step), a compressed hit with a damaged
        segment right behind a clean one, of which only the damaged one is
-       flagged on every beat and dropped, and a read hit on a damaged segment
+       flagged on every beat and dropped, a read hit on a damaged segment
        pointer (SLVERR, kind 3 with the pointer index, one leaked segment,
-       the three other pointers released once). A bound checker asserts that
-       every hit slot is freed within four cycles once no job of its own is
-       left in the pointer stage, the queues or the data unit
-     - 157 passed, 0 failed
+       the three other pointers released once), lookups to two sets of one
+       bank in consecutive cycles, a walk sent round again because another
+       set of its bank holds the walker, and 64 fills into full chains of
+       four sets at no more than four cycles each. A bound checker asserts
+       that every hit slot is freed within four cycles once no job of its
+       own is left in the pointer stage, the queues or the data unit
+     - TAGPIPE_COUNT
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
