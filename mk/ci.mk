@@ -31,9 +31,12 @@ $(SIM_PARTS): sim-part-%:
 # Builds shared by several checks, then the checks, longest chains first.
 # Make starts the steps in this order as job slots come free.
 CI_BUILDS := top-tests-c-bin top-tests-u-bin
-CI_FIRST := test-top test-top-smoke test-top-full test-mutants test-top-sim lint-verilator
+CI_FIRST := test-top coverage-report test-top-smoke test-top-full test-mutants \
+  test-top-sim lint-verilator
 CI_TARGETS := $(CI_FIRST) $(filter-out $(CI_FIRST) test-sim,$(TEST_TARGETS)) \
   lint-slang $(ELAB_PARTS) $(SIM_PARTS)
+# Targets without a result line, counted by their exit code
+CI_STATUS_ONLY := $(ELAB_PARTS)
 CI_STEPS := $(addprefix ci-step-,$(CI_BUILDS) $(CI_TARGETS))
 
 .PHONY: ci ci-run $(CI_STEPS)
@@ -44,6 +47,7 @@ CI_STEPS := $(addprefix ci-step-,$(CI_BUILDS) $(CI_TARGETS))
 # testbench in the compiler cache.
 ci-step-test-top: $(filter ci-step-top-tests-c-bin ci-step-top-tests-u-bin,$(CI_STEPS))
 ci-step-test-top-smoke: $(filter ci-step-top-tests-c-bin,$(CI_STEPS))
+ci-step-coverage-report: $(filter ci-step-test-top,$(CI_STEPS))
 ci-step-test-top-full ci-step-test-top-sim: | \
   $(filter ci-step-top-tests-c-bin ci-step-top-tests-u-bin,$(CI_STEPS))
 ci-step-test-mutants: | $(filter $(addprefix ci-step-,$(filter-out test-top%,$(TEST_TARGETS))),$(CI_STEPS))
@@ -72,5 +76,5 @@ ci:
 	    fi; \
 	  done; \
 	fi
-	@scripts/run_tests.sh -r $(addprefix -b ,$(CI_BUILDS)) $(addprefix -s ,$(ELAB_PARTS)) \
+	@scripts/run_tests.sh -r $(addprefix -b ,$(CI_BUILDS)) $(addprefix -s ,$(CI_STATUS_ONLY)) \
 	  $(CI_DIR) $(CI_TARGETS)

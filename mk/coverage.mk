@@ -1,52 +1,50 @@
 # Line and branch coverage of the top-level suite, variants C and U
 
+# The suite's own builds count lines, branches and the checkers' cover
+# points, and every case of test-top writes its counts into COVERAGE_DATA
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_C_BIN := $(COVERAGE_BUILD)/c/zf_top_tests
-COVERAGE_U_BIN := $(COVERAGE_BUILD)/u/zf_top_tests
+COVERAGE_DATA := $(TOP_TESTS_BUILD)/coverage
 COVERAGE_SOURCES := dv/coverage/zf_coverage_dump.sv $(CURDIR)/dv/coverage/zf_coverage_dump.cpp
 COVERAGE_FLAGS := --coverage-line --coverage-user $(COVERAGE_SOURCES)
-COVERAGE_DEPS := $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard dv/coverage/*)
-COVERAGE_TIMEOUT ?= 1200
-COVERAGE_JOBS ?= $(JOBS)
 COVERAGE_TARGET ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
-$(COVERAGE_C_BIN): $(COVERAGE_DEPS)
-	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_TESTS_SETS),$(COVERAGE_FLAGS))
+# Cases that replay a recorded trace without building a model, and so write
+# no counts. Every other case must name its count file in its log.
+COVERAGE_NO_MODEL := c_pool_lockstep_checker u_pool_lockstep_checker
 
-$(COVERAGE_U_BIN): rtl/zf_slice_u.f $(COVERAGE_DEPS)
-	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_TESTS_SETS),$(COVERAGE_FLAGS))
+.PHONY: coverage coverage-report
 
-.PHONY: coverage-bins coverage
-coverage-bins: $(COVERAGE_C_BIN) $(COVERAGE_U_BIN)
-
-# Every case of both variants writes the counts of each model it built. The
-# counts are merged, the design's line and branch points annotated onto the
-# sources and summed per unit, with the checkers' cover points listed apart.
-# A failed build, a missing tool or a run without data fails the target.
+# The suite's verdict is test-top's own; the report judges only the counts
 coverage:
+	@$(MAKE) --no-print-directory test-top TOP_TESTS_COVERAGE=1 || true
+	@$(MAKE) --no-print-directory coverage-report
+
+# The counts of the last test-top run are checked case by case, merged, the
+# design's line and branch points annotated onto the sources and summed per
+# unit, with the checkers' cover points listed apart. A missing tool, a case
+# without its count file, an unreadable file or a failed merge fails the target.
+coverage-report:
 	@command -v $(VERILATOR_COVERAGE) > /dev/null \
-	  || { echo "coverage: $(VERILATOR_COVERAGE) not found"; echo "coverage: 0 passed, 1 failed"; exit 1; }
-	@mkdir -p $(COVERAGE_BUILD)
-	@echo "coverage: building variants C and U at $(TOP_TESTS_SETS) sets with coverage"
-	@$(MAKE) --no-print-directory $(TOP_MAKE_JOBS) coverage-bins > $(COVERAGE_BUILD)/build.log 2>&1 \
-	  || { tail -60 $(COVERAGE_BUILD)/build.log; echo "FAIL: coverage_build"; \
+	  || { echo "coverage: $(VERILATOR_COVERAGE) not found"; echo "FAIL: coverage_tool"; \
 	       echo "coverage: 0 passed, 1 failed"; exit 1; }
-	@rm -rf $(COVERAGE_BUILD)/data $(COVERAGE_BUILD)/cases
-	@mkdir -p $(COVERAGE_BUILD)/data
-	@echo "coverage: running the top-level suite"
-	@ZF_COVERAGE_DIR=$(abspath $(COVERAGE_BUILD))/data ZF_TOP_OUT=$(COVERAGE_BUILD) \
-	  $(TOP_TESTS_RUN) $(COVERAGE_BUILD)/cases $(COVERAGE_JOBS) $(COVERAGE_TIMEOUT) $(TOP_TESTS_ORDER) \
-	  top_c:$(COVERAGE_C_BIN) top_u:$(COVERAGE_U_BIN) -- $(TOP_TESTS_ARGS) \
-	  > $(COVERAGE_BUILD)/run.log 2>&1; \
-	grep -E '^(top_[cu]: [0-9]+ passed|cases: )' $(COVERAGE_BUILD)/run.log
-	@echo "coverage: merging $$(ls $(COVERAGE_BUILD)/data | wc -l) data files"
-	@$(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
-	@scripts/coverage_report.py --filter $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/design.dat
-	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/design.info $(COVERAGE_BUILD)/design.dat
-	@rm -rf $(COVERAGE_BUILD)/annotated
+	@rm -rf $(COVERAGE_BUILD)
+	@mkdir -p $(COVERAGE_BUILD)
+	@echo "coverage: reading the counts of the cases in $(TOP_TESTS_BUILD)/cases"
+	@scripts/coverage_report.py --check $(TOP_TESTS_BUILD)/cases $(COVERAGE_BUILD)/files.txt \
+	  --no-model $(COVERAGE_NO_MODEL)
+	@echo "coverage: merging $$(wc -l < $(COVERAGE_BUILD)/files.txt) count files"
+	@xargs -a $(COVERAGE_BUILD)/files.txt $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat \
+	  > $(COVERAGE_BUILD)/merge.log 2>&1 \
+	  || { tail -20 $(COVERAGE_BUILD)/merge.log; echo "FAIL: coverage_merge"; \
+	       echo "coverage: 0 passed, 1 failed"; exit 1; }
+	@scripts/coverage_report.py --filter $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/design.dat \
+	  || { echo "FAIL: coverage_design_points"; echo "coverage: 0 passed, 1 failed"; exit 1; }
+	@$(VERILATOR_COVERAGE) --write-info $(COVERAGE_BUILD)/design.info $(COVERAGE_BUILD)/design.dat \
+	  || { echo "FAIL: coverage_info"; echo "coverage: 0 passed, 1 failed"; exit 1; }
 	@set -o pipefail; $(VERILATOR_COVERAGE) --annotate $(COVERAGE_BUILD)/annotated --annotate-min 1 \
-	  $(COVERAGE_BUILD)/design.dat | tail -n 2
+	  $(COVERAGE_BUILD)/design.dat | tail -n 2 \
+	  || { echo "FAIL: coverage_annotate"; echo "coverage: 0 passed, 1 failed"; exit 1; }
 	@scripts/coverage_report.py --info $(COVERAGE_BUILD)/design.info --data $(COVERAGE_BUILD)/merged.dat \
-	  --cases $(COVERAGE_BUILD)/cases --target $(COVERAGE_TARGET) | tee $(COVERAGE_BUILD)/report.txt; \
+	  --target $(COVERAGE_TARGET) | tee $(COVERAGE_BUILD)/report.txt; \
 	exit $${PIPESTATUS[0]}

@@ -39,11 +39,15 @@ TOP_RTL_C := rtl/zf_slice_c.f $(shell cat rtl/zf_slice_c.f 2>/dev/null | grep -E
 # Verilator groups its output into one file per job by default; smaller
 # files spread better over the cores when several builds run at once.
 TOP_OPT ?= -O1
+# Code that runs once at start-up is compiled without optimization. The
+# coverage build's set-up function alone is several megabytes, and at -O1 its
+# compile ran for over 20 minutes on a loaded machine.
+TOP_OPT_SLOW ?= -O0
 TOP_OUTPUT_GROUPS ?= 0
 TOP_VERILATOR_FLAGS := --cc --exe --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique --output-groups $(TOP_OUTPUT_GROUPS)
 TOP_CXXFLAGS := $(filter-out -O%,$(CXXFLAGS))
-TOP_VERILATED_MAKE := OPT_FAST=$(TOP_OPT) OPT_SLOW=$(TOP_OPT) OPT_GLOBAL=$(TOP_OPT)
+TOP_VERILATED_MAKE := OPT_FAST=$(TOP_OPT) OPT_SLOW=$(TOP_OPT_SLOW) OPT_GLOBAL=$(TOP_OPT)
 
 # A build started by hand runs on every core; under a jobserver it shares
 # the caller's slots

@@ -3,12 +3,32 @@
 TOP_TESTS_TIMEOUT ?= 600
 TOP_TESTS_ARGS ?=
 
-$(TOP_TESTS_C_BIN): $(TOP_RTL_C) $(TOP_TESTS_DEPS)
-	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_TESTS_SETS))
+# The suite's builds count line and branch coverage (see mk/coverage.mk), so
+# that one run of the suite gives the test results and the coverage. With
+# TOP_TESTS_COVERAGE=0 they are built without it.
+TOP_TESTS_COVERAGE ?= 1
+TOP_TESTS_EXTRA = $(if $(filter 1,$(TOP_TESTS_COVERAGE)),$(COVERAGE_FLAGS))
+TOP_TESTS_SMOKE_EXTRA = $(if $(filter 1,$(TOP_TESTS_COVERAGE)),zf_coverage_dump)
+TOP_SMOKE_CLASSES += $(TOP_TESTS_SMOKE_EXTRA)
+
+# A binary built with the other setting is rebuilt. Each build notes its
+# setting beside it, and a differing note makes the binary out of date.
+TOP_TESTS_SETTING = $(dir $(1))coverage_setting
+top_tests_stale = $(if $(filter $(TOP_TESTS_COVERAGE),$(shell cat $(call TOP_TESTS_SETTING,$(1)) 2>/dev/null)),,top-tests-setting-changed)
+.PHONY: top-tests-setting-changed
+
+$(TOP_TESTS_C_BIN): $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard dv/coverage/*) \
+  $(call top_tests_stale,$(TOP_TESTS_C_BIN))
+	@rm -f $(call TOP_TESTS_SETTING,$@)
+	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_TESTS_SETS),$(TOP_TESTS_EXTRA))
+	@echo $(TOP_TESTS_COVERAGE) > $(call TOP_TESTS_SETTING,$@)
 
 # The variant U list adds its define to the variant C list
-$(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS)
-	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_TESTS_SETS))
+$(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard dv/coverage/*) \
+  $(call top_tests_stale,$(TOP_TESTS_U_BIN))
+	@rm -f $(call TOP_TESTS_SETTING,$@)
+	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_TESTS_SETS),$(TOP_TESTS_EXTRA))
+	@echo $(TOP_TESTS_COVERAGE) > $(call TOP_TESTS_SETTING,$@)
 
 # Verilator build of one variant in a single call, for front ends that take
 # Verilator's options and build on their own: file list, variant number, output
@@ -68,8 +88,11 @@ test-top:
 	  fi; \
 	done; \
 	echo "top: running the cases of$${areas:- no variant}"; \
+	rm -rf $(TOP_TESTS_BUILD)/cases $(COVERAGE_DATA) $(TOP_TESTS_BUILD)/dram_reference_c.txt; \
+	mkdir -p $(COVERAGE_DATA); \
 	if [ -n "$$areas" ]; then \
-	  ZF_TOP_OUT=$(TOP_TESTS_BUILD) $(TOP_TESTS_RUN) $(TOP_TESTS_BUILD)/cases $(TOP_TESTS_JOBS) \
+	  ZF_TOP_OUT=$(TOP_TESTS_BUILD) $(if $(filter 1,$(TOP_TESTS_COVERAGE)),ZF_COVERAGE_DIR=$(abspath $(COVERAGE_DATA))) \
+	  $(TOP_TESTS_RUN) $(TOP_TESTS_BUILD)/cases $(TOP_TESTS_JOBS) \
 	    $(TOP_TESTS_TIMEOUT) $(TOP_TESTS_ORDER) $$areas -- $(TOP_TESTS_ARGS) \
 	    2>&1 | tee $(TOP_TESTS_BUILD)/run.log; \
 	fi; \

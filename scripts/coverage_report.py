@@ -103,22 +103,68 @@ def ranges(numbers):
     return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in out)
 
 
+WRITTEN = re.compile(r"coverage written to (\S+)")
+
+
 def case_data(folder):
-    """Cases whose log shows a coverage file, and cases without one"""
-    written, missing = [], []
+    """Count files named in the log of every case of the run, by case"""
+    files = {}
     for log in sorted(Path(folder).glob("*.log")):
         text = log.read_text(errors="replace")
-        (written if "coverage written to" in text else missing).append(log.stem)
-    return written, missing
+        files[log.stem] = [Path(path) for path in WRITTEN.findall(text)]
+    return files
+
+
+def check_data(folder, no_model, listing):
+    """Fail every case without a readable count file, then list the files"""
+    files = case_data(folder)
+    failed = 0
+    bad = set()
+    if not files:
+        say(f"no case log in {folder}")
+        print("FAIL: coverage_data (no case of the suite ran)")
+        failed += 1
+    for name, paths in files.items():
+        if not paths:
+            if name in no_model:
+                say(f"{name} builds no model and writes no counts")
+                continue
+            print(f"FAIL: coverage_data_{name} (its log names no count file)")
+            failed += 1
+            bad.add(name)
+            continue
+        for path in paths:
+            points = 0
+            if path.is_file():
+                for text in path.read_text(encoding="latin-1").splitlines():
+                    fields, _ = point_fields(text)
+                    if fields is not None:
+                        points += 1
+            if not points:
+                print(f"FAIL: coverage_data_{name} ({path} is missing or holds no point)")
+                failed += 1
+                bad.add(name)
+    named = sum(len(paths) for paths in files.values())
+    say(f"{named} count files from {len(files)} cases, {len(bad)} cases without usable data")
+    with open(listing, "w") as out:
+        for paths in files.values():
+            out.writelines(f"{path}\n" for path in paths)
+    if failed:
+        print(f"coverage: 0 passed, {failed} failed")
+        return 1
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--filter", nargs=2, metavar=("MERGED", "DESIGN"),
                         help="only write the design's line and branch points to DESIGN")
+    parser.add_argument("--check", nargs=2, metavar=("CASES", "LISTING"),
+                        help="check the count files named in the case logs and list them")
+    parser.add_argument("--no-model", nargs="*", default=[],
+                        help="cases that build no model and so write no counts")
     parser.add_argument("--info")
     parser.add_argument("--data")
-    parser.add_argument("--cases")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--worst", type=int, default=12)
     args = parser.parse_args()
@@ -126,8 +172,10 @@ def main():
         kept = filter_data(*args.filter)
         say(f"{kept} line and branch points of the design kept")
         return 0 if kept else 1
-    if not (args.info and args.data and args.cases):
-        parser.error("--info, --data and --cases are needed for the report")
+    if args.check:
+        return check_data(args.check[0], set(args.no_model), args.check[1])
+    if not (args.info and args.data):
+        parser.error("--info and --data are needed for the report")
 
     for path in (args.info, args.data):
         if not Path(path).is_file():
@@ -141,12 +189,6 @@ def main():
         print("FAIL: coverage_data")
         print("coverage: 0 passed, 1 failed")
         return 1
-
-    # Cases that gave data
-    written, missing = case_data(args.cases)
-    say(f"{len(written)} cases wrote coverage data, {len(missing)} did not (a case that builds no model writes none)")
-    for name in missing:
-        say(f"  no data from {name} (see its log)")
 
     # Sum per unit and for the slice
     units = defaultdict(lambda: [0, 0, 0, 0])
