@@ -56,7 +56,8 @@ help:
 	@echo "make synth    full-size synthesis and timing of both variants"
 	@echo "make model    Murphi ordering models (outside CI)"
 	@echo "make mutants  run the planted faults of dv/mutants/table.tsv"
-	@echo "make ci       lint, test, elab and mutants, in parallel"
+	@echo "make coverage the top-level suite, then its line and branch coverage"
+	@echo "make ci       lint, test with coverage, elab, formal and mutants, in parallel"
 
 lint: lint-verilator lint-slang
 
@@ -67,7 +68,7 @@ test:
 	@scripts/run_tests.sh $(BUILD)/results $(TEST_TARGETS)
 
 formal:
-	@scripts/run_tests.sh $(BUILD)/formal_results $(FORMAL_TARGETS)
+	@scripts/run_tests.sh -s formal-codec $(BUILD)/formal_results $(FORMAL_TARGETS)
 
 # Planted faults: drawn once into the table, each run on a copy
 mutants-draw:

@@ -8,7 +8,7 @@ CI_DIR := $(BUILD)/ci
 CI_LIMIT ?= 4800
 CI_STEP_LIMIT ?= 900
 CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 test-top:3300 test-top-full:2400 \
-  test-mutants:2400 test-top-sim:1500 lint-verilator:1200
+  test-mutants:2400 test-top-sim:1500 lint-verilator:1200 formal-slice:4200 formal-codec:1800
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 
 # The lint runs start their builds on their own, outside the jobserver, so
@@ -31,12 +31,12 @@ $(SIM_PARTS): sim-part-%:
 # Builds shared by several checks, then the checks, longest chains first.
 # Make starts the steps in this order as job slots come free.
 CI_BUILDS := top-tests-c-bin top-tests-u-bin
-CI_FIRST := test-top coverage-report test-top-smoke test-top-full test-mutants \
+CI_FIRST := test-top coverage-report formal-slice test-top-smoke test-top-full test-mutants \
   test-top-sim lint-verilator
 CI_TARGETS := $(CI_FIRST) $(filter-out $(CI_FIRST) test-sim,$(TEST_TARGETS)) \
-  lint-slang $(ELAB_PARTS) $(SIM_PARTS)
+  $(filter-out $(CI_FIRST),$(FORMAL_TARGETS)) lint-slang $(ELAB_PARTS) $(SIM_PARTS)
 # Targets without a result line, counted by their exit code
-CI_STATUS_ONLY := $(ELAB_PARTS)
+CI_STATUS_ONLY := $(ELAB_PARTS) formal-codec
 CI_STEPS := $(addprefix ci-step-,$(CI_BUILDS) $(CI_TARGETS))
 
 .PHONY: ci ci-run $(CI_STEPS)

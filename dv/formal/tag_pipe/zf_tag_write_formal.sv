@@ -8,10 +8,18 @@ module zf_tag_write_formal
     parameter int unsigned CHECK = 0,
     // Passes to cover: 0 all, 1 installs only, 2 all but installs, 3 walked
     // lookups only, 4 lookups that were not walked only
-    parameter int unsigned SPLIT = 0
+    parameter int unsigned SPLIT = 0,
+    // One-tag rule over every pair of entries (0), or for one watched tag (1)
+    parameter int unsigned WATCH = 0,
+    // Operation kind held at this value, or free from 8 up. A held kind lets
+    // synthesis drop the logic of the other kinds before the solver starts.
+    parameter int unsigned KIND = 8
 ) (
+    // Tag watched by the one-tag rule, chosen freely
+    input zf_tag_t watched_tag,
+
     // Write-stage inputs, all free
-    input zf_tp_op_t                      op,
+    input zf_tp_op_t                      op_in,
     input zf_tp_row_t                     row,
     input logic         [       WAYS-1:0] entry_double,
     input logic                           header_double,
@@ -39,6 +47,14 @@ module zf_tag_write_formal
 );
 
   localparam int unsigned NODES = MAX_NODES_PER_SET;
+
+  // Operation of the pass, with its kind held where the task asks for it
+  zf_tp_op_t op;
+
+  always_comb begin
+    op = op_in;
+    if (KIND < 8) op.kind = zf_tp_kind_e'(KIND[2:0]);
+  end
 
   zf_tag_id_t slot_id[HIT_SLOTS];
   zf_tag_id_t hold_id[MSHRS];
@@ -209,10 +225,100 @@ module zf_tag_write_formal
     return ok;
   endfunction
 
-  // Assume the invariants before the pass
+  // Header mirror alone: length bound, chain valid bits and partial tags
+  function automatic logic mirror_ok(zf_tp_row_t r, zf_link_node_t [NODES-1:0] data);
+    logic ok;
+    ok = r.header.len <= CHAIN_LEN_W'(NODES);
+    for (int unsigned k = 0; k < NODES; k++) begin
+      for (int unsigned s = 0; s < SLOTS_PER_NODE; s++) begin
+        if (32'(k) < 32'(r.header.len)) begin
+          if (r.header.chain_valid[2*k+s] != data[k].entry[s].valid) ok = 1'b0;
+          if (r.header.partial[2*k+s] != (data[k].entry[s].valid ? partial_tag(
+                  data[k].entry[s].tag
+              ) : '0)) begin
+            ok = 1'b0;
+          end
+        end else if (r.header.chain_valid[2*k+s] || r.header.partial[2*k+s] != '0) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // At most one valid entry of the set holds the tag
+  function automatic logic tag_once(zf_tp_row_t r, zf_link_node_t [NODES-1:0] data, zf_tag_t tag);
+    zf_tag_entry_t entry;
+    logic valid;
+    logic seen;
+    logic ok;
+    seen = 1'b0;
+    ok = 1'b1;
+    for (int unsigned p = 0; p < POSITIONS; p++) begin
+      if (p < WAYS) begin
+        entry = r.way[p];
+        valid = r.way[p].valid;
+      end else begin
+        entry = data[(p-WAYS)/2].entry[(p-WAYS)%2];
+        valid = 32'((p - WAYS) / 2) < 32'(r.header.len) && entry.valid;
+      end
+      if (valid && entry.tag == tag) begin
+        if (seen) ok = 1'b0;
+        seen = 1'b1;
+      end
+    end
+    return ok;
+  endfunction
+
+  // Assume the invariants before the pass. With a watched tag only that tag
+  // is assumed to be held once, which is weaker than the rule for every tag.
+  // The miss rule needs only the header mirror, so its proof assumes nothing
+  // more, which leaves it valid for every set that keeps the invariants.
   always_comb begin
-    assume (chain_ok(row, chain_node, chain_data, '1, op.set));
-    assume (one_tag_ok(row, chain_data));
+    if (CHECK == 5) assume (mirror_ok(row, chain_data));
+    else assume (chain_ok(row, chain_node, chain_data, '1, op.set));
+    if (CHECK != 5 && WATCH == 0) assume (one_tag_ok(row, chain_data));
+    if (CHECK != 5 && WATCH != 0) assume (tag_once(row, chain_data, watched_tag));
+  end
+
+  // Equal tags have equal partial tags. This holds for every pair of values,
+  // so assuming it removes no behaviour. The miss proof is given it because
+  // it would otherwise have to find it through the folding XORs, which took
+  // past the limit.
+  always_comb begin
+    for (int unsigned k = 0; k < NODES && CHECK == 5; k++) begin
+      for (int unsigned s = 0; s < SLOTS_PER_NODE; s++) begin
+        if (chain_data[k].entry[s].tag == op.tag) begin
+          assume (partial_tag(chain_data[k].entry[s].tag) == partial_tag(op.tag));
+        end
+        if (walk.data[k].entry[s].tag == op.tag) begin
+          assume (partial_tag(walk.data[k].entry[s].tag) == partial_tag(op.tag));
+        end
+      end
+    end
+  end
+
+  // Comparisons with the watched tag, given the same way: transitivity of
+  // equality, which holds for all values, and the walked copies of the
+  // chain's tags, which the walker assumption implies
+  always_comb begin
+    if (WATCH != 0) begin
+      for (int unsigned p = 0; p < POSITIONS; p++) begin
+        if (pre_entry[p].tag == watched_tag && op.tag == watched_tag) begin
+          assume (pre_entry[p].tag == op.tag);
+        end
+      end
+      if (op.walked) begin
+        for (int unsigned k = 0; k < NODES; k++) begin
+          for (int unsigned s = 0; s < SLOTS_PER_NODE; s++) begin
+            if (32'(k) < 32'(walk.count)) begin
+              assume ((walk.data[k].entry[s].tag == watched_tag) ==
+                      (chain_data[k].entry[s].tag == watched_tag));
+            end
+          end
+        end
+      end
+    end
   end
 
   // Split the passes into cases that are proved one by one
@@ -230,6 +336,11 @@ module zf_tag_write_formal
       for (int unsigned k = 0; k < NODES; k++) begin
         if (32'(k) < 32'(walk.count)) begin
           assume (walk.node[k] == chain_node[k] && walk.data[k] == chain_data[k]);
+          // Implied by the line above, and given to the miss proof so that no
+          // tag is compared bit by bit
+          for (int unsigned s = 0; s < SLOTS_PER_NODE && CHECK == 5; s++) begin
+            assume ((walk.data[k].entry[s].tag == op.tag) == (chain_data[k].entry[s].tag == op.tag));
+          end
         end
       end
     end
@@ -384,7 +495,12 @@ module zf_tag_write_formal
     if (CHECK == 0 || CHECK == 1) begin
       chain_kept : assert (chain_ok(post_row, post_node, post_data, post_known, op.set));
     end
-    if (CHECK == 0 || CHECK == 2) one_tag_kept : assert (one_tag_ok(post_row, post_data));
+    if ((CHECK == 0 || CHECK == 2) && WATCH == 0) begin
+      one_tag_kept : assert (one_tag_ok(post_row, post_data));
+    end
+    if ((CHECK == 0 || CHECK == 2) && WATCH != 0) begin
+      watched_tag_once : assert (tag_once(post_row, post_data, watched_tag));
+    end
     if (CHECK == 0 || CHECK == 3) begin
       node_write_own : assert (!node_write || node_write_owned);
       node_free_own : assert (!node_free_valid || free_owned);
