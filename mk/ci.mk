@@ -7,7 +7,8 @@ CI_DIR := $(BUILD)/ci
 # 1,500 s on a machine loaded four times over, so the builds have 2,400 s.
 CI_LIMIT ?= 4800
 CI_STEP_LIMIT ?= 900
-CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 test-top:3300 test-top-full:2400 \
+CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 top-tests-plain-c-bin:2400 \
+  top-tests-plain-u-bin:2400 test-top:3300 test-top-full:2400 \
   test-mutants:2400 test-top-sim:1500 lint-verilator:1200 formal-slice:4200 formal-codec:1800
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 
@@ -30,7 +31,7 @@ $(SIM_PARTS): sim-part-%:
 
 # Builds shared by several checks, then the checks, longest chains first.
 # Make starts the steps in this order as job slots come free.
-CI_BUILDS := top-tests-c-bin top-tests-u-bin
+CI_BUILDS := top-tests-plain-u-bin top-tests-u-bin top-tests-c-bin top-tests-plain-c-bin
 CI_FIRST := test-top coverage-report formal-slice test-top-smoke test-top-full test-mutants \
   test-top-sim lint-verilator
 CI_TARGETS := $(CI_FIRST) $(filter-out $(CI_FIRST) test-sim,$(TEST_TARGETS)) \
@@ -41,15 +42,15 @@ CI_STEPS := $(addprefix ci-step-,$(CI_BUILDS) $(CI_TARGETS))
 
 .PHONY: ci ci-run $(CI_STEPS)
 
-# The suite and the smoke test run on the shared builds. The other builds of
-# the slice wait for these, which head the longest chain. The planted faults
-# wait for the unit tests, so that the copies find the unchanged files of each
-# testbench in the compiler cache.
-ci-step-test-top: $(filter ci-step-top-tests-c-bin ci-step-top-tests-u-bin,$(CI_STEPS))
+# The suite and the smoke test run on the shared builds. The suite needs all
+# four, the builds with coverage and those of the two traffic cases. The other
+# builds of the slice wait for these, which head the longest chain. The
+# planted faults wait for the unit tests, so that the copies find the
+# unchanged files of each testbench in the compiler cache.
+ci-step-test-top: $(filter $(addprefix ci-step-,$(CI_BUILDS)),$(CI_STEPS))
 ci-step-test-top-smoke: $(filter ci-step-top-tests-c-bin,$(CI_STEPS))
 ci-step-coverage-report: $(filter ci-step-test-top,$(CI_STEPS))
-ci-step-test-top-full ci-step-test-top-sim: | \
-  $(filter ci-step-top-tests-c-bin ci-step-top-tests-u-bin,$(CI_STEPS))
+ci-step-test-top-full ci-step-test-top-sim: | $(filter $(addprefix ci-step-,$(CI_BUILDS)),$(CI_STEPS))
 ci-step-test-mutants: | $(filter $(addprefix ci-step-,$(filter-out test-top%,$(TEST_TARGETS))),$(CI_STEPS))
 
 # A step runs one make target under its limit into its log and always

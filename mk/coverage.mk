@@ -10,7 +10,8 @@ COVERAGE_TARGET ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Cases that replay a recorded trace without building a model, and so write
-# no counts. Every other case must name its count file in its log.
+# no counts. The DRAM traffic cases run on builds without coverage (see
+# mk/top_tests.mk). Every other case must name its count file in its log.
 COVERAGE_NO_MODEL := c_pool_lockstep_checker u_pool_lockstep_checker
 
 .PHONY: coverage coverage-report
@@ -32,7 +33,7 @@ coverage-report:
 	@mkdir -p $(COVERAGE_BUILD)
 	@echo "coverage: reading the counts of the cases in $(TOP_TESTS_BUILD)/cases"
 	@scripts/coverage_report.py --check $(TOP_TESTS_BUILD)/cases $(COVERAGE_BUILD)/files.txt \
-	  --no-model $(COVERAGE_NO_MODEL)
+	  --no-model $(COVERAGE_NO_MODEL) --plain $(TOP_TESTS_PLAIN_CASES)
 	@echo "coverage: merging $$(wc -l < $(COVERAGE_BUILD)/files.txt) count files"
 	@xargs -a $(COVERAGE_BUILD)/files.txt $(VERILATOR_COVERAGE) --write $(COVERAGE_BUILD)/merged.dat \
 	  > $(COVERAGE_BUILD)/merge.log 2>&1 \

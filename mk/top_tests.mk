@@ -30,6 +30,23 @@ $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard d
 	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_TESTS_SETS),$(TOP_TESTS_EXTRA))
 	@echo $(TOP_TESTS_COVERAGE) > $(call TOP_TESTS_SETTING,$@)
 
+# The two DRAM traffic cases run on builds without coverage. Counting
+# doubled their CPU time, and u_dram_traffic passed its limit of 1,500 s on a
+# loaded machine. With coverage off every case runs on the coverage-free
+# builds above and these are not built.
+TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic
+comma := ,
+TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
+TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests
+TOP_TESTS_PLAIN_U_BIN := $(TOP_TESTS_PLAIN_BUILD)/u/zf_top_tests
+TOP_TESTS_PLAIN_VARIANTS := $(if $(filter 1,$(TOP_TESTS_COVERAGE)),plain-c plain-u)
+
+$(TOP_TESTS_PLAIN_C_BIN): $(TOP_RTL_C) $(TOP_TESTS_DEPS)
+	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_TESTS_SETS))
+
+$(TOP_TESTS_PLAIN_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS)
+	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_TESTS_SETS))
+
 # Verilator build of one variant in a single call, for front ends that take
 # Verilator's options and build on their own: file list, variant number, output
 define TOP_TESTS_VERILATE
@@ -44,15 +61,19 @@ define TOP_TESTS_VERILATE
 	  || { tail -40 $(dir $(3))build.log; exit 1; }
 endef
 
-.PHONY: top-tests-c-bin top-tests-u-bin test-top
+.PHONY: top-tests-c-bin top-tests-u-bin top-tests-plain-c-bin top-tests-plain-u-bin test-top
 top-tests-c-bin: $(TOP_TESTS_C_BIN)
 top-tests-u-bin: $(TOP_TESTS_U_BIN)
+top-tests-plain-c-bin: $(TOP_TESTS_PLAIN_C_BIN)
+top-tests-plain-u-bin: $(TOP_TESTS_PLAIN_U_BIN)
 
 # Every case runs in a process of its own, the cases of both variants in one
 # pool, the slowest first by their times on the last clean clone.
-# u_dram_traffic reads the reference figure that c_dram_traffic writes, so it
-# waits for that case and comes next in the order. A missing build or a case
-# that stops before its result line counts as failed.
+# u_dram_traffic compares its figure with the one that c_dram_traffic writes.
+# The two start together, and only the comparison at the end of
+# u_dram_traffic waits for the file, which the run deletes first so that no
+# figure of an earlier run is read. A missing build or a case that stops
+# before its result line counts as failed.
 TOP_TESTS_JOBS ?= $(JOBS)
 TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_tick_backlog u_store_line_after_data \
   u_heap_high_run_base u_pool_lockstep u_reset_write_read_back u_pending_victim_set_local \
@@ -61,7 +82,7 @@ TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_tick_ba
 # The two traffic cases run the mixed workload at its stated length, which
 # takes past the common limit on a loaded machine, so they have their own
 TOP_TESTS_LIMITS ?= c_dram_traffic:1500 u_dram_traffic:1500
-TOP_TESTS_ORDER := -a u_dram_traffic:c_dram_traffic $(addprefix -f ,$(TOP_TESTS_FIRST)) \
+TOP_TESTS_ORDER := $(addprefix -f ,$(TOP_TESTS_FIRST)) \
   $(addprefix -l ,$(TOP_TESTS_LIMITS))
 TOP_TESTS_RUN := scripts/run_cases.sh
 
@@ -75,11 +96,11 @@ test-top:
 	  echo "top: rtl/zf_slice_c.f does not exist"; \
 	  echo "FAIL: top_build"; echo "top: 0 passed, 1 failed"; exit 1; \
 	fi
-	@echo "top: building variants C and U at $(TOP_TESTS_SETS) sets"
+	@echo "top: building variants C and U at $(TOP_TESTS_SETS) sets$(if $(TOP_TESTS_PLAIN_VARIANTS),$(comma) with and without coverage)"
 	@$(MAKE) --no-print-directory -k $(TOP_MAKE_JOBS) \
-	  top-tests-build-c top-tests-build-u > $(TOP_TESTS_BUILD)/build.log 2>&1 \
+	  $(addprefix top-tests-build-,c u $(TOP_TESTS_PLAIN_VARIANTS)) > $(TOP_TESTS_BUILD)/build.log 2>&1 \
 	  || tail -60 $(TOP_TESTS_BUILD)/build.log
-	@areas=""; failed=0; \
+	@areas=""; plain=""; failed=0; \
 	for variant in c u; do \
 	  if $(MAKE) --no-print-directory -q top-tests-$$variant-bin 2>/dev/null; then \
 	    areas="$$areas top_$$variant:$(TOP_TESTS_BUILD)/$$variant/zf_top_tests"; \
@@ -87,13 +108,22 @@ test-top:
 	    echo "FAIL: top_build_$$variant"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
+	for variant in $(TOP_TESTS_PLAIN_VARIANTS); do \
+	  if $(MAKE) --no-print-directory -q top-tests-$$variant-bin 2>/dev/null; then \
+	    for name in $(TOP_TESTS_PLAIN_CASES); do \
+	      [[ $$name == $${variant#plain-}_* ]] && plain="$$plain -b $$name:$(TOP_TESTS_PLAIN_BUILD)/$${variant#plain-}/zf_top_tests"; \
+	    done; \
+	  else \
+	    echo "FAIL: top_build_$$variant"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
 	echo "top: running the cases of$${areas:- no variant}"; \
-	rm -rf $(TOP_TESTS_BUILD)/cases $(COVERAGE_DATA) $(TOP_TESTS_BUILD)/dram_reference_c.txt; \
+	rm -rf $(TOP_TESTS_BUILD)/cases $(COVERAGE_DATA) $(TOP_TESTS_BUILD)/dram_reference_c.txt*; \
 	mkdir -p $(COVERAGE_DATA); \
 	if [ -n "$$areas" ]; then \
 	  ZF_TOP_OUT=$(TOP_TESTS_BUILD) $(if $(filter 1,$(TOP_TESTS_COVERAGE)),ZF_COVERAGE_DIR=$(abspath $(COVERAGE_DATA))) \
 	  $(TOP_TESTS_RUN) $(TOP_TESTS_BUILD)/cases $(TOP_TESTS_JOBS) \
-	    $(TOP_TESTS_TIMEOUT) $(TOP_TESTS_ORDER) $$areas -- $(TOP_TESTS_ARGS) \
+	    $(TOP_TESTS_TIMEOUT) $(TOP_TESTS_ORDER) $$plain $$areas -- $(TOP_TESTS_ARGS) \
 	    2>&1 | tee $(TOP_TESTS_BUILD)/run.log; \
 	fi; \
 	passed=0; \

@@ -115,7 +115,7 @@ def case_data(folder):
     return files
 
 
-def check_data(folder, no_model, listing):
+def check_data(folder, no_model, plain, listing):
     """Fail every case without a readable count file, then list the files"""
     files = case_data(folder)
     failed = 0
@@ -128,6 +128,9 @@ def check_data(folder, no_model, listing):
         if not paths:
             if name in no_model:
                 say(f"{name} builds no model and writes no counts")
+                continue
+            if name in plain:
+                say(f"{name} runs on a build without coverage and writes no counts")
                 continue
             print(f"FAIL: coverage_data_{name} (its log names no count file)")
             failed += 1
@@ -163,6 +166,8 @@ def main():
                         help="check the count files named in the case logs and list them")
     parser.add_argument("--no-model", nargs="*", default=[],
                         help="cases that build no model and so write no counts")
+    parser.add_argument("--plain", nargs="*", default=[],
+                        help="cases that run on builds without coverage")
     parser.add_argument("--info")
     parser.add_argument("--data")
     parser.add_argument("--target", type=float, default=90.0)
@@ -173,7 +178,7 @@ def main():
         say(f"{kept} line and branch points of the design kept")
         return 0 if kept else 1
     if args.check:
-        return check_data(args.check[0], set(args.no_model), args.check[1])
+        return check_data(args.check[0], set(args.no_model), set(args.plain), args.check[1])
     if not (args.info and args.data):
         parser.error("--info and --data are needed for the report")
 

@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Run the cases of one or more test programs in parallel
 # Usage: run_cases.sh LOGDIR JOBS TIMEOUT [-f CASE]... [-a CASE:BEFORE]...
-#          [-l CASE:TIMEOUT]... [-o CASE]... [-x CASE]... AREA:BINARY... [-- ARG...]
+#          [-l CASE:TIMEOUT]... [-b CASE:BINARY]... [-o CASE]... [-x CASE]...
+#          AREA:BINARY... [-- ARG...]
 #    or: run_cases.sh BINARY AREA LOGDIR JOBS TIMEOUT [-x CASE]... [-o CASE]... [ARG]...
 #
 # Every case becomes a rule of a makefile written into LOGDIR, and make runs
 # them. Under a calling make the cases take their slots from its jobserver,
-# otherwise make runs JOBS at a time.
+# otherwise make runs JOBS at a time. -b runs a case of an area on another
+# build of the same program, and the case still counts under its area.
 set -u
 script=$(cd "$(dirname "$0")" && pwd)/$(basename "$0")
 
@@ -70,12 +72,14 @@ declare -A limit_of
 only=" "
 skip=" "
 declare -A after
+declare -A build_of
 areas=()
 while (($#)); do
   case $1 in
     -f) first+=("$2"); shift 2 ;;
     -a) after[${2%%:*}]=${2#*:}; shift 2 ;;
     -l) limit_of[${2%%:*}]=${2#*:}; shift 2 ;;
+    -b) build_of[${2%%:*}]=${2#*:}; shift 2 ;;
     -o) only+="$2 "; shift 2 ;;
     -x) skip+="$2 "; shift 2 ;;
     --) shift; break ;;
@@ -108,6 +112,14 @@ for entry in "${areas[@]}"; do
     echo "$area: 0 passed, 1 failed"
     status=1
   fi
+done
+
+# Cases that run on another build of their program
+for name in "${!build_of[@]}"; do
+  [[ -n ${binary_of[$name]:-} ]] || continue
+  binary=${build_of[$name]}
+  binary_of[$name]=$(cd "$(dirname "$binary")" && pwd)/$(basename "$binary")
+  echo "cases: $name runs on $binary"
 done
 
 # Start the named long cases first, then the rest in list order

@@ -2,10 +2,12 @@
 
 #include <algorithm>
 #include <array>
+#include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
+#include <thread>
 
 #include "Vzf_slice__Syms.h"
 #include "zf_slice_model.h"
@@ -266,6 +268,9 @@ void decompression_share(TestContext& context) {
   rig.finish();
 }
 
+// Longest wait of the variant U traffic case for the variant C figure
+constexpr unsigned kReferenceWaitSeconds = 1200;
+
 // DRAM read bytes per upstream read on the mixed workload: variant C without
 // compression is the reference, variant U the measured build. The footprint is
 // eight arrays as stated, and below full size the windows shrink with the array.
@@ -351,11 +356,28 @@ void dram_traffic(TestContext& context) {
   const std::string reference_file = output_dir() + "/dram_reference_c.txt";
   if (!kVariantU) {
     print_figure("dram_read_bytes_per_read_c_uncompressed", per_read, "reference for variant U");
-    std::ofstream out(reference_file);
-    out << per_read << "\n";
-    context.require(bool(out), "reference figure written to " + reference_file);
+    // Write under another name and rename, so that a waiting variant U case
+    // never reads a partly written figure
+    const std::string partial_file = reference_file + ".part";
+    bool written = false;
+    {
+      std::ofstream out(partial_file);
+      out << per_read << "\n";
+      written = bool(out);
+    }
+    written = written && std::rename(partial_file.c_str(), reference_file.c_str()) == 0;
+    context.require(written, "reference figure written to " + reference_file);
   } else {
     print_figure("dram_read_bytes_per_read_u", per_read, "numerator of the ratio");
+    // Wait for the variant C case, which runs at the same time in the suite
+    unsigned waited = 0;
+    while (!std::ifstream(reference_file) && waited < kReferenceWaitSeconds) {
+      if (waited == 0) std::printf("  waiting for %s\n", reference_file.c_str());
+      std::fflush(stdout);
+      std::this_thread::sleep_for(std::chrono::seconds(1));
+      ++waited;
+    }
+    if (waited) std::printf("  waited %u s for the variant C reference figure\n", waited);
     std::ifstream in(reference_file);
     double reference = 0;
     in >> reference;
