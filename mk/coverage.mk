@@ -10,8 +10,8 @@ COVERAGE_TARGET ?= 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
 # Cases that replay a recorded trace without building a model, and so write
-# no counts. The DRAM traffic cases run on builds without coverage (see
-# mk/top_tests.mk). Every other case must name its count file in its log.
+# no counts. The DRAM traffic cases and c_idle_power run on builds without
+# coverage (see mk/top_tests.mk). Every other case must name its count file in its log.
 COVERAGE_NO_MODEL := c_pool_lockstep_checker u_pool_lockstep_checker
 
 .PHONY: coverage coverage-report

@@ -107,11 +107,21 @@ WRITTEN = re.compile(r"coverage written to (\S+)")
 
 
 def case_data(folder):
-    """Count files named in the log of every case of the run, by case"""
+    """Count files named in the log of every case of the run, by case. The
+    cases come from the run's own makefile, so a case without a log is
+    missing, not skipped. None when the run left no makefile."""
+    makefile = Path(folder) / "cases.mk"
+    if not makefile.is_file():
+        return None
+    names = []
+    for text in makefile.read_text().splitlines():
+        if text.startswith("all:"):
+            names = [Path(target).stem for target in text[4:].split()]
     files = {}
-    for log in sorted(Path(folder).glob("*.log")):
-        text = log.read_text(errors="replace")
-        files[log.stem] = [Path(path) for path in WRITTEN.findall(text)]
+    for name in names:
+        log = Path(folder) / f"{name}.log"
+        text = log.read_text(errors="replace") if log.is_file() else None
+        files[name] = None if text is None else [Path(path) for path in WRITTEN.findall(text)]
     return files
 
 
@@ -121,10 +131,16 @@ def check_data(folder, no_model, plain, listing):
     failed = 0
     bad = set()
     if not files:
-        say(f"no case log in {folder}")
+        say(f"no case list in {folder}")
         print("FAIL: coverage_data (no case of the suite ran)")
+        files = {}
         failed += 1
     for name, paths in files.items():
+        if paths is None:
+            print(f"FAIL: coverage_data_{name} (no log)")
+            failed += 1
+            bad.add(name)
+            continue
         if not paths:
             if name in no_model:
                 say(f"{name} builds no model and writes no counts")
@@ -147,11 +163,11 @@ def check_data(folder, no_model, plain, listing):
                 print(f"FAIL: coverage_data_{name} ({path} is missing or holds no point)")
                 failed += 1
                 bad.add(name)
-    named = sum(len(paths) for paths in files.values())
+    named = sum(len(paths or []) for paths in files.values())
     say(f"{named} count files from {len(files)} cases, {len(bad)} cases without usable data")
     with open(listing, "w") as out:
         for paths in files.values():
-            out.writelines(f"{path}\n" for path in paths)
+            out.writelines(f"{path}\n" for path in paths or [])
     if failed:
         print(f"coverage: 0 passed, {failed} failed")
         return 1
