@@ -18,7 +18,7 @@ top-level suite. The table lists every test target with the result of its
 last run.
 Each target prints ``FAIL: <case>`` for a failed case and ends with
 ``<area>: N passed, M failed``. ``make test`` runs every target of the table
-except the last four, and ``make <target>`` runs one.
+except the last five, and ``make <target>`` runs one.
 
 .. list-table:: Test targets
    :header-rows: 1
@@ -204,6 +204,10 @@ except the last four, and ``make <target>`` runs one.
        error cases are not run there, because they fail at once without the
        symbol table
      - 7 passed, 0 failed
+   * - ``coverage-report``
+     - Line and branch coverage of the RTL from the counts of the last
+       ``test-top`` run, against 90 % of the slice (see Measuring coverage)
+     - 2 passed, 0 failed (98.0 % of lines, 96.9 % of branches)
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
        the round trip over two reduced block spaces (depth 35)
@@ -213,9 +217,9 @@ except the last four, and ``make <target>`` runs one.
        one-tag and node rules of the tag write stage, at 8 sets (see Slice
        invariant proofs)
      - ownership of free stacks and link nodes proved by induction,
-       allocator bounded at depth 7, chain and node moves of the write
-       stage proved for one step, covers reached; one-tag and miss tasks
-       undecided (see Slice invariant proofs)
+       allocator bounded at depth 7, chain, node moves and miss rule of the
+       write stage proved for one step, covers reached; the two one-tag
+       tasks undecided (see Slice invariant proofs)
    * - ``model``
      - The seven runs of the Ordering models
      - no error found in any run
@@ -241,8 +245,8 @@ testbench. All three were fixed.
 
    * - Item
      - Status
-   * - Coverage, and the formal proofs of the pools, the write-back table
-       and request ordering
+   * - The formal proofs of the pools, the write-back table and request
+       ordering
      - not yet written
 
 Harness
@@ -840,35 +844,118 @@ reason, and every cover point below. Each cover point is written as an SVA
 Measuring coverage
 ------------------
 
-``make coverage`` builds the top-level test programs of both variants at 128
-sets with Verilator's line and branch coverage and the checkers' cover
-points, runs the whole top-level suite on them and merges the counts of
-every case with ``verilator_coverage``. Each model writes its counts from a
-``final`` block bound into the slice, so a case that is stopped by its
-wall-clock limit (``COVERAGE_TIMEOUT``, 1,200 s) gives no counts, and the
-report names it. The report gives line and branch coverage per unit (the
-folders under ``rtl``) and for the slice, the least covered files with the
-lines that were never reached, and the cover points never hit. Checkers and
-bind files are left out of the figures. In Verilator's terms a branch is an
-``if`` or ``else`` arm or an arm of a conditional operator, and each arm of a
-``case`` counts as a line. The target fails when the slice misses 90 % of its
-lines or branches, and also when a build, the tool or the data is missing.
+The builds of the top-level suite count Verilator's line and branch coverage
+and the checkers' cover points, so one run of the suite gives both the test
+results and the coverage. Three cases are the exception and run on builds
+without coverage (``build/top_tests_plain``). Counting doubles the CPU time
+of the two DRAM traffic cases and pushed ``u_dram_traffic`` past its limit
+(see the table below). ``c_idle_power`` compares the whole state of the model
+between idle cycles, and the coverage counters are part of that state, so on
+a coverage build it fails with every idle cycle changed. Each model writes its counts from a ``final`` block
+bound into the slice, into ``build/top_tests/coverage``, and the case names
+the file in its log. ``make coverage-report`` reads the counts of the last
+``make test-top`` run, and ``make coverage`` runs the suite and then the
+report. In ``make ci`` the report is a step of its own that waits for
+``test-top``. A suite build made with ``TOP_TESTS_COVERAGE=0`` counts nothing
+and runs faster, which suits cases run by hand. A binary built with the other
+setting is rebuilt.
 
-The outputs are in ``build/coverage``: ``report.txt``, the merged counts
-(``merged.dat``, and ``design.dat`` and ``design.info`` with the design's
-points alone) and the sources annotated with their counts in
-``annotated``, where ``%`` marks a line that was never reached and ``~`` a
-line with a branch that was never taken.
+The report checks the counts case by case before it merges them with
+``verilator_coverage``, taking the cases from the suite run's own list. It
+fails when the tool is missing, when a case of the run has no log, when the
+log of a case names no count file, when a named file is missing or holds no count,
+when the merge fails, and when the slice misses 90 % of its lines or
+branches. A case stopped by its wall-clock limit writes no counts, so it
+fails in the report as well as in the suite. The two ``pool_lockstep_checker``
+cases replay a recorded trace without building a model, and together with
+the three cases on builds without coverage they are the only cases allowed
+to write none
+(``COVERAGE_NO_MODEL`` and ``TOP_TESTS_PLAIN_CASES``).
 
-The first run, on both variants at 128 sets, was cut after 16 minutes of
-cases on a shared machine: 85 of the 92 cases wrote their counts.
-``c_dram_traffic``, ``u_whole_clean_compare``, ``u_reset_write_read_back`` and
-``u_store_line_after_data`` were still running, both ``pool_lockstep_checker``
-cases replay a recorded trace without building a model, and ``u_dram_traffic``, which waits for
-``c_dram_traffic``, had not started. The merge, the annotation and the report were run by
-hand on those counts, with the commands of the target.
+.. list-table:: Cost of coverage on the traffic cases, on a machine shared
+   with other work at a load average of 20 to 30 on 8 cores
+   :header-rows: 1
+   :widths: 30 25 25 20
 
-.. list-table:: Coverage of the top-level suite, first run (85 of 92 cases)
+   * - Case and build
+     - Wall-clock (s)
+     - CPU (s)
+     - Limit (s)
+   * - ``c_dram_traffic`` without coverage, alone
+     - 350
+     - 173
+     - 1,500
+   * - ``c_dram_traffic`` with coverage, alone
+     - 494
+     - 355
+     - 1,500
+   * - ``u_dram_traffic`` with coverage, alone
+     - 1,266
+     - 900
+     - 1,500
+   * - ``c_dram_traffic`` with coverage, in the suite
+     - 1,331
+     -
+     - 1,500
+   * - ``u_dram_traffic`` with coverage, in the suite
+     - timed out at 1,500
+     -
+     - 1,500
+   * - ``c_dram_traffic`` without coverage, in the suite
+     - 630
+     -
+     - 1,500
+   * - ``u_dram_traffic`` without coverage, in the suite
+     - timed out at 1,500, with 81,920 of its 131,072 measured requests
+       done
+     -
+     - 1,500
+
+The suite runs were made at the higher load, and there even the build
+without coverage did not finish ``u_dram_traffic`` in its limit, so the
+choice rests on the CPU times. In the last clean-clone run of ``make ci``
+(see Continuous integration) ``u_dram_traffic`` took 497 s without coverage, and twice its CPU time would
+leave it close to its limit on a loaded machine. The cost is a build of each variant without coverage, which ``make ci``
+runs beside the two coverage builds. The figures of the report leave out
+what only these three cases reach.
+
+The report gives line and branch coverage per unit (the folders under
+``rtl``) and for the slice, the least covered files with the lines that were
+never reached, and the cover points never hit. In Verilator's terms a branch
+is an ``if`` or ``else`` arm or an arm of a conditional operator, and each
+arm of a ``case`` counts as a line. Verilator counts statements inside
+procedural blocks and the arms of conditional operators, so a continuous
+assignment without a conditional operator has no point, and the figures are
+above those of a tool that counts every line.
+
+.. list-table:: Files left out of the figures
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Files
+     - Reason
+   * - Checkers and bind files under ``rtl`` (names ending in ``_checker``,
+       ``_bind`` or ``_binds``)
+     - Assertions and cover points bound into the design for simulation.
+       They are not synthesized, and their cover points are reported apart.
+   * - Everything outside ``rtl`` (the macro models in ``dv/macros``, the
+       probes and the coverage dump)
+     - Simulation models and test code, not the design
+
+The outputs are in ``build/coverage``: ``report.txt``, ``files.txt`` with the
+count files that were merged, the merged counts (``merged.dat``, and
+``design.dat`` and ``design.info`` with the design's points alone) and the
+sources annotated with their counts in ``annotated``, where ``%`` marks a
+line that was never reached and ``~`` a line with a branch that was never
+taken.
+
+The last run read the counts of a ``make test-top`` run of both variants at
+128 sets (88 of 96 cases passed, the eight failures all known): 91 count
+files from the 96 cases, none missing. 20 of the checkers' 22 cover points
+were hit. ``error_seen`` in the decompressor checker and ``fifo_full_seen``
+in the control checker were not.
+
+.. list-table:: Coverage of the top-level suite (``make coverage-report``)
    :header-rows: 1
    :widths: 30 35 35
 
@@ -876,29 +963,29 @@ hand on those counts, with the commands of the target.
      - Lines (%)
      - Branches (%)
    * - ``mem_store``
-     - 96.5
-     - 93.9
-   * - ``miss``
-     - 97.1
-     - 94.6
+     - 96.7
+     - 94.3
    * - ``tag_pipe``
+     - 97.3
      - 97.2
-     - 97.0
+   * - ``miss``
+     - 97.6
+     - 95.6
    * - ``repl``
-     - 97.8
-     - 97.8
-   * - ``recomp``
-     - 98.7
-     - 98.4
+     - 98.0
+     - 97.2
    * - ``ctrl``
-     - 99.2
+     - 99.0
      - 97.9
+   * - ``recomp``
+     - 99.1
+     - 99.2
    * - ``data_array``
      - 99.3
-     - 94.9
+     - 93.7
    * - ``up_port``
-     - 99.5
-     - 99.0
+     - 99.6
+     - 98.6
    * - ``alloc``
      - 99.7
      - 98.4
@@ -909,20 +996,12 @@ hand on those counts, with the commands of the target.
      - 100.0
      - 100.0
    * - Slice
-     - 97.8 (5,534 of 5,659)
-     - 96.7 (2,854 of 2,951)
+     - 98.0 (5,849 of 5,971)
+     - 96.9 (3,014 of 3,111)
 
-The least covered files were ``zf_miss_finish.sv`` (80 % of its lines),
-``zf_mem_store_runs.sv`` (81 %), ``zf_repl_seq.sv`` and
-``zf_mem_store_heapq.sv`` (94 %) and ``zf_tag_pipe_write.sv`` (94 %). Of the
-checkers' 20 cover points, 19 were hit. Verilator counts statements inside
-procedural blocks and the arms of conditional operators, so a continuous
-assignment without a conditional operator has no point, and the figures are
-above those of a tool that counts every line.
-
-``make coverage`` is not part of ``make ci`` yet. It joins once every unit
-runs at the top level, because until then the top-level suite cannot reach
-the figure.
+The least covered files were ``zf_miss_finish.sv`` (78 % of its lines),
+``zf_mem_store_runs.sv`` (81 %), ``zf_mem_store_heapq.sv`` (94 %),
+``zf_tag_pipe_write.sv`` (94 %) and ``zf_repl_seq.sv`` (95 %).
 
 Targets
 =======
@@ -1028,9 +1107,14 @@ Slice invariant proofs
 folder under ``build/formal`` with its log beside it. You can run one of them
 with ``make slice-proof-NAME``. A proof passes only when SymbiYosys ends in
 PASS. A failure, an undecided induction, an error or a time-out fails the
-target, and ``SLICE_PROOF_LIMIT`` (3,600 s by default) bounds each proof on
-top of the limit in its own file. ``SLICE_PROOF_JOBS`` proofs run at once (2
-by default). Every proof is built with
+proof, and ``SLICE_PROOF_LIMIT`` (3,600 s by default) bounds each proof on
+top of the limit in its own file. Every proof runs even when another fails,
+and the target ends with a ``FAIL:`` line for each proof that did not pass,
+naming how it ended, and the line ``formal-slice: N passed, M failed``. A
+proof named in ``dv/known_failures.txt`` is then counted as a known failure,
+as a test case is. Started by hand, ``SLICE_PROOF_JOBS`` proofs run at once
+(2 by default). In ``make ci`` the proofs take their slots from the run's
+job slots. Every proof is built with
 ``ZF_NUM_SETS`` = 8, the smallest size the shared package elaborates at,
 because the set-row index of the tag banks is empty at 4 sets.
 
@@ -1047,12 +1131,46 @@ words in the stack RAM). The whole allocator did not: induction at depths 2
 and 3 ran for over 30 minutes without an answer, so its proof is bounded, on
 a build with the fence and staging ring cut to four entries. Depth 7 holds
 the reset and one full round trip of a segment, which its cover task
-reaches. The one-tag and miss properties over all passes at once ran for 50
-and 45 minutes without an answer, so each runs as two tasks that split the
-passes between them. Those four tasks have not been decided either: the
-one-tag tasks timed out after 50 minutes, and the miss tasks were stopped
-after 44 minutes so that no more than two solvers ran on the shared machine.
-``make formal-slice`` therefore fails on them until they are decided.
+reaches.
+
+The one-tag and miss properties over all passes at once ran for 50 and 45
+minutes without an answer, so each runs as two tasks that split the passes
+between them, and the split tasks did not decide within 44 to 50 minutes
+either. In a trial with the SAT solver of Yosys and the tags of the miss
+tasks held to 8 bits, where the partial tag is the tag itself, both decided
+in seconds, and with 16 bits one did not decide within two minutes. The
+solver's time went into finding through the folding XORs that equal tags
+have equal partial tags. The harness now gives
+the solver such facts as assumptions. Each of them holds for every value or
+follows from the other assumptions, so none removes a behaviour:
+
+* Equal tags have equal partial tags, for the lookup's tag against every
+  chained entry of the set and every walked entry.
+* A walked entry holds the lookup's tag exactly when the chain's own copy of
+  that entry does, because the walker hands over the chain as it is.
+* For the one-tag tasks, an entry and the lookup's tag that both equal the
+  watched tag are equal, and a walked entry holds the watched tag exactly
+  when the chain's copy does.
+
+The miss tasks also assume only the header mirror of the set invariants
+(length bound, chain valid bits and partial tags), which is weaker than the
+whole set of invariants and so leaves the proof valid for every set that
+keeps them. Both miss tasks now pass in under two minutes.
+
+The one-tag tasks watch one tag, chosen freely by the solver, and assert that
+at most one valid entry of the set holds it after the pass. Because the
+watched tag is free, this covers every tag, and it needs 32 comparisons
+instead of one for every pair of entries. Before the pass only the watched
+tag is assumed to be held once, which is weaker than the rule for every tag.
+The install task holds the operation kind at install, so that synthesis
+drops the logic of the other kinds before the solver starts (in a trial
+with another form of the rule this halved the solver's variables). Both
+one-tag tasks were still undecided at their limit:
+``tag_write_one_tag_install`` at the 3,000 s limit of its file with the
+machine at a load average of about 25, and ``tag_write_one_tag_other`` at
+a limit of 2,400 s set for that run. ``make formal-slice`` therefore fails on them, and they
+are listed in ``dv/known_failures.txt`` so that ``make ci`` counts them as
+known failures.
 
 .. list-table::
    :header-rows: 1
@@ -1094,13 +1212,17 @@ after 44 minutes so that no more than two solvers ran on the shared machine.
        the set's own link bank, each holding the set, no node twice, at most
        eight. The row's valid bits and partial tags mirror the node entries
        and are clear behind the chain.
-     - pass, 35 min
+     - pass, 35 min; undecided at the 3,000 s limit of its file in a rerun
+       after the harness changes above, which leave its assumptions and
+       assertion as they were, with the machine at a load average of about
+       30
    * - ``tag_write_one_tag_install``, ``tag_write_one_tag_other``
      - ``zf_tag_pipe_write``
-     - one step, installs and all other passes apart
+     - one step, installs and all other passes apart, one watched tag
      - No two valid entries of the set, primary or chained, hold the same
        tag.
-     - undecided, both timed out after 50 minutes
+     - undecided, 3,000 s and 2,400 s in the watched form (50 minutes
+       each in the earlier form)
    * - ``tag_write_node_moves``
      - ``zf_tag_pipe_write``
      - one step
@@ -1119,7 +1241,7 @@ after 44 minutes so that no more than two solvers ran on the shared machine.
      - one step, walked lookups and the others apart
      - A lookup that opens a miss names a block that is in no entry of the
        set.
-     - undecided, both stopped after 44 minutes without an answer
+     - pass, 82 s and 90 s
    * - ``alloc_stack_covers``, ``alloc_own_covers``, ``tag_write_covers``
      - as above
      - cover, depths 30, 7 and 1
@@ -1167,7 +1289,10 @@ Planted faults, each in a copy of the tree, show that the proofs can fail. A
 stack that spills to the wrong RAM row fails the stack proof (a
 counterexample at step 7 of a bounded run, and an undecided induction), and
 a write stage that frees the head node when it unlinks a later one fails
-``tag_write_node_moves``.
+``tag_write_node_moves``. A write stage that looks for partial matches
+behind the walked nodes with ``!=`` in place of ``==`` fails
+``tag_write_miss_walked`` with a counterexample, which shows that the facts
+given to the miss proofs leave them able to fail.
 
 The proofs do not cover the walker and issue stage themselves, the ordering
 of set RAM reads and writes across the pipeline stages (checked in
@@ -1586,10 +1711,13 @@ Continuous integration
 ``.ci/run`` installs the packages the build uses (the compiler cache among
 them), checks that the tools are installed and runs ``make ci`` with one job
 slot per core. Every check of the run is a make rule of its own, called a
-step: each test target, the two lint runs, every elaboration build, every
-simulator testbench and the planted faults, and also the variant C and U
-builds of the top-level suite, which ``test-top`` and ``test-top-smoke``
-share. One make process schedules all steps through its jobserver, and every
+step: each test target, the coverage report, the codec and slice proofs, the
+two lint runs, every elaboration build, every simulator testbench and the
+planted faults, and also the four builds of the top-level suite: variants C
+and U with coverage, which ``test-top`` and ``test-top-smoke`` share, and
+both variants without coverage for the traffic cases and ``c_idle_power``.
+``coverage-report`` reads the counts of the suite's own run and waits for
+``test-top``. One make process schedules all steps through its jobserver, and every
 make below a step takes its slots from the same pool. Inside a step the work
 is split the same way. ``scripts/run_cases.sh`` writes one make rule per case
 of the top-level suite, ``scripts/mutants.py run`` writes one per planted
@@ -1603,18 +1731,27 @@ a failed step never stops the others. When every step has ended,
 ``scripts/run_tests.sh -r`` prints the logs in a fixed order, adds up the
 result lines, counts the cases of ``dv/known_failures.txt`` apart and ends
 with the start and end of every step, its wall-clock and CPU time and the
-line ``total: N passed, M failed``. An elaboration build prints no result
-line, so its exit code counts as one passed or failed check. A shared build
+line ``total: N passed, M failed``. An elaboration build and
+``formal-codec`` print no result line, so the exit code of each counts as one
+passed or failed check. ``formal-slice`` prints a ``FAIL:`` line for every
+proof that did not pass, so a proof named in ``dv/known_failures.txt`` counts
+as a known failure like a test case. A shared build
 counts only when it failed. You can run a subset the same way, for example
 ``make ci CI_BUILDS= CI_TARGETS="test-regs test-model"``.
 
-Make starts the steps in a fixed order as slots come free, the two builds of
-the suite first, because the suite's cases are the longest chain. The other
-builds of the slice (``test-top-full`` and ``test-top-sim``) wait for these
-two, and the planted faults wait for the unit tests, so that the copies find
+Make starts the steps in a fixed order as slots come free, the four builds
+of the suite first, variant U without coverage ahead, because it leads to
+``u_dram_traffic``. Then come the suite, the coverage report and the slice
+proofs, whose longest proofs run for half an hour. The other builds of the
+slice (``test-top-full`` and ``test-top-sim``) wait for the four, and the
+planted faults wait for the unit tests, so that the copies find
 the unchanged files of every testbench in the compiler cache. The suite runs
-the cases of ``TOP_TESTS_FIRST`` first, longest first, and ``u_dram_traffic``
-starts only after ``c_dram_traffic`` has written its reference figure. The
+the cases of ``TOP_TESTS_FIRST`` first, longest first. ``c_dram_traffic`` and
+``u_dram_traffic`` start together, and only the comparison at the end of
+``u_dram_traffic`` waits, for at most 1,200 s, until ``c_dram_traffic`` has
+written its reference figure. The suite deletes the figure of an earlier run
+before it starts, and the figure is written under another name and then
+renamed, so the comparison never reads a stale or partly written one. The
 planted faults run at most ``MUTANTS_JOBS`` at once (half the slots), because
 each fault's testbench build runs a parallel compile of its own. For the same
 reason the lint runs, which start their builds on their own, run one build
@@ -1657,7 +1794,7 @@ environment and stops them.
    * - ``test-top-full``, ``test-mutants``
      - 2,400
      - ``CI_LIMITS``
-   * - Variant builds of the suite
+   * - Each of the four builds of the suite
      - 2,400
      - ``CI_LIMITS``
    * - ``test-top-sim``
@@ -1666,6 +1803,12 @@ environment and stops them.
    * - ``lint-verilator``
      - 1,200
      - ``CI_LIMITS``
+   * - ``formal-slice``, ``formal-codec``
+     - 4,200 and 1,800
+     - ``CI_LIMITS``
+   * - One slice invariant proof
+     - 3,600
+     - ``SLICE_PROOF_LIMIT``
    * - ``make ci`` as a whole
      - 4,800
      - ``CI_LIMIT``
@@ -1721,6 +1864,60 @@ time.
 An earlier run on a machine shared with other work, at a load average of
 about 20, took 2,934 s, and its disk ran full for some minutes, which failed
 four builds.
+
+Longest chain with coverage and the proofs
+------------------------------------------
+
+The run above predates coverage and the slice proofs in ``make ci``. No
+clean-clone run has been made since. The parts of the new longest chains were
+measured one by one in a work tree, on a machine shared with other work at a
+load average of 20 to 34 on 8 cores, so every figure is above what an idle
+machine gives.
+
+.. list-table:: Parts of the longest chains, measured apart
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Part
+     - Wall-clock (s)
+     - Note
+   * - Variant C build with coverage
+     - 510
+     - part of its objects in the compiler cache
+   * - Variant U build with coverage
+     - 879
+     -
+   * - Variant C build without coverage
+     - 1,220
+     - empty compiler cache
+   * - Variant U build without coverage
+     - 1,402
+     - empty compiler cache
+   * - ``c_dram_traffic``, build without coverage, in the suite
+     - 630
+     - started with ``u_dram_traffic``
+   * - ``u_dram_traffic``, build without coverage, in the suite
+     - over 1,500
+     - timed out at its limit
+   * - ``test-top`` with three cases at a time
+     - about 2,340
+     - 96 cases, builds already made
+   * - ``tag_write_chain``
+     - over 3,000
+     - undecided at the limit of its file
+   * - ``tag_write_one_tag_install``
+     - over 3,000
+     - undecided at the limit of its file
+
+Three changes shorten the chains. ``u_dram_traffic`` no longer waits for
+``c_dram_traffic`` to end, which took 295 s off the chain of the run above.
+The traffic cases run on builds without coverage, which keeps them at their
+earlier CPU time. Start-up code of the slice builds is compiled at ``-O0``
+(``TOP_OPT_SLOW``), because the coverage build's set-up function, a single
+function of several megabytes, was still compiling at ``-O1`` after 20
+minutes. The slice proofs now head the longest chain: ``tag_write_chain``
+and the two undecided one-tag tasks each run for half an hour or more, so
+``make ci`` cannot reach the aim of ten minutes while they are part of it.
 
 Token loss in the earlier runner
 --------------------------------
