@@ -59,7 +59,7 @@ Block diagram
        |   decompressor  |              zf_miss               |
        |   (to read      | 32 MSHRs, fill buffers, write-back |
        |    buffer and   | buffer and address table, second   |
-       |    fill buffer) | decompressor, U: second compressor |
+       |    fill buffer) | decompressor, U: two compressors   |
        |                 +------------------------------------+
        +----------------------------- | block transfers (0..4 segments)
          reservations, releases       v
@@ -101,7 +101,7 @@ Units and data flow
    * - Compressor
      - ``zf_compressor``
      - 16 bytes per cycle in, image and size out. One instance serves
-       recompression, and in variant U a second one serves write-backs
+       recompression, and in variant U two more serve write-backs
    * - Decompressor
      - ``zf_decompressor``
      - 32 bytes per cycle out, critical sector first. One instance on the
@@ -284,11 +284,19 @@ Replacement state
 -----------------
 
 The replacement engine keeps, per tag ID, a next link and a previous link
-(each a tag ID with its own code, in two RAMs of four banks selected by the
-tag ID's low two bits) and a state word {member, pool[1:0], referenced} with
-an (8,4) code. The member bit is set while the tag is in a pool, and a cleared
-word names no pool. A picked victim and a removed tag get a cleared word, so a
+(each with its own code, in two RAMs of four banks selected by the tag ID's
+low two bits) and a state word {member, pool[1:0], referenced} with an (8,4)
+code. The member bit is set while the tag is in a pool, and a cleared word
+names no pool. A picked victim and a removed tag get a cleared word, so a
 later operation on a tag that is in no pool never follows its stale links.
+
+Each pool has a 4-bit generation, which advances whenever the pool is cut at
+a damaged word (see Errors). Every append writes the previous link together
+with the generation of the pool it enters, even into an empty pool. A tag
+whose state word names a pool is listed in it when it is one of the IDs held
+behind the head, the tail, or carries the pool's current generation. A member
+lost behind a cut carries an older one. The generation wraps after 16 cuts of
+one pool, after which a member lost 16 cuts earlier is taken as listed again.
 
 The engine also keeps the tag bits of every tag ID with their own SECDED code,
 in two RAMs with one read and one write port each, selected by the tag ID's
@@ -338,9 +346,12 @@ word is a valid all-zero codeword, so a cleared RAM reads as clean.
    * - Pointer RAM
      - (22,16) per pointer
      - one pointer
-   * - Pool next and prev RAMs
+   * - Pool next RAM
      - (21,15)
      - one link
+   * - Pool prev RAM
+     - (25,19)
+     - {generation, link}
    * - Pool state RAM
      - (8,4)
      - {member, pool, referenced}
@@ -594,8 +605,8 @@ as two beats in consecutive cycles, so read targets of different MSHRs
 overlap. Write targets of up to four MSHRs are merged at once beside the reads:
 each reads its sector, the walker asks the upstream port's write buffer for the
 two beats of each write in turn, merges the beats as they return and writes the
-oldest merged sector back. A write target starts in preference to a read
-target when both could take the fill buffer's read port. Only one
+oldest merged sector back. When a write target and a read target both could
+take the fill buffer's read port, they take it in turns. Only one
 target of an MSHR is in the walker at a time, and it stays there until its last
 action is taken: a read until its answer is sent, a write until the merged
 sector is written back. Targets are therefore walked in acceptance order, and
@@ -613,12 +624,35 @@ fill buffer's read port before the walker, because it needs at most two reads
 in four cycles and the walker gets the other cycles.
 
 Write-back slots read their segments through port D at one per cycle in the
-order they were opened, and the next slot's reads follow the last read of the
-previous one. Complete slots send their write requests in turn. The W beats of
+order they were opened. In variant C one slot reads at a time, and the next
+slot's reads follow the last read of the previous one. In variant U the reads
+run in two lanes, each with its own write-back compressor. A slot takes a free
+lane in open order, a lane issues at most every other cycle, and two busy
+lanes take turns. The responses of two blocks therefore interleave, and each
+compressor takes its block at its own rate of half a segment per cycle. A raw
+block is copied into its slot as its compressor takes it. Each compressor
+finishes its blocks in the order they entered it, and the two write their
+images into an image buffer beside the slot buffer, one segment per cycle and
+a started image to its end. The W beats of an image are read from the image
+buffer, and all other blocks from the slot buffer. Two write-backs of one
+block are never in the slots at the same time, because the address table
+refuses the second (see Eviction and write-back), so the two compressors
+cannot reorder the writes of a block. Complete slots send their write
+requests in turn. The W beats of
 requested slots follow each other at one per cycle, so the next request can be
 taken while the previous block's beats are still being sent. The unit target
 of 32 bytes per cycle of write data is measured by ``make test-miss`` on
-streaming write-backs of raw blocks with DRAM at 58 cycles.
+streaming write-backs of raw blocks with DRAM at 58 cycles. In variant U the
+same test also streams raw blocks that compress to every size and measures
+32 bytes per cycle of raw blocks taken.
+
+The miss engine's datapath registers sit behind clock gates (``zf_clock_gate``)
+in five groups: the walker's read answers, the walker's write merges, the port
+B writer's sector staging, the write-back slots with their W beat register,
+and in variant U each write-back compressor with its hold register. A gate is
+open only in a cycle in which its group loads, and a compressor's gate also
+while it holds a block or a port D response waits. The fill buffer, the slot
+buffer and the image buffer are enabled only for a read or a write.
 
 An install that the tag pipeline replays is resent only after a retry event:
 the tag pipeline's install wake-up, an MSHR free, the end of a write-back's
@@ -631,7 +665,7 @@ MSHR match
 
 The tag pipeline matches every lookup against the MSHRs and the write-back
 address table. It reads the answer in its compare cycle, so the match has a
-fixed latency.
+fixed latency and no ready in either direction.
 
 .. list-table::
    :header-rows: 1
@@ -640,18 +674,16 @@ fixed latency.
    * - Signal
      - Rule
    * - ``query_valid``
-     - One query per cycle at most. The miss engine holds ``query_ready``
-       high.
+     - A strobe, at most one query per cycle. The miss engine takes every
+       query.
    * - ``query_resp_valid``
      - A strobe exactly three cycles after each query, never at another time
-   * - ``query_resp_ready``
-     - Held high by the tag pipeline. The answer cannot be stalled.
    * - ``query_resp``
      - Valid in the cycle of the strobe. The compare sees the MSHRs and table
        entries as they are in the cycle after the query.
 
-The interface checker asserts that both readies stay high and that the strobe
-comes exactly three cycles after each query and at no other time.
+The interface checker asserts that the answer comes exactly three cycles after
+each query and at no other time.
 
 Install
 -------
@@ -729,12 +761,25 @@ searches that its own reservation causes, and later ticks wait behind the
 search. Once started, a search runs to its end before any other operation
 continues.
 
-A reference reads only the tag's state word and writes it back with the bit
-set, so references follow each other at one per cycle. While references are
-in flight no other operation starts, because each one's state word is read
-before it is written. A reference to a word whose earlier write still waits is
-held back until that write is done. A removal or a replacement reads the
-tag's links as well and takes four cycles.
+A reference sets the tag's bit at once among the IDs held behind the heads,
+then reads the tag's state word and writes it back with the bit set, so
+references follow each other at one per cycle and the operations behind them
+go on while they are in flight. A reference drops its write when another
+operation writes the same state word in the meantime, because that operation
+already saw the bit. A refill that reads the state word of a tag with a
+reference in flight takes the bit from the reference. A reference to a word
+whose earlier write still waits is held back until that write is done. In the
+cycle in which a reference writes its word, the other operations use only one
+of the two state write ports.
+
+A removal or a replacement needs the tag's state word and both links. These
+words are read while the operation is one of the two oldest in the queue, and
+a word is read again when another operation writes it meanwhile, so the
+operation itself takes one cycle. Once it is the next operation and its words
+are in, the refills of all pools are held. It waits for a refill in flight
+that reads the link ahead of its tag or behind it, or the state word of an
+entry that the removal shifts, and for every refill when one of its words is
+damaged.
 
 The engine never drops an offer. It holds its list changes while its own offer
 queue is nearly full, so the offers wait instead. Only the recompression queue
@@ -773,7 +818,9 @@ the pause too.
 
 A picked victim leaves its pool and waits in the pending-victim table until its
 eviction passes the tag pipeline. It enters the table in the cycle of the pick
-and is handed on one cycle later, once its tag bits have been read. Set-local victim choice and recompression
+and is handed on one cycle later, once its tag bits have been read. A removal
+or replacement of the same tag that the engine carries out in between
+releases the entry, and the victim is not handed on. Set-local victim choice and recompression
 starts skip pending victims. The eviction carries the victim's tag bits, and
 the write stage drops it if the entry is invalid or holds another block. A
 refused eviction (busy victim, no write-back slot, full table, address in the
@@ -788,6 +835,15 @@ it holds enough free segments, so an install never waits inside the pipeline.
 Segments are taken one at a time, round-robin from the banks that now hold
 allocated segments, starting at the bank after the one used last. The lowest
 bank with none is opened only when those banks have no free row.
+
+The allocator has two kinds of client. The miss engine and the recompression
+controller reserve and release through ``zf_alloc_if``. The miss engine asks
+for four segments with a hold for every miss, store-back and growth MSHR, and
+the recompression controller asks for the size of its result without a hold,
+so that it is refused rather than kept waiting. The tag pipeline never
+reserves, because installs and growth bring segments that the miss engine has
+already reserved. It only releases the segments of the blocks that it removes
+or shrinks, through the release-only interface ``zf_release_if``.
 
 Released segments pass a fence. They return to their free list only after every
 data-array read issued before the release has completed. A read counts against
@@ -916,8 +972,9 @@ cannot reach DRAM out of order.
 The eviction hands the block's pointers to its write-back slot at its write
 stage. The slot reads the segments through port D and releases them through
 the fence once that read has completed. In variant C a compressed block passes
-the downstream-side decompressor on the way. In variant U a raw block passes the
-write-back compressor. The downstream write starts only when the whole block
+the downstream-side decompressor on the way. In variant U a raw block passes
+one of the two write-back compressors (see Miss engine pipeline). The
+downstream write starts only when the whole block
 is in the slot and checked. The slot frees when the last W beat is accepted
 (variant U: when the store has sent the block's last W beat, or has taken a
 size-0 block). The address stays in the table until the write response. In
@@ -1062,7 +1119,10 @@ grant arrives and then returns the segments. A failed
 write-back is logged. The block has already left the cache, so its memory copy
 is undefined until it is written again. The outcome of every failed transaction
 and the kinds logged are given in the Interface specification, section
-Downstream errors.
+Downstream errors. In variant C the miss engine logs failed fills and
+write-backs with the response and traffic class 0 in the detail. In variant U
+the memory-side store logs every failed transaction it makes, and the miss
+engine adds no entry when the store answers it with an error.
 
 Single and double errors
 ------------------------
@@ -1094,7 +1154,9 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - Undamaged words are written. A damaged word written with all strobes
        set is repaired. A damaged word with some strobes low is written back
        with its merged data and a poisoned code (check bits 0 and 1 inverted),
-       so it stays uncorrectable, and the write gets SLVERR.
+       so it stays uncorrectable, and the write gets SLVERR. The tag pipeline
+       logs one entry for every segment written with such a word, with the
+       segment pointer.
    * - Data word, recompression
      - 1
      - The recompression aborts and the block stays raw.
@@ -1127,12 +1189,20 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - The entry is discarded (its segment or node is leaked).
    * - Pool link or state
      - 10
-     - The link is not followed. The pool ends at its last good member. Only
+     - The link is not followed. A refill that reads a damaged word ends the
+       pool at its last good member. A removal or replacement whose own
+       state word, or whose previous or next link that it needs, is damaged
+       ends the pool before the tag, or at the IDs held behind the head when
+       the tag is not among them. A damaged state word ends every pool so,
+       because its pool is unknown. The tag itself is then handled as a tag
+       in no pool, so a replacement puts the new block at the tail of pool 0.
+       Every cut advances the pool's generation, and the pool
+       count keeps only the members before the cut. Members behind a cut
+       stay resident and are served, but are no longer ticked or picked as
+       global victims until a whole-slice invalidate. Their set-local
+       eviction, replacement or reference leaves the pools untouched. Only
        the words that an operation uses are judged and counted, because a
-       head's previous link and a tail's next link can be words never written.
-       Members behind the break stay resident and are served, but are no
-       longer ticked or picked as global victims until a whole-slice
-       invalidate. Set-local choice can still evict them.
+       tail's next link can be a word never written.
    * - Pool tag bits
      - 10
      - The victim or offer leaves with the damaged bits. The write stage
@@ -1246,7 +1316,12 @@ were too deep for this period are cut by registers at these places:
      - A new request is linked behind the youngest earlier request of its
        ID and direction one cycle after insertion, from registered indices.
        If that request frees in the same cycle, the new request is released
-       at once.
+       at once. Whether a new request has such a predecessor is decided
+       from the ID on its channel before the handshake, so the acceptance
+       logic only selects the entry.
+   * - Control unit, maintenance steps
+     - The step's valid comes from a flop, so the upstream port closes AR
+       from registers in the cycles in which a step is shown.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A
@@ -1263,14 +1338,96 @@ banks have one write port each and at least one bank per push port, so
 consecutive pushes never share a bank. The replay queue (16 entries) is the only one at
 the full size.
 
-A macro is enabled only in a cycle in which it is read or written. Two
-datapath register groups sit behind a clock gate (``zf_clock_gate``): the
-registers of each walker, whose gate is open only while the walker is busy or
-is being started or parked, and the access and write data registers of each
-data-array bank, whose gate is open only for a grant or a write-back. Both are
-closed in the idle state described in Background work. The other register
-groups load only with an enable and are not gated yet.
+A macro is enabled only in a cycle in which it is read or written. The
+datapath register groups listed below sit behind a clock gate
+(``zf_clock_gate``), one gate for each group. A gate's enable is the condition
+under which its group loads, so a gate never changes what a register holds,
+and every gate is closed in the idle state described in Background work.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Gated register group
+     - Gate open when
+   * - Upstream port
+     - Request table fields, the links of the new entries and the youngest
+       entry of each ID
+     - a request or maintenance step is inserted
+   * - Upstream port
+     - Same-block and same-ID successor indices
+     - in the cycle after an insertion
+   * - Upstream port
+     - Write response register
+     - a response is loaded
+   * - Upstream port
+     - Burst position and R register
+     - a beat is sent
+   * - Upstream port
+     - Queue of writes waiting for data
+     - an AW is accepted
+   * - Upstream port
+     - Write-buffer words held for the tag pipeline and the miss engine
+     - a word is pushed or popped
+   * - Upstream port, recompression controller, allocator
+     - Error report of the unit
+     - a report is loaded
+   * - Tag pipeline
+     - Walker registers
+     - the walker is busy, or is being started or parked
+   * - Data array
+     - Access and write data registers of each bank
+     - a grant or a write-back
+   * - Data array
+     - Command, read, check and merged-row registers of each port, and the
+       entries of its response FIFO
+     - the stage takes a command, or a response is pushed
+   * - Compressor
+     - Capture, compare, classify, pack and result registers
+     - the stage takes a beat or a block
+   * - Decompressor
+     - Command, fill, rank, hold, output and skid registers
+     - the stage takes a command, a segment or a beat
+   * - Recompression controller
+     - Queue entries, segment buffer, answer registers, start registers, job
+       records with the read order, result image, and image write pointers
+     - the group takes an entry, an answer, a start, a job step, a result, a
+       grant or a write
+   * - Allocator
+     - Flop cache of each free stack, staged segment pointers, fenced groups
+       and the node grant register
+     - a row is inserted or pushed, a pointer is picked, a group is accepted,
+       or a node is taken
+   * - Replacement engine
+     - Write stage and write queues of each link and state RAM group
+     - a write arrives, is staged or drains
+   * - Replacement engine
+     - Offer queues, pending-victim entries, fetched link and state words
+       and the IDs of references in flight
+     - the group takes or drops an entry
+   * - Memory-side store (variant U)
+     - Seven groups, listed in section Variant U memory-side store, Clock
+       gates
+     - the group can load
+   * - Control unit
+     - Each event counter with its step sum, the error log entries and the
+       offered error events
+     - the counter has a step, a clear or the reset, or the log takes, drops
+       or shifts an entry
+
+Valid bits, state machines, pointers and occupancy counts are control state.
+They are reset and stay ungated. The event counters are control state as well,
+but each loads only for an event, a clear or the reset, so each has a gate of
+its own. Registers of a few bits that load with an enable (the request table's
+lock index, the write buffer's read request, the recompression commit
+registers and a data-array port's corrected count) stay ungated, because a
+gate costs more than it saves there.
+
+The synthesis lint keeps the latch and AND gate of ``zf_clock_gate`` in a cell
+(``zf_clock_gate_cell``) with the pin names of a clock gating cell. Under
+these names it takes the enable as latched, and so reports no race between
+the registers that produce the enable and the registers behind the gate.
 
 Maintenance
 ===========
@@ -1463,8 +1620,9 @@ operation goes one of three ways.
        data RAM in that cycle, the line read waits one cycle in a wait
        register.
    * - Park
-     - Its line is being read, its way is the victim of a miss in flight, its
-       metadata set already has a miss in flight, or it misses. It also parks
+     - Its line is being read, its way is the victim of a miss in flight, every
+       way of its metadata set is the victim of a miss in flight, or it
+       misses. It also parks
        behind an older operation of its line that is parked. A parked
        operation starts its lookup again when the miss it waits on ends.
    * - Lookup again
@@ -1477,8 +1635,9 @@ Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
 them while they wait.
 
-Up to 8 line misses are in flight, at most one per metadata set. A miss
-entry holds the missing line, the victim way chosen by the lookup and the
+Up to 8 line misses are in flight, each replacing a way of its own, so a
+metadata set can have a miss in flight for each of its ways. A miss entry
+holds the missing line, the victim way chosen by the lookup and the
 operation that missed. The entry waits until no operation past the lookup
 still uses the victim way. If the victim is dirty, its line is then copied to
 the line writer. The missing line is read (one beat) once every earlier write
@@ -1501,7 +1660,8 @@ or on their way. Write-backs are not counted, because they arrive in
 eviction order. A prefetch is looked up like an operation, ahead of the
 waiting operations but at most one at a time, and it takes a miss entry only
 while more than two are free, so that two are always left to the operations.
-A prefetch that finds the set busy or no spare entry is tried again. A failed
+A prefetch that finds a miss in flight in its set, or no spare entry, is
+tried again. A failed
 prefetch read answers no operation. Its parked operations look up again and
 miss, and the failure is then logged with their own line read. No line past
 the SMT end is fetched. The window runs from the next line not yet
@@ -1511,8 +1671,12 @@ newest one. The window is emptied when the store is disabled or a metadata
 write-back is asked for.
 
 Dirty victims, dropped lines and the metadata write-back are written through
-one line writer, which holds one line at a time. Up to 4 SMT line writes wait
-for their response, each under its own ID.
+one line writer, which holds up to two lines. A held line is written once
+every block write to a block of that line has its response, the lowest ready
+one first, so a victim whose block writes are still in flight does not hold
+back the next dirty victim. Only one victim at a time is copied from the data
+RAM, and a damaged dirty line is dropped only into an empty writer. Up to 4 SMT
+line writes wait for their response, each under its own ID.
 
 A write-back that needs a run leaves the pipeline for the allocation queue
 (see Run allocation), so the lookups behind it go on. The block transfers in
@@ -1523,7 +1687,7 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.04 cycles
+where about half of the lookups miss, it moves one block every 6.53 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
 consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
@@ -1551,9 +1715,11 @@ the line (one beat) and may first write back a dirty victim line (one beat).
 A miss fills the lowest invalid way of its set. When all four ways are valid,
 it replaces the way chosen by the set's 3-bit tree pseudo-LRU: bit 0 selects
 ways 0 and 1 when clear and ways 2 and 3 when set, bit 1 then selects way 0
-when clear and way 1 when set, and bit 2 likewise way 2 or way 3. Every lookup sets the bits on the path of the way
-it hit or filled so that they point away from that way. The bits are 0 after
-reset.
+when clear and way 1 when set, and bit 2 likewise way 2 or way 3. If a miss
+in flight already replaces that way, the new miss takes the lowest way of the
+set that no miss replaces, an invalid one first. Every lookup sets the bits
+on the path of the way it hit or filled so that they point away from that
+way. The bits are 0 after reset.
 
 Each way has its valid and dirty bit in flops. The tags are held in one
 small RAM per way with SECDED. A tag with an uncorrectable error drops its
@@ -1666,6 +1832,35 @@ upstream acceptance opens, so all covered memory then reads as zero. This is
 what makes the SMT agree with the heap after a reset. Later enables do not
 clear.
 
+Clock gates
+-----------
+
+Seven datapath register groups of the store sit behind clock gates
+(``zf_clock_gate``). Each gate is open only in a cycle in which its group can
+load, so all seven are closed while the store is idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Group
+     - Gate open
+   * - Operation queue requests
+     - a request is accepted
+   * - Lookup stage registers
+     - a lookup starts or is in its first two stages
+   * - Line read stages, wait register and line queue
+     - a hit passes the lookup, or an op is in the wait register or the
+       line read stages
+   * - Issue stage
+     - an op passes the decision to the issue stage
+   * - Downstream command and write beat registers
+     - a read or write command is offered to the AXI master
+   * - Downstream read beat and write response registers
+     - ``RVALID`` or ``BVALID`` is high
+   * - Tracked transfer contents (run, block, ID and length of each slot)
+     - a block read or write is issued
+
 
 Sizes
 =====
@@ -1763,13 +1958,17 @@ and configuration.
      - 32,768 x 88
      - 4,096 x 76
      - single-port
-   * - Pool next, pool prev
-     - 2 x 4 x 8,192 x 21
-     - 2 x 4 x 1,024 x 18
+   * - Pool next
+     - 4 x 8,192 x 21
+     - 4 x 1,024 x 18
+     - single-port
+   * - Pool prev
+     - 4 x 8,192 x 25
+     - 4 x 1,024 x 22
      - single-port
    * - Pool state
-     - 4 x 8,192 x 7
-     - 4 x 1,024 x 7
+     - 4 x 8,192 x 8
+     - 4 x 1,024 x 8
      - single-port
    * - Segment free lists
      - 16 x 4,096 x 18

@@ -63,7 +63,8 @@ except the last five, and ``make <target>`` runs one.
        code, bank fairness, bank enables, fence pulses
      - 15 passed, 0 failed
    * - ``test-alloc``
-     - Order of fresh entries, reservations, the fence, bank preference,
+     - Order of fresh entries, reservations of two reserving clients and
+       releases through a release-only client, the fence, bank preference,
        watermarks and reclaim requests, node lists, stack errors, pause,
        reinitialization
      - 22 passed, 0 failed
@@ -79,12 +80,23 @@ except the last five, and ``make <target>`` runs one.
        bits damaged by back door must go out with the victim and an offer and
        be counted and logged once each, and single errors planted in the link
        and state words of every member must be counted once for every read.
-       A stream of ticks, replacements and references back to back must match
-       the model, and so must a stream of references, which must take under
-       two cycles each
-     - 19 passed, 0 failed (3.76 cycles per pair with a victim per pair,
-       2.85 with a victim every fourth pair, 10.78 cycles per tick with a
-       replacement and a reference, 1.09 cycles per reference)
+       A double error in a link that a refill reads must end the pool at its
+       last good member, and the members lost behind it must be evicted,
+       replaced and referenced without touching the pool. A removal whose
+       next link, previous link or state word holds a double error must end
+       the pool before the tag (every pool for the state word), and the tag
+       must be listed once when it is installed again. Both cases then run
+       400 mixed operations against the model. Streams of ticks with a
+       replacement each, alone and with a reference each, must match the
+       model and take at most three and four cycles per tick, so a miss
+       every four cycles leaves the engine a cycle of margin without
+       references. Three streams of 6,000 operations of every kind back to
+       back, with victim searches, must match the model. A stream of
+       references must take under two cycles each
+     - 28 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       2.85 with a victim every fourth pair, 2.02 cycles per tick with a
+       replacement, 3.58 with a replacement and a reference, 1.08 cycles
+       per reference)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable
@@ -115,12 +127,20 @@ except the last five, and ``make <target>`` runs one.
        again, and the store rate with half of the lookups missing, fills with
        the read data ready held, and a stream of fills, sent somewhat out of
        order, whose SMT lines are fetched ahead, followed by a second stream
-       from the start that must not fetch past the SMT end.
+       from the start that must not fetch past the SMT end, and fills in
+       consecutive cycles, which start no prefetch on lines far apart and
+       fetch exactly the six lines past a run of consecutive lines, and
+       the store's seven clock gates, each of which must open under random
+       traffic and none of which may be open from the 64th idle cycle on,
+       and two dirty victims whose block writes wait for their responses,
+       held together so that both line reads go out before either victim
+       line is written, and three misses in one metadata set, each with a
+       dirty victim, whose line reads overlap.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The three rate cases run in processes of
        their own, so that the random answer order of the DRAM model in them
        does not depend on the other cases.
-     - 20 passed, 0 failed
+     - 24 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
@@ -138,12 +158,24 @@ except the last five, and ``make <target>`` runs one.
        and the write-back rate of 256 streaming raw write-backs.
        Four failed fills granted after their answer, released one cycle
        apart, must each keep the MSHR until the grant and then return their
-       four segments.
-     - 165 passed, 1 failed (70 in C, 95 in U). Fill install rate
+       four segments. A failed fill and a write-back answered with SLVERR
+       must each be logged once with the response in the detail in variant
+       C, and not by the miss engine in variant U. Sixteen MSHRs, half with read targets and half with
+       write targets, get their fills together. In the cycles in which a
+       read and a write merge both want the fill buffer's read port, each
+       must win at least a third, and every target must be served. Variant
+       U also streams 192 raw write-backs of blocks
+       that compress to every size through both write-back compressors:
+       every image must equal the one made for the same data alone, the
+       first eight must decode through a fill, and raw blocks must be taken
+       at 32 bytes per cycle. The idle case also checks that no
+       gated clock of the miss engine runs (the compressors' in variant U)
+       and that the image buffer is not enabled.
+     - 187 passed, 0 failed (78 in C, 109 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
-       fills in variant U. Write-back rate 32.00 bytes per cycle in variant
-       C and 16.00 in variant U (``u_write_back_rate_32`` fails, the
-       write-back compressor takes half a segment per cycle).
+       fills in variant U. Write-back rate 32.00 bytes per cycle in both
+       variants, and 32.00 bytes per cycle of raw blocks taken for the
+       compressible stream in variant U.
    * - ``test-up_port``
      - Both variants. Readies in reset and before enable, same-block order,
        AR and AW in one cycle, a pair at the last entry with no response on
@@ -170,8 +202,13 @@ except the last five, and ``make <target>`` runs one.
        block per pass in way and chain order, a parked step holding its
        block, a set-local victim that skips the head under examination by
        the victim search, the drained level waiting for a queued release,
-       and a start, commit and eviction that finish under a pause
-     - 128 passed, 0 failed
+       a start, commit and eviction that finish under a pause, a masked
+       write that leaves a damaged word in place (SLVERR, one kind 1 entry
+       with the block address and segment pointer, one
+       ``UNCORRECTABLE_ERRORS`` step), and a compressed hit with a damaged
+       segment right behind a clean one, of which only the damaged one is
+       flagged on every beat and dropped
+     - 151 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
@@ -648,8 +685,9 @@ pointer or a data word through the error injector.
    * - 14
      - ``u_heap_growth``, ``u_heap_exhausted``
      - One block written back at sizes 1, 2, 3, 4, 1, 0 and 2 with the run
-       policy checked at each step, and a heap of 64 segments that runs out,
-       is logged, raises the interrupt and recovers when the limit is raised
+       policy checked at each step, and a heap of one 4 KiB page (128
+       segments, the smallest limit the register holds) that runs out, is
+       logged, raises the interrupt and recovers when the limit is raised
    * - 15
      - ``c_dram_traffic``, ``u_dram_traffic``
      - See Targets
@@ -668,7 +706,8 @@ pointer or a data word through the error injector.
        slice has gone quiet
    * - 19
      - ``c_data_error_recomp``, ``c_data_error_masked_write``,
-       ``c_data_error_write_back`` and the same in variant U
+       ``c_data_error_write_back``, ``c_masked_write_double_error`` and the
+       same in variant U
      - A word of a referenced compressible block damaged before a tick offers
        it: the recompression aborts, kind 1 is logged by source 5, nothing is
        committed and the block is read raw with SLVERR on the damaged beat
@@ -677,7 +716,12 @@ pointer or a data word through the error injector.
        strobes (repaired). A damaged word in a dirty block that is then
        cleaned and invalidated by address: one kind 8 entry and no kind 1, no
        downstream write at its address, and the block then reads its memory
-       copy
+       copy. A masked write over a damaged word with four of its strobes low:
+       one SLVERR response, one kind 1 entry by source 2 at the block
+       address, ``UNCORRECTABLE_ERRORS`` one higher and
+       ``IRQ_STATUS.UNCORRECTABLE`` set after being cleared, then the other
+       sector, and the written words once the damaged one is rewritten whole,
+       read back right
    * - 20
      - ``c_writeback_same_block_order``, ``u_writeback_same_block_order``
      - Write and clean of one block three times in a row, DRAM answering in
@@ -797,6 +841,88 @@ Errors and variant U
    * - test_u_smt_decode
      - Memory decoded through the SMT after random traffic and a clean
 
+Rules without an earlier case
+-----------------------------
+
+The cases below were written for rules of the Slice and Interface
+specifications that no earlier case checked. They run in both variants
+unless their name starts with ``u_``, and every one is a case of
+``test-top`` at 128 sets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cases
+     - Checks
+   * - ``c_downstream_errors``, ``u_downstream_errors``
+     - A read, a write and a read of one block share an MSHR whose fill gets
+       SLVERR: all three get SLVERR, the write is not performed, nothing is
+       installed and the next read misses. Exactly one entry of kind 5 with
+       the downstream address, SLVERR and traffic class 0 is logged. Then a
+       clean by address whose write-back gets SLVERR completes, logs kind 6
+       at the address of the block write, leaves the block resident and
+       clean (a second clean writes nothing), and both failures raise
+       ``IRQ_STATUS.DOWNSTREAM_ERROR`` and ``irq``. A clear with its byte
+       strobe low leaves the bit set
+   * - ``c_errlog_overflow``, ``u_errlog_overflow``
+     - Ten failed fills, one at a time (variant U fails the SMT line read of
+       a block never written): the log counts to 8, then sets
+       ``OVERFLOW`` and ``IRQ_STATUS.ERRLOG_OVERFLOW`` and keeps the oldest
+       eight, which pop in order. ``irq`` stays low while the causes are
+       masked and follows ``IRQ_ENABLE``. A pop with its strobe low does
+       nothing, the pop that empties the log clears ``OVERFLOW``, and a pop
+       of the empty log has no effect
+   * - ``c_enable_toggle``, ``u_enable_toggle``
+     - ``ENABLE`` cleared while requests are offered: no AR or AW is accepted
+       after the cycle in which the APB write completes, accepted requests
+       finish, ``READY`` is clear, a clean by address completes and
+       background work pauses. Set again, ``READY`` returns within 64 cycles
+       with no SMT line written, and blocks resident before still hit
+   * - ``c_comp_enable_off``, ``u_comp_enable_off``
+     - With ``COMP_ENABLE`` clear and the work in flight settled, a miss
+       stream that moves referenced compressible blocks between pools changes
+       none of the five recompression counters. Set again, recompressions
+       start
+   * - ``c_pause_resume_ticks``, ``u_pause_resume_ticks``
+     - A burst of 1,024 read misses: from the 64th idle cycle after the last
+       response no macro is enabled, no clock gate opens and the model state
+       does not change. ``BACKGROUND_PAUSED`` is set, the pool occupancies
+       and recompression counters hold for 2,000 cycles, the bit is clear
+       right after the next AR handshake and set again after it
+   * - ``c_register_rules``, ``u_register_rules``
+     - START refused before ``INIT_DONE``, address bits [1:0] ignored,
+       ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing
+       the pool occupancies, the fields of ``MAINT_ADDR``, ``MAINT_CTRL``
+       reading ``START`` as ``MAINT_BUSY``, and writes refused while busy
+   * - ``c_random_maintenance``, ``u_random_maintenance``
+     - 48 cleans and clean-invalidates, by address and now and then for the
+       whole slice, started among random traffic on 64 KiB with back-pressure
+       on every channel, then memory compared after a whole-slice clean
+   * - ``c_pointer_double_error``, ``u_pointer_double_error``
+     - A double error planted in segment pointer 1 of a dirty raw block: the
+       read of sector 0 gets SLVERR, kind 3 is logged with pointer index 1,
+       ``LEAKED_SEGMENTS`` is 1, the block is not written back and its next
+       read misses and returns the memory copy
+   * - ``c_zero_strobe_writes``, ``u_zero_strobe_writes``
+     - A write with every strobe low hits a clean block and makes it dirty, so
+       a clean by address writes it back where a clean before it wrote
+       nothing, and on a miss it allocates the block, whose sectors then hit
+   * - ``c_merge_counts``, ``u_merge_counts``
+     - For 16 blocks a read of each sector and a write, all accepted while the
+       fill is on its way (DRAM at 250 cycles): every read counts as a read
+       miss and every write as a write miss, and no hit is counted
+   * - ``u_heap_raise_fills_go_on``
+     - A heap of one 4 KiB page filled by 32 raw blocks, then a clean by
+       address that waits for a run: fills of stored and never-written
+       blocks, hits and write misses all finish while ``HEAP_WAIT`` stays
+       set. A ``HEAP_LIMIT_LO`` write is held until ``HEAP_LIMIT_HI``, a
+       high half that lowers the limit is refused and drops it, and the
+       raise lets the clean finish with one exhaustion event
+
+Counter wrap is not checked, because a 32-bit counter needs more than four
+billion events.
+
 Cover points
 ============
 
@@ -846,12 +972,13 @@ Measuring coverage
 
 The builds of the top-level suite count Verilator's line and branch coverage
 and the checkers' cover points, so one run of the suite gives both the test
-results and the coverage. Three cases are the exception and run on builds
+results and the coverage. Five cases are the exception and run on builds
 without coverage (``build/top_tests_plain``). Counting doubles the CPU time
 of the two DRAM traffic cases and pushed ``u_dram_traffic`` past its limit
-(see the table below). ``c_idle_power`` compares the whole state of the model
-between idle cycles, and the coverage counters are part of that state, so on
-a coverage build it fails with every idle cycle changed. Each model writes its counts from a ``final`` block
+(see the table below). ``c_idle_power``, ``c_pause_resume_ticks`` and
+``u_pause_resume_ticks`` compare the whole state of the model between idle
+cycles, and the coverage counters are part of that state, so on a coverage
+build they fail with every idle cycle changed. Each model writes its counts from a ``final`` block
 bound into the slice, into ``build/top_tests/coverage``, and the case names
 the file in its log. ``make coverage-report`` reads the counts of the last
 ``make test-top`` run, and ``make coverage`` runs the suite and then the
@@ -868,7 +995,7 @@ when the merge fails, and when the slice misses 90 % of its lines or
 branches. A case stopped by its wall-clock limit writes no counts, so it
 fails in the report as well as in the suite. The two ``pool_lockstep_checker``
 cases replay a recorded trace without building a model, and together with
-the three cases on builds without coverage they are the only cases allowed
+the five cases on builds without coverage they are the only cases allowed
 to write none
 (``COVERAGE_NO_MODEL`` and ``TOP_TESTS_PLAIN_CASES``).
 
@@ -917,7 +1044,7 @@ choice rests on the CPU times. In the last clean-clone run of ``make ci``
 (see Continuous integration) ``u_dram_traffic`` took 497 s without coverage, and twice its CPU time would
 leave it close to its limit on a loaded machine. The cost is a build of each variant without coverage, which ``make ci``
 runs beside the two coverage builds. The figures of the report leave out
-what only these three cases reach.
+what only these five cases reach.
 
 The report gives line and branch coverage per unit (the folders under
 ``rtl``) and for the slice, the least covered files with the lines that were
@@ -1298,6 +1425,13 @@ The proofs do not cover the walker and issue stage themselves, the ordering
 of set RAM reads and writes across the pipeline stages (checked in
 simulation by the tag pipeline's bound checker), the pointer RAM and the
 segments the tag pipeline releases, or the replacement pools.
+
+The allocator and codec proofs read a model of the clock gate that passes the
+clock through, because the proofs take each clock edge as one step and cannot
+follow a derived clock. Every gated register group keeps its own load
+condition, so the proofs see the registers that the gates hold. Whether a
+gate opens for every load is not proved. The unit and top-level tests run the
+real gate.
 
 Mutants
 =======
@@ -1715,7 +1849,8 @@ step: each test target, the coverage report, the codec and slice proofs, the
 two lint runs, every elaboration build, every simulator testbench and the
 planted faults, and also the four builds of the top-level suite: variants C
 and U with coverage, which ``test-top`` and ``test-top-smoke`` share, and
-both variants without coverage for the traffic cases and ``c_idle_power``.
+both variants without coverage for the traffic cases and the idle-state
+cases.
 ``coverage-report`` reads the counts of the suite's own run and waits for
 ``test-top``. One make process schedules all steps through its jobserver, and every
 make below a step takes its slots from the same pool. Inside a step the work

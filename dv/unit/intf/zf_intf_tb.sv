@@ -29,7 +29,7 @@ module zf_intf_tb;
   import zf_pkg::*;
   import zf_intf_tb_pkg::*;
 
-  localparam int unsigned CHANNELS = 41;
+  localparam int unsigned CHANNELS = 42;
   localparam int unsigned FIRST_RUN = 1500;
   localparam int unsigned SECOND_RUN = 1000;
   localparam int unsigned MIN_TRANSFERS = 100;
@@ -70,6 +70,10 @@ module zf_intf_tb;
       .rst_n(rst_n)
   );
   zf_alloc_if u_alloc_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  zf_release_if u_release_if (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -124,6 +128,7 @@ module zf_intf_tb;
   zf_up_miss_if_checker u_up_miss_checker (.bus(u_up_miss_if));
   zf_tag_miss_if_checker u_tag_miss_checker (.bus(u_tag_miss_if));
   zf_alloc_if_checker u_alloc_checker (.bus(u_alloc_if));
+  zf_release_if_checker u_release_checker (.bus(u_release_if));
   zf_node_if_checker u_node_checker (.bus(u_node_if));
   zf_fence_if_checker u_fence_checker (.bus(u_fence_if));
   zf_reclaim_if_checker u_reclaim_checker (.bus(u_reclaim_if));
@@ -159,9 +164,14 @@ module zf_intf_tb;
   `ZF_TB_CHANNEL(6, u_up_miss_if, wbuf_data, zf_wbuf_data_t)
   `ZF_TB_CHANNEL(7, u_up_miss_if, fill, zf_rbuf_beat_t)
   `ZF_TB_CHANNEL(8, u_up_miss_if, target_done, zf_target_done_t)
-  // MSHR match: queries are always taken, answers are strobes three cycles later
+  // MSHR match: both directions are strobes, so the sinks take every beat and
+  // their readies stay in the testbench
   logic [2:0] query_fired;
   int unsigned answer_index;
+  logic query_taken;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic query_resp_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   zf_tb_source #(
       .WIDTH($bits(zf_mshr_query_t)),
@@ -171,7 +181,7 @@ module zf_intf_tb;
       .rst_n  (rst_n),
       .fault  (channel_fault[9]),
       .valid  (u_tag_miss_if.query_valid),
-      .ready  (u_tag_miss_if.query_ready),
+      .ready  (query_taken),
       .payload(u_tag_miss_if.query)
   );
   zf_tb_sink #(
@@ -182,7 +192,7 @@ module zf_intf_tb;
       .clk       (clk),
       .rst_n     (rst_n),
       .valid     (u_tag_miss_if.query_valid),
-      .ready     (u_tag_miss_if.query_ready),
+      .ready     (query_taken),
       .payload   (u_tag_miss_if.query),
       .received  (received[9]),
       .mismatches(mismatches[9])
@@ -193,7 +203,7 @@ module zf_intf_tb;
       query_fired  <= '0;
       answer_index <= 0;
     end else begin
-      query_fired <= {query_fired[1:0], u_tag_miss_if.query_valid && u_tag_miss_if.query_ready};
+      query_fired <= {query_fired[1:0], u_tag_miss_if.query_valid};
       if (query_fired[2]) answer_index <= answer_index + 1;
     end
   end
@@ -209,7 +219,7 @@ module zf_intf_tb;
       .clk       (clk),
       .rst_n     (rst_n),
       .valid     (u_tag_miss_if.query_resp_valid),
-      .ready     (u_tag_miss_if.query_resp_ready),
+      .ready     (query_resp_taken),
       .payload   (u_tag_miss_if.query_resp),
       .received  (received[10]),
       .mismatches(mismatches[10])
@@ -269,6 +279,7 @@ module zf_intf_tb;
   `ZF_TB_CHANNEL(38, u_ctrl_if, errlog, zf_err_event_t)
   `ZF_TB_CHANNEL(39, u_maint_if, maint, zf_maint_cmd_t)
   `ZF_TB_CHANNEL(40, u_maint_if, maint_done, zf_maint_done_t)
+  `ZF_TB_CHANNEL(41, u_release_if, free, zf_seg_free_t)
 
   // Random levels and fence pulses. The fence fault answers port 0 with no read in flight.
   logic [DATA_PORTS-1:0][OUTSTANDING_W-1:0] outstanding;

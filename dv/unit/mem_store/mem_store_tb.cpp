@@ -26,6 +26,15 @@ using zf::codec::Block;
 
 namespace {
 
+// Cycles with each clock gate open, by the probe's instance name
+std::map<std::string, uint64_t> gate_open_cycles;
+
+}  // namespace
+
+extern "C" void zf_mem_store_probe_gate(const char* name) { ++gate_open_cycles[name]; }
+
+namespace {
+
 // Packed struct fields on Verilator wide ports
 template <class Wide>
 void set_bits(Wide& wide, unsigned lsb, unsigned width, uint64_t value) {
@@ -259,7 +268,10 @@ class OrderMonitor : public Agent {
     if (down.aw.fire()) {
       writes_[down.aw.id] = {down.aw.addr, down.aw.len, down.aw.id};
       aw_seen_ = false;
-      if (in_smt(down.aw.addr)) ++line_writes_by_addr[down.aw.addr];
+      if (in_smt(down.aw.addr)) {
+        ++line_writes_by_addr[down.aw.addr];
+        first_line_write = std::min(first_line_write, bench_.cycle());
+      }
     }
     if (down.w.fire() && !w_order_.empty()) {
       const Write write = w_order_.front();
@@ -275,6 +287,7 @@ class OrderMonitor : public Agent {
     if (down.r.fire() && down.r.last) reads_.erase(down.r.id);
     if (down.ar.fire() && in_smt(down.ar.addr)) {
       ++line_reads_by_addr[down.ar.addr];
+      line_read_cycle[down.ar.addr] = bench_.cycle();
       line_reads_open_.insert(down.ar.id);
       max_line_reads = std::max<uint64_t>(max_line_reads, line_reads_open_.size());
     }
@@ -306,6 +319,8 @@ class OrderMonitor : public Agent {
   uint64_t max_line_reads = 0;
   std::map<uint64_t, unsigned> line_reads_by_addr;
   std::map<uint64_t, unsigned> line_writes_by_addr;
+  std::map<uint64_t, uint64_t> line_read_cycle;
+  uint64_t first_line_write = UINT64_MAX;
 
  private:
   struct Write {
@@ -1279,6 +1294,144 @@ class Test {
     result("stream_prefetch", ok && rate <= 5.0 && repeated == 0);
   }
 
+  // Fills accepted in consecutive cycles: ten of lines far apart start no
+  // prefetch, and ten of consecutive lines fetch the six lines past the last
+  void case_stream_detector() {
+    std::printf("mem_store: stream detection with fills in consecutive cycles\n");
+    FixedLatency latency(dram_->config(), 200);
+    bool ok = start(kHeapLimit);
+    monitor_.line_reads_by_addr.clear();
+    const std::vector<unsigned> scattered = {10, 100, 30, 120, 60, 140, 80, 160, 20, 180};
+    for (unsigned line : scattered) issue_read(4 * line);
+    ok = drain() && ok;
+    unsigned stray = 0;
+    for (const auto& entry : monitor_.line_reads_by_addr) {
+      const uint64_t line = (entry.first - kSmtBase) / 32;
+      if (std::find(scattered.begin(), scattered.end(), unsigned(line)) == scattered.end()) {
+        std::printf("  line %llu read after scattered fills\n", (unsigned long long)line);
+        ++stray;
+      }
+    }
+    monitor_.line_reads_by_addr.clear();
+    for (unsigned line = 200; line < 210; ++line) issue_read(4 * line + 1);
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    unsigned ahead = 0;
+    unsigned beyond = 0;
+    for (const auto& entry : monitor_.line_reads_by_addr) {
+      const uint64_t line = (entry.first - kSmtBase) / 32;
+      if (line >= 210 && line <= 215) ++ahead;
+      if (line > 215 || line < 200) ++beyond;
+    }
+    std::printf("  %u stray line reads after scattered fills, %u of lines 210 to 215 fetched ahead, "
+                "%u outside the window\n", stray, ahead, beyond);
+    result("stream_detector", ok && stray == 0 && ahead == 6 && beyond == 0);
+  }
+
+  // Every clock gate opens under traffic, and none is open from the 64th
+  // idle cycle on
+  void case_idle_gates() {
+    std::printf("mem_store: clock gates under traffic and when idle\n");
+    bool ok = start(kHeapLimit);
+    Random local(61);
+    gate_open_cycles.clear();
+    for (unsigned n = 0; n < 600 && ok; ++n) {
+      uint64_t block = local.below(kBlocks);
+      while (block_busy(block) || driver_.reads.size() + driver_.writes.size() + driver_.queue.size() >= 12) {
+        step();
+        if (bench_.cycle() > 4000000) ok = false;
+        if (!ok) break;
+      }
+      if (local.chance(0.5)) issue_write(block, make_block(local, unsigned(local.below(5))));
+      else issue_read(block);
+    }
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    const size_t opened = gate_open_cycles.size();
+    for (const auto& entry : gate_open_cycles)
+      std::printf("  %s open in %llu cycles\n", entry.first.c_str(), (unsigned long long)entry.second);
+    for (int i = 0; i < 64; ++i) step();
+    gate_open_cycles.clear();
+    for (int i = 0; i < 64; ++i) step();
+    uint64_t idle_open = 0;
+    for (const auto& entry : gate_open_cycles) {
+      std::printf("  %s open in idle cycle 64 to 127\n", entry.first.c_str());
+      idle_open += entry.second;
+    }
+    std::printf("  %zu clock gates opened under traffic (7 expected), %llu open gate cycles when idle\n",
+                opened, (unsigned long long)idle_open);
+    result("idle_gates", ok && opened == 7 && idle_open == 0);
+  }
+
+  // Two dirty victims whose block writes wait for their responses are both
+  // held by the line writer, so the line reads of both misses go out before
+  // either victim line is written. Lines r + 32 j share metadata set r.
+  void case_two_held_victims() {
+    std::printf("mem_store: two dirty victims held for writing at once\n");
+    FixedLatency latency(dram_->config(), 400);
+    bool ok = start(kHeapLimit);
+    Random local(67);
+    for (unsigned j = 0; j < 4; ++j) {
+      issue_read(4 * (8 + 32 * j));
+      issue_read(4 * (9 + 32 * j));
+    }
+    ok = drain() && ok;
+    issue_write(4 * 8, sized_block(local, 2));
+    issue_write(4 * 9, sized_block(local, 2));
+    ok = drain() && ok;
+    for (unsigned j = 1; j < 4; ++j) {
+      issue_read(4 * (8 + 32 * j));
+      issue_read(4 * (9 + 32 * j));
+    }
+    ok = drain() && ok;
+    monitor_.line_read_cycle.clear();
+    monitor_.first_line_write = UINT64_MAX;
+    issue_read(4 * (8 + 32 * 4));
+    issue_read(4 * (9 + 32 * 4));
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    ok = run_until([&] { return monitor_.first_line_write != UINT64_MAX; }, 2000) && ok;
+    const uint64_t first_read = monitor_.line_read_cycle[line_address(8 + 32 * 4)];
+    const uint64_t second_read = monitor_.line_read_cycle[line_address(9 + 32 * 4)];
+    const uint64_t write = monitor_.first_line_write;
+    std::printf("  line reads at cycles %llu and %llu, first victim line write at %llu\n",
+                (unsigned long long)first_read, (unsigned long long)second_read, (unsigned long long)write);
+    // The written blocks read back through the victim lines in DRAM
+    issue_read(4 * 8);
+    issue_read(4 * 9);
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    result("two_held_victims", ok && first_read && second_read && first_read < write && second_read < write);
+  }
+
+  // Three misses in one metadata set, each replacing a dirty line of it,
+  // read their lines at once, so the three fills take about one DRAM
+  // latency instead of three. Lines r + 32 j share metadata set r.
+  void case_misses_in_one_set() {
+    std::printf("mem_store: three line misses in one metadata set\n");
+    FixedLatency latency(dram_->config(), 400);
+    bool ok = start(kHeapLimit);
+    Random local(71);
+    for (unsigned j = 0; j < 4; ++j) issue_write(4 * (12 + 32 * j) + j, sized_block(local, 1 + j));
+    ok = drain() && ok;
+    // Let the block writes finish, so the victim lines can go at once
+    for (int i = 0; i < 600; ++i) step();
+    monitor_.max_line_reads = 0;
+    const uint64_t begin = bench_.cycle();
+    for (unsigned j = 4; j < 7; ++j) issue_read(4 * (12 + 32 * j) + 1);
+    ok = drain() && ok;
+    const uint64_t cycles = bench_.cycle() - begin;
+    const uint64_t open = monitor_.max_line_reads;
+    ok = check_reads() == 0 && ok;
+    // The written blocks read back through their lines, written back as victims
+    for (unsigned j = 0; j < 4; ++j) issue_read(4 * (12 + 32 * j) + j);
+    ok = drain() && ok;
+    ok = check_reads() == 0 && ok;
+    std::printf("  3 fills in %llu cycles, at most %llu line reads open\n", (unsigned long long)cycles,
+                (unsigned long long)open);
+    result("misses_in_one_set", ok && open >= 3 && cycles < 600);
+  }
+
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
     RateDram dram(dram_->config());
@@ -1416,6 +1569,10 @@ int main(int argc, char** argv) {
     if (name == "order") test.case_block_order();
     if (name == "rate") test.case_miss_rate();
     if (name == "stream") test.case_stream_prefetch();
+    if (name == "detector") test.case_stream_detector();
+    if (name == "gates") test.case_idle_gates();
+    if (name == "victims") test.case_two_held_victims();
+    if (name == "sets") test.case_misses_in_one_set();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
@@ -1456,5 +1613,9 @@ int main(int argc, char** argv) {
   test.case_miss_under_miss();
   test.case_block_order();
   test.case_failed_read_after_victim();
+  test.case_stream_detector();
+  test.case_idle_gates();
+  test.case_two_held_victims();
+  test.case_misses_in_one_set();
   return test.finish();
 }

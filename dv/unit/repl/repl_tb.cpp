@@ -28,6 +28,18 @@ constexpr unsigned kPools = 4;
 constexpr unsigned kPending = 8;
 constexpr unsigned kRowBits = kIdBits - 2;
 constexpr unsigned kAhead = 3;
+// Bit positions in a pool's list record
+constexpr unsigned kGenerationBits = 4;
+constexpr unsigned kPrevBits = kIdBits + kGenerationBits;
+constexpr unsigned kListGeneration = 0;
+constexpr unsigned kListStatePos = kListGeneration + kGenerationBits;
+constexpr unsigned kListCount = kListStatePos + 2 + 2;
+constexpr unsigned kListTail = kListCount + kCountBits;
+constexpr unsigned kListFilled = kListTail + kIdBits;
+constexpr unsigned kListKnown = kListFilled + 2;
+constexpr unsigned kListReferenced = kListKnown + kAhead;
+constexpr unsigned kListAhead = kListReferenced + kAhead;
+constexpr unsigned kListBits = kListAhead + kAhead * kIdBits;
 constexpr unsigned kBacklogCounter = 14;  // CNT_TICK_BACKLOG
 constexpr unsigned kDroppedCounter = 11;  // CNT_RECOMP_DROPPED
 constexpr unsigned kCorrectedCounter = 19;  // CNT_CORRECTED_ERRORS
@@ -136,7 +148,7 @@ class Bench {
     snoop(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
           r->ENGINE(u_next__DOT__bank_addr), r->ENGINE(u_next__DOT__bank_data), kIdBits, next_);
     snoop(r->ENGINE(u_prev__DOT__bank_en), r->ENGINE(u_prev__DOT__bank_we),
-          r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kIdBits, prev_);
+          r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kPrevBits, prev_);
     snoop(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
           r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 4, state_);
     unsigned damaged = count_damaged(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
@@ -168,10 +180,6 @@ class Bench {
 
   // Counter step of this cycle
   unsigned counter(unsigned index) { return wide_bits(dut_->count, index * 3, 3); }
-
-  static uint32_t field(uint64_t word, unsigned index) {
-    return uint32_t(word >> (index * kIdBits)) & kIdMask;
-  }
 
   bool idle() {
     auto* r = root();
@@ -215,22 +223,21 @@ class Bench {
     return send(kInsert, id, pool);
   }
 
+  // Field of pool p's list record {ahead, referenced, known, filled, tail,
+  // count, next_busy, state_busy, state_pos, generation}
+  uint32_t list_field(unsigned p, unsigned lsb, unsigned width) {
+    return wide_bits(root()->ENGINE(u_lists__DOT__list_q), p * kListBits + lsb, width);
+  }
+
   // Compare the four lists, the flops and the link words with the model
   bool compare(std::string* why) {
-    auto* r = root();
-    const auto& ahead = r->ENGINE(u_lists__DOT__ahead_q);
-    uint32_t filled = r->ENGINE(u_lists__DOT__filled_q);
-    uint32_t known = r->ENGINE(u_lists__DOT__known_q);
-    uint32_t refs = r->ENGINE(u_lists__DOT__ref_q);
-    uint64_t tails = r->ENGINE(u_lists__DOT__tail_q);
-    uint64_t counts = r->ENGINE(u_lists__DOT__count_q);
     std::string model_why;
     if (!model_.check(&model_why)) {
       *why = "model: " + model_why;
       return false;
     }
     for (unsigned p = 0; p < kPools; ++p) {
-      uint32_t count = uint32_t(counts >> (p * kCountBits)) & ((1u << kCountBits) - 1);
+      uint32_t count = list_field(p, kListCount, kCountBits);
       std::vector<uint32_t> want = model_.contents(p);
       if (count != want.size()) {
         *why = "pool " + std::to_string(p) + " count " + std::to_string(count) + " want " +
@@ -238,16 +245,17 @@ class Bench {
         return false;
       }
       // The lookahead holds the first three members with their reference bits
-      uint32_t pool_filled = filled >> (2 * p) & 3;
+      uint32_t pool_filled = list_field(p, kListFilled, 2);
+      uint32_t known = list_field(p, kListKnown, kAhead);
+      uint32_t refs = list_field(p, kListReferenced, kAhead);
       if (pool_filled != std::min<uint32_t>(count, kAhead)) {
         *why = "lookahead of pool " + std::to_string(p) + " holds " +
                std::to_string(pool_filled) + " entries";
         return false;
       }
       for (uint32_t i = 0; i < pool_filled; ++i) {
-        unsigned bit = p * kAhead + i;
-        if (wide_bits(ahead, bit * kIdBits, kIdBits) != want[i] || !(known >> bit & 1) ||
-            (refs >> bit & 1) != unsigned(model_.referenced(want[i]))) {
+        if (list_field(p, kListAhead + i * kIdBits, kIdBits) != want[i] || !(known >> i & 1) ||
+            (refs >> i & 1) != unsigned(model_.referenced(want[i]))) {
           *why = "lookahead entry " + std::to_string(i) + " of pool " + std::to_string(p);
           return false;
         }
@@ -265,7 +273,7 @@ class Bench {
                  std::to_string(got[i]) + " want " + std::to_string(want[i]);
           return false;
         }
-        if (i > 0 && prev_[got[i]] != got[i - 1]) {
+        if (i > 0 && (prev_[got[i]] & kIdMask) != got[i - 1]) {
           *why = "prev link of " + std::to_string(got[i]);
           return false;
         }
@@ -276,7 +284,7 @@ class Bench {
           return false;
         }
       }
-      if (field(tails, p) != want.back()) {
+      if (list_field(p, kListTail, kIdBits) != want.back()) {
         *why = "tail flop of pool " + std::to_string(p);
         return false;
       }
@@ -422,6 +430,51 @@ class Bench {
       if (!held) return id;
     }
     return Pools::kNone;
+  }
+
+  // Flip bits of one word of the next, previous or state RAM. Tag IDs below
+  // 2048 sit in tile row 0 of every bank at 128 sets.
+  void flip_word(char group, uint32_t id, uint8_t bits) {
+    auto* r = root();
+    uint32_t addr = id >> 2;
+#define ZF_TILE(group, bank)                                                                 \
+  r->ENGINE(u_##group##__DOT__g_bank__BRA__##bank##__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeram_512x8__DOT__u_macro__DOT__u_model__DOT__mem)
+    unsigned index = (group == 'n' ? 0 : group == 'p' ? 4 : 8) + (id & 3);
+    switch (index) {
+      case 0: ZF_TILE(next, 0)[addr] ^= bits; break;
+      case 1: ZF_TILE(next, 1)[addr] ^= bits; break;
+      case 2: ZF_TILE(next, 2)[addr] ^= bits; break;
+      case 3: ZF_TILE(next, 3)[addr] ^= bits; break;
+      case 4: ZF_TILE(prev, 0)[addr] ^= bits; break;
+      case 5: ZF_TILE(prev, 1)[addr] ^= bits; break;
+      case 6: ZF_TILE(prev, 2)[addr] ^= bits; break;
+      case 7: ZF_TILE(prev, 3)[addr] ^= bits; break;
+      case 8: ZF_TILE(state, 0)[addr] ^= bits; break;
+      case 9: ZF_TILE(state, 1)[addr] ^= bits; break;
+      case 10: ZF_TILE(state, 2)[addr] ^= bits; break;
+      default: ZF_TILE(state, 3)[addr] ^= bits; break;
+    }
+#undef ZF_TILE
+  }
+
+  // Drop members from the model's pool as a cut list loses them
+  void lose(const std::vector<uint32_t>& ids) {
+    for (uint32_t id : ids) model_.remove(id);
+  }
+
+  // Expect the damaged words counted and the tag IDs logged since the last clear
+  bool damage_reported(unsigned words, std::vector<uint32_t> ids, std::string* why) {
+    for (int i = 0; i < 8; ++i) cycle();
+    std::sort(logged_.begin(), logged_.end());
+    std::sort(ids.begin(), ids.end());
+    if (uncorrectable_ != words || logged_ != ids) {
+      *why = "counted " + std::to_string(uncorrectable_) + " uncorrectable words and logged " +
+             std::to_string(logged_.size()) + " events";
+      return false;
+    }
+    uncorrectable_ = 0;
+    logged_.clear();
+    return true;
   }
 
   std::unique_ptr<Vzf_repl_lint_top> dut_;
@@ -777,10 +830,18 @@ int main(int argc, char** argv) {
     report("tag_bits_errors", ok, why);
   }
 
-  // Ticks, replacements and references back to back, as a miss stream with
-  // set-local evictions and hits sends them; the model follows the engine's
-  // order
-  {
+  // Ticks and replacements back to back, as a miss stream with set-local
+  // evictions sends them, first alone and then with a reference each, as hits
+  // send them; the model follows the engine's order. A miss every four cycles
+  // must leave the engine one cycle of margin.
+  struct ReplaceStream {
+    const char* name;
+    bool references;
+    double limit;
+  };
+  const ReplaceStream replace_streams[] = {{"stream_replace", false, 3.0},
+                                           {"stream_replace_refs", true, 4.0}};
+  for (const ReplaceStream& run : replace_streams) {
     constexpr unsigned kPairs = 1000;
     constexpr uint32_t kMembers = 2000;
     Bench bench;
@@ -789,7 +850,8 @@ int main(int argc, char** argv) {
     std::string why;
     bool ok = true;
     auto& model = bench.model_;
-    std::printf("repl: stream_replace setup\n");
+    const std::string name = run.name;
+    std::printf("repl: %s setup\n", run.name);
     for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
     for (uint32_t id = 0; id < kMembers && ok; id += 3) {
       model.set_referenced(id, true);
@@ -801,7 +863,7 @@ int main(int argc, char** argv) {
     for (unsigned i = 0; i < kPairs; ++i) {
       stream.push_back({kTick, 0});
       stream.push_back({kReplace, uint32_t(rng() % kMembers)});
-      stream.push_back({kReference, uint32_t(rng() % kMembers)});
+      if (run.references) stream.push_back({kReference, uint32_t(rng() % kMembers)});
     }
     std::string stream_why;
     unsigned moves = 0;
@@ -856,10 +918,13 @@ int main(int argc, char** argv) {
     if (ok && offers != moves) {
       ok = false, why = std::to_string(offers) + " offers for " + std::to_string(moves) + " moves";
     }
-    std::printf("repl: %u ticks with a replacement and a reference each in %llu cycles, "
-                "%.2f cycles per tick, %u blocks changed pool\n",
-                kPairs, (unsigned long long)cycles, double(cycles) / kPairs, moves);
-    report("stream_replace_model", ok, why);
+    double rate = double(cycles) / kPairs;
+    std::printf("repl: %u ticks with a replacement%s each in %llu cycles, %.2f cycles per tick "
+                "(limit %.1f), %u blocks changed pool\n",
+                kPairs, run.references ? " and a reference" : "", (unsigned long long)cycles, rate,
+                run.limit, moves);
+    report(name + "_model", ok, why);
+    report(name + "_rate", ok && rate <= run.limit, "measured " + std::to_string(rate));
   }
 
   // Single errors in the next and state words of every member, read by the
@@ -942,6 +1007,92 @@ int main(int argc, char** argv) {
     report("damaged_links_counted", ok, why);
   }
 
+  // A double error in a next link that a refill reads ends the pool at its
+  // last good member. The members behind the break are in no pool, so their
+  // set-local eviction, replacement and reference leave the pool alone.
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    std::mt19937 rng(41);
+    for (uint32_t id = 0; id < 20 && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    std::printf("repl: damaged_link_lost_members, next link of tag 2 damaged\n");
+    bench.flip_word('n', 2, 0x3);
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    // Evict the head, so the refill reads the damaged link behind tag 2
+    bench.model_.remove(0);
+    if (ok) ok = bench.send(kRemove, 0);
+    std::vector<uint32_t> lost;
+    for (uint32_t id = 3; id < 20; ++id) lost.push_back(id);
+    bench.lose(lost);
+    if (ok) ok = bench.compare(&why) && bench.damage_reported(1, {2}, &why);
+    if (ok) ok = bench.send(kRemove, 10) && bench.compare(&why);
+    if (ok && bench.state_[10] != 0) ok = false, why = "state of evicted tag 10 names a pool";
+    bench.model_.insert_tail(11, 0);
+    if (ok) ok = bench.send(kReplace, 11) && bench.compare(&why);
+    if (ok) ok = bench.send(kReference, 12) && bench.compare(&why);
+    if (ok) ok = bench.send(kRemove, 19) && bench.compare(&why);
+    for (unsigned step = 0; step < 400 && ok; ++step) {
+      ok = random_step(bench, rng, 10, &why) && bench.compare(&why);
+      if (!ok) why = "step " + std::to_string(step) + ": " + why;
+    }
+    if (!ok && why.empty()) why = "operation not finished";
+    report("damaged_link_lost_members", ok, why);
+  }
+
+  // A removal whose own words are damaged ends the pool before the removed
+  // tag, so the tag is listed once when it is installed again
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    std::mt19937 rng(43);
+    for (uint32_t id = 0; id < 20 && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    // Next link of a member behind the lookahead
+    std::printf("repl: damaged_removal, next link of tag 8 damaged\n");
+    bench.flip_word('n', 8, 0x3);
+    std::vector<uint32_t> lost = {8};
+    for (uint32_t id = 3; id < 20; ++id) lost.push_back(id);
+    bench.lose(lost);
+    if (ok) ok = bench.send(kRemove, 8) && bench.compare(&why);
+    if (ok) ok = bench.damage_reported(1, {8}, &why);
+    bench.model_.insert_tail(8, 0);
+    if (ok) ok = bench.send(kInsert, 8) && bench.compare(&why);
+    // Previous link of the second member of the lookahead
+    std::printf("repl: damaged_removal, previous link of tag 1 damaged\n");
+    for (uint32_t id = 30; id < 36 && ok; ++id) ok = bench.insert(id);
+    bench.flip_word('p', 1, 0x3);
+    bench.lose({1, 2, 8, 30, 31, 32, 33, 34, 35});
+    if (ok) ok = bench.send(kRemove, 1) && bench.compare(&why);
+    if (ok) ok = bench.damage_reported(1, {1}, &why);
+    bench.model_.insert_tail(1, 0);
+    if (ok) ok = bench.send(kReplace, 1) && bench.compare(&why);
+    // State word, whose pool is unknown: every pool ends at its lookahead
+    std::printf("repl: damaged_removal, state word of tag 50 damaged\n");
+    for (uint32_t id = 40; id < 60 && ok; ++id) ok = bench.insert(id);
+    bench.flip_word('s', 50, 0x3);
+    lost.clear();
+    for (uint32_t id = 41; id < 60; ++id) lost.push_back(id);
+    bench.lose(lost);
+    if (ok) ok = bench.send(kRemove, 50) && bench.compare(&why);
+    if (ok) ok = bench.damage_reported(1, {50}, &why);
+    bench.model_.insert_tail(50, 0);
+    if (ok) ok = bench.send(kInsert, 50) && bench.compare(&why);
+    for (unsigned step = 0; step < 400 && ok; ++step) {
+      ok = random_step(bench, rng, 10, &why) && bench.compare(&why);
+      if (!ok) why = "step " + std::to_string(step) + ": " + why;
+    }
+    if (!ok && why.empty()) why = "operation not finished";
+    report("damaged_removal", ok, why);
+  }
+
   // References back to back, as a stream of hits sends them, each setting the
   // bit in the state word and in the look-ahead. They must take under half the
   // four cycles of an operation that reads its links, a reference to a word
@@ -993,6 +1144,148 @@ int main(int argc, char** argv) {
     std::printf("repl: %u references in %llu cycles, %.2f cycles each (limit 2.0)\n", kRefs,
                 (unsigned long long)cycles, rate);
     report("reference_stream", ok && rate < 2.0, ok ? "measured " + std::to_string(rate) : why);
+  }
+
+  // Every kind of operation back to back in random order, with victim
+  // searches, so removals, replacements and references overlap ticks,
+  // refills and each other; the model follows the order in which the engine
+  // takes the operations
+  for (unsigned seed : {51u, 52u, 53u}) {
+    constexpr unsigned kOps = 6000;
+    constexpr uint32_t kMembers = 600;
+    const std::string name = "stream_mixed_" + std::to_string(seed);
+    Bench bench;
+    bench.reset();
+    std::mt19937 rng(seed);
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    std::printf("repl: %s, %u operations\n", name.c_str(), kOps);
+    for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    uint32_t fresh = kMembers;
+    std::deque<std::pair<unsigned, uint32_t>> stream;
+    std::deque<int64_t> expected_victims;
+    std::string stream_why;
+    bool accepted = false;
+    bool reclaim_done = false;
+    unsigned victims = 0;
+    unsigned taken_back = 0;
+    auto* r = bench.root();
+    auto pending_erase = [&](uint32_t id) {
+      for (auto it = bench.pending_.begin(); it != bench.pending_.end(); ++it) {
+        if (it->first == id) {
+          bench.pending_.erase(it);
+          return true;
+        }
+      }
+      return false;
+    };
+    bench.observer_ = [&]() {
+      auto* dut = bench.dut_.get();
+      accepted = dut->op_valid && dut->op_ready;
+      reclaim_done = dut->reclaim_valid && dut->reclaim_ready;
+      if (r->ENGINE(u_seq__DOT__start_tick)) {
+        std::vector<uint32_t> moved;
+        model.tick(moved);
+      }
+      if (r->ENGINE(u_seq__DOT__search_start)) {
+        std::vector<uint32_t> moved;
+        auto picked = model.pick_victim([](uint32_t) { return false; }, moved);
+        expected_victims.push_back(picked ? int64_t(*picked) : -1);
+      }
+      if (dut->victim_valid && dut->victim_ready) {
+        uint32_t got = victim_id(dut->victim);
+        while (!expected_victims.empty() && expected_victims.front() < 0) {
+          expected_victims.pop_front();
+        }
+        if (expected_victims.empty() || expected_victims.front() != int64_t(got)) {
+          stream_why = "victim " + std::to_string(got) + " not the model's";
+        } else {
+          expected_victims.pop_front();
+        }
+        bench.pending_.push_back({got, victim_pool(dut->victim)});
+        ++victims;
+      }
+      if (r->ENGINE(u_seq__DOT__pop)) {
+        unsigned kind = r->ENGINE(u_seq__DOT__front_kind);
+        uint32_t id = r->ENGINE(u_seq__DOT__front_id);
+        bool pending = pending_erase(id);
+        // A victim not handed on yet is taken back by its tag's removal
+        if (!pending && (kind == kRemove || kind == kReplace)) {
+          auto it = std::find(expected_victims.begin(), expected_victims.end(), int64_t(id));
+          if (it != expected_victims.end()) expected_victims.erase(it), ++taken_back;
+        }
+        if (kind == kInsert) {
+          model.insert_tail(id, 0);
+        } else if (kind == kRemove) {
+          model.remove(id);
+        } else if (kind == kReplace) {
+          model.remove(id);
+          model.insert_tail(id, 0);
+        } else if (kind == kReference) {
+          if (pending) bench.pending_.push_back({id, 0});
+          else if (model.member(id)) model.set_referenced(id, true);
+        } else {
+          stream_why = "unexpected operation kind " + std::to_string(kind);
+        }
+      }
+    };
+    // Draw the operations as they are sent. A removal or replacement can
+    // reach the engine after a search has picked its tag, and then takes the
+    // victim back if it has not been handed on yet.
+    auto draw = [&]() -> std::pair<unsigned, uint32_t> {
+      unsigned choice = rng() % 100;
+      uint32_t member = bench.random_member(rng);
+      if (choice < 25) return {kTick, 0};
+      if (choice < 40 || member == Pools::kNone) return {kInsert, fresh++};
+      if (choice < 52) return {kRemove, member};
+      if (choice < 64) return {kReplace, member};
+      if (choice < 70 && model.size(0) != 0) return {kReference, model.contents(0).front()};
+      return {kReference, member};
+    };
+    uint64_t start = bench.cycles_;
+    bool holding = false;
+    bool reclaim_gap = false;
+    bool asking = false;
+    unsigned sent = 0;
+    bench.dut_->victim_ready = 1;
+    while (ok && stream_why.empty() && bench.cycles_ < start + 20ull * kOps) {
+      auto* dut = bench.dut_.get();
+      if (!holding && sent < kOps) {
+        auto next = draw();
+        dut->op = bench.op_word(next.first, next.second);
+        holding = true;
+      }
+      dut->op_valid = holding;
+      // Ask for a victim now and then while the pending table has room, and
+      // hold the request until it is answered
+      if (!asking && !reclaim_gap && sent < kOps && bench.pending_.size() < 6) {
+        asking = rng() % 16 == 0;
+      }
+      dut->reclaim_valid = asking;
+      bench.cycle();
+      reclaim_gap = reclaim_done;
+      if (reclaim_done) asking = false;
+      if (accepted) holding = false, ++sent;
+      // Evict a pending victim now and then, as the write stage does
+      if (!holding && !bench.pending_.empty() && rng() % 4 == 0) {
+        dut->op = bench.op_word(kRemove, bench.pending_.front().first);
+        holding = true;
+        --sent;
+      }
+      if (sent >= kOps && !holding && !asking) break;
+    }
+    bench.dut_->op_valid = 0;
+    bench.dut_->reclaim_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle after the stream";
+    bench.observer_ = nullptr;
+    if (ok && !stream_why.empty()) ok = false, why = stream_why;
+    if (ok && sent < kOps) ok = false, why = "stream not taken";
+    if (ok) ok = bench.compare(&why);
+    std::printf("repl: %s took %llu cycles with %u victims, %u taken back before handover\n",
+                name.c_str(), (unsigned long long)(bench.cycles_ - start), victims, taken_back);
+    report(name, ok, why);
   }
 
   // Streamed ticks and inserts with victim picks: the model follows the engine's
