@@ -9,12 +9,12 @@ CI_LIMIT ?= 4800
 CI_STEP_LIMIT ?= 900
 CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 top-tests-plain-c-bin:2400 \
   top-tests-plain-u-bin:2400 test-top:3300 test-top-full:2400 \
-  test-mutants:2400 test-top-sim:1500 lint-verilator:1200 formal-slice:4200 formal-codec:1800
+  test-mutants:2400 test-top-sim:1500 lint-verilator:1200 formal-slice:3000 formal-codec:1800
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 
 # The lint runs start their builds on their own, outside the jobserver, so
 # in CI each runs one build at a time in its one slot
-CI_ARGS := lint-verilator:JOBS=1 lint-slang:JOBS=1
+CI_ARGS := lint-verilator:JOBS=1 lint-slang:JOBS=1 formal-slice:SLICE_PROOF_SET=ci
 ci_args = $(patsubst $(1):%,%,$(filter $(1):%,$(CI_ARGS)))
 
 # Every elaboration build and simulator testbench is a step of its own

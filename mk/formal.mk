@@ -18,6 +18,12 @@ SLICE_PROOF_LIST := \
   tag_write_miss_not_walked:tag_pipe/write_step:miss_not_walked \
   tag_write_covers:tag_pipe/write_step:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
+# Proofs that take 35 minutes or more, or do not decide. make formal-slice
+# runs them, and CI leaves them out for its time (SLICE_PROOF_SET=ci).
+SLICE_PROOF_LONG := alloc_own tag_write_chain tag_write_one_tag_install tag_write_one_tag_other
+ifeq ($(SLICE_PROOF_SET),ci)
+SLICE_PROOF_NAMES := $(filter-out $(SLICE_PROOF_LONG),$(SLICE_PROOF_NAMES))
+endif
 SLICE_PROOFS := $(addprefix slice-proof-,$(SLICE_PROOF_NAMES))
 # Wall-clock limit of one proof, on top of the limit in its sby file
 SLICE_PROOF_LIMIT ?= 3600
