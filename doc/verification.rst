@@ -222,7 +222,7 @@ except the last five, and ``make <target>`` runs one.
        four sets at no more than four cycles each. A bound checker asserts
        that every hit slot is freed within four cycles once no job of its
        own is left in the pointer stage, the queues or the data unit
-     - TAGPIPE_COUNT
+     - 165 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
