@@ -13,8 +13,10 @@ CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 top-tests-plain-c-bin:240
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 
 # The lint runs start their builds on their own, outside the jobserver, so
-# in CI each runs one build at a time in its one slot
-CI_ARGS := lint-verilator:JOBS=1 lint-slang:JOBS=1 formal-slice:SLICE_PROOF_SET=ci
+# in CI each runs one build at a time in its one slot. The proofs that take
+# twenty minutes or more run in make formal-slice and make formal-codec only.
+CI_ARGS := lint-verilator:JOBS=1 lint-slang:JOBS=1 formal-slice:SLICE_PROOF_SET=ci \
+  formal-codec:CODEC_SBY_JOBS=size
 ci_args = $(patsubst $(1):%,%,$(filter $(1):%,$(CI_ARGS)))
 
 # Every elaboration build and simulator testbench is a step of its own
