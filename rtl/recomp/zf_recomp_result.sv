@@ -109,10 +109,12 @@ module zf_recomp_result
     end
   end
 
-  // Gate the pointers and write position, which move only on a grant or a write
+  // Gate the pointers and write position, which move only on a grant or a write. The gate
+  // opens in the states that take them, so its enable comes from registers and not from the
+  // late grant and write handshakes.
   zf_clock_gate u_write_gate (
       .clk_i        (clk),
-      .enable_i     (grant_fire || write_fire),
+      .enable_i     (state_q == R_GRANT || state_q == R_WRITE),
       .test_enable_i(1'b0),
       .clk_o        (write_clk)
   );

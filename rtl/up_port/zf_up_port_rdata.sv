@@ -170,10 +170,12 @@ module zf_up_port_rdata
     else if (send) burst_q <= !cur_last;
   end
 
-  // Gate the burst position and the R register, which load only when a beat is sent
+  // Gate the burst position and the R register, which load only when a beat is sent. The
+  // gate opens whenever a beat can be sent, because the send itself comes late out of the
+  // arbiter.
   zf_clock_gate u_send_gate (
       .clk_i        (clk),
-      .enable_i     (send),
+      .enable_i     (slot_free && (burst_q || start_any)),
       .test_enable_i(1'b0),
       .clk_o        (send_clk)
   );

@@ -199,10 +199,11 @@ module zf_up_port_wdata
     end
   end
 
-  // Gate the held words, which move only on a push or a pop
+  // Gate the held words, which move only on a push or a pop. The gate opens while a word
+  // arrives or is held, so its enable comes from registers and not from the late readies.
   zf_clock_gate u_hold_gate (
       .clk_i        (clk),
-      .enable_i     (hold_push != '0 || hold_pop != '0),
+      .enable_i     (read_q || hold_count_q[READER_TAG] != '0 || hold_count_q[READER_MISS] != '0),
       .test_enable_i(1'b0),
       .clk_o        (hold_clk)
   );
