@@ -1269,8 +1269,12 @@ the full size.
 A macro is enabled only in a cycle in which it is read or written. The
 datapath register groups listed below sit behind a clock gate
 (``zf_clock_gate``), one gate for each group. A gate's enable is the condition
-under which its group loads, so a gate never changes what a register holds,
-and every gate is closed in the idle state described in Background work.
+under which its group loads. Where that condition comes late in the cycle, the
+enable is a state kept in registers in which the group can load, so the gate
+opens somewhat more often than the group loads. Every register of a group
+still loads only under its own condition, so a gate never changes what a
+register holds, and every gate is closed in the idle state described in
+Background work.
 
 .. list-table::
    :header-rows: 1
@@ -1291,13 +1295,14 @@ and every gate is closed in the idle state described in Background work.
      - a response is loaded
    * - Upstream port
      - Burst position and R register
-     - a beat is sent
+     - the R register is free or taken, and a burst is open or an entry is
+       ready to start one
    * - Upstream port
      - Queue of writes waiting for data
      - an AW is accepted
    * - Upstream port
      - Write-buffer words held for the tag pipeline and the miss engine
-     - a word is pushed or popped
+     - a word arrives from the buffer or is held
    * - Upstream port, recompression controller, allocator
      - Error report of the unit
      - a report is loaded
@@ -1319,9 +1324,11 @@ and every gate is closed in the idle state described in Background work.
      - the stage takes a command, a segment or a beat
    * - Recompression controller
      - Queue entries, segment buffer, answer registers, start registers, job
-       records with the read order, result image, and image write pointers
-     - the group takes an entry, an answer, a start, a job step, a result, a
-       grant or a write
+       records with the read order, and result image
+     - the group takes an entry, an answer, a start, a job step or a result
+   * - Recompression controller
+     - Image write pointers and write position
+     - the result waits for its grant or writes its image
    * - Allocator
      - Flop cache of each free stack, staged segment pointers, fenced groups
        and the node grant register
