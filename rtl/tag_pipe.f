@@ -6,6 +6,7 @@ rtl/intf/zf_lookup_if.sv
 rtl/intf/zf_complete_if.sv
 rtl/intf/zf_tag_miss_if.sv
 rtl/intf/zf_alloc_if.sv
+rtl/intf/zf_release_if.sv
 rtl/intf/zf_node_if.sv
 rtl/intf/zf_repl_if.sv
 rtl/intf/zf_recomp_if.sv
@@ -24,5 +25,6 @@ rtl/tag_pipe/zf_tag_pipe_issue.sv
 rtl/tag_pipe/zf_tag_pipe_queues.sv
 rtl/tag_pipe/zf_tag_pipe.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
+rtl/tag_pipe/zf_tag_pipe_data_checker.sv
 rtl/tag_pipe/zf_tag_pipe_fifo_checker.sv
 rtl/tag_pipe/zf_tag_pipe_binds.sv

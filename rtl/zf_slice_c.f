@@ -14,6 +14,7 @@ rtl/intf/zf_complete_if.sv
 rtl/intf/zf_up_miss_if.sv
 rtl/intf/zf_tag_miss_if.sv
 rtl/intf/zf_alloc_if.sv
+rtl/intf/zf_release_if.sv
 rtl/intf/zf_node_if.sv
 rtl/intf/zf_fence_if.sv
 rtl/intf/zf_reclaim_if.sv
@@ -73,6 +74,7 @@ rtl/miss/zf_miss_walk.sv
 rtl/miss/zf_miss_finish.sv
 rtl/miss/zf_miss_install.sv
 rtl/miss/zf_miss_fill.sv
+rtl/miss/zf_miss_wb_codec.sv
 rtl/miss/zf_miss_wb.sv
 rtl/miss/zf_miss_down_c.sv
 rtl/miss/zf_miss.sv
@@ -91,6 +93,9 @@ rtl/ctrl/zf_ctrl_maint.sv
 rtl/ctrl/zf_ctrl.sv
 rtl/mem_store/zf_mem_store_pkg.sv
 rtl/mem_store/zf_mem_store_md_if.sv
+rtl/mem_store/zf_mem_store_down_if.sv
+rtl/mem_store/zf_mem_store_hq_if.sv
+rtl/mem_store/zf_mem_store_slot_if.sv
 rtl/mem_store/zf_mem_store_mdcache.sv
 rtl/mem_store/zf_mem_store_runs.sv
 rtl/mem_store/zf_mem_store_axi.sv

@@ -18,7 +18,10 @@ package zf_repl_pkg;
   // slow operation's three words and three tag-bit reads
   localparam int unsigned ERRORS_W = 4;
 
-  // Read ports: one refill per pool, then the slow operation
+  // Operations whose words are fetched ahead: the two oldest
+  localparam int unsigned FETCHES = 2;
+
+  // Read ports: one refill per pool, then the slow operations
   localparam int unsigned LIST_READS = POOLS + 1;
   localparam int unsigned SLOW_PORT = POOLS;
 
@@ -26,6 +29,42 @@ package zf_repl_pkg;
 
   typedef logic [POOL_COUNT_W-1:0] zf_repl_count_t;
   typedef logic [AHEAD_W-1:0] zf_repl_ahead_t;
+
+  // A pool's generation advances whenever the pool is cut at a damaged word
+  localparam int unsigned GENERATION_W = 4;
+  typedef logic [GENERATION_W-1:0] zf_repl_generation_t;
+
+  // Previous link word. An append stores the pool's generation beside the
+  // link, so a member lost behind a cut is told apart from a listed one.
+  typedef struct packed {
+    zf_repl_generation_t generation;
+    zf_tag_id_t          id;
+  } zf_repl_prev_t;
+
+  localparam int unsigned PREV_W = $bits(zf_repl_prev_t);
+
+  // One pool list: the head and the IDs behind it with their reference bits,
+  // the tail, the occupancy and the refill reads in flight
+  typedef struct packed {
+    zf_tag_id_t [AHEAD-1:0] ahead;
+    logic [AHEAD-1:0]       referenced;
+    logic [AHEAD-1:0]       known;
+    zf_repl_ahead_t         filled;
+    zf_tag_id_t             tail;
+    zf_repl_count_t         count;
+    logic                   next_busy;
+    logic                   state_busy;
+    zf_repl_ahead_t         state_pos;
+    zf_repl_generation_t    generation;
+  } zf_repl_list_t;
+
+  // Head of one pool as the sequencer and the search see it
+  typedef struct packed {
+    zf_tag_id_t     id;
+    logic           referenced;
+    logic           ready;
+    zf_repl_count_t count;
+  } zf_repl_head_t;
 
   // One list change: unlink the head of the source pool, append an ID at the
   // tail of the destination pool, or both
@@ -46,8 +85,7 @@ package zf_repl_pkg;
   } zf_repl_move_t;
 
   // Operations that read the links of their tag first
-  typedef enum logic [1:0] {
-    SLOW_REFERENCE,
+  typedef enum logic {
     SLOW_REMOVE,
     SLOW_REPLACE
   } zf_repl_slow_e;

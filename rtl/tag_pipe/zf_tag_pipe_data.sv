@@ -52,6 +52,11 @@ module zf_tag_pipe_data
     output logic                         write_done_error,
     output logic        [ HIT_SLOTS-1:0] slot_done,
 
+    // Damaged word left poisoned by a masked write, one event per segment
+    output logic          write_err_valid,
+    input  logic          write_err_ready,
+    output zf_err_event_t write_err,
+
     // Compressed block with a damaged segment or format error, to be dropped
     output logic      drop_valid,
     input  logic      drop_ready,
@@ -70,6 +75,7 @@ module zf_tag_pipe_data
 
   localparam int unsigned TRACK_DEPTH = 16;
   localparam int unsigned ANSWER_DEPTH = 8;
+  localparam int unsigned WRITE_DEPTH = TRACK_DEPTH / SECTOR_SEGS;
 
   job_state_e                               state_q;
   zf_tp_job_t                               job_q;
@@ -89,6 +95,13 @@ module zf_tag_pipe_data
   logic                                     track_pop;
   zf_tp_track_t                             track_head;
   logic         [$clog2(TRACK_DEPTH+1)-1:0] track_space;
+
+  // Blocks of the writes with responses outstanding
+  logic                                     wblock_push;
+  logic                                     wblock_valid;
+  zf_block_addr_t                           wblock_head;
+  logic         [$clog2(WRITE_DEPTH+1)-1:0] wblock_space;
+  logic                                     wack_damaged;
 
   // Decompressor
   logic                                     first_dcmd;
@@ -129,15 +142,19 @@ module zf_tag_pipe_data
   logic                                     hit_side_done;
   logic                                     block_side_done;
 
-  // Decompressor jobs in order, and the damage seen in the current one
-  localparam int unsigned DJOB_DEPTH = 4;
+  // Decompressor jobs in order, numbered by their place in the queue, and the damage seen
+  // in the segments of each
+  localparam int unsigned DJOB_DEPTH = DECOMP_JOBS;
   logic                                     djob_push;
   logic                                     djob_valid;
   zf_tp_job_t                               djob_head;
   logic         [$clog2(DJOB_DEPTH+1)-1:0]  djob_space;
   logic                                     djob_pop;
+  logic         [         DECOMP_SEQ_W-1:0] push_seq_q;
+  logic         [         DECOMP_SEQ_W-1:0] pop_seq_q;
+  logic         [         DECOMP_SEQ_W-1:0] job_seq_q;
   logic                                     seg_damaged;
-  logic                                     damaged_q;
+  logic         [           DJOB_DEPTH-1:0] damaged_q;
   logic                                     beat_error;
   logic                                     drop_pending_q;
   zf_tp_op_t                                drop_op_q;
@@ -184,12 +201,14 @@ module zf_tag_pipe_data
       track_in.hit_slot = start_job.hit_slot;
       track_in.route = ROUTE_DECOMP;
       track_in.last = used_ptrs(start_job.size) == SEG_COUNT_W'(1);
+      track_in.seq = push_seq_q;
     end else if (state_q == JOB_READS) begin
       cmd_valid = track_space != '0;
       cmd.ptr = job_q.ptrs[read_seg];
       track_in.route = (job_q.kind == JOB_RAW_READ) ? ROUTE_RBUF : ROUTE_DECOMP;
       track_in.beat = read_beat;
       track_in.last = issued_q + 1'b1 == total;
+      track_in.seq = job_seq_q;
     end else if (state_q == JOB_WDATA) begin
       cmd_valid = wbuf_data_valid && track_space != '0;
       wbuf_data_ready = cmd_ready && track_space != '0;
@@ -266,6 +285,7 @@ module zf_tag_pipe_data
     if (state_q == JOB_READS && track_push) issued_q <= issued_q + 1'b1;
     if (state_q == JOB_WREQ && wbuf_req_ready) wreq_beat_q <= 1'b1;
     if (state_q == JOB_WDATA && track_push) wdata_count_q <= 1'b1;
+    if (dcmd_fire) job_seq_q <= push_seq_q;
   end
 
   zf_tag_pipe_fifo #(
@@ -302,17 +322,25 @@ module zf_tag_pipe_data
       .space    (djob_space)
   );
 
-  // Segments reach the decompressor in job order, so the damage belongs to the job at the head
+  // A damaged segment marks the job that read it, which can be younger than the job whose beats
+  // leave the decompressor. Every segment of a job arrives before its first beat leaves, so
+  // every beat of a damaged job is flagged.
   assign seg_damaged = seg_valid && seg_ready && rsp.uncorrectable != '0;
-  assign beat_error = dout_error || damaged_q || seg_damaged;
+  assign beat_error = dout_error || damaged_q[pop_seq_q];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      damaged_q <= 1'b0;
+      push_seq_q <= '0;
+      pop_seq_q <= '0;
+      damaged_q <= '0;
       drop_pending_q <= 1'b0;
     end else begin
-      if (djob_pop) damaged_q <= 1'b0;
-      else if (seg_damaged || (dout_valid && dout_ready && dout_error)) damaged_q <= 1'b1;
+      if (djob_push) begin
+        push_seq_q <= push_seq_q + 1'b1;
+        damaged_q[push_seq_q] <= 1'b0;
+      end
+      if (seg_damaged) damaged_q[track_head.seq] <= 1'b1;
+      if (djob_pop) pop_seq_q <= pop_seq_q + 1'b1;
       if (drop_valid && drop_ready) drop_pending_q <= 1'b0;
       if (djob_pop && beat_error) drop_pending_q <= 1'b1;
     end
@@ -346,11 +374,44 @@ module zf_tag_pipe_data
     unique case (track_head.route)
       ROUTE_RBUF: rsp_ready = hit_data_ready && !dec_hit_valid;
       ROUTE_DECOMP: rsp_ready = seg_ready;
-      default: rsp_ready = 1'b1;
+      default: rsp_ready = !wack_damaged || write_err_ready;
     endcase
   end
 
   assign track_pop = rsp_valid && rsp_ready;
+
+  // A write holds its block from its first command to its last response. Every
+  // write in flight holds two track entries but the newest, so WRITE_DEPTH is
+  // enough.
+  assign wblock_push = state_q == JOB_WDATA && track_push && !wdata_count_q;
+
+  zf_tag_pipe_fifo #(
+      .T    (zf_block_addr_t),
+      .DEPTH(WRITE_DEPTH)
+  ) u_wblock (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .push     (wblock_push),
+      .push_data(job_q.block),
+      .pop_valid(wblock_valid),
+      .pop_ready(write_done),
+      .pop_data (wblock_head),
+      .space    (wblock_space)
+  );
+
+  // Report a word that stays damaged with its block and segment pointer. The
+  // response waits while the report cannot be taken.
+  assign wack_damaged = rsp_valid && track_head.route == ROUTE_WACK && rsp.uncorrectable != '0;
+  assign write_err_valid = wack_damaged;
+
+  always_comb begin
+    write_err = '0;
+    write_err.kind = ERR_DATA_UNCORRECTABLE;
+    write_err.source = UNIT_TAG_PIPE;
+    write_err.detail = ERR_DETAIL_W'(track_head.ptr);
+    write_err.addr = block_base(wblock_head);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -486,6 +547,6 @@ module zf_tag_pipe_data
   // Response kind and corrected flags are not needed on this port
   logic unused;
   assign unused = ^{rsp.write, rsp.corrected, rsp.id, wbuf_data.req, wbuf_data.beat, djob_head,
-                   answer_space};
+                   answer_space, wblock_valid, wblock_space};
 
 endmodule
