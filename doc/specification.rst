@@ -1465,9 +1465,8 @@ operation goes one of three ways.
        data RAM in that cycle, the line read waits one cycle in a wait
        register.
    * - Park
-     - Its line is being read, its way is the victim of a miss in flight, every
-       way of its metadata set is the victim of a miss in flight, or it
-       misses. It also parks
+     - Its line is being read, its way is the victim of a miss in flight, its
+       metadata set already has a miss in flight, or it misses. It also parks
        behind an older operation of its line that is parked. A parked
        operation starts its lookup again when the miss it waits on ends.
    * - Lookup again
@@ -1480,9 +1479,8 @@ Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
 them while they wait.
 
-Up to 8 line misses are in flight, each replacing a way of its own, so a
-metadata set can have a miss in flight for each of its ways. A miss entry
-holds the missing line, the victim way chosen by the lookup and the
+Up to 8 line misses are in flight, at most one per metadata set. A miss
+entry holds the missing line, the victim way chosen by the lookup and the
 operation that missed. The entry waits until no operation past the lookup
 still uses the victim way. If the victim is dirty, its line is then copied to
 the line writer. The missing line is read (one beat) once every earlier write
@@ -1505,8 +1503,7 @@ or on their way. Write-backs are not counted, because they arrive in
 eviction order. A prefetch is looked up like an operation, ahead of the
 waiting operations but at most one at a time, and it takes a miss entry only
 while more than two are free, so that two are always left to the operations.
-A prefetch that finds a miss in flight in its set, or no spare entry, is
-tried again. A failed
+A prefetch that finds the set busy or no spare entry is tried again. A failed
 prefetch read answers no operation. Its parked operations look up again and
 miss, and the failure is then logged with their own line read. No line past
 the SMT end is fetched. The window runs from the next line not yet
@@ -1532,7 +1529,7 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 6.53 cycles
+where about half of the lookups miss, it moves one block every 7.00 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
 consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
@@ -1560,11 +1557,9 @@ the line (one beat) and may first write back a dirty victim line (one beat).
 A miss fills the lowest invalid way of its set. When all four ways are valid,
 it replaces the way chosen by the set's 3-bit tree pseudo-LRU: bit 0 selects
 ways 0 and 1 when clear and ways 2 and 3 when set, bit 1 then selects way 0
-when clear and way 1 when set, and bit 2 likewise way 2 or way 3. If a miss
-in flight already replaces that way, the new miss takes the lowest way of the
-set that no miss replaces, an invalid one first. Every lookup sets the bits
-on the path of the way it hit or filled so that they point away from that
-way. The bits are 0 after reset.
+when clear and way 1 when set, and bit 2 likewise way 2 or way 3. Every lookup sets the bits on the path of the way
+it hit or filled so that they point away from that way. The bits are 0 after
+reset.
 
 Each way has its valid and dirty bit in flops. The tags are held in one
 small RAM per way with SECDED. A tag with an uncorrectable error drops its

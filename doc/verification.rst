@@ -122,13 +122,12 @@ except the last four, and ``make <target>`` runs one.
        traffic and none of which may be open from the 64th idle cycle on,
        and two dirty victims whose block writes wait for their responses,
        held together so that both line reads go out before either victim
-       line is written, and three misses in one metadata set, each with a
-       dirty victim, whose line reads overlap.
+       line is written.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The three rate cases run in processes of
        their own, so that the random answer order of the DRAM model in them
        does not depend on the other cases.
-     - 24 passed, 0 failed
+     - 23 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

@@ -59,7 +59,6 @@ bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (
     .rst_n         (rst_n),
     .busy          (u_pipe.miss_busy),
     .entry_loc     (u_pipe.miss_loc),
-    .entry_line    (u_pipe.fetch_line),
     .alloc         (u_pipe.miss_alloc),
     .free_found    (u_pipe.miss_free_found),
     .alloc_prefetch(u_pipe.miss_alloc && u_pipe.l3_ref.prefetch),

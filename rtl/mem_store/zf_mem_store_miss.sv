@@ -16,7 +16,6 @@ module zf_mem_store_miss
     output zf_miss_idx_t                   way_entry,
     output logic                           set_busy,
     output zf_miss_idx_t                   set_entry,
-    output logic          [   MD_WAYS-1:0] set_ways,
     output logic                           free_found,
     output zf_miss_idx_t                   free_entry,
     output logic                           spare,
@@ -105,7 +104,6 @@ module zf_mem_store_miss
     way_entry    = '0;
     set_busy     = 1'b0;
     set_entry    = '0;
-    set_ways     = '0;
     free_found   = 1'b0;
     free_entry   = '0;
     for (int entry = MD_MISSES - 1; entry >= 0; entry--) begin
@@ -114,9 +112,8 @@ module zf_mem_store_miss
         line_entry   = zf_miss_idx_t'(entry);
       end
       if (busy[entry] && line_q[entry][MD_SET_W-1:0] == query_line[MD_SET_W-1:0]) begin
-        set_busy = 1'b1;
+        set_busy  = 1'b1;
         set_entry = zf_miss_idx_t'(entry);
-        set_ways[way_q[entry]] = 1'b1;
         if (way_q[entry] == query_way) begin
           way_reserved = 1'b1;
           way_entry    = zf_miss_idx_t'(entry);

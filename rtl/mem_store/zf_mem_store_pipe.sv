@@ -113,7 +113,6 @@ module zf_mem_store_pipe
   zf_miss_idx_t                  way_entry;
   logic                          set_busy;
   zf_miss_idx_t                  set_entry;
-  logic          [  MD_WAYS-1:0] set_ways;
   logic                          miss_free_found;
   logic                          miss_spare;
   zf_miss_idx_t                  miss_free_entry;
@@ -265,31 +264,6 @@ module zf_mem_store_pipe
   // of looking up again.
   assign ram_taken = md.install_valid || md.update_valid || victim_taken;
 
-  // Victim of a new miss: the lookup's choice unless a miss in flight
-  // replaces that way already, else the lowest way of the set that no miss
-  // replaces, an invalid one first
-  logic       victim_found;
-  zf_md_way_t victim_way;
-
-  always_comb begin
-    victim_found = !set_ways[md.result_victim];
-    victim_way   = md.result_victim;
-    if (set_ways[md.result_victim]) begin
-      for (int way = MD_WAYS - 1; way >= 0; way--) begin
-        if (!set_ways[way] && md.result_valid_ways[way]) begin
-          victim_found = 1'b1;
-          victim_way   = zf_md_way_t'(way);
-        end
-      end
-      for (int way = MD_WAYS - 1; way >= 0; way--) begin
-        if (!set_ways[way] && !md.result_valid_ways[way]) begin
-          victim_found = 1'b1;
-          victim_way   = zf_md_way_t'(way);
-        end
-      end
-    end
-  end
-
   // Outcome: pass to the line read, park on a line miss, or look up again
   always_comb begin
     l3_hit_go = 1'b0;
@@ -318,7 +292,7 @@ module zf_mem_store_pipe
       l3_hit_go = lq_room && (!wait_busy || wait_read);
       l3_no_room = !l3_hit_go;
       resolve_state = l3_hit_go ? OP_PAST : OP_WAIT;
-    end else if (!victim_found) begin
+    end else if (set_busy) begin
       resolve_state  = OP_PARK;
       resolve_entry  = set_entry;
       l3_counts_miss = 1'b1;
@@ -494,7 +468,6 @@ module zf_mem_store_pipe
       .way_entry       (way_entry),
       .set_busy        (set_busy),
       .set_entry       (set_entry),
-      .set_ways        (set_ways),
       .free_found      (miss_free_found),
       .free_entry      (miss_free_entry),
       .spare           (miss_spare),
@@ -502,8 +475,8 @@ module zf_mem_store_pipe
       .wake            (wake),
       .alloc           (miss_alloc),
       .alloc_ref       (l3_ref),
-      .alloc_victim    (victim_way),
-      .alloc_victim_tag(md.result_row[victim_way]),
+      .alloc_victim    (md.result_victim),
+      .alloc_victim_tag(md.result_row[md.result_victim]),
       .entry_loc       (miss_loc),
       .way_in_use      (way_in_use),
       .hold            (flushing),
@@ -642,14 +615,16 @@ module zf_mem_store_pipe
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
 
-  // The victim is read back from the dirty flags, so the lookup's copy is
+  // The victim is read back from the dirty flags, so the lookup copies are
   // unused, a prefetch never reaches the decision, and the only step taken
   // here is the metadata write-back
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          unused_victim_dirty;
-  logic          unused_decide_prefetch;
-  zf_maint_cmd_t unused_maint;
+  logic          [MD_WAYS-1:0] unused_valid_ways;
+  logic                        unused_victim_dirty;
+  logic                        unused_decide_prefetch;
+  zf_maint_cmd_t               unused_maint;
   assign unused_maint           = store_maint.maint;
+  assign unused_valid_ways      = md.result_valid_ways;
   assign unused_victim_dirty    = md.result_victim_dirty;
   assign unused_decide_prefetch = d_ref.prefetch;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1404,34 +1404,6 @@ class Test {
     result("two_held_victims", ok && first_read && second_read && first_read < write && second_read < write);
   }
 
-  // Three misses in one metadata set, each replacing a dirty line of it,
-  // read their lines at once, so the three fills take about one DRAM
-  // latency instead of three. Lines r + 32 j share metadata set r.
-  void case_misses_in_one_set() {
-    std::printf("mem_store: three line misses in one metadata set\n");
-    FixedLatency latency(dram_->config(), 400);
-    bool ok = start(kHeapLimit);
-    Random local(71);
-    for (unsigned j = 0; j < 4; ++j) issue_write(4 * (12 + 32 * j) + j, sized_block(local, 1 + j));
-    ok = drain() && ok;
-    // Let the block writes finish, so the victim lines can go at once
-    for (int i = 0; i < 600; ++i) step();
-    monitor_.max_line_reads = 0;
-    const uint64_t begin = bench_.cycle();
-    for (unsigned j = 4; j < 7; ++j) issue_read(4 * (12 + 32 * j) + 1);
-    ok = drain() && ok;
-    const uint64_t cycles = bench_.cycle() - begin;
-    const uint64_t open = monitor_.max_line_reads;
-    ok = check_reads() == 0 && ok;
-    // The written blocks read back through their lines, written back as victims
-    for (unsigned j = 0; j < 4; ++j) issue_read(4 * (12 + 32 * j) + j);
-    ok = drain() && ok;
-    ok = check_reads() == 0 && ok;
-    std::printf("  3 fills in %llu cycles, at most %llu line reads open\n", (unsigned long long)cycles,
-                (unsigned long long)open);
-    result("misses_in_one_set", ok && open >= 3 && cycles < 600);
-  }
-
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
     RateDram dram(dram_->config());
@@ -1572,7 +1544,6 @@ int main(int argc, char** argv) {
     if (name == "detector") test.case_stream_detector();
     if (name == "gates") test.case_idle_gates();
     if (name == "victims") test.case_two_held_victims();
-    if (name == "sets") test.case_misses_in_one_set();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
@@ -1616,6 +1587,5 @@ int main(int argc, char** argv) {
   test.case_stream_detector();
   test.case_idle_gates();
   test.case_two_held_victims();
-  test.case_misses_in_one_set();
   return test.finish();
 }
