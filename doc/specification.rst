@@ -1513,12 +1513,8 @@ newest one. The window is emptied when the store is disabled or a metadata
 write-back is asked for.
 
 Dirty victims, dropped lines and the metadata write-back are written through
-one line writer, which holds up to two lines. A held line is written once
-every block write to a block of that line has its response, the lowest ready
-one first, so a victim whose block writes are still in flight does not hold
-back the next dirty victim. Only one victim at a time is copied from the data
-RAM, and a damaged dirty line is dropped only into an empty writer. Up to 4 SMT
-line writes wait for their response, each under its own ID.
+one line writer, which holds one line at a time. Up to 4 SMT line writes wait
+for their response, each under its own ID.
 
 A write-back that needs a run leaves the pipeline for the allocation queue
 (see Run allocation), so the lookups behind it go on. The block transfers in
@@ -1529,7 +1525,7 @@ On the store rate workload of the Target workloads document, where every
 lookup hits, the store moves one block every 3.09 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
 reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.00 cycles
+where about half of the lookups miss, it moves one block every 7.04 cycles
 (case ``metadata_miss_rate``) with up to 8 line reads in flight. The
 requirements set no target for this workload. On a stream of fills of 1,024
 consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,

@@ -119,15 +119,12 @@ except the last four, and ``make <target>`` runs one.
        consecutive cycles, which start no prefetch on lines far apart and
        fetch exactly the six lines past a run of consecutive lines, and
        the store's seven clock gates, each of which must open under random
-       traffic and none of which may be open from the 64th idle cycle on,
-       and two dirty victims whose block writes wait for their responses,
-       held together so that both line reads go out before either victim
-       line is written.
+       traffic and none of which may be open from the 64th idle cycle on.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The three rate cases run in processes of
        their own, so that the random answer order of the DRAM model in them
        does not depend on the other cases.
-     - 23 passed, 0 failed
+     - 22 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

@@ -28,8 +28,8 @@ module zf_mem_store_axi
     output logic                                hazard,
     output logic                                tracked_any,
     // Block writes outstanding to blocks of one SMT line
-    input  zf_line_num_t                        query_line      [LINE_HOLDS],
-    output logic           [    LINE_HOLDS-1:0] line_busy,
+    input  zf_line_num_t                        query_line,
+    output logic                                line_busy,
     // Metadata responses
     output logic                                meta_r_valid,
     output logic           [     DOWN_ID_W-1:0] meta_r_id,
@@ -163,18 +163,17 @@ module zf_mem_store_axi
     end
   end
 
-  // Block writes of the held SMT lines, which must land before the lines
-  logic [LINE_HOLDS-1:0][TRACK_SLOTS-1:0] line_match;
+  // Block writes of one SMT line, which must land before the line
+  logic [TRACK_SLOTS-1:0] line_match;
 
   always_comb begin
-    for (int unsigned hold = 0; hold < LINE_HOLDS; hold++) begin
-      for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
-        line_match[hold][slot] = slot_valid_q[slot] && slot_write_q[slot]
-            && slot_block_q[slot][BLOCK_ADDR_W-1:ENTRY_IDX_W] == query_line[hold];
-      end
-      line_busy[hold] = |line_match[hold];
+    for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
+      line_match[slot] = slot_valid_q[slot] && slot_write_q[slot]
+          && slot_block_q[slot][BLOCK_ADDR_W-1:ENTRY_IDX_W] == query_line;
     end
   end
+
+  assign line_busy = |line_match;
 
   // Overlap of the checked run with tracked transfers
   logic [TRACK_SLOTS-1:0] overlap;

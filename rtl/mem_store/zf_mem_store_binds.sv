@@ -45,7 +45,7 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .heap_push      (hq.push),
     .heap_tail_busy (u_heapq.valid_q[u_heapq.tail_q]),
     .line_write     (down.wr_valid && down.wr_ready && down.wr_line),
-    .line_busy      (down.line_busy[u_pipe.u_lines.write_idx]),
+    .line_busy      (down.line_busy),
     .x_valid        (u_pipe.x_valid),
     .x_fire         (u_pipe.x_fire),
     .block_taken    (slot.block_taken),

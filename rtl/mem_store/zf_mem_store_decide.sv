@@ -42,8 +42,8 @@ module zf_mem_store_decide
     input  logic                                            line_wr_valid,
     input  zf_down_cmd_t                                    line_wr_cmd,
     input  zf_smt_line_t                                    line_wr_data,
-    input  zf_line_num_t                                    line_query       [LINE_HOLDS],
-    output logic                     [      LINE_HOLDS-1:0] line_x_write,
+    input  zf_line_num_t                                    line_query,
+    output logic                                            line_x_write,
     // Downstream commands
            zf_mem_store_down_if.pipe                        down,
     // A fill of an invalid entry
@@ -275,10 +275,8 @@ module zf_mem_store_decide
   assign slot.block_taken = x_fire && x_kind_q == X_WRITE;
 
   // A line write also waits for a block write of its line held here
-  for (genvar line = 0; line < LINE_HOLDS; line++) begin : g_line_x_write
-    assign line_x_write[line] = x_valid_q && x_kind_q == X_WRITE
-        && x_block_q[BLOCK_ADDR_W-1:ENTRY_IDX_W] == line_query[line];
-  end
+  assign line_x_write = x_valid_q && x_kind_q == X_WRITE
+      && x_block_q[BLOCK_ADDR_W-1:ENTRY_IDX_W] == line_query;
 
   // Downstream commands: SMT lines first, then block transfers
   zf_down_cmd_t block_cmd;

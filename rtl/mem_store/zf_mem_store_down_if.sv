@@ -5,26 +5,26 @@ interface zf_mem_store_down_if;
   import zf_mem_store_pkg::*;
 
   // Read and write commands, SMT lines ahead of block transfers
-  logic                            rd_valid;
-  logic                            rd_ready;
-  zf_down_cmd_t                    rd_cmd;
-  logic                            wr_valid;
-  logic                            wr_ready;
-  zf_down_cmd_t                    wr_cmd;
-  logic                            wr_line;
-  zf_smt_line_t                    wr_line_data;
+  logic           rd_valid;
+  logic           rd_ready;
+  zf_down_cmd_t   rd_cmd;
+  logic           wr_valid;
+  logic           wr_ready;
+  zf_down_cmd_t   wr_cmd;
+  logic           wr_line;
+  zf_smt_line_t   wr_line_data;
 
   // Run of the block transfer at the issue stage, checked against those in
   // flight
-  zf_run_t                         check_base;
-  zf_run_t                         check_end;
-  logic                            check_write;
-  zf_block_addr_t                  track_block;
-  logic                            hazard;
+  zf_run_t        check_base;
+  zf_run_t        check_end;
+  logic           check_write;
+  zf_block_addr_t track_block;
+  logic           hazard;
 
-  // Block writes in flight to the lines that the line writer holds
-  zf_line_num_t                    query_line   [LINE_HOLDS];
-  logic           [LINE_HOLDS-1:0] line_busy;
+  // Block writes in flight to a line that the line writer holds
+  zf_line_num_t   query_line;
+  logic           line_busy;
 
   modport pipe(
       output rd_valid,

@@ -41,15 +41,15 @@ module zf_mem_store_lines
     output logic                                md_clean,
     output zf_md_loc_t                          md_clean_loc,
     // Line reads wait for earlier writes of their line
-    input  zf_line_num_t                        fetch_line          [ MD_MISSES],
+    input  zf_line_num_t                        fetch_line          [MD_MISSES],
     output logic         [       MD_MISSES-1:0] fetch_blocked,
     // Downstream line writes
     output logic                                line_wr_valid,
     input  logic                                wr_ready,
     output zf_down_cmd_t                        line_wr_cmd,
     output zf_smt_line_t                        line_wr_data,
-    output zf_line_num_t                        query_line          [LINE_HOLDS],
-    input  logic         [      LINE_HOLDS-1:0] line_busy,
+    output zf_line_num_t                        query_line,
+    input  logic                                line_busy,
     input  logic                                meta_b_valid,
     input  logic         [       DOWN_ID_W-1:0] meta_b_id,
     input  logic                                meta_b_error,
@@ -58,6 +58,12 @@ module zf_mem_store_lines
     output zf_addr_t                            event_addr,
     output logic                                idle
 );
+
+  typedef enum logic [1:0] {
+    W_IDLE,
+    W_READ,
+    W_HOLD
+  } writer_state_e;
 
   typedef enum logic [2:0] {
     FL_IDLE,
@@ -70,31 +76,24 @@ module zf_mem_store_lines
 
   localparam int unsigned WRITE_W = $clog2(LINE_WRITES);
 
-  localparam int unsigned HOLD_W = $clog2(LINE_HOLDS);
-
-  typedef logic [HOLD_W-1:0] hold_idx_t;
-
-  // Lines held for writing: one may wait for its copy from the data RAM,
-  // the others have their data
-  logic         [ LINE_HOLDS-1:0] held_q;
-  logic         [ LINE_HOLDS-1:0] copying_q;
-  zf_line_num_t                   line_q          [ LINE_HOLDS];
-  zf_smt_line_t                   data_q          [ LINE_HOLDS];
-  logic         [            1:0] read_q;
-  flush_state_e                   flush_q;
-  zf_md_set_t                     flush_set_q;
-  zf_md_way_t                     flush_way_q;
-  zf_md_row_t                     flush_row_q;
-  logic         [    MD_WAYS-1:0] flush_dirty_q;
-  logic                           flush_error_q;
+  writer_state_e                   state_q;
+  zf_line_num_t                    line_q;
+  zf_smt_line_t                    data_q;
+  logic          [            1:0] read_q;
+  flush_state_e                    flush_q;
+  zf_md_set_t                      flush_set_q;
+  zf_md_way_t                      flush_way_q;
+  zf_md_row_t                      flush_row_q;
+  logic          [    MD_WAYS-1:0] flush_dirty_q;
+  logic                            flush_error_q;
 
   // Lines written and waiting for their response, each under its own ID
-  logic         [LINE_WRITES-1:0] sent_valid_q;
-  zf_line_num_t                   sent_line_q     [LINE_WRITES];
-  logic                           sent_free_found;
-  logic         [    WRITE_W-1:0] sent_free;
-  logic                           response;
-  logic         [    WRITE_W-1:0] response_slot;
+  logic          [LINE_WRITES-1:0] sent_valid_q;
+  zf_line_num_t                    sent_line_q     [LINE_WRITES];
+  logic                            sent_free_found;
+  logic          [    WRITE_W-1:0] sent_free;
+  logic                            response;
+  logic          [    WRITE_W-1:0] response_slot;
 
   always_comb begin
     sent_free_found = 1'b0;
@@ -111,36 +110,12 @@ module zf_mem_store_lines
       && meta_b_id[DOWN_ID_W-1:WRITE_W] == ID_LINE_WRITE[DOWN_ID_W-1:WRITE_W];
   assign response_slot = WRITE_W'(meta_b_id);
 
-  // Free holds: a victim copy takes the lowest, a dropped line the highest
-  logic      writer_idle;
-  logic      copy_busy;
-  logic      hold_free_found;
-  hold_idx_t hold_free;
-  hold_idx_t copy_idx_q;
-
-  assign writer_idle = held_q == '0;
-  assign copy_busy   = copying_q != '0;
-
-  always_comb begin
-    hold_free_found = 1'b0;
-    hold_free = '0;
-    for (int hold = LINE_HOLDS - 1; hold >= 0; hold--) begin
-      if (!held_q[hold]) begin
-        hold_free_found = 1'b1;
-        hold_free = hold_idx_t'(hold);
-      end
-    end
-  end
-
-  // Victim read, taken while a hold is free, no other copy is on its way and
-  // the data RAM is not written. A dirty line is dropped only into an empty
-  // writer, so it always finds a hold beside a victim taken in the same
-  // cycle.
+  // Victim read, taken while the writer is free and the data RAM is not written
   logic flush_read;
 
-  assign flush_read   = flush_q == FL_WAY && flush_dirty_q[flush_way_q] && writer_idle;
-  assign victim_taken = victim_valid && hold_free_found && !copy_busy && ram_free && !flushing;
-  assign drop_ready   = writer_idle;
+  assign flush_read   = flush_q == FL_WAY && flush_dirty_q[flush_way_q] && state_q == W_IDLE;
+  assign victim_taken = victim_valid && state_q == W_IDLE && ram_free && !flushing;
+  assign drop_ready   = state_q == W_IDLE;
 
   always_comb begin
     md_data_read = victim_taken || flush_read;
@@ -150,91 +125,63 @@ module zf_mem_store_lines
     end
   end
 
-  // Line written next: the lowest hold with its data whose block writes have
-  // their responses
-  logic      write_found;
-  hold_idx_t write_idx;
-  logic      write_fire;
-
-  always_comb begin
-    write_found = 1'b0;
-    write_idx   = '0;
-    for (int hold = LINE_HOLDS - 1; hold >= 0; hold--) begin
-      if (held_q[hold] && !copying_q[hold] && !line_busy[hold]) begin
-        write_found = 1'b1;
-        write_idx   = hold_idx_t'(hold);
-      end
-    end
-  end
-
-  assign write_fire = line_wr_valid && wr_ready;
-
-  // Hold states
-  logic copy_done;
-  logic drop_take;
-
-  assign copy_done = read_q[1] && md_data_valid;
-  assign drop_take = drop_valid && drop_dirty;
-
+  // Writer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_q    <= '0;
-      copying_q <= '0;
-      read_q    <= '0;
+      state_q <= W_IDLE;
+      read_q  <= '0;
     end else begin
       read_q <= {read_q[0], md_data_read};
-      if (copy_done) copying_q[copy_idx_q] <= 1'b0;
-      if (write_fire) held_q[write_idx] <= 1'b0;
-      if (md_data_read) begin
-        held_q[hold_free]    <= 1'b1;
-        copying_q[hold_free] <= 1'b1;
+      unique case (state_q)
+        W_IDLE: begin
+          if (md_data_read) state_q <= W_READ;
+          else if (drop_valid && drop_dirty) state_q <= W_HOLD;
+        end
+        W_READ:  if (read_q[1] && md_data_valid) state_q <= W_HOLD;
+        W_HOLD:  if (line_wr_valid && wr_ready) state_q <= W_IDLE;
+        default: state_q <= W_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == W_IDLE) begin
+      if (victim_taken) line_q <= victim_line;
+      else if (flush_read) line_q <= {flush_row_q[flush_way_q], flush_set_q};
+      else if (drop_valid) begin
+        line_q <= drop_line;
+        data_q <= drop_data;
       end
-      if (drop_take) held_q[LINE_HOLDS-1] <= 1'b1;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (md_data_read) copy_idx_q <= hold_free;
-  end
-
-  // Hold contents
-  always_ff @(posedge clk) begin
-    if (victim_taken) line_q[hold_free] <= victim_line;
-    else if (flush_read) line_q[hold_free] <= {flush_row_q[flush_way_q], flush_set_q};
-    if (drop_take) begin
-      line_q[LINE_HOLDS-1] <= drop_line;
-      data_q[LINE_HOLDS-1] <= drop_data;
+    if (state_q == W_READ && read_q[1] && md_data_valid) begin
+      data_q <= poisoned(md_data_line, md_data_damaged);
     end
-    if (copy_done) data_q[copy_idx_q] <= poisoned(md_data_line, md_data_damaged);
   end
 
   assign query_line = line_q;
-  assign line_wr_valid = write_found && sent_free_found;
+  assign line_wr_valid = state_q == W_HOLD && !line_busy && sent_free_found;
   assign line_wr_cmd = meta_cmd(
-      ID_LINE_WRITE | DOWN_ID_W'(sent_free), smt_base + ADDR_W'({line_q[write_idx], 5'b0})
+      ID_LINE_WRITE | DOWN_ID_W'(sent_free), smt_base + ADDR_W'({line_q, 5'b0})
   );
-  assign line_wr_data = data_q[write_idx];
+  assign line_wr_data = data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_valid_q <= '0;
     end else begin
       if (response) sent_valid_q[response_slot] <= 1'b0;
-      if (write_fire) sent_valid_q[sent_free] <= 1'b1;
+      if (line_wr_valid && wr_ready) sent_valid_q[sent_free] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_fire) sent_line_q[sent_free] <= line_q[write_idx];
+    if (line_wr_valid && wr_ready) sent_line_q[sent_free] <= line_q;
   end
 
   // A line read waits while its line is held or written
   always_comb begin
     for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
-      fetch_blocked[entry] = 1'b0;
-      for (int unsigned hold = 0; hold < LINE_HOLDS; hold++) begin
-        if (held_q[hold] && line_q[hold] == fetch_line[entry]) fetch_blocked[entry] = 1'b1;
-      end
+      fetch_blocked[entry] = state_q != W_IDLE && line_q == fetch_line[entry];
       for (int unsigned write = 0; write < LINE_WRITES; write++) begin
         if (sent_valid_q[write] && sent_line_q[write] == fetch_line[entry]) begin
           fetch_blocked[entry] = 1'b1;
@@ -248,7 +195,7 @@ module zf_mem_store_lines
 
   // Whole-cache write-back, one dirty way at a time
   assign flushing = flush_q != FL_IDLE;
-  assign flush_ready = flush_q == FL_IDLE && flush_allowed && writer_idle;
+  assign flush_ready = flush_q == FL_IDLE && flush_allowed && state_q == W_IDLE;
   assign flush_done = flush_q == FL_DONE;
   assign flush_error = flush_error_q;
 
@@ -286,7 +233,7 @@ module zf_mem_store_lines
           end
         end
         FL_WAIT: begin
-          if (writer_idle && sent_valid_q == '0) begin
+          if (state_q == W_IDLE && sent_valid_q == '0) begin
             flush_dirty_q[flush_way_q] <= 1'b0;
             flush_q <= FL_WAY;
           end
@@ -300,9 +247,9 @@ module zf_mem_store_lines
   assign md_lookup = flush_q == FL_SET;
   assign md_lookup_line = LINE_NUM_W'(flush_set_q);
 
-  assign md_clean = flush_q == FL_WAIT && writer_idle && sent_valid_q == '0;
+  assign md_clean = flush_q == FL_WAIT && state_q == W_IDLE && sent_valid_q == '0;
   assign md_clean_loc = '{set: flush_set_q, way: flush_way_q};
 
-  assign idle = writer_idle && sent_valid_q == '0 && flush_q == FL_IDLE;
+  assign idle = state_q == W_IDLE && sent_valid_q == '0 && flush_q == FL_IDLE;
 
 endmodule

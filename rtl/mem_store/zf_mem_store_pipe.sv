@@ -69,31 +69,31 @@ module zf_mem_store_pipe
   assign slot.take = accept && req.write && req.size != '0;
 
   // Lookup stages
-  logic                          issue;
-  logic                          cand_replay;
-  logic                          cand_prefetch;
-  zf_line_num_t                  cand_line;
-  logic         [  OP_SLOTS-1:0] lk_older_q;
-  logic                          l3_valid;
-  zf_op_ref_t                    l3_ref;
-  zf_line_num_t                  l3_line;
-  logic                          l3_writer;
-  logic                          lookup_empty;
+  logic                        issue;
+  logic                        cand_replay;
+  logic                        cand_prefetch;
+  zf_line_num_t                cand_line;
+  logic         [OP_SLOTS-1:0] lk_older_q;
+  logic                        l3_valid;
+  zf_op_ref_t                  l3_ref;
+  zf_line_num_t                l3_line;
+  logic                        l3_writer;
+  logic                        lookup_empty;
 
   // Issue stage
-  logic                          x_valid;
-  logic                          x_fire;
-  logic         [LINE_HOLDS-1:0] line_x_write;
+  logic                        x_valid;
+  logic                        x_fire;
+  logic                        line_x_write;
 
   // Line read stages and line queue
-  logic                          lq_room;
-  logic                          wait_busy;
-  logic                          wait_read;
-  logic                          l3_read;
-  zf_md_loc_t                    read_loc;
-  logic                          back_writer;
-  logic                          lineq_empty;
-  logic                          back_empty;
+  logic                        lq_room;
+  logic                        wait_busy;
+  logic                        wait_read;
+  logic                        l3_read;
+  zf_md_loc_t                  read_loc;
+  logic                        back_writer;
+  logic                        lineq_empty;
+  logic                        back_empty;
 
   assign back_empty = lineq_empty && !x_valid;
 
@@ -118,13 +118,13 @@ module zf_mem_store_pipe
   zf_miss_idx_t                  miss_free_entry;
   logic          [MD_MISSES-1:0] miss_busy;
   logic                          miss_alloc;
-  zf_md_loc_t                    miss_loc          [ MD_MISSES];
+  zf_md_loc_t                    miss_loc          [MD_MISSES];
   logic          [MD_MISSES-1:0] way_in_use;
   logic                          victim_valid;
   zf_md_loc_t                    victim_loc;
   zf_line_num_t                  victim_line;
   logic                          victim_taken;
-  zf_line_num_t                  fetch_line        [ MD_MISSES];
+  zf_line_num_t                  fetch_line        [MD_MISSES];
   logic          [MD_MISSES-1:0] fetch_blocked;
   logic                          line_rd_valid;
   zf_down_cmd_t                  line_rd_cmd;
@@ -146,7 +146,7 @@ module zf_mem_store_pipe
   zf_md_loc_t                    lines_data_loc;
   logic                          drop_ready;
   logic                          ram_free;
-  zf_line_num_t                  writer_line       [LINE_HOLDS];
+  zf_line_num_t                  writer_line;
 
   zf_mem_store_ops u_ops (
       .clk          (clk),
@@ -516,10 +516,10 @@ module zf_mem_store_pipe
 
   // A line is written only after the block writes of its blocks, including
   // one that waits in the issue stage
-  logic [LINE_HOLDS-1:0] line_writes_pending;
+  logic line_writes_pending;
 
   assign down.query_line = writer_line;
-  assign line_writes_pending = down.line_busy | line_x_write;
+  assign line_writes_pending = down.line_busy || line_x_write;
 
   zf_mem_store_lines u_lines (
       .clk                 (clk),

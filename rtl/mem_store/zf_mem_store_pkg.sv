@@ -29,9 +29,6 @@ package zf_mem_store_pkg;
   localparam int unsigned MISS_W = $clog2(MD_MISSES);
   localparam int unsigned LINE_WRITES = 4;
 
-  // Dirty victims and dropped lines held by the line writer
-  localparam int unsigned LINE_HOLDS = 2;
-
   // Stream prefetch: lines fetched ahead of the newest line of a stream,
   // the largest step and the span behind it that still count as the stream,
   // and miss entries left to demand misses

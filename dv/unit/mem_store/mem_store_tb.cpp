@@ -268,10 +268,7 @@ class OrderMonitor : public Agent {
     if (down.aw.fire()) {
       writes_[down.aw.id] = {down.aw.addr, down.aw.len, down.aw.id};
       aw_seen_ = false;
-      if (in_smt(down.aw.addr)) {
-        ++line_writes_by_addr[down.aw.addr];
-        first_line_write = std::min(first_line_write, bench_.cycle());
-      }
+      if (in_smt(down.aw.addr)) ++line_writes_by_addr[down.aw.addr];
     }
     if (down.w.fire() && !w_order_.empty()) {
       const Write write = w_order_.front();
@@ -287,7 +284,6 @@ class OrderMonitor : public Agent {
     if (down.r.fire() && down.r.last) reads_.erase(down.r.id);
     if (down.ar.fire() && in_smt(down.ar.addr)) {
       ++line_reads_by_addr[down.ar.addr];
-      line_read_cycle[down.ar.addr] = bench_.cycle();
       line_reads_open_.insert(down.ar.id);
       max_line_reads = std::max<uint64_t>(max_line_reads, line_reads_open_.size());
     }
@@ -319,8 +315,6 @@ class OrderMonitor : public Agent {
   uint64_t max_line_reads = 0;
   std::map<uint64_t, unsigned> line_reads_by_addr;
   std::map<uint64_t, unsigned> line_writes_by_addr;
-  std::map<uint64_t, uint64_t> line_read_cycle;
-  uint64_t first_line_write = UINT64_MAX;
 
  private:
   struct Write {
@@ -1363,47 +1357,6 @@ class Test {
     result("idle_gates", ok && opened == 7 && idle_open == 0);
   }
 
-  // Two dirty victims whose block writes wait for their responses are both
-  // held by the line writer, so the line reads of both misses go out before
-  // either victim line is written. Lines r + 32 j share metadata set r.
-  void case_two_held_victims() {
-    std::printf("mem_store: two dirty victims held for writing at once\n");
-    FixedLatency latency(dram_->config(), 400);
-    bool ok = start(kHeapLimit);
-    Random local(67);
-    for (unsigned j = 0; j < 4; ++j) {
-      issue_read(4 * (8 + 32 * j));
-      issue_read(4 * (9 + 32 * j));
-    }
-    ok = drain() && ok;
-    issue_write(4 * 8, sized_block(local, 2));
-    issue_write(4 * 9, sized_block(local, 2));
-    ok = drain() && ok;
-    for (unsigned j = 1; j < 4; ++j) {
-      issue_read(4 * (8 + 32 * j));
-      issue_read(4 * (9 + 32 * j));
-    }
-    ok = drain() && ok;
-    monitor_.line_read_cycle.clear();
-    monitor_.first_line_write = UINT64_MAX;
-    issue_read(4 * (8 + 32 * 4));
-    issue_read(4 * (9 + 32 * 4));
-    ok = drain() && ok;
-    ok = check_reads() == 0 && ok;
-    ok = run_until([&] { return monitor_.first_line_write != UINT64_MAX; }, 2000) && ok;
-    const uint64_t first_read = monitor_.line_read_cycle[line_address(8 + 32 * 4)];
-    const uint64_t second_read = monitor_.line_read_cycle[line_address(9 + 32 * 4)];
-    const uint64_t write = monitor_.first_line_write;
-    std::printf("  line reads at cycles %llu and %llu, first victim line write at %llu\n",
-                (unsigned long long)first_read, (unsigned long long)second_read, (unsigned long long)write);
-    // The written blocks read back through the victim lines in DRAM
-    issue_read(4 * 8);
-    issue_read(4 * 9);
-    ok = drain() && ok;
-    ok = check_reads() == 0 && ok;
-    result("two_held_victims", ok && first_read && second_read && first_read < write && second_read < write);
-  }
-
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
     RateDram dram(dram_->config());
@@ -1543,7 +1496,6 @@ int main(int argc, char** argv) {
     if (name == "stream") test.case_stream_prefetch();
     if (name == "detector") test.case_stream_detector();
     if (name == "gates") test.case_idle_gates();
-    if (name == "victims") test.case_two_held_victims();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
@@ -1586,6 +1538,5 @@ int main(int argc, char** argv) {
   test.case_failed_read_after_victim();
   test.case_stream_detector();
   test.case_idle_gates();
-  test.case_two_held_victims();
   return test.finish();
 }
