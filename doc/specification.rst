@@ -1539,8 +1539,9 @@ For the same reason a stream of raw fills whose SMT lines all miss the
 metadata cache can carry at most 16 block beats in every 17 beats of the
 read data port, which is 30.1 bytes of block data per cycle. The top-level
 miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.31
-bytes per cycle against the target of 32. This is a little above the bound,
-because the case times its window by address handshakes.
+bytes per cycle against the target of 32. This is a little above the bound.
+The case times its window by address handshakes, and the cause of the
+difference was not traced.
 
 Metadata cache
 --------------
