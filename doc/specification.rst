@@ -1511,8 +1511,10 @@ newest one. The window is emptied when the store is disabled or a metadata
 write-back is asked for.
 
 Dirty victims, dropped lines and the metadata write-back are written through
-one line writer, which holds one line at a time. Up to 4 SMT line writes wait
-for their response, each under its own ID.
+one line writer, which holds one line at a time. A damaged line is dropped
+only into a free writer, and it waits a cycle when a victim read takes the
+writer in that cycle. Up to 4 SMT line writes wait for their response, each
+under its own ID.
 
 A write-back that needs a run leaves the pipeline for the allocation queue
 (see Run allocation), so the lookups behind it go on. The block transfers in

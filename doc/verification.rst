@@ -119,12 +119,14 @@ except the last four, and ``make <target>`` runs one.
        consecutive cycles, which start no prefetch on lines far apart and
        fetch exactly the six lines past a run of consecutive lines, and
        the store's seven clock gates, each of which must open under random
-       traffic and none of which may be open from the 64th idle cycle on.
+       traffic and none of which may be open from the 64th idle cycle on,
+       and a damaged dirty line dropped within 8 cycles either way of a dirty
+       victim read, whose intact entries must reach DRAM.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The three rate cases run in processes of
        their own, so that the random answer order of the DRAM model in them
        does not depend on the other cases.
-     - 22 passed, 0 failed
+     - 23 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

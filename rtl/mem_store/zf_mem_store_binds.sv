@@ -51,7 +51,9 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .block_taken    (slot.block_taken),
     .block_held     (slot.block_held),
     .prefetch_issue (u_pipe.issue && u_pipe.cand_prefetch),
-    .prefetch_inside(u_pipe.cand_line < u_pipe.smt_lines)
+    .prefetch_inside(u_pipe.cand_line < u_pipe.smt_lines),
+    .drop_take      (u_pipe.u_lines.drop_valid && u_pipe.u_lines.drop_dirty),
+    .victim_take    (u_pipe.u_lines.victim_taken)
 );
 
 bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (

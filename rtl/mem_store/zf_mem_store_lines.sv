@@ -110,12 +110,14 @@ module zf_mem_store_lines
       && meta_b_id[DOWN_ID_W-1:WRITE_W] == ID_LINE_WRITE[DOWN_ID_W-1:WRITE_W];
   assign response_slot = WRITE_W'(meta_b_id);
 
-  // Victim read, taken while the writer is free and the data RAM is not written
+  // Victim read, taken while the writer is free and the data RAM is not
+  // written. A dropped line waits while a victim read takes the free writer,
+  // so that its copy is not lost.
   logic flush_read;
 
   assign flush_read   = flush_q == FL_WAY && flush_dirty_q[flush_way_q] && state_q == W_IDLE;
   assign victim_taken = victim_valid && state_q == W_IDLE && ram_free && !flushing;
-  assign drop_ready   = state_q == W_IDLE;
+  assign drop_ready   = state_q == W_IDLE && !victim_taken;
 
   always_comb begin
     md_data_read = victim_taken || flush_read;

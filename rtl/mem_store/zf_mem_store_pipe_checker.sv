@@ -24,7 +24,11 @@ module zf_mem_store_pipe_checker (
     input logic block_held,
     // Prefetch lookups
     input logic prefetch_issue,
-    input logic prefetch_inside
+    input logic prefetch_inside,
+
+    // Line writer intake
+    input logic drop_take,
+    input logic victim_take
 );
 
   result_in_step :
@@ -54,6 +58,10 @@ module zf_mem_store_pipe_checker (
   prefetch_in_smt :
   assert property (@(posedge clk) disable iff (!rst_n) prefetch_issue |-> prefetch_inside)
   else $error("%m: prefetch of a line past the SMT end");
+
+  drop_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_take |-> !victim_take)
+  else $error("%m: dirty dropped line lost to a victim read in the same cycle");
 
   issue_moves :
   cover property (@(posedge clk) disable iff (!rst_n) x_valid && x_fire);

@@ -1357,6 +1357,55 @@ class Test {
     result("idle_gates", ok && opened == 7 && idle_open == 0);
   }
 
+  // A damaged dirty line is dropped while a miss takes a dirty victim. The
+  // miss is sent from 8 cycles before to 8 cycles after the fill of the
+  // damaged line, so that in some round the drop and the victim read meet.
+  // The dropped line must still reach DRAM with its intact entries.
+  void case_drop_beside_victim() {
+    std::printf("mem_store: dirty line dropped beside a dirty victim read\n");
+    bool ok = true;
+    unsigned rounds = 0;
+    unsigned bad = 0;
+    for (int delta = -8; delta <= 8 && ok; ++delta) {
+      ok = start(kHeapLimit) && ok;
+      Random local(80 + unsigned(delta + 8));
+      // Line 11 (blocks 44 to 47) dirty, entry 44 to be damaged
+      issue_write(44, sized_block(local, 2));
+      issue_write(45, sized_block(local, 2));
+      issue_write(46, sized_block(local, 3));
+      ok = drain() && ok && flush();
+      issue_write(45, sized_block(local, 2));
+      ok = drain() && ok;
+      // Line 20 dirty and the pseudo-LRU victim of metadata set 20
+      issue_write(80, sized_block(local, 2));
+      ok = drain() && ok;
+      for (unsigned j = 1; j < 4; ++j) issue_read(4 * (20 + 32 * j));
+      ok = drain() && ok;
+      ok = check_reads() == 0 && ok;
+      for (unsigned way = 0; way < 4; ++way) damage_line(11, way);
+      // The fill of the damaged block and the miss, delta cycles apart
+      if (delta < 0) issue_read(4 * (20 + 32 * 4));
+      else issue_read(44);
+      for (int i = 0; i < std::abs(delta); ++i) step();
+      if (delta < 0) issue_read(44);
+      else issue_read(4 * (20 + 32 * 4));
+      ok = drain() && ok;
+      driver_.read_done.clear();
+      ok = flush() && ok;
+      // The intact blocks of both lines read back through DRAM, since line
+      // 11 was dropped and line 20 evicted
+      issue_read(45);
+      issue_read(46);
+      issue_read(80);
+      ok = drain() && ok;
+      bad += check_reads();
+      ok = (smt_entry(44) >> 63) == 1 && ok;
+      ++rounds;
+    }
+    std::printf("  %u rounds, %u intact blocks read wrong\n", rounds, bad);
+    result("drop_beside_victim", ok && rounds == 17 && bad == 0);
+  }
+
   void case_miss_rate() {
     std::printf("mem_store: rate with metadata hits and misses\n");
     RateDram dram(dram_->config());
@@ -1496,6 +1545,7 @@ int main(int argc, char** argv) {
     if (name == "stream") test.case_stream_prefetch();
     if (name == "detector") test.case_stream_detector();
     if (name == "gates") test.case_idle_gates();
+    if (name == "drop") test.case_drop_beside_victim();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
@@ -1538,5 +1588,6 @@ int main(int argc, char** argv) {
   test.case_failed_read_after_victim();
   test.case_stream_detector();
   test.case_idle_gates();
+  test.case_drop_beside_victim();
   return test.finish();
 }
