@@ -161,6 +161,7 @@ module zf_miss_tb;
   // DRAM model: flat block memory, fixed latency, optional held write responses
   block_data_t dram[zf_block_addr_t];
   bit fail_block[zf_block_addr_t];
+  bit fail_write[zf_block_addr_t];
   bit hold_b = 1'b0;
   bit hold_req = 1'b0;
   int unsigned latency = LATENCY;
@@ -264,7 +265,7 @@ module zf_miss_tb;
       if (b_queue.size() != 0 && b_queue[0].due <= cycle && !hold_b) begin
         m_axi_bvalid <= 1'b1;
         m_axi_bid <= b_queue[0].id;
-        m_axi_bresp <= RESP_OKAY;
+        m_axi_bresp <= fail_write.exists(b_queue[0].block) ? RESP_SLVERR : RESP_OKAY;
       end else begin
         m_axi_bvalid <= 1'b0;
       end
@@ -396,7 +397,7 @@ module zf_miss_tb;
         if (wresp_jobs.size() != 0 && wresp_jobs[0].due <= cycle && !hold_b) begin
           xfer_wresp_valid <= 1'b1;
           xfer_wresp.id <= wresp_jobs[0].req.id;
-          xfer_wresp.resp <= RESP_OKAY;
+          xfer_wresp.resp <= fail_write.exists(wresp_jobs[0].req.block) ? RESP_SLVERR : RESP_OKAY;
         end else begin
           xfer_wresp_valid <= 1'b0;
         end
@@ -414,6 +415,46 @@ module zf_miss_tb;
     if (rst_n && u_dut.u_xfer.req_valid && !u_dut.u_xfer.req_ready) begin
       req_waits++;
       if (u_dut.u_miss.fill_req_valid && u_dut.u_miss.wb_req_valid) both_waits++;
+    end
+  end
+
+  // Walker cycles in which a read and a write merge both want the fill
+  // buffer's read port and the port is granted, by winner
+  bit watch_turns = 1'b0;
+  int unsigned contested_reads = 0;
+  int unsigned contested_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_turns && u_dut.u_miss.u_walk.read_want &&
+        u_dut.u_miss.u_walk.write_want && u_dut.u_miss.u_walk.fb_rd_grant) begin
+      if (u_dut.u_miss.u_walk.merge_start) contested_writes++;
+      else contested_reads++;
+    end
+  end
+
+  // Gated clock edges and image buffer enables, counted while the idle case
+  // watches
+  bit watch_idle = 1'b0;
+  int unsigned gated_edges = 0;
+  int unsigned codec_edges = 0;
+  int unsigned image_enables = 0;
+
+  always @(posedge u_dut.u_miss.u_walk.answer_clk) if (watch_idle) gated_edges++;
+  always @(posedge u_dut.u_miss.u_walk.merge_clk) if (watch_idle) gated_edges++;
+  always @(posedge u_dut.u_miss.u_install.data_clk) if (watch_idle) gated_edges++;
+  always @(posedge u_dut.u_miss.u_wb.slot_clk) if (watch_idle) gated_edges++;
+
+  if (VARIANT == VARIANT_U) begin : g_codec_watch
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      always @(posedge u_dut.u_miss.u_wb.u_codec.g_compress.codec_clk[lane]) begin
+        if (watch_idle) codec_edges++;
+      end
+    end
+
+    always @(posedge clk) begin
+      if (watch_idle && (u_dut.u_miss.u_wb.image_wr_en || u_dut.u_miss.u_wb.image_rd_en)) begin
+        image_enables++;
+      end
     end
   end
 
