@@ -45,13 +45,15 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .heap_push      (hq.push),
     .heap_tail_busy (u_heapq.valid_q[u_heapq.tail_q]),
     .line_write     (down.wr_valid && down.wr_ready && down.wr_line),
-    .line_busy      (down.line_busy[u_pipe.u_lines.write_idx]),
+    .line_busy      (down.line_busy),
     .x_valid        (u_pipe.x_valid),
     .x_fire         (u_pipe.x_fire),
     .block_taken    (slot.block_taken),
     .block_held     (slot.block_held),
     .prefetch_issue (u_pipe.issue && u_pipe.cand_prefetch),
-    .prefetch_inside(u_pipe.cand_line < u_pipe.smt_lines)
+    .prefetch_inside(u_pipe.cand_line < u_pipe.smt_lines),
+    .drop_take      (u_pipe.u_lines.drop_valid && u_pipe.u_lines.drop_dirty),
+    .victim_take    (u_pipe.u_lines.victim_taken)
 );
 
 bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (
@@ -59,7 +61,6 @@ bind zf_mem_store zf_mem_store_miss_checker u_miss_checker (
     .rst_n         (rst_n),
     .busy          (u_pipe.miss_busy),
     .entry_loc     (u_pipe.miss_loc),
-    .entry_line    (u_pipe.fetch_line),
     .alloc         (u_pipe.miss_alloc),
     .free_found    (u_pipe.miss_free_found),
     .alloc_prefetch(u_pipe.miss_alloc && u_pipe.l3_ref.prefetch),

@@ -69,31 +69,31 @@ module zf_mem_store_pipe
   assign slot.take = accept && req.write && req.size != '0;
 
   // Lookup stages
-  logic                          issue;
-  logic                          cand_replay;
-  logic                          cand_prefetch;
-  zf_line_num_t                  cand_line;
-  logic         [  OP_SLOTS-1:0] lk_older_q;
-  logic                          l3_valid;
-  zf_op_ref_t                    l3_ref;
-  zf_line_num_t                  l3_line;
-  logic                          l3_writer;
-  logic                          lookup_empty;
+  logic                        issue;
+  logic                        cand_replay;
+  logic                        cand_prefetch;
+  zf_line_num_t                cand_line;
+  logic         [OP_SLOTS-1:0] lk_older_q;
+  logic                        l3_valid;
+  zf_op_ref_t                  l3_ref;
+  zf_line_num_t                l3_line;
+  logic                        l3_writer;
+  logic                        lookup_empty;
 
   // Issue stage
-  logic                          x_valid;
-  logic                          x_fire;
-  logic         [LINE_HOLDS-1:0] line_x_write;
+  logic                        x_valid;
+  logic                        x_fire;
+  logic                        line_x_write;
 
   // Line read stages and line queue
-  logic                          lq_room;
-  logic                          wait_busy;
-  logic                          wait_read;
-  logic                          l3_read;
-  zf_md_loc_t                    read_loc;
-  logic                          back_writer;
-  logic                          lineq_empty;
-  logic                          back_empty;
+  logic                        lq_room;
+  logic                        wait_busy;
+  logic                        wait_read;
+  logic                        l3_read;
+  zf_md_loc_t                  read_loc;
+  logic                        back_writer;
+  logic                        lineq_empty;
+  logic                        back_empty;
 
   assign back_empty = lineq_empty && !x_valid;
 
@@ -113,19 +113,18 @@ module zf_mem_store_pipe
   zf_miss_idx_t                  way_entry;
   logic                          set_busy;
   zf_miss_idx_t                  set_entry;
-  logic          [  MD_WAYS-1:0] set_ways;
   logic                          miss_free_found;
   logic                          miss_spare;
   zf_miss_idx_t                  miss_free_entry;
   logic          [MD_MISSES-1:0] miss_busy;
   logic                          miss_alloc;
-  zf_md_loc_t                    miss_loc          [ MD_MISSES];
+  zf_md_loc_t                    miss_loc          [MD_MISSES];
   logic          [MD_MISSES-1:0] way_in_use;
   logic                          victim_valid;
   zf_md_loc_t                    victim_loc;
   zf_line_num_t                  victim_line;
   logic                          victim_taken;
-  zf_line_num_t                  fetch_line        [ MD_MISSES];
+  zf_line_num_t                  fetch_line        [MD_MISSES];
   logic          [MD_MISSES-1:0] fetch_blocked;
   logic                          line_rd_valid;
   zf_down_cmd_t                  line_rd_cmd;
@@ -147,7 +146,7 @@ module zf_mem_store_pipe
   zf_md_loc_t                    lines_data_loc;
   logic                          drop_ready;
   logic                          ram_free;
-  zf_line_num_t                  writer_line       [LINE_HOLDS];
+  zf_line_num_t                  writer_line;
 
   zf_mem_store_ops u_ops (
       .clk          (clk),
@@ -265,31 +264,6 @@ module zf_mem_store_pipe
   // of looking up again.
   assign ram_taken = md.install_valid || md.update_valid || victim_taken;
 
-  // Victim of a new miss: the lookup's choice unless a miss in flight
-  // replaces that way already, else the lowest way of the set that no miss
-  // replaces, an invalid one first
-  logic       victim_found;
-  zf_md_way_t victim_way;
-
-  always_comb begin
-    victim_found = !set_ways[md.result_victim];
-    victim_way   = md.result_victim;
-    if (set_ways[md.result_victim]) begin
-      for (int way = MD_WAYS - 1; way >= 0; way--) begin
-        if (!set_ways[way] && md.result_valid_ways[way]) begin
-          victim_found = 1'b1;
-          victim_way   = zf_md_way_t'(way);
-        end
-      end
-      for (int way = MD_WAYS - 1; way >= 0; way--) begin
-        if (!set_ways[way] && !md.result_valid_ways[way]) begin
-          victim_found = 1'b1;
-          victim_way   = zf_md_way_t'(way);
-        end
-      end
-    end
-  end
-
   // Outcome: pass to the line read, park on a line miss, or look up again
   always_comb begin
     l3_hit_go = 1'b0;
@@ -318,7 +292,7 @@ module zf_mem_store_pipe
       l3_hit_go = lq_room && (!wait_busy || wait_read);
       l3_no_room = !l3_hit_go;
       resolve_state = l3_hit_go ? OP_PAST : OP_WAIT;
-    end else if (!victim_found) begin
+    end else if (set_busy) begin
       resolve_state  = OP_PARK;
       resolve_entry  = set_entry;
       l3_counts_miss = 1'b1;
@@ -494,7 +468,6 @@ module zf_mem_store_pipe
       .way_entry       (way_entry),
       .set_busy        (set_busy),
       .set_entry       (set_entry),
-      .set_ways        (set_ways),
       .free_found      (miss_free_found),
       .free_entry      (miss_free_entry),
       .spare           (miss_spare),
@@ -502,8 +475,8 @@ module zf_mem_store_pipe
       .wake            (wake),
       .alloc           (miss_alloc),
       .alloc_ref       (l3_ref),
-      .alloc_victim    (victim_way),
-      .alloc_victim_tag(md.result_row[victim_way]),
+      .alloc_victim    (md.result_victim),
+      .alloc_victim_tag(md.result_row[md.result_victim]),
       .entry_loc       (miss_loc),
       .way_in_use      (way_in_use),
       .hold            (flushing),
@@ -543,10 +516,10 @@ module zf_mem_store_pipe
 
   // A line is written only after the block writes of its blocks, including
   // one that waits in the issue stage
-  logic [LINE_HOLDS-1:0] line_writes_pending;
+  logic line_writes_pending;
 
   assign down.query_line = writer_line;
-  assign line_writes_pending = down.line_busy | line_x_write;
+  assign line_writes_pending = down.line_busy || line_x_write;
 
   zf_mem_store_lines u_lines (
       .clk                 (clk),
@@ -642,14 +615,16 @@ module zf_mem_store_pipe
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
 
-  // The victim is read back from the dirty flags, so the lookup's copy is
+  // The victim is read back from the dirty flags, so the lookup copies are
   // unused, a prefetch never reaches the decision, and the only step taken
   // here is the metadata write-back
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          unused_victim_dirty;
-  logic          unused_decide_prefetch;
-  zf_maint_cmd_t unused_maint;
+  logic          [MD_WAYS-1:0] unused_valid_ways;
+  logic                        unused_victim_dirty;
+  logic                        unused_decide_prefetch;
+  zf_maint_cmd_t               unused_maint;
   assign unused_maint           = store_maint.maint;
+  assign unused_valid_ways      = md.result_valid_ways;
   assign unused_victim_dirty    = md.result_victim_dirty;
   assign unused_decide_prefetch = d_ref.prefetch;
   /* verilator lint_on UNUSEDSIGNAL */

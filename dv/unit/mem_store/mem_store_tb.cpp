@@ -268,10 +268,7 @@ class OrderMonitor : public Agent {
     if (down.aw.fire()) {
       writes_[down.aw.id] = {down.aw.addr, down.aw.len, down.aw.id};
       aw_seen_ = false;
-      if (in_smt(down.aw.addr)) {
-        ++line_writes_by_addr[down.aw.addr];
-        first_line_write = std::min(first_line_write, bench_.cycle());
-      }
+      if (in_smt(down.aw.addr)) ++line_writes_by_addr[down.aw.addr];
     }
     if (down.w.fire() && !w_order_.empty()) {
       const Write write = w_order_.front();
@@ -287,7 +284,6 @@ class OrderMonitor : public Agent {
     if (down.r.fire() && down.r.last) reads_.erase(down.r.id);
     if (down.ar.fire() && in_smt(down.ar.addr)) {
       ++line_reads_by_addr[down.ar.addr];
-      line_read_cycle[down.ar.addr] = bench_.cycle();
       line_reads_open_.insert(down.ar.id);
       max_line_reads = std::max<uint64_t>(max_line_reads, line_reads_open_.size());
     }
@@ -319,8 +315,6 @@ class OrderMonitor : public Agent {
   uint64_t max_line_reads = 0;
   std::map<uint64_t, unsigned> line_reads_by_addr;
   std::map<uint64_t, unsigned> line_writes_by_addr;
-  std::map<uint64_t, uint64_t> line_read_cycle;
-  uint64_t first_line_write = UINT64_MAX;
 
  private:
   struct Write {
@@ -1363,73 +1357,53 @@ class Test {
     result("idle_gates", ok && opened == 7 && idle_open == 0);
   }
 
-  // Two dirty victims whose block writes wait for their responses are both
-  // held by the line writer, so the line reads of both misses go out before
-  // either victim line is written. Lines r + 32 j share metadata set r.
-  void case_two_held_victims() {
-    std::printf("mem_store: two dirty victims held for writing at once\n");
-    FixedLatency latency(dram_->config(), 400);
-    bool ok = start(kHeapLimit);
-    Random local(67);
-    for (unsigned j = 0; j < 4; ++j) {
-      issue_read(4 * (8 + 32 * j));
-      issue_read(4 * (9 + 32 * j));
+  // A damaged dirty line is dropped while a miss takes a dirty victim. The
+  // miss is sent from 8 cycles before to 8 cycles after the fill of the
+  // damaged line, so that in some round the drop and the victim read meet.
+  // The dropped line must still reach DRAM with its intact entries.
+  void case_drop_beside_victim() {
+    std::printf("mem_store: dirty line dropped beside a dirty victim read\n");
+    bool ok = true;
+    unsigned rounds = 0;
+    unsigned bad = 0;
+    for (int delta = -8; delta <= 8 && ok; ++delta) {
+      ok = start(kHeapLimit) && ok;
+      Random local(80 + unsigned(delta + 8));
+      // Line 11 (blocks 44 to 47) dirty, entry 44 to be damaged
+      issue_write(44, sized_block(local, 2));
+      issue_write(45, sized_block(local, 2));
+      issue_write(46, sized_block(local, 3));
+      ok = drain() && ok && flush();
+      issue_write(45, sized_block(local, 2));
+      ok = drain() && ok;
+      // Line 20 dirty and the pseudo-LRU victim of metadata set 20
+      issue_write(80, sized_block(local, 2));
+      ok = drain() && ok;
+      for (unsigned j = 1; j < 4; ++j) issue_read(4 * (20 + 32 * j));
+      ok = drain() && ok;
+      ok = check_reads() == 0 && ok;
+      for (unsigned way = 0; way < 4; ++way) damage_line(11, way);
+      // The fill of the damaged block and the miss, delta cycles apart
+      if (delta < 0) issue_read(4 * (20 + 32 * 4));
+      else issue_read(44);
+      for (int i = 0; i < std::abs(delta); ++i) step();
+      if (delta < 0) issue_read(44);
+      else issue_read(4 * (20 + 32 * 4));
+      ok = drain() && ok;
+      driver_.read_done.clear();
+      ok = flush() && ok;
+      // The intact blocks of both lines read back through DRAM, since line
+      // 11 was dropped and line 20 evicted
+      issue_read(45);
+      issue_read(46);
+      issue_read(80);
+      ok = drain() && ok;
+      bad += check_reads();
+      ok = (smt_entry(44) >> 63) == 1 && ok;
+      ++rounds;
     }
-    ok = drain() && ok;
-    issue_write(4 * 8, sized_block(local, 2));
-    issue_write(4 * 9, sized_block(local, 2));
-    ok = drain() && ok;
-    for (unsigned j = 1; j < 4; ++j) {
-      issue_read(4 * (8 + 32 * j));
-      issue_read(4 * (9 + 32 * j));
-    }
-    ok = drain() && ok;
-    monitor_.line_read_cycle.clear();
-    monitor_.first_line_write = UINT64_MAX;
-    issue_read(4 * (8 + 32 * 4));
-    issue_read(4 * (9 + 32 * 4));
-    ok = drain() && ok;
-    ok = check_reads() == 0 && ok;
-    ok = run_until([&] { return monitor_.first_line_write != UINT64_MAX; }, 2000) && ok;
-    const uint64_t first_read = monitor_.line_read_cycle[line_address(8 + 32 * 4)];
-    const uint64_t second_read = monitor_.line_read_cycle[line_address(9 + 32 * 4)];
-    const uint64_t write = monitor_.first_line_write;
-    std::printf("  line reads at cycles %llu and %llu, first victim line write at %llu\n",
-                (unsigned long long)first_read, (unsigned long long)second_read, (unsigned long long)write);
-    // The written blocks read back through the victim lines in DRAM
-    issue_read(4 * 8);
-    issue_read(4 * 9);
-    ok = drain() && ok;
-    ok = check_reads() == 0 && ok;
-    result("two_held_victims", ok && first_read && second_read && first_read < write && second_read < write);
-  }
-
-  // Three misses in one metadata set, each replacing a dirty line of it,
-  // read their lines at once, so the three fills take about one DRAM
-  // latency instead of three. Lines r + 32 j share metadata set r.
-  void case_misses_in_one_set() {
-    std::printf("mem_store: three line misses in one metadata set\n");
-    FixedLatency latency(dram_->config(), 400);
-    bool ok = start(kHeapLimit);
-    Random local(71);
-    for (unsigned j = 0; j < 4; ++j) issue_write(4 * (12 + 32 * j) + j, sized_block(local, 1 + j));
-    ok = drain() && ok;
-    // Let the block writes finish, so the victim lines can go at once
-    for (int i = 0; i < 600; ++i) step();
-    monitor_.max_line_reads = 0;
-    const uint64_t begin = bench_.cycle();
-    for (unsigned j = 4; j < 7; ++j) issue_read(4 * (12 + 32 * j) + 1);
-    ok = drain() && ok;
-    const uint64_t cycles = bench_.cycle() - begin;
-    const uint64_t open = monitor_.max_line_reads;
-    ok = check_reads() == 0 && ok;
-    // The written blocks read back through their lines, written back as victims
-    for (unsigned j = 0; j < 4; ++j) issue_read(4 * (12 + 32 * j) + j);
-    ok = drain() && ok;
-    ok = check_reads() == 0 && ok;
-    std::printf("  3 fills in %llu cycles, at most %llu line reads open\n", (unsigned long long)cycles,
-                (unsigned long long)open);
-    result("misses_in_one_set", ok && open >= 3 && cycles < 600);
+    std::printf("  %u rounds, %u intact blocks read wrong\n", rounds, bad);
+    result("drop_beside_victim", ok && rounds == 17 && bad == 0);
   }
 
   void case_miss_rate() {
@@ -1571,8 +1545,7 @@ int main(int argc, char** argv) {
     if (name == "stream") test.case_stream_prefetch();
     if (name == "detector") test.case_stream_detector();
     if (name == "gates") test.case_idle_gates();
-    if (name == "victims") test.case_two_held_victims();
-    if (name == "sets") test.case_misses_in_one_set();
+    if (name == "drop") test.case_drop_beside_victim();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
@@ -1615,7 +1588,6 @@ int main(int argc, char** argv) {
   test.case_failed_read_after_victim();
   test.case_stream_detector();
   test.case_idle_gates();
-  test.case_two_held_victims();
-  test.case_misses_in_one_set();
+  test.case_drop_beside_victim();
   return test.finish();
 }
