@@ -702,12 +702,42 @@ that size, one at a time.
 
 Block data alone gives a ratio of 0.700 on the RTL, so the SMT line reads
 decide the miss, as in the model. The metadata cache hit 13,798 of 120,195
-SMT lookups. Both RTL hit rates are below the model's. The likely cause, not
-traced, is that the RTL case keeps up to 64 requests in flight and a read
-that merges into an open fill counts as a miss, while the model serves one
-request at a time. Variant U would then lose more, because each of its fills
-waits for an SMT line read before its block read. After the run a whole-slice clean leaves every block
-readable through the SMT with the sizes of the codec. The two cases took 305 s
+SMT lookups. After the run a whole-slice clean leaves every block readable
+through the SMT with the sizes of the codec.
+
+Both RTL hit rates are below the model's, for two reasons that
+``c_dram_traffic`` and ``traffic_estimate`` now count. The figures below come
+from one run of ``c_dram_traffic`` (121.33 bytes per read, hit rate 0.2485)
+and from ``traffic_estimate 128``.
+
+* The model serves one request at a time, so the second sector of a block in
+  a sequential run hits the block that the first sector has just filled. In
+  variant C, 21,551 of its 33,953 read hits (0.219 of the reads) come within
+  64 requests of a miss of their block, nearly all from the very next
+  request. The RTL case keeps up to 64 requests in flight, and 16,328 of its
+  reads (0.166) and 1,904 of its writes were accepted while a fill of their
+  block was on its way. The counters show 8,465 misses beyond the fills,
+  which are the requests that merged into an open MSHR and were counted as
+  misses, as the Interface specification states for
+  ``READ_MISSES`` and ``WRITE_MISSES`` (``c_merge_counts`` checks it). The
+  others were counted as hits. A request that finds the MSHR after its port
+  B write has started is retried after the install and hits (Slice
+  specification, Miss), which is the likely path but was not traced. Merges
+  move no DRAM bytes.
+* Variant C made 93,102 fills in the RTL against 85,796 in the model, 8.5 %
+  more, which is the difference between 121.33 and 111.81 bytes per read.
+  No fill followed a fill of the same block within 64 requests, and 2,014 of
+  the 2,048 raw blocks that fit the array were resident at the end, so
+  neither quick re-fetches nor a smaller cache account for them. The cause
+  was not traced.
+
+In one run of ``u_dram_traffic`` on the same tree (ratio 0.953) the read hit
+rate was 0.1806, and 18,311 reads (0.186) were accepted behind an unanswered
+request to their block. Its fills cannot be told apart at the pins, because
+a fill of a size-0 block reads only its SMT line.
+
+The ratio agrees all the same (0.954 on the RTL, 0.956 in the model). The
+two cases took 305 s
 and 952 s of wall-clock time on a loaded machine, so ``u_dram_traffic`` can
 run past the suite's limit of 600 s. A second run on a later merge (main at
 ecee5dc) gave 115.73 against 121.25 bytes per read, the same ratio of 0.954,

@@ -29,6 +29,8 @@ struct RunStats {
   std::array<KindStats, wl::kKinds> kinds{};
   uint64_t reads = 0;
   uint64_t writes = 0;
+  // Read hits whose block missed within the last kMergeWindow requests
+  uint64_t hits_near_miss = 0;
   uint64_t mismatches = 0;
   uint64_t model_errors = 0;
   bool invariants = true;
@@ -37,6 +39,11 @@ struct RunStats {
   double per_read(uint64_t bytes) const { return reads ? double(bytes) / double(reads) : 0.0; }
   double read_bytes_per_read() const { return per_read(traffic.total_read()); }
 };
+
+// Requests the top-level case keeps in flight. A read that follows a miss of
+// its block this closely can find the miss still open there, merge into its
+// MSHR and be counted as a miss, while it hits here.
+constexpr uint64_t kMergeWindow = 64;
 
 RunStats run_workload(const std::string& name, const Config& config, const wl::DataMap& map,
                       uint64_t stream_seed, uint64_t warmup, uint64_t measured, bool reads_only) {
@@ -48,17 +55,31 @@ RunStats run_workload(const std::string& name, const Config& config, const wl::D
   stats.name = name;
   SliceModel model(config);
   std::vector<Block> reference(map.footprint() / kBlockBytes);
+  std::vector<uint64_t> last_miss(reference.size(), ~uint64_t(0));
+  uint64_t serial = 0;
 
   auto apply = [&](const wl::Request& request, bool measure) {
-    Block& expected = reference[request.addr / kBlockBytes];
+    const uint64_t block = request.addr / kBlockBytes;
+    Block& expected = reference[block];
     unsigned half = unsigned(request.addr & 64);
+    const uint64_t misses_before = model.counters().read_misses + model.counters().write_misses;
+    const uint64_t hits_before = model.counters().read_hits;
+    auto note_miss = [&] {
+      if (model.counters().read_misses + model.counters().write_misses != misses_before)
+        last_miss[block] = serial;
+      ++serial;
+    };
     if (request.write) {
       model.write(request.addr, request.data, request.strobes);
+      note_miss();
       std::copy(request.data.begin(), request.data.end(), expected.begin() + half);
       if (measure) ++stats.writes;
       return;
     }
+    const bool near_miss = last_miss[block] != ~uint64_t(0) && serial - last_miss[block] <= kMergeWindow;
     Result result = model.read(request.addr);
+    if (measure && near_miss && model.counters().read_hits != hits_before) ++stats.hits_near_miss;
+    note_miss();
     if (result.error || !std::equal(result.data.begin(), result.data.end(), expected.begin() + half)) {
       ++stats.mismatches;
     }
@@ -152,6 +173,21 @@ void print_runs(const std::vector<RunStats>& runs) {
   }
 }
 
+void print_merges(const std::vector<RunStats>& runs) {
+  std::printf("\nRead hits within %llu requests of a miss of their block. With that many\n"
+              "requests in flight, as in the top-level case, such a read can find the fill\n"
+              "still open and merge into it, which counts as a miss\n",
+              (unsigned long long)kMergeWindow);
+  std::printf("%-28s %9s %8s %12s %15s\n", "build", "reads", "hit", "near a miss", "hit if merged");
+  for (const RunStats& run : runs) {
+    const Counters& c = run.counters;
+    const double reads = double(c.read_hits + c.read_misses);
+    std::printf("%-28s %9llu %8.4f %12llu %15.4f\n", run.name.c_str(), (unsigned long long)run.reads,
+                double(c.read_hits) / reads, (unsigned long long)run.hits_near_miss,
+                double(c.read_hits - run.hits_near_miss) / reads);
+  }
+}
+
 void print_kinds(const RunStats& compressed, const RunStats& reference) {
   std::printf("\nBy data kind (bytes per upstream read of that kind)\n");
   std::printf("%-20s %9s %10s %9s %9s %9s %9s %7s\n", "kind", "reads", "C off", "U data", "U SMT", "U stack",
@@ -233,6 +269,7 @@ int main(int argc, char** argv) {
     ok = healthy(runs.back()) && ok;
   }
   print_runs(runs);
+  print_merges(runs);
   print_kinds(runs[0], runs[1]);
   print_counters(runs[0]);
   print_counters(runs[1]);
