@@ -872,6 +872,17 @@ unless their name starts with ``u_``, and every one is a case of
        set. A ``HEAP_LIMIT_LO`` write is held until ``HEAP_LIMIT_HI``, a
        high half that lowers the limit is refused and drops it, and the
        raise lets the clean finish with one exhaustion event
+   * - ``u_heap_raise_short``
+     - A heap page full of runs, then a whole-slice clean of 33 more raw
+       blocks: one exhaustion event while the queue waits, and a raise by one
+       page that takes 32 of them and leaves the 33rd without a run is a
+       second event with a new kind 7 entry, before the full raise finishes
+       the clean
+   * - ``u_smt_clear_error``
+     - The first SMT clear write of the first enable gets SLVERR: ``READY``
+       still rises, one entry of kind 6 with the line's address, SLVERR and
+       traffic class 3 is logged, ``IRQ_STATUS.DOWNSTREAM_ERROR`` is set, and
+       blocks outside the lost line read zero
 
 Counter wrap is not checked, because a 32-bit counter needs more than four
 billion events.

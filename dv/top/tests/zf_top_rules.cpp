@@ -212,7 +212,7 @@ void errlog_overflow(TestContext& context) {
   }
   rig.env->scoreboard.set_hook(nullptr);
 
-  // Masked causes keep irq low; enabling one raises it
+  // Check irq against the mask
   const uint32_t pending = rig.regs().irq_status();
   context.require(pending == (ZF_IRQ_DOWNSTREAM_ERROR_MASK | ZF_IRQ_ERRLOG_OVERFLOW_MASK),
                   strf("IRQ_STATUS 0x%x holds DOWNSTREAM_ERROR and ERRLOG_OVERFLOW", pending));
@@ -229,7 +229,7 @@ void errlog_overflow(TestContext& context) {
   context.require((rig.counter(ZF_REG_ERRLOG_STATUS) & ZF_ERRLOG_STATUS_COUNT_MASK) == kDepth,
                   "a pop with its strobe low removes nothing");
 
-  // The oldest entries were kept, in order; the last pop clears OVERFLOW
+  // Pop the oldest eight in order, OVERFLOW clearing with the last
   for (unsigned i = 0; i < kDepth && !rig.bench().stopped(); ++i) {
     const uint32_t status = rig.counter(ZF_REG_ERRLOG_STATUS);
     context.require(bool(status & ZF_ERRLOG_STATUS_OVERFLOW_MASK),
@@ -293,7 +293,7 @@ void enable_toggle(TestContext& context) {
   const bool cleared = rig.regs().set_enable(false, true);
   context.require(cleared, "CTRL write that clears ENABLE accepted");
 
-  // Accepted requests finish, W beats included; the rest stay offered
+  // Let the accepted requests finish, W beats included
   bench.run_until([&] { return rig.env->scoreboard.idle(); }, 200000,
                   "requests accepted before ENABLE was cleared answered");
   watching = false;
@@ -473,8 +473,8 @@ void pause_resume_ticks(TestContext& context) {
   rig.finish();
 }
 
-// Write-backs wait for heap while fills, hits and other write-backs go on;
-// the limit is then raised in halves, one lowering write refused
+// Write-backs wait for heap while fills, hits and other write-backs go on,
+// then the limit is raised in halves after one lowering write is refused
 void u_heap_raise_fills_go_on(TestContext& context) {
   TopRig rig(context, RigOptions().limits(2000000, 20000));
   const uint64_t full_limit = rig.layout.heap_limit;
@@ -515,7 +515,7 @@ void u_heap_raise_fills_go_on(TestContext& context) {
   context.require(status & ZF_STATUS_HEAP_WAIT_MASK, "HEAP_WAIT still set after the requests");
   context.require(status & ZF_STATUS_MAINT_BUSY_MASK, "the clean still waits for its run");
 
-  // Low half held until the high half; a lowering high half is refused and drops it
+  // Write the low half, then a high half that would lower the limit
   const uint64_t old_limit = rig.layout.heap_limit;
   auto limit_in_use = [&] {
     return uint64_t(rig.regs().read(ZF_REG_HEAP_LIMIT_LO)) |
@@ -639,8 +639,8 @@ void pointer_double_error(TestContext& context) {
   rig.master().push(write_full(1, x + kSectorBytes, random_sector(random)));
   rig.drain();
 
-  // The pointer RAM has one word per tag ID and four coded pointers in it; X
-  // took way 0 of its empty set, so its tag ID is {0, set, 0}
+  // Find the pointer word of X. It took way 0 of its empty set, so its tag
+  // ID is {0, set, 0}.
   constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
   constexpr unsigned kPointerBits = kSetBits + 6;
   const unsigned code_bits = kPointerBits + secded_check_bits(kPointerBits);
@@ -815,6 +815,100 @@ void merge_counts(TestContext& context) {
   rig.finish();
 }
 
+// A failed SMT clear write at the first enable: READY still rises, and the
+// failure is logged with its line address and traffic class 3
+void u_smt_clear_error(TestContext& context) {
+  TopRig rig(context);
+  Bench& bench = rig.bench();
+  DramErrorRule rule;
+  rule.base = rig.layout.smt_base;
+  rule.bytes = rig.layout.smt_bytes();
+  rule.reads = false;
+  rule.count = 1;
+  rig.dram().add_error(rule);
+  uint64_t first_clear = ~uint64_t(0);
+  const AxiPins& down = bench.pins.down;
+  Watcher watcher([&] {
+    if (bench.in_reset() || !down.aw.fire() || first_clear != ~uint64_t(0)) return;
+    if (down.aw.addr >= rule.base && down.aw.addr < rule.base + rule.bytes) first_clear = down.aw.addr;
+  });
+  bench.attach(watcher);
+  if (!rig.start()) return;
+  context.require(first_clear != ~uint64_t(0), "the SMT clear wrote the SMT region");
+  if (first_clear == ~uint64_t(0)) return;
+
+  // The four blocks of the lost line read undefined data
+  const uint64_t first_block = (first_clear - rig.layout.smt_base) / ZF_SMT_ENTRY_BYTES * kBlockBytes;
+  rig.expected().forget_bytes(first_block, 4 * kBlockBytes);
+  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_WRITE, first_clear, ZF_TRAFFIC_SMT_CLEAR},
+                          "failed SMT clear write");
+  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
+                  "IRQ_STATUS.DOWNSTREAM_ERROR raised");
+  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "one log entry");
+
+  // The rest of the covered memory reads zero
+  for (unsigned i = 0; i < 32; ++i)
+    rig.master().push(UpRequest::read(uint8_t(i), first_block + 4 * kBlockBytes + 0x1000 * i));
+  rig.finish();
+}
+
+// A raise that leaves the first waiting write-back still without a run is a
+// new exhaustion event
+void u_heap_raise_short(TestContext& context) {
+  TopRig rig(context, RigOptions().limits(3000000, 20000));
+  const uint64_t full_limit = rig.layout.heap_limit;
+  rig.layout.heap_limit = rig.layout.heap_base + 4096;
+  if (!rig.start()) return;
+  Random random(context.seed);
+
+  // One page of heap holds the runs of 32 raw blocks
+  std::vector<uint64_t> stored;
+  for (unsigned i = 0; i < 32; ++i) stored.push_back(kBlockBytes * i);
+  if (!rig.store_raw_blocks(random, stored, 400000)) return;
+
+  // 33 more raw blocks, cleaned as a whole, wait for heap
+  for (unsigned i = 0; i < 33; ++i) {
+    const uint64_t block = 0x20000 + kBlockBytes * i;
+    rig.master().push(write_full(uint8_t(i), block, random_sector(random)));
+    rig.master().push(write_full(uint8_t(i), block + kSectorBytes, random_sector(random)));
+  }
+  rig.drain();
+  context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN, true, 0, 0), "START accepted");
+  context.require(rig.regs().wait_status(ZF_STATUS_HEAP_WAIT_MASK, 100000, "STATUS.HEAP_WAIT"),
+                  "HEAP_WAIT set");
+  rig.bench().run(2000);
+  const uint32_t first_events = rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS);
+  ErrlogEntry entry;
+  unsigned kind7 = 0;
+  while (rig.regs().pop_errlog(&entry)) kind7 += entry.kind == ZF_ERR_HEAP_EXHAUSTED;
+  std::printf("  before the raise: %u exhaustion events, %u entries of kind 7\n", first_events, kind7);
+  context.require(first_events == 1 && kind7 == 1, "one exhaustion event while the queue waits");
+  rig.regs().clear_irq(ZF_IRQ_HEAP_EXHAUSTED_MASK);
+
+  // Raise by one page, which 32 of them take
+  context.require(rig.regs().write_pair(ZF_REG_HEAP_LIMIT_LO, ZF_REG_HEAP_LIMIT_HI,
+                                        rig.layout.heap_base + 8192),
+                  "limit raised by one page");
+  rig.bench().run(20000);
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  const uint32_t events = rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS);
+  kind7 = 0;
+  while (rig.regs().pop_errlog(&entry)) kind7 += entry.kind == ZF_ERR_HEAP_EXHAUSTED;
+  std::printf("  after one page: STATUS 0x%x, %u exhaustion events, %u new entries of kind 7\n",
+              status, events, kind7);
+  context.require((status & ZF_STATUS_HEAP_WAIT_MASK) && (status & ZF_STATUS_MAINT_BUSY_MASK),
+                  "the 33rd write-back still waits");
+  context.require(events == 2 && kind7 == 1, "the short raise is a second exhaustion event");
+  context.require(rig.regs().irq_status() & ZF_IRQ_HEAP_EXHAUSTED_MASK, "HEAP_EXHAUSTED raised again");
+
+  // The full raise finishes the clean
+  rig.regs().write_pair(ZF_REG_HEAP_LIMIT_LO, ZF_REG_HEAP_LIMIT_HI, full_limit);
+  context.require(rig.wait_maint_idle(400000), "the clean finishes after the full raise");
+  context.require(rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS) == 2, "no third event");
+  rig.compare_memory(0, 0x40000);
+  rig.finish();
+}
+
 }  // namespace
 
 void register_rule_tests(TestRegistry& registry) {
@@ -828,6 +922,8 @@ void register_rule_tests(TestRegistry& registry) {
   registry.add(variant_name("zero_strobe_writes"), zero_strobe_writes, 810);
   registry.add(variant_name("merge_counts"), merge_counts, 811);
   if (kVariantU) registry.add("u_heap_raise_fills_go_on", u_heap_raise_fills_go_on, 807);
+  if (kVariantU) registry.add("u_smt_clear_error", u_smt_clear_error, 812);
+  if (kVariantU) registry.add("u_heap_raise_short", u_heap_raise_short, 813);
   // Fail rather than skip when the build has no scope table for the back door
   TestFunction pointer_case = pointer_double_error;
   if (!ZF_TOP_BACKDOOR)
