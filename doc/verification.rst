@@ -865,6 +865,12 @@ unless their name starts with ``u_``, and every one is a case of
      - For 16 blocks a read of each sector and a write, all accepted while the
        fill is on its way (DRAM at 250 cycles): every read counts as a read
        miss and every write as a write miss, and no hit is counted
+   * - ``c_reset_clears_state``, ``u_reset_clears_state``
+     - A reset after traffic, a failed fill, a clean and every interrupt
+       enabled: ``irq`` is low, every register and counter, the pool
+       occupancies and the error log read their reset values (``STATUS``
+       only ``INIT_DONE`` and ``BACKGROUND_PAUSED``), and after the enable
+       sequence the first reads miss
    * - ``u_heap_raise_fills_go_on``
      - A heap of one 4 KiB page filled by 32 raw blocks, then a clean by
        address that waits for a run: fills of stored and never-written

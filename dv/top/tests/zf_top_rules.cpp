@@ -909,6 +909,86 @@ void u_heap_raise_short(TestContext& context) {
   rig.finish();
 }
 
+// A reset after traffic, errors and maintenance returns every register,
+// counter, occupancy and the error log to its reset value
+void reset_clears_state(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(40, 120));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  TrafficConfig traffic;
+  traffic.base = 0;
+  traffic.bytes = 2 * kArrayBytes;
+  TrafficGenerator generator(context.seed, traffic);
+
+  // Traffic, a failed fill, a clean and every interrupt enabled
+  for (unsigned i = 0; i < 1500; ++i) rig.master().push(generator.next());
+  rig.drain(400000);
+  const uint64_t failing_block = 3 * kArrayBytes;
+  DramErrorRule rule;
+  rule.base = kVariantU ? smt_line_address(rig, failing_block) : failing_block;
+  rule.bytes = kVariantU ? kBeatBytes : kBlockBytes;
+  rule.writes = false;
+  rule.count = 1;
+  rig.dram().add_error(rule);
+  bool failing = true;
+  fail_block_while(rig, failing_block, failing);
+  rig.run_one(UpRequest::read(1, failing_block));
+  failing = false;
+  rig.env->scoreboard.set_hook(nullptr);
+  rig.maintain(ZF_MAINT_OP_CLEAN, false, kBlockBytes * 9, 100000);
+  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_ALL_MASK);
+  rig.regs().write(ZF_REG_MAINT_CTRL, ZF_MAINT_OP_INVALIDATE);
+  bench.run(10);
+  unsigned pooled = 0;
+  for (unsigned pool = 0; pool < 4; ++pool) pooled += rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool)));
+  std::printf("  before the reset: %u blocks in the pools, %u read misses, ERRLOG_STATUS 0x%x, "
+              "IRQ_STATUS 0x%x, irq %d\n",
+              pooled, rig.counter(ZF_CNT_READ_MISSES), rig.counter(ZF_REG_ERRLOG_STATUS),
+              rig.regs().irq_status(), int(rig.env->irq.level()));
+  context.require(pooled > 0 && rig.counter(ZF_REG_ERRLOG_STATUS) != 0 && rig.env->irq.level(),
+                  "state to clear before the reset");
+
+  // Reset, and every register read before INIT_DONE
+  bench.assert_reset();
+  bench.run(8);
+  rig.env->reset_expected();
+  bench.release_reset();
+  context.require(!rig.env->irq.level(), "irq low after the reset");
+  std::vector<std::pair<uint16_t, uint32_t>> expected = {
+      {ZF_REG_CTRL, ZF_CTRL_RESET},       {ZF_REG_IRQ_STATUS, 0},     {ZF_REG_IRQ_ENABLE, 0},
+      {ZF_REG_MAINT_CTRL, 0},             {ZF_REG_MAINT_ADDR_LO, 0},  {ZF_REG_MAINT_ADDR_HI, 0},
+      {ZF_REG_ERRLOG_STATUS, 0},          {ZF_REG_ERRLOG_INFO, 0},    {ZF_REG_ERRLOG_ADDR_LO, 0},
+      {ZF_REG_ERRLOG_ADDR_HI, 0}};
+  if (kVariantU)
+    for (uint16_t offset = ZF_REG_SMT_BASE_LO; offset <= ZF_REG_STACK_BASE_HI; offset += 4)
+      expected.push_back({offset, 0});
+  for (unsigned i = 0; i < ZF_CNT_COUNT; ++i) expected.push_back({uint16_t(ZF_CNT_BASE + 4 * i), 0});
+  unsigned wrong = 0;
+  for (const auto& [offset, value] : expected) {
+    const uint32_t read = rig.regs().read(offset);
+    if (read == value) continue;
+    ++wrong;
+    context.errors.fail("top.reset_value", strf("offset 0x%03x reads 0x%08x after the reset, "
+                                                "expected 0x%08x", offset, read, value));
+  }
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  // INIT_DONE and BACKGROUND_PAUSED follow the idle slice by then
+  const uint32_t settled = ZF_STATUS_INIT_DONE_MASK | ZF_STATUS_BACKGROUND_PAUSED_MASK;
+  context.require((status & ~settled) == 0,
+                  strf("STATUS 0x%x after the reset has no READY, MAINT_BUSY or HEAP_WAIT", status));
+  std::printf("  %zu registers read after the reset, %u wrong\n", expected.size() + 1, wrong);
+
+  // Up again: the first requests miss and read the memory copy
+  const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (rig.layout.smt_size / 512) : 0);
+  context.require(rig.regs().bring_up(kVariantU ? &rig.layout : nullptr, limit), "enable again");
+  for (unsigned i = 0; i < 16; ++i) rig.master().push(UpRequest::read(uint8_t(i), kBlockBytes * i));
+  rig.drain();
+  context.require(rig.counter(ZF_CNT_READ_HITS) == 0 && rig.counter(ZF_CNT_READ_MISSES) == 16,
+                  "reads after the reset miss");
+  rig.finish();
+}
+
 }  // namespace
 
 void register_rule_tests(TestRegistry& registry) {
@@ -921,6 +1001,7 @@ void register_rule_tests(TestRegistry& registry) {
   registry.add(variant_name("random_maintenance"), random_maintenance, 809);
   registry.add(variant_name("zero_strobe_writes"), zero_strobe_writes, 810);
   registry.add(variant_name("merge_counts"), merge_counts, 811);
+  registry.add(variant_name("reset_clears_state"), reset_clears_state, 814);
   if (kVariantU) registry.add("u_heap_raise_fills_go_on", u_heap_raise_fills_go_on, 807);
   if (kVariantU) registry.add("u_smt_clear_error", u_smt_clear_error, 812);
   if (kVariantU) registry.add("u_heap_raise_short", u_heap_raise_short, 813);
