@@ -884,6 +884,11 @@ unless their name starts with ``u_``, and every one is a case of
        page that takes 32 of them and leaves the 33rd without a run is a
        second event with a new kind 7 entry, before the full raise finishes
        the clean
+   * - ``u_smt_line_error_write_back``
+     - A dirty block whose SMT line was pushed out of the metadata cache is
+       cleaned by address and the line read gets SLVERR: the clean completes,
+       one entry of kind 6 with the line's address, SLVERR and traffic class
+       1 is logged, and the block stays resident and clean
    * - ``u_smt_clear_error``
      - The first SMT clear write of the first enable gets SLVERR: ``READY``
        still rises, one entry of kind 6 with the line's address, SLVERR and

@@ -313,6 +313,22 @@ UpRequest write_strobed(uint8_t id, uint64_t addr, const std::array<uint8_t, kSe
   return UpRequest::write_sector(id, addr, data.data(), strobe, burst);
 }
 
+uint64_t smt_line_address(const ULayout& layout, uint64_t block_addr) {
+  return (layout.smt_base + ZF_SMT_ENTRY_BYTES * (block_addr / kBlockBytes)) & ~uint64_t(kBeatBytes - 1);
+}
+
+void fail_block_while(TopRig& rig, const uint64_t& block_addr, const bool& failing) {
+  rig.env->scoreboard.set_hook([&block_addr, &failing](const UpTxn& txn) {
+    Outcome outcome;
+    if (failing && txn.addr / kBlockBytes == block_addr / kBlockBytes) {
+      outcome.resp = Expect::kSlverr;
+      outcome.error_bytes = ~uint64_t(0);
+      outcome.effect = WriteEffect::kDiscard;
+    }
+    return outcome;
+  });
+}
+
 void print_figure(const char* name, double value, const char* target) {
   std::printf("figure: %s = %.4g (target %s)\n", name, value, target);
 }

@@ -237,6 +237,14 @@ UpRequest write_full(uint8_t id, uint64_t addr, const std::array<uint8_t, kSecto
 UpRequest write_strobed(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data,
                         uint64_t strobe, uint8_t burst = kBurstIncr);
 
+// Address of the SMT line that holds a block's entry (variant U)
+uint64_t smt_line_address(const ULayout& layout, uint64_t block_addr);
+
+// Requests to one block fail while the flag is set: reads get SLVERR on every
+// beat, writes get SLVERR and are not performed. Both references must live
+// as long as the rig, or until the hook is cleared.
+void fail_block_while(TopRig& rig, const uint64_t& block_addr, const bool& failing);
+
 // Figure line of a target test
 void print_figure(const char* name, double value, const char* target);
 
@@ -253,6 +261,7 @@ void register_review_tests(TestRegistry& registry);
 void register_bandwidth_tests(TestRegistry& registry);
 void register_error_tests(TestRegistry& registry);
 void register_rule_tests(TestRegistry& registry);
+void register_fault_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 

@@ -1,4 +1,4 @@
-// Register, interrupt, error-log, enable and background-work rules
+// Register, enable, maintenance and background-work rules
 
 #include <algorithm>
 #include <array>
@@ -6,252 +6,11 @@
 #include <functional>
 #include <vector>
 
-#include "zf_top_backdoor.h"
 #include "zf_top_rig.h"
 
 namespace zf::top {
 
 namespace {
-
-constexpr uint64_t kAllBytes = ~uint64_t(0);
-
-struct LogCheck {
-  unsigned kind;
-  uint64_t addr;
-  unsigned traffic_class;
-};
-
-// Sources allowed for a downstream error: the miss engine, and in variant U
-// also the memory-side store
-bool downstream_source(unsigned source) {
-  return source == ZF_SRC_MISS_ENGINE || (kVariantU && source == ZF_SRC_MEMORY_STORE);
-}
-
-// Pops one entry and checks it against a downstream error
-void expect_downstream_entry(TopRig& rig, const LogCheck& check, const char* what) {
-  ErrlogEntry entry;
-  const bool popped = rig.regs().pop_errlog(&entry);
-  const unsigned resp = (entry.detail & ZF_ERR_DETAIL_RESP_MASK) >> ZF_ERR_DETAIL_RESP_SHIFT;
-  const unsigned traffic =
-      (entry.detail & ZF_ERR_DETAIL_CLASS_MASK) >> ZF_ERR_DETAIL_CLASS_SHIFT;
-  std::printf("  %s: log kind %u, source %u, address 0x%012llx, detail 0x%x\n", what, entry.kind,
-              entry.source, static_cast<unsigned long long>(entry.addr), entry.detail);
-  rig.context.require(popped, strf("%s: an error log entry", what));
-  if (!popped) return;
-  rig.context.require(entry.kind == check.kind, strf("%s: kind %u logged", what, check.kind));
-  rig.context.require(downstream_source(entry.source), strf("%s: source of a downstream error", what));
-  rig.context.require(entry.addr == check.addr,
-                      strf("%s: downstream address 0x%012llx logged", what,
-                           static_cast<unsigned long long>(check.addr)));
-  rig.context.require(resp == kRespSlvErr && traffic == check.traffic_class,
-                      strf("%s: detail holds SLVERR and traffic class %u", what,
-                           check.traffic_class));
-}
-
-// Downstream address of a block's data: the block itself in variant C, the
-// start of its run in variant U
-uint64_t data_address(TopRig& rig, uint64_t block) {
-  if (!kVariantU) return block;
-  const SmtEntry entry = rig.decoder->entry(block);
-  return rig.layout.heap_base + kBeatBytes * entry.run_base;
-}
-
-uint64_t smt_line_address(TopRig& rig, uint64_t block) {
-  return (rig.layout.smt_base + ZF_SMT_ENTRY_BYTES * (block / kBlockBytes)) & ~uint64_t(31);
-}
-
-// Requests to one block fail while a flag is set: reads get SLVERR on every
-// beat and writes get SLVERR and are not performed
-void fail_block_while(TopRig& rig, const uint64_t& block, const bool& failing) {
-  rig.env->scoreboard.set_hook([&block, &failing](const UpTxn& txn) {
-    Outcome outcome;
-    if (failing && txn.addr / kBlockBytes == block / kBlockBytes) {
-      outcome.resp = Expect::kSlverr;
-      outcome.error_bytes = kAllBytes;
-      outcome.effect = WriteEffect::kDiscard;
-    }
-    return outcome;
-  });
-}
-
-bool irq_settles(TopRig& rig, bool level) {
-  rig.bench().run(2);
-  return rig.env->irq.level() == level;
-}
-
-// A failed fill with three merged targets and a failed write-back by a clean
-void downstream_errors(TestContext& context) {
-  TopRig rig(context, RigOptions().steady().latency(150, 150));
-  if (!rig.start()) return;
-  Random random(context.seed);
-  Bench& bench = rig.bench();
-  const uint64_t fill_block = 0x20000;
-  const uint64_t clean_block = 0x30000;
-  if (kVariantU && !rig.store_raw_blocks(random, {fill_block, clean_block}, 400000)) return;
-  rig.regs().clear_irq(ZF_IRQ_ALL_MASK);
-  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_DOWNSTREAM_ERROR_MASK);
-
-  // Fill fails: read, write and read of one block share its MSHR
-  const uint64_t fill_address = data_address(rig, fill_block);
-  DramErrorRule read_error;
-  read_error.base = fill_address;
-  read_error.bytes = kBlockBytes;
-  read_error.writes = false;
-  read_error.count = 1;
-  rig.dram().add_error(read_error);
-  bool failing = true;
-  fail_block_while(rig, fill_block, failing);
-  rig.master().push(UpRequest::read(1, fill_block));
-  rig.master().push(write_full(2, fill_block + 64, random_sector(random)));
-  rig.master().push(UpRequest::read(3, fill_block + 64, kBurstWrap));
-  rig.drain();
-  failing = false;
-  std::printf("  failed fill answered at cycle %llu\n",
-              static_cast<unsigned long long>(bench.cycle()));
-  context.require((rig.counter(ZF_REG_ERRLOG_STATUS) & ZF_ERRLOG_STATUS_COUNT_MASK) == 1,
-                  "one error log entry for the failed fill");
-  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_READ, fill_address, ZF_TRAFFIC_BLOCK_DATA},
-                          "failed fill");
-  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
-                  "IRQ_STATUS.DOWNSTREAM_ERROR raised by the failed fill");
-  context.require(irq_settles(rig, true), "irq high with DOWNSTREAM_ERROR enabled");
-
-  // W1C: a clear with its strobe low has no effect
-  rig.regs().write(ZF_REG_IRQ_STATUS, ZF_IRQ_DOWNSTREAM_ERROR_MASK, 0x0);
-  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
-                  "a clear with its strobe low keeps the bit");
-  rig.regs().clear_irq(ZF_IRQ_DOWNSTREAM_ERROR_MASK);
-  context.require(!(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK), "W1C clears the bit");
-  context.require(irq_settles(rig, false), "irq low once the bit is cleared");
-
-  // Nothing was installed: the next read misses and returns the memory copy
-  rig.regs().clear_counters();
-  rig.run_one(UpRequest::read(4, fill_block + 64));
-  context.require(rig.counter(ZF_CNT_READ_MISSES) == 1 && rig.counter(ZF_CNT_READ_HITS) == 0,
-                  "the block of the failed fill is not resident");
-
-  // Write-back fails under a clean by address
-  rig.run_one(write_full(5, clean_block, random_sector(random)));
-  rig.run_one(write_full(5, clean_block + 64, random_sector(random)));
-  DramErrorRule write_error;
-  write_error.base = kVariantU ? rig.layout.heap_base : clean_block;
-  write_error.bytes = kVariantU ? rig.layout.heap_limit - rig.layout.heap_base : kBlockBytes;
-  write_error.reads = false;
-  write_error.count = 1;
-  rig.dram().add_error(write_error);
-  uint64_t failed_write_address = ~uint64_t(0);
-  unsigned data_writes = 0;
-  const AxiPins& down = bench.pins.down;
-  Watcher watcher([&] {
-    if (bench.in_reset() || !down.aw.fire()) return;
-    const uint64_t addr = down.aw.addr;
-    if (addr < write_error.base || addr >= write_error.base + write_error.bytes) return;
-    if (!data_writes++) failed_write_address = addr;
-  });
-  bench.attach(watcher);
-  context.require(rig.maintain(ZF_MAINT_OP_CLEAN, false, clean_block, 100000),
-                  "the clean completes after its write-back failed");
-  context.require(data_writes == 1, strf("one block write for the clean (%u)", data_writes));
-  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_WRITE, failed_write_address,
-                                ZF_TRAFFIC_BLOCK_DATA},
-                          "failed write-back");
-  const uint32_t irq_status = rig.regs().irq_status();
-  context.require(irq_status & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
-                  "IRQ_STATUS.DOWNSTREAM_ERROR raised by the failed write-back");
-  context.require(irq_status & ZF_IRQ_MAINT_DONE_MASK, "MAINT_DONE raised");
-  context.require(irq_settles(rig, true), "irq high again");
-
-  // The block counts as written: it stays resident and clean
-  rig.maintain(ZF_MAINT_OP_CLEAN, false, clean_block, 100000);
-  context.require(data_writes == 1, "a second clean writes nothing back");
-  rig.regs().clear_counters();
-  rig.run_one(UpRequest::read(6, clean_block));
-  rig.run_one(UpRequest::read(6, clean_block + 64));
-  context.require(rig.counter(ZF_CNT_READ_HITS) == 2, "the cleaned block stays resident");
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "no further log entry");
-  rig.env->scoreboard.set_hook(nullptr);
-  rig.finish();
-}
-
-// Ten failed fills, one at a time, against a log of eight entries
-void errlog_overflow(TestContext& context) {
-  TopRig rig(context, RigOptions().steady().latency(40, 40));
-  if (!rig.start()) return;
-  rig.regs().write(ZF_REG_IRQ_ENABLE, 0);
-  constexpr unsigned kFills = 10;
-  constexpr unsigned kDepth = unsigned(ZF_ERRLOG_DEPTH);
-
-  // Variant C fails the block read, variant U the SMT line read of a block
-  // that was never written, whose fill reads nothing else
-  std::vector<uint64_t> addresses;
-  uint64_t block = 0;
-  bool failing = false;
-  fail_block_while(rig, block, failing);
-  for (unsigned i = 0; i < kFills && !rig.bench().stopped(); ++i) {
-    block = 0x8000 + 0x10000 * uint64_t(i);
-    const uint64_t address = kVariantU ? smt_line_address(rig, block) : block;
-    addresses.push_back(address);
-    DramErrorRule rule;
-    rule.base = address;
-    rule.bytes = kVariantU ? kBeatBytes : kBlockBytes;
-    rule.writes = false;
-    rule.count = 1;
-    rig.dram().add_error(rule);
-    failing = true;
-    rig.run_one(UpRequest::read(uint8_t(i), block));
-    failing = false;
-    const uint32_t status = rig.counter(ZF_REG_ERRLOG_STATUS);
-    const unsigned count = (status & ZF_ERRLOG_STATUS_COUNT_MASK) >> ZF_ERRLOG_STATUS_COUNT_SHIFT;
-    const bool overflow = status & ZF_ERRLOG_STATUS_OVERFLOW_MASK;
-    const bool overflow_irq = rig.regs().irq_status() & ZF_IRQ_ERRLOG_OVERFLOW_MASK;
-    std::printf("  failed fill %u: ERRLOG_STATUS 0x%x\n", i, status);
-    context.require(count == std::min(i + 1, kDepth), strf("log holds %u entries after fill %u",
-                                                          std::min(i + 1, kDepth), i));
-    context.require(overflow == (i >= kDepth), strf("OVERFLOW after fill %u", i));
-    context.require(overflow_irq == (i >= kDepth), strf("IRQ_STATUS.ERRLOG_OVERFLOW after fill %u", i));
-  }
-  rig.env->scoreboard.set_hook(nullptr);
-
-  // Check irq against the mask
-  const uint32_t pending = rig.regs().irq_status();
-  context.require(pending == (ZF_IRQ_DOWNSTREAM_ERROR_MASK | ZF_IRQ_ERRLOG_OVERFLOW_MASK),
-                  strf("IRQ_STATUS 0x%x holds DOWNSTREAM_ERROR and ERRLOG_OVERFLOW", pending));
-  context.require(irq_settles(rig, false), "irq low while every cause is masked");
-  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_ERRLOG_OVERFLOW_MASK);
-  context.require(irq_settles(rig, true), "irq high once ERRLOG_OVERFLOW is enabled");
-  rig.regs().clear_irq(ZF_IRQ_DOWNSTREAM_ERROR_MASK);
-  context.require(irq_settles(rig, true), "irq stays high while the enabled cause is set");
-  rig.regs().clear_irq(ZF_IRQ_ERRLOG_OVERFLOW_MASK);
-  context.require(irq_settles(rig, false), "irq low once the enabled cause is cleared");
-
-  // A pop with its strobe low has no effect
-  rig.regs().write(ZF_REG_ERRLOG_POP, ZF_ERRLOG_POP_MASK, 0x0);
-  context.require((rig.counter(ZF_REG_ERRLOG_STATUS) & ZF_ERRLOG_STATUS_COUNT_MASK) == kDepth,
-                  "a pop with its strobe low removes nothing");
-
-  // Pop the oldest eight in order, OVERFLOW clearing with the last
-  for (unsigned i = 0; i < kDepth && !rig.bench().stopped(); ++i) {
-    const uint32_t status = rig.counter(ZF_REG_ERRLOG_STATUS);
-    context.require(bool(status & ZF_ERRLOG_STATUS_OVERFLOW_MASK),
-                    strf("OVERFLOW still set before pop %u", i));
-    expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_READ, addresses[i],
-                                  kVariantU ? unsigned(ZF_TRAFFIC_SMT_LINE)
-                                            : unsigned(ZF_TRAFFIC_BLOCK_DATA)},
-                            strf("entry %u", i).c_str());
-  }
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "empty log, OVERFLOW cleared");
-  for (uint16_t offset : {ZF_REG_ERRLOG_INFO, ZF_REG_ERRLOG_ADDR_LO, ZF_REG_ERRLOG_ADDR_HI})
-    context.require(rig.counter(offset) == 0, strf("empty log reads 0 at 0x%03x", offset));
-  context.require(rig.regs().write(ZF_REG_ERRLOG_POP, ZF_ERRLOG_POP_MASK),
-                  "a pop of the empty log is accepted");
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "a pop of the empty log has no effect");
-  context.require(rig.regs().irq_status() == 0, "no new cause");
-
-  // The blocks were not installed and read their memory copies now
-  for (unsigned i = 0; i < kFills; ++i)
-    rig.master().push(UpRequest::read(uint8_t(i), 0x8000 + 0x10000 * uint64_t(i)));
-  rig.finish();
-}
 
 // ENABLE cleared among traffic and set again, with maintenance while it is clear
 void enable_toggle(TestContext& context) {
@@ -626,91 +385,6 @@ void register_rules(TestContext& context) {
   rig.finish();
 }
 
-// A double error in segment pointer 1 of a dirty raw block, found by a read
-// of its sector 0
-void pointer_double_error(TestContext& context) {
-  TopRig rig(context, RigOptions().latency(60, 120).arrays(16).limits(3000000, 20000));
-  if (!rig.start()) return;
-  Backdoor backdoor(*rig.verilated);
-  Random random(context.seed);
-  const unsigned set = 53;
-  const uint64_t x = block_in_set(7, set);
-  rig.master().push(write_full(1, x, random_sector(random)));
-  rig.master().push(write_full(1, x + kSectorBytes, random_sector(random)));
-  rig.drain();
-
-  // Find the pointer word of X. It took way 0 of its empty set, so its tag
-  // ID is {0, set, 0}.
-  constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
-  constexpr unsigned kPointerBits = kSetBits + 6;
-  const unsigned code_bits = kPointerBits + secded_check_bits(kPointerBits);
-  const uint64_t tag_id = uint64_t(set) << 4;
-  std::vector<BackdoorRam*> found;
-  for (BackdoorRam* ram : backdoor.find({})) {
-    // Macro tiles can pad the word by a few bits above the four pointers
-    if (ram->depth() != 32 * uint64_t(kNumSets) || ram->width() < 4 * code_bits ||
-        ram->width() >= 4 * code_bits + 8)
-      continue;
-    bool coded = true;
-    for (unsigned k = 0; k < 4; ++k) {
-      const uint64_t data = ram->field(tag_id, k * code_bits, kPointerBits);
-      const uint64_t check = ram->field(tag_id, k * code_bits + kPointerBits, code_bits - kPointerBits);
-      coded = coded && check == secded_check(data, kPointerBits);
-    }
-    if (coded) found.push_back(ram);
-  }
-  if (found.size() != 1) backdoor.print();
-  context.require(found.size() == 1, strf("the pointer RAM word of X found once (%zu)", found.size()));
-  if (found.size() != 1) return;
-  BackdoorRam& pointers = *found.front();
-  std::printf("  pointers of X in %s word %llu: %llu %llu %llu %llu\n", pointers.name.c_str(),
-              static_cast<unsigned long long>(tag_id),
-              static_cast<unsigned long long>(pointers.field(tag_id, 0, kPointerBits)),
-              static_cast<unsigned long long>(pointers.field(tag_id, code_bits, kPointerBits)),
-              static_cast<unsigned long long>(pointers.field(tag_id, 2 * code_bits, kPointerBits)),
-              static_cast<unsigned long long>(pointers.field(tag_id, 3 * code_bits, kPointerBits)));
-  pointers.flip(tag_id, code_bits + 0);
-  pointers.flip(tag_id, code_bits + 2);
-
-  // The read gets SLVERR, the block is dropped and one segment is leaked
-  bool failing = true;
-  fail_block_while(rig, x, failing);
-  const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
-  rig.run_one(UpRequest::read(2, x));
-  failing = false;
-  rig.env->scoreboard.set_hook(nullptr);
-  const uint32_t leaked = rig.counter(ZF_CNT_LEAKED_SEGMENTS);
-  std::printf("  leaked segments %u, IRQ_STATUS 0x%x\n", leaked, rig.regs().irq_status());
-  context.require(leaked == 1, strf("LEAKED_SEGMENTS 1 for one pointer, %u seen", leaked));
-  context.require(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
-  ErrlogEntry entry;
-  const bool logged = rig.regs().pop_errlog(&entry);
-  std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind, entry.source,
-              static_cast<unsigned long long>(entry.addr), entry.detail);
-  context.require(logged && entry.kind == ZF_ERR_POINTER && entry.source == ZF_SRC_TAG_PIPELINE &&
-                      entry.addr == x && entry.detail == 1,
-                  "kind 3 logged by the tag pipeline with X and pointer index 1");
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "one log entry");
-
-  // X's writes are lost: it misses and reads its memory copy, with no write-back
-  if (kVariantU) {
-    const uint8_t zero[kBlockBytes] = {};
-    rig.expected().write_bytes(x, zero, kBlockBytes);
-  } else {
-    rig.expect_dram_copy(x);
-  }
-  const uint32_t misses = rig.counter(ZF_CNT_READ_MISSES);
-  const uint32_t hits = rig.counter(ZF_CNT_READ_HITS);
-  rig.run_one(UpRequest::read(3, x + kSectorBytes));
-  rig.run_one(UpRequest::read(4, x));
-  context.require(rig.counter(ZF_CNT_READ_MISSES) == misses + 1 &&
-                      rig.counter(ZF_CNT_READ_HITS) == hits + 1,
-                  "X missed once and was filled again");
-  context.require(rig.counter(ZF_CNT_WRITE_BACKS) == write_backs, "X was not written back");
-  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : x + kBlockBytes);
-  rig.finish();
-}
-
 // Clean and clean-invalidate, by address and whole slice, started at random
 // points of random traffic on a small footprint, then memory compared
 void random_maintenance(TestContext& context) {
@@ -815,43 +489,6 @@ void merge_counts(TestContext& context) {
   rig.finish();
 }
 
-// A failed SMT clear write at the first enable: READY still rises, and the
-// failure is logged with its line address and traffic class 3
-void u_smt_clear_error(TestContext& context) {
-  TopRig rig(context);
-  Bench& bench = rig.bench();
-  DramErrorRule rule;
-  rule.base = rig.layout.smt_base;
-  rule.bytes = rig.layout.smt_bytes();
-  rule.reads = false;
-  rule.count = 1;
-  rig.dram().add_error(rule);
-  uint64_t first_clear = ~uint64_t(0);
-  const AxiPins& down = bench.pins.down;
-  Watcher watcher([&] {
-    if (bench.in_reset() || !down.aw.fire() || first_clear != ~uint64_t(0)) return;
-    if (down.aw.addr >= rule.base && down.aw.addr < rule.base + rule.bytes) first_clear = down.aw.addr;
-  });
-  bench.attach(watcher);
-  if (!rig.start()) return;
-  context.require(first_clear != ~uint64_t(0), "the SMT clear wrote the SMT region");
-  if (first_clear == ~uint64_t(0)) return;
-
-  // The four blocks of the lost line read undefined data
-  const uint64_t first_block = (first_clear - rig.layout.smt_base) / ZF_SMT_ENTRY_BYTES * kBlockBytes;
-  rig.expected().forget_bytes(first_block, 4 * kBlockBytes);
-  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_WRITE, first_clear, ZF_TRAFFIC_SMT_CLEAR},
-                          "failed SMT clear write");
-  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
-                  "IRQ_STATUS.DOWNSTREAM_ERROR raised");
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "one log entry");
-
-  // The rest of the covered memory reads zero
-  for (unsigned i = 0; i < 32; ++i)
-    rig.master().push(UpRequest::read(uint8_t(i), first_block + 4 * kBlockBytes + 0x1000 * i));
-  rig.finish();
-}
-
 // A raise that leaves the first waiting write-back still without a run is a
 // new exhaustion event
 void u_heap_raise_short(TestContext& context) {
@@ -926,7 +563,7 @@ void reset_clears_state(TestContext& context) {
   rig.drain(400000);
   const uint64_t failing_block = 3 * kArrayBytes;
   DramErrorRule rule;
-  rule.base = kVariantU ? smt_line_address(rig, failing_block) : failing_block;
+  rule.base = kVariantU ? smt_line_address(rig.layout, failing_block) : failing_block;
   rule.bytes = kVariantU ? kBeatBytes : kBlockBytes;
   rule.writes = false;
   rule.count = 1;
@@ -992,8 +629,6 @@ void reset_clears_state(TestContext& context) {
 }  // namespace
 
 void register_rule_tests(TestRegistry& registry) {
-  registry.add(variant_name("downstream_errors"), downstream_errors, 801);
-  registry.add(variant_name("errlog_overflow"), errlog_overflow, 802);
   registry.add(variant_name("enable_toggle"), enable_toggle, 803);
   registry.add(variant_name("comp_enable_off"), comp_enable_off, 804);
   registry.add(variant_name("pause_resume_ticks"), pause_resume_ticks, 805);
@@ -1003,15 +638,7 @@ void register_rule_tests(TestRegistry& registry) {
   registry.add(variant_name("merge_counts"), merge_counts, 811);
   registry.add(variant_name("reset_clears_state"), reset_clears_state, 814);
   if (kVariantU) registry.add("u_heap_raise_fills_go_on", u_heap_raise_fills_go_on, 807);
-  if (kVariantU) registry.add("u_smt_clear_error", u_smt_clear_error, 812);
   if (kVariantU) registry.add("u_heap_raise_short", u_heap_raise_short, 813);
-  // Fail rather than skip when the build has no scope table for the back door
-  TestFunction pointer_case = pointer_double_error;
-  if (!ZF_TOP_BACKDOOR)
-    pointer_case = [](TestContext& context) {
-      context.errors.fail("top.backdoor", "this build has no scope table for the back door");
-    };
-  registry.add(variant_name("pointer_double_error"), pointer_case, 808);
 }
 
 }  // namespace zf::top
