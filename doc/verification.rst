@@ -895,8 +895,11 @@ unless their name starts with ``u_``, and every one is a case of
        traffic class 3 is logged, ``IRQ_STATUS.DOWNSTREAM_ERROR`` is set, and
        blocks outside the lost line read zero
 
-Counter wrap is not checked, because a 32-bit counter needs more than four
-billion events.
+Eight of these cases fail on the design as it stands: both downstream error,
+error-log and pointer cases, ``u_smt_clear_error`` and
+``u_smt_line_error_write_back``. They are named in the known-issues list
+with their reasons. Counter wrap is not checked, because a 32-bit counter
+needs more than four billion events.
 
 Cover points
 ============
