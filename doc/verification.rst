@@ -857,6 +857,12 @@ unless their name starts with ``u_``, and every one is a case of
        read of sector 0 gets SLVERR, kind 3 is logged with pointer index 1,
        ``LEAKED_SEGMENTS`` is 1, the block is not written back and its next
        read misses and returns the memory copy
+   * - ``c_single_errors``, ``u_single_errors``
+     - One bit flipped in a data word of a dirty raw block and one in its
+       segment pointer 2: the reads of both sectors return the data with
+       OKAY, ``CORRECTED_ERRORS`` rises for each, nothing is counted as
+       uncorrectable or leaked, nothing is logged, and memory holds the block
+       after a whole-slice clean
    * - ``c_zero_strobe_writes``, ``u_zero_strobe_writes``
      - A write with every strobe low hits a clean block and makes it dirty, so
        a clean by address writes it back where a clean before it wrote
@@ -895,8 +901,8 @@ unless their name starts with ``u_``, and every one is a case of
        traffic class 3 is logged, ``IRQ_STATUS.DOWNSTREAM_ERROR`` is set, and
        blocks outside the lost line read zero
 
-Eight of these cases fail on the design as it stands: both downstream error,
-error-log and pointer cases, ``u_smt_clear_error`` and
+Ten of these cases fail on the design as it stands: both downstream error,
+error-log, pointer and single-error cases, ``u_smt_clear_error`` and
 ``u_smt_line_error_write_back``. They are named in the known-issues list
 with their reasons. Counter wrap is not checked, because a 32-bit counter
 needs more than four billion events.

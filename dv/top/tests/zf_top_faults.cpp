@@ -402,6 +402,82 @@ void u_smt_line_error_write_back(TestContext& context) {
   rig.finish();
 }
 
+// The 64-bit code word {check, data} of a data-bank word holding the value
+bool find_data_word(TopRig& rig, Backdoor& backdoor, uint64_t value, BackdoorRam** ram,
+                    uint64_t* word, unsigned* bit) {
+  const uint64_t check = secded_check(value, 64);
+  const unsigned check_bits = secded_check_bits(64);
+  unsigned found = 0;
+  for (BackdoorRam* bank : backdoor.find({"u_data_array", "u_ram"}))
+    for (uint64_t row = 0; row < bank->depth(); ++row)
+      for (unsigned first = 0; first + 64 + check_bits <= bank->width(); ++first)
+        if (bank->field(row, first, 64) == value &&
+            bank->field(row, first + 64, check_bits) == check) {
+          ++found;
+          *ram = bank;
+          *word = row;
+          *bit = first;
+        }
+  rig.context.require(found == 1, strf("data word 0x%016llx found once in the data banks (%u)",
+                                       static_cast<unsigned long long>(value), found));
+  return found == 1;
+}
+
+// Single-bit errors in a data word and in a segment pointer are corrected on
+// the way and counted, and log nothing
+void single_errors(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(60, 120).arrays(16).limits(3000000, 20000));
+  if (!rig.start()) return;
+  Backdoor backdoor(*rig.verilated);
+  Random random(context.seed);
+  const unsigned set = 29;
+  const uint64_t x = block_in_set(3, set);
+  rig.run_one(write_full(1, x, random_sector(random)));
+  rig.run_one(write_full(1, x + kSectorBytes, random_sector(random)));
+  rig.regs().clear_counters();
+
+  // One bit of data word 2 of sector 0
+  uint64_t value = 0;
+  rig.expected().read_bytes(x + 16, reinterpret_cast<uint8_t*>(&value), 8);
+  BackdoorRam* bank = nullptr;
+  uint64_t row = 0;
+  unsigned first = 0;
+  if (!find_data_word(rig, backdoor, value, &bank, &row, &first)) return;
+  bank->flip(row, first + 37);
+  rig.run_one(UpRequest::read(2, x));
+  const uint32_t data_corrected = rig.counter(ZF_CNT_CORRECTED_ERRORS);
+  std::printf("  data word: %u corrected\n", data_corrected);
+  context.require(data_corrected >= 1, "the data bit is corrected and counted");
+
+  // One bit of pointer 2, read by sector 1. X took way 0 of its empty set.
+  constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
+  constexpr unsigned kPointerBits = kSetBits + 6;
+  const unsigned code_bits = kPointerBits + secded_check_bits(kPointerBits);
+  const uint64_t tag_id = uint64_t(set) << 4;
+  std::vector<BackdoorRam*> pointer_rams = backdoor.find({"u_ptr_ram"});
+  context.require(pointer_rams.size() == 1, "the pointer RAM found by name");
+  if (pointer_rams.size() != 1) return;
+  BackdoorRam& pointers = *pointer_rams.front();
+  const uint64_t pointer = pointers.field(tag_id, 2 * code_bits, kPointerBits);
+  context.require(pointers.field(tag_id, 2 * code_bits + kPointerBits, code_bits - kPointerBits) ==
+                      secded_check(pointer, kPointerBits),
+                  "pointer 2 of X is a code word");
+  pointers.flip(tag_id, 2 * code_bits + 3);
+  rig.run_one(UpRequest::read(3, x + kSectorBytes));
+  const uint32_t corrected = rig.counter(ZF_CNT_CORRECTED_ERRORS);
+  std::printf("  pointer: %u corrected in all\n", corrected);
+  context.require(corrected > data_corrected, "the pointer bit is corrected and counted");
+
+  // Nothing uncorrectable, nothing logged, the block still whole
+  context.require(rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS) == 0, "no uncorrectable error counted");
+  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "no log entry");
+  context.require(!(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK), "UNCORRECTABLE not raised");
+  context.require(rig.counter(ZF_CNT_LEAKED_SEGMENTS) == 0, "nothing leaked");
+  rig.run_one(UpRequest::read(4, x, kBurstWrap));
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : x + kBlockBytes);
+  rig.finish();
+}
+
 }  // namespace
 
 void register_fault_tests(TestRegistry& registry) {
@@ -416,6 +492,12 @@ void register_fault_tests(TestRegistry& registry) {
       context.errors.fail("top.backdoor", "this build has no scope table for the back door");
     };
   registry.add(variant_name("pointer_double_error"), pointer_case, 808);
+  TestFunction single_case = single_errors;
+  if (!ZF_TOP_BACKDOOR)
+    single_case = [](TestContext& context) {
+      context.errors.fail("top.backdoor", "this build has no scope table for the back door");
+    };
+  registry.add(variant_name("single_errors"), single_case, 816);
 }
 
 }  // namespace zf::top
