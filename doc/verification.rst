@@ -863,6 +863,12 @@ unless their name starts with ``u_``, and every one is a case of
        OKAY, ``CORRECTED_ERRORS`` rises for each, nothing is counted as
        uncorrectable or leaked, nothing is logged, and memory holds the block
        after a whole-slice clean
+   * - ``c_compressed_data_error``, ``u_compressed_data_error``
+     - A dirty compressible block recompressed to one segment, with a double
+       error planted in a word of that segment: the read gets SLVERR on both
+       beats, kind 1 is logged with the block address and the segment
+       pointer by source 1, 5 or 6, nothing is written back or leaked, and
+       the next read misses and returns the memory copy
    * - ``c_zero_strobe_writes``, ``u_zero_strobe_writes``
      - A write with every strobe low hits a clean block and makes it dirty, so
        a clean by address writes it back where a clean before it wrote
@@ -901,9 +907,9 @@ unless their name starts with ``u_``, and every one is a case of
        traffic class 3 is logged, ``IRQ_STATUS.DOWNSTREAM_ERROR`` is set, and
        blocks outside the lost line read zero
 
-Ten of these cases fail on the design as it stands: both downstream error,
-error-log, pointer and single-error cases, ``u_smt_clear_error`` and
-``u_smt_line_error_write_back``. They are named in the known-issues list
+Twelve of these cases fail on the design as it stands: both downstream error,
+error-log, pointer, single-error and compressed-data cases,
+``u_smt_clear_error`` and ``u_smt_line_error_write_back``. They are named in the known-issues list
 with their reasons. Counter wrap is not checked, because a 32-bit counter
 needs more than four billion events.
 

@@ -478,6 +478,89 @@ void single_errors(TestContext& context) {
   rig.finish();
 }
 
+// A double error in the one segment of a compressed dirty block: the read
+// gets SLVERR on both beats and the block is dropped without write-back
+void compressed_data_error(TestContext& context) {
+  TopRig rig(context, RigOptions().steady().latency(60, 120).arrays(16).limits(3000000, 20000));
+  if (!rig.start()) return;
+  Backdoor backdoor(*rig.verilated);
+  const unsigned set = 17;
+  const uint64_t x = block_in_set(3, set);
+
+  // A compressible dirty block, referenced, then ticked out of pool 0 and
+  // recompressed to one segment
+  const auto sector = one_segment_sector();
+  rig.run_one(write_full(0, x, sector));
+  rig.run_one(write_full(0, x + kSectorBytes, sector));
+  rig.run_one(UpRequest::read(0, x + kSectorBytes));
+  const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
+  rig.run_one(UpRequest::read(1, block_in_set(4, set + 1)));
+  if (!rig.wait_counter(ZF_CNT_RECOMP_COMMITTED, committed + 1, 20000)) return;
+  rig.settle(100000);
+
+  // Its segment, through pointer 0 of tag ID {0, set, 0}
+  constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
+  constexpr unsigned kPointerBits = kSetBits + 6;
+  std::vector<BackdoorRam*> pointer_rams = backdoor.find({"u_ptr_ram"});
+  context.require(pointer_rams.size() == 1, "the pointer RAM found by name");
+  if (pointer_rams.size() != 1) return;
+  const uint64_t pointer = pointer_rams.front()->field(uint64_t(set) << 4, 0, kPointerBits);
+  const unsigned bank = unsigned(pointer & 15);
+  const uint64_t row = pointer >> 4;
+  std::vector<BackdoorRam*> banks =
+      backdoor.find({"u_data_array", strf("g_bank[%u]", bank), "u_ram"});
+  context.require(banks.size() == 1, strf("data bank %u found by name", bank));
+  if (banks.size() != 1) return;
+  BackdoorRam& ram = *banks.front();
+  const unsigned check_bits = secded_check_bits(64);
+  int first = -1;
+  for (unsigned bit = 0; first < 0 && bit + 64 + check_bits <= ram.width(); ++bit)
+    if (ram.field(row, bit + 64, check_bits) == secded_check(ram.field(row, bit, 64), 64) &&
+        ram.field(row, bit, 64) != 0)
+      first = int(bit);
+  std::printf("  X compressed, pointer 0 = %llu (bank %u, row %llu), first nonzero code word at "
+              "bit %d\n",
+              static_cast<unsigned long long>(pointer), bank, static_cast<unsigned long long>(row),
+              first);
+  context.require(first >= 0, "a nonzero code word in the segment of X");
+  if (first < 0) return;
+  ram.flip(row, unsigned(first) + 1);
+  ram.flip(row, unsigned(first) + 2);
+
+  // The read fails on both beats, and the dirty data is lost
+  bool failing = true;
+  fail_block_while(rig, x, failing);
+  const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
+  rig.run_one(UpRequest::read(2, x));
+  failing = false;
+  rig.env->scoreboard.set_hook(nullptr);
+  rig.settle(100000);
+  context.require(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
+  ErrlogEntry entry;
+  const bool logged = rig.regs().pop_errlog(&entry);
+  std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind, entry.source,
+              static_cast<unsigned long long>(entry.addr), entry.detail);
+  context.require(logged && entry.kind == ZF_ERR_DATA && entry.addr == x,
+                  "kind 1 logged with the block address");
+  context.require(entry.detail == pointer, "the detail holds the segment pointer");
+  context.require(entry.source == ZF_SRC_UPSTREAM_PORT || entry.source == ZF_SRC_RECOMPRESSION ||
+                      entry.source == ZF_SRC_MISS_ENGINE,
+                  "source 1, 5 or 6 as the error log table gives for kind 1");
+  context.require(rig.counter(ZF_CNT_WRITE_BACKS) == write_backs, "no write-back of the dropped block");
+  context.require(rig.counter(ZF_CNT_LEAKED_SEGMENTS) == 0, "its segment released, not leaked");
+  if (kVariantU) {
+    const uint8_t zero[kBlockBytes] = {};
+    rig.expected().write_bytes(x, zero, kBlockBytes);
+  } else {
+    rig.expect_dram_copy(x);
+  }
+  const uint32_t misses = rig.counter(ZF_CNT_READ_MISSES);
+  rig.run_one(UpRequest::read(3, x + kSectorBytes));
+  context.require(rig.counter(ZF_CNT_READ_MISSES) == misses + 1, "the next read misses");
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : x + kBlockBytes);
+  rig.finish();
+}
+
 }  // namespace
 
 void register_fault_tests(TestRegistry& registry) {
@@ -498,6 +581,12 @@ void register_fault_tests(TestRegistry& registry) {
       context.errors.fail("top.backdoor", "this build has no scope table for the back door");
     };
   registry.add(variant_name("single_errors"), single_case, 816);
+  TestFunction compressed_case = compressed_data_error;
+  if (!ZF_TOP_BACKDOOR)
+    compressed_case = [](TestContext& context) {
+      context.errors.fail("top.backdoor", "this build has no scope table for the back door");
+    };
+  registry.add(variant_name("compressed_data_error"), compressed_case, 817);
 }
 
 }  // namespace zf::top
