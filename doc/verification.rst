@@ -869,6 +869,12 @@ unless their name starts with ``u_``, and every one is a case of
        beats, kind 1 is logged with the block address and the segment
        pointer by source 1, 5 or 6, nothing is written back or leaked, and
        the next read misses and returns the memory copy
+   * - ``c_pool_state_double_error``, ``u_pool_state_double_error``
+     - A double error planted in the pool state word of a resident dirty
+       block: the reference of the next hit logs kind 10 by the replacement
+       engine with the tag ID, the block is still served, and after a
+       whole-slice clean-invalidate every pool is empty and memory holds the
+       block
    * - ``c_zero_strobe_writes``, ``u_zero_strobe_writes``
      - A write with every strobe low hits a clean block and makes it dirty, so
        a clean by address writes it back where a clean before it wrote

@@ -561,6 +561,60 @@ void compressed_data_error(TestContext& context) {
   rig.finish();
 }
 
+// A double error in the pool state word of a resident block, found by the
+// reference of a hit: logged as kind 10 with the tag ID, the block still
+// served, and the pools empty after a whole-slice clean-invalidate
+void pool_state_double_error(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(60, 120).arrays(16).limits(3000000, 20000));
+  if (!rig.start()) return;
+  Backdoor backdoor(*rig.verilated);
+  Random random(context.seed);
+  const unsigned set = 45;
+  const uint64_t x = block_in_set(6, set);
+  rig.run_one(write_full(1, x, random_sector(random)));
+  rig.run_one(write_full(1, x + kSectorBytes, random_sector(random)));
+  rig.settle(100000);
+
+  // The state word of tag ID {0, set, 0}: bank by the low two bits of the ID
+  const uint64_t tag_id = uint64_t(set) << 4;
+  std::vector<BackdoorRam*> rams =
+      backdoor.find({"u_repl_unit", "u_state", strf("g_bank[%u]", unsigned(tag_id & 3)), "u_ram"});
+  context.require(rams.size() == 1, "the pool state bank found by name");
+  if (rams.size() != 1) return;
+  BackdoorRam& state = *rams.front();
+  const uint64_t row = tag_id >> 2;
+  const uint64_t word = state.field(row, 0, 4);
+  const bool coded = state.field(row, 4, secded_check_bits(4)) == secded_check(word, 4);
+  std::printf("  state word of tag ID %llu: 0x%llx, code %s\n", static_cast<unsigned long long>(tag_id),
+              static_cast<unsigned long long>(word), coded ? "valid" : "not found");
+  context.require(coded && word != 0, "the state word of X holds a member");
+  if (!coded || word == 0) return;
+  state.flip(row, 0);
+  state.flip(row, 1);
+
+  // A hit references X: the word is judged and logged, the data is served
+  rig.run_one(UpRequest::read(2, x));
+  rig.settle(100000);
+  context.require(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
+  ErrlogEntry entry;
+  const bool logged = rig.regs().pop_errlog(&entry);
+  std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind, entry.source,
+              static_cast<unsigned long long>(entry.addr), entry.detail);
+  context.require(logged && entry.kind == ZF_ERR_REPLACEMENT_LINK &&
+                      entry.source == ZF_SRC_REPLACEMENT && entry.addr == 0 && entry.detail == tag_id,
+                  "kind 10 logged by the replacement engine with the tag ID");
+  rig.run_one(UpRequest::read(3, x + kSectorBytes));
+
+  // A whole-slice clean-invalidate rebuilds the pools
+  rig.maintain(ZF_MAINT_OP_CLEAN_INVALIDATE, true, 0);
+  for (unsigned pool = 0; pool < 4; ++pool)
+    context.require(rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool))) == 0,
+                    strf("pool %u empty after the clean-invalidate", pool));
+  rig.compare_memory(0, kVariantU ? rig.layout.smt_size : x + kBlockBytes);
+  rig.run_one(UpRequest::read(4, x));
+  rig.finish();
+}
+
 }  // namespace
 
 void register_fault_tests(TestRegistry& registry) {
@@ -587,6 +641,12 @@ void register_fault_tests(TestRegistry& registry) {
       context.errors.fail("top.backdoor", "this build has no scope table for the back door");
     };
   registry.add(variant_name("compressed_data_error"), compressed_case, 817);
+  TestFunction state_case = pool_state_double_error;
+  if (!ZF_TOP_BACKDOOR)
+    state_case = [](TestContext& context) {
+      context.errors.fail("top.backdoor", "this build has no scope table for the back door");
+    };
+  registry.add(variant_name("pool_state_double_error"), state_case, 818);
 }
 
 }  // namespace zf::top
