@@ -907,15 +907,21 @@ unless their name starts with ``u_``, and every one is a case of
        cleaned by address and the line read gets SLVERR: the clean completes,
        one entry of kind 6 with the line's address, SLVERR and traffic class
        1 is logged, and the block stays resident and clean
+   * - ``u_metadata_line_error``
+     - A double error planted in the cached SMT entry of a clean metadata
+       line: the next fill of the block reads the line again from DRAM and
+       returns the block with OKAY, and kind 11 is logged by the store with
+       the SMT line address
    * - ``u_smt_clear_error``
      - The first SMT clear write of the first enable gets SLVERR: ``READY``
        still rises, one entry of kind 6 with the line's address, SLVERR and
        traffic class 3 is logged, ``IRQ_STATUS.DOWNSTREAM_ERROR`` is set, and
        blocks outside the lost line read zero
 
-Twelve of these cases fail on the design as it stands: both downstream error,
-error-log, pointer, single-error and compressed-data cases,
-``u_smt_clear_error`` and ``u_smt_line_error_write_back``. They are named in the known-issues list
+Thirteen of these cases fail on the design as it stands: both downstream
+error, error-log, pointer, single-error and compressed-data cases,
+``u_smt_clear_error``, ``u_smt_line_error_write_back`` and
+``u_metadata_line_error``. They are named in the known-issues list
 with their reasons. Counter wrap is not checked, because a 32-bit counter
 needs more than four billion events.
 

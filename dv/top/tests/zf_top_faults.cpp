@@ -615,6 +615,68 @@ void pool_state_double_error(TestContext& context) {
   rig.finish();
 }
 
+// A double error in the cached SMT entry of a clean metadata line (variant
+// U): the line is dropped and read again, the fill returns the block, and
+// kind 11 is logged with the line address
+void u_metadata_line_error(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(60, 120));
+  if (!rig.start()) return;
+  Backdoor backdoor(*rig.verilated);
+  Random random(context.seed);
+  const uint64_t x = 0x6000;
+  if (!rig.store_raw_blocks(random, {x}, 400000)) return;
+
+  // A fill and an invalidate by address leave the line of X cached and clean
+  rig.run_one(UpRequest::read(1, x));
+  rig.maintain(ZF_MAINT_OP_INVALIDATE, false, x, 100000);
+  rig.settle(100000);
+  const SmtEntry smt = rig.decoder->entry(x);
+  const uint64_t check = secded_check(smt.raw, 64);
+  const unsigned check_bits = secded_check_bits(64);
+  BackdoorRam* found_ram = nullptr;
+  uint64_t found_word = 0;
+  unsigned found_bit = 0;
+  unsigned found = 0;
+  for (BackdoorRam* ram : backdoor.find({"u_mem_store"})) {
+    if (ram->width() < 64 + check_bits) continue;
+    for (uint64_t word = 0; word < ram->depth(); ++word)
+      for (unsigned bit = 0; bit + 64 + check_bits <= ram->width(); ++bit)
+        if (ram->field(word, bit, 64) == smt.raw && ram->field(word, bit + 64, check_bits) == check) {
+          ++found;
+          found_ram = ram;
+          found_word = word;
+          found_bit = bit;
+        }
+  }
+  std::printf("  SMT entry of X 0x%016llx found %u times%s%s\n", static_cast<unsigned long long>(smt.raw),
+              found, found ? " in " : "", found ? found_ram->name.c_str() : "");
+  if (found != 1) backdoor.print();
+  context.require(found == 1, "the cached SMT entry of X found once in the store's RAMs");
+  if (found != 1) return;
+  found_ram->flip(found_word, found_bit + 9);
+  found_ram->flip(found_word, found_bit + 10);
+
+  // The next fill of X reads the line again and returns the block
+  rig.regs().clear_counters();
+  const uint64_t smt_reads = rig.downstream->smt_read_bytes;
+  rig.run_one(UpRequest::read(2, x + kSectorBytes));
+  rig.run_one(UpRequest::read(2, x));
+  std::printf("  SMT line bytes read %llu; read misses %u, metadata hits %u\n",
+              static_cast<unsigned long long>(rig.downstream->smt_read_bytes - smt_reads),
+              rig.counter(ZF_CNT_READ_MISSES), rig.counter(ZF_CNT_METADATA_CACHE_HITS));
+  context.require(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
+  ErrlogEntry entry;
+  const bool logged = rig.regs().pop_errlog(&entry);
+  std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u; metadata misses %u\n",
+              entry.kind, entry.source, static_cast<unsigned long long>(entry.addr), entry.detail,
+              rig.counter(ZF_CNT_METADATA_CACHE_MISSES));
+  context.require(logged && entry.kind == ZF_ERR_METADATA_CACHE && entry.source == ZF_SRC_MEMORY_STORE &&
+                      entry.addr == smt_line_address(rig.layout, x) && entry.detail == 0,
+                  "kind 11 logged by the store with the SMT line address");
+  context.require(rig.downstream->smt_read_bytes > smt_reads, "the line is read again from DRAM");
+  rig.finish();
+}
+
 }  // namespace
 
 void register_fault_tests(TestRegistry& registry) {
@@ -647,6 +709,14 @@ void register_fault_tests(TestRegistry& registry) {
       context.errors.fail("top.backdoor", "this build has no scope table for the back door");
     };
   registry.add(variant_name("pool_state_double_error"), state_case, 818);
+  if (kVariantU) {
+    TestFunction line_case = u_metadata_line_error;
+    if (!ZF_TOP_BACKDOOR)
+      line_case = [](TestContext& context) {
+        context.errors.fail("top.backdoor", "this build has no scope table for the back door");
+      };
+    registry.add("u_metadata_line_error", line_case, 819);
+  }
 }
 
 }  // namespace zf::top
