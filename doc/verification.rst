@@ -925,6 +925,16 @@ error, error-log, pointer, single-error and compressed-data cases,
 with their reasons. Counter wrap is not checked, because a 32-bit counter
 needs more than four billion events.
 
+Runs on other seeds
+-------------------
+
+The passing cases were also run with seeds other than their registered ones
+(``+seed=N``), as a new user would: 181 runs of 29 variant C cases and 66
+runs of 21 variant U cases, with seeds from 11 to 58. They cover the random,
+reset, maintenance, ordering and design review cases and the new cases
+above, and none of them failed. The runs used the 128-set builds of the tree
+that added those cases, before and after the tag-miss interface change.
+
 Cover points
 ============
 
