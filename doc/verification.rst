@@ -858,9 +858,9 @@ unless their name starts with ``u_``, and every one is a case of
        ``LEAKED_SEGMENTS`` is 1, the block is not written back and its next
        read misses and returns the memory copy
    * - ``c_single_errors``, ``u_single_errors``
-     - One bit flipped in a data word of a dirty raw block and one in its
-       segment pointer 2: the reads of both sectors return the data with
-       OKAY, ``CORRECTED_ERRORS`` rises for each, nothing is counted as
+     - One bit flipped in a data word of a dirty raw block, one in its
+       segment pointer 2 and one in its tag entry: the reads return the data
+       with OKAY, ``CORRECTED_ERRORS`` rises for each, nothing is counted as
        uncorrectable or leaked, nothing is logged, and memory holds the block
        after a whole-slice clean
    * - ``c_compressed_data_error``, ``u_compressed_data_error``

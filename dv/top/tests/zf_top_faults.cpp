@@ -423,8 +423,8 @@ bool find_data_word(TopRig& rig, Backdoor& backdoor, uint64_t value, BackdoorRam
   return found == 1;
 }
 
-// Single-bit errors in a data word and in a segment pointer are corrected on
-// the way and counted, and log nothing
+// Single-bit errors in a data word, a segment pointer and a tag entry are
+// corrected on the way and counted, and log nothing
 void single_errors(TestContext& context) {
   TopRig rig(context, RigOptions().latency(60, 120).arrays(16).limits(3000000, 20000));
   if (!rig.start()) return;
@@ -467,6 +467,36 @@ void single_errors(TestContext& context) {
   const uint32_t corrected = rig.counter(ZF_CNT_CORRECTED_ERRORS);
   std::printf("  pointer: %u corrected in all\n", corrected);
   context.require(corrected > data_corrected, "the pointer bit is corrected and counted");
+
+  // One bit of the tag entry of X in its set row, in either field order
+  constexpr unsigned kTagBits = 48 - 7 - kSetBits;
+  constexpr unsigned kEntryBits = kTagBits + 6;
+  const uint64_t tag = x >> (7 + kSetBits);
+  const uint64_t entries[] = {tag | uint64_t(1) << kTagBits | uint64_t(1) << (kTagBits + 1) |
+                                  uint64_t(4) << (kTagBits + 2),
+                              tag << 6 | uint64_t(1) << 5 | uint64_t(1) << 4 | uint64_t(4) << 1};
+  std::vector<BackdoorRam*> set_rams =
+      backdoor.find({"u_set_ram", strf("g_bank[%u]", set & 3), "u_ram"});
+  context.require(set_rams.size() == 1, "the set RAM bank of X found by name");
+  if (set_rams.size() != 1) return;
+  BackdoorRam& rows = *set_rams.front();
+  const unsigned entry_check = secded_check_bits(kEntryBits);
+  int entry_bit = -1;
+  unsigned entry_found = 0;
+  for (uint64_t value : entries)
+    for (unsigned bit = 0; bit + kEntryBits + entry_check <= rows.width(); ++bit)
+      if (rows.field(set >> 2, bit, kEntryBits) == value &&
+          rows.field(set >> 2, bit + kEntryBits, entry_check) == secded_check(value, kEntryBits)) {
+        ++entry_found;
+        entry_bit = int(bit);
+      }
+  context.require(entry_found == 1, strf("the tag entry of X found once in its row (%u)", entry_found));
+  if (entry_found != 1) return;
+  rows.flip(set >> 2, unsigned(entry_bit) + 2);
+  rig.run_one(UpRequest::read(5, x + kSectorBytes, kBurstWrap));
+  const uint32_t with_entry = rig.counter(ZF_CNT_CORRECTED_ERRORS);
+  std::printf("  tag entry: %u corrected in all\n", with_entry);
+  context.require(with_entry > corrected, "the tag entry bit is corrected and counted");
 
   // Nothing uncorrectable, nothing logged, the block still whole
   context.require(rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS) == 0, "no uncorrectable error counted");
