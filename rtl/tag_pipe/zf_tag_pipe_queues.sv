@@ -10,7 +10,7 @@ module zf_tag_pipe_queues
     // Unit interfaces served from the queues
     zf_complete_if.tag_pipe complete,
     zf_tag_miss_if.tag_pipe miss,
-    zf_alloc_if.client      alloc,
+    zf_release_if.client    alloc,
     zf_node_if.tag_pipe     node,
     zf_repl_if.tag_pipe     repl,
     zf_recomp_if.tag_pipe   recomp,
@@ -59,6 +59,11 @@ module zf_tag_pipe_queues
     input logic        write_done,
     input zf_req_idx_t write_done_req,
     input logic        write_done_error,
+
+    // Damaged words left by masked writes, logged beside the write stage's errors
+    input  logic          write_err_valid,
+    output logic          write_err_ready,
+    input  zf_err_event_t write_err,
 
     // Compressed blocks with damaged data, dropped through the replay queue
     input  logic      drop_valid,
@@ -168,8 +173,8 @@ module zf_tag_pipe_queues
   logic          [               1:0] free_push;
   zf_seg_free_t  [               1:0] free_push_data;
   logic          [       SPACE_W-1:0] free_space;
-  logic          [               1:0] err_push;
-  zf_err_event_t [               1:0] err_push_data;
+  logic          [               2:0] err_push;
+  zf_err_event_t [               2:0] err_push_data;
   logic          [       SPACE_W-1:0] err_space;
   logic          [               2:0] replay_push;
   zf_tp_op_t     [               2:0] replay_push_data;
@@ -576,25 +581,24 @@ module zf_tag_pipe_queues
       .space    (free_space)
   );
 
-  // Installs reserve their segments in the miss engine, so the pipeline itself reserves none
-  assign alloc.reserve_valid = 1'b0;
-  assign alloc.reserve = '0;
-  assign alloc.grant_ready = 1'b1;
+  // Masked-write reports take only the room left over by the operations in flight
+  assign write_err_ready = err_space > SPACE_W'(CREDITS);
 
   always_comb begin
-    err_push = {s4_drop, s3_valid && w_err};
+    err_push = {write_err_valid && write_err_ready, s4_drop, s3_valid && w_err};
     err_push_data[0] = w_err_data;
     err_push_data[1] = '0;
     err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
     err_push_data[1].source = UNIT_TAG_PIPE;
     err_push_data[1].detail = ERR_DETAIL_W'(p_id);
     err_push_data[1].addr = block_base(block_of(p_entry.tag, p_op.set));
+    err_push_data[2] = write_err;
   end
 
   zf_tag_pipe_fifo #(
       .T     (zf_err_event_t),
       .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .PUSHES(3)
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -682,9 +686,5 @@ module zf_tag_pipe_queues
       free_space == SPACE_W'(2 * OUT_DEPTH) && err_space == SPACE_W'(2 * OUT_DEPTH) &&
       job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q &&
       !w_complete_q && !s4_complete_q;
-
-  // Unused parts of the interfaces
-  logic unused;
-  assign unused = ^{alloc.reserve_ready, alloc.grant_valid, alloc.grant};
 
 endmodule
