@@ -961,9 +961,9 @@ unless their name starts with ``u_``, and every one is a case of
        traffic class 3 is logged, ``IRQ_STATUS.DOWNSTREAM_ERROR`` is set, and
        blocks outside the lost line read zero
 
-Thirteen of these cases fail on the design as it stands: both downstream
-error, error-log, pointer, single-error and compressed-data cases,
-``u_smt_clear_error``, ``u_smt_line_error_write_back`` and
+Eleven of these cases fail on the design as it stands: ``u_downstream_errors``
+and ``u_errlog_overflow``, both pointer, single-error and compressed-data
+cases, ``u_smt_clear_error``, ``u_smt_line_error_write_back`` and
 ``u_metadata_line_error``. They are named in the known-issues list
 with their reasons. Counter wrap is not checked, because a 32-bit counter
 needs more than four billion events.
