@@ -926,7 +926,7 @@ unless their name starts with ``u_``, and every one is a case of
      - A dirty compressible block recompressed to one segment, with a double
        error planted in a word of that segment: the read gets SLVERR on both
        beats, kind 1 is logged with the block address and the segment
-       pointer by source 1, 5 or 6, nothing is written back or leaked, and
+       pointer by source 1, 2, 5 or 6, nothing is written back or leaked, and
        the next read misses and returns the memory copy
    * - ``c_pool_state_double_error``, ``u_pool_state_double_error``
      - A double error planted in the pool state word of a resident dirty

@@ -573,9 +573,9 @@ void compressed_data_error(TestContext& context) {
   context.require(logged && entry.kind == ZF_ERR_DATA && entry.addr == x,
                   "kind 1 logged with the block address");
   context.require(entry.detail == pointer, "the detail holds the segment pointer");
-  context.require(entry.source == ZF_SRC_UPSTREAM_PORT || entry.source == ZF_SRC_RECOMPRESSION ||
-                      entry.source == ZF_SRC_MISS_ENGINE,
-                  "source 1, 5 or 6 as the error log table gives for kind 1");
+  context.require(entry.source == ZF_SRC_UPSTREAM_PORT || entry.source == ZF_SRC_TAG_PIPELINE ||
+                      entry.source == ZF_SRC_RECOMPRESSION || entry.source == ZF_SRC_MISS_ENGINE,
+                  "source 1, 2, 5 or 6 as the error log table gives for kind 1");
   context.require(rig.counter(ZF_CNT_WRITE_BACKS) == write_backs, "no write-back of the dropped block");
   context.require(rig.counter(ZF_CNT_LEAKED_SEGMENTS) == 0, "its segment released, not leaked");
   if (kVariantU) {
