@@ -259,8 +259,9 @@ except the last five, and ``make <target>`` runs one.
      - 2 passed, 0 failed (98.0 % of lines, 96.9 % of branches)
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
-       the round trip over two reduced block spaces (depth 35)
-     - all three passed
+       the round trip over two reduced block spaces (depth 35). ``make ci``
+       runs the size proof only
+     - all three passed on an earlier run; see Formal properties
    * - ``formal-slice``
      - Ownership of segments and link nodes in the allocator, and the chain,
        one-tag and node rules of the tag write stage, at 8 sets (see Slice
@@ -268,7 +269,8 @@ except the last five, and ``make <target>`` runs one.
      - ownership of free stacks and link nodes proved by induction,
        allocator bounded at depth 7, chain, node moves and miss rule of the
        write stage proved for one step, covers reached; the two one-tag
-       tasks undecided (see Slice invariant proofs)
+       tasks undecided. ``make ci`` runs the proofs that end within minutes
+       (see Slice invariant proofs)
    * - ``model``
      - The seven runs of the Ordering models
      - no error found in any run
@@ -1271,7 +1273,11 @@ tag write-stage properties are not yet written as SVA.
        than four segments is stored raw
      - codec alone
      - bounded proofs pass (sizes over every block at depth 20, round trip
-       over two reduced block spaces at depth 35)
+       over two reduced block spaces at depth 35). The round-trip proofs
+       took about 1,050 s against the 1,200 s limit of their file and timed
+       out at 1,800 s on a machine at a load average of about 25, so ``make
+       ci`` runs the size proof only (``CODEC_SBY_JOBS=size``) and ``make
+       formal-codec`` runs all three
    * - Every segment belongs to exactly one tag, reservation, fence entry or
        free list
      - allocator and its free stacks at 8 sets (see Slice invariant proofs)
@@ -1367,8 +1373,16 @@ one-tag tasks were still undecided at their limit:
 ``tag_write_one_tag_install`` at the 3,000 s limit of its file with the
 machine at a load average of about 25, and ``tag_write_one_tag_other`` at
 a limit of 2,400 s set for that run. ``make formal-slice`` therefore fails on them, and they
-are listed in ``dv/known_failures.txt`` so that ``make ci`` counts them as
-known failures.
+are listed in ``dv/known_failures.txt``, which counts them as known failures.
+
+In ``make ci`` the target runs with ``SLICE_PROOF_SET=ci``, which leaves out
+the four proofs that take 35 minutes or more or do not decide:
+``alloc_own``, ``tag_write_chain`` and the two one-tag tasks. They run in
+``make formal-slice`` only. ``alloc_own`` passed in 26 and 42 minutes in two
+runs and timed out at 50 minutes on a machine at a load average of about 25,
+and ``tag_write_chain``, which passed in 35 minutes before, was undecided
+after 50 minutes on the same loaded machine. The proofs that CI runs took
+between 2 s and 9 minutes each on that machine.
 
 .. list-table::
    :header-rows: 1
@@ -2010,7 +2024,7 @@ environment and stops them.
      - 1,200
      - ``CI_LIMITS``
    * - ``formal-slice``, ``formal-codec``
-     - 4,200 and 1,800
+     - 3,000 and 1,800
      - ``CI_LIMITS``
    * - One slice invariant proof
      - 3,600
