@@ -1924,6 +1924,17 @@ The survivors and how each was dealt with:
   up_port``: M08 and M23 killed, 2 passed, 0 failed), and the waiver is
   removed.
 
+Later changes moved some rows. When a row's text moved to another statement
+or went away, the row was retired and a new one drawn in the same unit with
+the same kind: M07 and M13 (lines rewritten by the replacement engine's
+records and the clock gate cell) gave M38 and M39, and M18 and M33 (text
+that the tag pipeline's new issue stage moved to other statements) gave M40
+and M41. M38 survived its first run, and the unit cases
+``damaged_removal_refill_*`` now kill it. M12 survives again after the clock
+gating of the codec, because its line now sits inside a block whose gate has
+the same enable as the line's condition, so the fault cannot change the
+registers. It is waived in ``dv/mutants/waivers.tsv``, the only waiver.
+
 Continuous integration
 ======================
 
@@ -2039,16 +2050,15 @@ environment and stops them.
 Last run
 --------
 
-A run of ``.ci/run`` on a clean clone of the merged design, on an otherwise
-idle machine, took 1,186 s from the first step to the last and 6,211 s of CPU
-time in its steps. The longest chain was the variant U build of the suite
-(313 s) and ``test-top`` (873 s), in which ``c_dram_traffic`` took 295 s and
-``u_dram_traffic``, which waits for it, 497 s. No step reached its limit and
-no jobserver token was reported lost. The aim of ten minutes on 8 cores was
-not reached. A second run of the same tree took 1,425 s and 7,632 s of CPU
-time.
+A run of ``.ci/run`` on a clean clone of the merged design with coverage and
+the short proofs, on a machine that also ran two simulations of other work,
+took 1,355 s from the first step to the last and 7,752 s of CPU time in its
+steps. The longest chain was the variant U build with coverage (516 s) and
+``test-top`` (814 s), in which ``u_dram_traffic`` took 799 s on the build
+without coverage, started together with ``c_dram_traffic``. No step reached
+its limit. The aim of ten minutes on 8 cores was not reached.
 
-.. list-table:: Longest steps of the run of 1,186 s
+.. list-table:: Longest steps of the run of 1,355 s
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -2056,88 +2066,43 @@ time.
      - Start (s)
      - Wall-clock (s)
      - CPU (s)
-   * - Variant U build of the suite
-     - 0
-     - 313
-     - 378
-   * - ``test-top``
-     - 313
-     - 873
-     - 1,589
-   * - ``test-top-full``
-     - 313
-     - 586
-     - 595
-   * - ``test-mutants``
-     - 286
-     - 379
-     - 1,443
-   * - ``lint-verilator``
-     - 161
-     - 303
-     - 235
-   * - ``test-miss``
-     - 66
-     - 142
-     - 238
-
-An earlier run on a machine shared with other work, at a load average of
-about 20, took 2,934 s, and its disk ran full for some minutes, which failed
-four builds.
-
-Longest chain with coverage and the proofs
-------------------------------------------
-
-The run above predates coverage and the slice proofs in ``make ci``. No
-clean-clone run has been made since. The parts of the new longest chains were
-measured one by one in a work tree, on a machine shared with other work at a
-load average of 20 to 34 on 8 cores, so every figure is above what an idle
-machine gives.
-
-.. list-table:: Parts of the longest chains, measured apart
-   :header-rows: 1
-   :widths: 55 20 25
-
-   * - Part
-     - Wall-clock (s)
-     - Note
-   * - Variant C build with coverage
-     - 510
-     - part of its objects in the compiler cache
    * - Variant U build with coverage
-     - 879
-     -
-   * - Variant C build without coverage
-     - 1,220
-     - empty compiler cache
+     - 0
+     - 516
+     - 420
    * - Variant U build without coverage
-     - 1,402
-     - empty compiler cache
-   * - ``c_dram_traffic``, build without coverage, in the suite
-     - 630
-     - started with ``u_dram_traffic``
-   * - ``u_dram_traffic``, build without coverage, in the suite
-     - over 1,500
-     - timed out at its limit
-   * - ``test-top`` with three cases at a time
-     - about 2,340
-     - 96 cases, builds already made
-   * - ``tag_write_chain``
-     - over 3,000
-     - undecided at the limit of its file
-   * - ``tag_write_one_tag_install``
-     - over 3,000
-     - undecided at the limit of its file
+     - 0
+     - 452
+     - 364
+   * - ``formal-slice`` (the ten short proofs)
+     - 0
+     - 458
+     - 225
+   * - ``test-top``
+     - 530
+     - 814
+     - 2,163
+   * - ``coverage-report``
+     - 1,344
+     - 11
+     - 12
+   * - ``test-top-full``
+     - 533
+     - 794
+     - 633
+   * - ``test-mutants``
+     - 535
+     - 560
+     - 1,411
+   * - ``lint-verilator``
+     - 466
+     - 339
+     - 231
 
-Three changes shorten the chains. ``u_dram_traffic`` no longer waits for
-``c_dram_traffic`` to end, which took 295 s off the chain of the run above.
-The traffic cases run on builds without coverage, which keeps them at their
-earlier CPU time. Start-up code of the slice builds is compiled at ``-O0``
-(``TOP_OPT_SLOW``), because the coverage build's set-up function, a single
-function of several megabytes, was still compiling at ``-O1`` after 20
-minutes. The slice proofs now head the longest chain: ``tag_write_chain``
-and the two undecided one-tag tasks each run for half an hour or more, so
-``make ci`` cannot reach the aim of ten minutes while they are part of it.
+Earlier runs without coverage and proofs took 1,186 s and 1,425 s on a clean
+clone. A run on a machine shared with other work, at a load average of about
+20, took 2,934 s, and its disk ran full for some minutes, which failed four
+builds.
 
 Token loss in the earlier runner
 --------------------------------

@@ -34,10 +34,12 @@ blocks to a memory-side store that keeps a sector mapping table in DRAM.
 
 Every unit is written, tested on its own, and runs at the top level
 `zf_slice` in both variants. Maintenance by address and for the whole slice,
-the error cases with planted double-bit errors, per-ID ordering, the read-hit
-latencies and the idle-power target pass at the top level in both variants.
-The slice still misses several rate targets, the DRAM traffic target of
-variant U and the clock; all of it is in the known-issues list.
+most error cases with planted single-bit and double-bit errors, per-ID
+ordering, the read-hit latencies and the idle-power target pass at the top
+level. Every datapath register group sits behind a clock gate. The slice
+still misses several rate targets, the DRAM traffic target of variant U and
+the clock, and a few error-log and counter cases fail; all of it is in the
+known-issues list.
 
 | Part | State |
 |---|---|
@@ -45,12 +47,12 @@ variant U and the clock; all of it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 88 of 96 top-level cases pass in `make ci` on a clean clone (44 of 47 in C, 44 of 49 in U) |
+| Top level `zf_slice`, variants C and U | @@TOPCOUNT@@ |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
-| Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`; none waived |
+| Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits; both miss 575 MHz |
-| Coverage | `make coverage`, not in CI: 97.8 % of lines and 96.7 % of branches on an earlier run that stopped with 85 of 92 cases done |
-| Slice invariant proofs | `make formal-slice`, not in CI: 6 proofs pass, 4 undecided |
+| Coverage | counted in the suite's own run in `make ci`: @@COV@@ |
+| Slice invariant proofs | `make ci` runs the 10 that end within minutes, and all pass; `make formal-slice` adds four long ones, of which two are undecided |
 
 Everything not built, failing or not met is in the known-issues list
 (`doc/known_issues.rst`).
@@ -66,22 +68,26 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Decompressor, last segment to first output beat | at most 4 cycles | | `make test-codec` |
 | Data array, command to response without conflict | 4 cycles | | `make test-data_array` |
 | Replacement engine, tick, insert and victim stream | 3.76 cycles per miss | one miss every 4 cycles | `make test-repl` (`stream_victims_rate`) |
+| Replacement engine, tick and set-local replacement per miss | 2.02 cycles, 3.58 with a reference | one miss every 4 cycles | `make test-repl` (`stream_replace_rate`, `stream_replace_refs_rate`) |
 | Recompression on a full queue of compressible blocks | 7.87 cycles per block | 8 | `make test-recomp` |
 | Memory-side store, metadata hits | 3.09 cycles per block | 4 | `make test-mem_store` (`metadata_hit_rate`) |
 | Memory-side store, about half the lookups missing | 7.04 cycles per block | reported only | `make test-mem_store` (`metadata_miss_rate`) |
 | Miss engine, fill install rate | 32.00 bytes per cycle | 32 | `make test-miss` (variants C and U, raw and compressed fills) |
-| Miss engine, write-back rate | 32.00 (C), 16.00 (U) bytes per cycle | 32 | `make test-miss` (`write_back_rate_32`, variants C and U) |
+| Miss engine, write-back rate | 32.00 bytes per cycle in both variants | 32 | `make test-miss` (`write_back_rate_32`, variants C and U) |
 | Tag pipeline, lookup to first port A command | 4 cycles, +1 per chain link (5 to 12 for 1 to 8 links) | | `make test-tag_pipe` |
+| Tag pipeline, fills into full chains | 2.20 cycles per fill | 4 | `make test-tag_pipe` (`full_chain_fill_rate`) |
 | Raw read hit, AR handshake to first R beat | 10 cycles without a chain, 11 to 18 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
 | Compressed read hit | 15 cycles | 18 (12 + 6) | `make test-top` (`c_read_hit_latency`, variant C) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.03 (C), 30.31 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
-| Miss bandwidth, as above, DRAM 200 cycles | 17.49 (C), 14.2 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
-| Write-back bandwidth at the top level | 15.29 (C), 8.27 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
-| Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`, variant C) |
-| DRAM read bytes per upstream read | 121.3 (C without compression), 115.6 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
-| DRAM traffic of variant U over variant C without compression | 0.953 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | @@CMB@@ (C), @@UMB@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, as above, DRAM 200 cycles | @@CMB2@@ (C), @@UMB2@@ (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
+| Miss bandwidth into sets with full chains | @@CCH@@ (C), @@UCH@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
+| Fill bandwidth with ticks queued | @@CTB@@ (C), @@UTB@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Write-back bandwidth at the top level | @@CWB@@ (C), @@UWS@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
+| Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
+| DRAM read bytes per upstream read | @@CDR@@ (C without compression), @@UDR@@ (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM traffic of variant U over variant C without compression | @@RATIO@@ | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (windows an eighth of the stated length) |
-| Worst slack at 575 MHz, slow corner, layout estimate | -556 ps (C), -532 ps (U) before the write-stage completions were registered; -443 ps (C) after | 0 | `make synth` (full size) |
+| Worst slack at 575 MHz, slow corner, layout estimate | -664 ps (C) on the design with clock gates, before the tag pipeline's issue stage was rebuilt; not run on the design as it stands | 0 | `make synth SYNTH_VARIANTS=c` (full size) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
@@ -97,22 +103,26 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang), `make test` (every unit
 and top-level test, including the SystemVerilog unit testbenches under the
-team's four-state simulator), `make elab` (the synthesis lint) and `make
-mutants` (the planted faults of `dv/mutants/table.tsv`, each applied to a copy
-of the tree and run against its test). Every check is a make step of its own,
+team's four-state simulator), line and branch coverage counted in the
+top-level suite's own run (at least 90 % of each), the codec's size proof and
+the slice invariant proofs that end within minutes, `make elab` (the
+synthesis lint) and `make mutants` (the planted faults of
+`dv/mutants/table.tsv`, each applied to a copy of the tree and run against
+its test). Every check is a make step of its own,
 and one make jobserver of `JOBS` slots schedules all of them, the cases of the
 top-level suite and the planted faults. Each step, case and fault runs under
 a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
-`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last two runs on a clean clone took 20 and 24 minutes on 8 cores (6,211 and 7,632 CPU seconds) against the aim of ten. Test cases
+`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. @@CITIME@@ Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
-`make synth` synthesizes and times both variants at full size, `make formal`
-runs the SymbiYosys proofs of the codec, `make formal-slice` the slice
-invariant proofs, `make coverage` the top-level suite with line and branch
-coverage, and `make model` the Murphi ordering models; none of these is part
-of CI. The commands of the team's synthesis, simulation, layout and
+`make synth` synthesizes and times both variants at full size, `make
+formal-codec` runs every SymbiYosys proof of the codec, `make formal-slice`
+every slice invariant proof, including the four that take 35 minutes or more,
+`make coverage` the top-level suite and its coverage report, and `make model`
+the Murphi ordering models. Synthesis, the long proofs and the ordering
+models are not part of CI. The commands of the team's synthesis, simulation, layout and
 equivalence tools are kept in `tools/` (see its README).
 
 Requirements: Verilator 5, slang, Yosys with SymbiYosys, g++ with C++17, GNU
