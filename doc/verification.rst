@@ -916,6 +916,24 @@ unless their name starts with ``u_``, and every one is a case of
        read of sector 0 gets SLVERR, kind 3 is logged with pointer index 1,
        ``LEAKED_SEGMENTS`` is 1, the block is not written back and its next
        read misses and returns the memory copy
+   * - ``c_single_errors``, ``u_single_errors``
+     - One bit flipped in a data word of a dirty raw block, one in its
+       segment pointer 2 and one in its tag entry: the reads return the data
+       with OKAY, ``CORRECTED_ERRORS`` rises for each, nothing is counted as
+       uncorrectable or leaked, nothing is logged, and memory holds the block
+       after a whole-slice clean
+   * - ``c_compressed_data_error``, ``u_compressed_data_error``
+     - A dirty compressible block recompressed to one segment, with a double
+       error planted in a word of that segment: the read gets SLVERR on both
+       beats, kind 1 is logged with the block address and the segment
+       pointer by source 1, 5 or 6, nothing is written back or leaked, and
+       the next read misses and returns the memory copy
+   * - ``c_pool_state_double_error``, ``u_pool_state_double_error``
+     - A double error planted in the pool state word of a resident dirty
+       block: the reference of the next hit logs kind 10 by the replacement
+       engine with the tag ID, the block is still served, and after a
+       whole-slice clean-invalidate every pool is empty and memory holds the
+       block
    * - ``c_zero_strobe_writes``, ``u_zero_strobe_writes``
      - A write with every strobe low hits a clean block and makes it dirty, so
        a clean by address writes it back where a clean before it wrote
@@ -924,6 +942,12 @@ unless their name starts with ``u_``, and every one is a case of
      - For 16 blocks a read of each sector and a write, all accepted while the
        fill is on its way (DRAM at 250 cycles): every read counts as a read
        miss and every write as a write miss, and no hit is counted
+   * - ``c_reset_clears_state``, ``u_reset_clears_state``
+     - A reset after traffic, a failed fill, a clean and every interrupt
+       enabled: ``irq`` is low, every register and counter, the pool
+       occupancies and the error log read their reset values (``STATUS``
+       only ``INIT_DONE`` and ``BACKGROUND_PAUSED``), and after the enable
+       sequence the first reads miss
    * - ``u_heap_raise_fills_go_on``
      - A heap of one 4 KiB page filled by 32 raw blocks, then a clean by
        address that waits for a run: fills of stored and never-written
@@ -931,9 +955,44 @@ unless their name starts with ``u_``, and every one is a case of
        set. A ``HEAP_LIMIT_LO`` write is held until ``HEAP_LIMIT_HI``, a
        high half that lowers the limit is refused and drops it, and the
        raise lets the clean finish with one exhaustion event
+   * - ``u_heap_raise_short``
+     - A heap page full of runs, then a whole-slice clean of 33 more raw
+       blocks: one exhaustion event while the queue waits, and a raise by one
+       page that takes 32 of them and leaves the 33rd without a run is a
+       second event with a new kind 7 entry, before the full raise finishes
+       the clean
+   * - ``u_smt_line_error_write_back``
+     - A dirty block whose SMT line was pushed out of the metadata cache is
+       cleaned by address and the line read gets SLVERR: the clean completes,
+       one entry of kind 6 with the line's address, SLVERR and traffic class
+       1 is logged, and the block stays resident and clean
+   * - ``u_metadata_line_error``
+     - A double error planted in the cached SMT entry of a clean metadata
+       line: the next fill of the block reads the line again from DRAM and
+       returns the block with OKAY, and kind 11 is logged by the store with
+       the SMT line address
+   * - ``u_smt_clear_error``
+     - The first SMT clear write of the first enable gets SLVERR: ``READY``
+       still rises, one entry of kind 6 with the line's address, SLVERR and
+       traffic class 3 is logged, ``IRQ_STATUS.DOWNSTREAM_ERROR`` is set, and
+       blocks outside the lost line read zero
 
-Counter wrap is not checked, because a 32-bit counter needs more than four
-billion events.
+Eleven of these cases fail on the design as it stands: ``u_downstream_errors``
+and ``u_errlog_overflow``, both pointer, single-error and compressed-data
+cases, ``u_smt_clear_error``, ``u_smt_line_error_write_back`` and
+``u_metadata_line_error``. They are named in the known-issues list
+with their reasons. Counter wrap is not checked, because a 32-bit counter
+needs more than four billion events.
+
+Runs on other seeds
+-------------------
+
+The passing cases were also run with seeds other than their registered ones
+(``+seed=N``), as a new user would: 181 runs of 29 variant C cases and 66
+runs of 21 variant U cases, with seeds from 11 to 58. They cover the random,
+reset, maintenance, ordering and design review cases and the new cases
+above, and none of them failed. The runs used the 128-set builds of the tree
+that added those cases, before and after the tag-miss interface change.
 
 Cover points
 ============

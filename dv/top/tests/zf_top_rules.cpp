@@ -1,4 +1,4 @@
-// Register, interrupt, error-log, enable and background-work rules
+// Register, enable, maintenance and background-work rules
 
 #include <algorithm>
 #include <array>
@@ -6,252 +6,11 @@
 #include <functional>
 #include <vector>
 
-#include "zf_top_backdoor.h"
 #include "zf_top_rig.h"
 
 namespace zf::top {
 
 namespace {
-
-constexpr uint64_t kAllBytes = ~uint64_t(0);
-
-struct LogCheck {
-  unsigned kind;
-  uint64_t addr;
-  unsigned traffic_class;
-};
-
-// Sources allowed for a downstream error: the miss engine, and in variant U
-// also the memory-side store
-bool downstream_source(unsigned source) {
-  return source == ZF_SRC_MISS_ENGINE || (kVariantU && source == ZF_SRC_MEMORY_STORE);
-}
-
-// Pops one entry and checks it against a downstream error
-void expect_downstream_entry(TopRig& rig, const LogCheck& check, const char* what) {
-  ErrlogEntry entry;
-  const bool popped = rig.regs().pop_errlog(&entry);
-  const unsigned resp = (entry.detail & ZF_ERR_DETAIL_RESP_MASK) >> ZF_ERR_DETAIL_RESP_SHIFT;
-  const unsigned traffic =
-      (entry.detail & ZF_ERR_DETAIL_CLASS_MASK) >> ZF_ERR_DETAIL_CLASS_SHIFT;
-  std::printf("  %s: log kind %u, source %u, address 0x%012llx, detail 0x%x\n", what, entry.kind,
-              entry.source, static_cast<unsigned long long>(entry.addr), entry.detail);
-  rig.context.require(popped, strf("%s: an error log entry", what));
-  if (!popped) return;
-  rig.context.require(entry.kind == check.kind, strf("%s: kind %u logged", what, check.kind));
-  rig.context.require(downstream_source(entry.source), strf("%s: source of a downstream error", what));
-  rig.context.require(entry.addr == check.addr,
-                      strf("%s: downstream address 0x%012llx logged", what,
-                           static_cast<unsigned long long>(check.addr)));
-  rig.context.require(resp == kRespSlvErr && traffic == check.traffic_class,
-                      strf("%s: detail holds SLVERR and traffic class %u", what,
-                           check.traffic_class));
-}
-
-// Downstream address of a block's data: the block itself in variant C, the
-// start of its run in variant U
-uint64_t data_address(TopRig& rig, uint64_t block) {
-  if (!kVariantU) return block;
-  const SmtEntry entry = rig.decoder->entry(block);
-  return rig.layout.heap_base + kBeatBytes * entry.run_base;
-}
-
-uint64_t smt_line_address(TopRig& rig, uint64_t block) {
-  return (rig.layout.smt_base + ZF_SMT_ENTRY_BYTES * (block / kBlockBytes)) & ~uint64_t(31);
-}
-
-// Requests to one block fail while a flag is set: reads get SLVERR on every
-// beat and writes get SLVERR and are not performed
-void fail_block_while(TopRig& rig, const uint64_t& block, const bool& failing) {
-  rig.env->scoreboard.set_hook([&block, &failing](const UpTxn& txn) {
-    Outcome outcome;
-    if (failing && txn.addr / kBlockBytes == block / kBlockBytes) {
-      outcome.resp = Expect::kSlverr;
-      outcome.error_bytes = kAllBytes;
-      outcome.effect = WriteEffect::kDiscard;
-    }
-    return outcome;
-  });
-}
-
-bool irq_settles(TopRig& rig, bool level) {
-  rig.bench().run(2);
-  return rig.env->irq.level() == level;
-}
-
-// A failed fill with three merged targets and a failed write-back by a clean
-void downstream_errors(TestContext& context) {
-  TopRig rig(context, RigOptions().steady().latency(150, 150));
-  if (!rig.start()) return;
-  Random random(context.seed);
-  Bench& bench = rig.bench();
-  const uint64_t fill_block = 0x20000;
-  const uint64_t clean_block = 0x30000;
-  if (kVariantU && !rig.store_raw_blocks(random, {fill_block, clean_block}, 400000)) return;
-  rig.regs().clear_irq(ZF_IRQ_ALL_MASK);
-  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_DOWNSTREAM_ERROR_MASK);
-
-  // Fill fails: read, write and read of one block share its MSHR
-  const uint64_t fill_address = data_address(rig, fill_block);
-  DramErrorRule read_error;
-  read_error.base = fill_address;
-  read_error.bytes = kBlockBytes;
-  read_error.writes = false;
-  read_error.count = 1;
-  rig.dram().add_error(read_error);
-  bool failing = true;
-  fail_block_while(rig, fill_block, failing);
-  rig.master().push(UpRequest::read(1, fill_block));
-  rig.master().push(write_full(2, fill_block + 64, random_sector(random)));
-  rig.master().push(UpRequest::read(3, fill_block + 64, kBurstWrap));
-  rig.drain();
-  failing = false;
-  std::printf("  failed fill answered at cycle %llu\n",
-              static_cast<unsigned long long>(bench.cycle()));
-  context.require((rig.counter(ZF_REG_ERRLOG_STATUS) & ZF_ERRLOG_STATUS_COUNT_MASK) == 1,
-                  "one error log entry for the failed fill");
-  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_READ, fill_address, ZF_TRAFFIC_BLOCK_DATA},
-                          "failed fill");
-  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
-                  "IRQ_STATUS.DOWNSTREAM_ERROR raised by the failed fill");
-  context.require(irq_settles(rig, true), "irq high with DOWNSTREAM_ERROR enabled");
-
-  // W1C: a clear with its strobe low has no effect
-  rig.regs().write(ZF_REG_IRQ_STATUS, ZF_IRQ_DOWNSTREAM_ERROR_MASK, 0x0);
-  context.require(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
-                  "a clear with its strobe low keeps the bit");
-  rig.regs().clear_irq(ZF_IRQ_DOWNSTREAM_ERROR_MASK);
-  context.require(!(rig.regs().irq_status() & ZF_IRQ_DOWNSTREAM_ERROR_MASK), "W1C clears the bit");
-  context.require(irq_settles(rig, false), "irq low once the bit is cleared");
-
-  // Nothing was installed: the next read misses and returns the memory copy
-  rig.regs().clear_counters();
-  rig.run_one(UpRequest::read(4, fill_block + 64));
-  context.require(rig.counter(ZF_CNT_READ_MISSES) == 1 && rig.counter(ZF_CNT_READ_HITS) == 0,
-                  "the block of the failed fill is not resident");
-
-  // Write-back fails under a clean by address
-  rig.run_one(write_full(5, clean_block, random_sector(random)));
-  rig.run_one(write_full(5, clean_block + 64, random_sector(random)));
-  DramErrorRule write_error;
-  write_error.base = kVariantU ? rig.layout.heap_base : clean_block;
-  write_error.bytes = kVariantU ? rig.layout.heap_limit - rig.layout.heap_base : kBlockBytes;
-  write_error.reads = false;
-  write_error.count = 1;
-  rig.dram().add_error(write_error);
-  uint64_t failed_write_address = ~uint64_t(0);
-  unsigned data_writes = 0;
-  const AxiPins& down = bench.pins.down;
-  Watcher watcher([&] {
-    if (bench.in_reset() || !down.aw.fire()) return;
-    const uint64_t addr = down.aw.addr;
-    if (addr < write_error.base || addr >= write_error.base + write_error.bytes) return;
-    if (!data_writes++) failed_write_address = addr;
-  });
-  bench.attach(watcher);
-  context.require(rig.maintain(ZF_MAINT_OP_CLEAN, false, clean_block, 100000),
-                  "the clean completes after its write-back failed");
-  context.require(data_writes == 1, strf("one block write for the clean (%u)", data_writes));
-  expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_WRITE, failed_write_address,
-                                ZF_TRAFFIC_BLOCK_DATA},
-                          "failed write-back");
-  const uint32_t irq_status = rig.regs().irq_status();
-  context.require(irq_status & ZF_IRQ_DOWNSTREAM_ERROR_MASK,
-                  "IRQ_STATUS.DOWNSTREAM_ERROR raised by the failed write-back");
-  context.require(irq_status & ZF_IRQ_MAINT_DONE_MASK, "MAINT_DONE raised");
-  context.require(irq_settles(rig, true), "irq high again");
-
-  // The block counts as written: it stays resident and clean
-  rig.maintain(ZF_MAINT_OP_CLEAN, false, clean_block, 100000);
-  context.require(data_writes == 1, "a second clean writes nothing back");
-  rig.regs().clear_counters();
-  rig.run_one(UpRequest::read(6, clean_block));
-  rig.run_one(UpRequest::read(6, clean_block + 64));
-  context.require(rig.counter(ZF_CNT_READ_HITS) == 2, "the cleaned block stays resident");
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "no further log entry");
-  rig.env->scoreboard.set_hook(nullptr);
-  rig.finish();
-}
-
-// Ten failed fills, one at a time, against a log of eight entries
-void errlog_overflow(TestContext& context) {
-  TopRig rig(context, RigOptions().steady().latency(40, 40));
-  if (!rig.start()) return;
-  rig.regs().write(ZF_REG_IRQ_ENABLE, 0);
-  constexpr unsigned kFills = 10;
-  constexpr unsigned kDepth = unsigned(ZF_ERRLOG_DEPTH);
-
-  // Variant C fails the block read, variant U the SMT line read of a block
-  // that was never written, whose fill reads nothing else
-  std::vector<uint64_t> addresses;
-  uint64_t block = 0;
-  bool failing = false;
-  fail_block_while(rig, block, failing);
-  for (unsigned i = 0; i < kFills && !rig.bench().stopped(); ++i) {
-    block = 0x8000 + 0x10000 * uint64_t(i);
-    const uint64_t address = kVariantU ? smt_line_address(rig, block) : block;
-    addresses.push_back(address);
-    DramErrorRule rule;
-    rule.base = address;
-    rule.bytes = kVariantU ? kBeatBytes : kBlockBytes;
-    rule.writes = false;
-    rule.count = 1;
-    rig.dram().add_error(rule);
-    failing = true;
-    rig.run_one(UpRequest::read(uint8_t(i), block));
-    failing = false;
-    const uint32_t status = rig.counter(ZF_REG_ERRLOG_STATUS);
-    const unsigned count = (status & ZF_ERRLOG_STATUS_COUNT_MASK) >> ZF_ERRLOG_STATUS_COUNT_SHIFT;
-    const bool overflow = status & ZF_ERRLOG_STATUS_OVERFLOW_MASK;
-    const bool overflow_irq = rig.regs().irq_status() & ZF_IRQ_ERRLOG_OVERFLOW_MASK;
-    std::printf("  failed fill %u: ERRLOG_STATUS 0x%x\n", i, status);
-    context.require(count == std::min(i + 1, kDepth), strf("log holds %u entries after fill %u",
-                                                          std::min(i + 1, kDepth), i));
-    context.require(overflow == (i >= kDepth), strf("OVERFLOW after fill %u", i));
-    context.require(overflow_irq == (i >= kDepth), strf("IRQ_STATUS.ERRLOG_OVERFLOW after fill %u", i));
-  }
-  rig.env->scoreboard.set_hook(nullptr);
-
-  // Masked causes keep irq low; enabling one raises it
-  const uint32_t pending = rig.regs().irq_status();
-  context.require(pending == (ZF_IRQ_DOWNSTREAM_ERROR_MASK | ZF_IRQ_ERRLOG_OVERFLOW_MASK),
-                  strf("IRQ_STATUS 0x%x holds DOWNSTREAM_ERROR and ERRLOG_OVERFLOW", pending));
-  context.require(irq_settles(rig, false), "irq low while every cause is masked");
-  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_ERRLOG_OVERFLOW_MASK);
-  context.require(irq_settles(rig, true), "irq high once ERRLOG_OVERFLOW is enabled");
-  rig.regs().clear_irq(ZF_IRQ_DOWNSTREAM_ERROR_MASK);
-  context.require(irq_settles(rig, true), "irq stays high while the enabled cause is set");
-  rig.regs().clear_irq(ZF_IRQ_ERRLOG_OVERFLOW_MASK);
-  context.require(irq_settles(rig, false), "irq low once the enabled cause is cleared");
-
-  // A pop with its strobe low has no effect
-  rig.regs().write(ZF_REG_ERRLOG_POP, ZF_ERRLOG_POP_MASK, 0x0);
-  context.require((rig.counter(ZF_REG_ERRLOG_STATUS) & ZF_ERRLOG_STATUS_COUNT_MASK) == kDepth,
-                  "a pop with its strobe low removes nothing");
-
-  // The oldest entries were kept, in order; the last pop clears OVERFLOW
-  for (unsigned i = 0; i < kDepth && !rig.bench().stopped(); ++i) {
-    const uint32_t status = rig.counter(ZF_REG_ERRLOG_STATUS);
-    context.require(bool(status & ZF_ERRLOG_STATUS_OVERFLOW_MASK),
-                    strf("OVERFLOW still set before pop %u", i));
-    expect_downstream_entry(rig, {ZF_ERR_DOWNSTREAM_READ, addresses[i],
-                                  kVariantU ? unsigned(ZF_TRAFFIC_SMT_LINE)
-                                            : unsigned(ZF_TRAFFIC_BLOCK_DATA)},
-                            strf("entry %u", i).c_str());
-  }
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "empty log, OVERFLOW cleared");
-  for (uint16_t offset : {ZF_REG_ERRLOG_INFO, ZF_REG_ERRLOG_ADDR_LO, ZF_REG_ERRLOG_ADDR_HI})
-    context.require(rig.counter(offset) == 0, strf("empty log reads 0 at 0x%03x", offset));
-  context.require(rig.regs().write(ZF_REG_ERRLOG_POP, ZF_ERRLOG_POP_MASK),
-                  "a pop of the empty log is accepted");
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "a pop of the empty log has no effect");
-  context.require(rig.regs().irq_status() == 0, "no new cause");
-
-  // The blocks were not installed and read their memory copies now
-  for (unsigned i = 0; i < kFills; ++i)
-    rig.master().push(UpRequest::read(uint8_t(i), 0x8000 + 0x10000 * uint64_t(i)));
-  rig.finish();
-}
 
 // ENABLE cleared among traffic and set again, with maintenance while it is clear
 void enable_toggle(TestContext& context) {
@@ -293,7 +52,7 @@ void enable_toggle(TestContext& context) {
   const bool cleared = rig.regs().set_enable(false, true);
   context.require(cleared, "CTRL write that clears ENABLE accepted");
 
-  // Accepted requests finish, W beats included; the rest stay offered
+  // Let the accepted requests finish, W beats included
   bench.run_until([&] { return rig.env->scoreboard.idle(); }, 200000,
                   "requests accepted before ENABLE was cleared answered");
   watching = false;
@@ -473,8 +232,8 @@ void pause_resume_ticks(TestContext& context) {
   rig.finish();
 }
 
-// Write-backs wait for heap while fills, hits and other write-backs go on;
-// the limit is then raised in halves, one lowering write refused
+// Write-backs wait for heap while fills, hits and other write-backs go on,
+// then the limit is raised in halves after one lowering write is refused
 void u_heap_raise_fills_go_on(TestContext& context) {
   TopRig rig(context, RigOptions().limits(2000000, 20000));
   const uint64_t full_limit = rig.layout.heap_limit;
@@ -515,7 +274,7 @@ void u_heap_raise_fills_go_on(TestContext& context) {
   context.require(status & ZF_STATUS_HEAP_WAIT_MASK, "HEAP_WAIT still set after the requests");
   context.require(status & ZF_STATUS_MAINT_BUSY_MASK, "the clean still waits for its run");
 
-  // Low half held until the high half; a lowering high half is refused and drops it
+  // Write the low half, then a high half that would lower the limit
   const uint64_t old_limit = rig.layout.heap_limit;
   auto limit_in_use = [&] {
     return uint64_t(rig.regs().read(ZF_REG_HEAP_LIMIT_LO)) |
@@ -626,91 +385,6 @@ void register_rules(TestContext& context) {
   rig.finish();
 }
 
-// A double error in segment pointer 1 of a dirty raw block, found by a read
-// of its sector 0
-void pointer_double_error(TestContext& context) {
-  TopRig rig(context, RigOptions().latency(60, 120).arrays(16).limits(3000000, 20000));
-  if (!rig.start()) return;
-  Backdoor backdoor(*rig.verilated);
-  Random random(context.seed);
-  const unsigned set = 53;
-  const uint64_t x = block_in_set(7, set);
-  rig.master().push(write_full(1, x, random_sector(random)));
-  rig.master().push(write_full(1, x + kSectorBytes, random_sector(random)));
-  rig.drain();
-
-  // The pointer RAM has one word per tag ID and four coded pointers in it; X
-  // took way 0 of its empty set, so its tag ID is {0, set, 0}
-  constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
-  constexpr unsigned kPointerBits = kSetBits + 6;
-  const unsigned code_bits = kPointerBits + secded_check_bits(kPointerBits);
-  const uint64_t tag_id = uint64_t(set) << 4;
-  std::vector<BackdoorRam*> found;
-  for (BackdoorRam* ram : backdoor.find({})) {
-    // Macro tiles can pad the word by a few bits above the four pointers
-    if (ram->depth() != 32 * uint64_t(kNumSets) || ram->width() < 4 * code_bits ||
-        ram->width() >= 4 * code_bits + 8)
-      continue;
-    bool coded = true;
-    for (unsigned k = 0; k < 4; ++k) {
-      const uint64_t data = ram->field(tag_id, k * code_bits, kPointerBits);
-      const uint64_t check = ram->field(tag_id, k * code_bits + kPointerBits, code_bits - kPointerBits);
-      coded = coded && check == secded_check(data, kPointerBits);
-    }
-    if (coded) found.push_back(ram);
-  }
-  if (found.size() != 1) backdoor.print();
-  context.require(found.size() == 1, strf("the pointer RAM word of X found once (%zu)", found.size()));
-  if (found.size() != 1) return;
-  BackdoorRam& pointers = *found.front();
-  std::printf("  pointers of X in %s word %llu: %llu %llu %llu %llu\n", pointers.name.c_str(),
-              static_cast<unsigned long long>(tag_id),
-              static_cast<unsigned long long>(pointers.field(tag_id, 0, kPointerBits)),
-              static_cast<unsigned long long>(pointers.field(tag_id, code_bits, kPointerBits)),
-              static_cast<unsigned long long>(pointers.field(tag_id, 2 * code_bits, kPointerBits)),
-              static_cast<unsigned long long>(pointers.field(tag_id, 3 * code_bits, kPointerBits)));
-  pointers.flip(tag_id, code_bits + 0);
-  pointers.flip(tag_id, code_bits + 2);
-
-  // The read gets SLVERR, the block is dropped and one segment is leaked
-  bool failing = true;
-  fail_block_while(rig, x, failing);
-  const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
-  rig.run_one(UpRequest::read(2, x));
-  failing = false;
-  rig.env->scoreboard.set_hook(nullptr);
-  const uint32_t leaked = rig.counter(ZF_CNT_LEAKED_SEGMENTS);
-  std::printf("  leaked segments %u, IRQ_STATUS 0x%x\n", leaked, rig.regs().irq_status());
-  context.require(leaked == 1, strf("LEAKED_SEGMENTS 1 for one pointer, %u seen", leaked));
-  context.require(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
-  ErrlogEntry entry;
-  const bool logged = rig.regs().pop_errlog(&entry);
-  std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind, entry.source,
-              static_cast<unsigned long long>(entry.addr), entry.detail);
-  context.require(logged && entry.kind == ZF_ERR_POINTER && entry.source == ZF_SRC_TAG_PIPELINE &&
-                      entry.addr == x && entry.detail == 1,
-                  "kind 3 logged by the tag pipeline with X and pointer index 1");
-  context.require(rig.counter(ZF_REG_ERRLOG_STATUS) == 0, "one log entry");
-
-  // X's writes are lost: it misses and reads its memory copy, with no write-back
-  if (kVariantU) {
-    const uint8_t zero[kBlockBytes] = {};
-    rig.expected().write_bytes(x, zero, kBlockBytes);
-  } else {
-    rig.expect_dram_copy(x);
-  }
-  const uint32_t misses = rig.counter(ZF_CNT_READ_MISSES);
-  const uint32_t hits = rig.counter(ZF_CNT_READ_HITS);
-  rig.run_one(UpRequest::read(3, x + kSectorBytes));
-  rig.run_one(UpRequest::read(4, x));
-  context.require(rig.counter(ZF_CNT_READ_MISSES) == misses + 1 &&
-                      rig.counter(ZF_CNT_READ_HITS) == hits + 1,
-                  "X missed once and was filled again");
-  context.require(rig.counter(ZF_CNT_WRITE_BACKS) == write_backs, "X was not written back");
-  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : x + kBlockBytes);
-  rig.finish();
-}
-
 // Clean and clean-invalidate, by address and whole slice, started at random
 // points of random traffic on a small footprint, then memory compared
 void random_maintenance(TestContext& context) {
@@ -815,11 +489,146 @@ void merge_counts(TestContext& context) {
   rig.finish();
 }
 
+// A raise that leaves the first waiting write-back still without a run is a
+// new exhaustion event
+void u_heap_raise_short(TestContext& context) {
+  TopRig rig(context, RigOptions().limits(3000000, 20000));
+  const uint64_t full_limit = rig.layout.heap_limit;
+  rig.layout.heap_limit = rig.layout.heap_base + 4096;
+  if (!rig.start()) return;
+  Random random(context.seed);
+
+  // One page of heap holds the runs of 32 raw blocks
+  std::vector<uint64_t> stored;
+  for (unsigned i = 0; i < 32; ++i) stored.push_back(kBlockBytes * i);
+  if (!rig.store_raw_blocks(random, stored, 400000)) return;
+
+  // 33 more raw blocks, cleaned as a whole, wait for heap
+  for (unsigned i = 0; i < 33; ++i) {
+    const uint64_t block = 0x20000 + kBlockBytes * i;
+    rig.master().push(write_full(uint8_t(i), block, random_sector(random)));
+    rig.master().push(write_full(uint8_t(i), block + kSectorBytes, random_sector(random)));
+  }
+  rig.drain();
+  context.require(rig.regs().maintain(ZF_MAINT_OP_CLEAN, true, 0, 0), "START accepted");
+  context.require(rig.regs().wait_status(ZF_STATUS_HEAP_WAIT_MASK, 100000, "STATUS.HEAP_WAIT"),
+                  "HEAP_WAIT set");
+  rig.bench().run(2000);
+  const uint32_t first_events = rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS);
+  ErrlogEntry entry;
+  unsigned kind7 = 0;
+  while (rig.regs().pop_errlog(&entry)) kind7 += entry.kind == ZF_ERR_HEAP_EXHAUSTED;
+  std::printf("  before the raise: %u exhaustion events, %u entries of kind 7\n", first_events, kind7);
+  context.require(first_events == 1 && kind7 == 1, "one exhaustion event while the queue waits");
+  rig.regs().clear_irq(ZF_IRQ_HEAP_EXHAUSTED_MASK);
+
+  // Raise by one page, which 32 of them take
+  context.require(rig.regs().write_pair(ZF_REG_HEAP_LIMIT_LO, ZF_REG_HEAP_LIMIT_HI,
+                                        rig.layout.heap_base + 8192),
+                  "limit raised by one page");
+  rig.bench().run(20000);
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  const uint32_t events = rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS);
+  kind7 = 0;
+  while (rig.regs().pop_errlog(&entry)) kind7 += entry.kind == ZF_ERR_HEAP_EXHAUSTED;
+  std::printf("  after one page: STATUS 0x%x, %u exhaustion events, %u new entries of kind 7\n",
+              status, events, kind7);
+  context.require((status & ZF_STATUS_HEAP_WAIT_MASK) && (status & ZF_STATUS_MAINT_BUSY_MASK),
+                  "the 33rd write-back still waits");
+  context.require(events == 2 && kind7 == 1, "the short raise is a second exhaustion event");
+  context.require(rig.regs().irq_status() & ZF_IRQ_HEAP_EXHAUSTED_MASK, "HEAP_EXHAUSTED raised again");
+
+  // The full raise finishes the clean
+  rig.regs().write_pair(ZF_REG_HEAP_LIMIT_LO, ZF_REG_HEAP_LIMIT_HI, full_limit);
+  context.require(rig.wait_maint_idle(400000), "the clean finishes after the full raise");
+  context.require(rig.counter(ZF_CNT_HEAP_EXHAUSTION_EVENTS) == 2, "no third event");
+  rig.compare_memory(0, 0x40000);
+  rig.finish();
+}
+
+// A reset after traffic, errors and maintenance returns every register,
+// counter, occupancy and the error log to its reset value
+void reset_clears_state(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(40, 120));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  TrafficConfig traffic;
+  traffic.base = 0;
+  traffic.bytes = 2 * kArrayBytes;
+  TrafficGenerator generator(context.seed, traffic);
+
+  // Traffic, a failed fill, a clean and every interrupt enabled
+  for (unsigned i = 0; i < 1500; ++i) rig.master().push(generator.next());
+  rig.drain(400000);
+  const uint64_t failing_block = 3 * kArrayBytes;
+  DramErrorRule rule;
+  rule.base = kVariantU ? smt_line_address(rig.layout, failing_block) : failing_block;
+  rule.bytes = kVariantU ? kBeatBytes : kBlockBytes;
+  rule.writes = false;
+  rule.count = 1;
+  rig.dram().add_error(rule);
+  bool failing = true;
+  fail_block_while(rig, failing_block, failing);
+  rig.run_one(UpRequest::read(1, failing_block));
+  failing = false;
+  rig.env->scoreboard.set_hook(nullptr);
+  rig.maintain(ZF_MAINT_OP_CLEAN, false, kBlockBytes * 9, 100000);
+  rig.regs().write(ZF_REG_IRQ_ENABLE, ZF_IRQ_ALL_MASK);
+  rig.regs().write(ZF_REG_MAINT_CTRL, ZF_MAINT_OP_INVALIDATE);
+  bench.run(10);
+  unsigned pooled = 0;
+  for (unsigned pool = 0; pool < 4; ++pool) pooled += rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool)));
+  std::printf("  before the reset: %u blocks in the pools, %u read misses, ERRLOG_STATUS 0x%x, "
+              "IRQ_STATUS 0x%x, irq %d\n",
+              pooled, rig.counter(ZF_CNT_READ_MISSES), rig.counter(ZF_REG_ERRLOG_STATUS),
+              rig.regs().irq_status(), int(rig.env->irq.level()));
+  context.require(pooled > 0 && rig.counter(ZF_REG_ERRLOG_STATUS) != 0 && rig.env->irq.level(),
+                  "state to clear before the reset");
+
+  // Reset, and every register read before INIT_DONE
+  bench.assert_reset();
+  bench.run(8);
+  rig.env->reset_expected();
+  bench.release_reset();
+  context.require(!rig.env->irq.level(), "irq low after the reset");
+  std::vector<std::pair<uint16_t, uint32_t>> expected = {
+      {ZF_REG_CTRL, ZF_CTRL_RESET},       {ZF_REG_IRQ_STATUS, 0},     {ZF_REG_IRQ_ENABLE, 0},
+      {ZF_REG_MAINT_CTRL, 0},             {ZF_REG_MAINT_ADDR_LO, 0},  {ZF_REG_MAINT_ADDR_HI, 0},
+      {ZF_REG_ERRLOG_STATUS, 0},          {ZF_REG_ERRLOG_INFO, 0},    {ZF_REG_ERRLOG_ADDR_LO, 0},
+      {ZF_REG_ERRLOG_ADDR_HI, 0}};
+  if (kVariantU)
+    for (uint16_t offset = ZF_REG_SMT_BASE_LO; offset <= ZF_REG_STACK_BASE_HI; offset += 4)
+      expected.push_back({offset, 0});
+  for (unsigned i = 0; i < ZF_CNT_COUNT; ++i) expected.push_back({uint16_t(ZF_CNT_BASE + 4 * i), 0});
+  unsigned wrong = 0;
+  for (const auto& [offset, value] : expected) {
+    const uint32_t read = rig.regs().read(offset);
+    if (read == value) continue;
+    ++wrong;
+    context.errors.fail("top.reset_value", strf("offset 0x%03x reads 0x%08x after the reset, "
+                                                "expected 0x%08x", offset, read, value));
+  }
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  // INIT_DONE and BACKGROUND_PAUSED follow the idle slice by then
+  const uint32_t settled = ZF_STATUS_INIT_DONE_MASK | ZF_STATUS_BACKGROUND_PAUSED_MASK;
+  context.require((status & ~settled) == 0,
+                  strf("STATUS 0x%x after the reset has no READY, MAINT_BUSY or HEAP_WAIT", status));
+  std::printf("  %zu registers read after the reset, %u wrong\n", expected.size() + 1, wrong);
+
+  // Up again: the first requests miss and read the memory copy
+  const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (rig.layout.smt_size / 512) : 0);
+  context.require(rig.regs().bring_up(kVariantU ? &rig.layout : nullptr, limit), "enable again");
+  for (unsigned i = 0; i < 16; ++i) rig.master().push(UpRequest::read(uint8_t(i), kBlockBytes * i));
+  rig.drain();
+  context.require(rig.counter(ZF_CNT_READ_HITS) == 0 && rig.counter(ZF_CNT_READ_MISSES) == 16,
+                  "reads after the reset miss");
+  rig.finish();
+}
+
 }  // namespace
 
 void register_rule_tests(TestRegistry& registry) {
-  registry.add(variant_name("downstream_errors"), downstream_errors, 801);
-  registry.add(variant_name("errlog_overflow"), errlog_overflow, 802);
   registry.add(variant_name("enable_toggle"), enable_toggle, 803);
   registry.add(variant_name("comp_enable_off"), comp_enable_off, 804);
   registry.add(variant_name("pause_resume_ticks"), pause_resume_ticks, 805);
@@ -827,14 +636,9 @@ void register_rule_tests(TestRegistry& registry) {
   registry.add(variant_name("random_maintenance"), random_maintenance, 809);
   registry.add(variant_name("zero_strobe_writes"), zero_strobe_writes, 810);
   registry.add(variant_name("merge_counts"), merge_counts, 811);
+  registry.add(variant_name("reset_clears_state"), reset_clears_state, 814);
   if (kVariantU) registry.add("u_heap_raise_fills_go_on", u_heap_raise_fills_go_on, 807);
-  // Fail rather than skip when the build has no scope table for the back door
-  TestFunction pointer_case = pointer_double_error;
-  if (!ZF_TOP_BACKDOOR)
-    pointer_case = [](TestContext& context) {
-      context.errors.fail("top.backdoor", "this build has no scope table for the back door");
-    };
-  registry.add(variant_name("pointer_double_error"), pointer_case, 808);
+  if (kVariantU) registry.add("u_heap_raise_short", u_heap_raise_short, 813);
 }
 
 }  // namespace zf::top
