@@ -121,9 +121,12 @@ except the last five, and ``make <target>`` runs one.
        checked through the decoder, heap exhaustion and limit raise, the
        store rate with metadata hits, evicted SMT lines after the block data
        they map, SMT line read, block read and block write errors, damaged
-       clean and dirty metadata lines, several write-backs waiting for heap
-       space, a dirty line with one damaged entry whose other blocks keep
-       their entries, one line read for every op of a missing line, hits
+       clean and dirty metadata lines, the error log entries of a failed SMT
+       clear write, block read, block write and SMT line read (one each, with
+       the downstream address, the response and the traffic class) and of a
+       damaged clean line (with its SMT line address), several write-backs
+       waiting for heap space, a dirty line with one damaged entry whose
+       other blocks keep their entries, one line read for every op of a missing line, hits
        under a miss, six line misses at once with two in one set, op order on
        one block across misses and behind a block write in flight, a failed
        SMT line read whose dirty victim, already written back, is not written
@@ -141,7 +144,7 @@ except the last five, and ``make <target>`` runs one.
        write has no response yet. The three rate cases run in processes of
        their own, so that the random answer order of the DRAM model in them
        does not depend on the other cases.
-     - 23 passed, 0 failed
+     - 24 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

@@ -35,9 +35,11 @@ module zf_mem_store_axi
     output logic           [     DOWN_ID_W-1:0] meta_r_id,
     output zf_seg_data_t                        meta_r_data,
     output logic                                meta_r_error,
+    output logic                                meta_r_decerr,
     output logic                                meta_b_valid,
     output logic           [     DOWN_ID_W-1:0] meta_b_id,
     output logic                                meta_b_error,
+    output logic                                meta_b_decerr,
     // Block answers: read data from DRAM or local, write responses local
     output logic                                xfer_r_valid,
     input  logic                                xfer_r_ready,
@@ -53,9 +55,11 @@ module zf_mem_store_axi
     input  zf_xfer_wresp_t                      local_b,
     // Failed block transfers
     output logic                                read_fail,
-    output zf_block_addr_t                      read_fail_block,
+    output zf_addr_t                            read_fail_addr,
+    output logic                                read_fail_decerr,
     output logic                                write_fail,
-    output zf_block_addr_t                      write_fail_block,
+    output zf_addr_t                            write_fail_addr,
+    output logic                                write_fail_decerr,
     // AXI4 master
     output logic           [     DOWN_ID_W-1:0] m_axi_awid,
     output zf_addr_t                            m_axi_awaddr,
@@ -133,9 +137,11 @@ module zf_mem_store_axi
   zf_run_t                         slot_base_q     [TRACK_ROWS];
   zf_run_t                         slot_end_q      [TRACK_ROWS];
   zf_block_addr_t                  slot_block_q    [TRACK_ROWS];
+  zf_addr_t                        slot_addr_q     [TRACK_ROWS];
   logic           [ SEG_IDX_W-1:0] slot_len_q      [TRACK_ROWS];
   logic           [ SEG_IDX_W-1:0] slot_beat_q     [TRACK_ROWS];
   logic           [TRACK_ROWS-1:0] slot_failed_q;
+  logic           [TRACK_ROWS-1:0] slot_decerr_q;
 
   logic                            free_found;
   slot_t                           free_slot;
@@ -279,6 +285,7 @@ module zf_mem_store_axi
   logic         [  DOWN_ID_W-1:0] r_id_q;
   zf_seg_data_t                   r_data_q;
   logic                           r_error_q;
+  logic                           r_decerr_q;
   logic                           r_meta;
   logic                           r_take;
   logic         [TRACK_SLOTS-1:0] r_match;
@@ -318,6 +325,7 @@ module zf_mem_store_axi
       r_id_q <= m_axi_rid;
       r_data_q <= m_axi_rdata;
       r_error_q <= m_axi_rresp[1];
+      r_decerr_q <= m_axi_rresp[0];
     end
   end
 
@@ -333,6 +341,7 @@ module zf_mem_store_axi
   assign meta_r_id = r_id_q;
   assign meta_r_data = r_data_q;
   assign meta_r_error = r_error_q;
+  assign meta_r_decerr = r_decerr_q;
 
   // Block answers: DRAM beats first, local answers between bursts, and no
   // burst interleaved with another
@@ -379,6 +388,7 @@ module zf_mem_store_axi
   logic                    b_valid_q;
   logic  [  DOWN_ID_W-1:0] b_id_q;
   logic                    b_error_q;
+  logic                    b_decerr_q;
   logic                    b_meta;
   logic  [TRACK_SLOTS-1:0] b_match;
   slot_t                   b_slot;
@@ -395,6 +405,7 @@ module zf_mem_store_axi
     if (m_axi_bvalid) begin
       b_id_q <= m_axi_bid;
       b_error_q <= m_axi_bresp[1];
+      b_decerr_q <= m_axi_bresp[0];
     end
   end
 
@@ -409,6 +420,7 @@ module zf_mem_store_axi
   assign meta_b_valid  = b_valid_q && b_meta;
   assign meta_b_id     = b_id_q;
   assign meta_b_error  = b_error_q;
+  assign meta_b_decerr = b_decerr_q;
 
   // Write-backs are answered when their write is issued, so DRAM responses
   // of block writes only retire their slot
@@ -442,6 +454,7 @@ module zf_mem_store_axi
       if (r_block && xfer_r_ready) begin
         slot_beat_q[r_slot] <= slot_beat_q[r_slot] + 1'b1;
         if (r_error_q) slot_failed_q[r_slot] <= 1'b1;
+        if (r_error_q && !slot_failed_q[r_slot]) slot_decerr_q[r_slot] <= r_decerr_q;
       end
       if (r_retire) slot_valid_q[r_slot] <= 1'b0;
       if (b_retire) slot_valid_q[b_slot] <= 1'b0;
@@ -471,21 +484,26 @@ module zf_mem_store_axi
         slot_base_q[free_slot] <= rd_base;
         slot_end_q[free_slot] <= rd_end;
         slot_block_q[free_slot] <= rd_block;
+        slot_addr_q[free_slot] <= rd_cmd.addr;
         slot_len_q[free_slot] <= rd_cmd.len;
       end else begin
         slot_id_q[free_slot] <= wr_id_used;
         slot_base_q[free_slot] <= wr_base;
         slot_end_q[free_slot] <= wr_end;
         slot_block_q[free_slot] <= wr_block;
+        slot_addr_q[free_slot] <= wr_cmd.addr;
         slot_len_q[free_slot] <= wr_cmd.len;
       end
     end
   end
 
-  // One failure report per transfer, at its end
+  // One failure report per transfer at its end, with the response of its
+  // first failed beat
   assign read_fail = r_retire && (slot_failed_q[r_slot] || r_error_q);
-  assign read_fail_block = slot_block_q[r_slot];
+  assign read_fail_addr = slot_addr_q[r_slot];
+  assign read_fail_decerr = slot_failed_q[r_slot] ? slot_decerr_q[r_slot] : r_decerr_q;
   assign write_fail = b_retire && b_error_q;
-  assign write_fail_block = slot_block_q[b_slot];
+  assign write_fail_addr = slot_addr_q[b_slot];
+  assign write_fail_decerr = b_decerr_q;
 
 endmodule

@@ -22,6 +22,7 @@ module zf_mem_store_clear
     input  logic     [DOWN_ID_W-1:0] b_id,
     input  logic                     b_error,
     output logic                     error,
+    output zf_addr_t                 error_addr,
     output logic                     busy
 );
 
@@ -34,6 +35,7 @@ module zf_mem_store_clear
   zf_addr_t                  addr_q;
   logic     [CLEAR_ID_W-1:0] id_q;
   logic     [ CLEAR_IDS-1:0] busy_q;
+  zf_addr_t                  sent_addr_q [CLEAR_IDS];
   logic                      issue;
   logic                      response;
 
@@ -69,7 +71,13 @@ module zf_mem_store_clear
     end
   end
 
+  // Keep the line address of every write in flight for its log entry
+  always_ff @(posedge clk) begin
+    if (issue) sent_addr_q[id_q] <= addr_q;
+  end
+
   assign error = response && b_error;
-  assign busy  = active_q;
+  assign error_addr = sent_addr_q[b_id[CLEAR_ID_W-1:0]];
+  assign busy = active_q;
 
 endmodule

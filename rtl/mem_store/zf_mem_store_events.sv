@@ -2,33 +2,33 @@
 
 module zf_mem_store_events
   import zf_pkg::*;
+  import zf_mem_store_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           front_valid,
-    input  zf_err_kind_e   front_kind,
-    input  zf_addr_t       front_addr,
-    input  logic           line_valid,
-    input  zf_err_kind_e   line_kind,
-    input  zf_addr_t       line_addr,
-    input  logic           line_write_valid,
-    input  zf_err_kind_e   line_write_kind,
-    input  zf_addr_t       line_write_addr,
-    input  logic           heap_valid,
-    input  zf_addr_t       heap_addr,
-    input  logic           read_fail,
-    input  zf_block_addr_t read_fail_block,
-    input  logic           write_fail,
-    input  zf_block_addr_t write_fail_block,
-    input  logic           clear_error,
-    input  zf_addr_t       smt_base,
-    input  logic           spill_error,
-    input  zf_addr_t       spill_addr,
-    input  logic           refill_error,
-    input  zf_addr_t       refill_addr,
-    output logic           errlog_valid,
-    input  logic           errlog_ready,
-    output zf_err_event_t  errlog
+    input  logic            clk,
+    input  logic            rst_n,
+    input  zf_store_event_t front,
+    input  zf_store_event_t line,
+    input  zf_store_event_t line_write,
+    input  logic            heap_valid,
+    input  zf_addr_t        heap_addr,
+    input  logic            read_fail,
+    input  zf_addr_t        read_fail_addr,
+    input  logic            read_fail_decerr,
+    input  logic            write_fail,
+    input  zf_addr_t        write_fail_addr,
+    input  logic            write_fail_decerr,
+    input  logic            clear_error,
+    input  zf_addr_t        clear_addr,
+    input  logic            clear_decerr,
+    input  logic            spill_error,
+    input  zf_addr_t        spill_addr,
+    input  logic            spill_decerr,
+    input  logic            refill_error,
+    input  zf_addr_t        refill_addr,
+    input  logic            refill_decerr,
+    output logic            errlog_valid,
+    input  logic            errlog_ready,
+    output zf_err_event_t   errlog
 );
 
   localparam int unsigned SOURCES = 9;
@@ -48,34 +48,40 @@ module zf_mem_store_events
   zf_err_event_t               pending_event_q[SOURCES];
   logic          [SOURCES-1:0] pop;
 
-  function automatic zf_err_event_t make_event(zf_err_kind_e kind, zf_addr_t addr);
+  function automatic zf_err_event_t make_event(zf_err_kind_e kind, zf_addr_t addr,
+                                               logic [ERR_DETAIL_W-1:0] detail);
     zf_err_event_t event_out;
     event_out.kind   = kind;
     event_out.source = UNIT_MEM_STORE;
-    event_out.detail = '0;
+    event_out.detail = detail;
     event_out.addr   = addr;
     return event_out;
   endfunction
 
   always_comb begin
-    source_valid[SRC_FRONT] = front_valid;
-    source_event[SRC_FRONT] = make_event(front_kind, front_addr);
-    source_valid[SRC_LINE] = line_valid;
-    source_event[SRC_LINE] = make_event(line_kind, line_addr);
+    source_valid[SRC_FRONT] = front.valid;
+    source_event[SRC_FRONT] = make_event(front.kind, front.addr, front.detail);
+    source_valid[SRC_LINE] = line.valid;
+    source_event[SRC_LINE] = make_event(line.kind, line.addr, line.detail);
     source_valid[SRC_HEAP] = heap_valid;
-    source_event[SRC_HEAP] = make_event(ERR_HEAP_EXHAUSTED, heap_addr);
+    source_event[SRC_HEAP] = make_event(ERR_HEAP_EXHAUSTED, heap_addr, '0);
     source_valid[SRC_READ] = read_fail;
-    source_event[SRC_READ] = make_event(ERR_FILL_DOWNSTREAM, block_base(read_fail_block));
+    source_event[SRC_READ] = make_event(ERR_FILL_DOWNSTREAM, read_fail_addr,
+                                        down_detail(read_fail_decerr, TRAFFIC_BLOCK));
     source_valid[SRC_WRITE] = write_fail;
-    source_event[SRC_WRITE] = make_event(ERR_WRITE_BACK_DOWNSTREAM, block_base(write_fail_block));
+    source_event[SRC_WRITE] = make_event(ERR_WRITE_BACK_DOWNSTREAM, write_fail_addr,
+                                         down_detail(write_fail_decerr, TRAFFIC_BLOCK));
     source_valid[SRC_CLEAR] = clear_error;
-    source_event[SRC_CLEAR] = make_event(ERR_WRITE_BACK_DOWNSTREAM, smt_base);
+    source_event[SRC_CLEAR] =
+        make_event(ERR_WRITE_BACK_DOWNSTREAM, clear_addr, down_detail(clear_decerr, TRAFFIC_CLEAR));
     source_valid[SRC_SPILL] = spill_error;
-    source_event[SRC_SPILL] = make_event(ERR_WRITE_BACK_DOWNSTREAM, spill_addr);
+    source_event[SRC_SPILL] =
+        make_event(ERR_WRITE_BACK_DOWNSTREAM, spill_addr, down_detail(spill_decerr, TRAFFIC_STACK));
     source_valid[SRC_REFILL] = refill_error;
-    source_event[SRC_REFILL] = make_event(ERR_FILL_DOWNSTREAM, refill_addr);
-    source_valid[SRC_LINE_WRITE] = line_write_valid;
-    source_event[SRC_LINE_WRITE] = make_event(line_write_kind, line_write_addr);
+    source_event[SRC_REFILL] =
+        make_event(ERR_FILL_DOWNSTREAM, refill_addr, down_detail(refill_decerr, TRAFFIC_STACK));
+    source_valid[SRC_LINE_WRITE] = line_write.valid;
+    source_event[SRC_LINE_WRITE] = make_event(line_write.kind, line_write.addr, line_write.detail);
   end
 
   // The lowest pending source goes first

@@ -53,9 +53,11 @@ module zf_mem_store_lines
     input  logic                                meta_b_valid,
     input  logic         [       DOWN_ID_W-1:0] meta_b_id,
     input  logic                                meta_b_error,
+    input  logic                                meta_b_decerr,
     // Failed line writes
     output logic                                event_valid,
     output zf_addr_t                            event_addr,
+    output logic         [    ERR_DETAIL_W-1:0] event_detail,
     output logic                                idle
 );
 
@@ -193,7 +195,8 @@ module zf_mem_store_lines
   end
 
   assign event_valid = response && meta_b_error;
-  assign event_addr = block_base({sent_line_q[response_slot], {ENTRY_IDX_W{1'b0}}});
+  assign event_addr = smt_base + ADDR_W'({sent_line_q[response_slot], 5'b0});
+  assign event_detail = down_detail(meta_b_decerr, TRAFFIC_LINE);
 
   // Whole-cache write-back, one dirty way at a time
   assign flushing = flush_q != FL_IDLE;

@@ -4,69 +4,71 @@ module zf_mem_store_miss
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  zf_addr_t                       smt_base,
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  zf_addr_t                         smt_base,
     // Queries at the end of the lookup
-    input  zf_line_num_t                   query_line,
-    input  zf_md_way_t                     query_way,
-    output logic                           line_pending,
-    output zf_miss_idx_t                   line_entry,
-    output logic                           way_reserved,
-    output zf_miss_idx_t                   way_entry,
-    output logic                           set_busy,
-    output zf_miss_idx_t                   set_entry,
-    output logic                           free_found,
-    output zf_miss_idx_t                   free_entry,
-    output logic                           spare,
-    output logic          [ MD_MISSES-1:0] busy,
-    output logic          [ MD_MISSES-1:0] wake,
+    input  zf_line_num_t                     query_line,
+    input  zf_md_way_t                       query_way,
+    output logic                             line_pending,
+    output zf_miss_idx_t                     line_entry,
+    output logic                             way_reserved,
+    output zf_miss_idx_t                     way_entry,
+    output logic                             set_busy,
+    output zf_miss_idx_t                     set_entry,
+    output logic                             free_found,
+    output zf_miss_idx_t                     free_entry,
+    output logic                             spare,
+    output logic            [ MD_MISSES-1:0] busy,
+    output logic            [ MD_MISSES-1:0] wake,
     // New miss, with the victim way picked by the lookup
-    input  logic                           alloc,
-    input  zf_op_ref_t                     alloc_ref,
-    input  zf_md_way_t                     alloc_victim,
-    input  zf_md_tag_t                     alloc_victim_tag,
+    input  logic                             alloc,
+    input  zf_op_ref_t                       alloc_ref,
+    input  zf_md_way_t                       alloc_victim,
+    input  zf_md_tag_t                       alloc_victim_tag,
     // Ops past the lookup that still use a victim way
-    output zf_md_loc_t                     entry_loc       [MD_MISSES],
-    input  logic          [ MD_MISSES-1:0] way_in_use,
-    input  logic                           hold,
+    output zf_md_loc_t                       entry_loc       [MD_MISSES],
+    input  logic            [ MD_MISSES-1:0] way_in_use,
+    input  logic                             hold,
     // Victim write-back through the line writer
-    input  logic          [  MD_LINES-1:0] dirty_ways,
-    output logic                           victim_valid,
-    output zf_md_loc_t                     victim_loc,
-    output zf_line_num_t                   victim_line,
-    input  logic                           victim_taken,
+    input  logic            [  MD_LINES-1:0] dirty_ways,
+    output logic                             victim_valid,
+    output zf_md_loc_t                       victim_loc,
+    output zf_line_num_t                     victim_line,
+    input  logic                             victim_taken,
     // Line reads, each after the writes of its line
-    output zf_line_num_t                   fetch_line      [MD_MISSES],
-    input  logic          [ MD_MISSES-1:0] fetch_blocked,
-    output logic                           line_rd_valid,
-    input  logic                           rd_ready,
-    output zf_down_cmd_t                   line_rd_cmd,
-    input  logic                           meta_r_valid,
-    input  logic          [ DOWN_ID_W-1:0] meta_r_id,
-    input  zf_seg_data_t                   meta_r_data,
-    input  logic                           meta_r_error,
+    output zf_line_num_t                     fetch_line      [MD_MISSES],
+    input  logic            [ MD_MISSES-1:0] fetch_blocked,
+    output logic                             line_rd_valid,
+    input  logic                             rd_ready,
+    output zf_down_cmd_t                     line_rd_cmd,
+    input  logic                             meta_r_valid,
+    input  logic            [ DOWN_ID_W-1:0] meta_r_id,
+    input  zf_seg_data_t                     meta_r_data,
+    input  logic                             meta_r_error,
+    input  logic                             meta_r_decerr,
     // Install of a fetched line
-    output logic                           md_install,
-    output zf_md_loc_t                     md_install_loc,
-    output zf_md_tag_t                     md_install_tag,
-    output zf_smt_line_t                   md_install_line,
+    output logic                             md_install,
+    output zf_md_loc_t                       md_install_loc,
+    output zf_md_tag_t                       md_install_tag,
+    output zf_smt_line_t                     md_install_line,
     // Error answer of the op that missed, once the others stand aside
-    output zf_op_ref_t                     fail_ref,
-    input  zf_xfer_req_t                   fail_req,
-    input  zf_data_slot_t                  fail_slot,
-    output logic                           fail_fire,
-    output zf_answer_t                     fail_answer,
-    input  logic                           answer_ready_r,
-    input  logic                           answer_ready_b,
-    input  logic          [DATA_SLOTS-1:0] slot_filled,
-    output logic                           md_clean,
-    output zf_md_loc_t                     md_clean_loc,
+    output zf_op_ref_t                       fail_ref,
+    // Failures are logged with the line address, so most of the op goes unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  zf_xfer_req_t                     fail_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  zf_data_slot_t                    fail_slot,
+    output logic                             fail_fire,
+    output zf_answer_t                       fail_answer,
+    input  logic                             answer_ready_r,
+    input  logic                             answer_ready_b,
+    input  logic            [DATA_SLOTS-1:0] slot_filled,
+    output logic                             md_clean,
+    output zf_md_loc_t                       md_clean_loc,
     // Events
-    output logic                           event_valid,
-    output zf_err_kind_e                   event_kind,
-    output zf_addr_t                       event_addr,
-    output logic                           quiet
+    output zf_store_event_t                  event_out,
+    output logic                             quiet
 );
 
   typedef enum logic [2:0] {
@@ -88,6 +90,7 @@ module zf_mem_store_miss
   zf_md_way_t                   way_q       [MD_MISSES];
   zf_md_tag_t                   victim_tag_q[MD_MISSES];
   logic         [MD_MISSES-1:0] written_q;
+  logic         [MD_MISSES-1:0] decerr_q;
   logic         [ SETTLE_W-1:0] settle_q    [MD_MISSES];
 
   for (genvar entry = 0; entry < MD_MISSES; entry++) begin : g_entry_out
@@ -177,6 +180,7 @@ module zf_mem_store_miss
   zf_miss_idx_t fetched_entry_q;
   zf_smt_line_t fetched_line_q;
   logic         fetched_error_q;
+  logic         fetched_decerr_q;
 
   assign arrived = meta_r_valid
       && meta_r_id[DOWN_ID_W-1:MISS_W] == ID_LINE_READ[DOWN_ID_W-1:MISS_W];
@@ -188,9 +192,10 @@ module zf_mem_store_miss
 
   always_ff @(posedge clk) begin
     if (arrived) begin
-      fetched_entry_q <= zf_miss_idx_t'(meta_r_id);
-      fetched_line_q  <= meta_r_data;
-      fetched_error_q <= meta_r_error;
+      fetched_entry_q  <= zf_miss_idx_t'(meta_r_id);
+      fetched_line_q   <= meta_r_data;
+      fetched_error_q  <= meta_r_error;
+      fetched_decerr_q <= meta_r_decerr;
     end
   end
 
@@ -282,6 +287,7 @@ module zf_mem_store_miss
       victim_tag_q[free_entry] <= alloc_victim_tag;
       written_q[free_entry] <= 1'b0;
     end
+    if (fetched_q) decerr_q[fetched_entry_q] <= fetched_decerr_q;
     for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
       if (state_q[entry] == F_PROBE && !hold && wants_victim[entry] && victim_taken
           && victim_entry == zf_miss_idx_t'(entry)) begin
@@ -298,10 +304,15 @@ module zf_mem_store_miss
     end
   end
 
-  // Failed line read, logged with the answer
-  assign event_valid = fail_fire;
-  assign event_kind = fail_req.write ? ERR_WRITE_BACK_DOWNSTREAM : ERR_FILL_DOWNSTREAM;
-  assign event_addr = block_base(fail_req.block);
+  // Failed line read, logged once at its end with the line address. A
+  // failed prefetch is logged as a read because no op waits for it.
+  always_comb begin
+    event_out.valid = fail_end;
+    event_out.kind = fail_req.write && !fail_ref.prefetch ? ERR_WRITE_BACK_DOWNSTREAM
+        : ERR_FILL_DOWNSTREAM;
+    event_out.addr = smt_base + ADDR_W'({line_q[fail_entry], 5'b0});
+    event_out.detail = down_detail(decerr_q[fail_entry], TRAFFIC_LINE);
+  end
 
   assign quiet = busy == '0 && !fetched_q;
 

@@ -494,6 +494,7 @@ module zf_mem_store_pipe
       .meta_r_id       (meta.r_id),
       .meta_r_data     (meta.r_data),
       .meta_r_error    (meta.r_error),
+      .meta_r_decerr   (meta.r_decerr),
       .md_install      (md.install_valid),
       .md_install_loc  (md.install_loc),
       .md_install_tag  (md.install_tag),
@@ -508,9 +509,7 @@ module zf_mem_store_pipe
       .slot_filled     (slot.filled),
       .md_clean        (miss_clean),
       .md_clean_loc    (miss_clean_loc),
-      .event_valid     (line_event.valid),
-      .event_kind      (line_event.kind),
-      .event_addr      (line_event.addr),
+      .event_out       (line_event),
       .quiet           (miss_quiet)
   );
 
@@ -565,8 +564,10 @@ module zf_mem_store_pipe
       .meta_b_valid        (meta.b_valid),
       .meta_b_id           (meta.b_id),
       .meta_b_error        (meta.b_error),
+      .meta_b_decerr       (meta.b_decerr),
       .event_valid         (write_event.valid),
       .event_addr          (write_event.addr),
+      .event_detail        (write_event.detail),
       .idle                (lines_idle)
   );
 
@@ -590,18 +591,27 @@ module zf_mem_store_pipe
   // Events and counters
   assign write_event.kind = ERR_WRITE_BACK_DOWNSTREAM;
 
+  // Damaged cached entries are logged with the address of their SMT line
+  zf_line_num_t                   front_line;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ENTRY_IDX_W-1:0] unused_entry_bits;
+  assign unused_entry_bits = d_block[ENTRY_IDX_W-1:0] ^ l3_block[ENTRY_IDX_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_comb begin
     front_event.valid = 1'b0;
-    front_event.kind  = ERR_MDCACHE_UNCORRECTABLE;
-    front_event.addr  = block_base(d_block);
+    front_event.kind = ERR_MDCACHE_UNCORRECTABLE;
+    front_event.detail = '0;
+    front_line = d_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
     if (drop_start) begin
       front_event.valid = 1'b1;
     end else if (bad_fill) begin
       front_event.valid = 1'b1;
     end else if (l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
       front_event.valid = 1'b1;
-      front_event.addr  = block_base(l3_block);
+      front_line = l3_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
     end
+    front_event.addr = smt_base + ADDR_W'({front_line, 5'b0});
   end
 
   assign count.hit = l3_hit_go && !l3_counted;

@@ -182,16 +182,30 @@ package zf_mem_store_pkg;
     logic [DOWN_ID_W-1:0] r_id;
     zf_seg_data_t         r_data;
     logic                 r_error;
+    logic                 r_decerr;
     logic                 b_valid;
     logic [DOWN_ID_W-1:0] b_id;
     logic                 b_error;
+    logic                 b_decerr;
   } zf_meta_rsp_t;
+
+  // Traffic classes of a failed downstream transfer
+  localparam logic [1:0] TRAFFIC_BLOCK = 2'd0;
+  localparam logic [1:0] TRAFFIC_LINE = 2'd1;
+  localparam logic [1:0] TRAFFIC_STACK = 2'd2;
+  localparam logic [1:0] TRAFFIC_CLEAR = 2'd3;
+
+  // Log detail of a failed transfer: the response, SLVERR or DECERR, and the class
+  function automatic logic [ERR_DETAIL_W-1:0] down_detail(logic decerr, logic [1:0] traffic);
+    return ERR_DETAIL_W'({traffic, 1'b1, decerr});
+  endfunction
 
   // Error log event of the pipeline
   typedef struct packed {
-    logic         valid;
-    zf_err_kind_e kind;
-    zf_addr_t     addr;
+    logic                    valid;
+    zf_err_kind_e            kind;
+    zf_addr_t                addr;
+    logic [ERR_DETAIL_W-1:0] detail;
   } zf_store_event_t;
 
   // Metadata cache counter steps

@@ -424,7 +424,10 @@ class Test {
 
   void step() {
     // Collect side channels each cycle
-    if (top_->errlog_valid && top_->errlog_ready) errkinds_.push_back(top_->errlog_kind);
+    if (top_->errlog_valid && top_->errlog_ready) {
+      errkinds_.push_back(top_->errlog_kind);
+      entries_.push_back(log_entry());
+    }
     exhaustion_ += top_->count_heap_exhaustion;
     md_hits_ += top_->count_mdcache_hits;
     md_misses_ += top_->count_mdcache_misses;
@@ -861,6 +864,42 @@ class Test {
     return contents;
   }
 
+  // Error log event fields: kind [71:68], source [67:64], detail [63:48], address [47:0]
+  struct LogEntry {
+    unsigned kind;
+    unsigned source;
+    unsigned detail;
+    uint64_t addr;
+  };
+
+  LogEntry log_entry() const {
+    const auto& event = top_->errlog;
+    uint64_t low = (uint64_t(event[1]) << 32) | event[0];
+    LogEntry entry;
+    entry.kind = (event[2] >> 4) & 15;
+    entry.source = event[2] & 15;
+    entry.detail = unsigned(low >> 48);
+    entry.addr = low & ((uint64_t(1) << 48) - 1);
+    return entry;
+  }
+
+  // Checks that the log holds exactly one entry of the kind, made by the store
+  // with the address and detail given; a zero address range means exactly base
+  bool expect_entry(unsigned kind, uint64_t base, uint64_t limit, unsigned detail) {
+    unsigned found = 0;
+    bool ok = true;
+    for (const LogEntry& entry : entries_) {
+      if (entry.kind != kind) continue;
+      ++found;
+      bool in_range = limit ? entry.addr >= base && entry.addr < limit : entry.addr == base;
+      std::printf("  kind %u source %u address 0x%llx detail 0x%x\n", entry.kind, entry.source,
+                  (unsigned long long)entry.addr, entry.detail);
+      ok = ok && entry.source == 7 && in_range && entry.detail == detail;
+    }
+    if (found != 1) std::printf("  %u entries of kind %u, expected 1\n", found, kind);
+    return ok && found == 1;
+  }
+
   unsigned kind_count(unsigned kind) const { return unsigned(std::count(errkinds_.begin(), errkinds_.end(), kind)); }
 
   // Takes the finished reads, returning how many were answered with an error
@@ -1002,6 +1041,104 @@ class Test {
                 dirty_failed, dirty_logged, again_bad);
     ok = ok && dirty_failed == 1 && dirty_logged && again_bad == 0;
     result("error_paths", ok);
+  }
+
+  // Log entries of failed transfers carry the downstream address, the
+  // response in detail [1:0] and the traffic class in [3:2]
+  void case_log_entries() {
+    std::printf("mem_store: error log entries of failed transfers\n");
+    constexpr unsigned kSlvErr = 2;
+    constexpr unsigned kDecErr = 3;
+    constexpr unsigned kClassLine = 1 << 2;
+    constexpr unsigned kClassClear = 3 << 2;
+    Random local(29);
+
+    // First SMT clear write answers DECERR
+    DramErrorRule clear_rule;
+    clear_rule.base = kSmtBase + 64;
+    clear_rule.bytes = 32;
+    clear_rule.reads = false;
+    clear_rule.resp = kDecErr;
+    clear_rule.count = 1;
+    dram_->add_error(clear_rule);
+    entries_.clear();
+    bool ok = start(kHeapLimit);
+    ok = run_until([&] { return !entries_.empty(); }, 100) && ok;
+    dram_->clear_errors();
+    bool clear_logged = expect_entry(6, kSmtBase + 64, 0, kClassClear | kDecErr);
+    std::printf("  SMT clear write: logged as specified %d\n", clear_logged);
+
+    // Block read answers DECERR on its runs in the heap
+    issue_write(20, sized_block(local, 4));
+    ok = drain() && ok;
+    entries_.clear();
+    DramErrorRule heap_rule;
+    heap_rule.base = kHeapBase;
+    heap_rule.bytes = kHeapLimit - kHeapBase;
+    heap_rule.writes = false;
+    heap_rule.resp = kDecErr;
+    dram_->add_error(heap_rule);
+    issue_read(20);
+    ok = drain() && ok;
+    unsigned block_read = failed_reads();
+    dram_->clear_errors();
+    ok = run_until([&] { return !entries_.empty(); }, 100) && ok;
+    for (int i = 0; i < 100; ++i) step();
+    bool read_logged = expect_entry(5, kHeapBase, kHeapLimit, kDecErr);
+    std::printf("  block read: fill failed %u, logged as specified %d\n", block_read, read_logged);
+
+    // Block write answers SLVERR after the write-back was answered
+    entries_.clear();
+    heap_rule.writes = true;
+    heap_rule.reads = false;
+    heap_rule.resp = kSlvErr;
+    dram_->add_error(heap_rule);
+    issue_write(21, sized_block(local, 3));
+    ok = drain() && ok;
+    ok = run_until([&] { return !entries_.empty(); }, 5000) && ok;
+    dram_->clear_errors();
+    reference_.erase(21);
+    for (int i = 0; i < 100; ++i) step();
+    bool write_logged = expect_entry(6, kHeapBase, kHeapLimit, kSlvErr);
+    std::printf("  block write: logged as specified %d\n", write_logged);
+
+    // SMT line read fails for a fill and for a write-back of its blocks
+    entries_.clear();
+    const uint64_t line = kSmtBase + 8 * 800;
+    DramErrorRule line_rule;
+    line_rule.base = line;
+    line_rule.bytes = 32;
+    line_rule.writes = false;
+    dram_->add_error(line_rule);
+    issue_read(800);
+    issue_write(801, sized_block(local, 2));
+    ok = drain() && ok;
+    unsigned line_fill = failed_reads();
+    ok = run_until([&] { return entries_.size() >= 2; }, 100) && ok;
+    dram_->clear_errors();
+    reference_.erase(801);
+    for (int i = 0; i < 100; ++i) step();
+    bool line_read_logged = expect_entry(5, line, 0, kClassLine | kSlvErr);
+    bool line_wb_logged = expect_entry(6, line, 0, kClassLine | kSlvErr);
+    std::printf("  SMT line read: fill failed %u, fill logged %d, write-back logged %d\n", line_fill, line_read_logged,
+                line_wb_logged);
+
+    // Damaged clean line: kind 11 at the line address
+    entries_.clear();
+    issue_write(48, sized_block(local, 3));
+    ok = drain() && ok && flush();
+    issue_read(48);
+    ok = drain() && ok && check_reads() == 0;
+    unsigned set = (48 / 4) % 32;
+    for (unsigned way = 0; way < 4; ++way) damage_line(set, way);
+    issue_read(48);
+    ok = drain() && ok && check_reads() == 0;
+    for (int i = 0; i < 100; ++i) step();
+    bool damaged_logged = expect_entry(11, kSmtBase + 8 * 48, 0, 0);
+    std::printf("  damaged clean line: logged as specified %d\n", damaged_logged);
+
+    result("error_log_entries", ok && clear_logged && block_read == 1 && read_logged && write_logged &&
+                                    line_fill == 1 && line_read_logged && line_wb_logged && damaged_logged);
   }
 
   void case_heap_waits() {
@@ -1514,6 +1651,7 @@ class Test {
   Random random_;
   std::map<uint64_t, Block> reference_;
   std::vector<unsigned> errkinds_;
+  std::vector<LogEntry> entries_;
   uint64_t exhaustion_ = 0;
   bool flush_seen_ = false;
   unsigned passed_ = 0;
@@ -1534,6 +1672,7 @@ int main(int argc, char** argv) {
   if (only && *only && std::string(only) != "functional") {
     std::string name = only;
     if (name == "errors") test.case_errors();
+    if (name == "log") test.case_log_entries();
     if (name == "line") test.case_line_after_data();
     if (name == "heap") test.case_heap_waits();
     if (name == "exhaustion") test.case_exhaustion();
@@ -1579,6 +1718,7 @@ int main(int argc, char** argv) {
   test.case_exhaustion();
   test.case_line_after_data();
   test.case_errors();
+  test.case_log_entries();
   test.case_heap_waits();
   test.case_damaged_entry();
   test.case_one_fetch_per_line();
