@@ -208,10 +208,13 @@ except the last four, and ``make <target>`` runs one.
        a start, commit and eviction that finish under a pause, a masked
        write that leaves a damaged word in place (SLVERR, one kind 1 entry
        with the block address and segment pointer, one
-       ``UNCORRECTABLE_ERRORS`` step), and a compressed hit with a damaged
+       ``UNCORRECTABLE_ERRORS`` step), a compressed hit with a damaged
        segment right behind a clean one, of which only the damaged one is
-       flagged on every beat and dropped
-     - 151 passed, 0 failed
+       flagged on every beat and dropped, lookups to two sets of one bank in
+       consecutive cycles, a walk sent round again because another set of
+       its bank holds the walker, and 64 fills into full chains of four sets
+       at no more than four cycles each
+     - 159 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard

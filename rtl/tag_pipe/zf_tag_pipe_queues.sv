@@ -111,7 +111,7 @@ module zf_tag_pipe_queues
     output logic queues_empty
 );
 
-  localparam int unsigned CREDITS = 8;
+  localparam int unsigned CREDITS = 10;
   localparam int unsigned SPACE_W = $clog2(2 * OUT_DEPTH + 1);
 
   // Pointer stage, fed by the write stage when its pointers were read early
@@ -152,11 +152,14 @@ module zf_tag_pipe_queues
   zf_tp_ctx_t                         s4_ctx;
   zf_tp_op_t                          s4_drop_op;
   logic                               s4_slot_free;
+  logic                               t_open;
+  zf_mshr_open_t                      t_open_data;
+  zf_tp_ctx_t                         t_ctx;
 
   // Queues
-  logic          [               1:0] open_push;
-  zf_mshr_open_t [               1:0] open_push_data;
-  zf_tp_ctx_t    [               1:0] ctx_push_data;
+  logic          [               2:0] open_push;
+  zf_mshr_open_t [               2:0] open_push_data;
+  zf_tp_ctx_t    [               2:0] ctx_push_data;
   logic          [       SPACE_W-1:0] open_space;
   logic                               ctx_valid;
   zf_tp_ctx_t                         ctx_head;
@@ -196,6 +199,10 @@ module zf_tag_pipe_queues
   zf_complete_t                       w_complete_data_q;
   logic                               s4_complete_q;
   zf_complete_t                       s4_complete_data_q;
+  logic                               w_replay_q;
+  zf_tp_op_t                          w_replay_op_q;
+  logic                               w_err_q;
+  zf_err_event_t                      w_err_data_q;
 
   // Every queue keeps room for all operations that can still push, the registered completion
   // included
@@ -204,9 +211,9 @@ module zf_tag_pipe_queues
       repl_space >= SPACE_W'(CREDITS) &&
       install_space >= SPACE_W'(CREDITS) && start_space >= SPACE_W'(CREDITS) &&
       commit_space >= SPACE_W'(CREDITS) && node_free_space >= SPACE_W'(CREDITS) &&
-      free_space >= SPACE_W'(CREDITS) && err_space >= SPACE_W'(CREDITS) &&
-      replay_space >= SPACE_W'(CREDITS) && open_space >= SPACE_W'(CREDITS) &&
-      job_space >= SPACE_W'(CREDITS);
+      free_space >= SPACE_W'(CREDITS) && err_space >= SPACE_W'(CREDITS) + SPACE_W'(w_err_q) &&
+      replay_space >= SPACE_W'(CREDITS) + SPACE_W'(w_replay_q) &&
+      open_space >= SPACE_W'(CREDITS) && job_space >= SPACE_W'(CREDITS);
 
   // Pointer stage: hit jobs, victim pointers and pointer errors
 
@@ -333,13 +340,33 @@ module zf_tag_pipe_queues
       s4_open = 1'b1;
       s4_open_data.kind = (p_job.kind == JOB_GROWTH) ? OPEN_GROWTH : OPEN_STORE_BACK;
       s4_ctx.kind = (p_job.kind == JOB_GROWTH) ? CTX_GROWTH : CTX_STORE_BACK;
-    end else if (s4_park_q && s4_park_open_q) begin
+    end else if (s4_park_q && s4_park_open_q && s4_op_q.kind != OPK_EVICT) begin
       s4_open = 1'b1;
       s4_open_data.kind = OPEN_WRITE_BACK;
       s4_ctx.kind = CTX_SIDE;
       // A whole-slice step keeps the block, so its slot releases nothing
       if (p_op.whole) s4_open_data.req_kind = REQ_CLEAN;
     end
+  end
+
+  // An eviction carries the pointers read at its issue, so its write-back slot is asked for one
+  // cycle after its write stage
+  always_comb begin
+    t_open = t_park_q && t_park_open_q && t_op_q.kind == OPK_EVICT;
+    t_open_data = '0;
+    t_open_data.kind = OPEN_WRITE_BACK;
+    t_open_data.block = block_of(t_entry_q.tag, t_op_q.set);
+    t_open_data.req = t_op_q.req;
+    t_open_data.req_kind = t_op_q.req_kind;
+    t_open_data.sector = t_op_q.sector;
+    t_open_data.tag_id = t_id_q;
+    t_open_data.entry = t_entry_q;
+    t_open_data.ptrs = t_op_q.id_ptrs;
+    t_ctx = '0;
+    t_ctx.kind = CTX_SIDE;
+    t_ctx.tag_id = t_id_q;
+    t_ctx.bank = set_bank(t_op_q.set);
+    t_ctx.job.req = t_op_q.req;
   end
 
   always_comb begin
@@ -350,16 +377,19 @@ module zf_tag_pipe_queues
 
   // Opens and their answers, in order
 
+  // Opens from flops pass an empty queue in their own cycle, those of the write stage do not
   always_comb begin
-    open_push = {s4_open, s3_valid && w_open};
-    open_push_data = {s4_open_data, w_open_data};
-    ctx_push_data = {s4_ctx, w_ctx};
+    open_push = {s3_valid && w_open, s4_open, t_open};
+    open_push_data = {w_open_data, s4_open_data, t_open_data};
+    ctx_push_data = {w_ctx, s4_ctx, t_ctx};
   end
 
   zf_tag_pipe_fifo #(
-      .T     (zf_mshr_open_t),
-      .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .T           (zf_mshr_open_t),
+      .DEPTH       (2 * OUT_DEPTH),
+      .PUSHES      (3),
+      .BYPASS      (1'b1),
+      .BYPASS_PORTS(3'b011)
   ) u_open_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -375,7 +405,7 @@ module zf_tag_pipe_queues
   zf_tag_pipe_fifo #(
       .T     (zf_tp_ctx_t),
       .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(2)
+      .PUSHES(3)
   ) u_ctx_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -453,6 +483,22 @@ module zf_tag_pipe_queues
   always_ff @(posedge clk) begin
     if (s3_valid && w_complete) w_complete_data_q <= w_complete_data;
     if (s4_complete) s4_complete_data_q <= s4_complete_data;
+  end
+
+  // Register the replays and error events of the write stage as well, which need no early start
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) w_replay_q <= 1'b0;
+    else w_replay_q <= s3_valid && w_replay;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) w_err_q <= 1'b0;
+    else w_err_q <= s3_valid && w_err;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid && w_replay) w_replay_op_q <= w_replay_op;
+    if (s3_valid && w_err) w_err_data_q <= w_err_data;
   end
 
   always_comb begin
@@ -582,11 +628,11 @@ module zf_tag_pipe_queues
   );
 
   // Masked-write reports take only the room left over by the operations in flight
-  assign write_err_ready = err_space > SPACE_W'(CREDITS);
+  assign write_err_ready = err_space > SPACE_W'(CREDITS) + SPACE_W'(w_err_q);
 
   always_comb begin
-    err_push = {write_err_valid && write_err_ready, s4_drop, s3_valid && w_err};
-    err_push_data[0] = w_err_data;
+    err_push = {write_err_valid && write_err_ready, s4_drop, w_err_q};
+    err_push_data[0] = w_err_data_q;
     err_push_data[1] = '0;
     err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
     err_push_data[1].source = UNIT_TAG_PIPE;
@@ -612,12 +658,12 @@ module zf_tag_pipe_queues
   );
 
   always_comb begin
-    replay_push = {drop_valid && drop_ready, s4_drop, s3_valid && w_replay};
-    replay_push_data = {drop_op, s4_drop_op, w_replay_op};
+    replay_push = {drop_valid && drop_ready, s4_drop, w_replay_q};
+    replay_push_data = {drop_op, s4_drop_op, w_replay_op_q};
   end
 
   // Drops take only the room left over by the operations in flight
-  assign drop_ready = replay_space > SPACE_W'(CREDITS);
+  assign drop_ready = replay_space > SPACE_W'(CREDITS) + SPACE_W'(w_replay_q);
 
   zf_tag_pipe_fifo #(
       .T     (zf_tp_op_t),
@@ -685,6 +731,6 @@ module zf_tag_pipe_queues
       commit_space == SPACE_W'(2 * OUT_DEPTH) && node_free_space == SPACE_W'(2 * OUT_DEPTH) &&
       free_space == SPACE_W'(2 * OUT_DEPTH) && err_space == SPACE_W'(2 * OUT_DEPTH) &&
       job_space == SPACE_W'(2 * OUT_DEPTH) && !t_hit_q && !t_park_q && !s4_hit_q && !s4_park_q &&
-      !w_complete_q && !s4_complete_q;
+      !w_complete_q && !s4_complete_q && !w_replay_q && !w_err_q;
 
 endmodule
