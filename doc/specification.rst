@@ -808,9 +808,13 @@ words are read while the operation is one of the two oldest in the queue, and
 a word is read again when another operation writes it meanwhile, so the
 operation itself takes one cycle. Once it is the next operation and its words
 are in, the refills of all pools are held. It waits for a refill in flight
-that reads the link ahead of its tag or behind it, or the state word of an
-entry that the removal shifts, and for every refill when one of its words is
-damaged.
+that reads the link to its tag from outside the IDs held behind the head, and
+for every refill when one of its words is damaged. A tag among the held IDs is
+removed while their refills are in flight. A refill lands behind the shifted
+IDs, and a state read of the removed tag is dropped. Replacements of the
+members of pool 0 in the order they came in, as misses into full sets without
+hits can send them, therefore take each head without waiting for the refills
+that the previous replacement started.
 
 The engine never drops an offer. It holds its list changes while its own offer
 queue is nearly full, so the offers wait instead. Only the recompression queue

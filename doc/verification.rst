@@ -90,16 +90,17 @@ except the last four, and ``make <target>`` runs one.
        with a damaged previous link, sent zero to five cycles behind a tick
        that moves the head, must wait for the refill that reads the link to
        its tag and cut the pool before the tag. Streams of ticks with a
-       replacement each, alone and with a reference each, must match the
-       model and take at most three and four cycles per tick, so a miss
-       every four cycles leaves the engine a cycle of margin without
-       references. Three streams of 6,000 operations of every kind back to
+       replacement each, alone, with a reference each and with the members
+       of pool 0 replaced in the order they came in (as misses into full
+       sets replace them), must match the model and take at most three,
+       four and three cycles per tick, so a miss every four cycles leaves
+       the engine a cycle of margin without references. Three streams of 6,000 operations of every kind back to
        back, with victim searches, must match the model. A stream of
        references must take under two cycles each
-     - 40 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+     - 42 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
-       replacement, 3.58 with a replacement and a reference, 1.08 cycles
-       per reference)
+       replacement, 2.51 with the replacements in order, 3.58 with a
+       replacement and a reference, 1.08 cycles per reference)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable

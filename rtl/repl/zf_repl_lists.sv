@@ -112,7 +112,6 @@ module zf_repl_lists
   logic                                      slow_conflict;
   zf_tag_id_t                                slow_last;
   logic                                      next_conflict;
-  logic                                      state_conflict;
   zf_tag_id_t                                slow_id;
 
   // Reference pipe: two waiting for their state read, then the read in flight
@@ -258,18 +257,17 @@ module zf_repl_lists
 
   // Hold the refills once the fetched operation is next, so no refill can
   // return a link that the operation rewrites. The operation waits for a
-  // refill in flight that reads the link ahead of its tag or behind it, or
-  // the state word of an entry that its removal shifts, and for every refill
-  // when a word is damaged. It takes its last word as it arrives.
+  // refill in flight that reads the link to its tag from outside the
+  // lookahead, and for every refill when a word is damaged. It takes its
+  // last word as it arrives. A removal from the lookahead goes ahead of the
+  // refills in flight, which land behind the shifted entries.
   assign slow_fetched = (slow_got_q[0] | slow_arrived[0]) == '1;
   assign slow_hold = fetch_turn && slow_fetched;
   assign slow_damaged = state_double || prev_used && prev_double || next_used && next_double;
   assign slow_last = last_known(list_q[link_pool].ahead, list_q[link_pool].filled);
-  assign next_conflict = list_q[link_pool].next_busy &&
-      (slow_found[link_pool] || link_prev.id == slow_last);
-  assign state_conflict = list_q[link_pool].state_busy && slow_found[link_pool] &&
-      slow_position[link_pool] <= list_q[link_pool].state_pos;
-  assign slow_conflict = slow_listed && (next_conflict || state_conflict);
+  assign next_conflict = list_q[link_pool].next_busy && !slow_found[link_pool] &&
+      link_prev.id == slow_last;
+  assign slow_conflict = slow_listed && next_conflict;
   assign slow_ready = fetch_turn && slow_fetched && (slow_damaged ? !refills_busy : !slow_conflict);
 
   // Judge only the words the operation uses. A tail's next link can be a word
@@ -350,6 +348,7 @@ module zf_repl_lists
   always_comb begin
     logic hit;
     logic hit_last;
+    zf_repl_ahead_t hit_position;
     logic at_head;
     logic at_tail;
     zf_pool_t pool;
@@ -360,6 +359,7 @@ module zf_repl_lists
     hit = 1'b0;
     keep = '0;
     hit_last = 1'b0;
+    hit_position = '0;
     at_head = 1'b0;
     at_tail = 1'b0;
     source = '0;
@@ -401,9 +401,11 @@ module zf_repl_lists
       at_tail = slow_at_tail;
       hit = 1'b0;
       for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_list[pool].filled && n_list[pool].ahead[position] == slow_id) begin
+        if (!hit && AHEAD_W'(position) < n_list[pool].filled &&
+            n_list[pool].ahead[position] == slow_id) begin
           hit = 1'b1;
           hit_last = AHEAD_W'(position + 1) == n_list[pool].filled;
+          hit_position = AHEAD_W'(position);
         end
         if (hit && position + 1 < AHEAD) begin
           n_list[pool].ahead[position] = n_list[pool].ahead[position+1];
@@ -412,6 +414,13 @@ module zf_repl_lists
         end
       end
       if (hit) n_list[pool].filled = n_list[pool].filled - 1'b1;
+      // Move the state read in flight with its entry, and drop it when it is
+      // the removed entry's. A position of three is never filled.
+      if (hit && n_list[pool].state_busy) begin
+        if (hit_position == n_list[pool].state_pos) n_list[pool].state_pos = '1;
+        else if (hit_position < n_list[pool].state_pos)
+          n_list[pool].state_pos = n_list[pool].state_pos - 1'b1;
+      end
       if (at_tail) n_list[pool].tail = link_prev.id;
       // Relink the neighbours. A head's previous link and a tail's next link
       // are never read, so they are left stale.
@@ -425,9 +434,10 @@ module zf_repl_lists
         prev_wr_data[0].id = link_prev.id;
       end
       n_list[pool].count = n_list[pool].count - 1'b1;
-      // Put the removed tag's successor behind the remaining lookahead. Refills read behind
-      // the last entry, so a pool whose only entry was removed could never refill.
-      if (hit_last && !at_tail) begin
+      // Put the removed tag's successor behind the remaining lookahead, unless the refill in
+      // flight reads it. Refills read behind the last entry, so a pool whose only entry was
+      // removed could never refill.
+      if (hit_last && !at_tail && !n_list[pool].next_busy) begin
         n_list[pool].ahead[n_list[pool].filled] = link_next;
         n_list[pool].referenced[n_list[pool].filled] = 1'b0;
         n_list[pool].known[n_list[pool].filled] = 1'b0;

@@ -833,14 +833,19 @@ int main(int argc, char** argv) {
   // Ticks and replacements back to back, as a miss stream with set-local
   // evictions sends them, first alone and then with a reference each, as hits
   // send them; the model follows the engine's order. A miss every four cycles
-  // must leave the engine one cycle of margin.
+  // must leave the engine one cycle of margin. The last stream replaces the
+  // members of pool 0 in the order they came in, as misses into full sets
+  // without hits can, so every replacement takes the head or the entry behind
+  // it while the refills of the lookahead are in flight.
   struct ReplaceStream {
     const char* name;
     bool references;
+    bool in_order;
     double limit;
   };
-  const ReplaceStream replace_streams[] = {{"stream_replace", false, 3.0},
-                                           {"stream_replace_refs", true, 4.0}};
+  const ReplaceStream replace_streams[] = {{"stream_replace", false, false, 3.0},
+                                           {"stream_replace_refs", true, false, 4.0},
+                                           {"stream_replace_in_order", false, true, 3.0}};
   for (const ReplaceStream& run : replace_streams) {
     constexpr unsigned kPairs = 1000;
     constexpr uint32_t kMembers = 2000;
@@ -853,7 +858,7 @@ int main(int argc, char** argv) {
     const std::string name = run.name;
     std::printf("repl: %s setup\n", run.name);
     for (uint32_t id = 0; id < kMembers && ok; ++id) ok = bench.insert(id);
-    for (uint32_t id = 0; id < kMembers && ok; id += 3) {
+    for (uint32_t id = 0; id < kMembers && ok && !run.in_order; id += 3) {
       model.set_referenced(id, true);
       ok = bench.send(kReference, id);
     }
@@ -862,7 +867,7 @@ int main(int argc, char** argv) {
     std::deque<std::pair<unsigned, uint32_t>> stream;
     for (unsigned i = 0; i < kPairs; ++i) {
       stream.push_back({kTick, 0});
-      stream.push_back({kReplace, uint32_t(rng() % kMembers)});
+      stream.push_back({kReplace, run.in_order ? i % kMembers : uint32_t(rng() % kMembers)});
       if (run.references) stream.push_back({kReference, uint32_t(rng() % kMembers)});
     }
     std::string stream_why;
