@@ -66,6 +66,8 @@ module zf_tag_pipe
   zf_seg_ptrs_t                            ptr_wdata;
   zf_seg_ptrs_t                            ptr_rdata;
   logic               [SEGS_PER_BLOCK-1:0] ptr_single;
+  logic                                    ptr_read_q;
+  logic               [  COUNT_STEP_W-1:0] ptr_corrected;
   logic               [SEGS_PER_BLOCK-1:0] ptr_double;
 
   // Link RAM banks and walkers
@@ -1041,7 +1043,16 @@ module zf_tag_pipe
   // ---------------------------------------------------------------------------
   // Status and counters
 
-  // Add the counts of taken opens and masked-write errors to those of the write stage
+  // Count pointers corrected by the read of the last cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) ptr_read_q <= 1'b0;
+    else ptr_read_q <= ptr_en && !ptr_we;
+  end
+
+  assign ptr_corrected = ptr_read_q ? COUNT_STEP_W'($countones(ptr_single)) : '0;
+
+  // Add the counts of taken opens, corrected pointers and masked-write errors to those of the
+  // write stage
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
@@ -1049,6 +1060,8 @@ module zf_tag_pipe
       for (int unsigned i = 0; i < NUM_COUNTERS; i++) begin
         count_q[i] <= (s3_valid_q ? w_count[i] : '0) + ctx_count[i];
       end
+      count_q[CNT_CORRECTED_ERRORS] <= (s3_valid_q ? w_count[CNT_CORRECTED_ERRORS] : '0)
+          + ctx_count[CNT_CORRECTED_ERRORS] + ptr_corrected;
       if (write_err_valid && write_err_ready) begin
         count_q[CNT_UNCORRECTABLE_ERRORS] <= (s3_valid_q ? w_count[CNT_UNCORRECTABLE_ERRORS] : '0)
             + ctx_count[CNT_UNCORRECTABLE_ERRORS] + COUNT_STEP_W'(1);
@@ -1068,6 +1081,6 @@ module zf_tag_pipe
 
   // Unused parts of the interfaces
   logic unused;
-  assign unused = ^{ptr_single, walker_walking, ctrl.cfg, ctrl.cmd.pause, ctrl.cmd.drain};
+  assign unused = ^{walker_walking, ctrl.cfg, ctrl.cmd.pause, ctrl.cmd.drain};
 
 endmodule
