@@ -37,10 +37,12 @@ Variant C (``test-top``):
   free or the address table is full, which sends the victim back to its
   pool.
 * ``c_chained_miss_bandwidth``: 30.85 bytes per cycle of fills into sets
-  with full chains against 32. Before the
-  replacement engine's rework the engine limited it, because it took one
-  replacement every four cycles beside a tick for every miss. The remaining
-  gap was not profiled again.
+  with full chains against 32. The replacement engine holds its ready low
+  in only 18 of 12,924 cycles. About one MSHR open in two is refused, so
+  all 32 MSHRs seem busy and each is held about 133 cycles against the 128
+  that 32 bytes per cycle allows (an estimate, MSHR lifetimes were not
+  measured). Every refused lookup is sent round again and ticks the pools
+  again, so the engine sees about two ticks per miss.
 * ``c_tick_backlog``: 31.74 bytes per cycle of fills against 32 with ticks
   queued. The tag pipeline is nearly saturated by lookups that are sent round
   again for want of an MSHR (about two lookups per fill), and each of them
@@ -48,7 +50,6 @@ Variant C (``test-top``):
 * ``c_single_errors``: a corrected single-bit error in a segment pointer is
   not counted in ``CORRECTED_ERRORS``. Corrected data words and tag entries
   are counted, and the read returns the right data.
-@@CCDE@@
 
 Variant U (``test-top``):
 
@@ -56,6 +57,9 @@ Variant U (``test-top``):
   256 SMT lines do not fit the 128-line metadata cache, so every line is
   read once from DRAM, and the SMT line reads take one downstream read beat
   in every 17. That bounds the block data to about 30.1 bytes per cycle.
+  The case measured 30.31 before the latest changes of the other units. The
+  memory-side store gives 29.53 on the same seed with or without its own
+  latest change, so the drop came with the other units and was not traced.
 * ``u_write_stream_bandwidth``: 8.07 bytes per cycle of write-backs
   against 32. The memory-side store holds its request ready low in about
   86 % of the cycles while a fill or write-back request waits, and the tag
@@ -67,7 +71,14 @@ Variant U (``test-top``):
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
 * ``u_single_errors``: as ``c_single_errors``.
-@@USTORE@@
+* ``u_downstream_errors``: a clean whose block write answers SLVERR completes
+  with no log entry and no ``IRQ_STATUS.DOWNSTREAM_ERROR``. The memory-side
+  store answers a write-back when it issues the write, so the clean completes
+  before the write response arrives, against the Interface specification
+  (Maintenance), which completes a clean only after every write-back has its
+  response. A failed fill in the same case is logged right.
+* ``u_compressed_data_error``: listed because it was not run on the last fix
+  of the kind 1 entry; ``c_compressed_data_error`` passes.
 
 Proofs (``make formal-slice``, outside ``make ci``):
 
@@ -213,6 +224,11 @@ Weaknesses
   already-compressed blocks are read at half rate per lane. The write merge
   queue (2 Kbit) stays in flops behind a clock gate, because its byte-strobe
   merge needs a masked write that the RAM wrapper lacks.
+* Memory-side store: heap exhaustion (kind 7) is logged with detail 0,
+  where the Interface specification gives the capacity needed. Stack spill
+  and refill entries take the address from the current spill and refill
+  registers when the response arrives, which is right only while one stack
+  transfer is in flight, and no case makes such an entry.
 * Memory-side store: one dirty victim metadata line is held at a time for
   write-back, and at most one line miss is open per metadata set. Both were
   built, measured and taken back, because each lowered
