@@ -47,9 +47,6 @@ Variant C (``test-top``):
   queued. The tag pipeline is nearly saturated by lookups that are sent round
   again for want of an MSHR (about two lookups per fill), and each of them
   ticks the pools again.
-* ``c_single_errors``: a corrected single-bit error in a segment pointer is
-  not counted in ``CORRECTED_ERRORS``. Corrected data words and tag entries
-  are counted, and the read returns the right data.
 
 Variant U (``test-top``):
 
@@ -70,15 +67,15 @@ Variant U (``test-top``):
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
-* ``u_single_errors``: as ``c_single_errors``.
+* ``u_single_errors``: listed because it failed before the tag pipeline
+  counted corrected segment pointers and was not run on that fix;
+  ``c_single_errors`` passes on it.
 * ``u_downstream_errors``: a clean whose block write answers SLVERR completes
   with no log entry and no ``IRQ_STATUS.DOWNSTREAM_ERROR``. The memory-side
   store answers a write-back when it issues the write, so the clean completes
   before the write response arrives, against the Interface specification
   (Maintenance), which completes a clean only after every write-back has its
   response. A failed fill in the same case is logged right.
-* ``u_compressed_data_error``: listed because it was not run on the last fix
-  of the kind 1 entry; ``c_compressed_data_error`` passes.
 
 Proofs (``make formal-slice``, outside ``make ci``):
 
@@ -92,9 +89,9 @@ Targets
 
 * DRAM traffic of variant U: 0.954 of variant C without compression
   against at most 0.7 (``make test-top``, ``c_dram_traffic`` and
-  ``u_dram_traffic``, 128 sets). Per upstream read, variant C moved 121.24
-  bytes and variant U 115.60, of which 84.84 were block data and 30.76 SMT
-  lines, on a run of the merged design. Two attempts were made: the SMT line
+  ``u_dram_traffic``, 128 sets, clean-clone CI run). Per upstream read,
+  variant C moved 121.0 bytes and variant U 115.5, of which 84.67 were block
+  data and 30.80 SMT lines. Two attempts were made: the SMT line
   prefetch and overlapped metadata misses, and then a study of the metadata
   cache on the transaction model's lookups. A layout of eight 32-bit entries
   per line would cut line reads by about 8 % (about 0.936), a cache of 1,024
@@ -121,7 +118,7 @@ Targets
 * Clock: the full-size slice misses 575 MHz at the slow corner (see Timing).
 * CI time: ``make ci`` on a clean clone took 1,355 s (23 minutes) and 7,752 CPU
   seconds on 8 cores, against the aim of ten minutes, with coverage and the
-  short proofs now part of it. Its longest chain is the variant U build with
+  short proofs now part of it. A second run, of the next merge, took 1,200 s. Its longest chain is the variant U build with
   coverage (516 s), then ``test-top`` (814 s), in which ``u_dram_traffic``
   takes 799 s. Two attempts were made before: running the checks in
   parallel, and scheduling every step, case and fault through one make

@@ -260,7 +260,8 @@ except the last five, and ``make <target>`` runs one.
    * - ``coverage-report``
      - Line and branch coverage of the RTL from the counts of the last
        ``test-top`` run, against 90 % of the slice (see Measuring coverage)
-     - 2 passed, 0 failed (98.0 % of lines, 96.9 % of branches)
+     - 2 passed, 0 failed (98.6 % of lines, 97.5 % of branches, clean-clone
+       CI run)
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
        the round trip over two reduced block spaces (depth 35). ``make ci``

@@ -47,11 +47,11 @@ known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | @@TOPCOUNT@@ |
+| Top level `zf_slice`, variants C and U | 121 of 131 top-level cases pass in `make ci` on a clean clone (59 of 62 in C, 62 of 69 in U) |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits; both miss 575 MHz |
-| Coverage | counted in the suite's own run in `make ci`: @@COV@@ |
+| Coverage | counted in the suite's own run in `make ci`: 98.6 % of lines and 97.5 % of branches of the RTL, against at least 90 % |
 | Slice invariant proofs | `make ci` runs the 10 that end within minutes, and all pass; `make formal-slice` adds four long ones, of which two are undecided |
 
 Everything not built, failing or not met is in the known-issues list
@@ -78,14 +78,14 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Tag pipeline, fills into full chains | 2.20 cycles per fill | 4 | `make test-tag_pipe` (`full_chain_fill_rate`) |
 | Raw read hit, AR handshake to first R beat | 10 cycles without a chain, 11 to 18 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
 | Compressed read hit | 15 cycles | 18 (12 + 6) | `make test-top` (`c_read_hit_latency`, variant C) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | @@CMB@@ (C), @@UMB@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
-| Miss bandwidth, as above, DRAM 200 cycles | @@CMB2@@ (C), @@UMB2@@ (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
-| Miss bandwidth into sets with full chains | @@CCH@@ (C), @@UCH@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
-| Fill bandwidth with ticks queued | @@CTB@@ (C), @@UTB@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
-| Write-back bandwidth at the top level | @@CWB@@ (C), @@UWS@@ (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 29.53 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, as above, DRAM 200 cycles | 18.02 (C), 14.36 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
+| Miss bandwidth into sets with full chains | 30.85 (C), 20.29 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
+| Fill bandwidth with ticks queued | 31.74 (C), 28.68 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Write-back bandwidth at the top level | 24.76 (C), 8.07 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
-| DRAM read bytes per upstream read | @@CDR@@ (C without compression), @@UDR@@ (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
-| DRAM traffic of variant U over variant C without compression | @@RATIO@@ | at most 0.7 | `make test-top` (`u_dram_traffic`) |
+| DRAM read bytes per upstream read | 121.0 (C without compression), 115.5 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM traffic of variant U over variant C without compression | 0.954 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (windows an eighth of the stated length) |
 | Worst slack at 575 MHz, slow corner, layout estimate | -664 ps (C) on the design with clock gates, before the tag pipeline's issue stage was rebuilt; not run on the design as it stands | 0 | `make synth SYNTH_VARIANTS=c` (full size) |
 
@@ -114,7 +114,7 @@ top-level suite and the planted faults. Each step, case and fault runs under
 a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
-`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. @@CITIME@@ Test cases
+`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last runs on a clean clone took 20 to 23 minutes on 8 cores (about 7,500 CPU seconds) against the aim of ten. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
 `make synth` synthesizes and times both variants at full size, `make
