@@ -67,9 +67,6 @@ Variant U (``test-top``):
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
-* ``u_single_errors``: listed because it failed before the tag pipeline
-  counted corrected segment pointers and was not run on that fix;
-  ``c_single_errors`` passes on it.
 * ``u_downstream_errors``: a clean whose block write answers SLVERR completes
   with no log entry and no ``IRQ_STATUS.DOWNSTREAM_ERROR``. The memory-side
   store answers a write-back when it issues the write, so the clean completes
@@ -118,7 +115,7 @@ Targets
 * Clock: the full-size slice misses 575 MHz at the slow corner (see Timing).
 * CI time: ``make ci`` on a clean clone took 1,355 s (23 minutes) and 7,752 CPU
   seconds on 8 cores, against the aim of ten minutes, with coverage and the
-  short proofs now part of it. A second run, of the next merge, took 1,200 s. Its longest chain is the variant U build with
+  short proofs now part of it. Two later runs, of the next merges, took 1,200 s and 1,109 s (7,787 CPU seconds). Its longest chain is the variant U build with
   coverage (516 s), then ``test-top`` (814 s), in which ``u_dram_traffic``
   takes 799 s. Two attempts were made before: running the checks in
   parallel, and scheduling every step, case and fault through one make

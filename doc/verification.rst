@@ -2104,8 +2104,9 @@ its limit. The aim of ten minutes on 8 cores was not reached.
      - 339
      - 231
 
-Earlier runs without coverage and proofs took 1,186 s and 1,425 s on a clean
-clone. A run on a machine shared with other work, at a load average of about
+Two later runs of the next merges took 1,200 s and 1,109 s (7,509 and
+7,787 CPU seconds), the last with 0 failed and 9 known failures. Earlier runs
+without coverage and proofs took 1,186 s and 1,425 s on a clean clone. A run on a machine shared with other work, at a load average of about
 20, took 2,934 s, and its disk ran full for some minutes, which failed four
 builds.
 

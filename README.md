@@ -47,7 +47,7 @@ known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 121 of 131 top-level cases pass in `make ci` on a clean clone (59 of 62 in C, 62 of 69 in U) |
+| Top level `zf_slice`, variants C and U | 122 of 131 top-level cases pass in `make ci` on a clean clone (59 of 62 in C, 63 of 69 in U) |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits; both miss 575 MHz |
@@ -114,7 +114,7 @@ top-level suite and the planted faults. Each step, case and fault runs under
 a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
-`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last runs on a clean clone took 20 to 23 minutes on 8 cores (about 7,500 CPU seconds) against the aim of ten. Test cases
+`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last three runs on a clean clone took 18 to 23 minutes on 8 cores (about 7,500 to 7,800 CPU seconds) against the aim of ten. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
 `make synth` synthesizes and times both variants at full size, `make
