@@ -53,7 +53,7 @@ help:
 	@echo "make test     unit and top-level tests: $(TEST_TARGETS)"
 	@echo "make elab     synthesis lint of every elaboration build"
 	@echo "make formal   formal proofs: $(FORMAL_TARGETS)"
-	@echo "make synth    full-size synthesis and timing of both variants"
+	@echo "make synth    full-size synthesis and timing of both variants, with hold"
 	@echo "make model    Murphi ordering models (outside CI)"
 	@echo "make mutants  run the planted faults of dv/mutants/table.tsv"
 	@echo "make coverage the top-level suite, then its line and branch coverage"
