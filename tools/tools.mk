@@ -93,6 +93,7 @@ synth:
 	    $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) 2>&1 | tee $$out/synth.log; \
 	done
 	@echo "synth: reports in $(SYNTH_BUILD)"
+	@$(MAKE) --no-print-directory synth-hold HOLD_VARIANTS="$(SYNTH_VARIANTS)"
 
 # Top-level C++ harness of variant C built by the simulator's Verilator
 # front end, with a few basic cases. The cases and their seeds are those of
