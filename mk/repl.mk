@@ -3,6 +3,7 @@
 REPL_BUILD := $(BUILD)/repl
 REPL_LINT_LIST := dv/unit/repl/zf_repl_lint.f
 REPL_TB_BIN := $(REPL_BUILD)/obj/Vzf_repl_lint_top
+REPL_JOBS ?= 2
 REPL_MODEL := dv/cpp/model/zf_pools.cpp
 REPL_MODEL_HDR := dv/cpp/model/zf_pools.h dv/cpp/model/zf_model_types.h
 
@@ -17,7 +18,7 @@ ELAB_BUILDS += rtl/repl.f:zf_repl
 $(REPL_TB_BIN): dv/unit/repl/repl_tb.cpp $(REPL_MODEL) $(REPL_MODEL_HDR) $(REPL_LINT_LIST) \
   rtl/repl.f $(shell cat $(REPL_LINT_LIST) rtl/repl.f rtl/common.f dv/macros.f 2>/dev/null | grep -E '\.s?v$$')
 	@mkdir -p $(REPL_BUILD)
-	$(VERILATOR) --cc --exe --build -j 4 --assert --public-flat-rw --x-initial unique -Wno-fatal -Wno-lint \
+	$(VERILATOR) --cc --exe --build -j $(REPL_JOBS) --assert --public-flat-rw --x-initial unique -Wno-fatal -Wno-lint \
 	  -Wno-style +define+ZF_NUM_SETS=128 -f $(REPL_LINT_LIST) --top-module zf_repl_lint_top \
 	  -Mdir $(REPL_BUILD)/obj -o Vzf_repl_lint_top \
 	  -CFLAGS "$(CXXFLAGS) -I$(CURDIR)/dv/cpp/model" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \

@@ -71,6 +71,11 @@ module zf_repl_lists
   localparam int unsigned WORD_STATE = 2;
   localparam int unsigned WORDS = 3;
 
+  // Outcomes of a cycle, without and with a slow operation
+  localparam int unsigned OUTCOME_PLAIN = 0;
+  localparam int unsigned OUTCOME_SLOW = 1;
+  localparam int unsigned OUTCOMES = 2;
+
   typedef zf_tag_id_t [AHEAD-1:0] ahead_ids_t;
 
   localparam int unsigned REF_WAIT = 2;
@@ -154,8 +159,9 @@ module zf_repl_lists
   // Lists after the read results, then after the changes
   zf_repl_list_t   [   POOLS-1:0]            a_list;
   zf_repl_list_t   [   POOLS-1:0]            n_list;
-  zf_repl_ahead_t  [   POOLS-1:0]            state_issue_pos;
+  zf_repl_list_t   [   POOLS-1:0]            b_list;
   zf_repl_change_t [ CHANGES-1:0]            work;
+  zf_repl_ahead_t  [   POOLS-1:0]            state_issue_pos;
 
   logic            [   POOLS-1:0]            pool_full;
   logic            [   POOLS-1:0]            cut;
@@ -330,207 +336,267 @@ module zf_repl_lists
   assign slow_apply  = slow_valid;
   assign slow_unlink = slow_apply && slow_listed && slow_cut == '0;
 
-  // Add the replace's append behind the removal
+  // Changes common to both outcomes: the refill grants
   always_comb begin
-    work = change;
-    if (slow_apply && slow_kind == SLOW_REPLACE) begin
-      work[CHANGES-1].valid = 1'b1;
-      work[CHANGES-1].unlink = 1'b0;
-      work[CHANGES-1].append = 1'b1;
-      work[CHANGES-1].source = '0;
-      work[CHANGES-1].dest = '0;
-      work[CHANGES-1].tag_id = slow_id;
-      work[CHANGES-1].referenced = 1'b0;
+    b_list = a_list;
+    for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+      b_list[pool_index].state_pos = state_rd_grant[pool_index] ? state_issue_pos[pool_index] :
+          list_q[pool_index].state_pos;
+      b_list[pool_index].next_busy = a_list[pool_index].next_busy | next_rd_grant[pool_index];
+      b_list[pool_index].state_busy = a_list[pool_index].state_busy | state_rd_grant[pool_index];
     end
   end
 
-  // Apply the slow operation and the changes in order
-  always_comb begin
-    logic hit;
-    logic hit_last;
-    zf_repl_ahead_t hit_position;
-    logic at_head;
-    logic at_tail;
-    zf_pool_t pool;
-    zf_pool_t dest;
-    zf_pool_t source;
-    zf_repl_ahead_t keep;
+  // Build the cycle's outcome with and without the slow operation, and pick
+  // one at the end. The sequencer never gives a change slot, a search step or
+  // a reference beside a slow operation, so the slow operation's late go
+  // only selects the result and never passes through the list edits.
+  for (genvar outcome = 0; outcome < OUTCOMES; outcome++) begin : g_outcome
+    zf_repl_list_t   [POOLS-1:0]              list;
+    zf_repl_change_t [CHANGES-1:0]            edits;
+    logic            [CHANGES-1:0]            next_valid;
+    zf_tag_id_t      [CHANGES-1:0]            next_id;
+    zf_tag_id_t      [CHANGES-1:0]            next_data;
+    logic            [CHANGES-1:0]            prev_valid;
+    zf_tag_id_t      [CHANGES-1:0]            prev_id;
+    zf_repl_prev_t   [CHANGES-1:0]            prev_data;
+    logic            [CHANGES-1:0]            state_valid;
+    zf_tag_id_t      [CHANGES-1:0]            state_id;
+    logic            [CHANGES-1:0][STATE_W-1:0] state_data;
+    logic                                     ref_write;
 
-    hit = 1'b0;
-    keep = '0;
-    hit_last = 1'b0;
-    hit_position = '0;
-    at_head = 1'b0;
-    at_tail = 1'b0;
-    source = '0;
-    dest = '0;
-    n_list = a_list;
-    next_wr_valid = '0;
-    next_wr_id = '0;
-    next_wr_data = '0;
-    prev_wr_valid = '0;
-    prev_wr_id = '0;
-    prev_wr_data = '0;
-    state_wr_valid = '0;
-    state_wr_id = '0;
-    state_wr_data = '0;
-    for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
-      n_list[pool_index].state_pos = state_rd_grant[pool_index] ? state_issue_pos[pool_index] :
-          list_q[pool_index].state_pos;
-      n_list[pool_index].next_busy = a_list[pool_index].next_busy | next_rd_grant[pool_index];
-      n_list[pool_index].state_busy = a_list[pool_index].state_busy | state_rd_grant[pool_index];
-    end
-
-    // Cut the pools before the slow operation's tag
-    for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
-      if (slow_apply && slow_cut[pool_index]) begin
-        keep = slow_found[pool_index] ? slow_position[pool_index] : n_list[pool_index].filled;
-        n_list[pool_index].count = POOL_COUNT_W'(keep);
-        n_list[pool_index].filled = keep;
-        n_list[pool_index].tail = keep != '0 ? last_known(n_list[pool_index].ahead, keep) : '0;
-        n_list[pool_index].generation = n_list[pool_index].generation + 1'b1;
+    // Take the changes, or the replace's append behind the removal
+    always_comb begin
+      edits = '0;
+      if (outcome == OUTCOME_PLAIN) begin
+        edits = change;
+      end else if (slow_kind == SLOW_REPLACE) begin
+        edits[CHANGES-1].valid = 1'b1;
+        edits[CHANGES-1].unlink = 1'b0;
+        edits[CHANGES-1].append = 1'b1;
+        edits[CHANGES-1].source = '0;
+        edits[CHANGES-1].dest = '0;
+        edits[CHANGES-1].tag_id = slow_id;
+        edits[CHANGES-1].referenced = 1'b0;
       end
     end
 
-    // Remove the slow operation's tag. A tag in no pool, such as a victim that
-    // the write stage dropped or a member lost behind a cut, keeps its stale
-    // links, so they are never followed.
-    pool = link_pool;
-    if (slow_unlink) begin
-      at_head = slow_at_head;
-      at_tail = slow_at_tail;
+    // Apply the slow operation or the changes in order
+    always_comb begin
+      logic hit;
+      logic hit_last;
+      zf_repl_ahead_t hit_position;
+      logic at_head;
+      logic at_tail;
+      zf_pool_t pool;
+      zf_pool_t dest;
+      zf_pool_t source;
+      zf_repl_ahead_t keep;
+
       hit = 1'b0;
-      for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (!hit && AHEAD_W'(position) < n_list[pool].filled &&
-            n_list[pool].ahead[position] == slow_id) begin
-          hit = 1'b1;
-          hit_last = AHEAD_W'(position + 1) == n_list[pool].filled;
-          hit_position = AHEAD_W'(position);
-        end
-        if (hit && position + 1 < AHEAD) begin
-          n_list[pool].ahead[position] = n_list[pool].ahead[position+1];
-          n_list[pool].referenced[position] = n_list[pool].referenced[position+1];
-          n_list[pool].known[position] = n_list[pool].known[position+1];
-        end
-      end
-      if (hit) n_list[pool].filled = n_list[pool].filled - 1'b1;
-      // Move the state read in flight with its entry, and drop it when it is
-      // the removed entry's. A position of three is never filled.
-      if (hit && n_list[pool].state_busy) begin
-        if (hit_position == n_list[pool].state_pos) n_list[pool].state_pos = '1;
-        else if (hit_position < n_list[pool].state_pos)
-          n_list[pool].state_pos = n_list[pool].state_pos - 1'b1;
-      end
-      if (at_tail) n_list[pool].tail = link_prev.id;
-      // Relink the neighbours. A head's previous link and a tail's next link
-      // are never read, so they are left stale.
-      if (!at_head && !at_tail) begin
-        next_wr_valid[0] = 1'b1;
-        next_wr_id[0] = link_prev.id;
-        next_wr_data[0] = link_next;
-        prev_wr_valid[0] = 1'b1;
-        prev_wr_id[0] = link_next;
-        prev_wr_data[0].generation = n_list[pool].generation;
-        prev_wr_data[0].id = link_prev.id;
-      end
-      n_list[pool].count = n_list[pool].count - 1'b1;
-      // Put the removed tag's successor behind the remaining lookahead, unless the refill in
-      // flight reads it. Refills read behind the last entry, so a pool whose only entry was
-      // removed could never refill.
-      if (hit_last && !at_tail && !n_list[pool].next_busy) begin
-        n_list[pool].ahead[n_list[pool].filled] = link_next;
-        n_list[pool].referenced[n_list[pool].filled] = 1'b0;
-        n_list[pool].known[n_list[pool].filled] = 1'b0;
-        n_list[pool].filled = n_list[pool].filled + 1'b1;
-      end
-    end
+      keep = '0;
+      hit_last = 1'b0;
+      hit_position = '0;
+      at_head = 1'b0;
+      at_tail = 1'b0;
+      source = '0;
+      dest = '0;
+      list = b_list;
+      next_valid = '0;
+      next_id = '0;
+      next_data = '0;
+      prev_valid = '0;
+      prev_id = '0;
+      prev_data = '0;
+      state_valid = '0;
+      state_id = '0;
+      state_data = '0;
+      ref_write = 1'b0;
 
-    // Mark a removed tag as in no pool
-    if (slow_apply && slow_kind == SLOW_REMOVE) begin
-      state_wr_valid[0] = 1'b1;
-      state_wr_id[0] = slow_id;
-      state_wr_data[0] = '0;
-    end
-
-    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
-      source = work[slot].source;
-      dest   = work[slot].dest;
-      // Unlink the head, which is known
-      if (work[slot].valid && work[slot].unlink) begin
-        for (int unsigned position = 0; position + 1 < AHEAD; position++) begin
-          n_list[source].ahead[position] = n_list[source].ahead[position+1];
-          n_list[source].referenced[position] = n_list[source].referenced[position+1];
-          n_list[source].known[position] = n_list[source].known[position+1];
+      if (outcome == OUTCOME_SLOW) begin
+        // Cut the pools before the slow operation's tag
+        for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+          if (slow_cut[pool_index]) begin
+            keep = slow_found[pool_index] ? slow_position[pool_index] : list[pool_index].filled;
+            list[pool_index].count = POOL_COUNT_W'(keep);
+            list[pool_index].filled = keep;
+            list[pool_index].tail = keep != '0 ? last_known(list[pool_index].ahead, keep) : '0;
+            list[pool_index].generation = list[pool_index].generation + 1'b1;
+          end
         end
-        n_list[source].filled = n_list[source].filled - 1'b1;
-        n_list[source].state_pos = n_list[source].state_pos - 1'b1;
-        n_list[source].count = n_list[source].count - 1'b1;
-        if (n_list[source].count == '0) n_list[source].tail = '0;
-        // Mark a picked victim as in no pool
-        if (!work[slot].append) begin
-          state_wr_valid[slot] = 1'b1;
-          state_wr_id[slot] = work[slot].tag_id;
-          state_wr_data[slot] = '0;
+
+        // Remove the slow operation's tag. A tag in no pool, such as a victim
+        // that the write stage dropped or a member lost behind a cut, keeps its
+        // stale links, so they are never followed.
+        pool = link_pool;
+        if (slow_listed && slow_cut == '0) begin
+          at_head = slow_at_head;
+          at_tail = slow_at_tail;
+          hit = 1'b0;
+          for (int unsigned position = 0; position < AHEAD; position++) begin
+            if (!hit && AHEAD_W'(position) < list[pool].filled &&
+                list[pool].ahead[position] == slow_id) begin
+              hit = 1'b1;
+              hit_last = AHEAD_W'(position + 1) == list[pool].filled;
+              hit_position = AHEAD_W'(position);
+            end
+            if (hit && position + 1 < AHEAD) begin
+              list[pool].ahead[position] = list[pool].ahead[position+1];
+              list[pool].referenced[position] = list[pool].referenced[position+1];
+              list[pool].known[position] = list[pool].known[position+1];
+            end
+          end
+          if (hit) list[pool].filled = list[pool].filled - 1'b1;
+          // Move the state read in flight with its entry, and drop it when it
+          // is the removed entry's. A position of three is never filled.
+          if (hit && list[pool].state_busy) begin
+            if (hit_position == list[pool].state_pos) list[pool].state_pos = '1;
+            else if (hit_position < list[pool].state_pos)
+              list[pool].state_pos = list[pool].state_pos - 1'b1;
+          end
+          if (at_tail) list[pool].tail = link_prev.id;
+          // Relink the neighbours. A head's previous link and a tail's next
+          // link are never read, so they are left stale.
+          if (!at_head && !at_tail) begin
+            next_valid[0] = 1'b1;
+            next_id[0] = link_prev.id;
+            next_data[0] = link_next;
+            prev_valid[0] = 1'b1;
+            prev_id[0] = link_next;
+            prev_data[0].generation = list[pool].generation;
+            prev_data[0].id = link_prev.id;
+          end
+          list[pool].count = list[pool].count - 1'b1;
+          // Put the removed tag's successor behind the remaining lookahead,
+          // unless the refill in flight reads it. Refills read behind the last
+          // entry, so a pool whose only entry was removed could never refill.
+          if (hit_last && !at_tail && !list[pool].next_busy) begin
+            list[pool].ahead[list[pool].filled] = link_next;
+            list[pool].referenced[list[pool].filled] = 1'b0;
+            list[pool].known[list[pool].filled] = 1'b0;
+            list[pool].filled = list[pool].filled + 1'b1;
+          end
+        end
+
+        // Mark a removed tag as in no pool
+        if (slow_kind == SLOW_REMOVE) begin
+          state_valid[0] = 1'b1;
+          state_id[0] = slow_id;
+          state_data[0] = '0;
         end
       end
-      // Append at the tail
-      if (work[slot].valid && work[slot].append) begin
-        if (n_list[dest].count != '0) begin
-          next_wr_valid[slot] = 1'b1;
-          next_wr_id[slot] = n_list[dest].tail;
-          next_wr_data[slot] = work[slot].tag_id;
-        end
-        // Write the previous link even into an empty pool, for its generation
-        prev_wr_valid[slot] = 1'b1;
-        prev_wr_id[slot] = work[slot].tag_id;
-        prev_wr_data[slot].generation = n_list[dest].generation;
-        prev_wr_data[slot].id = n_list[dest].tail;
-        state_wr_valid[slot] = 1'b1;
-        state_wr_id[slot] = work[slot].tag_id;
-        state_wr_data[slot] = {1'b1, dest, work[slot].referenced};
-        if (POOL_COUNT_W'(n_list[dest].filled) == n_list[dest].count &&
-            n_list[dest].count < POOL_COUNT_W'(AHEAD)) begin
-          n_list[dest].ahead[n_list[dest].filled] = work[slot].tag_id;
-          n_list[dest].referenced[n_list[dest].filled] = work[slot].referenced;
-          n_list[dest].known[n_list[dest].filled] = 1'b1;
-          n_list[dest].filled = n_list[dest].filled + 1'b1;
-        end
-        n_list[dest].tail  = work[slot].tag_id;
-        n_list[dest].count = n_list[dest].count + 1'b1;
-      end
-    end
 
-    // Set the referenced bit of a member whose state word has arrived, unless
-    // a later operation has written the word since the reference was taken.
-    // Later operations saw the bit in the lookahead already.
-    ref_write = ref_apply && !ref_flight_stale_q[1];
-    for (int unsigned slot = 0; slot < CHANGES; slot++) begin
-      if (state_wr_valid[slot] && state_wr_id[slot] == ref_apply_id) ref_write = 1'b0;
-    end
-    if (ref_write) begin
-      state_wr_valid[CHANGES-1] = 1'b1;
-      state_wr_id[CHANGES-1] = ref_apply_id;
-      state_wr_data[CHANGES-1] = {1'b1, ref_pool, 1'b1};
-      for (int unsigned position = 0; position < AHEAD; position++) begin
-        if (AHEAD_W'(position) < n_list[ref_pool].filled &&
-            n_list[ref_pool].ahead[position] == ref_apply_id) begin
-          n_list[ref_pool].referenced[position] = 1'b1;
-          n_list[ref_pool].known[position] = 1'b1;
+      for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+        source = edits[slot].source;
+        dest   = edits[slot].dest;
+        // Unlink the head, which is known
+        if (edits[slot].valid && edits[slot].unlink) begin
+          for (int unsigned position = 0; position + 1 < AHEAD; position++) begin
+            list[source].ahead[position] = list[source].ahead[position+1];
+            list[source].referenced[position] = list[source].referenced[position+1];
+            list[source].known[position] = list[source].known[position+1];
+          end
+          list[source].filled = list[source].filled - 1'b1;
+          list[source].state_pos = list[source].state_pos - 1'b1;
+          list[source].count = list[source].count - 1'b1;
+          if (list[source].count == '0) list[source].tail = '0;
+          // Mark a picked victim as in no pool
+          if (!edits[slot].append) begin
+            state_valid[slot] = 1'b1;
+            state_id[slot] = edits[slot].tag_id;
+            state_data[slot] = '0;
+          end
+        end
+        // Append at the tail
+        if (edits[slot].valid && edits[slot].append) begin
+          if (list[dest].count != '0) begin
+            next_valid[slot] = 1'b1;
+            next_id[slot] = list[dest].tail;
+            next_data[slot] = edits[slot].tag_id;
+          end
+          // Write the previous link even into an empty pool, for its generation
+          prev_valid[slot] = 1'b1;
+          prev_id[slot] = edits[slot].tag_id;
+          prev_data[slot].generation = list[dest].generation;
+          prev_data[slot].id = list[dest].tail;
+          state_valid[slot] = 1'b1;
+          state_id[slot] = edits[slot].tag_id;
+          state_data[slot] = {1'b1, dest, edits[slot].referenced};
+          if (POOL_COUNT_W'(list[dest].filled) == list[dest].count &&
+              list[dest].count < POOL_COUNT_W'(AHEAD)) begin
+            list[dest].ahead[list[dest].filled] = edits[slot].tag_id;
+            list[dest].referenced[list[dest].filled] = edits[slot].referenced;
+            list[dest].known[list[dest].filled] = 1'b1;
+            list[dest].filled = list[dest].filled + 1'b1;
+          end
+          list[dest].tail  = edits[slot].tag_id;
+          list[dest].count = list[dest].count + 1'b1;
         end
       end
-    end
 
-    // Set the bit of a lookahead entry at once when its reference is taken,
-    // so the operations behind the reference see it
-    if (ref_valid) begin
-      for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
-        for (int unsigned position = 0; position < AHEAD; position++) begin
-          if (AHEAD_W'(position) < n_list[pool_index].filled &&
-              n_list[pool_index].ahead[position] == ref_id) begin
-            n_list[pool_index].referenced[position] = 1'b1;
+      if (outcome == OUTCOME_PLAIN) begin
+        // Set the referenced bit of a member whose state word has arrived,
+        // unless a later operation has written the word since the reference
+        // was taken. Later operations saw the bit in the lookahead already.
+        ref_write = ref_apply && !ref_flight_stale_q[1];
+        for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+          if (state_valid[slot] && state_id[slot] == ref_apply_id) ref_write = 1'b0;
+        end
+        if (ref_write) begin
+          state_valid[CHANGES-1] = 1'b1;
+          state_id[CHANGES-1] = ref_apply_id;
+          state_data[CHANGES-1] = {1'b1, ref_pool, 1'b1};
+          for (int unsigned position = 0; position < AHEAD; position++) begin
+            if (AHEAD_W'(position) < list[ref_pool].filled &&
+                list[ref_pool].ahead[position] == ref_apply_id) begin
+              list[ref_pool].referenced[position] = 1'b1;
+              list[ref_pool].known[position] = 1'b1;
+            end
+          end
+        end
+
+        // Set the bit of a lookahead entry at once when its reference is
+        // taken, so the operations behind the reference see it
+        if (ref_valid) begin
+          for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+            for (int unsigned position = 0; position < AHEAD; position++) begin
+              if (AHEAD_W'(position) < list[pool_index].filled &&
+                  list[pool_index].ahead[position] == ref_id) begin
+                list[pool_index].referenced[position] = 1'b1;
+              end
+            end
           end
         end
       end
+    end
+  end
+
+  // Take the slow operation's outcome when it goes
+  always_comb begin
+    if (slow_apply) begin
+      work           = g_outcome[OUTCOME_SLOW].edits;
+      n_list         = g_outcome[OUTCOME_SLOW].list;
+      next_wr_valid  = g_outcome[OUTCOME_SLOW].next_valid;
+      next_wr_id     = g_outcome[OUTCOME_SLOW].next_id;
+      next_wr_data   = g_outcome[OUTCOME_SLOW].next_data;
+      prev_wr_valid  = g_outcome[OUTCOME_SLOW].prev_valid;
+      prev_wr_id     = g_outcome[OUTCOME_SLOW].prev_id;
+      prev_wr_data   = g_outcome[OUTCOME_SLOW].prev_data;
+      state_wr_valid = g_outcome[OUTCOME_SLOW].state_valid;
+      state_wr_id    = g_outcome[OUTCOME_SLOW].state_id;
+      state_wr_data  = g_outcome[OUTCOME_SLOW].state_data;
+    end else begin
+      work           = g_outcome[OUTCOME_PLAIN].edits;
+      n_list         = g_outcome[OUTCOME_PLAIN].list;
+      next_wr_valid  = g_outcome[OUTCOME_PLAIN].next_valid;
+      next_wr_id     = g_outcome[OUTCOME_PLAIN].next_id;
+      next_wr_data   = g_outcome[OUTCOME_PLAIN].next_data;
+      prev_wr_valid  = g_outcome[OUTCOME_PLAIN].prev_valid;
+      prev_wr_id     = g_outcome[OUTCOME_PLAIN].prev_id;
+      prev_wr_data   = g_outcome[OUTCOME_PLAIN].prev_data;
+      state_wr_valid = g_outcome[OUTCOME_PLAIN].state_valid;
+      state_wr_id    = g_outcome[OUTCOME_PLAIN].state_id;
+      state_wr_data  = g_outcome[OUTCOME_PLAIN].state_data;
     end
   end
 

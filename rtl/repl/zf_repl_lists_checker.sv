@@ -9,8 +9,16 @@ module zf_repl_lists_checker
     input zf_repl_change_t [CHANGES-1:0] change,
     input zf_repl_head_t   [  POOLS-1:0] heads,
     input zf_repl_list_t   [  POOLS-1:0] lists,
-    input logic                          slow_apply
+    input logic                          slow_apply,
+    input logic                          ref_valid,
+    input logic                          ref_applying
 );
+
+  // Keep references off the slow operation's cycle, whose outcome leaves
+  // them out
+  no_reference_in_slow :
+  assert property (@(posedge clk) disable iff (!rst_n) slow_apply |-> !ref_valid && !ref_applying)
+  else $error("%m: reference taken or applied beside a slow operation");
 
   // Unlink only a known head, one per pool and cycle
   for (genvar slot = 0; slot < CHANGES; slot++) begin : g_slot
