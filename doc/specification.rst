@@ -903,7 +903,9 @@ nothing is queued and nothing is counted. Entries popped while
 The controller runs up to eight jobs at once (``RECOMP_JOBS``). A job takes
 the entry at the head of the queue and sends a start through the tag pipeline,
 with its job number in the slot field of the start, the commit and both
-answers. The start carries the tag ID and the tag bits of the offer. It is
+answers. Starts and commits wait for the pipeline in queues of two entries.
+An entry is loaded on the controller's own decision, so the pipeline's ready
+moves only the read side of these queues. The start carries the tag ID and the tag bits of the offer. It is
 skipped (``RECOMP_SKIPPED``) unless the entry is valid and holds the block
 with these tag bits, raw, not incompressible, not busy, not a pending victim
 and not under recompression by another job. Otherwise the pipeline records the
@@ -1432,9 +1434,12 @@ Background work.
      - Command, fill, rank, hold, output and skid registers
      - the stage takes a command, a segment or a beat
    * - Recompression controller
-     - Queue entries, segment buffer, answer registers, start registers, job
-       records with the read order, and result image
-     - the group takes an entry, an answer, a start, a job step or a result
+     - Queue entries, segment buffer, answer registers, start queue entries,
+       job records with the read order, and result image
+     - the group takes an entry, an answer, a start or a result. The job
+       records open for a start, a start answer, damaged data, and while the
+       result unit holds a result, so their gate does not wait for the grant
+       and write handshakes
    * - Recompression controller
      - Image write pointers and write position
      - the result waits for its grant or writes its image

@@ -12,10 +12,11 @@ CODEC_DV_SV := dv/formal/codec/zf_codec_roundtrip_harness.sv \
   dv/unit/codec/zf_codec_tb.sv
 CODEC_TB_BIN := $(CODEC_BUILD)/obj/Vzf_codec_tb
 CODEC_SEED ?= 1
+CODEC_JOBS ?= 2
 CODEC_SBY_JOBS ?= size roundtrip_head8 roundtrip_head4_fixed20
 
 # Bind the design's own checkers when their list exists
-CODEC_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+CODEC_VFLAGS := --cc --exe --build -j $(CODEC_JOBS) --assert --x-assign unique --x-initial unique \
   -Wno-fatal --top-module zf_codec_tb -Mdir $(CODEC_BUILD)/obj \
   -CFLAGS "$(CXXFLAGS) -I$(CURDIR)/$(CODEC_CPP_DIR)" \
   -f $(CODEC_RTL_F) $(if $(wildcard $(CODEC_CHECKERS_F)),-f $(CODEC_CHECKERS_F))

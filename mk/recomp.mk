@@ -5,7 +5,7 @@ RECOMP_TB_LIST := dv/unit/recomp/zf_recomp_tb.f
 RECOMP_LINT_LIST := dv/unit/recomp/zf_recomp_lint.f
 RECOMP_TB_BIN := $(RECOMP_BUILD)/obj/zf_recomp_tb
 RECOMP_SEED ?= 1
-RECOMP_JOBS ?= 4
+RECOMP_JOBS ?= 2
 RECOMP_VERILATOR_MAKE := CXX=$(CXX) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 # The unit has interface ports, so it is linted under a plain-port top

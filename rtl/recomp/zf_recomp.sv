@@ -32,6 +32,7 @@ module zf_recomp
   logic                                jobs_idle;
   logic                                feed_idle;
   logic                                result_idle;
+  logic                                result_active;
   logic                                read_valid;
   zf_recomp_slot_t                     read_job;
   zf_seg_ptrs_t                        read_ptrs;
@@ -103,6 +104,8 @@ module zf_recomp
       .level      (queue_level)
   );
 
+  assign result_active = !result_idle;
+
   zf_recomp_jobs u_jobs (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -133,6 +136,7 @@ module zf_recomp
       .result_cancel     (result_cancel),
       .write_done        (write_done),
       .write_job         (write_done_job),
+      .result_active     (result_active),
       .started           (started),
       .skipped           (skipped),
       .committed         (committed),

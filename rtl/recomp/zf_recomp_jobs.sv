@@ -4,7 +4,9 @@ module zf_recomp_jobs
   import zf_pkg::*;
 #(
     localparam int unsigned JOBS    = RECOMP_JOBS,
-    localparam int unsigned COUNT_W = $clog2(JOBS + 1)
+    localparam int unsigned COUNT_W = $clog2(JOBS + 1),
+    localparam int unsigned HANDS   = 2,
+    localparam int unsigned HAND_W  = $clog2(HANDS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,6 +49,9 @@ module zf_recomp_jobs
     input logic            write_done,
     input zf_recomp_slot_t write_job,
 
+    // Result unit holds or handles a result
+    input logic result_active,
+
     // Events
     output logic started,
     output logic skipped,
@@ -75,23 +80,24 @@ module zf_recomp_jobs
   zf_seg_ptr_t        [   JOBS-1:0]                  damaged_ptr_q;
   logic               [   JOBS-1:0][SEG_COUNT_W-1:0] writes_left_q;
 
-  // Start and commit registers, and their answers
+  // Start and commit queues of two entries, and their answers
   logic                                              start_answer_valid_q;
   zf_recomp_started_t                                start_answer_q;
   logic                                              commit_answer_valid_q;
   zf_recomp_done_t                                   commit_answer_q;
+  zf_recomp_slot_t    [ HANDS-1:0]                   start_job_q;
+  zf_tag_id_t         [ HANDS-1:0]                   start_tag_id_q;
+  zf_tag_t            [ HANDS-1:0]                   start_tag_q;
+  logic                                              start_write_q;
+  logic                                              start_read_q;
+  logic               [HAND_W-1:0]                   start_count_q;
   logic                                              start_valid_q;
-  zf_recomp_slot_t                                   start_job_q;
-  zf_tag_t                                           start_tag_q;
-  logic                                              start_spare_valid_q;
-  zf_recomp_slot_t                                   start_spare_job_q;
-  zf_tag_t                                           start_spare_tag_q;
-  logic                                              start_free;
+  zf_recomp_slot_t    [ HANDS-1:0]                   commit_job_q;
+  logic                                              commit_write_q;
+  logic                                              commit_read_q;
+  logic               [HAND_W-1:0]                   commit_count_q;
   logic                                              commit_valid_q;
-  zf_recomp_slot_t                                   commit_job_q;
-  logic                                              commit_spare_valid_q;
-  zf_recomp_slot_t                                   commit_spare_job_q;
-  logic                                              commit_free;
+  zf_recomp_slot_t                                   commit_job;
 
   // Gated clocks of the datapath registers
   logic                                              answer_clk;
@@ -168,85 +174,84 @@ module zf_recomp_jobs
     end
   end
 
-  // Load a start from the queue head, or drop the entry while compression is off. A
-  // start loads while the spare register is empty, so the tag pipeline's ready steers
-  // only the two start registers and never reaches the job table.
+  // Load a start from the queue head, or drop the entry while compression is off. The
+  // start and commit queues load their entries on local decisions alone, so the tag
+  // pipeline's ready steers only their read pointers and counts.
   assign start_load = !queue_empty && !hold && comp_enable && free_jobs != '0 &&
-      !start_spare_valid_q;
+      start_count_q != HAND_W'(HANDS);
   assign discard = !queue_empty && !hold && !comp_enable;
   assign pop = start_load || discard;
-  assign start_free = !start_valid_q || start_fire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      start_write_q <= 1'b0;
+      start_read_q  <= 1'b0;
+      start_count_q <= '0;
       start_valid_q <= 1'b0;
-      start_spare_valid_q <= 1'b0;
-    end else if (start_free) begin
-      start_valid_q <= start_spare_valid_q || start_load;
-      start_spare_valid_q <= 1'b0;
-    end else if (start_load) begin
-      start_spare_valid_q <= 1'b1;
+    end else begin
+      logic [HAND_W-1:0] count;
+      count = start_count_q + HAND_W'(start_load) - HAND_W'(start_fire);
+      if (start_load) start_write_q <= !start_write_q;
+      if (start_fire) start_read_q <= !start_read_q;
+      start_count_q <= count;
+      start_valid_q <= count != '0;
     end
   end
 
-  // Move the spare forward, or take the new start where it fits
+  // Clock the start entries only as one loads
   zf_clock_gate u_start_gate (
       .clk_i        (clk),
-      .enable_i     (start_load || start_spare_valid_q),
+      .enable_i     (start_load),
       .test_enable_i(1'b0),
       .clk_o        (start_clk)
   );
 
   always_ff @(posedge start_clk) begin
-    if (start_free && start_spare_valid_q) begin
-      start_job_q <= start_spare_job_q;
-      start_tag_q <= start_spare_tag_q;
-    end else if (start_free && start_load) begin
-      start_job_q <= free_pick;
-      start_tag_q <= queue_tag;
-    end
-    if (!start_free && start_load) begin
-      start_spare_job_q <= free_pick;
-      start_spare_tag_q <= queue_tag;
+    if (start_load) begin
+      start_job_q[start_write_q]    <= free_pick;
+      start_tag_id_q[start_write_q] <= queue_tag_id;
+      start_tag_q[start_write_q]    <= queue_tag;
     end
   end
 
   assign recomp.start_valid = start_valid_q;
-  assign recomp.start.slot = start_job_q;
-  assign recomp.start.tag_id = tag_id_q[start_job_q];
-  assign recomp.start.tag = start_tag_q;
+  assign recomp.start.slot = start_job_q[start_read_q];
+  assign recomp.start.tag_id = start_tag_id_q[start_read_q];
+  assign recomp.start.tag = start_tag_q[start_read_q];
 
-  // Load the commit of a job whose writes have all been answered, through a spare
-  // register as for the starts
-  assign commit_load = ready_jobs != '0 && !commit_spare_valid_q;
-  assign commit_free = !commit_valid_q || commit_fire;
+  // Load the commit of a job whose writes have all been answered, through a queue as
+  // for the starts
+  assign commit_load = ready_jobs != '0 && commit_count_q != HAND_W'(HANDS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      commit_write_q <= 1'b0;
+      commit_read_q  <= 1'b0;
+      commit_count_q <= '0;
       commit_valid_q <= 1'b0;
-      commit_spare_valid_q <= 1'b0;
-    end else if (commit_free) begin
-      commit_valid_q <= commit_spare_valid_q || commit_load;
-      commit_spare_valid_q <= 1'b0;
-    end else if (commit_load) begin
-      commit_spare_valid_q <= 1'b1;
+    end else begin
+      logic [HAND_W-1:0] count;
+      count = commit_count_q + HAND_W'(commit_load) - HAND_W'(commit_fire);
+      if (commit_load) commit_write_q <= !commit_write_q;
+      if (commit_fire) commit_read_q <= !commit_read_q;
+      commit_count_q <= count;
+      commit_valid_q <= count != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_free && commit_spare_valid_q) commit_job_q <= commit_spare_job_q;
-    else if (commit_free && commit_load) commit_job_q <= ready_pick;
-    if (!commit_free && commit_load) commit_spare_job_q <= ready_pick;
+    if (commit_load) commit_job_q[commit_write_q] <= ready_pick;
   end
 
+  assign commit_job = commit_job_q[commit_read_q];
   assign recomp.commit_valid = commit_valid_q;
-  assign recomp.commit.slot = commit_job_q;
-  assign recomp.commit.tag_id = tag_id_q[commit_job_q];
-  assign recomp.commit.tag = block_tag(block_q[commit_job_q]);
-  assign recomp.commit.cancel = cancel_q[commit_job_q];
-  assign recomp.commit.size = size_q[commit_job_q];
-  assign recomp.commit.ptrs = new_ptrs_q[commit_job_q];
-  assign recomp.commit.old_ptrs = old_ptrs_q[commit_job_q];
+  assign recomp.commit.slot = commit_job;
+  assign recomp.commit.tag_id = tag_id_q[commit_job];
+  assign recomp.commit.tag = block_tag(block_q[commit_job]);
+  assign recomp.commit.cancel = cancel_q[commit_job];
+  assign recomp.commit.size = size_q[commit_job];
+  assign recomp.commit.ptrs = new_ptrs_q[commit_job];
+  assign recomp.commit.old_ptrs = old_ptrs_q[commit_job];
 
   // Step every job
   always_ff @(posedge clk) begin
@@ -276,10 +281,12 @@ module zf_recomp_jobs
     end
   end
 
-  // Record the job as it advances, through a gate that opens only for a step that loads
+  // Record the job as it advances. The gate opens from registered state, for a start
+  // answer and while the result unit works, and not from the late grant and write
+  // handshakes behind the result's loads.
   zf_clock_gate u_record_gate (
       .clk_i        (clk),
-      .enable_i     (start_load || start_accepted || damage_valid || result_grant || result_close),
+      .enable_i     (start_load || start_answer_valid_q || damage_valid || result_active),
       .test_enable_i(1'b0),
       .clk_o        (record_clk)
   );
