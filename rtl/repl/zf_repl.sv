@@ -81,6 +81,7 @@ module zf_repl
 
   // Sequencer, search and pending table
   zf_tag_id_t                                      lookup_id;
+  zf_tag_id_t                                      lookup_next_id;
   logic                                            pending_hit;
   zf_pool_t                                        pending_pool;
   logic                                            pending_release;
@@ -153,6 +154,7 @@ module zf_repl
       .ref_space      (ref_space),
       .ref_applying   (ref_applying),
       .lookup_id      (lookup_id),
+      .lookup_next_id (lookup_next_id),
       .pending_hit    (pending_hit),
       .pending_pool   (pending_pool),
       .pending_release(pending_release),
@@ -206,7 +208,7 @@ module zf_repl
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (clear),
-      .lookup_id   (lookup_id),
+      .lookup_next_id(lookup_next_id),
       .hit         (pending_hit),
       .hit_pool    (pending_pool),
       .release_hit (pending_release),

@@ -14,10 +14,14 @@ module zf_repl_checker
     input zf_tag_id_t                                     victim_id,
     input zf_pending_idx_t                                victim_index,
     input zf_pending_t                                    pending,
+    input zf_tag_id_t                                     lookup_id,
+    input logic                                           lookup_hit,
     input logic                                           op_valid,
     input logic                                           op_ready,
     input zf_repl_op_e                                    op_kind,
     input logic            [       7:0]                   trailing,
+    input logic            [       7:0]                   front_ticks,
+    input logic                                           front_waiting,
     input logic            [ POOLS-1:0][POOL_COUNT_W-1:0] pool_count,
     input logic            [OWED_W-1:0]                   corrected_owed,
     input logic            [OWED_W-1:0]                   uncorrectable_owed
@@ -26,6 +30,24 @@ module zf_repl_checker
   localparam int unsigned TOTAL_W = POOL_COUNT_W + 2;
 
   logic [TOTAL_W-1:0] members;
+  logic               lookup_found;
+
+  // Keep the pending table's early compare equal to a compare of this cycle
+  always_comb begin
+    lookup_found = 1'b0;
+    for (int unsigned index = 0; index < PENDING_VICTIMS; index++) begin
+      if (pending.valid[index] && pending.tag_id[index] == lookup_id) lookup_found = 1'b1;
+    end
+  end
+
+  lookup_hit_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_hit == lookup_found)
+  else $error("%m: pending-table hit differs from a compare of the front operation's tag");
+
+  // Keep the flag of waiting ticks equal to their count
+  front_waiting_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) front_waiting == (front_ticks != '0))
+  else $error("%m: waiting-tick flag differs from the count ahead of the front operation");
 
   // Answer only a waiting request
   reclaim_ready_valid :

@@ -6,8 +6,8 @@ module zf_repl_pending
     input  logic        clk,
     input  logic        rst_n,
     input  logic        clear,
-    // Lookup and release of the waiting operation's tag
-    input  zf_tag_id_t  lookup_id,
+    // Lookup and release of the waiting operation's tag, named a cycle ahead
+    input  zf_tag_id_t  lookup_next_id,
     output logic        hit,
     output zf_pool_t    hit_pool,
     input  logic        release_hit,
@@ -26,6 +26,8 @@ module zf_repl_pending
 );
 
   logic       [PENDING_VICTIMS-1:0] valid_q;
+  logic       [PENDING_VICTIMS-1:0] match_q;
+  logic       [PENDING_VICTIMS-1:0] match_next;
   zf_tag_id_t [PENDING_VICTIMS-1:0] id_q;
   zf_pool_t   [PENDING_VICTIMS-1:0] pool_q;
   localparam int unsigned HELD = 2;
@@ -52,7 +54,7 @@ module zf_repl_pending
     free = 1'b0;
     free_index = '0;
     for (int unsigned index = 0; index < PENDING_VICTIMS; index++) begin
-      if (valid_q[index] && id_q[index] == lookup_id) begin
+      if (valid_q[index] && match_q[index]) begin
         hit = 1'b1;
         hit_index = zf_pending_idx_t'(index);
       end
@@ -66,6 +68,20 @@ module zf_repl_pending
   end
 
   assign hit_pool = pool_q[hit_index];
+
+  // Compare the next front operation's tag with the entries as they will
+  // stand, a pick included, because the compare would lead the sequencer's
+  // decisions
+  always_comb begin
+    for (int unsigned index = 0; index < PENDING_VICTIMS; index++) begin
+      if (pick && free_index == zf_pending_idx_t'(index)) match_next[index] = pick_id == lookup_next_id;
+      else match_next[index] = id_q[index] == lookup_next_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    match_q <= match_next;
+  end
   // Leave room for the pick whose tag bits are being read
   assign space = free && HELD_W'(load_q) + held_count_q < HELD_W'(HELD);
   assign victim_fire = held_count_q != '0 && victim_ready;

@@ -35,6 +35,7 @@ module zf_repl_seq
     input  logic                          ref_applying,
     // Pending table lookup of the waiting operation
     output zf_tag_id_t                    lookup_id,
+    output zf_tag_id_t                    lookup_next_id,
     input  logic                          pending_hit,
     input  zf_pool_t                      pending_pool,
     output logic                          pending_release,
@@ -73,6 +74,7 @@ module zf_repl_seq
   logic          [     QUEUE_W-1:0] fill_q;
   logic          [   BACKLOG_W-1:0] trailing_q;
   logic          [   BACKLOG_W-1:0] front_ticks;
+  logic                             front_waiting_q;
   logic                             ticks_waiting;
   logic          [      OWED_W-1:0] ticks_total;
 
@@ -80,6 +82,7 @@ module zf_repl_seq
   logic                             request_seen_q;
   logic          [      OWED_W-1:0] owed_q;
   logic          [      OWED_W-1:0] owed;
+  logic                             owed_none;
 
   // Tick in progress
   logic                             tick_active_q;
@@ -119,7 +122,13 @@ module zf_repl_seq
     end
   end
 
-  assign ticks_waiting = ticks_total != '0;
+  // Test the counts for zero one by one rather than their sum, which is late
+  always_comb begin
+    ticks_waiting = trailing_q != '0;
+    for (int unsigned entry = 0; entry < QUEUE; entry++) begin
+      if (QUEUE_W'(entry) < fill_q && queue_q[entry].ticks != '0) ticks_waiting = 1'b1;
+    end
+  end
 
   // Take ticks into the counter and other operations into the queue
   assign accept_tick = enable && op_valid && op.kind == REPL_TICK && trailing_q != '1;
@@ -135,14 +144,17 @@ module zf_repl_seq
 
   // Start a search only after the ticks that waited when it was asked for
   assign owed = request_seen_q ? owed_q : ticks_total;
+  assign owed_none = request_seen_q ? owed_q == '0 : !ticks_waiting;
   assign search_start = run && search_request && !search_active && !tick_active_q &&
-      owed == '0 && !pause;
+      owed_none && !pause;
   // Take the first head step in the start cycle
   assign search_run = search_start || (run && search_active);
 
-  // Move the heads of the tick in pool order, two per cycle
+  // Move the heads of the tick in pool order, two per cycle. Whether ticks wait ahead of
+  // the front operation is kept in a flag, because the counts' compare would lead the
+  // tick's changes.
   assign start_tick = run && !search_active && !search_start && !tick_active_q &&
-      front_ticks != '0 && !pause;
+      front_waiting_q && !pause;
 
   always_comb begin
     logic blocked;
@@ -277,6 +289,14 @@ module zf_repl_seq
   assign front_pop = pop;
   assign lookup_id = front_id;
 
+  // Name the next cycle's front operation, so the pending table can compare
+  // its tag a cycle early
+  always_comb begin
+    lookup_next_id = front_id;
+    if (pop) lookup_next_id = queue_q[1].op.tag_id;
+    if (accept_op && (pop ? fill_q == QUEUE_W'(1) : fill_q == '0)) lookup_next_id = op.tag_id;
+  end
+
   // Store the tag bits once the insert or replace is carried out
   assign tag_write_valid = pop && (front_kind == REPL_INSERT || front_kind == REPL_REPLACE);
   assign tag_write_id = front_id;
@@ -287,6 +307,7 @@ module zf_repl_seq
     if (!rst_n || clear) begin
       fill_q <= '0;
       trailing_q <= '0;
+      front_waiting_q <= 1'b0;
       tick_active_q <= 1'b0;
       remaining_q <= '0;
       request_seen_q <= 1'b0;
@@ -294,15 +315,19 @@ module zf_repl_seq
     end else begin
       logic [  QUEUE_W-1:0] fill;
       logic [BACKLOG_W-1:0] trailing;
+      logic [BACKLOG_W-1:0] front;
       fill = fill_q;
       trailing = trailing_q + BACKLOG_W'(accept_tick);
       if (start_tick && fill_q == '0) trailing = trailing - 1'b1;
+      front = queue_q[0].ticks - BACKLOG_W'(start_tick && fill_q != '0);
       if (start_tick && fill_q != '0) queue_q[0].ticks <= queue_q[0].ticks - 1'b1;
       if (pop) begin
         for (int unsigned entry = 0; entry + 1 < QUEUE; entry++) queue_q[entry] <= queue_q[entry+1];
-        fill = fill - 1'b1;
+        fill  = fill - 1'b1;
+        front = queue_q[1].ticks;
       end
       if (accept_op) begin
+        if (fill == '0) front = trailing;
         queue_q[fill].ticks <= trailing;
         queue_q[fill].op <= op;
         fill = fill + 1'b1;
@@ -310,6 +335,9 @@ module zf_repl_seq
       end
       fill_q <= fill;
       trailing_q <= trailing;
+      // Note the ticks ahead of the next cycle's front operation, or the
+      // trailing ones with an empty queue
+      front_waiting_q <= (fill != '0 ? front : trailing) != '0;
       if (start_tick || tick_active_q) begin
         tick_active_q <= !tick_finish;
         remaining_q   <= remaining_next;
@@ -318,7 +346,7 @@ module zf_repl_seq
         request_seen_q <= 1'b0;
       end else if (request_seen_q || search_request) begin
         request_seen_q <= 1'b1;
-        owed_q <= owed - OWED_W'(start_tick && owed != '0);
+        owed_q <= owed - OWED_W'(start_tick && !owed_none);
       end
     end
   end
