@@ -85,17 +85,17 @@ module zf_recomp_jobs
   zf_recomp_started_t                                start_answer_q;
   logic                                              commit_answer_valid_q;
   zf_recomp_done_t                                   commit_answer_q;
-  zf_recomp_slot_t    [ HANDS-1:0]                   start_job_q;
-  zf_tag_id_t         [ HANDS-1:0]                   start_tag_id_q;
-  zf_tag_t            [ HANDS-1:0]                   start_tag_q;
+  zf_recomp_slot_t    [  HANDS-1:0]                  start_job_q;
+  zf_tag_id_t         [  HANDS-1:0]                  start_tag_id_q;
+  zf_tag_t            [  HANDS-1:0]                  start_tag_q;
   logic                                              start_write_q;
   logic                                              start_read_q;
-  logic               [HAND_W-1:0]                   start_count_q;
+  logic               [ HAND_W-1:0]                  start_count_q;
   logic                                              start_valid_q;
-  zf_recomp_slot_t    [ HANDS-1:0]                   commit_job_q;
+  zf_recomp_slot_t    [  HANDS-1:0]                  commit_job_q;
   logic                                              commit_write_q;
   logic                                              commit_read_q;
-  logic               [HAND_W-1:0]                   commit_count_q;
+  logic               [ HAND_W-1:0]                  commit_count_q;
   logic                                              commit_valid_q;
   zf_recomp_slot_t                                   commit_job;
 

@@ -205,23 +205,23 @@ module zf_repl
   assign repl.busy_live = search_active || reclaim.reclaim_valid;
 
   zf_repl_pending u_pending (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
       .lookup_next_id(lookup_next_id),
-      .hit         (pending_hit),
-      .hit_pool    (pending_pool),
-      .release_hit (pending_release),
-      .space       (pending_space),
-      .pick        (pick),
-      .pick_id     (pick_id),
-      .pick_pool   (pick_pool),
-      .pick_tag    (victim_tag),
-      .victim_valid(repl.victim_valid),
-      .victim_ready(repl.victim_ready),
-      .victim      (repl.victim),
-      .pending     (repl.pending),
-      .empty       (pending_empty)
+      .hit           (pending_hit),
+      .hit_pool      (pending_pool),
+      .release_hit   (pending_release),
+      .space         (pending_space),
+      .pick          (pick),
+      .pick_id       (pick_id),
+      .pick_pool     (pick_pool),
+      .pick_tag      (victim_tag),
+      .victim_valid  (repl.victim_valid),
+      .victim_ready  (repl.victim_ready),
+      .victim        (repl.victim),
+      .pending       (repl.pending),
+      .empty         (pending_empty)
   );
 
   zf_repl_lists u_lists (

@@ -352,18 +352,18 @@ module zf_repl_lists
   // a reference beside a slow operation, so the slow operation's late go
   // only selects the result and never passes through the list edits.
   for (genvar outcome = 0; outcome < OUTCOMES; outcome++) begin : g_outcome
-    zf_repl_list_t   [POOLS-1:0]              list;
-    zf_repl_change_t [CHANGES-1:0]            edits;
-    logic            [CHANGES-1:0]            next_valid;
-    zf_tag_id_t      [CHANGES-1:0]            next_id;
-    zf_tag_id_t      [CHANGES-1:0]            next_data;
-    logic            [CHANGES-1:0]            prev_valid;
-    zf_tag_id_t      [CHANGES-1:0]            prev_id;
-    zf_repl_prev_t   [CHANGES-1:0]            prev_data;
-    logic            [CHANGES-1:0]            state_valid;
-    zf_tag_id_t      [CHANGES-1:0]            state_id;
+    zf_repl_list_t   [  POOLS-1:0]              list;
+    zf_repl_change_t [CHANGES-1:0]              edits;
+    logic            [CHANGES-1:0]              next_valid;
+    zf_tag_id_t      [CHANGES-1:0]              next_id;
+    zf_tag_id_t      [CHANGES-1:0]              next_data;
+    logic            [CHANGES-1:0]              prev_valid;
+    zf_tag_id_t      [CHANGES-1:0]              prev_id;
+    zf_repl_prev_t   [CHANGES-1:0]              prev_data;
+    logic            [CHANGES-1:0]              state_valid;
+    zf_tag_id_t      [CHANGES-1:0]              state_id;
     logic            [CHANGES-1:0][STATE_W-1:0] state_data;
-    logic                                     ref_write;
+    logic                                       ref_write;
 
     // Take the changes, or the replace's append behind the removal
     always_comb begin

@@ -74,7 +74,8 @@ module zf_repl_pending
   // decisions
   always_comb begin
     for (int unsigned index = 0; index < PENDING_VICTIMS; index++) begin
-      if (pick && free_index == zf_pending_idx_t'(index)) match_next[index] = pick_id == lookup_next_id;
+      if (pick && free_index == zf_pending_idx_t'(index))
+        match_next[index] = pick_id == lookup_next_id;
       else match_next[index] = id_q[index] == lookup_next_id;
     end
   end
