@@ -25,6 +25,7 @@ bind zf_recomp zf_recomp_checker u_checker (
     .commit_valid     (recomp.commit_valid),
     .commit_ready     (recomp.commit_ready),
     .commit_slot      (recomp.commit.slot),
+    .commit_queued    (u_jobs.commit_job_q[u_jobs.commit_read_q]),
     .commit_cancel    (recomp.commit.cancel),
     .commit_size      (recomp.commit.size),
     .commit_ptrs      (recomp.commit.ptrs),

@@ -38,6 +38,7 @@ module zf_recomp_checker
     input logic             commit_valid,
     input logic             commit_ready,
     input zf_recomp_slot_t  commit_slot,
+    input zf_recomp_slot_t  commit_queued,
     input logic             commit_cancel,
     input zf_size_t         commit_size,
     input zf_seg_ptrs_t     commit_ptrs,
@@ -247,6 +248,11 @@ module zf_recomp_checker
       commit_valid |-> accepted_q[commit_slot] && result_q[commit_slot] &&
       !commit_sent_q[commit_slot] && writes_q[commit_slot] == '0 && reads_q[commit_slot] == '0)
   else $error("%m: commit of job %0d before its result and writes", commit_slot);
+
+  // Send the commit of the job at the read side of the commit queue
+  commit_slot_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_valid |-> commit_slot == commit_queued)
+  else $error("%m: commit of job %0d while job %0d is queued", commit_slot, commit_queued);
 
   commit_answer_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -97,7 +97,7 @@ module zf_recomp_jobs
   logic                                              commit_read_q;
   logic               [ HAND_W-1:0]                  commit_count_q;
   logic                                              commit_valid_q;
-  zf_recomp_slot_t                                   commit_job;
+  zf_recomp_slot_t                                   commit_head_q;
 
   // Gated clocks of the datapath registers
   logic                                              answer_clk;
@@ -243,15 +243,24 @@ module zf_recomp_jobs
     if (commit_load) commit_job_q[commit_write_q] <= ready_pick;
   end
 
-  assign commit_job = commit_job_q[commit_read_q];
+  // Keep the job at the read side in a register of its own, so the commit's
+  // fields leave through one read of the job table
+  always_ff @(posedge clk) begin
+    if (commit_fire && commit_count_q == HAND_W'(HANDS)) begin
+      commit_head_q <= commit_job_q[!commit_read_q];
+    end else if (commit_load && (commit_fire || commit_count_q == '0)) begin
+      commit_head_q <= ready_pick;
+    end
+  end
+
   assign recomp.commit_valid = commit_valid_q;
-  assign recomp.commit.slot = commit_job;
-  assign recomp.commit.tag_id = tag_id_q[commit_job];
-  assign recomp.commit.tag = block_tag(block_q[commit_job]);
-  assign recomp.commit.cancel = cancel_q[commit_job];
-  assign recomp.commit.size = size_q[commit_job];
-  assign recomp.commit.ptrs = new_ptrs_q[commit_job];
-  assign recomp.commit.old_ptrs = old_ptrs_q[commit_job];
+  assign recomp.commit.slot = commit_head_q;
+  assign recomp.commit.tag_id = tag_id_q[commit_head_q];
+  assign recomp.commit.tag = block_tag(block_q[commit_head_q]);
+  assign recomp.commit.cancel = cancel_q[commit_head_q];
+  assign recomp.commit.size = size_q[commit_head_q];
+  assign recomp.commit.ptrs = new_ptrs_q[commit_head_q];
+  assign recomp.commit.old_ptrs = old_ptrs_q[commit_head_q];
 
   // Step every job
   always_ff @(posedge clk) begin

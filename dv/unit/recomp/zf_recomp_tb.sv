@@ -685,7 +685,8 @@ module zf_recomp_tb;
               u_dut.u_jobs.start_tag_q, u_dut.u_jobs.start_write_q, u_dut.u_jobs.start_read_q,
               u_dut.u_jobs.start_count_q, u_dut.u_jobs.start_valid_q, u_dut.u_jobs.commit_job_q,
               u_dut.u_jobs.commit_write_q, u_dut.u_jobs.commit_read_q,
-              u_dut.u_jobs.commit_count_q, u_dut.u_jobs.commit_valid_q, u_dut.u_jobs.order_q,
+              u_dut.u_jobs.commit_count_q, u_dut.u_jobs.commit_valid_q,
+              u_dut.u_jobs.commit_head_q, u_dut.u_jobs.order_q,
               u_dut.u_jobs.order_head_q, u_dut.u_jobs.order_tail_q,
               u_dut.u_jobs.order_count_q}
 )-1:0] jobs_state = {
@@ -711,6 +712,7 @@ module zf_recomp_tb;
     u_dut.u_jobs.commit_read_q,
     u_dut.u_jobs.commit_count_q,
     u_dut.u_jobs.commit_valid_q,
+    u_dut.u_jobs.commit_head_q,
     u_dut.u_jobs.order_q,
     u_dut.u_jobs.order_head_q,
     u_dut.u_jobs.order_tail_q,
