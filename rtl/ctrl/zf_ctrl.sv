@@ -83,6 +83,7 @@ module zf_ctrl
   logic            [  IRQ_BITS-1:0] errlog_cause;
   logic                             counter_clear;
   logic                             errlog_pop;
+  logic                             errlog_pop_q;
   zf_maint_op_e                     maint_op;
   zf_block_addr_t                   maint_block;
   logic                             maint_start;
@@ -285,6 +286,14 @@ module zf_ctrl
       .rdata     (counter_rdata)
   );
 
+  // Pop the error log one cycle after the write to ERRLOG_POP. The pop then
+  // starts at a register instead of the APB select and enable pins, and the
+  // next read of the head is at least two cycles later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) errlog_pop_q <= 1'b0;
+    else errlog_pop_q <= errlog_pop;
+  end
+
   // Error log
   zf_ctrl_errlog u_errlog (
       .clk   (clk),
@@ -292,7 +301,7 @@ module zf_ctrl
       .valid (unit_errlog_valid),
       .events(unit_errlog),
       .ready (unit_errlog_ready),
-      .pop   (errlog_pop),
+      .pop   (errlog_pop_q),
       .sel   (sel),
       .rdata (errlog_rdata),
       .cause (errlog_cause)

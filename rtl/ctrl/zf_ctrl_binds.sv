@@ -24,7 +24,7 @@ bind zf_ctrl zf_ctrl_checker u_checker (
     .fifo_pop        (u_errlog.pop_ok),
     .fifo_drop       (u_errlog.drop),
     .fifo_offer      (u_errlog.offered),
-    .fifo_pop_request(errlog_pop),
+    .fifo_pop_request(errlog_pop_q),
     .fifo_head       (u_errlog.head)
 );
 
