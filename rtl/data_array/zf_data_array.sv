@@ -23,42 +23,44 @@ module zf_data_array
 );
 
   // Port channels as arrays, indexed by zf_data_port_e
-  logic         [  DATA_PORTS-1:0]                 cmd_valid;
-  logic         [  DATA_PORTS-1:0]                 cmd_ready;
-  zf_data_cmd_t [  DATA_PORTS-1:0]                 cmd;
-  logic         [  DATA_PORTS-1:0]                 rsp_valid;
-  logic         [  DATA_PORTS-1:0]                 rsp_ready;
-  zf_data_rsp_t [  DATA_PORTS-1:0]                 rsp;
+  logic          [  DATA_PORTS-1:0]                 cmd_valid;
+  logic          [  DATA_PORTS-1:0]                 cmd_ready;
+  zf_data_cmd_t  [  DATA_PORTS-1:0]                 cmd;
+  logic          [  DATA_PORTS-1:0]                 rsp_valid;
+  logic          [  DATA_PORTS-1:0]                 rsp_ready;
+  zf_data_rsp_t  [  DATA_PORTS-1:0]                 rsp;
 
   // Lane outputs
-  logic         [  DATA_PORTS-1:0]                 lane_request;
-  logic         [  DATA_PORTS-1:0]                 lane_write;
-  logic         [  DATA_PORTS-1:0]                 lane_merge;
-  logic         [  DATA_PORTS-1:0][CODE_ROW_W-1:0] lane_code;
-  logic         [  DATA_PORTS-1:0]                 lane_merge_valid;
-  logic         [  DATA_PORTS-1:0][    BANK_W-1:0] lane_merge_bank;
-  logic         [  DATA_PORTS-1:0][CODE_ROW_W-1:0] lane_merge_code;
-  logic         [  DATA_PORTS-1:0]                 lane_corrected_valid;
-  logic         [  DATA_PORTS-1:0][FLAG_SUM_W-1:0] lane_corrected_count;
-  logic         [  DATA_PORTS-1:0][   COUNT_W-1:0] lane_credit;
-  logic         [  DATA_PORTS-1:0]                 lane_busy;
+  logic          [  DATA_PORTS-1:0]                 lane_request;
+  logic          [  DATA_PORTS-1:0]                 lane_write;
+  logic          [  DATA_PORTS-1:0]                 lane_merge;
+  zf_seg_data_t  [  DATA_PORTS-1:0]                 lane_data;
+  zf_ecc_flags_t [  DATA_PORTS-1:0]                 lane_poison;
+  logic          [  DATA_PORTS-1:0]                 lane_merge_valid;
+  logic          [  DATA_PORTS-1:0][    BANK_W-1:0] lane_merge_bank;
+  zf_seg_data_t  [  DATA_PORTS-1:0]                 lane_merge_data;
+  zf_ecc_flags_t [  DATA_PORTS-1:0]                 lane_merge_poison;
+  logic          [  DATA_PORTS-1:0]                 lane_corrected_valid;
+  logic          [  DATA_PORTS-1:0][FLAG_SUM_W-1:0] lane_corrected_count;
+  logic          [  DATA_PORTS-1:0][   COUNT_W-1:0] lane_credit;
+  logic          [  DATA_PORTS-1:0]                 lane_busy;
 
   // Bank view
-  logic         [  DATA_BANKS-1:0][DATA_PORTS-1:0] bank_request;
-  logic         [  DATA_BANKS-1:0][DATA_PORTS-1:0] bank_grant;
-  logic         [  DATA_BANKS-1:0][DATA_PORTS-1:0] bank_merge_valid;
-  logic         [  DATA_PORTS-1:0][BANK_ROW_W-1:0] port_row;
-  logic         [  DATA_BANKS-1:0]                 bank_locked;
-  logic         [  DATA_BANKS-1:0]                 bank_access;
-  logic         [  DATA_BANKS-1:0]                 bank_write_back;
-  logic         [  DATA_BANKS-1:0][CODE_ROW_W-1:0] bank_rdata;
+  logic          [  DATA_BANKS-1:0][DATA_PORTS-1:0] bank_request;
+  logic          [  DATA_BANKS-1:0][DATA_PORTS-1:0] bank_grant;
+  logic          [  DATA_BANKS-1:0][DATA_PORTS-1:0] bank_merge_valid;
+  logic          [  DATA_PORTS-1:0][BANK_ROW_W-1:0] port_row;
+  logic          [  DATA_BANKS-1:0]                 bank_locked;
+  logic          [  DATA_BANKS-1:0]                 bank_access;
+  logic          [  DATA_BANKS-1:0]                 bank_write_back;
+  logic          [  DATA_BANKS-1:0][CODE_ROW_W-1:0] bank_rdata;
 
   // Corrected-error count
-  logic         [   BACKLOG_W-1:0]                 backlog_q;
-  logic         [   BACKLOG_W-1:0]                 backlog_in;
-  logic         [     BACKLOG_W:0]                 backlog_sum;
-  logic         [COUNT_STEP_W-1:0]                 count_step;
-  logic                                            init_done_q;
+  logic          [   BACKLOG_W-1:0]                 backlog_q;
+  logic          [   BACKLOG_W-1:0]                 backlog_in;
+  logic          [     BACKLOG_W:0]                 backlog_sum;
+  logic          [COUNT_STEP_W-1:0]                 count_step;
+  logic                                             init_done_q;
 
   // Gather the four ports
   assign cmd_valid[PORT_HIT] = hit_port.cmd_valid;
@@ -104,11 +106,13 @@ module zf_data_array
         .request        (lane_request[port]),
         .request_write  (lane_write[port]),
         .request_merge  (lane_merge[port]),
-        .request_code   (lane_code[port]),
+        .request_data   (lane_data[port]),
+        .request_poison (lane_poison[port]),
         .bank_rdata     (bank_rdata),
         .merge_valid    (lane_merge_valid[port]),
         .merge_bank     (lane_merge_bank[port]),
-        .merge_code     (lane_merge_code[port]),
+        .merge_data     (lane_merge_data[port]),
+        .merge_poison   (lane_merge_poison[port]),
         .rsp_valid      (rsp_valid[port]),
         .rsp_ready      (rsp_ready[port]),
         .rsp            (rsp[port]),
@@ -145,20 +149,22 @@ module zf_data_array
     zf_data_array_bank #(
         .ROWS(BANK_ROWS)
     ) u_bank (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .request      (bank_request[bank]),
-        .request_write(lane_write),
-        .request_merge(lane_merge),
-        .request_row  (port_row),
-        .request_code (lane_code),
-        .grant        (bank_grant[bank]),
-        .merge_valid  (bank_merge_valid[bank]),
-        .merge_code   (lane_merge_code),
-        .locked       (bank_locked[bank]),
-        .access       (bank_access[bank]),
-        .write_back   (bank_write_back[bank]),
-        .rdata        (bank_rdata[bank])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .request       (bank_request[bank]),
+        .request_write (lane_write),
+        .request_merge (lane_merge),
+        .request_row   (port_row),
+        .request_data  (lane_data),
+        .request_poison(lane_poison),
+        .grant         (bank_grant[bank]),
+        .merge_valid   (bank_merge_valid[bank]),
+        .merge_data    (lane_merge_data),
+        .merge_poison  (lane_merge_poison),
+        .locked        (bank_locked[bank]),
+        .access        (bank_access[bank]),
+        .write_back    (bank_write_back[bank]),
+        .rdata         (bank_rdata[bank])
     );
   end
 

@@ -3,21 +3,21 @@
 module zf_data_array_bank_checker
   import zf_pkg::*;
 #(
-    parameter  int unsigned ROWS       = BANK_ROWS,
-    localparam int unsigned ROW_W      = $clog2(ROWS),
-    localparam int unsigned CODE_ROW_W = ECC_WORDS_PER_SEG * (ECC_WORD_W + DATA_CHK_W),
-    localparam int unsigned PORT_W     = $clog2(DATA_PORTS)
+    parameter  int unsigned ROWS    = BANK_ROWS,
+    localparam int unsigned ROW_W   = $clog2(ROWS),
+    localparam int unsigned WDATA_W = SEG_W + ECC_WORDS_PER_SEG,
+    localparam int unsigned PORT_W  = $clog2(DATA_PORTS)
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  granted,
-    input logic                  write_back,
-    input logic                  locked_q,
-    input logic [    PORT_W-1:0] lock_port_q,
-    input logic [    PORT_W-1:0] priority_q,
-    input logic                  write_q,
-    input logic [     ROW_W-1:0] row_q,
-    input logic [CODE_ROW_W-1:0] wdata_q
+    input logic               clk,
+    input logic               rst_n,
+    input logic               granted,
+    input logic               write_back,
+    input logic               locked_q,
+    input logic [ PORT_W-1:0] lock_port_q,
+    input logic [ PORT_W-1:0] priority_q,
+    input logic               write_q,
+    input logic [  ROW_W-1:0] row_q,
+    input logic [WDATA_W-1:0] wdata_q
 );
 
   // Leave every register alone in a cycle without an access

@@ -35,7 +35,7 @@ bind zf_data_array_bank zf_data_array_bank_checker #(
     .priority_q (priority_q),
     .write_q    (write_q),
     .row_q      (row_q),
-    .wdata_q    (wdata_q)
+    .wdata_q    ({poison_q, wdata_q})
 );
 
 bind zf_data_array_lane zf_data_array_lane_checker #(

@@ -15,21 +15,23 @@ module zf_data_array_lane
     input logic rst_n,
 
     // Command channel
-    input  logic                          cmd_valid,
-    input  zf_data_cmd_t                  cmd,
-    input  logic                          accepted,
-    output logic                          request,
-    output logic                          request_write,
-    output logic                          request_merge,
-    output logic         [CODE_ROW_W-1:0] request_code,
+    input  logic          cmd_valid,
+    input  zf_data_cmd_t  cmd,
+    input  logic          accepted,
+    output logic          request,
+    output logic          request_write,
+    output logic          request_merge,
+    output zf_seg_data_t  request_data,
+    output zf_ecc_flags_t request_poison,
 
     // Read data of every bank
     input logic [DATA_BANKS-1:0][CODE_ROW_W-1:0] bank_rdata,
 
     // Merged row of a masked write
-    output logic                  merge_valid,
-    output logic [    BANK_W-1:0] merge_bank,
-    output logic [CODE_ROW_W-1:0] merge_code,
+    output logic                       merge_valid,
+    output logic          [BANK_W-1:0] merge_bank,
+    output zf_seg_data_t               merge_data,
+    output zf_ecc_flags_t              merge_poison,
 
     // Response channel
     output logic         rsp_valid,
@@ -44,9 +46,6 @@ module zf_data_array_lane
     output logic [   COUNT_W-1:0] credit,
     output logic                  busy
 );
-
-  // Check bits 0 and 1 inverted keep a word uncorrectable
-  localparam logic [CODE_W-1:0] POISON_MASK = CODE_W'(2'b11) << ECC_WORD_W;
 
   typedef struct packed {
     logic              read;
@@ -107,19 +106,10 @@ module zf_data_array_lane
   assign request_write = cmd.write;
   assign request_merge = cmd.write && !full_write;
 
-  // Encode a full segment write before arbitration
-  for (genvar word = 0; word < WORDS; word++) begin : g_issue_code
-    logic [CODE_W-1:0] code;
-
-    zf_secded_enc #(
-        .DATA_W(ECC_WORD_W)
-    ) u_enc (
-        .data_i(cmd.data[word*ECC_WORD_W+:ECC_WORD_W]),
-        .code_o(code)
-    );
-
-    assign request_code[word*CODE_W+:CODE_W] = code ^ (POISON_MASK & {CODE_W{cmd.poison[word]}});
-  end
+  // Pass the write data on unencoded. The bank encodes it after its write
+  // data register, which keeps the encoder off the arbitration path.
+  assign request_data = cmd.data;
+  assign request_poison = cmd.poison;
 
   // Advance the stage valids
   always_ff @(posedge clk) begin
@@ -136,10 +126,12 @@ module zf_data_array_lane
     end
   end
 
-  // Gate each stage's registers, which load only when the stage takes a command
+  // Gate each stage's registers, which load only when the stage takes a
+  // command. The access stage opens its gate for any offered command, so that
+  // the gate enable does not wait for the bank arbitration.
   zf_clock_gate u_acc_gate (
       .clk_i        (clk),
-      .enable_i     (accepted),
+      .enable_i     (cmd_valid),
       .test_enable_i(1'b0),
       .clk_o        (acc_clk)
   );
@@ -242,19 +234,9 @@ module zf_data_array_lane
     end
   end
 
-  // Encode the merged row for its bank
-  for (genvar word = 0; word < WORDS; word++) begin : g_merge_code
-    logic [CODE_W-1:0] code;
-
-    zf_secded_enc #(
-        .DATA_W(ECC_WORD_W)
-    ) u_enc (
-        .data_i(wb_data_q[word*ECC_WORD_W+:ECC_WORD_W]),
-        .code_o(code)
-    );
-
-    assign merge_code[word*CODE_W+:CODE_W] = code ^ (POISON_MASK & {CODE_W{wb_poison_q[word]}});
-  end
+  // Hand the merged row to its bank, which encodes it
+  assign merge_data = wb_data_q;
+  assign merge_poison = wb_poison_q;
 
   assign merge_valid = wb_valid_q;
   assign merge_bank = wb_bank_q;
