@@ -327,14 +327,16 @@ module zf_up_port_table
   assign m_free_valid = maint_finish;
   assign m_free_entry = complete.req;
 
-  // Issue in round-robin order; a shown lookup stays until taken
+  // Issue in round-robin order; a shown lookup stays until taken. The pointer
+  // moves past a pick when it is first shown, because the lock holds the pick
+  // from then on, so the pointer does not wait for the pipeline's ready.
   zf_up_port_arb #(
       .N(N)
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (eligible),
-      .advance    (lookup_fire && !lock_q),
+      .advance    (!lock_q),
       .grant_valid(issue_any),
       .grant      (issue_pick)
   );
