@@ -5,7 +5,7 @@ module zf_alloc_nodes_formal
 #(
     parameter  int unsigned RESET_CYCLES = 1,
     localparam int unsigned BANK_NODES   = NUM_NODES / TAG_BANKS,
-    localparam int unsigned STACK_PLACES = 4 + BANK_NODES + 2,
+    localparam int unsigned STACK_PLACES = 6 + BANK_NODES + 4,
     localparam int unsigned PLACES       = STACK_PLACES + 2
 ) (
     input logic          clk,
@@ -126,15 +126,19 @@ module zf_alloc_nodes_formal
     zf_alloc_stack_places #(
         .ROWS(BANK_NODES)
     ) u_places (
-        .cache  (u_nodes.g_bank[b].u_stack.cache_q),
-        .count  (u_nodes.g_bank[b].u_stack.count_q),
-        .depth  (u_nodes.g_bank[b].u_stack.depth_q),
-        .fresh  (u_nodes.g_bank[b].u_stack.fresh_q),
-        .refill (u_nodes.g_bank[b].u_stack.refill_q),
-        .ram_row(u_nodes.g_bank[b].u_stack.ram_row),
-        .mem    (u_nodes.g_bank[b].u_stack.u_ram.g_flops.mem),
-        .watch  (watch.row),
-        .places (bank_places[b])
+        .cache      (u_nodes.g_bank[b].u_stack.cache_q),
+        .count      (u_nodes.g_bank[b].u_stack.count_q),
+        .depth      (u_nodes.g_bank[b].u_stack.depth_q),
+        .fresh      (u_nodes.g_bank[b].u_stack.fresh_q),
+        .refill     (u_nodes.g_bank[b].u_stack.refill_q),
+        .refill_code(u_nodes.g_bank[b].u_stack.ram_rdata),
+        .fetch      (u_nodes.g_bank[b].u_stack.fetch_q),
+        .fetch_code (u_nodes.g_bank[b].u_stack.fetch_code_q),
+        .spill      (u_nodes.g_bank[b].u_stack.spill_q),
+        .spill_row  (u_nodes.g_bank[b].u_stack.spill_row_q),
+        .mem        (u_nodes.g_bank[b].u_stack.u_ram.g_flops.mem),
+        .watch      (watch.row),
+        .places     (bank_places[b])
     );
   end
 
@@ -151,7 +155,10 @@ module zf_alloc_nodes_formal
         .fresh (u_nodes.g_bank[b].u_stack.fresh_q),
         .free  (u_nodes.g_bank[b].u_stack.free_q),
         .refill(u_nodes.g_bank[b].u_stack.refill_q),
+        .fetch (u_nodes.g_bank[b].u_stack.fetch_q),
+        .spill (u_nodes.g_bank[b].u_stack.spill_q),
         .rdata (u_nodes.g_bank[b].u_stack.ram_rdata),
+        .fetch_code(u_nodes.g_bank[b].u_stack.fetch_code_q),
         .mem   (u_nodes.g_bank[b].u_stack.u_ram.g_flops.mem)
     );
 

@@ -6,9 +6,9 @@ module zf_alloc_own_formal
     parameter  int unsigned RESERVE_CLIENTS = 2,
     parameter  int unsigned RELEASE_CLIENTS = 1,
     localparam int unsigned CLIENTS         = RESERVE_CLIENTS + RELEASE_CLIENTS,
-    parameter int unsigned STAGE_DEPTH  = 8,
-    parameter int unsigned FENCE_DEPTH  = 16,
-    parameter int unsigned RESET_CYCLES = 1
+    parameter  int unsigned STAGE_DEPTH     = 8,
+    parameter  int unsigned FENCE_DEPTH     = 16,
+    parameter  int unsigned RESET_CYCLES    = 1
 ) (
     input logic clk,
 
@@ -240,7 +240,7 @@ module zf_alloc_own_formal
   end
 
   // Mark every place that holds the watched segment, one bit a place
-  localparam int unsigned SEG_STACK_PLACES = 4 + BANK_ROWS + 2;
+  localparam int unsigned SEG_STACK_PLACES = 6 + BANK_ROWS + 4;
   localparam int unsigned SEG_PLACES = SEG_STACK_PLACES + STAGE_DEPTH
       + (CLIENTS + FENCE_DEPTH) * SEGS_PER_BLOCK + 1;
 
@@ -256,15 +256,19 @@ module zf_alloc_own_formal
     zf_alloc_stack_places #(
         .ROWS(BANK_ROWS)
     ) u_places (
-        .cache  (u_alloc.u_segs.g_bank[b].u_stack.cache_q),
-        .count  (u_alloc.u_segs.g_bank[b].u_stack.count_q),
-        .depth  (u_alloc.u_segs.g_bank[b].u_stack.depth_q),
-        .fresh  (u_alloc.u_segs.g_bank[b].u_stack.fresh_q),
-        .refill (u_alloc.u_segs.g_bank[b].u_stack.refill_q),
-        .ram_row(u_alloc.u_segs.g_bank[b].u_stack.ram_row),
-        .mem    (u_alloc.u_segs.g_bank[b].u_stack.u_ram.g_flops.mem),
-        .watch  (watch_seg.row),
-        .places (seg_bank_places[b])
+        .cache      (u_alloc.u_segs.g_bank[b].u_stack.cache_q),
+        .count      (u_alloc.u_segs.g_bank[b].u_stack.count_q),
+        .depth      (u_alloc.u_segs.g_bank[b].u_stack.depth_q),
+        .fresh      (u_alloc.u_segs.g_bank[b].u_stack.fresh_q),
+        .refill     (u_alloc.u_segs.g_bank[b].u_stack.refill_q),
+        .refill_code(u_alloc.u_segs.g_bank[b].u_stack.ram_rdata),
+        .fetch      (u_alloc.u_segs.g_bank[b].u_stack.fetch_q),
+        .fetch_code (u_alloc.u_segs.g_bank[b].u_stack.fetch_code_q),
+        .spill      (u_alloc.u_segs.g_bank[b].u_stack.spill_q),
+        .spill_row  (u_alloc.u_segs.g_bank[b].u_stack.spill_row_q),
+        .mem        (u_alloc.u_segs.g_bank[b].u_stack.u_ram.g_flops.mem),
+        .watch      (watch_seg.row),
+        .places     (seg_bank_places[b])
     );
 
     // Facts that close the induction
@@ -277,7 +281,10 @@ module zf_alloc_own_formal
         .fresh (u_alloc.u_segs.g_bank[b].u_stack.fresh_q),
         .free  (u_alloc.u_segs.g_bank[b].u_stack.free_q),
         .refill(u_alloc.u_segs.g_bank[b].u_stack.refill_q),
+        .fetch (u_alloc.u_segs.g_bank[b].u_stack.fetch_q),
+        .spill (u_alloc.u_segs.g_bank[b].u_stack.spill_q),
         .rdata (u_alloc.u_segs.g_bank[b].u_stack.ram_rdata),
+        .fetch_code(u_alloc.u_segs.g_bank[b].u_stack.fetch_code_q),
         .mem   (u_alloc.u_segs.g_bank[b].u_stack.u_ram.g_flops.mem)
     );
 

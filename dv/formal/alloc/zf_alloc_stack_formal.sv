@@ -7,7 +7,7 @@ module zf_alloc_stack_formal
     parameter  int unsigned RESET_CYCLES = 1,
     localparam int unsigned ROW_W        = $clog2(ROWS),
     localparam int unsigned LEVEL_W      = $clog2(ROWS + 1),
-    localparam int unsigned PLACES       = 4 + ROWS + 2
+    localparam int unsigned PLACES       = 6 + ROWS + 4
 ) (
     input logic             clk,
     input logic             clear,
@@ -93,15 +93,19 @@ module zf_alloc_stack_formal
   zf_alloc_stack_places #(
       .ROWS(ROWS)
   ) u_places (
-      .cache  (u_stack.cache_q),
-      .count  (u_stack.count_q),
-      .depth  (u_stack.depth_q),
-      .fresh  (u_stack.fresh_q),
-      .refill (u_stack.refill_q),
-      .ram_row(u_stack.ram_row),
-      .mem    (u_stack.u_ram.g_flops.mem),
-      .watch  (watch),
-      .places (places)
+      .cache      (u_stack.cache_q),
+      .count      (u_stack.count_q),
+      .depth      (u_stack.depth_q),
+      .fresh      (u_stack.fresh_q),
+      .refill     (u_stack.refill_q),
+      .refill_code(u_stack.ram_rdata),
+      .fetch      (u_stack.fetch_q),
+      .fetch_code (u_stack.fetch_code_q),
+      .spill      (u_stack.spill_q),
+      .spill_row  (u_stack.spill_row_q),
+      .mem        (u_stack.u_ram.g_flops.mem),
+      .watch      (watch),
+      .places     (places)
   );
 
   always_comb begin
@@ -123,7 +127,10 @@ module zf_alloc_stack_formal
       .fresh (u_stack.fresh_q),
       .free  (u_stack.free_q),
       .refill(u_stack.refill_q),
+      .fetch (u_stack.fetch_q),
+      .spill (u_stack.spill_q),
       .rdata (u_stack.ram_rdata),
+      .fetch_code(u_stack.fetch_code_q),
       .mem   (u_stack.u_ram.g_flops.mem)
   );
 
@@ -141,8 +148,8 @@ module zf_alloc_stack_formal
   always_comb begin
     if (rst_n) begin
       spilled : cover (u_stack.spill);
-      read_back_taken : cover (u_stack.refill_q && pop);
-      watched_read_back : cover (u_stack.refill_q && u_stack.ram_row == watch && held_q == 1'b0);
+      read_back_taken : cover (u_stack.fetch_q && pop);
+      watched_read_back : cover (u_stack.fetch_q && u_stack.ram_row == watch && held_q == 1'b0);
     end
   end
 
