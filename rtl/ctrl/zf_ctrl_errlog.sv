@@ -16,6 +16,11 @@ module zf_ctrl_errlog
 );
 
   logic             [         UNITS-1:0] in_valid_q;
+  logic             [          UNIT_W:0] ahead_q    [       UNITS];
+  logic             [ERRLOG_COUNT_W-1:0] base;
+  logic             [ERRLOG_COUNT_W-1:0] room;
+  logic             [ERRLOG_COUNT_W-1:0] slot       [       UNITS];
+  logic             [         UNITS-1:0] lands;
   zf_errlog_entry_t                      in_entry_q [       UNITS];
   zf_errlog_entry_t                      entry_q    [ERRLOG_DEPTH];
   logic             [ERRLOG_COUNT_W-1:0] count_q;
@@ -35,9 +40,21 @@ module zf_ctrl_errlog
   // order in which the units report
   assign ready = '1;
 
+  // Count the events offered ahead of each unit as they are registered, so
+  // that each event's place in the log is one add away
   always_ff @(posedge clk) begin
-    if (!rst_n) in_valid_q <= '0;
-    else in_valid_q <= valid;
+    if (!rst_n) begin
+      in_valid_q <= '0;
+      for (int unsigned u = 0; u < UNITS; u++) ahead_q[u] <= '0;
+    end else begin
+      in_valid_q <= valid;
+      for (int unsigned u = 0; u < UNITS; u++) begin
+        logic [UNIT_W:0] ahead;
+        ahead = '0;
+        for (int unsigned v = 0; v < u; v++) ahead = ahead + (UNIT_W + 1)'(valid[v]);
+        ahead_q[u] <= ahead;
+      end
+    end
   end
 
   // Gate the offered events, which load only with an event
@@ -59,31 +76,41 @@ module zf_ctrl_errlog
     end
   end
 
-  // Place the events of one cycle in unit order behind the tail
+  // Place the events of one cycle in unit order behind the tail. Each event
+  // selects its entry directly, and events past the last entry are dropped.
   assign pop_ok = pop && count_q != '0;
+  assign base   = count_q - ERRLOG_COUNT_W'(pop_ok);
+  assign room   = ERRLOG_COUNT_W'(ERRLOG_DEPTH) - base;
 
   always_comb begin
-    logic [ERRLOG_COUNT_W-1:0] slot;
-    slot = count_q - ERRLOG_COUNT_W'(pop_ok);
-    write_en = '0;
-    drop = 1'b0;
-    offered = '0;
-    pushed = '0;
-    for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) write_entry[i] = '0;
     for (int unsigned u = 0; u < UNITS; u++) begin
-      if (in_valid_q[u]) begin
-        offered = offered + 1'b1;
-        if (slot != ERRLOG_COUNT_W'(ERRLOG_DEPTH)) begin
-          write_en[slot[ERRLOG_COUNT_W-2:0]] = 1'b1;
-          write_entry[slot[ERRLOG_COUNT_W-2:0]] = in_entry_q[u];
-          slot = slot + 1'b1;
-          pushed = pushed + 1'b1;
-        end else begin
-          drop = 1'b1;
+      slot[u]  = base + ERRLOG_COUNT_W'(ahead_q[u]);
+      lands[u] = in_valid_q[u] && ERRLOG_COUNT_W'(ahead_q[u]) < room;
+    end
+  end
+
+  always_comb begin
+    write_en = '0;
+    for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) begin
+      write_entry[i] = '0;
+      for (int unsigned u = 0; u < UNITS; u++) begin
+        if (lands[u] && slot[u][ERRLOG_COUNT_W-2:0] == (ERRLOG_COUNT_W - 1)'(i)) begin
+          write_en[i] = 1'b1;
+          write_entry[i] |= in_entry_q[u];
         end
       end
     end
-    count_next = slot;
+  end
+
+  always_comb begin
+    offered = '0;
+    pushed  = '0;
+    for (int unsigned u = 0; u < UNITS; u++) begin
+      offered = offered + (UNIT_W + 1)'(in_valid_q[u]);
+      pushed  = pushed + (UNIT_W + 1)'(lands[u]);
+    end
+    drop = offered != pushed;
+    count_next = base + ERRLOG_COUNT_W'(pushed);
   end
 
   // Gate the entries, which move only on a push, a pop or the reset
