@@ -1359,6 +1359,30 @@ were too deep for this period are cut by registers at these places:
    * - Control unit, maintenance steps
      - The step's valid comes from a flop, so the upstream port closes AR
        from registers in the cycles in which a step is shown.
+   * - Control unit, error log
+     - A write to ``ERRLOG_POP`` pops the head one cycle after its APB
+       transfer completes, from a register, so the shift of the log does not
+       start at the APB select and enable pins. The next read of the log
+       comes at least two cycles later and already sees the new head. The
+       number of events offered ahead of each unit is registered with the
+       events, so each event finds its entry with one add and a compare.
+   * - Upstream port, issue pick
+     - The round-robin pointer moves past a pick in the cycle in which its
+       lookup is first shown, not when the tag pipeline takes it, because the
+       lock holds a shown pick until it is taken. The pointer therefore does
+       not wait for the pipeline's ready.
+   * - Data array, write data
+     - A bank's write data register holds the data and poison flags of a
+       segment unencoded, and the SECDED encoder sits between this register
+       and the RAM. The encoder is off the arbitration path, at no cost in
+       cycles.
+   * - Allocator, free stacks
+     - A row spilled from the flop cache is written to the stack RAM one
+       cycle later, from a register. A read-back word is registered before
+       it is checked and inserted into the cache, two cycles after its read.
+       A read-back is issued while the cached and returning rows of the
+       stack are fewer than the spill level (4), and the cache has two slots
+       above that level for the rows that return while pushes fill it.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A
@@ -1420,10 +1444,13 @@ Background work.
      - the walker is busy, or is being started or parked
    * - Data array
      - Access and write data registers of each bank
-     - a grant or a write-back
+     - a port requests the bank, or a write-back
    * - Data array
-     - Command, read, check and merged-row registers of each port, and the
-       entries of its response FIFO
+     - Command register of each port
+     - the port offers a command
+   * - Data array
+     - Read, check and merged-row registers of each port, and the entries
+       of its response FIFO
      - the stage takes a command, or a response is pushed
    * - Compressor
      - Capture, compare, classify, pack and result registers
@@ -1441,8 +1468,8 @@ Background work.
    * - Allocator
      - Flop cache of each free stack, staged segment pointers, fenced groups
        and the node grant register
-     - a row is inserted or pushed, a pointer is picked, a group is accepted,
-       or a node is taken
+     - a row is inserted or pushed or the cache is above its spill level, a
+       pointer is picked, a group is accepted, or a node is taken
    * - Replacement engine
      - Write stage and write queues of each link and state RAM group
      - a write arrives, is staged or drains
