@@ -43,6 +43,7 @@ rtl/tag_pipe/zf_tag_pipe_set_ram.sv
 rtl/tag_pipe/zf_tag_pipe_link_ram.sv
 rtl/tag_pipe/zf_tag_pipe_ptr_ram.sv
 rtl/tag_pipe/zf_tag_pipe_walker.sv
+rtl/tag_pipe/zf_tag_pipe_search.sv
 rtl/tag_pipe/zf_tag_pipe_write.sv
 rtl/tag_pipe/zf_tag_pipe_data.sv
 rtl/tag_pipe/zf_tag_pipe_issue.sv

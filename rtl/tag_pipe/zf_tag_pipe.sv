@@ -40,6 +40,19 @@ module zf_tag_pipe
   logic               [          WAYS-1:0] s3_entry_double_q;
   logic                                    s3_header_double_q;
   logic                                    s3_single_q;
+  logic                                    s3_early_want_q;
+  zf_tag_id_t                              s3_early_id_q;
+  zf_tp_found_t                            s3_found;
+  logic                                    s4_valid_q;
+  zf_tp_op_t                               s4_op_q;
+  zf_tp_row_t                              s4_row_q;
+  logic               [          WAYS-1:0] s4_entry_double_q;
+  logic                                    s4_header_double_q;
+  logic                                    s4_single_q;
+  logic                                    s4_bounce_q;
+  logic                                    s4_fast_q;
+  zf_tp_found_t                            s4_found_q;
+  zf_tag_id_t                              claim_id;
 
   // Set RAM
   zf_tp_row_t                              rd_row;
@@ -51,8 +64,8 @@ module zf_tag_pipe
   zf_tp_row_t                              row_wr;
 
   // Row and node writes, one cycle behind the write stage
-  logic                                    s4_valid_q;
-  zf_set_t                                 s4_set_q;
+  logic                                    wr_valid_q;
+  zf_set_t                                 wr_set_q;
   logic                                    row_write_q;
   zf_tp_row_t                              row_data_q;
   logic                                    node_write_q;
@@ -65,6 +78,7 @@ module zf_tag_pipe
   zf_tag_id_t                              ptr_addr;
   zf_seg_ptrs_t                            ptr_wdata;
   zf_seg_ptrs_t                            ptr_rdata;
+  zf_seg_ptrs_t                            ptr_raw;
   logic               [SEGS_PER_BLOCK-1:0] ptr_single;
   logic                                    ptr_read_q;
   logic               [  COUNT_STEP_W-1:0] ptr_corrected;
@@ -114,7 +128,9 @@ module zf_tag_pipe
   // Pointer reads one cycle ahead of the write stage
   logic                                    primary_hit;
   logic               [         WAY_W-1:0] primary_way;
-  logic                                    s3_ptr_busy;
+  logic                                    s2_early_want;
+  zf_tag_id_t                              s2_early_id;
+  logic                                    edit_ptr_busy;
   logic                                    ptr_access_q;
   logic                                    ptr_write_q;
   zf_tag_id_t                              ptr_id_q;
@@ -133,7 +149,7 @@ module zf_tag_pipe
   logic                                    pick_ptr_read;
   logic                                    replay_pop;
   logic                                    s2_walk_ok;
-  logic                                    s3_park_ok;
+  logic                                    edit_park_ok;
   logic                                    s3_bounce_q;
   zf_set_t                                 walker_set          [TAG_BANKS];
   logic                                    credit_ok;
@@ -161,7 +177,11 @@ module zf_tag_pipe
   logic               [    TAG_BANK_W-1:0] node_bank_q;
   logic                                    spare_take;
 
+  // Requests whose lookup has had its tick
+  logic               [(2**REQ_W)-1:0]     ticked_q;
+
   // Write stage results
+  zf_tp_walk_t                             s3_walk;
   zf_tp_walk_t                             w_walk;
   zf_tp_row_t                              w_row;
   logic                                    w_row_write;
@@ -247,6 +267,7 @@ module zf_tag_pipe
   logic                                    s3_fast_q;
   logic                                    fast_walk;
   zf_tag_entry_t                           fast_walk_entry;
+  logic                                    fast_select;
   logic                                    fast_valid;
   logic                                    fast_taken;
   zf_tp_job_t                              fast_job;
@@ -275,6 +296,9 @@ module zf_tag_pipe
     end
   end
 
+  // Block that the write stage may take in this cycle
+  assign claim_id = pos_tag_id(s4_op_q.set, w_walk, s4_found_q.claim_pos);
+
   // Busy checks
   always_comb begin
     repl.busy = 1'b0;
@@ -284,6 +308,7 @@ module zf_tag_pipe
     for (int unsigned i = 0; i < MSHRS; i++) begin
       if (hold_valid_q[i] && hold_id_q[i] == repl.busy_id) repl.busy = 1'b1;
     end
+    if (s4_valid_q && s4_found_q.claim && claim_id == repl.busy_id) repl.busy = 1'b1;
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
       if (victim_hold[b] && victim_hold_id[b] == repl.busy_id) repl.busy = 1'b1;
       if (maint_hold[b] && enter_op[b].victim_id == repl.busy_id) repl.busy = 1'b1;
@@ -314,12 +339,14 @@ module zf_tag_pipe
       .s1_valid       (s1_valid_q),
       .s1_set         (s1_op_q.set),
       .s2_valid       (s2_valid_q),
-      .s2_set         (s2_op_q.set),
+      .s2_op          (s2_op_q),
       .s2_advance     (s2_advance),
       .s3_valid       (s3_valid_q),
       .s3_op          (s3_op_q),
+      .s4_valid       (s4_valid_q),
+      .s4_op          (s4_op_q),
       .row_write      (row_write_q),
-      .row_set        (s4_set_q),
+      .row_set        (wr_set_q),
       .walker_busy    (walker_busy),
       .walker_set     (walker_set),
       .credit_ok      (credit_ok),
@@ -336,13 +363,17 @@ module zf_tag_pipe
       .pick_ptr_read  (pick_ptr_read),
       .replay_pop     (replay_pop),
       .s2_walk_ok     (s2_walk_ok),
-      .s3_park_ok     (s3_park_ok),
+      .s4_park_ok     (edit_park_ok),
       .locate_go      (locate_go),
       .locate_node    (locate_node)
   );
 
   // Leave the pointer RAM to the early reads of lookups and walks in flight
-  assign s3_ptr_busy = s3_valid_q && (w_ptr_write || (w_ptr_read && !early_hit));
+  assign edit_ptr_busy = s4_valid_q && (w_ptr_write || (w_ptr_read && !early_hit));
+
+  // Ask the MSHR file from the set read stage, so that its answer reaches the write stage
+  assign miss.query_valid = s1_valid_q && s1_op_q.kind == OPK_LOOKUP;
+  assign miss.query.block = block_of(s1_op_q.tag, s1_op_q.set);
   assign ptr_port_free = !ptr_access_q;
   assign node_write_busy = node_write_q;
 
@@ -359,10 +390,12 @@ module zf_tag_pipe
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_advance || walker_enter;
+      s4_valid_q <= s3_valid_q;
     end
   end
 
@@ -371,6 +404,7 @@ module zf_tag_pipe
     if (issue) begin
       s1_op_q  <= pick_op;
       s1_ptr_q <= pick_ptr;
+      if (pick_op.kind == OPK_LOOKUP && ticked_q[pick_op.req]) s1_op_q.tick_sent <= 1'b1;
     end
     if (s1_valid_q) begin
       s2_op_q <= s1_op_q;
@@ -389,12 +423,33 @@ module zf_tag_pipe
       s3_entry_double_q <= s2_entry_double_q;
       s3_header_double_q <= s2_header_double_q;
       s3_single_q <= s2_single_q;
+      s3_early_want_q <= s2_early_want;
+      s3_early_id_q <= s2_early_id;
     end else if (walker_enter) begin
       s3_op_q <= enter_op[enter_bank];
       s3_row_q <= enter_row[enter_bank];
       s3_entry_double_q <= '0;
       s3_header_double_q <= 1'b0;
       s3_single_q <= enter_row_single[enter_bank];
+      s3_early_want_q <= walker_early_req[enter_bank];
+      s3_early_id_q <= walker_early_id[enter_bank];
+    end
+    if (s3_valid_q) begin
+      s4_op_q <= s3_op_q;
+      s4_op_q.query_late <= 1'b0;
+      // A walk that ended on the head entered before its MSHR answer, which arrives now
+      if (s3_op_q.walked && s3_op_q.query_late) begin
+        s4_op_q.query_hit  <= miss.query_resp.hit;
+        s4_op_q.query_mshr <= miss.query_resp.mshr;
+        s4_op_q.query_wb   <= miss.query_resp.write_back_pending;
+      end
+      s4_row_q <= s3_row_q;
+      s4_entry_double_q <= s3_entry_double_q;
+      s4_header_double_q <= s3_header_double_q;
+      s4_single_q <= s3_single_q;
+      s4_bounce_q <= s3_bounce_q;
+      s4_fast_q <= s3_fast_q || fast_walk;
+      s4_found_q <= s3_found;
     end
   end
 
@@ -404,7 +459,7 @@ module zf_tag_pipe
       .rd_en        (issue),
       .rd_set       (pick_op.set),
       .wr_en        (row_wr_en),
-      .wr_set       (s4_set_q),
+      .wr_set       (wr_set_q),
       .wr_row       (row_wr),
       .clear_en     (init_busy_q),
       .clear_row    (init_row_q),
@@ -420,20 +475,20 @@ module zf_tag_pipe
   // for that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.cmd.reinit) begin
-      s4_valid_q <= 1'b0;
+      wr_valid_q <= 1'b0;
       row_write_q <= 1'b0;
       node_write_q <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid_q && (w_row_write || w_node_write);
-      row_write_q <= s3_valid_q && w_row_write;
-      node_write_q <= s3_valid_q && w_node_write;
+      wr_valid_q <= s4_valid_q && (w_row_write || w_node_write);
+      row_write_q <= s4_valid_q && w_row_write;
+      node_write_q <= s4_valid_q && w_node_write;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid_q && (w_row_write || w_node_write)) s4_set_q <= s3_op_q.set;
-    if (s3_valid_q && w_row_write) row_data_q <= w_row;
-    if (s3_valid_q && w_node_write) begin
+    if (s4_valid_q && (w_row_write || w_node_write)) wr_set_q <= s4_op_q.set;
+    if (s4_valid_q && w_row_write) row_data_q <= w_row;
+    if (s4_valid_q && w_node_write) begin
       node_index_q <= w_node;
       node_data_q  <= w_node_data;
     end
@@ -446,11 +501,11 @@ module zf_tag_pipe
   // for the RAM. No other operation can reach those tag IDs meanwhile, as they belong to its set.
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.cmd.reinit) ptr_access_q <= 1'b0;
-    else ptr_access_q <= s3_ptr_busy;
+    else ptr_access_q <= edit_ptr_busy;
   end
 
   always_ff @(posedge clk) begin
-    if (s3_ptr_busy) begin
+    if (edit_ptr_busy) begin
       ptr_write_q <= w_ptr_write;
       ptr_id_q <= w_ptr_id;
       ptr_data_q <= w_ptr_data;
@@ -485,16 +540,16 @@ module zf_tag_pipe
   end
 
   // The write stage takes the early pointers when they belong to its hit
-  assign early_hit = s3_valid_q && w_hit && early_valid_q && early_id_q == w_hit_id;
+  assign early_hit = s4_valid_q && w_hit && early_valid_q && early_id_q == w_hit_id;
 
   // A raw read hit with early pointers is settled from flops, so that port A sees it at once. The
-  // write stage reaches the same decision through its own search, and the checker compares the two.
+  // write stage reaches the same decision through its own search, and the checker
+  // compares the two.
   always_ff @(posedge clk) begin
     if (s2_advance) begin
       s3_bounce_q <= walk_begin;
-      s3_fast_q <= early_fire && s2_op_q.kind == OPK_LOOKUP && s2_op_q.req_kind == REQ_READ &&
-          !s2_op_q.whole &&
-          s2_row_q.way[primary_way].size >= SIZE_RAW && s2_entry_double_q == '0 &&
+      s3_fast_q <= s2_op_q.kind == OPK_LOOKUP && s2_op_q.req_kind == REQ_READ && !s2_op_q.whole &&
+          primary_hit && s2_row_q.way[primary_way].size >= SIZE_RAW && s2_entry_double_q == '0 &&
           !s2_header_double_q;
     end else if (walker_enter) begin
       s3_bounce_q <= 1'b0;
@@ -502,48 +557,54 @@ module zf_tag_pipe
     end
   end
 
+  // A walked read whose matching chained entry has its pointers asked for in the search stage
   always_comb begin
     logic [CHAIN_LEN_W-2:0] last_node;
     logic walk_damaged;
-    last_node = w_walk.count[CHAIN_LEN_W-2:0] - 1'b1;
-    fast_walk_entry = w_walk.data[last_node].entry[early_id_q.chained.slot];
+    last_node = s3_walk.count[CHAIN_LEN_W-2:0] - 1'b1;
+    fast_walk_entry = s3_walk.data[last_node].entry[s3_early_id_q.chained.slot];
     walk_damaged = 1'b0;
     for (int unsigned k = 0; k < MAX_NODES_PER_SET; k++) begin
-      if (32'(k) < 32'(w_walk.count)) begin
-        if (w_walk.link_double[k]) walk_damaged = 1'b1;
+      if (32'(k) < 32'(s3_walk.count)) begin
+        if (s3_walk.link_double[k]) walk_damaged = 1'b1;
         for (int unsigned slot = 0; slot < SLOTS_PER_NODE; slot++) begin
-          if (w_walk.entry_double[k][slot] && s3_row_q.header.chain_valid[2*k+slot]) begin
+          if (s3_walk.entry_double[k][slot] && s3_row_q.header.chain_valid[2*k+slot]) begin
             walk_damaged = 1'b1;
           end
         end
       end
     end
     fast_walk = s3_op_q.walked && !s3_op_q.second && s3_op_q.kind == OPK_LOOKUP &&
-        s3_op_q.req_kind == REQ_READ && !s3_op_q.whole && early_valid_q &&
-        tag_id_is_chained(early_id_q) && w_walk.count != '0 &&
-        early_id_q.chained.node == w_walk.node[last_node] &&
-        s3_row_q.header.chain_valid[{last_node, early_id_q.chained.slot}] && fast_walk_entry.valid &&
-        fast_walk_entry.tag == s3_op_q.tag && fast_walk_entry.size >= SIZE_RAW && !walk_damaged;
+        s3_op_q.req_kind == REQ_READ && !s3_op_q.whole && s3_early_want_q &&
+        tag_id_is_chained(s3_early_id_q) && s3_walk.count != '0 &&
+        s3_early_id_q.chained.node == s3_walk.node[last_node] &&
+        s3_row_q.header.chain_valid[{last_node, s3_early_id_q.chained.slot}] &&
+        fast_walk_entry.valid && fast_walk_entry.tag == s3_op_q.tag &&
+        fast_walk_entry.size >= SIZE_RAW && !walk_damaged;
   end
 
   // Dirty and incompressible bits of the walked entry do not matter to a read
   logic unused_walk_entry;
   assign unused_walk_entry = ^{fast_walk_entry.dirty, fast_walk_entry.incompressible};
 
-  assign fast_valid = s3_valid_q && (s3_fast_q || fast_walk) && !w_query.hit && free_slot_valid &&
-      (ptr_double == '0);
+  // The fast hit needs the early read to have taken place. It takes the stored pointers before
+  // correction, so that the decoder is off the path to port A, and therefore only pointers
+  // without any error. A hit with a corrected pointer goes through the job queue instead.
+  assign fast_select = s4_valid_q && s4_fast_q && early_valid_q;
+  assign fast_valid = fast_select && !w_query.hit && free_slot_valid && (ptr_double == '0) &&
+      (ptr_single == '0);
 
   always_comb begin
     fast_job = '0;
     fast_job.kind = JOB_RAW_READ;
-    fast_job.req = s3_op_q.req;
+    fast_job.req = s4_op_q.req;
     fast_job.hit_slot = free_slot;
     fast_job.size = SIZE_RAW;
-    fast_job.sector = s3_op_q.sector;
-    fast_job.critical = s3_op_q.critical;
-    fast_job.ptrs = ptr_rdata;
+    fast_job.sector = s4_op_q.sector;
+    fast_job.critical = s4_op_q.critical;
+    fast_job.ptrs = ptr_raw;
     fast_job.tag_id = early_id_q;
-    fast_job.block = block_of(s3_op_q.tag, s3_op_q.set);
+    fast_job.block = block_of(s4_op_q.tag, s4_op_q.set);
   end
 
   zf_tag_pipe_ptr_ram u_ptr_ram (
@@ -553,6 +614,7 @@ module zf_tag_pipe
       .addr  (ptr_addr),
       .wdata (ptr_wdata),
       .rdata (ptr_rdata),
+      .raw   (ptr_raw),
       .single(ptr_single),
       .double(ptr_double)
   );
@@ -611,10 +673,10 @@ module zf_tag_pipe
     end
   end
 
-  // A walk without a free walker goes on to the write stage, which sends it round again
+  // A walk without a free walker goes on, and the write stage sends it round again
   assign s2_advance = s2_valid_q && !(walk_begin && s2_walk_ok);
 
-  // A finished walk takes the write stage when the compare stage leaves it free
+  // A finished walk takes the search stage when the compare stage leaves it free
   always_comb begin
     enter_grant  = '0;
     enter_bank   = '0;
@@ -629,31 +691,28 @@ module zf_tag_pipe
     end
   end
 
-  // Read the hit's pointers in the cycle before the write stage, and those of the way that the
-  // victim pointer names for a fill into a full set
+  // Choose the pointers to read ahead: the hit's, and those of the way that the victim pointer
+  // names for a fill into a full set. The read itself takes place in the search stage, so that
+  // the pointers are on the RAM output in the write stage.
   always_comb begin
-    early_fire = 1'b0;
-    early_id = tag_id_primary(s2_op_q.set, primary_way);
-    if (s2_advance) begin
-      early_fire = s2_op_q.kind == OPK_LOOKUP && primary_hit;
-      if (fill_victim_way) begin
-        early_fire = 1'b1;
-        early_id = tag_id_primary(s2_op_q.set, s2_row_q.header.victim[WAY_W-1:0]);
-      end
-    end else if (walker_enter) begin
-      early_fire = walker_early_req[enter_bank];
-      early_id   = walker_early_id[enter_bank];
+    s2_early_want = s2_op_q.kind == OPK_LOOKUP && primary_hit;
+    s2_early_id = tag_id_primary(s2_op_q.set, primary_way);
+    if (fill_victim_way) begin
+      s2_early_want = 1'b1;
+      s2_early_id = tag_id_primary(s2_op_q.set, s2_row_q.header.victim[WAY_W-1:0]);
     end
-    // The pointer reads of the write stage and of the issue stage go first; a hit without
-    // early pointers reads them in the write stage
-    if (ptr_access_q || pick_ptr_read) early_fire = 1'b0;
   end
+
+  // The pointer reads of the write stage and of the issue stage go first; a hit without early
+  // pointers reads them in the write stage
+  assign early_fire = s3_valid_q && s3_early_want_q && !ptr_access_q && !pick_ptr_read;
+  assign early_id = s3_early_id_q;
 
   for (genvar b = 0; b < TAG_BANKS; b++) begin : g_link
     assign walk_start[b] = walk_begin && s2_walk_ok && set_bank(s2_op_q.set) == TAG_BANK_W'(b);
-    assign walk_on[b] = s3_valid_q && w_walk_on && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
-    assign park[b] = s3_valid_q && w_park && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
-    assign release_slot[b] = s3_valid_q && w_release && set_bank(s3_op_q.set) == TAG_BANK_W'(b);
+    assign walk_on[b] = s4_valid_q && w_walk_on && set_bank(s4_op_q.set) == TAG_BANK_W'(b);
+    assign park[b] = s4_valid_q && w_park && set_bank(s4_op_q.set) == TAG_BANK_W'(b);
+    assign release_slot[b] = s4_valid_q && w_release && set_bank(s4_op_q.set) == TAG_BANK_W'(b);
     assign slot_open_resp[b] = side_resp && side_bank == TAG_BANK_W'(b);
     assign slot_ptrs_valid[b] = park_ptrs_valid && park_bank == TAG_BANK_W'(b);
 
@@ -701,7 +760,7 @@ module zf_tag_pipe
         .query_resp        (miss.query_resp),
         .park              (park[b]),
         .park_op           (w_park_op),
-        .park_row          (s3_row_q),
+        .park_row          (s4_row_q),
         .park_wait_open    (w_park_open),
         .open_resp_valid   (slot_open_resp[b]),
         .open_resp_accepted(miss.open_resp.accepted),
@@ -735,17 +794,38 @@ module zf_tag_pipe
   end
 
   // ---------------------------------------------------------------------------
+  // Search stage: searches over the set's positions
+
+  assign s3_walk = walker_walk[set_bank(s3_op_q.set)];
+
+  zf_tag_pipe_search u_search (
+      .op          (s3_op_q),
+      .row         (s3_row_q),
+      .entry_double(s3_entry_double_q),
+      .walk        (s3_walk),
+      .pending     (repl.pending),
+      .slot_valid  (slot_valid_q),
+      .slot_id     (slot_id_q),
+      .hold_valid  (hold_valid_q),
+      .hold_id     (hold_id_q),
+      .search_id   (repl.busy_id),
+      .search_live (repl.busy_live),
+      .found       (s3_found)
+  );
+
+  // ---------------------------------------------------------------------------
   // Write stage
 
-  assign w_walk = walker_walk[set_bank(s3_op_q.set)];
+  // The walker keeps a walked operation's nodes until the write stage lets it go
+  assign w_walk = walker_walk[set_bank(s4_op_q.set)];
 
   // A walked lookup carries the MSHR answer that arrived during its walk
   always_comb begin
     w_query = miss.query_resp;
-    if (s3_op_q.walked) begin
-      w_query.hit = s3_op_q.query_hit;
-      w_query.mshr = s3_op_q.query_mshr;
-      w_query.write_back_pending = s3_op_q.query_wb;
+    if (s4_op_q.walked) begin
+      w_query.hit = s4_op_q.query_hit;
+      w_query.mshr = s4_op_q.query_mshr;
+      w_query.write_back_pending = s4_op_q.query_wb;
     end
   end
 
@@ -762,13 +842,13 @@ module zf_tag_pipe
   end
 
   zf_tag_pipe_write u_write (
-      .op              (s3_op_q),
-      .row             (s3_row_q),
-      .entry_double    (s3_entry_double_q),
-      .header_double   (s3_header_double_q),
-      .row_single      (s3_single_q),
-      .bounce          (s3_bounce_q),
-      .park_ok         (s3_park_ok),
+      .op              (s4_op_q),
+      .row             (s4_row_q),
+      .entry_double    (s4_entry_double_q),
+      .header_double   (s4_header_double_q),
+      .row_single      (s4_single_q),
+      .bounce          (s4_bounce_q),
+      .park_ok         (edit_park_ok),
       .early_valid     (early_valid_q),
       .early_id        (early_id_q),
       .early_ptrs      (ptr_rdata),
@@ -777,19 +857,13 @@ module zf_tag_pipe
       .query_hit       (w_query.hit),
       .query_mshr      (w_query.mshr),
       .query_wb        (w_query.write_back_pending),
-      .pending         (repl.pending),
-      .slot_valid      (slot_valid_q),
-      .slot_id         (slot_id_q),
-      .hold_valid      (hold_valid_q),
-      .hold_id         (hold_id_q),
+      .found           (s4_found_q),
       .free_slot_valid (free_slot_valid),
-      .spare_valid     (spare_valid_q[set_bank(s3_op_q.set)]),
-      .spare           (spare_q[set_bank(s3_op_q.set)]),
+      .spare_valid     (spare_valid_q[set_bank(s4_op_q.set)]),
+      .spare           (spare_q[set_bank(s4_op_q.set)]),
       .recomp_active   (recomp_active_q),
       .recomp_abort    (recomp_abort_q),
       .recomp_id       (recomp_id_q),
-      .search_id       (repl.busy_id),
-      .search_live     (repl.busy_live),
       .row_out         (w_row),
       .row_write       (w_row_write),
       .node_write      (w_node_write),
@@ -849,21 +923,21 @@ module zf_tag_pipe
       node_wait_q <= 1'b0;
     end else begin
       // Mark before the releases, because an early hit can lose its slot to a pointer error at once
-      if (s3_valid_q && w_hit) slot_valid_q[free_slot] <= 1'b1;
+      if (s4_valid_q && w_hit) slot_valid_q[free_slot] <= 1'b1;
       for (int unsigned i = 0; i < HIT_SLOTS; i++) begin
         if (slot_done[i]) slot_valid_q[i] <= 1'b0;
       end
       if (ptr_slot_free) slot_valid_q[ptr_slot_index] <= 1'b0;
       if (open_slot_free) slot_valid_q[open_slot_index] <= 1'b0;
       if (hold_set) hold_valid_q[hold_mshr] <= 1'b1;
-      if (s3_valid_q && w_hold_clear) hold_valid_q[s3_op_q.mshr] <= 1'b0;
-      if (s3_valid_q && w_recomp_abort != '0) recomp_abort_q <= recomp_abort_q | w_recomp_abort;
-      if (s3_valid_q && w_recomp_set) begin
-        recomp_active_q[s3_op_q.slot] <= 1'b1;
-        recomp_abort_q[s3_op_q.slot]  <= 1'b0;
+      if (s4_valid_q && w_hold_clear) hold_valid_q[s4_op_q.mshr] <= 1'b0;
+      if (s4_valid_q && w_recomp_abort != '0) recomp_abort_q <= recomp_abort_q | w_recomp_abort;
+      if (s4_valid_q && w_recomp_set) begin
+        recomp_active_q[s4_op_q.slot] <= 1'b1;
+        recomp_abort_q[s4_op_q.slot]  <= 1'b0;
       end
-      if (s3_valid_q && w_recomp_clear) recomp_active_q[s3_op_q.slot] <= 1'b0;
-      if (s3_valid_q && spare_take) spare_valid_q[set_bank(s3_op_q.set)] <= 1'b0;
+      if (s4_valid_q && w_recomp_clear) recomp_active_q[s4_op_q.slot] <= 1'b0;
+      if (s4_valid_q && spare_take) spare_valid_q[set_bank(s4_op_q.set)] <= 1'b0;
       if (node.node_req_valid && node.node_req_ready) node_wait_q <= 1'b1;
       if (node.node_grant_valid) begin
         node_wait_q <= 1'b0;
@@ -873,11 +947,25 @@ module zf_tag_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid_q && w_hit) slot_id_q[free_slot] <= w_hit_id;
+    if (s4_valid_q && w_hit) slot_id_q[free_slot] <= w_hit_id;
     if (hold_set) hold_id_q[hold_mshr] <= hold_id;
-    if (s3_valid_q && w_recomp_set) recomp_id_q[s3_op_q.slot] <= s3_op_q.tag_id;
+    if (s4_valid_q && w_recomp_set) recomp_id_q[s4_op_q.slot] <= s4_op_q.tag_id;
     if (node.node_req_valid && node.node_req_ready) node_bank_q <= node.node_req.bank;
     if (node.node_grant_valid) spare_q[node_bank_q] <= node.node_grant.node;
+  end
+
+  // Mark a request whose lookup sent its tick, until its completion leaves with an outcome other
+  // than a retry. A lookup sent round again then sends no second tick.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) begin
+      ticked_q <= '0;
+    end else begin
+      if (complete.complete_valid && complete.complete_ready &&
+          complete.complete.outcome != OUTCOME_RETRY) begin
+        ticked_q[complete.complete.req] <= 1'b0;
+      end
+      if (s4_valid_q && w_repl && w_repl_op.kind == REPL_TICK) ticked_q[s4_op_q.req] <= 1'b1;
+    end
   end
 
   // Wake replayed installs when a block stops being busy or a pending victim returns
@@ -887,7 +975,7 @@ module zf_tag_pipe
       wake_q <= 1'b0;
     end else begin
       pending_valid_q <= repl.pending.valid;
-      wake_q <= slot_done != '0 || ptr_slot_free || open_slot_free || (s3_valid_q && w_hold_clear) ||
+      wake_q <= slot_done != '0 || ptr_slot_free || open_slot_free || (s4_valid_q && w_hold_clear) ||
           (pending_valid_q & ~repl.pending.valid) != '0;
     end
   end
@@ -921,8 +1009,8 @@ module zf_tag_pipe
       .repl               (repl),
       .recomp             (recomp),
       .ctrl               (ctrl),
-      .s3_valid           (s3_valid_q),
-      .s3_op              (s3_op_q),
+      .s4_valid           (s4_valid_q),
+      .s4_op              (s4_op_q),
       .w_hit              (w_hit),
       .early_hit          (early_hit),
       .fast_taken         (fast_taken),
@@ -1006,6 +1094,7 @@ module zf_tag_pipe
       .job_queue_empty (job_queue_empty && !ctx_job_push),
       .answer_push     (answer_push),
       .answer          (answer),
+      .fast_select     (fast_select),
       .fast_valid      (fast_valid),
       .fast_job        (fast_job),
       .fast_taken      (fast_taken),
@@ -1058,12 +1147,12 @@ module zf_tag_pipe
       count_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NUM_COUNTERS; i++) begin
-        count_q[i] <= (s3_valid_q ? w_count[i] : '0) + ctx_count[i];
+        count_q[i] <= (s4_valid_q ? w_count[i] : '0) + ctx_count[i];
       end
-      count_q[CNT_CORRECTED_ERRORS] <= (s3_valid_q ? w_count[CNT_CORRECTED_ERRORS] : '0)
+      count_q[CNT_CORRECTED_ERRORS] <= (s4_valid_q ? w_count[CNT_CORRECTED_ERRORS] : '0)
           + ctx_count[CNT_CORRECTED_ERRORS] + ptr_corrected;
       if (write_err_valid && write_err_ready) begin
-        count_q[CNT_UNCORRECTABLE_ERRORS] <= (s3_valid_q ? w_count[CNT_UNCORRECTABLE_ERRORS] : '0)
+        count_q[CNT_UNCORRECTABLE_ERRORS] <= (s4_valid_q ? w_count[CNT_UNCORRECTABLE_ERRORS] : '0)
             + ctx_count[CNT_UNCORRECTABLE_ERRORS] + COUNT_STEP_W'(1);
       end
     end
@@ -1074,9 +1163,9 @@ module zf_tag_pipe
   always_comb begin
     ctrl.status = '0;
     ctrl.status.init_done = !init_busy_q;
-    ctrl.status.drained = !s1_valid_q && !s2_valid_q && !s3_valid_q && walker_busy == '0 &&
-        !replay_valid && data_idle && !open_pending && slot_valid_q == '0 && queues_empty &&
-        !s4_valid_q && !ptr_access_q && !node_wait_q;
+    ctrl.status.drained = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q &&
+        walker_busy == '0 && !replay_valid && data_idle && !open_pending && slot_valid_q == '0 &&
+        queues_empty && !wr_valid_q && !ptr_access_q && !node_wait_q;
   end
 
   // Unused parts of the interfaces

@@ -15,22 +15,24 @@ module zf_tag_pipe_checker
     input zf_set_t                          s3_set,
     input logic                             s4_valid,
     input zf_set_t                          s4_set,
+    input zf_set_t                          wr_set,
     input logic                             issue,
     input zf_set_t                          issue_set,
     input logic             [TAG_BANKS-1:0] walker_busy,
     input zf_set_t                          walker_set        [TAG_BANKS],
     input logic             [TAG_BANKS-1:0] walk_start,
     input logic             [TAG_BANKS-1:0] park,
-    input logic                             s3_held,
+    input logic                             s4_held,
     input logic                             row_write,
     input logic                             s2_advance,
     input logic             [TAG_BANKS-1:0] enter_grant,
     input logic                             early_fire,
-    input logic                             s3_ptr_busy,
-    input logic                             s3_walked,
+    input logic                             ptr_busy,
+    input logic                             s4_walked,
     input logic                             w_walk_on,
     input logic                             fast_valid,
     input logic                             fast_taken,
+    input logic                             fast_pick,
     input logic                             job_valid,
     input logic                             early_hit,
     input zf_tp_job_e                       w_job_kind,
@@ -58,6 +60,9 @@ module zf_tag_pipe_checker
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s2_valid |-> s1_set != s2_set);
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s3_valid |-> s1_set != s3_set);
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s3_valid |-> s2_set != s3_set);
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s4_valid |-> s1_set != s4_set);
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid && s4_valid |-> s2_set != s4_set);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && s4_valid |-> s3_set != s4_set);
 
   // An issued set is in no stage and no walker, and its set RAM bank is not being written
   always_comb begin
@@ -68,40 +73,42 @@ module zf_tag_pipe_checker
       assert (!(s1_valid && s1_set == issue_set));
       assert (!(s2_valid && s2_set == issue_set));
       assert (!(s3_valid && s3_set == issue_set));
-      assert (!(row_write && set_bank(s4_set) == set_bank(issue_set)));
+      assert (!(s4_valid && s4_set == issue_set));
+      assert (!(row_write && set_bank(wr_set) == set_bank(issue_set)));
     end
   end
 
   // A walk starts, and an operation that has not walked parks, only on an idle walker
   assert property (@(posedge clk) disable iff (!rst_n) (walk_start & walker_busy) == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s3_valid && !s3_held |-> (park & walker_busy) == '0);
+                   s4_valid && !s4_held |-> (park & walker_busy) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(walk_start));
 
-  // A finished walk takes the write stage only when the compare stage leaves it free
+  // A finished walk takes the search stage only when the compare stage leaves it free
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(enter_grant));
   assert property (@(posedge clk) disable iff (!rst_n) enter_grant != '0 |-> !s2_advance);
 
-  // An early pointer read never meets a write-stage access
-  assert property (@(posedge clk) disable iff (!rst_n) early_fire |-> !s3_ptr_busy);
+  // An early pointer read never meets an write-stage access
+  assert property (@(posedge clk) disable iff (!rst_n) early_fire |-> !ptr_busy);
 
   // The settled raw read agrees with the write stage's own decision
   assert property (@(posedge clk) disable iff (!rst_n)
                    fast_valid |-> early_hit && w_job_kind == JOB_RAW_READ);
   assert property (@(posedge clk) disable iff (!rst_n) fast_taken |-> !job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) fast_pick |-> !job_valid);
 
   // Only a walked lookup walks on
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && w_walk_on |-> s3_walked);
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && w_walk_on |-> s4_walked);
 
   // A hit takes a busy slot only when one is free
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && w_hit |-> free_slot_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid && w_hit |-> free_slot_valid);
 
   // Once no hit job is left in the pointer stage, the queues or the data unit, every hit slot
   // is free within a few cycles
   logic [STALE_W-1:0] stale_q;
   always_ff @(posedge clk) begin
     if (!rst_n) stale_q <= '0;
-    else if (slot_valid == '0 || (s3_valid && w_hit) || jobs_pending || !data_idle) stale_q <= '0;
+    else if (slot_valid == '0 || (s4_valid && w_hit) || jobs_pending || !data_idle) stale_q <= '0;
     else if (stale_q != STALE_W'(SLOT_FREE_BOUND)) stale_q <= stale_q + 1'b1;
   end
 
@@ -109,7 +116,7 @@ module zf_tag_pipe_checker
   else $error("hit slot %b still busy with no job in flight", slot_valid);
 
   // An operation either parks or replays, never both
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !(w_park && w_replay));
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> !(w_park && w_replay));
 
   // A block address is held by at most one primary way of a set
   always_comb begin
@@ -135,6 +142,6 @@ module zf_tag_pipe_checker
   ));
 
   logic unused;
-  assign unused = replay_ready ^ s4_valid ^ (^s3_row.header);
+  assign unused = replay_ready ^ (^s3_row.header);
 
 endmodule

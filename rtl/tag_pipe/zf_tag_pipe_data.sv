@@ -18,6 +18,7 @@ module zf_tag_pipe_data
     input zf_tp_answer_t answer,
 
     // Raw read hit from the write stage, taken only while the unit and its queue are idle
+    input  logic       fast_select,
     input  logic       fast_valid,
     input  zf_tp_job_t fast_job,
     output logic       fast_taken,
@@ -163,10 +164,15 @@ module zf_tag_pipe_data
   logic                                     first_read;
   logic                                     start_valid;
   zf_tp_job_t                               start_job;
+  logic                                     fast_pick;
 
   assign idle = state_q == JOB_IDLE && !track_valid && !djob_valid && !answer_valid;
   assign fast_taken = fast_valid && state_q == JOB_IDLE && job_queue_empty;
-  assign start_job = fast_taken ? fast_job : job;
+  // Steer the fast job by its flops alone, because its valid comes late. No queued job can start
+  // while the fast job is selected, as the queue is empty and a late pointer read of the write
+  // stage keeps the early read, and so the fast job, away.
+  assign fast_pick = fast_select && state_q == JOB_IDLE && job_queue_empty;
+  assign start_job = fast_pick ? fast_job : job;
   assign start_valid = fast_taken || job_valid;
   assign first_read = state_q == JOB_IDLE && start_valid && start_job.kind == JOB_RAW_READ;
   assign first_dcmd = state_q == JOB_IDLE && start_valid &&

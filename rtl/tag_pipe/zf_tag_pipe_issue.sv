@@ -21,10 +21,12 @@ module zf_tag_pipe_issue
     input logic                      s1_valid,
     input zf_set_t                   s1_set,
     input logic                      s2_valid,
-    input zf_set_t                   s2_set,
+    input zf_tp_op_t                 s2_op,
     input logic                      s2_advance,
     input logic                      s3_valid,
     input zf_tp_op_t                 s3_op,
+    input logic                      s4_valid,
+    input zf_tp_op_t                 s4_op,
     input logic                      row_write,
     input zf_set_t                   row_set,
     input logic      [TAG_BANKS-1:0] walker_busy,
@@ -49,7 +51,7 @@ module zf_tag_pipe_issue
 
     // Walker use by operations that hold no walker token
     output logic s2_walk_ok,
-    output logic s3_park_ok,
+    output logic s4_park_ok,
 
     // Node read for the set of a chained tag ID
     output logic     locate_go,
@@ -77,15 +79,26 @@ module zf_tag_pipe_issue
   zf_set_t                  install_set;
   zf_set_t                  lookup_set;
 
-  // Walker tokens of the operations in the set read, compare and write stages
+  // Walker tokens of the operations in the set read, compare, search and write stages
   logic                     token1_q;
   logic                     token2_q;
   logic                     token3_q;
+  logic                     token4_q;
   logic    [ TAG_BANKS-1:0] held1;
   logic    [ TAG_BANKS-1:0] held2;
   logic    [ TAG_BANKS-1:0] held3;
+  logic    [ TAG_BANKS-1:0] held4;
   logic    [ TAG_BANKS-1:0] free_walk2;
   logic    [ TAG_BANKS-1:0] free_park3;
+  logic    [ TAG_BANKS-1:0] free_park4;
+  logic    [ TAG_BANKS-1:0] held1_q;
+  logic    [ TAG_BANKS-1:0] held2_q;
+  logic    [ TAG_BANKS-1:0] held3_q;
+  logic    [ TAG_BANKS-1:0] held4_q;
+  logic    [ TAG_BANKS-1:0] free_walk2_q;
+  logic    [ TAG_BANKS-1:0] free_park3_q;
+  logic    [ TAG_BANKS-1:0] free_park4_q;
+  zf_set_t                  s2_set;
   logic    [ TAG_BANKS-1:0] token_free;
   logic    [ TAG_BANKS-1:0] reserved;
   logic    [ TAG_BANKS-1:0] replay_block;
@@ -100,8 +113,7 @@ module zf_tag_pipe_issue
   logic                     install_go;
   logic                     victim_go;
   logic                     victim_turn_q;
-  logic                     open_due;
-  logic                     s3_may_park;
+  logic                     open_due_q;
 
   // Located sets of chained tag IDs
   logic    [           2:0] located_q;
@@ -118,12 +130,12 @@ module zf_tag_pipe_issue
   // One operation per set from set read to write stage, walks included, and no read of a set
   // RAM bank that the row write of the cycle takes
   function automatic logic set_free(zf_set_t set, logic v1, zf_set_t set1, logic v2,
-                                    zf_set_t set2, logic v3, zf_set_t set3, logic wr,
-                                    zf_set_t wr_set, logic [TAG_BANKS-1:0] walking,
-                                    zf_set_t walked [TAG_BANKS]);
+                                    zf_set_t set2, logic v3, zf_set_t set3, logic v4,
+                                    zf_set_t set4, logic wr, zf_set_t wr_set,
+                                    logic [TAG_BANKS-1:0] walking, zf_set_t walked [TAG_BANKS]);
     logic clear;
     clear = !(v1 && set1 == set) && !(v2 && set2 == set) && !(v3 && set3 == set) &&
-        !(wr && set_bank(wr_set) == set_bank(set));
+        !(v4 && set4 == set) && !(wr && set_bank(wr_set) == set_bank(set));
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
       if (walking[b] && walked[b] == set) clear = 1'b0;
     end
@@ -131,37 +143,71 @@ module zf_tag_pipe_issue
   endfunction
 
   // Track the walker token of every operation in the stages. A finished walk that enters the
-  // write stage has its walker anyway.
+  // search stage has its walker anyway.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       token1_q <= 1'b0;
       token2_q <= 1'b0;
       token3_q <= 1'b0;
+      token4_q <= 1'b0;
     end else begin
       token1_q <= issue && pick_token;
       token2_q <= token1_q;
       token3_q <= s2_advance && token2_q;
+      token4_q <= s3_valid && token3_q;
     end
   end
 
+  // Keep the banks of the token holders and of the operations that may take a walker without a
+  // token in flops, decoded one stage ahead, so that the pick starts from them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held1_q <= '0;
+      held2_q <= '0;
+      held3_q <= '0;
+      held4_q <= '0;
+      free_walk2_q <= '0;
+      free_park3_q <= '0;
+      free_park4_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < TAG_BANKS; b++) begin
+        held1_q[b] <= issue && pick_token && set_bank(pick_op.set) == TAG_BANK_W'(b);
+        free_walk2_q[b] <= s1_valid && !token1_q && set_bank(s1_set) == TAG_BANK_W'(b);
+        free_park3_q[b] <= s2_advance && !token2_q && may_park(s2_op) &&
+            set_bank(s2_set) == TAG_BANK_W'(b);
+      end
+      held2_q <= held1_q;
+      held3_q <= s2_advance ? held2_q : '0;
+      held4_q <= held3_q;
+      free_park4_q <= free_park3_q;
+    end
+  end
+
+  // An operation that has not walked may park in its walker from the write stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic may_park(zf_tp_op_t stage_op);
+    return !stage_op.walked && !stage_op.second &&
+        (stage_op.kind inside {OPK_INSTALL, OPK_EVICT} ||
+         (stage_op.kind == OPK_LOOKUP && (stage_op.whole || stage_op.req_kind[2])));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // A token is handed out only while nothing else can take its walker before the holder needs
   // it: the walker is idle, no other holder is on its way, no operation without a token sits in
-  // the compare stage, and none that may park sits in the write stage
-  // An operation that has not walked may park in its walker from the write stage
-  assign s3_may_park = !s3_op.walked && !s3_op.second &&
-      (s3_op.kind inside {OPK_INSTALL, OPK_EVICT} ||
-       (s3_op.kind == OPK_LOOKUP && (s3_op.whole || s3_op.req_kind[2])));
+  // the compare stage, and none that may park sits in the search or write stage
+  assign s2_set = s2_op.set;
 
   always_comb begin
     for (int unsigned b = 0; b < TAG_BANKS; b++) begin
-      held1[b] = s1_valid && token1_q && set_bank(s1_set) == TAG_BANK_W'(b);
-      held2[b] = s2_valid && token2_q && set_bank(s2_set) == TAG_BANK_W'(b);
-      held3[b] = s3_valid && token3_q && set_bank(s3_op.set) == TAG_BANK_W'(b);
-      free_walk2[b] = s2_valid && !token2_q && set_bank(s2_set) == TAG_BANK_W'(b);
-      free_park3[b] = s3_valid && !token3_q && s3_may_park &&
-          set_bank(s3_op.set) == TAG_BANK_W'(b);
-      token_free[b] = !walker_busy[b] && !held1[b] && !held2[b] && !held3[b] && !free_walk2[b] &&
-          !free_park3[b];
+      held1[b] = s1_valid && held1_q[b];
+      held2[b] = s2_valid && held2_q[b];
+      held3[b] = s3_valid && held3_q[b];
+      held4[b] = s4_valid && held4_q[b];
+      free_walk2[b] = s2_valid && free_walk2_q[b];
+      free_park3[b] = s3_valid && free_park3_q[b];
+      free_park4[b] = s4_valid && free_park4_q[b];
+      token_free[b] = !walker_busy[b] && !held1[b] && !held2[b] && !held3[b] && !held4[b] &&
+          !free_walk2[b] && !free_park3[b] && !free_park4[b];
       reserved[b] = replay_valid && set_bank(replay_head.set) == TAG_BANK_W'(b);
       replay_block[b] = reserved[b] && !walker_busy[b];
     end
@@ -170,11 +216,13 @@ module zf_tag_pipe_issue
   // Without a token, a walk or a park takes an idle walker that no holder is about to need.
   // Otherwise the operation is sent round again through the replay queue.
   assign s2_walk_ok = token2_q || (!walker_busy[set_bank(s2_set)] &&
-      !held1[set_bank(s2_set)] && !held3[set_bank(s2_set)] &&
-      !free_park3[set_bank(s2_set)] && !reserved[set_bank(s2_set)]);
-  assign s3_park_ok = token3_q || s3_op.walked || s3_op.second ||
-      (!walker_busy[set_bank(s3_op.set)] && !held1[set_bank(s3_op.set)] &&
-       !held2[set_bank(s3_op.set)] && !reserved[set_bank(s3_op.set)]);
+      !held1[set_bank(s2_set)] && !held3[set_bank(s2_set)] && !held4[set_bank(s2_set)] &&
+      !free_park3[set_bank(s2_set)] && !free_park4[set_bank(s2_set)] &&
+      !reserved[set_bank(s2_set)]);
+  assign s4_park_ok = token4_q || s4_op.walked || s4_op.second ||
+      (!walker_busy[set_bank(s4_op.set)] && !held1[set_bank(s4_op.set)] &&
+       !held2[set_bank(s4_op.set)] && !held3[set_bank(s4_op.set)] &&
+       !reserved[set_bank(s4_op.set)]);
 
   assign victim_known = !tag_id_is_chained(repl.victim.tag_id) || located_q[0];
   assign commit_known = !tag_id_is_chained(recomp.commit.tag_id) || located_q[1];
@@ -201,27 +249,32 @@ module zf_tag_pipe_issue
   assign replay_ok = replay_valid && token_free[set_bank(replay_head.set)] &&
       (ptr_port_free || !replay_ptr) &&
       set_free(replay_head.set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
-               row_write, row_set, walker_busy, walker_set);
+               s4_valid, s4_op.set, row_write, row_set, walker_busy, walker_set);
   assign install_ok = miss.install_valid && !replay_block[set_bank(install_set)] &&
       set_free(install_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
-               row_write, row_set, walker_busy, walker_set);
+               s4_valid, s4_op.set, row_write, row_set, walker_busy, walker_set);
   assign victim_ok = repl.victim_valid && victim_known && !replay_block[set_bank(victim_set)] &&
       set_free(victim_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
-               row_write, row_set, walker_busy, walker_set);
+               s4_valid, s4_op.set, row_write, row_set, walker_busy, walker_set);
   assign commit_ok = recomp.commit_valid && commit_known && !replay_block[set_bank(commit_set)] &&
       set_free(commit_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
-               row_write, row_set, walker_busy, walker_set);
+               s4_valid, s4_op.set, row_write, row_set, walker_busy, walker_set);
   assign start_ok = recomp.start_valid && start_known && !replay_block[set_bank(start_set)] &&
       set_free(start_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
-               row_write, row_set, walker_busy, walker_set);
+               s4_valid, s4_op.set, row_write, row_set, walker_busy, walker_set);
   assign lookup_ok = lookup.lookup_valid && !replay_block[set_bank(lookup_set)] &&
       (lookup_plain || (token_free[set_bank(lookup_set)] && !reserved[set_bank(lookup_set)])) &&
       set_free(lookup_set, s1_valid, s1_set, s2_valid, s2_set, s3_valid, s3_op.set,
-               row_write, row_set, walker_busy, walker_set);
+               s4_valid, s4_op.set, row_write, row_set, walker_busy, walker_set);
 
-  // The miss engine answers an open two cycles after taking it. A gap issued now reaches the
-  // compare stage in the cycle the answer arrives, so the parked operation enters at once.
-  assign open_due = miss.open_valid && miss.open_ready && miss.open.kind == OPEN_WRITE_BACK;
+  // The miss engine answers an open two cycles after taking it. Leave a gap one cycle after a
+  // write-back open is taken, which reaches the compare stage in the cycle after the answer,
+  // so that the parked operation enters then. The open is registered first, because it comes
+  // from the miss engine late in the cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) open_due_q <= 1'b0;
+    else open_due_q <= miss.open_valid && miss.open_ready && miss.open.kind == OPEN_WRITE_BACK;
+  end
 
   // Installs and victims take turns when both can go, so that reclaim keeps up with the fills
   assign install_go = install_ok && (ptr_port_free || miss.install.kind == INSTALL_FILL);
@@ -237,8 +290,8 @@ module zf_tag_pipe_issue
   always_comb begin
     pick = SRC_NONE;
     pick_op = '0;
-    if (init_busy || (walker_wait && s1_valid && s2_valid) || open_due) begin
-      // Leave a gap for a finished walk, which enters the write stage behind the compare stage,
+    if (init_busy || (walker_wait && s1_valid && s2_valid) || open_due_q) begin
+      // Leave a gap for a finished walk, which enters the search stage behind the compare stage,
       // and for a park whose write-back slot is asked for now
       pick = SRC_NONE;
     end else if (replay_ok) begin
@@ -323,10 +376,6 @@ module zf_tag_pipe_issue
   assign recomp.start_ready = pick == SRC_START;
   assign lookup.lookup_ready = pick == SRC_LOOKUP;
 
-  // Lookups ask the MSHR file, which answers at the write stage
-  assign miss.query_valid = issue && pick_op.kind == OPK_LOOKUP;
-  assign miss.query.block = block_of(pick_op.tag, pick_op.set);
-
   // Commands by a chained tag ID read the node first for its set
   always_comb begin
     locate_go   = 1'b0;
@@ -400,6 +449,6 @@ module zf_tag_pipe_issue
 
   // Unused parts of the interfaces
   logic unused;
-  assign unused = ^{miss.query_resp_valid, repl.victim.pool, repl.victim.pending, s3_op};
+  assign unused = ^{miss.query_resp_valid, repl.victim.pool, repl.victim.pending, s3_op, s4_op};
 
 endmodule

@@ -89,7 +89,10 @@ package zf_tag_pipe_pkg;
     // chained entry read with the node's set, kept for an orphan's release
     zf_tag_entry_t             id_entry;
     logic                      id_entry_ok;
-    // MSHR answer kept by the walker
+    // The replacement engine has had this lookup's tick on an earlier pass
+    logic                      tick_sent;
+    // MSHR answer kept by the walker, or due while the walked lookup is in the search stage
+    logic                      query_late;
     logic                      query_hit;
     zf_mshr_idx_t              query_mshr;
     logic                      query_wb;
@@ -103,6 +106,38 @@ package zf_tag_pipe_pkg;
     zf_seg_ptrs_t              victim_ptrs;
     logic [SEGS_PER_BLOCK-1:0] victim_ptr_bad;
   } zf_tp_op_t;
+
+  // Search-stage results, registered for the write stage
+  typedef struct packed {
+    logic                   hit_found;
+    logic [POS_W-1:0]       hit_pos;
+    logic                   hit_busy;
+    logic                   id_found;
+    logic [POS_W-1:0]       id_pos;
+    logic                   orphan;
+    logic                   op_busy;
+    logic                   op_pending;
+    logic                   invalid_found;
+    logic [WAY_W-1:0]       invalid_way;
+    logic                   empty_found;
+    logic [POS_W-1:0]       empty_pos;
+    logic                   dirty_found;
+    logic [POS_W-1:0]       dirty_pos;
+    logic                   dirty_busy;
+    logic                   more_partial;
+    logic                   victim_found;
+    logic                   victim_unknown;
+    logic [POS_W-1:0]       victim_pos;
+    logic                   second_busy;
+    logic                   node_error;
+    logic [CHAIN_LEN_W-1:0] cut_len;
+    logic [CHAIN_LEN_W-2:0] bad_node;
+    logic                   bad_slot;
+    logic                   bad_entry;
+    logic [WAY_W-1:0]       bad_way;
+    logic                   claim;
+    logic [POS_W-1:0]       claim_pos;
+  } zf_tp_found_t;
 
   // Walked nodes of one side slot
   typedef struct packed {
@@ -195,6 +230,85 @@ package zf_tag_pipe_pkg;
 
   // Helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
+  // Row and node edits of one pass
+  typedef struct packed {
+    zf_tp_row_t    row;
+    logic          node_write;
+    zf_node_t      node_index;
+    zf_link_node_t node_data;
+    logic          node_free;
+    zf_node_t      node_free_index;
+  } zf_tp_edit_t;
+
+  // Tag ID of a position of the set: 16 primary ways, then the chained slots of the walked nodes
+  function automatic zf_tag_id_t pos_tag_id(zf_set_t set, zf_tp_walk_t walk, logic [POS_W-1:0] pos);
+    logic [WAY_W-1:0] chain_pos;
+    chain_pos = WAY_W'(pos - POS_W'(WAYS));
+    if (pos < POS_W'(WAYS)) return tag_id_primary(set, pos[WAY_W-1:0]);
+    return tag_id_chained(walk.node[chain_pos[WAY_W-1:1]], chain_pos[0]);
+  endfunction
+
+  // Recompression jobs in flight on a tag ID
+  function automatic logic [RECOMP_JOBS-1:0] recomp_match(
+      logic [RECOMP_JOBS-1:0] active, zf_tag_id_t [RECOMP_JOBS-1:0] ids, zf_tag_id_t id);
+    for (int index = 0; index < RECOMP_JOBS; index++) begin
+      recomp_match[index] = active[index] && ids[index] == id;
+    end
+  endfunction
+
+  // Write one entry at a position into the row or its node
+  function automatic zf_tp_edit_t put_entry(zf_tp_edit_t e_in, zf_tp_walk_t walk, zf_set_t set,
+                                            logic [POS_W-1:0] pos, zf_tag_entry_t entry);
+    zf_tp_edit_t e;
+    logic [WAY_W-1:0] chain_pos;
+    e = e_in;
+    chain_pos = WAY_W'(pos - POS_W'(WAYS));
+    if (pos < POS_W'(WAYS)) begin
+      e.row.way[pos[WAY_W-1:0]] = entry;
+    end else begin
+      e.row.header.chain_valid[chain_pos[WAY_W-1:0]] = entry.valid;
+      e.row.header.partial[chain_pos[WAY_W-1:0]] = entry.valid ? partial_tag(entry.tag) : '0;
+      e.node_write = 1'b1;
+      e.node_index = walk.node[chain_pos[WAY_W-1:1]];
+      e.node_data = walk.data[chain_pos[WAY_W-1:1]];
+      e.node_data.set = set;
+      e.node_data.entry[chain_pos[0]] = entry;
+    end
+    return e;
+  endfunction
+
+  // Invalidate a position and unlink its node when both slots are empty
+  function automatic zf_tp_edit_t remove_entry(zf_tp_edit_t e_in, zf_tp_walk_t walk, zf_set_t set,
+                                               logic [POS_W-1:0] pos);
+    zf_tp_edit_t e;
+    logic [CHAIN_LEN_W-2:0] k;
+    e = put_entry(e_in, walk, set, pos, '0);
+    k = (CHAIN_LEN_W - 1)'((pos - POS_W'(WAYS)) >> 1);
+    if (pos >= POS_W'(WAYS) && !e.row.header.chain_valid[{k, 1'b0}] &&
+        !e.row.header.chain_valid[{k, 1'b1}]) begin
+      e.node_free = 1'b1;
+      e.node_free_index = walk.node[k];
+      e.node_write = 1'b0;
+      if (k == '0) begin
+        e.row.header.head = walk.data[k].next;
+      end else begin
+        e.node_write = 1'b1;
+        e.node_index = walk.node[k-1'b1];
+        e.node_data = walk.data[k-1'b1];
+        e.node_data.set = set;
+        e.node_data.next = walk.data[k].next;
+      end
+      for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
+        if (p >= 2 * 32'(k)) begin
+          e.row.header.chain_valid[p] = (p + 2 < CHAIN_SLOTS) ? e.row.header.chain_valid[p+2] : 1'b0;
+          e.row.header.partial[p] = (p + 2 < CHAIN_SLOTS) ? e.row.header.partial[p+2] : '0;
+        end
+      end
+      e.row.header.len = e.row.header.len - 1'b1;
+    end
+    return e;
+  endfunction
+
   function automatic logic [SEG_COUNT_W-1:0] used_ptrs(zf_size_t size);
     return (size > SIZE_RAW) ? SEG_COUNT_W'(SEGS_PER_BLOCK) : SEG_COUNT_W'(size);
   endfunction

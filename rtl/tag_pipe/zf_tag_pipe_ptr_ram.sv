@@ -12,6 +12,7 @@ module zf_tag_pipe_ptr_ram
     input zf_seg_ptrs_t wdata,
 
     output zf_seg_ptrs_t                      rdata,
+    output zf_seg_ptrs_t                      raw,
     output logic         [SEGS_PER_BLOCK-1:0] single,
     output logic         [SEGS_PER_BLOCK-1:0] double
 );
@@ -35,6 +36,9 @@ module zf_tag_pipe_ptr_ram
         .single_error_o(single[k]),
         .double_error_o(double[k])
     );
+
+    // Stored pointer before correction, for users that take only error-free words
+    assign raw[k] = rd_word[k*PTR_CODE_W+:SEG_PTR_W];
   end
 
   zf_ram_sp #(

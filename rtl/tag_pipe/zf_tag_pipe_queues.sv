@@ -17,8 +17,8 @@ module zf_tag_pipe_queues
     zf_ctrl_if.unit         ctrl,
 
     // Write stage results
-    input logic                                s3_valid,
-    input zf_tp_op_t                           s3_op,
+    input logic                                s4_valid,
+    input zf_tp_op_t                           s4_op,
     input logic                                w_hit,
     input logic                                early_hit,
     input logic                                fast_taken,
@@ -111,7 +111,7 @@ module zf_tag_pipe_queues
     output logic queues_empty
 );
 
-  localparam int unsigned CREDITS = 10;
+  localparam int unsigned CREDITS = 11;
   localparam int unsigned SPACE_W = $clog2(2 * OUT_DEPTH + 1);
 
   // Pointer stage, fed by the write stage when its pointers were read early
@@ -223,20 +223,20 @@ module zf_tag_pipe_queues
       s4_hit_q  <= 1'b0;
       s4_park_q <= 1'b0;
     end else begin
-      t_hit_q   <= s3_valid && w_hit && !early_hit;
-      t_park_q  <= s3_valid && w_park;
+      t_hit_q   <= s4_valid && w_hit && !early_hit;
+      t_park_q  <= s4_valid && w_park;
       s4_hit_q  <= t_hit_q;
       s4_park_q <= t_park_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid) begin
+    if (s4_valid) begin
       t_job_q <= w_job;
       t_job_q.hit_slot <= free_slot;
       t_job_open_q <= w_job_open;
       t_id_q <= w_hit_id;
-      t_op_q <= s3_op;
+      t_op_q <= s4_op;
       t_entry_q <= w_hit_entry;
       t_park_open_q <= w_park_open;
     end
@@ -266,9 +266,9 @@ module zf_tag_pipe_queues
       p_job.hit_slot = free_slot;
       p_job_open = w_job_open;
       p_id = w_hit_id;
-      p_op = s3_op;
+      p_op = s4_op;
       p_entry = w_hit_entry;
-      p_bank = set_bank(s3_op.set);
+      p_bank = set_bank(s4_op.set);
     end
   end
 
@@ -384,9 +384,11 @@ module zf_tag_pipe_queues
 
   // Opens and their answers, in order
 
-  // Opens from flops pass an empty queue in their own cycle, those of the write stage do not
+  // Opens from flops pass an empty queue in their own cycle. Those of the write stage and of the
+  // pointer stage do not, because the pointer stage takes an early hit straight from the write
+  // stage.
   always_comb begin
-    open_push = {s3_valid && w_open, s4_open, t_open};
+    open_push = {s4_valid && w_open, s4_open, t_open};
     open_push_data = {w_open_data, s4_open_data, t_open_data};
     ctx_push_data = {w_ctx, s4_ctx, t_ctx};
   end
@@ -396,7 +398,7 @@ module zf_tag_pipe_queues
       .DEPTH       (2 * OUT_DEPTH),
       .PUSHES      (3),
       .BYPASS      (1'b1),
-      .BYPASS_PORTS(3'b011)
+      .BYPASS_PORTS(3'b001)
   ) u_open_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -482,30 +484,30 @@ module zf_tag_pipe_queues
       w_complete_q  <= 1'b0;
       s4_complete_q <= 1'b0;
     end else begin
-      w_complete_q  <= s3_valid && w_complete;
+      w_complete_q  <= s4_valid && w_complete;
       s4_complete_q <= s4_complete;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid && w_complete) w_complete_data_q <= w_complete_data;
+    if (s4_valid && w_complete) w_complete_data_q <= w_complete_data;
     if (s4_complete) s4_complete_data_q <= s4_complete_data;
   end
 
   // Register the replays and error events of the write stage as well, which need no early start
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.cmd.reinit) w_replay_q <= 1'b0;
-    else w_replay_q <= s3_valid && w_replay;
+    else w_replay_q <= s4_valid && w_replay;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) w_err_q <= 1'b0;
-    else w_err_q <= s3_valid && w_err;
+    else w_err_q <= s4_valid && w_err;
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid && w_replay) w_replay_op_q <= w_replay_op;
-    if (s3_valid && w_err) w_err_data_q <= w_err_data;
+    if (s4_valid && w_replay) w_replay_op_q <= w_replay_op;
+    if (s4_valid && w_err) w_err_data_q <= w_err_data;
   end
 
   always_comb begin
@@ -542,7 +544,7 @@ module zf_tag_pipe_queues
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (s3_valid && w_repl),
+      .push     (s4_valid && w_repl),
       .push_data(w_repl_op),
       .pop_valid(repl.op_valid),
       .pop_ready(repl.op_ready),
@@ -557,7 +559,7 @@ module zf_tag_pipe_queues
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (s3_valid && w_install_resp),
+      .push     (s4_valid && w_install_resp),
       .push_data(w_install_resp_data),
       .pop_valid(miss.install_resp_valid),
       .pop_ready(miss.install_resp_ready),
@@ -572,7 +574,7 @@ module zf_tag_pipe_queues
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (s3_valid && w_start_resp),
+      .push     (s4_valid && w_start_resp),
       .push_data(w_start_resp_data),
       .pop_valid(recomp.start_resp_valid),
       .pop_ready(recomp.start_resp_ready),
@@ -587,7 +589,7 @@ module zf_tag_pipe_queues
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (s3_valid && w_commit_resp),
+      .push     (s4_valid && w_commit_resp),
       .push_data(w_commit_resp_data),
       .pop_valid(recomp.commit_resp_valid),
       .pop_ready(recomp.commit_resp_ready),
@@ -602,7 +604,7 @@ module zf_tag_pipe_queues
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (s3_valid && w_node_free),
+      .push     (s4_valid && w_node_free),
       .push_data(w_node_free_data),
       .pop_valid(node.node_free_valid),
       .pop_ready(node.node_free_ready),
@@ -619,7 +621,7 @@ module zf_tag_pipe_queues
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .push     (s3_valid && w_free),
+      .push     (s4_valid && w_free),
       .push_data(w_free_data),
       .pop_valid(alloc.free_valid),
       .pop_ready(alloc.free_ready),

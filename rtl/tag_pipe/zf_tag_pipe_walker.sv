@@ -15,7 +15,7 @@ module zf_tag_pipe_walker
     input logic         [ CHAIN_SLOTS-1:0]   walk_partial_hit,
     input logic                              walk_lookup,
 
-    // MSHR answer of the walked lookup, three cycles after its issue
+    // MSHR answer of the walked lookup, two cycles after its walk starts
     input zf_mshr_match_t query_resp,
 
     // Park from the write stage, waiting for pointers and a write-back slot
@@ -43,14 +43,14 @@ module zf_tag_pipe_walker
     input  logic                               link_single,
     input  logic                               link_double,
 
-    // Entry into the write stage
+    // Entry into the search stage
     output logic       enter_req,
     input  logic       enter_grant,
     output zf_tp_op_t  enter_op,
     output zf_tp_row_t enter_row,
     output logic       enter_row_single,
 
-    // Pointer read of the matching chained tag, one cycle ahead of the write stage
+    // Pointer read of the matching chained tag, asked for in the search stage
     output logic       early_req,
     output zf_tag_id_t early_id,
 
@@ -89,6 +89,7 @@ module zf_tag_pipe_walker
   logic          [      CHAIN_SLOTS-1:0] partial_hit_q;
   logic                                  lookup_q;
   logic                                  read_q;
+  logic                                  capture_soon_q;
   logic                                  capture_q;
   logic                                  ptrs_wait_q;
   logic                                  open_wait_q;
@@ -187,10 +188,11 @@ module zf_tag_pipe_walker
       (!open_wait_q || open_resp_valid);
 
   assign enter_req = stop_clean || state_q == WALKER_DONE || wait_done;
-  // A walk that ends on the head enters the write stage in the cycle the answer arrives, and a
-  // park in the cycle its last answer arrives
+  // A walk that ends on the head enters the search stage in the cycle before the answer arrives,
+  // which the search stage then takes, and a park in the cycle its last answer arrives
   always_comb begin
     enter_op = op_q;
+    enter_op.query_late = capture_soon_q;
     if (capture_q) begin
       enter_op.query_hit  = query_resp.hit;
       enter_op.query_mshr = query_resp.mshr;
@@ -237,6 +239,7 @@ module zf_tag_pipe_walker
       walking_q <= 1'b0;
       waiting_q <= 1'b0;
       read_q <= 1'b0;
+      capture_soon_q <= 1'b0;
       capture_q <= 1'b0;
       ptrs_wait_q <= 1'b0;
       open_wait_q <= 1'b0;
@@ -245,7 +248,8 @@ module zf_tag_pipe_walker
       busy_q <= state_d != WALKER_IDLE;
       walking_q <= state_d inside {WALKER_WALK, WALKER_DONE};
       waiting_q <= state_d == WALKER_DONE;
-      capture_q <= state_q == WALKER_IDLE && walk_start;
+      capture_soon_q <= state_q == WALKER_IDLE && walk_start;
+      capture_q <= capture_soon_q;
       unique case (state_q)
         WALKER_IDLE: begin
           read_q <= walk_start && link_rd_grant;

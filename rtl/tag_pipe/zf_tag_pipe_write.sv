@@ -16,23 +16,20 @@ module zf_tag_pipe_write
     input zf_tag_id_t                   early_id,
     input zf_seg_ptrs_t                 early_ptrs,
     input logic    [SEGS_PER_BLOCK-1:0] early_ptrs_bad,
+    // The search stage has used the walk's count and check bits
+    /* verilator lint_off UNUSEDSIGNAL */
     input zf_tp_walk_t                  walk,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                         query_hit,
     input zf_mshr_idx_t                 query_mshr,
     input logic                         query_wb,
-    input zf_pending_t                  pending,
-    input logic         [HIT_SLOTS-1:0] slot_valid,
-    input zf_tag_id_t                   slot_id        [HIT_SLOTS],
-    input logic         [    MSHRS-1:0] hold_valid,
-    input zf_tag_id_t                   hold_id        [    MSHRS],
+    input zf_tp_found_t                 found,
     input logic                         free_slot_valid,
     input logic                         spare_valid,
     input zf_node_t                     spare,
     input logic       [RECOMP_JOBS-1:0] recomp_active,
     input logic       [RECOMP_JOBS-1:0] recomp_abort,
     input zf_tag_id_t [RECOMP_JOBS-1:0] recomp_id,
-    input zf_tag_id_t                   search_id,
-    input logic                         search_live,
 
     output zf_tp_row_t         row_out,
     output logic               row_write,
@@ -83,67 +80,17 @@ module zf_tag_pipe_write
 );
 
   // Position view of the set: 16 primary ways, then the chained slots
-  zf_tag_entry_t [  POSITIONS-1:0] pos_entry;
-  zf_tag_id_t    [  POSITIONS-1:0] pos_id;
-  logic          [  POSITIONS-1:0] pos_valid;
-  logic          [  POSITIONS-1:0] pos_known;
-  logic          [  POSITIONS-1:0] candidate;
+  zf_tag_entry_t [POSITIONS-1:0] pos_entry;
+  zf_tag_id_t    [POSITIONS-1:0] pos_id;
 
-  // Entry named by the operation
-  logic                            hit_found;
-  logic          [      POS_W-1:0] hit_pos;
-  logic                            id_found;
-  logic          [      POS_W-1:0] id_pos;
-  logic                            orphan;
-  logic                            invalid_found;
-  logic          [      WAY_W-1:0] invalid_way;
-  logic                            empty_found;
-  logic          [      POS_W-1:0] empty_pos;
-  logic                            more_partial;
-  logic                            victim_found;
-  logic                            victim_unknown;
-  logic                            early_victim;
-  logic          [  POSITIONS-1:0] unknown;
-  logic          [      POS_W-1:0] victim_pos;
-  logic                            dirty_found;
-  logic          [      POS_W-1:0] dirty_pos;
-  logic                            node_error;
-  logic          [CHAIN_LEN_W-1:0] cut_len;
-  logic          [CHAIN_LEN_W-2:0] bad_node;
-  logic                            bad_slot;
-  logic                            bad_entry;
-  logic          [      WAY_W-1:0] bad_way;
+  logic early_victim;
+  logic unused_found;
 
-  // Busy and pending-victim checks of every position and of the named tag
-  logic          [  POSITIONS-1:0] pos_busy;
-  logic          [  POSITIONS-1:0] pos_pending;
-  logic                            op_busy;
-  logic                            op_pending;
+  // The claim is for the victim search, the busy checks of the positions for the search stage
+  assign unused_found = ^{found.claim, found.claim_pos};
 
-  always_comb begin
-    pos_busy = '0;
-    pos_pending = '0;
-    op_busy = 1'b0;
-    op_pending = 1'b0;
-    for (int unsigned i = 0; i < HIT_SLOTS; i++) begin
-      for (int unsigned p = 0; p < POSITIONS; p++) begin
-        if (slot_valid[i] && slot_id[i] == pos_id[p]) pos_busy[p] = 1'b1;
-      end
-      if (slot_valid[i] && slot_id[i] == op.tag_id) op_busy = 1'b1;
-    end
-    for (int unsigned i = 0; i < MSHRS; i++) begin
-      for (int unsigned p = 0; p < POSITIONS; p++) begin
-        if (hold_valid[i] && hold_id[i] == pos_id[p]) pos_busy[p] = 1'b1;
-      end
-      if (hold_valid[i] && hold_id[i] == op.tag_id) op_busy = 1'b1;
-    end
-    for (int unsigned i = 0; i < PENDING_VICTIMS; i++) begin
-      for (int unsigned p = 0; p < POSITIONS; p++) begin
-        if (pending.valid[i] && pending.tag_id[i] == pos_id[p]) pos_pending[p] = 1'b1;
-      end
-      if (pending.valid[i] && pending.tag_id[i] == op.tag_id) op_pending = 1'b1;
-    end
-  end
+  // The victim's pointers are on the pointer RAM output when they were read ahead for it
+  assign early_victim = early_valid && found.victim_found && pos_id[found.victim_pos] == early_id;
 
   // Positions
   always_comb begin
@@ -151,192 +98,14 @@ module zf_tag_pipe_write
       if (p < WAYS) begin
         pos_entry[p] = row.way[p];
         pos_id[p] = tag_id_primary(op.set, WAY_W'(p));
-        pos_valid[p] = row.way[p].valid;
-        pos_known[p] = 1'b1;
       end else begin
         pos_entry[p] = walk.data[(p-WAYS)/2].entry[(p-WAYS)%2];
         pos_id[p] = tag_id_chained(walk.node[(p-WAYS)/2], SLOT_W'((p - WAYS) % 2));
-        pos_valid[p] = row.header.chain_valid[p-WAYS];
-        pos_known[p] = op.walked && 32'((p - WAYS) / 2) < 32'(walk.count);
       end
     end
   end
 
-  // Searches over the positions
-  always_comb begin
-    hit_found = 1'b0;
-    hit_pos = '0;
-    id_found = 1'b0;
-    id_pos = '0;
-    invalid_found = 1'b0;
-    invalid_way = '0;
-    empty_found = 1'b0;
-    empty_pos = '0;
-    dirty_found = 1'b0;
-    dirty_pos = '0;
-    for (int p = POSITIONS - 1; p >= 0; p--) begin
-      if (pos_known[p] && pos_valid[p] && pos_entry[p].valid && pos_entry[p].dirty) begin
-        dirty_found = 1'b1;
-        dirty_pos   = POS_W'(p);
-      end
-      if (pos_known[p] && pos_valid[p] && pos_entry[p].valid && pos_entry[p].tag == op.tag) begin
-        hit_found = 1'b1;
-        hit_pos   = POS_W'(p);
-      end
-      if (pos_known[p] && pos_id[p] == op.tag_id) begin
-        id_found = 1'b1;
-        id_pos   = POS_W'(p);
-      end
-      if (p < WAYS && !row.way[p].valid) begin
-        invalid_found = 1'b1;
-        invalid_way   = WAY_W'(p);
-      end
-      if (p >= WAYS && pos_known[p] && !pos_valid[p]) begin
-        empty_found = 1'b1;
-        empty_pos   = POS_W'(p);
-      end
-    end
-    // A chain cut to nothing is not walked, and its tags are orphans as well
-    orphan = tag_id_is_chained(op.tag_id) && (op.walked || row.header.len == '0) && !id_found;
-  end
-
-  // Partial matches behind the nodes walked so far
-  always_comb begin
-    more_partial = 1'b0;
-    for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
-      if (p >= 2 * 32'(walk.count) && row.header.chain_valid[p] &&
-          row.header.partial[p] == partial_tag(op.tag)) begin
-        more_partial = 1'b1;
-      end
-    end
-  end
-
-  // Set-local victim: first candidate at or after the rotating pointer. Skip the head that the
-  // victim search examines in this cycle, because it can be picked before the hold is seen. A
-  // chained slot not walked yet ends the search as well, and the walk then goes on.
-  always_comb begin
-    logic [2*POSITIONS-1:0] doubled;
-    logic [2*POSITIONS-1:0] doubled_unknown;
-    logic [POS_W:0] offset;
-    for (int unsigned p = 0; p < POSITIONS; p++) begin
-      candidate[p] = pos_known[p] && pos_valid[p] && pos_entry[p].valid &&
-          !pos_busy[p] && !pos_pending[p] && !(search_live && pos_id[p] == search_id);
-      unknown[p] = !pos_known[p] && pos_valid[p];
-    end
-    doubled = {candidate | unknown, candidate | unknown} >> row.header.victim;
-    doubled_unknown = {unknown, unknown} >> row.header.victim;
-    victim_found = 1'b0;
-    victim_unknown = 1'b0;
-    offset = '0;
-    for (int p = POSITIONS - 1; p >= 0; p--) begin
-      if (doubled[p]) begin
-        victim_found = !doubled_unknown[p];
-        victim_unknown = doubled_unknown[p];
-        offset = (POS_W + 1)'(p);
-      end
-    end
-    victim_pos = POS_W'(offset + (POS_W + 1)'(row.header.victim));
-  end
-
-  // The victim's pointers are on the pointer RAM output when they were read ahead for it
-  assign early_victim = early_valid && pos_known[victim_pos] && pos_id[victim_pos] == early_id;
-
-  // Uncorrectable errors found by this pass
-  always_comb begin
-    node_error = 1'b0;
-    cut_len = row.header.len;
-    bad_node = '0;
-    bad_slot = 1'b0;
-    bad_entry = 1'b0;
-    bad_way = '0;
-    for (int k = MAX_NODES_PER_SET - 1; k >= 0; k--) begin
-      if (op.walked && 32'(k) < 32'(walk.count)) begin
-        if (walk.link_double[k]) begin
-          node_error = 1'b1;
-          cut_len = CHAIN_LEN_W'(k);
-        end
-        for (int s = SLOTS_PER_NODE - 1; s >= 0; s--) begin
-          if (walk.entry_double[k][s] && row.header.chain_valid[2*k+s]) begin
-            bad_entry = 1'b1;
-            bad_node  = (CHAIN_LEN_W - 1)'(k);
-            bad_slot  = s[0];
-          end
-        end
-      end
-    end
-    for (int w = WAYS - 1; w >= 0; w--) if (entry_double[w]) bad_way = WAY_W'(w);
-  end
-
-  // Row and node edits of one pass
-  typedef struct packed {
-    zf_tp_row_t    row;
-    logic          node_write;
-    zf_node_t      node_index;
-    zf_link_node_t node_data;
-    logic          node_free;
-    zf_node_t      node_free_index;
-  } edit_t;
-
-  // Recompression jobs in flight on a tag ID
-  function automatic logic [RECOMP_JOBS-1:0] recomp_match(
-      logic [RECOMP_JOBS-1:0] active, zf_tag_id_t [RECOMP_JOBS-1:0] ids, zf_tag_id_t id);
-    for (int index = 0; index < RECOMP_JOBS; index++) begin
-      recomp_match[index] = active[index] && ids[index] == id;
-    end
-  endfunction
-
-  // Write one entry at a position into the row or its node
-  function automatic edit_t put_entry(edit_t e_in, logic [POS_W-1:0] pos, zf_tag_entry_t entry);
-    edit_t e;
-    logic [WAY_W-1:0] chain_pos;
-    e = e_in;
-    chain_pos = WAY_W'(pos - POS_W'(WAYS));
-    if (pos < POS_W'(WAYS)) begin
-      e.row.way[pos[WAY_W-1:0]] = entry;
-    end else begin
-      e.row.header.chain_valid[chain_pos[WAY_W-1:0]] = entry.valid;
-      e.row.header.partial[chain_pos[WAY_W-1:0]] = entry.valid ? partial_tag(entry.tag) : '0;
-      e.node_write = 1'b1;
-      e.node_index = walk.node[chain_pos[WAY_W-1:1]];
-      e.node_data = walk.data[chain_pos[WAY_W-1:1]];
-      e.node_data.set = op.set;
-      e.node_data.entry[chain_pos[0]] = entry;
-    end
-    return e;
-  endfunction
-
-  // Invalidate a position and unlink its node when both slots are empty
-  function automatic edit_t remove_entry(edit_t e_in, logic [POS_W-1:0] pos);
-    edit_t e;
-    logic [CHAIN_LEN_W-2:0] k;
-    e = put_entry(e_in, pos, '0);
-    k = (CHAIN_LEN_W - 1)'((pos - POS_W'(WAYS)) >> 1);
-    if (pos >= POS_W'(WAYS) && !e.row.header.chain_valid[{k, 1'b0}] &&
-        !e.row.header.chain_valid[{k, 1'b1}]) begin
-      e.node_free = 1'b1;
-      e.node_free_index = walk.node[k];
-      e.node_write = 1'b0;
-      if (k == '0) begin
-        e.row.header.head = walk.data[k].next;
-      end else begin
-        e.node_write = 1'b1;
-        e.node_index = walk.node[k-1'b1];
-        e.node_data = walk.data[k-1'b1];
-        e.node_data.set = op.set;
-        e.node_data.next = walk.data[k].next;
-      end
-      for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
-        if (p >= 2 * 32'(k)) begin
-          e.row.header.chain_valid[p] = (p + 2 < CHAIN_SLOTS) ? e.row.header.chain_valid[p+2] : 1'b0;
-          e.row.header.partial[p] = (p + 2 < CHAIN_SLOTS) ? e.row.header.partial[p+2] : '0;
-        end
-      end
-      e.row.header.len = e.row.header.len - 1'b1;
-    end
-    return e;
-  endfunction
-
-  edit_t edit;
+  zf_tp_edit_t edit;
 
   assign row_out = edit.row;
   assign node_write = edit.node_write;
@@ -420,7 +189,7 @@ module zf_tag_pipe_write
     err_data.source = UNIT_TAG_PIPE;
     err_data.addr = block_base(block_of(op.tag, op.set));
     count = '0;
-    entry = pos_entry[id_pos];
+    entry = pos_entry[found.id_pos];
     new_entry = '0;
     target = '0;
     install_slot = 1'b0;
@@ -436,7 +205,7 @@ module zf_tag_pipe_write
     if (bounce) begin
       // A walk found its walker taken and comes back from the replay queue
       replay_valid = 1'b1;
-    end else if (entry_double != '0 || header_double || bad_entry || node_error) begin
+    end else if (entry_double != '0 || header_double || found.bad_entry || found.node_error) begin
       // Uncorrectable errors: repair the row, then run the operation again
       row_write = 1'b1;
       replay_valid = 1'b1;
@@ -444,50 +213,50 @@ module zf_tag_pipe_write
       err_valid = 1'b1;
       err_data.addr = block_base(block_of('0, op.set));
       if (entry_double != '0) begin
-        edit.row.way[bad_way] = '0;
+        edit.row.way[found.bad_way] = '0;
         err_data.kind = ERR_TAG_UNCORRECTABLE;
-        err_data.detail = ERR_DETAIL_W'(tag_id_primary(op.set, bad_way));
+        err_data.detail = ERR_DETAIL_W'(tag_id_primary(op.set, found.bad_way));
         repl_valid = 1'b1;
         repl_op.kind = REPL_REMOVE;
-        repl_op.tag_id = tag_id_primary(op.set, bad_way);
+        repl_op.tag_id = tag_id_primary(op.set, found.bad_way);
         count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(SEGS_PER_BLOCK);
       end else if (header_double) begin
         edit.row.header = '0;
         err_data.kind   = ERR_LINK_UNCORRECTABLE;
-      end else if (node_error) begin
-        edit.row.header.len = cut_len;
+      end else if (found.node_error) begin
+        edit.row.header.len = found.cut_len;
         for (int unsigned p = 0; p < CHAIN_SLOTS; p++) begin
-          if (p >= 2 * 32'(cut_len)) begin
+          if (p >= 2 * 32'(found.cut_len)) begin
             edit.row.header.chain_valid[p] = 1'b0;
             edit.row.header.partial[p] = '0;
           end
         end
         err_data.kind = ERR_LINK_UNCORRECTABLE;
-        err_data.detail = ERR_DETAIL_W'(walk.node[cut_len[CHAIN_LEN_W-2:0]]);
+        err_data.detail = ERR_DETAIL_W'(walk.node[found.cut_len[CHAIN_LEN_W-2:0]]);
       end else begin
-        edit.row.header.chain_valid[{bad_node, bad_slot}] = 1'b0;
-        edit.row.header.partial[{bad_node, bad_slot}] = '0;
+        edit.row.header.chain_valid[{found.bad_node, found.bad_slot}] = 1'b0;
+        edit.row.header.partial[{found.bad_node, found.bad_slot}] = '0;
         edit.node_write = 1'b1;
-        edit.node_index = walk.node[bad_node];
-        edit.node_data = walk.data[bad_node];
+        edit.node_index = walk.node[found.bad_node];
+        edit.node_data = walk.data[found.bad_node];
         edit.node_data.set = op.set;
-        edit.node_data.entry[bad_slot] = '0;
+        edit.node_data.entry[found.bad_slot] = '0;
         err_data.kind = ERR_TAG_UNCORRECTABLE;
-        err_data.detail = ERR_DETAIL_W'(tag_id_chained(walk.node[bad_node], bad_slot));
+        err_data.detail = ERR_DETAIL_W'(tag_id_chained(walk.node[found.bad_node], found.bad_slot));
         repl_valid = 1'b1;
         repl_op.kind = REPL_REMOVE;
-        repl_op.tag_id = tag_id_chained(walk.node[bad_node], bad_slot);
+        repl_op.tag_id = tag_id_chained(walk.node[found.bad_node], found.bad_slot);
         count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(SEGS_PER_BLOCK);
       end
     end else begin
       unique case (op.kind)
         // -----------------------------------------------------------------
         OPK_LOOKUP: begin
-          entry = pos_entry[hit_pos];
-          hit_id = pos_id[hit_pos];
+          entry = pos_entry[found.hit_pos];
+          hit_id = pos_id[found.hit_pos];
           hit_entry = entry;
-          if (hit_found) recomp_set_abort = recomp_match(recomp_active, recomp_id, hit_id);
-          if (hit_found) begin
+          if (found.hit_found) recomp_set_abort = recomp_match(recomp_active, recomp_id, hit_id);
+          if (found.hit_found) begin
             repl_valid = 1'b1;
             repl_op.kind = REPL_REFERENCE;
             repl_op.tag_id = hit_id;
@@ -498,24 +267,24 @@ module zf_tag_pipe_write
             complete_valid = 1'b1;
             complete_data.outcome = OUTCOME_RETRY;
             complete_data.retry = RETRY_REPLAY;
-            if (op.req_kind == REQ_INVALIDATE || (!op.second && !dirty_found)) begin
+            if (op.req_kind == REQ_INVALIDATE || (!op.second && !found.dirty_found)) begin
               // Nothing left to write back; the invalidating forms clear the set afterwards
               complete_data.outcome = OUTCOME_DONE;
             end else if (!op.second) begin
               // Write back the first dirty block of the set, one per pass
-              if (!pos_busy[dirty_pos] && !pos_pending[dirty_pos]) begin
+              if (!found.dirty_busy) begin
                 complete_valid = 1'b0;
                 park = 1'b1;
                 park_open = 1'b1;
                 park_op.second = 1'b1;
-                park_op.victim_pos = dirty_pos;
-                park_op.victim_id = pos_id[dirty_pos];
+                park_op.victim_pos = found.dirty_pos;
+                park_op.victim_id = pos_id[found.dirty_pos];
                 park_op.wb_ok = 1'b0;
                 release_slot = 1'b0;
                 ptr_read = 1'b1;
-                ptr_id = pos_id[dirty_pos];
-                hit_id = pos_id[dirty_pos];
-                hit_entry = pos_entry[dirty_pos];
+                ptr_id = pos_id[found.dirty_pos];
+                hit_id = pos_id[found.dirty_pos];
+                hit_entry = pos_entry[found.dirty_pos];
               end
             end else if (!op.wb_ok) begin
               complete_data.retry = RETRY_WRITE_BACK;
@@ -523,7 +292,7 @@ module zf_tag_pipe_write
               // The block stays where it is, clean; the step comes back for the next one
               new_entry = pos_entry[op.victim_pos];
               new_entry.dirty = 1'b0;
-              edit = put_entry(edit, op.victim_pos, new_entry);
+              edit = put_entry(edit, walk, op.set, op.victim_pos, new_entry);
               row_write = 1'b1;
             end
           end else if (op.req_kind[2]) begin
@@ -533,17 +302,17 @@ module zf_tag_pipe_write
             complete_data.outcome = OUTCOME_RETRY;
             complete_data.retry = RETRY_REPLAY;
             if (!op.second) begin
-              if (op.walked && !hit_found && more_partial) begin
+              if (op.walked && !found.hit_found && found.more_partial) begin
                 complete_valid = 1'b0;
                 walk_on = 1'b1;
               end else if (query_hit) begin
                 // An MSHR holds the block: wait until it has freed
                 complete_data.retry = RETRY_NO_MSHR;
-              end else if (!hit_found || (!entry.dirty && op.req_kind == REQ_CLEAN)) begin
+              end else if (!found.hit_found || (!entry.dirty && op.req_kind == REQ_CLEAN)) begin
                 // Done once an earlier write-back of the block has its response
                 if (query_wb) complete_data.retry = RETRY_WRITE_BACK;
                 else complete_data.outcome = OUTCOME_DONE;
-              end else if (pos_busy[hit_pos] || pos_pending[hit_pos]) begin
+              end else if (found.hit_busy) begin
                 complete_data.retry = RETRY_REPLAY;
               end else if (entry.dirty && op.req_kind != REQ_INVALIDATE && query_wb) begin
                 complete_data.retry = RETRY_WRITE_BACK;
@@ -553,7 +322,7 @@ module zf_tag_pipe_write
                 park = 1'b1;
                 park_open = entry.dirty && op.req_kind != REQ_INVALIDATE;
                 park_op.second = 1'b1;
-                park_op.victim_pos = hit_pos;
+                park_op.victim_pos = found.hit_pos;
                 park_op.victim_id = hit_id;
                 park_op.wb_ok = 1'b0;
                 release_slot = 1'b0;
@@ -567,13 +336,13 @@ module zf_tag_pipe_write
               end else if (op.req_kind == REQ_CLEAN) begin
                 new_entry = entry;
                 new_entry.dirty = 1'b0;
-                edit = put_entry(edit, op.victim_pos, new_entry);
+                edit = put_entry(edit, walk, op.set, op.victim_pos, new_entry);
                 row_write = 1'b1;
                 complete_data.retry = RETRY_WRITE_BACK;
               end else begin
                 // Remove the block; the write-back slot releases a cleaned block's segments
                 row_write = 1'b1;
-                edit = remove_entry(edit, op.victim_pos);
+                edit = remove_entry(edit, walk, op.set, op.victim_pos);
                 repl_valid = 1'b1;
                 repl_op.kind = REPL_REMOVE;
                 repl_op.tag_id = op.victim_id;
@@ -587,7 +356,7 @@ module zf_tag_pipe_write
                 end
               end
             end
-          end else if (op.walked && !hit_found && more_partial) begin
+          end else if (op.walked && !found.hit_found && found.more_partial) begin
             // A partial match that was not the block: walk on to the next one
             walk_on = 1'b1;
           end else if (query_hit) begin
@@ -595,13 +364,13 @@ module zf_tag_pipe_write
             open_data.kind = OPEN_MERGE;
             open_data.mshr = query_mshr;
             ctx.merge = 1'b1;
-          end else if (hit_found && !free_slot_valid) begin
+          end else if (found.hit_found && !free_slot_valid) begin
             complete_valid = 1'b1;
             complete_data.outcome = OUTCOME_RETRY;
             complete_data.retry = RETRY_REPLAY;
             repl_valid = 1'b0;
             recomp_set_abort = '0;
-          end else if (hit_found) begin
+          end else if (found.hit_found) begin
             hit = 1'b1;
             ptr_read = 1'b1;
             ptr_id = hit_id;
@@ -612,7 +381,7 @@ module zf_tag_pipe_write
                 new_entry = entry;
                 new_entry.dirty = 1'b1;
                 new_entry.incompressible = 1'b0;
-                edit = put_entry(edit, hit_pos, new_entry);
+                edit = put_entry(edit, walk, op.set, found.hit_pos, new_entry);
                 row_write = 1'b1;
                 count[CNT_WRITE_HITS] = COUNT_STEP_W'(1);
               end else begin
@@ -634,9 +403,10 @@ module zf_tag_pipe_write
             complete_data.outcome = OUTCOME_RETRY;
             complete_data.retry = RETRY_WRITE_BACK;
           end else begin
+            // A lookup sent round again for want of an MSHR had its tick on the first pass
             open_valid = 1'b1;
             open_data.kind = OPEN_MISS;
-            repl_valid = 1'b1;
+            repl_valid = !op.tick_sent;
             repl_op.kind = REPL_TICK;
           end
         end
@@ -656,11 +426,11 @@ module zf_tag_pipe_write
               ptrs_same = 1'b0;
             end
           end
-          if (op.install_kind != INSTALL_FILL && id_found && entry.valid && entry.tag == op.tag &&
+          if (op.install_kind != INSTALL_FILL && found.id_found && entry.valid && entry.tag == op.tag &&
               ptrs_same) begin
             hold_clear = 1'b1;
             new_entry.dirty = entry.dirty || op.dirty;
-            edit = put_entry(edit, id_pos, new_entry);
+            edit = put_entry(edit, walk, op.set, found.id_pos, new_entry);
             row_write = 1'b1;
             ptr_write = 1'b1;
             ptr_id = op.tag_id;
@@ -676,11 +446,11 @@ module zf_tag_pipe_write
           end else begin
             hold_clear = op.install_kind != INSTALL_FILL;
             if (op.install_kind != INSTALL_FILL) install_data.result = INSTALL_STALE;
-            if (invalid_found) begin
-              target = POS_W'(invalid_way);
+            if (found.invalid_found) begin
+              target = POS_W'(found.invalid_way);
               install_slot = 1'b1;
-            end else if (empty_found) begin
-              target = empty_pos;
+            end else if (found.empty_found) begin
+              target = found.empty_pos;
               install_slot = 1'b1;
             end else if (row.header.len < CHAIN_LEN_W'(MAX_NODES_PER_SET) && spare_valid &&
                          !op.second) begin
@@ -706,21 +476,21 @@ module zf_tag_pipe_write
               repl_op.kind = REPL_INSERT;
               repl_op.tag_id = ptr_id;
             end else if (!op.second) begin
-              if (victim_unknown) begin
+              if (found.victim_unknown) begin
                 // Walk on to the victim, or walk the whole chain on the next pass
                 install_valid = 1'b0;
                 hold_clear = 1'b0;
                 walk_on = op.walked;
                 replay_valid = !op.walked;
                 replay_op.walk_all = 1'b1;
-              end else if (!victim_found) begin
+              end else if (!found.victim_found) begin
                 install_data.result = INSTALL_REPLAY;
                 install_valid = 1'b1;
                 hold_clear = 1'b0;
-              end else if (!pos_entry[victim_pos].dirty && early_victim) begin
+              end else if (!pos_entry[found.victim_pos].dirty && early_victim) begin
                 // The clean victim's pointers were read ahead, so it is replaced in this pass
                 replace = 1'b1;
-                target = victim_pos;
+                target = found.victim_pos;
                 replace_ptrs = early_ptrs;
                 replace_bad = early_ptrs_bad;
               end else begin
@@ -728,22 +498,21 @@ module zf_tag_pipe_write
                 install_valid = 1'b0;
                 hold_clear = 1'b0;
                 park = 1'b1;
-                park_open = pos_entry[victim_pos].dirty;
+                park_open = pos_entry[found.victim_pos].dirty;
                 park_op.second = 1'b1;
-                park_op.victim_pos = victim_pos;
-                park_op.victim_id = pos_id[victim_pos];
+                park_op.victim_pos = found.victim_pos;
+                park_op.victim_id = pos_id[found.victim_pos];
                 park_op.wb_ok = 1'b0;
                 release_slot = 1'b0;
                 ptr_read = 1'b1;
-                ptr_id = pos_id[victim_pos];
-                hit_id = pos_id[victim_pos];
-                hit_entry = pos_entry[victim_pos];
+                ptr_id = pos_id[found.victim_pos];
+                hit_id = pos_id[found.victim_pos];
+                hit_entry = pos_entry[found.victim_pos];
               end
             end else if (pos_entry[op.victim_pos].dirty && !op.wb_ok) begin
               install_data.result = INSTALL_REPLAY;
               hold_clear = 1'b0;
-            end else if (!pos_entry[op.victim_pos].dirty &&
-                         (pos_pending[op.victim_pos] || pos_busy[op.victim_pos])) begin
+            end else if (!pos_entry[op.victim_pos].dirty && found.second_busy) begin
               // Picked as a global victim or touched while the install waited. A dirty victim whose
               // write-back has started is evicted all the same, because its slot releases it.
               install_data.result = INSTALL_REPLAY;
@@ -756,7 +525,7 @@ module zf_tag_pipe_write
             end
             if (replace) begin
               row_write = 1'b1;
-              edit = put_entry(edit, target, new_entry);
+              edit = put_entry(edit, walk, op.set, target, new_entry);
               ptr_write = 1'b1;
               ptr_id = pos_id[target];
               install_data.tag_id = ptr_id;
@@ -772,7 +541,7 @@ module zf_tag_pipe_write
             end
             if (install_slot) begin
               row_write = 1'b1;
-              edit = put_entry(edit, target, new_entry);
+              edit = put_entry(edit, walk, op.set, target, new_entry);
               ptr_write = 1'b1;
               ptr_id = pos_id[target];
               install_data.tag_id = ptr_id;
@@ -786,20 +555,20 @@ module zf_tag_pipe_write
         // -----------------------------------------------------------------
         OPK_EVICT, OPK_DROP: begin
           repl_valid = op.kind == OPK_EVICT;
-          if (orphan) begin
+          if (found.orphan) begin
             // Off the chain: release the storage named by the entry read with the node's set
             repl_op.kind = REPL_VICTIM_DROPPED;
             count[CNT_DROPPED_ORPHANS] = COUNT_STEP_W'(1);
-            if (op.id_entry_ok && op.id_entry.valid && op.id_entry.tag == op.tag && op_pending) begin
+            if (op.id_entry_ok && op.id_entry.valid && op.id_entry.tag == op.tag && found.op_pending) begin
               free_valid = op.id_entry.size != '0;
               free_data.mask = ptr_mask(op.id_entry.size) & ~op.id_ptr_bad;
               free_data.ptrs = op.id_ptrs;
             end
-          end else if (!id_found || !entry.valid || entry.tag != op.tag ||
+          end else if (!found.id_found || !entry.valid || entry.tag != op.tag ||
                        (op.data_error && entry.size != op.size)) begin
             // A store-back that made the block raw again has replaced the damaged image
             repl_op.kind = REPL_VICTIM_DROPPED;
-          end else if (op.kind == OPK_EVICT && op_busy) begin
+          end else if (op.kind == OPK_EVICT && found.op_busy) begin
             repl_op.kind = REPL_VICTIM_REFUSED;
           end else if (op.kind == OPK_EVICT && entry.dirty && !op.second) begin
             // Wait for a write-back slot, asked for with the pointers read at issue
@@ -807,7 +576,7 @@ module zf_tag_pipe_write
             park = 1'b1;
             park_open = 1'b1;
             park_op.second = 1'b1;
-            park_op.victim_pos = id_pos;
+            park_op.victim_pos = found.id_pos;
             release_slot = 1'b0;
             hit_id = op.tag_id;
             hit_entry = entry;
@@ -817,7 +586,7 @@ module zf_tag_pipe_write
             repl_valid = 1'b1;
             repl_op.kind = REPL_REMOVE;
             row_write = 1'b1;
-            edit = remove_entry(edit, id_pos);
+            edit = remove_entry(edit, walk, op.set, found.id_pos);
             free_valid = !entry.dirty || op.kind == OPK_DROP;
             free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
             free_data.ptrs = op.id_ptrs;
@@ -842,8 +611,8 @@ module zf_tag_pipe_write
           start_valid = 1'b1;
           start_data.block = block_of(entry.tag, op.set);
           start_data.ptrs = op.id_ptrs;
-          if (id_found && !orphan && entry.valid && entry.tag == op.tag && entry.size == SIZE_RAW &&
-              !entry.incompressible && !op_busy && !op_pending &&
+          if (found.id_found && !found.orphan && entry.valid && entry.tag == op.tag && entry.size == SIZE_RAW &&
+              !entry.incompressible && !found.op_busy && !found.op_pending &&
               op.id_ptr_bad == '0 && recomp_match(recomp_active, recomp_id, op.tag_id) == '0) begin
             start_data.status = START_ACCEPTED;
             recomp_set = 1'b1;
@@ -858,7 +627,7 @@ module zf_tag_pipe_write
           recomp_clear = 1'b1;
           if (op.cancel) begin
             commit_data.status = COMMIT_CANCELLED;
-          end else if (recomp_abort[op.slot] || !recomp_active[op.slot] || !id_found || orphan || !entry.valid ||
+          end else if (recomp_abort[op.slot] || !recomp_active[op.slot] || !found.id_found || found.orphan || !entry.valid ||
                        entry.tag != op.tag || entry.size != SIZE_RAW) begin
             commit_data.status = COMMIT_ABORTED;
             free_valid = op.size < SIZE_RAW && op.size != '0;
@@ -879,7 +648,7 @@ module zf_tag_pipe_write
               free_data.mask = ptr_mask(SIZE_RAW);
               free_data.ptrs = op.old_ptrs;
             end
-            edit = put_entry(edit, id_pos, new_entry);
+            edit = put_entry(edit, walk, op.set, found.id_pos, new_entry);
           end
         end
 

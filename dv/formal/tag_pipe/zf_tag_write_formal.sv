@@ -76,7 +76,25 @@ module zf_tag_write_formal
   logic          open_valid;
   zf_mshr_open_t open_data;
 
+  zf_tp_found_t  found;
+
+  // The search and write stages, taken together as one step
   /* verilator lint_off PINCONNECTEMPTY */
+  zf_tag_pipe_search u_search (
+      .op          (op),
+      .row         (row),
+      .entry_double(entry_double),
+      .walk        (walk),
+      .pending     (pending),
+      .slot_valid  (slot_valid),
+      .slot_id     (slot_id),
+      .hold_valid  (hold_valid),
+      .hold_id     (hold_id),
+      .search_id   (search_id),
+      .search_live (1'b1),
+      .found       (found)
+  );
+
   zf_tag_pipe_write u_write (
       .op              (op),
       .row             (row),
@@ -87,19 +105,13 @@ module zf_tag_write_formal
       .query_hit       (query_hit),
       .query_mshr      (query_mshr),
       .query_wb        (query_wb),
-      .pending         (pending),
-      .slot_valid      (slot_valid),
-      .slot_id         (slot_id),
-      .hold_valid      (hold_valid),
-      .hold_id         (hold_id),
+      .found           (found),
       .free_slot_valid (free_slot_valid),
       .spare_valid     (spare_valid),
       .spare           (spare),
       .recomp_active   (recomp_active),
       .recomp_abort    (recomp_abort),
       .recomp_id       (recomp_id),
-      .search_id       (search_id),
-      .search_live     (1'b1),
       .row_out         (row_out),
       .row_write       (row_write),
       .node_write      (node_write),

@@ -513,7 +513,7 @@ module zf_tag_pipe_tb;
     $display("tag_pipe: hit in a primary way");
     read_hit(blk(5, 3), "hit_primary", base_lat);
     $display("tag_pipe: lookup handshake to first port A command: %0d cycles", base_lat);
-    check(base_lat == 4, "hit_primary_latency");
+    check(base_lat == 5, "hit_primary_latency");
 
     // Fill the 16 primary ways, then grow the chain to eight nodes
     $display("tag_pipe: chain growth");
@@ -1390,6 +1390,37 @@ module zf_tag_pipe_tb;
       repeat (4) @(posedge clk);
       check(ok && got && c.outcome == OUTCOME_PARKED && read_misses == 1,
             "read_miss_counted_once");
+    end
+
+    // A lookup sent round again for want of an MSHR ticks the pools on its first pass only, and
+    // the next request on the same index ticks again
+    $display("tag_pipe: one tick per primary miss over retries");
+    begin
+      bit ok;
+      int first_ticks;
+      int next_ticks;
+      accept_opens = 1'b0;
+      repl_ops.delete();
+      lookup_wait(blk(1730, 49), REQ_READ, 6'd50, c, got);
+      ok = got && c.outcome == OUTCOME_RETRY;
+      lookup_wait(blk(1730, 49), REQ_READ, 6'd50, c, got);
+      ok = ok && got && c.outcome == OUTCOME_RETRY;
+      accept_opens = 1'b1;
+      repeat (4) @(posedge clk);
+      lookup_wait(blk(1730, 49), REQ_READ, 6'd50, c, got);
+      ok = ok && got && c.outcome == OUTCOME_PARKED;
+      repeat (4) @(posedge clk);
+      first_ticks = 0;
+      foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_TICK) first_ticks++;
+      repl_ops.delete();
+      lookup_wait(blk(1731, 49), REQ_READ, 6'd50, c, got);
+      ok = ok && got && c.outcome == OUTCOME_PARKED;
+      repeat (4) @(posedge clk);
+      next_ticks = 0;
+      foreach (repl_ops[i]) if (repl_ops[i].kind == REPL_TICK) next_ticks++;
+      $display("tag_pipe: %0d tick(s) over three passes, %0d for the next request", first_ticks,
+               next_ticks);
+      check(ok && first_ticks == 1 && next_ticks == 1, "one_tick_per_primary_miss");
     end
 
     // A size-0 read hit can end its slot in the cycle in which a raw read hit in another bank
