@@ -395,13 +395,16 @@ those of the same link bank. The stages are:
 ====== ========== ===========================================================
 Cycle  Stage      Work
 ====== ========== ===========================================================
-0      Issue      source picked, set RAM read, MSHR query sent
-1      Set read   row decoded and corrected, then registered
+0      Issue      source picked, set RAM read
+1      Set read   row decoded and corrected, then registered, MSHR query sent
 2      Compare    primary and partial tag compare, walk start with the head
-                  node read, pointer read of a primary hit
-3      Write      decisions, resource checks, busy marks, raw read hit sent
-                  to port A
-4      RAM write  row, node and pointer writes, pointer reads of the write
+                  node read
+3      Search     searches over the 32 positions, set-local victim, error
+                  cut, busy and pending checks, pointer read of a primary
+                  hit
+4      Write      decisions, row and node edits, busy marks, raw read hit
+                  sent to port A
+5      RAM write  row, node and pointer writes, pointer reads of the write
                   stage
 ====== ========== ===========================================================
 
@@ -411,17 +414,20 @@ pointer stage of a hit whose pointers were read early, also enter the
 completion queue one cycle later from registers, and so do the replays and
 error events of the write stage. The hit latencies that
 ``c_read_hit_latency`` measures in ``test-top`` did not change with this
-register. The issue stage compares the set of every source with the sets in
-the set read, compare and write stages and in the busy walkers. It does not
+register. The search stage registers its results, so that the write stage
+starts its edits from flops. The issue stage compares the set of every source
+with the sets in the set read, compare, search and write stages and in the
+busy walkers. It does not
 read a set RAM bank in the cycle in which the registered row write takes that
 bank.
 
 Each link bank has one walker, which walks the chains of the bank's sets and
 holds the operations parked there. The issue stage hands the walker's token
 to an operation when the walker is idle and nothing else can claim it first:
-no other token holder is in the set read, compare or write stage, no
+no other token holder is in the set read, compare, search or write stage, no
 operation without a token is in the compare stage, and none that may park is
-in the write stage. Maintenance steps wait at the issue stage for the token.
+in the search or write stage. The banks of these operations are kept in flops
+that are decoded one stage ahead, so that the pick starts from them. Maintenance steps wait at the issue stage for the token.
 Installs, evictions, commits and starts take it when it is free, and read and
 write lookups never take it. An operation without a token may still start a walk at the
 compare stage, or park at the write stage, when the walker is idle and no
@@ -431,8 +437,9 @@ its bank, and no other operation takes that token meanwhile. Once that walker
 is idle, other operations on the bank wait at the issue stage as well, so the
 stages empty and the replay gets the token.
 
-The miss engine answers the MSHR query exactly three cycles after issue, which
-is the write stage of an operation that does not walk.
+The MSHR query is sent from the set read stage's registers. The miss engine
+answers it exactly three cycles later, which is the write stage of an
+operation that does not walk.
 
 A partial match hands the operation to the walker of its link bank. The walker
 reads the head node in the compare cycle and then one node per cycle, each
@@ -445,7 +452,9 @@ because the named position is busy or a pending victim, the write stage sends
 the fill on along the chain, or back through the replay queue to walk the
 whole chain. Any other operation walks the whole chain. The walker keeps the row, the nodes it read
 and the MSHR answer that arrived during the walk, and hands the operation to
-the write stage in the cycle after the last node arrives. A walk that ends on
+the search stage in the cycle after the last node arrives. A walk that ends
+on the head enters the search stage one cycle before its MSHR answer arrives,
+and the search stage then takes the answer along. A walk that ends on
 node ``k`` (``k`` = 0 at the head) therefore reaches the write stage ``k + 1``
 cycles later than an operation that does not walk. If the full tags of that
 node do not match, the write stage sends the operation back to the walker,
@@ -454,34 +463,40 @@ which goes on to the next node with a partial match.
 The walked operation keeps its set busy from the set read to its write stage,
 so the row read at the compare stage is still the row in the set RAM when the
 walk ends. A finished walk, or a park whose last answer arrives, takes the
-write stage in any cycle in which the compare stage does not pass an
+search stage in any cycle in which the compare stage does not pass an
 operation on. While one waits, the issue stage starts nothing in the cycles in
 which both the set read and the compare stage are occupied, so a gap reaches
 the compare stage within two cycles. The issue stage also starts nothing in
-the cycle in which the miss engine takes a write-back open, because the miss
-engine answers two cycles later and the parked operation can then enter
-through the gap at once. The walker never
+the cycle after the miss engine takes a write-back open. The miss engine
+answers two cycles after taking it, and the parked operation then enters
+through the gap one cycle after the answer. The open is registered before
+the issue stage uses it, because it arrives late in the cycle. The walker never
 passes the issue stage again. If it did, an eviction that waits there for the
 set the walker keeps busy would stop the pipeline (see the Ordering models,
 section Counterexamples).
 
-A lookup that hits a primary way reads the tag's pointers at the compare stage,
-and a walk that ends on a node with exactly one partial match reads them in
-its last cycle, or in the cycle in which a finished walk that had to wait
-enters the write stage. A raw read hit with these pointers is recognised from
-registered compare results, so its first port A command leaves in the write
-stage's own cycle. In every other case, and when an earlier write stage or the
-issue stage uses the pointer RAM in that cycle, the pointers are read in
-cycle 4 and the hit job follows in cycle 5.
+A lookup that hits a primary way reads the tag's pointers at the search
+stage, and so does a walk that ends on a node with exactly one partial match.
+A raw read hit with these pointers is recognised from registered compare and
+search results, so its first port A command leaves in the write stage's own
+cycle. In every other case, and when an earlier write stage or the issue
+stage uses the pointer RAM in that cycle, the pointers are read in cycle 5
+and the hit job follows in cycle 6.
 
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
 replacement engine and issues data commands. Every check that takes a
 resource, changes state or sends the operation away to wait for a wake-up is
 made at the write stage, against the tables as they are in that cycle. These
-are the free MSHRs, the write-back address table, the pending-victim table,
-busy, the tag bits of a command by ID and the abort flag. The marking of busy
-is done in the same cycle. The compare stage takes only the tag match and the
+are the free MSHRs, the write-back address table, the tag bits of a command
+by ID and the abort flag. The marking of busy is done in the same cycle. The
+search stage checks busy and the pending-victim table for every position of
+the set one cycle earlier, and the write stage acts on its registered
+results. No other operation on the set can mark one of its blocks busy in
+between. The block that the write stage may take (the set-local victim, or
+the block of a maintenance step) is reported busy to the victim search in the
+write stage's cycle, and the search stage skips the head that the victim
+search examines in its own cycle, so no global victim is picked in between. The compare stage takes only the tag match and the
 block-address match against the MSHRs, which the set-busy rule keeps valid up
 to the write stage. A check made at compare can be overtaken in the cycles
 before the write stage: two misses can both take the last free MSHR, a miss
@@ -586,9 +601,14 @@ place in its pool.
 Miss
 ----
 
-A primary miss opens an MSHR and ticks the replacement engine. The MSHR reads
-the block downstream into its fill buffer and reserves four segments at the
-same time. If the block address is in the write-back address table, the
+A primary miss opens an MSHR and ticks the replacement engine. The tick is
+sent by the lookup's first pass that misses. A lookup that is sent round
+again for want of an MSHR carries the fact that its tick was sent, so the
+replacement engine sees exactly one tick per primary miss whatever the number
+of passes. The tag pipeline marks the request's index when it sends the tick,
+and clears the mark when the request's completion leaves with an outcome
+other than a retry. The MSHR reads the block downstream into its fill buffer
+and reserves four segments at the same time. If the block address is in the write-back address table, the
 downstream read is held until that write-back has its response.
 
 When the fill data has arrived the MSHR walks its targets in acceptance order:

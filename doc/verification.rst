@@ -201,7 +201,7 @@ except the last five, and ``make <target>`` runs one.
        chain growth to eight nodes, write hits, same-set serialization,
        set-local victims skipping busy and pending entries, the rotating
        victim pointer, replay when every entry is excluded, hit latency
-       (lookup handshake to first port A command, 4 cycles for a primary
+       (lookup handshake to first port A command, 5 cycles for a primary
        way and one more per node read), the install wake-up, a parked
        victim kept busy, orphan release after a chain cut, the drop of a
        compressed block with a damaged segment, clean, invalidate and
@@ -220,8 +220,10 @@ except the last five, and ``make <target>`` runs one.
        pointer (SLVERR, kind 3 with the pointer index, one leaked segment,
        the three other pointers released once), lookups to two sets of one
        bank in consecutive cycles, a walk sent round again because another
-       set of its bank holds the walker, and 64 fills into full chains of
-       four sets at no more than four cycles each. A bound checker asserts
+       set of its bank holds the walker, one tick per primary miss for a
+       lookup sent round twice for want of an MSHR and one more for the next
+       request on its index, and 64 fills into full chains of four sets at
+       no more than four cycles each. A bound checker asserts
        that every hit slot is freed within four cycles once no job of its
        own is left in the pointer stage, the queues or the data unit
      - 165 passed, 0 failed
