@@ -97,7 +97,10 @@ module zf_ctrl_maint
           end
         end
         M_ADDR_STEP: if (step_ready) state_q <= M_ADDR_WAIT;
-        M_ADDR_WAIT: if (step_done) state_q <= M_COMPLETE;
+        M_ADDR_WAIT: begin
+          // In variant U a clean ends with the store's write fence
+          if (step_done) state_q <= (VARIANT == VARIANT_U && cleaning) ? M_FLUSH_STEP : M_COMPLETE;
+        end
         M_DRAIN: begin
           if (held) begin
             state_q <= M_WALK;
@@ -166,11 +169,16 @@ module zf_ctrl_maint
 
   assign step_valid = step_valid_q;
 
-  // Metadata-cache write-back request
+  // Store step: the metadata-cache write-back of a whole-slice operation, or
+  // the write fence after a clean by address
   always_comb begin
     flush = '0;
     flush.op = op;
-    flush.whole = 1'b1;
+    flush.whole = whole_q;
+    if (!whole_q) begin
+      flush.set   = block_set(block);
+      flush.block = block;
+    end
   end
 
   assign flush_valid = state_q == M_FLUSH_STEP;

@@ -1196,12 +1196,31 @@ module zf_ctrl_tb;
     check(!unit_cmd[CU_UP_PORT].drain && !unit_cmd[CU_TAG_PIPE].pause, "drain or pause set");
     check(!irq, "irq before done");
     while (dones_sent == 0) step();
+    if (VARIANT == VARIANT_U) begin
+      // A clean by address ends with the store's write fence
+      while (flushes.size() == 0 && cycle_q < start_cycle + 1000) step();
+      check(flushes.size() == 1, "no write fence after the clean");
+      check(u_dut.maint_busy, "completed before the write fence");
+      if (flushes.size() == 1) begin
+        check(
+            !flushes[0].cmd.whole && flushes[0].cmd.op == MAINT_CLEAN_INVALIDATE
+                && flushes[0].cmd.block == block,
+            "write fence fields");
+      end
+      while (u_dut.maint_busy && cycle_q < start_cycle + 2000) step();
+    end
     step(2);
+    if (VARIANT == VARIANT_U) begin
+      check(flushes.size() == 1 && busy_fall > flushes[0].cycle + FLUSH_LATENCY,
+            "completed before the write fence answered");
+    end
     expect_status(32'h3, "MAINT_BUSY fell");
     expect_read(REG_IRQ_STATUS, 32'h8, 1'b0, "MAINT_DONE");
     check(irq, "irq for MAINT_DONE");
-    check(steps.size() == 1 && flushes.size() == 0 && reinit_cycles.size() == 0,
-          "extra steps, flushes or reinitialization");
+    check(
+        steps.size() == 1 && flushes.size() == (VARIANT == VARIANT_U ? 1 : 0)
+            && reinit_cycles.size() == 0,
+        "extra steps, flushes or reinitialization");
     end_case();
   endtask
 
