@@ -9,6 +9,7 @@ MEM_STORE_CPP := $(MEM_STORE_DIR)/mem_store_tb.cpp \
   dv/harness/zf_flat_memory.cpp dv/harness/zf_u_decoder.cpp dv/cpp/codec/zf_codec.cpp
 MEM_STORE_PROBE := $(MEM_STORE_DIR)/zf_mem_store_gate_probe.sv
 MEM_STORE_INCLUDES := -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/cpp/codec -I$(CURDIR)/sw
+MEM_STORE_JOBS ?= 4
 MEM_STORE_VERILATOR_MAKE := CXX=$(CXX) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 # The unit has interface ports, so it is linted under a plain-port top. The
@@ -23,7 +24,7 @@ $(MEM_STORE_BIN): $(MEM_STORE_LIST) rtl/mem_store.f $(MEM_STORE_CPP) $(MEM_STORE
   $(shell cat $(MEM_STORE_LIST) rtl/mem_store.f 2>/dev/null | grep -E '\.s?v$$') \
   $(wildcard dv/harness/*.h)
 	@mkdir -p $(MEM_STORE_BUILD)
-	$(VERILATOR) --cc --exe --build --assert -j 4 -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --exe --build --assert -j $(MEM_STORE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -f $(MEM_STORE_LIST) $(MEM_STORE_PROBE) --top-module zf_mem_store_lint_top \
 	  -CFLAGS "$(CXXFLAGS) $(MEM_STORE_INCLUDES)" \
 	  -Mdir $(MEM_STORE_BUILD)/obj -o zf_mem_store_tb \
@@ -37,7 +38,7 @@ mem-store-tb-bin: $(MEM_STORE_BIN)
 # The rate cases run in processes of their own, so that their figures do not
 # depend on the cases before. A part that stops before its result line counts
 # as one failure.
-MEM_STORE_PARTS := hitrate rate stream functional
+MEM_STORE_PARTS := hitrate writerate rate stream functional
 
 test-mem_store:
 	@mkdir -p $(MEM_STORE_BUILD)

@@ -102,56 +102,67 @@ module zf_mem_store
       .md       (md.cache)
   );
 
+  // Allocation queue port, also between the decision and the allocator
+  zf_mem_store_hq_if hq ();
+
   // Run allocator
-  logic         run_valid;
-  logic         run_ready;
-  logic         run_take;
-  zf_cap_t      run_capacity;
-  zf_run_t      run_base;
-  logic         run_done;
-  logic         run_ok;
-  zf_run_t      run_result;
-  logic         spill_valid;
-  logic         spill_ready;
-  zf_addr_t     spill_addr;
-  zf_seg_data_t spill_data;
-  logic         spill_done;
-  logic         refill_valid;
-  logic         refill_ready;
-  zf_addr_t     refill_addr;
-  logic         refill_done;
-  logic         refill_error;
-  zf_run_t      bump;
-  logic         runs_busy;
+  logic                       run_valid;
+  logic                       run_ready;
+  logic                       run_take;
+  zf_cap_t                    run_capacity;
+  zf_run_t                    run_base;
+  logic                       run_done;
+  logic                       run_ok;
+  zf_run_t                    run_result;
+  logic                       spill_valid;
+  logic                       spill_ready;
+  zf_addr_t                   spill_addr;
+  logic         [SPILL_W-1:0] spill_id;
+  zf_seg_data_t               spill_data;
+  logic                       spill_done;
+  zf_addr_t                   spill_done_addr;
+  logic                       refill_valid;
+  logic                       refill_ready;
+  zf_addr_t                   refill_addr;
+  logic                       refill_done;
+  logic                       refill_error;
+  zf_addr_t                   refill_done_addr;
+  zf_run_t                    bump;
+  logic                       runs_busy;
 
   zf_mem_store_runs u_runs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .stack_base  (ctrl.cfg.stack_base),
-      .smt_size    (ctrl.cfg.smt_size),
-      .limit       (limit_q),
-      .clear       (clear_start),
-      .op_valid    (run_valid),
-      .op_ready    (run_ready),
-      .op_take     (run_take),
-      .op_capacity (run_capacity),
-      .op_base     (run_base),
-      .done_valid  (run_done),
-      .done_ok     (run_ok),
-      .done_base   (run_result),
-      .spill_valid (spill_valid),
-      .spill_ready (spill_ready),
-      .spill_addr  (spill_addr),
-      .spill_data  (spill_data),
-      .spill_done  (spill_done),
-      .refill_valid(refill_valid),
-      .refill_ready(refill_ready),
-      .refill_addr (refill_addr),
-      .refill_done (refill_done),
-      .refill_error(refill_error),
-      .refill_data (meta.r_data),
-      .bump        (bump),
-      .busy        (runs_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stack_base      (ctrl.cfg.stack_base),
+      .smt_size        (ctrl.cfg.smt_size),
+      .limit           (limit_q),
+      .clear           (clear_start),
+      .op_valid        (run_valid),
+      .op_ready        (run_ready),
+      .op_take         (run_take),
+      .op_capacity     (run_capacity),
+      .op_base         (run_base),
+      .done_valid      (run_done),
+      .done_ok         (run_ok),
+      .done_base       (run_result),
+      .ready           (hq.runs),
+      .spill_valid     (spill_valid),
+      .spill_ready     (spill_ready),
+      .spill_addr      (spill_addr),
+      .spill_id        (spill_id),
+      .spill_data      (spill_data),
+      .spill_done      (spill_done),
+      .spill_done_id   (meta.b_id[SPILL_W-1:0]),
+      .spill_done_addr (spill_done_addr),
+      .refill_valid    (refill_valid),
+      .refill_ready    (refill_ready),
+      .refill_addr     (refill_addr),
+      .refill_done     (refill_done),
+      .refill_error    (refill_error),
+      .refill_done_addr(refill_done_addr),
+      .refill_data     (meta.r_data),
+      .bump            (bump),
+      .busy            (runs_busy)
   );
 
   // Bump pointer is kept for the checker
@@ -216,10 +227,10 @@ module zf_mem_store
   );
 
   // Allocation queue
-  zf_mem_store_hq_if hq ();
   logic           heap_wait;
   logic           heap_exhausted;
   zf_block_addr_t heap_exhausted_block;
+  zf_cap_t        heap_exhausted_cap;
   logic           heap_empty;
 
   zf_mem_store_heapq u_heapq (
@@ -239,6 +250,7 @@ module zf_mem_store
       .heap_wait      (heap_wait),
       .exhausted      (heap_exhausted),
       .exhausted_block(heap_exhausted_block),
+      .exhausted_cap  (heap_exhausted_cap),
       .empty          (heap_empty)
   );
 
@@ -312,7 +324,7 @@ module zf_mem_store
       down.wr_ready = 1'b0;
     end else if (spill_valid) begin
       wr_valid = 1'b1;
-      wr_cmd = meta_cmd(ID_STACK, spill_addr);
+      wr_cmd = meta_cmd(ID_STACK | DOWN_ID_W'(spill_id), spill_addr);
       wr_data = '0;
       wr_data[0] = spill_data;
       spill_ready = wr_ready;
@@ -320,9 +332,9 @@ module zf_mem_store
     end
   end
 
-  assign refill_done  = meta.r_valid && meta.r_id == ID_STACK;
+  assign refill_done = meta.r_valid && meta.r_id == ID_STACK;
   assign refill_error = meta.r_error;
-  assign spill_done   = meta.b_valid && meta.b_id == ID_STACK;
+  assign spill_done   = meta.b_valid && meta.b_id[DOWN_ID_W-1:SPILL_W] == ID_STACK[DOWN_ID_W-1:SPILL_W];
 
   // AXI master
   logic     read_fail;
@@ -355,6 +367,8 @@ module zf_mem_store
       .tracked_any      (tracked_any),
       .query_line       (down.query_line),
       .line_busy        (down.line_busy),
+      .fence_start      (down.fence_start),
+      .fence_clear      (down.fence_clear),
       .meta_r_valid     (meta.r_valid),
       .meta_r_id        (meta.r_id),
       .meta_r_data      (meta.r_data),
@@ -430,6 +444,7 @@ module zf_mem_store
       .line_write       (write_event),
       .heap_valid       (heap_exhausted),
       .heap_addr        (block_base(heap_exhausted_block)),
+      .heap_cap         (heap_exhausted_cap),
       .read_fail        (read_fail),
       .read_fail_addr   (read_fail_addr),
       .read_fail_decerr (read_fail_decerr),
@@ -440,24 +455,37 @@ module zf_mem_store
       .clear_addr       (clear_error_addr),
       .clear_decerr     (meta.b_decerr),
       .spill_error      (spill_done && meta.b_error),
-      .spill_addr       (spill_addr),
+      .spill_addr       (spill_done_addr),
       .spill_decerr     (meta.b_decerr),
       .refill_error     (refill_done && refill_error),
-      .refill_addr      (refill_addr),
+      .refill_addr      (refill_done_addr),
       .refill_decerr    (meta.r_decerr),
       .errlog_valid     (ctrl.errlog_valid),
       .errlog_ready     (ctrl.errlog_ready),
       .errlog           (ctrl.errlog)
   );
 
-  // Counter steps
+  // Counter steps, registered because a hit is counted at the decision
+  zf_md_count_t count_q;
+  logic         exhausted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      exhausted_q <= 1'b0;
+    end else begin
+      count_q <= count;
+      exhausted_q <= heap_exhausted;
+    end
+  end
+
   always_comb begin
     ctrl.count = '0;
-    ctrl.count[CNT_MDCACHE_HITS] = COUNT_STEP_W'(count.hit);
-    ctrl.count[CNT_MDCACHE_MISSES] = COUNT_STEP_W'(count.miss);
-    ctrl.count[CNT_HEAP_EXHAUSTION] = COUNT_STEP_W'(heap_exhausted);
-    ctrl.count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(count.corrected);
-    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(count.uncorrectable);
+    ctrl.count[CNT_MDCACHE_HITS] = COUNT_STEP_W'(count_q.hit);
+    ctrl.count[CNT_MDCACHE_MISSES] = COUNT_STEP_W'(count_q.miss);
+    ctrl.count[CNT_HEAP_EXHAUSTION] = COUNT_STEP_W'(exhausted_q);
+    ctrl.count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(count_q.corrected);
+    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(count_q.uncorrectable);
   end
 
   // Status

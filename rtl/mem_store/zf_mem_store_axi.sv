@@ -30,6 +30,9 @@ module zf_mem_store_axi
     // Block writes outstanding to blocks of one SMT line
     input  zf_line_num_t                        query_line,
     output logic                                line_busy,
+    // Write fence over the block writes in flight
+    input  logic                                fence_start,
+    output logic                                fence_clear,
     // Metadata responses
     output logic                                meta_r_valid,
     output logic           [     DOWN_ID_W-1:0] meta_r_id,
@@ -280,15 +283,27 @@ module zf_mem_store_axi
   assign m_axi_wdata  = w_data_q[w_beat_q];
   assign m_axi_wlast  = w_beat_q == w_len_q;
 
-  // Read beats wait in one register
+  // Read beats wait in a register with a second one behind it, so that
+  // rready comes from a flop and not from the miss engine's ready. Each beat
+  // finds its transfer slot as it arrives.
   logic                           r_valid_q;
   logic         [  DOWN_ID_W-1:0] r_id_q;
   zf_seg_data_t                   r_data_q;
   logic                           r_error_q;
   logic                           r_decerr_q;
+  slot_t                          r_slot_q;
+  logic                           skid_valid_q;
+  logic         [  DOWN_ID_W-1:0] skid_id_q;
+  zf_seg_data_t                   skid_data_q;
+  logic                           skid_error_q;
+  logic                           skid_decerr_q;
+  slot_t                          skid_slot_q;
   logic                           r_meta;
   logic                           r_take;
+  logic                           r_in;
+  logic                           r_head_load;
   logic         [TRACK_SLOTS-1:0] r_match;
+  slot_t                          r_in_slot;
   slot_t                          r_slot;
   logic                           burst_open_q;
 
@@ -302,40 +317,66 @@ module zf_mem_store_axi
 
   assign block_turn = !local_open_q && !local_shown_q;
   assign r_take = r_valid_q && (r_meta || (xfer_r_ready && block_turn));
-  assign m_axi_rready = !r_valid_q || r_take;
+  assign m_axi_rready = !skid_valid_q;
+  assign r_in = m_axi_rvalid && m_axi_rready;
+  assign r_head_load = !r_valid_q || r_take;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) r_valid_q <= 1'b0;
-    else if (m_axi_rvalid && m_axi_rready) r_valid_q <= 1'b1;
-    else if (r_take) r_valid_q <= 1'b0;
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (r_head_load) begin
+      r_valid_q <= skid_valid_q || r_in;
+      skid_valid_q <= 1'b0;
+    end else if (r_in) begin
+      skid_valid_q <= 1'b1;
+    end
   end
 
-  // Gate the response registers, which load only with a beat or a response
+  // Slot of an arriving block beat
+  always_comb begin
+    r_in_slot = '0;
+    for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
+      r_match[slot] = slot_valid_q[slot] && !slot_write_q[slot] && slot_id_q[slot] == m_axi_rid;
+      if (r_match[slot]) r_in_slot = slot_t'(slot);
+    end
+  end
+
+  // Gate the response registers, which load only with a beat, a held beat
+  // moving up or a response
   logic response_clk;
 
   zf_clock_gate u_response_gate (
       .clk_i        (clk),
-      .enable_i     (m_axi_rvalid || m_axi_bvalid),
+      .enable_i     (m_axi_rvalid || m_axi_bvalid || skid_valid_q),
       .test_enable_i(1'b0),
       .clk_o        (response_clk)
   );
 
   always_ff @(posedge response_clk) begin
-    if (m_axi_rvalid && m_axi_rready) begin
+    if (r_head_load && skid_valid_q) begin
+      r_id_q <= skid_id_q;
+      r_data_q <= skid_data_q;
+      r_error_q <= skid_error_q;
+      r_decerr_q <= skid_decerr_q;
+      r_slot_q <= skid_slot_q;
+    end else if (r_head_load && r_in) begin
       r_id_q <= m_axi_rid;
       r_data_q <= m_axi_rdata;
       r_error_q <= m_axi_rresp[1];
       r_decerr_q <= m_axi_rresp[0];
+      r_slot_q <= r_in_slot;
+    end
+    if (!r_head_load && r_in) begin
+      skid_id_q <= m_axi_rid;
+      skid_data_q <= m_axi_rdata;
+      skid_error_q <= m_axi_rresp[1];
+      skid_decerr_q <= m_axi_rresp[0];
+      skid_slot_q <= r_in_slot;
     end
   end
 
-  always_comb begin
-    r_slot = '0;
-    for (int unsigned slot = 0; slot < TRACK_SLOTS; slot++) begin
-      r_match[slot] = slot_valid_q[slot] && !slot_write_q[slot] && slot_id_q[slot] == r_id_q;
-      if (r_match[slot]) r_slot = slot_t'(slot);
-    end
-  end
+  assign r_slot = r_slot_q;
 
   assign meta_r_valid = r_valid_q && r_meta;
   assign meta_r_id = r_id_q;
@@ -496,6 +537,23 @@ module zf_mem_store_axi
       end
     end
   end
+
+  // Fence: the block writes in flight at its start, each cleared by its
+  // response, so writes issued after the start never hold it
+  logic [TRACK_ROWS-1:0] fence_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_q <= '0;
+    end else if (fence_start) begin
+      fence_q <= slot_valid_q & slot_write_q;
+      if (b_retire) fence_q[b_slot] <= 1'b0;
+    end else if (b_retire) begin
+      fence_q[b_slot] <= 1'b0;
+    end
+  end
+
+  assign fence_clear = fence_q == '0;
 
   // One failure report per transfer at its end, with the response of its
   // first failed beat

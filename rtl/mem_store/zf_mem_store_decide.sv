@@ -92,6 +92,17 @@ module zf_mem_store_decide
   zf_run_t                       d_base;
   logic          [SEG_IDX_W-1:0] d_len;
   logic                          d_release;
+  logic                          d_reserve;
+
+  // A write-back that needs a run takes one the allocator keeps ready,
+  // unless write-backs wait in the allocation queue, which keeps their order.
+  // A growth also needs room to free its old run.
+  zf_cap_t                       d_cap_need;
+  logic                          d_reserve_ok;
+
+  assign d_cap_need = d_cap_now == '0 ? CAP_W'(d_req.size) : CAP_GROWTH;
+  assign d_reserve_ok = !hq.queued && hq.ready_valid[2'(d_cap_need - 1'b1)]
+      && (d_cap_now == '0 || hq.free_ready);
 
   always_comb begin
     d_to_x = 1'b0;
@@ -103,6 +114,7 @@ module zf_mem_store_decide
     d_base = d_entry.base;
     d_len = SEG_IDX_W'(d_req.size - 1'b1);
     d_release = 1'b0;
+    d_reserve = 1'b0;
     hq.replay_need_run = 1'b0;
     if (!d_req.write) begin
       d_to_x = 1'b1;
@@ -140,6 +152,17 @@ module zf_mem_store_decide
       d_release = d_req.size != '0;
     end else if (d_replay) begin
       hq.replay_need_run = 1'b1;
+    end else if (d_reserve_ok) begin
+      d_to_x = 1'b1;
+      d_update = 1'b1;
+      d_reserve = 1'b1;
+      d_new_entry = '0;
+      d_new_entry.size = d_req.size;
+      d_new_entry.capacity = d_cap_need;
+      d_new_entry.base = hq.ready_base[2'(d_cap_need-1'b1)];
+      d_base = hq.ready_base[2'(d_cap_need-1'b1)];
+      d_x_kind = X_WRITE;
+      d_release = 1'b1;
     end else begin
       d_to_queue = 1'b1;
     end
@@ -182,12 +205,21 @@ module zf_mem_store_decide
           req: d_req,
           slot: d_slot,
           need_run: !d_forward,
-          cap: d_cap_now == '0 ? CAP_W'(d_req.size) : CAP_GROWTH,
+          cap: d_cap_need,
           old_cap: d_cap_now,
           old_base: d_entry.base
       };
 
   assign hq.replay_done = d_done && d_replay;
+
+  // Reserve takes, frees after them, and the capacities that found none
+  assign hq.ready_take = d_done && d_reserve;
+  assign hq.ready_cap = d_cap_need;
+  assign hq.free_valid = d_done && d_reserve && d_cap_now != '0;
+  assign hq.free_cap = d_cap_now;
+  assign hq.free_base = d_entry.base;
+  assign hq.arm = d_done && d_to_queue && !d_forward;
+  assign hq.arm_cap = d_cap_need;
 
   // A damaged line is dropped, its damaged entries marked invalid
   assign drop_start = d_valid && d_damaged && !hold && drop_ready;

@@ -26,6 +26,10 @@ interface zf_mem_store_down_if;
   zf_line_num_t   query_line;
   logic           line_busy;
 
+  // Write fence: the block writes issued before it have their response
+  logic           fence_start;
+  logic           fence_clear;
+
   modport pipe(
       output rd_valid,
       input rd_ready,
@@ -41,7 +45,9 @@ interface zf_mem_store_down_if;
       output track_block,
       input hazard,
       output query_line,
-      input line_busy
+      input line_busy,
+      output fence_start,
+      input fence_clear
   );
 
   modport port(
@@ -59,7 +65,9 @@ interface zf_mem_store_down_if;
       input track_block,
       output hazard,
       input query_line,
-      output line_busy
+      output line_busy,
+      input fence_start,
+      output fence_clear
   );
 
 endinterface

@@ -11,6 +11,7 @@ module zf_mem_store_events
     input  zf_store_event_t line_write,
     input  logic            heap_valid,
     input  zf_addr_t        heap_addr,
+    input  zf_cap_t         heap_cap,
     input  logic            read_fail,
     input  zf_addr_t        read_fail_addr,
     input  logic            read_fail_decerr,
@@ -64,7 +65,7 @@ module zf_mem_store_events
     source_valid[SRC_LINE] = line.valid;
     source_event[SRC_LINE] = make_event(line.kind, line.addr, line.detail);
     source_valid[SRC_HEAP] = heap_valid;
-    source_event[SRC_HEAP] = make_event(ERR_HEAP_EXHAUSTED, heap_addr, '0);
+    source_event[SRC_HEAP] = make_event(ERR_HEAP_EXHAUSTED, heap_addr, ERR_DETAIL_W'(heap_cap));
     source_valid[SRC_READ] = read_fail;
     source_event[SRC_READ] = make_event(ERR_FILL_DOWNSTREAM, read_fail_addr,
                                         down_detail(read_fail_decerr, TRAFFIC_BLOCK));

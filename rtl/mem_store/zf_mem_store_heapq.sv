@@ -23,6 +23,7 @@ module zf_mem_store_heapq
     output logic                    heap_wait,
     output logic                    exhausted,
     output zf_block_addr_t          exhausted_block,
+    output zf_cap_t                 exhausted_cap,
     output logic                    empty
 );
 
@@ -105,8 +106,10 @@ module zf_mem_store_heapq
   assign took = run_done && run_busy_take_q && run_ok;
   assign refused = run_done && run_busy_take_q && !run_ok;
 
+  assign hq.queued = valid_q != '0;
   assign exhausted = refused;
   assign exhausted_block = req_q[head_q].block;
+  assign exhausted_cap = cap_q[head_q];
   assign heap_wait = waiting_q;
 
   always_ff @(posedge clk) begin

@@ -12,7 +12,6 @@ module zf_mem_store_lineq
     input  zf_op_ref_t                          hit_ref,
     input  zf_line_num_t                        hit_line,
     input  zf_md_way_t                          hit_way,
-    input  logic                                hit_writer,
     output logic                                wait_busy,
     output logic                                room,
     // Data RAM read of the line, taken after an install, update or victim read
@@ -33,9 +32,10 @@ module zf_mem_store_lineq
     output logic                                head_corrected,
     output logic         [ENTRIES_PER_LINE-1:0] head_damaged,
     input  logic                                head_done,
-    // Writes of a line still on their way to the decision
-    input  zf_line_num_t                        query_line,
-    output logic                                query_writer,
+    // Entry update written by the decision
+    input  logic                                update_valid,
+    input  zf_md_loc_t                          update_loc,
+    input  zf_smt_line_t                        update_line,
     // Victim ways of the line misses still in use here
     input  zf_md_loc_t                          miss_loc      [MD_MISSES],
     output logic         [       MD_MISSES-1:0] way_in_use,
@@ -50,21 +50,18 @@ module zf_mem_store_lineq
   zf_op_ref_t                                          wait_ref_q;
   zf_line_num_t                                        wait_line_q;
   zf_md_way_t                                          wait_way_q;
-  logic                                                wait_writer_q;
 
   // Line read stages
   logic         [ READ_STAGES:1]                       rd_stage_valid_q;
   zf_op_ref_t                                          rd_ref_q         [READ_STAGES+1];
   zf_line_num_t                                        rd_line_q        [READ_STAGES+1];
   zf_md_way_t                                          rd_way_q         [READ_STAGES+1];
-  logic         [ READ_STAGES:1]                       rd_writer_q;
 
   // Ops with their line, waiting for the decision
   logic         [LINE_QUEUE-1:0]                       lq_valid_q;
   zf_op_ref_t                                          lq_ref_q         [   LINE_QUEUE];
   zf_line_num_t                                        lq_line_num_q    [   LINE_QUEUE];
   zf_md_way_t                                          lq_way_q         [   LINE_QUEUE];
-  logic         [LINE_QUEUE-1:0]                       lq_writer_q;
   zf_smt_line_t                                        lq_data_q        [   LINE_QUEUE];
   logic         [LINE_QUEUE-1:0]                       lq_corrected_q;
   logic         [LINE_QUEUE-1:0][ENTRIES_PER_LINE-1:0] lq_damaged_q;
@@ -103,17 +100,16 @@ module zf_mem_store_lineq
 
   zf_clock_gate u_data_gate (
       .clk_i        (clk),
-      .enable_i     (hit_go || wait_valid_q || rd_stage_valid_q != '0),
+      .enable_i     (hit_go || wait_valid_q || rd_stage_valid_q != '0 || update_valid),
       .test_enable_i(1'b0),
       .clk_o        (data_clk)
   );
 
   always_ff @(posedge data_clk) begin
     if (hit_go && !hit_read) begin
-      wait_ref_q <= hit_ref;
+      wait_ref_q  <= hit_ref;
       wait_line_q <= hit_line;
-      wait_way_q <= hit_way;
-      wait_writer_q <= hit_writer;
+      wait_way_q  <= hit_way;
     end
   end
 
@@ -126,21 +122,18 @@ module zf_mem_store_lineq
 
   always_ff @(posedge data_clk) begin
     if (wait_read) begin
-      rd_ref_q[1] <= wait_ref_q;
+      rd_ref_q[1]  <= wait_ref_q;
       rd_line_q[1] <= wait_line_q;
-      rd_way_q[1] <= wait_way_q;
-      rd_writer_q[1] <= wait_writer_q;
+      rd_way_q[1]  <= wait_way_q;
     end else if (hit_read) begin
-      rd_ref_q[1] <= hit_ref;
+      rd_ref_q[1]  <= hit_ref;
       rd_line_q[1] <= hit_line;
-      rd_way_q[1] <= hit_way;
-      rd_writer_q[1] <= hit_writer;
+      rd_way_q[1]  <= hit_way;
     end
     if (rd_stage_valid_q[1]) begin
-      rd_ref_q[2] <= rd_ref_q[1];
+      rd_ref_q[2]  <= rd_ref_q[1];
       rd_line_q[2] <= rd_line_q[1];
-      rd_way_q[2] <= rd_way_q[1];
-      rd_writer_q[2] <= rd_writer_q[1];
+      rd_way_q[2]  <= rd_way_q[1];
     end
   end
 
@@ -148,6 +141,34 @@ module zf_mem_store_lineq
   logic push;
 
   assign push = rd_stage_valid_q[READ_STAGES] && data_valid;
+
+  // A decision's update reaches the copies of its line here that were read
+  // before it: the queued copies at once, and the copy that arrives in the
+  // same or the next cycle as it is pushed. No read starts in the cycle of
+  // an update, because the update takes the data RAM. Later ops of a line
+  // therefore need not wait for the writes ahead of them.
+  logic         update_q;
+  zf_md_loc_t   update_loc_q;
+  zf_smt_line_t update_line_q;
+  zf_md_loc_t   push_loc;
+  logic         push_now;
+  logic         push_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) update_q <= 1'b0;
+    else update_q <= update_valid;
+  end
+
+  always_ff @(posedge data_clk) begin
+    if (update_valid) begin
+      update_loc_q  <= update_loc;
+      update_line_q <= update_line;
+    end
+  end
+
+  assign push_loc  = '{set: rd_line_q[READ_STAGES][MD_SET_W-1:0], way: rd_way_q[READ_STAGES]};
+  assign push_now  = update_valid && push_loc == update_loc;
+  assign push_late = update_q && push_loc == update_loc_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,14 +192,28 @@ module zf_mem_store_lineq
   end
 
   always_ff @(posedge data_clk) begin
+    for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
+      if (update_valid && lq_valid_q[entry] &&
+          '{set: lq_line_num_q[entry][MD_SET_W-1:0], way: lq_way_q[entry]}
+          == update_loc) begin
+        lq_data_q[entry] <= update_line;
+        lq_corrected_q[entry] <= 1'b0;
+        lq_damaged_q[entry] <= '0;
+      end
+    end
     if (push) begin
       lq_ref_q[lq_tail_q] <= rd_ref_q[READ_STAGES];
       lq_line_num_q[lq_tail_q] <= rd_line_q[READ_STAGES];
       lq_way_q[lq_tail_q] <= rd_way_q[READ_STAGES];
-      lq_writer_q[lq_tail_q] <= rd_writer_q[READ_STAGES];
-      lq_data_q[lq_tail_q] <= data_line;
-      lq_corrected_q[lq_tail_q] <= data_corrected;
-      lq_damaged_q[lq_tail_q] <= data_damaged;
+      if (push_now || push_late) begin
+        lq_data_q[lq_tail_q] <= push_now ? update_line : update_line_q;
+        lq_corrected_q[lq_tail_q] <= 1'b0;
+        lq_damaged_q[lq_tail_q] <= '0;
+      end else begin
+        lq_data_q[lq_tail_q] <= data_line;
+        lq_corrected_q[lq_tail_q] <= data_corrected;
+        lq_damaged_q[lq_tail_q] <= data_damaged;
+      end
     end
   end
 
@@ -189,19 +224,6 @@ module zf_mem_store_lineq
   assign head_line      = lq_data_q[lq_head_q];
   assign head_corrected = lq_corrected_q[lq_head_q];
   assign head_damaged   = lq_damaged_q[lq_head_q];
-
-  // Writes of the queried line
-  always_comb begin
-    query_writer = wait_valid_q && wait_writer_q && wait_line_q == query_line;
-    for (int unsigned stage = 1; stage <= READ_STAGES; stage++) begin
-      if (rd_stage_valid_q[stage] && rd_writer_q[stage] && rd_line_q[stage] == query_line)
-        query_writer = 1'b1;
-    end
-    for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
-      if (lq_valid_q[entry] && lq_writer_q[entry] && lq_line_num_q[entry] == query_line)
-        query_writer = 1'b1;
-    end
-  end
 
   // Victim ways still read or written by ops here
   always_comb begin

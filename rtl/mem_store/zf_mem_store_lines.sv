@@ -92,6 +92,7 @@ module zf_mem_store_lines
   // Lines written and waiting for their response, each under its own ID
   logic          [LINE_WRITES-1:0] sent_valid_q;
   zf_line_num_t                    sent_line_q     [LINE_WRITES];
+  zf_addr_t                        sent_addr_q     [LINE_WRITES];
   logic                            sent_free_found;
   logic          [    WRITE_W-1:0] sent_free;
   logic                            response;
@@ -162,11 +163,23 @@ module zf_mem_store_lines
     end
   end
 
+  // The line address is added in the cycle after the line is taken. A
+  // dropped line reaches W_HOLD in that cycle, so the write waits for it.
+  zf_addr_t line_addr_q;
+  logic     addr_ready_q;
+
+  always_ff @(posedge clk) begin
+    line_addr_q <= smt_base + ADDR_W'({line_q, 5'b0});
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) addr_ready_q <= 1'b0;
+    else addr_ready_q <= state_q != W_IDLE;
+  end
+
   assign query_line = line_q;
-  assign line_wr_valid = state_q == W_HOLD && !line_busy && sent_free_found;
-  assign line_wr_cmd = meta_cmd(
-      ID_LINE_WRITE | DOWN_ID_W'(sent_free), smt_base + ADDR_W'({line_q, 5'b0})
-  );
+  assign line_wr_valid = state_q == W_HOLD && addr_ready_q && !line_busy && sent_free_found;
+  assign line_wr_cmd = meta_cmd(ID_LINE_WRITE | DOWN_ID_W'(sent_free), line_addr_q);
   assign line_wr_data = data_q;
 
   always_ff @(posedge clk) begin
@@ -179,7 +192,10 @@ module zf_mem_store_lines
   end
 
   always_ff @(posedge clk) begin
-    if (line_wr_valid && wr_ready) sent_line_q[sent_free] <= line_q;
+    if (line_wr_valid && wr_ready) begin
+      sent_line_q[sent_free] <= line_q;
+      sent_addr_q[sent_free] <= line_addr_q;
+    end
   end
 
   // A line read waits while its line is held or written
@@ -195,7 +211,7 @@ module zf_mem_store_lines
   end
 
   assign event_valid = response && meta_b_error;
-  assign event_addr = smt_base + ADDR_W'({sent_line_q[response_slot], 5'b0});
+  assign event_addr = sent_addr_q[response_slot];
   assign event_detail = down_detail(meta_b_decerr, TRAFFIC_LINE);
 
   // Whole-cache write-back, one dirty way at a time

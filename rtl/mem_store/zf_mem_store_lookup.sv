@@ -14,10 +14,8 @@ module zf_mem_store_lookup
     input  logic                        ops_valid,
     input  logic         [    OP_W-1:0] ops_pos,
     input  zf_line_num_t                ops_line,
-    input  logic                        ops_write,
     input  logic                        flush_valid,
-    // Writes of the candidate's line past the lookup, and lookup stops
-    input  logic                        back_writer,
+    // Lookup stops
     input  logic                        hold,
     input  logic                        squash_all,
     input  logic                        squash_lookup,
@@ -35,7 +33,6 @@ module zf_mem_store_lookup
     output logic                        end_valid,
     output zf_op_ref_t                  end_ref,
     output zf_line_num_t                end_line,
-    output logic                        end_writer,
     output logic                        prefetch_in_lookup,
     output logic                        empty
 );
@@ -43,50 +40,36 @@ module zf_mem_store_lookup
   localparam int unsigned LOOKUP_STAGES = 3;
 
   logic         [LOOKUP_STAGES:1] lk_valid_q;
-  zf_op_ref_t                     lk_ref_q    [LOOKUP_STAGES+1];
-  zf_line_num_t                   lk_line_q   [LOOKUP_STAGES+1];
-  logic         [LOOKUP_STAGES:1] lk_writer_q;
+  zf_op_ref_t                     lk_ref_q   [LOOKUP_STAGES+1];
+  zf_line_num_t                   lk_line_q  [LOOKUP_STAGES+1];
 
   // Candidate: the allocation queue head first, then a prefetch, then the
   // oldest waiting op. Only one prefetch is looked up at a time, so ops keep
   // at least three lookups in four.
   logic                           cand_valid;
   zf_op_ref_t                     cand;
-  logic                           cand_writer;
-  logic                           interlock;
 
   always_comb begin
     cand_valid = 1'b0;
     cand = '{prefetch: 1'b0, replay: 1'b0, pos: (OP_W + 1)'(ops_pos)};
     issue_line = ops_line;
-    cand_writer = ops_write;
     if (replay_valid && !flush_valid) begin
       cand_valid  = 1'b1;
       cand.replay = 1'b1;
       issue_line  = replay_line;
-      cand_writer = 1'b1;
     end else if (prefetch_valid && !flush_valid) begin
       cand_valid = 1'b1;
       cand.prefetch = 1'b1;
       issue_line = prefetch_line;
-      cand_writer = 1'b0;
     end else if (ops_valid) begin
       cand_valid = 1'b1;
     end
   end
 
-  // A later op of a line waits until every earlier write to it has updated
-  // the cached line, so a line read never needs forwarding
-  always_comb begin
-    interlock = back_writer;
-    for (int unsigned stage = 1; stage <= LOOKUP_STAGES; stage++) begin
-      if (lk_valid_q[stage] && lk_writer_q[stage] && lk_line_q[stage] == issue_line)
-        interlock = 1'b1;
-    end
-  end
-
-  // The tag RAM is written by an install, so no lookup starts in that cycle
-  assign issue = cand_valid && !interlock && !hold && !squash_all && !squash_lookup;
+  // The tag RAM is written by an install, so no lookup starts in that cycle.
+  // Ops of a line that a write ahead of them updates need not wait, because
+  // the update reaches their copies of the line in the line queue.
+  assign issue = cand_valid && !hold && !squash_all && !squash_lookup;
   assign issue_replay = cand.replay;
   assign issue_prefetch = cand.prefetch;
 
@@ -109,15 +92,13 @@ module zf_mem_store_lookup
 
   always_ff @(posedge data_clk) begin
     if (issue) begin
-      lk_ref_q[1] <= cand;
+      lk_ref_q[1]  <= cand;
       lk_line_q[1] <= issue_line;
-      lk_writer_q[1] <= cand_writer;
     end
     for (int unsigned stage = 2; stage <= LOOKUP_STAGES; stage++) begin
       if (lk_valid_q[stage-1]) begin
-        lk_ref_q[stage] <= lk_ref_q[stage-1];
+        lk_ref_q[stage]  <= lk_ref_q[stage-1];
         lk_line_q[stage] <= lk_line_q[stage-1];
-        lk_writer_q[stage] <= lk_writer_q[stage-1];
       end
     end
   end
@@ -134,10 +115,9 @@ module zf_mem_store_lookup
     end
   end
 
-  assign end_valid  = lk_valid_q[LOOKUP_STAGES];
-  assign end_ref    = lk_ref_q[LOOKUP_STAGES];
-  assign end_line   = lk_line_q[LOOKUP_STAGES];
-  assign end_writer = lk_writer_q[LOOKUP_STAGES];
+  assign end_valid = lk_valid_q[LOOKUP_STAGES];
+  assign end_ref   = lk_ref_q[LOOKUP_STAGES];
+  assign end_line  = lk_line_q[LOOKUP_STAGES];
 
   always_comb begin
     prefetch_in_lookup = 1'b0;

@@ -169,10 +169,28 @@ module zf_mem_store_miss
     end
   end
 
+  // Line addresses, added in the cycle after an entry is taken, which is
+  // ahead of its first read, so that no read or log entry waits for the add
+  logic         alloc_q;
+  zf_miss_idx_t alloc_entry_q;
+  zf_line_num_t alloc_line_q;
+  zf_addr_t     addr_q        [MD_MISSES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alloc_q <= 1'b0;
+    else alloc_q <= alloc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      alloc_entry_q <= free_entry;
+      alloc_line_q  <= query_line;
+    end
+    if (alloc_q) addr_q[alloc_entry_q] <= smt_base + ADDR_W'({alloc_line_q, 5'b0});
+  end
+
   assign line_rd_valid = |wants_read;
-  assign line_rd_cmd = meta_cmd(
-      ID_LINE_READ | DOWN_ID_W'(read_entry), smt_base + ADDR_W'({line_q[read_entry], 5'b0})
-  );
+  assign line_rd_cmd   = meta_cmd(ID_LINE_READ | DOWN_ID_W'(read_entry), addr_q[read_entry]);
 
   // Fetched line, installed in the next cycle
   logic         arrived;
@@ -310,7 +328,7 @@ module zf_mem_store_miss
     event_out.valid = fail_end;
     event_out.kind = fail_req.write && !fail_ref.prefetch ? ERR_WRITE_BACK_DOWNSTREAM
         : ERR_FILL_DOWNSTREAM;
-    event_out.addr = smt_base + ADDR_W'({line_q[fail_entry], 5'b0});
+    event_out.addr = addr_q[fail_entry];
     event_out.detail = down_detail(decerr_q[fail_entry], TRAFFIC_LINE);
   end
 

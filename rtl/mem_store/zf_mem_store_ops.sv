@@ -16,7 +16,6 @@ module zf_mem_store_ops
     output logic                          cand_valid,
     output logic          [     OP_W-1:0] cand_pos,
     output zf_line_num_t                  cand_line,
-    output logic                          cand_write,
     input  logic                          issue,
     // Older ops of the same line, found one stage ahead, and whether they
     // have passed the lookup by now
@@ -45,16 +44,16 @@ module zf_mem_store_ops
     input  logic          [     OP_W-1:0] read_pos     [3],
     output zf_xfer_req_t                  read_req     [3],
     output zf_data_slot_t                 read_slot    [3],
-    output logic                          read_counted [3],
-    input  logic                          count_valid,
-    input  logic          [     OP_W-1:0] count_pos
+    output logic                          read_missed  [3],
+    input  logic                          missed_valid,
+    input  logic          [     OP_W-1:0] missed_pos
 );
 
-  zf_xfer_req_t                 req_q     [OP_SLOTS];
-  zf_data_slot_t                slot_q    [OP_SLOTS];
-  zf_op_state_e                 state_q   [OP_SLOTS];
-  zf_miss_idx_t                 entry_q   [OP_SLOTS];
-  logic          [OP_SLOTS-1:0] counted_q;
+  zf_xfer_req_t                 req_q    [OP_SLOTS];
+  zf_data_slot_t                slot_q   [OP_SLOTS];
+  zf_op_state_e                 state_q  [OP_SLOTS];
+  zf_miss_idx_t                 entry_q  [OP_SLOTS];
+  logic          [OP_SLOTS-1:0] missed_q;
   logic          [      OP_W:0] head_q;
   logic          [      OP_W:0] tail_q;
   logic          [      OP_W:0] count;
@@ -88,8 +87,7 @@ module zf_mem_store_ops
     end
   end
 
-  assign cand_line  = req_q[cand_pos].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
-  assign cand_write = req_q[cand_pos].write;
+  assign cand_line = req_q[cand_pos].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
 
   // Older ops of the same line
   always_comb begin
@@ -119,9 +117,9 @@ module zf_mem_store_ops
 
   // Read ports
   for (genvar port = 0; port < 3; port++) begin : g_read
-    assign read_req[port]     = req_q[read_pos[port]];
-    assign read_slot[port]    = slot_q[read_pos[port]];
-    assign read_counted[port] = counted_q[read_pos[port]];
+    assign read_req[port]    = req_q[read_pos[port]];
+    assign read_slot[port]   = slot_q[read_pos[port]];
+    assign read_missed[port] = missed_q[read_pos[port]];
   end
 
   // Retire done ops from the head, up to two a cycle, one of them possibly
@@ -174,7 +172,7 @@ module zf_mem_store_ops
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned slot = 0; slot < OP_SLOTS; slot++) state_q[slot] <= OP_DONE;
-      counted_q <= '0;
+      missed_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
         if (squash_all && state_q[slot] inside {OP_LOOK, OP_PAST}) state_q[slot] <= OP_WAIT;
@@ -188,10 +186,10 @@ module zf_mem_store_ops
       end
       if (decide) state_q[decide_pos] <= OP_DONE;
       if (fail) state_q[fail_pos] <= OP_DONE;
-      if (count_valid) counted_q[count_pos] <= 1'b1;
+      if (missed_valid) missed_q[missed_pos] <= 1'b1;
       if (accept) begin
-        state_q[tail_q[OP_W-1:0]]   <= OP_WAIT;
-        counted_q[tail_q[OP_W-1:0]] <= 1'b0;
+        state_q[tail_q[OP_W-1:0]]  <= OP_WAIT;
+        missed_q[tail_q[OP_W-1:0]] <= 1'b0;
       end
     end
   end

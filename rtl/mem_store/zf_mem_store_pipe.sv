@@ -39,7 +39,6 @@ module zf_mem_store_pipe
   logic                          ops_cand_valid;
   logic          [     OP_W-1:0] ops_cand_pos;
   zf_line_num_t                  ops_cand_line;
-  logic                          ops_cand_write;
   logic                          issue_queued;
   logic          [     OP_W-1:0] order_pos;
   zf_line_num_t                  order_line;
@@ -58,13 +57,25 @@ module zf_mem_store_pipe
   logic          [     OP_W-1:0] read_pos       [3];
   zf_xfer_req_t                  read_req       [3];
   zf_data_slot_t                 read_slot      [3];
-  logic                          read_counted   [3];
-  logic                          count_queued;
+  logic                          read_missed    [3];
+  logic                          miss_queued;
+
+  // Maintenance steps: the metadata write-back of a whole-slice clean, and
+  // the write fence that ends a clean by address
+  logic                          flush_request;
+  logic                          flush_ready;
+  logic                          flush_done;
+  logic                          fence_request;
+  logic                          fence_active_q;
+  logic                          fence_done;
+
+  assign flush_request = store_maint.maint_valid && store_maint.maint.whole;
+  assign fence_request = store_maint.maint_valid && !store_maint.maint.whole;
 
   // Acceptance
-  logic                          accept;
+  logic accept;
 
-  assign req_ready = enabled && !ops_full && !slot.receiving && slot.free_found;
+  assign req_ready = enabled && !ops_full && slot.free_found;
   assign accept = req_valid && req_ready;
   assign slot.take = accept && req.write && req.size != '0;
 
@@ -77,7 +88,6 @@ module zf_mem_store_pipe
   logic                        l3_valid;
   zf_op_ref_t                  l3_ref;
   zf_line_num_t                l3_line;
-  logic                        l3_writer;
   logic                        lookup_empty;
 
   // Issue stage
@@ -91,7 +101,6 @@ module zf_mem_store_pipe
   logic                        wait_read;
   logic                        l3_read;
   zf_md_loc_t                  read_loc;
-  logic                        back_writer;
   logic                        lineq_empty;
   logic                        back_empty;
 
@@ -100,7 +109,7 @@ module zf_mem_store_pipe
   // Replay of the allocation queue head
   zf_op_state_e                  replay_state_q;
   zf_miss_idx_t                  replay_entry_q;
-  logic                          replay_counted_q;
+  logic                          replay_missed_q;
 
   // Metadata misses and line writes
   logic                          flushing;
@@ -159,7 +168,6 @@ module zf_mem_store_pipe
       .cand_valid   (ops_cand_valid),
       .cand_pos     (ops_cand_pos),
       .cand_line    (ops_cand_line),
-      .cand_write   (ops_cand_write),
       .issue        (issue_queued),
       .order_pos    (order_pos),
       .order_line   (order_line),
@@ -182,9 +190,9 @@ module zf_mem_store_pipe
       .read_pos     (read_pos),
       .read_req     (read_req),
       .read_slot    (read_slot),
-      .read_counted (read_counted),
-      .count_valid  (count_queued),
-      .count_pos    (read_pos[1])
+      .read_missed  (read_missed),
+      .missed_valid (miss_queued),
+      .missed_pos   (read_pos[1])
   );
 
   // Stream prefetch
@@ -205,7 +213,7 @@ module zf_mem_store_pipe
       .prefetch_in_lookup(prefetch_in_lookup),
       .spare             (miss_spare),
       .prefetch_done     (prefetch_done),
-      .cancel            (store_maint.maint_valid || !enabled)
+      .cancel            (flush_request || !enabled)
   );
 
   // Lookup issue and stages
@@ -219,9 +227,7 @@ module zf_mem_store_pipe
       .ops_valid         (ops_cand_valid),
       .ops_pos           (ops_cand_pos),
       .ops_line          (ops_cand_line),
-      .ops_write         (ops_cand_write),
-      .flush_valid       (store_maint.maint_valid),
-      .back_writer       (back_writer),
+      .flush_valid       (flush_request),
       .hold              (flushing || md.install_valid),
       .squash_all        (squash_all),
       .squash_lookup     (squash_lookup),
@@ -236,7 +242,6 @@ module zf_mem_store_pipe
       .end_valid         (l3_valid),
       .end_ref           (l3_ref),
       .end_line          (l3_line),
-      .end_writer        (l3_writer),
       .prefetch_in_lookup(prefetch_in_lookup),
       .empty             (lookup_empty)
   );
@@ -246,7 +251,7 @@ module zf_mem_store_pipe
   // Lookup result
   zf_block_addr_t l3_block;
   logic           l3_live;
-  logic           l3_counted;
+  logic           l3_missed;
   logic           ram_taken;
   logic           l3_hit_go;
   logic           l3_no_room;
@@ -255,7 +260,7 @@ module zf_mem_store_pipe
   assign read_pos[1] = l3_ref.pos[OP_W-1:0];
   assign l3_block = l3_ref.prefetch ? {l3_line, ENTRY_IDX_W'(0)}
       : l3_ref.replay ? hq.replay_head.req.block : read_req[1].block;
-  assign l3_counted = l3_ref.replay ? replay_counted_q : read_counted[1];
+  assign l3_missed = l3_ref.replay ? replay_missed_q : read_missed[1];
   assign l3_live = l3_valid && md.result_valid && !squash_all;
 
 
@@ -321,7 +326,10 @@ module zf_mem_store_pipe
   assign squash_lookup = l3_no_room;
 
   assign resolve_queued = l3_live && !l3_ref.replay && !l3_ref.prefetch;
-  assign count_queued = resolve_queued && (l3_hit_go || l3_counts_miss);
+  // An op counts as a miss at its first lookup that misses, and otherwise
+  // as a hit when it passes the decision. A hit whose line is then dropped
+  // as damaged looks up again and misses, so it counts as that miss.
+  assign miss_queued = resolve_queued && l3_counts_miss;
 
   // Oldest op with its line
   logic                                  d_valid;
@@ -347,7 +355,6 @@ module zf_mem_store_pipe
       .hit_ref       (l3_ref),
       .hit_line      (l3_line),
       .hit_way       (md.result_way),
-      .hit_writer    (l3_writer),
       .wait_busy     (wait_busy),
       .room          (lq_room),
       .ram_taken     (ram_taken),
@@ -366,8 +373,9 @@ module zf_mem_store_pipe
       .head_corrected(d_corrected),
       .head_damaged  (d_damaged),
       .head_done     (d_done),
-      .query_line    (cand_line),
-      .query_writer  (back_writer),
+      .update_valid  (md.update_valid),
+      .update_loc    (md.update_loc),
+      .update_line   (md.update_line),
       .miss_loc      (miss_loc),
       .way_in_use    (way_in_use),
       .empty         (lineq_empty)
@@ -425,8 +433,8 @@ module zf_mem_store_pipe
   // Replay state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      replay_state_q   <= OP_WAIT;
-      replay_counted_q <= 1'b0;
+      replay_state_q  <= OP_WAIT;
+      replay_missed_q <= 1'b0;
     end else begin
       if (squash_all && replay_state_q inside {OP_LOOK, OP_PAST}) replay_state_q <= OP_WAIT;
       if (squash_lookup && replay_state_q == OP_LOOK) replay_state_q <= OP_WAIT;
@@ -435,11 +443,11 @@ module zf_mem_store_pipe
       if (l3_live && l3_ref.replay) begin
         if (resolve_state == OP_PARK && wake[resolve_entry]) replay_state_q <= OP_WAIT;
         else replay_state_q <= resolve_state;
-        if (l3_hit_go || l3_counts_miss) replay_counted_q <= 1'b1;
+        if (l3_counts_miss) replay_missed_q <= 1'b1;
       end
       if (hq.replay_done || hq.replay_error) begin
-        replay_state_q   <= OP_WAIT;
-        replay_counted_q <= 1'b0;
+        replay_state_q  <= OP_WAIT;
+        replay_missed_q <= 1'b0;
       end
     end
   end
@@ -534,10 +542,10 @@ module zf_mem_store_pipe
       .drop_dirty          (md.dirty_ways[drop_loc]),
       .drop_line           (d_line_num),
       .drop_data           (drop_data),
-      .flush_valid         (store_maint.maint_valid),
+      .flush_valid         (flush_request),
       .flush_allowed       (ops_empty && lookup_empty && back_empty && miss_quiet),
-      .flush_ready         (store_maint.maint_ready),
-      .flush_done          (store_maint.maint_done_valid),
+      .flush_ready         (flush_ready),
+      .flush_done          (flush_done),
       .flush_done_ready    (store_maint.maint_done_ready),
       .flush_error         (flush_error),
       .flushing            (flushing),
@@ -585,8 +593,22 @@ module zf_mem_store_pipe
   assign md.clean_valid = miss_clean || flush_clean;
   assign md.clean_loc = miss_clean ? miss_clean_loc : flush_clean_loc;
 
-  // Metadata write-back answer
-  assign store_maint.maint_done.resp = flush_error ? RESP_SLVERR : RESP_OKAY;
+  // Fence: taken at once, answered when the block writes issued before it
+  // have their response. A write-back is answered at its issue, so the
+  // clean that caused it is complete only after the fence.
+  assign down.fence_start = fence_request && !fence_active_q;
+  assign fence_done = fence_active_q && down.fence_clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fence_active_q <= 1'b0;
+    else if (down.fence_start) fence_active_q <= 1'b1;
+    else if (fence_done && store_maint.maint_done_ready) fence_active_q <= 1'b0;
+  end
+
+  // Maintenance answers
+  assign store_maint.maint_ready = store_maint.maint.whole ? flush_ready : !fence_active_q;
+  assign store_maint.maint_done_valid = flush_done || fence_done;
+  assign store_maint.maint_done.resp = flush_done && flush_error ? RESP_SLVERR : RESP_OKAY;
 
   // Events and counters
   assign write_event.kind = ERR_WRITE_BACK_DOWNSTREAM;
@@ -598,24 +620,50 @@ module zf_mem_store_pipe
   assign unused_entry_bits = d_block[ENTRY_IDX_W-1:0] ^ l3_block[ENTRY_IDX_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic front_valid;
+
   always_comb begin
-    front_event.valid = 1'b0;
-    front_event.kind = ERR_MDCACHE_UNCORRECTABLE;
-    front_event.detail = '0;
-    front_line = d_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+    front_valid = 1'b0;
+    front_line  = d_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
     if (drop_start) begin
-      front_event.valid = 1'b1;
+      front_valid = 1'b1;
     end else if (bad_fill) begin
-      front_event.valid = 1'b1;
+      front_valid = 1'b1;
     end else if (l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
-      front_event.valid = 1'b1;
-      front_line = l3_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+      front_valid = 1'b1;
+      front_line  = l3_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
     end
-    front_event.addr = smt_base + ADDR_W'({front_line, 5'b0});
   end
 
-  assign count.hit = l3_hit_go && !l3_counted;
-  assign count.miss = l3_counts_miss && !l3_counted;
+  // Register the line, then add the SMT base in a cycle of its own, so that
+  // neither the decision nor the add runs into the log register
+  logic         front_valid_q;
+  zf_line_num_t front_line_q;
+  logic         front_event_valid_q;
+  zf_addr_t     front_event_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      front_valid_q <= 1'b0;
+      front_event_valid_q <= 1'b0;
+    end else begin
+      front_valid_q <= front_valid;
+      front_event_valid_q <= front_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_valid) front_line_q <= front_line;
+    if (front_valid_q) front_event_addr_q <= smt_base + ADDR_W'({front_line_q, 5'b0});
+  end
+
+  assign front_event.valid = front_event_valid_q;
+  assign front_event.kind = ERR_MDCACHE_UNCORRECTABLE;
+  assign front_event.detail = '0;
+  assign front_event.addr = front_event_addr_q;
+
+  assign count.hit = d_done && !(d_ref.replay ? replay_missed_q : read_missed[0]);
+  assign count.miss = l3_counts_miss && !l3_missed;
   assign count.corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md.result_corrected)
       || (d_done && d_corrected);
@@ -626,8 +674,8 @@ module zf_mem_store_pipe
       && !prefetch_valid;
 
   // The victim is read back from the dirty flags, so the lookup copies are
-  // unused, a prefetch never reaches the decision, and the only step taken
-  // here is the metadata write-back
+  // unused, a prefetch never reaches the decision, and a step is told apart
+  // only by its whole flag
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [MD_WAYS-1:0] unused_valid_ways;
   logic                        unused_victim_dirty;

@@ -44,6 +44,8 @@ package zf_mem_store_pkg;
   localparam int unsigned STACK_BEAT_ENTRIES = 4;
   localparam int unsigned STACK_REFILL_BELOW = 2;
   localparam int unsigned STACK_DEPTH_W = 40;
+  localparam int unsigned STACK_SPILLS = 4;
+  localparam int unsigned SPILL_W = $clog2(STACK_SPILLS);
 
   // Heap pages of 4 KiB, counted in segments
   localparam int unsigned PAGE_SEGS = 128;
@@ -65,8 +67,10 @@ package zf_mem_store_pkg;
   localparam int unsigned LINE_QUEUE = 4;
   localparam int unsigned ANSWER_QUEUE = 4;
 
-  // Downstream IDs: bit 5 set for metadata, then the traffic kind
-  localparam logic [DOWN_ID_W-1:0] ID_STACK = 6'b10_0001;
+  // Downstream IDs: bit 5 set for metadata, then the traffic kind. A stack
+  // refill reads with ID_STACK, and each spill in flight writes with its own
+  // ID from ID_STACK up.
+  localparam logic [DOWN_ID_W-1:0] ID_STACK = 6'b10_0000;
   localparam logic [DOWN_ID_W-1:0] ID_LINE_WRITE = 6'b10_0100;
   localparam logic [DOWN_ID_W-1:0] ID_LINE_READ = 6'b10_1000;
   localparam logic [DOWN_ID_W-1:0] ID_CLEAR_BASE = 6'b11_0000;

@@ -4,37 +4,43 @@ module zf_mem_store_runs
   import zf_pkg::*;
   import zf_mem_store_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
     // Layout
-    input  zf_addr_t     stack_base,
-    input  zf_addr_t     smt_size,
-    input  zf_run_t      limit,
-    input  logic         clear,
+    input  zf_addr_t                             stack_base,
+    input  zf_addr_t                             smt_size,
+    input  zf_run_t                              limit,
+    input  logic                                 clear,
     // Take or release one run
-    input  logic         op_valid,
-    output logic         op_ready,
-    input  logic         op_take,
-    input  zf_cap_t      op_capacity,
-    input  zf_run_t      op_base,
-    output logic         done_valid,
-    output logic         done_ok,
-    output zf_run_t      done_base,
+    input  logic                                 op_valid,
+    output logic                                 op_ready,
+    input  logic                                 op_take,
+    input  zf_cap_t                              op_capacity,
+    input  zf_run_t                              op_base,
+    output logic                                 done_valid,
+    output logic                                 done_ok,
+    output zf_run_t                              done_base,
+    // Runs kept ready for the decision, and the frees of its growths
+           zf_mem_store_hq_if.runs               ready,
     // Stack beats in DRAM
-    output logic         spill_valid,
-    input  logic         spill_ready,
-    output zf_addr_t     spill_addr,
-    output zf_seg_data_t spill_data,
-    input  logic         spill_done,
-    output logic         refill_valid,
-    input  logic         refill_ready,
-    output zf_addr_t     refill_addr,
-    input  logic         refill_done,
-    input  logic         refill_error,
-    input  zf_seg_data_t refill_data,
+    output logic                                 spill_valid,
+    input  logic                                 spill_ready,
+    output zf_addr_t                             spill_addr,
+    output logic                   [SPILL_W-1:0] spill_id,
+    output zf_seg_data_t                         spill_data,
+    input  logic                                 spill_done,
+    input  logic                   [SPILL_W-1:0] spill_done_id,
+    output zf_addr_t                             spill_done_addr,
+    output logic                                 refill_valid,
+    input  logic                                 refill_ready,
+    output zf_addr_t                             refill_addr,
+    input  logic                                 refill_done,
+    output zf_addr_t                             refill_done_addr,
+    input  logic                                 refill_error,
+    input  zf_seg_data_t                         refill_data,
     // Heap use
-    output zf_run_t      bump,
-    output logic         busy
+    output zf_run_t                              bump,
+    output logic                                 busy
 );
 
   typedef enum logic [3:0] {
@@ -45,7 +51,6 @@ module zf_mem_store_runs
     R_PUSH,
     R_SPILL_ADDR,
     R_SPILL,
-    R_SPILL_WAIT,
     R_POP,
     R_REFILL_ADDR,
     R_REFILL,
@@ -64,17 +69,24 @@ module zf_mem_store_runs
 
   runs_state_e                     state_q;
   runs_state_e                     ret_q;
-  zf_run_t                         entries_q   [STACK_ROWS] [STACK_CACHE];
-  logic        [STACK_COUNT_W-1:0] count_q     [STACK_ROWS];
-  depth_t                          depth_q     [STACK_ROWS];
+  zf_run_t                         entries_q    [STACK_ROWS] [STACK_CACHE];
+  logic        [STACK_COUNT_W-1:0] count_q      [STACK_ROWS];
+  depth_t                          depth_q      [STACK_ROWS];
   zf_run_t                         bump_q;
   zf_run_t                         limit_q;
   logic        [              1:0] settle_q;
-  zf_run_t                         end_q       [CAP_GROWTH];
+  zf_run_t                         end_q        [CAP_GROWTH];
   logic        [   CAP_GROWTH-1:0] fits_q;
-  zf_addr_t                        origin_q    [STACK_ROWS];
+  zf_addr_t                        origin_q     [STACK_ROWS];
+  zf_addr_t                        stack_base_q;
+  zf_addr_t                        stack_half_q;
+  zf_addr_t                        next_addr_q  [STACK_ROWS];
+  zf_addr_t                        prev_addr_q  [STACK_ROWS];
 
-  // Operation registers
+  // Operation registers: a take for the allocation queue or for the reserve,
+  // or a free
+  logic                            queue_op_q;
+  logic                            refill_q;
   logic                            take_q;
   zf_cap_t                         cap_q;
   stack_idx_t                      stack_q;
@@ -121,10 +133,38 @@ module zf_mem_store_runs
 
   // Stack regions: stack 2 grows down from the middle
   always_ff @(posedge clk) begin
-    origin_q[0] <= stack_base;
-    origin_q[1] <= stack_base + (smt_size >> 3);
-    origin_q[2] <= stack_base + (smt_size >> 3);
-    origin_q[3] <= stack_base;
+    stack_base_q <= stack_base;
+    stack_half_q <= smt_size >> 3;
+    origin_q[0]  <= stack_base_q;
+    origin_q[1]  <= stack_base_q + stack_half_q;
+    origin_q[2]  <= stack_base_q + stack_half_q;
+    origin_q[3]  <= stack_base_q;
+  end
+
+  // Beat addresses of each stack: the next spill and the next refill. They
+  // move by one beat with every spill and refill, so no address is formed
+  // from the depth. Stack 2 grows down, so its next spill lies below its
+  // origin.
+  localparam zf_addr_t BEAT = ADDR_W'(SEG_W / 8);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned stack = 0; stack < STACK_ROWS; stack++) begin
+        next_addr_q[stack] <= '0;
+        prev_addr_q[stack] <= '0;
+      end
+    end else if (clear) begin
+      for (int unsigned stack = 0; stack < STACK_ROWS; stack++) begin
+        next_addr_q[stack] <= stack == 1 ? origin_q[stack] - BEAT : origin_q[stack];
+        prev_addr_q[stack] <= stack == 1 ? origin_q[stack] : origin_q[stack] - BEAT;
+      end
+    end else if (state_q == R_SPILL && spill_ready) begin
+      prev_addr_q[stack_q] <= next_addr_q[stack_q];
+      next_addr_q[stack_q] <= stack_q == 2'd1 ? next_addr_q[stack_q] - BEAT : next_addr_q[stack_q] + BEAT;
+    end else if (state_q == R_REFILL_WAIT && refill_done) begin
+      next_addr_q[stack_q] <= prev_addr_q[stack_q];
+      prev_addr_q[stack_q] <= stack_q == 2'd1 ? prev_addr_q[stack_q] + BEAT : prev_addr_q[stack_q] - BEAT;
+    end
   end
 
   // Smallest larger stack holding a run, for a split
@@ -141,6 +181,79 @@ module zf_mem_store_runs
       end
     end
   end
+
+  // Reserve: runs taken ahead for the decision, one of each capacity 1 to 3
+  // and two of capacity 4. A capacity is armed by a write-back that found
+  // none ready, and the allocator refills an armed capacity whenever it has
+  // nothing else to do. A take of the allocation queue is served from the
+  // reserve first, so the reserve never keeps a run from the queue.
+  localparam int unsigned READY_SLOTS = 2;
+
+  logic    [CAP_GROWTH-1:0][1:0] ready_count_q;
+  zf_run_t                       ready_q       [CAP_GROWTH][READY_SLOTS];
+  logic    [CAP_GROWTH-1:0]      armed_q;
+  logic    [CAP_GROWTH-1:0]      ready_room;
+  logic                          refill_found;
+  logic    [           1:0]      refill_idx;
+  logic    [CAP_GROWTH-1:0]      queue_served;
+  logic    [           1:0]      op_idx;
+
+  assign op_idx = 2'(op_capacity - 1'b1);
+
+  always_comb begin
+    refill_found = 1'b0;
+    refill_idx   = '0;
+    for (int cap = int'(CAP_GROWTH) - 1; cap >= 0; cap--) begin
+      ready_room[cap] = ready_count_q[cap] < (cap == int'(CAP_GROWTH) - 1 ? 2'd2 : 2'd1);
+      if (armed_q[cap] && ready_room[cap]) begin
+        refill_found = 1'b1;
+        refill_idx   = 2'(cap);
+      end
+    end
+  end
+
+  for (genvar cap = 0; cap < CAP_GROWTH; cap++) begin : g_ready_out
+    assign ready.ready_valid[cap] = ready_count_q[cap] != '0;
+    assign ready.ready_base[cap]  = ready_q[cap][0];
+  end
+
+  // Frees of growths decided in the pipeline, two deep
+  logic    [1:0] free_count_q;
+  zf_cap_t       free_cap_q   [2];
+  zf_run_t       free_base_q  [2];
+  logic          free_pop;
+
+  assign ready.free_ready = free_count_q != 2'd2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      free_count_q <= '0;
+    end else begin
+      free_count_q <= free_count_q + 2'(ready.free_valid) - 2'(free_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_pop) begin
+      free_cap_q[0]  <= free_cap_q[1];
+      free_base_q[0] <= free_base_q[1];
+    end
+    if (ready.free_valid) begin
+      if (free_pop ? free_count_q == 2'd2 : free_count_q == 2'd1) begin
+        free_cap_q[1]  <= ready.free_cap;
+        free_base_q[1] <= ready.free_base;
+      end else begin
+        free_cap_q[0]  <= ready.free_cap;
+        free_base_q[0] <= ready.free_base;
+      end
+    end
+  end
+
+  // The fit flags have settled when the settle count reaches its end in the
+  // next cycle, so a take can then go straight to its decision
+  logic settled_next;
+
+  assign settled_next = settle_q != '0 && limit == limit_q;
 
   // Sequence
   always_ff @(posedge clk) begin
@@ -162,13 +275,41 @@ module zf_mem_store_runs
       unique case (state_q)
         R_IDLE: begin
           if (op_valid) begin
+            queue_op_q <= 1'b1;
+            refill_q <= 1'b0;
             take_q <= op_take;
             cap_q <= op_capacity;
             stack_q <= stack_idx_t'(op_capacity - 1'b1);
             push_base_q <= op_base;
             ok_q <= 1'b1;
-            state_q <= op_take ? R_SETTLE : R_PUSH;
             ret_q <= R_FINISH;
+            if (op_take && ready_count_q[op_idx] != '0) begin
+              result_q <= ready_q[op_idx][0];
+              state_q  <= R_FINISH;
+            end else if (!op_take) begin
+              state_q <= R_PUSH;
+            end else begin
+              state_q <= settled_next ? R_DECIDE : R_SETTLE;
+            end
+          end else if (free_count_q != '0) begin
+            queue_op_q <= 1'b0;
+            refill_q <= 1'b0;
+            take_q <= 1'b0;
+            cap_q <= free_cap_q[0];
+            stack_q <= stack_idx_t'(free_cap_q[0] - 1'b1);
+            push_base_q <= free_base_q[0];
+            ok_q <= 1'b1;
+            ret_q <= R_FINISH;
+            state_q <= R_PUSH;
+          end else if (refill_found) begin
+            queue_op_q <= 1'b0;
+            refill_q <= 1'b1;
+            take_q <= 1'b1;
+            cap_q <= zf_cap_t'(refill_idx) + 1'b1;
+            stack_q <= refill_idx;
+            ok_q <= 1'b1;
+            ret_q <= R_FINISH;
+            state_q <= settled_next ? R_DECIDE : R_SETTLE;
           end
         end
         R_SETTLE: if (settle_q == 2'(SETTLE_CYCLES)) state_q <= R_DECIDE;
@@ -218,13 +359,12 @@ module zf_mem_store_runs
           end
         end
         R_SPILL_ADDR: begin
-          if (stack_q == 2'd1) beat_addr_q <= origin_q[1] - ADDR_W'({depth_q[1] + 1'b1, 5'b0});
-          else beat_addr_q <= origin_q[stack_q] + ADDR_W'({depth_q[stack_q], 5'b0});
+          beat_addr_q <= next_addr_q[stack_q];
           state_q <= R_SPILL;
         end
-        R_SPILL:  if (spill_ready) state_q <= R_SPILL_WAIT;
-        R_SPILL_WAIT: begin
-          if (spill_done) begin
+        R_SPILL: begin
+          // The beat leaves with its command, so the entries move down at once
+          if (spill_ready) begin
             for (int unsigned slot = 0; slot < STACK_BEAT_ENTRIES; slot++) begin
               entries_q[stack_q][slot] <= entries_q[stack_q][slot+STACK_BEAT_ENTRIES];
             end
@@ -241,8 +381,7 @@ module zf_mem_store_runs
           else state_q <= ret_q;
         end
         R_REFILL_ADDR: begin
-          if (stack_q == 2'd1) beat_addr_q <= origin_q[1] - ADDR_W'({depth_q[1], 5'b0});
-          else beat_addr_q <= origin_q[stack_q] + ADDR_W'({depth_q[stack_q] - 1'b1, 5'b0});
+          beat_addr_q <= prev_addr_q[stack_q];
           state_q <= R_REFILL;
         end
         R_REFILL: if (refill_ready) state_q <= R_REFILL_WAIT;
@@ -271,8 +410,49 @@ module zf_mem_store_runs
     end
   end
 
+  assign free_pop = state_q == R_IDLE && !op_valid && free_count_q != '0 && !clear;
+
+  // Reserve updates: a take by the decision or by the queue, and a refill
+  // that ends. A refill that finds no run disarms its capacity.
+  logic [CAP_GROWTH-1:0] take_ready;
+  logic [CAP_GROWTH-1:0] fill_ready;
+
+  always_comb begin
+    for (int unsigned cap = 0; cap < CAP_GROWTH; cap++) begin
+      queue_served[cap] = state_q == R_IDLE && op_valid && op_take && op_idx == 2'(cap)
+          && ready_count_q[cap] != '0;
+      take_ready[cap] = queue_served[cap] || (ready.ready_take && ready.ready_cap == zf_cap_t'(cap + 1));
+      fill_ready[cap] = state_q == R_FINISH && refill_q && ok_q && cap_idx == 2'(cap);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ready_count_q <= '0;
+      armed_q <= '0;
+    end else begin
+      for (int unsigned cap = 0; cap < CAP_GROWTH; cap++) begin
+        ready_count_q[cap] <= ready_count_q[cap] - 2'(take_ready[cap]) + 2'(fill_ready[cap]);
+        if (ready.arm && ready.arm_cap == zf_cap_t'(cap + 1)) armed_q[cap] <= 1'b1;
+        else if (state_q == R_FINISH && refill_q && !ok_q && cap_idx == 2'(cap))
+          armed_q[cap] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned cap = 0; cap < CAP_GROWTH; cap++) begin
+      if (take_ready[cap]) ready_q[cap][0] <= ready_q[cap][1];
+      if (fill_ready[cap]) begin
+        if (take_ready[cap] ? ready_count_q[cap] == 2'd2 : ready_count_q[cap] == 2'd1)
+          ready_q[cap][1] <= result_q;
+        else ready_q[cap][0] <= result_q;
+      end
+    end
+  end
+
   assign op_ready = state_q == R_IDLE && !clear;
-  assign done_valid = state_q == R_FINISH;
+  assign done_valid = state_q == R_FINISH && queue_op_q;
   assign done_ok = ok_q && take_q;
   assign done_base = result_q;
 
@@ -284,11 +464,49 @@ module zf_mem_store_runs
     end
   end
 
-  assign spill_valid = state_q == R_SPILL;
+  // Each spill in flight has its own ID and keeps its address until its
+  // response. A refill may read a beat that a spill in flight writes, so it
+  // waits until every spill has its response.
+  logic     [STACK_SPILLS-1:0] spill_busy_q;
+  logic                        spill_free_found;
+  logic                        spill_fire;
+  zf_addr_t                    spill_addr_q     [STACK_SPILLS];
+  zf_addr_t                    refill_addr_q;
+
+  always_comb begin
+    spill_free_found = 1'b0;
+    spill_id = '0;
+    for (int id = STACK_SPILLS - 1; id >= 0; id--) begin
+      if (!spill_busy_q[id]) begin
+        spill_free_found = 1'b1;
+        spill_id = SPILL_W'(id);
+      end
+    end
+  end
+
+  assign spill_fire = spill_valid && spill_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spill_busy_q <= '0;
+    end else begin
+      if (spill_done) spill_busy_q[spill_done_id] <= 1'b0;
+      if (spill_fire) spill_busy_q[spill_id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_fire) spill_addr_q[spill_id] <= beat_addr_q;
+    if (refill_valid && refill_ready) refill_addr_q <= beat_addr_q;
+  end
+
+  assign spill_valid = state_q == R_SPILL && spill_free_found;
   assign spill_addr = beat_addr_q;
-  assign refill_valid = state_q == R_REFILL;
+  assign spill_done_addr = spill_addr_q[spill_done_id];
+  assign refill_valid = state_q == R_REFILL && spill_busy_q == '0;
   assign refill_addr = beat_addr_q;
+  assign refill_done_addr = refill_addr_q;
   assign bump = bump_q;
-  assign busy = state_q != R_IDLE;
+  assign busy = state_q != R_IDLE || spill_busy_q != '0;
 
 endmodule

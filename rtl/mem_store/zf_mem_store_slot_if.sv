@@ -8,7 +8,6 @@ interface zf_mem_store_slot_if;
   logic                           free_found;
   zf_data_slot_t                  free_slot;
   logic                           take;
-  logic                           receiving;
   logic          [DATA_SLOTS-1:0] filled;
 
   // Slot release after the answer
@@ -31,7 +30,6 @@ interface zf_mem_store_slot_if;
       output free_found,
       output free_slot,
       input take,
-      output receiving,
       output filled,
       input release_valid,
       input release_slot,
@@ -49,7 +47,6 @@ interface zf_mem_store_slot_if;
       input free_found,
       input free_slot,
       output take,
-      input receiving,
       input filled,
       output release_valid,
       output release_slot,

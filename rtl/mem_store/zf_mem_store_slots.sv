@@ -29,12 +29,24 @@ module zf_mem_store_slots
 
   localparam int unsigned QUEUE_W = $clog2(ANSWER_QUEUE);
 
+  localparam int unsigned RX_W = $clog2(DATA_SLOTS);
+
   // Slot state
   logic          [DATA_SLOTS-1:0] busy_q;
   logic          [DATA_SLOTS-1:0] release_q;
-  zf_data_slot_t                  fill_slot_q;
-  zf_seg_idx_t                    fill_beat_q;
-  zf_size_t                       fill_size_q;
+
+  // Write-backs whose data beats are still to come, in request order. New
+  // requests are taken while the beats of earlier ones arrive.
+  zf_data_slot_t                  rx_slot_q      [DATA_SLOTS];
+  zf_size_t                       rx_size_q      [DATA_SLOTS];
+  logic          [      RX_W-1:0] rx_head_q;
+  logic          [      RX_W-1:0] rx_tail_q;
+  logic          [        RX_W:0] rx_count_q;
+  zf_seg_idx_t                    rx_beat_q;
+  logic                           rx_valid;
+  zf_data_slot_t                  rx_slot;
+  logic                           rx_beat;
+  logic                           rx_last;
 
   // Forwarded beats and the block held for a write
   logic                           forward_read;
@@ -54,7 +66,11 @@ module zf_mem_store_slots
     end
   end
 
-  assign wdata_ready = slot.receiving;
+  assign rx_valid = rx_count_q != '0;
+  assign rx_slot = rx_slot_q[rx_head_q];
+  assign rx_beat = wdata_valid && rx_valid;
+  assign rx_last = SIZE_W'(rx_beat_q) + 1'b1 == rx_size_q[rx_head_q];
+  assign wdata_ready = rx_valid;
 
   // Read answers, with the slots they forward from
   logic        [ANSWER_QUEUE-1:0] r_valid_q;
@@ -80,7 +96,6 @@ module zf_mem_store_slots
       busy_q <= '0;
       release_q <= '0;
       slot.filled <= '0;
-      slot.receiving <= 1'b0;
     end else begin
       for (int unsigned index = 0; index < DATA_SLOTS; index++) begin
         if (release_q[index] && !referenced[index]) begin
@@ -93,21 +108,30 @@ module zf_mem_store_slots
       if (slot.take) begin
         busy_q[slot.free_slot] <= 1'b1;
         slot.filled[slot.free_slot] <= 1'b0;
-        slot.receiving <= 1'b1;
-      end else if (wdata_valid && slot.receiving && SIZE_W'(fill_beat_q) + 1'b1 == fill_size_q) begin
-        slot.filled[fill_slot_q] <= 1'b1;
-        slot.receiving <= 1'b0;
       end
+      if (rx_beat && rx_last) slot.filled[rx_slot] <= 1'b1;
+    end
+  end
+
+  // Receive order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_head_q  <= '0;
+      rx_tail_q  <= '0;
+      rx_count_q <= '0;
+      rx_beat_q  <= '0;
+    end else begin
+      if (slot.take) rx_tail_q <= rx_tail_q + 1'b1;
+      if (rx_beat && rx_last) rx_head_q <= rx_head_q + 1'b1;
+      rx_count_q <= rx_count_q + (RX_W + 1)'(slot.take) - (RX_W + 1)'(rx_beat && rx_last);
+      if (rx_beat) rx_beat_q <= rx_last ? '0 : rx_beat_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (slot.take) begin
-      fill_slot_q <= slot.free_slot;
-      fill_beat_q <= '0;
-      fill_size_q <= take_size;
-    end else if (wdata_valid && slot.receiving) begin
-      fill_beat_q <= fill_beat_q + 1'b1;
+      rx_slot_q[rx_tail_q] <= slot.free_slot;
+      rx_size_q[rx_tail_q] <= take_size;
     end
   end
 
@@ -184,8 +208,8 @@ module zf_mem_store_slots
         .WIDTH(SEG_W)
     ) u_ram (
         .clk    (clk),
-        .wr_en  (wdata_valid && slot.receiving && fill_beat_q == SEG_IDX_W'(beat)),
-        .wr_addr(fill_slot_q),
+        .wr_en  (rx_beat && rx_beat_q == SEG_IDX_W'(beat)),
+        .wr_addr(rx_slot),
         .wr_data(wdata.data),
         .rd_en  (beat_read[beat]),
         .rd_addr(read_slot),
@@ -250,6 +274,6 @@ module zf_mem_store_slots
     if (b_push) b_entry_q[b_tail_q] <= '{id: slot.answer.id, resp: slot.answer.resp};
   end
 
-  assign idle = busy_q == '0 && r_valid_q == '0 && b_valid_q == '0 && !slot.receiving;
+  assign idle = busy_q == '0 && r_valid_q == '0 && b_valid_q == '0 && !rx_valid;
 
 endmodule

@@ -26,30 +26,44 @@ module zf_mem_store_stream
 
   localparam int unsigned LEFT_W = $clog2(PREFETCH_DISTANCE + 1);
 
-  typedef logic signed [LINE_NUM_W-1:0] line_offset_t;
+  // Offsets between lines are kept to 16 bits. Lines that lie a multiple of
+  // 2^16 lines apart can then look close, which at worst fetches a few lines
+  // that are not needed, and the short subtracts fit the cycle.
+  localparam int unsigned OFFSET_W = 16;
+
+  typedef logic signed [OFFSET_W-1:0] line_offset_t;
 
   // Fills only. Write-backs are left out, because they arrive in eviction
-  // order.
-  logic accept_fill;
+  // order. The request is registered first, because it comes late from the
+  // miss engine's request mux.
+  logic         accept_fill;
+  zf_line_num_t accept_line_q;
 
-  assign accept_fill = accept && !accept_write;
+  always_ff @(posedge clk) begin
+    if (!rst_n) accept_fill <= 1'b0;
+    else accept_fill <= accept && !accept_write;
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && !accept_write) accept_line_q <= accept_line;
+  end
 
   // Stream state, updated by the fill in the second stage
-  logic                      seen_q;
-  logic         [       1:0] moves_q;
-  zf_line_num_t              newest_q;
-  logic                      active_q;
-  zf_line_num_t              next_q;
-  logic         [LEFT_W-1:0] left_q;
-  logic                      last_start_ok_q;
-  zf_line_num_t              last_start_q;
+  logic                        seen_q;
+  logic         [         1:0] moves_q;
+  logic         [OFFSET_W-1:0] newest_q;
+  logic                        active_q;
+  zf_line_num_t                next_q;
+  logic         [  LEFT_W-1:0] left_q;
+  logic                        last_start_ok_q;
+  zf_line_num_t                last_start_q;
 
   always_ff @(posedge clk) begin
     last_start_ok_q <= smt_lines > LINE_NUM_W'(PREFETCH_DISTANCE);
     last_start_q <= smt_lines - LINE_NUM_W'(PREFETCH_DISTANCE);
   end
 
-  // Subtract in the cycle of acceptance and compare in the next, to keep the
+  // Subtract in the cycle after acceptance and compare in the next, to keep the
   // wide carry chains apart. The fill ahead may change the newest line and
   // the window in the cycle between, so the offset against that fill is
   // taken as well, and the second stage picks the one that holds.
@@ -70,11 +84,11 @@ module zf_mem_store_stream
 
   always_ff @(posedge clk) begin
     if (accept_fill) begin
-      line2_q <= accept_line;
-      offset_kept_q <= line_offset_t'(accept_line - newest_q);
-      offset_moved_q <= line_offset_t'(accept_line - line2_q);
-      gap_kept_q <= line_offset_t'(next_q - accept_line);
-      below_last_q <= last_start_ok_q && accept_line < last_start_q;
+      line2_q <= accept_line_q;
+      offset_kept_q <= line_offset_t'(accept_line_q[OFFSET_W-1:0] - newest_q);
+      offset_moved_q <= line_offset_t'(accept_line_q[OFFSET_W-1:0] - line2_q[OFFSET_W-1:0]);
+      gap_kept_q <= line_offset_t'(next_q[OFFSET_W-1:0] - accept_line_q[OFFSET_W-1:0]);
+      below_last_q <= last_start_ok_q && accept_line_q < last_start_q;
     end
   end
 
@@ -104,7 +118,7 @@ module zf_mem_store_stream
   end
 
   always_ff @(posedge clk) begin
-    if (fill2_q && !behind_newest) newest_q <= line2_q;
+    if (fill2_q && !behind_newest) newest_q <= line2_q[OFFSET_W-1:0];
   end
 
   always_ff @(posedge clk) begin

@@ -94,12 +94,13 @@ class XferDriver : public Agent {
   std::map<unsigned, Op> writes;  // by id
   std::vector<std::pair<Op, std::vector<uint8_t>>> read_done;
   std::vector<std::pair<unsigned, unsigned>> write_done;  // id, resp
+  std::vector<uint64_t> write_done_cycles;
   unsigned wresp_hold = 0;  // ready one cycle in this many; 0 keeps it high
   unsigned rdata_hold = 0;  // the same for read data
+  std::deque<Op> data_;  // accepted writes whose beats are still to go
   unsigned beat_ = 0;
   unsigned wresp_cycle_ = 0;
   unsigned rdata_cycle_ = 0;
-  bool sent_req_ = false;
   uint64_t accepted = 0;
   std::map<unsigned, std::vector<uint8_t>> partial_;
   std::map<unsigned, unsigned> partial_resp_;
@@ -109,12 +110,16 @@ class XferDriver : public Agent {
     top_.wdata_valid = 0;
     top_.rdata_ready = rdata_hold == 0 || ++rdata_cycle_ % rdata_hold == 0;
     top_.wresp_ready = wresp_hold == 0 || ++wresp_cycle_ % wresp_hold == 0;
-    if (bench_.in_reset() || queue.empty()) return;
-    const Op& op = queue.front();
-    if (!sent_req_) {
+    if (bench_.in_reset()) return;
+    // Requests and write beats go on their own channels, as from the miss
+    // engine: the beats of a write follow its request in request order
+    if (!queue.empty()) {
+      const Op& op = queue.front();
       top_.req_valid = 1;
       top_.req = (uint64_t(op.write) << 49) | (op.block << 8) | (uint64_t(op.size) << 5) | op.id;
-    } else {
+    }
+    if (!data_.empty()) {
+      const Op& op = data_.front();
       top_.wdata_valid = 1;
       set_beat(top_.wdata, 1, &op.image[kBeatBytes * beat_]);
       set_bits(top_.wdata, 0, 1, beat_ + 1 == op.size);
@@ -123,21 +128,18 @@ class XferDriver : public Agent {
 
   void observe() override {
     if (bench_.in_reset()) return;
+    if (top_.wdata_valid && top_.wdata_ready) {
+      if (++beat_ == data_.front().size) {
+        beat_ = 0;
+        data_.pop_front();
+      }
+    }
     if (top_.req_valid && top_.req_ready) {
       ++accepted;
       const Op& op = queue.front();
       (op.write ? writes : reads)[op.id] = op;
-      if (op.write && op.size) {
-        sent_req_ = true;
-        beat_ = 0;
-      } else {
-        queue.pop_front();
-      }
-    } else if (top_.wdata_valid && top_.wdata_ready) {
-      if (++beat_ == queue.front().size) {
-        sent_req_ = false;
-        queue.pop_front();
-      }
+      if (op.write && op.size) data_.push_back(op);
+      queue.pop_front();
     }
     if (top_.rdata_valid && top_.rdata_ready) {
       unsigned id = unsigned(get_bits(top_.rdata, 264, 5));
@@ -174,6 +176,7 @@ class XferDriver : public Agent {
       if (!writes.count(id)) bench_.errors().fail("xfer.b_unexpected", strf("write response for idle id %u", id));
       writes.erase(id);
       write_done.push_back({id, resp});
+      write_done_cycles.push_back(bench_.cycle());
     }
   }
 
@@ -183,10 +186,11 @@ class XferDriver : public Agent {
     writes.clear();
     partial_.clear();
     partial_resp_.clear();
-    sent_req_ = false;
+    data_.clear();
+    beat_ = 0;
   }
 
-  bool idle() const { return queue.empty() && reads.empty() && writes.empty(); }
+  bool idle() const { return queue.empty() && data_.empty() && reads.empty() && writes.empty(); }
 
  private:
   Bench& bench_;
@@ -269,7 +273,14 @@ class OrderMonitor : public Agent {
       writes_[down.aw.id] = {down.aw.addr, down.aw.len, down.aw.id};
       aw_seen_ = false;
       if (in_smt(down.aw.addr)) ++line_writes_by_addr[down.aw.addr];
+      if (in_stacks(down.aw.addr)) {
+        stack_writes.push_back(down.aw.addr);
+        stack_writes_open_.insert(down.aw.id);
+        max_stack_writes = std::max<uint64_t>(max_stack_writes, stack_writes_open_.size());
+      }
     }
+    if (down.ar.fire() && in_stacks(down.ar.addr)) stack_reads.push_back(down.ar.addr);
+    if (down.b.fire()) stack_writes_open_.erase(down.b.id);
     if (down.w.fire() && !w_order_.empty()) {
       const Write write = w_order_.front();
       if (in_smt(write.addr) && !w_started_) check_line(write.id, write.addr, down.w.data);
@@ -295,6 +306,7 @@ class OrderMonitor : public Agent {
 
   void on_reset() override {
     writes_.clear();
+    stack_writes_open_.clear();
     w_order_.clear();
     reads_.clear();
     line_reads_open_.clear();
@@ -302,13 +314,22 @@ class OrderMonitor : public Agent {
     aw_seen_ = false;
   }
 
-  void set_layout(uint64_t smt_base, uint64_t smt_size, uint64_t heap_base, uint64_t heap_limit) {
+  void set_layout(uint64_t smt_base, uint64_t smt_size, uint64_t heap_base, uint64_t heap_limit,
+                  uint64_t stack_base) {
     smt_base_ = smt_base;
     smt_bytes_ = smt_size / 16;
     heap_base_ = heap_base;
+    stack_base_ = stack_base;
+    stack_bytes_ = smt_size / 4;
     (void)heap_limit;
   }
 
+  // Writes downstream still waiting for their response
+  size_t writes_open() const { return writes_.size(); }
+
+  uint64_t max_stack_writes = 0;
+  std::vector<uint64_t> stack_writes;
+  std::vector<uint64_t> stack_reads;
   uint64_t line_writes = 0;
   uint64_t early_lines = 0;
   uint64_t max_reads = 0;
@@ -325,6 +346,7 @@ class OrderMonitor : public Agent {
 
   bool in_smt(uint64_t addr) const { return addr >= smt_base_ && addr < smt_base_ + smt_bytes_; }
   bool in_heap(uint64_t addr) const { return addr >= heap_base_; }
+  bool in_stacks(uint64_t addr) const { return addr >= stack_base_ && addr < stack_base_ + stack_bytes_; }
 
   void check_line(unsigned line_id, uint64_t line_addr, const Beat& data) {
     ++line_writes;
@@ -353,11 +375,14 @@ class OrderMonitor : public Agent {
   std::deque<Write> w_order_;
   std::set<unsigned> reads_;
   std::multiset<unsigned> line_reads_open_;
+  std::set<unsigned> stack_writes_open_;
   bool w_started_ = false;
   bool aw_seen_ = false;
   uint64_t smt_base_ = 0;
   uint64_t smt_bytes_ = 0;
   uint64_t heap_base_ = 0;
+  uint64_t stack_base_ = 0;
+  uint64_t stack_bytes_ = 0;
 };
 
 // Blocks of a chosen compressed size
@@ -414,7 +439,7 @@ class Test {
     top_->cfg_heap_base = kHeapBase;
     top_->cfg_smt_size = kSmtSize;
     top_->cfg_smt_base = kSmtBase;
-    monitor_.set_layout(kSmtBase, kSmtSize, kHeapBase, heap_limit);
+    monitor_.set_layout(kSmtBase, kSmtSize, kHeapBase, heap_limit, kStackBase);
   }
 
   void enable(bool on) { top_->cfg_enable = on; }
@@ -524,14 +549,16 @@ class Test {
 
   bool drain(uint64_t limit = 200000) { return run_until([&] { return driver_.idle(); }, limit); }
 
-  bool flush() {
+  // Metadata write-back of the whole cache, or with whole clear the write
+  // fence that ends a clean by address
+  bool flush(bool whole = true, uint64_t limit = 200000) {
     flush_seen_ = false;
     top_->flush_valid = 1;
-    top_->flush = 0;
+    top_->flush_whole = whole;
     bool taken = run_until([&] { return bool(top_->flush_ready); }, 1000);
     step();
     top_->flush_valid = 0;
-    return taken && run_until([&] { return flush_seen_; }, 200000);
+    return taken && run_until([&] { return flush_seen_; }, limit);
   }
 
   uint64_t smt_entry(uint64_t block) { return dram_->memory().read_u64(kSmtBase + 8 * block); }
@@ -738,12 +765,13 @@ class Test {
     for (unsigned k = 0; k < 32; ++k) issue_write(k, raw[k]);
     ok = drain() && ok;
     errkinds_.clear();
+    entries_.clear();
     exhaustion_ = 0;
     issue_write(32, raw[32]);
     ok = run_until([&] { return heap_wait(); }, 5000) && ok;
     for (int i = 0; i < 500; ++i) step();
     bool waiting = heap_wait() && driver_.writes.size() == 1;
-    bool logged = std::count(errkinds_.begin(), errkinds_.end(), 7u) == 1 && exhaustion_ == 1;
+    bool logged = expect_entry(7, 32 * kBlockBytes, 0, 4) && exhaustion_ == 1;
     if (!waiting || !logged) std::printf("  waiting %d, kind 7 logged and counted %d\n", waiting, logged);
     // Fills go on, and a fill of the waiting block takes its data
     issue_read(5);
@@ -774,7 +802,8 @@ class Test {
   // Fills and write-backs of raw blocks drawn from the footprint, each with
   // probability one half, with at most 32 fills and 8 write-backs open.
   // Returns the cycles from the first request handshake to the last answer.
-  uint64_t mixed_stream(unsigned blocks, unsigned operations, Random& data, Random& pick, uint64_t limit, bool& ok) {
+  uint64_t mixed_stream(unsigned blocks, unsigned operations, Random& data, Random& pick, uint64_t limit, bool& ok,
+                        double write_share = 0.5) {
     const uint64_t deadline = bench_.cycle() + limit;
     uint64_t accepted = driver_.accepted;
     uint64_t first = 0;
@@ -795,7 +824,7 @@ class Test {
       }
     };
     for (unsigned n = 0; n < operations && ok; ++n) {
-      bool write = pick.chance(0.5);
+      bool write = pick.chance(write_share);
       uint64_t block;
       do block = pick.below(blocks);
       while (block_busy(block));
@@ -1148,15 +1177,18 @@ class Test {
     for (unsigned k = 0; k < 32; ++k) issue_write(k, sized_block(local, 4));
     ok = drain() && ok;
     errkinds_.clear();
+    entries_.clear();
     exhaustion_ = 0;
+    // The first waiting block needs a run of 2, the others runs of 4
     std::vector<Block> waiting;
     for (unsigned k = 0; k < 3; ++k) {
-      waiting.push_back(sized_block(local, 4));
+      waiting.push_back(sized_block(local, k == 0 ? 2 : 4));
       issue_write(40 + k, waiting.back());
     }
     ok = run_until([&] { return heap_wait() && driver_.queue.empty(); }, 5000) && ok;
     for (int i = 0; i < 300; ++i) step();
     bool held = heap_wait() && driver_.writes.size() == 3 && exhaustion_ == 1;
+    bool detail = expect_entry(7, 40 * kBlockBytes, 0, 2);
     // Fills go on meanwhile, and a fill of a waiting block takes its data
     for (unsigned k = 0; k < 8; ++k) issue_read(k);
     issue_read(41);
@@ -1167,9 +1199,9 @@ class Test {
     for (unsigned k = 0; k < 3; ++k) issue_read(40 + k);
     ok = drain() && ok;
     bool read_back = check_reads() == 0;
-    std::printf("  held in order %d, fills during the wait %d, resumed %d, read back %d, events %llu\n", held, fills,
-                resumed, read_back, (unsigned long long)exhaustion_);
-    result("heap_waits_in_order", ok && held && fills && resumed && read_back);
+    std::printf("  held in order %d, capacity 2 logged %d, fills during the wait %d, resumed %d, read back %d, "
+                "events %llu\n", held, detail, fills, resumed, read_back, (unsigned long long)exhaustion_);
+    result("heap_waits_in_order", ok && held && detail && fills && resumed && read_back);
   }
 
   // A dirty line with one damaged entry: the other blocks of the line keep
@@ -1478,6 +1510,8 @@ class Test {
     }
     ok = drain() && ok;
     ok = check_reads() == 0 && ok;
+    // Stack spills and block writes still wait for their responses
+    ok = run_until([&] { return bool(top_->status_drained); }, 5000) && ok;
     const size_t opened = gate_open_cycles.size();
     for (const auto& entry : gate_open_cycles)
       std::printf("  %s open in %llu cycles\n", entry.first.c_str(), (unsigned long long)entry.second);
@@ -1634,6 +1668,208 @@ class Test {
                                            bad == 0);
   }
 
+  // A clean by address ends with the write fence. It is answered at once
+  // with no block write in flight, and otherwise only when every block
+  // write issued before it has its response, so a failed write is logged by
+  // then. A write issued after the fence does not hold it.
+  void case_write_fence() {
+    std::printf("mem_store: write fence after a failed block write\n");
+    FixedLatency latency(dram_->config(), 400);
+    bool ok = start(kHeapLimit);
+    Random local(53);
+    uint64_t begin = bench_.cycle();
+    const bool quick = flush(false, 20);
+    const uint64_t quick_cycles = bench_.cycle() - begin;
+
+    // Place block 60, then rewrite it into its run with the write failing
+    issue_write(60, sized_block(local, 3));
+    ok = drain() && ok;
+    ok = run_until([&] { return monitor_.writes_open() == 0; }, 2000) && ok;
+    entries_.clear();
+    driver_.write_done.clear();
+    DramErrorRule rule;
+    rule.base = kHeapBase;
+    rule.bytes = kHeapLimit - kHeapBase;
+    rule.reads = false;
+    rule.count = 1;
+    dram_->add_error(rule);
+    issue_write(60, sized_block(local, 3));
+    ok = drain() && ok;
+    reference_.erase(60);
+    const bool answered = driver_.write_done.size() == 1 && driver_.write_done[0].second == 0;
+
+    // Fence, then a write to another block right behind it
+    flush_seen_ = false;
+    top_->flush_valid = 1;
+    top_->flush_whole = 0;
+    const bool taken = run_until([&] { return bool(top_->flush_ready); }, 100);
+    step();
+    top_->flush_valid = 0;
+    const uint64_t fence_start = bench_.cycle();
+    issue_write(61, sized_block(local, 2));
+    const bool fenced = run_until([&] { return flush_seen_; }, 5000);
+    const uint64_t fence_cycles = bench_.cycle() - fence_start;
+    const unsigned logged = kind_count_entries(6);
+    const size_t later_open = monitor_.writes_open();
+    ok = drain() && ok;
+    ok = run_until([&] { return bool(top_->status_drained); }, 5000) && ok;
+    dram_->clear_errors();
+    issue_read(61);
+    ok = drain() && ok && check_reads() == 0;
+    std::printf("  idle fence in %llu cycles, write-back answered OKAY %d, fence answered after %llu cycles with "
+                "%u kind 6 entries and %zu later writes open\n",
+                (unsigned long long)quick_cycles, answered, (unsigned long long)fence_cycles, logged, later_open);
+    result("write_fence", ok && quick && answered && taken && fenced && logged == 1 && later_open >= 1);
+  }
+
+  unsigned kind_count_entries(unsigned kind) const {
+    unsigned found = 0;
+    for (const LogEntry& entry : entries_) found += entry.kind == kind;
+    return found;
+  }
+
+  // Growth frees runs of capacity 1 onto stack 1, and every fourth push past
+  // eight spills a beat. With a long latency several spills are in flight,
+  // all failing, and each log entry names its own beat. A refill that fails
+  // is logged with the beat it read.
+  void case_stack_transfers() {
+    std::printf("mem_store: failed stack spills in flight and a failed refill\n");
+    constexpr unsigned kStackClass = 2 << 2;
+    constexpr unsigned kSlvErr = 2;
+    FixedLatency latency(dram_->config(), 400);
+    DramErrorRule rule;
+    rule.base = kStackBase;
+    rule.bytes = kSmtSize / 4;
+    Random local(59);
+    bool ok = true;
+    auto place = [&](uint64_t first, unsigned count, unsigned size) {
+      for (unsigned k = 0; k < count; ++k) {
+        issue_write(first + k, sized_block(local, size));
+        if (driver_.queue.size() > 4) ok = run_until([&] { return driver_.queue.size() <= 4; }, 20000) && ok;
+      }
+      ok = drain() && ok;
+      ok = run_until([&] { return bool(top_->status_drained); }, 5000) && ok;
+    };
+
+    // Spills: 48 runs of capacity 1 freed by growth make 10 spills
+    ok = start(kHeapLimit) && ok;
+    place(200, 48, 1);
+    monitor_.stack_writes.clear();
+    monitor_.max_stack_writes = 0;
+    entries_.clear();
+    rule.reads = false;
+    dram_->add_error(rule);
+    place(200, 48, 4);
+    dram_->clear_errors();
+    std::multiset<uint64_t> spilled(monitor_.stack_writes.begin(), monitor_.stack_writes.end());
+    std::multiset<uint64_t> logged;
+    bool details = true;
+    for (const LogEntry& entry : entries_) {
+      if (entry.kind != 6) continue;
+      logged.insert(entry.addr);
+      details = details && entry.source == 7 && entry.detail == (kStackClass | kSlvErr);
+    }
+    std::set<uint64_t> distinct(spilled.begin(), spilled.end());
+    const bool spills_ok = spilled.size() == 10 && distinct.size() == 10 && logged == spilled && details;
+    std::printf("  %zu spills at %zu addresses, at most %llu in flight, %zu logged with their own address %d\n",
+                spilled.size(), distinct.size(), (unsigned long long)monitor_.max_stack_writes, logged.size(),
+                logged == spilled);
+
+    // Refill: spills that succeed, then pops of stack 1 until a refill fails
+    ok = start(kHeapLimit) && ok;
+    place(200, 48, 1);
+    place(200, 48, 4);
+    monitor_.stack_reads.clear();
+    entries_.clear();
+    rule.reads = true;
+    rule.writes = false;
+    dram_->add_error(rule);
+    place(300, 8, 1);
+    dram_->clear_errors();
+    // A failed refill loses its beat, so the next pop refills again
+    std::vector<uint64_t> refills;
+    bool refill_ok = !monitor_.stack_reads.empty();
+    for (const LogEntry& entry : entries_) {
+      if (entry.kind != 5) continue;
+      std::printf("  refill logged at 0x%llx detail 0x%x\n", (unsigned long long)entry.addr, entry.detail);
+      refills.push_back(entry.addr);
+      refill_ok = refill_ok && entry.detail == (kStackClass | kSlvErr);
+    }
+    refill_ok = refill_ok && refills == monitor_.stack_reads;
+    std::printf("  %zu refills, each failed refill logged with its beat %d\n", monitor_.stack_reads.size(),
+                refill_ok);
+    result("stack_transfers", ok && spills_ok && monitor_.max_stack_writes >= 2 && refill_ok);
+  }
+
+  // A fill whose cached line is found damaged is dropped, looks up again and
+  // misses: it counts as one metadata miss and no hit
+  void case_drop_counts_miss() {
+    std::printf("mem_store: metadata counts of a fill whose line is dropped\n");
+    bool ok = start(kHeapLimit);
+    Random local(67);
+    issue_write(52, sized_block(local, 3));
+    ok = drain() && ok && flush();
+    issue_read(52);
+    ok = drain() && ok && check_reads() == 0;
+    const unsigned set = (52 / 4) % 32;
+    for (unsigned way = 0; way < 4; ++way) damage_line(set, way);
+    const uint64_t hits = md_hits_;
+    const uint64_t misses = md_misses_;
+    issue_read(52);
+    ok = drain() && ok && check_reads() == 0;
+    for (int i = 0; i < 8; ++i) step();
+    std::printf("  %llu hits and %llu misses counted for the fill\n", (unsigned long long)(md_hits_ - hits),
+                (unsigned long long)(md_misses_ - misses));
+    result("dropped_line_counts_miss", ok && md_hits_ == hits && md_misses_ == misses + 1);
+  }
+
+  // Write-backs of raw blocks that fit their runs, every lookup a hit
+  void case_write_rate() {
+    std::printf("mem_store: write-back rate with metadata hits\n");
+    RateDram dram(dram_->config());
+    bool ok = start(kHeapLimit);
+    const unsigned blocks = 256;
+    const unsigned operations = 2048;
+    Random data(71);
+    Random pick(72);
+    for (unsigned block = 0; block < blocks; ++block) {
+      issue_write(block, sized_block(data, 4));
+      if (driver_.queue.size() > 4) ok = run_until([&] { return driver_.queue.size() <= 4; }, 10000) && ok;
+    }
+    ok = drain() && ok;
+    const uint64_t misses_before = md_misses_;
+    driver_.write_done_cycles.clear();
+
+    // Every round writes the blocks once in the same random order, as
+    // evictions do, so a block is written again only after all the others,
+    // never while its last write waits for its response (which would hold
+    // the new write back)
+    const uint64_t begin = bench_.cycle();
+    const uint64_t deadline = begin + 1000000;
+    std::vector<uint64_t> order(blocks);
+    for (unsigned block = 0; block < blocks; ++block) order[block] = block;
+    for (unsigned block = blocks - 1; block > 0; --block) std::swap(order[block], order[pick.below(block + 1)]);
+    for (unsigned n = 0; n < operations && ok; ++n) {
+      while (ok && (driver_.queue.size() >= 4 || driver_.writes.size() + driver_.queue.size() >= 8)) {
+        step();
+        if (bench_.cycle() > deadline) ok = false;
+      }
+      issue_write(order[n % blocks], sized_block(data, 4));
+    }
+    ok = drain() && ok;
+    const uint64_t cycles = bench_.cycle() - begin;
+    // The rate is taken between the first and the last answer, since the
+    // write data channel itself allows exactly one raw block in 4 cycles
+    const auto& answered = driver_.write_done_cycles;
+    const double rate = answered.size() == operations ?
+        double(answered.back() - answered.front()) / (operations - 1) : 0.0;
+    std::printf("  %u write-backs in %llu cycles, %.3f cycles per block between answers (target at most 4), "
+                "%llu metadata misses\n", operations, (unsigned long long)cycles, rate,
+                (unsigned long long)(md_misses_ - misses_before));
+    result("metadata_write_rate", ok && answered.size() == operations && rate <= 4.0 &&
+                                      md_misses_ == misses_before);
+  }
+
   unsigned cases_run() const { return passed_ + failed_; }
 
   int finish() {
@@ -1692,6 +1928,10 @@ int main(int argc, char** argv) {
       test.case_read_data_stall();
     }
     if (name == "hitrate") test.case_hit_rate();
+    if (name == "writerate") test.case_write_rate();
+    if (name == "fence") test.case_write_fence();
+    if (name == "stack") test.case_stack_transfers();
+    if (name == "dropcount") test.case_drop_counts_miss();
     if (test.cases_run() == 0) {
       std::printf("FAIL: no case named %s\n", only);
       std::printf("mem_store: 0 passed, 1 failed\n");
@@ -1705,6 +1945,7 @@ int main(int argc, char** argv) {
   const bool rates = !(only && std::string(only) == "functional");
   if (rates) {
     test.case_hit_rate();
+    test.case_write_rate();
     test.case_miss_rate();
     test.case_stream_prefetch();
   }
@@ -1729,5 +1970,8 @@ int main(int argc, char** argv) {
   test.case_stream_detector();
   test.case_idle_gates();
   test.case_drop_beside_victim();
+  test.case_write_fence();
+  test.case_stack_transfers();
+  test.case_drop_counts_miss();
   return test.finish();
 }

@@ -30,6 +30,7 @@ module zf_mem_store_lint_top
     output logic                             status_init_done,
     output logic                             status_heap_wait,
     output logic                             status_smt_cleared,
+    output logic                             status_drained,
     output zf_count_steps_t                  count,
     output logic            [           2:0] count_mdcache_hits,
     output logic            [           2:0] count_mdcache_misses,
@@ -38,10 +39,10 @@ module zf_mem_store_lint_top
     input  logic                             errlog_ready,
     output zf_err_event_t                    errlog,
     output logic            [           3:0] errlog_kind,
-    // Metadata write-back
+    // Metadata write-back (whole set) or write fence (whole clear)
     input  logic                             flush_valid,
     output logic                             flush_ready,
-    input  zf_maint_cmd_t                    flush,
+    input  logic                             flush_whole,
     output logic                             flush_done_valid,
     input  logic                             flush_done_ready,
     output zf_maint_done_t                   flush_done,
@@ -129,6 +130,7 @@ module zf_mem_store_lint_top
   assign status_init_done = u_ctrl.status.init_done;
   assign status_heap_wait = u_ctrl.status.heap_wait;
   assign status_smt_cleared = u_ctrl.status.smt_cleared;
+  assign status_drained = u_ctrl.status.drained;
   assign count_mdcache_hits = u_ctrl.count[CNT_MDCACHE_HITS];
   assign count_mdcache_misses = u_ctrl.count[CNT_MDCACHE_MISSES];
   assign count_heap_exhaustion = u_ctrl.count[CNT_HEAP_EXHAUSTION];
@@ -142,7 +144,11 @@ module zf_mem_store_lint_top
 
   assign u_maint.maint_valid = flush_valid;
   assign flush_ready = u_maint.maint_ready;
-  assign u_maint.maint = flush;
+  always_comb begin
+    u_maint.maint = '0;
+    u_maint.maint.op = MAINT_CLEAN;
+    u_maint.maint.whole = flush_whole;
+  end
   assign flush_done_valid = u_maint.maint_done_valid;
   assign u_maint.maint_done_ready = flush_done_ready;
   assign flush_done = u_maint.maint_done;
