@@ -193,9 +193,9 @@ module zf_mem_store_lineq
 
   always_ff @(posedge data_clk) begin
     for (int unsigned entry = 0; entry < LINE_QUEUE; entry++) begin
-      if (update_valid && lq_valid_q[entry] &&
-          '{set: lq_line_num_q[entry][MD_SET_W-1:0], way: lq_way_q[entry]}
-          == update_loc) begin
+      if (update_valid && lq_valid_q[entry]
+          && lq_line_num_q[entry][MD_SET_W-1:0] == update_loc.set
+          && lq_way_q[entry] == update_loc.way) begin
         lq_data_q[entry] <= update_line;
         lq_corrected_q[entry] <= 1'b0;
         lq_damaged_q[entry] <= '0;
