@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "zf_codec.h"
+#include "zf_top_miss_monitor.h"
 #include "zf_top_rig.h"
 #include "zf_workload.h"
 
@@ -288,7 +289,9 @@ void chained_miss_bandwidth(TestContext& context) {
   for (unsigned t = 100; t < 164; ++t)
     for (unsigned set = 0; set < sets; ++set)
       misses.push_back(UpRequest::read(uint8_t(set + 32 * (t % 2)), block_in_set(t, set)));
+  MissMonitor monitor(rig.bench());
   const StreamRate rate = measure_stream(rig, misses);
+  monitor.print("in the miss stream");
   print_figure(kVariantU ? "chained_miss_fill_bytes_per_cycle_u"
                          : "chained_miss_fill_bytes_per_cycle_c",
                rate.fill_per_cycle, ">= 32");
@@ -317,7 +320,9 @@ void tick_backlog(TestContext& context) {
   for (uint64_t i = 0; i < blocks; ++i)
     misses.push_back(UpRequest::read(uint8_t(i % kIdCount), kBlockBytes * i));
   rig.regs().clear_counters();
+  MissMonitor monitor(rig.bench());
   const StreamRate rate = measure_stream(rig, misses);
+  monitor.print("in the miss stream");
   const bool settled = rig.settle(200000);
   std::printf("  ticks that waited %u, read misses %u\n", rig.counter(ZF_CNT_TICK_BACKLOG),
               rig.counter(ZF_CNT_READ_MISSES));
