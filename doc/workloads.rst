@@ -172,6 +172,60 @@ are unchanged. The ``test-top`` suite also runs a copy on 128 KiB at 128 sets
 with 2,048 and 4,096 requests (``c_decompression_share``), which is a quick
 check and not a measurement of the target.
 
+Decompression share with cold misses
+------------------------------------
+
+The working set of the decompression share fits the array raw, so its
+window has no miss, no tick moves a block and nothing is recompressed. This
+second workload keeps the same working set, reuses part of it more often than
+the rest, and sends a share of the reads to a cold region. The misses of the
+cold reads tick the pools, so blocks change pool and are recompressed, and
+hot blocks that were demoted and recompressed come back as compressed read
+hits. The workload runs in both variants with compression enabled, one
+request at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Footprint
+     - the 1 MiB working set of the decompression share from address 0, and a
+       cold region of 8 MiB from address 8 MiB that is never written, so it
+       reads as zero in both variants
+   * - Seeds
+     - data seed 3 (the working set's contents), stream seed 9
+   * - Warm-up
+     - the write pass of the working set (16,384 writes), then 32,768 reads
+       of the stream
+   * - Measured
+     - the next 32,768 reads of the same stream
+   * - Pattern
+     - every read is one sector at a uniformly chosen 64-byte-aligned
+       address of its region. One read in eight goes to the cold region. Of
+       the others, three in four go to the first 128 KiB of the working set
+       and one in four to the whole working set
+   * - Mix
+     - reads only after the write pass
+   * - Figure
+     - compressed read hits / read hits over the measured reads, from the
+       counters cleared at the start of the measurement, reported with the
+       read misses, committed recompressions, store-backs and tick demotions
+       of the same window
+   * - Target
+     - at most 0.05
+
+Each read draws from the stream generator in this order: a number below 8,
+which sends the read to the cold region when it is 0, then for a read of the
+working set a number below 4, which picks the first 128 KiB when it is below
+3, then the sector number within the chosen region. The generator is
+``SkewedStream`` in ``dv/cpp/workload``, which the top-level cases
+``c_decompression_share_skewed_full`` and ``u_decompression_share_skewed_full``
+(``make test-top-full``, 1,024 sets) and ``traffic_estimate skew`` both use.
+The lengths in the table are those of the RTL run, chosen so that each variant
+finishes in about 20 minutes of simulation.
+
 DRAM traffic
 ------------
 
@@ -452,6 +506,9 @@ been run when these figures were computed.
    * - Decompression share, 1 MiB working set, variant U
      - 0.0000 (0 of 262,144 read hits)
      - at most 0.05
+   * - Decompression share with cold misses, variants C and U
+     - 0.0466 (1,359 of 29,141 read hits)
+     - at most 0.05
 
 The read-hit latency and idle power targets depend on the pipeline and are
 measured on the RTL only. The model checks that their directed sequences
@@ -464,6 +521,13 @@ raw. After the warm-up no request misses, so the pools never tick, no block
 changes pool, and nothing is recompressed. The blocks compressed during the
 warm-up were read then and stored back raw, so the measured reads find no
 compressed block.
+
+With cold misses the model gives the same figures in both variants. Over the
+measured window 3,627 of the 4,002 cold reads miss, each miss demotes one
+block, 3,889 recompressions commit and 1,359 compressed blocks are read
+back and stored back raw. No block is evicted in the window, because the
+working set and the cold blocks read so far still fit the array.
+``traffic_estimate skew`` runs only this workload.
 
 Block sizes
 ~~~~~~~~~~~

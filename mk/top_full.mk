@@ -3,31 +3,51 @@
 TOP_FULL_BUILD := $(BUILD)/top_full
 TOP_FULL_SETS := 1024
 TOP_FULL_C_BIN := $(TOP_FULL_BUILD)/c/zf_top_tests
-TOP_FULL_CASES ?= c_decompression_share_full
-TOP_FULL_TIMEOUT ?= 1800
+TOP_FULL_U_BIN := $(TOP_FULL_BUILD)/u/zf_top_tests
+TOP_FULL_CASES_C ?= c_decompression_share_full,c_decompression_share_skewed_full
+TOP_FULL_CASES_U ?= u_decompression_share_skewed_full
+TOP_FULL_TIMEOUT ?= 2400
 
 $(TOP_FULL_C_BIN): $(TOP_RTL_C) $(TOP_TESTS_DEPS)
 	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_FULL_SETS))
 
-.PHONY: top-full-c-bin test-top-full
-top-full-c-bin: $(TOP_FULL_C_BIN)
+$(TOP_FULL_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS)
+	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_FULL_SETS))
 
-# Variant C at 1,024 sets runs the measurements that need the whole array. A
-# failed build or a run without its result line counts as one failed case.
+.PHONY: top-full-c-bin top-full-u-bin test-top-full
+top-full-c-bin: $(TOP_FULL_C_BIN)
+top-full-u-bin: $(TOP_FULL_U_BIN)
+
+# Both variants at 1,024 sets run the measurements that need the whole
+# array, one process per variant, side by side. A failed build or a run
+# without its result line counts as one failed case.
 test-top-full:
 	@mkdir -p $(TOP_FULL_BUILD)
-	@echo "top-full: building variant C at $(TOP_FULL_SETS) sets"
-	@if ! $(MAKE) --no-print-directory $(TOP_MAKE_JOBS) top-full-c-bin > $(TOP_FULL_BUILD)/build.log 2>&1; then \
-	  tail -40 $(TOP_FULL_BUILD)/build.log; \
-	  echo "FAIL: top_full_build_c"; echo "top_full_c: 0 passed, 1 failed"; exit 1; \
-	fi
-	@echo "top-full: running $(TOP_FULL_CASES)"
+	@echo "top-full: building variants C and U at $(TOP_FULL_SETS) sets"
+	@failed=0; \
+	for variant in c u; do \
+	  if ! $(MAKE) --no-print-directory $(TOP_MAKE_JOBS) top-full-$$variant-bin \
+	    > $(TOP_FULL_BUILD)/build_$$variant.log 2>&1; then \
+	    tail -40 $(TOP_FULL_BUILD)/build_$$variant.log; \
+	    echo "FAIL: top_full_build_$$variant"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ] || { echo "top_full: 0 passed, $$failed failed"; exit 1; }
+	@echo "top-full: running $(TOP_FULL_CASES_C) and $(TOP_FULL_CASES_U)"
 	@ZF_TOP_OUT=$(TOP_FULL_BUILD) timeout -k 30 $(TOP_FULL_TIMEOUT) $(TOP_FULL_C_BIN) \
-	  +test=$(TOP_FULL_CASES) 2>&1 | tee $(TOP_FULL_BUILD)/run_c.log; \
-	rc=$${PIPESTATUS[0]}; \
-	if ! grep -qE '^top_c: [0-9]+ passed, [0-9]+ failed$$' $(TOP_FULL_BUILD)/run_c.log; then \
-	  echo "FAIL: top_full_run_c (exit code $$rc)"; echo "top_full_c: 0 passed, 1 failed"; exit 1; \
-	fi; \
-	exit $$rc
+	  +test=$(TOP_FULL_CASES_C) > $(TOP_FULL_BUILD)/run_c.log 2>&1 & \
+	ZF_TOP_OUT=$(TOP_FULL_BUILD) timeout -k 30 $(TOP_FULL_TIMEOUT) $(TOP_FULL_U_BIN) \
+	  +test=$(TOP_FULL_CASES_U) > $(TOP_FULL_BUILD)/run_u.log 2>&1 & \
+	wait; \
+	failed=0; \
+	for variant in c u; do \
+	  cat $(TOP_FULL_BUILD)/run_$$variant.log; \
+	  if ! grep -qE "^top_$$variant: [0-9]+ passed, 0 failed$$" $(TOP_FULL_BUILD)/run_$$variant.log; then \
+	    grep -qE "^top_$$variant: [0-9]+ passed, [0-9]+ failed$$" $(TOP_FULL_BUILD)/run_$$variant.log \
+	      || echo "FAIL: top_full_run_$$variant (no result line)"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ]
 
 TEST_TARGETS += test-top-full

@@ -223,6 +223,53 @@ void print_counters(const RunStats& run) {
               (unsigned long long)c.metadata_hits, (unsigned long long)c.metadata_misses);
 }
 
+// Skewed decompression-share workload: the write pass of the working set, then
+// reads of the skewed stream, whose cold region reads as zero
+struct SkewStats {
+  Counters counters;
+  uint64_t demotions = 0;
+  uint64_t mismatches = 0;
+  uint64_t cold_reads = 0;
+};
+
+SkewStats run_skewed(Variant variant, const wl::DataMap& map) {
+  SkewStats stats;
+  SliceModel model(make_config(variant, true, wl::kSkewColdBase + wl::kSkewColdBytes));
+  std::vector<Block> reference(map.footprint() / kBlockBytes);
+
+  // Write pass, then the warm-up of the stream
+  wl::WritePass pass(map);
+  while (!pass.done()) {
+    const wl::Request request = pass.next();
+    model.write(request.addr, request.data, request.strobes);
+    Block& expected = reference[request.addr / kBlockBytes];
+    std::copy(request.data.begin(), request.data.end(), expected.begin() + (request.addr & 64));
+  }
+  wl::SkewedStream stream(map, wl::kSkewStreamSeed);
+  auto read = [&](const wl::Request& request) {
+    Result result = model.read(request.addr);
+    Sector expected{};
+    if (!wl::SkewedStream::cold(request.addr)) {
+      const Block& block = reference[request.addr / kBlockBytes];
+      std::copy(block.begin() + (request.addr & 64), block.begin() + (request.addr & 64) + 64,
+                expected.begin());
+    } else {
+      ++stats.cold_reads;
+    }
+    if (result.error || result.data != expected) ++stats.mismatches;
+  };
+  for (uint64_t n = 0; n < wl::kSkewWarmupRequests; ++n) read(stream.next());
+
+  // Measure from cleared counters, with the tick demotions counted
+  model.clear_counters();
+  stats.cold_reads = 0;
+  model.set_move_observer([&](const Move& move) { stats.demotions += move.kind == MoveKind::TickDemote; });
+  for (uint64_t n = 0; n < wl::kSkewMeasuredRequests; ++n) read(stream.next());
+  model.set_move_observer(nullptr);
+  stats.counters = model.counters();
+  return stats;
+}
+
 bool healthy(const RunStats& run) {
   bool ok = run.mismatches == 0 && run.model_errors == 0 && run.invariants;
   if (!ok) {
@@ -234,8 +281,16 @@ bool healthy(const RunStats& run) {
 
 }  // namespace
 
+bool skewed_share(const wl::DataMap& share_map);
+
 int main(int argc, char** argv) {
   bool ok = true;
+  if (argc > 1 && std::string(argv[1]) == "skew") {
+    wl::DataMap share_map(wl::kShareFootprint, wl::kShareDataSeed);
+    ok = skewed_share(share_map);
+    std::printf("traffic: %s\n", ok ? "model checks clean" : "model checks failed");
+    return ok ? 0 : 1;
+  }
 
   // A set count below 1,024 scales the footprint and the windows with the
   // array, as the top-level traffic case does, and runs only the ratio's builds
@@ -308,6 +363,37 @@ int main(int argc, char** argv) {
                 fraction <= 0.05 ? "met" : "not met");
   }
 
+  ok = skewed_share(share_map) && ok;
   std::printf("traffic: %s\n", ok ? "model checks clean" : "model checks failed");
   return ok ? 0 : 1;
+}
+
+// Runs only the skewed workload when named on the command line
+bool skewed_share(const wl::DataMap& share_map) {
+  bool ok = true;
+
+  // Skewed reuse with cold misses on the same working set
+  std::printf("\ntraffic: skewed decompression-share workload, 1 MiB and 8 MiB cold, stream seed %llu\n",
+              (unsigned long long)wl::kSkewStreamSeed);
+  for (Variant variant : {Variant::C, Variant::U}) {
+    const char* name = variant == Variant::U ? "U" : "C";
+    SkewStats skew = run_skewed(variant, share_map);
+    const Counters& counters = skew.counters;
+    const double fraction =
+        counters.read_hits ? double(counters.compressed_read_hits) / double(counters.read_hits) : 1.0;
+    std::printf("skewed share, variant %s: %.4f (%llu compressed of %llu read hits, %llu misses, %llu cold "
+                "reads, %llu tick demotions, %llu recompressions committed, %llu store-backs, %llu "
+                "evictions)\n",
+                name, fraction, (unsigned long long)counters.compressed_read_hits,
+                (unsigned long long)counters.read_hits, (unsigned long long)counters.read_misses,
+                (unsigned long long)skew.cold_reads, (unsigned long long)skew.demotions,
+                (unsigned long long)counters.recomp_committed, (unsigned long long)counters.store_backs,
+                (unsigned long long)counters.evictions);
+    if (skew.mismatches) {
+      std::printf("traffic: skewed share, variant %s: %llu read mismatches\n", name,
+                  (unsigned long long)skew.mismatches);
+      ok = false;
+    }
+  }
+  return ok;
 }

@@ -225,4 +225,17 @@ Request RequestStream::next() {
   return request;
 }
 
+Request SkewedStream::next() {
+  // Pick the region, then a uniform sector in it
+  Request request;
+  if (random_.below(kSkewColdOneIn) == 0) {
+    request.addr = kSkewColdBase + random_.below(kSkewColdBytes / 64) * 64;
+  } else if (random_.below(4) < kSkewCoreOutOf4) {
+    request.addr = random_.below(kSkewCoreBytes / 64) * 64;
+  } else {
+    request.addr = random_.below(map_.footprint() / 64) * 64;
+  }
+  return request;
+}
+
 }  // namespace zf::workload

@@ -29,6 +29,15 @@ constexpr uint64_t kShareDataSeed = 3;
 constexpr uint64_t kShareStreamSeed = 4;
 constexpr uint64_t kShareWarmupRequests = uint64_t(1) << 17;
 constexpr uint64_t kShareMeasuredRequests = uint64_t(1) << 18;
+// Decompression share with skewed reuse and cold misses
+constexpr uint64_t kSkewCoreBytes = uint64_t(128) << 10;
+constexpr uint64_t kSkewColdBase = uint64_t(8) << 20;
+constexpr uint64_t kSkewColdBytes = uint64_t(8) << 20;
+constexpr uint64_t kSkewStreamSeed = 9;
+constexpr unsigned kSkewColdOneIn = 8;
+constexpr unsigned kSkewCoreOutOf4 = 3;
+constexpr uint64_t kSkewWarmupRequests = uint64_t(1) << 15;
+constexpr uint64_t kSkewMeasuredRequests = uint64_t(1) << 15;
 
 // Directed workloads
 constexpr uint64_t kLatencyDataSeed = 5;
@@ -128,6 +137,19 @@ class RequestStream {
   uint64_t run_base_ = 0;
   unsigned run_position_ = 0;
   uint64_t version_ = 0;
+};
+
+// Reads of single sectors: one in 8 to a cold region that is never written,
+// the others to the working set, three in four of those to its first 128 KiB
+class SkewedStream {
+ public:
+  SkewedStream(const DataMap& map, uint64_t seed) : map_(map), random_(seed) {}
+  Request next();
+  static bool cold(uint64_t addr) { return addr >= kSkewColdBase; }
+
+ private:
+  const DataMap& map_;
+  Random random_;
 };
 
 }  // namespace zf::workload

@@ -13,6 +13,7 @@
 namespace {
 
 std::vector<zf::model::Move> probe_moves;
+std::array<uint64_t, 8> probe_move_counts{};
 
 }  // namespace
 
@@ -21,9 +22,12 @@ extern "C" void zf_top_pool_move(unsigned kind, unsigned tag_id, unsigned pool_f
                                  unsigned pool_to) {
   probe_moves.push_back(
       zf::model::Move{zf::model::MoveKind(kind & 7), tag_id, pool_from & 7, pool_to & 7});
+  ++probe_move_counts[kind & 7];
 }
 
 namespace zf::top {
+
+std::array<uint64_t, 8> pool_move_counts() { return probe_move_counts; }
 
 namespace {
 

@@ -245,6 +245,10 @@ uint64_t smt_line_address(const ULayout& layout, uint64_t block_addr);
 // as long as the rig, or until the hook is cleared.
 void fail_block_while(TopRig& rig, const uint64_t& block_addr, const bool& failing);
 
+// Pool movements reported by the pool probes since the start, by kind
+constexpr unsigned kPoolMoveTickDemote = 2;
+std::array<uint64_t, 8> pool_move_counts();
+
 // Figure line of a target test
 void print_figure(const char* name, double value, const char* target);
 
@@ -262,6 +266,7 @@ void register_bandwidth_tests(TestRegistry& registry);
 void register_error_tests(TestRegistry& registry);
 void register_rule_tests(TestRegistry& registry);
 void register_fault_tests(TestRegistry& registry);
+void register_rate_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
