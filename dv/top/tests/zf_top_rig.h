@@ -267,6 +267,7 @@ void register_error_tests(TestRegistry& registry);
 void register_rule_tests(TestRegistry& registry);
 void register_fault_tests(TestRegistry& registry);
 void register_rate_tests(TestRegistry& registry);
+void register_store_answer_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
