@@ -268,6 +268,7 @@ void register_rule_tests(TestRegistry& registry);
 void register_fault_tests(TestRegistry& registry);
 void register_rate_tests(TestRegistry& registry);
 void register_store_answer_tests(TestRegistry& registry);
+void register_fill_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
