@@ -108,8 +108,13 @@ void fills_against_model(TestContext& context) {
   uint64_t number = 0;
   std::printf("  write pass of %llu writes, then %llu requests compared\n",
               static_cast<unsigned long long>(pass.length()), static_cast<unsigned long long>(kCompared));
-  while (!pass.done())
+  while (!pass.done()) {
     if (!step(pass.next(), number++, true)) return;
+    if (number % 8192 == 0) {
+      std::printf("  write pass: %llu writes\n", static_cast<unsigned long long>(number));
+      std::fflush(stdout);
+    }
+  }
   std::printf("  write pass: design fills %llu, model fills %llu, requests where only the design "
               "fetched %llu, only the model %llu\n",
               static_cast<unsigned long long>(design_total), static_cast<unsigned long long>(model_total),

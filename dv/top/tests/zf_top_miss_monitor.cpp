@@ -45,7 +45,10 @@ void MissMonitor::clear() {
   accepted.fill(0);
   for (auto& row : refused) row.fill(0);
   refused_while_free = opens_without_answer = answers_without_open = 0;
-  reopened_early = install_replays = wakes_no_mshr = 0;
+  reopened_early = install_replays = wakes_no_mshr = refused_after_wake = 0;
+  free_to_wake = Span();
+  frees_.clear();
+  announced_free_ = int64_t(kMshrCount) - held;
   held_max = held;
   open_to_read = read_to_fill = fill_to_install = install_to_done = done_to_free = lifetime = Span();
   idle_before_open = Span();
@@ -67,6 +70,7 @@ void MissMonitor::try_free(unsigned index) {
   }
   mshr.held = false;
   mshr.freed = freed;
+  frees_.push_back(freed);
   mshr.parked = mshr.answered = 0;
   --held;
 }
@@ -96,10 +100,12 @@ void MissMonitor::event(ProbeSource source, unsigned instance, uint64_t first, u
       if (!ok) {
         ++refused[open.kind][retry];
         if (retry == kRetryNoMshr && held < kMshrCount) ++refused_while_free;
+        if (retry == kRetryNoMshr && announced_free_ > 0) ++refused_after_wake;
         break;
       }
       ++accepted[open.kind];
       if (open.kind != kOpenMiss && open.kind != kOpenStoreBack && open.kind != kOpenGrowth) break;
+      --announced_free_;
       Mshr& mshr = mshrs_[index];
       if (mshr.held) {
         ++reopened_early;
@@ -150,7 +156,14 @@ void MissMonitor::event(ProbeSource source, unsigned instance, uint64_t first, u
       break;
     }
     case ProbeSource::Wake:
-      if (first & (1u << kRetryNoMshr)) ++wakes_no_mshr;
+      if (first & (1u << kRetryNoMshr)) {
+        ++wakes_no_mshr;
+        ++announced_free_;
+        if (!frees_.empty()) {
+          free_to_wake.add(now >= frees_.front() ? now - frees_.front() : 0);
+          frees_.pop_front();
+        }
+      }
       break;
 
     // Block reads carry the MSHR index as their ID
@@ -191,6 +204,7 @@ void MissMonitor::print(const char* label) const {
   line("first install to install done", install_to_done);
   line("install done to last target answer", done_to_free);
   line("open to free", lifetime);
+  line("free to the MSHR wake-up", free_to_wake);
   line("free to the next open of the index", idle_before_open);
   std::printf("    lifetimes past %u cycles: %llu of %llu; MSHRs held at most %u\n",
               kMshrBudgetCycles, static_cast<unsigned long long>(over_budget),
@@ -209,6 +223,8 @@ void MissMonitor::print(const char* label) const {
               static_cast<unsigned long long>(refused[kOpenMiss][2]),
               static_cast<unsigned long long>(refused[kOpenWriteBack][2] +
                                               refused[kOpenWriteBack][kRetryNoMshr]));
+  std::printf("    miss opens refused after more MSHR wake-ups than MSHR opens %llu\n",
+              static_cast<unsigned long long>(refused_after_wake));
   std::printf("    install replays %llu, MSHR wake-ups %llu, MSHRs opened again before their "
               "free condition %llu, ticks %llu\n",
               static_cast<unsigned long long>(install_replays),

@@ -85,6 +85,11 @@ class MissMonitor {
   uint64_t reopened_early = 0;
   uint64_t install_replays = 0;
   uint64_t wakes_no_mshr = 0;
+  // Refusals for want of an MSHR after more MSHR wake-ups than opens since
+  // the monitor was cleared, when every MSHR was free at the clear
+  uint64_t refused_after_wake = 0;
+  // Cycles from the free condition to the MSHR wake-up, oldest first
+  Span free_to_wake;
   unsigned held = 0;
   unsigned held_max = 0;
 
@@ -127,6 +132,8 @@ class MissMonitor {
 
   Bench& bench_;
   std::deque<PendingOpen> opens_;
+  std::deque<uint64_t> frees_;
+  int64_t announced_free_ = int64_t(kMshrCount);
   std::array<Mshr, kMshrCount> mshrs_{};
   std::unordered_map<uint64_t, unsigned> parked_req_;
 };
