@@ -609,6 +609,13 @@ void SliceModel::refuse_victim(uint32_t tag_id, unsigned pool) {
 
 void SliceModel::recompress() { drain_queue(); }
 
+void SliceModel::extra_tick() {
+  std::vector<uint32_t> moved;
+  pools_.tick(moved);
+  offer(moved);
+  background();
+}
+
 void SliceModel::background() {
   drain_queue();
   while (!config_.external_reclaim && segments_.free_count() < config_.low_watermark) {

@@ -84,6 +84,9 @@ class SliceModel {
   void refuse_victim(uint32_t tag_id, unsigned pool);
   // Recompression of every queued offer
   void recompress();
+  // One more tick of the pools with no miss, as a design would apply that
+  // ticks again for a lookup that passes the pipeline again
+  void extra_tick();
   void set_move_observer(std::function<void(const Move&)> observer) {
     pools_.observer = std::move(observer);
   }

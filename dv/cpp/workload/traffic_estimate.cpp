@@ -283,8 +283,68 @@ bool healthy(const RunStats& run) {
 
 bool skewed_share(const wl::DataMap& share_map);
 
+// Fills of the mixed workload at 128 sets in variant C without compression,
+// over the write pass and the given number of requests, when every primary
+// miss ticks the pools 1 + extra times on average
+uint64_t fills_with_ticks(double extra, uint64_t requests, unsigned low_watermark = kDefaultLowWatermark,
+                          uint64_t merge_window = 0) {
+  const uint64_t footprint = wl::kMixedFootprint / 8;
+  wl::DataMap map(footprint, wl::kMixedDataSeed);
+  Config config = make_config(Variant::C, false, footprint, 128);
+  config.low_watermark = low_watermark;
+  SliceModel model(config);
+  double owed = 0;
+  std::vector<uint64_t> last_miss(footprint / kBlockBytes, ~uint64_t(0));
+  uint64_t serial = 0;
+  auto apply = [&](const wl::Request& request) {
+    const uint64_t block = request.addr / kBlockBytes;
+    const uint64_t number = serial++;
+    // A read this close behind a miss of its block would merge into the
+    // open MSHR in the design, which sets no reference bit
+    if (!request.write && last_miss[block] != ~uint64_t(0) && number - last_miss[block] <= merge_window)
+      return;
+    const uint64_t misses = model.counters().read_misses + model.counters().write_misses;
+    if (request.write)
+      model.write(request.addr, request.data, request.strobes);
+    else
+      model.read(request.addr);
+    if (model.counters().read_misses + model.counters().write_misses == misses) return;
+    last_miss[block] = number;
+    for (owed += extra; owed >= 1.0; owed -= 1.0) model.extra_tick();
+  };
+  wl::WritePass pass(map);
+  while (!pass.done()) apply(pass.next());
+  const uint64_t before = model.traffic().fills;
+  wl::RequestStream stream(map, wl::kMixedStreamSeed, false);
+  for (uint64_t n = 0; n < requests; ++n) apply(stream.next());
+  return model.traffic().fills - before;
+}
+
 int main(int argc, char** argv) {
   bool ok = true;
+  if (argc > 1 && std::string(argv[1]) == "ticks") {
+    const uint64_t requests = argc > 2 ? std::stoull(argv[2]) : 16384;
+    const uint64_t base = fills_with_ticks(0.0, requests);
+    std::printf("traffic: mixed workload at 128 sets, variant C without compression, write pass and %llu "
+                "requests\n",
+                (unsigned long long)requests);
+    for (double extra : {0.0, 0.4, 0.8, 1.2}) {
+      const uint64_t fills = extra == 0.0 ? base : fills_with_ticks(extra, requests);
+      std::printf("ticks per primary miss %.1f: %llu fills after the write pass (%.4f of one tick per miss)\n",
+                  1.0 + extra, (unsigned long long)fills, double(fills) / double(base));
+    }
+    for (uint64_t window : {8u, 16u, 32u, 64u}) {
+      const uint64_t fills = fills_with_ticks(0.0, requests, kDefaultLowWatermark, window);
+      std::printf("reads within %llu requests of their block's miss skipped: %llu fills (%.4f)\n",
+                  (unsigned long long)window, (unsigned long long)fills, double(fills) / double(base));
+    }
+    for (unsigned watermark : {256u, 384u, 512u}) {
+      const uint64_t fills = fills_with_ticks(0.0, requests, watermark);
+      std::printf("low watermark %u segments: %llu fills after the write pass (%.4f)\n", watermark,
+                  (unsigned long long)fills, double(fills) / double(base));
+    }
+    return 0;
+  }
   if (argc > 1 && std::string(argv[1]) == "skew") {
     wl::DataMap share_map(wl::kShareFootprint, wl::kShareDataSeed);
     ok = skewed_share(share_map);

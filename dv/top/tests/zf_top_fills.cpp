@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "zf_slice_model.h"
+#include "zf_top_miss_monitor.h"
 #include "zf_top_rig.h"
 #include "zf_workload.h"
 
@@ -141,10 +142,88 @@ void fills_against_model(TestContext& context) {
   rig.finish();
 }
 
+// The same requests with up to 64 in flight on random IDs, as the DRAM
+// traffic case issues them, against the model serving them one at a time.
+// The fills of the window are compared in total, together with the ticks
+// that the replacement engine accepts for the primary misses.
+void fills_in_flight(TestContext& context) {
+  const uint64_t footprint = 8 * kArrayBytes;
+  RigOptions options;
+  options.dram_min = 60;
+  options.dram_max = 200;
+  options.smt_size = footprint;
+  options.cycle_limit = 60000000;
+  TopRig rig(context, options);
+  if (!rig.start(false)) return;
+  workload::DataMap map(footprint, workload::kMixedDataSeed);
+
+  model::Config config;
+  config.num_sets = kNumSets;
+  config.variant = model::Variant::C;
+  config.comp_enable = false;
+  config.store.covered_bytes = footprint;
+  model::SliceModel model(config);
+  uint64_t model_fills = 0;
+  model.meter().observer = [&](const model::DramAccess& access) {
+    if (!access.write && access.kind == model::DramKind::Data) ++model_fills;
+  };
+  Bench& bench = rig.bench();
+  uint64_t design_fills = 0;
+  Watcher watcher([&] {
+    if (!bench.in_reset() && bench.pins.down.ar.fire()) ++design_fills;
+  });
+  bench.attach(watcher);
+  MissMonitor monitor(bench);
+
+  // Pushes requests in groups of 8,192 and steps the model through each
+  Random ids(context.seed);
+  auto run = [&](auto next, uint64_t count, bool random_ids, const char* what) {
+    for (uint64_t i = 0; i < count && !bench.stopped(); ++i) {
+      const workload::Request request = next();
+      rig.master().push(request_of(request, random_ids ? uint8_t(ids.below(kIdCount)) : 0));
+      if (request.write)
+        model.write(request.addr, request.data, request.strobes);
+      else
+        model.read(request.addr);
+      if ((i + 1) % 8192 == 0 || i + 1 == count) {
+        if (!rig.drain(4000000)) return false;
+        std::printf("  %s: %llu of %llu requests; fills: design %llu, model %llu; ticks %llu for %llu "
+                    "primary misses\n",
+                    what, static_cast<unsigned long long>(i + 1), static_cast<unsigned long long>(count),
+                    static_cast<unsigned long long>(design_fills), static_cast<unsigned long long>(model_fills),
+                    static_cast<unsigned long long>(monitor.ticks),
+                    static_cast<unsigned long long>(monitor.primary_misses()));
+        std::fflush(stdout);
+      }
+    }
+    return !bench.stopped();
+  };
+  workload::WritePass pass(map);
+  if (!run([&] { return pass.next(); }, pass.length(), false, "write pass")) return;
+  workload::RequestStream stream(map, workload::kMixedStreamSeed, false);
+  design_fills = model_fills = 0;
+  monitor.clear();
+  if (!run([&] { return stream.next(); }, kCompared, true, "requests")) return;
+  rig.settle(400000);
+  monitor.print("over the compared requests");
+  const double ratio = model_fills ? double(design_fills) / double(model_fills) : 0.0;
+  std::printf("  design fills %llu, model fills %llu (ratio %.4f); ticks %llu for %llu primary misses\n",
+              static_cast<unsigned long long>(design_fills), static_cast<unsigned long long>(model_fills), ratio,
+              static_cast<unsigned long long>(monitor.ticks),
+              static_cast<unsigned long long>(monitor.primary_misses()));
+  context.require(model_fills > 0 && design_fills > 0, "both sides fetched blocks");
+  context.require(monitor.ticks == monitor.primary_misses(), "one tick per primary miss");
+  context.require(design_fills == model_fills, "the design fetches as many blocks as the model");
+  rig.finish();
+}
+
 }  // namespace
 
 void register_fill_tests(TestRegistry& registry) {
-  if (!kVariantU) registry.add_long(variant_name("fills_against_model"), fills_against_model, 611);
+  if (!kVariantU) {
+    registry.add_long(variant_name("fills_against_model"), fills_against_model, 611);
+    registry.add_long(variant_name("fills_in_flight"), fills_in_flight, 612);
+  }
 }
 
 }  // namespace zf::top
