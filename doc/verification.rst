@@ -241,10 +241,12 @@ except the last five, and ``make <target>`` runs one.
        cases pass in variant C and 43 of 49 in variant U. ``make test-top``
        itself was not run on that tree
    * - ``test-top-full``
-     - Variant C at 1,024 sets: the decompression share on the 1 MiB working
-       set
-     - 1 passed, 0 failed (share 0, because no block is recompressed at
-       the top level yet)
+     - Both variants at 1,024 sets, side by side: the decompression share on
+       the 1 MiB working set (variant C), and with skewed reuse and cold
+       misses (both variants)
+     - The share case passed with 0 in an earlier run. The skewed case was
+       run from its full-size binaries by name: 0.0466 in variant C (pass).
+       The target itself was not run after the variant U build was added
    * - ``test-sim``
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
@@ -991,6 +993,205 @@ cases, ``u_smt_clear_error``, ``u_smt_line_error_write_back`` and
 with their reasons. Counter wrap is not checked, because a 32-bit counter
 needs more than four billion events.
 
+Ticks, MSHR lifetimes and store answers
+---------------------------------------
+
+These cases check the tick count, the completion of cleans and the answers of
+the memory-side store at the ports and at the unit interfaces. A probe module
+(``zf_top_event_probe``) is bound into the replacement, tag-miss, completion,
+miss-target and block-transfer interfaces. It reports every handshake of the
+replacement operations, MSHR opens and their answers, installs and their
+answers, lookup completions, answers of parked requests, retry wake-ups,
+block transfer requests, last read segments and write responses, and looks
+at interface signals only. From these events the testbench follows every
+MSHR from its open to the point at which the Slice specification frees it,
+which is when its install is done and every request parked in it has its
+answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Cases
+     - Checks
+   * - ``c_ticks_per_primary_miss``, ``u_ticks_per_primary_miss``
+     - 1,024 distinct read misses into 32 sets with full chains on 64 IDs,
+       DRAM at 150 cycles, so that more lookups wait than MSHRs exist. Opens
+       must have been refused for want of an MSHR, no request merges, the
+       primary misses (accepted miss opens) equal ``READ_MISSES`` and the
+       blocks read, and the replacement engine accepts exactly one tick per
+       primary miss
+   * - ``c_clean_after_write_responses``, ``u_clean_after_write_responses``
+     - 96 dirty raw blocks, then a clean by address and a whole-slice clean
+       with DRAM answering after 400 cycles and ``MAINT_DONE`` the only
+       enabled interrupt: when ``irq`` rises, every downstream write issued
+       (block writes, and in variant U SMT lines and stack spills) has its B
+       response. Memory is compared after the cleans
+   * - ``u_heap_exhausted_capacity``
+     - A heap of one page filled by 32 raw blocks. A clean by address of a
+       block of one segment waits: kind 7 is logged by the store with the
+       block address and capacity 1 in its detail. A raise by one page lets
+       it go, 31 raw blocks fill the page but three segments, and a raw
+       block then waits with capacity 4 in the detail, the second
+       exhaustion event
+   * - ``u_stack_transfer_errors``
+     - 288 blocks of sizes 1 to 3, cleaned, then written raw and cleaned, so
+       that their runs are freed and spill, with DRAM at 300 cycles. 192 new
+       blocks of sizes 1 to 3 then take runs back with the first six stack
+       refills failing, and grow raw with the first six spills failing. At
+       least two refills and two spills must be in flight at once, and each
+       phase logs exactly one entry per failed transfer, kind 5 or 6 by the
+       store with traffic class 2, each at the address of its own transfer
+   * - ``u_metadata_refetch_counts``
+     - A double error planted in the cached SMT entry of a clean line, as in
+       ``u_metadata_line_error``. The next fill reads the line again, and
+       ``METADATA_CACHE_MISSES`` counts that lookup as one miss with no hit
+       counted
+   * - ``c_fills_against_model`` (run by name only)
+     - The DRAM traffic workload at 128 sets in variant C with
+       ``COMP_ENABLE`` clear, one request at a time, with the transaction
+       model stepped behind every response. The block reads of each request
+       at the pins are compared with the model's fills for the same request,
+       and the first requests where they part are printed with the block's
+       last fill on each side and its last eviction in the model
+
+The cases ``c_chained_miss_bandwidth``, ``u_chained_miss_bandwidth``,
+``c_tick_backlog`` and ``u_tick_backlog`` print the MSHR lifetimes of their
+miss stream from the same events: the cycles from open to block read
+request, from there to the last fill segment, to the first install, to the
+install's answer and to the last parked answer, the whole lifetime, how
+many lifetimes exceed the 128 cycles that 32 bytes per cycle allows with 32
+MSHRs, and the cycles an MSHR index stays free before its next open. They
+also count opens refused for want of an MSHR while fewer than 32 MSHRs were
+held by this reckoning. A refusal counted there can come from a lookup that
+was already past the check when the MSHR freed, so the count is an upper
+bound on opens refused while an MSHR was free.
+
+.. list-table:: Last runs (``zf_top_tests +test=<case>``, 128 sets, builds without coverage)
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Result
+   * - ``c_ticks_per_primary_miss``
+     - Fail. 3,429 ticks for 1,024 primary misses. 2,405 miss opens were
+       refused for want of an MSHR, and every refused pass ticked again
+       (1,024 + 2,405 = 3,429)
+   * - ``u_ticks_per_primary_miss``
+     - Fail. 5,564 ticks for 1,024 primary misses, with 4,540 refused opens
+   * - ``c_clean_after_write_responses``
+     - Pass. ``MAINT_DONE`` rose 10 cycles after the last write response of
+       the clean by address and 13 cycles after that of the whole-slice clean
+   * - ``u_clean_after_write_responses``
+     - Fail. The clean by address raised ``MAINT_DONE`` 71 cycles after its
+       start, and its block write had its response 393 cycles later. The
+       whole-slice clean completed 74 cycles after the last of its 119
+       writes had its response
+   * - ``u_heap_exhausted_capacity``
+     - Fail. Both kind 7 entries carry the block address and detail 0, where
+       1 and 4 are expected
+   * - ``u_stack_transfer_errors``
+     - Fail. The store never had more than one stack transfer in flight, so
+       the case could not create the condition it is written for. The four
+       failed refills and four failed spills were each logged with the kind,
+       traffic class and address of their own transfer
+   * - ``u_metadata_refetch_counts``
+     - Fail. The lookup that read the dropped line again counted as one
+       metadata-cache hit and no miss
+
+A check that passed was also seen to fail: the check of
+``c_clean_after_write_responses`` is the one that reports the clean by
+address in variant U.
+
+The MSHR lifetimes printed by the bandwidth cases were, in cycles (mean and
+largest, and the share of lifetimes past 128):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 12 12 12 14 12
+
+   * - Case
+     - Open to block read
+     - Block read to last fill segment
+     - Fill to first install
+     - Install to its answer
+     - Open to free (past 128)
+     - Refused opens (fewer than 32 held)
+   * - ``c_chained_miss_bandwidth``
+     - 1.0, 1
+     - 92.8, 342
+     - 16.5, 192
+     - 13.6, 88
+     - 123.8, 364 (703 of 2,034)
+     - 1,884 (1,721)
+   * - ``u_chained_miss_bandwidth``
+     - 49.3, 787
+     - 123.5, 346
+     - 13.5, 31
+     - 9.4, 63
+     - 195.7, 986 (1,715 of 2,039)
+     - 5,907 (2,924)
+   * - ``c_tick_backlog``
+     - 1.8, 198
+     - 105.0, 486
+     - 13.2, 19
+     - 4.0, 4
+     - 124.0, 504 (2,612 of 8,189)
+     - 8,309 (8,145)
+   * - ``u_tick_backlog``
+     - 8.6, 196
+     - 111.9, 362
+     - 13.2, 18
+     - 4.0, 4
+     - 137.7, 462 (4,012 of 8,189)
+     - 11,275 (9,905)
+
+In every case the parked targets were answered before the install's answer,
+so no MSHR was held past its install by a target. The DRAM model answers
+after 58 cycles, and the rest of the time from block read to last fill
+segment is spent waiting for the read data channel, which carries one
+32-byte beat per cycle. In variant U the block read itself waits for the
+store's metadata lookup, up to 787 cycles with full chains. An MSHR index
+was opened again 5 to 8 cycles on average after it met its free condition,
+while most refused opens were refused with fewer than 32 MSHRs held by this
+reckoning.
+
+The DRAM traffic case of variant C makes about 8.5 % more fills than the
+transaction model. Two cases, run by name only, compare the fills of that
+workload (write pass and 16,384 requests of the stream, 128 sets,
+``COMP_ENABLE`` clear) with the model:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Result
+   * - ``c_fills_against_model``
+     - One request at a time: 27,152 fills in the design against 27,148 in
+       the model. The write pass and the first 8,895 requests of the stream
+       fetch exactly the same blocks. At request 41,663 (a read of 0x17f580)
+       only the model fetches, because it had evicted the block and the
+       design had not, and 12 of the 49,152 requests differ in all, 8 of them
+       with a fill only in the design. The case fails on these 12 requests.
+       It took 2,100 s on the loaded machine
+   * - ``c_fills_in_flight``
+     - The same requests with up to 64 in flight on random IDs, as in
+       ``c_dram_traffic``: 11,696 fills against 10,764 over the stream
+       (1.087), the excess of the traffic case. The replacement engine took
+       21,081 ticks for the 11,696 primary misses, and 9,385 miss opens were
+       refused for want of an MSHR
+
+So the model agrees with the design for single-outstanding traffic and is
+not changed. Three differences of the design under load were tried in the
+model with ``traffic_estimate ticks``: 1.4 to 2.2 ticks per primary miss,
+a low watermark of 256 to 512 segments for the segments reserved by open
+MSHRs, and no reference from reads that would merge into an open MSHR.
+None of them moves the model's fills by more than 0.6 %, so none of them
+explains the 8.7 %. Where the design with requests in flight fetches blocks
+that the specification would keep was not found, and ``c_fills_in_flight``
+is the short case for it.
+
 Runs on other seeds
 -------------------
 
@@ -1234,6 +1435,14 @@ issues list.
    * - Decompression share
      - Compressed read hits over read hits, with the 1 MiB working set
        (``c_decompression_share_full``)
+     - ``test-top-full``, 1,024 sets
+     - at most 5 %
+   * - Decompression share with cold misses
+     - Compressed read hits over read hits, with the 1 MiB working set, skewed
+       reuse and one read in eight to a cold region
+       (``c_decompression_share_skewed_full``,
+       ``u_decompression_share_skewed_full``). The window must have read
+       misses, tick demotions and committed recompressions
      - ``test-top-full``, 1,024 sets
      - at most 5 %
    * - DRAM traffic (U)

@@ -718,6 +718,13 @@ and fails when its figure misses the target or cannot be measured.
      - at most 0.05
      - ``test-top-full``
      - 1,024 sets, 1 MiB working set, windows shortened as stated above
+   * - Decompression share with cold misses, variant C
+     - 0.0466 (1,359 compressed of 29,141 read hits, 3,627 read misses,
+       3,889 recompressions committed, 1,359 store-backs, 3,627 tick
+       demotions)
+     - at most 0.05
+     - ``test-top-full``
+     - 1,024 sets, the stated workload
    * - DRAM traffic ratio, variant U over variant C without compression
      - 0.954 (115.71 against 121.30 DRAM read bytes per upstream read)
      - at most 0.7
@@ -727,6 +734,13 @@ and fails when its figure misses the target or cannot be measured.
 The decompression share agrees with the expected figure and for the same
 reason: after the write pass every request of the window hits, so no tick moves
 a block and nothing is recompressed.
+
+With cold misses, variant C gives exactly the figures of the transaction
+model. The window has misses, every miss demotes one block, and 1,359 hot
+blocks that had been recompressed were read back through the decompressor,
+so the figure measures the recompression policy. The run
+(``c_decompression_share_skewed_full``) took 1,272 s of wall-clock time on
+a machine with a load average above 30.
 
 The DRAM traffic ratio misses its target on the RTL by about as much as the
 transaction model expects. The figures come from ``c_dram_traffic`` and
@@ -792,8 +806,10 @@ and from ``traffic_estimate 128``.
   more, which is the difference between 121.33 and 111.81 bytes per read.
   No fill followed a fill of the same block within 64 requests, and 2,014 of
   the 2,048 raw blocks that fit the array were resident at the end, so
-  neither quick re-fetches nor a smaller cache account for them. The cause
-  was not traced.
+  neither quick re-fetches nor a smaller cache account for them. With one
+  request at a time the design and the model fetch the same blocks (see the
+  test plan, Ticks, MSHR lifetimes and store answers), so the excess comes
+  from requests in flight together. Its cause there was not found.
 
 In one run of ``u_dram_traffic`` on the same tree (ratio 0.953) the read hit
 rate was 0.1806, and 18,311 reads (0.186) were accepted behind an unanswered

@@ -6,7 +6,7 @@ TOP_FULL_C_BIN := $(TOP_FULL_BUILD)/c/zf_top_tests
 TOP_FULL_U_BIN := $(TOP_FULL_BUILD)/u/zf_top_tests
 TOP_FULL_CASES_C ?= c_decompression_share_full,c_decompression_share_skewed_full
 TOP_FULL_CASES_U ?= u_decompression_share_skewed_full
-TOP_FULL_TIMEOUT ?= 2400
+TOP_FULL_TIMEOUT ?= 3600
 
 $(TOP_FULL_C_BIN): $(TOP_RTL_C) $(TOP_TESTS_DEPS)
 	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_FULL_SETS))
@@ -39,15 +39,16 @@ test-top-full:
 	ZF_TOP_OUT=$(TOP_FULL_BUILD) timeout -k 30 $(TOP_FULL_TIMEOUT) $(TOP_FULL_U_BIN) \
 	  +test=$(TOP_FULL_CASES_U) > $(TOP_FULL_BUILD)/run_u.log 2>&1 & \
 	wait; \
-	failed=0; \
+	passed=0; failed=0; \
 	for variant in c u; do \
 	  cat $(TOP_FULL_BUILD)/run_$$variant.log; \
-	  if ! grep -qE "^top_$$variant: [0-9]+ passed, 0 failed$$" $(TOP_FULL_BUILD)/run_$$variant.log; then \
-	    grep -qE "^top_$$variant: [0-9]+ passed, [0-9]+ failed$$" $(TOP_FULL_BUILD)/run_$$variant.log \
-	      || echo "FAIL: top_full_run_$$variant (no result line)"; \
-	    failed=$$((failed + 1)); \
+	  line=$$(grep -E "^top_$$variant: [0-9]+ passed, [0-9]+ failed$$" $(TOP_FULL_BUILD)/run_$$variant.log | tail -n 1); \
+	  if [ -z "$$line" ]; then \
+	    echo "FAIL: top_full_run_$$variant (no result line)"; failed=$$((failed + 1)); continue; \
 	  fi; \
+	  set -- $${line//,/}; passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
 	done; \
+	echo "top_full: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 TEST_TARGETS += test-top-full
