@@ -172,6 +172,60 @@ are unchanged. The ``test-top`` suite also runs a copy on 128 KiB at 128 sets
 with 2,048 and 4,096 requests (``c_decompression_share``), which is a quick
 check and not a measurement of the target.
 
+Decompression share with cold misses
+------------------------------------
+
+The working set of the decompression share fits the array raw, so its
+window has no miss, no tick moves a block and nothing is recompressed. This
+second workload keeps the same working set, reuses part of it more often than
+the rest, and sends a share of the reads to a cold region. The misses of the
+cold reads tick the pools, so blocks change pool and are recompressed, and
+hot blocks that were demoted and recompressed come back as compressed read
+hits. The workload runs in both variants with compression enabled, one
+request at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Footprint
+     - the 1 MiB working set of the decompression share from address 0, and a
+       cold region of 8 MiB from address 8 MiB that is never written, so it
+       reads as zero in both variants
+   * - Seeds
+     - data seed 3 (the working set's contents), stream seed 9
+   * - Warm-up
+     - the write pass of the working set (16,384 writes), then 32,768 reads
+       of the stream
+   * - Measured
+     - the next 32,768 reads of the same stream
+   * - Pattern
+     - every read is one sector at a uniformly chosen 64-byte-aligned
+       address of its region. One read in eight goes to the cold region. Of
+       the others, three in four go to the first 128 KiB of the working set
+       and one in four to the whole working set
+   * - Mix
+     - reads only after the write pass
+   * - Figure
+     - compressed read hits / read hits over the measured reads, from the
+       counters cleared at the start of the measurement, reported with the
+       read misses, committed recompressions, store-backs and tick demotions
+       of the same window
+   * - Target
+     - at most 0.05
+
+Each read draws from the stream generator in this order: a number below 8,
+which sends the read to the cold region when it is 0, then for a read of the
+working set a number below 4, which picks the first 128 KiB when it is below
+3, then the sector number within the chosen region. The generator is
+``SkewedStream`` in ``dv/cpp/workload``, which the top-level cases
+``c_decompression_share_skewed_full`` and ``u_decompression_share_skewed_full``
+(``make test-top-full``, 1,024 sets) and ``traffic_estimate skew`` both use.
+The lengths in the table are those of the RTL run, chosen so that each variant
+finishes in about 20 minutes of simulation.
+
 DRAM traffic
 ------------
 
@@ -452,6 +506,9 @@ been run when these figures were computed.
    * - Decompression share, 1 MiB working set, variant U
      - 0.0000 (0 of 262,144 read hits)
      - at most 0.05
+   * - Decompression share with cold misses, variants C and U
+     - 0.0466 (1,359 of 29,141 read hits)
+     - at most 0.05
 
 The read-hit latency and idle power targets depend on the pipeline and are
 measured on the RTL only. The model checks that their directed sequences
@@ -464,6 +521,13 @@ raw. After the warm-up no request misses, so the pools never tick, no block
 changes pool, and nothing is recompressed. The blocks compressed during the
 warm-up were read then and stored back raw, so the measured reads find no
 compressed block.
+
+With cold misses the model gives the same figures in both variants. Over the
+measured window 3,627 of the 4,002 cold reads miss, each miss demotes one
+block, 3,889 recompressions commit and 1,359 compressed blocks are read
+back and stored back raw. No block is evicted in the window, because the
+working set and the cold blocks read so far still fit the array.
+``traffic_estimate skew`` runs only this workload.
 
 Block sizes
 ~~~~~~~~~~~
@@ -654,6 +718,13 @@ and fails when its figure misses the target or cannot be measured.
      - at most 0.05
      - ``test-top-full``
      - 1,024 sets, 1 MiB working set, windows shortened as stated above
+   * - Decompression share with cold misses, variant C
+     - 0.0466 (1,359 compressed of 29,141 read hits, 3,627 read misses,
+       3,889 recompressions committed, 1,359 store-backs, 3,627 tick
+       demotions)
+     - at most 0.05
+     - ``test-top-full``
+     - 1,024 sets, the stated workload
    * - DRAM traffic ratio, variant U over variant C without compression
      - 0.954 (115.71 against 121.30 DRAM read bytes per upstream read)
      - at most 0.7
@@ -663,6 +734,13 @@ and fails when its figure misses the target or cannot be measured.
 The decompression share agrees with the expected figure and for the same
 reason: after the write pass every request of the window hits, so no tick moves
 a block and nothing is recompressed.
+
+With cold misses, variant C gives exactly the figures of the transaction
+model. The window has misses, every miss demotes one block, and 1,359 hot
+blocks that had been recompressed were read back through the decompressor,
+so the figure measures the recompression policy. The run
+(``c_decompression_share_skewed_full``) took 1,272 s of wall-clock time on
+a machine with a load average above 30.
 
 The DRAM traffic ratio misses its target on the RTL by about as much as the
 transaction model expects. The figures come from ``c_dram_traffic`` and
@@ -728,8 +806,10 @@ and from ``traffic_estimate 128``.
   more, which is the difference between 121.33 and 111.81 bytes per read.
   No fill followed a fill of the same block within 64 requests, and 2,014 of
   the 2,048 raw blocks that fit the array were resident at the end, so
-  neither quick re-fetches nor a smaller cache account for them. The cause
-  was not traced.
+  neither quick re-fetches nor a smaller cache account for them. With one
+  request at a time the design and the model fetch the same blocks (see the
+  test plan, Ticks, MSHR lifetimes and store answers), so the excess comes
+  from requests in flight together. Its cause there was not found.
 
 In one run of ``u_dram_traffic`` on the same tree (ratio 0.953) the read hit
 rate was 0.1806, and 18,311 reads (0.186) were accepted behind an unanswered
