@@ -19,5 +19,7 @@ set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
 # Reset has no buffer tree until placement, so its paths would only show the
-# raw fan-out of one port. It is cut here and timed after the tree is built.
+# raw fan-out of one port. It is cut for synthesis and placement, and the
+# layout takes the cut back before the clock tree is built, so that the
+# routed reset paths are timed and repaired like any other input.
 set_false_path -from [get_ports rst_n]

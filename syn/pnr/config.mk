@@ -1,0 +1,43 @@
+# Slice layout on ASAP7
+
+# The make target gives the variant (ZF_VARIANT, c or u) and the synthesized
+# netlist (SYNTH_NETLIST_FILES). The number of sets is set when the netlist is
+# synthesized, so this file serves every size.
+ZF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+ZF_VARIANT ?= c
+
+export DESIGN_NAME = zf_slice
+export DESIGN_NICKNAME = zf_slice_$(ZF_VARIANT)
+export PLATFORM = asap7
+
+export SDC_FILE = $(ZF_ROOT)/syn/zf_slice.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# RAM macros of the wrappers' catalogue
+ZF_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeram_256x128 fakeram_256x64 fakeram_512x8 fakeram_32x46 fakeram_64x20 fakeram_64x22 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(ZF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ZF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, each with the macro models
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Repair every failing end, not only the worst share
+export TNS_END_PERCENT = 100
+
+# Time the reset once placement has buffered it
+export PRE_CTS_TCL = $(ZF_ROOT)/syn/pnr/time_reset.tcl
+
+# Write the sign-off figures of both corners
+export POST_FINAL_REPORT_TCL = $(ZF_ROOT)/syn/pnr/signoff.tcl
