@@ -59,8 +59,14 @@ set_memory_limit $memory_bits
 link_design $top
 read_sdc $sdc_file
 
+# Keep the inner stages for the equivalence check when asked
+set synth_options {-profile}
+if {[info exists ::env(SYNTH_STAGES_DIR)] && $::env(SYNTH_STAGES_DIR) ne ""} {
+  lappend synth_options -stages $::env(SYNTH_STAGES_DIR)
+}
+
 puts "synth: synthesizing"
-synthesize -profile
+synthesize {*}$synth_options
 write_netlist [file join $out_dir $top.v]
 
 # Write reports

@@ -133,3 +133,185 @@ test-top-sim:
 	set -- $${line//,/}; echo "top_sim: $$2 passed, $$4 failed"; exit $$rc
 
 TEST_TARGETS += test-top-sim
+
+# Layout of the 128-set build: synthesis with the stages for the
+# equivalence check, the stock OpenROAD flow run by the router, and the
+# sign-off figures of both corners
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+FLOW_HOME ?= /opt/orfs/flow
+PNR_BUILD := $(BUILD)/pnr
+PNR_VARIANTS ?= c u
+PNR_SETS ?= 128
+PNR_THREADS ?= 2
+PNR_CORES ?= 4
+PNR_CONFIG := syn/pnr/config.mk
+pnr_dir = $(PNR_BUILD)/$(1)
+pnr_flow_dir = $(PNR_BUILD)/$(1)/flow
+pnr_results = $(PNR_BUILD)/$(1)/flow/results/asap7/zf_slice_$(1)/base
+pnr_reports = $(PNR_BUILD)/$(1)/flow/reports/asap7/zf_slice_$(1)/base
+pnr_logs = $(PNR_BUILD)/$(1)/flow/logs/asap7/zf_slice_$(1)/base
+
+.PHONY: pnr
+
+# Each variant runs to its figures, and any failed step fails the target
+pnr:
+	@passed=0; failed=0; \
+	for variant in $(PNR_VARIANTS); do \
+	  if $(MAKE) --no-print-directory pnr-synth-$$variant pnr-flow-$$variant pnr-report-$$variant; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL: pnr_$$variant"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "pnr: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+pnr-synth-%:
+	@command -v $(GATESYN) >/dev/null || { echo "pnr: $(GATESYN) not found"; exit 1; }
+	@rm -rf $(call pnr_dir,$*)/synth; mkdir -p $(call pnr_dir,$*)/synth
+	@printf '+define+ZF_NUM_SETS=$(PNR_SETS)\n-f rtl/zf_slice_$*.f\n' > $(call pnr_dir,$*)/files.f
+	@echo "pnr: synthesizing variant $* at $(PNR_SETS) sets into $(call pnr_dir,$*)/synth"
+	@start=$$(date +%s); \
+	SYNTH_STAGES_DIR=$(call pnr_dir,$*)/synth/stages \
+	  $(GATESYN) tools/synth.tcl zf_slice $(call pnr_dir,$*)/files.f $(SYNTH_SDC) $(call pnr_dir,$*)/synth \
+	  $(PNR_THREADS) $(SYNTH_MEMORY_MAX_BITS) $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) \
+	  > $(call pnr_dir,$*)/synth/synth.log 2>&1 || { tail -20 $(call pnr_dir,$*)/synth/synth.log; exit 1; }; \
+	echo "pnr: synthesis took $$(( $$(date +%s) - start )) s"; \
+	sed -n 's/^\(cells\|registers\|area\|worst slack\) /pnr: synthesized \1 /p' $(call pnr_dir,$*)/synth/zf_slice.results.rpt
+
+# The flow starts from a clean folder, so no stage of an older run is reused
+pnr-flow-%:
+	@command -v $(LAYPNR) >/dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
+	@[ -f $(call pnr_dir,$*)/synth/zf_slice.v ] || { echo "pnr: no netlist, run make pnr-synth-$* first"; exit 1; }
+	@rm -rf $(call pnr_flow_dir,$*); mkdir -p $(call pnr_flow_dir,$*)
+	@echo "pnr: laying out variant $* in $(call pnr_flow_dir,$*), log in flow.log"
+	@start=$$(date +%s); \
+	cd $(call pnr_flow_dir,$*) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
+	  make -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  ZF_VARIANT=$* SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$*)/synth/zf_slice.v) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1; \
+	rc=$$?; echo "pnr: flow took $$(( $$(date +%s) - start )) s, exit code $$rc"; \
+	[ $$rc -eq 0 ] || { tail -20 flow.log; exit 1; }
+
+pnr-report-%:
+	@scripts/pnr_report.py pnr_$* $(call pnr_reports,$*) $(call pnr_logs,$*)
+
+# Equivalence of the routed netlist (EQCHECK_NETLIST=routed) or the
+# synthesized one (synth) with the RTL. The checker takes no input in its
+# working folder and no path through a link, so it runs in the variant's
+# folder with every input in a folder below. Only exit code 0 passes.
+EQCHECK_NETLIST ?= routed
+EQCHECK_WALL ?= 3600
+eqcheck_netlist = $(if $(filter synth,$(EQCHECK_NETLIST)),synth/zf_slice.v,flow/results/asap7/zf_slice_$(1)/base/6_final.v)
+
+.PHONY: eqcheck
+
+eqcheck:
+	@passed=0; failed=0; \
+	for variant in $(PNR_VARIANTS); do \
+	  if $(MAKE) --no-print-directory eqcheck-$$variant; then passed=$$((passed + 1)); \
+	  else echo "FAIL: eqcheck_$$variant"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "eqcheck: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+eqcheck-%:
+	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck: $(EQCHECK) not found"; exit 1; }
+	@dir=$$(realpath $(call pnr_dir,$*)); \
+	netlist=$(call eqcheck_netlist,$*); \
+	[ -f $$dir/$$netlist ] || { echo "eqcheck: $$dir/$$netlist missing"; exit 1; }; \
+	[ -d $$dir/synth/stages ] || { echo "eqcheck: $$dir/synth/stages missing"; exit 1; }; \
+	rm -rf $$dir/eqcheck; mkdir -p $$dir/eqcheck; \
+	echo "eqcheck: reference of variant $* at $(PNR_SETS) sets"; \
+	$(GATESYN) ref --top zf_slice $(addprefix --lib ,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  -f $$dir/files.f -o $$dir/eqcheck/ref.v --findings $$dir/eqcheck/ref.findings \
+	  > $$dir/eqcheck/ref.log 2>&1 || { tail -20 $$dir/eqcheck/ref.log; exit 1; }; \
+	golden_x=free; \
+	if grep -qE '^(x|undriven|full_case|parallel_case) ' $$dir/eqcheck/ref.findings; then \
+	  golden_x=dont_care; \
+	  echo "eqcheck: the reference holds unknown values, so they may take any value:"; \
+	  grep -E '^(x|undriven|full_case|parallel_case) ' $$dir/eqcheck/ref.findings | head -10; \
+	fi; \
+	{ \
+	  echo "input_paths:"; \
+	  echo "  - ['eqcheck/ref.v', 'eqcheck/ref.v.boxes']"; \
+	  echo "  - ['$$netlist', 'eqcheck/ref.v.boxes']"; \
+	  echo "verilog_design1_top: 'zf_slice'"; \
+	  echo "verilog_design2_top: 'zf_slice'"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['synth/stages']"; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
+	  echo "report_json: eqcheck/report.json"; \
+	} > $$dir/eqcheck/job.yaml; \
+	echo "eqcheck: $$netlist of variant $* against the RTL, log in $$dir/eqcheck/eqcheck.log"; \
+	start=$$(date +%s); \
+	cd $$dir && $(EQCHECK) --config eqcheck/job.yaml > eqcheck/eqcheck.log 2>&1; \
+	rc=$$?; tail -5 eqcheck/eqcheck.log; \
+	echo "eqcheck: variant $* exit code $$rc after $$(( $$(date +%s) - start )) s"; \
+	[ $$rc -eq 0 ]
+
+# Gate-level checks of the 128-set netlist of make pnr-synth-<variant>.
+# gate-reset: the netlist with the kit's cell models, started from unknown
+# state in four states, must bring every control output out of reset known.
+# gate-random: the netlist with cell models written from the Liberty files
+# runs one random case of the top-level harness.
+GATE_BUILD := $(BUILD)/gate
+GATE_SEED ?= 1
+GATE_TIMEOUT ?= 3600
+ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_netlist = $(PNR_BUILD)/$(1)/synth/zf_slice.v
+GATE_CPP := dv/gate/zf_gate.cpp $(HARNESS_CPP) $(TOP_TESTS_MODEL_CPP)
+GATE_INCLUDES := $(HARNESS_INCLUDES) -I$(CURDIR)/dv/cpp/model -I$(CURDIR)/dv/cpp/workload
+
+.PHONY: gate
+
+gate:
+	@passed=0; failed=0; \
+	for check in $(addprefix gate-reset-,$(PNR_VARIANTS)) $(addprefix gate-random-,$(PNR_VARIANTS)); do \
+	  if $(MAKE) --no-print-directory $$check; then passed=$$((passed + 1)); \
+	  else echo "FAIL: $$check"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "gate: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+gate-reset-%:
+	@command -v $(POPPY) >/dev/null || { echo "gate: $(POPPY) not found"; exit 1; }
+	@[ -f $(call gate_netlist,$*) ] || { echo "gate: no netlist, run make pnr-synth-$* first"; exit 1; }
+	@mkdir -p $(GATE_BUILD)/$*
+	@echo "gate-reset: variant $* netlist from unknown state, log in $(GATE_BUILD)/$*/reset.log"
+	@timeout -k 30 $(GATE_TIMEOUT) $(POPPY) sim -nospecify $(ASAP7_CELL_MODELS) -f dv/macros.f \
+	  $(call gate_netlist,$*) dv/gate/zf_gate_reset_tb.sv --top zf_gate_reset_tb --seed $(GATE_SEED) \
+	  --cache $(GATE_BUILD)/cache > $(GATE_BUILD)/$*/reset.log 2>&1; \
+	rc=$$?; grep -E '^gate_reset:|rror' $(GATE_BUILD)/$*/reset.log | head -40; \
+	grep -qE '^gate_reset: 1 passed, 0 failed$$' $(GATE_BUILD)/$*/reset.log && [ $$rc -eq 0 ] \
+	  || { echo "gate-reset: variant $* failed, exit code $$rc"; exit 1; }
+
+gate-random-%:
+	@command -v $(POPPY) >/dev/null || { echo "gate: $(POPPY) not found"; exit 1; }
+	@[ -f $(call gate_netlist,$*) ] || { echo "gate: no netlist, run make pnr-synth-$* first"; exit 1; }
+	@rm -rf $(GATE_BUILD)/$*/random; mkdir -p $(GATE_BUILD)/$*/random
+	@echo "gate-random: writing cell models"
+	@$(GATESYN) models $(addprefix --lib ,$(ASAP7_CELL_LIBS)) -o $(GATE_BUILD)/$*/random/cells.v \
+	  > $(GATE_BUILD)/$*/random/models.log 2>&1 || { tail -20 $(GATE_BUILD)/$*/random/models.log; exit 1; }
+	@echo "gate-random: building variant $*, log in $(GATE_BUILD)/$*/random/build.log"
+	@$(POPPY) verilate --cc --exe --build -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique \
+	  $(GATE_BUILD)/$*/random/cells.v -f dv/macros.f $(call gate_netlist,$*) --top-module zf_slice \
+	  -Mdir $(GATE_BUILD)/$*/random -o zf_gate \
+	  -CFLAGS "$(TOP_CXXFLAGS) $(GATE_INCLUDES) -DZF_NUM_SETS=$(PNR_SETS) -DZF_GATE_VARIANT=$(if $(filter u,$*),1,0)" \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  $(addprefix $(CURDIR)/,$(GATE_CPP)) > $(GATE_BUILD)/$*/random/build.log 2>&1 \
+	  || { tail -30 $(GATE_BUILD)/$*/random/build.log; exit 1; }
+	@echo "gate-random: running seed $(GATE_SEED)"
+	@timeout -k 30 $(GATE_TIMEOUT) $(GATE_BUILD)/$*/random/zf_gate +seed=$(GATE_SEED) 2>&1 \
+	  | tee $(GATE_BUILD)/$*/random/run.log; \
+	rc=$${PIPESTATUS[0]}; \
+	grep -qE '^gate: 1 passed, 0 failed$$' $(GATE_BUILD)/$*/random/run.log && [ $$rc -eq 0 ] \
+	  || { echo "gate-random: variant $* failed, exit code $$rc"; exit 1; }
