@@ -1,13 +1,15 @@
 # Slice layout on ASAP7
 
-# The make target gives the variant (ZF_VARIANT, c or u) and the synthesized
-# netlist (SYNTH_NETLIST_FILES). The number of sets is set when the netlist is
-# synthesized, so this file serves every size.
+# The make target gives the variant (ZF_VARIANT, c or u), the synthesized
+# netlist (SYNTH_NETLIST_FILES) and, for a layout unit by unit, the unit's
+# module in that netlist (ZF_TOP). The number of sets is set when the netlist
+# is synthesized, so this file serves every size.
 ZF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 ZF_VARIANT ?= c
+ZF_TOP ?= zf_slice
 
-export DESIGN_NAME = zf_slice
-export DESIGN_NICKNAME = zf_slice_$(ZF_VARIANT)
+export DESIGN_NAME = $(ZF_TOP)
+export DESIGN_NICKNAME = $(ZF_TOP)_$(ZF_VARIANT)
 export PLATFORM = asap7
 
 export SDC_FILE = $(ZF_ROOT)/syn/zf_slice.sdc
