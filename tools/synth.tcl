@@ -56,6 +56,12 @@ set_design_rules -same_polarity
 # The layout flow refuses register arrays over 4096 bits. A larger limit
 # builds such arrays from flip-flops, as written, to time the rest anyway.
 set_memory_limit $memory_bits
+
+# Keep the named units as modules of their own when asked, each in place
+# with the ports of its text, so that each can be laid out alone
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_MODULES)
+}
 link_design $top
 read_sdc $sdc_file
 

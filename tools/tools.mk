@@ -197,6 +197,58 @@ pnr-flow-%:
 pnr-report-%:
 	@scripts/pnr_report.py pnr_$* $(call pnr_reports,$*) $(call pnr_logs,$*)
 
+# Layout unit by unit, for a slice past the flow's reach in one piece.
+# pnr-units-synth-<variant> synthesizes the slice once with every unit of
+# PNR_UNITS kept in place as a module of its own; its ports are those of the
+# text, with each interface port as one port per signal. pnr-units-<variant>
+# then lays out each unit of that netlist alone with the same configuration
+# and constraints, and reads its figures.
+PNR_UNITS ?= zf_ctrl zf_recomp zf_alloc zf_repl zf_miss zf_slice_down zf_data_array zf_tag_pipe \
+  zf_up_port
+pnr_unit_dir = $(PNR_BUILD)/$(1)/units
+pnr_unit_reports = $(PNR_BUILD)/$(1)/units/$(2)/reports/asap7/$(2)_$(1)/base
+pnr_unit_logs = $(PNR_BUILD)/$(1)/units/$(2)/logs/asap7/$(2)_$(1)/base
+
+pnr-units-synth-%:
+	@command -v $(GATESYN) >/dev/null || { echo "pnr: $(GATESYN) not found"; exit 1; }
+	@rm -rf $(call pnr_unit_dir,$*)/synth; mkdir -p $(call pnr_unit_dir,$*)/synth
+	@printf '+define+ZF_NUM_SETS=$(PNR_SETS)\n-f rtl/zf_slice_$*.f\n' > $(call pnr_unit_dir,$*)/files.f
+	@echo "pnr: synthesizing variant $* at $(PNR_SETS) sets with the units kept"
+	@start=$$(date +%s); \
+	SYNTH_STAGES_DIR=$(call pnr_unit_dir,$*)/synth/stages SYNTH_KEEP_MODULES="$(PNR_UNITS)" \
+	  $(GATESYN) tools/synth.tcl zf_slice $(call pnr_unit_dir,$*)/files.f $(SYNTH_SDC) $(call pnr_unit_dir,$*)/synth \
+	  $(PNR_THREADS) $(SYNTH_MEMORY_MAX_BITS) $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) \
+	  > $(call pnr_unit_dir,$*)/synth/synth.log 2>&1 || { tail -20 $(call pnr_unit_dir,$*)/synth/synth.log; exit 1; }; \
+	echo "pnr: synthesis took $$(( $$(date +%s) - start )) s"; \
+	sed -n 's/^\(cells\|registers\|area\|worst slack\) /pnr: synthesized \1 /p' $(call pnr_unit_dir,$*)/synth/zf_slice.results.rpt
+
+pnr-units-%:
+	@[ -f $(call pnr_unit_dir,$*)/synth/zf_slice.v ] || { echo "pnr: no netlist, run make pnr-units-synth-$* first"; exit 1; }
+	@passed=0; failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  if $(MAKE) --no-print-directory pnr-unit-flow-$* PNR_UNIT=$$unit \
+	    && scripts/pnr_report.py pnr_$*_$$unit $(call pnr_unit_reports,$*,$$unit) $(call pnr_unit_logs,$*,$$unit); then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL: pnr_$*_$$unit"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "pnr_units_$*: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+pnr-unit-flow-%:
+	@command -v $(LAYPNR) >/dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
+	@[ -n "$(PNR_UNIT)" ] || { echo "pnr: name the unit with PNR_UNIT"; exit 1; }
+	@rm -rf $(call pnr_unit_dir,$*)/$(PNR_UNIT); mkdir -p $(call pnr_unit_dir,$*)/$(PNR_UNIT)
+	@echo "pnr: laying out $(PNR_UNIT) of variant $* in $(call pnr_unit_dir,$*)/$(PNR_UNIT)"
+	@start=$$(date +%s); \
+	cd $(call pnr_unit_dir,$*)/$(PNR_UNIT) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
+	  make -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  ZF_VARIANT=$* ZF_TOP=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(abspath $(call pnr_unit_dir,$*)/synth/zf_slice.v) \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1; \
+	rc=$$?; echo "pnr: $(PNR_UNIT) flow took $$(( $$(date +%s) - start )) s, exit code $$rc"; \
+	[ $$rc -eq 0 ] || { tail -20 flow.log; exit 1; }
+
 # Equivalence of the routed netlist (EQCHECK_NETLIST=routed) or the
 # synthesized one (synth) with the RTL. The checker takes no input in its
 # working folder and no path through a link, so it runs in the variant's
