@@ -26,10 +26,13 @@ namespace {
 
 constexpr unsigned kNumSets = ZF_NUM_SETS;
 constexpr bool kVariantU = ZF_GATE_VARIANT == 1;
-constexpr uint64_t kInitLimit = 4 * kNumSets + 256 + 64;
+constexpr uint64_t kSmtSize = uint64_t(1) << 20;
+// Initialization bound plus margin; variant U adds the SMT clear
+constexpr uint64_t kEnableLimit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (kSmtSize / 512) : 0);
 constexpr uint64_t kDrainLimit = 400000;
 constexpr uint64_t kSetStride = uint64_t(kNumSets) * kBlockBytes;
-constexpr uint64_t kBase = 0x40000000;
+// Inside the region that the SMT of variant U maps
+constexpr uint64_t kBase = 0;
 // Three times the ways of a set in each of four sets, so that blocks are
 // evicted dirty and written back
 constexpr unsigned kSets = 4;
@@ -46,11 +49,11 @@ struct Rig {
     dut = std::make_unique<VerilatedSlice<Vzf_slice>>(*top);
     EnvConfig config;
     config.variant_u = kVariantU;
-    config.layout.smt_base = 0x100000000ull;
-    config.layout.smt_size = uint64_t(1) << 20;
-    config.layout.stack_base = 0x200000000ull;
-    config.layout.heap_base = 0x300000000ull;
-    config.layout.heap_limit = config.layout.heap_base + (uint64_t(2) << 20);
+    config.layout.smt_base = uint64_t(0x1) << 32;
+    config.layout.smt_size = kSmtSize;
+    config.layout.heap_base = uint64_t(0x2) << 32;
+    config.layout.heap_limit = config.layout.heap_base + 2 * kSmtSize;
+    config.layout.stack_base = uint64_t(0x3) << 32;
     config.master.rready = config.master.bready = 1.0;
     config.dram.latency_min = 20;
     config.dram.latency_max = 60;
@@ -70,7 +73,7 @@ void random_sets(TestContext& context) {
   std::printf("  reset and enable\n");
   env.bench.reset(8);
   const ULayout* layout = kVariantU ? &env.config.layout : nullptr;
-  if (!env.regs.bring_up(layout, 4 * kInitLimit, true)) {
+  if (!env.regs.bring_up(layout, kEnableLimit, true)) {
     context.require(false, "STATUS.READY after the enable sequence");
     return;
   }
