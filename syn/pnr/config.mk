@@ -1,0 +1,51 @@
+# Slice layout on ASAP7
+
+# The make target gives the variant (ZF_VARIANT, c or u), the synthesized
+# netlist (SYNTH_NETLIST_FILES) and, for a layout unit by unit, the unit's
+# module in that netlist (ZF_TOP). The number of sets is set when the netlist
+# is synthesized, so this file serves every size.
+ZF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+ZF_VARIANT ?= c
+ZF_TOP ?= zf_slice
+
+export DESIGN_NAME = $(ZF_TOP)
+export DESIGN_NICKNAME = $(ZF_TOP)_$(ZF_VARIANT)
+export PLATFORM = asap7
+
+export SDC_FILE = $(ZF_ROOT)/syn/zf_slice.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# RAM macros of the wrappers' catalogue
+ZF_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeram_256x128 fakeram_256x64 fakeram_512x8 fakeram_32x46 fakeram_64x20 fakeram_64x22 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(ZF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ZF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, each with the macro models
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Pins on every track of two layers each way, because a unit laid out alone
+# has thousands of ports on a small die
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair every failing end, not only the worst share
+export TNS_END_PERCENT = 100
+
+# Time the reset once placement has buffered it
+export PRE_CTS_TCL = $(ZF_ROOT)/syn/pnr/time_reset.tcl
+
+# Write the sign-off figures of both corners
+export POST_FINAL_REPORT_TCL = $(ZF_ROOT)/syn/pnr/signoff.tcl
