@@ -52,6 +52,7 @@ module zf_tag_pipe
   logic                                    s4_bounce_q;
   logic                                    s4_fast_q;
   zf_tp_found_t                            s4_found_q;
+  zf_node_t           [MAX_NODES_PER_SET-1:0] s4_nodes_q;
   zf_tag_id_t                              claim_id;
 
   // Set RAM
@@ -296,8 +297,16 @@ module zf_tag_pipe
     end
   end
 
-  // Block that the write stage may take in this cycle
-  assign claim_id = pos_tag_id(s4_op_q.set, w_walk, s4_found_q.claim_pos);
+  // Block that the write stage may take in this cycle, named from flops alone, because the victim
+  // search takes the busy answer in the same cycle
+  always_comb begin
+    logic [WAY_W-1:0] chain_pos;
+    chain_pos = WAY_W'(s4_found_q.claim_pos - POS_W'(WAYS));
+    claim_id = tag_id_primary(s4_op_q.set, s4_found_q.claim_pos[WAY_W-1:0]);
+    if (s4_found_q.claim_pos >= POS_W'(WAYS)) begin
+      claim_id = tag_id_chained(s4_nodes_q[chain_pos[WAY_W-1:1]], chain_pos[0]);
+    end
+  end
 
   // Busy checks
   always_comb begin
@@ -450,6 +459,7 @@ module zf_tag_pipe
       s4_bounce_q <= s3_bounce_q;
       s4_fast_q <= s3_fast_q || fast_walk;
       s4_found_q <= s3_found;
+      s4_nodes_q <= s3_walk.node;
     end
   end
 

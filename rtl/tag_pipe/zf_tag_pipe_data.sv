@@ -161,10 +161,11 @@ module zf_tag_pipe_data
   logic                                     drop_pending_q;
   zf_tp_op_t                                drop_op_q;
   logic                                     out_hold;
-  logic                                     first_read;
   logic                                     start_valid;
   zf_tp_job_t                               start_job;
   logic                                     fast_pick;
+  logic                                     first_read_sel;
+  logic                                     first_dcmd_sel;
 
   assign idle = state_q == JOB_IDLE && !track_valid && !djob_valid && !answer_valid;
   assign fast_taken = fast_valid && state_q == JOB_IDLE && job_queue_empty;
@@ -174,10 +175,14 @@ module zf_tag_pipe_data
   assign fast_pick = fast_select && state_q == JOB_IDLE && job_queue_empty;
   assign start_job = fast_pick ? fast_job : job;
   assign start_valid = fast_taken || job_valid;
-  assign first_read = state_q == JOB_IDLE && start_valid && start_job.kind == JOB_RAW_READ;
   assign first_dcmd = state_q == JOB_IDLE && start_valid &&
       start_job.kind inside {JOB_COMP_READ, JOB_GROWTH};
   assign job_ready = state_q == JOB_IDLE;
+
+  // Choose the first command of a job by its kind alone and gate only its valid, so that the
+  // command's fields do not wait for the late valid of the job
+  assign first_read_sel = state_q == JOB_IDLE && start_job.kind == JOB_RAW_READ;
+  assign first_dcmd_sel = state_q == JOB_IDLE && start_job.kind inside {JOB_COMP_READ, JOB_GROWTH};
   assign total = (job_q.kind == JOB_RAW_READ) ? SEG_COUNT_W'(SECTOR_SEGS) : used_ptrs(job_q.size);
 
   // Reads: the critical segment of the sector first for a raw hit
@@ -192,17 +197,18 @@ module zf_tag_pipe_data
     track_in.req = job_q.req;
     track_in.hit_slot = job_q.hit_slot;
     wbuf_data_ready = 1'b0;
-    if (first_read) begin
+    if (first_read_sel) begin
       // Send the critical segment of a raw read hit in the cycle its job arrives
-      cmd_valid = track_space != '0;
+      cmd_valid = start_valid && track_space != '0;
       cmd.ptr = start_job.ptrs[{start_job.sector, start_job.critical}];
       track_in.req = start_job.req;
       track_in.hit_slot = start_job.hit_slot;
       track_in.route = ROUTE_RBUF;
       track_in.beat = start_job.critical;
-    end else if (first_dcmd) begin
+    end else if (first_dcmd_sel) begin
       // Send the first segment of a compressed block with its decompressor command
-      cmd_valid = dcmd_fire && used_ptrs(start_job.size) != '0 && track_space != '0;
+      cmd_valid = start_valid && dcmd_fire && used_ptrs(start_job.size) != '0 &&
+          track_space != '0;
       cmd.ptr = start_job.ptrs[0];
       track_in.req = start_job.req;
       track_in.hit_slot = start_job.hit_slot;

@@ -35,9 +35,14 @@ module zf_tag_pipe_fifo #(
   assign pop = pop_valid && pop_ready;
   assign space = COUNT_W'(DEPTH) - count_q;
 
-  // Pick the first push in port order for the bypass
+  // Pick the first push in port order for the bypass. The last bypass port is the default, since
+  // the output is not valid unless some bypass port pushes, so that its own late push does not
+  // steer the data.
   always_comb begin
     first_push = push_data[0];
+    for (int p = 0; p < PUSHES; p++) begin
+      if (BYPASS_PORTS[p]) first_push = push_data[p];
+    end
     for (int p = PUSHES - 1; p >= 0; p--) begin
       if (push[p] && BYPASS_PORTS[p]) first_push = push_data[p];
     end

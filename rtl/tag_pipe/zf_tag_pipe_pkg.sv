@@ -240,14 +240,6 @@ package zf_tag_pipe_pkg;
     zf_node_t      node_free_index;
   } zf_tp_edit_t;
 
-  // Tag ID of a position of the set: 16 primary ways, then the chained slots of the walked nodes
-  function automatic zf_tag_id_t pos_tag_id(zf_set_t set, zf_tp_walk_t walk, logic [POS_W-1:0] pos);
-    logic [WAY_W-1:0] chain_pos;
-    chain_pos = WAY_W'(pos - POS_W'(WAYS));
-    if (pos < POS_W'(WAYS)) return tag_id_primary(set, pos[WAY_W-1:0]);
-    return tag_id_chained(walk.node[chain_pos[WAY_W-1:1]], chain_pos[0]);
-  endfunction
-
   // Recompression jobs in flight on a tag ID
   function automatic logic [RECOMP_JOBS-1:0] recomp_match(
       logic [RECOMP_JOBS-1:0] active, zf_tag_id_t [RECOMP_JOBS-1:0] ids, zf_tag_id_t id);
