@@ -266,15 +266,17 @@ module zf_mem_store_decide
   end
 
   // Gate the issue stage registers, which load only when an op passes the
-  // decision
+  // decision, and the address in the cycle after
   logic x_load;
+  logic x_add;
   logic x_clk;
 
   assign x_load = d_done && d_to_x;
+  assign x_add  = x_valid_q && !x_checked_q;
 
   zf_clock_gate u_issue_gate (
       .clk_i        (clk),
-      .enable_i     (x_load),
+      .enable_i     (x_load || x_add),
       .test_enable_i(1'b0),
       .clk_o        (x_clk)
   );
@@ -288,12 +290,17 @@ module zf_mem_store_decide
       x_release_q <= d_release;
       x_base_q <= d_base;
       x_end_q <= d_base + RUN_W'(d_len) + 1'b1;
-      x_addr_q <= heap_base + ADDR_W'({d_base, 5'b0});
       x_len_q <= d_len;
       x_answer_q <= d_x_kind == X_WRITE ?
       '{kind: ANSWER_WRITE, id: d_req.id, resp: RESP_OKAY, size: d_req.size, slot: d_slot}
       : d_answer;
     end
+  end
+
+  // The transfer address is added in the first cycle of the issue stage,
+  // because a transfer goes downstream only once its check has been made
+  always_ff @(posedge x_clk) begin
+    if (x_add) x_addr_q <= heap_base + ADDR_W'({x_base_q, 5'b0});
   end
 
   assign down.check_base = x_base_q;
