@@ -1677,8 +1677,10 @@ Pipeline
 
 The store takes up to one request per cycle into an operation queue of 16
 entries, also while metadata misses or a metadata write-back are handled. The
-data of up to 8 write-backs waits in write data slots until its block write is
-issued. Requests flow from the queue through these stages:
+data beats of a write-back follow its request, in request order, and the
+store takes new requests while they arrive. The data of up to 8 write-backs
+waits in write data slots until its block write is issued. Requests flow from
+the queue through these stages:
 
 .. list-table::
    :header-rows: 1
@@ -1696,14 +1698,19 @@ issued. Requests flow from the queue through these stages:
      - Up to 4 operations wait here with their line for the decision.
    * - Decision
      - The oldest operation in the line queue picks its transfer, and a
-       write-back writes its new entry into the cached line.
+       write-back writes its new entry into the cached line and into the
+       copies of that line in the line queue.
    * - Issue
      - The block read or write is checked against the transfers in flight
        and issued downstream. A write-back is answered here.
 
-An operation waits at the start of the lookup while an earlier write-back of
-the same SMT line has not reached the decision, so a line read never returns
-a copy that a later decision would overwrite. At the end of the lookup each
+Operations of one SMT line follow each other through the lookup without
+waiting for the write-backs ahead of them. A decision that writes an entry
+also writes the updated line into the queued copies of that line, and into a
+copy that arrives from the data RAM in the same or the next cycle, which was
+read before the write. No line read starts in the cycle of the write, because
+the write takes the data RAM. Every operation therefore decides on its line
+as the write-backs ahead of it left it. At the end of the lookup each
 operation goes one of three ways.
 
 .. list-table::
@@ -1764,7 +1771,10 @@ the SMT end is fetched. The window runs from the next line not yet
 fetched to 6 lines past the newest line, and a window that the stream has
 overtaken or that lies past that reach starts again at the line after the
 newest one. The window is emptied when the store is disabled or a metadata
-write-back is asked for.
+write-back is asked for. The detector takes a fill in the cycle after it is
+accepted and compares lines by their low 16 bits, so lines a multiple of
+65,536 lines apart look close and can at worst start a few prefetches that
+are not needed.
 
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. A damaged line is dropped
@@ -1772,32 +1782,47 @@ only into a free writer, and it waits a cycle when a victim read takes the
 writer in that cycle. Up to 4 SMT line writes wait for their response, each
 under its own ID.
 
-A write-back that needs a run leaves the pipeline for the allocation queue
-(see Run allocation), so the lookups behind it go on. The block transfers in
+A write-back that needs a run takes one that the allocator keeps ready, or
+leaves the pipeline for the allocation queue (see Run allocation), so the
+lookups behind it go on. The block transfers in
 flight are tracked in 40 slots, enough for the 32 MSHRs and the 8 write-back
 slots of the miss engine.
 
 On the store rate workload of the Target workloads document, where every
-lookup hits, the store moves one block every 3.09 cycles against a target of
+lookup hits, the store moves one block every 2.75 cycles against a target of
 4 (``make test-mem_store``, case ``metadata_hit_rate``), with up to 24 block
-reads in flight downstream. On the store miss workload of the same document,
-where about half of the lookups miss, it moves one block every 7.04 cycles
-(case ``metadata_miss_rate``) with up to 8 line reads in flight. The
-requirements set no target for this workload. On a stream of fills of 1,024
-consecutive raw blocks, whose 256 SMT lines are twice the metadata cache,
-each fill sent up to 8 lines late at random, it moves one fill every 4.56
-cycles against the 4.25 that the read data port allows with one line beat
-for every four blocks (case ``stream_prefetch``, at most 5). Without the
+reads in flight downstream. Write-backs of raw blocks alone, every lookup a
+hit and each block written again only after the 255 others, are answered one
+every 4.00 cycles (case ``metadata_write_rate``), which is the write data
+port's own limit of 4 beats a block. On the store miss workload of the same
+document, where about half of the lookups miss, it moves one block every
+7.02 cycles (case ``metadata_miss_rate``) with up to 8 line reads in flight.
+The requirements set no target for this workload. On a stream of fills of
+1,024 consecutive raw blocks, whose 256 SMT lines are twice the metadata
+cache, each fill sent up to 8 lines late at random, it moves one fill every
+4.65 cycles against the 4.25 that the read data port allows with one line
+beat for every four blocks (case ``stream_prefetch``, at most 5). Without the
 prefetch the same stream took 5.77 cycles. Each rate case runs in a process
 of its own (Test plan, unit tests).
 
 For the same reason a stream of raw fills whose SMT lines all miss the
 metadata cache can carry at most 16 block beats in every 17 beats of the
 read data port, which is 30.1 bytes of block data per cycle. The top-level
-miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.31
-bytes per cycle against the target of 32. This is a little above the bound.
-The case times its window by address handshakes, and the cause of the
-difference was not traced.
+miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.12
+bytes per cycle against the target of 32, which is the bound. The case times
+its window by address handshakes, so its figure can pass the bound by a few
+cycles' worth, as an earlier 30.31 did.
+
+Write-backs in eviction order rarely share an SMT line, so at the top level
+nearly every one misses the metadata cache. In ``u_write_stream_bandwidth``
+(8.60 bytes per cycle of write-backs against 32) a line miss is in flight in
+nearly every cycle, and the request ready is low in 85 % of the cycles while
+a request waits. In 50 % of those cycles the operation queue is full, with
+about 5 of its 16 operations parked on line misses on average, and in 36 %
+every write data slot is taken. The line writer holds a dirty victim in about
+half of the cycles, because a victim is written only after the responses of
+the block writes it maps. These figures were counted by a monitor bound to
+the store in a build of its own, which is not part of the project.
 
 Metadata cache
 --------------
@@ -1814,6 +1839,13 @@ ways 0 and 1 when clear and ways 2 and 3 when set, bit 1 then selects way 0
 when clear and way 1 when set, and bit 2 likewise way 2 or way 3. Every lookup sets the bits on the path of the way
 it hit or filled so that they point away from that way. The bits are 0 after
 reset.
+
+Every operation counts once in ``METADATA_CACHE_MISSES`` or
+``METADATA_CACHE_HITS``: as a miss at the first lookup that misses, and
+otherwise as a hit when it passes the decision. A hit whose line is then
+dropped as damaged looks up again and counts as the miss it takes. A pass of
+the allocation queue head through the pipeline counts as an operation of its
+own.
 
 Each way has its valid and dirty bit in flops. The tags are held in one
 small RAM per way with SECDED. A tag with an uncorrectable error drops its
@@ -1837,12 +1869,22 @@ Run allocation
 * A later write-back that no longer fits frees the run and takes a run of
   capacity 4, which then always fits.
 
-A write-back that needs a run is placed in the allocation queue (8 entries)
-and answered only when it has its run. The queue head takes its run from the
-allocator and then passes through the pipeline again to write its data and
-its entry, and the old run is freed after that. A later write-back of a block
-that is in the queue joins the queue behind it, and a fill of such a block is
-answered from the newest queued write-back with no SMT lookup.
+The allocator keeps runs ready for the decision: one of each capacity 1 to
+3 and two of capacity 4. A write-back that needs a run takes a ready run of
+its capacity at the decision and goes on to the issue stage at once, provided
+the allocation queue is empty and, for a growth, the allocator has room to
+take the old run, which it frees after the new one was taken. Otherwise the
+write-back is placed in the allocation queue (8 entries) and answered only
+when it has its run. The queue head takes its run from the allocator, from
+the ready runs first, and then passes through the pipeline again to write its
+data and its entry, and the old run is freed after that. A later write-back
+of a block that is in the queue joins the queue behind it, and a fill of such
+a block is answered from the newest queued write-back with no SMT lookup.
+
+A capacity is armed when a write-back finds no ready run of it, and the
+allocator refills the ready runs of armed capacities whenever it has no take
+or free to do. A refill that finds no run disarms its capacity and makes no
+log entry. A take from the bump pointer takes 4 cycles of the allocator.
 
 A block therefore allocates at most two runs and frees at most one, of
 capacity 1 to 3, in its life. On growth the capacity-4 run is taken before the
@@ -1869,20 +1911,28 @@ entries, one beat of 4 is read back. A beat holds its entries oldest first,
 entry ``i`` in bits ``64i+63 : 64i``. The bump pointer and stack depths are
 flops.
 
+A spill leaves with its command, so the allocator goes on at once. Up to 4
+spills are in flight, each under its own ID, and each keeps its beat address
+for its log entry. A refill waits until every spill has its response, because
+it may read the beat of one, and the allocator waits for the refill's data.
+
 Heap bound
 ----------
 
-Every block allocates at most 7 segments in its life, and the bump pointer
-skips at most 3 segments for every 128 it passes. The bump pointer therefore
-never passes ``7 x SMT_SIZE / 128 x 128 / 125`` segments, and a heap of
-``7 x 32 x SMT_SIZE / 128 x 128 / 125`` bytes (about 1.79 times ``SMT_SIZE``)
-never runs out, so a heap of that size needs no limit changes. With a smaller
+Every block allocates at most 7 segments in its life, the ready runs hold at
+most 14 segments more, and the bump pointer skips at most 3 segments for
+every 128 it passes. The bump pointer therefore never passes
+``(7 x SMT_SIZE / 128 + 14) x 128 / 125`` segments, and a heap of that many
+32-byte segments (about 1.79 times ``SMT_SIZE`` plus 459 bytes, below 1.8
+times ``SMT_SIZE`` for every allowed size) never runs out, so a heap of that
+size needs no limit changes. With a smaller
 heap you raise the limit when the slice asks for it (see below). Free runs never number more than one per covered block plus
 one per 4 KiB the bump pointer has passed. Each half of the stack region has
 room for two entries per covered block, so neither half overflows.
 
 When no run can be had, the write-back waits at the head of the allocation
-queue, ``STATUS.HEAP_WAIT`` is set, kind 7 is logged,
+queue, ``STATUS.HEAP_WAIT`` is set, kind 7 is logged with the capacity needed
+in its detail,
 ``IRQ_STATUS.HEAP_EXHAUSTED`` is raised and ``HEAP_EXHAUSTION_EVENTS`` counts
 it. Write-backs that fit their run, and fills, go on. Later write-backs that
 need a run wait in the queue behind it, in order, up to the 8 write data
@@ -1902,6 +1952,13 @@ Order in the store
 * A write-back updates its entry in the metadata cache at the decision and
   issues its run write at the issue stage. The store answers the write-back
   when the data write is issued, without waiting for the DRAM response.
+* A clean by address ends with a write fence from the control unit, which the
+  store takes at once and answers when every block write issued before it
+  has its response. A failed write is therefore logged, and
+  ``IRQ_STATUS.DOWNSTREAM_ERROR`` set, before the clean completes. Writes
+  issued after the fence do not hold it. A whole-slice clean waits until the
+  store has drained, every write response included, before it writes back
+  the metadata cache.
 * An SMT line is written to DRAM (evicted, dropped or written back by
   maintenance) only after every block write to a block of that line has its
   response, so an entry never reaches DRAM before the data it maps.
@@ -1944,14 +2001,15 @@ load, so all seven are closed while the store is idle.
    * - Lookup stage registers
      - a lookup starts or is in its first two stages
    * - Line read stages, wait register and line queue
-     - a hit passes the lookup, or an op is in the wait register or the
-       line read stages
+     - a hit passes the lookup, an op is in the wait register or the
+       line read stages, or a decision updates a line
    * - Issue stage
-     - an op passes the decision to the issue stage
+     - an op passes the decision to the issue stage, and in the cycle after,
+       when its transfer address is added
    * - Downstream command and write beat registers
      - a read or write command is offered to the AXI master
    * - Downstream read beat and write response registers
-     - ``RVALID`` or ``BVALID`` is high
+     - ``RVALID`` or ``BVALID`` is high, or a held read beat moves up
    * - Tracked transfer contents (run, block, ID and length of each slot)
      - a block read or write is issued
 

@@ -113,8 +113,9 @@ except the last five, and ``make <target>`` runs one.
      - 37 passed, 0 failed
    * - ``test-ctrl``
      - Variants C and U: registers, counters, error log, interrupt, enable
-       sequence, heap limit, maintenance by address and whole slice,
-       background pause and its conditions
+       sequence, heap limit, maintenance by address (in variant U ending with
+       the store's write fence) and whole slice, background pause and its
+       conditions
      - 62 passed, 0 failed
    * - ``test-mem_store``
      - Against a DRAM model that reorders responses: SMT clear at enable,
@@ -140,12 +141,23 @@ except the last five, and ``make <target>`` runs one.
        the store's seven clock gates, each of which must open under random
        traffic and none of which may be open from the 64th idle cycle on,
        and a damaged dirty line dropped within 8 cycles either way of a dirty
-       victim read, whose intact entries must reach DRAM.
+       victim read, whose intact entries must reach DRAM, the write fence of
+       a clean (answered at once with no write in flight, only after the
+       response of a failed block write issued before it, whose log entry is
+       made by then, and not held by a write issued after it), ten stack
+       spills that fail with up to four in flight, each logged with its own
+       beat address, and failed refills logged with theirs, a fill whose
+       damaged line is dropped counted as one metadata miss and no hit, and
+       the write-back rate with metadata hits (raw blocks in eviction order,
+       at most 4 cycles a block between answers). The heap exhaustion cases
+       check the capacity needed in the detail of kind 7 (4 and 2).
        Every case watches that no SMT line write describes a run whose data
-       write has no response yet. The three rate cases run in processes of
-       their own, so that the random answer order of the DRAM model in them
-       does not depend on the other cases.
-     - 24 passed, 0 failed
+       write has no response yet. The stand-in for the miss engine sends a
+       write-back's data beats on their own channel after its request, so
+       requests are taken while earlier beats arrive. The four rate cases run
+       in processes of their own, so that the random answer order of the DRAM
+       model in them does not depend on the other cases.
+     - 28 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
