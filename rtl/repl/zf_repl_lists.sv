@@ -130,7 +130,6 @@ module zf_repl_lists
   logic            [REF_WAIT-1:0]            ref_wait_written;
   logic                                      ref_flight_written;
   logic                                      ref_apply;
-  logic                                      ref_write;
   zf_tag_id_t                                ref_apply_id;
   zf_pool_t                                  ref_pool;
   logic            [   POOLS-1:0]            ref_listed;
@@ -152,7 +151,6 @@ module zf_repl_lists
   logic                                      next_used;
   logic                                      prev_used;
   logic            [   POOLS-1:0]            slow_cut;
-  logic                                      slow_unlink;
   logic                                      slow_hold;
   logic                                      slow_apply;
 
@@ -160,8 +158,13 @@ module zf_repl_lists
   zf_repl_list_t   [   POOLS-1:0]            a_list;
   zf_repl_list_t   [   POOLS-1:0]            n_list;
   zf_repl_list_t   [   POOLS-1:0]            b_list;
-  zf_repl_change_t [ CHANGES-1:0]            work;
   zf_repl_ahead_t  [   POOLS-1:0]            state_issue_pos;
+
+  // Removal and changes of the cycle, read by the pool movement probes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      slow_unlink;
+  zf_repl_change_t [ CHANGES-1:0]            work;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic            [   POOLS-1:0]            pool_full;
   logic            [   POOLS-1:0]            cut;
