@@ -244,9 +244,10 @@ except the last five, and ``make <target>`` runs one.
      - Both variants at 1,024 sets, side by side: the decompression share on
        the 1 MiB working set (variant C), and with skewed reuse and cold
        misses (both variants)
-     - The share case passed with 0 in an earlier run. The skewed case was
-       run from its full-size binaries by name: 0.0466 in variant C (pass).
-       The target itself was not run after the variant U build was added
+     - The share case passed with 0 in an earlier run. The skewed cases were
+       run from the full-size binaries by name: 0.0466 in both variants,
+       both pass. The make target itself was not run after the variant U
+       build was added
    * - ``test-sim``
      - The SystemVerilog unit testbenches under the simulator, four-state
        (see below)
@@ -1154,7 +1155,15 @@ segment is spent waiting for the read data channel, which carries one
 store's metadata lookup, up to 787 cycles with full chains. An MSHR index
 was opened again 5 to 8 cycles on average after it met its free condition,
 while most refused opens were refused with fewer than 32 MSHRs held by this
-reckoning.
+reckoning. A later run of ``c_chained_miss_bandwidth`` also matched every
+MSHR wake-up of the miss engine to a free condition, 2.1 cycles later on
+average and at most 4, and all 1,884 refused opens came after the engine
+had raised more MSHR wake-ups than it had accepted MSHR opens since the
+stream began with every MSHR free. A refusal is counted at its answer,
+which can come some cycles after the engine decided it, but the index was
+opened again only 8.4 cycles after its free condition on average. Either the
+engine refuses opens while an MSHR is free, or it raises the wake-up before
+the MSHR can be opened again.
 
 The DRAM traffic case of variant C makes about 8.5 % more fills than the
 transaction model. Two cases, run by name only, compare the fills of that

@@ -718,9 +718,9 @@ and fails when its figure misses the target or cannot be measured.
      - at most 0.05
      - ``test-top-full``
      - 1,024 sets, 1 MiB working set, windows shortened as stated above
-   * - Decompression share with cold misses, variant C
-     - 0.0466 (1,359 compressed of 29,141 read hits, 3,627 read misses,
-       3,889 recompressions committed, 1,359 store-backs, 3,627 tick
+   * - Decompression share with cold misses, variants C and U
+     - 0.0466 in both (1,359 compressed of 29,141 read hits, 3,627 read
+       misses, 3,889 recompressions committed, 1,359 store-backs, 3,627 tick
        demotions)
      - at most 0.05
      - ``test-top-full``
@@ -735,12 +735,13 @@ The decompression share agrees with the expected figure and for the same
 reason: after the write pass every request of the window hits, so no tick moves
 a block and nothing is recompressed.
 
-With cold misses, variant C gives exactly the figures of the transaction
-model. The window has misses, every miss demotes one block, and 1,359 hot
-blocks that had been recompressed were read back through the decompressor,
-so the figure measures the recompression policy. The run
-(``c_decompression_share_skewed_full``) took 1,272 s of wall-clock time on
-a machine with a load average above 30.
+With cold misses, both variants give exactly the figures of the
+transaction model. The window has misses, every miss demotes one block, and
+1,359 hot blocks that had been recompressed were read back through the
+decompressor, so the figure measures the recompression policy. The runs
+(``c_decompression_share_skewed_full`` and
+``u_decompression_share_skewed_full``) took 1,272 s and 686 s of wall-clock
+time on a machine with a load average between 30 and 47.
 
 The DRAM traffic ratio misses its target on the RTL by about as much as the
 transaction model expects. The figures come from ``c_dram_traffic`` and
