@@ -11,11 +11,16 @@ std::array<std::vector<std::string>, zf::top::kProbeSources> probe_names;
 
 }  // namespace
 
-// Called once by every bound probe instance at time 0
+// Called by every bound probe instance at time 0, again for each new model
+// of one process, which keeps the instance's number
 extern "C" unsigned zf_top_event_register(unsigned source, const char* name) {
   if (source >= zf::top::kProbeSources) return 0;
-  probe_names[source].push_back(name ? name : "");
-  return unsigned(probe_names[source].size() - 1);
+  auto& names = probe_names[source];
+  const std::string text = name ? name : "";
+  for (unsigned i = 0; i < names.size(); ++i)
+    if (names[i] == text) return i;
+  names.push_back(text);
+  return unsigned(names.size() - 1);
 }
 
 // Called by the bound probes in every cycle with a handshake
