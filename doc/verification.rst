@@ -999,8 +999,11 @@ Ticks, MSHR lifetimes and store answers
 
 These cases check the tick count, the completion of cleans and the answers of
 the memory-side store at the ports and at the unit interfaces. A probe module
-(``zf_top_event_probe``) is bound into the replacement, tag-miss, completion,
-miss-target and block-transfer interfaces. It reports every handshake of the
+(``zf_top_event_probe``) is bound into the slice once for each handshake and
+connected to the slice's replacement, tag-miss, completion, miss-target and
+block-transfer interface instances by their names. It is not bound into the
+interfaces themselves, because the simulator takes no module instance inside
+an interface. It reports every handshake of the
 replacement operations, MSHR opens and their answers, installs and their
 answers, lookup completions, answers of parked requests, retry wake-ups,
 block transfer requests, last read segments and write responses, and looks
