@@ -206,8 +206,6 @@ pnr-report-%:
 PNR_UNITS ?= zf_ctrl zf_recomp zf_alloc zf_repl zf_miss zf_slice_down zf_data_array zf_tag_pipe \
   zf_up_port
 pnr_unit_dir = $(PNR_BUILD)/$(1)/units
-pnr_unit_reports = $(PNR_BUILD)/$(1)/units/$(2)/reports/asap7/$(2)_$(1)/base
-pnr_unit_logs = $(PNR_BUILD)/$(1)/units/$(2)/logs/asap7/$(2)_$(1)/base
 
 pnr-units-synth-%:
 	@command -v $(GATESYN) >/dev/null || { echo "pnr: $(GATESYN) not found"; exit 1; }
@@ -227,7 +225,8 @@ pnr-units-%:
 	@passed=0; failed=0; \
 	for unit in $(PNR_UNITS); do \
 	  if $(MAKE) --no-print-directory pnr-unit-flow-$* PNR_UNIT=$$unit \
-	    && scripts/pnr_report.py pnr_$*_$$unit $(call pnr_unit_reports,$*,$$unit) $(call pnr_unit_logs,$*,$$unit); then \
+	    && scripts/pnr_report.py pnr_$*_$$unit $(call pnr_unit_dir,$*)/$$unit/reports/asap7/$${unit}_$*/base \
+	      $(call pnr_unit_dir,$*)/$$unit/logs/asap7/$${unit}_$*/base; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    echo "FAIL: pnr_$*_$$unit"; failed=$$((failed + 1)); \
@@ -255,7 +254,8 @@ pnr-unit-flow-%:
 # folder with every input in a folder below. Only exit code 0 passes.
 EQCHECK_NETLIST ?= routed
 EQCHECK_WALL ?= 3600
-eqcheck_netlist = $(if $(filter synth,$(EQCHECK_NETLIST)),synth/zf_slice.v,flow/results/asap7/zf_slice_$(1)/base/6_final.v)
+eqcheck_netlist = $(if $(filter synth,$(EQCHECK_NETLIST)),synth/zf_slice.v,$(if $(filter units,$(EQCHECK_NETLIST)),units/synth/zf_slice.v,flow/results/asap7/zf_slice_$(1)/base/6_final.v))
+eqcheck_stages = $(if $(filter units,$(EQCHECK_NETLIST)),units/synth/stages,synth/stages)
 
 .PHONY: eqcheck
 
@@ -273,11 +273,12 @@ eqcheck-%:
 	@dir=$$(realpath $(call pnr_dir,$*)); \
 	netlist=$(call eqcheck_netlist,$*); \
 	[ -f $$dir/$$netlist ] || { echo "eqcheck: $$dir/$$netlist missing"; exit 1; }; \
-	[ -d $$dir/synth/stages ] || { echo "eqcheck: $$dir/synth/stages missing"; exit 1; }; \
+	[ -d $$dir/$(eqcheck_stages) ] || { echo "eqcheck: $$dir/$(eqcheck_stages) missing"; exit 1; }; \
 	rm -rf $$dir/eqcheck; mkdir -p $$dir/eqcheck; \
+	printf '+define+ZF_NUM_SETS=$(PNR_SETS)\n-f rtl/zf_slice_$*.f\n' > $$dir/eqcheck/files.f; \
 	echo "eqcheck: reference of variant $* at $(PNR_SETS) sets"; \
 	$(GATESYN) ref --top zf_slice $(addprefix --lib ,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)) \
-	  -f $$dir/files.f -o $$dir/eqcheck/ref.v --findings $$dir/eqcheck/ref.findings \
+	  -f $$dir/eqcheck/files.f -o $$dir/eqcheck/ref.v --findings $$dir/eqcheck/ref.findings \
 	  > $$dir/eqcheck/ref.log 2>&1 || { tail -20 $$dir/eqcheck/ref.log; exit 1; }; \
 	golden_x=free; \
 	if grep -qE '^(x|undriven|full_case|parallel_case) ' $$dir/eqcheck/ref.findings; then \
@@ -296,7 +297,7 @@ eqcheck-%:
 	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
-	  echo "hints: ['synth/stages']"; \
+	  echo "hints: ['$(eqcheck_stages)']"; \
 	  echo "threads: $(PNR_THREADS)"; \
 	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
 	  echo "report_json: eqcheck/report.json"; \
@@ -367,3 +368,32 @@ gate-random-%:
 	rc=$${PIPESTATUS[0]}; \
 	grep -qE '^gate: 1 passed, 0 failed$$' $(GATE_BUILD)/$*/random/run.log && [ $$rc -eq 0 ] \
 	  || { echo "gate-random: variant $* failed, exit code $$rc"; exit 1; }
+
+# Equivalence of a unit's routed netlist with the unit in the synthesized
+# netlist that it was laid out from. Together with eqcheck of that whole
+# netlist against the RTL (EQCHECK_NETLIST=units) this ties the routed unit
+# to the RTL.
+eqcheck-unit-%:
+	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck: $(EQCHECK) not found"; exit 1; }
+	@[ -n "$(PNR_UNIT)" ] || { echo "eqcheck: name the unit with PNR_UNIT"; exit 1; }
+	@dir=$$(realpath $(call pnr_unit_dir,$*)); \
+	routed=$(PNR_UNIT)/results/asap7/$(PNR_UNIT)_$*/base/6_final.v; \
+	[ -f $$dir/$$routed ] || { echo "eqcheck: $$dir/$$routed missing"; exit 1; }; \
+	rm -rf $$dir/eqcheck_$(PNR_UNIT); mkdir -p $$dir/eqcheck_$(PNR_UNIT); \
+	{ \
+	  echo "input_paths: ['synth/zf_slice.v', '$$routed']"; \
+	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
+	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
+	  echo "liberty_files: [$$(printf "'%s', " $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) | sed 's/, $$//')]"; \
+	  echo "mode: replace"; \
+	  echo "clock: ['clk']"; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
+	  echo "report_json: eqcheck_$(PNR_UNIT)/report.json"; \
+	} > $$dir/eqcheck_$(PNR_UNIT)/job.yaml; \
+	echo "eqcheck: routed $(PNR_UNIT) of variant $* against its synthesized netlist"; \
+	start=$$(date +%s); \
+	cd $$dir && $(EQCHECK) --config eqcheck_$(PNR_UNIT)/job.yaml > eqcheck_$(PNR_UNIT)/eqcheck.log 2>&1; \
+	rc=$$?; tail -5 eqcheck_$(PNR_UNIT)/eqcheck.log; \
+	echo "eqcheck: $(PNR_UNIT) of variant $* exit code $$rc after $$(( $$(date +%s) - start )) s"; \
+	[ $$rc -eq 0 ]
