@@ -99,7 +99,7 @@ def main():
                 fail(problems, f"no {side} slack for corner {corner}")
                 continue
             slack, failing = slacks[(corner, side)]
-            shown = "none" if slack is None else f"{slack:.1f} ps"
+            shown = "none" if slack is None else f"{slack:.3f} ps"
             print(f"{args.name}: {corner} {side} worst slack {shown}, failing ends {failing}")
             if slack is None:
                 fail(problems, f"no timed {side} path at corner {corner}")

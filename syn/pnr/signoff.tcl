@@ -43,7 +43,7 @@ foreach corner $::env(CORNERS) {
     }
     set failing [find_timing_paths -path_delay $delay -scenes $corner -slack_max 0 \
       -group_path_count 1000000 -endpoint_path_count 1]
-    puts $signoff [format "corner %s %s worst_slack %.1f failing_ends %d" \
+    puts $signoff [format "corner %s %s worst_slack %.3f failing_ends %d" \
       $corner $side $worst_slack [llength $failing]]
   }
 }
