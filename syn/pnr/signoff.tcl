@@ -41,10 +41,14 @@ foreach corner $::env(CORNERS) {
       set slack [get_property $path slack]
       if {$slack < $worst_slack} { set worst_slack $slack }
     }
-    set failing [find_timing_paths -path_delay $delay -scenes $corner -slack_max 0 \
-      -group_path_count 1000000 -endpoint_path_count 1]
+    # Count the ends with negative slack, a slack of exactly zero meets
+    set failing_count 0
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -slack_max 0 \
+                    -group_path_count 1000000 -endpoint_path_count 1] {
+      if {[get_property $path slack] < 0} { incr failing_count }
+    }
     puts $signoff [format "corner %s %s worst_slack %.3f failing_ends %d" \
-      $corner $side $worst_slack [llength $failing]]
+      $corner $side $worst_slack $failing_count]
   }
 }
 
