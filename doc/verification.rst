@@ -1940,6 +1940,275 @@ gating of the codec, because its line now sits inside a block whose gate has
 the same enable as the line's condition, so the fault cannot change the
 registers. It is waived in ``dv/mutants/waivers.tsv``, the only waiver.
 
+Layout, equivalence and gate-level checks
+=========================================
+
+The layout checks run on the 256 KiB build, 128 sets, of both variants. They
+take the constraints of ``syn/zf_slice.sdc``, which ``make synth`` uses for
+the full size, and one flow configuration, ``syn/pnr/config.mk``, which
+holds nothing that depends on the number of sets. They run outside
+continuous integration. The tools behind each target are listed in Team
+tools, Steps.
+
+.. list-table:: Layout and gate-level targets
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Target
+     - What it does
+   * - ``make pnr``
+     - synthesizes each variant at 128 sets, lays it out with the stock
+       OpenROAD flow on ASAP7 and reads the sign-off figures. The target
+       fails if a step fails or a figure misses.
+   * - ``make eqcheck``
+     - proves the routed netlist of each variant equal to its RTL.
+       ``EQCHECK_NETLIST=synth`` proves the synthesized netlist instead.
+   * - ``make gate``
+     - runs the synthesized netlist of each variant from unknown state
+       through reset (``gate-reset-c``, ``gate-reset-u``), and runs one
+       random case of the top-level harness on it (``gate-random-c``,
+       ``gate-random-u``).
+
+Every target ends with ``<area>: N passed, M failed`` and prints
+``FAIL: <check>`` for a check that failed. A check whose tool, input or
+report is missing fails.
+
+Layout
+------
+
+The RAM wrappers place every array of more than 4,096 bits on the fakeram
+and fakeregfile macros of the platform, which the configuration lists with
+their LEF and Liberty files. The macros are placed with a halo of 2 um and
+are tied into the power grid by the platform's macro grid. Both corners,
+slow (WC) and fast (BC), read the macro models as well. The clock is the
+constraints' 575 MHz (1,739 ps), and every input and output has a minimum
+and a maximum delay.
+
+At 128 sets the slice synthesizes to 563,148 cells and 395 macros in
+variant C and 739,760 cells and 406 macros in variant U, far past the
+40,000 cells up to which the requirements take a block whole. ``make pnr`` still lays out the whole slice,
+and ``make pnr-units-c`` (or ``-u``) lays it out unit by unit. That target
+synthesizes the slice once with each unit of ``PNR_UNITS`` kept as a module
+with the ports of its text, then runs the flow on each unit alone with the
+same configuration and constraints. The constraints name only ``clk``,
+``rst_n`` and the sets of all inputs and outputs, which every unit has, so
+a unit's ports get the same budgets as the slice's: 20 % of the period as
+the maximum and 5 % as the minimum delay. Note that a path from one unit to
+another is then timed in two parts, each against its own budget, and the
+wires between units are not laid out, so the unit figures do not time such a
+path as a whole.
+
+The constraints cut the paths from ``rst_n`` for synthesis and placement,
+because the reset has no buffer tree before placement builds one. A hook
+before the clock tree (``syn/pnr/time_reset.tcl``) takes the cut back, so
+the reset is timed and repaired with the other inputs from the clock tree
+on. The constraints hold no other exception.
+
+A hook after the final report (``syn/pnr/signoff.tcl``) writes the figures
+that ``scripts/pnr_report.py`` checks:
+
+.. list-table:: Layout pass criteria
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Figure
+     - Pass
+   * - Unrouted signal nets
+     - 0 (a net with two or more pins and no wire)
+   * - Router DRC violations
+     - 0 (``detailedroute__route__drc_errors`` of the route step)
+   * - Worst setup and hold slack, WC and BC
+     - 0 ps or more, and no failing end
+   * - Constraint warnings
+     - none (a port without a minimum or maximum delay, or an untimed end)
+
+The script also fails on a missing report and on a line that it cannot
+read.
+
+Equivalence
+-----------
+
+The reference is the RTL of the variant at 128 sets, read by the synthesis
+tool and written without optimization. The check names the one clock,
+``clk``, compares the macros at their pins and is guided by the inner
+stages that synthesis kept. The reference holds one constant x, so an x of
+the reference may take any value in the netlist. Only a proof passes: a
+difference, a time-out (one hour, ``EQCHECK_WALL``) or a refused input
+fails the target.
+
+For the layout unit by unit, ``make eqcheck-unit-c PNR_UNIT=<unit>`` proves
+the routed unit equal to the unit's module in the netlist that it was laid
+out from, and ``make eqcheck-c EQCHECK_NETLIST=units`` proves that netlist
+equal to the RTL. Both are needed to tie a routed unit to the RTL.
+
+Gate level
+----------
+
+``dv/gate/zf_gate_reset_tb.sv`` starts the netlist with every register and
+macro word unknown, holds reset for 16 cycles with idle inputs and then
+checks on each of 1,500 cycles that the interrupt and every AXI and APB
+valid, ready and response output is 0 or 1. The 1,500 cycles cover the set
+sweep that ends in INIT_DONE.
+
+``dv/gate/zf_gate.cpp`` drives the netlist through the top-level harness.
+After the enable sequence it sends 600 reads and sector writes, with random
+data and strobes, to 48 blocks in each of four sets, three times the 16
+ways of a set. The scoreboard checks every response, and the case requires
+read or write misses, write-backs and checked reads and writes. On the RTL
+of variant C at 128 sets, seed 1 gave 152 read misses, 131 write misses and
+102 write-backs in 3,484 cycles, and on the RTL of variant U 171 read
+misses, 159 write misses and 97 write-backs in 21,734 cycles.
+
+Last runs
+---------
+
+The runs below were made on a shared machine of 8 cores that carried up to
+40 processes at once, so their times are long and vary with its load. The
+flow ran on 4 cores, synthesis and the equivalence checker on 2.
+
+.. list-table:: Synthesis at 128 sets
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Build
+     - Cells
+     - Registers
+     - Macros
+     - Estimated slack
+     - Wall time
+   * - Variant C, flat (``pnr-synth-c``)
+     - 563,148
+     - 106,837
+     - 395
+     - -885 ps
+     - 7.3 min
+   * - Variant U, flat (``pnr-synth-u``)
+     - 739,760
+     - 147,244
+     - 406
+     - -787 ps
+     - 12.8 min
+   * - Variant C, units kept (``pnr-units-synth-c``)
+     - 619,958
+     - 114,571
+     - 395
+     - -743 ps
+     - 32.3 min
+
+The estimated slack is the synthesis tool's estimate of the layout at the
+slow corner, so the 128-set build misses 575 MHz by some 750 to 900 ps
+before layout. The worst estimated path of variant C runs from the tag
+pipeline's stage 3 operation register to the address of the pointer RAM.
+
+The whole slice of variant C (``make pnr-flow-c``) did not finish. The
+floorplan with its first timing repair took 12.5 minutes, the placement of
+the 395 macros 18.3 minutes, and global placement was ended by the
+machine's out-of-memory killer after 10.3 minutes, 49 minutes into the
+run. Variant U was not laid out whole.
+
+The units of variant C in the netlist with the units kept have these sizes:
+
+.. list-table:: Units of variant C at 128 sets
+   :header-rows: 1
+   :widths: 24 14 10 52
+
+   * - Unit
+     - Cells
+     - Macros
+     - Layout (``make pnr-units-c``)
+   * - ``zf_slice_down``
+     - 1,576
+     - 0
+     - passes: 0 unrouted nets, 0 router DRC violations, setup slack
+       +609.750 ps (WC) and +834.844 ps (BC), hold slack +40.876 ps (WC)
+       and +40.549 ps (BC), 6.8 minutes. ``eqcheck-unit-c`` proved the
+       routed unit equal to its synthesized module in 49 s.
+   * - ``zf_ctrl``
+     - 12,729
+     - 0
+     - passes: 0 unrouted nets, 0 router DRC violations, setup slack
+       0.000 ps (WC, at the data pin of a clock-gate latch that borrows
+       time) and +10.299 ps (BC), hold slack +26.171 ps (WC) and
+       +28.666 ps (BC), 12.8 minutes. ``eqcheck-unit-c`` proved the routed
+       unit equal to its synthesized module in 76 s.
+   * - ``zf_repl``
+     - 31,765
+     - 88
+     - fails: after the clock tree the worst setup slack at the slow corner
+       was -720.14 ps (total -582,368 ps), on a path from ``u_prev.fill_q``
+       to ``u_lists.list_q``, and detailed routing still had 2,136
+       violations after 14 iterations and 29 minutes, when the run was
+       stopped.
+   * - ``zf_recomp``
+     - 35,267
+     - 0
+     - passes: 0 unrouted nets, 0 router DRC violations, setup slack
+       +201.0 ps (WC) and +397.7 ps (BC), hold slack +39.7 ps (WC) and
+       +23.2 ps (BC), 10.3 minutes (figures to a tenth of a picosecond, from
+       the first version of the sign-off hook). ``eqcheck-unit-c`` proved the routed
+       unit equal to its synthesized module in 90 s.
+   * - ``zf_up_port``
+     - 54,261
+     - 9
+     - not run
+   * - ``zf_alloc``
+     - 67,819
+     - 32
+     - not run
+   * - ``zf_miss``
+     - 97,927
+     - 14
+     - not run
+   * - ``zf_data_array``
+     - 100,806
+     - 160
+     - not run
+   * - ``zf_tag_pipe``
+     - 217,407
+     - 92
+     - not run
+
+Five units are past 40,000 cells themselves and would need a split below
+the unit level.
+
+``make eqcheck-c EQCHECK_NETLIST=synth`` on the flat netlist of variant C
+ended with no answer after its hour (exit code 2), so the synthesized slice
+is not proved equal to its RTL. The netlist with the units kept was not
+checked against the RTL, so a routed unit is proved equal to its
+synthesized module only.
+
+.. list-table:: Gate-level runs on the synthesized 128-set netlists
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Check
+     - Result
+     - Figures
+   * - ``gate-reset-c``
+     - fails
+     - ``s_axi_bresp[1]`` and ``s_axi_rresp[1]`` are x on every one of the
+       1,500 cycles after reset; every valid, ready, the other response
+       bits, the APB outputs and the interrupt are known. The RTL under the
+       simulator shows the same two bits unknown.
+   * - ``gate-reset-u``
+     - fails
+     - the same two bits, and nothing else
+   * - ``gate-random-c``
+     - passes
+     - seed 1: 285 writes and 315 reads checked, 152 read misses, 131 write
+       misses and 102 write-backs in 3,484 cycles, the same figures as the
+       RTL gives. The build took about 8 minutes and the run 13 s.
+   * - ``gate-random-u``
+     - passes
+     - seed 1: 285 writes and 315 reads checked, 171 read misses, 159 write
+       misses and 97 write-backs in 21,734 cycles, the same figures as the
+       RTL gives, in 257 s of simulation.
+
+The SLVERR bit of both responses comes from a register that has no reset
+(``berror_q`` in the upstream port's request table and ``rerror_q`` in its
+read-data path), so it stays unknown until the first response of its
+channel.
+
 Continuous integration
 ======================
 
