@@ -81,6 +81,7 @@ module zf_repl
 
   // Sequencer, search and pending table
   zf_tag_id_t                                      lookup_id;
+  zf_tag_id_t                                      lookup_next_id;
   logic                                            pending_hit;
   zf_pool_t                                        pending_pool;
   logic                                            pending_release;
@@ -153,6 +154,7 @@ module zf_repl
       .ref_space      (ref_space),
       .ref_applying   (ref_applying),
       .lookup_id      (lookup_id),
+      .lookup_next_id (lookup_next_id),
       .pending_hit    (pending_hit),
       .pending_pool   (pending_pool),
       .pending_release(pending_release),
@@ -203,23 +205,23 @@ module zf_repl
   assign repl.busy_live = search_active || reclaim.reclaim_valid;
 
   zf_repl_pending u_pending (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .lookup_id   (lookup_id),
-      .hit         (pending_hit),
-      .hit_pool    (pending_pool),
-      .release_hit (pending_release),
-      .space       (pending_space),
-      .pick        (pick),
-      .pick_id     (pick_id),
-      .pick_pool   (pick_pool),
-      .pick_tag    (victim_tag),
-      .victim_valid(repl.victim_valid),
-      .victim_ready(repl.victim_ready),
-      .victim      (repl.victim),
-      .pending     (repl.pending),
-      .empty       (pending_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (clear),
+      .lookup_next_id(lookup_next_id),
+      .hit           (pending_hit),
+      .hit_pool      (pending_pool),
+      .release_hit   (pending_release),
+      .space         (pending_space),
+      .pick          (pick),
+      .pick_id       (pick_id),
+      .pick_pool     (pick_pool),
+      .pick_tag      (victim_tag),
+      .victim_valid  (repl.victim_valid),
+      .victim_ready  (repl.victim_ready),
+      .victim        (repl.victim),
+      .pending       (repl.pending),
+      .empty         (pending_empty)
   );
 
   zf_repl_lists u_lists (

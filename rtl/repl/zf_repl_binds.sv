@@ -12,22 +12,28 @@ bind zf_repl zf_repl_checker #(
     .victim_id         (repl.victim.tag_id),
     .victim_index      (repl.victim.pending),
     .pending           (repl.pending),
+    .lookup_id         (lookup_id),
+    .lookup_hit        (pending_hit),
     .op_valid          (repl.op_valid),
     .op_ready          (repl.op_ready),
     .op_kind           (repl.op.kind),
     .trailing          (u_seq.trailing_q),
+    .front_ticks       (u_seq.front_ticks),
+    .front_waiting     (u_seq.front_waiting_q),
     .pool_count        (pool_count),
     .corrected_owed    (corrected_owed_q),
     .uncorrectable_owed(uncorrectable_owed_q)
 );
 
 bind zf_repl_lists zf_repl_lists_checker u_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .change    (change),
-    .heads     (heads),
-    .lists     (list_q),
-    .slow_apply(slow_apply)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .change      (change),
+    .heads       (heads),
+    .lists       (list_q),
+    .slow_apply  (slow_apply),
+    .ref_valid   (ref_valid),
+    .ref_applying(ref_applying)
 );
 
 bind zf_repl_ram_group zf_repl_ram_group_checker #(
