@@ -2274,7 +2274,9 @@ Last runs
 ---------
 
 The runs below were made on a shared machine of 8 cores that carried up to
-40 processes at once, so their times are long and vary with its load. The
+40 processes at once, so their times are long and vary with its load. They
+ran on the RTL before the pipelining changes that came in after them, and
+were not repeated on the new RTL. The
 flow ran on 4 cores, synthesis and the equivalence checker on 2.
 
 .. list-table:: Synthesis at 128 sets
@@ -2384,9 +2386,10 @@ the unit level.
 
 ``make eqcheck-c EQCHECK_NETLIST=synth`` on the flat netlist of variant C
 ended with no answer after its hour (exit code 2), so the synthesized slice
-is not proved equal to its RTL. The netlist with the units kept was not
-checked against the RTL, so a routed unit is proved equal to its
-synthesized module only.
+is not proved equal to its RTL. ``make eqcheck-c EQCHECK_NETLIST=units
+EQCHECK_WALL=2700`` on the netlist with the units kept also ended with no
+answer, after 2,704 s. A routed unit is therefore proved equal to its
+synthesized module only, and not yet to the RTL.
 
 .. list-table:: Gate-level runs on the synthesized 128-set netlists
    :header-rows: 1
