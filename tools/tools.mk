@@ -248,27 +248,27 @@ pnr-unit-flow-%:
 	rc=$$?; echo "pnr: $(PNR_UNIT) flow took $$(( $$(date +%s) - start )) s, exit code $$rc"; \
 	[ $$rc -eq 0 ] || { tail -20 flow.log; exit 1; }
 
-# Equivalence of the routed netlist (EQCHECK_NETLIST=routed) or the
+# Equivalence of the routed netlist (EQUIV_NETLIST=routed) or the
 # synthesized one (synth) with the RTL. The checker takes no input in its
 # working folder and no path through a link, so it runs in the variant's
 # folder with every input in a folder below. Only exit code 0 passes.
-EQCHECK_NETLIST ?= routed
-EQCHECK_WALL ?= 3600
-eqcheck_netlist = $(if $(filter synth,$(EQCHECK_NETLIST)),synth/zf_slice.v,$(if $(filter units,$(EQCHECK_NETLIST)),units/synth/zf_slice.v,flow/results/asap7/zf_slice_$(1)/base/6_final.v))
-eqcheck_stages = $(if $(filter units,$(EQCHECK_NETLIST)),units/synth/stages,synth/stages)
+EQUIV_NETLIST ?= routed
+EQUIV_WALL ?= 3600
+eqcheck_netlist = $(if $(filter synth,$(EQUIV_NETLIST)),synth/zf_slice.v,$(if $(filter units,$(EQUIV_NETLIST)),units/synth/zf_slice.v,flow/results/asap7/zf_slice_$(1)/base/6_final.v))
+eqcheck_stages = $(if $(filter units,$(EQUIV_NETLIST)),units/synth/stages,synth/stages)
 
-.PHONY: eqcheck
+.PHONY: equiv
 
-eqcheck:
+equiv:
 	@passed=0; failed=0; \
 	for variant in $(PNR_VARIANTS); do \
-	  if $(MAKE) --no-print-directory eqcheck-$$variant; then passed=$$((passed + 1)); \
-	  else echo "FAIL: eqcheck_$$variant"; failed=$$((failed + 1)); fi; \
+	  if $(MAKE) --no-print-directory equiv-$$variant; then passed=$$((passed + 1)); \
+	  else echo "FAIL: equiv_$$variant"; failed=$$((failed + 1)); fi; \
 	done; \
-	echo "eqcheck: $$passed passed, $$failed failed"; \
+	echo "equiv: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-eqcheck-%:
+equiv-%:
 	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck: $(EQCHECK) not found"; exit 1; }
 	@dir=$$(realpath $(call pnr_dir,$*)); \
 	netlist=$(call eqcheck_netlist,$*); \
@@ -299,7 +299,7 @@ eqcheck-%:
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['$(eqcheck_stages)']"; \
 	  echo "threads: $(PNR_THREADS)"; \
-	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
+	  echo "budget_wall_s: $(EQUIV_WALL)"; \
 	  echo "report_json: eqcheck/report.json"; \
 	} > $$dir/eqcheck/job.yaml; \
 	echo "eqcheck: $$netlist of variant $* against the RTL, log in $$dir/eqcheck/eqcheck.log"; \
@@ -371,9 +371,9 @@ gate-random-%:
 
 # Equivalence of a unit's routed netlist with the unit in the synthesized
 # netlist that it was laid out from. Together with eqcheck of that whole
-# netlist against the RTL (EQCHECK_NETLIST=units) this ties the routed unit
+# netlist against the RTL (EQUIV_NETLIST=units) this ties the routed unit
 # to the RTL.
-eqcheck-unit-%:
+equiv-unit-%:
 	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck: $(EQCHECK) not found"; exit 1; }
 	@[ -n "$(PNR_UNIT)" ] || { echo "eqcheck: name the unit with PNR_UNIT"; exit 1; }
 	@dir=$$(realpath $(call pnr_unit_dir,$*)); \
@@ -388,7 +388,7 @@ eqcheck-unit-%:
 	  echo "mode: replace"; \
 	  echo "clock: ['clk']"; \
 	  echo "threads: $(PNR_THREADS)"; \
-	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
+	  echo "budget_wall_s: $(EQUIV_WALL)"; \
 	  echo "report_json: eqcheck_$(PNR_UNIT)/report.json"; \
 	} > $$dir/eqcheck_$(PNR_UNIT)/job.yaml; \
 	echo "eqcheck: routed $(PNR_UNIT) of variant $* against its synthesized netlist"; \
