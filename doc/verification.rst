@@ -2171,9 +2171,9 @@ tools, Steps.
      - synthesizes each variant at 128 sets, lays it out with the stock
        OpenROAD flow on ASAP7 and reads the sign-off figures. The target
        fails if a step fails or a figure misses.
-   * - ``make eqcheck``
+   * - ``make equiv``
      - proves the routed netlist of each variant equal to its RTL.
-       ``EQCHECK_NETLIST=synth`` proves the synthesized netlist instead.
+       ``EQUIV_NETLIST=synth`` proves the synthesized netlist instead.
    * - ``make gate``
      - runs the synthesized netlist of each variant from unknown state
        through reset (``gate-reset-c``, ``gate-reset-u``), and runs one
@@ -2244,12 +2244,12 @@ tool and written without optimization. The check names the one clock,
 ``clk``, compares the macros at their pins and is guided by the inner
 stages that synthesis kept. The reference holds one constant x, so an x of
 the reference may take any value in the netlist. Only a proof passes: a
-difference, a time-out (one hour, ``EQCHECK_WALL``) or a refused input
+difference, a time-out (one hour, ``EQUIV_WALL``) or a refused input
 fails the target.
 
-For the layout unit by unit, ``make eqcheck-unit-c PNR_UNIT=<unit>`` proves
+For the layout unit by unit, ``make equiv-unit-c PNR_UNIT=<unit>`` proves
 the routed unit equal to the unit's module in the netlist that it was laid
-out from, and ``make eqcheck-c EQCHECK_NETLIST=units`` proves that netlist
+out from, and ``make equiv-c EQUIV_NETLIST=units`` proves that netlist
 equal to the RTL. Both are needed to tie a routed unit to the RTL.
 
 Gate level
@@ -2334,7 +2334,7 @@ The units of variant C in the netlist with the units kept have these sizes:
      - 0
      - passes: 0 unrouted nets, 0 router DRC violations, setup slack
        +609.750 ps (WC) and +834.844 ps (BC), hold slack +40.876 ps (WC)
-       and +40.549 ps (BC), 6.8 minutes. ``eqcheck-unit-c`` proved the
+       and +40.549 ps (BC), 6.8 minutes. ``equiv-unit-c`` proved the
        routed unit equal to its synthesized module in 49 s.
    * - ``zf_ctrl``
      - 12,729
@@ -2342,7 +2342,7 @@ The units of variant C in the netlist with the units kept have these sizes:
      - passes: 0 unrouted nets, 0 router DRC violations, setup slack
        0.000 ps (WC, at the data pin of a clock-gate latch that borrows
        time) and +10.299 ps (BC), hold slack +26.171 ps (WC) and
-       +28.666 ps (BC), 12.8 minutes. ``eqcheck-unit-c`` proved the routed
+       +28.666 ps (BC), 12.8 minutes. ``equiv-unit-c`` proved the routed
        unit equal to its synthesized module in 76 s.
    * - ``zf_repl``
      - 31,765
@@ -2358,7 +2358,7 @@ The units of variant C in the netlist with the units kept have these sizes:
      - passes: 0 unrouted nets, 0 router DRC violations, setup slack
        +201.0 ps (WC) and +397.7 ps (BC), hold slack +39.7 ps (WC) and
        +23.2 ps (BC), 10.3 minutes (figures to a tenth of a picosecond, from
-       the first version of the sign-off hook). ``eqcheck-unit-c`` proved the routed
+       the first version of the sign-off hook). ``equiv-unit-c`` proved the routed
        unit equal to its synthesized module in 90 s.
    * - ``zf_up_port``
      - 54,261
@@ -2384,10 +2384,10 @@ The units of variant C in the netlist with the units kept have these sizes:
 Five units are past 40,000 cells themselves and would need a split below
 the unit level.
 
-``make eqcheck-c EQCHECK_NETLIST=synth`` on the flat netlist of variant C
+``make equiv-c EQUIV_NETLIST=synth`` on the flat netlist of variant C
 ended with no answer after its hour (exit code 2), so the synthesized slice
-is not proved equal to its RTL. ``make eqcheck-c EQCHECK_NETLIST=units
-EQCHECK_WALL=2700`` on the netlist with the units kept also ended with no
+is not proved equal to its RTL. ``make equiv-c EQUIV_NETLIST=units
+EQUIV_WALL=2700`` on the netlist with the units kept also ended with no
 answer, after 2,704 s. A routed unit is therefore proved equal to its
 synthesized module only, and not yet to the RTL.
 
