@@ -1018,9 +1018,11 @@ At the write stage the eviction invalidates the tag, unlinks and frees its node
 if both slots are now empty (the walk has found the predecessor), and reports
 the removal to the replacement engine. A clean block needs nothing more. A
 dirty block takes a write-back data slot and enters its address in the
-write-back address table in the same write stage. The eviction is refused when
-no slot is free, when the table is full, or when the block's address is
-already in the table. The last case arises when a block was cleaned, written
+write-back address table in the same write stage. When every slot is busy, the
+eviction waits in a queue of four for the next slot to free, in open order, and
+its address enters the table at once. The eviction is refused when every slot
+is busy and the queue is full, when the table is full, or when the block's
+address is already in the table. The last case arises when a block was cleaned, written
 again and is now cleaned or evicted before the first write-back has its
 response. The refused eviction is retried when that response arrives, so at
 most one write-back per block is outstanding and two write-backs of one block
@@ -1034,9 +1036,10 @@ the fence once that read has completed. In variant C a compressed block passes
 the downstream-side decompressor on the way. In variant U a raw block passes
 one of the two write-back compressors (see Miss engine pipeline). The
 downstream write starts only when the whole block
-is in the slot and checked. The slot frees when the last W beat is accepted
-(variant U: when the store has sent the block's last W beat, or has taken a
-size-0 block). The address stays in the table until the write response. In
+is in the slot and checked. The slot frees when its last W beat is read from
+the slot into the W register, which holds the beat until the downstream side
+takes it. A block of size 0 in variant U frees its slot when its request is
+taken. The address stays in the table until the write response. In
 variant U that response is the store's answer (see Order in the store).
 
 The write-back address table has 32 entries. A miss whose address is in the

@@ -152,7 +152,11 @@ except the last five, and ``make <target>`` runs one.
        write-back, second write-back refused, failed fill, damaged
        write-back, random traffic with back-pressure, twelve overlapping
        MSHRs with four mixed targets each, fills and write-backs whose
-       requests are held while the memory side is not ready, the fill
+       requests are held while the memory side is not ready, write-backs
+       held in the same way until every slot and the four-entry wait queue
+       are taken (the next open must be refused, a waiting block must still
+       be found in the table, and every block must reach memory and release
+       its own segments once), the fill
        install rate on the miss fill rate workload, no RAM enable or
        register change when idle. Variant U adds write-back images and
        compressed fills against a memory-side store model, fills of every

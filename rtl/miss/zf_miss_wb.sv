@@ -6,6 +6,8 @@ module zf_miss_wb
     localparam int unsigned WB_ADDR_W = WB_SLOT_W + SEG_IDX_W,
     localparam int unsigned READ_LANES = (VARIANT == VARIANT_U) ? 2 : 1,
     localparam int unsigned LANE_W = (READ_LANES > 1) ? $clog2(READ_LANES) : 1,
+    localparam int unsigned WAIT_DEPTH = 4,
+    localparam int unsigned WAIT_W = $clog2(WAIT_DEPTH),
     localparam logic [1:0] CLASS_BLOCK_DATA = 2'd0
 ) (
     input logic clk,
@@ -57,19 +59,28 @@ module zf_miss_wb
 );
 
   // Slots
-  logic           [  WB_DATA_SLOTS-1:0] slot_valid_q;
-  zf_wb_entry_t   [  WB_DATA_SLOTS-1:0] slot_entry_q;
-  zf_block_addr_t [  WB_DATA_SLOTS-1:0] slot_block_q;
-  zf_size_t       [  WB_DATA_SLOTS-1:0] slot_src_size_q;
-  zf_size_t       [  WB_DATA_SLOTS-1:0] slot_size_q;
-  zf_seg_ptrs_t   [  WB_DATA_SLOTS-1:0] slot_ptrs_q;
-  logic           [  WB_DATA_SLOTS-1:0] slot_release_q;
-  logic           [  WB_DATA_SLOTS-1:0] slot_zero_q;
-  logic           [  WB_DATA_SLOTS-1:0] slot_damaged_q;
-  logic           [  WB_DATA_SLOTS-1:0] slot_complete_q;
-  logic           [  WB_DATA_SLOTS-1:0] slot_rel_pending_q;
-  logic           [  WB_DATA_SLOTS-1:0] slot_image_q;
-  logic           [  WB_DATA_SLOTS-1:0][LANE_W-1:0] slot_lane_q;
+  logic           [WB_DATA_SLOTS-1:0]             slot_valid_q;
+  zf_wb_entry_t   [WB_DATA_SLOTS-1:0]             slot_entry_q;
+  zf_block_addr_t [WB_DATA_SLOTS-1:0]             slot_block_q;
+  zf_size_t       [WB_DATA_SLOTS-1:0]             slot_src_size_q;
+  zf_size_t       [WB_DATA_SLOTS-1:0]             slot_size_q;
+  zf_seg_ptrs_t   [WB_DATA_SLOTS-1:0]             slot_ptrs_q;
+  logic           [WB_DATA_SLOTS-1:0]             slot_release_q;
+  logic           [WB_DATA_SLOTS-1:0]             slot_zero_q;
+  logic           [WB_DATA_SLOTS-1:0]             slot_damaged_q;
+  logic           [WB_DATA_SLOTS-1:0]             slot_complete_q;
+  logic           [WB_DATA_SLOTS-1:0]             slot_rel_pending_q;
+  logic           [WB_DATA_SLOTS-1:0]             slot_image_q;
+  logic           [WB_DATA_SLOTS-1:0][LANE_W-1:0] slot_lane_q;
+
+  // An open waiting for a slot
+  typedef struct packed {
+    zf_wb_entry_t   entry;
+    zf_block_addr_t block;
+    zf_size_t       size;
+    zf_seg_ptrs_t   ptrs;
+    logic           release_segs;
+  } wait_open_t;
 
   // Open evaluation
   logic           [  WB_DATA_SLOTS-1:0] slot_free_vec;
@@ -78,6 +89,17 @@ module zf_miss_wb
   zf_wb_entry_t                         entry_pick;
   logic                                 in_table;
   logic                                 open_take;
+  wait_open_t                           open_record;
+
+  // Opens waiting for a slot, in open order
+  wait_open_t     [     WAIT_DEPTH-1:0] wait_q;
+  logic           [         WAIT_W-1:0] wait_head_q;
+  logic           [         WAIT_W-1:0] wait_tail_q;
+  logic           [           WAIT_W:0] wait_level_q;
+  logic                                 wait_push;
+  logic                                 wait_pop;
+  logic                                 slot_load;
+  wait_open_t                           load_record;
 
   // Port D reads in open order, spread over the read lanes
   zf_wb_slot_t    [  WB_DATA_SLOTS-1:0] read_fifo_q;
@@ -132,6 +154,9 @@ module zf_miss_wb
   logic                                 req_valid_q;
   logic                                 discard_q;
   zf_wb_slot_t                          req_slot_q;
+  zf_block_addr_t                       req_block_q;
+  zf_size_t                             req_size_q;
+  zf_xfer_id_t                          req_id_q;
   logic           [  WB_DATA_SLOTS-1:0] slot_picked_q;
   logic           [  WB_DATA_SLOTS-1:0] send_candidates;
   zf_wb_slot_t                          send_pick;
@@ -163,10 +188,8 @@ module zf_miss_wb
   logic                                 out_image_q;
   logic                                 slot_clk;
   logic                                 out_valid_q;
-  zf_wb_slot_t                          out_slot_q;
   logic                                 out_last_q;
   logic                                 out_zero_q;
-  logic                                 data_free;
 
   // Error log
   logic                                 resp_err_q;
@@ -202,9 +225,36 @@ module zf_miss_wb
     end
   end
 
-  assign open_accept = (|slot_free_vec) && (|entry_free_vec) && !in_table;
+  // An open that finds every slot busy waits for the next one to free, so
+  // that the victim is not sent back to its pool for a slot a few cycles away
+  assign open_accept = ((|slot_free_vec) || (wait_level_q != (WAIT_W + 1)'(WAIT_DEPTH))) &&
+      (|entry_free_vec) && !in_table;
   assign open_entry = entry_pick;
   assign open_take = open_apply && open_accept;
+
+  assign open_record.entry = entry_pick;
+  assign open_record.block = open_q.block;
+  assign open_record.size = open_q.entry.size;
+  assign open_record.ptrs = open_q.ptrs;
+  assign open_record.release_segs = open_q.req_kind != REQ_CLEAN;
+
+  // Load a free slot from the oldest waiting open, or from the new one
+  assign wait_pop = (|slot_free_vec) && (wait_level_q != '0);
+  assign wait_push = open_take && ((wait_level_q != '0) || !(|slot_free_vec));
+  assign slot_load = wait_pop || (open_take && !wait_push);
+  assign load_record = wait_pop ? wait_q[wait_head_q] : open_record;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_head_q  <= '0;
+      wait_tail_q  <= '0;
+      wait_level_q <= '0;
+    end else begin
+      if (wait_push) wait_tail_q <= wait_tail_q + 1'b1;
+      if (wait_pop) wait_head_q <= wait_head_q + 1'b1;
+      wait_level_q <= wait_level_q + (WAIT_W + 1)'(wait_push) - (WAIT_W + 1)'(wait_pop);
+    end
+  end
 
   // Read issue. A slot takes a free lane in open order. With two lanes a lane
   // reads at most every other cycle, the rate of its compressor, so the
@@ -212,7 +262,7 @@ module zf_miss_wb
   // other. A command that waits for ready keeps its lane.
   always_comb begin
     issue_lane = '0;
-    pop_lane = '0;
+    pop_lane   = '0;
     for (int lane = READ_LANES - 1; lane >= 0; lane--) begin
       lane_ready[lane] = lane_active_q[lane] && !(READ_LANES > 1 && lane_issued_q[lane]);
       if (lane_ready[lane]) issue_lane = LANE_W'(lane);
@@ -265,9 +315,9 @@ module zf_miss_wb
       issue_wait_q <= 1'b0;
     end else begin
       issue_wait_q <= cmd_valid && !cmd_ready;
-      if (open_take) read_tail_q <= read_tail_q + 1'b1;
+      if (slot_load) read_tail_q <= read_tail_q + 1'b1;
       if (read_pop) read_head_q <= read_head_q + 1'b1;
-      read_level_q <= read_level_q + (WB_SLOT_W + 1)'(open_take) - (WB_SLOT_W + 1)'(read_pop);
+      read_level_q <= read_level_q + (WB_SLOT_W + 1)'(slot_load) - (WB_SLOT_W + 1)'(read_pop);
       if (read_fire) lane_turn_q <= !issue_lane[0];
       for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
         lane_issued_q[lane] <= read_fire && issue_lane == LANE_W'(lane);
@@ -283,7 +333,7 @@ module zf_miss_wb
   end
 
   always_ff @(posedge clk) begin
-    if (open_take) read_fifo_q[read_tail_q] <= slot_pick;
+    if (slot_load) read_fifo_q[read_tail_q] <= slot_pick;
     if (cmd_valid) issue_wait_lane_q <= issue_lane;
     for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
       if (read_pop && pop_lane == LANE_W'(lane)) lane_slot_q[lane] <= read_fifo_q[read_head_q];
@@ -378,7 +428,7 @@ module zf_miss_wb
       slot_complete_q <= '0;
       slot_rel_pending_q <= '0;
     end else begin
-      if (open_take) begin
+      if (slot_load) begin
         slot_valid_q[slot_pick] <= 1'b1;
         slot_damaged_q[slot_pick] <= 1'b0;
         slot_complete_q[slot_pick] <= 1'b0;
@@ -400,7 +450,7 @@ module zf_miss_wb
       end
       if (release_valid && release_ready) slot_rel_pending_q[rel_pick] <= 1'b0;
       if (req_stage_free) slot_valid_q[req_slot_q] <= 1'b0;
-      if (data_free) slot_valid_q[out_slot_q] <= 1'b0;
+      if (data_pop) slot_valid_q[data_slot] <= 1'b0;
     end
   end
 
@@ -408,22 +458,23 @@ module zf_miss_wb
   // and no beat is read
   zf_clock_gate u_slot_gate (
       .clk_i        (clk),
-      .enable_i     (open_take || (|codec_done) || data_read),
+      .enable_i     (open_take || wait_pop || (|codec_done) || data_read),
       .test_enable_i(1'b0),
       .clk_o        (slot_clk)
   );
 
   always_ff @(posedge slot_clk) begin
-    if (open_take) begin
-      slot_entry_q[slot_pick] <= entry_pick;
-      slot_block_q[slot_pick] <= open_q.block;
-      slot_src_size_q[slot_pick] <= open_q.entry.size;
-      slot_size_q[slot_pick] <= open_q.entry.size;
-      slot_ptrs_q[slot_pick] <= open_q.ptrs;
-      slot_release_q[slot_pick] <= open_q.req_kind != REQ_CLEAN;
-      slot_zero_q[slot_pick] <= open_q.entry.size == '0;
+    if (slot_load) begin
+      slot_entry_q[slot_pick] <= load_record.entry;
+      slot_block_q[slot_pick] <= load_record.block;
+      slot_src_size_q[slot_pick] <= load_record.size;
+      slot_size_q[slot_pick] <= load_record.size;
+      slot_ptrs_q[slot_pick] <= load_record.ptrs;
+      slot_release_q[slot_pick] <= load_record.release_segs;
+      slot_zero_q[slot_pick] <= load_record.size == '0;
       slot_image_q[slot_pick] <= 1'b0;
     end
+    if (wait_push) wait_q[wait_tail_q] <= open_record;
     for (int unsigned codec = 0; codec < READ_LANES; codec++) begin
       if (codec_done[codec] && codec_resize[codec]) begin
         slot_size_q[codec_slot[codec]] <= codec_size[codec];
@@ -485,20 +536,26 @@ module zf_miss_wb
         if (req_fire) req_valid_q <= 1'b0;
         if (discard_done) discard_q <= 1'b0;
       end
-      if (open_take) slot_picked_q[slot_pick] <= 1'b0;
+      if (slot_load) slot_picked_q[slot_pick] <= 1'b0;
       if (pick_take) slot_picked_q[send_pick] <= 1'b1;
     end
   end
 
+  // Register the request with the pick, so that it leaves from flops
   always_ff @(posedge clk) begin
-    if (pick_take) req_slot_q <= send_pick;
+    if (pick_take) begin
+      req_slot_q  <= send_pick;
+      req_block_q <= slot_block_q[send_pick];
+      req_size_q  <= (VARIANT == VARIANT_C) ? SIZE_RAW : slot_size_q[send_pick];
+      req_id_q    <= zf_xfer_id_t'(slot_entry_q[send_pick]);
+    end
   end
 
   assign req_valid = req_valid_q;
   assign req.write = 1'b1;
-  assign req.block = slot_block_q[req_slot_q];
-  assign req.size = (VARIANT == VARIANT_C) ? SIZE_RAW : slot_size_q[req_slot_q];
-  assign req.id = zf_xfer_id_t'(slot_entry_q[req_slot_q]);
+  assign req.block = req_block_q;
+  assign req.size = req_size_q;
+  assign req.id = req_id_q;
   assign write_back_sent = req_fire;
 
   // Queue the slots with data in request order
@@ -523,7 +580,8 @@ module zf_miss_wb
 
   // Read one beat per cycle, the next block right behind the last beat of the
   // previous one. An image is read from the image buffer, anything else from
-  // the slot buffer.
+  // the slot buffer. The slot frees as its last beat is read, because the W
+  // register and the buffer's output register hold that beat until it is taken.
   assign data_slot = data_fifo_q[data_head_q];
   assign data_beats = (VARIANT == VARIANT_C) ? (SEG_IDX_W + 1)'(SEGS_PER_BLOCK) :
       (SEG_IDX_W + 1)'(slot_size_q[data_slot]);
@@ -549,7 +607,6 @@ module zf_miss_wb
 
   always_ff @(posedge slot_clk) begin
     if (data_read) begin
-      out_slot_q  <= data_slot;
       out_last_q  <= issue_last;
       out_zero_q  <= slot_zero_q[data_slot];
       out_image_q <= data_image;
@@ -559,7 +616,6 @@ module zf_miss_wb
   assign wdata_valid = out_valid_q;
   assign wdata.data  = out_zero_q ? '0 : (out_image_q ? image_rd_data : buf_rd_data);
   assign wdata.last  = out_last_q;
-  assign data_free   = wdata_valid && wdata_ready && out_last_q;
 
   // Address table, held until the write response. In variant U a failed
   // write is logged by the memory-side store, so only variant C logs here.
@@ -612,7 +668,7 @@ module zf_miss_wb
     end
   end
 
-  assign slot_freed = req_stage_free || data_free || (|table_free);
+  assign slot_freed = req_stage_free || data_pop || (|table_free);
   assign busy = (|slot_valid_q) || (|table_valid) || codec_busy;
 
   // Read responses carry no correction report here

@@ -755,6 +755,74 @@ task automatic case_request_hold();
   end
 endtask
 
+// Write-backs while every slot is full: opens wait for a slot in open order,
+// a full wait queue refuses, and every waiting block reaches memory and
+// releases its own segments. The held request channel lets at most the first
+// request through, so at most one more slot can free.
+task automatic case_write_back_wait();
+  localparam int unsigned WAIT_OPENS = 4;
+  localparam int unsigned TAKEN = WB_DATA_SLOTS + WAIT_OPENS;
+  localparam int unsigned BLOCKS = TAKEN + 3;
+  zf_block_addr_t base = 41'h5600;
+  block_data_t data[BLOCKS];
+  zf_seg_ptrs_t ptrs[BLOCKS];
+  zf_mshr_open_resp_t resp;
+  int unsigned accepted = 0;
+  int unsigned frees_before;
+  int unsigned released = 0;
+  bit same;
+  $display("miss: case write-backs waiting for a slot, %0d slots and %0d waiting opens",
+           WB_DATA_SLOTS, WAIT_OPENS);
+  wait_idle(2000);
+  hold_req = 1'b1;
+  frees_before = frees.size();
+  for (int unsigned k = 0; k < BLOCKS; k++) begin
+    ptrs[k] = fresh_ptrs(7000 + 8 * k);
+    data[k] = random_block();
+    place_block(ptrs[k], data[k]);
+    set_memory(base + k, random_block());
+  end
+
+  // Fill every slot and the wait queue while the requests are held
+  resp.accepted = 1'b1;
+  while (resp.accepted && accepted < BLOCKS - 1) begin
+    open_mshr(OPEN_WRITE_BACK, '0, base + accepted, 0, REQ_READ, 1'b0,
+              entry_of(base + accepted, SIZE_RAW, 1'b1), ptrs[accepted], resp);
+    if (resp.accepted) begin
+      accepted++;
+      wait_cycles(20);
+    end
+  end
+  $display("miss: %0d write-backs taken before the first refusal", accepted);
+  check(accepted >= TAKEN && accepted <= TAKEN + 1, "wait_slots_and_queue_accept");
+  check(!resp.accepted && resp.retry == RETRY_WRITE_BACK, "wait_full_queue_refuses");
+
+  // A waiting block is still in the table
+  open_mshr(OPEN_WRITE_BACK, '0, base + accepted - 1, 0, REQ_READ, 1'b0,
+            entry_of(base + accepted - 1, SIZE_RAW, 1'b1), ptrs[accepted-1], resp);
+  check(!resp.accepted, "wait_queued_block_in_table");
+
+  // Release the memory side, then the refused block goes through
+  hold_req = 1'b0;
+  wait_idle(4000);
+  open_mshr(OPEN_WRITE_BACK, '0, base + accepted, 0, REQ_READ, 1'b0,
+            entry_of(base + accepted, SIZE_RAW, 1'b1), ptrs[accepted], resp);
+  check(resp.accepted, "wait_refused_block_accepted_later");
+  wait_idle(4000);
+  for (int unsigned k = 0; k <= accepted; k++) begin
+    memory_holds(base + k, data[k], same);
+    check(same, $sformatf("wait_write_back_%0d_in_memory", k));
+  end
+  for (int unsigned k = 0; k <= accepted; k++) begin
+    int unsigned seen = 0;
+    for (int i = frees_before; i < frees.size(); i++) begin
+      if (frees[i].ptrs == ptrs[k] && frees[i].mask == '1) seen++;
+    end
+    if (seen == 1) released++;
+  end
+  check(released == accepted + 1, "wait_segments_released_once");
+endtask
+
 // Streaming read misses of distinct blocks, port B write rate in steady state.
 // With images, variant U blocks arrive compressed and pass the fill decompressor.
 task automatic case_fill_rate(input bit images);
@@ -1199,6 +1267,7 @@ task automatic run_cases();
   case_random(400);
   case_overlap();
   case_request_hold();
+  case_write_back_wait();
   case_read_turn();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
