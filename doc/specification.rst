@@ -669,7 +669,12 @@ The port B writer reads a block as two sectors and writes it through port B at
 one segment per cycle. It starts the next block as soon as the last sector of
 the previous one is read, and counts the write answers per MSHR. It has the
 fill buffer's read port before the walker, because it needs at most two reads
-in four cycles and the walker gets the other cycles.
+in four cycles and the walker gets the other cycles. Installs and write-backs
+take their segments from the same bank rotation, so a port B stream and a port
+D stream that fall into step would meet in the same bank on every segment. To
+avoid this, the writer sends the second segment of a sector first when the
+first one's bank is the bank of the port D command of that cycle. The choice is
+made only for a new command, and a command that waits keeps it.
 
 Write-back slots read their segments through port D at one per cycle in the
 order they were opened. In variant C one slot reads at a time, and the next

@@ -24,6 +24,10 @@ module zf_miss_install
     input  logic                fb_rd_grant,
     input  logic [SECTOR_W-1:0] fb_rd_data,
 
+    // Port D command of the write-back slots, whose bank a sector avoids
+    input logic              evict_cmd_valid,
+    input logic [BANK_W-1:0] evict_cmd_bank,
+
     // Data port B
     output logic         cmd_valid,
     input  logic         cmd_ready,
@@ -36,6 +40,7 @@ module zf_miss_install
   typedef struct packed {
     zf_mshr_idx_t        mshr;
     logic                sector;
+    zf_seg_ptr_t [1:0]   ptrs;
     logic [SECTOR_W-1:0] data;
   } sector_t;
 
@@ -60,6 +65,10 @@ module zf_miss_install
   logic                                      pop;
   sector_t                                   head;
   zf_seg_idx_t                               cmd_seg;
+  logic                                      wait_q;
+  logic                                      swap_q;
+  logic                                      swap;
+  logic                                      cmd_half;
 
   // Write answers per MSHR
   logic         [MSHRS-1:0][RSP_COUNT_W-1:0] rsp_count_q;
@@ -138,19 +147,41 @@ module zf_miss_install
 
   always_ff @(posedge data_clk) begin
     if (read_q) begin
-      slot_q[tail_q].mshr   <= read_mshr_q;
+      slot_q[tail_q].mshr <= read_mshr_q;
       slot_q[tail_q].sector <= read_sector_q;
-      slot_q[tail_q].data   <= fb_rd_data;
+      slot_q[tail_q].ptrs <= {
+        new_ptrs[read_mshr_q][{read_sector_q, 1'b1}], new_ptrs[read_mshr_q][{read_sector_q, 1'b0}]
+      };
+      slot_q[tail_q].data <= fb_rd_data;
     end
   end
 
-  assign cmd_seg = {head.sector, half_q};
+  // Send the high half of a sector first when the low half's bank is the one
+  // that port D reads in this cycle. The two streams take their blocks from
+  // the same bank rotation, and without the swap they collide on every
+  // segment once they fall into step. The order is chosen only for a fresh
+  // command, so a waiting command keeps its payload.
+  assign swap = (half_q || wait_q) ? swap_q :
+      (evict_cmd_valid && head.ptrs[0].bank == evict_cmd_bank &&
+       head.ptrs[1].bank != evict_cmd_bank);
+  assign cmd_half = half_q ^ swap;
+  assign cmd_seg = {head.sector, cmd_half};
   assign cmd_valid = level_q != '0;
   assign cmd.write = 1'b1;
-  assign cmd.ptr = new_ptrs[head.mshr][cmd_seg];
+  assign cmd.ptr = head.ptrs[cmd_half];
   assign cmd.mask = '1;
   assign cmd.poison = '0;
-  assign cmd.data = half_q ? head.data[SEG_W+:SEG_W] : head.data[SEG_W-1:0];
+  assign cmd.data = cmd_half ? head.data[SEG_W+:SEG_W] : head.data[SEG_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_q <= 1'b0;
+      swap_q <= 1'b0;
+    end else begin
+      wait_q <= cmd_valid && !cmd_ready;
+      if (cmd_valid) swap_q <= swap;
+    end
+  end
   assign cmd.id = DATA_ID_W'({head.mshr, cmd_seg});
 
   // Count the write answers, the block is written with its fourth
