@@ -129,11 +129,14 @@ module zf_miss_mshr
   logic [MSHRS-1:0] fill_candidates;
   zf_mshr_idx_t fill_pick;
   zf_mshr_idx_t fill_mshr_q;
+  zf_block_addr_t fill_block_q;
   logic [MSHRS-1:0] install_candidates;
   logic install_load;
   logic fill_load;
   zf_mshr_idx_t install_pick;
   zf_mshr_idx_t install_mshr_q;
+  logic install_fire_q;
+  logic [MSHRS-1:0] install_fired;
   logic install_replay;
 
   function automatic zf_mshr_idx_t lowest(input logic [MSHRS-1:0] vec);
@@ -209,7 +212,7 @@ module zf_miss_mshr
       fill_candidates[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !fill_sent_q[m] &&
           !wait_table_q[m];
       install_candidates[m] = mshr_valid[m] && written_q[m] && !install_sent_q[m] &&
-          !install_wait_q[m];
+          !install_wait_q[m] && !install_fired[m];
     end
   end
 
@@ -313,7 +316,7 @@ module zf_miss_mshr
       // Install sequence
       if (write_start) sealed_q[write_start_mshr] <= 1'b1;
       if (write_done) written_q[write_done_mshr] <= 1'b1;
-      if (install_valid && install_ready) install_sent_q[install_mshr_q] <= 1'b1;
+      if (install_fire_q) install_sent_q[install_mshr_q] <= 1'b1;
       if (install_resp_valid) begin
         if (install_replay) begin
           install_sent_q[install_resp.mshr] <= 1'b0;
@@ -325,13 +328,13 @@ module zf_miss_mshr
       // A replayed install waits for the next retry event. An event seen while
       // the install was in the pipeline counts, so no wake-up is lost.
       for (int unsigned m = 0; m < MSHRS; m++) begin
-        if (install_valid && install_ready && install_mshr_q == zf_mshr_idx_t'(m)) begin
-          retry_seen_q[m] <= 1'b0;
+        if (install_fired[m]) begin
+          retry_seen_q[m] <= install_retry;
         end else if (install_retry && install_sent_q[m]) begin
           retry_seen_q[m] <= 1'b1;
         end
         if (install_replay && install_resp.mshr == zf_mshr_idx_t'(m)) begin
-          install_wait_q[m] <= !(retry_seen_q[m] || install_retry);
+          install_wait_q[m] <= !((retry_seen_q[m] && !install_fired[m]) || install_retry);
         end else if (install_retry) begin
           install_wait_q[m] <= 1'b0;
         end
@@ -408,12 +411,16 @@ module zf_miss_mshr
     end
   end
 
+  // Register the block with the pick, so that the request leaves from flops
   always_ff @(posedge clk) begin
-    if (fill_load) fill_mshr_q <= fill_pick;
+    if (fill_load) begin
+      fill_mshr_q  <= fill_pick;
+      fill_block_q <= mshr_block[fill_pick];
+    end
   end
 
   assign fill_req.write = 1'b0;
-  assign fill_req.block = mshr_block[fill_mshr_q];
+  assign fill_req.block = fill_block_q;
   assign fill_req.size = SIZE_RAW;
   assign fill_req.id = zf_xfer_id_t'(fill_mshr_q);
 
@@ -421,6 +428,23 @@ module zf_miss_mshr
   // installs leaves the issue stage to its lower sources, because an install
   // outranks them there and installs into full sets wait for their victims.
   assign install_replay = install_resp_valid && (install_resp.result == INSTALL_REPLAY);
+
+  // Mark the install sent one cycle after its handshake, so that the tag
+  // pipeline's late ready loads two flops rather than every MSHR's flags. An
+  // answer in that cycle finds the install masked from the next pick and its
+  // retry record not yet restarted, and both are taken into account.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_fire_q <= 1'b0;
+    end else begin
+      install_fire_q <= install_valid && install_ready;
+    end
+  end
+
+  always_comb begin
+    install_fired = '0;
+    if (install_fire_q) install_fired[install_mshr_q] = 1'b1;
+  end
   assign install_load = !install_valid && (|install_candidates);
 
   always_ff @(posedge clk) begin
@@ -433,25 +457,26 @@ module zf_miss_mshr
     end
   end
 
+  // Load the whole install with the pick. Every field is fixed once the block
+  // is written, so the register equals the MSHR while the install waits.
   always_ff @(posedge clk) begin
-    if (install_load) install_mshr_q <= install_pick;
+    if (install_load) begin
+      install_mshr_q <= install_pick;
+      install.mshr <= install_pick;
+      install.kind <= kind_q[install_pick];
+      install.block <= mshr_block[install_pick];
+      install.entry.tag <= block_tag(mshr_block[install_pick]);
+      install.entry.valid <= 1'b1;
+      install.entry.dirty <= dirty_q[install_pick];
+      install.entry.size <= SIZE_RAW;
+      install.entry.incompressible <= 1'b0;
+      install.ptrs <= new_ptrs[install_pick];
+      install.tag_id <= tag_id_q[install_pick];
+      install.old_ptrs <= old_ptrs_q[install_pick];
+    end
   end
 
   assign install_resp_ready = 1'b1;
-
-  always_comb begin
-    install.mshr = install_mshr_q;
-    install.kind = kind_q[install_mshr_q];
-    install.block = mshr_block[install_mshr_q];
-    install.entry.tag = block_tag(mshr_block[install_mshr_q]);
-    install.entry.valid = 1'b1;
-    install.entry.dirty = dirty_q[install_mshr_q];
-    install.entry.size = SIZE_RAW;
-    install.entry.incompressible = 1'b0;
-    install.ptrs = new_ptrs[install_mshr_q];
-    install.tag_id = tag_id_q[install_mshr_q];
-    install.old_ptrs = old_ptrs_q[install_mshr_q];
-  end
 
   // Grant count and install tag ID are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
