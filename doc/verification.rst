@@ -183,7 +183,12 @@ except the last five, and ``make <target>`` runs one.
        at 32 bytes per cycle. The idle case also checks that no
        gated clock of the miss engine runs (with the lanes' hold registers in
        variant U)
-       and that the image buffer is not enabled.
+       and that the image buffer is not enabled. With
+       ``MISS_ARGS=+miss_profile`` the testbench prints, at its end, the
+       MSHR lifetimes with the time spent in each phase and the write-back
+       slot lifetimes with the causes of refused opens. ``make
+       miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
+       the same probes, which then print at the end of every case.
      - 189 passed, 0 failed (79 in C, 110 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both

@@ -7,6 +7,7 @@ MISS_TB_BIN := $(MISS_BUILD)/obj/zf_miss_tb
 MISS_SEED ?= 1
 MISS_JOBS ?= 4
 MISS_VERILATOR_MAKE := CXX=$(CXX) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+MISS_ARGS ?=
 
 # The unit has interface ports, so it is linted under a plain-port top in both variants
 LINT_BUILDS += \
@@ -55,7 +56,7 @@ test-miss:
 	  if [ $$variant = c ]; then bin=$(MISS_TB_BIN); else bin=$(MISS_TB_BIN_U); fi; \
 	  log=$(MISS_BUILD)/unit_$$variant.log; \
 	  echo "miss: running variant $$variant with seed $(MISS_SEED)"; \
-	  timeout 300 $$bin +verilator+rand+reset+2 +verilator+seed+$(MISS_SEED) > $$log 2>&1; \
+	  timeout 300 $$bin +verilator+rand+reset+2 +verilator+seed+$(MISS_SEED) $(MISS_ARGS) > $$log 2>&1; \
 	  status=$$?; cat $$log; \
 	  line=$$(grep -E '^miss: [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	  if [ -z "$$line" ]; then \
@@ -71,3 +72,24 @@ test-miss:
 	[ $$failed -eq 0 ]
 
 TEST_TARGETS += test-miss
+
+# Profile of MSHR lifetimes and write-back slot use. The unit testbench prints
+# it at the end of a run with MISS_ARGS=+miss_profile. The top-level build
+# below binds the same probes into the slice and prints them at the end of
+# every case: build/miss_profile/c/zf_top_tests +test=NAME
+MISS_PROFILE_SOURCES := dv/unit/miss/zf_miss_mshr_profile.sv dv/unit/miss/zf_miss_wb_profile.sv \
+  dv/unit/miss/zf_miss_profile_binds.sv
+MISS_PROFILE_BUILD := $(BUILD)/miss_profile
+# The top-level variables are read later, so the sources are listed here
+MISS_PROFILE_DEPS := rtl/zf_slice_c.f rtl/zf_slice_u.f $(wildcard rtl/*/*.sv) \
+  $(wildcard dv/top/tests/* dv/harness/*.cpp dv/harness/*.h dv/cpp/model/*) $(MISS_PROFILE_SOURCES)
+
+$(MISS_PROFILE_BUILD)/c/zf_top_tests: $(MISS_PROFILE_DEPS)
+	$(call TOP_VERILATE,rtl/zf_slice_c.f,0,$@,$(TOP_TESTS_SETS),+define+ZF_MISS_PROFILE $(MISS_PROFILE_SOURCES))
+
+$(MISS_PROFILE_BUILD)/u/zf_top_tests: $(MISS_PROFILE_DEPS)
+	$(call TOP_VERILATE,rtl/zf_slice_u.f,1,$@,$(TOP_TESTS_SETS),+define+ZF_MISS_PROFILE $(MISS_PROFILE_SOURCES))
+
+.PHONY: miss-profile-c-bin miss-profile-u-bin
+miss-profile-c-bin: $(MISS_PROFILE_BUILD)/c/zf_top_tests
+miss-profile-u-bin: $(MISS_PROFILE_BUILD)/u/zf_top_tests
