@@ -207,28 +207,30 @@ module zf_miss_mshr_profile
       $display("miss profile: %0d cycles, new opens %0d, refused %0d; merges %0d, refused %0d",
                cycle, opens_new, opens_new_refused, opens_merge, opens_merge_refused);
       $display("miss profile: fill MSHR lifetimes %0d, mean %0d, max %0d cycles", lives,
-               lives ? life_sum / lives : 0, life_max);
+               (lives != 0) ? life_sum / lives : 0, life_max);
       for (int unsigned b = 0; b < BUCKETS; b++) begin
         $display("miss profile:   lifetime %4d to %4d cycles: %0d", b * BUCKET_CYCLES,
                  (b + 1) * BUCKET_CYCLES - 1, life_bucket[b]);
       end
       for (int unsigned p = 0; p < PHASES; p++) begin
-        $display("miss profile:   phase %s mean %6.1f cycles, %5.1f MSHRs at a refused open",
-                 phase_name[p], lives ? real'(phase_sum[p]) / real'(lives) : 0.0,
-                 opens_new_refused ? real'(refused_in_phase[p]) / real'(opens_new_refused) : 0.0);
+        $display(
+            "miss profile:   phase %s mean %6.1f cycles, %5.1f MSHRs at a refused open",
+            phase_name[p], (lives != 0) ? real'(phase_sum[p]) / real'(lives) : 0.0,
+            (opens_new_refused != 0) ? real'(refused_in_phase[p]) / real'(opens_new_refused) : 0.0);
       end
       $display(
           "miss profile: mean free MSHRs %5.1f; %0d cycles with fewer than %0d fills out, %5.1f MSHRs free then",
-          cycle ? real'(free_sum) / real'(cycle) : 0.0, starved_cycles, STARVED_FILLS,
-          starved_cycles ? real'(starved_free) / real'(starved_cycles) : 0.0);
+          (cycle != 0) ? real'(free_sum) / real'(cycle) : 0.0, starved_cycles, STARVED_FILLS,
+          (starved_cycles != 0) ? real'(starved_free) / real'(starved_cycles) : 0.0);
       for (int unsigned p = 0; p < PHASES; p++) begin
         $display("miss profile:   in those cycles, phase %s %5.1f MSHRs", phase_name[p],
-                 starved_cycles ? real'(starved_in_phase[p]) / real'(starved_cycles) : 0.0);
+                 (starved_cycles != 0) ? real'(starved_in_phase[p]) / real'(starved_cycles) : 0.0);
       end
       $display(
           "miss profile: %0d installs: %5.1f cycles from written to the first handshake, %5.1f from there to the answer",
-          install_firsts, install_firsts ? real'(install_wait_sum) / real'(install_firsts) : 0.0,
-          install_firsts ? real'(install_pipe_sum) / real'(install_firsts) : 0.0);
+          install_firsts,
+          (install_firsts != 0) ? real'(install_wait_sum) / real'(install_firsts) : 0.0,
+          (install_firsts != 0) ? real'(install_pipe_sum) / real'(install_firsts) : 0.0);
       $display("miss profile: installs sent %0d, replayed %0d", installs_sent, installs_replayed);
     end
   end

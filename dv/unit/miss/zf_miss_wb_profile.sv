@@ -182,19 +182,19 @@ module zf_miss_wb_profile
           "wb profile: %0d opens, %0d waited for a slot, refused for slot %0d, table %0d, block in table %0d",
           opens, waited, refused_slot, refused_table, refused_block);
       $display("wb profile: slot lifetimes %0d, mean %0d, max %0d cycles", slot_lives,
-               slot_lives ? slot_life_sum / slot_lives : 0, slot_life_max);
+               (slot_lives != 0) ? slot_life_sum / slot_lives : 0, slot_life_max);
       for (int unsigned p = 0; p < PHASES; p++) begin
         $display("wb profile:   phase %s mean %6.1f cycles, %4.1f slots at a refused open",
-                 phase_name[p], slot_lives ? real'(phase_sum[p]) / real'(slot_lives) : 0.0,
-                 refused_slot ? real'(refused_in_phase[p]) / real'(refused_slot) : 0.0);
+                 phase_name[p], (slot_lives != 0) ? real'(phase_sum[p]) / real'(slot_lives) : 0.0,
+                 (refused_slot != 0) ? real'(refused_in_phase[p]) / real'(refused_slot) : 0.0);
       end
       $display(
           "wb profile: port D reads of %0d blocks: %5.1f cycles queued, %5.1f issuing, %5.1f to the last answer; %0d commands, %0d cycles waiting for ready",
-          reads_done, reads_done ? real'(queue_sum) / real'(reads_done) : 0.0,
-          reads_done ? real'(issue_sum) / real'(reads_done) : 0.0,
-          reads_done ? real'(return_sum) / real'(reads_done) : 0.0, cmd_fire, cmd_stall);
+          reads_done, (reads_done != 0) ? real'(queue_sum) / real'(reads_done) : 0.0,
+          (reads_done != 0) ? real'(issue_sum) / real'(reads_done) : 0.0,
+          (reads_done != 0) ? real'(return_sum) / real'(reads_done) : 0.0, cmd_fire, cmd_stall);
       $display("wb profile: table entry lifetimes %0d, mean %0d cycles", entry_lives,
-               entry_lives ? entry_life_sum / entry_lives : 0);
+               (entry_lives != 0) ? entry_life_sum / entry_lives : 0);
       $display("wb profile: cycles with W waiting %0d, request waiting %0d", wdata_stall,
                req_stall);
     end
