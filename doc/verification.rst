@@ -189,7 +189,7 @@ except the last five, and ``make <target>`` runs one.
        slot lifetimes with the causes of refused opens. ``make
        miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
        the same probes, which then print at the end of every case.
-     - 189 passed, 0 failed (79 in C, 110 in U). Fill install rate
+     - 226 passed, 0 failed (98 in C, 128 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the
