@@ -164,7 +164,11 @@ except the last five, and ``make <target>`` runs one.
        write-back, second write-back refused, failed fill, damaged
        write-back, random traffic with back-pressure, twelve overlapping
        MSHRs with four mixed targets each, fills and write-backs whose
-       requests are held while the memory side is not ready, the fill
+       requests are held while the memory side is not ready, write-backs
+       held in the same way until every slot and the four-entry wait queue
+       are taken (the next open must be refused, a waiting block must still
+       be found in the table, and every block must reach memory and release
+       its own segments once), the fill
        install rate on the miss fill rate workload, no RAM enable or
        register change when idle. Variant U adds write-back images and
        compressed fills against a memory-side store model, fills of every
@@ -191,8 +195,13 @@ except the last five, and ``make <target>`` runs one.
        at 32 bytes per cycle. The idle case also checks that no
        gated clock of the miss engine runs (with the lanes' hold registers in
        variant U)
-       and that the image buffer is not enabled.
-     - 189 passed, 0 failed (79 in C, 110 in U). Fill install rate
+       and that the image buffer is not enabled. With
+       ``MISS_ARGS=+miss_profile`` the testbench prints, at its end, the
+       MSHR lifetimes with the time spent in each phase and the write-back
+       slot lifetimes with the causes of refused opens. ``make
+       miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
+       the same probes, which then print at the end of every case.
+     - 226 passed, 0 failed (98 in C, 128 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the
