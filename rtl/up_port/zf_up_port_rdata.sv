@@ -207,7 +207,8 @@ module zf_up_port_rdata
   assign rvalid = rvalid_q;
   assign rid = rid_q;
   assign rdata = rzero_q ? '0 : buf_rd_data;
-  assign rresp = rerror_q ? RESP_SLVERR : RESP_OKAY;
+  // Hold the response at OKAY while no beat is valid, as on the B channel
+  assign rresp = (rvalid_q && rerror_q) ? RESP_SLVERR : RESP_OKAY;
   assign rlast = rlast_q;
 
   assign r_free_valid = rvalid_q && rready && rlast_q;

@@ -584,7 +584,10 @@ module zf_up_port_table
 
   assign bvalid = bvalid_q;
   assign bid = bid_q;
-  assign bresp = berror_q ? RESP_SLVERR : RESP_OKAY;
+  // Hold the response at OKAY while no response is valid, because the
+  // response register has no reset and the port's outputs must be known
+  // from the end of reset on
+  assign bresp = (bvalid_q && berror_q) ? RESP_SLVERR : RESP_OKAY;
 
   // Maintenance answers wait in a counter
   assign maint_take = maint_done_valid && maint_done_ready;
