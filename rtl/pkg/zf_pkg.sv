@@ -8,6 +8,14 @@
 `define ZF_VARIANT 0
 `endif
 
+// Proof size: ZF_PROOF_SIZE shrinks the tag store, the segment heap and the
+// miss tables so that the slice invariant proofs decide
+`ifdef ZF_PROOF_SIZE
+`define ZF_SIZE(full, proof) (proof)
+`else
+`define ZF_SIZE(full, proof) (full)
+`endif
+
 // Every unit takes only part of the shared sizes
 /* verilator lint_off UNUSEDPARAM */
 package zf_pkg;
@@ -22,7 +30,6 @@ package zf_pkg;
   localparam zf_variant_e VARIANT = zf_variant_e'(`ZF_VARIANT);
 
   // Block geometry
-  localparam int unsigned ADDR_W = 48;
   localparam int unsigned BLOCK_BYTES = 128;
   localparam int unsigned SECTOR_BYTES = 64;
   localparam int unsigned SEG_BYTES = 32;
@@ -33,36 +40,39 @@ package zf_pkg;
   localparam int unsigned SEGS_PER_BLOCK = BLOCK_BYTES / SEG_BYTES;
   localparam int unsigned BLOCK_OFF_W = $clog2(BLOCK_BYTES);
 
-  // Address split
+  // Address split. The proof size narrows the tag, and the address follows.
   localparam int unsigned SET_W = $clog2(NUM_SETS);
+  localparam int unsigned ADDR_W = `ZF_SIZE(48, 6 + SET_W + BLOCK_OFF_W);
   localparam int unsigned TAG_W = ADDR_W - BLOCK_OFF_W - SET_W;
 
-  // Tag store
-  localparam int unsigned WAYS = 16;
+  // Tag store. A primary and a chained tag ID have the same width, so the
+  // primary ways and the chain slots keep the same count.
+  localparam int unsigned WAYS = `ZF_SIZE(16, 4);
   localparam int unsigned WAY_W = $clog2(WAYS);
-  localparam int unsigned MAX_NODES_PER_SET = 8;
+  localparam int unsigned MAX_NODES_PER_SET = `ZF_SIZE(8, 2);
   localparam int unsigned SLOTS_PER_NODE = 2;
   localparam int unsigned CHAIN_SLOTS = MAX_NODES_PER_SET * SLOTS_PER_NODE;
   localparam int unsigned NUM_NODES = NUM_SETS * MAX_NODES_PER_SET;
   localparam int unsigned NODE_W = SET_W + $clog2(MAX_NODES_PER_SET);
-  localparam int unsigned TAG_ID_W = SET_W + 5;
+  localparam int unsigned TAG_ID_W = 1 + SET_W + WAY_W;
   localparam int unsigned NUM_TAG_IDS = 2 ** TAG_ID_W;
 
-  // Data array
+  // Data array, with segments enough for every primary way raw
   localparam int unsigned DATA_BANKS = 16;
   localparam int unsigned BANK_W = $clog2(DATA_BANKS);
-  localparam int unsigned NUM_SEGS = NUM_SETS * 64;
+  localparam int unsigned SEGS_PER_SET = WAYS * BLOCK_BYTES / SEG_BYTES;
+  localparam int unsigned NUM_SEGS = NUM_SETS * SEGS_PER_SET;
   localparam int unsigned BANK_ROWS = NUM_SEGS / DATA_BANKS;
   localparam int unsigned BANK_ROW_W = $clog2(BANK_ROWS);
-  localparam int unsigned SEG_PTR_W = SET_W + 6;
+  localparam int unsigned SEG_PTR_W = $clog2(NUM_SEGS);
   localparam int unsigned SIZE_W = 3;
 
   // Queues and tables
-  localparam int unsigned MSHRS = 32;
+  localparam int unsigned MSHRS = `ZF_SIZE(32, 4);
   localparam int unsigned MSHR_W = $clog2(MSHRS);
   localparam int unsigned MSHR_TARGETS = 4;
-  localparam int unsigned WB_DATA_SLOTS = 8;
-  localparam int unsigned WB_ADDR_ENTRIES = 32;
+  localparam int unsigned WB_DATA_SLOTS = `ZF_SIZE(8, 2);
+  localparam int unsigned WB_ADDR_ENTRIES = `ZF_SIZE(32, 4);
   localparam int unsigned REQ_ENTRIES = 64;
   localparam int unsigned REQ_W = $clog2(REQ_ENTRIES);
   localparam int unsigned RECOMP_QUEUE = 16;
@@ -111,7 +121,7 @@ package zf_pkg;
   localparam int unsigned SEG_COUNT_W = $clog2(SEGS_PER_BLOCK + 1);
 
   // Set row and chain
-  localparam int unsigned PARTIAL_TAG_W = 8;
+  localparam int unsigned PARTIAL_TAG_W = `ZF_SIZE(8, TAG_W / 2);
   localparam int unsigned PARTIAL_FOLDS = (TAG_W + PARTIAL_TAG_W - 1) / PARTIAL_TAG_W;
   localparam int unsigned SLOT_W = $clog2(SLOTS_PER_NODE);
   localparam int unsigned CHAIN_LEN_W = $clog2(MAX_NODES_PER_SET + 1);
@@ -813,7 +823,7 @@ package zf_pkg;
     return {block, {BLOCK_OFF_W{1'b0}}};
   endfunction
 
-  // Fold the tag into a partial tag, eight bits at a time
+  // Fold the tag into a partial tag, PARTIAL_TAG_W bits at a time
   function automatic zf_partial_tag_t partial_tag(zf_tag_t tag);
     logic [PARTIAL_FOLDS*PARTIAL_TAG_W-1:0] padded;
     zf_partial_tag_t folded;
@@ -860,4 +870,6 @@ package zf_pkg;
   endfunction
 
 endpackage
+
+`undef ZF_SIZE
 /* verilator lint_on UNUSEDPARAM */
