@@ -1,4 +1,4 @@
-# Slice invariant proofs at 8 sets
+# Slice invariant proofs at the proof size and 8 sets
 
 FORMAL_BUILD := $(BUILD)/formal
 # Proof name, sby file under dv/formal and task (none for a file without tasks)
@@ -16,11 +16,12 @@ SLICE_PROOF_LIST := \
   tag_write_nodes_kept:tag_pipe/write_step:nodes_kept \
   tag_write_miss_walked:tag_pipe/write_step:miss_walked \
   tag_write_miss_not_walked:tag_pipe/write_step:miss_not_walked \
+  tag_write_segments:tag_pipe/write_step:segments \
   tag_write_covers:tag_pipe/write_step:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
 # Proofs that take 35 minutes or more, or do not decide. make formal-slice
 # runs them, and CI leaves them out for its time (SLICE_PROOF_SET=ci).
-SLICE_PROOF_LONG := alloc_own tag_write_chain tag_write_one_tag_install tag_write_one_tag_other
+SLICE_PROOF_LONG := alloc_own
 ifeq ($(SLICE_PROOF_SET),ci)
 SLICE_PROOF_NAMES := $(filter-out $(SLICE_PROOF_LONG),$(SLICE_PROOF_NAMES))
 endif

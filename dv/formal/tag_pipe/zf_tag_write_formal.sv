@@ -15,8 +15,10 @@ module zf_tag_write_formal
     // synthesis drop the logic of the other kinds before the solver starts.
     parameter int unsigned KIND = 8
 ) (
-    // Tag watched by the one-tag rule, chosen freely
-    input zf_tag_t watched_tag,
+    // Tag watched by the one-tag rule and segment watched by the ownership
+    // rules, chosen freely
+    input zf_tag_t     watched_tag,
+    input zf_seg_ptr_t watched_seg,
 
     // Write-stage inputs, all free
     input zf_tp_op_t                      op_in,
@@ -24,6 +26,12 @@ module zf_tag_write_formal
     input logic         [       WAYS-1:0] entry_double,
     input logic                           header_double,
     input logic                           row_single,
+    input logic                           bounce,
+    input logic                           park_ok,
+    input logic                           early_valid,
+    input zf_tag_id_t                     early_id,
+    input zf_seg_ptrs_t                   early_ptrs,
+    input logic    [SEGS_PER_BLOCK-1:0]   early_ptrs_bad,
     input zf_tp_walk_t                    walk,
     input logic                           query_hit,
     input zf_mshr_idx_t                   query_mshr,
@@ -43,7 +51,11 @@ module zf_tag_write_formal
 
     // The set's chain as the link RAM holds it before the pass
     input zf_node_t      [MAX_NODES_PER_SET-1:0] chain_node,
-    input zf_link_node_t [MAX_NODES_PER_SET-1:0] chain_data
+    input zf_link_node_t [MAX_NODES_PER_SET-1:0] chain_data,
+
+    // Segment pointers of every position before the pass, as the pointer RAM
+    // holds them by tag ID
+    input zf_seg_ptrs_t [WAYS+CHAIN_SLOTS-1:0] pos_ptrs
 );
 
   localparam int unsigned NODES = MAX_NODES_PER_SET;
@@ -75,6 +87,11 @@ module zf_tag_write_formal
   logic          spare_take;
   logic          open_valid;
   zf_mshr_open_t open_data;
+  logic          ptr_write;
+  zf_tag_id_t    ptr_id;
+  zf_seg_ptrs_t  ptr_data;
+  logic          free_valid;
+  zf_seg_free_t  free_data;
 
   /* verilator lint_off PINCONNECTEMPTY */
   zf_tag_pipe_write u_write (
@@ -83,6 +100,12 @@ module zf_tag_write_formal
       .entry_double    (entry_double),
       .header_double   (header_double),
       .row_single      (row_single),
+      .bounce          (bounce),
+      .park_ok         (park_ok),
+      .early_valid     (early_valid),
+      .early_id        (early_id),
+      .early_ptrs      (early_ptrs),
+      .early_ptrs_bad  (early_ptrs_bad),
       .walk            (walk),
       .query_hit       (query_hit),
       .query_mshr      (query_mshr),
@@ -105,10 +128,10 @@ module zf_tag_write_formal
       .node_write      (node_write),
       .node_index      (node_index),
       .node_data       (node_data),
-      .ptr_write       (),
+      .ptr_write       (ptr_write),
       .ptr_read        (),
-      .ptr_id          (),
-      .ptr_data        (),
+      .ptr_id          (ptr_id),
+      .ptr_data        (ptr_data),
       .repl_valid      (),
       .repl_op         (),
       .complete_valid  (),
@@ -122,8 +145,8 @@ module zf_tag_write_formal
       .start_data      (),
       .commit_valid    (),
       .commit_data     (),
-      .free_valid      (),
-      .free_data       (),
+      .free_valid      (free_valid),
+      .free_data       (free_data),
       .node_free_valid (node_free_valid),
       .node_free_data  (node_free_data),
       .spare_take      (spare_take),
@@ -276,49 +299,9 @@ module zf_tag_write_formal
   // more, which leaves it valid for every set that keeps the invariants.
   always_comb begin
     if (CHECK == 5) assume (mirror_ok(row, chain_data));
-    else assume (chain_ok(row, chain_node, chain_data, '1, op.set));
-    if (CHECK != 5 && WATCH == 0) assume (one_tag_ok(row, chain_data));
+    if (CHECK != 5) assume (chain_ok(row, chain_node, chain_data, '1, op.set));
+    if (CHECK != 5 && CHECK != 7 && WATCH == 0) assume (one_tag_ok(row, chain_data));
     if (CHECK != 5 && WATCH != 0) assume (tag_once(row, chain_data, watched_tag));
-  end
-
-  // Equal tags have equal partial tags. This holds for every pair of values,
-  // so assuming it removes no behaviour. The miss proof is given it because
-  // it would otherwise have to find it through the folding XORs, which took
-  // past the limit.
-  always_comb begin
-    for (int unsigned k = 0; k < NODES && CHECK == 5; k++) begin
-      for (int unsigned s = 0; s < SLOTS_PER_NODE; s++) begin
-        if (chain_data[k].entry[s].tag == op.tag) begin
-          assume (partial_tag(chain_data[k].entry[s].tag) == partial_tag(op.tag));
-        end
-        if (walk.data[k].entry[s].tag == op.tag) begin
-          assume (partial_tag(walk.data[k].entry[s].tag) == partial_tag(op.tag));
-        end
-      end
-    end
-  end
-
-  // Comparisons with the watched tag, given the same way: transitivity of
-  // equality, which holds for all values, and the walked copies of the
-  // chain's tags, which the walker assumption implies
-  always_comb begin
-    if (WATCH != 0) begin
-      for (int unsigned p = 0; p < POSITIONS; p++) begin
-        if (pre_entry[p].tag == watched_tag && op.tag == watched_tag) begin
-          assume (pre_entry[p].tag == op.tag);
-        end
-      end
-      if (op.walked) begin
-        for (int unsigned k = 0; k < NODES; k++) begin
-          for (int unsigned s = 0; s < SLOTS_PER_NODE; s++) begin
-            if (32'(k) < 32'(walk.count)) begin
-              assume ((walk.data[k].entry[s].tag == watched_tag) ==
-                      (chain_data[k].entry[s].tag == watched_tag));
-            end
-          end
-        end
-      end
-    end
   end
 
   // Split the passes into cases that are proved one by one
@@ -329,18 +312,24 @@ module zf_tag_write_formal
     if (SPLIT == 4) assume (op.kind == OPK_LOOKUP && !op.walked);
   end
 
-  // The walker hands over the chain as it is, from the head
+  logic [NODES-1:0] walked_mask;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NODES; k++) walked_mask[k] = 32'(k) < 32'(walk.count);
+  end
+
+  // The walker hands over the chain as it is, from the head. Only lookups
+  // and fills stop early, and a damaged link cuts every walk.
   always_comb begin
     if (op.walked) begin
       assume (walk.count <= row.header.len);
+      if (op.kind != OPK_LOOKUP &&
+          !(op.kind == OPK_INSTALL && op.install_kind == INSTALL_FILL && !op.walk_all)) begin
+        assume (walk.count == row.header.len || (walk.link_double & walked_mask) != '0);
+      end
       for (int unsigned k = 0; k < NODES; k++) begin
         if (32'(k) < 32'(walk.count)) begin
           assume (walk.node[k] == chain_node[k] && walk.data[k] == chain_data[k]);
-          // Implied by the line above, and given to the miss proof so that no
-          // tag is compared bit by bit
-          for (int unsigned s = 0; s < SLOTS_PER_NODE && CHECK == 5; s++) begin
-            assume ((walk.data[k].entry[s].tag == op.tag) == (chain_data[k].entry[s].tag == op.tag));
-          end
         end
       end
     end
@@ -383,6 +372,11 @@ module zf_tag_write_formal
     // A second pass keeps the row and walk of its first, where the victim was picked
     if (op.second && op.victim_pos >= POS_W'(WAYS)) begin
       assume (op.walked && 32'((op.victim_pos - POS_W'(WAYS)) >> 1) < 32'(walk.count));
+    end
+    // The entry a first pass picked is still there at the second
+    if (op.second && (op.kind == OPK_LOOKUP || op.kind == OPK_INSTALL)) begin
+      assume (pre_valid[op.victim_pos]);
+      if (op.kind == OPK_LOOKUP && !op.whole) assume (pre_entry[op.victim_pos].tag == op.tag);
     end
     // A lookup with a partial match in the chain is walked
     if (op.kind == OPK_LOOKUP && !op.walked) assume (!partial_seen);
@@ -465,6 +459,123 @@ module zf_tag_write_formal
         !(op.walked && (walk.entry_double != '0 || walk.link_double != '0));
   end
 
+
+  // Segment ownership across the pass. The watched segment is free, so the
+  // rules cover every segment. A position holds a segment when its entry is
+  // valid and the pointer is among the used ones of its size.
+  function automatic logic holds(zf_tag_entry_t entry, logic valid, zf_seg_ptrs_t ptrs,
+                                 zf_seg_ptr_t seg);
+    logic [SEGS_PER_BLOCK-1:0] used;
+    used  = ptr_mask(entry.size);
+    holds = 1'b0;
+    for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
+      if (valid && used[i] && ptrs[i] == seg) holds = 1'b1;
+    end
+  endfunction
+
+  function automatic logic named(zf_seg_ptrs_t ptrs, logic [SEGS_PER_BLOCK-1:0] mask,
+                                 zf_seg_ptr_t seg);
+    named = 1'b0;
+    for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
+      if (mask[i] && ptrs[i] == seg) named = 1'b1;
+    end
+  endfunction
+
+  logic [POSITIONS-1:0] pre_holds;
+  logic [POSITIONS-1:0] post_holds;
+  logic [POSITIONS-1:0] post_unknown;
+  logic                 pre_dirty_holder;
+  logic                 seg_granted;
+  logic                 seg_freed;
+  logic                 id_seen;
+
+  always_comb begin
+    for (int unsigned p = 0; p < POSITIONS; p++) begin
+      pre_holds[p] = holds(pre_entry[p], pre_valid[p], pos_ptrs[p], watched_seg);
+    end
+    pre_dirty_holder = 1'b0;
+    for (int unsigned p = 0; p < POSITIONS; p++) begin
+      if (pre_holds[p] && pre_entry[p].dirty) pre_dirty_holder = 1'b1;
+    end
+    seg_granted = (op.kind == OPK_INSTALL && named(op.ptrs, ptr_mask(SIZE_RAW), watched_seg)) ||
+        (op.kind == OPK_COMMIT && named(op.ptrs, ptr_mask(op.size), watched_seg));
+    seg_freed = free_valid && named(free_data.ptrs, free_data.mask, watched_seg);
+    id_seen = 1'b0;
+    for (int unsigned p = 0; p < POSITIONS; p++) begin
+      if ((p < WAYS || on_chain[(p-WAYS)/2]) && pre_id[p] == op.tag_id) id_seen = 1'b1;
+    end
+  end
+
+  // Positions after the pass, by tag ID, with the pointers the pass wrote
+  always_comb begin
+    zf_tag_id_t id;
+    zf_tag_entry_t entry;
+    zf_seg_ptrs_t ptrs;
+    logic valid;
+    logic found;
+    for (int unsigned p = 0; p < POSITIONS; p++) begin
+      if (p < WAYS) begin
+        id = tag_id_primary(op.set, WAY_W'(p));
+        entry = post_row.way[p];
+        valid = entry.valid;
+        ptrs = pos_ptrs[p];
+        found = 1'b1;
+      end else begin
+        id = tag_id_chained(post_node[(p-WAYS)/2], SLOT_W'((p - WAYS) % 2));
+        entry = post_data[(p-WAYS)/2].entry[(p-WAYS)%2];
+        valid = 32'((p - WAYS) / 2) < 32'(post_row.header.len) && entry.valid;
+        ptrs = '0;
+        found = 1'b0;
+        for (int unsigned q = WAYS; q < POSITIONS; q++) begin
+          if (on_chain[(q-WAYS)/2] && pre_id[q] == id) begin
+            ptrs  = pos_ptrs[q];
+            found = 1'b1;
+          end
+        end
+      end
+      if (ptr_write && ptr_id == id) begin
+        ptrs  = ptr_data;
+        found = 1'b1;
+      end
+      post_holds[p] = holds(entry, valid, ptrs, watched_seg);
+      post_unknown[p] = valid && !found;
+    end
+  end
+
+  // Contracts of the pointer reads, the allocator and the recompression
+  // controller, for the segment task only
+  always_comb begin
+    if (CHECK == 7) begin
+      // Before the pass the watched segment has at most one holder in the set
+      assume ($countones(pre_holds) <= 1);
+      // Granted segments are held by no tag
+      if (seg_granted) assume (pre_holds == '0);
+      for (int unsigned p = 0; p < POSITIONS; p++) begin
+        if (p < WAYS || on_chain[(p-WAYS)/2]) begin
+          for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) begin
+            // Pointers read at issue, read ahead for a victim, or read at the first pass
+            if (pre_id[p] == op.tag_id && !op.id_ptr_bad[i]) assume (op.id_ptrs[i] == pos_ptrs[p][i]);
+            if (early_valid && pre_id[p] == early_id && !early_ptrs_bad[i]) begin
+              assume (early_ptrs[i] == pos_ptrs[p][i]);
+            end
+            if (op.second && op.victim_pos == POS_W'(p) && !op.victim_ptr_bad[i]) begin
+              assume (op.victim_ptrs[i] == pos_ptrs[p][i]);
+            end
+            // A commit that is neither cancelled nor aborted names the pointers of its start
+            if (op.kind == OPK_COMMIT && recomp_active[op.slot] && !recomp_abort[op.slot] &&
+                pre_id[p] == op.tag_id) begin
+              assume (op.old_ptrs[i] == pos_ptrs[p][i]);
+            end
+          end
+        end
+      end
+      // An entry off the chain holds segments that no entry of the set holds
+      if (!id_seen && named(op.id_ptrs, ptr_mask(op.id_entry.size) & ~op.id_ptr_bad, watched_seg)) begin
+        assume (pre_holds == '0);
+      end
+    end
+  end
+
   // Fields named for counterexample traces
   zf_tp_kind_e view_kind;
   logic view_walked;
@@ -507,6 +618,15 @@ module zf_tag_write_formal
       spare_used : assert (!spare_take || (spare_valid && spare_linked));
     end
     if (CHECK == 0 || CHECK == 4) nodes_kept : assert (!no_error || none_lost);
+    if (CHECK == 7) begin
+      seg_once : assert ($countones(post_holds) <= 1);
+      seg_ptrs_known : assert (post_unknown == '0);
+      seg_freed_unheld : assert (!seg_freed || post_holds == '0);
+      seg_new_granted : assert (post_holds == '0 || pre_holds != '0 || seg_granted);
+      seg_kept : assert (!no_error || pre_holds == '0 || post_holds != '0 || seg_freed ||
+                         pre_dirty_holder || op.id_ptr_bad != '0 || op.victim_ptr_bad != '0 ||
+                         early_ptrs_bad != '0);
+    end
     if (CHECK == 0 || CHECK == 5) begin
       miss_absent :
       assert (!(op.kind == OPK_LOOKUP && open_valid && open_data.kind == OPEN_MISS) || !present);
