@@ -25,6 +25,7 @@ rtl/tag_pipe/zf_tag_pipe_issue.sv
 rtl/tag_pipe/zf_tag_pipe_queues.sv
 rtl/tag_pipe/zf_tag_pipe.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
+rtl/tag_pipe/zf_tag_pipe_write_checker.sv
 rtl/tag_pipe/zf_tag_pipe_data_checker.sv
 rtl/tag_pipe/zf_tag_pipe_slot_checker.sv
 rtl/tag_pipe/zf_tag_pipe_fifo_checker.sv

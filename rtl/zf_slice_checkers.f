@@ -25,6 +25,7 @@ rtl/intf/zf_maint_if_checker.sv
 rtl/up_port/zf_up_port_checker.sv
 rtl/up_port/zf_up_port_binds.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
+rtl/tag_pipe/zf_tag_pipe_write_checker.sv
 rtl/tag_pipe/zf_tag_pipe_data_checker.sv
 rtl/tag_pipe/zf_tag_pipe_slot_checker.sv
 rtl/tag_pipe/zf_tag_pipe_fifo_checker.sv

@@ -106,3 +106,26 @@ bind zf_tag_pipe_fifo zf_tag_pipe_fifo_checker #(
     .pop_ready(pop_ready),
     .space    (space)
 );
+
+bind zf_tag_pipe zf_tag_pipe_write_checker u_write_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .pass      (s3_valid_q),
+    .set       (u_write.op.set),
+    .walked    (u_write.op.walked),
+    .granted   (u_write.op.ptrs),
+    .row       (u_write.row),
+    .walk_count(u_write.walk.count),
+    .walk_node (u_write.walk.node),
+    .walk_data (u_write.walk.data),
+    .row_out   (u_write.row_out),
+    .row_write (u_write.row_write),
+    .node_write(u_write.node_write),
+    .node_index(u_write.node_index),
+    .node_data (u_write.node_data),
+    .ptr_write (u_write.ptr_write),
+    .ptr_data  (u_write.ptr_data),
+    .ptr_size  (u_write.op.kind == OPK_COMMIT ? u_write.op.size : SIZE_RAW),
+    .free_valid(u_write.free_valid),
+    .free_data (u_write.free_data)
+);
