@@ -269,13 +269,12 @@ except the last five, and ``make <target>`` runs one.
      - all three passed on an earlier run; see Formal properties
    * - ``formal-slice``
      - Ownership of segments and link nodes in the allocator, and the chain,
-       one-tag and node rules of the tag write stage, at 8 sets (see Slice
-       invariant proofs)
+       one-tag, node, miss and segment rules of the tag write stage, at the
+       proof size (see Slice invariant proofs)
      - ownership of free stacks and link nodes proved by induction,
-       allocator bounded at depth 7, chain, node moves and miss rule of the
-       write stage proved for one step, covers reached; the two one-tag
-       tasks undecided. ``make ci`` runs the proofs that end within minutes
-       (see Slice invariant proofs)
+       allocator bounded at depth 7, every write-stage rule proved for
+       every pass, covers reached. ``make ci`` runs every proof but
+       ``alloc_own`` (see Slice invariant proofs)
    * - ``model``
      - The seven runs of the Ordering models
      - no error found in any run
@@ -1264,8 +1263,9 @@ Formal properties
 Proofs run in SymbiYosys on small builds. A bounded proof states its depth.
 The allocator's ownership rules also run in every simulation as concurrent
 SVA in its bound checker (segments conserved, a pick only from the list, a
-grant only of staged and unheld segments, a release only of held ones). The
-tag write-stage properties are not yet written as SVA.
+grant only of staged and unheld segments, a release only of held ones), and
+the tag write-stage rules as concurrent SVA in the write-stage checker (see
+Slice invariant proofs).
 
 .. list-table::
    :header-rows: 1
@@ -1285,19 +1285,23 @@ tag write-stage properties are not yet written as SVA.
        formal-codec`` runs all three
    * - Every segment belongs to exactly one tag, reservation, fence entry or
        free list
-     - allocator and its free stacks at 8 sets (see Slice invariant proofs)
-     - bounded proof passes (depth 7, allocator with a cut fence and
-       staging ring), free stacks proved by induction
+     - allocator at the proof size, and the tag write stage at the proof
+       size (see Slice invariant proofs)
+     - bounded proof (depth 7, allocator with a cut fence and staging
+       ring), free stacks and link nodes proved by induction, the write stage's half
+       (a written pointer comes from a grant, a released segment is held by
+       no tag) proved for every pass
    * - Every link node is on exactly one free list or held by one set
-     - link-node lists at 8 sets, and the tag write stage
+     - link-node lists and the tag write stage at the proof size
      - proved by induction (lists), node moves of the write stage proved
-       for one step
+       for every pass
    * - Every chain is acyclic and at most its bound long
-     - tag write stage at 8 sets, one step
-     - proved for every pass of the write stage, one step
+     - tag write stage at the proof size, one step
+     - proved for every pass of the write stage
    * - A block address resides in at most one tag
-     - tag write stage at 8 sets, one step
-     - written for the write stage, undecided (see Slice invariant proofs)
+     - tag write stage at the proof size, one step
+     - proved for every pass of the write stage, installs and other passes
+       as two tasks
    * - Every valid tag is in exactly one pool or the pending table
      - small build
      - not yet written
@@ -1323,71 +1327,173 @@ naming how it ended, and the line ``formal-slice: N passed, M failed``. A
 proof named in ``dv/known_failures.txt`` is then counted as a known failure,
 as a test case is. Started by hand, ``SLICE_PROOF_JOBS`` proofs run at once
 (2 by default). In ``make ci`` the proofs take their slots from the run's
-job slots. Every proof is built with
-``ZF_NUM_SETS`` = 8, the smallest size the shared package elaborates at,
-because the set-row index of the tag banks is empty at 4 sets.
+job slots.
+
+Proof size
+^^^^^^^^^^
+
+The proofs are built at ``ZF_NUM_SETS`` = 8, the smallest size the shared
+package elaborates at (the set-row index of the tag banks is empty at 4
+sets), and with ``ZF_PROOF_SIZE`` defined. The define shrinks the tag store,
+the segment heap and the miss tables. Every other size of the package stays
+as in the slice, and without the define every parameter of the package has
+the value it had before the define was added (compared at 8, 128 and 1,024
+sets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Size
+     - Slice
+     - Proof size
+   * - Primary ways per set
+     - 16
+     - 4
+   * - Link nodes per chain, slots per node
+     - 8, 2
+     - 2, 2
+   * - Tag, partial tag (bits, at 8 sets)
+     - 38, 8
+     - 6, 3
+   * - Address (bits, at 8 sets)
+     - 48
+     - 16
+   * - Segments per set, rows per data bank (at 8 sets)
+     - 64, 32
+     - 16, 8
+   * - MSHRs, write-back entries, write-back data slots
+     - 32, 32, 8
+     - 4, 4, 2
+
+The primary ways and the chain slots keep equal counts, because a primary
+and a chained tag ID share one width. The partial tag is half the tag and is
+folded from it as in the slice, so two different tags can still share a
+partial tag and a walk can still stop at a false match. The proof size
+leaves out the following:
+
+* Chains of three or more nodes. The walk-on step, the victim pointer and
+  the chain rules are the same code for every length, but only lengths 0 to
+  2 are proved.
+* Tags wider than 6 bits and partial tags folded from more than two pieces.
+* The control unit. Its address registers take an address wider than 32
+  bits, so it does not elaborate at the proof size. No proof reads it.
+* Free stacks of more than 8 rows in the allocator proof. The stack proofs
+  run at 16 and 32 rows on their own, which covers the spill to the stack
+  RAM and the read-back.
+
+Unit tests at the proof size
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The Verilator unit testbenches were run once at the proof size (with 128
+sets) by setting ``VERILATOR="verilator +define+ZF_PROOF_SIZE"`` and a build
+folder of their own. The results are in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Result
+     - Reason
+   * - Recompression controller
+     - 37 passed, 0 failed
+     - every case passed
+   * - Data array
+     - 15 passed, 0 failed
+     - every case passed
+   * - Miss engine, C and U
+     - 160 passed, 29 failed
+     - No assertion fired. The failed cases keep more than four MSHRs or
+       write-back entries busy at once (overlap, hold, read turn, commands)
+       or measure fill and write-back rates against the slice's tables.
+   * - Upstream port, C and U
+     - 68 passed, 6 failed
+     - ``smt_size_range`` uses addresses above the 20-bit address of the
+       proof size at 128 sets. ``hit_data_error_beat`` and ``hit_damage_reports`` draw a
+       13-bit segment pointer for a damaged beat, which spills into the
+       beat's flags at the 11-bit pointer of the proof size, and the bound
+       checker then stops on a damaged beat without an error.
+   * - Tag pipeline
+     - stopped at the first case that fills a set
+     - The testbench makes tags as multiples of 256, which a 6-bit tag cuts
+       to one value, so it installs one block several times and the bound
+       checker's one-tag assertion stops the run.
+   * - Allocator
+     - not built
+     - The testbench reads the stack RAM through the macro tiles, which the
+       proof size holds in flops.
+   * - Replacement engine
+     - not built
+     - The C++ testbench reads the tag-ID ports as arrays of 32-bit words,
+       and at the proof size they fit in one word.
+
+The control unit does not elaborate at the proof size (see above), and the
+codec, memory-side store, primitives and interface testbenches were not run
+at it. No failure at the proof size points at the design itself.
+
+How the proofs work
+^^^^^^^^^^^^^^^^^^^
 
 The ownership proofs watch one segment or node, chosen freely by the solver
 and then held for the whole trace, and require that it sits in exactly one
 place at every cycle. Because the watched one is free, the proof covers every
-segment or node. The write-stage proof is a step proof: the stage is
+segment or node. The write-stage proofs are step proofs: the stage is
 combinational, so one step with every input free covers every pass, with the
 invariants of the set assumed before the pass and asserted after it.
 
 The free stacks and the node lists close by induction with a few facts of
 their own (bounds, the free count, the read-back register and clean code
-words in the stack RAM). The whole allocator did not: induction at depths 2
-and 3 ran for over 30 minutes without an answer, so its proof is bounded, on
-a build with the fence and staging ring cut to four entries. Depth 7 holds
-the reset and one full round trip of a segment, which its cover task
-reaches.
+words in the stack RAM). The whole allocator did not, at the full tag store
+or at the proof size. At the proof size the step of a 3-deep induction was
+still undecided after 12 minutes, and ABC's PDR had proved 14 of its 85
+properties after 29 minutes. Its proof therefore stays bounded, on a build
+with the fence and staging ring cut to four entries. Depth 7 holds the reset
+and one full round trip of a segment, which its cover task reaches at step
+6. The proof size did not shorten the bounded run much, because the time goes
+into the fence, the staging ring and the reservations rather than into the
+free stacks.
 
-The one-tag and miss properties over all passes at once ran for 50 and 45
-minutes without an answer, so each runs as two tasks that split the passes
-between them, and the split tasks did not decide within 44 to 50 minutes
-either. In a trial with the SAT solver of Yosys and the tags of the miss
-tasks held to 8 bits, where the partial tag is the tag itself, both decided
-in seconds, and with 16 bits one did not decide within two minutes. The
-solver's time went into finding through the folding XORs that equal tags
-have equal partial tags. The harness now gives
-the solver such facts as assumptions. Each of them holds for every value or
-follows from the other assumptions, so none removes a behaviour:
-
-* Equal tags have equal partial tags, for the lookup's tag against every
-  chained entry of the set and every walked entry.
-* A walked entry holds the lookup's tag exactly when the chain's own copy of
-  that entry does, because the walker hands over the chain as it is.
-* For the one-tag tasks, an entry and the lookup's tag that both equal the
-  watched tag are equal, and a walked entry holds the watched tag exactly
-  when the chain's copy does.
-
-The miss tasks also assume only the header mirror of the set invariants
-(length bound, chain valid bits and partial tags), which is weaker than the
-whole set of invariants and so leaves the proof valid for every set that
-keeps them. Both miss tasks now pass in under two minutes.
-
-The one-tag tasks watch one tag, chosen freely by the solver, and assert that
-at most one valid entry of the set holds it after the pass. Because the
-watched tag is free, this covers every tag, and it needs 32 comparisons
-instead of one for every pair of entries. Before the pass only the watched
+At the full tag store the one-tag tasks did not decide within 50 minutes,
+and the chain task needed 35 minutes or more. At the proof size every
+write-stage task decides within a minute, so the facts that were given to
+the solver earlier as assumptions (equal tags have equal partial tags, and
+the walked copies of the chain hold the same tags) are no longer used. The
+one-tag tasks watch one tag, chosen freely, and assert that at most one valid
+entry of the set holds it after the pass. Before the pass only the watched
 tag is assumed to be held once, which is weaker than the rule for every tag.
-The install task holds the operation kind at install, so that synthesis
-drops the logic of the other kinds before the solver starts (in a trial
-with another form of the rule this halved the solver's variables). Both
-one-tag tasks were still undecided at their limit:
-``tag_write_one_tag_install`` at the 3,000 s limit of its file with the
-machine at a load average of about 25, and ``tag_write_one_tag_other`` at
-a limit of 2,400 s set for that run. ``make formal-slice`` therefore fails on them, and they
-are listed in ``dv/known_failures.txt``, which counts them as known failures.
+The install task holds the operation kind at install, and the other task
+takes every other kind. The miss tasks assume only the header mirror of the
+set invariants (length bound, chain valid bits and partial tags), which
+leaves them valid for every set that keeps it.
+
+``tag_write_segments`` is the half of segment ownership that crosses units.
+It watches one segment, chosen freely, and models the pointer RAM of the set
+as free pointers for every position. Before the pass at most one valid entry
+of the set holds the watched segment. After the pass the task asserts that:
+
+* at most one valid entry holds it,
+* a segment the pass releases is held by no entry,
+* an entry that now holds a segment no entry held before got it from the
+  install's or commit's granted pointers,
+* a segment held before the pass is still held, released, or left to the
+  write-back of a dirty entry (unless a pointer read was uncorrectable or the
+  pass met an uncorrectable error), and
+* every valid entry has pointers the pass knows.
+
+The allocator half is ``alloc_own``, with the clients' release rules as its
+assumptions. No proof runs the two units together. The write-stage half
+takes from the allocator that a granted segment is held by no tag, which is
+what ``alloc_own`` proves for a segment in a grant register.
 
 In ``make ci`` the target runs with ``SLICE_PROOF_SET=ci``, which leaves out
-the four proofs that take 35 minutes or more or do not decide:
-``alloc_own``, ``tag_write_chain`` and the two one-tag tasks. They run in
-``make formal-slice`` only. ``alloc_own`` passed in 26 and 42 minutes in two
-runs and timed out at 50 minutes on a machine at a load average of about 25,
-and ``tag_write_chain``, which passed in 35 minutes before, was undecided
-after 50 minutes on the same loaded machine. The proofs that CI runs took
-between 2 s and 9 minutes each on that machine.
+the proofs listed in ``SLICE_PROOF_LONG`` of ``mk/formal.mk``. Only
+``alloc_own`` is left out, for the time of its bounded run, and it runs in
+``make formal-slice`` only. In one run of the CI set (``make formal-slice
+SLICE_PROOF_SET=ci SLICE_PROOF_JOBS=1``) on the shared machine at a load
+average of about 30, all 14 proofs passed, each within 4 s to 161 s except
+``alloc_stack32``, whose induction took 1,007 s there (57 s on a quieter
+machine before).
 
 .. list-table::
    :header-rows: 1
@@ -1399,66 +1505,69 @@ between 2 s and 9 minutes each on that machine.
      - Property
      - Last run
    * - ``alloc_stack32``, ``alloc_stack16``
-     - ``zf_alloc_stack`` with 32 rows (a data bank) and 16 rows (a link
-       bank)
+     - ``zf_alloc_stack`` with 32 rows and 16 rows (a data and a link bank
+       of the slice at 8 sets)
      - induction, depth 4
      - The watched row is in the flop cache below its count, in the stack
        RAM below its depth, in the read-back register, among the rows not
        handed out yet, or held outside, exactly once. The free count equals
        the rows in the stack, and no error flag rises.
-     - pass, 57 s and 9 s
+     - pass, 1,007 s and 10 s
    * - ``alloc_nodes``
-     - ``zf_alloc_nodes``, 4 banks of 16 nodes
+     - ``zf_alloc_nodes`` at the proof size, 4 banks of 4 nodes
      - induction, depth 4
      - The watched node is in its bank's stack, the grant register or held
        outside, exactly once. Every bank's nodes add up, and a grant comes
        from the bank asked for.
-     - pass, 42 s
+     - pass, 4 s (98 s in a run at a higher load)
    * - ``alloc_own``
-     - ``zf_alloc`` with 3 clients, a 4-entry fence and a 4-entry staging
-       ring (16 and 8 in the slice)
+     - ``zf_alloc`` at the proof size with 3 clients, a 4-entry fence and a
+       4-entry staging ring (16 and 8 in the slice)
      - bounded, depth 7
      - The watched segment is in its bank's stack, the staging ring, a grant
        register, the release fence or held outside, exactly once. Every
        bank's segments add up.
-     - pass, 20 min
+     - pass at depth 7: steps 0 to 6 checked in 21 min within a run set
+       to depth 12, which was stopped in step 7 after 37 min
    * - ``tag_write_chain``
-     - ``zf_tag_pipe_write``
+     - ``zf_tag_pipe_write`` at the proof size
      - one step
      - The chain after the pass runs from the row's head through nodes of
        the set's own link bank, each holding the set, no node twice, at most
-       eight. The row's valid bits and partial tags mirror the node entries
+       two. The row's valid bits and partial tags mirror the node entries
        and are clear behind the chain.
-     - pass, 35 min; undecided at the 3,000 s limit of its file in a rerun
-       after the harness changes above, which leave its assumptions and
-       assertion as they were, with the machine at a load average of about
-       30
+     - pass, 9 s
    * - ``tag_write_one_tag_install``, ``tag_write_one_tag_other``
-     - ``zf_tag_pipe_write``
+     - ``zf_tag_pipe_write`` at the proof size
      - one step, installs and all other passes apart, one watched tag
      - No two valid entries of the set, primary or chained, hold the same
        tag.
-     - undecided, 3,000 s and 2,400 s in the watched form (50 minutes
-       each in the earlier form)
+     - pass, 12 s and 15 s
    * - ``tag_write_node_moves``
-     - ``zf_tag_pipe_write``
+     - ``zf_tag_pipe_write`` at the proof size
      - one step
      - A node write goes to a node of the chain or to the spare the pass
        takes, a freed node was on the chain and has left it, and a taken
        spare is linked into the chain.
-     - pass, 41 s
+     - pass, 7 s
    * - ``tag_write_nodes_kept``
-     - ``zf_tag_pipe_write``
+     - ``zf_tag_pipe_write`` at the proof size
      - one step
      - Without an uncorrectable error, every node of the old chain is on the
        new chain or freed by the pass.
-     - pass, 59 s
+     - pass, 8 s
    * - ``tag_write_miss_walked``, ``tag_write_miss_not_walked``
-     - ``zf_tag_pipe_write``
+     - ``zf_tag_pipe_write`` at the proof size
      - one step, walked lookups and the others apart
      - A lookup that opens a miss names a block that is in no entry of the
        set.
-     - pass, 82 s and 90 s
+     - pass, 4 s and 4 s
+   * - ``tag_write_segments``
+     - ``zf_tag_pipe_write`` at the proof size, one watched segment
+     - one step
+     - The five rules above: one holder, a released segment unheld, a new
+       holder only from a grant, nothing lost, no unknown pointers.
+     - pass, 161 s (360 s at a load average of about 30)
    * - ``alloc_stack_covers``, ``alloc_own_covers``, ``tag_write_covers``
      - as above
      - cover, depths 30, 7 and 1
@@ -1467,7 +1576,9 @@ between 2 s and 9 minutes each on that machine.
        a grant, a release and the fence, and the write stage adds a head
        node, unlinks a node, installs into a chained slot, replaces a
        chained victim and misses over a full chain.
-     - all reached, the round trip at step 6
+     - all reached, in 4 s, 37 s and 8 s, the round trip at step 6
+
+The run times above are from that run, on the shared 8-core machine.
 
 The allocator proofs leave the clients free within the interface rules: a
 valid request and its payload are held until ready, a reservation asks for at
@@ -1481,14 +1592,15 @@ never-used nodes again, so that it was handed out twice. The node lists now
 take no request while the reinitialization is requested and drop a grant
 made before it, and the proof runs without any assumption on that cycle.
 
-The write-stage proof takes as given what the rest of the tag pipeline and
-the miss engine guarantee:
+The write-stage proofs take as given what the rest of the tag pipeline, the
+allocator, the recompression controller and the miss engine guarantee:
 
 * The walker hands over the nodes it read, from the head in chain order, and
-  no more than the chain holds.
+  no more than the chain holds. Only lookups and fills stop before the chain
+  end, and a damaged link cuts every walk.
 * A second pass carries the row and walk of its first pass, because the bank
   stays busy while the operation is parked, so a chained victim lies among
-  the walked nodes.
+  the walked nodes and the entry the first pass picked is still valid.
 * The spare node comes from the set's own link bank and is on no chain.
 * A lookup with a partial tag match anywhere in the chain is walked.
 * A fill installs a block that is in no entry of the set, because the miss
@@ -1496,6 +1608,13 @@ the miss engine guarantee:
 * A store-back or growth install names a block that, if it is in the set,
   sits at the install's tag ID with the pointers its MSHR recorded, because
   the block stays busy while the MSHR holds it.
+* For the segment task: pointers read at issue, read ahead for a victim or
+  read at the first pass are the ones the pointer RAM holds for that tag ID,
+  except where the read flags them uncorrectable. A granted segment is held
+  by no entry. A commit that is neither cancelled nor aborted names the
+  pointers its start read, because every change to the tag aborts the job.
+  An entry that is off the chain holds segments that no entry of the set
+  holds.
 
 Uncorrectable errors are flagged freely, and the decoded row and nodes are
 taken to satisfy the invariants. ``tag_write_nodes_kept`` is asserted only
@@ -1504,17 +1623,41 @@ the nodes behind it, as the specification states.
 
 Planted faults, each in a copy of the tree, show that the proofs can fail. A
 stack that spills to the wrong RAM row fails the stack proof (a
-counterexample at step 7 of a bounded run, and an undecided induction), and
-a write stage that frees the head node when it unlinks a later one fails
-``tag_write_node_moves``. A write stage that looks for partial matches
-behind the walked nodes with ``!=`` in place of ``==`` fails
-``tag_write_miss_walked`` with a counterexample, which shows that the facts
-given to the miss proofs leave them able to fail.
+counterexample at step 7 of a bounded run, and an undecided induction). At
+the proof size, a write stage that frees the head node when it unlinks a
+later one fails ``tag_write_node_moves``, and a write stage that looks for
+partial matches behind the walked nodes with ``!=`` in place of ``==`` fails
+``tag_write_miss_walked``. With the fill rule taken out of the assumptions,
+``tag_write_one_tag_install`` finds a fill that installs a block the set
+already holds, and with the grant rule taken out ``tag_write_segments`` finds
+a released segment that a granted install holds. The first segment runs
+found two gaps of the harness rather than of the design (an eviction that
+was taken to have stopped its walk early, and a second pass whose picked
+entry had gone), which the walker and second-pass rules above close.
 
 The proofs do not cover the walker and issue stage themselves, the ordering
 of set RAM reads and writes across the pipeline stages (checked in
-simulation by the tag pipeline's bound checker), the pointer RAM and the
-segments the tag pipeline releases, or the replacement pools.
+simulation by the tag pipeline's bound checker), the pointer RAM, or the
+replacement pools.
+
+The write-stage rules also run in every simulation as concurrent SVA in the
+write-stage checker bound into the tag pipeline: after every pass the chain
+known to the pass is within its bound, has no node twice, keeps its nodes in
+the set's own bank and holding the set, and its header mirrors its nodes and
+is clear behind it. No two valid entries among the ways and the known
+chained slots hold one tag, the pointers written into a tag are the
+operation's granted ones, and no segment the pass releases is written into a
+tag in the same pass, among the pointers of the written entry's size. The
+simulation sees only the nodes a pass walked, so a pass that did not walk is
+checked on its primary ways and header alone. With the checker bound, the
+tag pipeline testbench passed 165 of 165 cases at 128 sets, and the variant
+C top-level cases passed 59 of 62 in one process on their registered seeds,
+the three failed ones being the listed bandwidth cases
+(``c_writeback_bandwidth``, ``c_chained_miss_bandwidth``,
+``c_tick_backlog``) with no assertion fired. A first form of the pointer rule
+compared all four pointers of a commit and fired in four of the first 25
+cases, because a compressed image leaves the grant's pointers past its size
+undefined, so the rule now compares only the used ones.
 
 The allocator and codec proofs read a model of the clock gate that passes the
 clock through, because the proofs take each clock edge as one step and cannot
