@@ -1450,9 +1450,8 @@ still undecided after 12 minutes, and ABC's PDR had proved 14 of its 85
 properties after 29 minutes. Its proof therefore stays bounded, on a build
 with the fence and staging ring cut to four entries. Depth 7 holds the reset
 and one full round trip of a segment, which its cover task reaches at step
-6. The proof size did not shorten the bounded run much, because the time goes
-into the fence, the staging ring and the reservations rather than into the
-free stacks.
+6. The proof size did not shorten the bounded run much (21 minutes against
+20 to 42 minutes at the full tag store).
 
 At the full tag store the one-tag tasks did not decide within 50 minutes,
 and the chain task needed 35 minutes or more. At the proof size every
