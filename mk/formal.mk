@@ -19,8 +19,8 @@ SLICE_PROOF_LIST := \
   tag_write_segments:tag_pipe/write_step:segments \
   tag_write_covers:tag_pipe/write_step:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
-# Proofs that take 35 minutes or more, or do not decide. make formal-slice
-# runs them, and CI leaves them out for its time (SLICE_PROOF_SET=ci).
+# Proofs that take 20 minutes or more. make formal-slice runs them, and CI
+# leaves them out for its time (SLICE_PROOF_SET=ci).
 SLICE_PROOF_LONG := alloc_own
 ifeq ($(SLICE_PROOF_SET),ci)
 SLICE_PROOF_NAMES := $(filter-out $(SLICE_PROOF_LONG),$(SLICE_PROOF_NAMES))
