@@ -1653,7 +1653,9 @@ tag pipeline testbench passed 165 of 165 cases at 128 sets, and the variant
 C top-level cases passed 59 of 62 in one process on their registered seeds,
 the three failed ones being the listed bandwidth cases
 (``c_writeback_bandwidth``, ``c_chained_miss_bandwidth``,
-``c_tick_backlog``) with no assertion fired. A first form of the pointer rule
+``c_tick_backlog``) with no assertion fired. Of the variant U cases, the
+first 28 were run the same way: 27 passed and the listed ``u_dram_traffic``
+failed on its traffic ratio, with no assertion fired. A first form of the pointer rule
 compared all four pointers of a commit and fired in four of the first 25
 cases, because a compressed image leaves the grant's pointers past its size
 undefined, so the rule now compares only the used ones.
