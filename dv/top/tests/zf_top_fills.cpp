@@ -1,6 +1,7 @@
 // Fill addresses against the transaction model
 
 #include <cstdio>
+#include <deque>
 #include <unordered_map>
 #include <vector>
 
@@ -143,9 +144,12 @@ void fills_against_model(TestContext& context) {
 }
 
 // The same requests with up to 64 in flight on random IDs, as the DRAM
-// traffic case issues them, against the model serving them one at a time.
-// The fills of the window are compared in total, together with the ticks
-// that the replacement engine accepts for the primary misses.
+// traffic case issues them. The master keeps its AR and AW queues apart, so
+// the slice takes writes up to a few thousand requests ahead of the reads
+// pushed before them. The model therefore serves the requests in the order of
+// their address handshakes, one at a time, and its fills in push order are
+// printed beside. The fills of the window are compared in total, together
+// with the ticks that the replacement engine accepts for the primary misses.
 void fills_in_flight(TestContext& context) {
   const uint64_t footprint = 8 * kArrayBytes;
   RigOptions options;
@@ -163,35 +167,67 @@ void fills_in_flight(TestContext& context) {
   config.comp_enable = false;
   config.store.covered_bytes = footprint;
   model::SliceModel model(config);
+  model::SliceModel push_model(config);
   uint64_t model_fills = 0;
+  uint64_t push_fills = 0;
   model.meter().observer = [&](const model::DramAccess& access) {
     if (!access.write && access.kind == model::DramKind::Data) ++model_fills;
   };
+  push_model.meter().observer = [&](const model::DramAccess& access) {
+    if (!access.write && access.kind == model::DramKind::Data) ++push_fills;
+  };
+
+  // Pushed requests wait per channel until the slice takes their address
+  std::deque<workload::Request> pushed_reads;
+  std::deque<workload::Request> pushed_writes;
+  std::vector<workload::Request> accepted;
+  uint64_t misplaced = 0;
+  const uint64_t block_mask = ~uint64_t(kBlockBytes - 1);
   Bench& bench = rig.bench();
   uint64_t design_fills = 0;
+  auto take = [&](std::deque<workload::Request>& queue, uint64_t addr) {
+    if (queue.empty() || ((queue.front().addr ^ addr) & kAddrMask & block_mask) != 0) {
+      ++misplaced;
+      return;
+    }
+    accepted.push_back(queue.front());
+    queue.pop_front();
+  };
   Watcher watcher([&] {
-    if (!bench.in_reset() && bench.pins.down.ar.fire()) ++design_fills;
+    if (bench.in_reset()) return;
+    const SlicePins& pins = bench.pins;
+    if (pins.down.ar.fire()) ++design_fills;
+    if (pins.up.ar.fire()) take(pushed_reads, pins.up.ar.addr);
+    if (pins.up.aw.fire()) take(pushed_writes, pins.up.aw.addr);
   });
   bench.attach(watcher);
   MissMonitor monitor(bench);
 
-  // Pushes requests in groups of 8,192 and steps the model through each
+  // Steps a model through one request
+  auto apply = [](model::SliceModel& target, const workload::Request& request) {
+    if (request.write)
+      target.write(request.addr, request.data, request.strobes);
+    else
+      target.read(request.addr);
+  };
+
+  // Pushes requests in groups of 8,192 and steps the models through each
   Random ids(context.seed);
   auto run = [&](auto next, uint64_t count, bool random_ids, const char* what) {
     for (uint64_t i = 0; i < count && !bench.stopped(); ++i) {
       const workload::Request request = next();
       rig.master().push(request_of(request, random_ids ? uint8_t(ids.below(kIdCount)) : 0));
-      if (request.write)
-        model.write(request.addr, request.data, request.strobes);
-      else
-        model.read(request.addr);
+      (request.write ? pushed_writes : pushed_reads).push_back(request);
+      apply(push_model, request);
       if ((i + 1) % 8192 == 0 || i + 1 == count) {
         if (!rig.drain(4000000)) return false;
-        std::printf("  %s: %llu of %llu requests; fills: design %llu, model %llu; ticks %llu for %llu "
-                    "primary misses\n",
+        for (const workload::Request& taken : accepted) apply(model, taken);
+        accepted.clear();
+        std::printf("  %s: %llu of %llu requests; fills: design %llu, model %llu (push order %llu); ticks "
+                    "%llu for %llu primary misses\n",
                     what, static_cast<unsigned long long>(i + 1), static_cast<unsigned long long>(count),
                     static_cast<unsigned long long>(design_fills), static_cast<unsigned long long>(model_fills),
-                    static_cast<unsigned long long>(monitor.ticks),
+                    static_cast<unsigned long long>(push_fills), static_cast<unsigned long long>(monitor.ticks),
                     static_cast<unsigned long long>(monitor.primary_misses()));
         std::fflush(stdout);
       }
@@ -201,16 +237,23 @@ void fills_in_flight(TestContext& context) {
   workload::WritePass pass(map);
   if (!run([&] { return pass.next(); }, pass.length(), false, "write pass")) return;
   workload::RequestStream stream(map, workload::kMixedStreamSeed, false);
-  design_fills = model_fills = 0;
+  design_fills = model_fills = push_fills = 0;
   monitor.clear();
   if (!run([&] { return stream.next(); }, kCompared, true, "requests")) return;
   rig.settle(400000);
   monitor.print("over the compared requests");
   const double ratio = model_fills ? double(design_fills) / double(model_fills) : 0.0;
-  std::printf("  design fills %llu, model fills %llu (ratio %.4f); ticks %llu for %llu primary misses\n",
+  const double push_ratio = push_fills ? double(design_fills) / double(push_fills) : 0.0;
+  std::printf("  design fills %llu, model fills in handshake order %llu (ratio %.4f), in push order %llu "
+              "(ratio %.4f); ticks %llu for %llu primary misses\n",
               static_cast<unsigned long long>(design_fills), static_cast<unsigned long long>(model_fills), ratio,
+              static_cast<unsigned long long>(push_fills), push_ratio,
               static_cast<unsigned long long>(monitor.ticks),
               static_cast<unsigned long long>(monitor.primary_misses()));
+  context.require(misplaced == 0 && pushed_reads.empty() && pushed_writes.empty(),
+                  strf("every address handshake takes the next pushed request of its channel (%llu do not, "
+                       "%zu reads and %zu writes left)",
+                       static_cast<unsigned long long>(misplaced), pushed_reads.size(), pushed_writes.size()));
   context.require(model_fills > 0 && design_fills > 0, "both sides fetched blocks");
   context.require(monitor.ticks == monitor.primary_misses(), "one tick per primary miss");
   context.require(design_fills == model_fills, "the design fetches as many blocks as the model");
