@@ -1158,10 +1158,10 @@ was opened again 5 to 8 cycles on average after it met its free condition,
 while most refused opens were refused with fewer than 32 MSHRs held by this
 reckoning.
 
-The DRAM traffic case of variant C makes about 8.5 % more fills than the
-transaction model. Two cases, run by name only, compare the fills of that
-workload (write pass and 16,384 requests of the stream, 128 sets,
-``COMP_ENABLE`` clear) with the model:
+The DRAM traffic case of variant C made about 8.5 % more fills than the
+transaction model fed in push order. Two cases, run by name only, compare the
+fills of that workload (write pass and 16,384 requests of the stream, 128
+sets, ``COMP_ENABLE`` clear) with the model:
 
 .. list-table::
    :header-rows: 1
@@ -1179,20 +1179,33 @@ workload (write pass and 16,384 requests of the stream, 128 sets,
        It took 2,100 s on the loaded machine
    * - ``c_fills_in_flight``
      - The same requests with up to 64 in flight on random IDs, as in
-       ``c_dram_traffic``: 11,696 fills against 10,764 over the stream
-       (1.087), the excess of the traffic case. The replacement engine took
-       21,081 ticks for the 11,696 primary misses, and 9,385 miss opens were
-       refused for want of an MSHR
+       ``c_dram_traffic``. The model serves them in the order of their
+       address handshakes at the slice. Over the stream the design made
+       11,695 fills against 11,749 in the model (0.9954), and against
+       10,764 when the model serves them in push order (1.0865). The
+       replacement engine took 11,695 ticks for the 11,695 primary misses. The case
+       fails on the remaining 54 fills. It took 65 s
 
-So the model agrees with the design for single-outstanding traffic and is
-not changed. Three differences of the design under load were tried in the
-model with ``traffic_estimate ticks``: 1.4 to 2.2 ticks per primary miss,
-a low watermark of 256 to 512 segments for the segments reserved by open
-MSHRs, and no reference from reads that would merge into an open MSHR.
-None of them moves the model's fills by more than 0.6 %, so none of them
-explains the 8.7 %. Where the design with requests in flight fetches blocks
-that the specification would keep was not found, and ``c_fills_in_flight``
-is the short case for it.
+The excess in push order comes from the order of the requests, not from the
+replacement. The upstream master keeps its AR and AW queues apart and sets no
+limit of its own on requests in flight, and in the logged run the slice
+accepted writes up to about 3,500 requests ahead of the reads pushed before
+them (sampled at every 500th request). Many blocks are reached by a pair of
+requests to their two sectors, often a read and a write. In push order the
+model serves the pair back to back, and the second request hits. In the
+design the two requests of such a pair can be accepted thousands of cycles
+apart, the block is evicted in between, and the later request fetches it
+again. Logged per block, every design fill followed a request to its block by
+at most 1,250 cycles, and the read and the write handshakes each took the
+requests in push order. Fed the same requests in handshake order, the model
+fetches as many blocks as the design within 0.5 %.
+
+Three other differences were tried in the model: 1.4 to 2.2 ticks per
+primary miss, a low watermark of 256 to 512 segments, and (in a scratch build
+of the model) no reference from up to three requests within 16 to 96
+requests of their block's miss, reads and writes alike. None of them moved
+its fills by more than 0.6 %. The design's evictions were not compared with
+the specification block by block, and the model is not changed.
 
 Runs on other seeds
 -------------------
