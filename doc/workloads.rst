@@ -809,7 +809,10 @@ and from ``traffic_estimate 128``.
   neither quick re-fetches nor a smaller cache account for them. With one
   request at a time the design and the model fetch the same blocks (see the
   test plan, Ticks, MSHR lifetimes and store answers), so the excess comes
-  from requests in flight together. Its cause there was not found.
+  from requests in flight together. On a shorter run of the same workload
+  the same section traces the excess to the order in which the slice
+  accepts reads and writes, which the model in push order does not follow.
+  This case itself was not run again with the model in handshake order.
 
 In one run of ``u_dram_traffic`` on the same tree (ratio 0.953) the read hit
 rate was 0.1806, and 18,311 reads (0.186) were accepted behind an unanswered
