@@ -112,7 +112,7 @@ bind zf_tag_pipe_fifo zf_tag_pipe_fifo_checker #(
 bind zf_tag_pipe zf_tag_pipe_write_checker u_write_checker (
     .clk       (clk),
     .rst_n     (rst_n),
-    .pass      (s3_valid_q),
+    .pass      (s4_valid_q),
     .set       (u_write.op.set),
     .walked    (u_write.op.walked),
     .granted   (u_write.op.ptrs),
