@@ -5,10 +5,12 @@ CI_DIR := $(BUILD)/ci
 # Wall-clock limits in seconds: the whole run, a step without a limit of its
 # own, and the longer steps. A suite build took 340 s on three slots and over
 # 1,500 s on a machine loaded four times over, so the builds have 2,400 s.
+# The full-size step builds both variants at 1,024 sets and then runs three
+# share cases of 10 to 20 minutes each, so it has an hour.
 CI_LIMIT ?= 4800
 CI_STEP_LIMIT ?= 900
 CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 top-tests-plain-c-bin:2400 \
-  top-tests-plain-u-bin:2400 test-top:3300 test-top-full:2400 \
+  top-tests-plain-u-bin:2400 test-top:3300 test-top-full:3600 \
   test-mutants:2400 test-top-sim:1500 lint-verilator:1200 formal-slice:3000 formal-codec:1800
 ci_limit = $(or $(patsubst $(1):%,%,$(filter $(1):%,$(CI_LIMITS))),$(CI_STEP_LIMIT))
 
