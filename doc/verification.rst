@@ -1073,7 +1073,8 @@ answer.
        ``u_metadata_line_error``. The next fill reads the line again, and
        ``METADATA_CACHE_MISSES`` counts that lookup as one miss with no hit
        counted
-   * - ``c_fills_against_model`` (run by name only)
+   * - ``c_fills_against_model`` (about 35 minutes, so ``test-top`` leaves
+       it out through ``TOP_TESTS_SKIP`` and it is run by name only)
      - The DRAM traffic workload at 128 sets in variant C with
        ``COMP_ENABLE`` clear, one request at a time, with the transaction
        model stepped behind every response. The block reads of each request
@@ -1191,8 +1192,8 @@ engine refuses opens while an MSHR is free, or it raises the wake-up before
 the MSHR can be opened again.
 
 The DRAM traffic case of variant C made about 8.5 % more fills than the
-transaction model fed in push order. Two cases, run by name only, compare the
-fills of that workload (write pass and 16,384 requests of the stream, 128
+transaction model fed in push order. Two cases compare the fills of that
+workload (write pass and 16,384 requests of the stream, 128
 sets, ``COMP_ENABLE`` clear) with the model:
 
 .. list-table::
@@ -1402,11 +1403,11 @@ sources annotated with their counts in ``annotated``, where ``%`` marks a
 line that was never reached and ``~`` a line with a branch that was never
 taken.
 
-The last run read the counts of a ``make test-top`` run of both variants at
-128 sets (88 of 96 cases passed, the eight failures all known): 91 count
-files from the 96 cases, none missing. 20 of the checkers' 22 cover points
-were hit. ``error_seen`` in the decompressor checker and ``fifo_full_seen``
-in the control checker were not.
+The last run read the counts of the ``make test-top`` run of a clean-clone
+``make ci`` of both variants at 128 sets (130 of 139 cases passed, the nine
+failures all known): 132 count files from the 139 cases, none missing, and
+98.7 % of lines and 97.8 % of branches of the design covered. All 24 of the
+checkers' cover points were hit.
 
 .. list-table:: Coverage of the top-level suite (``make coverage-report``)
    :header-rows: 1

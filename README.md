@@ -34,12 +34,13 @@ blocks to a memory-side store that keeps a sector mapping table in DRAM.
 
 Every unit is written, tested on its own, and runs at the top level
 `zf_slice` in both variants. Maintenance by address and for the whole slice,
-most error cases with planted single-bit and double-bit errors, per-ID
-ordering, the read-hit latencies and the idle-power target pass at the top
-level. Every datapath register group sits behind a clock gate. The slice
-still misses several rate targets, the DRAM traffic target of variant U and
-the clock, and a few error-log and counter cases fail; all of it is in the
-known-issues list.
+the error cases with planted single-bit and double-bit errors, the memory-side
+store's answers, per-ID ordering, one tick per primary miss, the read-hit
+latencies and the idle-power target pass at the top level. Every datapath
+register group sits behind a clock gate. The slice still misses several rate
+targets, the DRAM traffic target of variant U and the clock, and its layout
+and equivalence sign-off are not complete, so this is not a release; all of
+it is in the known-issues list.
 
 | Part | State |
 |---|---|
@@ -47,12 +48,14 @@ known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 122 of 131 top-level cases pass in `make ci` on a clean clone (59 of 62 in C, 63 of 69 in U) |
+| Top level `zf_slice`, variants C and U | 130 of 139 top-level cases pass in a clean-clone `make ci` (61 of 65 in C, 69 of 74 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
-| Full-size synthesis | both variants at the default limits; both miss 575 MHz |
-| Coverage | counted in the suite's own run in `make ci`: 98.6 % of lines and 97.5 % of branches of the RTL, against at least 90 % |
-| Slice invariant proofs | `make ci` runs the 10 that end within minutes, and all pass; `make formal-slice` adds four long ones, of which two are undecided |
+| Full-size synthesis | both variants at the default limits, with hold at the fast corner; both miss 575 MHz |
+| Layout at 128 sets (`make pnr`) | written; the whole slice is past the flow's size here, three units pass unit by unit (see the known-issues list) |
+| Equivalence and gate-level checks | written; no answer yet from the equivalence check of the netlist; the gate-level random case passed in both variants on the RTL before the last pipelining, and the netlist of variant C as it stands leaves reset with every control output known |
+| Coverage | counted in the suite's own run in `make ci`: 98.7 % of lines and 97.8 % of branches of the RTL, against at least 90 %, and all 24 cover points of the checkers hit |
+| Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 14 that end within minutes, and all pass, among them the one-tag-per-block proofs; `make formal-slice` adds the allocator's bounded ownership proof |
 
 Everything not built, failing or not met is in the known-issues list
 (`doc/known_issues.rst`).
@@ -70,28 +73,33 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Replacement engine, tick, insert and victim stream | 3.76 cycles per miss | one miss every 4 cycles | `make test-repl` (`stream_victims_rate`) |
 | Replacement engine, tick and set-local replacement per miss | 2.02 cycles, 3.58 with a reference | one miss every 4 cycles | `make test-repl` (`stream_replace_rate`, `stream_replace_refs_rate`) |
 | Recompression on a full queue of compressible blocks | 7.87 cycles per block | 8 | `make test-recomp` |
-| Memory-side store, metadata hits | 3.09 cycles per block | 4 | `make test-mem_store` (`metadata_hit_rate`) |
-| Memory-side store, about half the lookups missing | 7.04 cycles per block | reported only | `make test-mem_store` (`metadata_miss_rate`) |
+| Memory-side store, metadata hits | 2.75 cycles per block | 4 | `make test-mem_store` (`metadata_hit_rate`) |
+| Memory-side store, raw write-backs with metadata hits | 4.00 cycles per block | 4 | `make test-mem_store` (`metadata_write_rate`) |
+| Memory-side store, about half the lookups missing | 7.02 cycles per block | reported only | `make test-mem_store` (`metadata_miss_rate`) |
 | Miss engine, fill install rate | 32.00 bytes per cycle | 32 | `make test-miss` (variants C and U, raw and compressed fills) |
 | Miss engine, write-back rate | 32.00 bytes per cycle in both variants | 32 | `make test-miss` (`write_back_rate_32`, variants C and U) |
-| Tag pipeline, lookup to first port A command | 4 cycles, +1 per chain link (5 to 12 for 1 to 8 links) | | `make test-tag_pipe` |
-| Tag pipeline, fills into full chains | 2.20 cycles per fill | 4 | `make test-tag_pipe` (`full_chain_fill_rate`) |
-| Raw read hit, AR handshake to first R beat | 10 cycles without a chain, 11 to 18 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
-| Compressed read hit | 15 cycles | 18 (12 + 6) | `make test-top` (`c_read_hit_latency`, variant C) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 29.53 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
-| Miss bandwidth, as above, DRAM 200 cycles | 18.02 (C), 14.36 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
-| Miss bandwidth into sets with full chains | 30.85 (C), 20.29 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
-| Fill bandwidth with ticks queued | 31.74 (C), 28.68 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
-| Write-back bandwidth at the top level | 24.76 (C), 8.07 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
+| Tag pipeline, lookup to first port A command | 5 cycles, +1 per chain link (6 to 13 for 1 to 8 links) | | `make test-tag_pipe` |
+| Tag pipeline, fills into full chains | 2.41 cycles per fill | 4 | `make test-tag_pipe` (`full_chain_fill_rate`) |
+| Raw read hit, AR handshake to first R beat | 11 cycles without a chain, 12 to 19 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
+| Compressed read hit | 16 cycles | 18 (12 + 6) | `make test-top` (`c_read_hit_latency`, variant C) |
+| Ticks per primary miss, 1,024 misses into full chains on 64 IDs | 1 (C and U) | 1 | `make test-top` (`c_ticks_per_primary_miss`, `u_ticks_per_primary_miss`) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 29.98 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 14.32 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
+| Miss bandwidth into sets with full chains | 29.44 (C), 19.72 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
+| Fill bandwidth with ticks queued | 31.74 (C), 28.76 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Write-back bandwidth at the top level | 24.55 (C), 8.62 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
-| DRAM read bytes per upstream read | 121.0 (C without compression), 115.5 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
-| DRAM traffic of variant U over variant C without compression | 0.954 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
-| Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (windows an eighth of the stated length) |
-| Worst slack at 575 MHz, slow corner, layout estimate | -664 ps (C) on the design with clock gates, before the tag pipeline's issue stage was rebuilt; not run on the design as it stands | 0 | `make synth SYNTH_VARIANTS=c` (full size) |
+| DRAM read bytes per upstream read | 121.0 (C without compression), 115.9 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM traffic of variant U over variant C without compression | 0.958 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
+| Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
+| Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
+| Worst slack at 575 MHz, slow corner, layout estimate | -487 ps (C), -364 ps (U), full size | 0 | `make synth` |
+| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +2.785 ps (U) | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
-bandwidth, the DRAM traffic of variant U, and the clock.
+bandwidth, the DRAM traffic of variant U, the clock, and the layout of the
+128-set build.
 
 ## Use
 
@@ -114,15 +122,29 @@ top-level suite and the planted faults. Each step, case and fault runs under
 a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
-`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last three runs on a clean clone took 18 to 23 minutes on 8 cores (about 7,500 to 7,800 CPU seconds) against the aim of ten. Test cases
+`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. A clean-clone run
+takes about 45 minutes on 8 cores, most of it the full-size step, which
+builds both variants at 1,024 sets and runs the three decompression share
+cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
-`make synth` synthesizes and times both variants at full size, `make
-formal-codec` runs every SymbiYosys proof of the codec, `make formal-slice`
-every slice invariant proof, including the four that take 35 minutes or more,
-`make coverage` the top-level suite and its coverage report, and `make model`
-the Murphi ordering models. Synthesis, the long proofs and the ordering
-models are not part of CI. The commands of the team's synthesis, simulation, layout and
+`make synth` synthesizes and times both variants at full size (1,024 sets),
+with hold at the fast corner, `make formal-codec` runs every SymbiYosys proof
+of the codec, `make formal-slice` every slice invariant proof, including the
+allocator's bounded ownership proof of about 20 minutes, `make coverage` the
+top-level suite and its coverage report, and `make model` the Murphi ordering
+models.
+
+`make pnr` runs at 256 KiB with 128 sets, from the same configuration
+(`syn/pnr/config.mk`) and constraints (`syn/zf_slice.sdc`) as `make synth` at
+full size, through OpenROAD-flow-scripts on ASAP7 at the WC and BC corners.
+At 128 sets the slice is past 40,000 cells, so `make pnr-units-c` and `make
+pnr-units-u` lay it out unit by unit from that configuration and those
+constraints. `make equiv` checks the netlists against the RTL, and `make
+gate` runs the synthesized 128-set netlist from an unknown state through
+reset and one short random top-level case. Synthesis, layout, equivalence,
+the gate-level checks, the long proofs and the ordering models are not part
+of CI. The commands of the team's synthesis, simulation, layout and
 equivalence tools are kept in `tools/` (see its README).
 
 Requirements: Verilator 5, slang, Yosys with SymbiYosys, g++ with C++17, GNU
@@ -136,6 +158,6 @@ OpenROAD-flow-scripts for the ASAP7 libraries (`FLOW_HOME`).
 | `rtl/` | the RTL, one folder per unit, and the `.f` file lists |
 | `dv/` | testbenches, C++ codec and transaction model, formal jobs, Murphi models, planted faults, test cases |
 | `doc/` | specification, codec format, interface specification, workloads, test plan, design review, known issues |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, hold check and layout settings |
 | `sw/` | register header |
 | `tools/` | make include, synthesis scripts and notes for the team's EDA tools |
