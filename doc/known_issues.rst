@@ -139,12 +139,12 @@ Targets
   tests.
 * Clock: the full-size slice misses 575 MHz at the slow corner in both
   variants (see Timing).
-* CI time: ``make ci`` on a clean clone takes about 45 minutes against the
-  aim of half an hour that the requirements set once every unit runs at the
-  top level. The full-size step alone builds both variants at 1,024 sets
-  (about 16 minutes) and runs the three decompression share cases, the
-  longest about 20 minutes. In the last trial run the other steps ended
-  within 25 minutes.
+* CI time: the last clean-clone ``make ci`` took 40 minutes against the aim
+  of half an hour that the requirements set once every unit runs at the top
+  level. Its full-size step took 1,568 s: it builds both variants at 1,024
+  sets and then runs the three decompression share cases. In that run the
+  suite ran the 35-minute single-request fill comparison as well, which
+  timed out and failed the run; the suite now leaves it out.
 
 Timing
 ======

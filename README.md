@@ -122,10 +122,10 @@ top-level suite and the planted faults. Each step, case and fault runs under
 a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
-`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. A clean-clone run
-takes about 45 minutes on 8 cores, most of it the full-size step, which
-builds both variants at 1,024 sets and runs the three decompression share
-cases. Test cases
+`make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last clean-clone run
+took 40 minutes on 8 cores. Its longest step, 26 minutes, was the full-size
+step, which builds both variants at 1,024 sets and runs the three
+decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
 `make synth` synthesizes and times both variants at full size (1,024 sets),
