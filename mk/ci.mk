@@ -6,7 +6,8 @@ CI_DIR := $(BUILD)/ci
 # own, and the longer steps. A suite build took 340 s on three slots and over
 # 1,500 s on a machine loaded four times over, so the builds have 2,400 s.
 # The full-size step builds both variants at 1,024 sets and then runs three
-# share cases of 10 to 20 minutes each, so it has an hour.
+# share cases, the skewed ones 7 to 8 minutes on an unloaded machine and over
+# 20 on a loaded one; it took 1,568 s in a clean-clone run, so it has an hour.
 CI_LIMIT ?= 4800
 CI_STEP_LIMIT ?= 900
 CI_LIMITS := top-tests-c-bin:2400 top-tests-u-bin:2400 top-tests-plain-c-bin:2400 \
