@@ -127,7 +127,7 @@ bind zf_tag_pipe zf_tag_pipe_write_checker u_write_checker (
     .node_data (u_write.node_data),
     .ptr_write (u_write.ptr_write),
     .ptr_data  (u_write.ptr_data),
-    .ptr_size  (u_write.op.kind == OPK_COMMIT ? u_write.op.size : SIZE_RAW),
+    .ptr_size  (u_write.op.kind == zf_tag_pipe_pkg::OPK_COMMIT ? u_write.op.size : zf_pkg::SIZE_RAW),
     .free_valid(u_write.free_valid),
     .free_data (u_write.free_data)
 );
