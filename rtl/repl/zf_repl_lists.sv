@@ -187,6 +187,26 @@ module zf_repl_lists
     endcase
   endfunction
 
+  // Short copy of a pool's count, exact below its top value, which stands for
+  // any larger count. A pool loses at most two members in a cycle, so a short
+  // count held at the top never reaches the lookahead's size before the next
+  // cycle reloads it from the full count.
+  localparam int unsigned LOW_W = 3;
+  localparam int unsigned DELTA_W = 3;
+  localparam logic [LOW_W-1:0] LOW_TOP = '1;
+
+  function automatic logic [LOW_W-1:0] short_count(zf_repl_count_t count);
+    return count >= POOL_COUNT_W'(LOW_TOP) ? LOW_TOP : LOW_W'(count);
+  endfunction
+
+  function automatic logic [LOW_W-1:0] low_down(logic [LOW_W-1:0] low);
+    return low == LOW_TOP ? LOW_TOP : low - 1'b1;
+  endfunction
+
+  function automatic logic [LOW_W-1:0] low_up(logic [LOW_W-1:0] low);
+    return low == LOW_TOP ? LOW_TOP : low + 1'b1;
+  endfunction
+
   // Apply the read results of the lookahead
   always_comb begin
     a_list = list_q;
@@ -384,26 +404,22 @@ module zf_repl_lists
       end
     end
 
-    // Apply the slow operation or the changes in order
+    // Apply the slow operation or the changes in order. Every step names its
+    // pool by a constant and tests a short copy of the count, so the late
+    // change fields only steer selects and the full counts take one add.
     always_comb begin
-      logic hit;
-      logic hit_last;
-      zf_repl_ahead_t hit_position;
-      logic at_head;
-      logic at_tail;
-      zf_pool_t pool;
-      zf_pool_t dest;
-      zf_pool_t source;
-      zf_repl_ahead_t keep;
+      logic                                    hit;
+      logic                                    hit_last;
+      zf_repl_ahead_t                          hit_position;
+      zf_repl_ahead_t                          keep;
+      logic           [POOLS-1:0][  LOW_W-1:0] low;
+      logic           [POOLS-1:0][DELTA_W-1:0] delta;
+      zf_repl_count_t [POOLS-1:0]              base;
 
       hit = 1'b0;
-      keep = '0;
       hit_last = 1'b0;
       hit_position = '0;
-      at_head = 1'b0;
-      at_tail = 1'b0;
-      source = '0;
-      dest = '0;
+      keep = '0;
       list = b_list;
       next_valid = '0;
       next_id = '0;
@@ -415,69 +431,77 @@ module zf_repl_lists
       state_id = '0;
       state_data = '0;
       ref_write = 1'b0;
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        base[pool]  = b_list[pool].count;
+        low[pool]   = short_count(b_list[pool].count);
+        delta[pool] = '0;
+      end
 
       if (outcome == OUTCOME_SLOW) begin
         // Cut the pools before the slow operation's tag
-        for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
-          if (slow_cut[pool_index]) begin
-            keep = slow_found[pool_index] ? slow_position[pool_index] : list[pool_index].filled;
-            list[pool_index].count = POOL_COUNT_W'(keep);
-            list[pool_index].filled = keep;
-            list[pool_index].tail = keep != '0 ? last_known(list[pool_index].ahead, keep) : '0;
-            list[pool_index].generation = list[pool_index].generation + 1'b1;
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          if (slow_cut[pool]) begin
+            keep = slow_found[pool] ? slow_position[pool] : list[pool].filled;
+            base[pool] = POOL_COUNT_W'(keep);
+            low[pool] = LOW_W'(keep);
+            list[pool].filled = keep;
+            list[pool].tail = keep != '0 ? last_known(list[pool].ahead, keep) : '0;
+            list[pool].generation = list[pool].generation + 1'b1;
           end
         end
 
         // Remove the slow operation's tag. A tag in no pool, such as a victim
         // that the write stage dropped or a member lost behind a cut, keeps its
         // stale links, so they are never followed.
-        pool = link_pool;
-        if (slow_listed && slow_cut == '0) begin
-          at_head = slow_at_head;
-          at_tail = slow_at_tail;
-          hit = 1'b0;
-          for (int unsigned position = 0; position < AHEAD; position++) begin
-            if (!hit && AHEAD_W'(position) < list[pool].filled &&
-                list[pool].ahead[position] == slow_id) begin
-              hit = 1'b1;
-              hit_last = AHEAD_W'(position + 1) == list[pool].filled;
-              hit_position = AHEAD_W'(position);
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          if (slow_listed && slow_cut == '0 && link_pool == zf_pool_t'(pool)) begin
+            hit = 1'b0;
+            hit_last = 1'b0;
+            hit_position = '0;
+            for (int unsigned position = 0; position < AHEAD; position++) begin
+              if (!hit && AHEAD_W'(position) < list[pool].filled &&
+                  list[pool].ahead[position] == slow_id) begin
+                hit = 1'b1;
+                hit_last = AHEAD_W'(position + 1) == list[pool].filled;
+                hit_position = AHEAD_W'(position);
+              end
+              if (hit && position + 1 < AHEAD) begin
+                list[pool].ahead[position] = list[pool].ahead[position+1];
+                list[pool].referenced[position] = list[pool].referenced[position+1];
+                list[pool].known[position] = list[pool].known[position+1];
+              end
             end
-            if (hit && position + 1 < AHEAD) begin
-              list[pool].ahead[position] = list[pool].ahead[position+1];
-              list[pool].referenced[position] = list[pool].referenced[position+1];
-              list[pool].known[position] = list[pool].known[position+1];
+            if (hit) list[pool].filled = list[pool].filled - 1'b1;
+            // Move the state read in flight with its entry, and drop it when it
+            // is the removed entry's. A position of three is never filled.
+            if (hit && list[pool].state_busy) begin
+              if (hit_position == list[pool].state_pos) list[pool].state_pos = '1;
+              else if (hit_position < list[pool].state_pos)
+                list[pool].state_pos = list[pool].state_pos - 1'b1;
             end
-          end
-          if (hit) list[pool].filled = list[pool].filled - 1'b1;
-          // Move the state read in flight with its entry, and drop it when it
-          // is the removed entry's. A position of three is never filled.
-          if (hit && list[pool].state_busy) begin
-            if (hit_position == list[pool].state_pos) list[pool].state_pos = '1;
-            else if (hit_position < list[pool].state_pos)
-              list[pool].state_pos = list[pool].state_pos - 1'b1;
-          end
-          if (at_tail) list[pool].tail = link_prev.id;
-          // Relink the neighbours. A head's previous link and a tail's next
-          // link are never read, so they are left stale.
-          if (!at_head && !at_tail) begin
-            next_valid[0] = 1'b1;
-            next_id[0] = link_prev.id;
-            next_data[0] = link_next;
-            prev_valid[0] = 1'b1;
-            prev_id[0] = link_next;
-            prev_data[0].generation = list[pool].generation;
-            prev_data[0].id = link_prev.id;
-          end
-          list[pool].count = list[pool].count - 1'b1;
-          // Put the removed tag's successor behind the remaining lookahead,
-          // unless the refill in flight reads it. Refills read behind the last
-          // entry, so a pool whose only entry was removed could never refill.
-          if (hit_last && !at_tail && !list[pool].next_busy) begin
-            list[pool].ahead[list[pool].filled] = link_next;
-            list[pool].referenced[list[pool].filled] = 1'b0;
-            list[pool].known[list[pool].filled] = 1'b0;
-            list[pool].filled = list[pool].filled + 1'b1;
+            if (slow_at_tail) list[pool].tail = link_prev.id;
+            // Relink the neighbours. A head's previous link and a tail's next
+            // link are never read, so they are left stale.
+            if (!slow_at_head && !slow_at_tail) begin
+              next_valid[0] = 1'b1;
+              next_id[0] = link_prev.id;
+              next_data[0] = link_next;
+              prev_valid[0] = 1'b1;
+              prev_id[0] = link_next;
+              prev_data[0].generation = list[pool].generation;
+              prev_data[0].id = link_prev.id;
+            end
+            delta[pool] = delta[pool] - 1'b1;
+            low[pool]   = low_down(low[pool]);
+            // Put the removed tag's successor behind the remaining lookahead,
+            // unless the refill in flight reads it. Refills read behind the last
+            // entry, so a pool whose only entry was removed could never refill.
+            if (hit_last && !slow_at_tail && !list[pool].next_busy) begin
+              list[pool].ahead[list[pool].filled] = link_next;
+              list[pool].referenced[list[pool].filled] = 1'b0;
+              list[pool].known[list[pool].filled] = 1'b0;
+              list[pool].filled = list[pool].filled + 1'b1;
+            end
           end
         end
 
@@ -490,50 +514,55 @@ module zf_repl_lists
       end
 
       for (int unsigned slot = 0; slot < CHANGES; slot++) begin
-        source = edits[slot].source;
-        dest   = edits[slot].dest;
         // Unlink the head, which is known
-        if (edits[slot].valid && edits[slot].unlink) begin
-          for (int unsigned position = 0; position + 1 < AHEAD; position++) begin
-            list[source].ahead[position] = list[source].ahead[position+1];
-            list[source].referenced[position] = list[source].referenced[position+1];
-            list[source].known[position] = list[source].known[position+1];
-          end
-          list[source].filled = list[source].filled - 1'b1;
-          list[source].state_pos = list[source].state_pos - 1'b1;
-          list[source].count = list[source].count - 1'b1;
-          if (list[source].count == '0) list[source].tail = '0;
-          // Mark a picked victim as in no pool
-          if (!edits[slot].append) begin
-            state_valid[slot] = 1'b1;
-            state_id[slot] = edits[slot].tag_id;
-            state_data[slot] = '0;
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          if (edits[slot].valid && edits[slot].unlink && edits[slot].source == zf_pool_t'(pool)) begin
+            for (int unsigned position = 0; position + 1 < AHEAD; position++) begin
+              list[pool].ahead[position] = list[pool].ahead[position+1];
+              list[pool].referenced[position] = list[pool].referenced[position+1];
+              list[pool].known[position] = list[pool].known[position+1];
+            end
+            list[pool].filled = list[pool].filled - 1'b1;
+            list[pool].state_pos = list[pool].state_pos - 1'b1;
+            delta[pool] = delta[pool] - 1'b1;
+            low[pool] = low_down(low[pool]);
+            if (low[pool] == '0) list[pool].tail = '0;
           end
         end
-        // Append at the tail
-        if (edits[slot].valid && edits[slot].append) begin
-          if (list[dest].count != '0) begin
-            next_valid[slot] = 1'b1;
-            next_id[slot] = list[dest].tail;
-            next_data[slot] = edits[slot].tag_id;
-          end
-          // Write the previous link even into an empty pool, for its generation
-          prev_valid[slot] = 1'b1;
-          prev_id[slot] = edits[slot].tag_id;
-          prev_data[slot].generation = list[dest].generation;
-          prev_data[slot].id = list[dest].tail;
+
+        // Mark a picked victim as in no pool
+        if (edits[slot].valid && edits[slot].unlink && !edits[slot].append) begin
           state_valid[slot] = 1'b1;
           state_id[slot] = edits[slot].tag_id;
-          state_data[slot] = {1'b1, dest, edits[slot].referenced};
-          if (POOL_COUNT_W'(list[dest].filled) == list[dest].count &&
-              list[dest].count < POOL_COUNT_W'(AHEAD)) begin
-            list[dest].ahead[list[dest].filled] = edits[slot].tag_id;
-            list[dest].referenced[list[dest].filled] = edits[slot].referenced;
-            list[dest].known[list[dest].filled] = 1'b1;
-            list[dest].filled = list[dest].filled + 1'b1;
+          state_data[slot] = '0;
+        end
+
+        // Append at the tail
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          if (edits[slot].valid && edits[slot].append && edits[slot].dest == zf_pool_t'(pool)) begin
+            if (low[pool] != '0) begin
+              next_valid[slot] = 1'b1;
+              next_id[slot] = list[pool].tail;
+              next_data[slot] = edits[slot].tag_id;
+            end
+            // Write the previous link even into an empty pool, for its generation
+            prev_valid[slot] = 1'b1;
+            prev_id[slot] = edits[slot].tag_id;
+            prev_data[slot].generation = list[pool].generation;
+            prev_data[slot].id = list[pool].tail;
+            state_valid[slot] = 1'b1;
+            state_id[slot] = edits[slot].tag_id;
+            state_data[slot] = {1'b1, zf_pool_t'(pool), edits[slot].referenced};
+            if (LOW_W'(list[pool].filled) == low[pool] && low[pool] < LOW_W'(AHEAD)) begin
+              list[pool].ahead[list[pool].filled] = edits[slot].tag_id;
+              list[pool].referenced[list[pool].filled] = edits[slot].referenced;
+              list[pool].known[list[pool].filled] = 1'b1;
+              list[pool].filled = list[pool].filled + 1'b1;
+            end
+            list[pool].tail = edits[slot].tag_id;
+            delta[pool] = delta[pool] + 1'b1;
+            low[pool] = low_up(low[pool]);
           end
-          list[dest].tail  = edits[slot].tag_id;
-          list[dest].count = list[dest].count + 1'b1;
         end
       end
 
@@ -549,11 +578,15 @@ module zf_repl_lists
           state_valid[CHANGES-1] = 1'b1;
           state_id[CHANGES-1] = ref_apply_id;
           state_data[CHANGES-1] = {1'b1, ref_pool, 1'b1};
-          for (int unsigned position = 0; position < AHEAD; position++) begin
-            if (AHEAD_W'(position) < list[ref_pool].filled &&
-                list[ref_pool].ahead[position] == ref_apply_id) begin
-              list[ref_pool].referenced[position] = 1'b1;
-              list[ref_pool].known[position] = 1'b1;
+        end
+        for (int unsigned pool = 0; pool < POOLS; pool++) begin
+          if (ref_write && ref_pool == zf_pool_t'(pool)) begin
+            for (int unsigned position = 0; position < AHEAD; position++) begin
+              if (AHEAD_W'(position) < list[pool].filled &&
+                  list[pool].ahead[position] == ref_apply_id) begin
+                list[pool].referenced[position] = 1'b1;
+                list[pool].known[position] = 1'b1;
+              end
             end
           end
         end
@@ -561,15 +594,20 @@ module zf_repl_lists
         // Set the bit of a lookahead entry at once when its reference is
         // taken, so the operations behind the reference see it
         if (ref_valid) begin
-          for (int unsigned pool_index = 0; pool_index < POOLS; pool_index++) begin
+          for (int unsigned pool = 0; pool < POOLS; pool++) begin
             for (int unsigned position = 0; position < AHEAD; position++) begin
-              if (AHEAD_W'(position) < list[pool_index].filled &&
-                  list[pool_index].ahead[position] == ref_id) begin
-                list[pool_index].referenced[position] = 1'b1;
+              if (AHEAD_W'(position) < list[pool].filled &&
+                  list[pool].ahead[position] == ref_id) begin
+                list[pool].referenced[position] = 1'b1;
               end
             end
           end
         end
+      end
+
+      // Add each pool's net change to its count once
+      for (int unsigned pool = 0; pool < POOLS; pool++) begin
+        list[pool].count = base[pool] + {{(POOL_COUNT_W - DELTA_W) {delta[pool][DELTA_W-1]}}, delta[pool]};
       end
     end
   end
