@@ -26,6 +26,8 @@ module zf_repl_pending
 );
 
   logic       [PENDING_VICTIMS-1:0] valid_q;
+  logic       [PENDING_VICTIMS-1:0] valid_next;
+  logic                             space_q;
   logic       [PENDING_VICTIMS-1:0] match_q;
   logic       [PENDING_VICTIMS-1:0] match_next;
   zf_tag_id_t [PENDING_VICTIMS-1:0] id_q;
@@ -83,8 +85,9 @@ module zf_repl_pending
   always_ff @(posedge clk) begin
     match_q <= match_next;
   end
-  // Leave room for the pick whose tag bits are being read
-  assign space = free && HELD_W'(load_q) + held_count_q < HELD_W'(HELD);
+  // Leave room for the pick whose tag bits are being read. The room is judged
+  // on the next entries and registered, because it gates the victim search.
+  assign space = space_q;
   assign victim_fire = held_count_q != '0 && victim_ready;
 
   // Drop a victim not yet handed on whose entry is released, because an
@@ -108,17 +111,24 @@ module zf_repl_pending
     end
   end
 
+  always_comb begin
+    valid_next = valid_q;
+    if (release_hit) valid_next[hit_index] = 1'b0;
+    if (pick) valid_next[free_index] = 1'b1;
+  end
+
   // Enter the pick at once and hand it on once its tag bits are read
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_q <= '0;
       load_q <= 1'b0;
       held_count_q <= '0;
+      space_q <= 1'b1;
     end else begin
-      if (release_hit) valid_q[hit_index] <= 1'b0;
-      if (pick) valid_q[free_index] <= 1'b1;
+      valid_q <= valid_next;
       load_q <= pick;
       held_count_q <= held_next_count;
+      space_q <= valid_next != '1 && HELD_W'(pick) + held_next_count < HELD_W'(HELD);
     end
   end
 

@@ -44,6 +44,7 @@ module zf_repl_ram_group
   row_t       [TAG_BANKS-1:0][ DEPTH-1:0]             queue_row_q;
   logic       [TAG_BANKS-1:0][ DEPTH-1:0][DATA_W-1:0] queue_data_q;
   logic       [TAG_BANKS-1:0][FILL_W-1:0]             fill_q;
+  logic                                               space_q;
 
   // Bank ports
   logic       [TAG_BANKS-1:0]                         bank_en;
@@ -56,6 +57,7 @@ module zf_repl_ram_group
   logic       [TAG_BANKS-1:0]                         drain;
   logic                                               data_enable;
   logic                                               data_clk;
+  logic                                               stage_clk;
 
   logic       [    READS-1:0]                         rd_blocked;
   logic       [    READS-1:0]                         read_q;
@@ -106,6 +108,7 @@ module zf_repl_ram_group
     if (!rst_n || clear) begin
       stage_valid_q <= '0;
       fill_q <= '0;
+      space_q <= 1'b1;
     end else begin
       logic [TAG_BANKS-1:0][FILL_W-1:0] fill;
       stage_valid_q <= wr_valid;
@@ -118,12 +121,17 @@ module zf_repl_ram_group
           fill[stage_id_q[write][TAG_BANK_W-1:0]] = fill[stage_id_q[write][TAG_BANK_W-1:0]] + 1'b1;
         end
       end
-      fill_q <= fill;
+      fill_q  <= fill;
+      space_q <= 1'b1;
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        if (fill[bank] > FILL_W'(DEPTH - 2 * WRITES)) space_q <= 1'b0;
+      end
     end
   end
 
-  // Clock the stage and the queues only while the group has writes
-  assign data_enable = wr_valid != '0 || stage_valid_q != '0 || drain != '0;
+  // Clock the queues only while they take or drain writes. The stage has a
+  // gate of its own, so the late write requests reach only the stage.
+  assign data_enable = stage_valid_q != '0 || drain != '0;
 
   zf_clock_gate u_data_gate (
       .clk_i        (clk),
@@ -154,16 +162,28 @@ module zf_repl_ram_group
         fill[stage_id_q[write][TAG_BANK_W-1:0]] = fill[stage_id_q[write][TAG_BANK_W-1:0]] + 1'b1;
       end
     end
+  end
+
+  zf_clock_gate u_stage_gate (
+      .clk_i        (clk),
+      .enable_i     (wr_valid != '0),
+      .test_enable_i(1'b0),
+      .clk_o        (stage_clk)
+  );
+
+  always_ff @(posedge stage_clk) begin
     stage_id_q   <= wr_id;
     stage_data_q <= wr_data;
   end
 
-  // Leave room for the stage and one more cycle of writes
+  // Leave room for the stage and one more cycle of writes. The room is
+  // judged on the next fill and registered, because it gates every list
+  // change of the engine.
+  assign wr_space = space_q;
+
   always_comb begin
-    wr_space = 1'b1;
     wr_empty = stage_valid_q == '0;
     for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
-      if (fill_q[bank] > FILL_W'(DEPTH - 2 * WRITES)) wr_space = 1'b0;
       if (fill_q[bank] != '0) wr_empty = 1'b0;
     end
   end

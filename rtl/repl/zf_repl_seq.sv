@@ -106,6 +106,8 @@ module zf_repl_seq
   // Offer queue
   zf_repl_move_t [      OFFERS-1:0] offers_q;
   logic          [OFFER_FILL_W-1:0] offer_fill_q;
+  logic                             offer_room_q;
+  logic          [       CHANGES:0] offer_room;
   logic          [     CHANGES-1:0] offer_new;
   logic                             offer_clk;
 
@@ -137,7 +139,7 @@ module zf_repl_seq
   assign backlog_step = accept_tick && (ticks_waiting || tick_active_q);
 
   // Hold the changes while the offer queue cannot take a full cycle of them
-  assign run = enable && write_space && offer_fill_q <= OFFER_FILL_W'(OFFERS - CHANGES);
+  assign run = enable && write_space && offer_room_q;
 
   // Leave the last state write port to a reference that ends in this cycle
   assign slots = ref_applying ? CHANGES - 1 : CHANGES;
@@ -359,17 +361,35 @@ module zf_repl_seq
     end
   end
 
+  // Judge the next cycle's room for every number of new offers, so the late
+  // changes only pick one
+  always_comb begin
+    logic [OFFER_FILL_W-1:0] kept;
+    kept = offer_fill_q;
+    if (offer_pop[1]) kept = kept - OFFER_FILL_W'(2);
+    else if (offer_pop[0]) kept = kept - 1'b1;
+    for (int unsigned count = 0; count <= CHANGES; count++) begin
+      offer_room[count] = kept + OFFER_FILL_W'(count) <= OFFER_FILL_W'(OFFERS - CHANGES);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       offer_fill_q <= '0;
+      offer_room_q <= 1'b1;
     end else begin
-      logic [OFFER_FILL_W-1:0] fill;
-      fill = offer_fill_q;
+      logic        [OFFER_FILL_W-1:0] fill;
+      int unsigned                    count;
+      fill  = offer_fill_q;
+      count = 0;
       if (offer_pop[1]) fill = fill - OFFER_FILL_W'(2);
       else if (offer_pop[0]) fill = fill - 1'b1;
-      for (int unsigned slot = 0; slot < CHANGES; slot++)
-      fill = fill + OFFER_FILL_W'(offer_new[slot]);
+      for (int unsigned slot = 0; slot < CHANGES; slot++) begin
+        fill  = fill + OFFER_FILL_W'(offer_new[slot]);
+        count = count + 32'(offer_new[slot]);
+      end
       offer_fill_q <= fill;
+      offer_room_q <= offer_room[count];
     end
   end
 
