@@ -1504,8 +1504,11 @@ Background work.
      - a row is inserted or pushed or the cache is above its spill level, a
        pointer is picked, a group is accepted, or a node is taken
    * - Replacement engine
-     - Write stage and write queues of each link and state RAM group
-     - a write arrives, is staged or drains
+     - Write stage of each link and state RAM group
+     - a write arrives
+   * - Replacement engine
+     - Write queues of each link and state RAM group
+     - a write is staged or drains
    * - Replacement engine
      - Offer queues, pending-victim entries, fetched link and state words
        and the IDs of references in flight
