@@ -60,20 +60,28 @@ module zf_repl_ram_group
   logic                                               stage_clk;
 
   logic       [    READS-1:0]                         rd_blocked;
+  logic       [    READS-1:0]                         rd_asking;
+  logic       [TAG_BANKS-1:0][FILL_W-1:0]             staged_fill;
+  logic       [TAG_BANKS-1:0]                         space_kept;
+  logic       [TAG_BANKS-1:0]                         space_drained;
   logic       [    READS-1:0]                         read_q;
   bank_t      [    READS-1:0]                         read_bank_q;
   logic       [    READS-1:0][DATA_W-1:0]             decoded;
   logic       [    READS-1:0]                         single;
   logic       [    READS-1:0]                         double;
 
-  // Hold a read back while an older write to its word waits
+  // Hold a read back while an older write to its word waits. Every queued
+  // row is compared and the bank picks the results, because the read IDs
+  // come late from the lists.
   always_comb begin
     for (int unsigned port = 0; port < READS; port++) begin
       rd_blocked[port] = 1'b0;
-      for (int unsigned entry = 0; entry < DEPTH; entry++) begin
-        if (FILL_W'(entry) < fill_q[rd_id[port][TAG_BANK_W-1:0]] &&
-            queue_row_q[rd_id[port][TAG_BANK_W-1:0]][entry] == rd_id[port][TAG_ID_W-1:TAG_BANK_W]) begin
-          rd_blocked[port] = 1'b1;
+      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+        for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+          if (rd_id[port][TAG_BANK_W-1:0] == bank_t'(bank) && FILL_W'(entry) < fill_q[bank] &&
+              queue_row_q[bank][entry] == rd_id[port][TAG_ID_W-1:TAG_BANK_W]) begin
+            rd_blocked[port] = 1'b1;
+          end
         end
       end
       for (int unsigned write = 0; write < WRITES; write++) begin
@@ -82,17 +90,24 @@ module zf_repl_ram_group
     end
   end
 
-  // Grant one read per bank, else drain the oldest queued write
+  // Grant a read unless a lower port asks for its bank, and drain the oldest
+  // queued write of every bank that no port asks for
   always_comb begin
+    for (int unsigned port = 0; port < READS; port++) begin
+      rd_asking[port] = rd_valid[port] && !rd_blocked[port];
+    end
     bank_read = '0;
     bank_addr = '0;
     for (int unsigned port = 0; port < READS; port++) begin
-      rd_grant[port] = 1'b0;
-      if (rd_valid[port] && !rd_blocked[port] && !bank_read[rd_id[port][TAG_BANK_W-1:0]]) begin
-        rd_grant[port] = 1'b1;
-        bank_read[rd_id[port][TAG_BANK_W-1:0]] = 1'b1;
-        bank_addr[rd_id[port][TAG_BANK_W-1:0]] = rd_id[port][TAG_ID_W-1:TAG_BANK_W];
+      rd_grant[port] = rd_asking[port];
+      for (int unsigned lower = 0; lower < port; lower++) begin
+        if (rd_asking[lower] && rd_id[lower][TAG_BANK_W-1:0] == rd_id[port][TAG_BANK_W-1:0]) begin
+          rd_grant[port] = 1'b0;
+        end
       end
+      if (rd_asking[port]) bank_read[rd_id[port][TAG_BANK_W-1:0]] = 1'b1;
+      if (rd_grant[port])
+        bank_addr[rd_id[port][TAG_BANK_W-1:0]] = rd_id[port][TAG_ID_W-1:TAG_BANK_W];
     end
     for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
       drain[bank] = !bank_read[bank] && fill_q[bank] != '0;
@@ -103,6 +118,20 @@ module zf_repl_ram_group
     end
   end
 
+  // Count the staged writes of each bank ahead of the late drains
+  always_comb begin
+    for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
+      staged_fill[bank] = fill_q[bank];
+      for (int unsigned write = 0; write < WRITES; write++) begin
+        if (stage_valid_q[write] && stage_id_q[write][TAG_BANK_W-1:0] == bank_t'(bank)) begin
+          staged_fill[bank] = staged_fill[bank] + 1'b1;
+        end
+      end
+      space_kept[bank] = staged_fill[bank] <= FILL_W'(DEPTH - 2 * WRITES);
+      space_drained[bank] = staged_fill[bank] <= FILL_W'(DEPTH - 2 * WRITES + 1);
+    end
+  end
+
   // Count the queued writes
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -110,21 +139,11 @@ module zf_repl_ram_group
       fill_q <= '0;
       space_q <= 1'b1;
     end else begin
-      logic [TAG_BANKS-1:0][FILL_W-1:0] fill;
       stage_valid_q <= wr_valid;
-      fill = fill_q;
-      for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
-        if (drain[bank]) fill[bank] = fill[bank] - 1'b1;
-      end
-      for (int unsigned write = 0; write < WRITES; write++) begin
-        if (stage_valid_q[write]) begin
-          fill[stage_id_q[write][TAG_BANK_W-1:0]] = fill[stage_id_q[write][TAG_BANK_W-1:0]] + 1'b1;
-        end
-      end
-      fill_q  <= fill;
       space_q <= 1'b1;
       for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
-        if (fill[bank] > FILL_W'(DEPTH - 2 * WRITES)) space_q <= 1'b0;
+        fill_q[bank] <= staged_fill[bank] - FILL_W'(drain[bank]);
+        if (!(drain[bank] ? space_drained[bank] : space_kept[bank])) space_q <= 1'b0;
       end
     end
   end
