@@ -195,8 +195,8 @@ module zf_repl_lists
   localparam int unsigned DELTA_W = 3;
   localparam logic [LOW_W-1:0] LOW_TOP = '1;
 
-  function automatic logic [LOW_W-1:0] short_count(zf_repl_count_t count);
-    return count >= POOL_COUNT_W'(LOW_TOP) ? LOW_TOP : LOW_W'(count);
+  function automatic logic [LOW_W-1:0] short_count(zf_repl_count_t full);
+    return full >= POOL_COUNT_W'(LOW_TOP) ? LOW_TOP : LOW_W'(full);
   endfunction
 
   function automatic logic [LOW_W-1:0] low_down(logic [LOW_W-1:0] low);

@@ -44,7 +44,6 @@ module zf_repl_pending
   logic                         victim_fire;
   zf_pending_idx_t              hit_index;
   zf_pending_idx_t              free_index;
-  logic                         free;
   logic                         entry_clk;
   zf_victim_t      [  HELD-1:0] held_next;
   logic            [HELD_W-1:0] held_next_count;
@@ -53,7 +52,6 @@ module zf_repl_pending
   always_comb begin
     hit = 1'b0;
     hit_index = '0;
-    free = 1'b0;
     free_index = '0;
     for (int unsigned index = 0; index < PENDING_VICTIMS; index++) begin
       if (valid_q[index] && match_q[index]) begin
@@ -62,10 +60,7 @@ module zf_repl_pending
       end
     end
     for (int index = PENDING_VICTIMS - 1; index >= 0; index--) begin
-      if (!valid_q[index]) begin
-        free = 1'b1;
-        free_index = zf_pending_idx_t'(index);
-      end
+      if (!valid_q[index]) free_index = zf_pending_idx_t'(index);
     end
   end
 
