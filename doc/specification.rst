@@ -1422,6 +1422,11 @@ were too deep for this period are cut by registers at these places:
      - Pushes are registered before they are written. A replay can be
        issued two cycles after the write stage that sent it, at the
        earliest.
+   * - Replacement engine, room checks
+     - The room in the link and state RAM write queues, in the offer queue
+       and in the pending-victim table is judged on the next fill and
+       registered. The registered room equals the room that the current
+       fill gives, so no operation waits longer.
 
 Queues whose storage is larger than 4,096 bits keep their entries in RAM
 banks behind the RAM wrapper and only their two oldest entries in flops. The
