@@ -187,24 +187,18 @@ module zf_repl_lists
     endcase
   endfunction
 
-  // Short copy of a pool's count, exact below its top value, which stands for
-  // any larger count. A pool loses at most two members in a cycle, so a short
-  // count held at the top never reaches the lookahead's size before the next
-  // cycle reloads it from the full count.
-  localparam int unsigned LOW_W = 3;
+  // Short copy of a pool's count. A count from two below zero (wrapped) to
+  // five is held exactly in four bits, and any other count is only marked as
+  // far. A pool takes at most two unlinks and two appends in a cycle, so a
+  // far count never reaches the counts of zero to three that the edits test,
+  // and a near one stays within the four bits.
+  localparam int unsigned LOW_W = 4;
   localparam int unsigned DELTA_W = 3;
-  localparam logic [LOW_W-1:0] LOW_TOP = '1;
+  localparam int unsigned NEAR_BELOW = 2;
+  localparam int unsigned NEAR_ABOVE = 5;
 
-  function automatic logic [LOW_W-1:0] short_count(zf_repl_count_t full);
-    return full >= POOL_COUNT_W'(LOW_TOP) ? LOW_TOP : LOW_W'(full);
-  endfunction
-
-  function automatic logic [LOW_W-1:0] low_down(logic [LOW_W-1:0] low);
-    return low == LOW_TOP ? LOW_TOP : low - 1'b1;
-  endfunction
-
-  function automatic logic [LOW_W-1:0] low_up(logic [LOW_W-1:0] low);
-    return low == LOW_TOP ? LOW_TOP : low + 1'b1;
+  function automatic logic count_far(zf_repl_count_t full);
+    return full > POOL_COUNT_W'(NEAR_ABOVE) && ~full >= POOL_COUNT_W'(NEAR_BELOW);
   endfunction
 
   // Apply the read results of the lookahead
@@ -413,6 +407,7 @@ module zf_repl_lists
       zf_repl_ahead_t                          hit_position;
       zf_repl_ahead_t                          keep;
       logic           [POOLS-1:0][  LOW_W-1:0] low;
+      logic           [POOLS-1:0]              far;
       logic           [POOLS-1:0][DELTA_W-1:0] delta;
       zf_repl_count_t [POOLS-1:0]              base;
 
@@ -433,7 +428,8 @@ module zf_repl_lists
       ref_write = 1'b0;
       for (int unsigned pool = 0; pool < POOLS; pool++) begin
         base[pool]  = b_list[pool].count;
-        low[pool]   = short_count(b_list[pool].count);
+        low[pool]   = LOW_W'(b_list[pool].count);
+        far[pool]   = count_far(b_list[pool].count);
         delta[pool] = '0;
       end
 
@@ -444,6 +440,7 @@ module zf_repl_lists
             keep = slow_found[pool] ? slow_position[pool] : list[pool].filled;
             base[pool] = POOL_COUNT_W'(keep);
             low[pool] = LOW_W'(keep);
+            far[pool] = 1'b0;
             list[pool].filled = keep;
             list[pool].tail = keep != '0 ? last_known(list[pool].ahead, keep) : '0;
             list[pool].generation = list[pool].generation + 1'b1;
@@ -492,7 +489,7 @@ module zf_repl_lists
               prev_data[0].id = link_prev.id;
             end
             delta[pool] = delta[pool] - 1'b1;
-            low[pool]   = low_down(low[pool]);
+            low[pool]   = low[pool] - 1'b1;
             // Put the removed tag's successor behind the remaining lookahead,
             // unless the refill in flight reads it. Refills read behind the last
             // entry, so a pool whose only entry was removed could never refill.
@@ -525,8 +522,8 @@ module zf_repl_lists
             list[pool].filled = list[pool].filled - 1'b1;
             list[pool].state_pos = list[pool].state_pos - 1'b1;
             delta[pool] = delta[pool] - 1'b1;
-            low[pool] = low_down(low[pool]);
-            if (low[pool] == '0) list[pool].tail = '0;
+            low[pool] = low[pool] - 1'b1;
+            if (!far[pool] && low[pool] == '0) list[pool].tail = '0;
           end
         end
 
@@ -540,7 +537,7 @@ module zf_repl_lists
         // Append at the tail
         for (int unsigned pool = 0; pool < POOLS; pool++) begin
           if (edits[slot].valid && edits[slot].append && edits[slot].dest == zf_pool_t'(pool)) begin
-            if (low[pool] != '0) begin
+            if (far[pool] || low[pool] != '0) begin
               next_valid[slot] = 1'b1;
               next_id[slot] = list[pool].tail;
               next_data[slot] = edits[slot].tag_id;
@@ -553,7 +550,8 @@ module zf_repl_lists
             state_valid[slot] = 1'b1;
             state_id[slot] = edits[slot].tag_id;
             state_data[slot] = {1'b1, zf_pool_t'(pool), edits[slot].referenced};
-            if (LOW_W'(list[pool].filled) == low[pool] && low[pool] < LOW_W'(AHEAD)) begin
+            if (!far[pool] && low[pool] == LOW_W'(list[pool].filled) &&
+                list[pool].filled < AHEAD_W'(AHEAD)) begin
               list[pool].ahead[list[pool].filled] = edits[slot].tag_id;
               list[pool].referenced[list[pool].filled] = edits[slot].referenced;
               list[pool].known[list[pool].filled] = 1'b1;
@@ -561,7 +559,7 @@ module zf_repl_lists
             end
             list[pool].tail = edits[slot].tag_id;
             delta[pool] = delta[pool] + 1'b1;
-            low[pool] = low_up(low[pool]);
+            low[pool] = low[pool] + 1'b1;
           end
         end
       end
