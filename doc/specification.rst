@@ -483,6 +483,12 @@ cycle. In every other case, and when an earlier write stage or the issue
 stage uses the pointer RAM in that cycle, the pointers are read in cycle 5
 and the hit job follows in cycle 6.
 
+Every queue of the tag pipeline keeps its head entry in a register. The
+register is loaded one cycle ahead, from the entry behind the head or from
+the first push into an empty queue, so a head that leaves the unit comes
+from a flop and no handshake changes. The job queue and the open queue still
+hand a push from their bypass ports to an empty queue in the same cycle.
+
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the
 replacement engine and issues data commands. Every check that takes a

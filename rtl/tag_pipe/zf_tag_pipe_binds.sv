@@ -98,14 +98,17 @@ bind zf_tag_pipe_data zf_tag_pipe_data_checker u_checker (
 
 bind zf_tag_pipe_fifo zf_tag_pipe_fifo_checker #(
     .DEPTH (DEPTH),
-    .PUSHES(PUSHES)
+    .PUSHES(PUSHES),
+    .WIDTH ($bits(T))
 ) u_checker (
     .clk      (clk),
     .rst_n    (rst_n),
     .flush    (flush),
     .push     (push),
+    .push_data(push_data),
     .pop_valid(pop_valid),
     .pop_ready(pop_ready),
+    .pop_data (pop_data),
     .space    (space)
 );
 

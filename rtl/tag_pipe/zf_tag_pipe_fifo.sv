@@ -70,19 +70,50 @@ module zf_tag_pipe_fifo #(
   end
 
   if (!USE_RAM) begin : g_flops
-    T                 mem    [DEPTH];
+    T                 mem           [DEPTH];
+    T                 head_data_q;
+    T                 arrival;
+    logic             arrival_found;
+    logic             head_load;
     logic [PTR_W-1:0] head_q;
+    logic [PTR_W-1:0] head_next_q;
     logic [PTR_W-1:0] tail_q;
+
+    // Keep the head entry in its own register, loaded one cycle ahead from the entry behind it or
+    // from the first push written, so that the head leaves the queue from a flop and not through
+    // the read mux of the whole array.
+    always_comb begin
+      logic skip;
+      skip = count_q == '0 && pop;
+      arrival = push_data[0];
+      arrival_found = 1'b0;
+      for (int unsigned p = 0; p < PUSHES; p++) begin
+        if (push[p] && !arrival_found) begin
+          if (skip) begin
+            skip = 1'b0;
+          end else begin
+            arrival = push_data[p];
+            arrival_found = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign head_load = (count_q > COUNT_W'(pop)) ? pop : arrival_found;
+
+    always_ff @(posedge clk) begin
+      if (head_load) head_data_q <= (count_q > COUNT_W'(pop)) ? mem[head_next_q] : arrival;
+    end
 
     // An empty queue with bypass hands over the first push in its own cycle. It is still written
     // and counted, so the pop below moves the head past it as usual. Ports left out of the bypass
     // must come after the others, so that a bypassed push is always the one written first.
     if (BYPASS) begin : g_bypass
       assign pop_valid = count_q != '0 || (push & BYPASS_PORTS) != '0;
-      assign pop_data  = (count_q != '0) ? mem[head_q] : first_push;
+      assign pop_data  = (count_q != '0) ? head_data_q : first_push;
     end else begin : g_plain
       assign pop_valid = count_q != '0;
-      assign pop_data  = mem[head_q];
+      assign pop_data  = head_data_q;
       logic unused;
       assign unused = ^first_push;
     end
@@ -101,11 +132,15 @@ module zf_tag_pipe_fifo #(
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
-        head_q <= '0;
-        tail_q <= '0;
+        head_q      <= '0;
+        head_next_q <= PTR_W'(1 % DEPTH);
+        tail_q      <= '0;
       end else begin
         tail_q <= PTR_W'((32'(tail_q) + 32'(pushed)) % DEPTH);
-        head_q <= pop ? PTR_W'((32'(head_q) + 1) % DEPTH) : head_q;
+        if (pop) begin
+          head_q      <= head_next_q;
+          head_next_q <= PTR_W'((32'(head_next_q) + 1) % DEPTH);
+        end
       end
     end
 
