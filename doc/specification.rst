@@ -481,7 +481,13 @@ A raw read hit with these pointers is recognised from registered compare and
 search results, so its first port A command leaves in the write stage's own
 cycle. In every other case, and when an earlier write stage or the issue
 stage uses the pointer RAM in that cycle, the pointers are read in cycle 5
-and the hit job follows in cycle 6.
+and the hit job follows in cycle 6. The early raw hit sends the stored
+pointer uncorrected, and it is taken only when both pointer words of its
+sector have a zero syndrome. That check arrives too late for the command
+valid, so the first read is sent before the check is known. If the check
+fails, the response of that read is dropped and the hit goes through the job
+queue with the corrected pointers, one cycle later. Such a read can count a
+corrected data error of the segment it reads a second time.
 
 Every queue of the tag pipeline keeps its head entry in a register. The
 register is loaded one cycle ahead, from the entry behind the head or from

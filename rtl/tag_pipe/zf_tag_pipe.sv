@@ -84,6 +84,7 @@ module zf_tag_pipe
   logic                                    ptr_read_q;
   logic               [  COUNT_STEP_W-1:0] ptr_corrected;
   logic               [SEGS_PER_BLOCK-1:0] ptr_double;
+  logic               [SEGS_PER_BLOCK-1:0] ptr_clean;
 
   // Link RAM banks and walkers
   logic               [     TAG_BANKS-1:0] link_en;
@@ -270,6 +271,8 @@ module zf_tag_pipe
   zf_tag_entry_t                           fast_walk_entry;
   logic                                    fast_select;
   logic                                    fast_valid;
+  logic                                    fast_ready;
+  logic                                    fast_clean;
   logic                                    fast_taken;
   zf_tp_job_t                              fast_job;
   logic                                    data_drop_valid;
@@ -598,11 +601,12 @@ module zf_tag_pipe
   assign unused_walk_entry = ^{fast_walk_entry.dirty, fast_walk_entry.incompressible};
 
   // The fast hit needs the early read to have taken place. It takes the stored pointers before
-  // correction, so that the decoder is off the path to port A, and therefore only pointers
-  // without any error. A hit with a corrected pointer goes through the job queue instead.
+  // correction, so that the decoder is off the path to port A, and therefore only when both
+  // pointers of its sector are free of errors. Any other hit goes through the job queue.
   assign fast_select = s4_valid_q && s4_fast_q && early_valid_q;
-  assign fast_valid = fast_select && !w_query.hit && free_slot_valid && (ptr_double == '0) &&
-      (ptr_single == '0);
+  assign fast_ready = fast_select && !w_query.hit && free_slot_valid;
+  assign fast_clean = ptr_clean[{s4_op_q.sector, 1'b0}] && ptr_clean[{s4_op_q.sector, 1'b1}];
+  assign fast_valid = fast_ready && fast_clean;
 
   always_comb begin
     fast_job = '0;
@@ -626,7 +630,8 @@ module zf_tag_pipe
       .rdata (ptr_rdata),
       .raw   (ptr_raw),
       .single(ptr_single),
-      .double(ptr_double)
+      .double(ptr_double),
+      .clean (ptr_clean)
   );
 
   // ---------------------------------------------------------------------------
@@ -1105,7 +1110,8 @@ module zf_tag_pipe
       .answer_push     (answer_push),
       .answer          (answer),
       .fast_select     (fast_select),
-      .fast_valid      (fast_valid),
+      .fast_ready      (fast_ready),
+      .fast_clean      (fast_clean),
       .fast_job        (fast_job),
       .fast_taken      (fast_taken),
       .cmd_valid       (data.cmd_valid),

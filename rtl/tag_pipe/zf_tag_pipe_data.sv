@@ -19,7 +19,8 @@ module zf_tag_pipe_data
 
     // Raw read hit from the write stage, taken only while the unit and its queue are idle
     input  logic       fast_select,
-    input  logic       fast_valid,
+    input  logic       fast_ready,
+    input  logic       fast_clean,
     input  zf_tp_job_t fast_job,
     output logic       fast_taken,
 
@@ -166,9 +167,11 @@ module zf_tag_pipe_data
   logic                                     fast_pick;
   logic                                     first_read_sel;
   logic                                     first_dcmd_sel;
+  logic                                     track_room;
+  logic                                     fast_send;
 
   assign idle = state_q == JOB_IDLE && !track_valid && !djob_valid && !answer_valid;
-  assign fast_taken = fast_valid && state_q == JOB_IDLE && job_queue_empty;
+  assign fast_taken = fast_ready && fast_clean && state_q == JOB_IDLE && job_queue_empty;
   // Steer the fast job by its flops alone, because its valid comes late. No queued job can start
   // while the fast job is selected, as the queue is empty and a late pointer read of the write
   // stage keeps the early read, and so the fast job, away.
@@ -183,6 +186,13 @@ module zf_tag_pipe_data
   // command's fields do not wait for the late valid of the job
   assign first_read_sel = state_q == JOB_IDLE && start_job.kind == JOB_RAW_READ;
   assign first_dcmd_sel = state_q == JOB_IDLE && start_job.kind inside {JOB_COMP_READ, JOB_GROWTH};
+  assign track_room = track_space != '0;
+
+  // Send the fast hit's first read before its pointer check is known, because the check comes
+  // late from the pointer RAM. A read sent with a damaged pointer has its response dropped, and
+  // the hit goes through the job queue with the corrected pointers.
+  assign fast_send = fast_ready && state_q == JOB_IDLE && job_queue_empty && track_room;
+
   assign total = (job_q.kind == JOB_RAW_READ) ? SEG_COUNT_W'(SECTOR_SEGS) : used_ptrs(job_q.size);
 
   // Reads: the critical segment of the sector first for a raw hit
@@ -199,11 +209,11 @@ module zf_tag_pipe_data
     wbuf_data_ready = 1'b0;
     if (first_read_sel) begin
       // Send the critical segment of a raw read hit in the cycle its job arrives
-      cmd_valid = start_valid && track_space != '0;
+      cmd_valid = (job_valid && track_room) || fast_send;
       cmd.ptr = start_job.ptrs[{start_job.sector, start_job.critical}];
       track_in.req = start_job.req;
       track_in.hit_slot = start_job.hit_slot;
-      track_in.route = ROUTE_RBUF;
+      track_in.route = (fast_pick && !fast_clean) ? ROUTE_DROP : ROUTE_RBUF;
       track_in.beat = start_job.critical;
     end else if (first_dcmd_sel) begin
       // Send the first segment of a compressed block with its decompressor command
@@ -395,6 +405,7 @@ module zf_tag_pipe_data
     unique case (track_head.route)
       ROUTE_RBUF: rsp_ready = hit_data_ready && !dec_hit_valid;
       ROUTE_DECOMP: rsp_ready = seg_ready;
+      ROUTE_DROP: rsp_ready = 1'b1;
       default: rsp_ready = !wack_damaged || write_err_ready;
     endcase
   end

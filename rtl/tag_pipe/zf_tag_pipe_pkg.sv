@@ -193,7 +193,8 @@ package zf_tag_pipe_pkg;
   typedef enum logic [1:0] {
     ROUTE_RBUF   = 2'd0,
     ROUTE_WACK   = 2'd1,
-    ROUTE_DECOMP = 2'd2
+    ROUTE_DECOMP = 2'd2,
+    ROUTE_DROP   = 2'd3
   } zf_tp_route_e;
 
   // Decompressor jobs of the data unit in flight, and the width of their sequence numbers
