@@ -480,20 +480,25 @@ stage, and so does a walk that ends on a node with exactly one partial match.
 A raw read hit with these pointers is recognised from registered compare and
 search results, so its first port A command leaves in the write stage's own
 cycle. In every other case, and when an earlier write stage or the issue
-stage uses the pointer RAM in that cycle, the pointers are read in cycle 5
-and the hit job follows in cycle 6. The early raw hit sends the stored
-pointer uncorrected, and it is taken only when both pointer words of its
-sector have a zero syndrome. That check arrives too late for the command
-valid, so the first read is sent before the check is known. If the check
-fails, the response of that read is dropped and the hit goes through the job
-queue with the corrected pointers, one cycle later. Such a read can count a
-corrected data error of the segment it reads a second time.
+stage uses the pointer RAM in that cycle, the pointers are read in cycle 5,
+the hit job enters the job queue in cycle 6 and reaches port A in cycle 7.
+It waits that cycle in the queue so that the pointer RAM's error flags stay
+off port A's command valid.
+
+The early raw hit sends the stored pointer uncorrected, and it is taken only
+when both pointer words of its sector have a zero syndrome. That check
+arrives too late for the command valid, so the first read is sent before the
+check is known. If the check fails, the response of that read is dropped and
+the hit goes through the job queue with the corrected pointers, one cycle
+later. Such a read can count a corrected data error of the segment it reads
+a second time.
 
 Every queue of the tag pipeline keeps its head entry in a register. The
 register is loaded one cycle ahead, from the entry behind the head or from
 the first push into an empty queue, so a head that leaves the unit comes
-from a flop and no handshake changes. The job queue and the open queue still
-hand a push from their bypass ports to an empty queue in the same cycle.
+from a flop and no handshake changes. The open queue, and the job queue for
+the jobs of open answers, still hand a push to an empty queue in the same
+cycle.
 
 The write stage is the point at which an operation takes effect: it writes the
 row and the node, marks or clears busy, reports removals and inserts to the

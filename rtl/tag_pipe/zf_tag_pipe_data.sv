@@ -178,7 +178,8 @@ module zf_tag_pipe_data
   assign fast_pick = fast_select && state_q == JOB_IDLE && job_queue_empty;
   assign start_job = fast_pick ? fast_job : job;
   assign start_valid = fast_taken || job_valid;
-  assign first_dcmd = state_q == JOB_IDLE && start_valid &&
+  // A compressed job is never the fast job, so its start leaves out the fast hit's late valid
+  assign first_dcmd = state_q == JOB_IDLE && job_valid &&
       start_job.kind inside {JOB_COMP_READ, JOB_GROWTH};
   assign job_ready = state_q == JOB_IDLE;
 
@@ -217,7 +218,7 @@ module zf_tag_pipe_data
       track_in.beat = start_job.critical;
     end else if (first_dcmd_sel) begin
       // Send the first segment of a compressed block with its decompressor command
-      cmd_valid = start_valid && dcmd_fire && used_ptrs(start_job.size) != '0 &&
+      cmd_valid = job_valid && dcmd_fire && used_ptrs(start_job.size) != '0 &&
           track_space != '0;
       cmd.ptr = start_job.ptrs[0];
       track_in.req = start_job.req;

@@ -376,8 +376,10 @@ module zf_tag_pipe_queues
     t_ctx.job.req = t_op_q.req;
   end
 
+  // Only a job from an open answer passes an empty queue in its own cycle. A job of the write
+  // stage or of a late pointer read waits a cycle in the queue, to keep the pointer RAM's error
+  // flags off port A's command valid.
   always_comb begin
-    // A job from the write stage itself is never handed straight through, to keep it off port A's path
     job_push = {s4_job && early_hit && !fast_taken, late_job, ctx_job};
     job_push_data = {s4_ctx.job, late_job_data, ctx_job_data};
   end
@@ -688,7 +690,7 @@ module zf_tag_pipe_queues
       .DEPTH       (2 * OUT_DEPTH),
       .PUSHES      (3),
       .BYPASS      (1'b1),
-      .BYPASS_PORTS(3'b011)
+      .BYPASS_PORTS(3'b001)
   ) u_job_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
