@@ -75,7 +75,6 @@ module zf_tag_pipe_fifo #(
     T                 arrival;
     logic             arrival_found;
     logic             head_load;
-    logic [PTR_W-1:0] head_q;
     logic [PTR_W-1:0] head_next_q;
     logic [PTR_W-1:0] tail_q;
 
@@ -132,15 +131,11 @@ module zf_tag_pipe_fifo #(
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
-        head_q      <= '0;
         head_next_q <= PTR_W'(1 % DEPTH);
         tail_q      <= '0;
       end else begin
         tail_q <= PTR_W'((32'(tail_q) + 32'(pushed)) % DEPTH);
-        if (pop) begin
-          head_q      <= head_next_q;
-          head_next_q <= PTR_W'((32'(head_next_q) + 1) % DEPTH);
-        end
+        if (pop) head_next_q <= PTR_W'((32'(head_next_q) + 1) % DEPTH);
       end
     end
 
