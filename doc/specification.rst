@@ -1412,7 +1412,17 @@ were too deep for this period are cut by registers at these places:
        it is checked and inserted into the cache, two cycles after its read.
        A read-back is issued while the cached and returning rows of the
        stack are fewer than the spill level (4), and the cache has two slots
-       above that level for the rows that return while pushes fill it.
+       above that level for the rows that return while pushes fill it. The
+       spill is decided from the registered count and the pop alone: the
+       bottom row spills when more than 4 rows stay cached after the pop.
+       Inserts and pushes only steer the slot multiplexers, and the free
+       count and the per-bank use counts select among sums taken from their
+       registers. The top is read through a multiplexer over the counts 1 to
+       6, so an empty cache reads slot 0, which is never popped.
+   * - Allocator, release fence
+     - Every fence entry compares its read snapshot with the answered reads
+       of each port in every cycle, and the head pointer selects only the
+       result, so that the head pointer does not pass through a subtract.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A

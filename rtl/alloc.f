@@ -13,4 +13,5 @@ rtl/alloc/zf_alloc_resv.sv
 rtl/alloc/zf_alloc_errlog.sv
 rtl/alloc/zf_alloc.sv
 rtl/alloc/zf_alloc_checker.sv
+rtl/alloc/zf_alloc_stack_checker.sv
 rtl/alloc/zf_alloc_binds.sv

@@ -31,6 +31,7 @@ rtl/tag_pipe/zf_tag_pipe_slot_checker.sv
 rtl/tag_pipe/zf_tag_pipe_fifo_checker.sv
 rtl/tag_pipe/zf_tag_pipe_binds.sv
 rtl/alloc/zf_alloc_checker.sv
+rtl/alloc/zf_alloc_stack_checker.sv
 rtl/alloc/zf_alloc_binds.sv
 rtl/repl/zf_repl_checker.sv
 rtl/repl/zf_repl_lists_checker.sv

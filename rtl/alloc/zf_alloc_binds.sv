@@ -20,3 +20,17 @@ bind zf_alloc zf_alloc_checker #(
     .bank_free    (u_segs.bank_free),
     .fence_count  (fence_count)
 );
+
+bind zf_alloc_stack zf_alloc_stack_checker #(
+    .SLOTS  (SLOTS),
+    .CACHE_W(CACHE_W)
+) u_checker (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .clear (clear),
+    .count (count_q),
+    .avail (avail),
+    .pop   (pop),
+    .refill(refill_q),
+    .fetch (fetch_q)
+);

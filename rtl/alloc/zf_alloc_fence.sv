@@ -46,6 +46,7 @@ module zf_alloc_fence
   snap_t                             snap_now;
 
   logic                              accept;
+  logic         [         DEPTH-1:0] answered;
   logic                              head_clear;
   logic         [SEGS_PER_BLOCK-1:0] remaining;
   logic         [SEGS_PER_BLOCK-1:0] pick;
@@ -63,13 +64,21 @@ module zf_alloc_fence
     end
   end
 
-  // Clear the head once every port has answered its earlier reads
+  // Clear the head once every port has answered its earlier reads. Every
+  // entry is compared, and the head only selects its result, so that the
+  // head pointer does not run through a subtract.
   always_comb begin
-    head_clear = level_q != '0;
-    for (int unsigned port = 0; port < DATA_PORTS; port++) begin
-      if (done_q[port] - snap_q[head_q][port] >= SNAP_W'(2 ** (SNAP_W - 1))) head_clear = 1'b0;
+    for (int unsigned entry = 0; entry < DEPTH; entry++) begin
+      answered[entry] = 1'b1;
+      for (int unsigned port = 0; port < DATA_PORTS; port++) begin
+        if (done_q[port] - snap_q[entry][port] >= SNAP_W'(2 ** (SNAP_W - 1))) begin
+          answered[entry] = 1'b0;
+        end
+      end
     end
   end
+
+  assign head_clear = level_q != '0 && answered[head_q];
 
   // Send the lowest pointer of the head not sent yet
   assign remaining = group_q[head_q].mask & ~sent_q;

@@ -42,6 +42,8 @@ module zf_alloc_segs
   logic        [ DATA_BANKS-1:0]                 push;
   logic        [ DATA_BANKS-1:0][   COUNT_W-1:0] bank_free;
   logic        [ DATA_BANKS-1:0][   COUNT_W-1:0] used_q;
+  logic        [ DATA_BANKS-1:0][   COUNT_W-1:0] used_up;
+  logic        [ DATA_BANKS-1:0][   COUNT_W-1:0] used_down;
 
   // Pick
   logic        [ DATA_BANKS-1:0]                 has_free;
@@ -132,14 +134,21 @@ module zf_alloc_segs
   assign pick_ptr.bank = pick_bank;
   assign pick_ptr.row  = top[pick_bank];
 
-  // Count the rows out of each list
+  // Count the rows out of each list. The steps are summed from the register
+  // alone, and the late pop and push only select one.
+  for (genvar bank = 0; bank < DATA_BANKS; bank++) begin : g_used
+    assign used_up[bank]   = used_q[bank] + COUNT_W'(1);
+    assign used_down[bank] = used_q[bank] - COUNT_W'(1);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       used_q <= '0;
       rr_q   <= '0;
     end else begin
       for (int unsigned bank = 0; bank < DATA_BANKS; bank++) begin
-        used_q[bank] <= used_q[bank] + COUNT_W'(pop[bank]) - COUNT_W'(push[bank]);
+        if (pop[bank] && !push[bank]) used_q[bank] <= used_up[bank];
+        else if (push[bank] && !pop[bank]) used_q[bank] <= used_down[bank];
       end
       if (pick_valid) rr_q <= pick_bank + BANK_W'(1);
     end

@@ -9,8 +9,7 @@ module zf_alloc_stack
     localparam int unsigned ROW_W       = $clog2(ROWS),
     localparam int unsigned COUNT_W     = $clog2(ROWS + 1),
     localparam int unsigned CODE_W      = ROW_W + secded_chk_w(ROW_W),
-    localparam int unsigned CACHE_W     = $clog2(SLOTS + 2),
-    localparam int unsigned INDEX_W     = $clog2(SLOTS)
+    localparam int unsigned CACHE_W     = $clog2(SLOTS + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +33,7 @@ module zf_alloc_stack
   localparam logic [CACHE_W-1:0] READ_LEVEL = CACHE_W'(CACHE_DEPTH - 1);
   localparam logic [COUNT_W-1:0] ROWS_COUNT = COUNT_W'(ROWS);
 
-  logic [  ROW_W-1:0] cache_q      [  SLOTS];
+  logic [  ROW_W-1:0] cache_q      [SLOTS];
   logic [CACHE_W-1:0] count_q;
   logic [COUNT_W-1:0] depth_q;
   logic [COUNT_W-1:0] fresh_q;
@@ -45,10 +44,14 @@ module zf_alloc_stack
   logic               spill_q;
   logic [  ROW_W-1:0] spill_row_q;
 
-  logic [  ROW_W-1:0] next_cache   [SLOTS+1];
+  logic [  ROW_W-1:0] next_cache   [SLOTS];
   logic [CACHE_W-1:0] next_count;
+  logic               spill_held;
+  logic               spill_popped;
   logic               spill;
-  logic [  ROW_W-1:0] spill_row;
+  logic [CACHE_W-1:0] kept_held;
+  logic [CACHE_W-1:0] kept_popped;
+  logic [CACHE_W-1:0] kept;
   logic               fresh_take;
   logic               refill_issue;
   logic               insert;
@@ -62,6 +65,7 @@ module zf_alloc_stack
   logic               ram_en;
   logic [  ROW_W-1:0] ram_addr;
   logic [COUNT_W-1:0] depth_less;
+  logic [COUNT_W-1:0] free_next;
   logic               cache_clk;
 
   // Register the read-back word before it is checked, so that the RAM output
@@ -85,8 +89,16 @@ module zf_alloc_stack
       .double_error_o(ram_double)
   );
 
+  // Read the top through a mux over the filled counts. An empty cache reads
+  // slot 0 and is never popped, and the checker holds the count to the slots.
   assign avail = count_q != '0;
-  assign top = cache_q[INDEX_W'(count_q-CACHE_W'(1))];
+
+  always_comb begin
+    top = cache_q[0];
+    for (int unsigned index = 1; index < SLOTS; index++) begin
+      if (count_q == CACHE_W'(index + 1)) top = cache_q[index];
+    end
+  end
 
   // Choose the bottom fill
   assign fresh_take = depth_q == '0 && !refill_q && !fetch_q && fresh_q != ROWS_COUNT
@@ -94,42 +106,41 @@ module zf_alloc_stack
   assign insert = fresh_take || (fetch_q && !ram_double);
   assign insert_row = fresh_take ? ROW_W'(fresh_q) : ram_row;
 
-  // Pop the top, fill the bottom, push the top, spill the bottom. Rows read
-  // back arrive two cycles after their read, and pushes can fill the cache
-  // meanwhile, so the cache has two slots above the spill level. At most two
-  // rows are returning once the cache is above the read level, and one row
-  // spills each cycle, so the count never passes the slots.
+  // Spill the bottom while the cache stays above its depth after the pop.
+  // The decision reads the registered count and the pop alone, so that the
+  // insert and the push only steer the slot muxes. Rows read back arrive two
+  // cycles after their read and pushes fill the cache meanwhile, so the cache
+  // has two slots above the spill level, and the count never passes them.
+  assign spill_held = count_q > CACHE_W'(CACHE_DEPTH);
+  assign spill_popped = count_q > CACHE_W'(CACHE_DEPTH + 1);
+  assign spill = pop ? spill_popped : spill_held;
+
+  // Count the rows kept below the push
+  assign kept_held = count_q - CACHE_W'(spill_held);
+  assign kept_popped = count_q - CACHE_W'(spill_popped) - CACHE_W'(1);
+  assign kept = (pop ? kept_popped : kept_held) + CACHE_W'(insert);
+  assign next_count = kept + CACHE_W'(push);
+
+  // Shift down on a spill and up on an insert. With both, the insert takes
+  // the place of the spilled bottom row.
   always_comb begin
+    logic [ROW_W-1:0] above[SLOTS];
+    for (int unsigned index = 0; index + 1 < SLOTS; index++) above[index] = cache_q[index+1];
+    above[SLOTS-1] = '0;
+    next_cache[0]  = insert ? insert_row : spill ? above[0] : cache_q[0];
+    for (int unsigned index = 1; index < SLOTS; index++) begin
+      if (spill && !insert) next_cache[index] = above[index];
+      else if (insert && !spill) next_cache[index] = cache_q[index-1];
+      else next_cache[index] = cache_q[index];
+    end
     for (int unsigned index = 0; index < SLOTS; index++) begin
-      next_cache[index] = cache_q[index];
-    end
-    next_cache[SLOTS] = '0;
-    next_count = count_q;
-    if (pop) next_count = next_count - CACHE_W'(1);
-    if (insert) begin
-      for (int unsigned index = SLOTS; index > 0; index--) begin
-        next_cache[index] = next_cache[index-1];
-      end
-      next_cache[0] = insert_row;
-      next_count = next_count + CACHE_W'(1);
-    end
-    if (push) begin
-      next_cache[next_count] = push_row;
-      next_count = next_count + CACHE_W'(1);
-    end
-    spill = next_count > CACHE_W'(CACHE_DEPTH);
-    spill_row = next_cache[0];
-    if (spill) begin
-      for (int unsigned index = 0; index < SLOTS; index++) begin
-        next_cache[index] = next_cache[index+1];
-      end
-      next_count = next_count - CACHE_W'(1);
+      if (push && kept == CACHE_W'(index)) next_cache[index] = push_row;
     end
   end
 
-  // Read the stack top back while the cache runs low. A read needs the cache
-  // below the spill level after its cycle's insert and push, so it never
-  // meets a spill, and the spill write of the next cycle holds the port.
+  // Read the stack top back while the cache runs low. A read needs the count
+  // at the read level or below, so it never meets a spill, and the spill
+  // write of the next cycle holds the port.
   assign refill_issue = depth_q != '0 && !spill_q
       && (count_q + CACHE_W'(refill_q) + CACHE_W'(fetch_q)) <= READ_LEVEL;
 
@@ -141,7 +152,7 @@ module zf_alloc_stack
   end
 
   always_ff @(posedge clk) begin
-    if (spill) spill_row_q <= spill_row;
+    if (spill) spill_row_q <= cache_q[0];
   end
 
   assign depth_less = depth_q - COUNT_W'(1);
@@ -167,6 +178,21 @@ module zf_alloc_stack
       .rdata(ram_rdata)
   );
 
+  // Step the free count by selecting among sums of the register alone, so
+  // that the late push and pop do not ripple through an adder
+  always_comb begin
+    logic [1:0] taken;
+    taken = 2'(pop) + 2'(fetch_q && ram_double);
+    unique case ({
+      push, taken
+    })
+      3'b100: free_next = free_q + COUNT_W'(1);
+      3'b000, 3'b101: free_next = free_q;
+      3'b001, 3'b110: free_next = free_q - COUNT_W'(1);
+      default: free_next = free_q - COUNT_W'(2);
+    endcase
+  end
+
   // Update the stack state
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -181,12 +207,12 @@ module zf_alloc_stack
       if (spill_q) depth_q <= depth_q + COUNT_W'(1);
       else if (refill_issue) depth_q <= depth_less;
       if (fresh_take) fresh_q <= fresh_q + COUNT_W'(1);
-      free_q <= free_q + COUNT_W'(push) - COUNT_W'(pop) - COUNT_W'(fetch_q && ram_double);
+      free_q <= free_next;
     end
   end
 
   // Gate the cache, which moves only when a row is inserted or pushed, or
-  // when it spills from above the spill level with neither
+  // when it can spill
   zf_clock_gate u_cache_gate (
       .clk_i        (clk),
       .enable_i     (insert || push || count_q > CACHE_W'(CACHE_DEPTH)),
