@@ -1394,8 +1394,12 @@ were too deep for this period are cut by registers at these places:
        transfer completes, from a register, so the shift of the log does not
        start at the APB select and enable pins. The next read of the log
        comes at least two cycles later and already sees the new head. The
-       number of events offered ahead of each unit is registered with the
-       events, so each event finds its entry with one add and a compare.
+       place of each event among those of its cycle is registered with the
+       events as one bit, and the log keeps its count one-hot beside the
+       binary count, so each entry finds its event with an AND-OR and no
+       add. The interrupt causes are decoded from the offered events before
+       the register, so no compare reads an entry register that was never
+       loaded.
    * - Upstream port, issue pick
      - The round-robin pointer moves past a pick in the cycle in which its
        lookup is first shown, not when the tag pipeline takes it, because the

@@ -16,17 +16,19 @@ module zf_ctrl_errlog
 );
 
   logic             [         UNITS-1:0] in_valid_q;
-  logic             [          UNIT_W:0] ahead_q    [       UNITS];
-  logic             [ERRLOG_COUNT_W-1:0] base;
-  logic             [ERRLOG_COUNT_W-1:0] room;
-  logic             [ERRLOG_COUNT_W-1:0] slot       [       UNITS];
-  logic             [         UNITS-1:0] lands;
-  zf_errlog_entry_t                      in_entry_q [       UNITS];
-  zf_errlog_entry_t                      entry_q    [ERRLOG_DEPTH];
+  logic             [  ERRLOG_DEPTH-1:0] ahead_q     [       UNITS];
+  logic             [          UNIT_W:0] offered_q;
+  logic             [      IRQ_BITS-1:0] in_cause_q;
+  zf_errlog_entry_t                      in_entry_q  [       UNITS];
+  zf_errlog_entry_t                      entry_q     [ERRLOG_DEPTH];
   logic             [ERRLOG_COUNT_W-1:0] count_q;
+  logic             [    ERRLOG_DEPTH:0] count_hot_q;
+  logic             [ERRLOG_COUNT_W-1:0] base;
+  logic             [    ERRLOG_DEPTH:0] base_hot;
+  logic             [ERRLOG_COUNT_W-1:0] room;
   logic             [ERRLOG_COUNT_W-1:0] count_next;
   logic             [  ERRLOG_DEPTH-1:0] write_en;
-  zf_errlog_entry_t                      write_entry[ERRLOG_DEPTH];
+  zf_errlog_entry_t                      write_entry [ERRLOG_DEPTH];
   logic                                  overflow_q;
   logic                                  pop_ok;
   logic                                  drop;
@@ -40,20 +42,40 @@ module zf_ctrl_errlog
   // order in which the units report
   assign ready = '1;
 
-  // Count the events offered ahead of each unit as they are registered, so
-  // that each event's place in the log is one add away
+  // Register with the events the place of each among those of its cycle, as
+  // one bit, the number offered and their interrupt causes. The causes are
+  // decoded here from the valid events, so that no compare reads an entry
+  // register that was never loaded.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid_q <= '0;
+      offered_q  <= '0;
+      in_cause_q <= '0;
       for (int unsigned u = 0; u < UNITS; u++) ahead_q[u] <= '0;
     end else begin
+      logic [UNIT_W:0] ahead;
+      logic [IRQ_BITS-1:0] in_cause;
       in_valid_q <= valid;
+      ahead = '0;
+      in_cause = '0;
       for (int unsigned u = 0; u < UNITS; u++) begin
-        logic [UNIT_W:0] ahead;
-        ahead = '0;
-        for (int unsigned v = 0; v < u; v++) ahead = ahead + (UNIT_W + 1)'(valid[v]);
-        ahead_q[u] <= ahead;
+        ahead_q[u] <= ERRLOG_DEPTH'(1) << ahead;
+        ahead = ahead + (UNIT_W + 1)'(valid[u]);
+        if (valid[u]) begin
+          if (events[u].kind inside {ERR_DATA_UNCORRECTABLE, ERR_TAG_UNCORRECTABLE,
+              ERR_POINTER_UNCORRECTABLE, ERR_LINK_UNCORRECTABLE, ERR_WRITE_BACK_DISCARDED,
+              ERR_FREE_LIST_UNCORRECTABLE, ERR_REPL_LINK_UNCORRECTABLE,
+              ERR_MDCACHE_UNCORRECTABLE}) begin
+            in_cause[IRQ_UNCORRECTABLE] = 1'b1;
+          end
+          if (events[u].kind inside {ERR_FILL_DOWNSTREAM, ERR_WRITE_BACK_DOWNSTREAM}) begin
+            in_cause[IRQ_DOWNSTREAM_ERROR] = 1'b1;
+          end
+          if (events[u].kind == ERR_HEAP_EXHAUSTED) in_cause[IRQ_HEAP_EXHAUSTED] = 1'b1;
+        end
       end
+      offered_q  <= ahead;
+      in_cause_q <= in_cause;
     end
   end
 
@@ -76,25 +98,23 @@ module zf_ctrl_errlog
     end
   end
 
-  // Place the events of one cycle in unit order behind the tail. Each event
-  // selects its entry directly, and events past the last entry are dropped.
-  assign pop_ok = pop && count_q != '0;
-  assign base   = count_q - ERRLOG_COUNT_W'(pop_ok);
-  assign room   = ERRLOG_COUNT_W'(ERRLOG_DEPTH) - base;
-
-  always_comb begin
-    for (int unsigned u = 0; u < UNITS; u++) begin
-      slot[u]  = base + ERRLOG_COUNT_W'(ahead_q[u]);
-      lands[u] = in_valid_q[u] && ERRLOG_COUNT_W'(ahead_q[u]) < room;
-    end
-  end
+  // Place the events of one cycle in unit order behind the tail. The tail
+  // and each event's place are kept one-hot, so an entry finds its event
+  // with an AND-OR, and events past the last entry select none.
+  assign pop_ok   = pop && !count_hot_q[0];
+  assign base     = count_q - ERRLOG_COUNT_W'(pop_ok);
+  assign base_hot = pop_ok ? count_hot_q >> 1 : count_hot_q;
+  assign room     = ERRLOG_COUNT_W'(ERRLOG_DEPTH) - base;
 
   always_comb begin
     write_en = '0;
     for (int unsigned i = 0; i < ERRLOG_DEPTH; i++) begin
       write_entry[i] = '0;
       for (int unsigned u = 0; u < UNITS; u++) begin
-        if (lands[u] && slot[u][ERRLOG_COUNT_W-2:0] == (ERRLOG_COUNT_W - 1)'(i)) begin
+        logic lands;
+        lands = 1'b0;
+        for (int unsigned k = 0; k <= i; k++) lands |= base_hot[k] && ahead_q[u][i-k];
+        if (in_valid_q[u] && lands) begin
           write_en[i] = 1'b1;
           write_entry[i] |= in_entry_q[u];
         end
@@ -102,16 +122,11 @@ module zf_ctrl_errlog
     end
   end
 
-  always_comb begin
-    offered = '0;
-    pushed  = '0;
-    for (int unsigned u = 0; u < UNITS; u++) begin
-      offered = offered + (UNIT_W + 1)'(in_valid_q[u]);
-      pushed  = pushed + (UNIT_W + 1)'(lands[u]);
-    end
-    drop = offered != pushed;
-    count_next = base + ERRLOG_COUNT_W'(pushed);
-  end
+  // Count what lands and what is dropped
+  assign offered = offered_q;
+  assign pushed = (ERRLOG_COUNT_W'(offered_q) > room) ? (UNIT_W + 1)'(room) : offered_q;
+  assign drop = offered != pushed;
+  assign count_next = base + ERRLOG_COUNT_W'(pushed);
 
   // Gate the entries, which move only on a push, a pop or the reset
   zf_clock_gate u_entry_gate (
@@ -135,10 +150,12 @@ module zf_ctrl_errlog
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_q <= '0;
-      overflow_q <= 1'b0;
+      count_q     <= '0;
+      count_hot_q <= (ERRLOG_DEPTH + 1)'(1);
+      overflow_q  <= 1'b0;
     end else begin
-      count_q <= count_next;
+      count_q     <= count_next;
+      count_hot_q <= (ERRLOG_DEPTH + 1)'(1) << count_next;
       if (drop) overflow_q <= 1'b1;
       else if (pop_ok && count_next == '0) overflow_q <= 1'b0;
     end
@@ -146,21 +163,7 @@ module zf_ctrl_errlog
 
   // Interrupt causes of the pushed and dropped entries
   always_comb begin
-    cause = '0;
-    for (int unsigned u = 0; u < UNITS; u++) begin
-      if (in_valid_q[u]) begin
-        if (in_entry_q[u].kind inside {ERR_DATA_UNCORRECTABLE, ERR_TAG_UNCORRECTABLE,
-            ERR_POINTER_UNCORRECTABLE, ERR_LINK_UNCORRECTABLE, ERR_WRITE_BACK_DISCARDED,
-            ERR_FREE_LIST_UNCORRECTABLE, ERR_REPL_LINK_UNCORRECTABLE,
-            ERR_MDCACHE_UNCORRECTABLE}) begin
-          cause[IRQ_UNCORRECTABLE] = 1'b1;
-        end
-        if (in_entry_q[u].kind inside {ERR_FILL_DOWNSTREAM, ERR_WRITE_BACK_DOWNSTREAM}) begin
-          cause[IRQ_DOWNSTREAM_ERROR] = 1'b1;
-        end
-        if (in_entry_q[u].kind == ERR_HEAP_EXHAUSTED) cause[IRQ_HEAP_EXHAUSTED] = 1'b1;
-      end
-    end
+    cause = in_cause_q;
     cause[IRQ_ERRLOG_OVERFLOW] = drop;
   end
 
