@@ -47,6 +47,8 @@ std::vector<std::string> MissMonitor::instances(ProbeSource source) {
 
 void MissMonitor::clear() {
   ticks = 0;
+  evict_commands = evict_waited_install = evict_wait_cycles = evict_install_cycles = 0;
+  evict_blocked_ = false;
   accepted.fill(0);
   for (auto& row : refused) row.fill(0);
   refused_while_free = opens_without_answer = answers_without_open = 0;
@@ -189,7 +191,33 @@ void MissMonitor::event(ProbeSource source, unsigned instance, uint64_t first, u
     }
     case ProbeSource::XferWresp:
       break;
+
+    // A port D command waits until its bank grants it
+    case ProbeSource::EvictWait: {
+      const bool accepted = first & 1;
+      if (first & 2) {
+        ++evict_install_cycles;
+        evict_blocked_ = true;
+      }
+      if (!accepted) ++evict_wait_cycles;
+      if (accepted) {
+        ++evict_commands;
+        if (evict_blocked_) ++evict_waited_install;
+        evict_blocked_ = false;
+      }
+      break;
+    }
   }
+}
+
+void MissMonitor::print_port_d(const char* label) const {
+  const double share = evict_commands ? 100.0 * double(evict_waited_install) / double(evict_commands) : 0.0;
+  std::printf("  port D %s: %llu commands, %llu (%.1f %%) waited for a bank granted to port B, "
+              "%llu waiting cycles, %llu of them on port B\n",
+              label, static_cast<unsigned long long>(evict_commands),
+              static_cast<unsigned long long>(evict_waited_install), share,
+              static_cast<unsigned long long>(evict_wait_cycles),
+              static_cast<unsigned long long>(evict_install_cycles));
 }
 
 void MissMonitor::print(const char* label) const {

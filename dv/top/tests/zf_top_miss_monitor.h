@@ -29,8 +29,9 @@ enum class ProbeSource : unsigned {
   XferReq = 8,
   XferRdata = 9,
   XferWresp = 10,
+  EvictWait = 11,
 };
-constexpr unsigned kProbeSources = 11;
+constexpr unsigned kProbeSources = 12;
 
 // Codes of the package enums that the monitor decodes
 constexpr unsigned kReplTick = 4;
@@ -104,6 +105,14 @@ class MissMonitor {
   // Cycles an MSHR index stayed free before its next open
   Span idle_before_open;
 
+  // Port D commands, those that waited for a bank granted to port B, and
+  // their waiting cycles
+  uint64_t evict_commands = 0;
+  uint64_t evict_waited_install = 0;
+  uint64_t evict_wait_cycles = 0;
+  uint64_t evict_install_cycles = 0;
+  void print_port_d(const char* label) const;
+
   uint64_t primary_misses() const { return accepted[kOpenMiss]; }
   // Instances seen per source, by their hierarchical names
   static std::vector<std::string> instances(ProbeSource source);
@@ -131,6 +140,7 @@ class MissMonitor {
   void try_free(unsigned index);
 
   Bench& bench_;
+  bool evict_blocked_ = false;
   std::deque<PendingOpen> opens_;
   std::deque<uint64_t> frees_;
   int64_t announced_free_ = int64_t(kMshrCount);

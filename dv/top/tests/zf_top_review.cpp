@@ -246,9 +246,11 @@ void write_back_stream(TestContext& context, const char* figure) {
   measure_stream(rig, write_stream(random, 0, blocks));
 
   // Measure on a second region of the same size
+  MissMonitor monitor(rig.bench());
   const StreamRate rate = measure_stream(rig, write_stream(random, 2 * kArrayBytes, blocks));
   const double write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
   std::printf("  write-backs %.0f\n", write_backs);
+  monitor.print_port_d("in the measured stream");
   print_figure(figure, rate.write_per_cycle, ">= 32");
   context.require(rate.cycles > 0, "stream measured");
   context.require(rate.write_per_cycle >= kNeededBytesPerCycle,
