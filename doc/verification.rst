@@ -691,7 +691,8 @@ pointer or a data word through the error injector.
    * - 5, 6
      - ``c_writeback_bandwidth``, ``u_write_stream_bandwidth``
      - Write misses that each evict a dirty block, DRAM at 100 ns: at least
-       32 write-back bytes per cycle
+       32 write-back bytes per cycle. The case also prints how many port D
+       commands of the measured stream waited for a bank granted to port B
    * - 7
      - ``c_chained_miss_bandwidth``, ``u_chained_miss_bandwidth``
      - Misses into 32 sets with full chains and no partial-tag match: at least
@@ -1521,7 +1522,9 @@ Formal properties
 Proofs run in SymbiYosys on small builds. A bounded proof states its depth.
 The allocator's ownership rules also run in every simulation as concurrent
 SVA in its bound checker (segments conserved, a pick only from the list, a
-grant only of staged and unheld segments, a release only of held ones), and
+grant only of staged and unheld segments, a release only of held ones, and
+in each free stack a pop only from a filled cache and no more cached and
+returning rows than cache slots), and
 the tag write-stage rules as concurrent SVA in the write-stage checker (see
 Slice invariant proofs).
 
