@@ -1411,8 +1411,12 @@ were too deep for this period are cut by registers at these places:
        transfer completes, from a register, so the shift of the log does not
        start at the APB select and enable pins. The next read of the log
        comes at least two cycles later and already sees the new head. The
-       number of events offered ahead of each unit is registered with the
-       events, so each event finds its entry with one add and a compare.
+       place of each event among those of its cycle is registered with the
+       events as one bit, and the log keeps its count one-hot beside the
+       binary count, so each entry finds its event with an AND-OR and no
+       add. The interrupt causes are decoded from the offered events before
+       the register, so no compare reads an entry register that was never
+       loaded.
    * - Upstream port, issue pick
      - The round-robin pointer moves past a pick in the cycle in which its
        lookup is first shown, not when the tag pipeline takes it, because the
@@ -1429,7 +1433,17 @@ were too deep for this period are cut by registers at these places:
        it is checked and inserted into the cache, two cycles after its read.
        A read-back is issued while the cached and returning rows of the
        stack are fewer than the spill level (4), and the cache has two slots
-       above that level for the rows that return while pushes fill it.
+       above that level for the rows that return while pushes fill it. The
+       spill is decided from the registered count and the pop alone: the
+       bottom row spills when more than 4 rows stay cached after the pop.
+       Inserts and pushes only steer the slot multiplexers, and the free
+       count and the per-bank use counts select among sums taken from their
+       registers. The top is read through a multiplexer over the counts 1 to
+       6, so an empty cache reads slot 0, which is never popped.
+   * - Allocator, release fence
+     - Every fence entry compares its read snapshot with the answered reads
+       of each port in every cycle, and the head pointer selects only the
+       result, so that the head pointer does not pass through a subtract.
    * - Tag pipeline walker
      - Busy, walking and waiting come from flops. The stop flag and the
        partial-match pair of a node are decided when its read is issued. A
