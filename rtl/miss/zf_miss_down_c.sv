@@ -79,6 +79,14 @@ module zf_miss_down_c
   logic                                          w_fire;
   logic                                          w_burst_end;
   logic                                          aw_load;
+  logic                                          b_take;
+  logic                                          b_pop;
+  logic                                          b_out_load;
+  logic                                          b_out_valid_q;
+  logic                                          b_skid_valid_q;
+  zf_xfer_wresp_t                                b_in;
+  zf_xfer_wresp_t                                b_out_q;
+  zf_xfer_wresp_t                                b_skid_q;
 
   // Drop responses left over from before the reset
   always_ff @(posedge clk) begin
@@ -190,16 +198,40 @@ module zf_miss_down_c
     end
   end
 
-  // Write responses
-  assign m_axi_bready = discard_q || xfer.wresp_ready;
-  assign xfer.wresp_valid = m_axi_bvalid && !discard_q;
-  assign xfer.wresp.id = zf_xfer_id_t'(m_axi_bid);
-  assign xfer.wresp.resp = zf_resp_e'(m_axi_bresp);
+  // Write responses enter through an output register and a skid register.
+  // Ready comes from the skid register alone, so nothing from the B pins
+  // reaches the write-back table or the MSHR wake-ups in the same cycle.
+  assign m_axi_bready = discard_q || !b_skid_valid_q;
+  assign b_take = m_axi_bvalid && m_axi_bready && !discard_q;
+  assign b_pop = b_out_valid_q && xfer.wresp_ready;
+  assign b_out_load = !b_out_valid_q || b_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_out_valid_q  <= 1'b0;
+      b_skid_valid_q <= 1'b0;
+    end else begin
+      if (b_out_load) b_out_valid_q <= b_skid_valid_q || b_take;
+      if (b_skid_valid_q) b_skid_valid_q <= !b_out_load;
+      else b_skid_valid_q <= b_take && !b_out_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_take && !b_skid_valid_q && !b_out_load) b_skid_q <= b_in;
+    if (b_out_load && b_skid_valid_q) b_out_q <= b_skid_q;
+    else if (b_out_load && b_take) b_out_q <= b_in;
+  end
+
+  assign b_in.id = zf_xfer_id_t'(m_axi_bid);
+  assign b_in.resp = zf_resp_e'(m_axi_bresp);
+  assign xfer.wresp_valid = b_out_valid_q;
+  assign xfer.wresp = b_out_q;
 
   // Beats are counted, and the write size is always a whole block
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused = ^{m_axi_rlast, m_axi_rid, m_axi_bid, xfer.req.size, xfer.wdata.last};
+  assign unused = ^{m_axi_rlast, m_axi_rid, xfer.req.size, xfer.wdata.last};
 
 endmodule
