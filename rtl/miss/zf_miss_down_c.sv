@@ -232,6 +232,6 @@ module zf_miss_down_c
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused = ^{m_axi_rlast, m_axi_rid, xfer.req.size, xfer.wdata.last};
+  assign unused = ^{m_axi_rlast, m_axi_rid, m_axi_bid, xfer.req.size, xfer.wdata.last};
 
 endmodule
