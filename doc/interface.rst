@@ -361,7 +361,7 @@ SMT clear         AW, W  {1, x}            1 beat of zeros per SMT line, at enab
 
 The slice chooses the low bits ``x`` of the metadata IDs and ``y`` of the
 block writes. At most 40 block reads and writes are outstanding together, and
-at most 8 SMT line reads and 4 SMT line writes. A block of size 0
+at most 16 SMT line reads and 16 SMT line writes. A block of size 0
 moves no data: its fill reads only the SMT entry, and its write-back writes
 only the SMT entry. A block gets a run of exactly its size the first time it is
 written back with data. A later write-back that no longer fits the run frees it

@@ -1683,11 +1683,13 @@ targets with SLVERR and logs kind 11.
 Pipeline
 --------
 
-The store takes up to one request per cycle into an operation queue of 16
+The store takes up to one request per cycle into an operation queue of 32
 entries, also while metadata misses or a metadata write-back are handled. The
 data beats of a write-back follow its request, in request order, and the
-store takes new requests while they arrive. The data of up to 8 write-backs
-waits in write data slots until its block write is issued. Requests flow from
+store takes new requests while they arrive. The data of up to 16 write-backs
+waits in write data slots until its block write is issued. That is twice the
+miss engine's write-back slots, because a write-back keeps its slot through
+a metadata miss. Requests flow from
 the queue through these stages:
 
 .. list-table::
@@ -1748,7 +1750,7 @@ Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
 them while they wait.
 
-Up to 8 line misses are in flight, at most one per metadata set. A miss
+Up to 16 line misses are in flight, at most one per metadata set. A miss
 entry holds the missing line, the victim way chosen by the lookup and the
 operation that missed. The entry waits until no operation past the lookup
 still uses the victim way. If the victim is dirty, its line is then copied to
@@ -1778,7 +1780,9 @@ miss, and the failure is then logged with their own line read. No line past
 the SMT end is fetched. The window runs from the next line not yet
 fetched to 6 lines past the newest line, and a window that the stream has
 overtaken or that lies past that reach starts again at the line after the
-newest one. The window is emptied when the store is disabled or a metadata
+newest one. A prefetch lookup moves the window on only when its line is the
+first line of the window, because a lookup that started before the window
+started again must not skip the new first line. The window is emptied when the store is disabled or a metadata
 write-back is asked for. The detector takes a fill in the cycle after it is
 accepted and compares lines by their low 16 bits, so lines a multiple of
 65,536 lines apart look close and can at worst start a few prefetches that
@@ -1787,8 +1791,9 @@ are not needed.
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. A damaged line is dropped
 only into a free writer, and it waits a cycle when a victim read takes the
-writer in that cycle. Up to 4 SMT line writes wait for their response, each
-under its own ID.
+writer in that cycle. Up to 16 SMT line writes wait for their response, each
+under its own ID. They use the IDs of the SMT clear, which are all free
+once the clear has its last response, before the store takes a request.
 
 A write-back that needs a run takes one that the allocator keeps ready, or
 leaves the pipeline for the allocation queue (see Run allocation), so the
@@ -1878,11 +1883,16 @@ Run allocation
   capacity 4, which then always fits.
 
 The allocator keeps runs ready for the decision: one of each capacity 1 to
-3 and two of capacity 4. A write-back that needs a run takes a ready run of
-its capacity at the decision and goes on to the issue stage at once, provided
-the allocation queue is empty and, for a growth, the allocator has room to
-take the old run, which it frees after the new one was taken. Otherwise the
-write-back is placed in the allocation queue (8 entries) and answered only
+3 and three of capacity 4. A write-back that needs a run takes a ready run of
+its capacity at the decision and goes on to the issue stage at once. It is
+placed in the allocation queue instead when no run of its capacity is ready,
+when the queue head is asking the allocator for a run, or, for a growth, when
+the allocator has no room to take the old run, which it frees after the new
+one was taken. A head that waits for heap space keeps asking, so write-backs
+that need a run while the heap is exhausted queue up in arrival order. A head
+that already has its run and passes through the pipeline again does not hold
+up the write-backs behind it. A write-back in the allocation queue (16
+entries, one for every write data slot) is answered only
 when it has its run. The queue head takes its run from the allocator, from
 the ready runs first, and then passes through the pipeline again to write its
 data and its entry, and the old run is freed after that. A later write-back
@@ -1892,7 +1902,11 @@ a block is answered from the newest queued write-back with no SMT lookup.
 A capacity is armed when a write-back finds no ready run of it, and the
 allocator refills the ready runs of armed capacities whenever it has no take
 or free to do. A refill that finds no run disarms its capacity and makes no
-log entry. A take from the bump pointer takes 4 cycles of the allocator.
+log entry. A take from the bump pointer takes 4 cycles of the allocator. A
+refill of capacity 4 with room for two runs takes two adjacent runs from the
+bump pointer in one take when both lie below the limit and in the same 4 KiB
+page, because write-backs of blocks written for the first time need a new run
+each.
 
 A block therefore allocates at most two runs and frees at most one, of
 capacity 1 to 3, in its life. On growth the capacity-4 run is taken before the
@@ -2151,7 +2165,7 @@ and configuration.
      - same
      - single-port
    * - Store write data slots (U)
-     - four 8 x 256, one per beat
+     - four 16 x 256, one per beat
      - same
      - 1R1W
 

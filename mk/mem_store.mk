@@ -38,7 +38,7 @@ mem-store-tb-bin: $(MEM_STORE_BIN)
 # The rate cases run in processes of their own, so that their figures do not
 # depend on the cases before. A part that stops before its result line counts
 # as one failure.
-MEM_STORE_PARTS := hitrate writerate rate stream functional
+MEM_STORE_PARTS := hitrate writerate writemiss rate stream functional
 
 test-mem_store:
 	@mkdir -p $(MEM_STORE_BUILD)

@@ -39,7 +39,7 @@ module zf_mem_store_clear
   logic                      issue;
   logic                      response;
 
-  assign response = b_valid && b_id[DOWN_ID_W-1-:2] == ID_CLEAR_BASE[DOWN_ID_W-1-:2];
+  assign response = active_q && b_valid && b_id[DOWN_ID_W-1-:2] == ID_CLEAR_BASE[DOWN_ID_W-1-:2];
   assign wr_valid = active_q && remaining_q != '0 && !busy_q[id_q];
   assign issue = wr_valid && wr_ready;
   assign wr_id = ID_CLEAR_BASE | DOWN_ID_W'(id_q);

@@ -95,13 +95,15 @@ module zf_mem_store_decide
   logic                          d_reserve;
 
   // A write-back that needs a run takes one the allocator keeps ready,
-  // unless write-backs wait in the allocation queue, which keeps their order.
-  // A growth also needs room to free its old run.
+  // unless the allocation queue head asks for a run. The head is served
+  // from the same ready runs, and a heap wait keeps the head asking, so
+  // write-backs that wait for heap space keep their order. A growth also
+  // needs room to free its old run.
   zf_cap_t                       d_cap_need;
   logic                          d_reserve_ok;
 
   assign d_cap_need = d_cap_now == '0 ? CAP_W'(d_req.size) : CAP_GROWTH;
-  assign d_reserve_ok = !hq.queued && hq.ready_valid[2'(d_cap_need - 1'b1)]
+  assign d_reserve_ok = !hq.head_wants_run && hq.ready_valid[2'(d_cap_need - 1'b1)]
       && (d_cap_now == '0 || hq.free_ready);
 
   always_comb begin

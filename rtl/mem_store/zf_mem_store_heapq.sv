@@ -106,7 +106,7 @@ module zf_mem_store_heapq
   assign took = run_done && run_busy_take_q && run_ok;
   assign refused = run_done && run_busy_take_q && !run_ok;
 
-  assign hq.queued = valid_q != '0;
+  assign hq.head_wants_run = valid_q[head_q] && state_q[head_q] == E_NEED_RUN;
   assign exhausted = refused;
   assign exhausted_block = req_q[head_q].block;
   assign exhausted_cap = cap_q[head_q];

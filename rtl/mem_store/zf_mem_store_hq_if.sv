@@ -21,8 +21,8 @@ interface zf_mem_store_hq_if;
   logic                            replay_error;
   logic                            replay_need_run;
 
-  // Entries in the queue
-  logic                            queued;
+  // Queue head asking the allocator for a run
+  logic                            head_wants_run;
 
   // Runs the allocator keeps ready, taken at the decision, and the old runs
   // of growths decided there, freed after the new run was taken
@@ -49,7 +49,7 @@ interface zf_mem_store_hq_if;
       input replay_done,
       input replay_error,
       input replay_need_run,
-      output queued
+      output head_wants_run
   );
 
   modport user(
@@ -64,7 +64,7 @@ interface zf_mem_store_hq_if;
       output replay_done,
       output replay_error,
       output replay_need_run,
-      input queued,
+      input head_wants_run,
       input ready_valid,
       input ready_base,
       output ready_take,

@@ -109,9 +109,11 @@ module zf_mem_store_lines
     end
   end
 
-  assign response = meta_b_valid
-      && meta_b_id[DOWN_ID_W-1:WRITE_W] == ID_LINE_WRITE[DOWN_ID_W-1:WRITE_W];
+  // The IDs are shared with the SMT clear, so a response counts only for a
+  // write in flight
   assign response_slot = WRITE_W'(meta_b_id);
+  assign response = meta_b_valid && sent_valid_q[response_slot]
+      && meta_b_id[DOWN_ID_W-1:WRITE_W] == ID_LINE_WRITE[DOWN_ID_W-1:WRITE_W];
 
   // Victim read, taken while the writer is free and the data RAM is not
   // written. A dropped line waits while a victim read takes the free writer,

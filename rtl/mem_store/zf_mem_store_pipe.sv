@@ -213,6 +213,7 @@ module zf_mem_store_pipe
       .prefetch_in_lookup(prefetch_in_lookup),
       .spare             (miss_spare),
       .prefetch_done     (prefetch_done),
+      .prefetch_end_line (l3_line),
       .cancel            (flush_request || !enabled)
   );
 

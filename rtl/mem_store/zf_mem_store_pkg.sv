@@ -25,9 +25,9 @@ package zf_mem_store_pkg;
 
   // Line misses in flight, at most one per metadata set, and SMT line writes
   // waiting for their response
-  localparam int unsigned MD_MISSES = 8;
+  localparam int unsigned MD_MISSES = 16;
   localparam int unsigned MISS_W = $clog2(MD_MISSES);
-  localparam int unsigned LINE_WRITES = 4;
+  localparam int unsigned LINE_WRITES = 16;
 
   // Stream prefetch: lines fetched ahead of the newest line of a stream,
   // the largest step and the span behind it that still count as the stream,
@@ -57,10 +57,12 @@ package zf_mem_store_pkg;
   localparam int unsigned WRITE_IDS = 32;
   localparam int unsigned WRITE_ID_W = $clog2(WRITE_IDS);
 
-  // Operation queue, write data slots and the allocation queue
-  localparam int unsigned OP_SLOTS = 16;
+  // Operation queue, write data slots and the allocation queue. The store
+  // keeps twice the miss engine's write data slots, because a write-back
+  // holds its slot through a line miss.
+  localparam int unsigned OP_SLOTS = 32;
   localparam int unsigned OP_W = $clog2(OP_SLOTS);
-  localparam int unsigned DATA_SLOTS = WB_DATA_SLOTS;
+  localparam int unsigned DATA_SLOTS = 2 * WB_DATA_SLOTS;
   localparam int unsigned DATA_SLOT_W = $clog2(DATA_SLOTS);
   localparam int unsigned HEAP_QUEUE = DATA_SLOTS;
   localparam int unsigned HEAP_QUEUE_W = $clog2(HEAP_QUEUE);
@@ -69,11 +71,12 @@ package zf_mem_store_pkg;
 
   // Downstream IDs: bit 5 set for metadata, then the traffic kind. A stack
   // refill reads with ID_STACK, and each spill in flight writes with its own
-  // ID from ID_STACK up.
+  // ID from ID_STACK up. SMT line writes reuse the clear IDs, which are free
+  // once the clear has its last response and before any request is taken.
   localparam logic [DOWN_ID_W-1:0] ID_STACK = 6'b10_0000;
-  localparam logic [DOWN_ID_W-1:0] ID_LINE_WRITE = 6'b10_0100;
-  localparam logic [DOWN_ID_W-1:0] ID_LINE_READ = 6'b10_1000;
+  localparam logic [DOWN_ID_W-1:0] ID_LINE_READ = 6'b11_0000;
   localparam logic [DOWN_ID_W-1:0] ID_CLEAR_BASE = 6'b11_0000;
+  localparam logic [DOWN_ID_W-1:0] ID_LINE_WRITE = ID_CLEAR_BASE;
   localparam int unsigned CLEAR_IDS = 16;
   localparam int unsigned CLEAR_ID_W = $clog2(CLEAR_IDS);
 

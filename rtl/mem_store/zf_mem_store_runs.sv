@@ -77,6 +77,8 @@ module zf_mem_store_runs
   logic        [              1:0] settle_q;
   zf_run_t                         end_q        [CAP_GROWTH];
   logic        [   CAP_GROWTH-1:0] fits_q;
+  zf_run_t                         end_pair_q;
+  logic                            fits_pair_q;
   zf_addr_t                        origin_q     [STACK_ROWS];
   zf_addr_t                        stack_base_q;
   zf_addr_t                        stack_half_q;
@@ -92,6 +94,8 @@ module zf_mem_store_runs
   stack_idx_t                      stack_q;
   zf_run_t                         push_base_q;
   zf_run_t                         result_q;
+  zf_run_t                         second_q;
+  logic                            pair_q;
   logic                            ok_q;
   zf_cap_t                         rest_cap_q;
   zf_addr_t                        beat_addr_q;
@@ -124,7 +128,16 @@ module zf_mem_store_runs
       end_q[cap-1]  <= bump_q + RUN_W'(skip[cap-1]) + RUN_W'(cap);
       fits_q[cap-1] <= end_q[cap-1] <= limit_q;
     end
+    end_pair_q  <= bump_q + RUN_W'(2 * CAP_GROWTH);
+    fits_pair_q <= end_pair_q <= limit_q;
   end
+
+  // A refill of an empty capacity-4 reserve bumps two runs at once when
+  // both fit in the page, because a bump costs a settle of the fit flags
+  // and first write-backs take a run each
+  logic pair_in_page;
+
+  assign pair_in_page = SMALL_W'(page_used) + SMALL_W'(2 * CAP_GROWTH) <= SMALL_W'(PAGE_SEGS);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || limit != limit_q || state_q inside {R_BUMP, R_PUSH}) settle_q <= '0;
@@ -183,11 +196,11 @@ module zf_mem_store_runs
   end
 
   // Reserve: runs taken ahead for the decision, one of each capacity 1 to 3
-  // and two of capacity 4. A capacity is armed by a write-back that found
+  // and three of capacity 4. A capacity is armed by a write-back that found
   // none ready, and the allocator refills an armed capacity whenever it has
   // nothing else to do. A take of the allocation queue is served from the
   // reserve first, so the reserve never keeps a run from the queue.
-  localparam int unsigned READY_SLOTS = 2;
+  localparam int unsigned READY_SLOTS = 3;
 
   logic    [CAP_GROWTH-1:0][1:0] ready_count_q;
   zf_run_t                       ready_q       [CAP_GROWTH][READY_SLOTS];
@@ -204,7 +217,7 @@ module zf_mem_store_runs
     refill_found = 1'b0;
     refill_idx   = '0;
     for (int cap = int'(CAP_GROWTH) - 1; cap >= 0; cap--) begin
-      ready_room[cap] = ready_count_q[cap] < (cap == int'(CAP_GROWTH) - 1 ? 2'd2 : 2'd1);
+      ready_room[cap] = ready_count_q[cap] < (cap == int'(CAP_GROWTH) - 1 ? 2'(READY_SLOTS) : 2'd1);
       if (armed_q[cap] && ready_room[cap]) begin
         refill_found = 1'b1;
         refill_idx   = 2'(cap);
@@ -260,6 +273,7 @@ module zf_mem_store_runs
     if (!rst_n) begin
       state_q <= R_IDLE;
       bump_q  <= '0;
+      pair_q  <= 1'b0;
       for (int unsigned stack = 0; stack < STACK_ROWS; stack++) begin
         count_q[stack] <= '0;
         depth_q[stack] <= '0;
@@ -267,6 +281,7 @@ module zf_mem_store_runs
     end else if (clear) begin
       state_q <= R_IDLE;
       bump_q  <= '0;
+      pair_q  <= 1'b0;
       for (int unsigned stack = 0; stack < STACK_ROWS; stack++) begin
         count_q[stack] <= '0;
         depth_q[stack] <= '0;
@@ -274,6 +289,7 @@ module zf_mem_store_runs
     end else begin
       unique case (state_q)
         R_IDLE: begin
+          pair_q <= 1'b0;
           if (op_valid) begin
             queue_op_q <= 1'b1;
             refill_q <= 1'b0;
@@ -326,6 +342,8 @@ module zf_mem_store_runs
               state_q <= R_PUSH;
               ret_q <= R_BUMP;
             end else begin
+              pair_q <= refill_q && cap_q == CAP_GROWTH
+                  && ready_count_q[cap_idx] <= 2'(READY_SLOTS - 2) && fits_pair_q && pair_in_page;
               state_q <= R_BUMP;
             end
           end else if (cap_q != CAP_GROWTH && split_found) begin
@@ -345,7 +363,8 @@ module zf_mem_store_runs
             state_q <= R_SETTLE;
           end else begin
             result_q <= bump_q;
-            bump_q   <= bump_q + RUN_W'(cap_q);
+            second_q <= bump_q + RUN_W'(cap_q);
+            bump_q   <= bump_q + (pair_q ? RUN_W'(2 * CAP_GROWTH) : RUN_W'(cap_q));
             state_q  <= R_FINISH;
           end
         end
@@ -414,8 +433,9 @@ module zf_mem_store_runs
 
   // Reserve updates: a take by the decision or by the queue, and a refill
   // that ends. A refill that finds no run disarms its capacity.
-  logic [CAP_GROWTH-1:0] take_ready;
-  logic [CAP_GROWTH-1:0] fill_ready;
+  logic [CAP_GROWTH-1:0]      take_ready;
+  logic [CAP_GROWTH-1:0]      fill_ready;
+  logic [CAP_GROWTH-1:0][1:0] fill_at;
 
   always_comb begin
     for (int unsigned cap = 0; cap < CAP_GROWTH; cap++) begin
@@ -423,6 +443,7 @@ module zf_mem_store_runs
           && ready_count_q[cap] != '0;
       take_ready[cap] = queue_served[cap] || (ready.ready_take && ready.ready_cap == zf_cap_t'(cap + 1));
       fill_ready[cap] = state_q == R_FINISH && refill_q && ok_q && cap_idx == 2'(cap);
+      fill_at[cap] = ready_count_q[cap] - 2'(take_ready[cap]);
     end
   end
 
@@ -432,7 +453,8 @@ module zf_mem_store_runs
       armed_q <= '0;
     end else begin
       for (int unsigned cap = 0; cap < CAP_GROWTH; cap++) begin
-        ready_count_q[cap] <= ready_count_q[cap] - 2'(take_ready[cap]) + 2'(fill_ready[cap]);
+        ready_count_q[cap] <= ready_count_q[cap] - 2'(take_ready[cap]) + 2'(fill_ready[cap])
+            + 2'(fill_ready[cap] && pair_q);
         if (ready.arm && ready.arm_cap == zf_cap_t'(cap + 1)) armed_q[cap] <= 1'b1;
         else if (state_q == R_FINISH && refill_q && !ok_q && cap_idx == 2'(cap))
           armed_q[cap] <= 1'b0;
@@ -442,11 +464,10 @@ module zf_mem_store_runs
 
   always_ff @(posedge clk) begin
     for (int unsigned cap = 0; cap < CAP_GROWTH; cap++) begin
-      if (take_ready[cap]) ready_q[cap][0] <= ready_q[cap][1];
-      if (fill_ready[cap]) begin
-        if (take_ready[cap] ? ready_count_q[cap] == 2'd2 : ready_count_q[cap] == 2'd1)
-          ready_q[cap][1] <= result_q;
-        else ready_q[cap][0] <= result_q;
+      for (int unsigned slot = 0; slot < READY_SLOTS; slot++) begin
+        if (take_ready[cap] && slot + 1 < READY_SLOTS) ready_q[cap][slot] <= ready_q[cap][slot+1];
+        if (fill_ready[cap] && 2'(slot) == fill_at[cap]) ready_q[cap][slot] <= result_q;
+        if (fill_ready[cap] && pair_q && 2'(slot) == fill_at[cap] + 1'b1) ready_q[cap][slot] <= second_q;
       end
     end
   end

@@ -21,6 +21,7 @@ module zf_mem_store_stream
     // A finished lookup moves to the next line; one that found no spare miss
     // entry or a busy set tries the same line again
     input  logic         prefetch_done,
+    input  zf_line_num_t prefetch_end_line,
     input  logic         cancel
 );
 
@@ -157,9 +158,16 @@ module zf_mem_store_stream
     end
   end
 
-  assign trigger   = fill2_q && ahead && moves_q == '1 && below_last_q;
-  assign restart   = !active_q || gap_low || gap_high;
-  assign left_kept = LEFT_W'(PREFETCH_DISTANCE + 1) - gap_size - LEFT_W'(prefetch_done);
+  assign trigger = fill2_q && ahead && moves_q == '1 && below_last_q;
+  assign restart = !active_q || gap_low || gap_high;
+
+  // A prefetch issued before the window restarted may end after it. Only an
+  // end of the line at the window start steps the window, or the line after
+  // the restart would be skipped.
+  logic fetched;
+
+  assign fetched = prefetch_done && prefetch_end_line == next_q;
+  assign left_kept = LEFT_W'(PREFETCH_DISTANCE + 1) - gap_size - LEFT_W'(fetched);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,14 +181,14 @@ module zf_mem_store_stream
       left_q   <= LEFT_W'(PREFETCH_DISTANCE);
     end else if (trigger) begin
       left_q <= left_kept;
-    end else if (prefetch_done && left_q != '0) begin
+    end else if (fetched && left_q != '0) begin
       left_q <= left_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (trigger && restart) next_q <= line2_q + 1'b1;
-    else if (prefetch_done) next_q <= next_q + 1'b1;
+    else if (fetched) next_q <= next_q + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -189,7 +197,7 @@ module zf_mem_store_stream
       window_stepped_q   <= 1'b0;
     end else begin
       window_restarted_q <= trigger && restart;
-      window_stepped_q   <= !(trigger && restart) && prefetch_done;
+      window_stepped_q   <= !(trigger && restart) && fetched;
     end
   end
 

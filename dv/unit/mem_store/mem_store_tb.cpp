@@ -1488,6 +1488,10 @@ class Test {
     }
     std::printf("  %u stray line reads after scattered fills, %u of lines 210 to 215 fetched ahead, "
                 "%u outside the window\n", stray, ahead, beyond);
+    for (unsigned line = 200; line <= 215; ++line) {
+      if (!monitor_.line_reads_by_addr.count(kSmtBase + 32 * uint64_t(line)))
+        std::printf("  line %u not read\n", line);
+    }
     result("stream_detector", ok && stray == 0 && ahead == 6 && beyond == 0);
   }
 
@@ -1870,6 +1874,59 @@ class Test {
                                       md_misses_ == misses_before);
   }
 
+  // Write-backs of raw blocks that miss the metadata cache. Every round
+  // takes the 256 SMT lines in one random order, which a 128-line cache
+  // with pseudo-LRU cannot hold, so nearly every write-back misses and
+  // evicts a dirty line. The first pass gives each block its run, the second
+  // writes into the runs. Up to 32 write-backs are open, as the miss engine
+  // allows. The rates are reported for the record; the checks are that
+  // every write-back is answered and every block reads back.
+  void case_write_miss_rate() {
+    std::printf("mem_store: write-back rate with metadata misses\n");
+    RateDram dram(dram_->config());
+    bool ok = start(kHeapLimit);
+    const unsigned lines = kBlocks / 4;
+    Random data(81);
+    Random pick(82);
+    std::vector<uint64_t> order(lines);
+    for (unsigned line = 0; line < lines; ++line) order[line] = line;
+    for (unsigned line = lines - 1; line > 0; --line) std::swap(order[line], order[pick.below(line + 1)]);
+
+    // Write every block once per pass and time the answers
+    auto pass = [&](const char* label) {
+      const uint64_t misses_before = md_misses_;
+      const uint64_t deadline = bench_.cycle() + 2000000;
+      driver_.write_done_cycles.clear();
+      for (unsigned n = 0; n < kBlocks && ok; ++n) {
+        const uint64_t block = 4 * order[n % lines] + n / lines;
+        while (ok && (driver_.queue.size() >= 4 || driver_.writes.size() + driver_.queue.size() >= 32)) {
+          step();
+          if (bench_.cycle() > deadline) ok = false;
+        }
+        issue_write(block, sized_block(data, 4));
+      }
+      ok = drain() && ok;
+      const auto& answered = driver_.write_done_cycles;
+      const double rate = answered.size() == kBlocks ?
+          double(answered.back() - answered.front()) / (kBlocks - 1) : 0.0;
+      std::printf("  %s: %zu write-backs, %.2f cycles per block between answers, %llu metadata misses\n",
+                  label, answered.size(), rate, (unsigned long long)(md_misses_ - misses_before));
+      ok = ok && answered.size() == kBlocks;
+    };
+    pass("first write of each block");
+    pass("writes into existing runs");
+
+    // Read every block back
+    for (unsigned block = 0; block < kBlocks && ok; ++block) {
+      while (ok && driver_.reads.size() + driver_.queue.size() >= 32) step();
+      issue_read(block);
+    }
+    ok = drain() && ok;
+    const unsigned bad = check_reads();
+    std::printf("  %u of %u blocks read back wrong\n", bad, kBlocks);
+    result("metadata_write_miss_rate", ok && bad == 0);
+  }
+
   unsigned cases_run() const { return passed_ + failed_; }
 
   int finish() {
@@ -1929,6 +1986,7 @@ int main(int argc, char** argv) {
     }
     if (name == "hitrate") test.case_hit_rate();
     if (name == "writerate") test.case_write_rate();
+    if (name == "writemiss") test.case_write_miss_rate();
     if (name == "fence") test.case_write_fence();
     if (name == "stack") test.case_stack_transfers();
     if (name == "dropcount") test.case_drop_counts_miss();
@@ -1946,6 +2004,7 @@ int main(int argc, char** argv) {
   if (rates) {
     test.case_hit_rate();
     test.case_write_rate();
+    test.case_write_miss_rate();
     test.case_miss_rate();
     test.case_stream_prefetch();
   }
