@@ -149,15 +149,20 @@ except the last five, and ``make <target>`` runs one.
        beat address, and failed refills logged with theirs, a fill whose
        damaged line is dropped counted as one metadata miss and no hit, and
        the write-back rate with metadata hits (raw blocks in eviction order,
-       at most 4 cycles a block between answers). The heap exhaustion cases
+       at most 4 cycles a block between answers), and raw write-backs that
+       miss the metadata cache, over 256 SMT lines taken in one random order
+       each round, first into new runs and then into their runs, with up to
+       32 open and every block read back afterwards (the rates are reported
+       and not checked, because the top-level write-back case holds the
+       target). The heap exhaustion cases
        check the capacity needed in the detail of kind 7 (4 and 2).
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The stand-in for the miss engine sends a
        write-back's data beats on their own channel after its request, so
-       requests are taken while earlier beats arrive. The four rate cases run
+       requests are taken while earlier beats arrive. The five rate cases run
        in processes of their own, so that the random answer order of the DRAM
        model in them does not depend on the other cases.
-     - 28 passed, 0 failed
+     - 29 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

@@ -110,10 +110,8 @@ module zf_mem_store_decide
     d_to_x = 1'b0;
     d_to_queue = 1'b0;
     d_update = 1'b0;
-    d_new_entry = d_entry;
     d_x_kind = X_ANSWER;
     d_answer = '{kind: ANSWER_ZERO, id: d_req.id, resp: RESP_OKAY, size: '0, slot: d_slot};
-    d_base = d_entry.base;
     d_len = SEG_IDX_W'(d_req.size - 1'b1);
     d_release = 1'b0;
     d_reserve = 1'b0;
@@ -137,18 +135,11 @@ module zf_mem_store_decide
     end else if (d_replay && hq.replay_head.have_run) begin
       d_to_x = 1'b1;
       d_update = 1'b1;
-      d_new_entry = '0;
-      d_new_entry.size = d_req.size;
-      d_new_entry.capacity = hq.replay_head.cap;
-      d_new_entry.base = hq.replay_head.run;
-      d_base = hq.replay_head.run;
       d_x_kind = X_WRITE;
       d_release = 1'b1;
     end else if (d_fits) begin
       d_to_x = 1'b1;
       d_update = 1'b1;
-      d_new_entry = d_bad ? '0 : d_entry;
-      d_new_entry.size = d_req.size;
       d_x_kind = d_req.size == '0 ? X_ANSWER : X_WRITE;
       d_answer.kind = ANSWER_WRITE;
       d_release = d_req.size != '0;
@@ -158,15 +149,33 @@ module zf_mem_store_decide
       d_to_x = 1'b1;
       d_update = 1'b1;
       d_reserve = 1'b1;
-      d_new_entry = '0;
-      d_new_entry.size = d_req.size;
-      d_new_entry.capacity = d_cap_need;
-      d_new_entry.base = hq.ready_base[2'(d_cap_need-1'b1)];
-      d_base = hq.ready_base[2'(d_cap_need-1'b1)];
       d_x_kind = X_WRITE;
       d_release = 1'b1;
     end else begin
       d_to_queue = 1'b1;
+    end
+  end
+
+  // Entry and run of an update, chosen without the queue checks, which only
+  // decide whether the entry is written. This keeps the allocation queue
+  // and its block match off the path into the data RAM.
+  always_comb begin
+    d_new_entry = '0;
+    d_new_entry.size = d_req.size;
+    d_base = d_entry.base;
+    if (!d_req.write) begin
+      d_new_entry = d_entry;
+    end else if (d_replay && hq.replay_head.have_run) begin
+      d_new_entry.capacity = hq.replay_head.cap;
+      d_new_entry.base = hq.replay_head.run;
+      d_base = hq.replay_head.run;
+    end else if (d_fits) begin
+      d_new_entry = d_bad ? '0 : d_entry;
+      d_new_entry.size = d_req.size;
+    end else begin
+      d_new_entry.capacity = d_cap_need;
+      d_new_entry.base = hq.ready_base[2'(d_cap_need-1'b1)];
+      d_base = hq.ready_base[2'(d_cap_need-1'b1)];
     end
   end
 

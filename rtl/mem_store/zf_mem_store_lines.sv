@@ -115,6 +115,9 @@ module zf_mem_store_lines
   assign response = meta_b_valid && sent_valid_q[response_slot]
       && meta_b_id[DOWN_ID_W-1:WRITE_W] == ID_LINE_WRITE[DOWN_ID_W-1:WRITE_W];
 
+  logic hand_over;
+  logic writer_empty;
+
   // Victim read, taken while the writer is free and the data RAM is not
   // written. A dropped line waits while a victim read takes the free writer,
   // so that its copy is not lost.
@@ -145,7 +148,7 @@ module zf_mem_store_lines
           else if (drop_valid && drop_dirty) state_q <= W_HOLD;
         end
         W_READ:  if (read_q[1] && md_data_valid) state_q <= W_HOLD;
-        W_HOLD:  if (line_wr_valid && wr_ready) state_q <= W_IDLE;
+        W_HOLD:  if (hand_over) state_q <= W_IDLE;
         default: state_q <= W_IDLE;
       endcase
     end
@@ -179,31 +182,60 @@ module zf_mem_store_lines
     else addr_ready_q <= state_q != W_IDLE;
   end
 
-  assign query_line = line_q;
-  assign line_wr_valid = state_q == W_HOLD && addr_ready_q && !line_busy && sent_free_found;
-  assign line_wr_cmd = meta_cmd(ID_LINE_WRITE | DOWN_ID_W'(sent_free), line_addr_q);
-  assign line_wr_data = data_q;
+  // Issue register. The writer hands a held line over and reads the next
+  // victim while this one waits for the write channel, which block writes
+  // keep busy for four beats at a time.
+  logic         out_valid_q;
+  zf_line_num_t out_line_q;
+  zf_smt_line_t out_data_q;
+  zf_addr_t     out_addr_q;
+  logic         line_sent;
+
+  assign line_sent = line_wr_valid && wr_ready;
+  assign hand_over = state_q == W_HOLD && addr_ready_q && (!out_valid_q || line_sent);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_valid_q <= 1'b0;
+    else if (hand_over) out_valid_q <= 1'b1;
+    else if (line_sent) out_valid_q <= 1'b0;
+  end
+
+  assign writer_empty = state_q == W_IDLE && !out_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (hand_over) begin
+      out_line_q <= line_q;
+      out_data_q <= data_q;
+      out_addr_q <= line_addr_q;
+    end
+  end
+
+  assign query_line = out_line_q;
+  assign line_wr_valid = out_valid_q && !line_busy && sent_free_found;
+  assign line_wr_cmd = meta_cmd(ID_LINE_WRITE | DOWN_ID_W'(sent_free), out_addr_q);
+  assign line_wr_data = out_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_valid_q <= '0;
     end else begin
       if (response) sent_valid_q[response_slot] <= 1'b0;
-      if (line_wr_valid && wr_ready) sent_valid_q[sent_free] <= 1'b1;
+      if (line_sent) sent_valid_q[sent_free] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (line_wr_valid && wr_ready) begin
-      sent_line_q[sent_free] <= line_q;
-      sent_addr_q[sent_free] <= line_addr_q;
+    if (line_sent) begin
+      sent_line_q[sent_free] <= out_line_q;
+      sent_addr_q[sent_free] <= out_addr_q;
     end
   end
 
   // A line read waits while its line is held or written
   always_comb begin
     for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
-      fetch_blocked[entry] = state_q != W_IDLE && line_q == fetch_line[entry];
+      fetch_blocked[entry] = (state_q != W_IDLE && line_q == fetch_line[entry])
+          || (out_valid_q && out_line_q == fetch_line[entry]);
       for (int unsigned write = 0; write < LINE_WRITES; write++) begin
         if (sent_valid_q[write] && sent_line_q[write] == fetch_line[entry]) begin
           fetch_blocked[entry] = 1'b1;
@@ -218,7 +250,7 @@ module zf_mem_store_lines
 
   // Whole-cache write-back, one dirty way at a time
   assign flushing = flush_q != FL_IDLE;
-  assign flush_ready = flush_q == FL_IDLE && flush_allowed && state_q == W_IDLE;
+  assign flush_ready = flush_q == FL_IDLE && flush_allowed && writer_empty;
   assign flush_done = flush_q == FL_DONE;
   assign flush_error = flush_error_q;
 
@@ -256,7 +288,7 @@ module zf_mem_store_lines
           end
         end
         FL_WAIT: begin
-          if (state_q == W_IDLE && sent_valid_q == '0) begin
+          if (writer_empty && sent_valid_q == '0) begin
             flush_dirty_q[flush_way_q] <= 1'b0;
             flush_q <= FL_WAY;
           end
@@ -270,9 +302,9 @@ module zf_mem_store_lines
   assign md_lookup = flush_q == FL_SET;
   assign md_lookup_line = LINE_NUM_W'(flush_set_q);
 
-  assign md_clean = flush_q == FL_WAIT && state_q == W_IDLE && sent_valid_q == '0;
+  assign md_clean = flush_q == FL_WAIT && writer_empty && sent_valid_q == '0;
   assign md_clean_loc = '{set: flush_set_q, way: flush_way_q};
 
-  assign idle = state_q == W_IDLE && sent_valid_q == '0 && flush_q == FL_IDLE;
+  assign idle = writer_empty && sent_valid_q == '0 && flush_q == FL_IDLE;
 
 endmodule
