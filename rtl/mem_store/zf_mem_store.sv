@@ -75,11 +75,20 @@ module zf_mem_store
     else if (clear_start) cleared_q <= 1'b1;
   end
 
-  // Heap limit in segments from the heap base
-  zf_run_t            limit_q;
-  logic    [ADDR_W:0] heap_span;
+  // Heap limit in segments from the heap base. The register fields are
+  // registered before the wide subtract, because the port budget leaves too
+  // little of the cycle for it.
+  zf_addr_t            heap_base_q;
+  zf_addr_t            heap_limit_q;
+  zf_run_t             limit_q;
+  logic     [ADDR_W:0] heap_span;
 
-  assign heap_span = {1'b0, ctrl.cfg.heap_limit} - {1'b0, ctrl.cfg.heap_base};
+  always_ff @(posedge clk) begin
+    heap_base_q  <= ctrl.cfg.heap_base;
+    heap_limit_q <= ctrl.cfg.heap_limit;
+  end
+
+  assign heap_span = {1'b0, heap_limit_q} - {1'b0, heap_base_q};
 
   always_ff @(posedge clk) begin
     limit_q <= heap_span[ADDR_W] ? '0 : heap_span[RUN_W+4:5];
