@@ -1807,35 +1807,55 @@ lookup hits, the store moves one block every 2.75 cycles against a target of
 reads in flight downstream. Write-backs of raw blocks alone, every lookup a
 hit and each block written again only after the 255 others, are answered one
 every 4.00 cycles (case ``metadata_write_rate``), which is the write data
-port's own limit of 4 beats a block. On the store miss workload of the same
-document, where about half of the lookups miss, it moves one block every
-7.02 cycles (case ``metadata_miss_rate``) with up to 8 line reads in flight.
-The requirements set no target for this workload. On a stream of fills of
-1,024 consecutive raw blocks, whose 256 SMT lines are twice the metadata
-cache, each fill sent up to 8 lines late at random, it moves one fill every
-4.65 cycles against the 4.25 that the read data port allows with one line
-beat for every four blocks (case ``stream_prefetch``, at most 5). Without the
-prefetch the same stream took 5.77 cycles. Each rate case runs in a process
-of its own (Test plan, unit tests).
+port's own limit of 4 beats a block. Raw write-backs over 256 SMT lines
+taken in the same random order every round, so that nearly every one misses
+and evicts a dirty line, are answered one every 6.50 cycles, both when each
+block takes a new run and when it writes into its run (case
+``metadata_write_miss_rate``). Each of them moves five beats on the write
+channel, four of block data and one of the victim line. On the store miss
+workload of the same document, where about half of the lookups miss, the
+store moves one block every 4.59 cycles (case ``metadata_miss_rate``) with up
+to 16 line reads in flight. The requirements set no target for these two
+workloads. On a stream of fills of 1,024 consecutive raw blocks, whose 256
+SMT lines are twice the metadata cache, each fill sent up to 8 lines late at
+random, it moves one fill every 4.44 cycles against the 4.25 that the read
+data port allows with one line beat for every four blocks (case
+``stream_prefetch``, at most 5). Without the prefetch the same stream took
+5.77 cycles. Each rate case runs in a process of its own (Test plan, unit
+tests).
 
 For the same reason a stream of raw fills whose SMT lines all miss the
 metadata cache can carry at most 16 block beats in every 17 beats of the
 read data port, which is 30.1 bytes of block data per cycle. The top-level
-miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.12
+miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.13
 bytes per cycle against the target of 32, which is the bound. The case times
 its window by address handshakes, so its figure can pass the bound by a few
-cycles' worth, as an earlier 30.31 did.
+cycles' worth, as an earlier 30.31 did. The top-level case
+``u_tick_backlog``, a stream of fills of consecutive blocks, reaches 29.79
+bytes per cycle of block data beside 1.87 of SMT lines, which is close to
+the same bound.
 
 Write-backs in eviction order rarely share an SMT line, so at the top level
-nearly every one misses the metadata cache. In ``u_write_stream_bandwidth``
-(8.60 bytes per cycle of write-backs against 32) a line miss is in flight in
-nearly every cycle, and the request ready is low in 85 % of the cycles while
-a request waits. In 50 % of those cycles the operation queue is full, with
-about 5 of its 16 operations parked on line misses on average, and in 36 %
-every write data slot is taken. The line writer holds a dirty victim in about
-half of the cycles, because a victim is written only after the responses of
-the block writes it maps. These figures were counted by a monitor bound to
-the store in a build of its own, which is not part of the project.
+nearly every one misses the metadata cache and writes a dirty victim line.
+In ``u_write_stream_bandwidth`` the slice writes 13.78 bytes per cycle to
+DRAM against 32, with one SMT line read for about every request. The store
+alone answers such write-backs one every 6.50 cycles (case
+``metadata_write_miss_rate`` above), which is about 19.7 bytes of block data
+per cycle. At the top level every request of that case also brings the fill
+of the written block, which looks up its own SMT entry, and which unit sets
+the top-level figure was not measured. On the unit workload every miss uses the single port of the metadata data RAM four
+times (victim read, install, line read and entry update), and a miss whose
+metadata set already has one in flight waits for it. Their shares of the
+6.50 cycles were not measured.
+
+A fill whose SMT line misses waits for the line read and the install before
+its block read is issued. In ``u_chained_miss_bandwidth`` the fills take the
+lines of each tag in runs of eight, which the stream prefetch does not catch
+in time, and the time from the block read request to the last fill segment
+is 126 cycles on average with a DRAM latency of 58. Up to 16 line reads are
+in flight and the operation queue of 32 entries keeps taking requests
+meanwhile, so the miss engine waits 1.5 cycles on average for the store to
+take a block read request (52 cycles with 16 entries and 8 line reads).
 
 Metadata cache
 --------------
