@@ -95,6 +95,27 @@ synth:
 	@echo "synth: reports in $(SYNTH_BUILD)"
 	@$(MAKE) --no-print-directory synth-hold HOLD_VARIANTS="$(SYNTH_VARIANTS)"
 
+# Memory-side store alone under its plain-port top, for the unit's timing.
+# The list leaves out the store's checkers and binds, as the slice lists do;
+# the top instantiates the interface checkers, which hold only assertions.
+SYNTH_STORE_BUILD := $(SYNTH_BUILD)/mem_store
+SYNTH_STORE_CHECKERS := rtl/intf/zf_handshake_checker.sv rtl/intf/zf_xfer_if_checker.sv \
+  rtl/intf/zf_ctrl_if_checker.sv rtl/intf/zf_maint_if_checker.sv
+
+.PHONY: synth-mem_store
+
+synth-mem_store:
+	@command -v $(GATESYN) >/dev/null || { echo "synth: $(GATESYN) not found"; exit 1; }
+	@mkdir -p $(SYNTH_STORE_BUILD)
+	@{ echo '+define+ZF_VARIANT=1'; grep -v -e _checker -e _binds rtl/mem_store.f; \
+	  for file in $(SYNTH_STORE_CHECKERS) dv/unit/mem_store/zf_mem_store_lint_top.sv; do echo $$file; done; \
+	} > $(SYNTH_STORE_BUILD)/files.f
+	@echo "synth: memory-side store into $(SYNTH_STORE_BUILD)"
+	@set -o pipefail; $(GATESYN) tools/synth.tcl zf_mem_store_lint_top $(SYNTH_STORE_BUILD)/files.f $(SYNTH_SDC) \
+	  $(SYNTH_STORE_BUILD) $(SYNTH_THREADS) $(SYNTH_MEMORY_MAX_BITS) $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) \
+	  > $(SYNTH_STORE_BUILD)/synth.log 2>&1 || { tail -20 $(SYNTH_STORE_BUILD)/synth.log; exit 1; }
+	@grep -E 'FLOW-040' $(SYNTH_STORE_BUILD)/synth.log || { echo "synth: no timing estimate in the log"; exit 1; }
+
 # Top-level C++ harness of variant C built by the simulator's Verilator
 # front end, with a few basic cases. The cases and their seeds are those of
 # the Verilator build; the build folder is the simulator's own.
