@@ -467,7 +467,8 @@ module zf_mem_store_runs
       for (int unsigned slot = 0; slot < READY_SLOTS; slot++) begin
         if (take_ready[cap] && slot + 1 < READY_SLOTS) ready_q[cap][slot] <= ready_q[cap][slot+1];
         if (fill_ready[cap] && 2'(slot) == fill_at[cap]) ready_q[cap][slot] <= result_q;
-        if (fill_ready[cap] && pair_q && 2'(slot) == fill_at[cap] + 1'b1) ready_q[cap][slot] <= second_q;
+        if (fill_ready[cap] && pair_q && 2'(slot) == fill_at[cap] + 1'b1)
+          ready_q[cap][slot] <= second_q;
       end
     end
   end

@@ -166,7 +166,7 @@ module zf_mem_store_stream
   // the restart would be skipped.
   logic fetched;
 
-  assign fetched = prefetch_done && prefetch_end_line == next_q;
+  assign fetched   = prefetch_done && prefetch_end_line == next_q;
   assign left_kept = LEFT_W'(PREFETCH_DISTANCE + 1) - gap_size - LEFT_W'(fetched);
 
   always_ff @(posedge clk) begin
