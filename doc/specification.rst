@@ -1724,11 +1724,13 @@ targets with SLVERR and logs kind 11.
 Pipeline
 --------
 
-The store takes up to one request per cycle into an operation queue of 16
+The store takes up to one request per cycle into an operation queue of 32
 entries, also while metadata misses or a metadata write-back are handled. The
 data beats of a write-back follow its request, in request order, and the
-store takes new requests while they arrive. The data of up to 8 write-backs
-waits in write data slots until its block write is issued. Requests flow from
+store takes new requests while they arrive. The data of up to 16 write-backs
+waits in write data slots until its block write is issued. That is twice the
+miss engine's write-back slots, because a write-back keeps its slot through
+a metadata miss. Requests flow from
 the queue through these stages:
 
 .. list-table::
@@ -1789,7 +1791,7 @@ Operations of one SMT line therefore reach the decision in arrival order, so
 operations on one block stay in order, and operations of other lines pass
 them while they wait.
 
-Up to 8 line misses are in flight, at most one per metadata set. A miss
+Up to 16 line misses are in flight, at most one per metadata set. A miss
 entry holds the missing line, the victim way chosen by the lookup and the
 operation that missed. The entry waits until no operation past the lookup
 still uses the victim way. If the victim is dirty, its line is then copied to
@@ -1819,7 +1821,9 @@ miss, and the failure is then logged with their own line read. No line past
 the SMT end is fetched. The window runs from the next line not yet
 fetched to 6 lines past the newest line, and a window that the stream has
 overtaken or that lies past that reach starts again at the line after the
-newest one. The window is emptied when the store is disabled or a metadata
+newest one. A prefetch lookup moves the window on only when its line is the
+first line of the window, because a lookup that started before the window
+started again must not skip the new first line. The window is emptied when the store is disabled or a metadata
 write-back is asked for. The detector takes a fill in the cycle after it is
 accepted and compares lines by their low 16 bits, so lines a multiple of
 65,536 lines apart look close and can at worst start a few prefetches that
@@ -1828,8 +1832,9 @@ are not needed.
 Dirty victims, dropped lines and the metadata write-back are written through
 one line writer, which holds one line at a time. A damaged line is dropped
 only into a free writer, and it waits a cycle when a victim read takes the
-writer in that cycle. Up to 4 SMT line writes wait for their response, each
-under its own ID.
+writer in that cycle. Up to 16 SMT line writes wait for their response, each
+under its own ID. They use the IDs of the SMT clear, which are all free
+once the clear has its last response, before the store takes a request.
 
 A write-back that needs a run takes one that the allocator keeps ready, or
 leaves the pipeline for the allocation queue (see Run allocation), so the
@@ -1843,35 +1848,55 @@ lookup hits, the store moves one block every 2.75 cycles against a target of
 reads in flight downstream. Write-backs of raw blocks alone, every lookup a
 hit and each block written again only after the 255 others, are answered one
 every 4.00 cycles (case ``metadata_write_rate``), which is the write data
-port's own limit of 4 beats a block. On the store miss workload of the same
-document, where about half of the lookups miss, it moves one block every
-7.02 cycles (case ``metadata_miss_rate``) with up to 8 line reads in flight.
-The requirements set no target for this workload. On a stream of fills of
-1,024 consecutive raw blocks, whose 256 SMT lines are twice the metadata
-cache, each fill sent up to 8 lines late at random, it moves one fill every
-4.65 cycles against the 4.25 that the read data port allows with one line
-beat for every four blocks (case ``stream_prefetch``, at most 5). Without the
-prefetch the same stream took 5.77 cycles. Each rate case runs in a process
-of its own (Test plan, unit tests).
+port's own limit of 4 beats a block. Raw write-backs over 256 SMT lines
+taken in the same random order every round, so that nearly every one misses
+and evicts a dirty line, are answered one every 6.50 cycles, both when each
+block takes a new run and when it writes into its run (case
+``metadata_write_miss_rate``). Each of them moves five beats on the write
+channel, four of block data and one of the victim line. On the store miss
+workload of the same document, where about half of the lookups miss, the
+store moves one block every 4.59 cycles (case ``metadata_miss_rate``) with up
+to 16 line reads in flight. The requirements set no target for these two
+workloads. On a stream of fills of 1,024 consecutive raw blocks, whose 256
+SMT lines are twice the metadata cache, each fill sent up to 8 lines late at
+random, it moves one fill every 4.44 cycles against the 4.25 that the read
+data port allows with one line beat for every four blocks (case
+``stream_prefetch``, at most 5). Without the prefetch the same stream took
+5.77 cycles. Each rate case runs in a process of its own (Test plan, unit
+tests).
 
 For the same reason a stream of raw fills whose SMT lines all miss the
 metadata cache can carry at most 16 block beats in every 17 beats of the
 read data port, which is 30.1 bytes of block data per cycle. The top-level
-miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.12
+miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.13
 bytes per cycle against the target of 32, which is the bound. The case times
 its window by address handshakes, so its figure can pass the bound by a few
-cycles' worth, as an earlier 30.31 did.
+cycles' worth, as an earlier 30.31 did. The top-level case
+``u_tick_backlog``, a stream of fills of consecutive blocks, reaches 29.79
+bytes per cycle of block data beside 1.87 of SMT lines, which is close to
+the same bound.
 
 Write-backs in eviction order rarely share an SMT line, so at the top level
-nearly every one misses the metadata cache. In ``u_write_stream_bandwidth``
-(8.60 bytes per cycle of write-backs against 32) a line miss is in flight in
-nearly every cycle, and the request ready is low in 85 % of the cycles while
-a request waits. In 50 % of those cycles the operation queue is full, with
-about 5 of its 16 operations parked on line misses on average, and in 36 %
-every write data slot is taken. The line writer holds a dirty victim in about
-half of the cycles, because a victim is written only after the responses of
-the block writes it maps. These figures were counted by a monitor bound to
-the store in a build of its own, which is not part of the project.
+nearly every one misses the metadata cache and writes a dirty victim line.
+In ``u_write_stream_bandwidth`` the slice writes 13.78 bytes per cycle to
+DRAM against 32, with one SMT line read for about every request. The store
+alone answers such write-backs one every 6.50 cycles (case
+``metadata_write_miss_rate`` above), which is about 19.7 bytes of block data
+per cycle. At the top level every request of that case also brings the fill
+of the written block, which looks up its own SMT entry, and which unit sets
+the top-level figure was not measured. On the unit workload every miss uses the single port of the metadata data RAM four
+times (victim read, install, line read and entry update), and a miss whose
+metadata set already has one in flight waits for it. Their shares of the
+6.50 cycles were not measured.
+
+A fill whose SMT line misses waits for the line read and the install before
+its block read is issued. In ``u_chained_miss_bandwidth`` the fills take the
+lines of each tag in runs of eight, which the stream prefetch does not catch
+in time, and the time from the block read request to the last fill segment
+is 126 cycles on average with a DRAM latency of 58. Up to 16 line reads are
+in flight and the operation queue of 32 entries keeps taking requests
+meanwhile, so the miss engine waits 1.5 cycles on average for the store to
+take a block read request (52 cycles with 16 entries and 8 line reads).
 
 Metadata cache
 --------------
@@ -1919,11 +1944,16 @@ Run allocation
   capacity 4, which then always fits.
 
 The allocator keeps runs ready for the decision: one of each capacity 1 to
-3 and two of capacity 4. A write-back that needs a run takes a ready run of
-its capacity at the decision and goes on to the issue stage at once, provided
-the allocation queue is empty and, for a growth, the allocator has room to
-take the old run, which it frees after the new one was taken. Otherwise the
-write-back is placed in the allocation queue (8 entries) and answered only
+3 and three of capacity 4. A write-back that needs a run takes a ready run of
+its capacity at the decision and goes on to the issue stage at once. It is
+placed in the allocation queue instead when no run of its capacity is ready,
+when the queue head is asking the allocator for a run, or, for a growth, when
+the allocator has no room to take the old run, which it frees after the new
+one was taken. A head that waits for heap space keeps asking, so write-backs
+that need a run while the heap is exhausted queue up in arrival order. A head
+that already has its run and passes through the pipeline again does not hold
+up the write-backs behind it. A write-back in the allocation queue (16
+entries, one for every write data slot) is answered only
 when it has its run. The queue head takes its run from the allocator, from
 the ready runs first, and then passes through the pipeline again to write its
 data and its entry, and the old run is freed after that. A later write-back
@@ -1933,7 +1963,11 @@ a block is answered from the newest queued write-back with no SMT lookup.
 A capacity is armed when a write-back finds no ready run of it, and the
 allocator refills the ready runs of armed capacities whenever it has no take
 or free to do. A refill that finds no run disarms its capacity and makes no
-log entry. A take from the bump pointer takes 4 cycles of the allocator.
+log entry. A take from the bump pointer takes 4 cycles of the allocator. A
+refill of capacity 4 with room for two runs takes two adjacent runs from the
+bump pointer in one take when both lie below the limit and in the same 4 KiB
+page, because write-backs of blocks written for the first time need a new run
+each.
 
 A block therefore allocates at most two runs and frees at most one, of
 capacity 1 to 3, in its life. On growth the capacity-4 run is taken before the
@@ -2192,7 +2226,7 @@ and configuration.
      - same
      - single-port
    * - Store write data slots (U)
-     - four 8 x 256, one per beat
+     - four 16 x 256, one per beat
      - same
      - 1R1W
 
