@@ -162,6 +162,7 @@ module zf_mem_store
       .spill_data      (spill_data),
       .spill_done      (spill_done),
       .spill_done_id   (meta.b_id[SPILL_W-1:0]),
+      .spill_done_error(meta.b_error),
       .spill_done_addr (spill_done_addr),
       .refill_valid    (refill_valid),
       .refill_ready    (refill_ready),

@@ -30,6 +30,7 @@ module zf_mem_store_runs
     output zf_seg_data_t                         spill_data,
     input  logic                                 spill_done,
     input  logic                   [SPILL_W-1:0] spill_done_id,
+    input  logic                                 spill_done_error,
     output zf_addr_t                             spill_done_addr,
     output logic                                 refill_valid,
     input  logic                                 refill_ready,
@@ -154,6 +155,24 @@ module zf_mem_store_runs
     origin_q[3]  <= stack_base_q;
   end
 
+  // A failed spill cuts its stack back to the failed beat. The beat still
+  // holds an older spill's runs, which live blocks may own again, so it and
+  // every beat above it are dropped and their runs are lost to the heap.
+  logic                          cut_valid;
+  stack_idx_t                    cut_stack;
+  depth_t                        cut_depth;
+  zf_addr_t                      cut_addr;
+
+  // Spills in flight, each with its own ID
+  logic       [STACK_SPILLS-1:0] spill_busy_q;
+  logic                          spill_free_found;
+  logic                          spill_fire;
+  zf_addr_t                      spill_addr_q     [STACK_SPILLS];
+  stack_idx_t                    spill_stack_q    [STACK_SPILLS];
+  depth_t                        spill_depth_q    [STACK_SPILLS];
+  logic                          spill_hold_q;
+  zf_addr_t                      refill_addr_q;
+
   // Beat addresses of each stack: the next spill and the next refill. They
   // move by one beat with every spill and refill, so no address is formed
   // from the depth. Stack 2 grows down, so its next spill lies below its
@@ -171,12 +190,20 @@ module zf_mem_store_runs
         next_addr_q[stack] <= stack == 1 ? origin_q[stack] - BEAT : origin_q[stack];
         prev_addr_q[stack] <= stack == 1 ? origin_q[stack] : origin_q[stack] - BEAT;
       end
-    end else if (state_q == R_SPILL && spill_ready) begin
-      prev_addr_q[stack_q] <= next_addr_q[stack_q];
-      next_addr_q[stack_q] <= stack_q == 2'd1 ? next_addr_q[stack_q] - BEAT : next_addr_q[stack_q] + BEAT;
-    end else if (state_q == R_REFILL_WAIT && refill_done) begin
-      next_addr_q[stack_q] <= prev_addr_q[stack_q];
-      prev_addr_q[stack_q] <= stack_q == 2'd1 ? prev_addr_q[stack_q] + BEAT : prev_addr_q[stack_q] - BEAT;
+    end else begin
+      if (state_q == R_SPILL && spill_fire) begin
+        prev_addr_q[stack_q] <= next_addr_q[stack_q];
+        next_addr_q[stack_q] <= stack_q == 2'd1 ? next_addr_q[stack_q] - BEAT : next_addr_q[stack_q] + BEAT;
+      end else if (state_q == R_REFILL_WAIT && refill_done) begin
+        next_addr_q[stack_q] <= prev_addr_q[stack_q];
+        prev_addr_q[stack_q] <= stack_q == 2'd1 ? prev_addr_q[stack_q] + BEAT : prev_addr_q[stack_q] - BEAT;
+      end
+
+      // Cut after the step, so a spill in the same cycle is dropped as well
+      if (cut_valid) begin
+        next_addr_q[cut_stack] <= cut_addr;
+        prev_addr_q[cut_stack] <= cut_stack == 2'd1 ? cut_addr + BEAT : cut_addr - BEAT;
+      end
     end
   end
 
@@ -383,7 +410,7 @@ module zf_mem_store_runs
         end
         R_SPILL: begin
           // The beat leaves with its command, so the entries move down at once
-          if (spill_ready) begin
+          if (spill_fire) begin
             for (int unsigned slot = 0; slot < STACK_BEAT_ENTRIES; slot++) begin
               entries_q[stack_q][slot] <= entries_q[stack_q][slot+STACK_BEAT_ENTRIES];
             end
@@ -403,7 +430,12 @@ module zf_mem_store_runs
           beat_addr_q <= prev_addr_q[stack_q];
           state_q <= R_REFILL;
         end
-        R_REFILL: if (refill_ready) state_q <= R_REFILL_WAIT;
+        R_REFILL: begin
+          // A cut while the refill waited for the spills moves its beat
+          if (depth_q[stack_q] == '0) state_q <= ret_q;
+          else if (beat_addr_q != prev_addr_q[stack_q]) state_q <= R_REFILL_ADDR;
+          else if (refill_valid && refill_ready) state_q <= R_REFILL_WAIT;
+        end
         R_REFILL_WAIT: begin
           if (refill_done) begin
             depth_q[stack_q] <= depth_q[stack_q] - 1'b1;
@@ -426,6 +458,8 @@ module zf_mem_store_runs
         end
         default:  state_q <= R_IDLE;
       endcase
+
+      if (cut_valid) depth_q[cut_stack] <= cut_depth;
     end
   end
 
@@ -489,11 +523,6 @@ module zf_mem_store_runs
   // Each spill in flight has its own ID and keeps its address until its
   // response. A refill may read a beat that a spill in flight writes, so it
   // waits until every spill has its response.
-  logic     [STACK_SPILLS-1:0] spill_busy_q;
-  logic                        spill_free_found;
-  logic                        spill_fire;
-  zf_addr_t                    spill_addr_q     [STACK_SPILLS];
-  zf_addr_t                    refill_addr_q;
 
   always_comb begin
     spill_free_found = 1'b0;
@@ -508,6 +537,12 @@ module zf_mem_store_runs
 
   assign spill_fire = spill_valid && spill_ready;
 
+  // Cut a stack that still holds the failed beat
+  assign cut_stack  = spill_stack_q[spill_done_id];
+  assign cut_depth  = spill_depth_q[spill_done_id];
+  assign cut_addr   = spill_addr_q[spill_done_id];
+  assign cut_valid  = spill_done && spill_done_error && !clear && cut_depth < depth_q[cut_stack];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spill_busy_q <= '0;
@@ -517,15 +552,33 @@ module zf_mem_store_runs
     end
   end
 
+  // Hold new spills after a failure until the spills in flight have
+  // answered. A write still in flight to a beat above the cut could
+  // otherwise land after a new spill to the same beat.
   always_ff @(posedge clk) begin
-    if (spill_fire) spill_addr_q[spill_id] <= beat_addr_q;
+    if (!rst_n) begin
+      spill_hold_q <= 1'b0;
+    end else if (spill_done && spill_done_error) begin
+      spill_hold_q <= 1'b1;
+    end else if (spill_busy_q == '0) begin
+      spill_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_fire) begin
+      spill_addr_q[spill_id]  <= beat_addr_q;
+      spill_stack_q[spill_id] <= stack_q;
+      spill_depth_q[spill_id] <= depth_q[stack_q];
+    end
     if (refill_valid && refill_ready) refill_addr_q <= beat_addr_q;
   end
 
-  assign spill_valid = state_q == R_SPILL && spill_free_found;
+  assign spill_valid = state_q == R_SPILL && spill_free_found && !spill_hold_q;
   assign spill_addr = beat_addr_q;
   assign spill_done_addr = spill_addr_q[spill_done_id];
-  assign refill_valid = state_q == R_REFILL && spill_busy_q == '0;
+  assign refill_valid = state_q == R_REFILL && spill_busy_q == '0 && depth_q[stack_q] != '0
+      && beat_addr_q == prev_addr_q[stack_q];
   assign refill_addr = beat_addr_q;
   assign refill_done_addr = refill_addr_q;
   assign bump = bump_q;
