@@ -1073,6 +1073,37 @@ answer.
        ``u_metadata_line_error``. The next fill reads the line again, and
        ``METADATA_CACHE_MISSES`` counts that lookup as one miss with no hit
        counted
+   * - ``u_spill_error_refill``
+     - 64 blocks of one segment are cleaned, written raw and cleaned again,
+       so that their runs of capacity 1 are freed and spill. 64 new blocks
+       of one segment take these runs back through refills. A third group
+       frees 64 more runs with the first four spills failing, which leaves
+       those stack beats holding runs that live blocks use, and a fourth
+       group of 64 blocks of one segment then takes runs. Each failed spill
+       must be logged once, as kind 6 by the store with traffic class 2 and
+       the spill's own address. No two blocks may share a heap segment,
+       every block must decode to its data through the SMT, and every block
+       read back after a whole-slice invalidate must match the scoreboard.
+       The case prints how many refills read a beat whose spill failed
+   * - ``u_heap_bound_edge``
+     - ``SMT_SIZE`` of 64 KiB (512 blocks) and a heap of the size that the
+       Slice specification, section Heap bound, says never runs out,
+       rounded up to the 4 KiB step of ``HEAP_LIMIT`` (3,685 segments, so
+       29 pages). Every block is written back at size 3 and then raw, so
+       that each takes a run of 3 and a run of 4 from the bump pointer.
+       ``STATUS.HEAP_WAIT``, ``IRQ_STATUS.HEAP_EXHAUSTED``,
+       ``HEAP_EXHAUSTION_EVENTS`` and kind 7 entries must all stay clear,
+       and every block must decode to its data and read back
+   * - ``u_stream_alias_lines``
+     - ``SMT_SIZE`` of 33 MiB (67,584 SMT lines). The stream detector
+       compares lines by their low 16 bits, so two streams of 32 lines
+       each, 65,536 lines apart, look like one. The upper stream ends at the
+       last SMT line. Their blocks are stored, 256 other lines are read so
+       that the metadata cache holds none of the streams, and the two
+       streams are then read in turn, one line of each at a time. No SMT
+       line past the SMT end may be read, every filled line must be read,
+       and at most 24 lines that no fill needs may be read (the 6-line
+       window of each stream, twice over). The scoreboard checks every fill
    * - ``c_fills_against_model`` (about 35 minutes, so ``test-top`` leaves
        it out through ``TOP_TESTS_SKIP`` and it is run by name only)
      - The DRAM traffic workload at 128 sets in variant C with
@@ -1125,6 +1156,22 @@ bound on opens refused while an MSHR was free.
    * - ``u_metadata_refetch_counts``
      - Fail. The lookup that read the dropped line again counted as one
        metadata-cache hit and no miss
+   * - ``u_spill_error_refill``
+     - Fail. The first group's freed runs spilled in 14 beats, and the
+       second group read all 14 back. The first four spills of the third
+       group failed and were each logged once, as kind 6 by the store with
+       traffic class 2 and their own address. The fourth group's 14 refills
+       read those four beats as well, and 30 of the 2,048 blocks of the
+       range then decoded to other data than the scoreboard holds, starting
+       with blocks of the second group (0x10780 and up). The stale runs of
+       the failed beats were handed out a second time
+   * - ``u_heap_bound_edge``
+     - Pass. A bound of 3,685 segments gave a heap of 118,784 bytes.
+       ``HEAP_WAIT``, ``HEAP_EXHAUSTED``, the event count and the log stayed
+       clear, and the 512 blocks decoded and read back
+   * - ``u_stream_alias_lines``
+     - Pass. 70 SMT lines were read for the 64 lines filled, 6 of them not
+       needed and none past the SMT end
 
 A check that passed was also seen to fail: the check of
 ``c_clean_after_write_responses`` is the one that reports the clean by
