@@ -85,9 +85,9 @@ TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_tick_ba
 # The two traffic cases run the mixed workload at its stated length, which
 # takes past the common limit on a loaded machine, so they have their own
 TOP_TESTS_LIMITS ?= c_dram_traffic:1500 u_dram_traffic:1500
-# The fill comparison with one request at a time runs for about 35 minutes
-# and is run by name only
-TOP_TESTS_SKIP ?= c_fills_against_model
+# The fill comparison with one request at a time runs for about 35 minutes,
+# and so does its pool lockstep, so both are run by name only
+TOP_TESTS_SKIP ?= c_fills_against_model c_fills_pool_lockstep
 TOP_TESTS_ORDER := $(addprefix -f ,$(TOP_TESTS_FIRST)) \
   $(addprefix -l ,$(TOP_TESTS_LIMITS)) $(addprefix -x ,$(TOP_TESTS_SKIP))
 TOP_TESTS_RUN := scripts/run_cases.sh

@@ -8,7 +8,9 @@
 #include <vector>
 
 #include "zf_slice_model.h"
+#include "zf_top_miss_monitor.h"
 #include "zf_top_rig.h"
+#include "zf_workload.h"
 
 namespace {
 
@@ -45,6 +47,9 @@ constexpr uint64_t kLookupCycles = 3;
 // A hit block counts as busy for a search this long after its response,
 // because a store-back or growth MSHR holds it until its install
 constexpr uint64_t kBusyTail = 64;
+// Requests of the DRAM traffic stream after its write pass, and the merges printed
+constexpr uint64_t kFillStreamRequests = 16384;
+constexpr unsigned kShownMerges = 40;
 
 // Order in which unexpected movements of one cycle advance the model
 unsigned order(MoveKind kind) {
@@ -510,11 +515,119 @@ void pool_lockstep(TestContext& context) {
   rig.finish();
 }
 
+
+// The fill comparison's requests and timing (the DRAM traffic workload at 128
+// sets, variant C, COMP_ENABLE clear, one request at a time, each pushed as
+// soon as the previous one is answered), with every pool movement matched
+// against the model as in the pool lockstep. Requests that merge into an MSHR
+// instead of hitting are printed, because a merge sends no reference.
+void fills_pool_lockstep(TestContext& context) {
+  const uint64_t footprint = 8 * kArrayBytes;
+  RigOptions options;
+  options.dram_min = 60;
+  options.dram_max = 200;
+  options.smt_size = footprint;
+  options.cycle_limit = 60000000;
+  TopRig rig(context, options);
+  rig.master().config().max_outstanding = 1;
+
+  model::Config config;
+  config.num_sets = kNumSets;
+  config.variant = model::Variant::C;
+  config.comp_enable = false;
+  config.store.covered_bytes = footprint;
+  model::SliceModel shadow(config);
+  config.external_reclaim = true;
+  model::SliceModel slice(config);
+  PoolLockstep lockstep(context, slice);
+  uint64_t shadow_fills = 0;
+  uint64_t lockstep_fills = 0;
+  shadow.meter().observer = [&](const model::DramAccess& access) {
+    if (!access.write && access.kind == model::DramKind::Data) ++shadow_fills;
+  };
+  slice.meter().observer = [&](const model::DramAccess& access) {
+    if (!access.write && access.kind == model::DramKind::Data) ++lockstep_fills;
+  };
+
+  // Collect the probe reports of each cycle and count block reads
+  Bench& bench = rig.bench();
+  uint64_t design_fills = 0;
+  bool checking = false;
+  Watcher watcher([&] {
+    if (!bench.in_reset() && bench.pins.down.ar.fire()) ++design_fills;
+    if (probe_moves.empty()) return;
+    if (checking) lockstep.observe(probe_moves, bench.cycle());
+    probe_moves.clear();
+  });
+  bench.attach(watcher);
+  MissMonitor monitor(bench);
+  probe_moves.clear();
+  if (!rig.start(false)) return;
+  checking = true;
+  workload::DataMap map(footprint, workload::kMixedDataSeed);
+
+  // Issue one request and wait for its answer
+  uint64_t number = 0;
+  unsigned merges = 0;
+  auto step = [&](const workload::Request& request) {
+    std::array<uint8_t, kSectorBytes> data{};
+    std::copy(request.data.begin(), request.data.end(), data.begin());
+    Issued& issued = lockstep.issue(request.write, request.addr, data, bench.cycle());
+    const uint64_t merged_before = monitor.accepted[kOpenMerge];
+    const uint8_t id = uint8_t(number % kIdCount);
+    rig.master().push(request.write
+                          ? UpRequest::write_sector(id, request.addr, request.data.data(), request.strobes)
+                          : UpRequest::read(id, request.addr));
+    if (!rig.drain(400000)) return false;
+    issued.answered = bench.cycle();
+    if (request.write)
+      shadow.write(request.addr, request.data, request.strobes);
+    else
+      shadow.read(request.addr);
+    if (monitor.accepted[kOpenMerge] != merged_before && merges++ < kShownMerges)
+      std::printf("  request %llu, %s 0x%llx merged into an MSHR\n", static_cast<unsigned long long>(number),
+                  request.write ? "write" : "read", static_cast<unsigned long long>(request.addr));
+    ++number;
+    return rig.ok() && !lockstep.failed();
+  };
+  auto report = [&](const char* what) {
+    std::printf("  %s: %llu requests, %llu movements matched, %u merges; fills: design %llu, lockstep "
+                "model %llu, reclaiming model %llu\n",
+                what, static_cast<unsigned long long>(number),
+                static_cast<unsigned long long>(lockstep.observed()), merges,
+                static_cast<unsigned long long>(design_fills),
+                static_cast<unsigned long long>(lockstep_fills),
+                static_cast<unsigned long long>(shadow_fills));
+    std::fflush(stdout);
+  };
+
+  // Write pass, then the requests of the stream
+  workload::WritePass pass(map);
+  bool running = true;
+  while (running && !pass.done()) {
+    running = step(pass.next());
+    if (number % 4096 == 0) report("write pass");
+  }
+  workload::RequestStream stream(map, workload::kMixedStreamSeed, false);
+  for (uint64_t i = 0; running && i < kFillStreamRequests; ++i) {
+    running = step(stream.next());
+    if ((i + 1) % 2048 == 0) report("stream");
+  }
+  report("end");
+  bench.run(200);
+  checking = false;
+  context.require(lockstep.observed() > 0, "pool movements observed");
+  if (rig.ok()) lockstep.finish();
+  context.require(running, "every request answered with matching pool movements");
+  rig.finish();
+}
+
 }  // namespace
 
 void register_lockstep_tests(TestRegistry& registry) {
   registry.add(variant_name("pool_lockstep"), pool_lockstep, 701);
   registry.add(variant_name("pool_lockstep_checker"), pool_lockstep_checker, 702);
+  if (!kVariantU) registry.add_long(variant_name("fills_pool_lockstep"), fills_pool_lockstep, 611);
 }
 
 }  // namespace zf::top
