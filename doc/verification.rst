@@ -1112,6 +1112,24 @@ answer.
        at the pins are compared with the model's fills for the same request,
        and the first requests where they part are printed with the block's
        last fill on each side and its last eviction in the model
+   * - ``c_fills_full_set``, ``u_fills_full_set``
+     - 2,099 reads one at a time, each followed by the background pause,
+       with the model (reclaiming on its own) stepped behind each. The array
+       is filled to the reclaim watermark with one set of 32 blocks, a miss
+       goes into that set and 33 misses into other sets follow. After every
+       request the design's ``EVICTIONS`` must be 0 to 7 ahead of the
+       model's, because a round may take up to 8 victims. Once the design is
+       ahead, the block at the head of the model's pool 0 is read again and
+       the fills of both sides for it are printed. In variant U the blocks
+       were never written, so they have size 0 and move no data, and only
+       the evictions are compared
+   * - ``c_fills_pool_lockstep`` (run by name only, like the case above)
+     - The requests, seed and timing of ``c_fills_against_model``, with
+       every pool movement matched against the model as in
+       ``c_pool_lockstep``. Requests that merge into an MSHR are printed,
+       because a merge sends no reference, and the fills of the design, of
+       the lockstep model and of a model that reclaims on its own are
+       printed every 2,048 requests
 
 The cases ``c_chained_miss_bandwidth``, ``u_chained_miss_bandwidth``,
 ``c_tick_backlog`` and ``u_tick_backlog`` print the MSHR lifetimes of their
@@ -1284,8 +1302,58 @@ Three other differences were tried in the model: 1.4 to 2.2 ticks per
 primary miss, a low watermark of 256 to 512 segments, and (in a scratch build
 of the model) no reference from up to three requests within 16 to 96
 requests of their block's miss, reads and writes alike. None of them moved
-its fills by more than 0.6 %. The design's evictions were not compared with
-the specification block by block, and the model is not changed.
+its fills by more than 0.6 %.
+
+The differences of ``c_fills_against_model`` come from the number of
+victims in one reclaim round. After every request the model reclaims one
+victim at a time until it holds 128 free segments again. The design asks for
+victims while its free segments are below 128, with up to 8 pending, and
+with clean victims it takes six in one round and then none for the next
+five misses (``c_fills_full_set`` below). The victims of one round are the
+pool heads of that moment, while the model takes the same heads over the
+following misses, after their ticks and references. When a hit lands on
+such a head in between, the model promotes it and takes another block, so
+each side then holds a block that the other has evicted. The Slice
+specification, section Segment allocation, bounds the victims pending at
+once but not the victims of one round, so both behaviours are correct, and
+a fill comparison against a model that reclaims on its own can part from the
+design without a fault on either side. A comparison that holds must take the
+searches from the design, as the pool lockstep does.
+
+The model also differs from the Slice specification, sections Miss and
+Segment allocation, in one more place. It reserves an install's four
+segments at the install, after the set-local victim of a full set has freed
+its own, where the MSHR reserves them at the miss and reclaim runs from
+there, so a miss into a full set takes one global victim fewer in the model.
+A version of the model that reserves at the miss was tried and left out.
+With it, ``c_pool_lockstep_checker`` fails on its own seed, because its
+replay places an install ahead of a victim picked in the same cycle and the
+victim now frees the slot that the install takes.
+
+.. list-table:: Last runs (``zf_top_tests +test=<case>``, 128 sets, builds without coverage)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Result
+   * - ``c_fills_full_set``
+     - Pass. 2,099 reads one at a time. The design's ``EVICTIONS`` ran
+       ahead of the model's in 14 rounds by at most 6, and never behind.
+       The model's next victim, read again while the design was 5 ahead,
+       was fetched by the design only (2,099 fills against 2,098). It took
+       102 s
+   * - ``u_fills_full_set``
+     - Pass, with the same ``EVICTIONS`` figures (85 against 82, 14 rounds,
+       at most 6 ahead). It took 55 s
+   * - ``c_fills_pool_lockstep``
+     - Fail. Every movement of the write pass (32,768 writes, 61,287
+       movements) matched. The first read of the stream, request 32,768 at
+       0x156280, was installed in node 125 of its link bank where the model
+       took node 121. No merge into an MSHR was seen. A victim picked in an
+       earlier cycle is evicted in the model before the next install, while
+       in the design its eviction can pass the tag pipeline after that
+       install, so the model may reuse a node that the design has not freed
+       yet. This was not traced further. It took 1,133 s
 
 Runs on other seeds
 -------------------
