@@ -1348,8 +1348,8 @@ victim now frees the slot that the install takes.
    * - ``c_fills_pool_lockstep``
      - Fail. Every movement of the write pass (32,768 writes, 61,287
        movements) matched. The first read of the stream, request 32,768 at
-       0x156280, was installed in node 125 of its link bank where the model
-       took node 121. No merge into an MSHR was seen. A victim picked in an
+       0x156280, was installed in a new node from row 31 of link bank 1 (node
+       125) where the model took row 30 (node 121). No merge into an MSHR was seen. A victim picked in an
        earlier cycle is evicted in the model before the next install, while
        in the design its eviction can pass the tag pipeline after that
        install, so the model may reuse a node that the design has not freed
@@ -1364,6 +1364,22 @@ runs of 21 variant U cases, with seeds from 11 to 58. They cover the random,
 reset, maintenance, ordering and design review cases and the new cases
 above, and none of them failed. The runs used the 128-set builds of the tree
 that added those cases, before and after the tag-miss interface change.
+
+Later, every random, reset, maintenance and lockstep case was run with seeds
+1 to 20 in both variants on 128-set builds without coverage
+(``zf_top_tests +test=<case> +seed=N``): ``random_small_footprint``,
+``random_large_footprint``, ``reset_mid_traffic``, ``random_maintenance``,
+``pool_lockstep_checker`` and ``pool_lockstep``. Of the 240 runs, 236
+passed. ``c_pool_lockstep_checker`` and ``u_pool_lockstep_checker`` failed
+with seeds 10 and 11. These cases run no design, so the failures lie in the
+comparison itself. The replay of the model's own stream is reported as a
+mismatch at a global victim search (request 3,278 with seed 10 and 3,330
+with seed 11), where the lockstep model finds an unreferenced head and the
+replayed search promotes a referenced one. This was not traced. The
+variant C cases ran on a build of the tree before the new cases above, the
+other variant U cases on a build with the stack, heap and stream cases, and
+``u_pool_lockstep`` on a build with every new case. The RTL was the same in
+all of them.
 
 Cover points
 ============
