@@ -1079,6 +1079,37 @@ answer.
        ``u_metadata_line_error``. The next fill reads the line again, and
        ``METADATA_CACHE_MISSES`` counts that lookup as one miss with no hit
        counted
+   * - ``u_spill_error_refill``
+     - 64 blocks of one segment are cleaned, written raw and cleaned again,
+       so that their runs of capacity 1 are freed and spill. 64 new blocks
+       of one segment take these runs back through refills. A third group
+       frees 64 more runs with the first four spills failing, which leaves
+       those stack beats holding runs that live blocks use, and a fourth
+       group of 64 blocks of one segment then takes runs. Each failed spill
+       must be logged once, as kind 6 by the store with traffic class 2 and
+       the spill's own address. No two blocks may share a heap segment,
+       every block must decode to its data through the SMT, and every block
+       read back after a whole-slice invalidate must match the scoreboard.
+       The case prints how many refills read a beat whose spill failed
+   * - ``u_heap_bound_edge``
+     - ``SMT_SIZE`` of 64 KiB (512 blocks) and a heap of the size that the
+       Slice specification, section Heap bound, says never runs out,
+       rounded up to the 4 KiB step of ``HEAP_LIMIT`` (3,685 segments, so
+       29 pages). Every block is written back at size 3 and then raw, so
+       that each takes a run of 3 and a run of 4 from the bump pointer.
+       ``STATUS.HEAP_WAIT``, ``IRQ_STATUS.HEAP_EXHAUSTED``,
+       ``HEAP_EXHAUSTION_EVENTS`` and kind 7 entries must all stay clear,
+       and every block must decode to its data and read back
+   * - ``u_stream_alias_lines``
+     - ``SMT_SIZE`` of 33 MiB (67,584 SMT lines). The stream detector
+       compares lines by their low 16 bits, so two streams of 32 lines
+       each, 65,536 lines apart, look like one. The upper stream ends at the
+       last SMT line. Their blocks are stored, 256 other lines are read so
+       that the metadata cache holds none of the streams, and the two
+       streams are then read in turn, one line of each at a time. No SMT
+       line past the SMT end may be read, every filled line must be read,
+       and at most 24 lines that no fill needs may be read (the 6-line
+       window of each stream, twice over). The scoreboard checks every fill
    * - ``c_fills_against_model`` (about 35 minutes, so ``test-top`` leaves
        it out through ``TOP_TESTS_SKIP`` and it is run by name only)
      - The DRAM traffic workload at 128 sets in variant C with
@@ -1087,6 +1118,24 @@ answer.
        at the pins are compared with the model's fills for the same request,
        and the first requests where they part are printed with the block's
        last fill on each side and its last eviction in the model
+   * - ``c_fills_full_set``, ``u_fills_full_set``
+     - 2,099 reads one at a time, each followed by the background pause,
+       with the model (reclaiming on its own) stepped behind each. The array
+       is filled to the reclaim watermark with one set of 32 blocks, a miss
+       goes into that set and 33 misses into other sets follow. After every
+       request the design's ``EVICTIONS`` must be 0 to 7 ahead of the
+       model's, because a round may take up to 8 victims. Once the design is
+       ahead, the block at the head of the model's pool 0 is read again and
+       the fills of both sides for it are printed. In variant U the blocks
+       were never written, so they have size 0 and move no data, and only
+       the evictions are compared
+   * - ``c_fills_pool_lockstep`` (run by name only, like the case above)
+     - The requests, seed and timing of ``c_fills_against_model``, with
+       every pool movement matched against the model as in
+       ``c_pool_lockstep``. Requests that merge into an MSHR are printed,
+       because a merge sends no reference, and the fills of the design, of
+       the lockstep model and of a model that reclaims on its own are
+       printed every 2,048 requests
 
 The cases ``c_chained_miss_bandwidth``, ``u_chained_miss_bandwidth``,
 ``c_tick_backlog`` and ``u_tick_backlog`` print the MSHR lifetimes of their
@@ -1131,6 +1180,22 @@ bound on opens refused while an MSHR was free.
    * - ``u_metadata_refetch_counts``
      - Fail. The lookup that read the dropped line again counted as one
        metadata-cache hit and no miss
+   * - ``u_spill_error_refill``
+     - Fail. The first group's freed runs spilled in 14 beats, and the
+       second group read all 14 back. The first four spills of the third
+       group failed and were each logged once, as kind 6 by the store with
+       traffic class 2 and their own address. The fourth group's 14 refills
+       read those four beats as well, and 30 of the 2,048 blocks of the
+       range then decoded to other data than the scoreboard holds, starting
+       with blocks of the second group (0x10780 and up). The stale runs of
+       the failed beats were handed out a second time
+   * - ``u_heap_bound_edge``
+     - Pass. A bound of 3,685 segments gave a heap of 118,784 bytes.
+       ``HEAP_WAIT``, ``HEAP_EXHAUSTED``, the event count and the log stayed
+       clear, and the 512 blocks decoded and read back
+   * - ``u_stream_alias_lines``
+     - Pass. 70 SMT lines were read for the 64 lines filled, 6 of them not
+       needed and none past the SMT end
 
 A check that passed was also seen to fail: the check of
 ``c_clean_after_write_responses`` is the one that reports the clean by
@@ -1243,8 +1308,58 @@ Three other differences were tried in the model: 1.4 to 2.2 ticks per
 primary miss, a low watermark of 256 to 512 segments, and (in a scratch build
 of the model) no reference from up to three requests within 16 to 96
 requests of their block's miss, reads and writes alike. None of them moved
-its fills by more than 0.6 %. The design's evictions were not compared with
-the specification block by block, and the model is not changed.
+its fills by more than 0.6 %.
+
+The differences of ``c_fills_against_model`` come from the number of
+victims in one reclaim round. After every request the model reclaims one
+victim at a time until it holds 128 free segments again. The design asks for
+victims while its free segments are below 128, with up to 8 pending, and
+with clean victims it takes six in one round and then none for the next
+five misses (``c_fills_full_set`` below). The victims of one round are the
+pool heads of that moment, while the model takes the same heads over the
+following misses, after their ticks and references. When a hit lands on
+such a head in between, the model promotes it and takes another block, so
+each side then holds a block that the other has evicted. The Slice
+specification, section Segment allocation, bounds the victims pending at
+once but not the victims of one round, so both behaviours are correct, and
+a fill comparison against a model that reclaims on its own can part from the
+design without a fault on either side. A comparison that holds must take the
+searches from the design, as the pool lockstep does.
+
+The model also differs from the Slice specification, sections Miss and
+Segment allocation, in one more place. It reserves an install's four
+segments at the install, after the set-local victim of a full set has freed
+its own, where the MSHR reserves them at the miss and reclaim runs from
+there, so a miss into a full set takes one global victim fewer in the model.
+A version of the model that reserves at the miss was tried and left out.
+With it, ``c_pool_lockstep_checker`` fails on its own seed, because its
+replay places an install ahead of a victim picked in the same cycle and the
+victim now frees the slot that the install takes.
+
+.. list-table:: Last runs (``zf_top_tests +test=<case>``, 128 sets, builds without coverage)
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Result
+   * - ``c_fills_full_set``
+     - Pass. 2,099 reads one at a time. The design's ``EVICTIONS`` ran
+       ahead of the model's in 14 rounds by at most 6, and never behind.
+       The model's next victim, read again while the design was 5 ahead,
+       was fetched by the design only (2,099 fills against 2,098). It took
+       102 s
+   * - ``u_fills_full_set``
+     - Pass, with the same ``EVICTIONS`` figures (85 against 82, 14 rounds,
+       at most 6 ahead). It took 55 s
+   * - ``c_fills_pool_lockstep``
+     - Fail. Every movement of the write pass (32,768 writes, 61,287
+       movements) matched. The first read of the stream, request 32,768 at
+       0x156280, was installed in a new node from row 31 of link bank 1 (node
+       125) where the model took row 30 (node 121). No merge into an MSHR was seen. A victim picked in an
+       earlier cycle is evicted in the model before the next install, while
+       in the design its eviction can pass the tag pipeline after that
+       install, so the model may reuse a node that the design has not freed
+       yet. This was not traced further. It took 1,133 s
 
 Runs on other seeds
 -------------------
@@ -1255,6 +1370,22 @@ runs of 21 variant U cases, with seeds from 11 to 58. They cover the random,
 reset, maintenance, ordering and design review cases and the new cases
 above, and none of them failed. The runs used the 128-set builds of the tree
 that added those cases, before and after the tag-miss interface change.
+
+Later, every random, reset, maintenance and lockstep case was run with seeds
+1 to 20 in both variants on 128-set builds without coverage
+(``zf_top_tests +test=<case> +seed=N``): ``random_small_footprint``,
+``random_large_footprint``, ``reset_mid_traffic``, ``random_maintenance``,
+``pool_lockstep_checker`` and ``pool_lockstep``. Of the 240 runs, 236
+passed. ``c_pool_lockstep_checker`` and ``u_pool_lockstep_checker`` failed
+with seeds 10 and 11. These cases run no design, so the failures lie in the
+comparison itself. The replay of the model's own stream is reported as a
+mismatch at a global victim search (request 3,278 with seed 10 and 3,330
+with seed 11), where the lockstep model finds an unreferenced head and the
+replayed search promotes a referenced one. This was not traced. The
+variant C cases ran on a build of the tree before the new cases above, the
+other variant U cases on a build with the stack, heap and stream cases, and
+``u_pool_lockstep`` on a build with every new case. The RTL was the same in
+all of them.
 
 Cover points
 ============
