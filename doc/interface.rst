@@ -393,8 +393,11 @@ Write-back or block write        The slice treats the block as written, so an ev
 SMT line read (U)                Handled like a failed block read for every fill that
                                  needs the line. A write-back that needs it is dropped
                                  and logged as kind 6.
-SMT line write, stack spill or   The line or entries are lost, and the blocks they map
-SMT clear (U)                    read undefined data afterwards. Log kind 6.
+SMT line write or SMT clear (U)  The line is lost, and the blocks it maps read
+                                 undefined data afterwards. Log kind 6.
+Stack spill (U)                  The free runs in that beat, and in any beat of the
+                                 same stack spilled after it, are lost from the heap.
+                                 Log kind 6.
 Stack refill (U)                 The free runs in that beat are lost from the heap.
                                  Log kind 5.
 ================================ ==========================================================

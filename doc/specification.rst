@@ -1999,6 +1999,14 @@ spills are in flight, each under its own ID, and each keeps its beat address
 for its log entry. A refill waits until every spill has its response, because
 it may read the beat of one, and the allocator waits for the refill's data.
 
+A spill that fails cuts its stack back to the failed beat. The stack's depth
+and beat addresses return to that beat, so the failed beat and every beat of
+the same stack spilled after it are dropped, and their free runs are lost from
+the heap. The failed beat may still hold the runs of an older spill, which
+live blocks own again, so it must never be read back. New spills wait until
+every spill in flight has its response, so that no late write lands on a beat
+that is spilled again.
+
 Heap bound
 ----------
 
