@@ -1773,8 +1773,11 @@ class Test {
       logged.insert(entry.addr);
       details = details && entry.source == 7 && entry.detail == (kStackClass | kSlvErr);
     }
+    // A failed spill cuts its stack back to its beat, so later spills reuse
+    // the failed addresses; the first spills in flight still have their own
     std::set<uint64_t> distinct(spilled.begin(), spilled.end());
-    const bool spills_ok = spilled.size() == 10 && distinct.size() == 10 && logged == spilled && details;
+    const bool spills_ok = spilled.size() == 10 && distinct.size() >= monitor_.max_stack_writes &&
+                           distinct.size() < spilled.size() && logged == spilled && details;
     std::printf("  %zu spills at %zu addresses, at most %llu in flight, %zu logged with their own address %d\n",
                 spilled.size(), distinct.size(), (unsigned long long)monitor_.max_stack_writes, logged.size(),
                 logged == spilled);
