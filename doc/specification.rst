@@ -490,8 +490,8 @@ when both pointer words of its sector have a zero syndrome. That check
 arrives too late for the command valid, so the first read is sent before the
 check is known. If the check fails, the response of that read is dropped and
 the hit goes through the job queue with the corrected pointers, one cycle
-later. Such a read can count a corrected data error of the segment it reads
-a second time.
+later. The dropped read still counts a corrected data error in the segment
+it reads, so such an error can be counted twice.
 
 Every queue of the tag pipeline keeps its head entry in a register. The
 register is loaded one cycle ahead, from the entry behind the head or from
