@@ -1419,7 +1419,9 @@ were too deep for this period are cut by registers at these places:
        above that level for the rows that return while pushes fill it. The
        spill is decided from the registered count and the pop alone: the
        bottom row spills when more than 4 rows stay cached after the pop.
-       Inserts and pushes only steer the slot multiplexers, and the free
+       Inserts and pushes only steer the slot multiplexers. The push slot
+       is decoded from the registered count for each case of pop and
+       insert, and the pop and insert only select one of them. The free
        count and the per-bank use counts select among sums taken from their
        registers. The top is read through a multiplexer over the counts 1 to
        6, so an empty cache reads slot 0, which is never popped.

@@ -52,6 +52,7 @@ module zf_alloc_stack
   logic [CACHE_W-1:0] kept_held;
   logic [CACHE_W-1:0] kept_popped;
   logic [CACHE_W-1:0] kept;
+  logic [  SLOTS-1:0] push_slot;
   logic               fresh_take;
   logic               refill_issue;
   logic               insert;
@@ -121,6 +122,19 @@ module zf_alloc_stack
   assign kept = (pop ? kept_popped : kept_held) + CACHE_W'(insert);
   assign next_count = kept + CACHE_W'(push);
 
+  // Decode the push slot for each pop and insert from the register alone,
+  // so that the late pop and insert only select a decoded slot
+  always_comb begin
+    for (int unsigned index = 0; index < SLOTS; index++) begin
+      logic [3:0] hit;
+      hit[0] = kept_held == CACHE_W'(index);
+      hit[1] = kept_held + CACHE_W'(1) == CACHE_W'(index);
+      hit[2] = kept_popped == CACHE_W'(index);
+      hit[3] = kept_popped + CACHE_W'(1) == CACHE_W'(index);
+      push_slot[index] = hit[{pop, insert}];
+    end
+  end
+
   // Shift down on a spill and up on an insert. With both, the insert takes
   // the place of the spilled bottom row.
   always_comb begin
@@ -134,7 +148,7 @@ module zf_alloc_stack
       else next_cache[index] = cache_q[index];
     end
     for (int unsigned index = 0; index < SLOTS; index++) begin
-      if (push && kept == CACHE_W'(index)) next_cache[index] = push_row;
+      if (push && push_slot[index]) next_cache[index] = push_row;
     end
   end
 
