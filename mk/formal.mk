@@ -17,7 +17,13 @@ SLICE_PROOF_LIST := \
   tag_write_miss_walked:tag_pipe/write_step:miss_walked \
   tag_write_miss_not_walked:tag_pipe/write_step:miss_not_walked \
   tag_write_segments:tag_pipe/write_step:segments \
-  tag_write_covers:tag_pipe/write_step:covers
+  tag_write_covers:tag_pipe/write_step:covers \
+  miss_unique:miss/unique:prove \
+  miss_unique_covers:miss/unique:covers \
+  repl_member:repl/member:proof \
+  repl_member_covers:repl/member:covers \
+  up_port_order:up_port/order:proof \
+  up_port_order_covers:up_port/order:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
 # Proofs that take 20 minutes or more. make formal-slice runs them, and CI
 # leaves them out for its time (SLICE_PROOF_SET=ci).
