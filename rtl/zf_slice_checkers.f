@@ -24,6 +24,8 @@ rtl/intf/zf_ctrl_if_checker.sv
 rtl/intf/zf_maint_if_checker.sv
 rtl/up_port/zf_up_port_checker.sv
 rtl/up_port/zf_up_port_binds.sv
+rtl/up_port/zf_up_port_answer_checker.sv
+rtl/up_port/zf_up_port_answer_binds.sv
 rtl/tag_pipe/zf_tag_pipe_checker.sv
 rtl/tag_pipe/zf_tag_pipe_write_checker.sv
 rtl/tag_pipe/zf_tag_pipe_data_checker.sv
@@ -37,10 +39,14 @@ rtl/repl/zf_repl_lists_checker.sv
 rtl/repl/zf_repl_ram_group_checker.sv
 rtl/repl/zf_repl_tags_checker.sv
 rtl/repl/zf_repl_binds.sv
+rtl/repl/zf_repl_member_checker.sv
+rtl/repl/zf_repl_member_binds.sv
 rtl/recomp/zf_recomp_checker.sv
 rtl/recomp/zf_recomp_binds.sv
 rtl/miss/zf_miss_checker.sv
 rtl/miss/zf_miss_binds.sv
+rtl/miss/zf_miss_open_checker.sv
+rtl/miss/zf_miss_open_binds.sv
 rtl/data_array/zf_data_array_checker.sv
 rtl/data_array/zf_data_array_bank_checker.sv
 rtl/data_array/zf_data_array_lane_checker.sv
