@@ -10,10 +10,13 @@ module zf_repl_member_checker
     input logic rst_n,
     input logic clear,
 
-    // Operations as the engine takes them
+    // Operations as the engine takes them, and victims handed on
     input logic        op_valid,
     input logic        op_ready,
     input zf_repl_op_t op,
+    input logic        victim_valid,
+    input logic        victim_ready,
+    input zf_tag_id_t  victim_id,
 
     // Pools, pending table and the removals carried out
     input zf_pool_counts_t      pool_count,
@@ -27,26 +30,45 @@ module zf_repl_member_checker
 );
 
   logic [NUM_TAG_IDS-1:0] valid_q;
+  logic [NUM_TAG_IDS-1:0] out_q;
+  logic [NUM_TAG_IDS-1:0] changed_q;
   logic [    TOTAL_W-1:0] valid_total_q;
+  logic                   orphan;
   logic [    TOTAL_W-1:0] held_total;
   logic                   damaged_q;
   logic                   op_taken;
 
   assign op_taken = op_valid && op_ready;
 
+  // A victim dropped while it still names its block has left the tag store
+  // without a removal. That is an orphan behind a damaged link, or a victim
+  // with damaged tag bits, which stops the count checks below anyway.
+  assign orphan = op_taken && op.kind == REPL_VICTIM_DROPPED && valid_q[op.tag_id] &&
+      out_q[op.tag_id] && !changed_q[op.tag_id];
+
   // Follow the valid tag IDs from the operations
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid_q <= '0;
+      out_q <= '0;
+      changed_q <= '0;
       valid_total_q <= '0;
-    end else if (op_taken) begin
-      if (op.kind == REPL_INSERT && !valid_q[op.tag_id]) begin
-        valid_q[op.tag_id] <= 1'b1;
-        valid_total_q <= valid_total_q + 1'b1;
+    end else begin
+      if (op_taken) begin
+        if (op.kind == REPL_INSERT && !valid_q[op.tag_id]) begin
+          valid_q[op.tag_id] <= 1'b1;
+          valid_total_q <= valid_total_q + 1'b1;
+        end
+        if ((op.kind == REPL_REMOVE && valid_q[op.tag_id]) || orphan) begin
+          valid_q[op.tag_id] <= 1'b0;
+          valid_total_q <= valid_total_q - 1'b1;
+        end
+        if (op.kind inside {REPL_INSERT, REPL_REMOVE, REPL_REPLACE}) changed_q[op.tag_id] <= 1'b1;
+        if (op.kind inside {REPL_VICTIM_REFUSED, REPL_VICTIM_DROPPED}) out_q[op.tag_id] <= 1'b0;
       end
-      if (op.kind == REPL_REMOVE && valid_q[op.tag_id]) begin
-        valid_q[op.tag_id] <= 1'b0;
-        valid_total_q <= valid_total_q - 1'b1;
+      if (victim_valid && victim_ready) begin
+        out_q[victim_id] <= 1'b1;
+        changed_q[victim_id] <= 1'b0;
       end
     end
   end
