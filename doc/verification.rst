@@ -294,13 +294,17 @@ except the last five, and ``make <target>`` runs one.
        runs the size proof only
      - all three passed on an earlier run; see Formal properties
    * - ``formal-slice``
-     - Ownership of segments and link nodes in the allocator, and the chain,
-       one-tag, node, miss and segment rules of the tag write stage, at the
-       proof size (see Slice invariant proofs)
-     - ownership of free stacks and link nodes proved by induction,
-       allocator bounded at depth 7, every write-stage rule proved for
-       every pass, covers reached. ``make ci`` runs every proof but
-       ``alloc_own`` (see Slice invariant proofs)
+     - Ownership of segments and link nodes in the allocator, the chain,
+       one-tag, node, miss and segment rules of the tag write stage, block
+       uniqueness in the miss engine, pool membership in the replacement
+       engine and request order in the upstream port, at the proof size
+       (see Slice invariant proofs)
+     - ownership of free stacks and link nodes and miss engine uniqueness
+       proved by induction, allocator bounded at depth 7, replacement
+       membership at depth 8 and upstream order at depth
+       8, every write-stage rule proved for every pass, covers
+       reached. ``make ci`` runs every proof but ``alloc_own`` (see Slice
+       invariant proofs)
    * - ``model``
      - The seven runs of the Ordering models
      - no error found in any run
@@ -326,9 +330,11 @@ testbench. All three were fixed.
 
    * - Item
      - Status
-   * - The formal proofs of the pools, the write-back table and request
-       ordering
-     - not yet written
+   * - Replacement membership by induction, and over errors that cut a
+       pool
+     - bounded at depth 8 without damaged words only
+   * - The answer-time bound of the upstream port
+     - not proved
 
 Harness
 =======
@@ -1561,15 +1567,18 @@ Slice invariant proofs).
      - proved for every pass of the write stage, installs and other passes
        as two tasks
    * - Every valid tag is in exactly one pool or the pending table
-     - small build
-     - not yet written
-   * - At most one write-back per block address is outstanding
-     - miss engine
-     - not yet written
+     - replacement engine at the proof size, tag store as a model
+     - bounded proof (depth 8), see Slice invariant proofs. The
+       generation wrap can reach a live member (see Generation wrap)
+   * - At most one write-back per block address is outstanding, and no MSHR
+       is opened twice for one block
+     - miss engine at the proof size, tag side as assumptions
+     - proved by induction
    * - Same-block order, per-ID response order, no request lost or answered
        twice, every request answered within a stated bound
-     - upstream port and tag pipeline
-     - not yet written
+     - upstream port at the proof size, tag pipeline side free
+     - bounded proof (depth 8) of the order, loss and double-answer
+       rules. The answer bound is not proved
 
 Slice invariant proofs
 ----------------------
@@ -1834,8 +1843,50 @@ machine before).
        node, unlinks a node, installs into a chained slot, replaces a
        chained victim and misses over a full chain.
      - all reached, in 4 s, 37 s and 8 s, the round trip at step 6
+   * - ``miss_unique``
+     - ``zf_miss`` at the proof size (4 MSHRs, 4 write-back entries),
+       variant C, one watched block
+     - induction, depth 4
+     - No two MSHRs and no two write-back table entries hold the watched
+       block.
+     - pass, 186 s
+   * - ``repl_member``
+     - ``zf_repl`` at the proof size (64 tag IDs), one watched tag ID
+     - bounded, depth 8
+     - Whenever the engine is idle, a valid watched tag is either listed in
+       the pool its state word names or pending, never both, and an invalid
+       one is not pending. The pool counts and the pending entries add up to
+       the valid tags.
+     - pass, 137 s
+   * - ``up_port_order``
+     - ``zf_up_port`` at the proof size (64 request entries, variant C), two
+       watched requests and one watched ID
+     - bounded, depth 8
+     - A live request keeps its entry, its answer goes out on its own ID,
+       a younger request on one ID and direction is not answered before the
+       older one, a younger request to a block is not looked up before the
+       older one has passed, and no answer comes on an ID with none owed.
+     - pass, 631 s
+   * - ``miss_unique_covers``, ``repl_member_covers``,
+       ``up_port_order_covers``
+     - as above
+     - cover, depths 10, 8 and 8
+     - Under the same assumptions the watched block gets an MSHR, has an
+       MSHR and a write-back at once, and a later query finds its MSHR. The
+       watched tag is listed while idle, pending while idle, and two valid
+       tags are held at once. The younger watched request is answered after
+       the older one on one ID, and looked up behind the older one of its
+       block.
+     - all reached, in 469 s, 636 s and 1,493 s (most of the last in
+       writing the traces), the later query at step 8, the pending tag and
+       the two held tags at step 7, the answer order at step 5
 
-The run times above are from that run, on the shared 8-core machine.
+The first rows are from that run on the shared 8-core machine. The miss
+engine, replacement and upstream port rows are from a later run of the CI
+set with the six new proofs (``make formal-slice SLICE_PROOF_SET=ci
+SLICE_PROOF_JOBS=2``) at a load average of about 20, in which all 20 proofs
+passed. In that run ``alloc_stack32`` took 150 s and ``tag_write_segments``
+1,024 s, and building the models took most of the time of the new proofs.
 
 The allocator proofs leave the clients free within the interface rules: a
 valid request and its payload are held until ready, a reservation asks for at
@@ -1894,8 +1945,174 @@ entry had gone), which the walker and second-pass rules above close.
 
 The proofs do not cover the walker and issue stage themselves, the ordering
 of set RAM reads and writes across the pipeline stages (checked in
-simulation by the tag pipeline's bound checker), the pointer RAM, or the
-replacement pools.
+simulation by the tag pipeline's bound checker), or the pointer RAM.
+
+Miss engine uniqueness
+^^^^^^^^^^^^^^^^^^^^^^
+
+The MSHR file opens an MSHR for any miss, store-back or growth open without
+looking for its block, so uniqueness rests on the tag pipeline. The proof
+takes that half as its assumption on the tag side, and every other side of
+the engine is free. The assumed half is:
+
+* An open that makes an MSHR (miss, store-back or growth) follows a query of
+  its block whose answer named no MSHR. The open may come in the cycle of
+  the answer.
+* No other such open of the block is taken from the cycle of that query
+  until the open is taken. The tag pipeline keeps this by sending the query
+  at the set read and passing one operation per set at a time, and a block
+  belongs to one set.
+* The tag pipeline takes every open answer at once (``open_resp_ready`` is
+  high), as it does.
+
+Merges and write-back opens are free. The address table refuses a second
+write-back of a block by itself, so the table half needs no assumption. The
+watched block is chosen freely, so the proof covers every block. The
+induction closes with facts that follow the watched query through the three
+match stages. While no open of the block has been taken since the query, a
+match that found no MSHR still holds, and so does an answer that named
+none.
+
+The assumed half also runs in every top-level simulation. The open rule
+checker bound into the miss engine keeps the clean answers of recent
+queries, and asserts that every miss, store-back and growth open taken
+finds a clean answer for its block with no such open of the block taken
+since its query. The same checker asserts that no two MSHRs and no two table
+entries hold one block.
+
+Replacement membership
+^^^^^^^^^^^^^^^^^^^^^^
+
+The replacement proof drives the engine from a model of the tag store. A
+tag ID is valid from its insert to its removal. A victim is out from its
+handover to the tag pipeline until its eviction's outcome comes back. The
+assumed tag-side rules are:
+
+* An insert names a tag ID that is not valid. A removal, replacement or
+  reference names a valid one.
+* An eviction that is carried out removes a victim that is out and still
+  holds its block. A refused eviction names such a victim, and a dropped one
+  names a victim whose block has left or been replaced meanwhile.
+* No second victim of one tag ID is taken while the first is out.
+* The allocator holds its victim request until the engine ends it.
+  Recompression offers, the busy answer and pause are free, and whole-slice
+  invalidation is not driven.
+
+The property is checked in every cycle in which the engine is idle (no
+operation queued or in flight, every RAM write drained), because an
+operation the engine has taken but not carried out leaves the pools
+between two correct states. "Listed" is the engine's own judgement for a
+removal: the tag is among the IDs held behind the head, at the tail, or its
+previous link carries the pool's generation. The RAMs start with any
+content, so the state word of a tag ID that was never inserted is left
+free. No RAM word is damaged in the proof, so no pool is cut and the
+generation never changes.
+
+The induction was not tried for lack of time. At depth 8 the
+run holds the reset, an insert and the drain of its RAM writes, so it covers
+short traces only. The bounded run uses ABC's ``bmc3``, which checked step 7
+in about 70 s. Step 8 was still open after 7 minutes with ``bmc3`` and after
+4 minutes with SMT-based runs, so the proof stops at depth 8.
+
+In simulation, the membership checker bound into the engine follows the
+valid tag IDs from the operations it takes. It asserts the tag-side rules
+(an insert names a free tag ID, a removal, replacement or reference a valid
+one), that the pools and the pending table add up to the valid tags whenever
+the engine is idle, and that a removal of a valid tag that is not pending
+finds it listed. The last two stop after the first damaged word the engine
+reports, because a cut or a dropped victim then leaves resident tags in no
+pool as specified. A victim that is dropped while it still names the block
+it was picked with has left the tag store without a removal, as an orphan
+behind a damaged link does, so the checker counts it as gone. Without that
+rule the first form of the checker fired in ``c_link_double_error_orphan``,
+where two orphans were counted as valid.
+
+Generation wrap
+^^^^^^^^^^^^^^^
+
+The wrap of the 4-bit generation can reach a live member. A member lost
+behind a cut stays resident and keeps its previous link, and nothing removes
+it from the pools' view until it is evicted or the whole slice is
+invalidated. After 16 more cuts of its pool, its link carries the current
+generation again, and a removal then takes it as listed. The engine then
+decrements the pool's count and rewrites the next link of the tag named in
+its stale previous link and the previous link of the tag named in its stale
+next link. Those tag IDs can hold live members of the pool by then. This
+was found by reading the removal path of the list logic and was not run,
+because it needs 16 damaged pool words and no proof here injects errors.
+The case for the design is:
+
+* Stimulus: insert tags A, B and C into pool 0. Damage A's next link, so
+  that the refill cuts the pool after A (B and C are lost and stay
+  resident). Cut pool 0 fifteen more times with further damaged words, with
+  inserts in between. Then remove B (an invalidate or a set-local eviction).
+* Expected: the removal of a member lost behind a cut leaves the pools
+  untouched, as the specification states for such members.
+* Seen in the RTL: B counts as listed, so the count of pool 0 drops by one
+  and the links of the tags named in B's stale links are rewritten.
+
+Upstream port order
+^^^^^^^^^^^^^^^^^^^
+
+The upstream proof drives the port with a free AXI master that holds a
+valid channel and its payload until it is taken. The tag pipeline and miss
+engine sides are free within their interface rules, stated on the request
+table: a completion names an entry in its pipeline pass, a target answer or
+fill beat names an entry in a pass or parked, hit beats name a read in its
+pass, a write-buffer read names a write whose data is in, and each of them
+holds until it is taken. Maintenance is not driven. The configuration is
+free but constant.
+
+Two requests are watched. The first marked handshake is the older one, and
+the second, in a later cycle, is the younger one, which shares the older
+one's block or its ID and direction. One ID and direction is also watched
+from reset, and its owed answers are counted. The assertions are:
+
+* a watched request keeps its table entry until it is answered (not lost),
+* its answer leaves on its own ID and direction,
+* no answer comes on the watched ID and direction while none is owed (not
+  answered twice),
+* the younger request on one ID and direction is not answered while the
+  older one is live, and
+* the younger request to a block is not looked up while the older one,
+  unless unsupported, is live and has not passed its pipeline pass.
+
+The first upstream run found the younger read of a block looked up while an
+older write to the block was live. The older write was unsupported (a wrapping
+burst of one beat), which is answered without a lookup, so the rule now
+leaves out unsupported older requests, as the simulation checker does.
+
+The bound on the answer time is not proved. It needs a tag pipeline model
+that answers within a fixed time, and the port at 64 entries reaches only
+depth 8 within its run, which is shorter than one lookup and its
+answer.
+
+In simulation, the answer checker bound into the port counts the answers
+owed on every ID and direction and asserts that no R burst or B comes on an
+ID with none owed. Per-ID order and same-block lookup order were already
+asserted by the port's own checker.
+
+With the three checkers bound, the variant C top-level cases were run one
+by one at 128 sets without coverage, every registered case but the four
+listed ones and ``c_fills_against_model`` (61 cases), and all 61 passed
+with no assertion fired. Of the variant U cases, the 69 that are not listed
+and not the single-request fill comparison were run the same way with the
+first form of the membership checker. 68 passed, and
+``u_link_double_error_orphan`` failed on the membership count, which led to
+the orphan rule above. With that rule, the double-error cases of both
+variants and a few others (``c_`` and ``u_link_double_error_orphan``,
+``tag_entry_double_error``, ``pool_state_double_error``,
+``pointer_double_error``, ``single_errors``, ``per_id_order``,
+``mshr_taken_twice`` and ``random_small_footprint``) passed with no
+assertion fired. The open rule therefore held in every case that was run.
+
+Planted faults in copies of the harnesses show that these proofs can fail.
+With the tag-side rule taken out of ``miss_unique`` (and its induction facts
+left out), a bounded run finds two MSHRs holding the watched block at step
+4. With the insert rule taken out of ``repl_member``, the run finds the
+pools and the pending table holding fewer tags than are valid at step 7.
+Built into the miss engine's unit testbench, whose opens follow no query,
+the open rule checker stops the first case at its first open.
 
 The write-stage rules also run in every simulation as concurrent SVA in the
 write-stage checker bound into the tag pipeline: after every pass the chain
