@@ -454,11 +454,11 @@ module zf_up_port_order_formal
   end
 
   // Reach an answer of the younger request after the older one on one ID,
-  // and a younger lookup behind an older one of its block
+  // and a younger lookup after the older one of its block has passed
   always_comb begin
     if (rst_n) begin
       cover (second_answer && second_write_q == first_write_q && second_id_q == first_id_q);
-      cover (second_lookup && second_block_q == first_block_q && first_live_q);
+      cover (second_lookup && second_block_q == first_block_q && first_live_q && first_passed_q);
     end
   end
 
