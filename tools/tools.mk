@@ -199,12 +199,21 @@ pnr-report-%:
 
 # Layout unit by unit, for a slice past the flow's reach in one piece.
 # pnr-units-synth-<variant> synthesizes the slice once with every unit of
-# PNR_UNITS kept in place as a module of its own; its ports are those of the
-# text, with each interface port as one port per signal. pnr-units-<variant>
-# then lays out each unit of that netlist alone with the same configuration
-# and constraints, and reads its figures.
+# PNR_UNITS and every sub-unit of PNR_SUBUNITS kept in place as a module of
+# its own; its ports are those of the text, with each interface port as one
+# port per signal. It then counts the cells of each kept module.
+# pnr-units-<variant> lays out each block of PNR_LAYOUT_UNITS alone with the
+# same configuration and constraints, and reads its figures.
 PNR_UNITS ?= zf_ctrl zf_recomp zf_alloc zf_repl zf_miss zf_slice_down zf_data_array zf_tag_pipe \
   zf_up_port
+PNR_SUBUNITS ?= zf_up_port_table zf_up_port_wdata zf_up_port_rdata \
+  zf_tag_pipe_issue zf_tag_pipe_set_ram zf_tag_pipe_ptr_ram zf_tag_pipe_walker zf_tag_pipe_search \
+  zf_tag_pipe_write zf_tag_pipe_queues zf_tag_pipe_data \
+  zf_alloc_resv zf_alloc_fence zf_alloc_segs zf_alloc_nodes \
+  zf_miss_cam zf_miss_mshr zf_miss_walk zf_miss_finish zf_miss_install zf_miss_fill zf_miss_wb \
+  zf_data_array_lane zf_data_array_bank \
+  zf_repl_seq zf_repl_search zf_repl_pending zf_repl_lists zf_repl_tags
+PNR_LAYOUT_UNITS ?= $(PNR_UNITS)
 pnr_unit_dir = $(PNR_BUILD)/$(1)/units
 
 pnr-units-synth-%:
@@ -213,20 +222,32 @@ pnr-units-synth-%:
 	@printf '+define+ZF_NUM_SETS=$(PNR_SETS)\n-f rtl/zf_slice_$*.f\n' > $(call pnr_unit_dir,$*)/files.f
 	@echo "pnr: synthesizing variant $* at $(PNR_SETS) sets with the units kept"
 	@start=$$(date +%s); \
-	SYNTH_STAGES_DIR=$(call pnr_unit_dir,$*)/synth/stages SYNTH_KEEP_MODULES="$(PNR_UNITS)" \
+	SYNTH_STAGES_DIR=$(call pnr_unit_dir,$*)/synth/stages SYNTH_KEEP_MODULES="$(PNR_UNITS) $(PNR_SUBUNITS)" \
 	  $(GATESYN) tools/synth.tcl zf_slice $(call pnr_unit_dir,$*)/files.f $(SYNTH_SDC) $(call pnr_unit_dir,$*)/synth \
 	  $(PNR_THREADS) $(SYNTH_MEMORY_MAX_BITS) $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) \
 	  > $(call pnr_unit_dir,$*)/synth/synth.log 2>&1 || { tail -20 $(call pnr_unit_dir,$*)/synth/synth.log; exit 1; }; \
 	echo "pnr: synthesis took $$(( $$(date +%s) - start )) s"; \
 	sed -n 's/^\(cells\|registers\|area\|worst slack\) /pnr: synthesized \1 /p' $(call pnr_unit_dir,$*)/synth/zf_slice.results.rpt
+	@$(MAKE) --no-print-directory pnr-units-counts-$*
+
+# Count the cells and macros of each kept module, sub-units included
+pnr-units-counts-%:
+	@[ -f $(call pnr_unit_dir,$*)/synth/zf_slice.v ] || { echo "pnr: no netlist, run make pnr-units-synth-$* first"; exit 1; }
+	@synth=$(call pnr_unit_dir,$*)/synth; : > $$synth/counts.txt; \
+	for module in $(PNR_UNITS) $(PNR_SUBUNITS); do \
+	  $(GATESYN) counts $(addprefix --lib ,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)) --top $$module \
+	    $$synth/zf_slice.v > $$synth/counts_$$module.rpt 2>&1 || { tail -5 $$synth/counts_$$module.rpt; exit 1; }; \
+	  cells=$$(awk '/ cells$$/ { print $$1; exit }' $$synth/counts_$$module.rpt); \
+	  macros=$$(awk '$$3 ~ /^fake(ram|regfile)/ { sum += $$1 } END { print sum + 0 }' $$synth/counts_$$module.rpt); \
+	  [ -n "$$cells" ] || { echo "pnr: no cell count for $$module"; exit 1; }; \
+	  echo "$$module $$cells $$macros" | tee -a $$synth/counts.txt | sed 's/^/pnr: cells and macros of /'; \
+	done
 
 pnr-units-%:
 	@[ -f $(call pnr_unit_dir,$*)/synth/zf_slice.v ] || { echo "pnr: no netlist, run make pnr-units-synth-$* first"; exit 1; }
 	@passed=0; failed=0; \
-	for unit in $(PNR_UNITS); do \
-	  if $(MAKE) --no-print-directory pnr-unit-flow-$* PNR_UNIT=$$unit \
-	    && scripts/pnr_report.py pnr_$*_$$unit $(call pnr_unit_dir,$*)/$$unit/reports/asap7/$${unit}_$*/base \
-	      $(call pnr_unit_dir,$*)/$$unit/logs/asap7/$${unit}_$*/base; then \
+	for unit in $(PNR_LAYOUT_UNITS); do \
+	  if $(MAKE) --no-print-directory pnr-unit-flow-$* pnr-unit-report-$* PNR_UNIT=$$unit; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    echo "FAIL: pnr_$*_$$unit"; failed=$$((failed + 1)); \
@@ -234,6 +255,11 @@ pnr-units-%:
 	done; \
 	echo "pnr_units_$*: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+pnr-unit-report-%:
+	@[ -n "$(PNR_UNIT)" ] || { echo "pnr: name the unit with PNR_UNIT"; exit 1; }
+	@scripts/pnr_report.py pnr_$*_$(PNR_UNIT) $(call pnr_unit_dir,$*)/$(PNR_UNIT)/reports/asap7/$(PNR_UNIT)_$*/base \
+	  $(call pnr_unit_dir,$*)/$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$*/base
 
 pnr-unit-flow-%:
 	@command -v $(LAYPNR) >/dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
@@ -248,27 +274,93 @@ pnr-unit-flow-%:
 	rc=$$?; echo "pnr: $(PNR_UNIT) flow took $$(( $$(date +%s) - start )) s, exit code $$rc"; \
 	[ $$rc -eq 0 ] || { tail -20 flow.log; exit 1; }
 
-# Equivalence of the routed netlist (EQUIV_NETLIST=routed) or the
-# synthesized one (synth) with the RTL. The checker takes no input in its
-# working folder and no path through a link, so it runs in the variant's
+# Equivalence of the whole routed netlist (EQUIV_NETLIST=routed) or the
+# synthesized one (synth, units) with the RTL. The checker takes no input in
+# its working folder and no path through a link, so it runs in the variant's
 # folder with every input in a folder below. Only exit code 0 passes.
 EQUIV_NETLIST ?= routed
 EQUIV_WALL ?= 3600
 eqcheck_netlist = $(if $(filter synth,$(EQUIV_NETLIST)),synth/zf_slice.v,$(if $(filter units,$(EQUIV_NETLIST)),units/synth/zf_slice.v,flow/results/asap7/zf_slice_$(1)/base/6_final.v))
 eqcheck_stages = $(if $(filter units,$(EQUIV_NETLIST)),units/synth/stages,synth/stages)
+eqcheck_libs = [$$(printf "'%s', " $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) | sed 's/, $$//')]
+
+# Unit by unit: each unit kept in the 128-set netlist of pnr-units-synth
+# against its own module of the RTL, then the top as glue with every unit as
+# a black box on both sides. Each proof has its own wall budget, so that a
+# unit without an answer fails under its own name.
+EQUIV_UNIT_WALL ?= 1200
+EQUIV_MODULES ?= $(PNR_UNITS) zf_slice
 
 .PHONY: equiv
 
 equiv:
 	@passed=0; failed=0; \
 	for variant in $(PNR_VARIANTS); do \
-	  if $(MAKE) --no-print-directory equiv-$$variant; then passed=$$((passed + 1)); \
+	  if $(MAKE) --no-print-directory equiv-units-$$variant; then passed=$$((passed + 1)); \
 	  else echo "FAIL: equiv_$$variant"; failed=$$((failed + 1)); fi; \
 	done; \
 	echo "equiv: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-equiv-%:
+equiv-units-%:
+	@passed=0; failed=0; \
+	for module in $(EQUIV_MODULES); do \
+	  if $(MAKE) --no-print-directory equiv-module-$* EQUIV_MODULE=$$module; then passed=$$((passed + 1)); \
+	  else echo "FAIL: equiv_$*_$$module"; failed=$$((failed + 1)); fi; \
+	done; \
+	echo "equiv_units_$*: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+equiv-module-%:
+	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck: $(EQCHECK) not found"; exit 1; }
+	@[ -n "$(EQUIV_MODULE)" ] || { echo "eqcheck: name the module with EQUIV_MODULE"; exit 1; }
+	@[ -f $(call pnr_unit_dir,$*)/synth/zf_slice.v ] || { echo "eqcheck: no netlist, run make pnr-units-synth-$* first"; exit 1; }
+	@dir=$$(realpath $(call pnr_unit_dir,$*)); \
+	work=eqcheck_rtl_$(EQUIV_MODULE); \
+	rm -rf $$dir/$$work; mkdir -p $$dir/$$work; \
+	printf '+define+ZF_NUM_SETS=$(PNR_SETS)\n-f rtl/zf_slice_$*.f\n' > $$dir/$$work/files.f; \
+	boxes=""; netlist=synth/zf_slice.v; \
+	if [ "$(EQUIV_MODULE)" = zf_slice ]; then \
+	  boxes="$(addprefix --blackbox ,$(PNR_UNITS))"; netlist=$$work/glue.v; \
+	  awk -v units=" $(PNR_UNITS) " '/^module /{ name = $$2; sub(/\(.*/, "", name); skip = index(units, " " name " ") > 0 } \
+	    !skip { print } /^endmodule/{ skip = 0 }' $$dir/synth/zf_slice.v > $$dir/$$netlist; \
+	fi; \
+	echo "eqcheck: reference of $(EQUIV_MODULE), variant $* at $(PNR_SETS) sets"; \
+	$(GATESYN) ref --top $(EQUIV_MODULE) $$boxes $(addprefix --lib ,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)) \
+	  -f $$dir/$$work/files.f -o $$dir/$$work/ref.v --findings $$dir/$$work/ref.findings \
+	  > $$dir/$$work/ref.log 2>&1 || { tail -20 $$dir/$$work/ref.log; exit 1; }; \
+	golden_x=free; \
+	if grep -qE '^(x|undriven|full_case|parallel_case) ' $$dir/$$work/ref.findings; then \
+	  golden_x=dont_care; \
+	  echo "eqcheck: the reference holds unknown values, so they may take any value:"; \
+	  grep -E '^(x|undriven|full_case|parallel_case) ' $$dir/$$work/ref.findings | head -10; \
+	fi; \
+	{ \
+	  echo "input_paths:"; \
+	  echo "  - ['$$work/ref.v', '$$work/ref.v.boxes']"; \
+	  echo "  - ['$$netlist', '$$work/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(EQUIV_MODULE)'"; \
+	  echo "verilog_design2_top: '$(EQUIV_MODULE)'"; \
+	  echo "liberty_files: $(eqcheck_libs)"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: $$golden_x"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['synth/stages']"; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "budget_wall_s: $(EQUIV_UNIT_WALL)"; \
+	  echo "report_json: $$work/report.json"; \
+	} > $$dir/$$work/job.yaml; \
+	echo "eqcheck: $(EQUIV_MODULE) of variant $* against the RTL, log in $$dir/$$work/eqcheck.log"; \
+	start=$$(date +%s); \
+	cd $$dir && timeout -k 30 $$(( $(EQUIV_UNIT_WALL) + 600 )) $(EQCHECK) --config $$work/job.yaml > $$work/eqcheck.log 2>&1; \
+	rc=$$?; tail -3 $$work/eqcheck.log; \
+	echo "eqcheck: $(EQUIV_MODULE) of variant $* exit code $$rc after $$(( $$(date +%s) - start )) s"; \
+	[ $$rc -eq 0 ]
+
+# The whole netlist in one proof, which gave no answer within an hour at 128
+# sets
+equiv-flat-%:
 	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck: $(EQCHECK) not found"; exit 1; }
 	@dir=$$(realpath $(call pnr_dir,$*)); \
 	netlist=$(call eqcheck_netlist,$*); \
@@ -292,7 +384,7 @@ equiv-%:
 	  echo "  - ['$$netlist', 'eqcheck/ref.v.boxes']"; \
 	  echo "verilog_design1_top: 'zf_slice'"; \
 	  echo "verilog_design2_top: 'zf_slice'"; \
-	  echo "liberty_files: [$$(printf "'%s', " $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) | sed 's/, $$//')]"; \
+	  echo "liberty_files: $(eqcheck_libs)"; \
 	  echo "mode: replace"; \
 	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
