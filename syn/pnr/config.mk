@@ -35,11 +35,13 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Pins on every track of two layers each way, because a unit laid out alone
-# has thousands of ports on a small die
+# Pins on two layers each way, because a unit laid out alone has thousands
+# of ports on a small die. Keep a free track between pins, because with a pin
+# on every track the router left shorts and cut spacing faults between the
+# vias of neighbouring pins at the die edge.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 
 # Repair every failing end, not only the worst share
 export TNS_END_PERCENT = 100
