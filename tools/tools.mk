@@ -287,8 +287,10 @@ eqcheck_libs = [$$(printf "'%s', " $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) | sed 
 # Unit by unit: each unit kept in the 128-set netlist of pnr-units-synth
 # against its own module of the RTL, then the top as glue with every unit as
 # a black box on both sides. Each proof has its own wall budget, so that a
-# unit without an answer fails under its own name.
+# unit without an answer fails under its own name. The job names the
+# synchronous reset, so that both sides start from the state it sets.
 EQUIV_UNIT_WALL ?= 1200
+EQUIV_RESET_CYCLES ?= 2
 EQUIV_MODULES ?= $(PNR_UNITS) zf_slice
 
 .PHONY: equiv
@@ -346,6 +348,8 @@ equiv-module-%:
 	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: $(EQUIV_RESET_CYCLES)"; \
 	  echo "hints: ['synth/stages']"; \
 	  echo "threads: $(PNR_THREADS)"; \
 	  echo "budget_wall_s: $(EQUIV_UNIT_WALL)"; \
