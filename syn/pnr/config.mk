@@ -36,9 +36,8 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Pins on two layers each way, because a unit laid out alone has thousands
-# of ports on a small die. Keep a free track between pins, because with a pin
-# on every track the router left shorts and cut spacing faults between the
-# vias of neighbouring pins at the die edge.
+# of ports on a small die. Keep a free track between pins to leave the router
+# room at the die edge.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
