@@ -213,7 +213,16 @@ PNR_SUBUNITS ?= zf_up_port_table zf_up_port_wdata zf_up_port_rdata \
   zf_miss_cam zf_miss_mshr zf_miss_walk zf_miss_finish zf_miss_install zf_miss_fill zf_miss_wb \
   zf_data_array_lane zf_data_array_bank \
   zf_repl_seq zf_repl_search zf_repl_pending zf_repl_lists zf_repl_tags
-PNR_LAYOUT_UNITS ?= $(PNR_UNITS)
+# Units of up to 40,000 cells whole, and the clocked sub-units of the larger
+# ones. zf_tag_pipe_queues and zf_alloc_nodes are past 40,000 cells
+# themselves and are left out, and of a sub-unit with several copies only
+# the first is laid out.
+PNR_LAYOUT_UNITS ?= zf_ctrl zf_recomp zf_repl zf_slice_down \
+  zf_up_port_table zf_up_port_wdata zf_up_port_rdata \
+  zf_tag_pipe_issue zf_tag_pipe_set_ram zf_tag_pipe_ptr_ram zf_tag_pipe_walker zf_tag_pipe_data \
+  zf_alloc_resv zf_alloc_fence zf_alloc_segs \
+  zf_miss_cam zf_miss_mshr zf_miss_walk zf_miss_finish zf_miss_install zf_miss_fill zf_miss_wb \
+  zf_data_array_lane zf_data_array_bank
 pnr_unit_dir = $(PNR_BUILD)/$(1)/units
 
 pnr-units-synth-%:
