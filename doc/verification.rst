@@ -2352,19 +2352,25 @@ holds nothing that depends on the number of sets. They run outside
 continuous integration. The tools behind each target are listed in Team
 tools, Steps.
 
-.. list-table:: Layout and gate-level targets
+.. list-table:: Layout, equivalence and gate-level targets
    :header-rows: 1
    :widths: 22 78
 
    * - Target
      - What it does
    * - ``make pnr``
-     - synthesizes each variant at 128 sets, lays it out with the stock
-       OpenROAD flow on ASAP7 and reads the sign-off figures. The target
-       fails if a step fails or a figure misses.
+     - synthesizes each variant at 128 sets, lays it out whole with the
+       stock OpenROAD flow on ASAP7 and reads the sign-off figures. The
+       target fails if a step fails or a figure misses.
+   * - ``make pnr-units-c``
+     - lays out variant C block by block from one netlist (see Layout).
+       ``pnr-units-synth-c`` writes that netlist and the cell count of each
+       block, and ``pnr-unit-flow-c pnr-unit-report-c PNR_UNIT=<block>``
+       lays out and reports one block.
    * - ``make equiv``
-     - proves the routed netlist of each variant equal to its RTL.
-       ``EQUIV_NETLIST=synth`` proves the synthesized netlist instead.
+     - proves each unit of the 128-set netlist with the units kept equal to
+       its RTL module, and the top as glue, one proof per unit
+       (``equiv-units-c``, ``equiv-units-u``).
    * - ``make gate``
      - runs the synthesized netlist of each variant from unknown state
        through reset (``gate-reset-c``, ``gate-reset-u``), and runs one
@@ -2386,19 +2392,29 @@ slow (WC) and fast (BC), read the macro models as well. The clock is the
 constraints' 575 MHz (1,739 ps), and every input and output has a minimum
 and a maximum delay.
 
-At 128 sets the slice synthesizes to 563,148 cells and 395 macros in
-variant C and 739,760 cells and 406 macros in variant U, far past the
-40,000 cells up to which the requirements take a block whole. ``make pnr`` still lays out the whole slice,
-and ``make pnr-units-c`` (or ``-u``) lays it out unit by unit. That target
-synthesizes the slice once with each unit of ``PNR_UNITS`` kept as a module
-with the ports of its text, then runs the flow on each unit alone with the
-same configuration and constraints. The constraints name only ``clk``,
-``rst_n`` and the sets of all inputs and outputs, which every unit has, so
-a unit's ports get the same budgets as the slice's: 20 % of the period as
-the maximum and 5 % as the minimum delay. Note that a path from one unit to
-another is then timed in two parts, each against its own budget, and the
-wires between units are not laid out, so the unit figures do not time such a
-path as a whole.
+At 128 sets the slice is far past the 40,000 cells up to which the
+requirements take a block whole, so it is laid out block by block. ``make
+pnr`` still lays out the whole slice. ``make pnr-units-c`` (or ``-u``)
+synthesizes the slice once with each unit of ``PNR_UNITS`` and each
+sub-unit of ``PNR_SUBUNITS`` kept as a module with the ports of its text.
+It then runs the flow on each block of ``PNR_LAYOUT_UNITS`` alone with the
+same configuration and constraints. A unit of up to 40,000 cells is laid
+out whole. A unit past 40,000 cells is split into the sub-units that its
+own text instantiates, and no reduced size is used. The constraints name
+only ``clk``, ``rst_n`` and the sets of all inputs and outputs, which every
+block has, so a block's ports get the same budgets as the slice's: 20 % of
+the period as the maximum and 5 % as the minimum delay. Note that a path
+from one block to another is then timed in two parts, each against its own
+budget, and the wires between blocks are not laid out, so the block figures
+do not time such a path as a whole. Two sub-units of the tag pipeline
+(``zf_tag_pipe_search`` and ``zf_tag_pipe_write``) are combinational, have
+no clock and cannot be timed alone. The logic of a unit outside its
+sub-units is laid out only with the whole unit.
+
+A block laid out alone has thousands of ports on a small die. The
+configuration places the pins on M4 to M7 with one free track between
+pins, and the die is sized by the cells alone. A block whose ports need
+more places than its die edge offers therefore stops in pin placement.
 
 The constraints cut the paths from ``rst_n`` for synthesis and placement,
 because the reset has no buffer tree before placement builds one. A hook
@@ -2430,18 +2446,25 @@ read.
 Equivalence
 -----------
 
-The reference is the RTL of the variant at 128 sets, read by the synthesis
-tool and written without optimization. The check names the one clock,
-``clk``, compares the macros at their pins and is guided by the inner
-stages that synthesis kept. The reference holds one constant x, so an x of
-the reference may take any value in the netlist. Only a proof passes: a
-difference, a time-out (one hour, ``EQUIV_WALL``) or a refused input
-fails the target.
+The equivalence check runs unit by unit on the 128-set netlist with the
+units kept (``pnr-units-synth-<variant>``). For each unit the reference is
+the unit's own RTL module at 128 sets, read by the synthesis tool and
+written without optimization, and the candidate is the unit's module in the
+netlist. The top is checked as glue: the reference is the RTL of
+``zf_slice`` with every unit as a black box, and the candidate is a copy of
+the netlist with the units' modules taken out, so both sides hold the same
+black boxes. The check names the one clock, ``clk``, and the synchronous
+reset, held low for two cycles, compares the macros at their pins and lets
+an x of the reference take any value in the netlist. Each proof has its own
+wall-clock budget (``EQUIV_UNIT_WALL``, 1,200 s by default). Only a proof
+passes: a difference, a time-out or a refused input fails that unit under
+its own name (``FAIL: equiv_c_zf_alloc``).
 
-For the layout unit by unit, ``make equiv-unit-c PNR_UNIT=<unit>`` proves
-the routed unit equal to the unit's module in the netlist that it was laid
-out from, and ``make equiv-c EQUIV_NETLIST=units`` proves that netlist
-equal to the RTL. Both are needed to tie a routed unit to the RTL.
+``make equiv-flat-c`` proves the whole routed netlist in one run
+(``EQUIV_NETLIST=synth`` the flat synthesized one), and ``make
+equiv-unit-c PNR_UNIT=<unit>`` proves a routed unit equal to the unit's
+module in the netlist that it was laid out from. With the proof of that
+module against the RTL, this ties a routed unit to the RTL.
 
 Gate level
 ----------
@@ -2456,19 +2479,16 @@ sweep that ends in INIT_DONE.
 After the enable sequence it sends 600 reads and sector writes, with random
 data and strobes, to 48 blocks in each of four sets, three times the 16
 ways of a set. The scoreboard checks every response, and the case requires
-read or write misses, write-backs and checked reads and writes. On the RTL
-of variant C at 128 sets, seed 1 gave 152 read misses, 131 write misses and
-102 write-backs in 3,484 cycles, and on the RTL of variant U 171 read
-misses, 159 write misses and 97 write-backs in 21,734 cycles.
+read or write misses, write-backs and checked reads and writes.
 
 Last runs
 ---------
 
-The runs below were made on a shared machine of 8 cores that carried up to
-40 processes at once, so their times are long and vary with its load. They
-ran on the RTL before the pipelining changes that came in after them, and
-were not repeated on the new RTL. The
-flow ran on 4 cores, synthesis and the equivalence checker on 2.
+The runs below were made on the RTL of this version, on a shared machine of
+8 cores that carried some 20 processes at once, so their times are long and
+vary with its load. Synthesis ran on 2 threads for the flat netlists and 3
+for the netlist with the units kept, the flow on 1 or 2 cores for each block
+(``PNR_CORES``), and the equivalence checker on 1 thread.
 
 .. list-table:: Synthesis at 128 sets
    :header-rows: 1
@@ -2481,106 +2501,243 @@ flow ran on 4 cores, synthesis and the equivalence checker on 2.
      - Estimated slack
      - Wall time
    * - Variant C, flat (``pnr-synth-c``)
-     - 563,148
-     - 106,837
+     - 574,571
+     - 109,490
      - 395
-     - -885 ps
-     - 7.3 min
+     - -279 ps
+     - 19.7 min
    * - Variant U, flat (``pnr-synth-u``)
-     - 739,760
-     - 147,244
+     - 767,123
+     - 152,661
      - 406
-     - -787 ps
-     - 12.8 min
-   * - Variant C, units kept (``pnr-units-synth-c``)
-     - 619,958
-     - 114,571
+     - -436 ps
+     - 25.4 min
+   * - Variant C, units and sub-units kept (``pnr-units-synth-c``)
+     - 621,775
+     - 118,162
      - 395
-     - -743 ps
-     - 32.3 min
+     - -437 ps
+     - 15.5 min
 
 The estimated slack is the synthesis tool's estimate of the layout at the
-slow corner, so the 128-set build misses 575 MHz by some 750 to 900 ps
-before layout. The worst estimated path of variant C runs from the tag
-pipeline's stage 3 operation register to the address of the pointer RAM.
+slow corner. The worst estimated path of each build runs in the replacement
+engine into the pool lists (``u_lists.list_q``).
 
-The whole slice of variant C (``make pnr-flow-c``) did not finish. The
-floorplan with its first timing repair took 12.5 minutes, the placement of
-the 395 macros 18.3 minutes, and global placement was ended by the
-machine's out-of-memory killer after 10.3 minutes, 49 minutes into the
-run. Variant U was not laid out whole.
+The whole slice was not laid out on this RTL. The units and sub-units of
+variant C have these sizes in the netlist with the units kept
+(``pnr-units-counts-c``):
 
-The units of variant C in the netlist with the units kept have these sizes:
-
-.. list-table:: Units of variant C at 128 sets
+.. list-table:: Blocks of variant C at 128 sets
    :header-rows: 1
-   :widths: 24 14 10 52
+   :widths: 26 12 9 53
 
-   * - Unit
+   * - Block
      - Cells
      - Macros
-     - Layout (``make pnr-units-c``)
-   * - ``zf_slice_down``
-     - 1,576
-     - 0
-     - passes: 0 unrouted nets, 0 router DRC violations, setup slack
-       +609.750 ps (WC) and +834.844 ps (BC), hold slack +40.876 ps (WC)
-       and +40.549 ps (BC), 6.8 minutes. ``equiv-unit-c`` proved the
-       routed unit equal to its synthesized module in 49 s.
+     - Layout (``pnr-unit-flow-c pnr-unit-report-c``)
    * - ``zf_ctrl``
-     - 12,729
+     - 12,735
      - 0
-     - passes: 0 unrouted nets, 0 router DRC violations, setup slack
-       0.000 ps (WC, at the data pin of a clock-gate latch that borrows
-       time) and +10.299 ps (BC), hold slack +26.171 ps (WC) and
-       +28.666 ps (BC), 12.8 minutes. ``equiv-unit-c`` proved the routed
-       unit equal to its synthesized module in 76 s.
-   * - ``zf_repl``
-     - 31,765
-     - 88
-     - fails: after the clock tree the worst setup slack at the slow corner
-       was -720.14 ps (total -582,368 ps), on a path from ``u_prev.fill_q``
-       to ``u_lists.list_q``, and detailed routing still had 2,136
-       violations after 14 iterations and 29 minutes, when the run was
-       stopped.
+     - not laid out on this RTL (passed on the RTL before the last
+       pipelining changes)
    * - ``zf_recomp``
-     - 35,267
+     - 35,106
      - 0
-     - passes: 0 unrouted nets, 0 router DRC violations, setup slack
-       +201.0 ps (WC) and +397.7 ps (BC), hold slack +39.7 ps (WC) and
-       +23.2 ps (BC), 10.3 minutes (figures to a tenth of a picosecond, from
-       the first version of the sign-off hook). ``equiv-unit-c`` proved the routed
-       unit equal to its synthesized module in 90 s.
+     - not laid out on this RTL (passed on the RTL before the last
+       pipelining changes)
+   * - ``zf_repl``
+     - 37,479
+     - 88
+     - not laid out on this RTL (failed on the RTL before the last
+       pipelining changes: -720 ps setup slack after the clock tree and
+       2,136 routing violations when stopped)
+   * - ``zf_slice_down``
+     - 1,568
+     - 0
+     - not laid out on this RTL (passed on the RTL before the last
+       pipelining changes)
    * - ``zf_up_port``
-     - 54,261
+     - 55,363
      - 9
+     - past 40,000 cells, laid out by sub-units
+   * - ``zf_up_port_table``
+     - 39,826
+     - 0
+     - passes: 112,356 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack +57.579 ps (WC) and +428.720 ps (BC), hold
+       slack +48.266 ps (WC) and +37.443 ps (BC), 19.1 minutes of flow on
+       2 cores
+   * - ``zf_up_port_wdata``
+     - 8,717
+     - 5
      - not run
+   * - ``zf_up_port_rdata``
+     - 3,692
+     - 4
+     - fails: the router left 407 violations, most of them at a
+       register-file macro placed 2 um from the die edge, and the final
+       report stopped on the faults of the layout, so no timing figures
+       were written (6 minutes on 1 core)
    * - ``zf_alloc``
-     - 67,819
+     - 70,840
+     - 32
+     - past 40,000 cells, laid out by sub-units
+   * - ``zf_alloc_resv``
+     - 491
+     - 0
+     - passes: 1,553 instances, 0 unrouted nets, 0 router DRC violations,
+       setup slack +737.181 ps (WC) and +899.233 ps (BC), hold slack
+       +50.390 ps (WC) and +42.416 ps (BC), 2.7 minutes of flow on 1 core
+   * - ``zf_alloc_fence``
+     - 6,023
+     - 0
+     - passes: 15,627 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack +430.477 ps (WC) and +561.099 ps (BC),
+       hold slack +7.707 ps (WC) and +39.957 ps (BC), 4.8 minutes of flow
+       on 1 core
+   * - ``zf_alloc_segs``
+     - 12,542
      - 32
      - not run
+   * - ``zf_alloc_nodes``
+     - 51,236
+     - 0
+     - past 40,000 cells, not laid out
    * - ``zf_miss``
-     - 97,927
+     - 101,971
      - 14
+     - past 40,000 cells, laid out by sub-units
+   * - ``zf_miss_cam``
+     - 3,957
+     - 0
+     - passes: 14,295 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack +1,080.273 ps (WC) and +1,248.516 ps (BC),
+       hold slack +55.042 ps (WC) and +35.672 ps (BC), 2.6 minutes of
+       flow on 1 core
+   * - ``zf_miss_mshr``
+     - 32,483
+     - 0
+     - passes: 93,558 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack +327.651 ps (WC) and +682.558 ps (BC),
+       hold slack +45.159 ps (WC) and +36.595 ps (BC), 14.6 minutes of
+       flow on 2 cores
+   * - ``zf_miss_walk``
+     - 17,667
+     - 0
+     - not run
+   * - ``zf_miss_finish``
+     - 2,363
+     - 0
+     - not run
+   * - ``zf_miss_install``
+     - 5,617
+     - 0
+     - not run
+   * - ``zf_miss_fill``
+     - 280
+     - 0
+     - not run
+   * - ``zf_miss_wb``
+     - 37,259
+     - 6
      - not run
    * - ``zf_data_array``
-     - 100,806
+     - 94,293
      - 160
+     - past 40,000 cells, laid out by sub-units
+   * - ``zf_data_array_lane``
+     - 12,206
+     - 0
+     - fails: the pin placer stopped at PPL-0024, 5,743 pins for 5,052
+       places on a die perimeter of 283.7 um, so the block was not placed
+   * - ``zf_data_array_bank``
+     - 2,746
+     - 10
      - not run
    * - ``zf_tag_pipe``
-     - 217,407
+     - 212,416
      - 92
+     - past 40,000 cells, laid out by sub-units
+   * - ``zf_tag_pipe_issue``
+     - 1,804
+     - 0
+     - not run
+   * - ``zf_tag_pipe_set_ram``
+     - 8,404
+     - 84
+     - not run
+   * - ``zf_tag_pipe_ptr_ram``
+     - 551
+     - 4
+     - not run
+   * - ``zf_tag_pipe_walker``
+     - 6,970
+     - 0
+     - not run
+   * - ``zf_tag_pipe_search``
+     - 11,205
+     - 0
+     - combinational, cannot be timed alone
+   * - ``zf_tag_pipe_write``
+     - 14,122
+     - 0
+     - combinational, cannot be timed alone
+   * - ``zf_tag_pipe_queues``
+     - 86,654
+     - 0
+     - past 40,000 cells, not laid out
+   * - ``zf_tag_pipe_data``
+     - 31,288
+     - 0
      - not run
 
-Five units are past 40,000 cells themselves and would need a split below
-the unit level.
 
-``make equiv-c EQUIV_NETLIST=synth`` on the flat netlist of variant C
-ended with no answer after its hour (exit code 2), so the synthesized slice
-is not proved equal to its RTL. ``make equiv-c EQUIV_NETLIST=units
-EQUIV_WALL=2700`` on the netlist with the units kept also ended with no
-answer, after 2,704 s. A routed unit is therefore proved equal to its
-synthesized module only, and not yet to the RTL.
+A block with several copies (``zf_data_array_bank``, ``zf_data_array_lane``
+and ``zf_tag_pipe_walker``) is written once for each copy, and only the
+first copy was laid out. The logic of a unit outside its sub-units was not
+laid out.
+
+.. list-table:: Equivalence of variant C unit by unit (``equiv-units-c``)
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Module
+     - Result
+     - Figures
+   * - ``zf_ctrl``
+     - proved
+     - 48 s, without a reset named (an earlier form of the job)
+   * - ``zf_recomp``
+     - proved
+     - 184 s, without a reset named (an earlier form of the job)
+   * - ``zf_repl``
+     - proved
+     - 285 s, without a reset named (an earlier form of the job)
+   * - ``zf_slice_down``
+     - proved
+     - 102 s
+   * - ``zf_alloc``
+     - no answer
+     - 1,201 s of a 1,200 s budget (596 s of 600 s without a reset
+       named, where no relation between the registers was found)
+   * - ``zf_miss``
+     - no answer
+     - 605 s of a 600 s budget
+   * - ``zf_data_array``
+     - no answer
+     - 596 s of a 600 s budget, 12,430 compare points not decided
+   * - ``zf_tag_pipe``
+     - no answer
+     - 601 s of a 600 s budget
+   * - ``zf_up_port``
+     - proved
+     - 361 s
+   * - ``zf_slice``
+     - proved
+     - 42 s, the top as glue with the nine units as black boxes
+
+Variant U was not synthesized with the units kept, so
+``equiv-units-u`` fails with no netlist and no unit of variant U is proved.
 
 .. list-table:: Gate-level runs on the synthesized 128-set netlists
    :header-rows: 1
@@ -2590,29 +2747,19 @@ synthesized module only, and not yet to the RTL.
      - Result
      - Figures
    * - ``gate-reset-c``
-     - fails
-     - ``s_axi_bresp[1]`` and ``s_axi_rresp[1]`` are x on every one of the
-       1,500 cycles after reset; every valid, ready, the other response
-       bits, the APB outputs and the interrupt are known. The RTL under the
-       simulator shows the same two bits unknown.
+     - passes
+     - 25,500 checks on the 1,500 cycles after reset, none unknown
    * - ``gate-reset-u``
-     - fails
-     - the same two bits, and nothing else
+     - passes
+     - 25,500 checks on the 1,500 cycles after reset, none unknown
    * - ``gate-random-c``
      - passes
-     - seed 1: 285 writes and 315 reads checked, 152 read misses, 131 write
-       misses and 102 write-backs in 3,484 cycles, the same figures as the
-       RTL gives. The build took about 8 minutes and the run 13 s.
+     - seed 1: 285 writes and 315 reads checked, 150 read misses, 133
+       write misses and 109 write-backs in 3,747 cycles, 7.7 s of simulation
    * - ``gate-random-u``
      - passes
-     - seed 1: 285 writes and 315 reads checked, 171 read misses, 159 write
-       misses and 97 write-backs in 21,734 cycles, the same figures as the
-       RTL gives, in 257 s of simulation.
-
-The SLVERR bit of both responses comes from a register that has no reset
-(``berror_q`` in the upstream port's request table and ``rerror_q`` in its
-read-data path), so it stays unknown until the first response of its
-channel.
+     - seed 1: 285 writes and 315 reads checked, 176 read misses, 151
+       write misses and 91 write-backs in 21,403 cycles, 258 s of simulation
 
 Continuous integration
 ======================
