@@ -2414,7 +2414,9 @@ sub-units is laid out only with the whole unit.
 A block laid out alone has thousands of ports on a small die. The
 configuration places the pins on M4 to M7 with one free track between
 pins, and the die is sized by the cells alone. A block whose ports need
-more places than its die edge offers therefore stops in pin placement.
+more places than its die edge offers therefore stops in pin placement, as
+several small sub-units do. Such a block needs a die sized by its ports as
+well, which the configuration does not yet give.
 
 The constraints cut the paths from ``rst_n`` for synthesis and placement,
 because the reset has no buffer tree before placement builds one. A hook
@@ -2574,10 +2576,11 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_up_port_rdata``
      - 3,692
      - 4
-     - fails: the router left 407 violations, most of them at a
-       register-file macro placed 2 um from the die edge, and the final
-       report stopped on the faults of the layout, so no timing figures
-       were written (6 minutes on 1 core)
+     - fails: the router left 407 violations and the final report stopped
+       on the faults of the layout, so no timing figures were written (6
+       minutes on 1 core). With a pin on every track it had left 403,
+       most of them in the channel between the die edge and a
+       register-file macro placed 2 um from it
    * - ``zf_alloc``
      - 70,840
      - 32
@@ -2624,19 +2627,28 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_miss_walk``
      - 17,667
      - 0
-     - not run
+     - fails: 51,086 instances, 0 unrouted nets, 0 router DRC violations,
+       setup slack -293.015 ps with 13 failing ends (WC, worst from the
+       latch of a clock gate, u_merge_gate, to a gating check) and
+       +244.360 ps (BC), hold slack +50.882 ps (WC) and +34.038 ps (BC),
+       7.3 minutes of flow on 2 cores
    * - ``zf_miss_finish``
      - 2,363
      - 0
-     - not run
+     - fails: the pin placer stopped at PPL-0024, 4,381 pins for 2,088
+       places on a die perimeter of 121.1 um
    * - ``zf_miss_install``
      - 5,617
      - 0
-     - not run
+     - passes: 17,037 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack +362.384 ps (WC) and +450.806 ps (BC),
+       hold slack +25.748 ps (WC) and +34.797 ps (BC), 3.7 minutes of
+       flow on 1 core
    * - ``zf_miss_fill``
      - 280
      - 0
-     - not run
+     - fails: the pin placer stopped at PPL-0024, 584 pins for 548 places
+       on a die perimeter of 36.6 um
    * - ``zf_miss_wb``
      - 37,259
      - 6
@@ -2653,7 +2665,10 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_data_array_bank``
      - 2,746
      - 10
-     - not run
+     - passes: 42,267 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack +354.361 ps (WC) and +451.223 ps (BC),
+       hold slack +56.521 ps (WC) and +12.266 ps (BC), 3.0 minutes of
+       flow on 1 core
    * - ``zf_tag_pipe``
      - 212,416
      - 92
@@ -2661,7 +2676,8 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_tag_pipe_issue``
      - 1,804
      - 0
-     - not run
+     - fails: the pin placer stopped at PPL-0024, 3,996 pins for 1,764
+       places on a die perimeter of 103.3 um
    * - ``zf_tag_pipe_set_ram``
      - 8,404
      - 84
@@ -2669,11 +2685,16 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_tag_pipe_ptr_ram``
      - 551
      - 4
-     - not run
+     - passes: 64,769 instances (fill and tap cells included), 0 unrouted
+       nets, 0 router DRC violations, setup slack +319.829 ps (WC) and
+       +779.079 ps (BC), hold slack +72.579 ps (WC) and +40.200 ps (BC),
+       0.8 minutes of flow on 1 core. The first run stopped in the hook
+       before the clock tree, which then assumed a reset port
    * - ``zf_tag_pipe_walker``
      - 6,970
      - 0
-     - not run
+     - fails: the pin placer stopped at PPL-0024, 4,666 pins for 3,816
+       places on a die perimeter of 215.7 um, so the block was not placed
    * - ``zf_tag_pipe_search``
      - 11,205
      - 0
@@ -2689,7 +2710,10 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_tag_pipe_data``
      - 31,288
      - 0
-     - not run
+     - passes: 82,550 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack +171.941 ps (WC) and +391.595 ps (BC),
+       hold slack +52.838 ps (WC) and +26.711 ps (BC), 11.4 minutes of
+       flow on 2 cores
 
 
 A block with several copies (``zf_data_array_bank``, ``zf_data_array_lane``
@@ -2721,11 +2745,13 @@ laid out.
      - 1,201 s of a 1,200 s budget (596 s of 600 s without a reset
        named, where no relation between the registers was found)
    * - ``zf_miss``
-     - no answer
-     - 605 s of a 600 s budget
+     - proved
+     - 975 s of a 1,200 s budget (with 600 s the proof ended with no
+       answer)
    * - ``zf_data_array``
-     - no answer
-     - 596 s of a 600 s budget, 12,430 compare points not decided
+     - proved
+     - 600 s of a 1,200 s budget (with 600 s the proof ended with no
+       answer and 12,430 compare points not decided)
    * - ``zf_tag_pipe``
      - no answer
      - 601 s of a 600 s budget
