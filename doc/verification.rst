@@ -2572,7 +2572,9 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_up_port_wdata``
      - 8,717
      - 5
-     - not run
+     - fails: the router left 638 violations and the final report stopped
+       on the faults of the layout, so no timing figures were written (4
+       minutes on 2 cores)
    * - ``zf_up_port_rdata``
      - 3,692
      - 4
@@ -2601,7 +2603,10 @@ variant C have these sizes in the netlist with the units kept
    * - ``zf_alloc_segs``
      - 12,542
      - 32
-     - not run
+     - passes: 48,952 instances, 0 unrouted nets, 0 router DRC
+       violations, setup slack 0.000 ps (WC, at the latch of a clock gate
+       that borrows time) and +395.612 ps (BC), hold slack +54.386 ps
+       (WC) and +11.892 ps (BC), 2.6 minutes of flow on 1 core
    * - ``zf_alloc_nodes``
      - 51,236
      - 0
