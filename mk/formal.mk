@@ -25,9 +25,11 @@ SLICE_PROOF_LIST := \
   up_port_order:up_port/order:proof \
   up_port_order_covers:up_port/order:covers
 SLICE_PROOF_NAMES := $(foreach entry,$(SLICE_PROOF_LIST),$(word 1,$(subst :, ,$(entry))))
-# Proofs that take 20 minutes or more. make formal-slice runs them, and CI
-# leaves them out for its time (SLICE_PROOF_SET=ci).
-SLICE_PROOF_LONG := alloc_own
+# Proofs that take 20 minutes or more, and the cover runs of the miss,
+# replacement and upstream proofs (8 to 25 minutes each, most of it spent
+# writing traces). make formal-slice runs them, and CI leaves them out for
+# its time (SLICE_PROOF_SET=ci).
+SLICE_PROOF_LONG := alloc_own miss_unique_covers repl_member_covers up_port_order_covers
 ifeq ($(SLICE_PROOF_SET),ci)
 SLICE_PROOF_NAMES := $(filter-out $(SLICE_PROOF_LONG),$(SLICE_PROOF_NAMES))
 endif
