@@ -14,34 +14,50 @@ lists them apart.
 Not built yet
 =============
 
-* Layout: at 128 sets the slice has 563,148 cells in variant C and 739,760
-  in variant U, past the 40,000 cells up to which the requirements ask for a
-  whole-block layout. The whole-slice layout of variant C (``make pnr``) was
-  stopped by the machine's memory limit in global placement after 49
-  minutes, and variant U was not laid out. Unit by unit (``make
-  pnr-units-c``, from the same configuration and constraints),
-  ``zf_slice_down``, ``zf_ctrl`` and ``zf_recomp`` pass every sign-off check
-  at both corners; ``zf_repl`` missed 575 MHz by 720 ps after the clock tree
-  and its routing still had 2,136 violations when it was stopped; the
-  upstream port, allocator, miss engine, data array and tag pipeline are past
-  40,000 cells each and were not laid out. These runs were made on the RTL
-  before the pipelining of the last round (see the test plan, Layout,
-  equivalence and gate-level checks).
-* Equivalence: ``make equiv`` gave no answer within its hour on the 128-set
-  netlist, flat or with the units kept. The three routed units are proved
-  equal only to their synthesized modules.
+* Layout: at 128 sets the slice has 574,571 cells in variant C and 767,123
+  in variant U, far past the 40,000 cells up to which the requirements ask
+  for a whole-block layout, and it was not laid out whole on the RTL as it
+  stands (an earlier whole-slice run of variant C was stopped by the
+  machine's memory in global placement). Units past 40,000 cells are laid
+  out by their clocked sub-units (``make pnr-units-c``, from the same
+  configuration and constraints). ``zf_up_port_table``, ``zf_alloc_resv``,
+  ``zf_alloc_fence``, ``zf_alloc_segs``, ``zf_miss_cam``, ``zf_miss_mshr``,
+  ``zf_miss_install``, ``zf_tag_pipe_data``, ``zf_tag_pipe_ptr_ram`` and
+  the first copy of ``zf_data_array_bank`` pass every sign-off check at
+  both corners. ``zf_miss_walk`` misses 575 MHz at the slow corner by
+  293 ps (a clock-gate latch into a gating check). ``zf_up_port_rdata`` and
+  ``zf_up_port_wdata`` keep 407 and 638 router violations between their
+  macros and the die edge. ``zf_data_array_lane``, ``zf_tag_pipe_walker``,
+  ``zf_tag_pipe_issue``, ``zf_miss_finish`` and ``zf_miss_fill`` stop in pin
+  placement, because the die is sized by cells alone and these blocks have
+  more pins than its edge holds. ``zf_tag_pipe_queues`` (86,654 cells) and
+  ``zf_alloc_nodes`` (51,236 cells) are past 40,000 cells on their own, the
+  write and search stages of the tag pipeline have no register and cannot
+  be timed alone, and ``zf_miss_wb``, ``zf_tag_pipe_set_ram``, the glue of
+  each large unit and every block of variant U were not laid out. This was
+  the second attempt at the layout; the figures are in the test plan
+  (Layout, equivalence and gate-level checks).
+* Equivalence: ``make equiv`` proves each kept unit of the 128-set netlist
+  against its own RTL module and the top as glue. In variant C, ``zf_ctrl``,
+  ``zf_recomp``, ``zf_repl``, ``zf_slice_down``, ``zf_up_port``,
+  ``zf_data_array``, ``zf_miss`` and the glue are proved equal; ``zf_alloc``
+  (1,200 s) and ``zf_tag_pipe`` (600 s) gave no answer within their budget.
+  No unit of variant U is proved, because its netlist with the units kept
+  was not synthesized. These runs were made on the RTL before the last
+  timing changes.
 * The top-level harness builds under the team simulator from the same
   sources as the Verilator build, but the back door for planted double-bit
   errors needs Verilator's symbol table. In the simulator build the error
   cases are registered and fail at once, and ``test-top-sim`` runs the seven
   basic cases only.
-* Proofs not written: membership of every valid tag in exactly one pool or
-  the pending table (and with it the generation wrap), at most one
-  write-back and one MSHR per block in the miss engine, and the upstream
-  port's ordering and answer bound. The MSHR file takes any open without a
-  check of its own, so uniqueness rests on the tag pipeline asking the miss
-  engine first and passing one operation per set at a time, and a proof
-  needs the two units together.
+* Proofs: the replacement engine's membership proof and the upstream port's
+  order proof are bounded at depth 8, which covers only short traces, and
+  the upstream port's answer-time bound is not proved. Membership is not
+  proved with damaged RAM words, where the generation wrap below matters.
+  The miss engine's uniqueness proof assumes its tag-side half (an open
+  that opens an MSHR follows a clean query of its block, with no other such
+  open of the block since), which a simulator checker watches in every
+  top-level case; no proof runs the two units together.
 * Segment ownership in the allocator is a bounded proof of depth 7 at the
   proof size (``alloc_own``, about 21 minutes), which runs only in ``make
   formal-slice``. Induction did not decide in two attempts (a 3-deep step
@@ -49,8 +65,9 @@ Not built yet
   minutes). The cross-unit half is proved on the tag write stage with the
   allocator's grant rule, the pointer reads and the recompression commit's
   old pointers taken as assumptions; no proof runs the two units together.
-  The codec's two round-trip proofs (about 1,050 s each) run only in ``make
-  formal-codec``.
+  The codec's two round-trip proofs (about 1,050 s each) and the cover runs
+  of the miss, replacement and upstream proofs (8 to 25 minutes each) run
+  only in ``make formal-slice`` and ``make formal-codec``.
 
 Failing tests
 =============
@@ -58,62 +75,70 @@ Failing tests
 Variant C (``test-top``):
 
 * ``c_writeback_bandwidth``: 24.55 bytes per cycle of write-backs against
-  32. Write-back opens now wait for a slot in a queue of four, and refused
-  opens fell from 1,527 to 959 of 7,714. Port D waits for a bank held by
-  port B in 22 % of its commands, because installs take the segments and so
-  the banks that write-backs have just freed, so reading a victim takes
-  about 4.9 cycles. Every MSHR free wakes every lookup that waits for an
-  MSHR, so 6,008 of 14,200 opens in this case are refused and each costs a
-  tag pipeline pass.
+  32. Write-back slots spend 27.5 of their 32 cycles in the victim read on
+  port D, 16.6 of them queued, so port D bounds the rate. Port D commands
+  wait one cycle for a bank granted to port B in 13.7 % of cases (2,239 of
+  16,344 in the measured stream). Two other grant orders of the allocator
+  were built and measured: avoiding banks with a return in the last 8
+  cycles raised the waits to 30.4 % (22.79 bytes per cycle), and preferring
+  them to 40.2 % (22.15), so the allocator keeps its round-robin order.
 * ``c_chained_miss_bandwidth``: 29.44 bytes per cycle of fills into sets
-  with full chains against 32. A lookup refused for want of an MSHR now
-  ticks the pools once (``c_ticks_per_primary_miss`` passes). A fill MSHR
-  lives 128 cycles on average, of which 98 are the wait for fill data while
-  the read data channel is saturated, and no open was refused while an MSHR
-  was free. In the cycles with fewer than 16 fills out, 7.8 MSHRs are free
-  and 11.1 wait for install answers: installs into full chains take 10.6
-  cycles in the tag pipeline, and refused lookups come back late because
-  every MSHR free wakes every waiting lookup. The case counts from the first
-  request to the end of the drain, so start and end latency alone cap it
-  near 31.7.
+  with full chains against 32. Of 2,019 installs in the miss stream, 519
+  find the walker of their link bank taken at the compare stage, go round
+  the replay queue, wait 24 cycles on average for the walker and take 43 to
+  45 cycles to their answer, which is 64 % of all install cycles (a victim
+  among the ways takes 5.3 cycles, a walked chained victim 11.5). Making
+  fills wait at issue for their walker was built and lowered the rate to
+  22.42, because one waiting install blocks those behind it. The case
+  counts from the first request to the end of the drain, so start and end
+  latency alone cap it near 31.7.
 * ``c_tick_backlog``: 31.74 bytes per cycle of fills against 32 with ticks
   queued, for the same reasons; its window caps it near 31.9.
-* ``c_fills_in_flight``: with 64 requests in flight on
-  the DRAM traffic workload, the design makes 11,695 fills and the
-  transaction model, fed in the design's handshake order, 11,749. The case
-  asks for equality; the 0.5 % residue is not traced. Fed in push order the
-  model made 8.7 % fewer fills, because the harness's read and write queues
-  let writes be accepted thousands of requests ahead of earlier reads, which
-  splits the two requests of a sector pair; that was the cause of the
-  listed 8.5 % excess.
+* ``c_fills_in_flight``: with 64 requests in flight on the DRAM traffic
+  workload, the design makes 11,693 fills and the transaction model, fed in
+  the design's handshake order, 11,749. The case asks for equality. The
+  design takes up to 8 victims in one reclaim round (six are seen) where the
+  model takes one victim after each request, and the Slice specification
+  bounds the victims pending at once, not the size of a round. A hit on a
+  pool head between the design's round and the model's later victim makes
+  the two evict different blocks, which gives differences in both
+  directions (``c_fills_full_set`` and ``u_fills_full_set`` show the batch
+  directly and pass). The case therefore cannot pass as written.
 
-* ``c_fills_against_model`` (run by name only, about 35 minutes, so
-  ``test-top`` leaves it out): with one request at a time the design and
-  the model fetch the same blocks on the write pass and the first 8,895
-  requests of the stream, and 12 of the 49,152 requests differ (27,152
-  fills against 27,148), the first at request 41,663, where the model had
-  evicted the block and the design had not. The difference is not traced.
+Run by name only (``TOP_TESTS_SKIP``):
+
+* ``c_fills_against_model`` (about 35 minutes): with one request at a time
+  12 of 49,152 requests differ (27,152 fills against 27,148), for the same
+  reason as ``c_fills_in_flight``.
+* ``c_fills_pool_lockstep`` (about 19 minutes): the requests of
+  ``c_fills_against_model`` with every pool movement matched against the
+  model. All 61,287 movements of the write pass match; at request 32,768
+  the design takes a new link node from row 31 of link bank 1 where the
+  model takes row 30. Not traced; the harness's placement of evictions
+  before the next install is the likely side.
 
 Variant U (``test-top``):
 
-* ``u_miss_bandwidth_58``: 29.98 bytes per cycle against 32. The case's
+* ``u_miss_bandwidth_58``: 30.13 bytes per cycle against 32. The case's
   256 SMT lines do not fit the 128-line metadata cache, so every line is
   read once from DRAM, and the SMT line reads take one downstream read beat
   in every 17. That bounds the block data to about 30.1 bytes per cycle,
-  which the case nearly reaches (30.12 in the store's own trial, 29.98 in
-  the clean-clone run, 29.53 before the store's write path and timing
-  changes).
-* ``u_write_stream_bandwidth``: 8.62 bytes per cycle of write-backs against
-  32. Write-backs in eviction order miss the metadata cache nearly every
-  time. While a request waits, the store's request ready is low in 85 % of
-  the cycles: the operation queue is full in 50 % of them (about 5 of its 16
-  entries wait on line misses) and every write data slot is taken in 36 %,
-  and the line writer is busy about half the time. With metadata hits the
-  store takes one raw write-back every 4.00 cycles (``make test-mem_store``,
-  ``metadata_write_rate``).
-* ``u_chained_miss_bandwidth``: 19.72 bytes per cycle against 32, and
-  ``u_tick_backlog``: 28.76, for the reasons given for variant C, and
-  because a block read waits for the store's metadata lookup.
+  which the case reaches.
+* ``u_write_stream_bandwidth``: 13.78 bytes per cycle of write-backs
+  against 32 (8.62 before the store took 32 operations, 16 write data slots
+  and 16 line reads and writes in flight). Nearly every write-back misses
+  the metadata cache and writes a dirty victim line. The store alone
+  answers such write-backs one every 6.50 cycles (``make test-mem_store``,
+  ``metadata_write_miss_rate``). At the top level each request also brings
+  the fill of the written block, and which unit sets the 8.46 cycles per
+  request was not measured.
+* ``u_chained_miss_bandwidth``: 25.25 bytes per cycle against 32 (19.72
+  before). Besides the install time of variant C, the fills take each
+  tag's SMT lines in runs of eight, which the stream prefetch does not catch
+  in time, so a block read waits for its line reads: 126 cycles on average
+  from block read request to last fill segment at a DRAM latency of 58.
+* ``u_tick_backlog``: 29.88 bytes per cycle against 32 (28.76 before), near
+  the bound of about 30.1 that SMT line reads set on the read data channel.
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
@@ -137,8 +162,8 @@ Targets
 * Miss bandwidth of variant U into empty sets, into sets with full chains,
   with ticks queued, and write-back bandwidth in both variants: see Failing
   tests.
-* Clock: the full-size slice misses 575 MHz at the slow corner in both
-  variants (see Timing).
+* Clock: the full-size slice of variant C misses 575 MHz at the slow
+  corner by 2.5 ps; variant U meets it (see Timing).
 * CI time: the last clean-clone ``make ci`` took 40 minutes against the aim
   of half an hour that the requirements set once every unit runs at the top
   level. Its full-size step took 1,568 s: it builds both variants at 1,024
@@ -149,8 +174,8 @@ Targets
 Timing
 ======
 
-``make synth`` at full size on the design as it stands misses 575 MHz at
-the slow corner in both variants, by the layout estimate of the synthesis:
+``make synth`` at full size (1,024 sets) gives, by the layout estimate of
+the synthesis at the slow corner:
 
 .. list-table::
    :header-rows: 1
@@ -159,70 +184,50 @@ the slow corner in both variants, by the layout estimate of the synthesis:
      - Worst slack
      - Worst path
    * - C
-     - -487 ps (-919 on the design before this round of pipelining)
-     - replacement engine, pending table's load register
-       (``u_pending.load_q``) into the pool lists (``u_lists.list_q``)
+     - -2.5 ps (-487 before this round of pipelining, -919 before the
+       round ahead of it)
+     - tag pipeline, write stage's operation register (``s4_op_q``) into
+       the head register of the job queue
+       (``u_queues.u_job_fifo.g_flops.head_data_q``)
    * - U
-     - -364 ps (-899 before)
-     - replacement engine, victim search's pool register
-       (``u_search.pool_q``) into the pool lists
+     - +20 ps (met; -364 and -899 before)
+     - tag pipeline, write stage's operation register into the open queue
+       (``u_queues.u_open_fifo``)
 
-Because the clock is out of reach, synthesis spends no effort on the paths
-that are not the worst, and its report lists only the worst path of each
-kind. The table below gives the worst endpoints of each unit in the netlist
-of variant C, timed again before buffering with ideal clocks and wires by
-fan-out alone. Those figures are far worse than the estimate on wide nets,
-and paths through a net of hundreds of loads (the tag pipeline's pointer RAM
-write data, the replacement engine's operation queue into the tag pipeline)
-show two to three nanoseconds there that the estimate does not.
+The path that misses in variant C is new in this round: every queue of the
+tag pipeline now keeps its head in a register loaded one cycle ahead, and
+the head's load select depends on which of the queue's three push ports
+the write stage drives in that cycle. The same logic meets in variant U by
+at least 20 ps, so the miss is within the spread of the synthesis between
+the two netlists. Two rounds were spent on the tag pipeline's queue-head
+paths, so the miss is listed here with its best figure.
 
-.. list-table:: Worst endpoints per unit before buffering, variant C
-   :header-rows: 1
+Before buffering, with ideal clocks and wires by fan-out alone, several
+paths across unit borders still show negative slack in variant C, though
+the layout estimate meets them: the tag pipeline's job queue through port
+A's command valid into the data array's bank write data (-475 ps), the
+upstream port's write data hold register (-411), the miss engine's
+write-back read level (-303) and the recompression controller's job state
+(-290), because port A's command valid is logic on both sides of the
+border; the replacement engine's busy answer into its list update (-535);
+the allocator's fence head into the segment use and free counts (-272 and
+-70), because the head pointer fans out into the 16-entry group mux; the
+miss engine's install wait flags from ``m_axi_wready`` (-227); and the
+upstream port's wake flags from ``s_axi_arvalid`` (-243). Those figures
+are far worse than the estimate on wide nets, and the layout is the
+judge.
 
-   * - Unit
-     - Endpoint, from
-     - Slack (ps)
-   * - Replacement engine
-     - pool lists, from the pending table and the victim search
-     - -487 (layout estimate)
-   * - Miss engine
-     - MSHR install wait and retry flags, from ``m_axi_bid``; write-back
-       table valid, from ``m_axi_bvalid``
-     - -590, -526, -484
-   * - Upstream port
-     - write data hold register, from the tag pipeline's context queue head
-     - -488
-   * - Data array
-     - bank write data and poison flags, from the tag pipeline's job queue
-       head
-     - -486, -468
-   * - Recompression controller
-     - job order count and state, from the tag pipeline's job queue head
-     - -418, -403
-   * - Allocator
-     - segment and node stack caches, from the stack depth and free count;
-       free count, from the fence head
-     - -417, -338, -337
-   * - Control unit
-     - error log entries, from the log's own count
-     - -75
-
-Single units synthesized alone at full size with the slice's port budgets
-meet the clock by the layout estimate, but for one tag pipeline path: the
-tag pipeline misses by 3 ps (the fast raw read hit's command valid, from the
-pointer RAM through the error check to port A, after two attempts from
--263 ps), and the replacement engine meets by 16 ps (from -198), the miss
-engine by 5 ps in C and 4 ps in U, the memory-side store by 36 ps, the
-allocator by 10 ps, the compressor with the recompression controller by
-23 ps and the decompressor by 5 ps. Most paths that miss in the slice cross
-a unit border, where each side was given its port budget alone. The layout
-of ``zf_repl`` alone, on the RTL before the last changes, missed by 720 ps
-after the clock tree.
+Single units synthesized alone meet the clock by the layout estimate: the
+tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
+32 ps (and a 1,589 ps clock by 15 ps), the allocator by 58 ps, the
+memory-side store by 24 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
-(``make synth-hold``): worst -0.572 ps in C and +2.785 ps in U. The
-violators in C are write data pins of the write-back buffer macros, whose
-hold requirement is 50 ps, and the layout repairs hold after the clock tree.
+(``make synth-hold``): worst +2.785 ps in C and +8.905 ps in U, with no
+violator. The write-back buffer macros, whose hold requirement is 50 ps,
+came within a picosecond in earlier runs, and the layout repairs hold after
+the clock tree.
+
 Weaknesses
 ==========
 
@@ -242,9 +247,14 @@ Weaknesses
   upstream port's index staying with the request until then. About 5 % of
   first passes in ``c_writeback_bandwidth`` bounce and cost a pass. The
   issue gap after a write-back open assumes that the miss engine answers two
-  cycles after it takes the open. The fast raw read hit uses the pointers
-  before correction and only when none has an error, so a hit whose pointer
-  was corrected takes the job queue and a few cycles more.
+  cycles after it takes the open. The fast raw read hit sends its first
+  read before the pointer check is known; when the sector's pointers need
+  correction, that read's response is dropped and the hit goes through the
+  job queue with the corrected pointers, a cycle later. The dropped read
+  still counts a corrected data error of the segment it reads, so such an
+  error can be counted twice, or for a segment the hit does not own. No
+  case checks what the dropped read does with an uncorrectable error in
+  that segment.
 * Tag pipeline: a by-address maintenance step on a busy block or a pending
   victim retries at once, so it cycles through the pipeline until the block
   is free. A whole-slice step on a set with n dirty blocks takes n + 1 passes.
@@ -262,8 +272,13 @@ Weaknesses
   a reference take 3.58 cycles against the four of the miss rate, so the
   margin is 0.42 of a cycle. When a refill reads the state word of a tag
   whose reference is in flight, it takes the bit from the reference, and no
-  test covers that guard. A pool's generation wraps after 16 cuts, after
-  which a member lost 16 cuts earlier counts as listed again. A damaged state
+  test covers that guard. A pool's 4-bit generation wraps after 16 cuts.
+  A removal of a member lost behind a cut 16 cuts earlier then finds its
+  stale link carrying the current generation, counts it as listed, lowers
+  the pool count and rewrites the links of the tags its stale links name,
+  which may be live members by then. This is a defect, found by reading the
+  removal path. It needs 16 damaged state words in one pool before the lost
+  member is removed, and no case runs it. A damaged state
   word cuts every pool at its lookahead. The second-oldest queued operation
   is fetched without a pending-table lookup, so a pending victim's eviction
   can cost up to three useless RAM reads. The random mixes of the unit test
@@ -273,12 +288,15 @@ Weaknesses
   already-compressed blocks are read at half rate per lane. The write merge
   queue (2 Kbit) stays in flops behind a clock gate, because its byte-strobe
   merge needs a masked write that the RAM wrapper lacks.
-* Memory-side store: a failed stack spill leaves a beat in DRAM whose later
-  refill loads stale entries as free runs, which could hand one run out
-  twice. No case covers it. The ready runs keep up to 14 segments off the
-  stacks, so near exhaustion a write-back can wait beside an unused ready
-  run of another capacity. The stream detector compares 16-bit line
-  offsets, so lines 65,536 lines apart can start needless prefetches.
+* Memory-side store: a failed stack spill drops its beat and every beat of
+  the same stack spilled after it, so their free runs are lost from the
+  heap (``u_spill_error_refill`` passes; before the fix a refill handed out
+  the stale runs of a failed beat a second time and 30 of 2,048 blocks read
+  wrong). The ready runs keep up to 14 segments off the stacks, so near
+  exhaustion a write-back can wait beside an unused ready run of another
+  capacity. The stream detector compares 16-bit line offsets, so two
+  streams 65,536 lines apart start needless prefetches (6 of 70 line reads
+  in ``u_stream_alias_lines``, which passes).
 * Memory-side store: one dirty victim metadata line is held at a time for
   write-back, and at most one line miss is open per metadata set. Both were
   built, measured and taken back, because each lowered
@@ -286,9 +304,18 @@ Weaknesses
   The prefetch settings were tuned on ``u_miss_bandwidth_58`` only.
 * Upstream port: the B and R response outputs are held at OKAY while no
   response is valid, because their registers sit behind clock gates without
-  a reset. The gate-level reset check found them unknown after reset in
-  both variants; after the change ``make gate-reset-c`` passes (25,500
-  checks, none unknown), and ``make gate-reset-u`` was not run again.
+  a reset. ``make gate-reset-c`` and ``make gate-reset-u`` pass (25,500
+  checks each, none unknown) and ``make gate-random-c`` and ``-u`` pass, on
+  the RTL before the last timing changes.
+* Miss engine and upstream port: every MSHR free wakes every lookup that
+  waits for an MSHR, so in ``c_writeback_bandwidth`` 6,008 of 14,200 opens
+  are refused and each costs a tag pipeline pass. A wake by the count of
+  free MSHRs, in refusal order, was built and measured: refused opens fell
+  by half to three quarters, but no rate rose (``c_chained_miss_bandwidth``
+  29.34, ``u_miss_bandwidth_58`` 28.43, ``u_chained_miss_bandwidth``
+  17.31, because MSHR lifetimes grew for a reason not traced), so it was
+  not taken. Write-back wake-ups also wake every waiter, because waiters
+  for a slot and for one block's write response share one retry code.
 * Upstream port: an entry freed by a response can take a new request two
   cycles later instead of one. Taking it one cycle later was built and
   moved ``c_miss_bandwidth_58`` to 31.89, so it was taken back. In variant
@@ -303,6 +330,15 @@ Weaknesses
   reads, which splits sector pairs (see ``c_fills_in_flight``); these two
   cases were not run again with the model in handshake order. The ratio of
   the two variants is not affected (0.953 on the RTL, 0.956 in the model).
+* Top-level suite: ``c_pool_lockstep_checker`` and
+  ``u_pool_lockstep_checker``, which replay the model's own stream with no
+  design in the loop, report a mismatch at a global victim search with
+  seeds 10 and 11 (of 20 seeds run by hand); the suite's seed passes. Not
+  traced. The transaction model reserves an install's segments at the
+  install where the Slice specification reserves them at the miss, so a miss
+  into a full set takes one global victim fewer in the model; moving the
+  reservation made the checker's replay fail, so the model was left as it
+  is.
 * Top-level suite: the miss bandwidth cases time their window by address
   handshakes, not by data beats, which moves the figure by a few cycles.
   Counter wrap has no case, because it needs over four billion events.

@@ -37,10 +37,11 @@ Every unit is written, tested on its own, and runs at the top level
 the error cases with planted single-bit and double-bit errors, the memory-side
 store's answers, per-ID ordering, one tick per primary miss, the read-hit
 latencies and the idle-power target pass at the top level. Every datapath
-register group sits behind a clock gate. The slice still misses several rate
-targets, the DRAM traffic target of variant U and the clock, and its layout
-and equivalence sign-off are not complete, so this is not a release; all of
-it is in the known-issues list.
+register group sits behind a clock gate. Variant U meets 575 MHz at full
+size by the synthesis's layout estimate and variant C misses it by 2.5 ps.
+The slice still misses several rate targets and the DRAM traffic target of
+variant U, and its layout and equivalence sign-off are not complete, so
+this is not a release; all of it is in the known-issues list.
 
 | Part | State |
 |---|---|
@@ -51,9 +52,9 @@ it is in the known-issues list.
 | Top level `zf_slice`, variants C and U | 130 of 139 top-level cases pass in a clean-clone `make ci` (61 of 65 in C, 69 of 74 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
-| Full-size synthesis | both variants at the default limits, with hold at the fast corner; both miss 575 MHz |
-| Layout at 128 sets (`make pnr`) | written; the whole slice is past the flow's size here, three units pass unit by unit (see the known-issues list) |
-| Equivalence and gate-level checks | written; no answer yet from the equivalence check of the netlist; the gate-level random case passed in both variants on the RTL before the last pipelining, and the netlist of variant C as it stands leaves reset with every control output known |
+| Full-size synthesis | both variants at the default limits, with hold at the fast corner; variant U meets 575 MHz, variant C misses by 2.5 ps |
+| Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
+| Equivalence and gate-level checks | 8 of 10 unit proofs of variant C pass, `zf_alloc` and `zf_tag_pipe` have no answer yet, variant U is not proved; the gate-level reset and random checks pass in both variants, on the RTL before the last timing changes |
 | Coverage | counted in the suite's own run in `make ci`: 98.7 % of lines and 97.8 % of branches of the RTL, against at least 90 %, and all 24 cover points of the checkers hit |
 | Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 14 that end within minutes, and all pass, among them the one-tag-per-block proofs; `make formal-slice` adds the allocator's bounded ownership proof |
 
@@ -75,7 +76,8 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Recompression on a full queue of compressible blocks | 7.87 cycles per block | 8 | `make test-recomp` |
 | Memory-side store, metadata hits | 2.75 cycles per block | 4 | `make test-mem_store` (`metadata_hit_rate`) |
 | Memory-side store, raw write-backs with metadata hits | 4.00 cycles per block | 4 | `make test-mem_store` (`metadata_write_rate`) |
-| Memory-side store, about half the lookups missing | 7.02 cycles per block | reported only | `make test-mem_store` (`metadata_miss_rate`) |
+| Memory-side store, about half the lookups missing | 4.59 cycles per block | reported only | `make test-mem_store` (`metadata_miss_rate`) |
+| Memory-side store, write-backs missing the metadata cache | 6.50 cycles per block | reported only | `make test-mem_store` (`metadata_write_miss_rate`) |
 | Miss engine, fill install rate | 32.00 bytes per cycle | 32 | `make test-miss` (variants C and U, raw and compressed fills) |
 | Miss engine, write-back rate | 32.00 bytes per cycle in both variants | 32 | `make test-miss` (`write_back_rate_32`, variants C and U) |
 | Tag pipeline, lookup to first port A command | 5 cycles, +1 per chain link (6 to 13 for 1 to 8 links) | | `make test-tag_pipe` |
@@ -83,23 +85,23 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Raw read hit, AR handshake to first R beat | 11 cycles without a chain, 12 to 19 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
 | Compressed read hit | 16 cycles | 18 (12 + 6) | `make test-top` (`c_read_hit_latency`, variant C) |
 | Ticks per primary miss, 1,024 misses into full chains on 64 IDs | 1 (C and U) | 1 | `make test-top` (`c_ticks_per_primary_miss`, `u_ticks_per_primary_miss`) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 29.98 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
-| Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 14.32 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
-| Miss bandwidth into sets with full chains | 29.44 (C), 19.72 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
-| Fill bandwidth with ticks queued | 31.74 (C), 28.76 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
-| Write-back bandwidth at the top level | 24.55 (C), 8.62 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 30.13 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
+| Miss bandwidth into sets with full chains | 29.44 (C), 25.25 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
+| Fill bandwidth with ticks queued | 31.74 (C), 29.88 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Write-back bandwidth at the top level | 24.55 (C), 13.78 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
 | DRAM read bytes per upstream read | 121.0 (C without compression), 115.9 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
 | DRAM traffic of variant U over variant C without compression | 0.958 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
-| Worst slack at 575 MHz, slow corner, layout estimate | -487 ps (C), -364 ps (U), full size | 0 | `make synth` |
-| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +2.785 ps (U) | reported only, repaired in layout | `make synth` (`make synth-hold`) |
+| Worst slack at 575 MHz, slow corner, layout estimate | -2.5 ps (C), +20 ps (U), full size | 0 | `make synth` |
+| Worst hold slack, fast corner, ideal clock before layout | +2.785 ps (C), +8.905 ps (U) | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
-bandwidth, the DRAM traffic of variant U, the clock, and the layout of the
-128-set build.
+bandwidth, the DRAM traffic of variant U, the clock of variant C, and the
+layout of the 128-set build.
 
 ## Use
 
