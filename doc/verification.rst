@@ -1187,14 +1187,14 @@ bound on opens refused while an MSHR was free.
      - Fail. The lookup that read the dropped line again counted as one
        metadata-cache hit and no miss
    * - ``u_spill_error_refill``
-     - Fail. The first group's freed runs spilled in 14 beats, and the
-       second group read all 14 back. The first four spills of the third
-       group failed and were each logged once, as kind 6 by the store with
-       traffic class 2 and their own address. The fourth group's 14 refills
-       read those four beats as well, and 30 of the 2,048 blocks of the
-       range then decoded to other data than the scoreboard holds, starting
-       with blocks of the second group (0x10780 and up). The stale runs of
-       the failed beats were handed out a second time
+     - Pass. Every failed spill of the third group was logged once, as kind
+       6 by the store with traffic class 2 and its own address, and cut its
+       stack back to its beat. The fourth group made 9 refills, 3 of them
+       at a beat whose spill had failed and that was spilled again after the
+       cut, and all 2,048 blocks decoded through the SMT. Before the store
+       cut its stacks back, the fourth group's refills read the failed
+       beats with the runs of an earlier spill, and 30 of the 2,048 blocks
+       then decoded to other data than the scoreboard holds
    * - ``u_heap_bound_edge``
      - Pass. A bound of 3,685 segments gave a heap of 118,784 bytes.
        ``HEAP_WAIT``, ``HEAP_EXHAUSTED``, the event count and the log stayed
