@@ -19,24 +19,24 @@ module zf_repl_member_checker
     input zf_tag_id_t  victim_id,
 
     // Pools, pending table and the removals carried out
-    input zf_pool_counts_t      pool_count,
-    input zf_pending_t          pending,
-    input logic                 idle,
-    input logic                 slow_valid,
-    input zf_tag_id_t           slow_id,
-    input logic                 slow_listed,
-    input logic                 pending_hit,
-    input logic  [ERRORS_W-1:0] uncorrectable
+    input zf_pool_counts_t                pool_count,
+    input zf_pending_t                    pending,
+    input logic                           idle,
+    input logic                           slow_valid,
+    input zf_tag_id_t                     slow_id,
+    input logic                           slow_listed,
+    input logic                           pending_hit,
+    input logic            [ERRORS_W-1:0] uncorrectable
 );
 
-  logic [NUM_TAG_IDS-1:0] valid_q;
-  logic [NUM_TAG_IDS-1:0] out_q;
-  logic [NUM_TAG_IDS-1:0] changed_q;
-  logic [    TOTAL_W-1:0] valid_total_q;
-  logic                   orphan;
-  logic [    TOTAL_W-1:0] held_total;
-  logic                   damaged_q;
-  logic                   op_taken;
+  logic               valid_q       [NUM_TAG_IDS];
+  logic               out_q         [NUM_TAG_IDS];
+  logic               changed_q     [NUM_TAG_IDS];
+  logic [TOTAL_W-1:0] valid_total_q;
+  logic               orphan;
+  logic [TOTAL_W-1:0] held_total;
+  logic               damaged_q;
+  logic               op_taken;
 
   assign op_taken = op_valid && op_ready;
 
@@ -49,9 +49,11 @@ module zf_repl_member_checker
   // Follow the valid tag IDs from the operations
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      valid_q <= '0;
-      out_q <= '0;
-      changed_q <= '0;
+      for (int unsigned id = 0; id < NUM_TAG_IDS; id++) begin
+        valid_q[id]   <= 1'b0;
+        out_q[id]     <= 1'b0;
+        changed_q[id] <= 1'b0;
+      end
       valid_total_q <= '0;
     end else begin
       if (op_taken) begin
@@ -107,13 +109,17 @@ module zf_repl_member_checker
   held_all :
   assert property (@(posedge clk) disable iff (!rst_n || clear || damaged_q)
       idle && !op_valid |-> held_total == valid_total_q)
-  else $error("%m: pools and pending table hold %0d tags, %0d are valid", held_total,
-              valid_total_q);
+  else
+    $error("%m: pools and pending table hold %0d tags, %0d are valid", held_total, valid_total_q);
 
   // A removal of a valid tag that is not pending finds it listed
   removal_listed :
   assert property (@(posedge clk) disable iff (!rst_n || clear || damaged_q)
       slow_valid && !pending_hit && valid_q[slow_id] |-> slow_listed)
   else $error("%m: removal of valid tag ID %0d that is not listed", slow_id);
+
+  // Fields the checks do not read
+  logic unused;
+  assign unused = ^{op, pending};
 
 endmodule
