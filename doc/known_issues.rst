@@ -146,9 +146,9 @@ Variant U (``test-top``):
 Targets
 =======
 
-* DRAM traffic of variant U: 0.958 of variant C without compression
+* DRAM traffic of variant U: 0.955 of variant C without compression
   against at most 0.7 (``make test-top``, ``c_dram_traffic`` and
-  ``u_dram_traffic``, 128 sets; 121.0 and 115.9 DRAM read bytes per
+  ``u_dram_traffic``, 128 sets; 121.0 and 115.6 DRAM read bytes per
   upstream read in the clean-clone run). Two attempts were made: the SMT line
   prefetch and overlapped metadata misses, and then a study of the metadata
   cache on the transaction model's lookups. A layout of eight 32-bit entries
@@ -164,12 +164,12 @@ Targets
   tests.
 * Clock: the full-size slice of variant C misses 575 MHz at the slow
   corner by 2.5 ps; variant U meets it (see Timing).
-* CI time: the last clean-clone ``make ci`` took 40 minutes against the aim
-  of half an hour that the requirements set once every unit runs at the top
-  level. Its full-size step took 1,568 s: it builds both variants at 1,024
-  sets and then runs the three decompression share cases. In that run the
-  suite ran the 35-minute single-request fill comparison as well, which
-  timed out and failed the run; the suite now leaves it out.
+* CI time: the last clean-clone ``make ci`` took 39 minutes (2,316 s, 0
+  failed, 9 known failures) against the aim of half an hour that the
+  requirements set once every unit runs at the top level. Its full-size
+  step took 1,712 s: it builds both variants at 1,024 sets and then runs the
+  three decompression share cases. The suite took 1,067 s, the planted
+  faults 840 s and the slice proofs 993 s beside it.
 
 Timing
 ======

@@ -49,14 +49,14 @@ this is not a release; all of it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 130 of 139 top-level cases pass in a clean-clone `make ci` (61 of 65 in C, 69 of 74 in U), the rest are known failures |
+| Top level `zf_slice`, variants C and U | 135 of 144 top-level cases pass in a clean-clone `make ci` (62 of 66 in C, 73 of 78 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; variant U meets 575 MHz, variant C misses by 2.5 ps |
 | Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
 | Equivalence and gate-level checks | 8 of 10 unit proofs of variant C pass, `zf_alloc` and `zf_tag_pipe` have no answer yet, variant U is not proved; the gate-level reset and random checks pass in both variants, on the RTL before the last timing changes |
 | Coverage | counted in the suite's own run in `make ci`: 98.7 % of lines and 97.8 % of branches of the RTL, against at least 90 %, and all 24 cover points of the checkers hit |
-| Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 14 that end within minutes, and all pass, among them the one-tag-per-block proofs; `make formal-slice` adds the allocator's bounded ownership proof |
+| Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 17 that end within minutes, and all pass, among them the one-tag-per-block proofs, the miss engine's uniqueness proof and the bounded replacement membership and upstream order proofs; `make formal-slice` adds the allocator's bounded ownership proof and the cover runs |
 
 Everything not built, failing or not met is in the known-issues list
 (`doc/known_issues.rst`).
@@ -91,8 +91,8 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Fill bandwidth with ticks queued | 31.74 (C), 29.88 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
 | Write-back bandwidth at the top level | 24.55 (C), 13.78 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
-| DRAM read bytes per upstream read | 121.0 (C without compression), 115.9 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
-| DRAM traffic of variant U over variant C without compression | 0.958 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
+| DRAM read bytes per upstream read | 121.0 (C without compression), 115.6 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM traffic of variant U over variant C without compression | 0.955 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
 | Worst slack at 575 MHz, slow corner, layout estimate | -2.5 ps (C), +20 ps (U), full size | 0 | `make synth` |
@@ -125,7 +125,7 @@ a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
 `make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last clean-clone run
-took 40 minutes on 8 cores. Its longest step, 26 minutes, was the full-size
+took 39 minutes on 8 cores. Its longest step, 29 minutes, was the full-size
 step, which builds both variants at 1,024 sets and runs the three
 decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
