@@ -25,23 +25,6 @@ UpRequest write_block_half(uint8_t id, uint64_t addr, const codec::Block& block,
                                  ~uint64_t(0));
 }
 
-// Block of a given codec size: a few distinct words repeated, drawn until the size fits
-codec::Block block_of_size(Random& random, unsigned size) {
-  for (unsigned attempt = 0; attempt < 100000; ++attempt) {
-    codec::Block block{};
-    if (size == 0) return block;
-    const unsigned distinct = size == 1 ? 1 : unsigned(random.range(2, size == 4 ? 32 : 20));
-    std::vector<uint32_t> words(distinct);
-    for (uint32_t& word : words) word = uint32_t(random.next()) | 1u;
-    for (unsigned w = 0; w < 32; ++w) {
-      const uint32_t word = words[random.below(distinct)];
-      std::memcpy(&block[4 * w], &word, 4);
-    }
-    if (codec::compress(block).size == size) return block;
-  }
-  return codec::Block{};
-}
-
 // Writes a block, references it and lets a miss tick it out of pool 0 into the
 // recompression queue. The block must be the head of pool 0, so after other
 // traffic the pools are emptied first.

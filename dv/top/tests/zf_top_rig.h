@@ -13,6 +13,7 @@
 
 #include "Vzf_slice.h"
 #include "verilated.h"
+#include "zf_codec.h"
 #include "zf_harness.h"
 #include "zf_slice_regs.h"
 #include "zf_verilated.h"
@@ -231,6 +232,9 @@ class TopRig {
 // Request helpers
 uint64_t block_in_set(uint64_t tag, unsigned set);
 std::array<uint8_t, kSectorBytes> random_sector(Random& random);
+
+// Block of a given codec size, drawn until the codec gives that size
+codec::Block block_of_size(Random& random, unsigned size);
 // Sector whose block compresses to one segment (every word equal)
 std::array<uint8_t, kSectorBytes> one_segment_sector();
 UpRequest write_full(uint8_t id, uint64_t addr, const std::array<uint8_t, kSectorBytes>& data);

@@ -181,22 +181,6 @@ void u_heap_exhausted_capacity(TestContext& context) {
   rig.finish();
 }
 
-// Block of a given codec size: a few distinct words repeated, drawn until the size fits
-codec::Block block_of_size(Random& random, unsigned size) {
-  for (unsigned attempt = 0; attempt < 100000; ++attempt) {
-    codec::Block block{};
-    const unsigned distinct = size == 1 ? 1 : unsigned(random.range(2, size == 4 ? 32 : 20));
-    std::vector<uint32_t> words(distinct);
-    for (uint32_t& word : words) word = uint32_t(random.next()) | 1u;
-    for (unsigned w = 0; w < 32; ++w) {
-      const uint32_t word = words[random.below(distinct)];
-      std::memcpy(&block[4 * w], &word, 4);
-    }
-    if (codec::compress(block).size == size) return block;
-  }
-  return codec::Block{};
-}
-
 // Stack transfers at the pins: outstanding reads and writes in the stack
 // region, and the address of every failed one in order
 class StackTracker : public Agent {

@@ -18,22 +18,6 @@ constexpr uint64_t kSegmentBytes = 32;
 constexpr uint64_t kSmtLineBlocks = 4;
 constexpr uint64_t kSmtLineBytes = 32;
 
-// Block of a given codec size: a few distinct words repeated, drawn until the size fits
-codec::Block sized_block(Random& random, unsigned size) {
-  for (unsigned attempt = 0; attempt < 100000; ++attempt) {
-    codec::Block block{};
-    const unsigned distinct = size == 1 ? 1 : unsigned(random.range(2, size == 4 ? 32 : 20));
-    std::vector<uint32_t> words(distinct);
-    for (uint32_t& word : words) word = uint32_t(random.next()) | 1u;
-    for (unsigned w = 0; w < 32; ++w) {
-      const uint32_t word = words[random.below(distinct)];
-      std::memcpy(&block[4 * w], &word, 4);
-    }
-    if (codec::compress(block).size == size) return block;
-  }
-  return codec::Block{};
-}
-
 // Stack region transfers at the pins, with the addresses of failed writes
 class StackWatch : public Agent {
  public:
@@ -85,7 +69,7 @@ class StackWatch : public Agent {
 bool write_and_clean(TopRig& rig, Random& random, const std::vector<uint64_t>& blocks, unsigned size,
                      const char* what) {
   for (size_t i = 0; i < blocks.size() && !rig.bench().stopped(); ++i) {
-    const codec::Block block = sized_block(random, size);
+    const codec::Block block = block_of_size(random, size);
     const uint8_t id = uint8_t(i % 32);
     rig.master().push(UpRequest::write_sector(id, blocks[i], &block[0], ~uint64_t(0)));
     rig.master().push(UpRequest::write_sector(id, blocks[i] + kSectorBytes, &block[kSectorBytes], ~uint64_t(0)));
