@@ -266,6 +266,11 @@ internal reasons for a bounded time. ``s_axi_wready`` is high only while an
 accepted write waits for data, whatever the state of ``READY``, so clearing
 ``ENABLE`` never strands a write that is already accepted.
 
+No bound is given on the time from a request's acceptance to its response,
+even when the memory answers within its latency. Under capacity pressure a
+miss waits for victims to be written back and for free segments, so single
+requests can wait many times longer than the mean.
+
 
 Downstream transactions
 =======================
@@ -566,7 +571,8 @@ Bits    Field  Access Meaning
 [1:0]   OP     RW     1 clean, 2 invalidate, 3 clean-invalidate
 [4]     WHOLE  RW     0 the block in MAINT_ADDR, 1 the whole slice
 [31]    START  W1T    1 starts the operation given by OP and WHOLE of the same
-                      write. Reads return MAINT_BUSY.
+                      write. With the strobe of byte 0 low, the OP and WHOLE
+                      held in the register are used. Reads return MAINT_BUSY.
 ======= ====== ====== ==============================================================
 
 ``MAINT_ADDR_LO`` bits [31:7] hold address bits [31:7] in place, and bits
@@ -598,7 +604,7 @@ metadata cache.
 A write of 1 to ``START`` is refused with ``apb_pslverr`` when:
 
 * ``MAINT_BUSY`` is set (the running operation is not affected);
-* ``OP`` of the same write is 0;
+* the ``OP`` that ``START`` would use is 0;
 * ``INIT_DONE`` is 0.
 
 While ``MAINT_BUSY`` is set, every write to ``MAINT_CTRL``, ``MAINT_ADDR_LO`` and
@@ -805,7 +811,9 @@ A reset in mid-traffic drops every request in flight. No response is sent for
 any request accepted before the reset, a write whose W beats were incomplete
 is abandoned, and the cache contents are lost, including dirty blocks that had
 not been written back. The upstream master must be reset with the slice, or
-must treat every outstanding transaction as lost. In variant U the memory
+must treat every outstanding transaction as lost and have no write burst in
+progress at the reset. The slice counts W beats by ``awlen``, so beats left
+over from a cut burst would be taken as the data of the next accepted write. In variant U the memory
 contents are lost as well, because the first enable clears the SMT.
 
 Downstream, the slice drives no valid while in reset. From at most 4 cycles
