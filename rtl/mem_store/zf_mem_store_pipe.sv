@@ -669,7 +669,7 @@ module zf_mem_store_pipe
       && md.result_corrected)
       || (d_done && d_corrected);
   assign count.uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
-      && md.result_damaged) || drop_start;
+      && md.result_damaged) || drop_start || bad_fill;
 
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;

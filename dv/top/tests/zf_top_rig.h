@@ -274,6 +274,7 @@ void register_rate_tests(TestRegistry& registry);
 void register_store_answer_tests(TestRegistry& registry);
 void register_fill_tests(TestRegistry& registry);
 void register_store_edge_tests(TestRegistry& registry);
+void register_store_cut_tests(TestRegistry& registry);
 void register_reclaim_tests(TestRegistry& registry);
 
 }  // namespace zf::top
