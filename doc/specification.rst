@@ -2004,7 +2004,8 @@ it may read the beat of one, and the allocator waits for the refill's data.
 A spill that fails cuts its stack back to the failed beat. The stack's depth
 and beat addresses return to that beat, so the failed beat and every beat of
 the same stack spilled after it are dropped, and their free runs are lost from
-the heap. The failed beat may still hold the runs of an older spill, which
+the heap. A spill or refill of that stack that waits when the cut comes goes
+to the beat address the cut left. The failed beat may still hold the runs of an older spill, which
 live blocks own again, so it must never be read back. New spills wait until
 every spill in flight has its response, so that no late write lands on a beat
 that is spilled again.

@@ -409,8 +409,11 @@ module zf_mem_store_runs
           state_q <= R_SPILL;
         end
         R_SPILL: begin
-          // The beat leaves with its command, so the entries move down at once
-          if (spill_fire) begin
+          // A cut while the spill waited moves its beat. The beat leaves with
+          // its command, so the entries move down at once.
+          if (beat_addr_q != next_addr_q[stack_q]) begin
+            state_q <= R_SPILL_ADDR;
+          end else if (spill_fire) begin
             for (int unsigned slot = 0; slot < STACK_BEAT_ENTRIES; slot++) begin
               entries_q[stack_q][slot] <= entries_q[stack_q][slot+STACK_BEAT_ENTRIES];
             end
@@ -574,7 +577,8 @@ module zf_mem_store_runs
     if (refill_valid && refill_ready) refill_addr_q <= beat_addr_q;
   end
 
-  assign spill_valid = state_q == R_SPILL && spill_free_found && !spill_hold_q;
+  assign spill_valid = state_q == R_SPILL && spill_free_found && !spill_hold_q
+      && beat_addr_q == next_addr_q[stack_q];
   assign spill_addr = beat_addr_q;
   assign spill_done_addr = spill_addr_q[spill_done_id];
   assign refill_valid = state_q == R_REFILL && spill_busy_q == '0 && depth_q[stack_q] != '0

@@ -1,16 +1,173 @@
-// Fills through invalid SMT entries
+// Stack cuts after failed spills, and fills through invalid SMT entries
 
 #include <cstdio>
 #include <cstring>
 #include <iterator>
+#include <map>
 #include <string>
 #include <vector>
 
+#include "zf_codec.h"
 #include "zf_top_rig.h"
 
 namespace zf::top {
 
 namespace {
+
+// Downstream writes at the pins: each must lie in a region of the layout, and
+// no stack write may go to a beat whose earlier write has no response yet.
+// Every fifth stack write is answered SLVERR.
+class SpillWatch : public Agent {
+ public:
+  SpillWatch(Bench& bench, DramModel& dram, const ULayout& layout) : bench_(bench), dram_(dram), layout_(layout) {}
+
+  static constexpr unsigned kFailEvery = 5;
+
+  uint64_t stack_writes = 0;
+  uint64_t stack_reads = 0;
+  uint64_t failed_spills = 0;
+  uint64_t early_rewrites = 0;
+  uint64_t stray_writes = 0;
+
+  void observe() override {
+    if (bench_.in_reset()) return;
+    const AxiPins& down = bench_.pins.down;
+
+    // Retire the beat of each answered stack write
+    if (down.b.fire()) {
+      auto found = write_ids_.find(down.b.id);
+      if (found != write_ids_.end()) {
+        if (down.b.resp >= kRespSlvErr) ++failed_spills;
+        auto beat = pending_.find(found->second);
+        if (beat != pending_.end() && --beat->second == 0) pending_.erase(beat);
+        write_ids_.erase(found);
+      }
+    }
+
+    if (down.ar.fire() && in_region(down.ar.addr, kBeatBytes, layout_.stack_base, layout_.stack_bytes()))
+      ++stack_reads;
+    if (!down.aw.fire()) return;
+    const uint64_t addr = down.aw.addr;
+    const uint64_t bytes = uint64_t(down.aw.len + 1) * kBeatBytes;
+
+    // Check the region of every write
+    const bool smt = in_region(addr, bytes, layout_.smt_base, layout_.smt_bytes());
+    const bool stack = in_region(addr, bytes, layout_.stack_base, layout_.stack_bytes());
+    const bool heap = in_region(addr, bytes, layout_.heap_base, layout_.heap_limit - layout_.heap_base);
+    if (!smt && !stack && !heap) {
+      if (stray_writes < 4)
+        std::printf("  write at 0x%llx, %llu bytes, lies in no region of the layout\n",
+                    static_cast<unsigned long long>(addr), static_cast<unsigned long long>(bytes));
+      ++stray_writes;
+    }
+    if (!stack) return;
+
+    // Check the beat of every spill, then arm the failure of every fifth
+    if (pending_.count(addr)) {
+      if (early_rewrites < 4)
+        std::printf("  spill at 0x%llx while its earlier write has no response\n",
+                    static_cast<unsigned long long>(addr));
+      ++early_rewrites;
+    }
+    ++pending_[addr];
+    write_ids_[down.aw.id] = addr;
+    ++stack_writes;
+    // The model judges a write at its AW handshake, before this agent sees
+    // it, so a rule added now fails the next stack write
+    if (stack_writes % kFailEvery == kFailEvery - 1) {
+      DramErrorRule rule;
+      rule.base = layout_.stack_base;
+      rule.bytes = layout_.stack_bytes();
+      rule.reads = false;
+      rule.count = 1;
+      dram_.clear_errors();
+      dram_.add_error(rule);
+    }
+  }
+
+ private:
+  static bool in_region(uint64_t addr, uint64_t bytes, uint64_t base, uint64_t size) {
+    return addr >= base && addr + bytes <= base + size;
+  }
+
+  Bench& bench_;
+  DramModel& dram_;
+  const ULayout& layout_;
+  std::map<unsigned, uint64_t> write_ids_;
+  std::map<uint64_t, unsigned> pending_;
+};
+
+// Writes both sectors of every block with a block of the given size and
+// cleans the whole slice, so every block is written back
+bool write_and_clean(TopRig& rig, Random& random, const std::vector<uint64_t>& blocks, unsigned size,
+                     const char* what) {
+  for (size_t i = 0; i < blocks.size() && !rig.bench().stopped(); ++i) {
+    const codec::Block block = block_of_size(random, size);
+    const uint8_t id = uint8_t(i % 32);
+    rig.master().push(UpRequest::write_sector(id, blocks[i], &block[0], ~uint64_t(0)));
+    rig.master().push(UpRequest::write_sector(id, blocks[i] + kSectorBytes, &block[kSectorBytes], ~uint64_t(0)));
+  }
+  if (!rig.drain(2000000)) return false;
+  const bool cleaned = rig.maintain(ZF_MAINT_OP_CLEAN, true, 0, 8000000);
+  std::printf("  %s: %zu blocks of size %u written and cleaned at cycle %llu\n", what, blocks.size(), size,
+              static_cast<unsigned long long>(rig.bench().cycle()));
+  std::fflush(stdout);
+  return cleaned;
+}
+
+std::vector<uint64_t> block_range(uint64_t base, unsigned count) {
+  std::vector<uint64_t> blocks;
+  for (unsigned i = 0; i < count; ++i) blocks.push_back(base + kBlockBytes * i);
+  return blocks;
+}
+
+// Spills of the capacity-1 stack at a long memory latency, every fifth one
+// failing. A cut that comes while a spill waits for its turn must move that
+// spill to the cut beat, so no spill lands on a beat still being written and
+// no refill hands out runs from a beat that was never written.
+void u_spill_cut_waiting(TestContext& context) {
+  TopRig rig(context, RigOptions().steady().latency(150, 300).limits(60000000, 60000));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  SpillWatch watch(rig.bench(), rig.dram(), rig.layout);
+  rig.bench().attach(watch);
+  rig.regs().write(ZF_REG_IRQ_ENABLE, 0);
+  constexpr unsigned kBlocks = 110;
+  const std::vector<uint64_t> first = block_range(0x00000, kBlocks);
+  const std::vector<uint64_t> second = block_range(0x10000, kBlocks);
+
+  // Runs of capacity 1, freed by raw rewrites so the stack spills
+  if (!write_and_clean(rig, random, first, 1, "first group")) return;
+  if (!write_and_clean(rig, random, first, 4, "first group raw, freeing its runs")) return;
+  std::printf("  %llu stack writes, %llu of them failed\n", static_cast<unsigned long long>(watch.stack_writes),
+              static_cast<unsigned long long>(watch.failed_spills));
+  context.require(watch.failed_spills >= 2, "at least two spills failed");
+
+  // Take the freed runs back, which refills the stack past its cuts
+  const uint64_t reads_before = watch.stack_reads;
+  if (!write_and_clean(rig, random, second, 1, "second group, taking runs")) return;
+  std::printf("  %llu stack reads by the second group\n",
+              static_cast<unsigned long long>(watch.stack_reads - reads_before));
+  rig.dram().clear_errors();
+
+  // Spill beats, write regions, then every block through the SMT and upstream
+  std::printf("  %llu spills to a beat still being written, %llu writes outside the layout\n",
+              static_cast<unsigned long long>(watch.early_rewrites),
+              static_cast<unsigned long long>(watch.stray_writes));
+  context.require(watch.early_rewrites == 0, "no spill goes to a beat whose earlier write has no response");
+  context.require(watch.stray_writes == 0, "every downstream write lies in a region of the layout");
+  const unsigned bad = rig.compare_memory(0, 0x20000);
+  context.require(bad == 0, strf("no block shares a segment or lost its data (%u bad)", bad));
+  if (!rig.maintain(ZF_MAINT_OP_INVALIDATE, true, 0, 400000)) return;
+  std::vector<uint64_t> every = first;
+  every.insert(every.end(), second.begin(), second.end());
+  for (size_t i = 0; i < every.size(); ++i) {
+    rig.master().push(UpRequest::read(uint8_t(i % 32), every[i]));
+    rig.master().push(UpRequest::read(uint8_t(i % 32), every[i] + kSectorBytes));
+  }
+  if (!rig.drain(2000000)) return;
+  rig.finish();
+}
 
 // One form of an invalid SMT entry, made from the block's valid entry
 struct InvalidForm {
@@ -141,6 +298,7 @@ void u_invalid_entry_count(TestContext& context) {
 
 void register_store_cut_tests(TestRegistry& registry) {
   if (kVariantU) {
+    registry.add("u_spill_cut_waiting", u_spill_cut_waiting, 834);
     registry.add("u_invalid_entry_count", u_invalid_entry_count, 835);
   }
 }
