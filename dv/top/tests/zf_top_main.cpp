@@ -4,6 +4,10 @@
 
 #include "zf_top_rig.h"
 
+namespace zf::top {
+void register_probe_tests(TestRegistry& registry);
+}
+
 int main(int argc, char** argv) {
   // Line buffering, so that a case stopped by its wall-clock limit still
   // leaves every line it printed, its figures among them
@@ -28,5 +32,6 @@ int main(int argc, char** argv) {
   zf::top::register_fill_tests(registry);
   zf::top::register_store_edge_tests(registry);
   zf::top::register_reclaim_tests(registry);
+  zf::top::register_probe_tests(registry);
   return registry.run(zf::top::kVariantU ? "top_u" : "top_c", argc, argv);
 }
