@@ -147,9 +147,10 @@ void counter_sums(TestContext& context, bool comp_enable) {
                       c[ZF_CNT_READ_HITS], c[ZF_CNT_READ_MISSES],
                       static_cast<unsigned long long>(tally.reads)));
   check_relation(context, writes_hits + c[ZF_CNT_WRITE_MISSES] == tally.writes,
-                 strf("WRITE_HITS + WRITE_MISSES (%u + %u) equal the supported writes accepted (%llu)",
+                 strf("WRITE_HITS + WRITE_MISSES (%u + %u) equal the supported writes accepted "
+                      "(%llu; GROWTH_INSTALLS %u)",
                       c[ZF_CNT_WRITE_HITS], c[ZF_CNT_WRITE_MISSES],
-                      static_cast<unsigned long long>(tally.writes)));
+                      static_cast<unsigned long long>(tally.writes), c[ZF_CNT_GROWTH_INSTALLS]));
   check_relation(context, misses >= tally.blocks.size(),
                  strf("misses (%llu) at least the distinct blocks (%zu), each missed first",
                       static_cast<unsigned long long>(misses), tally.blocks.size()));
@@ -318,6 +319,9 @@ bool reset_and_return(TopRig& rig, ReturnLog& log, Random& random, const char* w
   ApbMaster& apb = rig.env->apb;
   std::printf("  reset %s at cycle %llu, %u requests held\n", where,
               static_cast<unsigned long long>(bench.cycle()), rig.env->scoreboard.held());
+  // Cut an APB read after its setup phase
+  ApbHandle cut = apb.read(ZF_REG_STATUS);
+  bench.run_until([&] { return cut->setup_cycle != 0 || cut->done; }, SliceRegs::kAccessLimit, "APB setup");
   bench.assert_reset();
   log.armed = false;
   bench.run(4);
@@ -666,9 +670,9 @@ void maint_race_same_block(TestContext& context) {
   rig.finish();
 }
 
-// Per-ID order across a miss and a younger hit to another block: the miss
-// needs a DRAM read of at least 500 cycles, so a first response sooner
-// belongs to the hit
+// Per-ID order across a miss and a younger request to another block, a hit
+// or an unsupported request: the miss needs a DRAM read of at least 500
+// cycles, so a first response sooner belongs to the younger one
 void same_id_miss_then_hit(TestContext& context) {
   constexpr unsigned kLatency = 500;
   TopRig rig(context, RigOptions().latency(kLatency, kLatency + 100).limits(2000000, 20000));
@@ -693,7 +697,7 @@ void same_id_miss_then_hit(TestContext& context) {
 
   // Stored blocks to miss on, resident dirty blocks to hit
   std::vector<uint64_t> stored;
-  for (unsigned i = 0; i < 2 * kIds; ++i) stored.push_back(block_in_set(1, i));
+  for (unsigned i = 0; i < 4 * kIds; ++i) stored.push_back(block_in_set(1, i));
   if (!rig.store_raw_blocks(random, stored, 400000)) return;
   std::vector<uint64_t> resident;
   for (unsigned i = 0; i < 2 * kIds; ++i) resident.push_back(block_in_set(2, 64 + i));
@@ -704,7 +708,8 @@ void same_id_miss_then_hit(TestContext& context) {
   rig.drain(400000);
   rig.regs().clear_counters();
 
-  // Each ID: a read miss, a read hit, a write miss, a write hit
+  // IDs below kIds: a read miss, a read hit, a write miss, a write hit.
+  // The next kIds IDs: the misses followed by unsupported requests.
   watching = true;
   for (unsigned id = 0; id < kIds; ++id) {
     rig.master().push(UpRequest::read(uint8_t(id), stored[id]));
@@ -713,13 +718,21 @@ void same_id_miss_then_hit(TestContext& context) {
     rig.master().push(write_full(uint8_t(id), resident[kIds + id] + kSectorBytes, random_sector(random)));
   }
   rig.drain(200000);
-  watching = false;
   const uint32_t read_misses = rig.counter(ZF_CNT_READ_MISSES);
   const uint32_t write_misses = rig.counter(ZF_CNT_WRITE_MISSES);
   context.require(read_misses == kIds && write_misses == kIds,
                   strf("one read and one write miss per ID (%u, %u)", read_misses, write_misses));
+  for (unsigned i = 0; i < kIds; ++i) {
+    const uint8_t id = uint8_t(kIds + i);
+    rig.master().push(UpRequest::read(id, stored[2 * kIds + i]));
+    rig.master().push(UpRequest::raw(false, id, resident[i], 0, 5, kBurstIncr));
+    rig.master().push(write_full(id, stored[3 * kIds + i], random_sector(random)));
+    rig.master().push(UpRequest::raw(true, id, resident[kIds + i], 3, 5, kBurstIncr));
+  }
+  rig.drain(200000);
+  watching = false;
   unsigned early = 0;
-  for (unsigned id = 0; id < kIds; ++id) {
+  for (unsigned id = 0; id < 2 * kIds; ++id) {
     const bool r_early = first_r[id] < ar_taken[id] + kLatency;
     const bool b_early = first_b[id] < aw_taken[id] + kLatency;
     if (r_early || b_early) {
@@ -731,8 +744,119 @@ void same_id_miss_then_hit(TestContext& context) {
                                                                        : first_b[id] - aw_taken[id])));
     }
   }
-  std::printf("  %u IDs, %u with a response ahead of their miss\n", kIds, early);
+  std::printf("  %u IDs, %u with a response ahead of their miss\n", 2 * kIds, early);
   rig.checkpoint(0, kVariantU ? rig.layout.smt_size : 2 * kArrayBytes);
+  rig.finish();
+}
+
+
+// COUNTER_CLEAR under traffic: afterwards the upstream counters count the
+// requests taken after the clear, give or take those held at the clear and
+// the events of the clear cycle, and the pools keep their occupancy
+void counter_clear_mid_traffic(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(20, 150).limits(2000000, 20000));
+  PinTally tally;
+  auto watcher = tally_pins(rig, tally);
+  rig.bench().attach(*watcher);
+  if (!rig.start(false)) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  TrafficConfig traffic;
+  traffic.base = 0;
+  traffic.bytes = kArrayBytes;
+  TrafficGenerator generator(context.seed, traffic);
+  constexpr unsigned kSlack = 4;
+
+  for (unsigned round = 0; round < 6 && rig.ok(); ++round) {
+    for (unsigned i = 0; i < 600; ++i) rig.master().push(generator.next());
+    bench.run(random.range(300, 1500));
+
+    // Clear among requests in flight
+    ApbHandle clear = rig.env->apb.write(ZF_REG_CTRL, ZF_CTRL_ENABLE_MASK | ZF_CTRL_COUNTER_CLEAR_MASK);
+    uint64_t reads_at_clear = 0;
+    uint64_t writes_at_clear = 0;
+    unsigned held_at_clear = 0;
+    bench.run_until([&] { return clear->done; }, SliceRegs::kAccessLimit, "COUNTER_CLEAR write");
+    reads_at_clear = tally.reads;
+    writes_at_clear = tally.writes;
+    held_at_clear = rig.env->scoreboard.held();
+    context.require(!clear->slverr, "COUNTER_CLEAR accepted");
+    rig.drain(400000);
+    rig.settle(200000);
+
+    const CounterSnapshot c = read_counters(rig);
+    const uint64_t reads = tally.reads - reads_at_clear;
+    const uint64_t writes = tally.writes - writes_at_clear;
+    const uint64_t read_count = uint64_t(c[ZF_CNT_READ_HITS]) + c[ZF_CNT_READ_MISSES];
+    const uint64_t write_count = uint64_t(c[ZF_CNT_WRITE_HITS]) + c[ZF_CNT_WRITE_MISSES];
+    std::printf("  round %u: %u held at the clear; reads %llu counted for %llu taken after, writes "
+                "%llu for %llu\n",
+                round, held_at_clear, static_cast<unsigned long long>(read_count),
+                static_cast<unsigned long long>(reads), static_cast<unsigned long long>(write_count),
+                static_cast<unsigned long long>(writes));
+    check_relation(context,
+                   read_count + kSlack >= reads && read_count + write_count <= reads + writes + held_at_clear,
+                   "reads counted after the clear between those taken after it and those plus the held");
+    check_relation(context, write_count + kSlack >= writes,
+                   "writes counted after the clear at least those taken after it");
+
+    // Occupancy survives a clear of a quiet slice
+    const uint32_t pooled = c.pooled();
+    rig.regs().clear_counters();
+    const CounterSnapshot after = read_counters(rig);
+    bool zero = true;
+    for (unsigned i = 0; i < ZF_CNT_COUNT; ++i) {
+      const uint16_t offset = uint16_t(ZF_CNT_BASE + 4 * i);
+      if (offset < ZF_CNT_POOL0_OCCUPANCY || offset > ZF_CNT_POOL3_OCCUPANCY) zero = zero && after.value[i] == 0;
+    }
+    check_relation(context, zero && after.pooled() == pooled,
+                   strf("a clear of the quiet slice zeroes every event counter and keeps the %u "
+                        "pooled blocks", pooled));
+  }
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : traffic.bytes);
+  rig.finish();
+}
+
+// Bursts of reads and strobed writes on many IDs to one block that misses,
+// more than one MSHR takes, with W beats held back so that reads are taken
+// before the data of older writes
+void meet_on_missing_block(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(150, 300).limits(2000000, 20000));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  rig.master().config().early_w = false;
+  rig.master().config().w_gap = 0.9;
+  rig.master().config().ar_gap = 0.0;
+  rig.master().config().aw_gap = 0.0;
+  std::vector<uint64_t> blocks;
+  for (unsigned i = 0; i < 24; ++i) blocks.push_back(block_in_set(3 + i % 3, 17 + i));
+  if (!rig.store_raw_blocks(random, blocks, 400000)) return;
+  rig.regs().clear_counters();
+
+  unsigned requests = 0;
+  for (unsigned i = 0; i < blocks.size(); ++i) {
+    const uint64_t block = blocks[i];
+    const unsigned count = unsigned(random.range(5, 12));
+    for (unsigned k = 0; k < count; ++k) {
+      const uint8_t id = uint8_t(random.below(kIdCount));
+      const uint64_t sector = block + (random.chance(0.5) ? kSectorBytes : 0);
+      const bool critical_half = random.chance(0.3);
+      if (random.chance(0.5))
+        rig.master().push(UpRequest::read(id, sector + (critical_half ? kBeatBytes : 0),
+                                          critical_half ? kBurstWrap : kBurstIncr));
+      else
+        rig.master().push(write_strobed(id, sector, random_sector(random),
+                                        random.chance(0.3) ? ~uint64_t(0) : random.next()));
+      ++requests;
+    }
+    if (i % 4 == 3) rig.drain(200000);
+  }
+  rig.drain(200000);
+  const uint64_t waited = rig.env->scoreboard.reads_waited();
+  std::printf("  %u requests to %zu missing blocks, %llu reads taken before an older write's data\n",
+              requests, blocks.size(), static_cast<unsigned long long>(waited));
+  context.require(waited > 0, "some reads were taken before the data of an older write");
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : 4 * kArrayBytes);
   rig.finish();
 }
 
@@ -745,6 +869,8 @@ void register_probe_tests(TestRegistry& registry) {
   registry.add(variant_name("reset_in_maintenance"), reset_in_maintenance, 904);
   registry.add(variant_name("maint_race_same_block"), maint_race_same_block, 905);
   registry.add(variant_name("same_id_miss_then_hit"), same_id_miss_then_hit, 906);
+  registry.add(variant_name("counter_clear_mid_traffic"), counter_clear_mid_traffic, 907);
+  registry.add(variant_name("meet_on_missing_block"), meet_on_missing_block, 908);
 }
 
 }  // namespace zf::top
