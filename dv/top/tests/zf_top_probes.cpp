@@ -860,6 +860,71 @@ void meet_on_missing_block(TestContext& context) {
   rig.finish();
 }
 
+
+// Reads and strobed writes on many IDs meeting on blocks held compressed,
+// so that store-backs and growths take requests that merge behind them
+void meet_on_compressed_blocks(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(40, 160).limits(3000000, 20000));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  Bench& bench = rig.bench();
+  constexpr unsigned kBlocks = 32;
+  const uint64_t base = 8 * kArrayBytes / 16;
+
+  // Compressible blocks, referenced, then ticks until many are recompressed
+  rig.push_compressible(base, kBlocks);
+  rig.drain(200000);
+  for (unsigned i = 0; i < kBlocks; ++i) rig.master().push(UpRequest::read(uint8_t(i), base + kBlockBytes * i));
+  rig.drain(200000);
+  uint64_t stream = 2 * kArrayBytes;
+  for (unsigned round = 0; round < 30 && rig.ok(); ++round) {
+    for (unsigned i = 0; i < 96; ++i, stream += kBlockBytes)
+      rig.master().push(UpRequest::read(uint8_t(i % kIdCount), stream));
+    rig.drain(200000);
+    if (rig.counter(ZF_CNT_RECOMP_COMMITTED) >= kBlocks / 2) break;
+  }
+  const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
+  rig.regs().clear_counters();
+  std::printf("  %u recompressions committed before the bursts\n", committed);
+
+  // Bursts on the blocks, write data held back
+  rig.master().config().early_w = false;
+  rig.master().config().w_gap = 0.6;
+  for (unsigned burst = 0; burst < 40 && rig.ok(); ++burst) {
+    for (unsigned k = 0; k < 24; ++k) {
+      const uint8_t id = uint8_t(random.below(24));
+      const uint64_t block = base + kBlockBytes * random.below(kBlocks);
+      const uint64_t sector = block + (random.chance(0.5) ? kSectorBytes : 0);
+      const bool critical_half = random.chance(0.3);
+      if (random.chance(0.65))
+        rig.master().push(UpRequest::read(id, sector + (critical_half ? kBeatBytes : 0),
+                                          critical_half ? kBurstWrap : kBurstIncr));
+      else
+        rig.master().push(write_strobed(id, sector, random_sector(random),
+                                        random.chance(0.3) ? ~uint64_t(0) : random.next()));
+    }
+    bench.run(random.range(20, 200));
+
+    // Recompress again now and then
+    if (burst % 8 == 7) {
+      rig.drain(200000);
+      for (unsigned i = 0; i < 96; ++i, stream += kBlockBytes)
+        rig.master().push(UpRequest::read(uint8_t(32 + i % 32), stream));
+    }
+  }
+  rig.drain(400000);
+  const uint32_t compressed_hits = rig.counter(ZF_CNT_COMPRESSED_READ_HITS);
+  const uint32_t store_backs = rig.counter(ZF_CNT_STORE_BACKS);
+  const uint32_t growths = rig.counter(ZF_CNT_GROWTH_INSTALLS);
+  std::printf("  during the bursts: %u compressed read hits, %u store-backs, %u growth installs, "
+              "%llu reads taken before an older write's data\n",
+              compressed_hits, store_backs, growths,
+              static_cast<unsigned long long>(rig.env->scoreboard.reads_waited()));
+  context.require(compressed_hits + growths > 0, "requests met compressed blocks");
+  rig.checkpoint(0, kVariantU ? rig.layout.smt_size : 4 * kArrayBytes);
+  rig.finish();
+}
+
 }  // namespace
 
 void register_probe_tests(TestRegistry& registry) {
@@ -871,6 +936,7 @@ void register_probe_tests(TestRegistry& registry) {
   registry.add(variant_name("same_id_miss_then_hit"), same_id_miss_then_hit, 906);
   registry.add(variant_name("counter_clear_mid_traffic"), counter_clear_mid_traffic, 907);
   registry.add(variant_name("meet_on_missing_block"), meet_on_missing_block, 908);
+  registry.add(variant_name("meet_on_compressed_blocks"), meet_on_compressed_blocks, 909);
 }
 
 }  // namespace zf::top
