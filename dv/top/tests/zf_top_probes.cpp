@@ -441,6 +441,7 @@ bool reset_and_return(TopRig& rig, ReturnLog& log, Random& random, const char* w
 struct WriteWatch {
   uint64_t owed = 0;
   bool mid_burst = false;
+  bool mid_read = false;
 };
 
 std::unique_ptr<Watcher> watch_writes(TopRig& rig, WriteWatch& watch) {
@@ -454,13 +455,14 @@ std::unique_ptr<Watcher> watch_writes(TopRig& rig, WriteWatch& watch) {
           watch.mid_burst = !up.w.last;
           if (up.w.last && watch.owed) --watch.owed;
         }
+        if (up.r.fire()) watch.mid_read = !up.r.last;
       },
       [&watch] { watch = WriteWatch(); });
 }
 
 // Resets in mid-traffic with writes held, some waiting for data and one cut
-// between its beats, each followed by an AR, AW and APB write in the first
-// cycle out of reset
+// between its beats, or with a read burst cut between its beats, each
+// followed by an AR, AW and APB write in the first cycle out of reset
 void reset_writes_in_flight(TestContext& context) {
   TopRig rig(context, RigOptions().latency(40, 160).limits(2000000, 20000));
   ReturnLog log;
@@ -478,17 +480,25 @@ void reset_writes_in_flight(TestContext& context) {
   traffic.write_share = 0.8;
   TrafficGenerator generator(context.seed, traffic);
 
-  for (unsigned round = 0; round < 4 && rig.ok(); ++round) {
+  for (unsigned round = 0; round < 6 && rig.ok(); ++round) {
+    const bool cut_read = round % 2 == 1;
     rig.master().config().early_w = false;
     rig.master().config().w_gap = 0.85;
+    rig.master().config().rready = cut_read ? 0.3 : 0.8;
     for (unsigned i = 0; i < 600; ++i) rig.master().push(generator.next());
-    bench.run(random.range(300, 1500));
-    bench.run_until([&] { return watch.owed >= 3 && watch.mid_burst; }, 50000,
-                    "a write cut between its beats with more writes owed data");
+    bench.run(random.range(100, 600));
+    if (cut_read)
+      bench.run_until([&] { return watch.mid_read; }, 50000,
+                      "a read burst cut between its beats");
+    else
+      bench.run_until([&] { return watch.owed >= 3 && watch.mid_burst; }, 50000,
+                      "a write cut between its beats with more writes owed data");
     const uint64_t owed = watch.owed;
     rig.master().config().w_gap = 0.2;
-    if (!reset_and_return(rig, log, random, strf("with %llu writes owed data", static_cast<unsigned long long>(owed)).c_str()))
-      break;
+    rig.master().config().rready = 0.8;
+    const std::string where = strf("with %llu writes owed data%s", static_cast<unsigned long long>(owed),
+                                   cut_read ? " and a read burst cut" : "");
+    if (!reset_and_return(rig, log, random, where.c_str())) break;
     for (unsigned i = 0; i < 300; ++i) rig.master().push(generator.next());
     rig.drain(400000);
   }
