@@ -192,6 +192,7 @@ module zf_tag_pipe_queues
   logic                               ctx_job;
   zf_tp_job_t                         ctx_job_data;
   logic                               ctx_slot_free;
+  logic                               growth_drop_q;
 
   // Completions of the write stage and the pointer stage, one cycle late
   logic                               w_complete_q;
@@ -432,7 +433,8 @@ module zf_tag_pipe_queues
   assign miss.open_resp_ready = 1'b1;
 
   // Count a miss or merge once its open is taken, so that a lookup replayed for want of an MSHR
-  // counts once. A merge into a store-back or growth MSHR counts as a hit.
+  // counts once. A merge into a store-back or growth MSHR counts as a hit, and so does a write
+  // whose growth open is taken or whose pointers were found damaged.
   always_comb begin
     ctx_count = '0;
     if (ctx_pop && ctx_head.kind == CTX_LOOKUP && miss.open_resp.accepted) begin
@@ -442,6 +444,9 @@ module zf_tag_pipe_queues
         ctx_count[ctx_head.write ? CNT_WRITE_MISSES : CNT_READ_MISSES] = COUNT_STEP_W'(1);
       end
     end
+    ctx_count[CNT_WRITE_HITS] = ctx_count[CNT_WRITE_HITS] +
+        COUNT_STEP_W'(ctx_pop && ctx_head.kind == CTX_GROWTH && miss.open_resp.accepted) +
+        COUNT_STEP_W'(growth_drop_q);
   end
 
   assign ctx_pop = miss.open_resp_valid && ctx_valid;
@@ -494,6 +499,12 @@ module zf_tag_pipe_queues
   always_ff @(posedge clk) begin
     if (s4_valid && w_complete) w_complete_data_q <= w_complete_data;
     if (s4_complete) s4_complete_data_q <= s4_complete_data;
+  end
+
+  // Flag a growth write dropped on damaged pointers, counted a cycle later off the pointer stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) growth_drop_q <= 1'b0;
+    else growth_drop_q <= s4_drop && p_job.kind == JOB_GROWTH;
   end
 
   // Register the replays and error events of the write stage as well, which need no early start

@@ -1,0 +1,96 @@
+// Upstream counters on the growth path
+
+#include <cstdio>
+
+#include "zf_top_rig.h"
+
+namespace zf::top {
+
+namespace {
+
+struct WriteCounts {
+  uint32_t hits;
+  uint32_t misses;
+  uint32_t growths;
+};
+
+WriteCounts write_counts(TopRig& rig) {
+  return {rig.counter(ZF_CNT_WRITE_HITS), rig.counter(ZF_CNT_WRITE_MISSES),
+          rig.counter(ZF_CNT_GROWTH_INSTALLS)};
+}
+
+// Writes that grow compressed blocks are write hits, counted once each. X
+// takes one write that opens its growth MSHR. Y takes two writes back to
+// back, so the second merges into the growth MSHR or hits the raw block.
+void growth_counts(TestContext& context) {
+  TopRig rig(context, RigOptions().latency(60, 120).arrays(16).limits(1500000, 20000));
+  if (!rig.start()) return;
+  Random random(context.seed);
+  const uint64_t x = block_in_set(3, 9);
+  const uint64_t y = block_in_set(5, 9);
+  unsigned writes = 0;
+
+  // Make X and Y compressible, dirty and referenced
+  rig.regs().clear_counters();
+  const auto sector = one_segment_sector();
+  for (uint64_t block : {x, y}) {
+    rig.run_one(write_full(0, block, sector));
+    rig.run_one(write_full(0, block + kSectorBytes, sector));
+    writes += 2;
+  }
+  rig.run_one(UpRequest::read(1, x + kSectorBytes));
+  rig.run_one(UpRequest::read(1, y + kSectorBytes));
+
+  // Misses tick X and Y out of pool 0, and both are recompressed
+  const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
+  for (unsigned miss = 0; miss < 4 && rig.counter(ZF_CNT_RECOMP_COMMITTED) < committed + 2; ++miss) {
+    rig.run_one(UpRequest::read(2, block_in_set(4 + miss, 10)));
+    rig.settle(20000);
+  }
+  if (!rig.wait_counter(ZF_CNT_RECOMP_COMMITTED, committed + 2, 20000)) return;
+  rig.settle();
+  std::printf("  X and Y recompressed, %u writes so far\n", writes);
+
+  // One full-sector write of X opens a growth
+  const WriteCounts before_x = write_counts(rig);
+  rig.run_one(write_full(3, x, random_sector(random)));
+  ++writes;
+  rig.drain();
+  rig.settle();
+  const WriteCounts after_x = write_counts(rig);
+  std::printf("  write of X: write hits +%u, write misses +%u, growth installs +%u\n",
+              after_x.hits - before_x.hits, after_x.misses - before_x.misses,
+              after_x.growths - before_x.growths);
+  context.require(after_x.growths == before_x.growths + 1, "one growth install of X");
+  context.require(after_x.hits == before_x.hits + 1 && after_x.misses == before_x.misses,
+                  "the write that grows X counted once, as a hit");
+
+  // Two writes of Y back to back
+  rig.master().push(write_full(4, y, random_sector(random)));
+  rig.master().push(write_full(5, y + kSectorBytes, random_sector(random)));
+  writes += 2;
+  rig.drain();
+  rig.settle();
+  const WriteCounts after_y = write_counts(rig);
+  std::printf("  writes of Y: write hits +%u, write misses +%u, growth installs +%u\n",
+              after_y.hits - after_x.hits, after_y.misses - after_x.misses,
+              after_y.growths - after_x.growths);
+  context.require(after_y.growths == after_x.growths + 1, "one growth install of Y");
+  context.require(after_y.hits == after_x.hits + 2 && after_y.misses == after_x.misses,
+                  "both writes of Y counted once, as hits");
+
+  // Every write accepted since the clear counted once
+  std::printf("  %u writes accepted: write hits %u, write misses %u\n", writes, after_y.hits,
+              after_y.misses);
+  context.require(after_y.hits + after_y.misses == writes,
+                  "write hits and write misses add up to the writes accepted");
+  rig.finish();
+}
+
+}  // namespace
+
+void register_count_tests(TestRegistry& registry) {
+  registry.add(variant_name("growth_counts"), growth_counts, 901);
+}
+
+}  // namespace zf::top
