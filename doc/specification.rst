@@ -1461,7 +1461,10 @@ were too deep for this period are cut by registers at these places:
      - The room in the link and state RAM write queues, in the offer queue
        and in the pending-victim table is judged on the next fill and
        registered. The registered room equals the room that the current
-       fill gives, so no operation waits longer.
+       fill gives, so no operation waits longer. A reference writes its
+       referenced bit when its state read returns, past the room check, so
+       each state RAM write queue has four more entries than a link queue
+       for the references already taken.
 
 Queues whose storage is larger than 4,096 bits keep their entries in RAM
 banks behind the RAM wrapper and only their two oldest entries in flops. The

@@ -354,7 +354,8 @@ module zf_repl
 
   zf_repl_ram_group #(
       .READS (LIST_READS),
-      .DATA_W(STATE_W)
+      .DATA_W(STATE_W),
+      .SPARE (REF_WRITES)
   ) u_state (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -78,8 +78,6 @@ module zf_repl_lists
 
   typedef zf_tag_id_t [AHEAD-1:0] ahead_ids_t;
 
-  localparam int unsigned REF_WAIT = 2;
-
   // Pool lists
   zf_repl_list_t [POOLS-1:0] list_q;
   logic                      refills_busy;

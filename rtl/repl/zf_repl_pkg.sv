@@ -18,6 +18,12 @@ package zf_repl_pkg;
   // slow operation's three words and three tag-bit reads
   localparam int unsigned ERRORS_W = 4;
 
+  // References in the pipe of the lists: two wait for their state read and
+  // two reads are in flight. Their referenced-bit writes are not held back by
+  // the room check, so the state RAM keeps room of its own for them.
+  localparam int unsigned REF_WAIT = 2;
+  localparam int unsigned REF_WRITES = REF_WAIT + 2;
+
   // Operations whose words are fetched ahead: the two oldest
   localparam int unsigned FETCHES = 2;
 

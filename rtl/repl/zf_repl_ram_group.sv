@@ -6,8 +6,11 @@ module zf_repl_ram_group
 #(
     parameter  int unsigned READS  = 1,
     parameter  int unsigned DATA_W = TAG_ID_W,
+    // Writes that can still arrive once the room flag has fallen, beyond the
+    // gated writes of two cycles
+    parameter  int unsigned SPARE  = 0,
     localparam int unsigned WRITES = CHANGES,
-    localparam int unsigned DEPTH  = 8,
+    localparam int unsigned DEPTH  = 8 + SPARE,
     localparam int unsigned FILL_W = $clog2(DEPTH + 1),
     localparam int unsigned CHK_W  = secded_chk_w(DATA_W),
     localparam int unsigned CODE_W = DATA_W + CHK_W,
@@ -127,8 +130,8 @@ module zf_repl_ram_group
           staged_fill[bank] = staged_fill[bank] + 1'b1;
         end
       end
-      space_kept[bank] = staged_fill[bank] <= FILL_W'(DEPTH - 2 * WRITES);
-      space_drained[bank] = staged_fill[bank] <= FILL_W'(DEPTH - 2 * WRITES + 1);
+      space_kept[bank] = staged_fill[bank] <= FILL_W'(DEPTH - SPARE - 2 * WRITES);
+      space_drained[bank] = staged_fill[bank] <= FILL_W'(DEPTH - SPARE - 2 * WRITES + 1);
     end
   end
 
@@ -195,9 +198,9 @@ module zf_repl_ram_group
     stage_data_q <= wr_data;
   end
 
-  // Leave room for the stage and one more cycle of writes. The room is
-  // judged on the next fill and registered, because it gates every list
-  // change of the engine.
+  // Leave room for the stage, one more cycle of writes and the spare writes.
+  // The room is judged on the next fill and registered, because it gates
+  // every list change of the engine.
   assign wr_space = space_q;
 
   always_comb begin

@@ -1553,6 +1553,97 @@ int main(int argc, char** argv) {
            "measured " + std::to_string(rate) + " cycles per pair");
   }
 
+  // Ticks, replacements and references on the tags of one bank, back to
+  // back. The state reads keep the bank busy, so its write queue drains
+  // slowly while the references write their referenced bits. No write may be
+  // lost, and the group's checker stops the run on a queue past its depth.
+  for (unsigned seed : {29u, 30u, 31u}) {
+    constexpr unsigned kRounds = 5000;
+    constexpr uint32_t kMembers = 512;
+    constexpr unsigned kBank = 0;
+    const std::string name = "reference_write_queue_" + std::to_string(seed);
+    Bench bench;
+    bench.reset();
+    std::mt19937 rng(seed);
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    std::vector<uint32_t> members;
+    std::printf("repl: %s setup\n", name.c_str());
+    for (uint32_t index = 0; index < kMembers && ok; ++index) {
+      members.push_back(4 * index + kBank);
+      ok = bench.insert(members.back());
+    }
+    for (uint32_t index = 0; index < kMembers && ok; index += 3) {
+      model.set_referenced(members[index], true);
+      ok = bench.send(kReference, members[index]);
+    }
+    for (int i = 0; i < 100 && ok; ++i) ok = bench.tick(&why);
+    if (!ok && why.empty()) why = "setup";
+    std::deque<std::pair<unsigned, uint32_t>> stream;
+    for (unsigned i = 0; i < kRounds; ++i) {
+      stream.push_back({kTick, 0});
+      stream.push_back({kReplace, members[rng() % kMembers]});
+      stream.push_back({kReference, members[rng() % kMembers]});
+      stream.push_back({kReference, members[rng() % kMembers]});
+    }
+    auto* r = bench.root();
+    std::string stream_why;
+    bool accepted = false;
+    unsigned peak_fill = 0;
+    bench.observer_ = [&]() {
+      auto* dut = bench.dut_.get();
+      accepted = dut->op_valid && dut->op_ready;
+      uint32_t fills = r->ENGINE(u_state__DOT__fill_q);
+      for (unsigned bank = 0; bank < 4; ++bank) {
+        peak_fill = std::max(peak_fill, unsigned(fills >> (4 * bank) & 15));
+      }
+      if (r->ENGINE(u_seq__DOT__start_tick)) {
+        std::vector<uint32_t> moved;
+        model.tick(moved);
+      }
+      if (r->ENGINE(u_seq__DOT__pop)) {
+        unsigned kind = r->ENGINE(u_seq__DOT__front_kind);
+        uint32_t id = r->ENGINE(u_seq__DOT__front_id);
+        if (kind == kReplace) {
+          model.remove(id);
+          model.insert_tail(id, 0);
+        } else if (kind == kReference) {
+          model.set_referenced(id, true);
+        } else {
+          stream_why = "unexpected operation kind " + std::to_string(kind);
+        }
+      }
+    };
+    const uint64_t start = bench.cycles_;
+    const uint64_t limit = start + 40ull * kRounds;
+    bool holding = false;
+    while (ok && stream_why.empty() && !stream.empty() && bench.cycles_ < limit) {
+      // Reference a pool head every other time, so the ticks move blocks between pools
+      if (!holding && stream.front().first == kReference && rng() % 2) {
+        const unsigned pool = rng() % kPools;
+        if (model.size(pool) != 0) stream.front().second = model.contents(pool).front();
+      }
+      if (!holding) bench.dut_->op = bench.op_word(stream.front().first, stream.front().second);
+      holding = true;
+      bench.dut_->op_valid = 1;
+      bench.cycle();
+      if (accepted) {
+        holding = false;
+        stream.pop_front();
+      }
+    }
+    bench.dut_->op_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle after the stream";
+    bench.observer_ = nullptr;
+    std::printf("repl: %u rounds in %llu cycles, state write queue peak %u\n", kRounds,
+                (unsigned long long)(bench.cycles_ - start), peak_fill);
+    if (ok && !stream_why.empty()) ok = false, why = stream_why;
+    if (ok && !stream.empty()) ok = false, why = "stream not taken";
+    if (ok) ok = bench.compare(&why);
+    report(name, ok, why);
+  }
+
   std::printf("repl: %u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
