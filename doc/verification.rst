@@ -96,8 +96,12 @@ except the last five, and ``make <target>`` runs one.
        four and three cycles per tick, so a miss every four cycles leaves
        the engine a cycle of margin without references. Three streams of 6,000 operations of every kind back to
        back, with victim searches, must match the model. A stream of
-       references must take under two cycles each
-     - 42 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       references must take under two cycles each. Three streams of 5,000
+       rounds of a tick, a replacement and two references on the tags of
+       one bank, half of the references to pool heads, keep that bank's
+       state reads busy while the references write. They must match the
+       model without a state write queue past its depth (peak fill 9)
+     - 45 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
        replacement, 2.51 with the replacements in order, 3.58 with a
        replacement and a reference, 1.08 cycles per reference)
@@ -613,6 +617,16 @@ Directed
        full request rate, DRAM at 58 cycles, so the MSHRs stay full:
        ``READ_MISSES`` and ``WRITE_MISSES`` each count exactly the 4,096
        requests, and no hit is counted
+   * - ``c_growth_counts``, ``u_growth_counts``
+     - Two blocks of one-segment data are written, read and ticked out of
+       pool 0 until both are recompressed. One full-sector write of the
+       first opens a growth and steps ``WRITE_HITS`` and
+       ``GROWTH_INSTALLS`` by one each, two writes of the second back to
+       back step ``WRITE_HITS`` by two, and ``WRITE_HITS`` plus
+       ``WRITE_MISSES`` equals the writes accepted
+   * - ``c_growth_pointer_error_counts``, ``u_growth_pointer_error_counts``
+     - A write to a compressed block whose segment pointer holds a double
+       error gets SLVERR, installs no growth and counts once as a write hit
    * - test_error_log
      - Fill to 8 entries, overflow, pop order
 
