@@ -122,8 +122,16 @@ class PoolLockstep {
     std::stable_sort(rest.begin(), rest.end(), [](const Move& a, const Move& b) {
       return order(a.kind) < order(b.kind);
     });
+
+    // Retry a movement that no step gave after the others of its cycle,
+    // because two searches can report in one cycle and the second one's
+    // movements need the first one's step taken before they are searched
+    std::vector<Move> deferred;
     for (const Move& move : rest) {
-      if (!match(move, group.size(), cycle)) return;
+      if (!match(move, group.size(), cycle, false)) deferred.push_back(move);
+    }
+    for (const Move& move : deferred) {
+      if (!match(move, group.size(), cycle, true)) return;
     }
   }
 
@@ -145,7 +153,7 @@ class PoolLockstep {
   }
 
  private:
-  bool match(const Move& seen, size_t window, uint64_t cycle) {
+  bool match(const Move& seen, size_t window, uint64_t cycle, bool report) {
     if (take(seen, window)) return true;
 
     // Advance the model until the seen kind of step has given movements
@@ -154,6 +162,7 @@ class PoolLockstep {
     while (steps_.size() == open && advance(seen, cycle)) {
     }
     if (steps_.size() != open && take(seen, window)) return true;
+    if (!report) return false;
 
     const Step* oldest = nullptr;
     for (const Step& step : steps_)
@@ -412,19 +421,32 @@ bool replay_stream(TestContext& context, uint64_t seed, long planted, uint64_t* 
   return !lockstep.failed() && lockstep.observed() > 0;
 }
 
-void pool_lockstep_checker(TestContext& context) {
+void check_replays(TestContext& context, uint64_t seed) {
   // Replay a correct stream
   uint64_t total = 0;
-  const bool clean = replay_stream(context, context.seed, -1, &total);
-  context.require(clean, "a stream from the model itself matches");
+  const bool clean = replay_stream(context, seed, -1, &total);
+  context.require(clean, strf("a stream from the model itself matches (seed %llu)",
+                              static_cast<unsigned long long>(seed)));
 
   // Replay streams with one tag ID changed, which must be caught
   for (long planted : {7L, long(total / 2), long(total) - 2}) {
     TestContext scratch;
     uint64_t observed = 0;
-    const bool passed = replay_stream(scratch, context.seed, planted, &observed);
+    const bool passed = replay_stream(scratch, seed, planted, &observed);
     context.require(!passed && scratch.errors.fired("lockstep.mismatch"),
-                    strf("movement %ld changed is reported", planted));
+                    strf("movement %ld changed is reported (seed %llu)", planted,
+                         static_cast<unsigned long long>(seed)));
+  }
+}
+
+void pool_lockstep_checker(TestContext& context) { check_replays(context, context.seed); }
+
+// The same checks on seeds 0 to 20. Seeds 10 and 11 give a cycle that holds
+// the victim of one search and the promotion of the next.
+void pool_lockstep_checker_seeds(TestContext& context) {
+  for (uint64_t seed = 0; seed <= 20; ++seed) {
+    std::printf("  seed %llu\n", static_cast<unsigned long long>(seed));
+    check_replays(context, seed);
   }
 }
 
@@ -627,6 +649,7 @@ void fills_pool_lockstep(TestContext& context) {
 void register_lockstep_tests(TestRegistry& registry) {
   registry.add(variant_name("pool_lockstep"), pool_lockstep, 701);
   registry.add(variant_name("pool_lockstep_checker"), pool_lockstep_checker, 702);
+  registry.add(variant_name("pool_lockstep_checker_seeds"), pool_lockstep_checker_seeds, 704);
   if (!kVariantU) registry.add_long(variant_name("fills_pool_lockstep"), fills_pool_lockstep, 611);
 }
 
