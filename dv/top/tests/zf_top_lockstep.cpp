@@ -644,12 +644,116 @@ void fills_pool_lockstep(TestContext& context) {
   rig.finish();
 }
 
+// Link nodes of one link bank taken, released and taken again. Sets 1 and 5
+// share link bank 1. Set 1 fills its primary ways and three nodes, the nodes
+// of rows 1 and 0 are emptied by invalidation in that order, and five more
+// blocks follow, so the free list must hand out row 0, then row 1, and only
+// then the never-used row 3. Set 5 then takes row 4 from the counter.
+void node_reuse(TestContext& context) {
+  RigOptions options;
+  options.smt_size = 4 * kArrayBytes;
+  TopRig rig(context, options);
+
+  // Collect the inserts reported by the pool probe
+  Bench& bench = rig.bench();
+  std::vector<uint32_t> inserted;
+  std::vector<uint32_t> removed;
+  Watcher watcher([&] {
+    for (const Move& move : probe_moves) {
+      if (move.kind == MoveKind::Insert) inserted.push_back(move.tag_id);
+      if (move.kind == MoveKind::Remove) removed.push_back(move.tag_id);
+    }
+    probe_moves.clear();
+  });
+  bench.attach(watcher);
+  probe_moves.clear();
+  if (!rig.start(false)) return;
+
+  // Run the model beside the design, as a second opinion on each choice
+  model::Config config;
+  config.num_sets = kNumSets;
+  config.comp_enable = false;
+  model::SliceModel slice(config);
+
+  constexpr unsigned kBank = 1;
+  constexpr unsigned kSetA = kBank;
+  constexpr unsigned kSetB = kBank + model::kLinkBanks;
+  const uint32_t chained_base = kNumSets * model::kWays;
+  auto chained = [&](unsigned row, unsigned slot) {
+    return chained_base + (row * model::kLinkBanks + kBank) * 2 + slot;
+  };
+
+  // Read one block and check the tag ID of its install
+  uint8_t id = 0;
+  unsigned checked = 0;
+  auto install = [&](uint64_t tag, unsigned set, uint32_t expected, const char* rule) {
+    if (bench.stopped()) return;
+    inserted.clear();
+    const uint64_t block = block_in_set(tag, set);
+    rig.run_one(UpRequest::read(uint8_t(id++ & 15), block));
+    bench.run(100);
+    slice.read(block);
+    const auto modelled = slice.find(block);
+    context.require(modelled && *modelled == expected,
+                    strf("the model installs block 0x%llx as tag %u",
+                         static_cast<unsigned long long>(block), expected));
+    const bool one = inserted.size() == 1;
+    const uint32_t seen = one ? inserted.front() : ~0u;
+    if (context.verbose || !one || seen != expected)
+      std::printf("  set %u, block 0x%llx (%s): expected tag %u, seen %s\n", set,
+                  static_cast<unsigned long long>(block), rule, expected,
+                  one ? std::to_string(seen).c_str() : "no single insert");
+    context.require(one && seen == expected,
+                    strf("block 0x%llx of set %u installed as tag %u (%s)",
+                         static_cast<unsigned long long>(block), set, expected, rule));
+    ++checked;
+  };
+  auto invalidate = [&](uint64_t tag, unsigned set) {
+    slice.maintain(model::MaintOp::Invalidate, block_in_set(tag, set));
+    if (!bench.stopped()) rig.maintain(ZF_MAINT_OP_INVALIDATE, false, block_in_set(tag, set));
+  };
+
+  // Fill the primary ways of set 1, then rows 0 to 2 of its link bank
+  for (unsigned way = 0; way < model::kWays; ++way)
+    install(1 + way, kSetA, kSetA * model::kWays + way, "invalid primary way");
+  for (unsigned row = 0; row < 3; ++row) {
+    install(17 + 2 * row, kSetA, chained(row, 0), "never-used node");
+    install(18 + 2 * row, kSetA, chained(row, 1), "empty slot of a linked node");
+  }
+  std::printf("  set %u holds 16 primary ways and rows 0 to 2 of link bank %u\n", kSetA, kBank);
+
+  // Release row 1, then row 0
+  invalidate(19, kSetA);
+  invalidate(20, kSetA);
+  invalidate(17, kSetA);
+  invalidate(18, kSetA);
+  bench.run(200);
+  const std::vector<uint32_t> released{chained(1, 0), chained(1, 1), chained(0, 0), chained(0, 1)};
+  context.require(removed == released, "the four chained tags of rows 1 and 0 removed in order");
+  std::printf("  rows 1 and 0 released in that order (%zu removals seen)\n", removed.size());
+
+  // Released rows come back last in first out, ahead of the counter
+  install(23, kSetA, chained(0, 0), "last released node");
+  install(24, kSetA, chained(0, 1), "empty slot of a linked node");
+  install(25, kSetA, chained(1, 0), "earlier released node");
+  install(26, kSetA, chained(1, 1), "empty slot of a linked node");
+  install(27, kSetA, chained(3, 0), "never-used node after the stack is empty");
+
+  // Another set of the same bank goes on from the counter
+  for (unsigned way = 0; way < model::kWays; ++way)
+    install(1 + way, kSetB, kSetB * model::kWays + way, "invalid primary way");
+  install(17, kSetB, chained(4, 0), "never-used node of the shared bank");
+  std::printf("  %u installs checked\n", checked);
+  rig.finish();
+}
+
 }  // namespace
 
 void register_lockstep_tests(TestRegistry& registry) {
   registry.add(variant_name("pool_lockstep"), pool_lockstep, 701);
   registry.add(variant_name("pool_lockstep_checker"), pool_lockstep_checker, 702);
   registry.add(variant_name("pool_lockstep_checker_seeds"), pool_lockstep_checker_seeds, 704);
+  registry.add(variant_name("node_reuse"), node_reuse, 703);
   if (!kVariantU) registry.add_long(variant_name("fills_pool_lockstep"), fills_pool_lockstep, 611);
 }
 
