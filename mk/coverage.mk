@@ -12,7 +12,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # Cases that replay a recorded trace without building a model, and so write
 # no counts. The DRAM traffic cases and the idle-state cases run on builds
 # without coverage (see mk/top_tests.mk). Every other case must name its count file in its log.
-COVERAGE_NO_MODEL := c_pool_lockstep_checker u_pool_lockstep_checker
+COVERAGE_NO_MODEL := c_pool_lockstep_checker u_pool_lockstep_checker \
+  c_pool_lockstep_checker_seeds u_pool_lockstep_checker_seeds
 
 .PHONY: coverage coverage-report
 

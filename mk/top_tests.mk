@@ -85,9 +85,12 @@ TOP_TESTS_FIRST ?= c_dram_traffic u_dram_traffic u_whole_clean_compare u_tick_ba
 # The two traffic cases run the mixed workload at its stated length, which
 # takes past the common limit on a loaded machine, so they have their own
 TOP_TESTS_LIMITS ?= c_dram_traffic:1500 u_dram_traffic:1500
-# The fill comparison with one request at a time runs for about 35 minutes,
-# and so does its pool lockstep, so both are run by name only
-TOP_TESTS_SKIP ?= c_fills_against_model c_fills_pool_lockstep
+# The fill comparison with one request at a time and its pool lockstep run
+# for 4 to 35 minutes each, depending on the load, so test-top leaves them to
+# test-top-long
+TOP_TESTS_LONG := c_fills_against_model c_fills_pool_lockstep
+TOP_TESTS_LONG_TIMEOUT ?= 5400
+TOP_TESTS_SKIP ?= $(TOP_TESTS_LONG)
 TOP_TESTS_ORDER := $(addprefix -f ,$(TOP_TESTS_FIRST)) \
   $(addprefix -l ,$(TOP_TESTS_LIMITS)) $(addprefix -x ,$(TOP_TESTS_SKIP))
 TOP_TESTS_RUN := scripts/run_cases.sh
@@ -145,3 +148,22 @@ test-top:
 	[ $$failed -eq 0 ]
 
 TEST_TARGETS += test-top
+
+# The long cases run on the variant C build without coverage, both at once.
+# test-top-long counts them as test does, with the known failures apart.
+.PHONY: test-top-long top-tests-long-run
+test-top-long:
+	@scripts/run_tests.sh $(BUILD)/long_results top-tests-long-run
+
+top-tests-long-run:
+	@mkdir -p $(TOP_TESTS_BUILD)
+	@echo "top: building variant C at $(TOP_TESTS_SETS) sets without coverage for the long cases"
+	@flock $(TOP_TESTS_BUILD)/plain-c.lock $(MAKE) --no-print-directory $(TOP_MAKE_JOBS) \
+	  top-tests-plain-c-bin > $(TOP_TESTS_BUILD)/long_build.log 2>&1 \
+	  || { tail -60 $(TOP_TESTS_BUILD)/long_build.log; echo "FAIL: top_long_build"; \
+	       echo "top_c: 0 passed, 1 failed"; exit 1; }
+	@rm -rf $(TOP_TESTS_BUILD)/long_cases
+	@echo "top: running $(TOP_TESTS_LONG)"
+	@ZF_TOP_OUT=$(TOP_TESTS_BUILD) $(TOP_TESTS_RUN) $(TOP_TESTS_BUILD)/long_cases $(TOP_TESTS_JOBS) \
+	  $(TOP_TESTS_LONG_TIMEOUT) $(addprefix -o ,$(TOP_TESTS_LONG)) \
+	  top_c:$(TOP_TESTS_PLAIN_C_BIN) -- $(TOP_TESTS_ARGS)
