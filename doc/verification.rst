@@ -268,6 +268,15 @@ except the last five, and ``make <target>`` runs one.
        its registered seed on the merged design (main at fe63dae): 43 of 47
        cases pass in variant C and 43 of 49 in variant U. ``make test-top``
        itself was not run on that tree
+   * - ``test-top-long``
+     - ``c_fills_against_model`` and ``c_fills_pool_lockstep`` on the
+       variant C build at 128 sets without coverage, both at once, with a
+       limit of 5,400 s each. ``make test`` and ``make ci`` leave them out
+       because of their length. Known failures are counted apart, as in
+       ``make test``
+     - 0 passed, 2 failed, both known failures (see Last runs below).
+       ``c_fills_against_model`` took 420 s and ``c_fills_pool_lockstep``
+       284 s
    * - ``test-top-full``
      - Both variants at 1,024 sets, side by side: the decompression share on
        the 1 MiB working set (variant C), and with skewed reuse and cold
@@ -522,12 +531,28 @@ placed first and the victim is evicted only after it, because the install
 chose its slot some cycles before it was reported. A victim picked in an
 earlier cycle is evicted before the next lookup or install.
 
+A movement of a cycle that no model step gives is tried again after the
+other movements of that cycle, and only then reported. Two searches can
+report in one cycle, and the second one's movements can be matched only
+once the first one's step has been taken.
+
 The comparison itself is checked by ``c_pool_lockstep_checker`` and
 ``u_pool_lockstep_checker``, which run without the design. They feed the
 movements of a second model, which places its own searches, in groups of one
 to three per cycle with the order inside each group reversed, for the same
 kind of traffic. This stream must match, and three copies with one tag ID
 changed (near the start, in the middle and at the end) must each be reported.
+``c_pool_lockstep_checker_seeds`` and ``u_pool_lockstep_checker_seeds`` make
+the same checks on seeds 0 to 20.
+
+The order in which a link bank's free list hands out nodes is checked on its
+own by ``c_node_reuse`` and ``u_node_reuse``. Set 1 fills its 16 primary
+ways and rows 0 to 2 of link bank 1. The blocks of rows 1 and 0 are then
+invalidated by address, in that order, and five more blocks of set 1 must
+take row 0 (both slots), row 1 (both slots) and then the never-used row 3.
+A second set of the bank (set 5) then takes row 4. Every install's tag ID
+is compared with the one that the specification gives, and the model, run
+beside the design, must give the same ID.
 
 .. list-table:: Last runs (``zf_top_tests +test=<case>``, 128 sets)
    :header-rows: 1
@@ -536,17 +561,21 @@ changed (near the start, in the middle and at the end) must each be reported.
    * - Case
      - Result
    * - ``c_pool_lockstep_checker``, ``u_pool_lockstep_checker``
-     - Pass. 3,193 movements replayed without a mismatch, and each of the
-       three changed streams reported.
+     - Pass on their registered seed and on each of seeds 0 to 20
+       (``+seed=N``), in both variants.
+   * - ``c_pool_lockstep_checker_seeds``, ``u_pool_lockstep_checker_seeds``
+     - Pass
+   * - ``c_node_reuse``, ``u_node_reuse``
+     - Fail (known failure). The rows 1 and 0 are released as planned (four
+       removals seen), but the next new node is the never-used row 3, and
+       rows 0 and 1 follow it. The model gives the expected IDs for all 44
+       installs
    * - ``c_pool_lockstep``
-     - Fail (known failure), run before the probes were bound, so no movement
-       was seen. The design also stops answering after about 3,300 requests
-       (watchdog stall on a single outstanding write).
+     - Pass. 4,000 requests, 3,270 movements matched (2,374 inserts, 310
+       tick moves, 359 victims, 227 search promotions). It took 65 s
    * - ``u_pool_lockstep``
-     - Fail (known failure), run before the probes were bound, so no movement
-       was seen. All 4,000 requests were answered in 50 s of wall time.
-
-The cases have not yet been run with the bound probes.
+     - Pass. 4,000 requests, 2,992 movements matched (2,373 inserts, 225
+       tick moves, 255 victims, 139 search promotions). It took 94 s
 
 Planned tests
 =============
@@ -1116,8 +1145,7 @@ answer.
        line past the SMT end may be read, every filled line must be read,
        and at most 24 lines that no fill needs may be read (the 6-line
        window of each stream, twice over). The scoreboard checks every fill
-   * - ``c_fills_against_model`` (about 35 minutes, so ``test-top`` leaves
-       it out through ``TOP_TESTS_SKIP`` and it is run by name only)
+   * - ``c_fills_against_model`` (run by ``test-top-long``)
      - The DRAM traffic workload at 128 sets in variant C with
        ``COMP_ENABLE`` clear, one request at a time, with the transaction
        model stepped behind every response. The block reads of each request
@@ -1135,7 +1163,7 @@ answer.
        the fills of both sides for it are printed. In variant U the blocks
        were never written, so they have size 0 and move no data, and only
        the evictions are compared
-   * - ``c_fills_pool_lockstep`` (run by name only, like the case above)
+   * - ``c_fills_pool_lockstep`` (run by ``test-top-long``)
      - The requests, seed and timing of ``c_fills_against_model``, with
        every pool movement matched against the model as in
        ``c_pool_lockstep``. Requests that merge into an MSHR are printed,
@@ -1280,13 +1308,13 @@ sets, ``COMP_ENABLE`` clear) with the model:
    * - Case
      - Result
    * - ``c_fills_against_model``
-     - One request at a time: 27,152 fills in the design against 27,148 in
-       the model. The write pass and the first 8,895 requests of the stream
-       fetch exactly the same blocks. At request 41,663 (a read of 0x17f580)
-       only the model fetches, because it had evicted the block and the
-       design had not, and 12 of the 49,152 requests differ in all, 8 of them
-       with a fill only in the design. The case fails on these 12 requests.
-       It took 2,100 s on the loaded machine
+     - Fail (known failure). One request at a time: 27,145 fills in the
+       design against 27,148 in the model. The write pass fetches exactly
+       the same blocks. At request 36,849 (a write of 0x1520c0) only the
+       model fetches, because it had evicted the block and the design had
+       not, and 9 of the 49,152 requests differ in all, 3 of them with a
+       fill only in the design. The case fails on these 9 requests. It took
+       420 s under ``test-top-long``
    * - ``c_fills_in_flight``
      - The same requests with up to 64 in flight on random IDs, as in
        ``c_dram_traffic``. The model serves them in the order of their
@@ -1358,14 +1386,17 @@ victim now frees the slot that the install takes.
      - Pass, with the same ``EVICTIONS`` figures (85 against 82, 14 rounds,
        at most 6 ahead). It took 55 s
    * - ``c_fills_pool_lockstep``
-     - Fail. Every movement of the write pass (32,768 writes, 61,287
-       movements) matched. The first read of the stream, request 32,768 at
-       0x156280, was installed in a new node from row 31 of link bank 1 (node
-       125) where the model took row 30 (node 121). No merge into an MSHR was seen. A victim picked in an
-       earlier cycle is evicted in the model before the next install, while
-       in the design its eviction can pass the tag pipeline after that
-       install, so the model may reuse a node that the design has not freed
-       yet. This was not traced further. It took 1,133 s
+     - Fail (known failure). Every movement of the write pass (32,768
+       writes, 61,287 movements) matched. The first read of the stream,
+       request 32,768 at 0x156280, misses in set 69 and was installed in a
+       new node from row 31 of link bank 1 (tag 2298) where the model took
+       row 30 (tag 2290). The write pass had taken rows 0 to 30 of that bank
+       from the never-used counter and released all 31 of them, row 30
+       last, and no other node of the bank moved before the read. A free
+       list hands out released nodes before any never-used one (see Free
+       lists in the Slice specification), so the model is right, and
+       ``c_node_reuse`` shows the same fault in under a second. It took
+       284 s under ``test-top-long``
 
 Runs on other seeds
 -------------------
@@ -1383,11 +1414,12 @@ Later, every random, reset, maintenance and lockstep case was run with seeds
 ``random_large_footprint``, ``reset_mid_traffic``, ``random_maintenance``,
 ``pool_lockstep_checker`` and ``pool_lockstep``. Of the 240 runs, 236
 passed. ``c_pool_lockstep_checker`` and ``u_pool_lockstep_checker`` failed
-with seeds 10 and 11. These cases run no design, so the failures lie in the
-comparison itself. The replay of the model's own stream is reported as a
-mismatch at a global victim search (request 3,278 with seed 10 and 3,330
-with seed 11), where the lockstep model finds an unreferenced head and the
-replayed search promotes a referenced one. This was not traced. The
+with seeds 10 and 11. These cases run no design, so the failures lay in the
+comparison itself. The replayed model made two searches for one request,
+and the victim of the first and a promotion of the second were replayed in
+one cycle. The comparison took the promotion first, searched once and found
+the first search's victim. It now tries such a movement again after the
+rest of its cycle, and both checkers pass on seeds 0 to 20. The
 variant C cases ran on a build of the tree before the new cases above, the
 other variant U cases on a build with the stack, heap and stream cases, and
 ``u_pool_lockstep`` on a build with every new case. The RTL was the same in
