@@ -946,6 +946,13 @@ unless their name starts with ``u_``, and every one is a case of
        does not change. ``BACKGROUND_PAUSED`` is set, the pool occupancies
        and recompression counters hold for 2,000 cycles, the bit is clear
        right after the next AR handshake and set again after it
+   * - ``c_idle_installs``, ``u_idle_installs``
+     - The idle-power workload with its 64 pointer blocks written upstream,
+       then 64 read hits and 64 read misses on IDs 0 to 63 at a DRAM latency
+       of 100 cycles. ``BACKGROUND_PAUSED`` is set by the 64th idle cycle
+       after the last R beat and stays set to the 128th, and in that window
+       no macro is enabled, no clock gate opens and the model state does not
+       change
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing
@@ -1442,11 +1449,11 @@ Measuring coverage
 
 The builds of the top-level suite count Verilator's line and branch coverage
 and the checkers' cover points, so one run of the suite gives both the test
-results and the coverage. Five cases are the exception and run on builds
+results and the coverage. Seven cases are the exception and run on builds
 without coverage (``build/top_tests_plain``). Counting doubles the CPU time
 of the two DRAM traffic cases and pushed ``u_dram_traffic`` past its limit
-(see the table below). ``c_idle_power``, ``c_pause_resume_ticks`` and
-``u_pause_resume_ticks`` compare the whole state of the model between idle
+(see the table below). ``c_idle_power`` and both ``pause_resume_ticks`` and
+``idle_installs`` cases compare the whole state of the model between idle
 cycles, and the coverage counters are part of that state, so on a coverage
 build they fail with every idle cycle changed. Each model writes its counts from a ``final`` block
 bound into the slice, into ``build/top_tests/coverage``, and the case names

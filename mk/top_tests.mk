@@ -32,12 +32,12 @@ $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard d
 
 # The two DRAM traffic cases run on builds without coverage. Counting
 # doubled their CPU time, and u_dram_traffic passed its limit of 1,500 s on a
-# loaded machine. c_idle_power and both pause_resume_ticks cases run there as
-# well, because they compare the whole state of the model between idle
-# cycles, and the coverage counters are part of that state. With coverage off
+# loaded machine. c_idle_power and both pause_resume_ticks and idle_installs
+# cases run there as well, because they compare the whole state of the model
+# between idle cycles, and the coverage counters are part of that state. With coverage off
 # every case runs on the coverage-free builds above and these are not built.
 TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resume_ticks \
-  u_pause_resume_ticks
+  u_pause_resume_ticks c_idle_installs u_idle_installs
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
 TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests
