@@ -97,7 +97,9 @@ void idle_installs(TestContext& context) {
   uint64_t changed_cycles = 0;
   uint64_t unpaused_cycles = 0;
   for (unsigned cycle = 64; cycle < 128 && !bench.stopped(); ++cycle) {
-    unpaused_cycles += !paused_in_next_cycle(bench);
+    const bool paused = paused_in_next_cycle(bench);
+    unpaused_cycles += !paused;
+    if (paused && !first_paused) first_paused = cycle + 1;
     changed_cycles += design_state(*rig.top) != reference;
   }
   const Activity after = activity();
@@ -112,6 +114,16 @@ void idle_installs(TestContext& context) {
                   "no clock gate open while idle");
   context.require(changed_cycles == 0, "no flop toggles while idle");
   context.require(unpaused_cycles == 0, "BACKGROUND_PAUSED holds while idle");
+
+  // Report how late the pause came, if it came after the window
+  unsigned paused_at = first_paused;
+  for (unsigned cycle = 129; !paused_at && cycle <= 2000 && !bench.stopped(); ++cycle) {
+    if (paused_in_next_cycle(bench)) paused_at = cycle;
+  }
+  if (paused_at > 64)
+    std::printf("  BACKGROUND_PAUSED set at idle cycle %u\n", paused_at);
+  else if (!paused_at)
+    std::printf("  BACKGROUND_PAUSED not set by idle cycle 2000\n");
 
   // The register reads the same once the window is over
   const uint32_t status = rig.regs().read(ZF_REG_STATUS);
