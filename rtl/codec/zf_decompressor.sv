@@ -100,20 +100,34 @@ module zf_decompressor
   logic fill_compressed;
   logic [SEG_INDEX_W-1:0] seg_slot;
   logic [SEGS_PER_BLOCK-1:0][SEG_W-1:0] fill_segs_q;
+  logic fill_last_due;
+  logic fill_complete;
+  logic fill_bypass;
+  logic [SEGS_PER_BLOCK-1:0][SEG_W-1:0] fill_block;
 
   // A block leaves the fill stage in the same cycle as the next one enters it, and the next
-  // block's first segment may be written in that cycle too. Every term is registered state,
-  // so seg_ready and cmd_ready never depend on out_ready.
+  // block's first segment may be written in that cycle too. Every term of seg_ready is
+  // registered state, so seg_ready and cmd_ready never depend on out_ready.
   assign fill_compressed = fill_size_q != '0 && fill_size_q != SIZE_RAW;
-  assign fill_done = fill_valid_q && fill_count_q == fill_size_q
+  assign fill_last_due = fill_valid_q && fill_count_q + 1'b1 == fill_size_q;
+
+  // Resolve a ranked block in the cycle its last segment arrives, which goes straight to the
+  // resolve and hold stages. The next block then enters one cycle later, so that segment is
+  // never taken as the next block's first.
+  assign fill_complete = fill_valid_q && fill_count_q == fill_size_q
       && (fill_ranked_q || !fill_compressed);
-  assign fill_free = !fill_valid_q || resolve_fire;
+  assign fill_bypass = fill_last_due && seg_valid && (fill_ranked_q || !fill_compressed);
+  assign fill_done = fill_complete || fill_bypass;
+  assign fill_free = !fill_valid_q || (fill_complete && hold_accept);
   assign fill_load = command_valid_q && fill_free;
   assign seg_ready = (fill_valid_q && fill_count_q != fill_size_q)
       || (fill_load && command_size_q != '0);
   assign seg_fire = seg_valid && seg_ready;
   assign seg_slot = fill_load ? '0 : fill_count_q[SEG_INDEX_W-1:0];
-  assign rank_fire = fill_valid_q && fill_compressed && fill_count_q != '0 && !fill_ranked_q;
+
+  // Rank the type map as segment 0 arrives
+  assign rank_fire = seg_fire && seg_slot == '0
+      && (fill_load ? command_size_q != SIZE_RAW : fill_compressed);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,7 +139,7 @@ module zf_decompressor
       else if (resolve_fire) fill_valid_q <= 1'b0;
       if (fill_load) fill_count_q <= SIZE_W'(seg_fire);
       else if (seg_fire) fill_count_q <= fill_count_q + 1'b1;
-      if (fill_load) fill_ranked_q <= 1'b0;
+      if (fill_load) fill_ranked_q <= rank_fire;
       else if (rank_fire) fill_ranked_q <= 1'b1;
     end
   end
@@ -156,7 +170,7 @@ module zf_decompressor
   logic [BLOCK_WORDS-1:0][COUNT_W-1:0] rank_reference_q;
 
   zf_decompressor_rank u_rank (
-      .type_map       (fill_segs_q[0][BLOCK_WORDS*TYPE_W-1:0]),
+      .type_map       (seg_data[BLOCK_WORDS*TYPE_W-1:0]),
       .kind           (rank_kind_d),
       .literal_count  (rank_literal_d),
       .reference_count(rank_reference_d)
@@ -184,8 +198,13 @@ module zf_decompressor
   logic [BLOCK_WORDS-1:0] resolve_word_error;
   logic resolve_format_error;
 
+  // Take the segment at the fill count from the port, which is the last one of a bypassed block.
+  // A block that has all its segments reads the port only past its size, where no word counts.
   always_comb begin
-    for (int seg = 0; seg < IMAGE_SEGS; seg++) fill_image[seg*SEG_W+:SEG_W] = fill_segs_q[seg];
+    for (int seg = 0; seg < SEGS_PER_BLOCK; seg++) begin
+      fill_block[seg] = (fill_count_q == SIZE_W'(seg)) ? seg_data : fill_segs_q[seg];
+    end
+    for (int seg = 0; seg < IMAGE_SEGS; seg++) fill_image[seg*SEG_W+:SEG_W] = fill_block[seg];
   end
 
   zf_decompressor_resolve u_resolve (
@@ -200,8 +219,8 @@ module zf_decompressor
   );
 
   // Hold stage, one block while its four beats go out
-  // The first beat is valid three cycles after the last segment's handshake (rank runs while
-  // later segments arrive), four cycles after it for size 1 and after the command for size 0.
+  // The first beat is valid two cycles after the last segment's handshake (rank runs as segment
+  // 0 arrives), three cycles after it for size 1 and four after the command for size 0.
   logic hold_valid_q;
   logic [QUARTER_W-1:0] hold_beat_q;
   logic hold_raw_q;
@@ -245,7 +264,7 @@ module zf_decompressor
       hold_sector_q <= fill_sector_q;
       hold_tag_q    <= fill_tag_q;
       for (int seg = 0; seg < SEGS_PER_BLOCK; seg++) begin
-        if (SIZE_W'(seg) < fill_size_q) hold_segs_q[seg] <= fill_segs_q[seg];
+        if (SIZE_W'(seg) < fill_size_q) hold_segs_q[seg] <= fill_block[seg];
       end
       if (fill_size_q != SIZE_RAW) begin
         for (int word = 0; word < BLOCK_WORDS; word++) begin

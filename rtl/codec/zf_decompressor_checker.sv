@@ -37,7 +37,8 @@ module zf_decompressor_checker
     input logic              skid_valid
 );
 
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned SEGMENT_LATENCY = 3;
+  localparam int unsigned ZERO_LATENCY = 4;
   localparam int unsigned OUTSTANDING_W = 3;
   localparam int unsigned OUTSTANDING_MAX = 4;
 
@@ -177,13 +178,13 @@ module zf_decompressor_checker
   // First beat latency on an idle output path
   segment_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last_seg && path_idle |-> ##[1:LATENCY] out_valid)
-  else $error("%m: no output beat %0d cycles after the last segment", LATENCY);
+      last_seg && path_idle |-> ##[1:SEGMENT_LATENCY] out_valid)
+  else $error("%m: no output beat %0d cycles after the last segment", SEGMENT_LATENCY);
 
   zero_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_fire && cmd_size == '0 && !fill_valid && path_idle |-> ##[1:LATENCY] out_valid)
-  else $error("%m: no output beat %0d cycles after a size 0 command", LATENCY);
+      cmd_fire && cmd_size == '0 && !fill_valid && path_idle |-> ##[1:ZERO_LATENCY] out_valid)
+  else $error("%m: no output beat %0d cycles after a size 0 command", ZERO_LATENCY);
 
   error_seen :
   cover property (@(posedge clk) disable iff (!rst_n) out_fire && out_error);

@@ -21,7 +21,8 @@ using zf::codec::Block;
 using namespace zf::codec::gen;
 
 constexpr unsigned kCompLatencyLimit = 6;
-constexpr unsigned kDecLatencyLimit = 4;
+// Decompressor latency by size: from the command for size 0, else from the last segment
+constexpr unsigned kDecLatencyLimit[5] = {4, 3, 2, 2, 2};
 constexpr unsigned kWatchdogCycles = 2000;
 constexpr unsigned kMaxReports = 25;
 
@@ -394,10 +395,11 @@ class Bench {
     if (!config_.timing_checks || !config_.isolated) return;
     const unsigned latency = unsigned(cycle_ - job.input_done_cycle);
     if (latency > max_dec_latency_) max_dec_latency_ = latency;
-    if (latency > kDecLatencyLimit) {
+    const unsigned limit = kDecLatencyLimit[job.size < 5 ? job.size : 4];
+    if (latency > limit) {
       char text[200];
       std::snprintf(text, sizeof text, "%s: decompressor latency %u cycles (limit %u), size %u, %s",
-                    config_.name, latency, kDecLatencyLimit, job.size, job.origin.c_str());
+                    config_.name, latency, limit, job.size, job.origin.c_str());
       report(text);
     } else {
       pass();
