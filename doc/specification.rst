@@ -585,6 +585,13 @@ in which the hit job reaches port A. The answers come back in the order of the
 opens and are kept in a queue of eight, and the block's first decompressed beat
 waits only if its answer has not arrived by then.
 
+The decompressor ranks the type map as segment 0 arrives and resolves the
+block in the cycle its last segment arrives, so the first beat leaves its
+output register two cycles after the last segment (three for size 1, four
+after the command for size 0). The segment reads take turns with the other
+ports in each data bank, so a read that meets a store-back install or another
+port in its bank leaves one cycle later, and the first beat with it.
+
 Raw write hit
 -------------
 
