@@ -36,5 +36,6 @@ int main(int argc, char** argv) {
   zf::top::register_count_tests(registry);
   zf::top::register_probe_tests(registry);
   zf::top::register_idle_install_tests(registry);
+  zf::top::register_hit_latency_tests(registry);
   return registry.run(zf::top::kVariantU ? "top_u" : "top_c", argc, argv);
 }
