@@ -81,7 +81,7 @@ module zf_up_port
   logic                             aw_turn_q;
   logic           [PAIR_WAIT_W-1:0] pair_wait_q;
   logic                             one_left;
-  logic                             both_valid;
+  logic                             both_waiting_q;
   logic                             pair_hold;
   logic                             free_soon;
   logic                             freed_q;
@@ -225,33 +225,44 @@ module zf_up_port
   // Maintenance steps go first, in a cycle of their own
   assign open = ctrl.cfg.enable && !maint.maint_valid;
 
-  // Hold an AR and AW that come together while one entry is left, so that the pair
-  // can be taken in one cycle once a second entry frees. They wait only while a last
+  // Hold an AR and AW that have both waited since the cycle before while one
+  // entry is left, so that the pair can be taken in one cycle once a second
+  // entry frees. A valid stays high until its handshake, so the registered
+  // view of both channels stands for this cycle's. They wait only while a last
   // R beat or a B is offered, or an entry freed in the cycle before is not yet
   // picked. The wait is bounded because the master may hold its responses.
   always_ff @(posedge clk) begin
-    if (!rst_n) freed_q <= 1'b0;
-    else freed_q <= r_free_valid || b_free_valid || m_free_valid;
+    if (!rst_n) begin
+      freed_q <= 1'b0;
+      both_waiting_q <= 1'b0;
+    end else begin
+      freed_q <= r_free_valid || b_free_valid || m_free_valid;
+      both_waiting_q <= s_axi_arvalid && !ar_fire && s_axi_awvalid && !aw_fire;
+    end
   end
 
-  assign free_soon  = (rvalid && s_axi_rlast) || bvalid || freed_q;
-  assign one_left   = any_free && !two_free;
-  assign both_valid = s_axi_arvalid && s_axi_awvalid;
-  assign pair_hold  = one_left && both_valid && free_soon && pair_wait_q != PAIR_WAIT_W'(PAIR_WAIT);
+  assign free_soon = (rvalid && s_axi_rlast) || bvalid || freed_q;
+  assign one_left = any_free && !two_free;
+  assign pair_hold = one_left && both_waiting_q && free_soon &&
+      pair_wait_q != PAIR_WAIT_W'(PAIR_WAIT);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !(open && one_left && both_valid)) pair_wait_q <= '0;
+    if (!rst_n || !(open && one_left && both_waiting_q)) pair_wait_q <= '0;
     else if (pair_hold) pair_wait_q <= pair_wait_q + 1'b1;
   end
 
-  // Give the last entry to AR and AW in turn
+  // Give the last entry to AR and AW in turn. A channel that is valid alone
+  // takes the turn for the next cycle, and after a handshake of one channel
+  // of a pair the turn passes to the other.
   always_ff @(posedge clk) begin
     if (!rst_n) aw_turn_q <= 1'b0;
-    else if (one_left && (ar_fire || aw_fire)) aw_turn_q <= ar_fire;
+    else if (s_axi_arvalid != s_axi_awvalid) aw_turn_q <= s_axi_awvalid;
+    else if (ar_fire != aw_fire) aw_turn_q <= ar_fire;
   end
 
-  assign arready = open && any_free && (two_free || (!pair_hold && (!s_axi_awvalid || !aw_turn_q)));
-  assign awready = open && any_free && (two_free || (!pair_hold && (!s_axi_arvalid || aw_turn_q)));
+  // Ready comes from registers only, so no handshake pin reaches it
+  assign arready = open && any_free && (two_free || (!pair_hold && !aw_turn_q));
+  assign awready = open && any_free && (two_free || (!pair_hold && aw_turn_q));
   assign maint_ready = any_free;
 
   assign s_axi_arready = arready && rst_n;

@@ -103,6 +103,13 @@ module zf_up_port_checker
   ))
   else $error("%m: B changed before it was taken");
 
+  // AR and AW both ready only while two entries are free
+  pair_ready_two_free :
+  assert property (@(posedge clk) disable iff (!rst_n) arready && awready |-> $countones(
+      ~entry_valid
+  ) >= 2)
+  else $error("%m: AR and AW both ready with fewer than two entries free");
+
   // A damaged beat is an error beat from a raw hit, and its report follows at once
   damaged_is_error :
   assert property (@(posedge clk) disable iff (!rst_n) hit_valid && hit.damaged |-> hit.error)
