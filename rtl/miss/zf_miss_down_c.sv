@@ -74,6 +74,14 @@ module zf_miss_down_c
   zf_seg_idx_t                                   w_beat_q;
   logic           [      IDS-1:0][SEG_IDX_W-1:0] r_beat_q;
   zf_xfer_id_t                                   r_id;
+  logic                                          r_take;
+  logic                                          r_pop;
+  logic                                          r_out_load;
+  logic                                          r_out_valid_q;
+  logic                                          r_skid_valid_q;
+  zf_xfer_rdata_t                                r_in;
+  zf_xfer_rdata_t                                r_out_q;
+  zf_xfer_rdata_t                                r_skid_q;
   logic                                          take_read;
   logic                                          take_write;
   logic                                          w_fire;
@@ -179,24 +187,50 @@ module zf_miss_down_c
     end
   end
 
-  // Read beats counted per ID
+  // Read beats enter through an output register and a skid register, as the
+  // write responses do. Ready comes from the skid register alone, so the fill
+  // buffer's bank grant never reaches m_axi_rready.
+  assign m_axi_rready = discard_q || !r_skid_valid_q;
+  assign r_take = m_axi_rvalid && m_axi_rready && !discard_q;
+  assign r_pop = r_out_valid_q && xfer.rdata_ready;
+  assign r_out_load = !r_out_valid_q || r_pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_out_valid_q  <= 1'b0;
+      r_skid_valid_q <= 1'b0;
+    end else begin
+      if (r_out_load) r_out_valid_q <= r_skid_valid_q || r_take;
+      if (r_skid_valid_q) r_skid_valid_q <= !r_out_load;
+      else r_skid_valid_q <= r_take && !r_out_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_take && !r_skid_valid_q && !r_out_load) r_skid_q <= r_in;
+    if (r_out_load && r_skid_valid_q) r_out_q <= r_skid_q;
+    else if (r_out_load && r_take) r_out_q <= r_in;
+  end
+
+  // Count the beats of each ID as they are taken
   assign r_id = zf_xfer_id_t'(m_axi_rid);
-  assign m_axi_rready = discard_q || xfer.rdata_ready;
-  assign xfer.rdata_valid = m_axi_rvalid && !discard_q;
-  assign xfer.rdata.id = r_id;
-  assign xfer.rdata.size = SIZE_RAW;
-  assign xfer.rdata.seg = r_beat_q[r_id];
-  assign xfer.rdata.data = m_axi_rdata;
-  assign xfer.rdata.last = r_beat_q[r_id] == zf_seg_idx_t'(SEGS_PER_BLOCK - 1);
-  assign xfer.rdata.resp = zf_resp_e'(m_axi_rresp);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r_beat_q <= '0;
-    end else if (xfer.rdata_valid && xfer.rdata_ready) begin
+    end else if (r_take) begin
       r_beat_q[r_id] <= r_beat_q[r_id] + 1'b1;
     end
   end
+
+  assign r_in.id = r_id;
+  assign r_in.size = SIZE_RAW;
+  assign r_in.seg = r_beat_q[r_id];
+  assign r_in.data = m_axi_rdata;
+  assign r_in.last = r_beat_q[r_id] == zf_seg_idx_t'(SEGS_PER_BLOCK - 1);
+  assign r_in.resp = zf_resp_e'(m_axi_rresp);
+  assign xfer.rdata_valid = r_out_valid_q;
+  assign xfer.rdata = r_out_q;
 
   // Write responses enter through an output register and a skid register.
   // Ready comes from the skid register alone, so nothing from the B pins
