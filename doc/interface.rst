@@ -259,12 +259,45 @@ R beat or its B response has been handshaked. While 64 are held,
 ``s_axi_bready`` held low, the W beats supplied and ``READY`` set, the slice
 accepts 64 requests before it stops.
 
-``s_axi_arready`` and ``s_axi_awready`` are low whenever ``STATUS.READY`` is
-0, that is during reset and initialization, while ``CTRL.ENABLE`` is 0, during
-the variant U SMT clear and while a whole-slice maintenance operation runs. They can also be low for other
-internal reasons for a bounded time. ``s_axi_wready`` is high only while an
-accepted write waits for data, whatever the state of ``READY``, so clearing
-``ENABLE`` never strands a write that is already accepted.
+Every ready of both AXI ports comes from registers. No output of a port
+changes with an input of that port in the same cycle, so you can raise or
+drop a valid between clock edges without changing a ready. Outside reset a
+ready of the upstream port can be low only as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Ready low
+     - For how long
+   * - ``s_axi_arready`` and ``s_axi_awready`` while ``STATUS.READY`` is 0
+     - reset and initialization, ``CTRL.ENABLE`` at 0, the variant U SMT
+       clear and a whole-slice maintenance operation
+   * - ``s_axi_arready`` and ``s_axi_awready`` while 64 requests are held
+     - until the second cycle after the R or B handshake that frees an entry
+   * - ``s_axi_arready`` and ``s_axi_awready`` while a maintenance step is
+       shown
+     - one cycle, while the step takes a free entry
+   * - One of ``s_axi_arready`` and ``s_axi_awready`` while one entry is free
+     - at most one cycle for a request offered alone (see below)
+   * - Both, while an AR and AW pair waits for a second entry
+     - at most 16 cycles
+   * - ``s_axi_wready``
+     - while no accepted write waits for data
+
+While at least two entries are free, ``s_axi_arready`` and ``s_axi_awready``
+are both high. While one entry is free, at most one of them is high, and AR
+and AW take the last entry in turn. A channel whose valid is high while the
+other's is low has the turn from the next cycle, so a request offered alone
+waits at most one cycle for the last entry. When one request of an AR and AW
+pair takes the last entry, the turn passes to the other channel. When an AR
+and an AW have both waited since the cycle before and a second entry is on its
+way (a last R beat or a B is offered, or an entry was freed in the cycle
+before), both readies stay low for up to 16 cycles, so that the pair can be
+taken in one cycle once the second entry frees.
+
+``s_axi_wready`` does not depend on ``READY``, so clearing ``ENABLE`` never
+strands a write that is already accepted.
 
 
 Downstream transactions
@@ -287,9 +320,10 @@ bytes. A read of an address waits for the B response of every earlier write to
 it, and a write to an address waits for the last R beat of every earlier read
 of it.
 
-``m_axi_rready`` and ``m_axi_bready`` can be low for short periods. The
-memory must not hold back a response of one ID for another (this is the usual
-AXI rule). Their behaviour around reset is given in Reset.
+``m_axi_rready`` and ``m_axi_bready`` come from registers and can be low for
+short periods, as given for each variant below. The memory must not hold back
+a response of one ID for another (this is the usual AXI rule). Their behaviour
+around reset is given in Reset.
 
 Variant C
 ---------
@@ -309,6 +343,20 @@ Write-back  AW, W  {0, write-back table   the dirty block, same beat order
 At most 32 fills and 32 write-backs are outstanding. A fill always reads the
 whole block, even when only one sector was requested. IDs with bit 5 set are
 never used.
+
+R beats enter through an output register and a skid register, and
+``m_axi_rready`` is low only while the skid register holds a beat. A beat
+waits in the output register while the fill buffer bank it goes to is written
+by a write-data merge or by a block from the tag pipeline, and a beat that
+arrives meanwhile goes to the skid register. ``m_axi_rready`` is then low from
+the next cycle until the cycle after the waiting beat is written, which is one
+cycle unless the bank stays busy. Write responses pass through the same pair
+of registers, and ``m_axi_bready`` is low only while the B skid register holds
+a response. That happens only after a write response with SLVERR or DECERR:
+the next response waits in the output register while the error of the failed
+write is reported, for one cycle or longer while the fill walker reports an
+error of its own, and a third response arriving in that time fills the skid
+register.
 
 Variant U
 ---------
@@ -367,6 +415,10 @@ only the SMT entry. A block gets a run of exactly its size the first time it is
 written back with data. A later write-back that no longer fits the run frees it
 and takes a run of capacity 4. A block keeps its run when its size drops. No
 run crosses a 4 KiB boundary.
+
+``m_axi_bready`` is high outside reset. R beats enter the memory-side store
+through a register with a skid register behind it, and ``m_axi_rready`` is low
+only while the skid register holds a beat.
 
 The heap is full when no run of the needed capacity can be had below
 ``HEAP_LIMIT``. The write-back then waits, ``STATUS.HEAP_WAIT`` is set, an

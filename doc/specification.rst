@@ -1129,12 +1129,17 @@ The upstream port accepts a request when a request-table entry is free and
 wait in their response slots while the master holds ready low, without
 blocking other entries.
 
-When only one entry is free and an AR and an AW are offered together, the port
-holds both for up to 16 cycles, so that the pair can be taken in one cycle once
-a second entry frees. It holds them only while a second entry is on its way: a
-last R beat or a B is offered, or an entry freed in the cycle before is not yet
-free for a new request. Otherwise, and after the 16 cycles, AR and AW take the
-last entry in turn. An AR or AW offered alone takes the last entry at once.
+The AR and AW readies are decided from registers only, never from the valids
+of the same cycle. While two entries are free both are high. While one entry
+is free only the channel whose turn it is sees ready. A channel that is valid
+while the other is not takes the turn for the next cycle, so an AR or AW
+offered alone waits at most one cycle for the last entry, and after one
+request of a pair takes it the turn passes to the other channel. When an AR
+and an AW have both waited since the cycle before, the port holds both for up
+to 16 cycles, so that the pair can be taken in one cycle once a second entry
+frees. It holds them only while a second entry is on its way: a last R beat or
+a B is offered, or an entry freed in the cycle before is not yet free for a
+new request.
 
 An R burst starts when its entry has been answered (its pipeline pass is done,
 or its MSHR has answered it) and its critical beat is in the read buffer. The
