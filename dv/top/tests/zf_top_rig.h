@@ -279,6 +279,7 @@ void register_reclaim_tests(TestRegistry& registry);
 void register_count_tests(TestRegistry& registry);
 void register_idle_install_tests(TestRegistry& registry);
 void register_hit_latency_tests(TestRegistry& registry);
+void register_port_path_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
