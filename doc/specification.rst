@@ -1156,10 +1156,10 @@ beat is offered two cycles after the later of the answer and the critical
 beat, because the beat is read from the buffer into the R register. The raw
 hit latency given under Raw read hit includes these cycles. The port's share
 is checked by the ``test-up_port`` case ``hit_latency`` and the whole by
-``c_read_hit_latency``. Downstream, ``m_axi_rready`` stays high, because
-every read has its buffer space reserved before it is issued. In variant C
-the write response enters through an output register and a skid register,
-and ``m_axi_bready`` is low only while the skid register holds a response.
+``c_read_hit_latency``. Downstream, every read has its buffer space reserved
+before it is issued, and R beats and B responses enter through an output
+register and a skid register, so both readies come from registers. The
+Interface specification (Downstream transactions) gives when each can be low.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go
 on leaves the tag pipeline and waits for its wake-up event.
