@@ -33,6 +33,17 @@ void DramModel::clear_counters() {
   reads_ = writes_ = error_responses_ = 0;
 }
 
+unsigned DramModel::block_reads_outstanding() const {
+  return unsigned(std::count_if(read_list_.begin(), read_list_.end(),
+                                [](const TxnPtr& txn) { return !(txn->id & kMetaIdBit); }));
+}
+
+unsigned DramModel::stale_outstanding() const {
+  auto stale = [](const TxnPtr& txn) { return txn->stale; };
+  return unsigned(std::count_if(read_list_.begin(), read_list_.end(), stale) +
+                  std::count_if(write_list_.begin(), write_list_.end(), stale));
+}
+
 unsigned DramModel::latency() {
   return unsigned(random_.range(config_.latency_min,
                                 std::max(config_.latency_min, config_.latency_max)));
@@ -107,7 +118,7 @@ void DramModel::check_overlap(const Txn& txn) {
   if (txn.write) clash(read_list_, "read");
 }
 
-DramModel::TxnPtr DramModel::pick(std::deque<TxnPtr>& list) {
+DramModel::TxnPtr DramModel::pick(std::deque<TxnPtr>& list, const TxnPtr& avoid) {
   const uint64_t now = bench_.cycle();
   std::vector<TxnPtr> ready;
   uint64_t seen = 0;
@@ -123,23 +134,26 @@ DramModel::TxnPtr DramModel::pick(std::deque<TxnPtr>& list) {
     if (first_of_id && due) ready.push_back(txn);
   }
   if (ready.empty()) return nullptr;
+  if (avoid && ready.size() > 1) ready.erase(std::remove(ready.begin(), ready.end(), avoid), ready.end());
   TxnPtr chosen = ready[random_.below(ready.size())];
-  if (chosen != list.front()) ++overtakes_;
+  const bool started = !chosen->write && chosen->beats != 0;
+  if (chosen != list.front() && !started) ++overtakes_;
   return chosen;
 }
 
 void DramModel::drive() {
   if (bench_.in_reset()) {
     port_.ar.ready = port_.aw.ready = port_.w.ready = false;
-    port_.r.valid = port_.b.valid = false;
+    port_.r.valid = config_.survive_reset && r_shown_;
+    port_.b.valid = config_.survive_reset && b_shown_;
     return;
   }
   port_.ar.ready = random_.chance(config_.arready);
   port_.aw.ready = random_.chance(config_.awready);
   port_.w.ready = random_.chance(config_.wready);
 
-  // Read data, one burst at a time
-  if (!r_current_) r_current_ = pick(read_list_);
+  // Read data, one burst at a time unless interleaved
+  if (!r_current_) r_current_ = pick(read_list_, config_.interleave ? r_last_ : nullptr);
   if (r_current_ && !r_shown_ && !random_.chance(config_.r_gap)) r_shown_ = true;
   port_.r.valid = r_shown_;
   if (r_shown_) {
@@ -259,14 +273,20 @@ void DramModel::observe() {
   // Responses
   if (port_.r.fire()) {
     r_shown_ = false;
+    if (r_current_->stale) ++stale_beats_;
+    if (r_last_ && r_last_ != r_current_ && r_last_->beats <= r_last_->len) ++interleaved_beats_;
+    r_last_ = r_current_;
     if (++r_current_->beats == r_current_->len + 1u) {
       read_list_.erase(std::find(read_list_.begin(), read_list_.end(), r_current_));
       --reads_per_id_[r_current_->id];
+      r_current_.reset();
+    } else if (config_.interleave) {
       r_current_.reset();
     }
   }
   if (port_.b.fire()) {
     b_shown_ = false;
+    if (b_current_->stale) ++stale_responses_;
     write_list_.erase(std::find(write_list_.begin(), write_list_.end(), b_current_));
     --writes_per_id_[b_current_->id];
     b_current_.reset();
@@ -297,6 +317,24 @@ void DramModel::observe() {
 }
 
 void DramModel::on_reset() {
+  if (config_.survive_reset) {
+    // Old transactions stay and are answered after the reset. A write still
+    // short of data would take the beats of a later write, so it is an error.
+    if (!awaiting_data_.empty())
+      bench_.errors().fail("dram.cut_write",
+                           strf("reset with %zu write bursts short of data", awaiting_data_.size()));
+    for (const TxnPtr& txn : awaiting_data_) {
+      write_list_.erase(std::find(write_list_.begin(), write_list_.end(), txn));
+      --writes_per_id_[txn->id];
+    }
+    awaiting_data_.clear();
+    early_beats_.clear();
+    for (const TxnPtr& txn : read_list_) txn->stale = true;
+    for (const TxnPtr& txn : write_list_) txn->stale = true;
+    w_early_reported_ = false;
+    return;
+  }
+  r_last_.reset();
   read_list_.clear();
   write_list_.clear();
   awaiting_data_.clear();

@@ -37,6 +37,12 @@ struct DramConfig {
   unsigned latency_max = 60;
   // Answer across IDs in the order latencies expire, else in acceptance order
   bool reorder = true;
+  // Pick the read to answer anew for every R beat, so that the bursts of
+  // different IDs interleave beat by beat (needs reorder)
+  bool interleave = false;
+  // Keep the outstanding transactions through a reset of the slice and
+  // answer them afterwards, as a memory that is not reset does
+  bool survive_reset = false;
   double arready = 1.0;
   double awready = 1.0;
   double wready = 1.0;
@@ -80,8 +86,18 @@ class DramModel : public Agent {
   uint64_t error_responses() const { return error_responses_; }
   // Responses that overtook an older transaction of their direction
   uint64_t overtakes() const { return overtakes_; }
+  // R beats that followed a beat of another unfinished burst
+  uint64_t interleaved_beats() const { return interleaved_beats_; }
+  // Responses handshaked after a reset for transactions accepted before it
+  uint64_t stale_beats() const { return stale_beats_; }
+  uint64_t stale_responses() const { return stale_responses_; }
   void clear_counters();
   unsigned outstanding() const { return unsigned(read_list_.size() + write_list_.size()); }
+  unsigned writes_outstanding() const { return unsigned(write_list_.size()); }
+  // Reads of data blocks, whose IDs have bit 5 clear
+  unsigned block_reads_outstanding() const;
+  // Transactions from before the last reset still to be answered
+  unsigned stale_outstanding() const;
 
   void drive() override;
   void observe() override;
@@ -102,6 +118,8 @@ class DramModel : public Agent {
     std::vector<uint32_t> strb;
     unsigned beats = 0;
     bool data_done = false;
+    // Accepted before the last reset
+    bool stale = false;
 
     uint64_t bytes() const { return uint64_t(len + 1) << size; }
   };
@@ -117,7 +135,7 @@ class DramModel : public Agent {
   void check_request(const AxiAddr& request, bool write);
   void check_overlap(const Txn& txn);
   void add_write_beat(Txn& txn, const Beat& data, uint32_t strb, bool last);
-  TxnPtr pick(std::deque<TxnPtr>& list);
+  TxnPtr pick(std::deque<TxnPtr>& list, const TxnPtr& avoid = nullptr);
   void accept_read();
   void accept_write();
 
@@ -150,6 +168,10 @@ class DramModel : public Agent {
   uint64_t writes_ = 0;
   uint64_t error_responses_ = 0;
   uint64_t overtakes_ = 0;
+  uint64_t interleaved_beats_ = 0;
+  uint64_t stale_beats_ = 0;
+  uint64_t stale_responses_ = 0;
+  TxnPtr r_last_;
 };
 
 }  // namespace zf::harness

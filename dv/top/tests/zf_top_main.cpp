@@ -28,5 +28,6 @@ int main(int argc, char** argv) {
   zf::top::register_fill_tests(registry);
   zf::top::register_store_edge_tests(registry);
   zf::top::register_reclaim_tests(registry);
+  zf::top::register_down_order_tests(registry);
   return registry.run(zf::top::kVariantU ? "top_u" : "top_c", argc, argv);
 }

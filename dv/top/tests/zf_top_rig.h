@@ -275,6 +275,7 @@ void register_store_answer_tests(TestRegistry& registry);
 void register_fill_tests(TestRegistry& registry);
 void register_store_edge_tests(TestRegistry& registry);
 void register_reclaim_tests(TestRegistry& registry);
+void register_down_order_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
