@@ -14,6 +14,7 @@ rtl/miss/zf_miss_mshr.sv
 rtl/miss/zf_miss_walk.sv
 rtl/miss/zf_miss_finish.sv
 rtl/miss/zf_miss_install.sv
+rtl/miss/zf_miss_gather.sv
 rtl/miss/zf_miss_fill.sv
 rtl/miss/zf_miss_wb_codec.sv
 rtl/miss/zf_miss_wb.sv
@@ -21,3 +22,5 @@ rtl/miss/zf_miss_down_c.sv
 rtl/miss/zf_miss.sv
 rtl/miss/zf_miss_checker.sv
 rtl/miss/zf_miss_binds.sv
+rtl/miss/zf_miss_gather_checker.sv
+rtl/miss/zf_miss_gather_binds.sv

@@ -74,6 +74,7 @@ rtl/miss/zf_miss_mshr.sv
 rtl/miss/zf_miss_walk.sv
 rtl/miss/zf_miss_finish.sv
 rtl/miss/zf_miss_install.sv
+rtl/miss/zf_miss_gather.sv
 rtl/miss/zf_miss_fill.sv
 rtl/miss/zf_miss_wb_codec.sv
 rtl/miss/zf_miss_wb.sv

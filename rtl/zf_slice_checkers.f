@@ -48,6 +48,8 @@ rtl/miss/zf_miss_checker.sv
 rtl/miss/zf_miss_binds.sv
 rtl/miss/zf_miss_open_checker.sv
 rtl/miss/zf_miss_open_binds.sv
+rtl/miss/zf_miss_gather_checker.sv
+rtl/miss/zf_miss_gather_binds.sv
 rtl/data_array/zf_data_array_checker.sv
 rtl/data_array/zf_data_array_bank_checker.sv
 rtl/data_array/zf_data_array_lane_checker.sv

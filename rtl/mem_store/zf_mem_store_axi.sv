@@ -384,8 +384,9 @@ module zf_mem_store_axi
   assign meta_r_error = r_error_q;
   assign meta_r_decerr = r_decerr_q;
 
-  // Block answers: DRAM beats first, local answers between bursts, and no
-  // burst interleaved with another
+  // Block answers: DRAM beats first and local answers after the last beat
+  // of a DRAM burst. DRAM bursts of different IDs can interleave, and the
+  // miss engine gathers their beats per ID.
   logic r_block;
   logic r_last;
 

@@ -56,13 +56,15 @@ module zf_miss_fill
     /* verilator lint_on UNUSEDSIGNAL */
     assign unused = ^{crit_sector, rdata.size, rdata.id, clk, rst_n};
   end else begin : g_compressed
-    logic         need_cmd_q;
     logic         raw;
     logic         raw_take;
     logic         cmd_valid;
     logic         cmd_ready;
+    zf_size_t     cmd_size;
+    zf_mshr_idx_t cmd_mshr;
     logic         seg_valid;
     logic         seg_ready;
+    zf_seg_data_t seg_data;
     logic         out_valid;
     logic         out_ready;
     zf_seg_data_t out_data;
@@ -70,32 +72,37 @@ module zf_miss_fill
     logic         out_last;
     logic         out_error;
     zf_mshr_idx_t out_tag;
-    zf_size_t     cmd_size;
 
     // A raw answer has nothing to decompress, so its beats go straight into
     // the fill buffer at one per cycle. They wait while the decompressor
-    // writes, which keeps the compressed block behind them moving.
+    // writes, which keeps the compressed blocks behind them moving.
     assign raw = rdata.size >= SIZE_RAW;
     assign raw_take = rdata_valid && raw && fb_wr_grant && !out_valid;
 
-    // A compressed answer starts with a command, then its segments follow
-    assign cmd_size = rdata.size;
-    assign cmd_valid = rdata_valid && !raw && need_cmd_q;
-    assign seg_valid = rdata_valid && !raw && !need_cmd_q;
-    // Qualify ready with valid, because the path choice reads the answer's
-    // size, which is undefined between answers
-    assign rdata_ready = rdata_valid && (raw ? (fb_wr_grant && !out_valid) :
-        need_cmd_q ? (cmd_ready && (cmd_size == '0)) : seg_ready);
+    // Compressed beats are taken as they come and gathered per MSHR, because
+    // the memory may interleave the beats of different IDs. A block reaches
+    // the decompressor once its last beat is in. Qualify ready with valid,
+    // because the path choice reads the answer's size, which is undefined
+    // between answers.
+    assign rdata_ready = rdata_valid && (!raw || (fb_wr_grant && !out_valid));
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        need_cmd_q <= 1'b1;
-      end else if (cmd_valid && cmd_ready && (cmd_size != '0)) begin
-        need_cmd_q <= 1'b0;
-      end else if (seg_valid && seg_ready && rdata.last) begin
-        need_cmd_q <= 1'b1;
-      end
-    end
+    zf_miss_gather u_gather (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .beat_valid(rdata_valid && !raw),
+        .beat_mshr (rdata_mshr),
+        .beat_size (rdata.size),
+        .beat_seg  (rdata.seg),
+        .beat_last (rdata.last),
+        .beat_data (rdata.data),
+        .cmd_valid (cmd_valid),
+        .cmd_ready (cmd_ready),
+        .cmd_size  (cmd_size),
+        .cmd_mshr  (cmd_mshr),
+        .seg_valid (seg_valid),
+        .seg_ready (seg_ready),
+        .seg_data  (seg_data)
+    );
 
     zf_decompressor #(
         .TAG_W(MSHR_W)
@@ -105,11 +112,11 @@ module zf_miss_fill
         .cmd_valid (cmd_valid),
         .cmd_ready (cmd_ready),
         .cmd_size  (cmd_size),
-        .cmd_sector(crit_sector[rdata_mshr]),
-        .cmd_tag   (rdata_mshr),
+        .cmd_sector(crit_sector[cmd_mshr]),
+        .cmd_tag   (cmd_mshr),
         .seg_valid (seg_valid),
         .seg_ready (seg_ready),
-        .seg_data  (rdata.data),
+        .seg_data  (seg_data),
         .out_valid (out_valid),
         .out_ready (out_ready),
         .out_data  (out_data),
@@ -128,10 +135,10 @@ module zf_miss_fill
     assign fill_beat_mshr = out_valid ? out_tag : rdata_mshr;
     assign fill_beat_last = out_valid ? out_last : rdata.last;
     assign fill_beat_error = out_valid ? out_error : rdata_error;
-    assign fill_fail_valid = rdata_valid && rdata_ready && !raw && rdata_error;
+    assign fill_fail_valid = rdata_valid && !raw && rdata_error;
     assign fill_fail_mshr = rdata_mshr;
 
-    // The decompressor orders the segments of a compressed answer itself
+    // Block read IDs carry the MSHR index in their low bits
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused;
     /* verilator lint_on UNUSEDSIGNAL */

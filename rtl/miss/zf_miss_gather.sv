@@ -1,0 +1,125 @@
+// Compressed fill segments gathered per MSHR
+
+module zf_miss_gather
+  import zf_pkg::*;
+#(
+    localparam int unsigned ROWS = MSHRS * SEGS_PER_BLOCK,
+    localparam int unsigned ROW_W = MSHR_W + SEG_IDX_W,
+    localparam int unsigned COUNT_W = MSHR_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Beats of compressed answers, taken in every cycle
+    input logic         beat_valid,
+    input zf_mshr_idx_t beat_mshr,
+    input zf_size_t     beat_size,
+    input zf_seg_idx_t  beat_seg,
+    input logic         beat_last,
+    input zf_seg_data_t beat_data,
+
+    // Whole blocks to the decompressor, a command and then its segments
+    output logic         cmd_valid,
+    input  logic         cmd_ready,
+    output zf_size_t     cmd_size,
+    output zf_mshr_idx_t cmd_mshr,
+    output logic         seg_valid,
+    input  logic         seg_ready,
+    output zf_seg_data_t seg_data
+);
+
+  // Segment rows by MSHR and segment index
+  logic                     read_go;
+  logic         [ROW_W-1:0] read_row;
+  zf_seg_data_t             read_data;
+
+  zf_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(SEG_W)
+  ) u_segments (
+      .clk    (clk),
+      .wr_en  (beat_valid && beat_size != '0),
+      .wr_addr({beat_mshr, beat_seg}),
+      .wr_data(beat_data),
+      .rd_en  (read_go),
+      .rd_addr(read_row),
+      .rd_data(read_data)
+  );
+
+  // Complete answers in arrival order, at most one per MSHR
+  zf_mshr_idx_t               done_mshr_q[MSHRS];
+  zf_size_t                   done_size_q[MSHRS];
+  zf_mshr_idx_t               head_q;
+  zf_mshr_idx_t               tail_q;
+  logic         [COUNT_W-1:0] count_q;
+  logic                       push;
+  logic                       pop;
+
+  assign push = beat_valid && beat_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) tail_q <= tail_q + 1'b1;
+      if (pop) head_q <= head_q + 1'b1;
+      count_q <= count_q + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      done_mshr_q[tail_q] <= beat_mshr;
+      done_size_q[tail_q] <= beat_size;
+    end
+  end
+
+  // Command of the head block, then one segment read per cycle
+  logic         cmd_sent_q;
+  zf_seg_idx_t  read_seg_q;
+  logic         read_last;
+  logic         read_pending_q;
+  logic         hold_valid_q;
+  zf_seg_data_t hold_q;
+
+  assign cmd_mshr = done_mshr_q[head_q];
+  assign cmd_size = done_size_q[head_q];
+  assign cmd_valid = count_q != '0 && !cmd_sent_q;
+
+  // Read only when the segment shown now leaves, so that a read's data is
+  // either taken or held in the cycle after it
+  assign read_go = cmd_sent_q && !hold_valid_q && (!read_pending_q || seg_ready);
+  assign read_row = {cmd_mshr, read_seg_q};
+  assign read_last = zf_size_t'(read_seg_q) == cmd_size - 1'b1;
+  assign pop = (cmd_valid && cmd_ready && cmd_size == '0) || (read_go && read_last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_sent_q <= 1'b0;
+      read_seg_q <= '0;
+      read_pending_q <= 1'b0;
+      hold_valid_q <= 1'b0;
+    end else begin
+      if (cmd_valid && cmd_ready && cmd_size != '0) begin
+        cmd_sent_q <= 1'b1;
+        read_seg_q <= '0;
+      end else if (read_go) begin
+        cmd_sent_q <= !read_last;
+        read_seg_q <= read_seg_q + 1'b1;
+      end
+      read_pending_q <= read_go;
+      if (read_pending_q && !seg_ready) hold_valid_q <= 1'b1;
+      else if (seg_ready) hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_pending_q && !seg_ready) hold_q <= read_data;
+  end
+
+  assign seg_valid = read_pending_q || hold_valid_q;
+  assign seg_data  = hold_valid_q ? hold_q : read_data;
+
+endmodule
