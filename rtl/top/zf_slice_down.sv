@@ -59,11 +59,49 @@ module zf_slice_down
   logic rready;
 
   if (VARIANT == VARIANT_U) begin : g_store
-    // The store runs its own response drain after reset
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_init_done;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_init_done = init_done;
+    localparam int unsigned DISCARD_CYCLES = 256;
+    localparam int unsigned DISCARD_W = $clog2(DISCARD_CYCLES + 1);
+
+    logic                 discard_q;
+    logic [DISCARD_W-1:0] discard_count_q;
+    logic                 store_awvalid;
+    logic                 store_awready;
+    logic                 store_wvalid;
+    logic                 store_wready;
+    logic                 store_bvalid;
+    logic                 store_bready;
+    logic                 store_arvalid;
+    logic                 store_arready;
+    logic                 store_rvalid;
+    logic                 store_rready;
+
+    // Drop responses left over from before the reset
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        discard_q <= 1'b1;
+        discard_count_q <= '0;
+      end else if (discard_q) begin
+        if (discard_count_q != DISCARD_W'(DISCARD_CYCLES)) begin
+          discard_count_q <= discard_count_q + 1'b1;
+        end else if (init_done) begin
+          discard_q <= 1'b0;
+        end
+      end
+    end
+
+    // Hide the old responses from the store and take them. The store issues
+    // nothing this early, and its requests are held back in the window as
+    // well, so that no new response can be dropped.
+    assign store_bvalid = m_axi_bvalid && !discard_q;
+    assign store_rvalid = m_axi_rvalid && !discard_q;
+    assign bready = store_bready || discard_q;
+    assign rready = store_rready || discard_q;
+    assign awvalid = store_awvalid && !discard_q;
+    assign wvalid = store_wvalid && !discard_q;
+    assign arvalid = store_arvalid && !discard_q;
+    assign store_awready = m_axi_awready && !discard_q;
+    assign store_wready = m_axi_wready && !discard_q;
+    assign store_arready = m_axi_arready && !discard_q;
 
     zf_mem_store u_mem_store (
         .clk          (clk),
@@ -80,17 +118,17 @@ module zf_slice_down
         .m_axi_awcache(m_axi_awcache),
         .m_axi_awprot (m_axi_awprot),
         .m_axi_awqos  (m_axi_awqos),
-        .m_axi_awvalid(awvalid),
-        .m_axi_awready(m_axi_awready),
+        .m_axi_awvalid(store_awvalid),
+        .m_axi_awready(store_awready),
         .m_axi_wdata  (m_axi_wdata),
         .m_axi_wstrb  (m_axi_wstrb),
         .m_axi_wlast  (m_axi_wlast),
-        .m_axi_wvalid (wvalid),
-        .m_axi_wready (m_axi_wready),
+        .m_axi_wvalid (store_wvalid),
+        .m_axi_wready (store_wready),
         .m_axi_bid    (m_axi_bid),
         .m_axi_bresp  (m_axi_bresp),
-        .m_axi_bvalid (m_axi_bvalid),
-        .m_axi_bready (bready),
+        .m_axi_bvalid (store_bvalid),
+        .m_axi_bready (store_bready),
         .m_axi_arid   (m_axi_arid),
         .m_axi_araddr (m_axi_araddr),
         .m_axi_arlen  (m_axi_arlen),
@@ -100,14 +138,14 @@ module zf_slice_down
         .m_axi_arcache(m_axi_arcache),
         .m_axi_arprot (m_axi_arprot),
         .m_axi_arqos  (m_axi_arqos),
-        .m_axi_arvalid(arvalid),
-        .m_axi_arready(m_axi_arready),
+        .m_axi_arvalid(store_arvalid),
+        .m_axi_arready(store_arready),
         .m_axi_rid    (m_axi_rid),
         .m_axi_rdata  (m_axi_rdata),
         .m_axi_rresp  (m_axi_rresp),
         .m_axi_rlast  (m_axi_rlast),
-        .m_axi_rvalid (m_axi_rvalid),
-        .m_axi_rready (rready)
+        .m_axi_rvalid (store_rvalid),
+        .m_axi_rready (store_rready)
     );
   end else begin : g_adapter
     zf_miss_down_c u_down_c (
