@@ -78,6 +78,8 @@ module zf_miss_gather
 
   // Command of the head block, then one segment read per cycle
   logic         cmd_sent_q;
+  logic         cmd_fire;
+  zf_seg_idx_t  read_seg;
   zf_seg_idx_t  read_seg_q;
   logic         read_last;
   logic         read_pending_q;
@@ -89,10 +91,13 @@ module zf_miss_gather
   assign cmd_valid = count_q != '0 && !cmd_sent_q;
 
   // Read only when the segment shown now leaves, so that a read's data is
-  // either taken or held in the cycle after it
-  assign read_go = cmd_sent_q && !hold_valid_q && (!read_pending_q || seg_ready);
-  assign read_row = {cmd_mshr, read_seg_q};
-  assign read_last = zf_size_t'(read_seg_q) == cmd_size - 1'b1;
+  // either taken or held in the cycle after it. The first segment is read
+  // with its command.
+  assign cmd_fire = cmd_valid && cmd_ready && cmd_size != '0;
+  assign read_seg = cmd_sent_q ? read_seg_q : '0;
+  assign read_go = (cmd_sent_q || cmd_fire) && !hold_valid_q && (!read_pending_q || seg_ready);
+  assign read_row = {cmd_mshr, read_seg};
+  assign read_last = zf_size_t'(read_seg) == cmd_size - 1'b1;
   assign pop = (cmd_valid && cmd_ready && cmd_size == '0) || (read_go && read_last);
 
   always_ff @(posedge clk) begin
@@ -102,12 +107,12 @@ module zf_miss_gather
       read_pending_q <= 1'b0;
       hold_valid_q <= 1'b0;
     end else begin
-      if (cmd_valid && cmd_ready && cmd_size != '0) begin
+      if (read_go) begin
+        cmd_sent_q <= !read_last;
+        read_seg_q <= read_seg + 1'b1;
+      end else if (cmd_fire) begin
         cmd_sent_q <= 1'b1;
         read_seg_q <= '0;
-      end else if (read_go) begin
-        cmd_sent_q <= !read_last;
-        read_seg_q <= read_seg_q + 1'b1;
       end
       read_pending_q <= read_go;
       if (read_pending_q && !seg_ready) hold_valid_q <= 1'b1;

@@ -84,12 +84,13 @@ void down_reset_drain(TestContext& context) {
   const std::vector<uint64_t> blocks = spread_blocks(0, kBlocks);
   if (!store_mixed_blocks(rig, random, blocks)) return;
 
-  // Reads until four block reads are outstanding and no write is
+  // Reads until 4 to 19 block reads are outstanding and no write is
   for (unsigned i = 0; i < kBlocks; ++i)
     rig.master().push(UpRequest::read(uint8_t(i), blocks[i] + kSectorBytes * random.below(2)));
+  const unsigned wanted = 4 + unsigned(random.below(16));
   if (!bench.run_until(
-          [&] { return dram.block_reads_outstanding() >= 4 && dram.writes_outstanding() == 0; },
-          20000, "four block reads outstanding with no write"))
+          [&] { return dram.block_reads_outstanding() >= wanted && dram.writes_outstanding() == 0; },
+          20000, "block reads outstanding with no write"))
     return;
   const unsigned old_reads = dram.block_reads_outstanding();
   std::printf("  reset at cycle %llu with %u block reads outstanding\n",
@@ -104,6 +105,9 @@ void down_reset_drain(TestContext& context) {
   const bool up = rig.regs().bring_up(kVariantU ? &rig.layout : nullptr, limit);
   context.require(up, "enable sequence completes after the reset");
   if (!up) return;
+  if (!bench.run_until([&] { return bench.cycles_out_of_reset() >= 256; }, 1000,
+                       "256 cycles after the reset"))
+    return;
 
   std::printf("  %llu old R beats taken after the reset, %u old transactions left\n",
               static_cast<unsigned long long>(dram.stale_beats()), dram.stale_outstanding());
