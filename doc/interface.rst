@@ -282,6 +282,7 @@ handshakes.
 
 The slice never has two transactions with one ID outstanding in one
 direction, so the memory may return R and B responses in any order across IDs.
+It may also interleave the R beats of bursts with different IDs.
 It never has a read and a write, or two writes, outstanding on overlapping
 bytes. A read of an address waits for the B response of every earlier write to
 it, and a write to an address waits for the last R beat of every earlier read

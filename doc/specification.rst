@@ -662,7 +662,11 @@ own write port. Merged writes go first, then blocks from the read-path
 decompressor, then fill segments. Fill data is written as it arrives. In
 variant U a compressed fill first passes the fill decompressor, which writes
 the critical sector first, and a raw fill (size 4) goes straight into the
-fill buffer because it has nothing to decompress.
+fill buffer because it has nothing to decompress. The memory may interleave
+the beats of fills with different IDs, so the segments of a compressed fill
+are gathered in a segment buffer of four segments per MSHR as they arrive.
+The fill enters the decompressor once its last segment is in, with
+completed fills taken in the order they completed.
 
 The walker starts at most one target per cycle, taken from any MSHR whose fill
 has arrived. A read target reads its sector in one access and is sent upstream
@@ -1874,7 +1878,7 @@ miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.13
 bytes per cycle against the target of 32, which is the bound. The case times
 its window by address handshakes, so its figure can pass the bound by a few
 cycles' worth, as an earlier 30.31 did. The top-level case
-``u_tick_backlog``, a stream of fills of consecutive blocks, reaches 29.79
+``u_tick_backlog``, a stream of fills of consecutive blocks, reaches 29.83
 bytes per cycle of block data beside 1.87 of SMT lines, which is close to
 the same bound.
 
@@ -1895,7 +1899,7 @@ A fill whose SMT line misses waits for the line read and the install before
 its block read is issued. In ``u_chained_miss_bandwidth`` the fills take the
 lines of each tag in runs of eight, which the stream prefetch does not catch
 in time, and the time from the block read request to the last fill segment
-is 126 cycles on average with a DRAM latency of 58. Up to 16 line reads are
+is 128 cycles on average with a DRAM latency of 58. Up to 16 line reads are
 in flight and the operation queue of 32 entries keeps taking requests
 meanwhile, so the miss engine waits 1.5 cycles on average for the store to
 take a block read request (52 cycles with 16 entries and 8 line reads).
@@ -2229,6 +2233,10 @@ and configuration.
      - 1R1W
    * - Fill buffers, write-back buffer
      - 128 x 256, 32 x 256
+     - same
+     - 1R1W
+   * - Fill segment buffer (U)
+     - 128 x 256
      - same
      - 1R1W
    * - Metadata cache data, tags (U)

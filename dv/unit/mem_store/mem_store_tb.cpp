@@ -743,6 +743,38 @@ class Test {
     result("read_data_stall", ok && bad == 0);
   }
 
+  // The DRAM interleaves the R beats of different IDs beat by beat, and
+  // every fill must still arrive with its own segments in order
+  void case_interleaved_read_data() {
+    std::printf("mem_store: fills with read data interleaved across IDs\n");
+    bool ok = true;
+    unsigned bad = 0;
+    DramConfig& config = dram_->config();
+    const DramConfig saved = config;
+    config.interleave = true;
+    const uint64_t interleaved_before = dram_->interleaved_beats();
+    for (unsigned n = 0; n < 1200 && ok; ++n) {
+      uint64_t block = random_.below(kBlocks);
+      while (block_busy(block) || driver_.reads.size() + driver_.writes.size() + driver_.queue.size() >= 24) {
+        step();
+        if (bench_.cycle() > 8000000) {
+          ok = false;
+          break;
+        }
+      }
+      if (random_.chance(0.3)) issue_write(block, make_block(random_, unsigned(random_.below(5))));
+      else issue_read(block);
+      if (n % 64 == 0) bad += check_reads();
+    }
+    ok = drain() && ok;
+    bad += check_reads();
+    config = saved;
+    const uint64_t interleaved = dram_->interleaved_beats() - interleaved_before;
+    std::printf("  %llu interleaved R beats, %u fills wrong, cycle %llu\n", (unsigned long long)interleaved, bad,
+                (unsigned long long)bench_.cycle());
+    result("interleaved_read_data", ok && bad == 0 && interleaved >= 16);
+  }
+
   void case_write_back_and_decode() {
     std::printf("mem_store: metadata write-back and decode of DRAM\n");
     bool ok = flush();
@@ -1993,6 +2025,10 @@ int main(int argc, char** argv) {
     if (name == "fence") test.case_write_fence();
     if (name == "stack") test.case_stack_transfers();
     if (name == "dropcount") test.case_drop_counts_miss();
+    if (name == "interleave") {
+      test.start(kHeapLimit);
+      test.case_interleaved_read_data();
+    }
     if (test.cases_run() == 0) {
       std::printf("FAIL: no case named %s\n", only);
       std::printf("mem_store: 0 passed, 1 failed\n");
@@ -2035,5 +2071,6 @@ int main(int argc, char** argv) {
   test.case_write_fence();
   test.case_stack_transfers();
   test.case_drop_counts_miss();
+  test.case_interleaved_read_data();
   return test.finish();
 }
