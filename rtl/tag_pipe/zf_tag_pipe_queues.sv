@@ -193,6 +193,7 @@ module zf_tag_pipe_queues
   zf_tp_job_t                         ctx_job_data;
   logic                               ctx_slot_free;
   logic                               growth_drop_q;
+  logic                               pointer_drop_q;
 
   // Completions of the write stage and the pointer stage, one cycle late
   logic                               w_complete_q;
@@ -434,7 +435,8 @@ module zf_tag_pipe_queues
 
   // Count a miss or merge once its open is taken, so that a lookup replayed for want of an MSHR
   // counts once. A merge into a store-back or growth MSHR counts as a hit, and so does a write
-  // whose growth open is taken or whose pointers were found damaged.
+  // whose growth open is taken or whose pointers were found damaged. Every pointer error logged
+  // counts as uncorrectable.
   always_comb begin
     ctx_count = '0;
     if (ctx_pop && ctx_head.kind == CTX_LOOKUP && miss.open_resp.accepted) begin
@@ -447,6 +449,7 @@ module zf_tag_pipe_queues
     ctx_count[CNT_WRITE_HITS] = ctx_count[CNT_WRITE_HITS] +
         COUNT_STEP_W'(ctx_pop && ctx_head.kind == CTX_GROWTH && miss.open_resp.accepted) +
         COUNT_STEP_W'(growth_drop_q);
+    ctx_count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(pointer_drop_q);
   end
 
   assign ctx_pop = miss.open_resp_valid && ctx_valid;
@@ -505,6 +508,13 @@ module zf_tag_pipe_queues
   always_ff @(posedge clk) begin
     if (!rst_n) growth_drop_q <= 1'b0;
     else growth_drop_q <= s4_drop && p_job.kind == JOB_GROWTH;
+  end
+
+  // Flag a kind-3 report, counted a cycle later for the same reason. The drop it sends counts
+  // only the leaked segment.
+  always_ff @(posedge clk) begin
+    if (!rst_n) pointer_drop_q <= 1'b0;
+    else pointer_drop_q <= s4_drop;
   end
 
   // Register the replays and error events of the write stage as well, which need no early start
