@@ -142,6 +142,7 @@ void growth_pointer_error_counts(TestContext& context) {
 
   // The write gets SLVERR and X is dropped
   const WriteCounts before = write_counts(rig);
+  const uint32_t uncorrectable = rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS);
   bool failing = true;
   fail_block_while(rig, x, failing);
   rig.run_one(write_full(3, x, random_sector(random)));
@@ -153,6 +154,11 @@ void growth_pointer_error_counts(TestContext& context) {
   std::printf("  write of X with a damaged pointer: write hits +%u, write misses +%u, "
               "growth installs +%u\n",
               after.hits - before.hits, after.misses - before.misses, after.growths - before.growths);
+  const uint32_t uncorrectable_after = rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS);
+  std::printf("  uncorrectable errors +%u, IRQ_STATUS 0x%x\n", uncorrectable_after - uncorrectable,
+              rig.regs().irq_status());
+  context.require(uncorrectable_after == uncorrectable + 1, "the pointer error counted once as uncorrectable");
+  context.require(rig.regs().irq_status() & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
   context.require(after.growths == before.growths, "no growth install of X");
   context.require(after.hits == before.hits + 1 && after.misses == before.misses,
                   "the dropped write counted once, as a hit");

@@ -34,6 +34,7 @@ int main(int argc, char** argv) {
   zf::top::register_store_cut_tests(registry);
   zf::top::register_reclaim_tests(registry);
   zf::top::register_count_tests(registry);
+  zf::top::register_error_count_tests(registry);
   zf::top::register_probe_tests(registry);
   return registry.run(zf::top::kVariantU ? "top_u" : "top_c", argc, argv);
 }

@@ -277,6 +277,7 @@ void register_store_edge_tests(TestRegistry& registry);
 void register_store_cut_tests(TestRegistry& registry);
 void register_reclaim_tests(TestRegistry& registry);
 void register_count_tests(TestRegistry& registry);
+void register_error_count_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
