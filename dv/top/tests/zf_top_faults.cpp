@@ -284,6 +284,10 @@ void pointer_double_error(TestContext& context) {
   rig.run_one(UpRequest::read(2, x));
   failing = false;
   rig.env->scoreboard.set_hook(nullptr);
+
+  // Wait for the drop, which counts the leak after the read has its answer
+  rig.wait_counter(ZF_CNT_LEAKED_SEGMENTS, 1, 20000);
+  rig.settle();
   const uint32_t leaked = rig.counter(ZF_CNT_LEAKED_SEGMENTS);
   std::printf("  leaked segments %u, IRQ_STATUS 0x%x\n", leaked, rig.regs().irq_status());
   context.require(leaked == 1, strf("LEAKED_SEGMENTS 1 for one pointer, %u seen", leaked));
