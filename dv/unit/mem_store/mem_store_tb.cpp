@@ -752,6 +752,10 @@ class Test {
     DramConfig& config = dram_->config();
     const DramConfig saved = config;
     config.interleave = true;
+
+    // Spread the latencies so that several bursts are due at once
+    config.latency_min = 60;
+    config.latency_max = 200;
     const uint64_t interleaved_before = dram_->interleaved_beats();
     for (unsigned n = 0; n < 1200 && ok; ++n) {
       uint64_t block = random_.below(kBlocks);
