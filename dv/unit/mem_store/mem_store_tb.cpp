@@ -757,7 +757,7 @@ class Test {
     config.latency_min = 60;
     config.latency_max = 200;
     const uint64_t interleaved_before = dram_->interleaved_beats();
-    for (unsigned n = 0; n < 1200 && ok; ++n) {
+    for (unsigned n = 0; n < 3600 && ok; ++n) {
       uint64_t block = random_.below(kBlocks);
       while (block_busy(block) || driver_.reads.size() + driver_.writes.size() + driver_.queue.size() >= 24) {
         step();
