@@ -178,6 +178,14 @@ module zf_tag_pipe
   logic                                    node_wait_q;
   logic               [    TAG_BANK_W-1:0] node_bank_q;
   logic                                    spare_take;
+  logic               [    TAG_BANK_W-1:0] s4_bank;
+  logic                                    node_release;
+  logic                                    node_push;
+  zf_node_t                                node_push_data;
+  logic                                    grant_spare;
+  logic                                    node_return_valid_q;
+  zf_node_t                                node_return_q;
+  logic                                    node_free_empty;
 
   // Requests whose lookup has had its tick
   logic               [(2**REQ_W)-1:0]     ticked_q;
@@ -874,8 +882,8 @@ module zf_tag_pipe
       .query_wb        (w_query.write_back_pending),
       .found           (s4_found_q),
       .free_slot_valid (free_slot_valid),
-      .spare_valid     (spare_valid_q[set_bank(s4_op_q.set)]),
-      .spare           (spare_q[set_bank(s4_op_q.set)]),
+      .spare_valid     (spare_valid_q[s4_bank]),
+      .spare           (spare_q[s4_bank]),
       .recomp_active   (recomp_active_q),
       .recomp_abort    (recomp_abort_q),
       .recomp_id       (recomp_id_q),
@@ -952,12 +960,13 @@ module zf_tag_pipe
         recomp_abort_q[s4_op_q.slot]  <= 1'b0;
       end
       if (s4_valid_q && w_recomp_clear) recomp_active_q[s4_op_q.slot] <= 1'b0;
-      if (s4_valid_q && spare_take) spare_valid_q[set_bank(s4_op_q.set)] <= 1'b0;
+      if (s4_valid_q && spare_take) spare_valid_q[s4_bank] <= 1'b0;
       if (node.node_req_valid && node.node_req_ready) node_wait_q <= 1'b1;
       if (node.node_grant_valid) begin
         node_wait_q <= 1'b0;
-        spare_valid_q[node_bank_q] <= 1'b1;
+        if (grant_spare) spare_valid_q[node_bank_q] <= 1'b1;
       end
+      if (node_release) spare_valid_q[s4_bank] <= 1'b1;
     end
   end
 
@@ -966,7 +975,34 @@ module zf_tag_pipe
     if (hold_set) hold_id_q[hold_mshr] <= hold_id;
     if (s4_valid_q && w_recomp_set) recomp_id_q[s4_op_q.slot] <= s4_op_q.tag_id;
     if (node.node_req_valid && node.node_req_ready) node_bank_q <= node.node_req.bank;
-    if (node.node_grant_valid) spare_q[node_bank_q] <= node.node_grant.node;
+    if (node.node_grant_valid && grant_spare) spare_q[node_bank_q] <= node.node_grant.node;
+    if (node_release) spare_q[s4_bank] <= w_node_free_data;
+  end
+
+  // Keep a released node as the spare of its bank, the set's own, so that it
+  // is the next node taken. A spare still held goes back to the free list in
+  // its place, on top of every older entry.
+  assign s4_bank = set_bank(s4_op_q.set);
+  assign node_release = s4_valid_q && w_node_free;
+  assign node_push = node_release && spare_valid_q[s4_bank] && !spare_take;
+  assign node_push_data = spare_q[s4_bank];
+
+  // Return a granted node when a release has already filled its spare. The
+  // grant was popped before that release reached the list.
+  assign grant_spare = !spare_valid_q[node_bank_q] && !(node_release && s4_bank == node_bank_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.cmd.reinit) begin
+      node_return_valid_q <= 1'b0;
+    end else if (node.node_grant_valid && !grant_spare) begin
+      node_return_valid_q <= 1'b1;
+    end else if (node.node_free_ready) begin
+      node_return_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (node.node_grant_valid && !grant_spare) node_return_q <= node.node_grant.node;
   end
 
   // Mark a request whose lookup sent its tick, until its completion leaves with an outcome other
@@ -1002,7 +1038,8 @@ module zf_tag_pipe
     node.node_req_valid = 1'b0;
     node.node_req.bank  = '0;
     for (int b = TAG_BANKS - 1; b >= 0; b--) begin
-      if (!spare_valid_q[b] && node.node_avail[b] && !node_wait_q && !init_busy_q) begin
+      if (!spare_valid_q[b] && node.node_avail[b] && !node_wait_q && !init_busy_q &&
+          node_free_empty && !node_return_valid_q) begin
         node.node_req_valid = 1'b1;
         node.node_req.bank  = TAG_BANK_W'(b);
       end
@@ -1048,8 +1085,11 @@ module zf_tag_pipe
       .w_start_resp_data  (w_start_resp_data),
       .w_commit_resp      (w_commit_resp),
       .w_commit_resp_data (w_commit_resp_data),
-      .w_node_free        (w_node_free),
-      .w_node_free_data   (w_node_free_data),
+      .w_node_free        (node_push),
+      .w_node_free_data   (node_push_data),
+      .node_return_valid  (node_return_valid_q),
+      .node_return        (node_return_q),
+      .node_free_empty    (node_free_empty),
       .w_free             (w_free),
       .w_free_data        (w_free_data),
       .w_err              (w_err),
@@ -1181,7 +1221,7 @@ module zf_tag_pipe
     ctrl.status.init_done = !init_busy_q;
     ctrl.status.drained = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q &&
         walker_busy == '0 && !replay_valid && data_idle && !open_pending && slot_valid_q == '0 &&
-        queues_empty && !wr_valid_q && !ptr_access_q && !node_wait_q;
+        queues_empty && !wr_valid_q && !ptr_access_q && !node_wait_q && !node_return_valid_q;
   end
 
   // Unused parts of the interfaces

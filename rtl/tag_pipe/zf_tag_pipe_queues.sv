@@ -43,6 +43,9 @@ module zf_tag_pipe_queues
     input zf_recomp_done_t                     w_commit_resp_data,
     input logic                                w_node_free,
     input zf_node_t                            w_node_free_data,
+    input logic                                node_return_valid,
+    input zf_node_t                            node_return,
+    output logic                               node_free_empty,
     input logic                                w_free,
     input zf_seg_free_t                        w_free_data,
     input logic                                w_err,
@@ -173,6 +176,9 @@ module zf_tag_pipe_queues
   logic          [       SPACE_W-1:0] start_space;
   logic          [       SPACE_W-1:0] commit_space;
   logic          [       SPACE_W-1:0] node_free_space;
+  logic                               node_fifo_valid;
+  logic                               node_fifo_ready;
+  zf_node_free_t                      node_fifo_head;
   zf_seg_idx_t                        s4_bad_index;
   logic          [       SPACE_W-1:0] free_space;
   logic          [               2:0] err_push;
@@ -619,11 +625,18 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (s4_valid && w_node_free),
       .push_data(w_node_free_data),
-      .pop_valid(node.node_free_valid),
-      .pop_ready(node.node_free_ready),
-      .pop_data (node.node_free),
+      .pop_valid(node_fifo_valid),
+      .pop_ready(node_fifo_ready),
+      .pop_data (node_fifo_head),
       .space    (node_free_space)
   );
+
+  // Send a returned spare ahead of the queued releases. It was taken from the
+  // stack before any of them, so it goes back beneath them.
+  assign node.node_free_valid = node_return_valid || node_fifo_valid;
+  assign node.node_free.node = node_return_valid ? node_return : node_fifo_head.node;
+  assign node_fifo_ready = node.node_free_ready && !node_return_valid;
+  assign node_free_empty = node_free_space == SPACE_W'(2 * OUT_DEPTH);
 
   // A pointer error releases the undamaged pointers later, when its drop removes the tag, so
   // that no hit reads a released segment and nothing is released twice
