@@ -570,10 +570,9 @@ beside the design, must give the same ID.
    * - ``c_pool_lockstep_checker_seeds``, ``u_pool_lockstep_checker_seeds``
      - Pass
    * - ``c_node_reuse``, ``u_node_reuse``
-     - Fail (known failure). The rows 1 and 0 are released as planned (four
-       removals seen), but the next new node is the never-used row 3, and
-       rows 0 and 1 follow it. The model gives the expected IDs for all 44
-       installs
+     - Pass, in both variants, once a released node becomes its bank's
+       spare. Before that the tag pipeline's spare node was the never-used
+       row 3, taken before rows 1 and 0 were released, so row 3 came first
    * - ``c_pool_lockstep``
      - Pass. 4,000 requests, 3,270 movements matched (2,374 inserts, 310
        tick moves, 359 victims, 227 search promotions). It took 65 s
@@ -1416,8 +1415,12 @@ victim now frees the slot that the install takes.
        last, and no other node of the bank moved before the read. A free
        list hands out released nodes before any never-used one (see Free
        lists in the Slice specification), so the model is right, and
-       ``c_node_reuse`` shows the same fault in under a second. It took
-       284 s under ``test-top-long``
+       ``c_node_reuse`` showed the same fault in under a second. With the
+       spare node mended, the case passes request 32,768 and fails at
+       request 44,584 (a read of 0x5eb00), where the design installs the
+       miss into a chained slot (tag 2245) and the model into an invalid
+       primary way (tag 1377). That mismatch is not traced. The run took
+       378 s by name
 
 Runs on other seeds
 -------------------
