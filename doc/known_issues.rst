@@ -105,17 +105,29 @@ Variant C (``test-top``):
   directions (``c_fills_full_set`` and ``u_fills_full_set`` show the batch
   directly and pass). The case therefore cannot pass as written.
 
-Run by name only (``TOP_TESTS_SKIP``):
+* ``c_idle_installs``: after 64 read misses answered back to back, the
+  slice pauses at idle cycle 66 and 68 on seeds 2 and 3 (62 on the other
+  six seeds run), against idle cycle 64. The installs left at the last R
+  beat share data bank 0 with the recompression controller, because the
+  allocator fills the lowest bank first, and the bank's rotating priority
+  gives each of them every other cycle. The MSHRs free one every 4 cycles
+  after the last R beat, which is the rate of port B alone. Letting port B
+  go ahead of port C was built and taken back: recompressions held back
+  during the stream then finished after the last R beat, and the case
+  failed on every seed. The suite's seed passes.
 
-* ``c_fills_against_model`` (about 35 minutes): with one request at a time
-  12 of 49,152 requests differ (27,152 fills against 27,148), for the same
+Variant C (``make test-top-long``, outside ``make ci`` for their length):
+
+* ``c_fills_against_model`` (about 7 minutes): with one request at a time
+  9 of 49,152 requests differ (27,145 fills against 27,148), for the same
   reason as ``c_fills_in_flight``.
-* ``c_fills_pool_lockstep`` (about 19 minutes): the requests of
+* ``c_fills_pool_lockstep`` (about 6 minutes): the requests of
   ``c_fills_against_model`` with every pool movement matched against the
-  model. All 61,287 movements of the write pass match; at request 32,768
-  the design takes a new link node from row 31 of link bank 1 where the
-  model takes row 30. Not traced; the harness's placement of evictions
-  before the next install is the likely side.
+  model. It now passes request 32,768, where the design used to take a
+  never-used link node ahead of released ones (mended, ``c_node_reuse``
+  and ``u_node_reuse`` pass). At request 44,584 (a read of 0x5eb00) the
+  design installs the miss into a chained slot (tag 2245) where the model
+  takes an invalid primary way (tag 1377). Not traced.
 
 Variant U (``test-top``):
 
@@ -142,6 +154,10 @@ Variant U (``test-top``):
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
+* ``u_idle_installs``: the case of ``c_idle_installs`` in variant U pauses
+  at idle cycle 151 on every seed, for the same reason. Recompression goes
+  on after the last R beat and takes bank 0 in every other cycle, so the
+  idle-power target is missed after a stream of misses.
 
 Targets
 =======
@@ -290,9 +306,10 @@ Weaknesses
   merge needs a masked write that the RAM wrapper lacks.
 * Memory-side store: a failed stack spill drops its beat and every beat of
   the same stack spilled after it, so their free runs are lost from the
-  heap (``u_spill_error_refill`` passes; before the fix a refill handed out
-  the stale runs of a failed beat a second time and 30 of 2,048 blocks read
-  wrong). The ready runs keep up to 14 segments off the stacks, so near
+  heap (``u_spill_error_refill`` and ``u_spill_cut_waiting`` pass; before
+  the fixes a refill handed out the stale runs of a failed beat a second
+  time, and a spill that waited while its stack was cut was written above
+  the cut beat). The ready runs keep up to 14 segments off the stacks, so near
   exhaustion a write-back can wait beside an unused ready run of another
   capacity. The stream detector compares 16-bit line offsets, so two
   streams 65,536 lines apart start needless prefetches (6 of 70 line reads
@@ -330,15 +347,32 @@ Weaknesses
   reads, which splits sector pairs (see ``c_fills_in_flight``); these two
   cases were not run again with the model in handshake order. The ratio of
   the two variants is not affected (0.953 on the RTL, 0.956 in the model).
-* Top-level suite: ``c_pool_lockstep_checker`` and
-  ``u_pool_lockstep_checker``, which replay the model's own stream with no
-  design in the loop, report a mismatch at a global victim search with
-  seeds 10 and 11 (of 20 seeds run by hand); the suite's seed passes. Not
-  traced. The transaction model reserves an install's segments at the
+* Top-level suite: the transaction model reserves an install's segments at the
   install where the Slice specification reserves them at the miss, so a miss
   into a full set takes one global victim fewer in the model; moving the
   reservation made the checker's replay fail, so the model was left as it
   is.
+* Compressed read hit: size 3 meets the raw hit on the same tag plus 6 with
+  no margin (17 against 11 in ``c_hit_latency_by_size`` and
+  ``u_hit_latency_by_size``, 128 sets). A segment read that meets another
+  port in its data bank can lose the bank for one cycle, which gave 18
+  cycles before the decompressor was shortened. Giving port A priority in
+  the banks removes that cycle but breaks the bank fairness bound that the
+  data array's ``fairness_one_bank`` checks, so it was not taken. The
+  1,024-set builds were not measured with this case.
+* Allocator: the segment allocator stages up to 8 pointers off the bank
+  stacks ahead of use, so a segment released after staging can be handed
+  out after never-used ones that were already staged. Free lists in the
+  Slice specification take released entries first. No case shows it; the
+  segment model has no staging and does not check the order exactly.
+* Error counts: a segment pointer found damaged while its block is evicted
+  or replaced is kept off the free list, but no error is logged and neither
+  ``UNCORRECTABLE_ERRORS`` nor ``LEAKED_SEGMENTS`` steps. When more than one
+  pointer of a block is damaged, ``LEAKED_SEGMENTS`` counts 1 for the drop,
+  where the Interface specification counts 1 per pointer dropped. Two
+  kind-11 errors of the store found in one cycle log and count one.
+  ``COMPRESSED_READ_HITS`` counts a read that the pointer stage then drops
+  with SLVERR. These were found by reading and have no case.
 * Top-level suite: the miss bandwidth cases time their window by address
   handshakes, not by data beats, which moves the figure by a few cycles.
   Counter wrap has no case, because it needs over four billion events.
