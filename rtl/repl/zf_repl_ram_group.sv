@@ -63,6 +63,7 @@ module zf_repl_ram_group
   logic                                               stage_clk;
 
   logic       [    READS-1:0]                         rd_blocked;
+  logic       [    READS-1:0]                         yield_q;
   logic       [    READS-1:0]                         rd_asking;
   logic       [TAG_BANKS-1:0][FILL_W-1:0]             staged_fill;
   logic       [TAG_BANKS-1:0]                         space_kept;
@@ -94,10 +95,13 @@ module zf_repl_ram_group
   end
 
   // Grant a read unless a lower port asks for its bank, and drain the oldest
-  // queued write of every bank that no port asks for
+  // queued write of every bank that no port asks for. A read keeps its bank
+  // from the drain whether it is blocked or not, because the block compare
+  // is too late for the queue shift. A read that was blocked in the cycle
+  // before yields its bank instead, so the writes ahead of it drain.
   always_comb begin
     for (int unsigned port = 0; port < READS; port++) begin
-      rd_asking[port] = rd_valid[port] && !rd_blocked[port];
+      rd_asking[port] = rd_valid[port] && !rd_blocked[port] && !yield_q[port];
     end
     bank_read = '0;
     bank_addr = '0;
@@ -108,7 +112,7 @@ module zf_repl_ram_group
           rd_grant[port] = 1'b0;
         end
       end
-      if (rd_asking[port]) bank_read[rd_id[port][TAG_BANK_W-1:0]] = 1'b1;
+      if (rd_valid[port] && !yield_q[port]) bank_read[rd_id[port][TAG_BANK_W-1:0]] = 1'b1;
       if (rd_grant[port])
         bank_addr[rd_id[port][TAG_BANK_W-1:0]] = rd_id[port][TAG_ID_W-1:TAG_BANK_W];
     end
@@ -141,8 +145,10 @@ module zf_repl_ram_group
       stage_valid_q <= '0;
       fill_q <= '0;
       space_q <= 1'b1;
+      yield_q <= '0;
     end else begin
       stage_valid_q <= wr_valid;
+      yield_q <= rd_valid & rd_blocked;
       space_q <= 1'b1;
       for (int unsigned bank = 0; bank < TAG_BANKS; bank++) begin
         fill_q[bank] <= staged_fill[bank] - FILL_W'(drain[bank]);
