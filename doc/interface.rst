@@ -350,7 +350,8 @@ At most 32 fills and 32 write-backs are outstanding. A fill always reads the
 whole block, even when only one sector was requested. IDs with bit 5 set are
 never used.
 
-R beats enter through an output register and a skid register, and
+An R beat goes straight to the fill buffer when its bank is free, and
+otherwise waits in an output register with a skid register behind it.
 ``m_axi_rready`` is low only while the skid register holds a beat. A beat
 waits in the output register while the fill buffer bank it goes to is written
 by a write-data merge or by a block from the tag pipeline, and a beat that

@@ -187,13 +187,14 @@ module zf_miss_down_c
     end
   end
 
-  // Read beats enter through an output register and a skid register, as the
-  // write responses do. Ready comes from the skid register alone, so the fill
-  // buffer's bank grant never reaches m_axi_rready.
+  // Read beats go straight to the fill path when it takes them, and otherwise
+  // wait in an output register with a skid register behind it. Ready comes
+  // from the skid register alone, so the fill buffer's bank grant never
+  // reaches m_axi_rready.
   assign m_axi_rready = discard_q || !r_skid_valid_q;
   assign r_take = m_axi_rvalid && m_axi_rready && !discard_q;
-  assign r_pop = r_out_valid_q && xfer.rdata_ready;
-  assign r_out_load = !r_out_valid_q || r_pop;
+  assign r_pop = xfer.rdata_valid && xfer.rdata_ready;
+  assign r_out_load = r_out_valid_q ? r_pop : r_take && !r_pop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,13 +202,15 @@ module zf_miss_down_c
       r_skid_valid_q <= 1'b0;
     end else begin
       if (r_out_load) r_out_valid_q <= r_skid_valid_q || r_take;
-      if (r_skid_valid_q) r_skid_valid_q <= !r_out_load;
-      else r_skid_valid_q <= r_take && !r_out_load;
+      if (r_skid_valid_q) r_skid_valid_q <= !r_pop;
+      else r_skid_valid_q <= r_out_valid_q && r_take && !r_pop;
     end
   end
 
+  // Hold a refused beat in the output register, or in the skid register
+  // behind a waiting one
   always_ff @(posedge clk) begin
-    if (r_take && !r_skid_valid_q && !r_out_load) r_skid_q <= r_in;
+    if (r_out_valid_q && r_take && !r_pop) r_skid_q <= r_in;
     if (r_out_load && r_skid_valid_q) r_out_q <= r_skid_q;
     else if (r_out_load && r_take) r_out_q <= r_in;
   end
@@ -229,8 +232,8 @@ module zf_miss_down_c
   assign r_in.data = m_axi_rdata;
   assign r_in.last = r_beat_q[r_id] == zf_seg_idx_t'(SEGS_PER_BLOCK - 1);
   assign r_in.resp = zf_resp_e'(m_axi_rresp);
-  assign xfer.rdata_valid = r_out_valid_q;
-  assign xfer.rdata = r_out_q;
+  assign xfer.rdata_valid = r_out_valid_q || r_take;
+  assign xfer.rdata = r_out_valid_q ? r_out_q : r_in;
 
   // Write responses enter through an output register and a skid register.
   // Ready comes from the skid register alone, so nothing from the B pins
