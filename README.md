@@ -50,7 +50,7 @@ this is not a release; all of it is in the known-issues list.
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
 | Top level `zf_slice`, variants C and U | 135 of 144 top-level cases pass in a clean-clone `make ci` (62 of 66 in C, 73 of 78 in U), the rest are known failures |
-| C++ harness, C++ codec, transaction model | with self-tests; pool movements match the model in both variants (`c_pool_lockstep`, `u_pool_lockstep`) |
+| C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests) matches every movement up to request 44,584 and then fails (not traced), and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; variant U meets 575 MHz, variant C misses by 2.5 ps |
 | Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
@@ -82,8 +82,8 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Miss engine, write-back rate | 32.00 bytes per cycle in both variants | 32 | `make test-miss` (`write_back_rate_32`, variants C and U) |
 | Tag pipeline, lookup to first port A command | 5 cycles, +1 per chain link (6 to 13 for 1 to 8 links) | | `make test-tag_pipe` |
 | Tag pipeline, fills into full chains | 2.41 cycles per fill | 4 | `make test-tag_pipe` (`full_chain_fill_rate`) |
-| Raw read hit, AR handshake to first R beat | 11 cycles without a chain, 12 to 19 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, variant C) |
-| Compressed read hit | 16 cycles | 18 (12 + 6) | `make test-top` (`c_read_hit_latency`, variant C) |
+| Raw read hit, AR handshake to first R beat | 11 cycles without a chain, 12 to 19 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, `c_hit_latency_by_size`, `u_hit_latency_by_size`) |
+| Compressed read hit, worst codec size | 17 cycles at size 3 against a raw hit of 11 on the same tag (size 0: 12, size 1: 15, size 2: 16), variants C and U | raw hit on the same tag + 6 | `make test-top` (`c_hit_latency_by_size`, `u_hit_latency_by_size`) |
 | Ticks per primary miss, 1,024 misses into full chains on 64 IDs | 1 (C and U) | 1 | `make test-top` (`c_ticks_per_primary_miss`, `u_ticks_per_primary_miss`) |
 | Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 30.13 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
 | Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
@@ -91,6 +91,7 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Fill bandwidth with ticks queued | 31.74 (C), 29.88 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
 | Write-back bandwidth at the top level | 24.55 (C), 13.78 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
+| Idle after 64 read misses answered back to back, pause by idle cycle | 68 (C, worst of 8 seeds), 151 (U) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`) |
 | DRAM read bytes per upstream read | 121.0 (C without compression), 115.6 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
 | DRAM traffic of variant U over variant C without compression | 0.955 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
@@ -100,8 +101,8 @@ Unit and top-level tests run at 128 sets unless the size is given.
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
-bandwidth, the DRAM traffic of variant U, the clock of variant C, and the
-layout of the 128-set build.
+bandwidth, the DRAM traffic of variant U, the idle state after a stream of
+misses, the clock of variant C, and the layout of the 128-set build.
 
 ## Use
 
@@ -130,6 +131,9 @@ step, which builds both variants at 1,024 sets and runs the three
 decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
+`make test-top-long` runs the two long comparisons of fills and pool
+movements with the model under single-outstanding traffic (about 7 minutes
+each), which are outside CI for their length.
 `make synth` synthesizes and times both variants at full size (1,024 sets),
 with hold at the fast corner, `make formal-codec` runs every SymbiYosys proof
 of the codec, `make formal-slice` every slice invariant proof, including the
