@@ -114,7 +114,9 @@ Variant C (``test-top``):
   after the last R beat, which is the rate of port B alone. Letting port B
   go ahead of port C was built and taken back: recompressions held back
   during the stream then finished after the last R beat, and the case
-  failed on every seed. The suite's seed passes.
+  failed on every seed. The suite's seed passes. ``c_idle_power``, the
+  same workload with the blocks preloaded, passes on its own seed and
+  fails the same way with seeds 2 and 3, as it did before this round.
 
 Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
