@@ -4,8 +4,8 @@ Known issues
 
 Every unit of the slice is written, has a unit testbench, and runs at the top
 level ``zf_slice`` in both variants. Most cases of the top-level suite pass in
-both variants, among them every maintenance, ordering, latency, store-answer
-and idle-power case. What remains is listed below, one line each, with the
+both variants, among them every maintenance, ordering, latency and
+store-answer case. What remains is listed below, one line each, with the
 reason: what is not built, which tests fail, which targets are missed and
 which weaknesses are known. Test cases and proofs that fail on the design as
 it stands are also named in ``dv/known_failures.txt`` so that the test run
@@ -74,7 +74,7 @@ Failing tests
 
 Variant C (``test-top``):
 
-* ``c_writeback_bandwidth``: 24.55 bytes per cycle of write-backs against
+* ``c_writeback_bandwidth``: 24.48 bytes per cycle of write-backs against
   32. Write-back slots spend 27.5 of their 32 cycles in the victim read on
   port D, 16.6 of them queued, so port D bounds the rate. Port D commands
   wait one cycle for a bank granted to port B in 13.7 % of cases (2,239 of
@@ -82,7 +82,7 @@ Variant C (``test-top``):
   were built and measured: avoiding banks with a return in the last 8
   cycles raised the waits to 30.4 % (22.79 bytes per cycle), and preferring
   them to 40.2 % (22.15), so the allocator keeps its round-robin order.
-* ``c_chained_miss_bandwidth``: 29.44 bytes per cycle of fills into sets
+* ``c_chained_miss_bandwidth``: 29.53 bytes per cycle of fills into sets
   with full chains against 32. Of 2,019 installs in the miss stream, 519
   find the walker of their link bank taken at the compare stage, go round
   the replay queue, wait 24 cycles on average for the walker and take 43 to
@@ -138,7 +138,7 @@ Variant U (``test-top``):
   read once from DRAM, and the SMT line reads take one downstream read beat
   in every 17. That bounds the block data to about 30.1 bytes per cycle,
   which the case reaches.
-* ``u_write_stream_bandwidth``: 13.78 bytes per cycle of write-backs
+* ``u_write_stream_bandwidth``: 14.0 bytes per cycle of write-backs
   against 32 (8.62 before the store took 32 operations, 16 write data slots
   and 16 line reads and writes in flight). Nearly every write-back misses
   the metadata cache and writes a dirty victim line. The store alone
@@ -146,12 +146,16 @@ Variant U (``test-top``):
   ``metadata_write_miss_rate``). At the top level each request also brings
   the fill of the written block, and which unit sets the 8.46 cycles per
   request was not measured.
-* ``u_chained_miss_bandwidth``: 25.25 bytes per cycle against 32 (19.72
-  before). Besides the install time of variant C, the fills take each
-  tag's SMT lines in runs of eight, which the stream prefetch does not catch
-  in time, so a block read waits for its line reads: 126 cycles on average
-  from block read request to last fill segment at a DRAM latency of 58.
-* ``u_tick_backlog``: 29.88 bytes per cycle against 32 (28.76 before), near
+* ``u_chained_miss_bandwidth``: 24.77 bytes per cycle against 32 (25.25
+  and 19.72 in earlier rounds). Besides the install time of variant C, the
+  fills take each tag's SMT lines in runs of eight, which the stream
+  prefetch does not catch in time, so a block read waits for its line reads:
+  128 cycles on average from block read request to last fill segment at a
+  DRAM latency of 58. A compressed fill is decompressed only once all its
+  segments have arrived, because the memory may interleave the read data of
+  different IDs, which cost the last 0.48 bytes per cycle. Passing a block
+  straight to the decompressor when nothing is queued was not tried.
+* ``u_tick_backlog``: 29.83 bytes per cycle against 32 (28.76 before), near
   the bound of about 30.1 that SMT line reads set on the read data channel.
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
@@ -164,9 +168,9 @@ Variant U (``test-top``):
 Targets
 =======
 
-* DRAM traffic of variant U: 0.955 of variant C without compression
+* DRAM traffic of variant U: 0.9545 of variant C without compression
   against at most 0.7 (``make test-top``, ``c_dram_traffic`` and
-  ``u_dram_traffic``, 128 sets; 121.0 and 115.6 DRAM read bytes per
+  ``u_dram_traffic``, 128 sets; 121.0 and 115.5 DRAM read bytes per
   upstream read in the clean-clone run). Two attempts were made: the SMT line
   prefetch and overlapped metadata misses, and then a study of the metadata
   cache on the transaction model's lookups. A layout of eight 32-bit entries
@@ -180,14 +184,11 @@ Targets
 * Miss bandwidth of variant U into empty sets, into sets with full chains,
   with ticks queued, and write-back bandwidth in both variants: see Failing
   tests.
-* Clock: the full-size slice of variant C misses 575 MHz at the slow
-  corner by 2.5 ps; variant U meets it (see Timing).
-* CI time: the last clean-clone ``make ci`` took 39 minutes (2,316 s, 0
-  failed, 9 known failures) against the aim of half an hour that the
-  requirements set once every unit runs at the top level. Its full-size
-  step took 1,712 s: it builds both variants at 1,024 sets and then runs the
-  three decompression share cases. The suite took 1,067 s, the planted
-  faults 840 s and the slice proofs 993 s beside it.
+* Idle power after a stream of read misses: the pause comes later than
+  idle cycle 64 (see ``c_idle_installs`` and ``u_idle_installs`` under
+  Failing tests). One attempt was made.
+* Clock: the full-size slice of variant U misses 575 MHz at the slow
+  corner by 2 ps by the layout estimate; variant C meets it (see Timing).
 
 Timing
 ======
@@ -202,26 +203,26 @@ the synthesis at the slow corner:
      - Worst slack
      - Worst path
    * - C
-     - -2.5 ps (-487 before this round of pipelining, -919 before the
-       round ahead of it)
-     - tag pipeline, write stage's operation register (``s4_op_q``) into
-       the head register of the job queue
-       (``u_queues.u_job_fifo.g_flops.head_data_q``)
+     - +46 ps (met; -2.5, -487 and -919 in earlier rounds)
+     - upstream port, request table valid flags into the chip enable of the
+       tag pipeline's pointer RAM macros
    * - U
-     - +20 ps (met; -364 and -899 before)
-     - tag pipeline, write stage's operation register into the open queue
-       (``u_queues.u_open_fifo``)
+     - -2 ps (+20 in the round before)
+     - tag pipeline, compare stage's operation register (``s3_op_q``) into
+       the write stage's found register (``s4_found_q``)
 
-The path that misses in variant C is new in this round: every queue of the
-tag pipeline now keeps its head in a register loaded one cycle ahead, and
-the head's load select depends on which of the queue's three push ports
-the write stage drives in that cycle. The same logic meets in variant U by
-at least 20 ps, so the miss is within the spread of the synthesis between
-the two netlists. Two rounds were spent on the tag pipeline's queue-head
-paths, so the miss is listed here with its best figure.
+Between synthesis runs of this round the worst slack of one variant moved
+by up to 40 ps while its worst path stayed in the same logic, so the 2 ps
+miss of variant U lies within that spread. During the round the
+replacement engine's state write queue grew from 8 to 12 entries, which put
+its read-block compare on the queue shift path and missed by 21 ps in
+variant C; the drain no longer waits for that compare, and the path is off
+the report. The clock was worked on in two earlier rounds, so the miss is
+listed here with its best figure.
 
 Before buffering, with ideal clocks and wires by fan-out alone, several
-paths across unit borders still show negative slack in variant C, though
+paths across unit borders showed negative slack in variant C in the round
+before this one (these figures were not read again on this tree), though
 the layout estimate meets them: the tag pipeline's job queue through port
 A's command valid into the data array's bank write data (-475 ps), the
 upstream port's write data hold register (-411), the miss engine's
@@ -241,10 +242,11 @@ tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
 memory-side store by 24 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
-(``make synth-hold``): worst +2.785 ps in C and +8.905 ps in U, with no
-violator. The write-back buffer macros, whose hold requirement is 50 ps,
-came within a picosecond in earlier runs, and the layout repairs hold after
-the clock tree.
+(``make synth-hold``): worst -0.572 ps in C (total -1.287 ps) and +0.915 ps
+in U. The violators end at the write-back buffer macros of the miss engine,
+whose hold requirement is 50 ps, from the write-back decompressor's output
+flops. The layout repairs hold after the clock tree, and the layout of the
+miss engine was not run on this tree.
 
 Weaknesses
 ==========

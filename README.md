@@ -36,9 +36,10 @@ Every unit is written, tested on its own, and runs at the top level
 `zf_slice` in both variants. Maintenance by address and for the whole slice,
 the error cases with planted single-bit and double-bit errors, the memory-side
 store's answers, per-ID ordering, one tick per primary miss, the read-hit
-latencies and the idle-power target pass at the top level. Every datapath
-register group sits behind a clock gate. Variant U meets 575 MHz at full
-size by the synthesis's layout estimate and variant C misses it by 2.5 ps.
+latencies and the idle-power case on its stated workload pass at the top
+level, but the pause comes late after a stream of misses. Every datapath
+register group sits behind a clock gate. Variant C meets 575 MHz at full
+size by the synthesis's layout estimate and variant U misses it by 2 ps.
 The slice still misses several rate targets and the DRAM traffic target of
 variant U, and its layout and equivalence sign-off are not complete, so
 this is not a release; all of it is in the known-issues list.
@@ -49,13 +50,13 @@ this is not a release; all of it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 135 of 144 top-level cases pass in a clean-clone `make ci` (62 of 66 in C, 73 of 78 in U), the rest are known failures |
+| Top level `zf_slice`, variants C and U | 176 of 186 top-level cases pass in a clean-clone `make ci` (82 of 86 in C, 94 of 100 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests) matches every movement up to request 44,584 and then fails (not traced), and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
-| Full-size synthesis | both variants at the default limits, with hold at the fast corner; variant U meets 575 MHz, variant C misses by 2.5 ps |
+| Full-size synthesis | both variants at the default limits, with hold at the fast corner; variant C meets 575 MHz, variant U misses by 2 ps |
 | Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
 | Equivalence and gate-level checks | 8 of 10 unit proofs of variant C pass, `zf_alloc` and `zf_tag_pipe` have no answer yet, variant U is not proved; the gate-level reset and random checks pass in both variants, on the RTL before the last timing changes |
-| Coverage | counted in the suite's own run in `make ci`: 98.7 % of lines and 97.8 % of branches of the RTL, against at least 90 %, and all 24 cover points of the checkers hit |
+| Coverage | counted in the suite's own run in `make ci`: 98.7 % of lines and 97.8 % of branches of the RTL, against at least 90 %, and all 25 cover points of the checkers hit |
 | Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 17 that end within minutes, and all pass, among them the one-tag-per-block proofs, the miss engine's uniqueness proof and the bounded replacement membership and upstream order proofs; `make formal-slice` adds the allocator's bounded ownership proof and the cover runs |
 
 Everything not built, failing or not met is in the known-issues list
@@ -87,22 +88,22 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Ticks per primary miss, 1,024 misses into full chains on 64 IDs | 1 (C and U) | 1 | `make test-top` (`c_ticks_per_primary_miss`, `u_ticks_per_primary_miss`) |
 | Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 30.13 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
 | Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
-| Miss bandwidth into sets with full chains | 29.44 (C), 25.25 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
-| Fill bandwidth with ticks queued | 31.74 (C), 29.88 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
-| Write-back bandwidth at the top level | 24.55 (C), 13.78 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
+| Miss bandwidth into sets with full chains | 29.53 (C), 24.77 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
+| Fill bandwidth with ticks queued | 31.74 (C), 29.83 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Write-back bandwidth at the top level | 24.48 (C), 14.0 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
 | Idle after 64 read misses answered back to back, pause by idle cycle | 68 (C, worst of 8 seeds), 151 (U) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`) |
-| DRAM read bytes per upstream read | 121.0 (C without compression), 115.6 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM read bytes per upstream read | 121.0 (C without compression), 115.5 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
 | DRAM traffic of variant U over variant C without compression | 0.955 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
-| Worst slack at 575 MHz, slow corner, layout estimate | -2.5 ps (C), +20 ps (U), full size | 0 | `make synth` |
-| Worst hold slack, fast corner, ideal clock before layout | +2.785 ps (C), +8.905 ps (U) | reported only, repaired in layout | `make synth` (`make synth-hold`) |
+| Worst slack at 575 MHz, slow corner, layout estimate | +46 ps (C), -2 ps (U), full size | 0 | `make synth` |
+| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +0.915 ps (U) | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
 bandwidth, the DRAM traffic of variant U, the idle state after a stream of
-misses, the clock of variant C, and the layout of the 128-set build.
+misses, the clock of variant U, and the layout of the 128-set build.
 
 ## Use
 
@@ -126,9 +127,9 @@ a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
 `make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last clean-clone run
-took 39 minutes on 8 cores. Its longest step, 29 minutes, was the full-size
-step, which builds both variants at 1,024 sets and runs the three
-decompression share cases. Test cases
+took 23 minutes on 8 cores, with a full-size synthesis running beside it.
+Its longest step was the full-size step, which builds both variants at
+1,024 sets and runs the three decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
 listed with their reasons in the known-issues list; they do not fail the run.
 `make test-top-long` runs the two long comparisons of fills and pool
