@@ -655,6 +655,60 @@ Directed
    * - ``c_growth_pointer_error_counts``, ``u_growth_pointer_error_counts``
      - A write to a compressed block whose segment pointer holds a double
        error gets SLVERR, installs no growth and counts once as a write hit
+   * - ``c_pointer_error_counts``, ``u_pointer_error_counts``
+     - A double error planted in one segment pointer of a dirty raw block,
+       then two reads: the interrupt, one kind-3 entry with the pointer
+       index, ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +1 each, and
+       no further count on the second read
+   * - ``u_invalid_entry_count``
+     - Five SMT entries outside the metadata cache made invalid in DRAM
+       (size 5, two reserved bits, size above capacity, a base with
+       capacity 0), one read each: SLVERR, one kind-11 entry and
+       ``UNCORRECTABLE_ERRORS`` +1 per read
+   * - ``u_spill_cut_waiting``
+     - Memory latency 150 to 300 and every fifth stack spill answered
+       SLVERR while 110 runs of capacity 1 are freed and taken back: no
+       spill write to a beat with a write still open, every write inside
+       the layout, every block decoding through the SMT and reading back
+   * - ``c_down_interleave``, ``u_down_interleave``
+     - 48 stored blocks of 1 to 4 segments read at once on IDs 0 to 47 while
+       the memory interleaves R beats across IDs beat by beat, at latency 60
+       and 1: every read against the scoreboard, at least 8 interleaved beats
+   * - ``c_down_reset_drain``, ``u_down_reset_drain``
+     - A memory that is not reset returns the block reads left from before
+       a 4-cycle reset inside the drain window: every old beat taken, none
+       left, then the covered megabyte written, read back and compared
+   * - ``c_up_port_paths``, ``u_up_port_paths``, ``c_down_port_paths``,
+       ``u_down_port_paths``
+     - Every input of one AXI port changed between clock edges, with one
+       request-table entry left and with R beats offered on every ID while
+       fill buffer banks are busy: no output of the same port changes
+       before the next edge
+   * - ``c_hit_latency_by_size``, ``u_hit_latency_by_size``
+     - Blocks of codec sizes 0 to 4 in primary ways, sectors 0 and 1, read
+       raw and then compressed, alone and back to back: every raw hit at
+       most 12 cycles, every compressed hit at most 6 over the raw hit on
+       the same tag
+   * - ``c_counter_sums_random``, ``u_counter_sums_random``,
+       ``c_counter_sums_no_compression``, ``u_counter_sums_no_compression``,
+       ``c_counter_clear_mid_traffic``, ``u_counter_clear_mid_traffic``
+     - 6,000 mixed requests on 64 IDs with maintenance by address in flight,
+       with and without compression: every sum and bound of the Counters
+       table that the pins allow, also across a counter clear in traffic
+   * - ``c_reset_writes_in_flight``, ``u_reset_writes_in_flight``,
+       ``c_reset_in_maintenance``, ``u_reset_in_maintenance``
+     - Resets cutting write and read bursts, APB reads and maintenance
+       operations, with an AR, an AW and an APB write offered in the first
+       cycle after each reset: nothing taken before ``READY``, both requests
+       served and read back
+   * - ``c_maint_race_same_block``, ``u_maint_race_same_block``,
+       ``c_same_id_miss_then_hit``, ``u_same_id_miss_then_hit``,
+       ``c_meet_on_missing_block``, ``u_meet_on_missing_block``,
+       ``c_meet_on_compressed_blocks``, ``u_meet_on_compressed_blocks``
+     - Clean-invalidates of one block among reads and strobed writes on 24
+       IDs, a miss followed by a hit on one ID, many requests meeting on a
+       missing block, and reads and writes meeting on recompressed blocks,
+       each against the scoreboard and the outcomes of Meeting outcomes
    * - test_error_log
      - Fill to 8 entries, overflow, pop order
 
