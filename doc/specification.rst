@@ -965,6 +965,13 @@ and not under recompression by another job. Otherwise the pipeline records the
 job's tag ID, answers with the block address and the pointers, and the block
 is under recompression (``RECOMP_STARTED``).
 
+No job starts while the miss engine has a filled block waiting for its port B
+write, or once no AR or AW handshake has been seen for 16 cycles. Installs and
+recompression often share a data bank, because segments are taken from the
+banks already in use, and a job would take every other cycle of that bank
+from the installs that keep the MSHRs open. Jobs already started go on, and
+the queue keeps its entries.
+
 The tag bits make the start skip an entry whose block was evicted after the
 offer and whose tag ID now holds another block. The controller reads the
 pointers and the address given in the answer, the commit carries that block's

@@ -50,6 +50,7 @@ module zf_ctrl
   logic                             heap_wait_q;
   logic                             request_seen_q;
   logic                             mshrs_empty_q;
+  logic                             fills_unwritten_q;
   logic                             reservation_waiting_q;
   logic                             paused_ack_q;
   logic                             store_smt_cleared_q;
@@ -98,6 +99,7 @@ module zf_ctrl
   logic                             init_done;
   logic                             ready;
   logic                             store_enable;
+  logic                             quiet;
   logic                             paused;
   logic                             background_paused;
   logic                             maint_busy;
@@ -195,6 +197,7 @@ module zf_ctrl
       heap_wait_q <= 1'b0;
       request_seen_q <= 1'b0;
       mshrs_empty_q <= 1'b0;
+      fills_unwritten_q <= 1'b0;
       reservation_waiting_q <= 1'b0;
       paused_ack_q <= 1'b0;
       store_smt_cleared_q <= 1'b0;
@@ -205,6 +208,7 @@ module zf_ctrl
       heap_wait_q <= |unit_heap_wait;
       request_seen_q <= up_port_ctrl.status.request_seen;
       mshrs_empty_q <= miss_ctrl.status.mshrs_empty;
+      fills_unwritten_q <= miss_ctrl.status.fills_unwritten;
       reservation_waiting_q <= alloc_ctrl.status.reservation_waiting;
       paused_ack_q <= repl_ctrl.status.paused && recomp_ctrl.status.paused &&
           alloc_ctrl.status.paused;
@@ -342,6 +346,7 @@ module zf_ctrl
       .init_done      (init_done),
       .ready          (ready),
       .store_enable   (store_enable),
+      .quiet          (quiet),
       .paused         (paused)
   );
 
@@ -387,6 +392,7 @@ module zf_ctrl
     cfg.heap_limit = heap_limit;
     cfg.stack_base = stack_base;
     cmd.pause = paused || walking;
+    cmd.defer = fills_unwritten_q || quiet;
     cmd.drain = maint_whole;
     cmd.reinit = reinit;
   end

@@ -19,6 +19,7 @@ module zf_ctrl_seq
     output logic init_done,
     output logic ready,
     output logic store_enable,
+    output logic quiet,
     output logic paused
 );
 
@@ -105,6 +106,7 @@ module zf_ctrl_seq
   assign init_done = init_done_q;
   assign ready = ready_q;
   assign store_enable = store_enable_q;
+  assign quiet = quiet_q == QUIET_W'(QUIET_CYCLES) && !request_seen;
   assign paused = paused_q;
 
 endmodule

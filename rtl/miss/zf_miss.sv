@@ -550,6 +550,7 @@ module zf_miss
     ctrl.status = '0;
     ctrl.status.init_done = init_done_q;
     ctrl.status.mshrs_empty = !(|mshr_valid);
+    ctrl.status.fills_unwritten = (|write_ready) || install_port.cmd_valid;
     ctrl.status.drained = !(|mshr_valid) && !wb_busy;
     ctrl.count = '0;
     ctrl.count[CNT_WRITE_BACKS] = COUNT_STEP_W'(write_back_sent);

@@ -736,9 +736,11 @@ package zf_pkg;
     zf_addr_t stack_base;
   } zf_cfg_t;
 
-  // Requests from control, with reinit as a one-cycle pulse
+  // Requests from control, with reinit as a one-cycle pulse. Defer holds new
+  // recompression starts while port B has fills to write or the slice goes quiet.
   typedef struct packed {
     logic pause;
+    logic defer;
     logic drain;
     logic reinit;
   } zf_ctrl_cmd_t;
@@ -758,6 +760,7 @@ package zf_pkg;
     logic            heap_wait;            // memory-side store
     logic            request_seen;         // upstream port
     logic            mshrs_empty;          // miss engine
+    logic            fills_unwritten;      // miss engine, port B has fills to write
     logic            reservation_waiting;  // allocator, a hold request waits
     logic            paused;
     logic            smt_cleared;          // memory-side store

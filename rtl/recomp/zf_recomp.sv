@@ -87,7 +87,7 @@ module zf_recomp
   assign accept_offer = offer_fire && ctrl.cfg.comp_enable && !ctrl.cmd.drain;
   assign dropped = accept_offer && queue_full;
   assign queue_flush = ctrl.cmd.drain || ctrl.cmd.reinit;
-  assign hold = ctrl.cmd.pause || ctrl.cmd.drain || ctrl.cmd.reinit;
+  assign hold = ctrl.cmd.pause || ctrl.cmd.defer || ctrl.cmd.drain || ctrl.cmd.reinit;
 
   zf_recomp_queue u_queue (
       .clk        (clk),
