@@ -1403,6 +1403,49 @@ module zf_ctrl_tb;
     end_case();
   endtask
 
+  // Recompression starts are deferred while fills wait for port B and once the port is quiet
+  task automatic case_recompression_defer();
+    int unsigned last_request;
+    int unsigned defer_cycle;
+    begin_case("recompression_defer");
+    reset_dut(1'b1);
+    bring_up();
+    base_status[CU_MISS].mshrs_empty = 1'b0;
+    for (int unsigned i = 0; i < 40; i++) begin
+      base_status[CU_UP_PORT].request_seen = i % 8 == 0;
+      step();
+      if (i >= 3) check(!unit_cmd[CU_RECOMP].defer, "deferred with requests arriving");
+    end
+    base_status[CU_MISS].fills_unwritten = 1'b1;
+    step(3);
+    check(unit_cmd[CU_RECOMP].defer && !unit_cmd[CU_RECOMP].pause,
+          "no defer while a fill waits for port B");
+    base_status[CU_MISS].fills_unwritten = 1'b0;
+    step(3);
+    check(!unit_cmd[CU_RECOMP].defer, "defer kept after the fills were written");
+    base_status[CU_UP_PORT].request_seen = 1'b1;
+    step();
+    base_status[CU_UP_PORT].request_seen = 1'b0;
+    last_request = cycle_q - 1;
+    defer_cycle = 0;
+    for (int unsigned i = 0; i < 40 && defer_cycle == 0; i++) begin
+      step();
+      if (unit_cmd[CU_RECOMP].defer) defer_cycle = cycle_q;
+    end
+    check(defer_cycle > last_request + 16 && defer_cycle <= last_request + 19, $sformatf(
+          "deferred at %0d, last request at %0d", defer_cycle, last_request));
+    step(20);
+    check(unit_cmd[CU_RECOMP].defer && !unit_cmd[CU_RECOMP].pause,
+          "defer withdrawn or paused while an MSHR is in use");
+    base_status[CU_UP_PORT].request_seen = 1'b1;
+    step();
+    base_status[CU_UP_PORT].request_seen = 1'b0;
+    step(2);
+    check(!unit_cmd[CU_RECOMP].defer, "defer kept after a request");
+    base_status[CU_MISS].mshrs_empty = 1'b1;
+    end_case();
+  endtask
+
   // Variant U: a store that raises smt_cleared and keeps INIT_DONE opens READY as well
   task automatic case_smt_cleared_level();
     begin_case("smt_cleared_level");
@@ -1452,6 +1495,7 @@ module zf_ctrl_tb;
     case_maint_whole(MAINT_INVALIDATE);
     case_maint_whole(MAINT_CLEAN_INVALIDATE);
     case_background_pause();
+    case_recompression_defer();
     case_smt_cleared_level();
 
     begin_case("apb_wait_states");
