@@ -6,27 +6,12 @@
 #include "zf_top_rig.h"
 #include "zf_workload.h"
 
-namespace {
-
-uint64_t paused_cycles = 0;
-
-}  // namespace
-
-extern "C" void zf_top_probe_paused() { ++paused_cycles; }
-
 namespace zf::top {
 
 namespace {
 
 using workload::IntegerForm;
 using workload::Kind;
-
-// Steps the bench one cycle and tells whether BACKGROUND_PAUSED was set in it
-bool paused_in_next_cycle(Bench& bench) {
-  const uint64_t before = paused_cycles;
-  bench.step();
-  return paused_cycles != before;
-}
 
 // The idle-power workload with its pointer blocks written upstream, so that it
 // runs in both variants. The pause must be set by idle cycle 64 after the last

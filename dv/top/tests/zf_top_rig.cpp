@@ -18,10 +18,17 @@ zf::top::Activity probe_counts;
 // Activity probes, called from the bound probe modules
 extern "C" void zf_top_probe_macro() { ++probe_counts.macro_enables; }
 extern "C" void zf_top_probe_gate() { ++probe_counts.gate_open_cycles; }
+extern "C" void zf_top_probe_paused() { ++probe_counts.paused_cycles; }
 
 namespace zf::top {
 
 Activity activity() { return probe_counts; }
+
+bool paused_in_next_cycle(Bench& bench) {
+  const uint64_t before = probe_counts.paused_cycles;
+  bench.step();
+  return probe_counts.paused_cycles != before;
+}
 
 std::vector<uint8_t> design_state(Vzf_slice& top) {
   const auto* syms = top.rootp->vlSymsp;

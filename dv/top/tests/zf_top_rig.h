@@ -164,8 +164,12 @@ class CheckedSlice : public VerilatedSlice<Vzf_slice> {
 struct Activity {
   uint64_t macro_enables = 0;
   uint64_t gate_open_cycles = 0;
+  uint64_t paused_cycles = 0;
 };
 Activity activity();
+
+// Steps the bench one cycle and tells whether BACKGROUND_PAUSED was set in it
+bool paused_in_next_cycle(Bench& bench);
 
 // Whole model state of the Verilated design, as bytes
 std::vector<uint8_t> design_state(Vzf_slice& top);
