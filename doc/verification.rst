@@ -1049,6 +1049,23 @@ unless their name starts with ``u_``, and every one is a case of
        after the last R beat and stays set to the 128th, and in that window
        no macro is enabled, no clock gate opens and the model state does not
        change
+   * - ``c_idle_after_*``, ``u_idle_after_*`` (21 workloads)
+     - The checks of ``idle_installs`` after other workloads, without
+       back-pressure: read misses back to back (64 and 128, at DRAM
+       latencies of 20 and 300 cycles, after 64 referenced pointer blocks,
+       and 128 into an empty slice), 128 full-sector write misses, 128
+       partial-strobe writes, read misses that evict dirty blocks from every
+       way (DRAM latencies of 150 to 250 and of 20 to 40 cycles), 4,000
+       random requests over 1 MiB, the last four responses held back for 300
+       cycles by ``rready`` or ``bready``, one read miss and one write after
+       5,000 quiet cycles, read and write hits after recompression,
+       a recompression queue that overflows, and ``COMP_ENABLE`` cleared and
+       set in the first idle cycles. After a maintenance operation (a
+       whole-slice clean, a clean-invalidate by address after writes, and one
+       started at the last R beat of a miss stream) the idle cycles are
+       counted from the fall of ``MAINT_BUSY``. A state change within 4
+       cycles of a valid on the downstream port is allowed, because the
+       downstream port may still take write-backs
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing
@@ -1552,11 +1569,11 @@ Measuring coverage
 
 The builds of the top-level suite count Verilator's line and branch coverage
 and the checkers' cover points, so one run of the suite gives both the test
-results and the coverage. Seven cases are the exception and run on builds
-without coverage (``build/top_tests_plain``). Counting doubles the CPU time
+results and the coverage. Seven cases and the ``idle_after`` cases are the
+exception and run on builds without coverage (``build/top_tests_plain``). Counting doubles the CPU time
 of the two DRAM traffic cases and pushed ``u_dram_traffic`` past its limit
-(see the table below). ``c_idle_power`` and both ``pause_resume_ticks`` and
-``idle_installs`` cases compare the whole state of the model between idle
+(see the table below). ``c_idle_power`` and both ``pause_resume_ticks``,
+``idle_installs`` and ``idle_after`` cases compare the whole state of the model between idle
 cycles, and the coverage counters are part of that state, so on a coverage
 build they fail with every idle cycle changed. Each model writes its counts from a ``final`` block
 bound into the slice, into ``build/top_tests/coverage``, and the case names
@@ -1575,7 +1592,7 @@ when the merge fails, and when the slice misses 90 % of its lines or
 branches. A case stopped by its wall-clock limit writes no counts, so it
 fails in the report as well as in the suite. The two ``pool_lockstep_checker``
 cases replay a recorded trace without building a model, and together with
-the five cases on builds without coverage they are the only cases allowed
+the cases on builds without coverage they are the only cases allowed
 to write none
 (``COVERAGE_NO_MODEL`` and ``TOP_TESTS_PLAIN_CASES``).
 

@@ -34,10 +34,16 @@ $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard d
 # doubled their CPU time, and u_dram_traffic passed its limit of 1,500 s on a
 # loaded machine. c_idle_power and both pause_resume_ticks and idle_installs
 # cases run there as well, because they compare the whole state of the model
-# between idle cycles, and the coverage counters are part of that state. With coverage off
+# between idle cycles, and the coverage counters are part of that state. The
+# idle_after cases of both variants do the same. With coverage off
 # every case runs on the coverage-free builds above and these are not built.
+TOP_TESTS_IDLE_AFTER := misses_64_lat20 misses_128_lat20 misses_64_lat300 misses_128_lat300 \
+  cold_misses_128_lat20 write_misses partial_writes dirty_evictions dirty_evictions_fast \
+  random_mix rready_held bready_held single_read single_write maint_whole maint_block \
+  maint_on_misses comp_toggle recomp_full read_hits write_hits
 TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resume_ticks \
-  u_pause_resume_ticks c_idle_installs u_idle_installs
+  u_pause_resume_ticks c_idle_installs u_idle_installs \
+  $(foreach variant,c u,$(addprefix $(variant)_idle_after_,$(TOP_TESTS_IDLE_AFTER)))
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
 TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests

@@ -40,5 +40,6 @@ int main(int argc, char** argv) {
   zf::top::register_hit_latency_tests(registry);
   zf::top::register_port_path_tests(registry);
   zf::top::register_down_order_tests(registry);
+  zf::top::register_idle_after_tests(registry);
   return registry.run(zf::top::kVariantU ? "top_u" : "top_c", argc, argv);
 }
