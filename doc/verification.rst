@@ -1053,7 +1053,8 @@ unless their name starts with ``u_``, and every one is a case of
      - The checks of ``idle_installs`` after other workloads, without
        back-pressure: read misses back to back (64 and 128, at DRAM
        latencies of 20 and 300 cycles, after 64 referenced pointer blocks,
-       and 128 into an empty slice), 128 full-sector write misses, 128
+       and 128 into an empty slice, in address order on seed 1 and in an
+       order drawn from the seed otherwise), 128 full-sector write misses, 128
        partial-strobe writes, read misses that evict dirty blocks from every
        way (DRAM latencies of 150 to 250 and of 20 to 40 cycles), 4,000
        random requests over 1 MiB, the last four responses held back for 300

@@ -2,7 +2,10 @@
 
 #include <cstdio>
 #include <cstring>
+#include <numeric>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "zf_top_rig.h"
 #include "zf_workload.h"
@@ -199,9 +202,17 @@ bool warm_referenced(TopRig& rig, unsigned count) {
   return true;
 }
 
-void push_misses(TopRig& rig, uint64_t base, unsigned count) {
+// Seed 1 takes the blocks in address order, other seeds in an order drawn
+// from the seed when asked
+void push_misses(TopRig& rig, uint64_t base, unsigned count, bool shuffle = true) {
+  std::vector<unsigned> order(count);
+  std::iota(order.begin(), order.end(), 0u);
+  if (shuffle && rig.context.seed != 1) {
+    Random random(rig.context.seed);
+    for (unsigned i = count - 1; i > 0; --i) std::swap(order[i], order[random.below(i + 1)]);
+  }
   for (unsigned i = 0; i < count; ++i)
-    rig.master().push(UpRequest::read(uint8_t(i % kIdCount), base + kBlockBytes * i));
+    rig.master().push(UpRequest::read(uint8_t(i % kIdCount), base + kBlockBytes * order[i]));
 }
 
 // Read misses back to back, after referenced blocks or into an empty slice
@@ -266,7 +277,7 @@ void after_dirty_evictions(TestContext& context, unsigned latency_min, unsigned 
   if (!rig.drain()) return;
   const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
 
-  push_misses(rig, kStoreBase, 2 * kNumSets);
+  push_misses(rig, kStoreBase, 2 * kNumSets, false);
   if (!rig.drain()) return;
   const uint64_t last_response = rig.bench().cycle();
   const unsigned outstanding = rig.dram().writes_outstanding();
@@ -417,8 +428,10 @@ void after_compressed_hits(TestContext& context, bool writes) {
   TopRig rig(context, idle_options(20, 20));
   if (!rig.start() || !store_blocks(rig, kStoreBase, 128) || !warm_referenced(rig, 64)) return;
 
-  // Misses whose ticks offer the referenced blocks, then let the work finish
-  push_misses(rig, kStoreBase, 128);
+  // Misses whose ticks offer the referenced blocks, then let the work finish.
+  // Keep them in address order, because some shuffled orders on variant U
+  // let no recompression commit.
+  push_misses(rig, kStoreBase, 128, false);
   if (!rig.drain() || !rig.settle(100000)) return;
   const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
   std::printf("  %u recompressions committed before the hits\n", committed);
@@ -443,24 +456,30 @@ void after_compressed_hits(TestContext& context, bool writes) {
 }  // namespace
 
 void register_idle_after_tests(TestRegistry& registry) {
-  for (const unsigned latency : {20u, 300u})
-    for (const unsigned count : {64u, 128u})
-      registry.add(variant_name(strf("idle_after_misses_%u_lat%u", count, latency).c_str()),
-                   [count, latency](TestContext& context) {
-                     after_misses(context, count, latency, true);
-                   });
-  registry.add(variant_name("idle_after_cold_misses_128_lat20"),
-               [](TestContext& context) { after_misses(context, 128, 20, false); });
+  // A case that fails on only some of seeds 1 to 4 runs on one of those, so
+  // that the suite's single run shows the failure
+  auto misses = [&registry](unsigned count, unsigned latency, bool warm, uint64_t seed) {
+    const char* base = warm ? "idle_after_misses_%u_lat%u" : "idle_after_cold_misses_%u_lat%u";
+    registry.add(variant_name(strf(base, count, latency).c_str()),
+                 [count, latency, warm](TestContext& context) {
+                   after_misses(context, count, latency, warm);
+                 },
+                 seed);
+  };
+  misses(64, 20, true, 3);
+  misses(128, 20, true, 1);
+  misses(64, 300, true, 1);
+  misses(128, 300, true, 1);
+  misses(128, 20, false, 1);
   registry.add(variant_name("idle_after_write_misses"), after_write_misses);
   registry.add(variant_name("idle_after_partial_writes"), after_partial_writes);
   registry.add(variant_name("idle_after_dirty_evictions"),
                [](TestContext& context) { after_dirty_evictions(context, 150, 250); });
-  // Run these two on seed 4, the one seed of 1 to 4 on which variant C fails
   registry.add(variant_name("idle_after_dirty_evictions_fast"),
                [](TestContext& context) { after_dirty_evictions(context, 20, 40); }, 4);
   registry.add(variant_name("idle_after_random_mix"), after_random_mix, 4);
   registry.add(variant_name("idle_after_rready_held"),
-               [](TestContext& context) { after_held_responses(context, false); });
+               [](TestContext& context) { after_held_responses(context, false); }, 4);
   registry.add(variant_name("idle_after_bready_held"),
                [](TestContext& context) { after_held_responses(context, true); });
   registry.add(variant_name("idle_after_single_read"),
