@@ -307,9 +307,9 @@ void after_random_mix(TestContext& context) {
     }
   }
   if (!rig.drain(400000)) return;
+  idle_window(rig, rig.bench().cycle(), "a random mix over 1 MiB");
   std::printf("  %u requests, %u of them writes; %u evictions, %u write-backs\n", 4000, writes,
               rig.counter(ZF_CNT_EVICTIONS), rig.counter(ZF_CNT_WRITE_BACKS));
-  idle_window(rig, rig.bench().cycle(), "a random mix over 1 MiB");
   rig.finish();
 }
 
