@@ -164,8 +164,12 @@ class CheckedSlice : public VerilatedSlice<Vzf_slice> {
 struct Activity {
   uint64_t macro_enables = 0;
   uint64_t gate_open_cycles = 0;
+  uint64_t paused_cycles = 0;
 };
 Activity activity();
+
+// Steps the bench one cycle and tells whether BACKGROUND_PAUSED was set in it
+bool paused_in_next_cycle(Bench& bench);
 
 // Whole model state of the Verilated design, as bytes
 std::vector<uint8_t> design_state(Vzf_slice& top);
@@ -282,6 +286,7 @@ void register_hit_latency_tests(TestRegistry& registry);
 void register_port_path_tests(TestRegistry& registry);
 void register_down_order_tests(TestRegistry& registry);
 void register_error_count_tests(TestRegistry& registry);
+void register_idle_after_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
