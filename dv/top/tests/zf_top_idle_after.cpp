@@ -432,7 +432,14 @@ void after_compressed_hits(TestContext& context, bool writes) {
   // Keep them in address order, because some shuffled orders on variant U
   // let no recompression commit.
   push_misses(rig, kStoreBase, 128, false);
-  if (!rig.drain() || !rig.settle(100000)) return;
+  if (!rig.drain()) return;
+
+  // Keep the port busy with hits on one missed block, because no recompression
+  // starts once the port has been quiet for 16 cycles
+  for (unsigned i = 0; i < 256; ++i) {
+    if (!rig.run_one(UpRequest::read(0, kStoreBase))) return;
+  }
+  if (!rig.settle(100000)) return;
   const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
   std::printf("  %u recompressions committed before the hits\n", committed);
   context.require(committed > 0, "blocks recompressed before the hits");
