@@ -180,31 +180,59 @@ module zf_tag_pipe_search
     end
   end
 
-  // Set-local victim: first candidate at or after the rotating pointer. Skip the head that the
-  // victim search examines in this cycle, because it can be picked before the hold is seen. A
-  // chained slot not walked yet ends the search as well, and the walk then goes on.
+  // Set-local victim: first candidate at or after the rotating pointer, wrapping round to the
+  // first one before it. Skip the head that the victim search examines in this cycle, because it
+  // can be picked before the hold is seen. A chained slot not walked yet ends the search as well,
+  // and the walk then goes on. Both searches run side by side on a mask taken from the pointer
+  // alone, rather than on a rotated vector and a sum, to keep the stage within the clock.
   always_comb begin
-    logic [2*POSITIONS-1:0] doubled;
-    logic [2*POSITIONS-1:0] doubled_unknown;
-    logic [POS_W:0] offset;
+    logic [POSITIONS-1:0] stop;
+    logic                 ahead_found;
+    logic                 ahead_unknown;
+    logic [    POS_W-1:0] ahead_pos;
+    logic                 wrap_found;
+    logic                 wrap_unknown;
+    logic [    POS_W-1:0] wrap_pos;
     for (int unsigned p = 0; p < POSITIONS; p++) begin
       candidate[p] = pos_known[p] && pos_valid[p] && pos_entry[p].valid &&
           !pos_busy[p] && !pos_pending[p] && !(search_live && pos_id[p] == search_id);
       unknown[p] = !pos_known[p] && pos_valid[p];
     end
-    doubled = {candidate | unknown, candidate | unknown} >> row.header.victim;
-    doubled_unknown = {unknown, unknown} >> row.header.victim;
-    victim_found = 1'b0;
-    victim_unknown = 1'b0;
-    offset = '0;
+    stop = candidate | unknown;
+
+    // First stop at or after the pointer, and first stop of all
+    ahead_found = 1'b0;
+    ahead_unknown = 1'b0;
+    ahead_pos = '0;
+    wrap_found = 1'b0;
+    wrap_unknown = 1'b0;
+    wrap_pos = '0;
     for (int p = POSITIONS - 1; p >= 0; p--) begin
-      if (doubled[p]) begin
-        victim_found = !doubled_unknown[p];
-        victim_unknown = doubled_unknown[p];
-        offset = (POS_W + 1)'(p);
+      if (stop[p] && POS_W'(p) >= row.header.victim) begin
+        ahead_found = 1'b1;
+        ahead_unknown = unknown[p];
+        ahead_pos = POS_W'(p);
+      end
+      if (stop[p]) begin
+        wrap_found = 1'b1;
+        wrap_unknown = unknown[p];
+        wrap_pos = POS_W'(p);
       end
     end
-    victim_pos = POS_W'(offset + (POS_W + 1)'(row.header.victim));
+
+    // Take the first stop at or after the pointer, else wrap round
+    victim_found = 1'b0;
+    victim_unknown = 1'b0;
+    victim_pos = row.header.victim;
+    if (ahead_found) begin
+      victim_found = !ahead_unknown;
+      victim_unknown = ahead_unknown;
+      victim_pos = ahead_pos;
+    end else if (wrap_found) begin
+      victim_found = !wrap_unknown;
+      victim_unknown = wrap_unknown;
+      victim_pos = wrap_pos;
+    end
   end
 
   // Uncorrectable errors found by this pass
