@@ -100,7 +100,7 @@ module zf_tag_pipe
   logic               [     TAG_BANKS-1:0] walk_rd_grant;
   logic               [     TAG_BANKS-1:0] walk_start;
   logic               [     TAG_BANKS-1:0] walker_busy;
-  zf_tp_walk_t                             walker_walk         [TAG_BANKS];
+  zf_tp_walk_t                             walker_walk_next    [TAG_BANKS];
   logic               [     TAG_BANKS-1:0] walker_walking;
   logic               [     TAG_BANKS-1:0] walker_wait;
   logic               [     TAG_BANKS-1:0] enter_req;
@@ -189,6 +189,12 @@ module zf_tag_pipe
 
   // Requests whose lookup has had its tick
   logic               [(2**REQ_W)-1:0]     ticked_q;
+
+  // Walks of the search and write stages
+  logic               [    TAG_BANK_W-1:0] s3_walk_bank;
+  logic               [    TAG_BANK_W-1:0] s4_walk_bank;
+  zf_tp_walk_t                             s3_walk_q;
+  zf_tp_walk_t                             s4_walk_q;
 
   // Write stage results
   zf_tp_walk_t                             s3_walk;
@@ -812,14 +818,30 @@ module zf_tag_pipe
         .busy              (walker_busy[b]),
         .walking           (walker_walking[b]),
         .waiting           (walker_wait[b]),
-        .walk              (walker_walk[b])
+        .walk_next         (walker_walk_next[b])
     );
   end
 
   // ---------------------------------------------------------------------------
   // Search stage: searches over the set's positions
 
-  assign s3_walk = walker_walk[set_bank(s3_op_q.set)];
+  // Copy the walk of each stage's bank into a register of the stage in every cycle, from the
+  // walker's next walk and the bank of the operation that the stage holds next. The copy equals
+  // the walker's walk in the cycle that reads it, and keeps the bank select off the search and
+  // write stages.
+  always_comb begin
+    s3_walk_bank = set_bank(s3_op_q.set);
+    if (s2_advance) s3_walk_bank = set_bank(s2_op_q.set);
+    else if (walker_enter) s3_walk_bank = set_bank(enter_op[enter_bank].set);
+    s4_walk_bank = s3_valid_q ? set_bank(s3_op_q.set) : set_bank(s4_op_q.set);
+  end
+
+  always_ff @(posedge clk) begin
+    s3_walk_q <= walker_walk_next[s3_walk_bank];
+    s4_walk_q <= walker_walk_next[s4_walk_bank];
+  end
+
+  assign s3_walk = s3_walk_q;
 
   zf_tag_pipe_search u_search (
       .op          (s3_op_q),
@@ -840,7 +862,7 @@ module zf_tag_pipe
   // Write stage
 
   // The walker keeps a walked operation's nodes until the write stage lets it go
-  assign w_walk = walker_walk[set_bank(s4_op_q.set)];
+  assign w_walk = s4_walk_q;
 
   // A walked lookup carries the MSHR answer that arrived during its walk
   always_comb begin

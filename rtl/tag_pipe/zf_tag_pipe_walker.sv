@@ -63,7 +63,7 @@ module zf_tag_pipe_walker
     output logic        busy,
     output logic        walking,
     output logic        waiting,
-    output zf_tp_walk_t walk
+    output zf_tp_walk_t walk_next
 );
 
   typedef enum logic [2:0] {
@@ -97,6 +97,7 @@ module zf_tag_pipe_walker
   logic                                  stop_now;
   logic                                  wait_done;
   zf_tp_walk_t                           walk_q;
+  zf_tp_walk_t                           walk_d;
   zf_node_t                              cur_node;
   logic          [    CHAIN_LEN_W-2:0]   cur_index;
   logic          [    CHAIN_LEN_W-2:0]   arrive_index;
@@ -120,7 +121,9 @@ module zf_tag_pipe_walker
   assign victim_id = op_q.victim_id;
   assign walking = walking_q;
   assign waiting = waiting_q;
-  assign walk = walk_q;
+
+  // The stages take the walk as it stands after this cycle into registers of their own
+  assign walk_next = walk_d;
 
   // The head is read in the compare cycle itself, later nodes from the next field just read
   assign arrive_index = walk_q.count[CHAIN_LEN_W-2:0];
@@ -285,6 +288,24 @@ module zf_tag_pipe_walker
       .clk_o        (data_clk)
   );
 
+  // Walked nodes: cleared at a start or an idle park, a node written with its read, and its data
+  // with its arrival
+  always_comb begin
+    walk_d = walk_q;
+    if (state_q == WALKER_IDLE && (walk_start || park)) walk_d = '0;
+    if ((state_q == WALKER_WALK || state_q == WALKER_IDLE) && link_rd_req && link_rd_grant) begin
+      walk_d.node[cur_index] = cur_node;
+    end
+    if (state_q == WALKER_WALK && read_q) begin
+      walk_d.count = walk_q.count + 1'b1;
+      walk_d.data[arrive_index] = link_rdata;
+      walk_d.entry_single[arrive_index] = link_entry_single;
+      walk_d.entry_double[arrive_index] = link_entry_double;
+      walk_d.link_single[arrive_index] = link_single;
+      walk_d.link_double[arrive_index] = link_double;
+    end
+  end
+
   // Operation, row, walk position and walked nodes
   always_ff @(posedge data_clk) begin
     if (state_q == WALKER_IDLE && walk_start) begin
@@ -298,7 +319,6 @@ module zf_tag_pipe_walker
       lookup_q <= walk_lookup;
       fill_victim_q <= fill_stop && fill_victim;
       fill_slot_q <= walk_row.header.victim[0];
-      walk_q <= '0;
     end
     if (capture_q) begin
       op_q.query_hit  <= query_resp.hit;
@@ -309,13 +329,10 @@ module zf_tag_pipe_walker
       op_q <= park_op;
       row_q <= park_row;
       row_single_q <= 1'b0;
-      if (state_q == WALKER_IDLE) walk_q <= '0;
     end
     if (enter_grant) row_single_q <= 1'b0;
     if (state_q == WALKER_WALK || (state_q == WALKER_IDLE && walk_start)) next_q <= cur_node;
-    if ((state_q == WALKER_WALK || state_q == WALKER_IDLE) && link_rd_req && link_rd_grant) begin
-      walk_q.node[cur_index] <= cur_node;
-    end
+    walk_q <= walk_d;
 
     // Decide with each read where the walk stops when its node arrives, so that the stop and the
     // early pointer read start from flops
@@ -325,14 +342,6 @@ module zf_tag_pipe_walker
     end else if (state_q == WALKER_WALK && link_rd_req && link_rd_grant) begin
       arrive_partial_q <= partial_hit_q[2*cur_index+:SLOTS_PER_NODE];
       arrive_stop_q <= stop_mask_q[cur_index] || CHAIN_LEN_W'(cur_index) + 1'b1 >= len_q;
-    end
-    if (state_q == WALKER_WALK && read_q) begin
-      walk_q.count <= walk_q.count + 1'b1;
-      walk_q.data[arrive_index] <= link_rdata;
-      walk_q.entry_single[arrive_index] <= link_entry_single;
-      walk_q.entry_double[arrive_index] <= link_entry_double;
-      walk_q.link_single[arrive_index] <= link_single;
-      walk_q.link_double[arrive_index] <= link_double;
     end
     if (state_q == WALKER_WAIT && park_ptrs_valid) begin
       op_q.victim_ptrs <= park_ptrs;
