@@ -100,6 +100,7 @@ module zf_tag_pipe
   logic               [     TAG_BANKS-1:0] walk_rd_grant;
   logic               [     TAG_BANKS-1:0] walk_start;
   logic               [     TAG_BANKS-1:0] walker_busy;
+  zf_tp_walk_t                             walker_walk         [TAG_BANKS];
   zf_tp_walk_t                             walker_walk_next    [TAG_BANKS];
   logic               [     TAG_BANKS-1:0] walker_walking;
   logic               [     TAG_BANKS-1:0] walker_wait;
@@ -818,6 +819,7 @@ module zf_tag_pipe
         .busy              (walker_busy[b]),
         .walking           (walker_walking[b]),
         .waiting           (walker_wait[b]),
+        .walk              (walker_walk[b]),
         .walk_next         (walker_walk_next[b])
     );
   end

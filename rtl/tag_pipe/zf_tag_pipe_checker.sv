@@ -13,8 +13,12 @@ module zf_tag_pipe_checker
     input zf_set_t                          s2_set,
     input logic                             s3_valid,
     input zf_set_t                          s3_set,
+    input zf_tp_walk_t                      s3_walk,
+    input zf_tp_walk_t                      s3_bank_walk,
     input logic                             s4_valid,
     input zf_set_t                          s4_set,
+    input zf_tp_walk_t                      s4_walk,
+    input zf_tp_walk_t                      s4_bank_walk,
     input zf_set_t                          wr_set,
     input logic                             issue,
     input zf_set_t                          issue_set,
@@ -77,6 +81,10 @@ module zf_tag_pipe_checker
       assert (!(row_write && set_bank(wr_set) == set_bank(issue_set)));
     end
   end
+
+  // The walk registers of the search and write stages hold their bank's walk
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> s3_walk == s3_bank_walk);
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid |-> s4_walk == s4_bank_walk);
 
   // A walk starts, and an operation that has not walked parks, only on an idle walker
   assert property (@(posedge clk) disable iff (!rst_n) (walk_start & walker_busy) == '0);

@@ -63,6 +63,7 @@ module zf_tag_pipe_walker
     output logic        busy,
     output logic        walking,
     output logic        waiting,
+    output zf_tp_walk_t walk,
     output zf_tp_walk_t walk_next
 );
 
@@ -123,6 +124,7 @@ module zf_tag_pipe_walker
   assign waiting = waiting_q;
 
   // The stages take the walk as it stands after this cycle into registers of their own
+  assign walk = walk_q;
   assign walk_next = walk_d;
 
   // The head is read in the compare cycle itself, later nodes from the next field just read
