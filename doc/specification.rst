@@ -1469,6 +1469,16 @@ were too deep for this period are cut by registers at these places:
        partial-match pair of a node are decided when its read is issued. A
        walk stopped only by a damaged link enters the write stage one cycle
        later than a clean stop.
+   * - Tag pipeline search and write stages
+     - Each of the two stages keeps the walk of its operation's link bank in
+       a register of its own (932 bits at full size). The register loads in
+       every cycle from the walkers' next walks, selected by the bank of the
+       operation that the stage holds in the next cycle, so it equals the
+       walker's walk whenever the stage reads it. The bank select of the
+       walkers is then off the search and write paths. The set-local victim
+       is found by two priority searches side by side, one over the
+       positions at or after the victim pointer and one over all positions,
+       with no rotation and no add.
    * - Tag pipeline replay queue
      - Pushes are registered before they are written. A replay can be
        issued two cycles after the write stage that sent it, at the
