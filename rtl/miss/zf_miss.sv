@@ -23,6 +23,9 @@ module zf_miss
 
   localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
 
+  // Read misses that may be answered ahead of their installs
+  localparam int unsigned PACE_LIMIT = 8;
+
   // Open stage
   logic                                                     open_q_valid;
   zf_mshr_open_t                                            open_q;
@@ -67,6 +70,7 @@ module zf_miss
   logic            [           MSHRS-1:0][     COUNT_W-1:0] target_walked;
   logic            [           MSHRS-1:0]                   resv_granted;
   logic            [           MSHRS-1:0]                   fill_failed;
+  logic            [           MSHRS-1:0]                   install_owed;
   zf_resp_e        [           MSHRS-1:0]                   fill_resp_q;
   logic            [           MSHRS-1:0]                   crit_sector;
   logic            [           MSHRS-1:0]                   walk_step;
@@ -242,6 +246,7 @@ module zf_miss
       .target_walked     (target_walked),
       .resv_granted      (resv_granted),
       .fill_failed       (fill_failed),
+      .install_owed      (install_owed),
       .walk_step         (walk_step),
       .walk_dirty        (walk_dirty),
       .free_valid        (free_valid),
@@ -250,7 +255,9 @@ module zf_miss
       .mshr_block        (mshr_block)
   );
 
-  zf_miss_walk u_walk (
+  zf_miss_walk #(
+      .PACE_LIMIT(PACE_LIMIT)
+  ) u_walk (
       .clk            (clk),
       .rst_n          (rst_n),
       .walk_pending   (walk_pending),
@@ -258,6 +265,7 @@ module zf_miss
       .target_write   (target_write),
       .target_sector  (target_sector),
       .target_walked  (target_walked),
+      .install_owed   (install_owed),
       .walk_step      (read_step),
       .walk_dirty     (walk_dirty),
       .fb_rd_req      (walk_rd_req),

@@ -3,7 +3,9 @@
 module zf_miss_checker
   import zf_pkg::*;
 #(
-    localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1)
+    parameter int unsigned PACE_LIMIT = 8,
+    localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
+    localparam int unsigned PACE_W = $clog2(MSHRS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +17,12 @@ module zf_miss_checker
     input logic           [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     input zf_req_idx_t    [MSHRS-1:0][MSHR_TARGETS-1:0] target_req,
     input logic           [MSHRS-1:0]                   walk_step,
+    input logic           [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
+    input zf_install_e    [MSHRS-1:0]                   mshr_kind,
+    input logic           [MSHRS-1:0]                   mshr_error,
+    input logic           [MSHRS-1:0]                   walk_in_flight,
+    input logic                                         install_resp_valid,
+    input zf_mshr_idx_t                                 install_resp_mshr,
     input logic                                         fill_valid,
     input zf_req_idx_t                                  fill_req,
     input zf_mshr_idx_t                                 fill_mshr,
@@ -40,6 +48,9 @@ module zf_miss_checker
 );
 
   logic [WB_ADDR_ENTRIES-1:0] resp_free;
+  logic [MSHRS-1:0] install_answered_q;
+  logic [MSHRS-1:0] paced;
+  logic [PACE_W-1:0] paced_total;
 
   // No two MSHRs hold one block
   always_ff @(posedge clk) begin
@@ -151,5 +162,36 @@ module zf_miss_checker
       else $error("response did not free its entry");
     end
   end
+
+  // Record every install answer, replayed or not, for the life of the MSHR
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      install_answered_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < MSHRS; m++) begin
+        if (!mshr_valid[m]) begin
+          install_answered_q[m] <= 1'b0;
+        end else if (install_resp_valid && install_resp_mshr == zf_mshr_idx_t'(m)) begin
+          install_answered_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the read misses whose answers have started before their first
+  // install answer
+  always_comb begin
+    paced_total = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      paced[m] = mshr_valid[m] && mshr_kind[m] == INSTALL_FILL && !mshr_error[m] &&
+          !install_answered_q[m] && !target_write[m][0] &&
+          (walk_in_flight[m] || target_walked[m] != '0);
+      paced_total = paced_total + PACE_W'(paced[m]);
+    end
+  end
+
+  // The walker's registered limit lets one more read miss start
+  assert property (@(posedge clk) disable iff (!rst_n) paced_total <= PACE_W'(PACE_LIMIT + 1))
+  else $error("%0d read misses answered ahead of their installs", paced_total);
 
 endmodule

@@ -3,13 +3,15 @@
 module zf_miss_walk
   import zf_pkg::*;
 #(
+    parameter int unsigned PACE_LIMIT = 8,
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
     localparam int unsigned ROW_W = MSHR_W + 1,
     localparam int unsigned SECTOR_W = SECTOR_SEGS * SEG_W,
     localparam int unsigned ANSWER_DEPTH = 4,
     localparam int unsigned ANSWER_W = $clog2(ANSWER_DEPTH),
     localparam int unsigned MERGE_DEPTH = 4,
-    localparam int unsigned MERGE_W = $clog2(MERGE_DEPTH)
+    localparam int unsigned MERGE_W = $clog2(MERGE_DEPTH),
+    localparam int unsigned PACE_W = $clog2(MSHRS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +22,7 @@ module zf_miss_walk
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_sector,
     input logic        [MSHRS-1:0][     COUNT_W-1:0] target_walked,
+    input logic        [MSHRS-1:0]                   install_owed,
 
     // MSHR updates
     output logic [MSHRS-1:0] walk_step,
@@ -80,6 +83,12 @@ module zf_miss_walk
   logic                            read_turn_q;
   logic                            answer_clk;
   logic                            merge_clk;
+
+  // Answer pacing
+  logic         [       MSHRS-1:0] paced;
+  logic         [       MSHRS-1:0] held;
+  logic         [      PACE_W-1:0] paced_count;
+  logic                            pace_hold_q;
 
   // Read pipeline
   logic                            issue;
@@ -146,7 +155,28 @@ module zf_miss_walk
     end
   end
 
-  assign read_cand = walk_pending & ~in_flight_q & read_next;
+  // Count the read misses answered or being answered whose install is still
+  // owed, and hold the first read of every other owing MSHR at the limit. The
+  // count is registered, so up to one more MSHR starts after it is reached.
+  always_comb begin
+    paced_count = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      paced[m] = install_owed[m] && !target_write[m][0] &&
+          (in_flight_q[m] || target_walked[m] != '0);
+      held[m] = pace_hold_q && install_owed[m] && target_walked[m] == '0;
+      paced_count = paced_count + PACE_W'(paced[m]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pace_hold_q <= 1'b0;
+    end else begin
+      pace_hold_q <= paced_count >= PACE_W'(PACE_LIMIT);
+    end
+  end
+
+  assign read_cand = walk_pending & ~in_flight_q & read_next & ~held;
   assign write_cand = walk_pending & ~in_flight_q & write_next;
   assign read_pick = rotate_pick(read_cand, rotate_q);
   assign read_target = target_walked[read_pick][TARGET_W-1:0];
@@ -173,7 +203,7 @@ module zf_miss_walk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rotate_q <= '0;
-      issue_q  <= 1'b0;
+      issue_q <= 1'b0;
       read_turn_q <= 1'b0;
     end else begin
       issue_q <= issue && fb_rd_grant;
