@@ -696,24 +696,26 @@ install is done and every target is answered.
 A sector read is answered in two beats, while its install writes four
 segments through port B, so the answers of a read miss stream run ahead of
 the installs. The walker therefore paces them: it does not start the first
-target of a read miss while 8 read misses have started their answers and
-still owe their install. A read miss counts from the start of its first
-target (a read) until the tag pipeline answers its install, unless its fill
-has failed. The count is registered, so one more MSHR can start in the
-cycle after it reaches 8, and at most 9 are counted. With 9 installs of four
-port B cycles each left at the last answer, the installs, their pass through
-the tag pipeline and the pause fit well inside the 64 idle cycles of
-Background work.
+target of a read miss while 4 read misses have started their answers and
+not yet their port B writes. A read miss counts from the start of its first
+target (a read) until its port B write starts, unless its fill has failed.
+The count is registered, so one more MSHR can start in the cycle after it
+reaches 4, and at most 5 are counted. At the last answer, at most 5 blocks
+therefore wait for their port B writes of four cycles each, beside the
+blocks already in the port B writer and the tag pipeline. The limit is kept
+this low because the installs and the pause must fit well inside the 64
+idle cycles of Background work, and a held MSHR loses nothing, since its
+answer still ends before its install does.
 
 Only the count decides what is held, and everything it counts can finish
-without the held MSHRs, so the pacing never waits on itself. Targets after
-the first go on, so a partly answered MSHR is never held. An MSHR whose
-first target is a write is neither held nor counted, because its port B
-write waits for that merge. An MSHR whose install is done is not held.
-Store-back and growth MSHRs and failed fills are not counted, and neither is
-a miss whose install was replayed once, because its retry can wait for other
-MSHRs to free. A miss with reads of both sectors is answered in four beats,
-as fast as its install is written through port B.
+without the held MSHRs, so the pacing never waits on itself. A held MSHR is
+released when its own port B write starts, because it then no longer adds to
+the backlog. Targets after the first go on, so a partly answered MSHR is
+never held. An MSHR whose first target is a write is neither held nor
+counted, because its port B write waits for that merge. Store-back and
+growth MSHRs and failed fills are not counted. A miss with reads of both
+sectors is answered in four beats, as fast as its install is written
+through port B.
 
 The port B writer reads a block as two sectors and writes it through port B at
 one segment per cycle. It starts the next block as soon as the last sector of

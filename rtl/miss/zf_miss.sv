@@ -23,8 +23,8 @@ module zf_miss
 
   localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
 
-  // Read misses that may be answered ahead of their installs
-  localparam int unsigned PACE_LIMIT = 8;
+  // Read misses that may be answered ahead of their port B writes
+  localparam int unsigned PACE_LIMIT = 4;
 
   // Open stage
   logic                                                     open_q_valid;
@@ -70,7 +70,7 @@ module zf_miss
   logic            [           MSHRS-1:0][     COUNT_W-1:0] target_walked;
   logic            [           MSHRS-1:0]                   resv_granted;
   logic            [           MSHRS-1:0]                   fill_failed;
-  logic            [           MSHRS-1:0]                   install_owed;
+  logic            [           MSHRS-1:0]                   fill_unsealed;
   zf_resp_e        [           MSHRS-1:0]                   fill_resp_q;
   logic            [           MSHRS-1:0]                   crit_sector;
   logic            [           MSHRS-1:0]                   walk_step;
@@ -246,7 +246,7 @@ module zf_miss
       .target_walked     (target_walked),
       .resv_granted      (resv_granted),
       .fill_failed       (fill_failed),
-      .install_owed      (install_owed),
+      .fill_unsealed     (fill_unsealed),
       .walk_step         (walk_step),
       .walk_dirty        (walk_dirty),
       .free_valid        (free_valid),
@@ -265,7 +265,7 @@ module zf_miss
       .target_write   (target_write),
       .target_sector  (target_sector),
       .target_walked  (target_walked),
-      .install_owed   (install_owed),
+      .fill_unsealed  (fill_unsealed),
       .walk_step      (read_step),
       .walk_dirty     (walk_dirty),
       .fb_rd_req      (walk_rd_req),

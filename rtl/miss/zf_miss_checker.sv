@@ -3,7 +3,7 @@
 module zf_miss_checker
   import zf_pkg::*;
 #(
-    parameter int unsigned PACE_LIMIT = 8,
+    parameter int unsigned PACE_LIMIT = 4,
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
     localparam int unsigned PACE_W = $clog2(MSHRS + 1)
 ) (
@@ -21,8 +21,8 @@ module zf_miss_checker
     input zf_install_e    [MSHRS-1:0]                   mshr_kind,
     input logic           [MSHRS-1:0]                   mshr_error,
     input logic           [MSHRS-1:0]                   walk_in_flight,
-    input logic                                         install_resp_valid,
-    input zf_mshr_idx_t                                 install_resp_mshr,
+    input logic                                         write_start,
+    input zf_mshr_idx_t                                 write_start_mshr,
     input logic                                         fill_valid,
     input zf_req_idx_t                                  fill_req,
     input zf_mshr_idx_t                                 fill_mshr,
@@ -48,7 +48,7 @@ module zf_miss_checker
 );
 
   logic [WB_ADDR_ENTRIES-1:0] resp_free;
-  logic [MSHRS-1:0] install_answered_q;
+  logic [MSHRS-1:0] write_started_q;
   logic [MSHRS-1:0] paced;
   logic [PACE_W-1:0] paced_total;
 
@@ -163,28 +163,28 @@ module zf_miss_checker
     end
   end
 
-  // Record every install answer, replayed or not, for the life of the MSHR
+  // Record the start of each MSHR's port B write for the life of the MSHR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      install_answered_q <= '0;
+      write_started_q <= '0;
     end else begin
       for (int unsigned m = 0; m < MSHRS; m++) begin
         if (!mshr_valid[m]) begin
-          install_answered_q[m] <= 1'b0;
-        end else if (install_resp_valid && install_resp_mshr == zf_mshr_idx_t'(m)) begin
-          install_answered_q[m] <= 1'b1;
+          write_started_q[m] <= 1'b0;
+        end else if (write_start && write_start_mshr == zf_mshr_idx_t'(m)) begin
+          write_started_q[m] <= 1'b1;
         end
       end
     end
   end
 
-  // Count the read misses whose answers have started before their first
-  // install answer
+  // Count the read misses whose answers have started before their port B
+  // write
   always_comb begin
     paced_total = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
       paced[m] = mshr_valid[m] && mshr_kind[m] == INSTALL_FILL && !mshr_error[m] &&
-          !install_answered_q[m] && !target_write[m][0] &&
+          !write_started_q[m] && !target_write[m][0] &&
           (walk_in_flight[m] || target_walked[m] != '0);
       paced_total = paced_total + PACE_W'(paced[m]);
     end
@@ -192,6 +192,6 @@ module zf_miss_checker
 
   // The walker's registered limit lets one more read miss start
   assert property (@(posedge clk) disable iff (!rst_n) paced_total <= PACE_W'(PACE_LIMIT + 1))
-  else $error("%0d read misses answered ahead of their installs", paced_total);
+  else $error("%0d read misses answered ahead of their port B writes", paced_total);
 
 endmodule

@@ -74,7 +74,7 @@ module zf_miss_mshr
     output logic         [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     output logic         [MSHRS-1:0]                   resv_granted,
     output logic         [MSHRS-1:0]                   fill_failed,
-    output logic         [MSHRS-1:0]                   install_owed,
+    output logic         [MSHRS-1:0]                   fill_unsealed,
     input  logic         [MSHRS-1:0]                   walk_step,
     input  logic         [MSHRS-1:0]                   walk_dirty,
     input  logic                                       free_valid,
@@ -101,7 +101,6 @@ module zf_miss_mshr
   logic [MSHRS-1:0] install_sent_q;
   logic [MSHRS-1:0] installed_q;
   logic [MSHRS-1:0] install_wait_q;
-  logic [MSHRS-1:0] replayed_q;
   logic [MSHRS-1:0] unwalked_write;
   logic [MSHRS-1:0] retry_seen_q;
   logic [MSHRS-1:0][SEG_IDX_W:0] block_beats_q;
@@ -218,12 +217,11 @@ module zf_miss_mshr
     end
   end
 
-  // Fill installs still owed. A replayed install can wait on other MSHRs, so
-  // it is left out for good.
+  // Fills whose port B write has not started
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      install_owed[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
-          !installed_q[m] && !replayed_q[m];
+      fill_unsealed[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
+          !sealed_q[m];
     end
   end
 
@@ -251,7 +249,6 @@ module zf_miss_mshr
       install_sent_q <= '0;
       installed_q <= '0;
       install_wait_q <= '0;
-      replayed_q <= '0;
       retry_seen_q <= '0;
       fill_failed <= '0;
       dirty_q <= '0;
@@ -273,7 +270,6 @@ module zf_miss_mshr
         install_sent_q[free_index] <= 1'b0;
         installed_q[free_index] <= 1'b0;
         install_wait_q[free_index] <= 1'b0;
-        replayed_q[free_index] <= 1'b0;
         fill_failed[free_index] <= 1'b0;
         dirty_q[free_index] <= (open_q.kind != OPEN_MISS) && open_q.entry.dirty;
         target_count[free_index] <= (open_q.kind == OPEN_STORE_BACK) ? '0 : COUNT_W'(1);
@@ -333,7 +329,6 @@ module zf_miss_mshr
       if (install_resp_valid) begin
         if (install_replay) begin
           install_sent_q[install_resp.mshr] <= 1'b0;
-          replayed_q[install_resp.mshr] <= 1'b1;
         end else begin
           installed_q[install_resp.mshr] <= 1'b1;
         end

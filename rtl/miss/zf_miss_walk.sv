@@ -3,7 +3,7 @@
 module zf_miss_walk
   import zf_pkg::*;
 #(
-    parameter int unsigned PACE_LIMIT = 8,
+    parameter int unsigned PACE_LIMIT = 4,
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
     localparam int unsigned ROW_W = MSHR_W + 1,
     localparam int unsigned SECTOR_W = SECTOR_SEGS * SEG_W,
@@ -22,7 +22,7 @@ module zf_miss_walk
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_sector,
     input logic        [MSHRS-1:0][     COUNT_W-1:0] target_walked,
-    input logic        [MSHRS-1:0]                   install_owed,
+    input logic        [MSHRS-1:0]                   fill_unsealed,
 
     // MSHR updates
     output logic [MSHRS-1:0] walk_step,
@@ -155,15 +155,16 @@ module zf_miss_walk
     end
   end
 
-  // Count the read misses answered or being answered whose install is still
-  // owed, and hold the first read of every other owing MSHR at the limit. The
-  // count is registered, so up to one more MSHR starts after it is reached.
+  // Count the read misses answered or being answered whose port B write has
+  // not started, and hold the first read of every other such MSHR at the
+  // limit. The count is registered, so one more MSHR can start after it is
+  // reached.
   always_comb begin
     paced_count = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      paced[m] = install_owed[m] && !target_write[m][0] &&
+      paced[m] = fill_unsealed[m] && !target_write[m][0] &&
           (in_flight_q[m] || target_walked[m] != '0);
-      held[m] = pace_hold_q && install_owed[m] && target_walked[m] == '0;
+      held[m] = pace_hold_q && fill_unsealed[m] && target_walked[m] == '0;
       paced_count = paced_count + PACE_W'(paced[m]);
     end
   end
