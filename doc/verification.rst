@@ -196,7 +196,10 @@ except the last five, and ``make <target>`` runs one.
        waiting release never changes. Sixteen MSHRs, half with read targets and half with
        write targets, get their fills together. In the cycles in which a
        read and a write merge both want the fill buffer's read port, each
-       must win at least a third, and every target must be served. Variant
+       must win at least a third, and every target must be served. Sixteen
+       sector read misses whose reservations are held, so that none can
+       install, must get 4 or 5 answers, and every answer with the right
+       data once the grants are let go. Variant
        U also streams 192 raw write-backs of blocks
        that compress to every size through both write-back compressors:
        every image must equal the one made for the same data alone, the
@@ -210,7 +213,7 @@ except the last five, and ``make <target>`` runs one.
        slot lifetimes with the causes of refused opens. ``make
        miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
        the same probes, which then print at the end of every case.
-     - 226 passed, 0 failed (98 in C, 128 in U). Fill install rate
+     - 236 passed, 0 failed (103 in C, 133 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the
@@ -1049,6 +1052,11 @@ unless their name starts with ``u_``, and every one is a case of
        after the last R beat and stays set to the 128th, and in that window
        no macro is enabled, no clock gate opens and the model state does not
        change
+   * - ``c_idle_installs_near``, ``u_idle_installs_near``,
+       ``c_idle_installs_far``, ``u_idle_installs_far``
+     - The case of ``c_idle_installs`` at a DRAM latency of 20 and of 300
+       cycles. At 20 cycles nearly every MSHR is answered and still waits for
+       its install at the last R beat unless the walker paces its answers
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing

@@ -37,7 +37,8 @@ $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard d
 # between idle cycles, and the coverage counters are part of that state. With coverage off
 # every case runs on the coverage-free builds above and these are not built.
 TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resume_ticks \
-  u_pause_resume_ticks c_idle_installs u_idle_installs
+  u_pause_resume_ticks c_idle_installs u_idle_installs c_idle_installs_near \
+  u_idle_installs_near c_idle_installs_far u_idle_installs_far
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
 TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests

@@ -30,11 +30,14 @@ bool paused_in_next_cycle(Bench& bench) {
 
 // The idle-power workload with its pointer blocks written upstream, so that it
 // runs in both variants. The pause must be set by idle cycle 64 after the last
-// R beat, and from there to idle cycle 128 nothing may move.
-void idle_installs(TestContext& context) {
+// R beat, and from there to idle cycle 128 nothing may move. The DRAM latency
+// sets how many answered misses still wait for their installs at the last
+// R beat.
+void idle_installs_at(TestContext& context, unsigned dram_latency) {
   RigOptions options;
   options.backpressure = false;
-  options.dram_min = options.dram_max = 100;
+  options.dram_min = options.dram_max = dram_latency;
+  std::printf("  DRAM latency %u cycles\n", dram_latency);
   // Cover the miss blocks at 1 MiB in variant U
   options.smt_size = uint64_t(2) << 20;
   TopRig rig(context, options);
@@ -131,10 +134,16 @@ void idle_installs(TestContext& context) {
   rig.finish();
 }
 
+void idle_installs(TestContext& context) { idle_installs_at(context, 100); }
+void idle_installs_near(TestContext& context) { idle_installs_at(context, 20); }
+void idle_installs_far(TestContext& context) { idle_installs_at(context, 300); }
+
 }  // namespace
 
 void register_idle_install_tests(TestRegistry& registry) {
   registry.add(variant_name("idle_installs"), idle_installs, 834);
+  registry.add(variant_name("idle_installs_near"), idle_installs_near, 834);
+  registry.add(variant_name("idle_installs_far"), idle_installs_far, 834);
 }
 
 }  // namespace zf::top

@@ -1253,6 +1253,55 @@ function automatic logic [8191:0] idle_state();
   };
 endfunction
 
+// Sector read misses whose grants are held cannot start their port B
+// writes, so the walker answers 4 of them, or 5 when one more starts before
+// the registered count holds it, and the others only after the grants are
+// let go
+task automatic case_answer_pacing();
+  localparam int unsigned BLOCKS = 16;
+  localparam zf_req_idx_t FIRST_REQ = 20;
+  zf_block_addr_t base = 41'h5a00;
+  block_data_t data[BLOCKS];
+  zf_mshr_open_resp_t resp;
+  int unsigned refused = 0;
+  int unsigned answered = 0;
+  int unsigned bad_reads = 0;
+  $display("miss: case answers paced to installs, %0d read misses with grants held", BLOCKS);
+  wait_idle(1000);
+  hold_grants = 1'b1;
+
+  // Open every miss, sector 0 only
+  for (int unsigned b = 0; b < BLOCKS; b++) begin
+    data[b] = random_block();
+    set_memory(base + b, data[b]);
+    clear_done(FIRST_REQ + zf_req_idx_t'(b));
+    open_mshr(OPEN_MISS, '0, base + b, FIRST_REQ + zf_req_idx_t'(b), REQ_READ, 1'b0, '0, '0,
+              resp);
+    if (!resp.accepted) refused++;
+  end
+
+  // Let every fill arrive and count the answers
+  wait_cycles(latency + 400);
+  for (int unsigned b = 0; b < BLOCKS; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+  $display("miss: %0d of %0d read misses answered while no install can run", answered, BLOCKS);
+  check(refused == 0, "pacing_all_opened");
+  check(answered >= 4 && answered <= 5, "pacing_answers_held_at_limit");
+
+  // Release the grants, then every miss is answered and installed
+  hold_grants = 1'b0;
+  for (int unsigned b = 0; b < BLOCKS; b++) wait_done(FIRST_REQ + zf_req_idx_t'(b), 4000);
+  wait_idle(4000);
+  answered = 0;
+  for (int unsigned b = 0; b < BLOCKS; b++) begin
+    zf_req_idx_t req = FIRST_REQ + zf_req_idx_t'(b);
+    answered += done_seen[req] && done_resp[req] == RESP_OKAY;
+    if ({read_result[req][1], read_result[req][0]} != sector_of(data[b], 1'b0)) bad_reads++;
+  end
+  check(answered == BLOCKS, "pacing_all_answered_after_grants");
+  check(bad_reads == 0, "pacing_read_data");
+  check(status.mshrs_empty, "pacing_mshrs_freed");
+endtask
+
 task automatic run_cases();
   case_miss_rwr();
   case_growth_wrw();
@@ -1269,6 +1318,7 @@ task automatic run_cases();
   case_request_hold();
   case_write_back_wait();
   case_read_turn();
+  case_answer_pacing();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
   case_fill_rate(1'b0);
