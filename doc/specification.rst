@@ -704,13 +704,13 @@ reaches 4, and at most 5 are counted. At the last answer, at most 5 blocks
 therefore wait for their port B writes of four cycles each, beside the
 blocks already in the port B writer and the tag pipeline. The limit is kept
 this low because the installs and the pause must fit well inside the 64
-idle cycles of Background work, and a held MSHR loses nothing, since its
-answer still ends before its install does.
+idle cycles of Background work.
 
 Only the count decides what is held, and everything it counts can finish
 without the held MSHRs, so the pacing never waits on itself. A held MSHR is
-released when its own port B write starts, because it then no longer adds to
-the backlog. Targets after the first go on, so a partly answered MSHR is
+released when its own port B write starts, so its answer normally ends
+before its install does and the MSHR frees as early as it would unpaced.
+Targets after the first go on, so a partly answered MSHR is
 never held. An MSHR whose first target is a write is neither held nor
 counted, because its port B write waits for that merge. Store-back and
 growth MSHRs and failed fills are not counted. A miss with reads of both
