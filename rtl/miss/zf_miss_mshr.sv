@@ -74,6 +74,7 @@ module zf_miss_mshr
     output logic         [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     output logic         [MSHRS-1:0]                   resv_granted,
     output logic         [MSHRS-1:0]                   fill_failed,
+    output logic         [MSHRS-1:0]                   fill_unsealed,
     input  logic         [MSHRS-1:0]                   walk_step,
     input  logic         [MSHRS-1:0]                   walk_dirty,
     input  logic                                       free_valid,
@@ -213,6 +214,14 @@ module zf_miss_mshr
           !wait_table_q[m];
       install_candidates[m] = mshr_valid[m] && written_q[m] && !install_sent_q[m] &&
           !install_wait_q[m] && !install_fired[m];
+    end
+  end
+
+  // Fills whose port B write has not started
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      fill_unsealed[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
+          !sealed_q[m];
     end
   end
 
