@@ -441,7 +441,10 @@ void after_compressed_hits(TestContext& context, bool writes) {
   }
   if (!rig.settle(100000)) return;
   const uint32_t committed = rig.counter(ZF_CNT_RECOMP_COMMITTED);
-  std::printf("  %u recompressions committed before the hits\n", committed);
+  std::printf("  recompressions before the hits: %u started, %u committed, %u aborted, %u skipped, "
+              "%u dropped\n",
+              rig.counter(ZF_CNT_RECOMP_STARTED), committed, rig.counter(ZF_CNT_RECOMP_ABORTED),
+              rig.counter(ZF_CNT_RECOMP_SKIPPED), rig.counter(ZF_CNT_RECOMP_DROPPED));
   context.require(committed > 0, "blocks recompressed before the hits");
 
   // Hits on every referenced block, back to back
