@@ -739,8 +739,8 @@ package zf_pkg;
   // Requests from control, with reinit as a one-cycle pulse. Defer holds new
   // recompression starts while port B has fills to write or the slice goes quiet.
   typedef struct packed {
-    logic pause;
     logic defer;
+    logic pause;
     logic drain;
     logic reinit;
   } zf_ctrl_cmd_t;
