@@ -105,18 +105,19 @@ Variant C (``test-top``):
   directions (``c_fills_full_set`` and ``u_fills_full_set`` show the batch
   directly and pass). The case therefore cannot pass as written.
 
-* ``c_idle_installs``: after 64 read misses answered back to back, the
-  slice pauses at idle cycle 66 and 68 on seeds 2 and 3 (62 on the other
-  six seeds run), against idle cycle 64. The installs left at the last R
-  beat share data bank 0 with the recompression controller, because the
-  allocator fills the lowest bank first, and the bank's rotating priority
-  gives each of them every other cycle. The MSHRs free one every 4 cycles
-  after the last R beat, which is the rate of port B alone. Letting port B
-  go ahead of port C was built and taken back: recompressions held back
-  during the stream then finished after the last R beat, and the case
-  failed on every seed. The suite's seed passes. ``c_idle_power``, the
-  same workload with the blocks preloaded, passes on its own seed and
-  fails the same way with seeds 2 and 3, as it did before this round.
+* ``c_idle_after_dirty_evictions_fast``: after 768 read misses that evict
+  dirty blocks at a DRAM latency of 20 to 40 cycles, the pause is set by
+  idle cycle 64 on seeds 1 to 4, but macros are enabled and clock gates open
+  in idle cycles 65 to 128 while 3 to 7 write-backs are still outstanding
+  downstream (1,306 macro enables on seed 1, 260 on seed 4, the suite's
+  seed). The Slice specification, section Background work, lets only the
+  downstream port go on taking the write-backs already on their way. Not
+  traced further in variant C.
+* ``c_idle_after_dirty_evictions``: the same workload at a DRAM latency of
+  150 to 250 cycles passes the idle checks on seeds 1 to 4 (pause at idle
+  cycle 16 or 17), but on seed 1, the suite's seed, no write-back is under
+  way at the last R beat any more, so the case fails its own check that the
+  workload does what it is for.
 
 Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
@@ -147,7 +148,7 @@ Variant U (``test-top``):
   the fill of the written block, and which unit sets the 8.46 cycles per
   request was not measured.
 * ``u_chained_miss_bandwidth``: 24.77 bytes per cycle against 32 (25.25
-  and 19.72 in earlier rounds). Besides the install time of variant C, the
+  and 19.72 in earlier runs). Besides the install time of variant C, the
   fills take each tag's SMT lines in runs of eight, which the stream
   prefetch does not catch in time, so a block read waits for its line reads:
   128 cycles on average from block read request to last fill segment at a
@@ -155,15 +156,37 @@ Variant U (``test-top``):
   segments have arrived, because the memory may interleave the read data of
   different IDs, which cost the last 0.48 bytes per cycle. Passing a block
   straight to the decompressor when nothing is queued was not tried.
-* ``u_tick_backlog``: 29.83 bytes per cycle against 32 (28.76 before), near
-  the bound of about 30.1 that SMT line reads set on the read data channel.
+* ``u_tick_backlog``: 29.92 bytes per cycle against 32 (29.83 and 28.76 in
+  earlier runs), near the bound of about 30.1 that SMT line reads set on the
+  read data channel.
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
-* ``u_idle_installs``: the case of ``c_idle_installs`` in variant U pauses
-  at idle cycle 151 on every seed, for the same reason. Recompression goes
-  on after the last R beat and takes bank 0 in every other cycle, so the
-  idle-power target is missed after a stream of misses.
+* ``u_idle_after_dirty_evictions`` and ``u_idle_after_dirty_evictions_fast``:
+  after read misses that evict dirty blocks the slice is not idle 64 cycles
+  after the last R beat. The pause comes at idle cycle 52 to 77 at a DRAM
+  latency of 150 to 250 and at 13 to 24 at 20 to 40 (seeds 1 to 4), and
+  macros are enabled and clock gates open past idle cycle 64 in both. The
+  installs of the last misses wait for segments, which come from dirty
+  global victims, and a dirty victim is evicted only into a free write-back
+  slot. In variant U a slot frees only when the memory-side store takes its
+  write-back, and nearly every write-back misses the store's metadata cache
+  and reads its SMT line from DRAM, so the store takes about one every 14
+  cycles. The store also passes a block that needs a new run through its
+  allocation queue one at a time, one block write every 9 cycles. Evictions,
+  port D reads, the write-back compressors, installs and the store's
+  metadata cache are what is active. Before the walker paced its answers
+  the pause came as late as idle cycle 439. Holding victim requests back
+  while every write-back slot is busy, and a faster allocation queue, were
+  not tried.
+* ``u_idle_after_read_hits`` and ``u_idle_after_write_hits``: on seed 1, the
+  suite's seed, the 22 recompressions that start after the miss stream all
+  end aborted (10 more are skipped and 96 offers dropped), so there is no
+  compressed block to hit and the case fails its own workload check. Seeds
+  2 to 4 pass with 4 to 10 commits. Whether the aborts are cancels for want
+  of segments in the full slice was not traced. Before recompression starts
+  were deferred during miss streams, seed 1 committed recompressions during
+  the stream.
 
 Targets
 =======
@@ -184,11 +207,15 @@ Targets
 * Miss bandwidth of variant U into empty sets, into sets with full chains,
   with ticks queued, and write-back bandwidth in both variants: see Failing
   tests.
-* Idle power after a stream of read misses: the pause comes later than
-  idle cycle 64 (see ``c_idle_installs`` and ``u_idle_installs`` under
-  Failing tests). One attempt was made.
+* Idle power after read misses that evict dirty blocks: write-back work
+  goes on past idle cycle 64 in both variants, and in variant U the pause
+  itself comes late (see ``c_idle_after_dirty_evictions_fast`` and
+  ``u_idle_after_dirty_evictions`` under Failing tests). After streams of
+  read misses without dirty victims the pause comes by idle cycle 32
+  in both variants (``c_idle_installs`` and the ``idle_after`` cases).
 * Clock: the full-size slice of variant U misses 575 MHz at the slow
-  corner by 2 ps by the layout estimate; variant C meets it (see Timing).
+  corner by 77 ps by the layout estimate, in the memory-side store; variant
+  C meets it (see Timing).
 
 Timing
 ======
@@ -203,26 +230,32 @@ the synthesis at the slow corner:
      - Worst slack
      - Worst path
    * - C
-     - +46 ps (met; -2.5, -487 and -919 in earlier rounds)
-     - upstream port, request table valid flags into the chip enable of the
-       tag pipeline's pointer RAM macros
-   * - U
-     - -2 ps (+20 in the round before)
+     - +34 ps (met)
      - tag pipeline, compare stage's operation register (``s3_op_q``) into
        the write stage's found register (``s4_found_q``)
+   * - U
+     - -77 ps
+     - memory-side store, the operation queue's head pointer (``head_q`` in
+       ``zf_mem_store_ops``) through the pick of the next operation into the
+       read data register of the metadata cache's tag RAM; the next three
+       paths, -71 to -72 ps, end in the same register, and every other path
+       has at least +123 ps
 
-Between synthesis runs of this round the worst slack of one variant moved
-by up to 40 ps while its worst path stayed in the same logic, so the 2 ps
-miss of variant U lies within that spread. During the round the
-replacement engine's state write queue grew from 8 to 12 entries, which put
-its read-block compare on the queue shift path and missed by 21 ps in
-variant C; the drain no longer waits for that compare, and the path is off
-the report. The clock was worked on in two earlier rounds, so the miss is
-listed here with its best figure.
+The tag pipeline path from ``s3_op_q`` to ``s4_found_q``, which missed by
+2 ps in variant U before, was restructured: the search and write stages
+keep their own copies of their bank's walk, and the set-local victim is
+found without a rotation. On the tag pipeline's changes alone variant U met
+the clock by 12 ps and variant C by 19 ps. With the miss engine's answer
+pacing and the recompression defer added, the memory-side store's path,
+whose logic did not change, came out at -77 ps in variant U, and variant C
+moved to +34 ps. Between synthesis runs on slightly different trees the
+worst slack has moved by up to 80 ps while the RTL of the worst path stayed
+the same. Two attempts were made on the tag pipeline's path and none on the
+store's, so the miss is listed here with its figure on the final tree.
 
 Before buffering, with ideal clocks and wires by fan-out alone, several
-paths across unit borders showed negative slack in variant C in the round
-before this one (these figures were not read again on this tree), though
+paths across unit borders showed negative slack in variant C in an earlier
+synthesis (these figures were not read again on this tree), though
 the layout estimate meets them: the tag pipeline's job queue through port
 A's command valid into the data array's bank write data (-475 ps), the
 upstream port's write data hold register (-411), the miss engine's
@@ -242,7 +275,7 @@ tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
 memory-side store by 24 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
-(``make synth-hold``): worst -0.572 ps in C (total -1.287 ps) and +0.915 ps
+(``make synth-hold``): worst -0.572 ps in C (total -2.426 ps) and +0.915 ps
 in U. The violators end at the write-back buffer macros of the miss engine,
 whose hold requirement is 50 ps, from the write-back decompressor's output
 flops. The layout repairs hold after the clock tree, and the layout of the
@@ -251,6 +284,24 @@ miss engine was not run on this tree.
 Weaknesses
 ==========
 
+* Recompression and installs: no recompression job starts while a filled
+  block waits for its port B write or once the upstream port has been quiet
+  for 16 cycles, so blocks installed during a long miss stream stay raw
+  until traffic without such fills comes. In a full slice the jobs that
+  then start can all end aborted (``u_idle_after_read_hits``). The
+  full-size decompression share and the DRAM traffic figures did not move.
+  Installs and recompression still share a data bank whenever the
+  allocator has only one bank open, because it fills the banks already in
+  use first.
+* Answer pacing: the walker holds the first read of a filled miss while
+  four read misses are answered ahead of their port B writes (five from
+  the registered count), so a burst of sector misses into a slice whose
+  installs lag sees its answers wait for port B. The rate cases gave the
+  same figures with and without it.
+* Tag pipeline walk copies: the search and write stages' copies of their
+  bank's walk (932 bits each at full size) load in every cycle, with
+  neither a clock gate nor a load enable. In idle cycles their inputs hold,
+  so they do not toggle, but their clock pins are driven.
 * Planted faults: M12 survives and is waived, the first of at most two
   waivers. The compressor's compare registers load on a clock whose gate has
   the same enable as their load condition, so the fault cannot change them.
