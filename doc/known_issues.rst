@@ -435,11 +435,12 @@ Weaknesses
   names, so renaming an instance makes those cases fail with the list of RAMs
   printed. The pointer RAM is 78 bits wide in the RTL against 76 in the
   Slice specification's RAM table, which may be tile padding.
-* Coverage: five cases (the two traffic cases, ``c_idle_power`` and the two
-  pause and resume cases) run on builds without coverage, and the coverage
+* Coverage: 53 cases (the two traffic cases, ``c_idle_power``, the two
+  pause and resume cases, the six ``idle_installs`` cases and the 42
+  ``idle_after`` cases) run on builds without coverage, and the coverage
   figures leave out what only they reach. The cases that compare the whole
   model state are kept in a hand-written list (``TOP_TESTS_PLAIN_CASES``).
-  In the clean-clone run all 24 cover points of the checkers were hit,
+  In the clean-clone run all 25 cover points of the checkers were hit,
   ``fifo_full_seen`` of the control unit's checker among them (by
   ``c_errlog_overflow``).
 * CI: a step stopped by its limit loses the job slots its make was holding,
