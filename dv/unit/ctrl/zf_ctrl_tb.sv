@@ -399,6 +399,13 @@ module zf_ctrl_tb;
     end
   endtask
 
+  // One cycle with an AR or AW handshake seen by the upstream port
+  task automatic pulse_request();
+    base_status[CU_UP_PORT].request_seen = 1'b1;
+    step();
+    base_status[CU_UP_PORT].request_seen = 1'b0;
+  endtask
+
   // Reset with every unit drained and, when asked, initialized
   task automatic reset_dut(input bit initialized);
     rst_n = 1'b0;
@@ -1324,9 +1331,7 @@ module zf_ctrl_tb;
       step();
       if (i >= 3) check(!unit_cmd[CU_REPL].pause, "paused with requests arriving");
     end
-    base_status[CU_UP_PORT].request_seen = 1'b1;
-    step();
-    base_status[CU_UP_PORT].request_seen = 1'b0;
+    pulse_request();
     last_request = cycle_q - 1;
     pause_cycle = 0;
     for (int unsigned i = 0; i < 40 && pause_cycle == 0; i++) begin
@@ -1336,9 +1341,7 @@ module zf_ctrl_tb;
     check(pause_cycle > last_request + 16 && pause_cycle <= last_request + 20, $sformatf(
           "paused at %0d, last request at %0d", pause_cycle, last_request));
     expect_read(REG_STATUS, 32'h13, 1'b0, "BACKGROUND_PAUSED");
-    base_status[CU_UP_PORT].request_seen = 1'b1;
-    step();
-    base_status[CU_UP_PORT].request_seen = 1'b0;
+    pulse_request();
     step(2);
     check(!unit_cmd[CU_REPL].pause, "pause kept after a request");
     end_case();
@@ -1423,9 +1426,7 @@ module zf_ctrl_tb;
     base_status[CU_MISS].fills_unwritten = 1'b0;
     step(3);
     check(!unit_cmd[CU_RECOMP].defer, "defer kept after the fills were written");
-    base_status[CU_UP_PORT].request_seen = 1'b1;
-    step();
-    base_status[CU_UP_PORT].request_seen = 1'b0;
+    pulse_request();
     last_request = cycle_q - 1;
     defer_cycle = 0;
     for (int unsigned i = 0; i < 40 && defer_cycle == 0; i++) begin
@@ -1437,9 +1438,7 @@ module zf_ctrl_tb;
     step(20);
     check(unit_cmd[CU_RECOMP].defer && !unit_cmd[CU_RECOMP].pause,
           "defer withdrawn or paused while an MSHR is in use");
-    base_status[CU_UP_PORT].request_seen = 1'b1;
-    step();
-    base_status[CU_UP_PORT].request_seen = 1'b0;
+    pulse_request();
     step(2);
     check(!unit_cmd[CU_RECOMP].defer, "defer kept after a request");
     base_status[CU_MISS].mshrs_empty = 1'b1;
