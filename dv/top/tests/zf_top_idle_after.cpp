@@ -61,14 +61,18 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
     since_busy = busy || downstream_busy(bench.pins.down) ? 0 : since_busy + 1;
     return paused;
   };
-  while (cycle < 64 && !bench.stopped()) {
-    ++cycle;
-    if (step()) {
+  auto note = [&](bool paused) {
+    if (paused) {
       if (!outcome.first_paused) outcome.first_paused = cycle;
       if (!outcome.held_from) outcome.held_from = cycle;
     } else {
       outcome.held_from = 0;
     }
+    return paused;
+  };
+  while (cycle < 64 && !bench.stopped()) {
+    ++cycle;
+    note(step());
   }
 
   // Watch idle cycles 65 to 128
@@ -76,13 +80,7 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
   std::vector<uint8_t> previous = design_state(*rig.top);
   while (cycle < 128 && !bench.stopped()) {
     ++cycle;
-    if (step()) {
-      if (!outcome.first_paused) outcome.first_paused = cycle;
-      if (!outcome.held_from) outcome.held_from = cycle;
-    } else {
-      ++outcome.unpaused_cycles;
-      outcome.held_from = 0;
-    }
+    if (!note(step())) ++outcome.unpaused_cycles;
     std::vector<uint8_t> now = design_state(*rig.top);
     if (now != previous) {
       ++outcome.changed_cycles;
@@ -109,10 +107,7 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
   // Follow a late pause
   while (!outcome.held_from && cycle < kIdleLimit && !bench.stopped()) {
     ++cycle;
-    if (paused_in_next_cycle(bench)) {
-      outcome.held_from = cycle;
-      if (!outcome.first_paused) outcome.first_paused = cycle;
-    }
+    note(paused_in_next_cycle(bench));
   }
 
   // Report
