@@ -1408,9 +1408,11 @@ victim search in flight stops at its next head step without a victim.
 ``STATUS.BACKGROUND_PAUSED`` is set once the replacement engine, the
 recompression controller and the allocator have each reported that their work
 in flight has ended. Work resumes at the next AR or AW
-handshake or when any condition above stops holding. A slice that waits for segments, for
-MSHRs or for a maintenance drain therefore never pauses the work that frees
-them.
+handshake or when any condition above stops holding. A slice that waits for
+segments, for MSHRs or for a maintenance drain therefore never pauses the tick
+processing and reclaim that free them. Recompression starts are held back as
+described in Recompression, also while a reservation waits for segments, and
+the jobs already started go on.
 
 Together with clock gates on every datapath register group and bank enables
 only on access, the pause makes the slice idle: once 64 cycles have passed
