@@ -482,6 +482,8 @@ void register_idle_after_tests(TestRegistry& registry) {
                [](TestContext& context) { after_dirty_evictions(context, 150, 250); });
   registry.add(variant_name("idle_after_dirty_evictions_fast"),
                [](TestContext& context) { after_dirty_evictions(context, 20, 40); }, 4);
+  registry.add(variant_name("idle_after_dirty_evictions_rated"),
+               [](TestContext& context) { after_dirty_evictions(context, 60, 200); });
   registry.add(variant_name("idle_after_random_mix"), after_random_mix, 4);
   registry.add(variant_name("idle_after_rready_held"),
                [](TestContext& context) { after_held_responses(context, false); }, 4);
