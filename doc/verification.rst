@@ -663,6 +663,29 @@ Directed
        then two reads: the interrupt, one kind-3 entry with the pointer
        index, ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +1 each, and
        no further count on the second read
+   * - ``c_evict_damaged_pointer``, ``u_evict_damaged_pointer``,
+       ``c_evict_damaged_pointer_clean``, ``u_evict_damaged_pointer_clean``
+     - A double error planted in segment pointer 2 of a dirty (or cleaned)
+       raw block in way 0 of a full set, then a fill of a new block into the
+       set that replaces it without a lookup: one kind-3 entry with the
+       block address and pointer index 2, ``UNCORRECTABLE_ERRORS`` and
+       ``LEAKED_SEGMENTS`` +1 each, no write-back. After 1,200 more blocks
+       are written no coded pointer names the lost segment, and every block
+       reads back its data (the dropped dirty block its memory copy)
+   * - ``c_evict_damaged_pointers``, ``u_evict_damaged_pointers``
+     - The eviction case with pointers 1 and 3 damaged: one kind-3 entry for
+       each, ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +2 each
+   * - ``c_compressed_hit_damaged_pointer``,
+       ``u_compressed_hit_damaged_pointer``
+     - A block of codec size 3, recompressed, with a double error in pointer
+       2, then read: SLVERR, one kind-3 entry with pointer index 2,
+       ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +1 each and no step
+       of ``COMPRESSED_READ_HITS``
+   * - ``u_metadata_entries_damaged``
+     - Double errors planted in the entries of blocks 2 and 3 of a clean
+       cached SMT line, then a fill of block 0, which reads the line once:
+       two kind-11 entries at the line's address, ``UNCORRECTABLE_ERRORS``
+       +2, and blocks 2 and 3 then read their data from the line read again
    * - ``u_invalid_entry_count``
      - Five SMT entries outside the metadata cache made invalid in DRAM
        (size 5, two reserved bits, size above capacity, a base with
@@ -1056,14 +1079,14 @@ unless their name starts with ``u_``, and every one is a case of
        ``c_idle_installs_far``, ``u_idle_installs_far``
      - The case of ``c_idle_installs`` at a DRAM latency of 20 and of 300
        cycles
-   * - ``c_idle_after_*``, ``u_idle_after_*`` (21 workloads)
+   * - ``c_idle_after_*``, ``u_idle_after_*`` (22 workloads)
      - The checks of ``idle_installs`` after other workloads, without
        back-pressure: read misses back to back (64 and 128, at DRAM
        latencies of 20 and 300 cycles, after 64 referenced pointer blocks,
        and 128 into an empty slice, in address order on seed 1 and in an
        order drawn from the seed otherwise), 128 full-sector write misses, 128
        partial-strobe writes, read misses that evict dirty blocks from every
-       way (DRAM latencies of 150 to 250 and of 20 to 40 cycles), 4,000
+       way (DRAM latencies of 150 to 250, 60 to 200 and 20 to 40 cycles), 4,000
        random requests over 1 MiB, the last four responses held back for 300
        cycles by ``rready`` or ``bready``, one read miss and one write after
        5,000 quiet cycles, read and write hits after recompression,
