@@ -240,9 +240,16 @@ void evict_damaged_pointers(TestContext& context, const std::vector<unsigned>& i
     for (unsigned sector = 0; sector < 2; ++sector)
       rig.master().push(UpRequest::read(uint8_t(i % kIdCount), blocks[i] + kSectorBytes * sector));
   const unsigned errors_before = context.errors.count();
+  const unsigned data_before = context.errors.count("up_sb.r.data");
+  const unsigned resp_before = context.errors.count("up_sb.r.resp");
+  const unsigned assertions_before = context.errors.count("rtl.assertion");
   if (!rig.drain(2000000)) return;
-  std::printf("  %zu blocks read back, %u checker errors in the reads\n", blocks.size(),
-              context.errors.count() - errors_before);
+  std::printf("  %zu blocks read back: %u checker errors, %u of read data, %u of read "
+              "responses, %u design assertions\n",
+              blocks.size(), context.errors.count() - errors_before,
+              context.errors.count("up_sb.r.data") - data_before,
+              context.errors.count("up_sb.r.resp") - resp_before,
+              context.errors.count("rtl.assertion") - assertions_before);
   const std::vector<ErrlogEntry> later = pop_log(rig);
   context.require(later.empty(), strf("no log entry after the drop (%zu seen)", later.size()));
   rig.finish();
