@@ -128,13 +128,12 @@ void expect_pointer_entries(TopRig& rig, uint64_t block_addr, const std::vector<
   context.require(others == 0, strf("no other log entry (%u seen)", others));
 }
 
-void expect_memory_copy(TopRig& rig, uint64_t block_addr) {
-  if (kVariantU) {
-    const uint8_t zero[kBlockBytes] = {};
-    rig.expected().write_bytes(block_addr, zero, kBlockBytes);
-  } else {
-    rig.expect_dram_copy(block_addr);
-  }
+// Memory copy of a block that was never written back: zero in variant U,
+// the DRAM contents in variant C. Take it before any write-back could change it.
+std::array<uint8_t, kBlockBytes> memory_copy(TopRig& rig, uint64_t block_addr) {
+  std::array<uint8_t, kBlockBytes> bytes{};
+  if (!kVariantU) rig.dram().memory().read_bytes(block_addr, bytes.data(), kBlockBytes);
+  return bytes;
 }
 
 void push_block(TopRig& rig, uint8_t id, uint64_t block_addr, Random& random) {
@@ -177,6 +176,7 @@ void evict_damaged_pointers(TestContext& context, const std::vector<unsigned>& i
   for (unsigned k = 0; k < 4; ++k) x_pointers.push_back(pointer_value(*pointers, tag_id, k));
   std::vector<uint64_t> lost;
   for (unsigned index : indices) lost.push_back(pointer_value(*pointers, tag_id, index));
+  const std::array<uint8_t, kBlockBytes> x_copy = memory_copy(rig, x);
   clear_reports(rig);
   for (unsigned index : indices) damage_pointer(*pointers, tag_id, index);
 
@@ -232,7 +232,7 @@ void evict_damaged_pointers(TestContext& context, const std::vector<unsigned>& i
   }
 
   // Read every block back: X its memory copy, the others their data
-  if (!clean) expect_memory_copy(rig, x);
+  if (!clean) rig.expected().write_bytes(x, x_copy.data(), kBlockBytes);
   std::vector<uint64_t> blocks = {x, y};
   for (unsigned tag = 2; tag < 2 + 15 + kChainedSlots; ++tag) blocks.push_back(block_in_set(tag, set));
   for (unsigned i = 0; i < kExtraBlocks; ++i) blocks.push_back(kExtraBase + kBlockBytes * i);
@@ -252,6 +252,77 @@ void evict_damaged_pointers(TestContext& context, const std::vector<unsigned>& i
               context.errors.count("rtl.assertion") - assertions_before);
   const std::vector<ErrlogEntry> later = pop_log(rig);
   context.require(later.empty(), strf("no log entry after the drop (%zu seen)", later.size()));
+  rig.finish();
+}
+
+// A damaged pointer of the oldest block, found when reclaim takes it as the
+// first global victim. X is written first and never referenced, so it stays
+// at the head of pool 0 while the other writes fill the slice.
+void reclaim_damaged_pointer(TestContext& context) {
+  TopRig rig(context, error_options());
+  if (!rig.start()) return;
+  Backdoor backdoor(*rig.verilated);
+  Bench& bench = rig.bench();
+  Random random(context.seed);
+  const unsigned set = 41;
+  const unsigned index = 2;
+  const uint64_t x = block_in_set(1, set);
+  push_block(rig, 0, x, random);
+  if (!rig.drain() || !rig.settle()) return;
+
+  // Damage pointer 2 of X
+  const uint64_t tag_id = uint64_t(set) << 4;
+  BackdoorRam* pointers = pointer_ram(context, backdoor, tag_id);
+  if (pointers == nullptr) return;
+  print_pointers(*pointers, tag_id, "X");
+  const uint64_t lost = pointer_value(*pointers, tag_id, index);
+  const std::array<uint8_t, kBlockBytes> x_copy = memory_copy(rig, x);
+  clear_reports(rig);
+  damage_pointer(*pointers, tag_id, index);
+
+  // Count downstream writes at the address of X (variant C only, because
+  // variant U writes blocks into its heap)
+  unsigned writes_of_x = 0;
+  Watcher watcher([&] {
+    if (!bench.in_reset() && bench.pins.down.aw.fire() &&
+        (bench.pins.down.aw.addr & ~uint64_t(kBlockBytes - 1)) == x)
+      ++writes_of_x;
+  });
+  bench.attach(watcher);
+
+  // Write more blocks than the slice holds, so that reclaim starts
+  const unsigned blocks = unsigned(kArrayBytes / kBlockBytes) + 64;
+  for (unsigned i = 0; i < blocks; ++i)
+    push_block(rig, uint8_t(i % kIdCount), kExtraBase + kBlockBytes * i, random);
+  if (!rig.drain(4000000)) return;
+  rig.wait_counter(ZF_CNT_LEAKED_SEGMENTS, 1, 20000);
+  rig.settle(100000);
+  const uint32_t uncorrectable = rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS);
+  const uint32_t leaked = rig.counter(ZF_CNT_LEAKED_SEGMENTS);
+  const uint32_t irq = rig.regs().irq_status();
+  std::printf("  %u blocks written: evictions %u, write-backs %u, uncorrectable %u, leaked %u, "
+              "IRQ_STATUS 0x%x, downstream writes at X %u\n",
+              blocks, rig.counter(ZF_CNT_EVICTIONS), rig.counter(ZF_CNT_WRITE_BACKS),
+              uncorrectable, leaked, irq, writes_of_x);
+  context.require(rig.counter(ZF_CNT_EVICTIONS) > 0, "reclaim evicted blocks");
+  context.require(uncorrectable == 1, strf("UNCORRECTABLE_ERRORS +1, +%u seen", uncorrectable));
+  context.require(leaked == 1, strf("LEAKED_SEGMENTS +1, +%u seen", leaked));
+  context.require(irq & ZF_IRQ_UNCORRECTABLE_MASK, "IRQ_STATUS.UNCORRECTABLE raised");
+  if (!kVariantU)
+    context.require(writes_of_x == 0, strf("X not written back (%u writes seen)", writes_of_x));
+  expect_pointer_entries(rig, x, {index});
+
+  // Check the lost segment has no user, then read X's memory copy
+  const unsigned uses = pointer_uses(*pointers, lost);
+  std::printf("  segment %llu of pointer %u: %u pointers name it\n",
+              static_cast<unsigned long long>(lost), index, uses);
+  context.require(uses == 0, strf("segment %llu of the damaged pointer never handed out again "
+                                  "(%u pointers name it)",
+                                  static_cast<unsigned long long>(lost), uses));
+  rig.expected().write_bytes(x, x_copy.data(), kBlockBytes);
+  rig.run_one(UpRequest::read(1, x));
+  rig.run_one(UpRequest::read(1, x + kSectorBytes));
+  pop_log(rig);
   rig.finish();
 }
 
@@ -286,6 +357,7 @@ void compressed_hit_damaged_pointer(TestContext& context) {
   BackdoorRam* pointers = pointer_ram(context, backdoor, tag_id);
   if (pointers == nullptr) return;
   print_pointers(*pointers, tag_id, "X");
+  const std::array<uint8_t, kBlockBytes> x_copy = memory_copy(rig, x);
   clear_reports(rig);
   damage_pointer(*pointers, tag_id, index);
 
@@ -315,7 +387,7 @@ void compressed_hit_damaged_pointer(TestContext& context) {
   expect_pointer_entries(rig, x, {index});
 
   // X reads its memory copy
-  expect_memory_copy(rig, x);
+  rig.expected().write_bytes(x, x_copy.data(), kBlockBytes);
   rig.run_one(UpRequest::read(3, x));
   rig.run_one(UpRequest::read(3, x + kSectorBytes));
   pop_log(rig);
@@ -408,8 +480,15 @@ void u_metadata_entries_damaged(TestContext& context) {
 
 void register_error_path_tests(TestRegistry& registry) {
   const auto backdoor_case = [](TestFunction function) -> TestFunction {
+    // Print more errors than usual, because the design's own checkers can
+    // use up the first eight before the case's checks are reached
+    if (ZF_TOP_BACKDOOR)
+      return [function](TestContext& context) {
+        context.errors.set_print_limit(40);
+        function(context);
+      };
+
     // Fail rather than skip when the build has no scope table for the back door
-    if (ZF_TOP_BACKDOOR) return function;
     return [](TestContext& context) {
       context.errors.fail("top.backdoor", "this build has no scope table for the back door");
     };
@@ -423,6 +502,7 @@ void register_error_path_tests(TestRegistry& registry) {
   registry.add(variant_name("evict_damaged_pointers"),
                backdoor_case([](TestContext& context) { evict_damaged_pointers(context, {1, 3}, false); }),
                933);
+  registry.add(variant_name("reclaim_damaged_pointer"), backdoor_case(reclaim_damaged_pointer), 936);
   registry.add(variant_name("compressed_hit_damaged_pointer"),
                backdoor_case(compressed_hit_damaged_pointer), 934);
   if (kVariantU)
