@@ -675,6 +675,13 @@ Directed
    * - ``c_evict_damaged_pointers``, ``u_evict_damaged_pointers``
      - The eviction case with pointers 1 and 3 damaged: one kind-3 entry for
        each, ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +2 each
+   * - ``c_reclaim_damaged_pointer``, ``u_reclaim_damaged_pointer``
+     - A double error planted in segment pointer 2 of the first block
+       written, which stays at the head of pool 0, then 2,112 more blocks so
+       that reclaim evicts it as a global victim: one kind-3 entry,
+       ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +1 each, no
+       downstream write of the block (variant C), no coded pointer naming
+       the lost segment, and the block then reads its memory copy
    * - ``c_compressed_hit_damaged_pointer``,
        ``u_compressed_hit_damaged_pointer``
      - A block of codec size 3, recompressed, with a double error in pointer
