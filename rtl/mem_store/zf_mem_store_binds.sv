@@ -36,6 +36,9 @@ bind zf_mem_store zf_mem_store_checker u_checker (
 bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .ops_head       (u_pipe.u_ops.head_q),
+    .ops_tail       (u_pipe.u_ops.tail_q),
+    .ops_live       (u_pipe.u_ops.live_q),
     .l3_valid       (u_pipe.u_lookup.lk_valid_q[3]),
     .result_valid   (md.result_valid),
     .read_last_valid(u_pipe.u_lineq.rd_stage_valid_q[2]),

@@ -62,37 +62,57 @@ module zf_mem_store_ops
   assign full  = count == (OP_W + 1)'(OP_SLOTS);
   assign empty = count == '0;
 
+  // Flag the slots that hold an op, beside the pointers
+  logic [OP_SLOTS-1:0] live_q;
+
   // Age of each slot from the head
-  logic [OP_SLOTS-1:0] live;
-  logic [    OP_W-1:0] age  [OP_SLOTS];
+  logic [    OP_W-1:0] age    [OP_SLOTS];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < OP_SLOTS; slot++) age[slot] = OP_W'(slot) - head_q[OP_W-1:0];
+  end
+
+  // Find the lowest set bit in log depth
+  function automatic logic [OP_SLOTS-1:0] first_set(input logic [OP_SLOTS-1:0] bits);
+    logic [OP_SLOTS-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < OP_SLOTS; span *= 2) below |= below << span;
+    return bits & ~below;
+  endfunction
+
+  // Pick the oldest waiting op. The pick feeds the tag RAM address in the
+  // same cycle, so it uses the held flags and plain slot order rather than
+  // ages from the head. Waiting ops at or above the head index are older
+  // than those that wrapped below it.
+  logic [OP_SLOTS-1:0] waiting;
+  logic [OP_SLOTS-1:0] upper;
+  logic [OP_SLOTS-1:0] pick;
+  logic [    OP_W-1:0] pick_pos;
 
   always_comb begin
     for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
-      age[slot]  = OP_W'(slot) - head_q[OP_W-1:0];
-      live[slot] = (OP_W + 1)'(age[slot]) < count;
+      waiting[slot] = live_q[slot] && state_q[slot] == OP_WAIT;
+      upper[slot]   = waiting[slot] && OP_W'(slot) >= head_q[OP_W-1:0];
     end
   end
 
-  // Pick the oldest waiting op
+  assign pick = |upper ? first_set(upper) : first_set(waiting);
+
   always_comb begin
-    logic [OP_W-1:0] slot;
-    cand_valid = 1'b0;
-    cand_pos   = head_q[OP_W-1:0];
-    for (int unsigned step = 0; step < OP_SLOTS; step++) begin
-      slot = head_q[OP_W-1:0] + OP_W'(step);
-      if (!cand_valid && live[slot] && state_q[slot] == OP_WAIT) begin
-        cand_valid = 1'b1;
-        cand_pos   = slot;
-      end
+    pick_pos = '0;
+    for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
+      if (pick[slot]) pick_pos |= OP_W'(slot);
     end
   end
 
-  assign cand_line = req_q[cand_pos].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+  assign cand_valid = |waiting;
+  assign cand_pos   = cand_valid ? pick_pos : head_q[OP_W-1:0];
+  assign cand_line  = req_q[cand_pos].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
 
   // Older ops of the same line
   always_comb begin
     for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
-      order_older[slot] = live[slot] && age[slot] < age[order_pos]
+      order_older[slot] = live_q[slot] && age[slot] < age[order_pos]
           && req_q[slot].block[BLOCK_ADDR_W-1:ENTRY_IDX_W] == order_line;
     end
   end
@@ -144,10 +164,14 @@ module zf_mem_store_ops
     if (!rst_n) begin
       head_q <= '0;
       tail_q <= '0;
+      live_q <= '0;
     end else begin
       if (accept) tail_q <= tail_q + 1'b1;
       if (pop_second) head_q <= head_q + (OP_W + 1)'(2);
       else if (pop_first) head_q <= head_q + 1'b1;
+      if (pop_first) live_q[head_q[OP_W-1:0]] <= 1'b0;
+      if (pop_second) live_q[head_next] <= 1'b0;
+      if (accept) live_q[tail_q[OP_W-1:0]] <= 1'b1;
     end
   end
 
