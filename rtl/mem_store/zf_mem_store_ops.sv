@@ -66,7 +66,7 @@ module zf_mem_store_ops
   logic [OP_SLOTS-1:0] live_q;
 
   // Age of each slot from the head
-  logic [    OP_W-1:0] age    [OP_SLOTS];
+  logic [OP_W-1:0] age[OP_SLOTS];
 
   always_comb begin
     for (int unsigned slot = 0; slot < OP_SLOTS; slot++) age[slot] = OP_W'(slot) - head_q[OP_W-1:0];
@@ -84,10 +84,11 @@ module zf_mem_store_ops
   // same cycle, so it uses the held flags and plain slot order rather than
   // ages from the head. Waiting ops at or above the head index are older
   // than those that wrapped below it.
-  logic [OP_SLOTS-1:0] waiting;
-  logic [OP_SLOTS-1:0] upper;
-  logic [OP_SLOTS-1:0] pick;
-  logic [    OP_W-1:0] pick_pos;
+  logic         [OP_SLOTS-1:0] waiting;
+  logic         [OP_SLOTS-1:0] upper;
+  logic         [OP_SLOTS-1:0] pick;
+  logic         [    OP_W-1:0] pick_pos;
+  zf_line_num_t                pick_line;
 
   always_comb begin
     for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
@@ -98,16 +99,21 @@ module zf_mem_store_ops
 
   assign pick = |upper ? first_set(upper) : first_set(waiting);
 
+  // Select position and line straight from the one-hot pick
   always_comb begin
-    pick_pos = '0;
+    pick_pos  = '0;
+    pick_line = '0;
     for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
-      if (pick[slot]) pick_pos |= OP_W'(slot);
+      if (pick[slot]) begin
+        pick_pos  |= OP_W'(slot);
+        pick_line |= req_q[slot].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+      end
     end
   end
 
   assign cand_valid = |waiting;
   assign cand_pos   = cand_valid ? pick_pos : head_q[OP_W-1:0];
-  assign cand_line  = req_q[cand_pos].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+  assign cand_line  = pick_line;
 
   // Older ops of the same line
   always_comb begin
