@@ -1098,6 +1098,80 @@ int main(int argc, char** argv) {
     report("damaged_removal", ok, why);
   }
 
+  // A member lost behind a cut keeps its previous link, and with it the
+  // generation of the cut. After 16 or more further cuts of its pool, its
+  // removal must still leave the pool count and the live members alone, also
+  // the live members that its stale links name.
+  for (unsigned kind : {kRemove, kReplace}) {
+    const std::string name =
+        std::string("generation_wrap_") + (kind == kRemove ? "remove" : "replace");
+    constexpr unsigned kCuts = 16;
+    constexpr uint32_t kLost = 10;
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    auto cut_at = [&](uint32_t tail) {
+      // Damage the state word of the tail and evict it, which cuts every pool
+      model.remove(tail);
+      bench.flip_word('s', tail, 0x3);
+      if (ok) ok = bench.send(kRemove, tail) && bench.compare(&why);
+      if (ok) ok = bench.damage_reported(1, {tail}, &why);
+    };
+    for (uint32_t id = 0; id < 20 && ok; ++id) ok = bench.insert(id);
+    if (!ok) why = "setup";
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    // Cut 1 keeps tags 0 to 2 and loses 3 to 18, whose links stay as they were
+    std::vector<uint32_t> lost;
+    for (uint32_t id = 3; id < 19; ++id) lost.push_back(id);
+    bench.lose(lost);
+    cut_at(19);
+    const uint32_t stale_prev = bench.prev_[kLost] & kIdMask;
+    const uint32_t stale_next = bench.next_[kLost];
+    std::printf("repl: %s, tag %u lost behind cut 1 with links to %u and %u\n", name.c_str(),
+                kLost, stale_prev, stale_next);
+    // Evict the lost neighbours and make them live members of pool 0 in the
+    // other order, inside the lookahead so that later cuts keep them
+    if (ok) ok = bench.send(kRemove, stale_prev) && bench.send(kRemove, stale_next);
+    for (uint32_t id : {0u, 1u}) {
+      model.remove(id);
+      if (ok) ok = bench.send(kRemove, id);
+    }
+    if (ok) ok = bench.insert(stale_next) && bench.insert(stale_prev) && bench.compare(&why);
+    for (unsigned cut = 2; cut <= kCuts && ok; ++cut) {
+      const uint32_t tail = 100 + cut;
+      if (ok) ok = bench.insert(tail);
+      cut_at(tail);
+      if (ok && cut % 4 == 0) {
+        std::printf("repl: %s, %u cuts, generation %u\n", name.c_str(), cut,
+                    bench.list_field(0, kListGeneration, kGenerationBits));
+      }
+    }
+    if (!ok && why.empty()) why = "operation not finished";
+    // Remove or replace the lost tag
+    const uint32_t count = bench.list_field(0, kListCount, kCountBits);
+    const uint32_t next_before = bench.next_[stale_prev];
+    const uint32_t prev_before = bench.prev_[stale_next];
+    if (kind == kReplace) model.insert_tail(kLost, 0);
+    if (ok) ok = bench.send(kind, kLost);
+    if (!ok && why.empty()) why = "lost tag's operation not finished";
+    const uint32_t count_after = bench.list_field(0, kListCount, kCountBits);
+    std::printf("repl: %s, pool 0 holds %u tags before and %u after\n", name.c_str(), count,
+                count_after);
+    if (ok && count_after != count + (kind == kReplace ? 1 : 0)) {
+      ok = false, why = "pool 0 count changed from " + std::to_string(count) + " to " +
+                        std::to_string(count_after);
+    }
+    if (ok && (bench.next_[stale_prev] != next_before || bench.prev_[stale_next] != prev_before)) {
+      ok = false, why = "links of the live members " + std::to_string(stale_prev) + " and " +
+                        std::to_string(stale_next) + " rewritten";
+    }
+    if (ok) ok = bench.compare(&why);
+    report(name, ok, why);
+  }
+
   // A removal with a damaged previous link sent right behind a tick that
   // moves the head, so the refill that reads the link to the removed tag can
   // still be in flight: the removal must wait for it and cut the pool before
