@@ -1164,7 +1164,9 @@ int main(int argc, char** argv) {
       ok = false, why = "pool 0 count changed from " + std::to_string(count) + " to " +
                         std::to_string(count_after);
     }
-    if (ok && (bench.next_[stale_prev] != next_before || bench.prev_[stale_next] != prev_before)) {
+    // A replacement appends the tag behind the tail, which is tag 9
+    const uint32_t next_want = kind == kReplace ? kLost : next_before;
+    if (ok && (bench.next_[stale_prev] != next_want || bench.prev_[stale_next] != prev_before)) {
       ok = false, why = "links of the live members " + std::to_string(stale_prev) + " and " +
                         std::to_string(stale_next) + " rewritten";
     }
