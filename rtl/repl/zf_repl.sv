@@ -27,6 +27,7 @@ module zf_repl
   zf_repl_head_t   [       POOLS-1:0]              heads;
   zf_repl_count_t  [       POOLS-1:0]              pool_count;
   logic                                            quiet;
+  logic                                            sweeping;
   logic            [     FETCHES-1:0]              fetch_valid;
   zf_tag_id_t      [     FETCHES-1:0]              fetch_id;
   logic                                            fetch_turn;
@@ -141,7 +142,7 @@ module zf_repl
       .op_ready       (repl.op_ready),
       .op             (repl.op),
       .heads          (heads),
-      .write_space    (next_space && prev_space && state_space),
+      .write_space    (next_space && prev_space && state_space && !sweeping),
       .change         (change),
       .fetch_valid    (fetch_valid),
       .fetch_turn     (fetch_turn),
@@ -242,6 +243,7 @@ module zf_repl
       .ref_applying    (ref_applying),
       .heads           (heads),
       .quiet           (quiet),
+      .sweeping        (sweeping),
       .corrected       (list_corrected),
       .uncorrectable   (list_uncorrectable),
       .damaged_id      (list_damaged_id),

@@ -26,14 +26,17 @@ bind zf_repl zf_repl_checker #(
 );
 
 bind zf_repl_lists zf_repl_lists_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .change      (change),
-    .heads       (heads),
-    .lists       (list_q),
-    .slow_apply  (slow_apply),
-    .ref_valid   (ref_valid),
-    .ref_applying(ref_applying)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .change       (change),
+    .heads        (heads),
+    .lists        (list_q),
+    .slow_apply   (slow_apply),
+    .ref_valid    (ref_valid),
+    .ref_applying (ref_applying),
+    .sweeping     (sweeping),
+    .sweep_reading(sweep_reading),
+    .floor        (floor_q)
 );
 
 bind zf_repl_ram_group zf_repl_ram_group_checker #(

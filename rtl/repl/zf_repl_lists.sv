@@ -26,6 +26,7 @@ module zf_repl_lists
     // Heads and occupancy
     output zf_repl_head_t   [     POOLS-1:0]              heads,
     output logic                                          quiet,
+    output logic                                          sweeping,
     // Damaged words
     output logic            [  ERRORS_W-1:0]              corrected,
     output logic            [  ERRORS_W-1:0]              uncorrectable,
@@ -167,6 +168,31 @@ module zf_repl_lists
   logic            [   POOLS-1:0]            pool_full;
   logic            [   POOLS-1:0]            cut;
 
+  // Sweep of the members lost behind cuts
+  typedef enum logic [1:0] {
+    SWEEP_IDLE,
+    SWEEP_DRAIN,
+    SWEEP_READ,
+    SWEEP_FINISH
+  } sweep_e;
+
+  sweep_e                                    sweep_q;
+  zf_repl_generation_t [POOLS-1:0]           floor_q;
+  zf_tag_id_t                                sweep_id_q;
+  logic                [      1:0]           sweep_flight_q;
+  zf_tag_id_t          [      1:0]           sweep_flight_id_q;
+  logic                                      sweep_due;
+  logic                                      sweep_hold;
+  logic                                      sweep_reading;
+  logic                                      sweep_granted;
+  zf_tag_id_t                                sweep_word_id;
+  zf_pool_t                                  sweep_word_pool;
+  logic                                      sweep_held;
+  logic                                      sweep_current;
+  logic                                      sweep_judged;
+  logic                                      sweep_clear;
+  logic                                      sweep_refresh;
+
   // Last of the first known entries, or entry 0 when none is known
   function automatic zf_tag_id_t last_known(ahead_ids_t ids, zf_repl_ahead_t known);
     unique case (known)
@@ -243,7 +269,7 @@ module zf_repl_lists
   // Ask for the next ID behind the last known one, and for unknown states
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      next_rd_valid[pool] = !slow_hold && !a_list[pool].next_busy && a_list[pool].filled != '0 &&
+      next_rd_valid[pool] = !slow_hold && !sweep_hold && !a_list[pool].next_busy && a_list[pool].filled != '0 &&
           a_list[pool].filled < AHEAD_W'(AHEAD) && POOL_COUNT_W'(a_list[pool].filled) < a_list[pool].count;
       next_rd_id[pool] = last_known(a_list[pool].ahead, a_list[pool].filled);
       state_rd_valid[pool] = 1'b0;
@@ -251,7 +277,7 @@ module zf_repl_lists
       state_issue_pos[pool] = '0;
       for (int position = AHEAD - 1; position >= 0; position--) begin
         if (AHEAD_W'(position) < a_list[pool].filled && !a_list[pool].known[position]) begin
-          state_rd_valid[pool] = !slow_hold && !a_list[pool].state_busy;
+          state_rd_valid[pool] = !slow_hold && !sweep_hold && !a_list[pool].state_busy;
           state_rd_id[pool] = a_list[pool].ahead[position];
           state_issue_pos[pool] = AHEAD_W'(position);
         end
@@ -274,6 +300,13 @@ module zf_repl_lists
         !slow_asked_q[read_second[WORD_STATE]][WORD_STATE] : 1'b1;
     state_rd_id[SLOW_PORT] = fetch_state_read ? fetch_id[read_second[WORD_STATE]] :
         ref_wait_id_q[0];
+    // Give the previous and state words of the slow port to the sweep
+    if (sweep_reading) begin
+      prev_rd_valid = 1'b1;
+      prev_rd_id = sweep_id_q;
+      state_rd_valid[SLOW_PORT] = 1'b1;
+      state_rd_id[SLOW_PORT] = sweep_id_q;
+    end
   end
 
   // Hold the refills once the fetched operation is next, so no refill can
@@ -635,6 +668,18 @@ module zf_repl_lists
       state_wr_id    = g_outcome[OUTCOME_PLAIN].state_id;
       state_wr_data  = g_outcome[OUTCOME_PLAIN].state_data;
     end
+    // Take the first write ports for the sweep, which holds every other write
+    if (sweep_clear) begin
+      state_wr_valid[0] = 1'b1;
+      state_wr_id[0]    = sweep_word_id;
+      state_wr_data[0]  = '0;
+    end
+    if (sweep_refresh) begin
+      prev_wr_valid[0]           = 1'b1;
+      prev_wr_id[0]              = sweep_word_id;
+      prev_wr_data[0].generation = list_q[sweep_word_pool].generation;
+      prev_wr_data[0].id         = prev_rsp_data.id;
+    end
   end
 
   // Pool lists
@@ -653,9 +698,10 @@ module zf_repl_lists
     for (int unsigned entry = 0; entry < FETCHES; entry++) begin
       slow_grant[entry][WORD_NEXT] = next_rd_grant[SLOW_PORT] &&
           read_second[WORD_NEXT] == 1'(entry);
-      slow_grant[entry][WORD_PREV] = prev_rd_grant && read_second[WORD_PREV] == 1'(entry);
-      slow_grant[entry][WORD_STATE] = state_rd_grant[SLOW_PORT] && fetch_state_read &&
-          read_second[WORD_STATE] == 1'(entry);
+      slow_grant[entry][WORD_PREV] = prev_rd_grant && !sweep_reading &&
+          read_second[WORD_PREV] == 1'(entry);
+      slow_grant[entry][WORD_STATE] = state_rd_grant[SLOW_PORT] && !sweep_reading &&
+          fetch_state_read && read_second[WORD_STATE] == 1'(entry);
       slow_arrived[entry] = slow_arrive_q[entry] &
           {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]};
       slow_written[entry] = '0;
@@ -747,7 +793,7 @@ module zf_repl_lists
   end
 
   // Reference pipe
-  assign ref_read = state_rd_grant[SLOW_PORT] && !fetch_state_read;
+  assign ref_read = state_rd_grant[SLOW_PORT] && !sweep_reading && !fetch_state_read;
   assign ref_apply_id = ref_flight_id_q[1];
   assign ref_pool = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
   assign ref_apply = ref_flight_q[1] && state_rsp_data[SLOW_PORT][STATE_MEMBER] &&
@@ -875,7 +921,7 @@ module zf_repl_lists
     end
   end
 
-  assign quiet = pool_full == '1 && !refs_busy;
+  assign quiet = pool_full == '1 && !refs_busy && !sweep_hold;
 
   // Heads: a head may move when its successor is known or on its way
   always_comb begin
@@ -886,6 +932,88 @@ module zf_repl_lists
       heads[pool].ready = list_q[pool].filled != '0 && list_q[pool].known[0] &&
           (list_q[pool].filled >= AHEAD_W'(2) || list_q[pool].count == POOL_COUNT_W'(1) || list_q[pool].next_busy);
     end
+  end
+
+  // A pool's members carry generations from its floor to its current one,
+  // and only the members lost behind a cut carry one other than the current
+  // generation. Once a pool is eight cuts ahead of its floor, the sweep holds
+  // the engine, reads the state and previous words of every tag ID, clears
+  // the state word of every lost member, writes the current generation into
+  // the lookahead's previous links and then moves the floors up. So no lost
+  // member carries the current generation after any number of cuts. At most
+  // four more cuts come in before the hold, from the cycle that started it
+  // and the refills in flight, so the generation never reaches the floor
+  // again.
+  localparam zf_repl_generation_t SWEEP_AT = GENERATION_W'(8);
+
+  always_comb begin
+    sweep_due = 1'b0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (zf_repl_generation_t'(list_q[pool].generation - floor_q[pool]) >= SWEEP_AT) begin
+        sweep_due = 1'b1;
+      end
+    end
+  end
+
+  assign sweep_hold = sweep_q != SWEEP_IDLE;
+  assign sweep_reading = sweep_q == SWEEP_READ;
+  assign sweeping = sweep_hold;
+  assign sweep_granted = sweep_reading && prev_rd_grant && state_rd_grant[SLOW_PORT];
+
+  // Judge a returned pair of words as a removal would. A damaged word is left
+  // alone and not counted, because the word can be one that was never
+  // written.
+  assign sweep_word_id = sweep_flight_id_q[1];
+  assign sweep_word_pool = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
+  assign sweep_current = prev_rsp_data.generation == list_q[sweep_word_pool].generation;
+  assign sweep_judged = sweep_flight_q[1] && state_rsp_data[SLOW_PORT][STATE_MEMBER] &&
+      !state_rsp_double[SLOW_PORT] && !prev_rsp_double;
+
+  // Find the tag in the lookahead or at the tail of the pool its word names
+  always_comb begin
+    sweep_held = list_q[sweep_word_pool].count != '0 &&
+        list_q[sweep_word_pool].tail == sweep_word_id;
+    for (int unsigned position = 0; position < AHEAD; position++) begin
+      if (AHEAD_W'(position) < list_q[sweep_word_pool].filled &&
+          list_q[sweep_word_pool].ahead[position] == sweep_word_id) begin
+        sweep_held = 1'b1;
+      end
+    end
+  end
+
+  // Clear a member that is not listed, and bring a held one to the current
+  // generation so that it carries it when a later cut loses it
+  assign sweep_clear = sweep_judged && !sweep_held &&
+      !(sweep_current && list_q[sweep_word_pool].count != '0);
+  assign sweep_refresh = sweep_judged && sweep_held && !sweep_current;
+
+  // Step the sweep
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sweep_q        <= SWEEP_IDLE;
+      floor_q        <= '0;
+      sweep_flight_q <= '0;
+    end else begin
+      sweep_flight_q <= {sweep_flight_q[0], sweep_granted};
+      unique case (sweep_q)
+        SWEEP_IDLE: if (sweep_due) sweep_q <= SWEEP_DRAIN;
+        // Wait for the refills and references in flight
+        SWEEP_DRAIN: if (!refills_busy && !refs_busy) sweep_q <= SWEEP_READ;
+        SWEEP_READ: if (sweep_granted && sweep_id_q == '1) sweep_q <= SWEEP_FINISH;
+        default: begin
+          if (sweep_flight_q == '0) begin
+            for (int unsigned pool = 0; pool < POOLS; pool++) floor_q[pool] <= list_q[pool].generation;
+            sweep_q <= SWEEP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_q == SWEEP_DRAIN) sweep_id_q <= '0;
+    else if (sweep_granted) sweep_id_q <= sweep_id_q + 1'b1;
+    sweep_flight_id_q <= {sweep_flight_id_q[0], sweep_id_q};
   end
 
   // Count the corrected and uncorrectable words

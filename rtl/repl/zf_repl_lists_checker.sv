@@ -11,8 +11,25 @@ module zf_repl_lists_checker
     input zf_repl_list_t   [  POOLS-1:0] lists,
     input logic                          slow_apply,
     input logic                          ref_valid,
-    input logic                          ref_applying
+    input logic                          ref_applying,
+    input logic                          sweeping,
+    input logic                          sweep_reading,
+    input zf_repl_generation_t [POOLS-1:0] floor
 );
+
+  // Generations a pool can run ahead of its floor: eight before the sweep
+  // is asked for, one more from a double step, two in the asking cycle and
+  // two from the refills in flight
+  localparam zf_repl_generation_t AHEAD_MAX = GENERATION_W'(13);
+
+  // Hold every list change, slow operation and new reference during a sweep
+  no_work_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !slow_apply && !ref_valid)
+  else $error("%m: slow operation or reference taken during a sweep");
+
+  no_reference_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_reading |-> !ref_applying)
+  else $error("%m: reference applied while the sweep reads");
 
   // Keep references off the slow operation's cycle, whose outcome leaves
   // them out
@@ -31,6 +48,10 @@ module zf_repl_lists_checker
     assert property (@(posedge clk) disable iff (!rst_n) change[slot].valid |-> !slow_apply)
     else $error("%m: list change beside a slow operation");
 
+    no_change_in_sweep :
+    assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !change[slot].valid)
+    else $error("%m: list change during a sweep");
+
     for (genvar other = slot + 1; other < CHANGES; other++) begin : g_other
       one_unlink_per_pool :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -42,6 +63,19 @@ module zf_repl_lists_checker
 
   // Keep the lookahead inside the list
   for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    // Keep the generation short of its floor, so no lost member can carry
+    // the current one, and steady while the sweep reads
+    generation_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        zf_repl_generation_t'(lists[pool].generation - floor[pool]) <= AHEAD_MAX)
+    else $error("%m: generation %0d runs too far ahead of floor %0d", lists[pool].generation,
+                floor[pool]);
+
+    generation_steady :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sweep_reading |=> $stable(lists[pool].generation))
+    else $error("%m: pool cut while the sweep reads");
+
     filled_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
         POOL_COUNT_W'(lists[pool].filled) <= lists[pool].count)
