@@ -147,6 +147,7 @@ module zf_repl_lists
   logic                                      slow_at_head;
   logic                                      slow_at_tail;
   logic                                      slow_listed;
+  logic                                      slow_kept;
   logic                                      next_used;
   logic                                      prev_used;
   logic            [   POOLS-1:0]            slow_cut;
@@ -381,8 +382,13 @@ module zf_repl_lists
     end
   end
 
+  // A refill can cut the pool in the cycle of the slow operation. The tag is
+  // then listed only when the lookahead keeps it.
+  assign slow_kept = !cut[link_pool] ||
+      slow_found[link_pool] && slow_position[link_pool] < a_list[link_pool].filled;
+
   assign slow_apply  = slow_valid;
-  assign slow_unlink = slow_apply && slow_listed && slow_cut == '0;
+  assign slow_unlink = slow_apply && slow_listed && slow_kept && slow_cut == '0;
 
   // Changes common to both outcomes: the refill grants
   always_comb begin
@@ -435,6 +441,7 @@ module zf_repl_lists
     always_comb begin
       logic                                    hit;
       logic                                    hit_last;
+      logic                                    tail_hit;
       zf_repl_ahead_t                          hit_position;
       zf_repl_ahead_t                          keep;
       logic           [POOLS-1:0][  LOW_W-1:0] low;
@@ -444,6 +451,7 @@ module zf_repl_lists
 
       hit = 1'b0;
       hit_last = 1'b0;
+      tail_hit = 1'b0;
       hit_position = '0;
       keep = '0;
       list = b_list;
@@ -468,7 +476,8 @@ module zf_repl_lists
         // Cut the pools before the slow operation's tag
         for (int unsigned pool = 0; pool < POOLS; pool++) begin
           if (slow_cut[pool]) begin
-            keep = slow_found[pool] ? slow_position[pool] : list[pool].filled;
+            keep = slow_found[pool] && slow_position[pool] < list[pool].filled ?
+                slow_position[pool] : list[pool].filled;
             base[pool] = POOL_COUNT_W'(keep);
             low[pool] = LOW_W'(keep);
             far[pool] = 1'b0;
@@ -482,7 +491,9 @@ module zf_repl_lists
         // that the write stage dropped or a member lost behind a cut, keeps its
         // stale links, so they are never followed.
         for (int unsigned pool = 0; pool < POOLS; pool++) begin
-          if (slow_listed && slow_cut == '0 && link_pool == zf_pool_t'(pool)) begin
+          if (slow_listed && slow_kept && slow_cut == '0 && link_pool == zf_pool_t'(pool)) begin
+            // Judge the tail after the refill's cut, which can end the pool at the tag
+            tail_hit = list[pool].tail == slow_id;
             hit = 1'b0;
             hit_last = 1'b0;
             hit_position = '0;
@@ -507,10 +518,10 @@ module zf_repl_lists
               else if (hit_position < list[pool].state_pos)
                 list[pool].state_pos = list[pool].state_pos - 1'b1;
             end
-            if (slow_at_tail) list[pool].tail = link_prev.id;
+            if (tail_hit) list[pool].tail = link_prev.id;
             // Relink the neighbours. A head's previous link and a tail's next
             // link are never read, so they are left stale.
-            if (!slow_at_head && !slow_at_tail) begin
+            if (!slow_at_head && !tail_hit) begin
               next_valid[0] = 1'b1;
               next_id[0] = link_prev.id;
               next_data[0] = link_next;
@@ -524,7 +535,7 @@ module zf_repl_lists
             // Put the removed tag's successor behind the remaining lookahead,
             // unless the refill in flight reads it. Refills read behind the last
             // entry, so a pool whose only entry was removed could never refill.
-            if (hit_last && !slow_at_tail && !list[pool].next_busy) begin
+            if (hit_last && !tail_hit && !list[pool].next_busy) begin
               list[pool].ahead[list[pool].filled] = link_next;
               list[pool].referenced[list[pool].filled] = 1'b0;
               list[pool].known[list[pool].filled] = 1'b0;

@@ -1216,6 +1216,70 @@ int main(int argc, char** argv) {
     report(name, ok, why);
   }
 
+  // A removal of a member behind the lookahead sent right behind a tick whose
+  // refill reads a damaged next link of tag 2 or state word of tag 3, so
+  // that the cut and the removal can come in one cycle. A cut in the cycle
+  // of the removal or before it loses the member, and the removal must then
+  // leave the cut pool alone.
+  for (unsigned attempt = 0; attempt < 32; ++attempt) {
+    const unsigned gap = attempt / 2 % 8;
+    const unsigned kind = attempt % 2 ? kReplace : kRemove;
+    const bool state_word = attempt >= 16;
+    const std::string name = std::string("cut_beside_removal_") +
+                             (state_word ? "state_" : "next_") +
+                             (kind == kRemove ? "remove_" : "replace_") + std::to_string(gap);
+    constexpr uint32_t kDeep = 10;
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    for (uint32_t id = 0; id < 20 && ok; ++id) ok = bench.insert(id);
+    model.set_referenced(0, true);
+    if (ok) ok = bench.send(kReference, 0);
+    if (!ok) why = "setup";
+    if (state_word) bench.flip_word('s', 3, 0x3);
+    else bench.flip_word('n', 2, 0x3);
+    std::vector<uint32_t> moved;
+    model.tick(moved);
+    const unsigned kinds[] = {kTick, kind};
+    uint64_t removal_cycle = 0;
+    uint64_t cut_cycle = 0;
+    auto* r = bench.root();
+    bench.observer_ = [&]() {
+      if (r->ENGINE(u_lists__DOT__slow_apply)) removal_cycle = bench.cycles_;
+      if (r->ENGINE(u_lists__DOT__cut) & 1) cut_cycle = bench.cycles_;
+    };
+    for (unsigned index = 0; index < 2 && ok; ++index) {
+      if (index == 1) {
+        for (unsigned wait = 0; wait < gap; ++wait) bench.cycle();
+      }
+      bench.dut_->op = bench.op_word(kinds[index], kDeep);
+      bench.dut_->op_valid = 1;
+      unsigned before = bench.ops_accepted_;
+      for (unsigned i = 0; i < 100 && bench.ops_accepted_ == before; ++i) bench.cycle();
+      bench.dut_->op_valid = 0;
+      if (bench.ops_accepted_ == before) ok = false, why = "operation not taken";
+    }
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    bench.observer_ = nullptr;
+    std::printf("repl: %s, cut in cycle %lld of the removal\n", name.c_str(),
+                (long long)(cut_cycle - removal_cycle));
+    // Follow the design's order of the two in the model
+    std::vector<uint32_t> lost;
+    for (uint32_t id = 3; id < 20; ++id) lost.push_back(id);
+    if (cut_cycle > removal_cycle) {
+      model.remove(kDeep);
+      if (kind == kReplace) model.insert_tail(kDeep, 0);
+      bench.lose(lost);
+    } else {
+      bench.lose(lost);
+      if (kind == kReplace) model.insert_tail(kDeep, 0);
+    }
+    if (ok) ok = bench.compare(&why);
+    report(name, ok, why);
+  }
+
   // References back to back, as a stream of hits sends them, each setting the
   // bit in the state word and in the look-ahead. They must take under half the
   // four cycles of an operation that reads its links, a reference to a word
