@@ -643,6 +643,20 @@ module zf_repl_lists
             end
           end
         end
+
+        // Take the first write ports for the sweep, which holds every other
+        // write. The sweep stays off the late pick of the slow outcome.
+        if (sweep_clear) begin
+          state_valid[0] = 1'b1;
+          state_id[0]    = sweep_word_id;
+          state_data[0]  = '0;
+        end
+        if (sweep_refresh) begin
+          prev_valid[0]           = 1'b1;
+          prev_id[0]              = sweep_word_id;
+          prev_data[0].generation = list_q[sweep_word_pool].generation;
+          prev_data[0].id         = prev_rsp_data.id;
+        end
       end
 
       // Add each pool's net change to its count once
@@ -678,18 +692,6 @@ module zf_repl_lists
       state_wr_valid = g_outcome[OUTCOME_PLAIN].state_valid;
       state_wr_id    = g_outcome[OUTCOME_PLAIN].state_id;
       state_wr_data  = g_outcome[OUTCOME_PLAIN].state_data;
-    end
-    // Take the first write ports for the sweep, which holds every other write
-    if (sweep_clear) begin
-      state_wr_valid[0] = 1'b1;
-      state_wr_id[0]    = sweep_word_id;
-      state_wr_data[0]  = '0;
-    end
-    if (sweep_refresh) begin
-      prev_wr_valid[0]           = 1'b1;
-      prev_wr_id[0]              = sweep_word_id;
-      prev_wr_data[0].generation = list_q[sweep_word_pool].generation;
-      prev_wr_data[0].id         = prev_rsp_data.id;
     end
   end
 
