@@ -952,11 +952,10 @@ module zf_repl_lists
   // generation. Once a pool is eight cuts ahead of its floor, the sweep holds
   // the engine, reads the state and previous words of every tag ID, clears
   // the state word of every lost member, writes the current generation into
-  // the lookahead's previous links and then moves the floors up. So no lost
-  // member carries the current generation after any number of cuts. At most
-  // four more cuts come in before the hold, from the cycle that started it
-  // and the refills in flight, so the generation never reaches the floor
-  // again.
+  // the previous links of the held members and then moves the floors up.
+  // A pool can be nine ahead when the sweep is asked for, and two cuts in
+  // that cycle and two from the refills in flight take it to 13 at most, so
+  // a generation never comes round to one that a lost member carries.
   localparam zf_repl_generation_t SWEEP_AT = GENERATION_W'(8);
 
   always_comb begin
@@ -1026,7 +1025,7 @@ module zf_repl_lists
   always_ff @(posedge clk) begin
     if (sweep_q == SWEEP_DRAIN) sweep_id_q <= '0;
     else if (sweep_granted) sweep_id_q <= sweep_id_q + 1'b1;
-    sweep_flight_id_q <= {sweep_flight_id_q[0], sweep_id_q};
+    if (sweep_hold) sweep_flight_id_q <= {sweep_flight_id_q[0], sweep_id_q};
   end
 
   // Count the corrected and uncorrectable words
