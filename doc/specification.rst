@@ -292,11 +292,35 @@ later operation on a tag that is in no pool never follows its stale links.
 
 Each pool has a 4-bit generation, which advances whenever the pool is cut at
 a damaged word (see Errors). Every append writes the previous link together
-with the generation of the pool it enters, even into an empty pool. A tag
-whose state word names a pool is listed in it when it is one of the IDs held
-behind the head, the tail, or carries the pool's current generation. A member
-lost behind a cut carries an older one. The generation wraps after 16 cuts of
-one pool, after which a member lost 16 cuts earlier is taken as listed again.
+with the generation of the pool it enters, even into an empty pool, and so
+does the relink of a removal. A tag whose state word names a pool is listed
+in it when it is one of the IDs held behind the head, the tail, or carries
+the pool's current generation. A member lost behind a cut carries an older
+one.
+
+Because the generation would come round to a lost member's again after 16
+cuts, each pool also has a floor, the oldest generation that its members can
+carry. When a pool's generation is eight or more ahead of its floor, the
+engine sweeps out the lost members:
+
+#. It holds the sequencer and the refills, and lets the refills and
+   references in flight land.
+#. It reads the state word and previous link of every tag ID in turn on the
+   slow read port, one tag ID per cycle.
+#. A member that a removal would not take as listed gets a cleared state
+   word, so from then on it is a tag in no pool. A member held in the
+   lookahead or at the tail whose link carries an older generation is given
+   the current one, because a later cut can lose it.
+#. Every floor moves up to its pool's generation.
+
+A damaged word is left as it is and is not counted, because the sweep also
+reads words that were never written. A generation can run at most 13 ahead of
+its floor (eight, one more from a cycle with two cuts, two in the cycle that
+asks for the sweep and two from the refills in flight), so it never comes
+round to a generation that a lost member carries, however many cuts there
+are. A sweep takes one cycle per tag ID (32,768 at full size) and runs only
+after damaged pool words. Operations wait in the queue while it runs, and the
+engine does not report drained.
 
 The engine also keeps the tag bits of every tag ID with their own SECDED code,
 in two RAMs with one read and one write port each, selected by the tag ID's
@@ -1333,7 +1357,11 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
        count keeps only the members before the cut. Members behind a cut
        stay resident and are served, but are no longer ticked or picked as
        global victims until a whole-slice invalidate. Their set-local
-       eviction, replacement or reference leaves the pools untouched. Only
+       eviction, replacement or reference leaves the pools untouched, and
+       the sweep of the pool's generation clears their state words (see
+       Replacement state). A refill's cut in the cycle of a removal is
+       applied first, so a removal whose tag the cut loses handles it as a
+       tag in no pool. Only
        the words that an operation uses are judged and counted, because a
        tail's next link can be a word never written.
    * - Pool tag bits

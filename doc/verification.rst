@@ -89,7 +89,14 @@ except the last five, and ``make <target>`` runs one.
        400 mixed operations against the model. A removal or replacement
        with a damaged previous link, sent zero to five cycles behind a tick
        that moves the head, must wait for the refill that reads the link to
-       its tag and cut the pool before the tag. Streams of ticks with a
+       its tag and cut the pool before the tag. A member lost behind a cut,
+       whose stale links name tags that have since been installed again as
+       live members, must be removed or replaced after 16 cuts of its pool
+       without changing the pool count or those members' links. A removal
+       or replacement of a member behind the lookahead, sent zero to seven
+       cycles behind a tick whose refill reads a damaged next link or state
+       word, must match the model in the order the design took the cut and
+       the removal, also when both come in one cycle. Streams of ticks with a
        replacement each, alone, with a reference each and with the members
        of pool 0 replaced in the order they came in (as misses into full
        sets replace them), must match the model and take at most three,
@@ -101,7 +108,7 @@ except the last five, and ``make <target>`` runs one.
        one bank, half of the references to pool heads, keep that bank's
        state reads busy while the references write. They must match the
        model without a state write queue past its depth (peak fill 9)
-     - 45 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+     - 79 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
        replacement, 2.51 with the replacements in order, 3.58 with a
        replacement and a reference, 1.08 cycles per reference)
@@ -1872,8 +1879,9 @@ Slice invariant proofs).
        as two tasks
    * - Every valid tag is in exactly one pool or the pending table
      - replacement engine at the proof size, tag store as a model
-     - bounded proof (depth 8), see Slice invariant proofs. The
-       generation wrap can reach a live member (see Generation wrap)
+     - bounded proof (depth 8) without damaged words, see Slice invariant
+       proofs. Lost members over many cuts are covered in simulation (see
+       Generation wrap)
    * - At most one write-back per block address is outstanding, and no MSHR
        is opened twice for one block
      - miss engine at the proof size, tag side as assumptions
@@ -2334,26 +2342,31 @@ where two orphans were counted as valid.
 Generation wrap
 ^^^^^^^^^^^^^^^
 
-The wrap of the 4-bit generation can reach a live member. A member lost
-behind a cut stays resident and keeps its previous link, and nothing removes
-it from the pools' view until it is evicted or the whole slice is
-invalidated. After 16 more cuts of its pool, its link carries the current
-generation again, and a removal then takes it as listed. The engine then
-decrements the pool's count and rewrites the next link of the tag named in
-its stale previous link and the previous link of the tag named in its stale
-next link. Those tag IDs can hold live members of the pool by then. This
-was found by reading the removal path of the list logic and was not run,
-because it needs 16 damaged pool words and no proof here injects errors.
-The case for the design is:
+A member lost behind a cut stays resident and keeps its previous link with
+the generation of its pool at the time. The 4-bit generation comes round to
+it again after 16 cuts of the pool, so the engine sweeps the lost members out
+before a generation can reach that point (see the Slice specification,
+Replacement state). The list checker asserts that no pool's generation runs
+more than 13 ahead of its floor, that it stays the same while the sweep
+reads, and that no list change, slow operation or reference is taken during
+a sweep.
 
-* Stimulus: insert tags A, B and C into pool 0. Damage A's next link, so
-  that the refill cuts the pool after A (B and C are lost and stay
-  resident). Cut pool 0 fifteen more times with further damaged words, with
-  inserts in between. Then remove B (an invalidate or a set-local eviction).
-* Expected: the removal of a member lost behind a cut leaves the pools
-  untouched, as the specification states for such members.
-* Seen in the RTL: B counts as listed, so the count of pool 0 drops by one
-  and the links of the tags named in B's stale links are rewritten.
+The unit cases ``generation_wrap_remove`` and ``generation_wrap_replace`` run
+the case that was found by reading the removal path:
+
+* Stimulus: insert tags 0 to 19 into pool 0 and evict tag 19 with a damaged
+  state word, which cuts the pool after tag 2, so that tags 3 to 18 are
+  lost. Evict the lost tags 9 and 11, which tag 10's links name, remove tags
+  0 and 1, and install 11 and 9 again, so that pool 0 holds 2, 11 and 9. Cut
+  pool 0 fifteen more times in the same way, which brings the generation
+  back to the one that tag 10's link carries. Then remove or replace tag 10.
+* Expected: the count of pool 0 stays at three (four after the
+  replacement, which appends tag 10), the next link of tag 9 and the
+  previous link of tag 11 are not written (except the append behind tag 9),
+  and the pools match the model.
+* Without the sweep, the removal took tag 10 as listed and the list
+  checker's ``filled_bounded`` (removal) or ``last_is_tail`` (replacement)
+  assertion stopped the run.
 
 Upstream port order
 ^^^^^^^^^^^^^^^^^^^
