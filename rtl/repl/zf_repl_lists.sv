@@ -26,6 +26,7 @@ module zf_repl_lists
     // Heads and occupancy
     output zf_repl_head_t   [     POOLS-1:0]              heads,
     output logic                                          quiet,
+    output logic                                          sweeping,
     // Damaged words
     output logic            [  ERRORS_W-1:0]              corrected,
     output logic            [  ERRORS_W-1:0]              uncorrectable,
@@ -146,6 +147,7 @@ module zf_repl_lists
   logic                                      slow_at_head;
   logic                                      slow_at_tail;
   logic                                      slow_listed;
+  logic                                      slow_kept;
   logic                                      next_used;
   logic                                      prev_used;
   logic            [   POOLS-1:0]            slow_cut;
@@ -166,6 +168,31 @@ module zf_repl_lists
 
   logic            [   POOLS-1:0]            pool_full;
   logic            [   POOLS-1:0]            cut;
+
+  // Sweep of the members lost behind cuts
+  typedef enum logic [1:0] {
+    SWEEP_IDLE,
+    SWEEP_DRAIN,
+    SWEEP_READ,
+    SWEEP_FINISH
+  } sweep_e;
+
+  sweep_e                                    sweep_q;
+  zf_repl_generation_t [POOLS-1:0]           floor_q;
+  zf_tag_id_t                                sweep_id_q;
+  logic                [      1:0]           sweep_flight_q;
+  zf_tag_id_t          [      1:0]           sweep_flight_id_q;
+  logic                                      sweep_due;
+  logic                                      sweep_hold;
+  logic                                      sweep_reading;
+  logic                                      sweep_granted;
+  zf_tag_id_t                                sweep_word_id;
+  zf_pool_t                                  sweep_word_pool;
+  logic                                      sweep_held;
+  logic                                      sweep_current;
+  logic                                      sweep_judged;
+  logic                                      sweep_clear;
+  logic                                      sweep_refresh;
 
   // Last of the first known entries, or entry 0 when none is known
   function automatic zf_tag_id_t last_known(ahead_ids_t ids, zf_repl_ahead_t known);
@@ -243,7 +270,7 @@ module zf_repl_lists
   // Ask for the next ID behind the last known one, and for unknown states
   always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      next_rd_valid[pool] = !slow_hold && !a_list[pool].next_busy && a_list[pool].filled != '0 &&
+      next_rd_valid[pool] = !slow_hold && !sweep_hold && !a_list[pool].next_busy && a_list[pool].filled != '0 &&
           a_list[pool].filled < AHEAD_W'(AHEAD) && POOL_COUNT_W'(a_list[pool].filled) < a_list[pool].count;
       next_rd_id[pool] = last_known(a_list[pool].ahead, a_list[pool].filled);
       state_rd_valid[pool] = 1'b0;
@@ -251,7 +278,7 @@ module zf_repl_lists
       state_issue_pos[pool] = '0;
       for (int position = AHEAD - 1; position >= 0; position--) begin
         if (AHEAD_W'(position) < a_list[pool].filled && !a_list[pool].known[position]) begin
-          state_rd_valid[pool] = !slow_hold && !a_list[pool].state_busy;
+          state_rd_valid[pool] = !slow_hold && !sweep_hold && !a_list[pool].state_busy;
           state_rd_id[pool] = a_list[pool].ahead[position];
           state_issue_pos[pool] = AHEAD_W'(position);
         end
@@ -274,6 +301,13 @@ module zf_repl_lists
         !slow_asked_q[read_second[WORD_STATE]][WORD_STATE] : 1'b1;
     state_rd_id[SLOW_PORT] = fetch_state_read ? fetch_id[read_second[WORD_STATE]] :
         ref_wait_id_q[0];
+    // Give the previous and state words of the slow port to the sweep
+    if (sweep_reading) begin
+      prev_rd_valid = 1'b1;
+      prev_rd_id = sweep_id_q;
+      state_rd_valid[SLOW_PORT] = 1'b1;
+      state_rd_id[SLOW_PORT] = sweep_id_q;
+    end
   end
 
   // Hold the refills once the fetched operation is next, so no refill can
@@ -348,8 +382,13 @@ module zf_repl_lists
     end
   end
 
+  // A refill can cut the pool in the cycle of the slow operation. The tag is
+  // then listed only when the lookahead keeps it.
+  assign slow_kept = !cut[link_pool] ||
+      slow_found[link_pool] && slow_position[link_pool] < a_list[link_pool].filled;
+
   assign slow_apply  = slow_valid;
-  assign slow_unlink = slow_apply && slow_listed && slow_cut == '0;
+  assign slow_unlink = slow_apply && slow_listed && slow_kept && slow_cut == '0;
 
   // Changes common to both outcomes: the refill grants
   always_comb begin
@@ -402,6 +441,7 @@ module zf_repl_lists
     always_comb begin
       logic                                    hit;
       logic                                    hit_last;
+      logic                                    tail_hit;
       zf_repl_ahead_t                          hit_position;
       zf_repl_ahead_t                          keep;
       logic           [POOLS-1:0][  LOW_W-1:0] low;
@@ -411,6 +451,7 @@ module zf_repl_lists
 
       hit = 1'b0;
       hit_last = 1'b0;
+      tail_hit = 1'b0;
       hit_position = '0;
       keep = '0;
       list = b_list;
@@ -435,7 +476,8 @@ module zf_repl_lists
         // Cut the pools before the slow operation's tag
         for (int unsigned pool = 0; pool < POOLS; pool++) begin
           if (slow_cut[pool]) begin
-            keep = slow_found[pool] ? slow_position[pool] : list[pool].filled;
+            keep = slow_found[pool] && slow_position[pool] < list[pool].filled ?
+                slow_position[pool] : list[pool].filled;
             base[pool] = POOL_COUNT_W'(keep);
             low[pool] = LOW_W'(keep);
             far[pool] = 1'b0;
@@ -449,7 +491,9 @@ module zf_repl_lists
         // that the write stage dropped or a member lost behind a cut, keeps its
         // stale links, so they are never followed.
         for (int unsigned pool = 0; pool < POOLS; pool++) begin
-          if (slow_listed && slow_cut == '0 && link_pool == zf_pool_t'(pool)) begin
+          if (slow_listed && slow_kept && slow_cut == '0 && link_pool == zf_pool_t'(pool)) begin
+            // Judge the tail after the refill's cut, which can end the pool at the tag
+            tail_hit = list[pool].tail == slow_id;
             hit = 1'b0;
             hit_last = 1'b0;
             hit_position = '0;
@@ -474,10 +518,10 @@ module zf_repl_lists
               else if (hit_position < list[pool].state_pos)
                 list[pool].state_pos = list[pool].state_pos - 1'b1;
             end
-            if (slow_at_tail) list[pool].tail = link_prev.id;
+            if (tail_hit) list[pool].tail = link_prev.id;
             // Relink the neighbours. A head's previous link and a tail's next
             // link are never read, so they are left stale.
-            if (!slow_at_head && !slow_at_tail) begin
+            if (!slow_at_head && !tail_hit) begin
               next_valid[0] = 1'b1;
               next_id[0] = link_prev.id;
               next_data[0] = link_next;
@@ -491,7 +535,7 @@ module zf_repl_lists
             // Put the removed tag's successor behind the remaining lookahead,
             // unless the refill in flight reads it. Refills read behind the last
             // entry, so a pool whose only entry was removed could never refill.
-            if (hit_last && !slow_at_tail && !list[pool].next_busy) begin
+            if (hit_last && !tail_hit && !list[pool].next_busy) begin
               list[pool].ahead[list[pool].filled] = link_next;
               list[pool].referenced[list[pool].filled] = 1'b0;
               list[pool].known[list[pool].filled] = 1'b0;
@@ -599,6 +643,20 @@ module zf_repl_lists
             end
           end
         end
+
+        // Take the first write ports for the sweep, which holds every other
+        // write. The sweep stays off the late pick of the slow outcome.
+        if (sweep_clear) begin
+          state_valid[0] = 1'b1;
+          state_id[0]    = sweep_word_id;
+          state_data[0]  = '0;
+        end
+        if (sweep_refresh) begin
+          prev_valid[0]           = 1'b1;
+          prev_id[0]              = sweep_word_id;
+          prev_data[0].generation = list_q[sweep_word_pool].generation;
+          prev_data[0].id         = prev_rsp_data.id;
+        end
       end
 
       // Add each pool's net change to its count once
@@ -653,9 +711,10 @@ module zf_repl_lists
     for (int unsigned entry = 0; entry < FETCHES; entry++) begin
       slow_grant[entry][WORD_NEXT] = next_rd_grant[SLOW_PORT] &&
           read_second[WORD_NEXT] == 1'(entry);
-      slow_grant[entry][WORD_PREV] = prev_rd_grant && read_second[WORD_PREV] == 1'(entry);
-      slow_grant[entry][WORD_STATE] = state_rd_grant[SLOW_PORT] && fetch_state_read &&
-          read_second[WORD_STATE] == 1'(entry);
+      slow_grant[entry][WORD_PREV] = prev_rd_grant && !sweep_reading &&
+          read_second[WORD_PREV] == 1'(entry);
+      slow_grant[entry][WORD_STATE] = state_rd_grant[SLOW_PORT] && !sweep_reading &&
+          fetch_state_read && read_second[WORD_STATE] == 1'(entry);
       slow_arrived[entry] = slow_arrive_q[entry] &
           {state_rsp_valid[SLOW_PORT], prev_rsp_valid, next_rsp_valid[SLOW_PORT]};
       slow_written[entry] = '0;
@@ -747,7 +806,7 @@ module zf_repl_lists
   end
 
   // Reference pipe
-  assign ref_read = state_rd_grant[SLOW_PORT] && !fetch_state_read;
+  assign ref_read = state_rd_grant[SLOW_PORT] && !sweep_reading && !fetch_state_read;
   assign ref_apply_id = ref_flight_id_q[1];
   assign ref_pool = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
   assign ref_apply = ref_flight_q[1] && state_rsp_data[SLOW_PORT][STATE_MEMBER] &&
@@ -875,7 +934,7 @@ module zf_repl_lists
     end
   end
 
-  assign quiet = pool_full == '1 && !refs_busy;
+  assign quiet = pool_full == '1 && !refs_busy && !sweep_hold;
 
   // Heads: a head may move when its successor is known or on its way
   always_comb begin
@@ -886,6 +945,87 @@ module zf_repl_lists
       heads[pool].ready = list_q[pool].filled != '0 && list_q[pool].known[0] &&
           (list_q[pool].filled >= AHEAD_W'(2) || list_q[pool].count == POOL_COUNT_W'(1) || list_q[pool].next_busy);
     end
+  end
+
+  // A pool's members carry generations from its floor to its current one,
+  // and only the members lost behind a cut carry one other than the current
+  // generation. Once a pool is eight cuts ahead of its floor, the sweep holds
+  // the engine, reads the state and previous words of every tag ID, clears
+  // the state word of every lost member, writes the current generation into
+  // the previous links of the held members and then moves the floors up.
+  // A pool can be nine ahead when the sweep is asked for, and two cuts in
+  // that cycle and two from the refills in flight take it to 13 at most, so
+  // a generation never comes round to one that a lost member carries.
+  localparam zf_repl_generation_t SWEEP_AT = GENERATION_W'(8);
+
+  always_comb begin
+    sweep_due = 1'b0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (zf_repl_generation_t'(list_q[pool].generation - floor_q[pool]) >= SWEEP_AT) begin
+        sweep_due = 1'b1;
+      end
+    end
+  end
+
+  assign sweep_hold = sweep_q != SWEEP_IDLE;
+  assign sweep_reading = sweep_q == SWEEP_READ;
+  assign sweeping = sweep_hold;
+  assign sweep_granted = sweep_reading && prev_rd_grant && state_rd_grant[SLOW_PORT];
+
+  // Judge a returned pair of words as a removal would. A damaged word is left
+  // alone and not counted, because the word can be one that was never
+  // written.
+  assign sweep_word_id = sweep_flight_id_q[1];
+  assign sweep_word_pool = state_rsp_data[SLOW_PORT][STATE_MEMBER-1:1];
+  assign sweep_current = prev_rsp_data.generation == list_q[sweep_word_pool].generation;
+  assign sweep_judged = sweep_flight_q[1] && state_rsp_data[SLOW_PORT][STATE_MEMBER] &&
+      !state_rsp_double[SLOW_PORT] && !prev_rsp_double;
+
+  // Find the tag in the lookahead or at the tail of the pool its word names
+  always_comb begin
+    sweep_held = list_q[sweep_word_pool].count != '0 &&
+        list_q[sweep_word_pool].tail == sweep_word_id;
+    for (int unsigned position = 0; position < AHEAD; position++) begin
+      if (AHEAD_W'(position) < list_q[sweep_word_pool].filled &&
+          list_q[sweep_word_pool].ahead[position] == sweep_word_id) begin
+        sweep_held = 1'b1;
+      end
+    end
+  end
+
+  // Clear a member that is not listed, and bring a held one to the current
+  // generation so that it carries it when a later cut loses it
+  assign sweep_clear = sweep_judged && !sweep_held &&
+      !(sweep_current && list_q[sweep_word_pool].count != '0);
+  assign sweep_refresh = sweep_judged && sweep_held && !sweep_current;
+
+  // Step the sweep
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      sweep_q        <= SWEEP_IDLE;
+      floor_q        <= '0;
+      sweep_flight_q <= '0;
+    end else begin
+      sweep_flight_q <= {sweep_flight_q[0], sweep_granted};
+      unique case (sweep_q)
+        SWEEP_IDLE: if (sweep_due) sweep_q <= SWEEP_DRAIN;
+        // Wait for the refills and references in flight
+        SWEEP_DRAIN: if (!refills_busy && !refs_busy) sweep_q <= SWEEP_READ;
+        SWEEP_READ: if (sweep_granted && sweep_id_q == '1) sweep_q <= SWEEP_FINISH;
+        default: begin
+          if (sweep_flight_q == '0) begin
+            for (int unsigned pool = 0; pool < POOLS; pool++) floor_q[pool] <= list_q[pool].generation;
+            sweep_q <= SWEEP_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sweep_q == SWEEP_DRAIN) sweep_id_q <= '0;
+    else if (sweep_granted) sweep_id_q <= sweep_id_q + 1'b1;
+    if (sweep_hold) sweep_flight_id_q <= {sweep_flight_id_q[0], sweep_id_q};
   end
 
   // Count the corrected and uncorrectable words
