@@ -55,7 +55,47 @@ module zf_miss_gather
   logic                       push;
   logic                       pop;
 
-  assign push = beat_valid && beat_last;
+  // Stream a block whose first segment comes in while nothing is queued or
+  // being read and the decompressor's command stage is free. Its command goes
+  // out in the next cycle and each segment is read from the rows one cycle
+  // after it was written, so beats of other IDs that come in between are
+  // still gathered per MSHR and queued behind it. Only registered state and
+  // the beat's own fields decide the start, to keep the read data channel out
+  // of the decompressor's input paths.
+  logic         stream_q;
+  zf_mshr_idx_t stream_mshr_q;
+  zf_size_t     stream_size_q;
+  zf_size_t     stream_count_q;
+  logic         stream_start;
+  logic         stream_beat;
+  logic         stream_end;
+  logic         cmd_sent_q;
+
+  assign stream_start = beat_valid && beat_seg == '0 && !beat_last && !stream_q
+      && count_q == '0 && !cmd_sent_q && cmd_ready;
+  assign stream_beat = stream_q && beat_valid && beat_mshr == stream_mshr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_q <= 1'b0;
+    end else begin
+      if (stream_start) stream_q <= 1'b1;
+      else if (stream_end) stream_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stream_start) begin
+      stream_mshr_q  <= beat_mshr;
+      stream_size_q  <= beat_size;
+      stream_count_q <= zf_size_t'(1);
+    end else if (stream_beat) begin
+      stream_count_q <= stream_count_q + 1'b1;
+    end
+  end
+
+  // Queue every other block once its last beat is in
+  assign push = beat_valid && beat_last && !stream_beat;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -76,8 +116,7 @@ module zf_miss_gather
     end
   end
 
-  // Command of the head block, then one segment read per cycle
-  logic         cmd_sent_q;
+  // Command of the streamed or head block, then one segment read per cycle
   logic         cmd_fire;
   zf_seg_idx_t  read_seg;
   zf_seg_idx_t  read_seg_q;
@@ -86,19 +125,21 @@ module zf_miss_gather
   logic         hold_valid_q;
   zf_seg_data_t hold_q;
 
-  assign cmd_mshr = done_mshr_q[head_q];
-  assign cmd_size = done_size_q[head_q];
-  assign cmd_valid = count_q != '0 && !cmd_sent_q;
+  assign cmd_mshr = stream_q ? stream_mshr_q : done_mshr_q[head_q];
+  assign cmd_size = stream_q ? stream_size_q : done_size_q[head_q];
+  assign cmd_valid = (stream_q || count_q != '0) && !cmd_sent_q;
 
   // Read only when the segment shown now leaves, so that a read's data is
   // either taken or held in the cycle after it. The first segment is read
-  // with its command.
+  // with its command. A streamed block's segment waits until it is written.
   assign cmd_fire = cmd_valid && cmd_ready && cmd_size != '0;
   assign read_seg = cmd_sent_q ? read_seg_q : '0;
-  assign read_go = (cmd_sent_q || cmd_fire) && !hold_valid_q && (!read_pending_q || seg_ready);
+  assign read_go = (cmd_sent_q || cmd_fire) && !hold_valid_q && (!read_pending_q || seg_ready)
+      && (!stream_q || zf_size_t'(read_seg) < stream_count_q);
   assign read_row = {cmd_mshr, read_seg};
   assign read_last = zf_size_t'(read_seg) == cmd_size - 1'b1;
-  assign pop = (cmd_valid && cmd_ready && cmd_size == '0) || (read_go && read_last);
+  assign pop = !stream_q && ((cmd_valid && cmd_ready && cmd_size == '0) || (read_go && read_last));
+  assign stream_end = stream_q && read_go && read_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

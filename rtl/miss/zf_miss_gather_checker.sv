@@ -13,6 +13,10 @@ module zf_miss_gather_checker
     input logic                       pop,
     input zf_mshr_idx_t               pop_mshr,
     input logic         [COUNT_W-1:0] count,
+    input logic                       stream,
+    input logic                       stream_beat,
+    input zf_size_t                   stream_size,
+    input zf_size_t                   stream_count,
     input logic                       cmd_valid,
     input logic                       cmd_ready,
     input zf_size_t                   cmd_size,
@@ -38,6 +42,11 @@ module zf_miss_gather_checker
   beat_not_queued :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> !queued_q[beat_mshr])
   else $error("%m: beat of MSHR %0d while its block waits in the gather", beat_mshr);
+
+  // A streamed block takes no beat past its size
+  stream_beat_in_size :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_beat |-> stream_count < stream_size)
+  else $error("%m: streamed block took %0d beats of %0d", stream_count + 1'b1, stream_size);
 
   // Queue bounds
   no_overflow :
@@ -65,5 +74,8 @@ module zf_miss_gather_checker
 
   interleave_seen :
   cover property (@(posedge clk) disable iff (!rst_n) count > COUNT_W'(1));
+
+  stream_interleave_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) stream && beat_valid && !stream_beat);
 
 endmodule

@@ -285,6 +285,7 @@ module zf_miss_tb;
   typedef struct {
     zf_xfer_req_t req;
     longint due;
+    int unsigned beat;
   } xfer_job_t;
   image_t store[zf_block_addr_t];
   xfer_job_t read_jobs[$];
@@ -292,8 +293,13 @@ module zf_miss_tb;
   xfer_job_t wresp_jobs[$];
   block_data_t store_w_image;
   int unsigned store_w_beat = 0;
-  int unsigned store_r_beat = 0;
   int unsigned store_errors = 0;
+
+  // Read answers of the two oldest jobs interleave beat by beat at random
+  // while interleave_reads is set. The second may then start up to 8 cycles
+  // early, so that two answers asked for a few cycles apart meet.
+  bit interleave_reads = 1'b0;
+  int unsigned read_shown = 0;
 
   function automatic image_t stored_image(input zf_block_addr_t block);
     image_t image;
@@ -327,12 +333,13 @@ module zf_miss_tb;
         write_jobs.delete();
         wresp_jobs.delete();
         store_w_beat = 0;
-        store_r_beat = 0;
+        read_shown   = 0;
       end else begin
         // Requests, a size-0 write carries no data
         if (xfer_req_valid && xfer_req_ready) begin
           job.req = xfer_req;
           job.due = cycle + latency;
+          job.beat = 0;
           if (xfer_req.write) begin
             if (!writes_seen.exists(xfer_req.block)) writes_seen[xfer_req.block] = 0;
             writes_seen[xfer_req.block]++;
@@ -371,23 +378,31 @@ module zf_miss_tb;
           end
         end
 
-        // Read answers, one at a time
+        // Read answers, one at a time unless interleaved. A beat that is
+        // shown stays until it is taken.
         if (xfer_rdata_valid && xfer_rdata_ready) begin
-          store_r_beat++;
-          if (store_r_beat == read_beats(stored_image(read_jobs[0].req.block).size)) begin
-            void'(read_jobs.pop_front());
-            store_r_beat = 0;
+          read_jobs[read_shown].beat++;
+          if (read_jobs[read_shown].beat == read_beats(
+                  stored_image(read_jobs[read_shown].req.block).size
+              )) begin
+            read_jobs.delete(read_shown);
           end
         end
-        if (read_jobs.size() != 0 && read_jobs[0].due <= cycle) begin
-          image = stored_image(read_jobs[0].req.block);
+        if (!xfer_rdata_valid || xfer_rdata_ready) begin
+          read_shown = (interleave_reads && read_jobs.size() > 1 && read_jobs[0].due <= cycle &&
+                        read_jobs[1].due <= cycle + 8 &&
+                        $urandom_range(1) == 1) ? 1 : 0;
+        end
+        if (read_jobs.size() != 0 && read_jobs[read_shown].due <= cycle) begin
+          job = read_jobs[read_shown];
+          image = stored_image(job.req.block);
           xfer_rdata_valid <= 1'b1;
-          xfer_rdata.id <= read_jobs[0].req.id;
+          xfer_rdata.id <= job.req.id;
           xfer_rdata.size <= image.size;
-          xfer_rdata.seg <= zf_seg_idx_t'(store_r_beat);
-          xfer_rdata.data <= (image.size == '0) ? '0 : image.image[store_r_beat*SEG_W+:SEG_W];
-          xfer_rdata.last <= store_r_beat + 1 == read_beats(image.size);
-          xfer_rdata.resp <= fail_block.exists(read_jobs[0].req.block) ? RESP_SLVERR : RESP_OKAY;
+          xfer_rdata.seg <= zf_seg_idx_t'(job.beat);
+          xfer_rdata.data <= (image.size == '0) ? '0 : image.image[job.beat*SEG_W+:SEG_W];
+          xfer_rdata.last <= job.beat + 1 == read_beats(image.size);
+          xfer_rdata.resp <= fail_block.exists(job.req.block) ? RESP_SLVERR : RESP_OKAY;
         end else begin
           xfer_rdata_valid <= 1'b0;
         end
@@ -488,6 +503,28 @@ module zf_miss_tb;
       end
       held_q <= command;
     end
+  end
+
+  // Last beats of read answers, first answer beats upstream and install
+  // requests, stamped, and read beats whose ID differs from an unfinished answer's
+  longint last_beat_stamp = 0;
+  longint answer_stamp[REQ_ENTRIES];
+  longint install_stamp[zf_block_addr_t];
+  int unsigned interleaved_beats = 0;
+  bit read_open = 1'b0;
+  zf_xfer_id_t read_open_id;
+
+  always @(posedge clk) begin
+    if (rst_n && xfer_rdata_valid && xfer_rdata_ready) begin
+      if (read_open && xfer_rdata.id != read_open_id) interleaved_beats++;
+      read_open = !xfer_rdata.last;
+      read_open_id = xfer_rdata.id;
+      if (xfer_rdata.last) last_beat_stamp = cycle;
+    end
+    if (rst_n && up_fill_valid && up_fill_ready && up_fill.beat == '0) begin
+      answer_stamp[up_fill.req] = cycle;
+    end
+    if (rst_n && tag_install_valid && tag_install_ready) install_stamp[tag_install.block] = cycle;
   end
 
   // Write data beats at the transfer interface, stamped during the rate cases

@@ -1302,6 +1302,173 @@ task automatic case_answer_pacing();
   check(status.mshrs_empty, "pacing_mshrs_freed");
 endtask
 
+// Blocks of a given number of random words among zeros, whose images take
+// the stated number of segments
+function automatic block_data_t sparse_block(input int unsigned words);
+  block_data_t data = '0;
+  for (int unsigned w = 0; w < words; w++) data[w*32+:32] = $urandom() | 32'h1;
+  return data;
+endfunction
+
+// Make the image of a block with the engine's own write-back
+task automatic make_image(input zf_block_addr_t block, input block_data_t data,
+                          input int unsigned ptr_base, output image_t image);
+  zf_seg_ptrs_t ptrs = fresh_ptrs(ptr_base);
+  zf_mshr_open_resp_t resp;
+  place_block(ptrs, data);
+  set_memory(block, random_block());
+  open_mshr(OPEN_WRITE_BACK, '0, block, 0, REQ_READ, 1'b0, entry_of(block, SIZE_RAW, 1'b1), ptrs,
+            resp);
+  wait_idle(2000);
+  image = stored_image(block);
+endtask
+
+// Single read misses of one-segment and three-segment images with their
+// beats in order. Once its last beat is in, a three-segment fill must be
+// answered and installed no later than a one-segment fill, which has no
+// segments to wait for.
+task automatic case_fill_stream();
+  localparam int unsigned MISSES = 4;
+  localparam int unsigned SIZES = 2;
+  localparam zf_req_idx_t REQ = 40;
+  int unsigned image_sizes[SIZES] = '{1, 3};
+  int unsigned answer_min[SIZES];
+  int unsigned answer_max[SIZES];
+  int unsigned install_min[SIZES];
+  int unsigned install_max[SIZES];
+  int unsigned bad = 0;
+  zf_block_addr_t base = 41'h6c000;
+  $display("miss: case compressed fill latency, %0d single misses of %0d- and %0d-segment images",
+           MISSES, image_sizes[0], image_sizes[1]);
+  wait_idle(2000);
+
+  for (int unsigned s = 0; s < SIZES; s++) begin
+    block_data_t data = sparse_block(image_sizes[s] == 1 ? 4 : 18);
+    image_t image;
+    make_image(41'h6bf0 + s, data, 5000 + 8 * s, image);
+    check(int'(image.size) == image_sizes[s], $sformatf("stream_image_of_%0d_segments",
+                                                        image_sizes[s]));
+    answer_min[s]  = '1;
+    answer_max[s]  = 0;
+    install_min[s] = '1;
+    install_max[s] = 0;
+
+    for (int unsigned m = 0; m < MISSES; m++) begin
+      zf_block_addr_t block = base + s * MISSES + m;
+      zf_mshr_open_resp_t resp;
+      int unsigned answer;
+      int unsigned install;
+      int index;
+      dram[block]  = data;
+      store[block] = image;
+      clear_done(REQ);
+      open_mshr(OPEN_MISS, '0, block, REQ, REQ_READ, 1'b0, '0, '0, resp);
+      wait_done(REQ, 4000);
+      wait_install(block, 1000, index);
+      wait_idle(2000);
+      if (!resp.accepted || !done_seen[REQ] || index < 0 || !install_stamp.exists(block) ||
+          {read_result[REQ][1], read_result[REQ][0]} != sector_of(data, 1'b0) ||
+          seg_block(installs[index].ptrs) != data) begin
+        bad++;
+        continue;
+      end
+      answer  = int'(answer_stamp[REQ] - last_beat_stamp);
+      install = int'(install_stamp[block] - last_beat_stamp);
+      if (answer < answer_min[s]) answer_min[s] = answer;
+      if (answer > answer_max[s]) answer_max[s] = answer;
+      if (install < install_min[s]) install_min[s] = install;
+      if (install > install_max[s]) install_max[s] = install;
+    end
+    $display("miss: %0d-segment images, last beat to answer %0d to %0d cycles, to install %0d to %0d",
+             image_sizes[s], answer_min[s], answer_max[s], install_min[s], install_max[s]);
+  end
+  check(bad == 0, "stream_read_data_and_installs");
+  check(answer_max[1] <= answer_min[0], "stream_answer_no_later_than_one_segment");
+  check(install_max[1] <= install_min[0], "stream_install_no_later_than_one_segment");
+  check(store_errors == 0, "stream_store_protocol");
+endtask
+
+// Pairs of read misses whose answers interleave beat by beat at random, with
+// images of sizes 0 to 4, so that beats of another ID come in while a
+// compressed fill is streamed or gathered. Every fill must still be
+// assembled per ID.
+task automatic case_fill_interleaved();
+  localparam int unsigned SHAPES = 5;
+  localparam int unsigned PAIRS = 24;
+  zf_block_addr_t base = 41'h6d000;
+  block_data_t shape_data[SHAPES];
+  image_t shape_image[SHAPES];
+  int unsigned bad_reads = 0;
+  int unsigned bad_installs = 0;
+  int unsigned refused = 0;
+  int unsigned interleaved_before;
+  int unsigned pairs_interleaved = 0;
+  $display("miss: case interleaved compressed fills, %0d pairs of read misses", PAIRS);
+  wait_idle(2000);
+
+  // Images of sizes 0, 1, 3, raw and 2
+  shape_data[0] = '0;
+  shape_data[1] = sparse_block(4);
+  shape_data[2] = sparse_block(18);
+  shape_data[3] = random_block();
+  shape_data[4] = sparse_block(12);
+  for (int unsigned s = 0; s < SHAPES; s++) make_image(41'h6cf0 + s, shape_data[s], 5100 + 8 * s,
+                                                       shape_image[s]);
+  check(shape_image[0].size == '0 && shape_image[1].size == 1 && shape_image[2].size == 3 &&
+        shape_image[3].size == SIZE_RAW && shape_image[4].size == 2,
+        "interleave_images_of_each_size");
+
+  interleaved_before = interleaved_beats;
+  interleave_reads = 1'b1;
+  for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+    zf_block_addr_t block[2];
+    logic sector[2];
+    int unsigned shape[2];
+    zf_mshr_open_resp_t resp;
+
+    // Open both with the memory side held, so their answers meet
+    interleaved_before = interleaved_beats;
+    hold_req = 1'b1;
+    for (int unsigned i = 0; i < 2; i++) begin
+      block[i]  = base + 2 * pair + i;
+      shape[i]  = (i == 0) ? ((pair % 2 == 0) ? 2 : 4) : $urandom_range(SHAPES - 1);
+      sector[i] = $urandom_range(1);
+      dram[block[i]]  = shape_data[shape[i]];
+      store[block[i]] = shape_image[shape[i]];
+      clear_done(zf_req_idx_t'(44 + i));
+      open_mshr(OPEN_MISS, '0, block[i], zf_req_idx_t'(44 + i), REQ_READ, sector[i], '0, '0,
+                resp);
+      if (!resp.accepted) refused++;
+    end
+    hold_req = 1'b0;
+
+    for (int unsigned i = 0; i < 2; i++) begin
+      int index;
+      zf_req_idx_t req = zf_req_idx_t'(44 + i);
+      wait_done(req, 4000);
+      if (!done_seen[req] || done_resp[req] != RESP_OKAY ||
+          {read_result[req][1], read_result[req][0]} != sector_of(
+          shape_data[shape[i]], sector[i]
+      )) begin
+        bad_reads++;
+      end
+      wait_install(block[i], 1000, index);
+      if (index < 0 || seg_block(installs[index].ptrs) != shape_data[shape[i]]) bad_installs++;
+    end
+    wait_idle(2000);
+    if (interleaved_beats != interleaved_before) pairs_interleaved++;
+  end
+  interleave_reads = 1'b0;
+
+  $display("miss: answers interleaved in %0d of %0d pairs", pairs_interleaved, PAIRS);
+  check(refused == 0, "interleave_opens_accepted");
+  check(pairs_interleaved >= PAIRS / 2, "interleave_answers_interleaved");
+  check(bad_reads == 0, "interleave_read_data");
+  check(bad_installs == 0, "interleave_installs");
+  check(store_errors == 0, "interleave_store_protocol");
+  check(status.mshrs_empty, "interleave_mshrs_freed");
+endtask
+
 task automatic run_cases();
   case_miss_rwr();
   case_growth_wrw();
@@ -1321,6 +1488,8 @@ task automatic run_cases();
   case_answer_pacing();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
+  if (VARIANT == VARIANT_U) case_fill_stream();
+  if (VARIANT == VARIANT_U) case_fill_interleaved();
   case_fill_rate(1'b0);
   if (VARIANT == VARIANT_U) case_fill_rate(1'b1);
   case_write_back_rate();
