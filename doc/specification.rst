@@ -695,9 +695,14 @@ variant U a compressed fill first passes the fill decompressor, which writes
 the critical sector first, and a raw fill (size 4) goes straight into the
 fill buffer because it has nothing to decompress. The memory may interleave
 the beats of fills with different IDs, so the segments of a compressed fill
-are gathered in a segment buffer of four segments per MSHR as they arrive.
-The fill enters the decompressor once its last segment is in, with
-completed fills taken in the order they completed.
+are written to a segment buffer of four segments per MSHR as they arrive.
+When a fill's first segment arrives while no other fill is waiting or being
+read and the decompressor can take a command, the fill is streamed: its
+command goes out in the next cycle and each segment is read from the buffer
+one cycle after it was written, so its last segment enters the decompressor
+two cycles after it arrives. Every other fill enters the decompressor once
+its last segment is in, with completed fills taken in the order they
+completed behind the streamed one.
 
 The walker starts at most one target per cycle, taken from any MSHR whose fill
 has arrived. A read target reads its sector in one access and is sent upstream

@@ -80,10 +80,11 @@ module zf_miss_fill
     assign raw_take = rdata_valid && raw && fb_wr_grant && !out_valid;
 
     // Compressed beats are taken as they come and gathered per MSHR, because
-    // the memory may interleave the beats of different IDs. A block reaches
-    // the decompressor once its last beat is in. Qualify ready with valid,
-    // because the path choice reads the answer's size, which is undefined
-    // between answers.
+    // the memory may interleave the beats of different IDs. The gather
+    // streams a block that starts with nothing ahead of it and queues the
+    // others until their last beat is in. Qualify ready with valid, because
+    // the path choice reads the answer's size, which is undefined between
+    // answers.
     assign rdata_ready = rdata_valid && (!raw || (fb_wr_grant && !out_valid));
 
     zf_miss_gather u_gather (

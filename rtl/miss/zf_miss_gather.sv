@@ -55,13 +55,11 @@ module zf_miss_gather
   logic                       push;
   logic                       pop;
 
-  // Stream a block whose first segment comes in while nothing is queued or
-  // being read and the decompressor's command stage is free. Its command goes
-  // out in the next cycle and each segment is read from the rows one cycle
-  // after it was written, so beats of other IDs that come in between are
-  // still gathered per MSHR and queued behind it. Only registered state and
-  // the beat's own fields decide the start, to keep the read data channel out
-  // of the decompressor's input paths.
+  // Stream a block whose first segment comes in with nothing queued or being
+  // read and the decompressor's command stage free. Its segments are read
+  // from the rows as they are written, and beats of other IDs are gathered
+  // behind it. The start goes into registers only, to keep the read data
+  // channel off the decompressor's input paths.
   logic         stream_q;
   zf_mshr_idx_t stream_mshr_q;
   zf_size_t     stream_size_q;
