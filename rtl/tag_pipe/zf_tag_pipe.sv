@@ -244,6 +244,8 @@ module zf_tag_pipe
   logic       [             RECOMP_JOBS-1:0] w_recomp_abort;
   logic                                    w_err;
   zf_err_event_t                           w_err_data;
+  logic                                    w_pointer_error;
+  logic               [  SEGS_PER_BLOCK-1:0] w_leak;
   zf_count_steps_t                         w_count;
 
   // Queues
@@ -253,6 +255,7 @@ module zf_tag_pipe
   logic                                    job_ready;
   zf_tp_job_t                              job_head;
   logic                                    park_ptrs_valid;
+  logic                                    park_ptrs_dropped;
   logic               [    TAG_BANK_W-1:0] park_bank;
   logic                                    side_resp;
   logic               [    TAG_BANK_W-1:0] side_bank;
@@ -797,6 +800,7 @@ module zf_tag_pipe
         .park_ptrs_valid   (slot_ptrs_valid[b]),
         .park_ptrs         (ptr_rdata),
         .park_ptrs_bad     (ptr_double),
+        .park_ptrs_dropped (park_ptrs_dropped),
         .link_rd_req       (walk_rd_req[b]),
         .link_rd_row       (walk_rd_row[b]),
         .link_rd_grant     (walk_rd_grant[b]),
@@ -956,6 +960,8 @@ module zf_tag_pipe
       .recomp_set_abort(w_recomp_abort),
       .err_valid       (w_err),
       .err_data        (w_err_data),
+      .pointer_error   (w_pointer_error),
+      .leak            (w_leak),
       .count           (w_count)
   );
 
@@ -1118,6 +1124,8 @@ module zf_tag_pipe
       .w_free_data        (w_free_data),
       .w_err              (w_err),
       .w_err_data         (w_err_data),
+      .w_pointer_error    (w_pointer_error),
+      .w_leak             (w_leak),
       .w_replay           (w_replay),
       .w_replay_op        (w_replay_op),
       .free_slot          (free_slot),
@@ -1146,6 +1154,7 @@ module zf_tag_pipe
       .ctx_count          (ctx_count),
       .credit_ok          (credit_ok),
       .park_ptrs_valid    (park_ptrs_valid),
+      .park_ptrs_dropped  (park_ptrs_dropped),
       .park_bank          (park_bank),
       .side_resp          (side_resp),
       .side_bank          (side_bank),

@@ -312,6 +312,14 @@ package zf_tag_pipe_pkg;
     return mask;
   endfunction
 
+  // Lowest damaged pointer, named in the error log
+  function automatic zf_seg_idx_t first_bad(logic [SEGS_PER_BLOCK-1:0] bad);
+    zf_seg_idx_t index;
+    index = '0;
+    for (int i = SEGS_PER_BLOCK - 1; i >= 0; i--) if (bad[i]) index = zf_seg_idx_t'(i);
+    return index;
+  endfunction
+
   // Chained slots of the nodes on a chain of the given length
   function automatic logic [CHAIN_SLOTS-1:0] chain_slot_mask(logic [CHAIN_LEN_W-1:0] len);
     logic [CHAIN_SLOTS-1:0] mask;

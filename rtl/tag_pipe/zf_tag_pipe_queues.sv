@@ -50,6 +50,8 @@ module zf_tag_pipe_queues
     input zf_seg_free_t                        w_free_data,
     input logic                                w_err,
     input zf_err_event_t                       w_err_data,
+    input logic                                w_pointer_error,
+    input logic               [SEGS_PER_BLOCK-1:0] w_leak,
     input logic                                w_replay,
     input zf_tp_op_t                           w_replay_op,
     input logic               [HIT_SLOT_W-1:0] free_slot,
@@ -96,6 +98,7 @@ module zf_tag_pipe_queues
 
     // Parked walks: pointers read and open answers
     output logic                  park_ptrs_valid,
+    output logic                  park_ptrs_dropped,
     output logic [TAG_BANK_W-1:0] park_bank,
     output logic                  side_resp,
     output logic [TAG_BANK_W-1:0] side_bank,
@@ -200,6 +203,8 @@ module zf_tag_pipe_queues
   logic                               ctx_slot_free;
   logic                               growth_drop_q;
   logic                               pointer_drop_q;
+  logic                               comp_read_q;
+  logic                               park_bad;
 
   // Completions of the write stage and the pointer stage, one cycle late
   logic                               w_complete_q;
@@ -210,6 +215,8 @@ module zf_tag_pipe_queues
   zf_tp_op_t                          w_replay_op_q;
   logic                               w_err_q;
   zf_err_event_t                      w_err_data_q;
+  logic                               w_pointer_error_q;
+  logic          [SEGS_PER_BLOCK-1:0] w_leak_q;
 
   // Every queue keeps room for all operations that can still push, the registered completion
   // included
@@ -308,6 +315,11 @@ module zf_tag_pipe_queues
     end
   end
   assign s4_drop = p_hit && s4_bad != '0;
+
+  // A victim or maintenance block whose pointers are damaged gets no write-back. The write stage
+  // drops it on its second pass, so its walker waits for no open answer.
+  assign park_bad = s4_park_q && s4_op_q.kind != OPK_EVICT &&
+      (ptr_double & ptr_mask(s4_entry_q.size)) != '0;
   assign s4_slot_free = s4_drop;
   assign s4_job = p_hit && !s4_drop && (!p_job_open || p_job.kind == JOB_COMP_READ);
 
@@ -355,7 +367,7 @@ module zf_tag_pipe_queues
       s4_open = 1'b1;
       s4_open_data.kind = (p_job.kind == JOB_GROWTH) ? OPEN_GROWTH : OPEN_STORE_BACK;
       s4_ctx.kind = (p_job.kind == JOB_GROWTH) ? CTX_GROWTH : CTX_STORE_BACK;
-    end else if (s4_park_q && s4_park_open_q && s4_op_q.kind != OPK_EVICT) begin
+    end else if (s4_park_q && s4_park_open_q && s4_op_q.kind != OPK_EVICT && !park_bad) begin
       s4_open = 1'b1;
       s4_open_data.kind = OPEN_WRITE_BACK;
       s4_ctx.kind = CTX_SIDE;
@@ -442,7 +454,8 @@ module zf_tag_pipe_queues
   // Count a miss or merge once its open is taken, so that a lookup replayed for want of an MSHR
   // counts once. A merge into a store-back or growth MSHR counts as a hit, and so does a write
   // whose growth open is taken or whose pointers were found damaged. Every pointer error logged
-  // counts as uncorrectable.
+  // counts as uncorrectable, and every damaged pointer of a dropped block as leaked. A compressed
+  // read counts once its job leaves for the decompressor.
   always_comb begin
     ctx_count = '0;
     if (ctx_pop && ctx_head.kind == CTX_LOOKUP && miss.open_resp.accepted) begin
@@ -455,7 +468,10 @@ module zf_tag_pipe_queues
     ctx_count[CNT_WRITE_HITS] = ctx_count[CNT_WRITE_HITS] +
         COUNT_STEP_W'(ctx_pop && ctx_head.kind == CTX_GROWTH && miss.open_resp.accepted) +
         COUNT_STEP_W'(growth_drop_q);
-    ctx_count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(pointer_drop_q);
+    ctx_count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(pointer_drop_q) +
+        COUNT_STEP_W'(w_pointer_error_q);
+    ctx_count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'($countones(w_leak_q));
+    ctx_count[CNT_COMPRESSED_READ_HITS] = COUNT_STEP_W'(comp_read_q);
   end
 
   assign ctx_pop = miss.open_resp_valid && ctx_valid;
@@ -517,10 +533,27 @@ module zf_tag_pipe_queues
   end
 
   // Flag a kind-3 report, counted a cycle later for the same reason. The drop it sends counts
-  // only the leaked segment.
+  // only the leaked segments.
   always_ff @(posedge clk) begin
     if (!rst_n) pointer_drop_q <= 1'b0;
     else pointer_drop_q <= s4_drop;
+  end
+
+  // Flag a compressed read job sent on with clean pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) comp_read_q <= 1'b0;
+    else comp_read_q <= s4_job && p_job.kind == JOB_COMP_READ;
+  end
+
+  // Register the pointer errors and leaked segments of the write stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_pointer_error_q <= 1'b0;
+      w_leak_q <= '0;
+    end else begin
+      w_pointer_error_q <= s4_valid && w_pointer_error;
+      w_leak_q <= s4_valid ? w_leak : '0;
+    end
   end
 
   // Register the replays and error events of the write stage as well, which need no early start
@@ -746,6 +779,7 @@ module zf_tag_pipe_queues
 
   // Walker, hit slot and hold updates
   assign park_ptrs_valid = s4_park_q;
+  assign park_ptrs_dropped = park_bad;
   assign park_bank = s4_bank_q;
   assign side_resp = ctx_pop && ctx_head.kind == CTX_SIDE;
   assign side_bank = ctx_head.bank;

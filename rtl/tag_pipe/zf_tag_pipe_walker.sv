@@ -32,6 +32,7 @@ module zf_tag_pipe_walker
     input logic                              park_ptrs_valid,
     input zf_seg_ptrs_t                      park_ptrs,
     input logic         [SEGS_PER_BLOCK-1:0] park_ptrs_bad,
+    input logic                              park_ptrs_dropped,
 
     // Link bank read, granted when no node write takes the bank
     output logic                               link_rd_req,
@@ -275,7 +276,8 @@ module zf_tag_pipe_walker
         end
         WALKER_WAIT: begin
           if (park_ptrs_valid) ptrs_wait_q <= 1'b0;
-          if (open_resp_valid) open_wait_q <= 1'b0;
+          // Damaged pointers get no write-back open, so no answer comes
+          if (open_resp_valid || (park_ptrs_valid && park_ptrs_dropped)) open_wait_q <= 1'b0;
         end
         default: ;
       endcase

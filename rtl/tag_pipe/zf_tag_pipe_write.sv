@@ -76,6 +76,8 @@ module zf_tag_pipe_write
     output logic [RECOMP_JOBS-1:0] recomp_set_abort,
     output logic               err_valid,
     output zf_err_event_t      err_data,
+    output logic               pointer_error,
+    output logic [SEGS_PER_BLOCK-1:0] leak,
     output zf_count_steps_t    count
 );
 
@@ -123,6 +125,9 @@ module zf_tag_pipe_write
     logic replace;
     zf_seg_ptrs_t replace_ptrs;
     logic [SEGS_PER_BLOCK-1:0] replace_bad;
+    logic [SEGS_PER_BLOCK-1:0] victim_bad;
+    logic [SEGS_PER_BLOCK-1:0] dropped_bad;
+    zf_tag_t dropped_tag;
 
     edit = '0;
     edit.row = row;
@@ -188,6 +193,8 @@ module zf_tag_pipe_write
     err_data = '0;
     err_data.source = UNIT_TAG_PIPE;
     err_data.addr = block_base(block_of(op.tag, op.set));
+    pointer_error = 1'b0;
+    leak = '0;
     count = '0;
     entry = pos_entry[found.id_pos];
     new_entry = '0;
@@ -197,6 +204,9 @@ module zf_tag_pipe_write
     replace = 1'b0;
     replace_ptrs = op.victim_ptrs;
     replace_bad = op.victim_ptr_bad;
+    victim_bad = ptr_mask(pos_entry[op.victim_pos].size) & op.victim_ptr_bad;
+    dropped_bad = '0;
+    dropped_tag = op.tag;
 
     if (row_single || (op.walked && (walk.entry_single != '0 || walk.link_single != '0))) begin
       count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(1);
@@ -219,7 +229,7 @@ module zf_tag_pipe_write
         repl_valid = 1'b1;
         repl_op.kind = REPL_REMOVE;
         repl_op.tag_id = tag_id_primary(op.set, found.bad_way);
-        count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(SEGS_PER_BLOCK);
+        leak = '1;
       end else if (header_double) begin
         edit.row.header = '0;
         err_data.kind   = ERR_LINK_UNCORRECTABLE;
@@ -246,7 +256,7 @@ module zf_tag_pipe_write
         repl_valid = 1'b1;
         repl_op.kind = REPL_REMOVE;
         repl_op.tag_id = tag_id_chained(walk.node[found.bad_node], found.bad_slot);
-        count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(SEGS_PER_BLOCK);
+        leak = '1;
       end
     end else begin
       unique case (op.kind)
@@ -286,6 +296,19 @@ module zf_tag_pipe_write
                 hit_id = pos_id[found.dirty_pos];
                 hit_entry = pos_entry[found.dirty_pos];
               end
+            end else if (victim_bad != '0) begin
+              // Drop a block whose pointers are damaged, because its write-back would follow them
+              row_write = 1'b1;
+              edit = remove_entry(edit, walk, op.set, op.victim_pos);
+              repl_valid = 1'b1;
+              repl_op.kind = REPL_REMOVE;
+              repl_op.tag_id = op.victim_id;
+              recomp_set_abort = recomp_match(recomp_active, recomp_id, op.victim_id);
+              free_valid = pos_entry[op.victim_pos].size != '0;
+              free_data.mask = ptr_mask(pos_entry[op.victim_pos].size) & ~op.victim_ptr_bad;
+              free_data.ptrs = op.victim_ptrs;
+              dropped_bad = victim_bad;
+              dropped_tag = pos_entry[op.victim_pos].tag;
             end else if (!op.wb_ok) begin
               complete_data.retry = RETRY_WRITE_BACK;
             end else begin
@@ -331,28 +354,30 @@ module zf_tag_pipe_write
               end
             end else begin
               entry = pos_entry[op.victim_pos];
-              if (entry.dirty && op.req_kind != REQ_INVALIDATE && !op.wb_ok) begin
+              if (entry.dirty && op.req_kind != REQ_INVALIDATE && !op.wb_ok && victim_bad == '0) begin
                 complete_data.retry = RETRY_WRITE_BACK;
-              end else if (op.req_kind == REQ_CLEAN) begin
+              end else if (op.req_kind == REQ_CLEAN && victim_bad == '0) begin
                 new_entry = entry;
                 new_entry.dirty = 1'b0;
                 edit = put_entry(edit, walk, op.set, op.victim_pos, new_entry);
                 row_write = 1'b1;
                 complete_data.retry = RETRY_WRITE_BACK;
               end else begin
-                // Remove the block; the write-back slot releases a cleaned block's segments
+                // Remove the block; the write-back slot releases a cleaned block's segments. A block
+                // with damaged pointers is dropped without a write-back.
                 row_write = 1'b1;
                 edit = remove_entry(edit, walk, op.set, op.victim_pos);
                 repl_valid = 1'b1;
                 repl_op.kind = REPL_REMOVE;
                 repl_op.tag_id = op.victim_id;
                 recomp_set_abort = recomp_match(recomp_active, recomp_id, op.victim_id);
-                if (entry.dirty && op.req_kind == REQ_CLEAN_INVALIDATE) begin
+                if (entry.dirty && op.req_kind == REQ_CLEAN_INVALIDATE && victim_bad == '0) begin
                   complete_data.retry = RETRY_WRITE_BACK;
                 end else begin
                   free_valid = entry.size != '0;
                   free_data.mask = ptr_mask(entry.size) & ~op.victim_ptr_bad;
                   free_data.ptrs = op.victim_ptrs;
+                  dropped_bad = victim_bad;
                 end
               end
             end
@@ -395,7 +420,6 @@ module zf_tag_pipe_write
               end else begin
                 job.kind = JOB_COMP_READ;
                 job_open = 1'b1;
-                count[CNT_COMPRESSED_READ_HITS] = COUNT_STEP_W'(1);
               end
             end
           end else if (query_wb) begin
@@ -509,12 +533,13 @@ module zf_tag_pipe_write
                 hit_id = pos_id[found.victim_pos];
                 hit_entry = pos_entry[found.victim_pos];
               end
-            end else if (pos_entry[op.victim_pos].dirty && !op.wb_ok) begin
+            end else if (pos_entry[op.victim_pos].dirty && !op.wb_ok && victim_bad == '0) begin
               install_data.result = INSTALL_REPLAY;
               hold_clear = 1'b0;
-            end else if (!pos_entry[op.victim_pos].dirty && found.second_busy) begin
+            end else if ((!pos_entry[op.victim_pos].dirty || victim_bad != '0) && found.second_busy) begin
               // Picked as a global victim or touched while the install waited. A dirty victim whose
-              // write-back has started is evicted all the same, because its slot releases it.
+              // write-back has started is evicted all the same, because its slot releases it. A
+              // dirty victim with damaged pointers has no write-back, so it waits as a clean one.
               install_data.result = INSTALL_REPLAY;
               hold_clear = 1'b0;
             end else begin
@@ -533,9 +558,12 @@ module zf_tag_pipe_write
               repl_valid = 1'b1;
               repl_op.kind = REPL_REPLACE;
               repl_op.tag_id = ptr_id;
-              free_valid = !pos_entry[target].dirty && pos_entry[target].size != '0;
+              free_valid = (!pos_entry[target].dirty || (op.second && victim_bad != '0)) &&
+                  pos_entry[target].size != '0;
               free_data.mask = ptr_mask(pos_entry[target].size) & ~replace_bad;
               free_data.ptrs = replace_ptrs;
+              dropped_bad = ptr_mask(pos_entry[target].size) & replace_bad;
+              dropped_tag = pos_entry[target].tag;
               recomp_set_abort |= recomp_match(recomp_active, recomp_id, ptr_id);
               count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
             end
@@ -563,6 +591,7 @@ module zf_tag_pipe_write
               free_valid = op.id_entry.size != '0;
               free_data.mask = ptr_mask(op.id_entry.size) & ~op.id_ptr_bad;
               free_data.ptrs = op.id_ptrs;
+              dropped_bad = ptr_mask(op.id_entry.size) & op.id_ptr_bad;
             end
           end else if (!found.id_found || !entry.valid || entry.tag != op.tag ||
                        (op.data_error && entry.size != op.size)) begin
@@ -570,8 +599,10 @@ module zf_tag_pipe_write
             repl_op.kind = REPL_VICTIM_DROPPED;
           end else if (op.kind == OPK_EVICT && found.op_busy) begin
             repl_op.kind = REPL_VICTIM_REFUSED;
-          end else if (op.kind == OPK_EVICT && entry.dirty && !op.second) begin
-            // Wait for a write-back slot, asked for with the pointers read at issue
+          end else if (op.kind == OPK_EVICT && entry.dirty && !op.second &&
+                       (ptr_mask(entry.size) & op.id_ptr_bad) == '0) begin
+            // Wait for a write-back slot, asked for with the pointers read at issue. A block with
+            // damaged pointers is dropped at once instead.
             repl_valid = 1'b0;
             park = 1'b1;
             park_open = 1'b1;
@@ -580,21 +611,21 @@ module zf_tag_pipe_write
             release_slot = 1'b0;
             hit_id = op.tag_id;
             hit_entry = entry;
-          end else if (op.kind == OPK_EVICT && entry.dirty && !op.wb_ok) begin
+          end else if (op.kind == OPK_EVICT && entry.dirty && !op.wb_ok &&
+                       (ptr_mask(entry.size) & op.id_ptr_bad) == '0) begin
             repl_op.kind = REPL_VICTIM_REFUSED;
           end else begin
             repl_valid = 1'b1;
             repl_op.kind = REPL_REMOVE;
             row_write = 1'b1;
             edit = remove_entry(edit, walk, op.set, found.id_pos);
-            free_valid = !entry.dirty || op.kind == OPK_DROP;
+            free_valid = !entry.dirty || op.kind == OPK_DROP ||
+                (ptr_mask(entry.size) & op.id_ptr_bad) != '0;
             free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
             free_data.ptrs = op.id_ptrs;
+            dropped_bad = ptr_mask(entry.size) & op.id_ptr_bad;
             recomp_set_abort |= recomp_match(recomp_active, recomp_id, op.tag_id);
             if (op.kind == OPK_EVICT) count[CNT_EVICTIONS] = COUNT_STEP_W'(1);
-            if (op.kind == OPK_DROP && !op.data_error) begin
-              count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'(1);
-            end
             if (op.data_error) begin
               err_valid = 1'b1;
               err_data.kind = ERR_DATA_UNCORRECTABLE;
@@ -656,6 +687,19 @@ module zf_tag_pipe_write
       endcase
     end
 
+    // Report the damaged pointers of a block dropped here. A drop's own lookup has logged them
+    // already, so the drop only counts the leaked segments.
+    if (dropped_bad != '0) begin
+      leak = dropped_bad;
+      if (op.kind != OPK_DROP) begin
+        pointer_error = 1'b1;
+        err_valid = 1'b1;
+        err_data.kind = ERR_POINTER_UNCORRECTABLE;
+        err_data.detail = ERR_DETAIL_W'(first_bad(dropped_bad));
+        err_data.addr = block_base(block_of(dropped_tag, op.set));
+      end
+    end
+
     if (park || walk_on) release_slot = 1'b0;
 
     // Send a park round again when its walker is taken
@@ -665,6 +709,8 @@ module zf_tag_pipe_write
       ptr_read = 1'b0;
       replay_valid = 1'b1;
       count = '0;
+      leak = '0;
+      pointer_error = 1'b0;
     end
   end
 

@@ -180,6 +180,8 @@ module zf_tag_write_formal
       .recomp_set_abort(),
       .err_valid       (),
       .err_data        (),
+      .pointer_error   (),
+      .leak            (),
       .count           ()
   );
   /* verilator lint_on PINCONNECTEMPTY */

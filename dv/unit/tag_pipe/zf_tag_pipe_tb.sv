@@ -251,12 +251,14 @@ module zf_tag_pipe_tb;
   int read_misses = 0;
   int uncorrectable = 0;
   int leaked = 0;
+  int comp_read_hits = 0;
   always @(posedge clk) begin
     if (rst_n && u_miss.install_wake) wakes++;
     if (rst_n) orphans += int'(u_ctrl.count[CNT_DROPPED_ORPHANS]);
     if (rst_n) read_misses += int'(u_ctrl.count[CNT_READ_MISSES]);
     if (rst_n) uncorrectable += int'(u_ctrl.count[CNT_UNCORRECTABLE_ERRORS]);
     if (rst_n) leaked += int'(u_ctrl.count[CNT_LEAKED_SEGMENTS]);
+    if (rst_n) comp_read_hits += int'(u_ctrl.count[CNT_COMPRESSED_READ_HITS]);
   end
 
   // Recompression idle, control
@@ -470,6 +472,56 @@ module zf_tag_pipe_tb;
       else break;
       repeat (4) @(posedge clk);
     end
+  endtask
+
+  // Offer a victim to the write stage as the replacement engine does
+  task automatic offer_victim(input zf_tag_id_t id, input zf_block_addr_t block);
+    victim.tag_id <= id;
+    victim.tag <= block_tag(block);
+    victim_valid <= 1'b1;
+    @(posedge clk);
+    while (!u_repl.victim_ready) @(posedge clk);
+    victim_valid <= 1'b0;
+  endtask
+
+  // Hold the pointer RAM's double-error flags for a number of cycles
+  task automatic damage_pointers(input logic [SEGS_PER_BLOCK-1:0] bad, input int cycles);
+    force u_dut.ptr_double = bad;
+    repeat (cycles) @(posedge clk);
+    release u_dut.ptr_double;
+  endtask
+
+  // One kind-3 entry of the tag pipeline with the block and the pointer index
+  function automatic bit pointer_logged(zf_block_addr_t block, int unsigned index);
+    if (errors.size() != 1) return 1'b0;
+    return errors[0].kind == ERR_POINTER_UNCORRECTABLE && errors[0].source == UNIT_TAG_PIPE &&
+        errors[0].addr == block_base(block) && errors[0].detail == ERR_DETAIL_W'(index);
+  endfunction
+
+  // Pointers released for a block, each at most once, and none of the damaged ones
+  function automatic bit released_undamaged(zf_seg_ptrs_t ptrs, logic [SEGS_PER_BLOCK-1:0] bad);
+    logic [SEGS_PER_BLOCK-1:0] seen;
+    seen = '0;
+    foreach (frees[i]) begin
+      for (int k = 0; k < SEGS_PER_BLOCK; k++) begin
+        if (frees[i].mask[k]) begin
+          if (bad[k] || seen[k] || frees[i].ptrs[k] != ptrs[k]) return 1'b0;
+          seen[k] = 1'b1;
+        end
+      end
+    end
+    return seen == ~bad;
+  endfunction
+
+  function automatic bit write_back_opened();
+    foreach (opens[i]) if (opens[i].kind == OPEN_WRITE_BACK) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic show_errors();
+    foreach (errors[i])
+      $display("tag_pipe: logged kind %0d source %0d addr %h detail %h", errors[i].kind,
+               errors[i].source, errors[i].addr, errors[i].detail);
   endtask
 
   function automatic bit has_repl_op(zf_repl_op_e kind, zf_tag_id_t id);
@@ -1271,6 +1323,240 @@ module zf_tag_pipe_tb;
       check(ok && released == 3, "pointer_error_undamaged_released_once");
       is_resident(blk(930, 29), resident);
       check(!resident, "pointer_error_block_dropped");
+    end
+
+    // A read hit with two damaged pointers leaks both and logs the lower index
+    $display("tag_pipe: read hit meets two damaged segment pointers");
+    begin
+      bit ok;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_seg_ptrs_t ptrs;
+      do_install(blk(931, 60), r);
+      check(r.result == INSTALL_DONE, "two_pointers_setup_install");
+      ptrs = block_ptrs[blk(931, 60)];
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        lookup_wait(blk(931, 60), REQ_READ, 6'd30, c, got);
+        damage_pointers(4'b1010, 12);
+      join
+      repeat (40) @(posedge clk);
+      check(got && c.req == 6'd30 && c.resp == RESP_SLVERR, "two_pointers_slverr");
+      ok = pointer_logged(blk(931, 60), 1);
+      if (!ok) show_errors();
+      check(ok, "two_pointers_logged_once");
+      check(uncorrectable - uncorrectable_before == 1, "two_pointers_one_uncorrectable");
+      $display("tag_pipe: two damaged pointers leaked %0d segments", leaked - leaked_before);
+      check(leaked - leaked_before == 2, "two_pointers_two_segments_leaked");
+      check(released_undamaged(ptrs, 4'b1010), "two_pointers_undamaged_released");
+    end
+
+    // An eviction whose pointers read at issue are damaged logs kind 3 and counts as a lookup does
+    $display("tag_pipe: eviction meets damaged segment pointers");
+    begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_tag_id_t id;
+      zf_seg_ptrs_t ptrs;
+      do_install(blk(932, 61), r);
+      check(r.result == INSTALL_DONE, "evict_pointer_setup_install");
+      id = r.tag_id;
+      ptrs = block_ptrs[blk(932, 61)];
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        offer_victim(id, blk(932, 61));
+        damage_pointers(4'b0101, 12);
+      join
+      repeat (40) @(posedge clk);
+      ok = pointer_logged(blk(932, 61), 0);
+      if (!ok) show_errors();
+      check(ok, "evict_pointer_logged_with_index");
+      check(uncorrectable - uncorrectable_before == 1, "evict_pointer_counted");
+      check(leaked - leaked_before == 2, "evict_pointer_segments_leaked");
+      check(released_undamaged(ptrs, 4'b0101), "evict_pointer_undamaged_released");
+      check(has_repl_op(REPL_REMOVE, id), "evict_pointer_block_removed");
+      is_resident(blk(932, 61), resident);
+      check(!resident, "evict_pointer_block_gone");
+    end
+
+    // A dirty eviction with a damaged pointer is dropped without a write-back
+    $display("tag_pipe: dirty eviction meets a damaged segment pointer");
+    begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_tag_id_t id;
+      zf_seg_ptrs_t ptrs;
+      do_install(blk(933, 62), r);
+      id = r.tag_id;
+      ptrs = block_ptrs[blk(933, 62)];
+      lookup_wait(blk(933, 62), REQ_WRITE, 6'd31, c, got);
+      check(r.result == INSTALL_DONE && got && c.resp == RESP_OKAY, "dirty_evict_pointer_setup");
+      repeat (40) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      opens.delete();
+      repl_ops.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        offer_victim(id, blk(933, 62));
+        damage_pointers(4'b1000, 12);
+      join
+      repeat (40) @(posedge clk);
+      check(!write_back_opened(), "dirty_evict_pointer_no_write_back");
+      ok = pointer_logged(blk(933, 62), 3);
+      if (!ok) show_errors();
+      check(ok, "dirty_evict_pointer_logged");
+      check(uncorrectable - uncorrectable_before == 1 && leaked - leaked_before == 1,
+            "dirty_evict_pointer_counted");
+      check(released_undamaged(ptrs, 4'b1000), "dirty_evict_pointer_undamaged_released");
+      is_resident(blk(933, 62), resident);
+      check(!resident, "dirty_evict_pointer_block_gone");
+    end
+
+    // A clean set-local victim whose pointers are damaged is replaced, logged and counted
+    $display("tag_pipe: replaced clean victim with a damaged segment pointer");
+    begin
+      bit ok;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_block_addr_t victim_block;
+      bit victim_known;
+      fill_set(63, 2000, ok);
+      check(ok, "replace_pointer_fill_set");
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        do_install(blk(2100, 63), r);
+        damage_pointers(4'b0010, 25);
+      join
+      repeat (20) @(posedge clk);
+      check(r.result == INSTALL_DONE, "replace_pointer_install_done");
+      victim_known = 1'b0;
+      for (int p = 0; p < WAYS + CHAIN_SLOTS; p++) begin
+        if (frees.size() == 1 && frees[0].ptrs[0] == block_ptrs[blk(2000 + p, 63)][0]) begin
+          victim_block = blk(2000 + p, 63);
+          victim_known = 1'b1;
+        end
+      end
+      check(victim_known && released_undamaged(block_ptrs[victim_block], 4'b0010),
+            "replace_pointer_undamaged_released");
+      ok = victim_known && pointer_logged(victim_block, 1);
+      if (!ok) show_errors();
+      check(ok, "replace_pointer_logged");
+      check(uncorrectable - uncorrectable_before == 1 && leaked - leaked_before == 1,
+            "replace_pointer_counted");
+    end
+
+    // A dirty set-local victim whose pointers are damaged is dropped, not written back
+    $display("tag_pipe: replaced dirty victim with a damaged segment pointer");
+    begin
+      bit ok;
+      int leaked_before;
+      int uncorrectable_before;
+      fill_set(64, 2200, ok);
+      lookup_wait(blk(2200, 64), REQ_WRITE, 6'd32, c, got);
+      check(ok && got && c.outcome == OUTCOME_DONE, "replace_dirty_pointer_setup");
+      repeat (20) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      opens.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        do_install(blk(2300, 64), r);
+        damage_pointers(4'b0100, 25);
+      join
+      repeat (20) @(posedge clk);
+      check(r.result == INSTALL_DONE && r.tag_id == tag_id_primary(zf_set_t'(64), '0),
+            "replace_dirty_pointer_install_done");
+      check(!write_back_opened(), "replace_dirty_pointer_no_write_back");
+      ok = pointer_logged(blk(2200, 64), 2);
+      if (!ok) show_errors();
+      check(ok, "replace_dirty_pointer_logged");
+      check(uncorrectable - uncorrectable_before == 1 && leaked - leaked_before == 1,
+            "replace_dirty_pointer_counted");
+      check(released_undamaged(block_ptrs[blk(2200, 64)], 4'b0100),
+            "replace_dirty_pointer_undamaged_released");
+    end
+
+    // Clean-invalidate of a dirty block with a damaged pointer drops it without a write-back
+    $display("tag_pipe: clean-invalidate meets a damaged segment pointer");
+    begin
+      bit ok;
+      bit resident;
+      int passes;
+      zf_retry_e retries[$];
+      int leaked_before;
+      int uncorrectable_before;
+      do_install(blk(934, 65), r);
+      lookup_wait(blk(934, 65), REQ_WRITE, 6'd33, c, got);
+      check(r.result == INSTALL_DONE && got && c.resp == RESP_OKAY, "maint_pointer_setup");
+      repeat (12) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      opens.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        maint_run(blk(934, 65), REQ_CLEAN_INVALIDATE, 1'b0, passes, retries, ok);
+        damage_pointers(4'b0001, 30);
+      join
+      repeat (20) @(posedge clk);
+      check(ok, "maint_pointer_done");
+      check(!write_back_opened(), "maint_pointer_no_write_back");
+      ok = pointer_logged(blk(934, 65), 0);
+      if (!ok) show_errors();
+      check(ok, "maint_pointer_logged");
+      check(uncorrectable - uncorrectable_before == 1 && leaked - leaked_before == 1,
+            "maint_pointer_counted");
+      check(released_undamaged(block_ptrs[blk(934, 65)], 4'b0001), "maint_pointer_undamaged_released");
+      is_resident(blk(934, 65), resident);
+      check(!resident, "maint_pointer_block_gone");
+    end
+
+    // A compressed read hit counts as served through the decompressor only when its pointers are
+    // whole
+    $display("tag_pipe: compressed read hits dropped on a damaged pointer are not counted");
+    begin
+      bit ok;
+      int counted_before;
+      zf_tag_id_t comp_id;
+      do_install(blk(935, 66), r);
+      comp_id = r.tag_id;
+      compress(blk(935, 66), comp_id, ok);
+      check(ok, "comp_count_setup_compress");
+      repeat (8) @(posedge clk);
+      counted_before = comp_read_hits;
+      lookup_wait(blk(935, 66), REQ_READ, 6'd34, c, got);
+      repeat (40) @(posedge clk);
+      check(got && c.resp == RESP_OKAY && comp_read_hits - counted_before == 1,
+            "comp_count_clean_read_counted");
+      counted_before = comp_read_hits;
+      fork
+        lookup_wait(blk(935, 66), REQ_READ, 6'd35, c, got);
+        damage_pointers(4'b0001, 12);
+      join
+      repeat (40) @(posedge clk);
+      check(got && c.req == 6'd35 && c.resp == RESP_SLVERR, "comp_count_pointer_slverr");
+      $display("tag_pipe: dropped compressed read counted %0d times", comp_read_hits - counted_before);
+      check(comp_read_hits == counted_before, "comp_count_dropped_read_not_counted");
     end
 
     // A masked write that leaves a damaged word poisoned is answered with SLVERR, logged with
