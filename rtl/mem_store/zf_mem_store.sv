@@ -268,6 +268,7 @@ module zf_mem_store
   zf_mem_store_down_if down ();
   logic            tracked_any;
   zf_store_event_t front_event;
+  zf_store_event_t lookup_event;
   zf_store_event_t line_event;
   zf_store_event_t write_event;
   zf_md_count_t    count;
@@ -290,6 +291,7 @@ module zf_mem_store
       .down       (down.pipe),
       .meta       (meta),
       .front_event(front_event),
+      .lookup_event(lookup_event),
       .line_event (line_event),
       .write_event(write_event),
       .count      (count),
@@ -450,6 +452,7 @@ module zf_mem_store
       .clk              (clk),
       .rst_n            (rst_n),
       .front            (front_event),
+      .lookup           (lookup_event),
       .line             (line_event),
       .line_write       (write_event),
       .heap_valid       (heap_exhausted),

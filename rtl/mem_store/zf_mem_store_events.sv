@@ -7,6 +7,7 @@ module zf_mem_store_events
     input  logic            clk,
     input  logic            rst_n,
     input  zf_store_event_t front,
+    input  zf_store_event_t lookup,
     input  zf_store_event_t line,
     input  zf_store_event_t line_write,
     input  logic            heap_valid,
@@ -32,16 +33,17 @@ module zf_mem_store_events
     output zf_err_event_t   errlog
 );
 
-  localparam int unsigned SOURCES = 9;
+  localparam int unsigned SOURCES = 10;
   localparam int unsigned SRC_FRONT = 0;
-  localparam int unsigned SRC_LINE = 1;
-  localparam int unsigned SRC_HEAP = 2;
-  localparam int unsigned SRC_READ = 3;
-  localparam int unsigned SRC_WRITE = 4;
-  localparam int unsigned SRC_CLEAR = 5;
-  localparam int unsigned SRC_SPILL = 6;
-  localparam int unsigned SRC_REFILL = 7;
-  localparam int unsigned SRC_LINE_WRITE = 8;
+  localparam int unsigned SRC_LOOKUP = 1;
+  localparam int unsigned SRC_LINE = 2;
+  localparam int unsigned SRC_HEAP = 3;
+  localparam int unsigned SRC_READ = 4;
+  localparam int unsigned SRC_WRITE = 5;
+  localparam int unsigned SRC_CLEAR = 6;
+  localparam int unsigned SRC_SPILL = 7;
+  localparam int unsigned SRC_REFILL = 8;
+  localparam int unsigned SRC_LINE_WRITE = 9;
 
   logic          [SOURCES-1:0] source_valid;
   zf_err_event_t               source_event   [SOURCES];
@@ -62,6 +64,8 @@ module zf_mem_store_events
   always_comb begin
     source_valid[SRC_FRONT] = front.valid;
     source_event[SRC_FRONT] = make_event(front.kind, front.addr, front.detail);
+    source_valid[SRC_LOOKUP] = lookup.valid;
+    source_event[SRC_LOOKUP] = make_event(lookup.kind, lookup.addr, lookup.detail);
     source_valid[SRC_LINE] = line.valid;
     source_event[SRC_LINE] = make_event(line.kind, line.addr, line.detail);
     source_valid[SRC_HEAP] = heap_valid;

@@ -26,6 +26,7 @@ module zf_mem_store_pipe
     input  zf_meta_rsp_t             meta,
     // Events
     output zf_store_event_t          front_event,
+    output zf_store_event_t          lookup_event,
     output zf_store_event_t          line_event,
     output zf_store_event_t          write_event,
     output zf_md_count_t             count,
@@ -621,41 +622,47 @@ module zf_mem_store_pipe
   assign unused_entry_bits = d_block[ENTRY_IDX_W-1:0] ^ l3_block[ENTRY_IDX_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic front_valid;
+  // The decision and the lookup can each find a damaged entry in the same
+  // cycle, so each has a report of its own
+  logic         front_valid;
+  logic         lookup_valid;
+  zf_line_num_t lookup_line;
 
-  always_comb begin
-    front_valid = 1'b0;
-    front_line  = d_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
-    if (drop_start) begin
-      front_valid = 1'b1;
-    end else if (bad_fill) begin
-      front_valid = 1'b1;
-    end else if (l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch)) begin
-      front_valid = 1'b1;
-      front_line  = l3_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
-    end
-  end
+  assign front_valid = drop_start || bad_fill;
+  assign front_line = d_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+  assign lookup_valid = l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch);
+  assign lookup_line = l3_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
 
-  // Register the line, then add the SMT base in a cycle of its own, so that
+  // Register the lines, then add the SMT base in a cycle of its own, so that
   // neither the decision nor the add runs into the log register
   logic         front_valid_q;
   zf_line_num_t front_line_q;
   logic         front_event_valid_q;
   zf_addr_t     front_event_addr_q;
+  logic         lookup_valid_q;
+  zf_line_num_t lookup_line_q;
+  logic         lookup_event_valid_q;
+  zf_addr_t     lookup_event_addr_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       front_valid_q <= 1'b0;
       front_event_valid_q <= 1'b0;
+      lookup_valid_q <= 1'b0;
+      lookup_event_valid_q <= 1'b0;
     end else begin
       front_valid_q <= front_valid;
       front_event_valid_q <= front_valid_q;
+      lookup_valid_q <= lookup_valid;
+      lookup_event_valid_q <= lookup_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (front_valid) front_line_q <= front_line;
     if (front_valid_q) front_event_addr_q <= smt_base + ADDR_W'({front_line_q, 5'b0});
+    if (lookup_valid) lookup_line_q <= lookup_line;
+    if (lookup_valid_q) lookup_event_addr_q <= smt_base + ADDR_W'({lookup_line_q, 5'b0});
   end
 
   assign front_event.valid = front_event_valid_q;
@@ -663,13 +670,17 @@ module zf_mem_store_pipe
   assign front_event.detail = '0;
   assign front_event.addr = front_event_addr_q;
 
+  assign lookup_event.valid = lookup_event_valid_q;
+  assign lookup_event.kind = ERR_MDCACHE_UNCORRECTABLE;
+  assign lookup_event.detail = '0;
+  assign lookup_event.addr = lookup_event_addr_q;
+
   assign count.hit = d_done && !(d_ref.replay ? replay_missed_q : read_missed[0]);
   assign count.miss = l3_counts_miss && !l3_missed;
   assign count.corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md.result_corrected)
       || (d_done && d_corrected);
-  assign count.uncorrectable = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
-      && md.result_damaged) || drop_start || bad_fill;
+  assign count.uncorrectable = 2'(lookup_valid) + 2'(front_valid);
 
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;

@@ -456,6 +456,7 @@ class Test {
     exhaustion_ += top_->count_heap_exhaustion;
     md_hits_ += top_->count_mdcache_hits;
     md_misses_ += top_->count_mdcache_misses;
+    uncorrectable_ += get_bits(top_->count, kUncorrectableCounter * 3, 3);
     if (top_->flush_done_valid) flush_seen_ = true;
     bench_.step();
   }
@@ -922,6 +923,16 @@ class Test {
     mem[set * 4 + way] ^= 3ull;
   }
 
+  // Two flipped bits in the cached tag of every valid way of a metadata set
+  void damage_tags(unsigned set) {
+    auto* root = top_->rootp;
+    uint8_t valid = root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__valid_q[set];
+    if (valid & 1) root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__g_tag_ram__BRA__0__KET____DOT__u_ram__DOT__g_flops__DOT__mem[set] ^= 3ull;
+    if (valid & 2) root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__g_tag_ram__BRA__1__KET____DOT__u_ram__DOT__g_flops__DOT__mem[set] ^= 3ull;
+    if (valid & 4) root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__g_tag_ram__BRA__2__KET____DOT__u_ram__DOT__g_flops__DOT__mem[set] ^= 3ull;
+    if (valid & 8) root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__g_tag_ram__BRA__3__KET____DOT__u_ram__DOT__g_flops__DOT__mem[set] ^= 3ull;
+  }
+
   Block sized_block(Random& random, unsigned size) {
     Block contents;
     do contents = make_block(random, size);
@@ -1279,6 +1290,59 @@ class Test {
                 damaged_failed, intact_bad, same_run, (unsigned long long)lost);
     result("damaged_entry_keeps_line", ok && damaged_failed == 1 && intact_bad == 0 && same_run &&
                                            (lost >> 63) == 1 && kind_count(11) >= 1);
+  }
+
+  // A fill through an invalid SMT entry is reported by the decision, and a
+  // damaged cached tag by the lookup. The read of line 3, whose tag is
+  // damaged, follows the read of block 44, whose entry is invalid, by 0 to
+  // 15 cycles, so that in some round both reports fall in one cycle. Every
+  // report must make its own entry and count.
+  void case_two_reports() {
+    std::printf("mem_store: damaged metadata found by the decision and the lookup together\n");
+    bool ok = start(kHeapLimit);
+    Random local(91);
+    // Entry 44 invalid in DRAM, as in the damaged entry case
+    issue_write(44, sized_block(local, 2));
+    issue_write(45, sized_block(local, 2));
+    issue_write(46, sized_block(local, 3));
+    ok = drain() && ok && flush();
+    issue_write(45, sized_block(local, 2));
+    ok = drain() && ok;
+    for (unsigned way = 0; way < 4; ++way) damage_line(11, way);
+    issue_read(44);
+    ok = drain() && ok && flush();
+    ok = (smt_entry(44) >> 63) == 1 && ok;
+    // Both lines cached
+    issue_read(44);
+    issue_read(12);
+    ok = drain() && ok;
+    failed_reads();
+    for (int i = 0; i < 16; ++i) step();
+    entries_.clear();
+    const uint64_t counted_before = uncorrectable_;
+    unsigned rounds = 0;
+    unsigned failed = 0;
+    for (unsigned delta = 0; delta <= 15 && ok; ++delta) {
+      damage_tags(3);
+      issue_read(44);
+      for (unsigned i = 0; i < delta; ++i) step();
+      issue_read(12);
+      ok = drain() && ok;
+      for (int i = 0; i < 16; ++i) step();
+      failed += failed_reads();
+      ++rounds;
+    }
+    unsigned logged = 0;
+    for (const LogEntry& entry : entries_) {
+      if (entry.kind != 11 || entry.source != 7) continue;
+      ++logged;
+    }
+    const uint64_t counted = uncorrectable_ - counted_before;
+    std::printf("  %u rounds, %u fills failed, %u kind-11 entries and %llu uncorrectable errors counted "
+                "(%u each expected)\n",
+                rounds, failed, logged, (unsigned long long)counted, 2 * rounds);
+    result("two_reports_in_one_cycle", ok && rounds == 16 && failed == rounds && logged == 2 * rounds &&
+                                           counted == 2 * rounds);
   }
 
   // Keeps the downstream latency fixed for a case
@@ -1992,6 +2056,9 @@ class Test {
   uint64_t reads_checked_ = 0;
   uint64_t md_hits_ = 0;
   uint64_t md_misses_ = 0;
+  uint64_t uncorrectable_ = 0;
+  // Counter number of UNCORRECTABLE_ERRORS in the counter steps
+  static constexpr unsigned kUncorrectableCounter = 20;
 };
 
 }  // namespace
@@ -2018,6 +2085,7 @@ int main(int argc, char** argv) {
     if (name == "gates") test.case_idle_gates();
     if (name == "drop") test.case_drop_beside_victim();
     if (name == "damaged") test.case_damaged_entry();
+    if (name == "tworeports") test.case_two_reports();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
       test.start(kHeapLimit);
@@ -2064,6 +2132,7 @@ int main(int argc, char** argv) {
   test.case_log_entries();
   test.case_heap_waits();
   test.case_damaged_entry();
+  test.case_two_reports();
   test.case_one_fetch_per_line();
   test.case_hit_under_miss();
   test.case_miss_under_miss();
