@@ -139,7 +139,10 @@ except the last five, and ``make <target>`` runs one.
        the downstream address, the response and the traffic class) and of a
        damaged clean line (with its SMT line address), several write-backs
        waiting for heap space, a dirty line with one damaged entry whose
-       other blocks keep their entries, one line read for every op of a missing line, hits
+       other blocks keep their entries, a fill through an invalid SMT entry
+       and a damaged cached tag reported in the same cycle (two kind 11
+       entries and two ``UNCORRECTABLE_ERRORS`` steps, the tag read 0 to 15
+       cycles after the fill), one line read for every op of a missing line, hits
        under a miss, six line misses at once with two in one set, op order on
        one block across misses and behind a block write in flight, a failed
        SMT line read whose dirty victim, already written back, is not written
@@ -173,7 +176,7 @@ except the last five, and ``make <target>`` runs one.
        requests are taken while earlier beats arrive. The five rate cases run
        in processes of their own, so that the random answer order of the DRAM
        model in them does not depend on the other cases.
-     - 29 passed, 0 failed
+     - 31 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
@@ -258,7 +261,14 @@ except the last five, and ``make <target>`` runs one.
        segment right behind a clean one, of which only the damaged one is
        flagged on every beat and dropped, a read hit on a damaged segment
        pointer (SLVERR, kind 3 with the pointer index, one leaked segment,
-       the three other pointers released once), lookups to two sets of one
+       the three other pointers released once), two damaged pointers on a
+       read hit (two leaked segments, one entry with the lower index),
+       damaged pointers found by a clean and a dirty eviction, a clean and a
+       dirty set-local victim and a clean-invalidate (kind 3 with the block
+       address and the lowest damaged index, one ``UNCORRECTABLE_ERRORS``
+       step, one leaked segment per damaged pointer, the undamaged pointers
+       released once and no write-back), a compressed read hit dropped on a
+       damaged pointer, which ``COMPRESSED_READ_HITS`` does not count, lookups to two sets of one
        bank in consecutive cycles, a walk sent round again because another
        set of its bank holds the walker, one tick per primary miss for a
        lookup sent round twice for want of an MSHR and one more for the next
@@ -266,7 +276,7 @@ except the last five, and ``make <target>`` runs one.
        no more than four cycles each. A bound checker asserts
        that every hit slot is freed within four cycles once no job of its
        own is left in the pointer stage, the queues or the data unit
-     - 165 passed, 0 failed
+     - 207 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
