@@ -65,9 +65,11 @@ except the last five, and ``make <target>`` runs one.
    * - ``test-alloc``
      - Order of fresh entries, reservations of two reserving clients and
        releases through a release-only client, the fence, bank preference,
-       watermarks and reclaim requests, node lists, stack errors, pause,
-       reinitialization
-     - 22 passed, 0 failed
+       watermarks and reclaim requests, node lists, stack errors, damage
+       reports of two lists in one cycle, of one list again before its
+       report left and of 16 lists at once (one entry and one count step
+       each), pause, reinitialization
+     - 24 passed, 0 failed
    * - ``test-repl``
      - The engine against the C++ pool model: mixed operations with idle and
        busy blocks, rotation and promotion bounds, empty search, the busy

@@ -397,6 +397,53 @@ module zf_alloc_tb;
     end
   endtask
 
+  // Damage reports in bursts, forced on the report inputs alone: lists 0 and 1
+  // in one cycle and list 1 again in the next, then all 16 segment lists in
+  // one cycle. Every report makes an entry with its list, and every count
+  // arrives.
+  task automatic check_report_bursts();
+    int unsigned uncorrectable_before;
+    int unsigned leaked_before;
+    int unsigned events_before;
+    int unsigned expected[$];
+    wait_idle();
+    repeat (4) @(posedge clk);
+    uncorrectable_before = uncorrectable_sum;
+    leaked_before = leaked_sum;
+    events_before = errlog_seen.size();
+    @(negedge clk);
+    force u_alloc.u_errlog.dropped = 20'h00003;
+    @(negedge clk);
+    force u_alloc.u_errlog.dropped = 20'h00002;
+    @(negedge clk);
+    force u_alloc.u_errlog.dropped = 20'h0FFFF;
+    @(negedge clk);
+    release u_alloc.u_errlog.dropped;
+    repeat (40) @(posedge clk);
+    expected = {0, 1, 1};
+    for (int unsigned list = 0; list < DATA_BANKS; list++) expected.push_back(list);
+    $display("alloc: %0d entries logged, %0d uncorrectable and %0d leaked counted (%0d each expected)",
+             errlog_seen.size() - events_before, uncorrectable_sum - uncorrectable_before,
+             leaked_sum - leaked_before, expected.size());
+    if (uncorrectable_sum - uncorrectable_before != expected.size()) error("report_burst_counted");
+    if (leaked_sum - leaked_before != expected.size()) error("report_burst_counted");
+    if (errlog_seen.size() - events_before != expected.size()) begin
+      error("report_burst_logged");
+    end else begin
+      // Every list named as often as it dropped
+      int unsigned lists[$];
+      for (int unsigned i = events_before; i < errlog_seen.size(); i++) begin
+        if (errlog_seen[i].kind != ERR_FREE_LIST_UNCORRECTABLE || errlog_seen[i].source != UNIT_ALLOC) begin
+          error("report_burst_logged");
+        end
+        lists.push_back(int'(errlog_seen[i].detail));
+      end
+      lists.sort();
+      expected.sort();
+      if (lists != expected) error("report_burst_logged");
+    end
+  endtask
+
   // Hold the free count below the watermark while paused
   task automatic check_pause(output zf_grant_t grant);
     int unsigned rises_before;
@@ -988,6 +1035,12 @@ module zf_alloc_tb;
     // A double error drops the row, logs it and counts it leaked
     inject_stack_error(2, grant);
     finish_case("stack_double_error");
+
+    // Reports of several lists at once, and of one list twice
+    $display("alloc: damage report bursts");
+    check_report_bursts();
+    finish_case("report_burst_counted");
+    finish_case("report_burst_logged");
 
     // No reclaim request while paused, one as soon as the pause ends
     $display("alloc: pause");
