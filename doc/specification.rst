@@ -1381,7 +1381,8 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
        block at the tail of pool 0.
    * - Metadata cache line (U)
      - 11
-     - A clean line is dropped and read again. A dirty line is written back
+     - Every damaged entry of the line makes one log entry with the line
+       address. A clean line is dropped and read again. A dirty line is written back
        with bit 63 set in each entry that has the error, and the other
        entries keep their values. Such entries are invalid, so a fill of
        those blocks gets SLVERR and logs kind 11 until the block is written

@@ -141,7 +141,9 @@ except the last five, and ``make <target>`` runs one.
        the downstream address, the response and the traffic class) and of a
        damaged clean line (with its SMT line address), several write-backs
        waiting for heap space, a dirty line with one damaged entry whose
-       other blocks keep their entries, a fill through an invalid SMT entry
+       other blocks keep their entries, a clean line with two damaged
+       entries (two kind 11 entries and two ``UNCORRECTABLE_ERRORS`` steps
+       for its one drop), a fill through an invalid SMT entry
        and a damaged cached tag reported in the same cycle (two kind 11
        entries and two ``UNCORRECTABLE_ERRORS`` steps, the tag read 0 to 15
        cycles after the fill), one line read for every op of a missing line, hits
@@ -178,7 +180,7 @@ except the last five, and ``make <target>`` runs one.
        requests are taken while earlier beats arrive. The five rate cases run
        in processes of their own, so that the random answer order of the DRAM
        model in them does not depend on the other cases.
-     - 31 passed, 0 failed
+     - 32 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

@@ -627,8 +627,11 @@ module zf_mem_store_pipe
   logic         front_valid;
   logic         lookup_valid;
   zf_line_num_t lookup_line;
+  logic [ENTRY_IDX_W:0] front_count;
 
+  // Every damaged entry of a dropped line is an error of its own
   assign front_valid = drop_start || bad_fill;
+  assign front_count = drop_start ? (ENTRY_IDX_W + 1)'($countones(d_damaged)) : (ENTRY_IDX_W + 1)'(1);
   assign front_line = d_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
   assign lookup_valid = l3_live && md.result_damaged && (resolve_state != OP_WAIT || l3_ref.prefetch);
   assign lookup_line = l3_block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
@@ -637,12 +640,23 @@ module zf_mem_store_pipe
   // neither the decision nor the add runs into the log register
   logic         front_valid_q;
   zf_line_num_t front_line_q;
+  logic [ENTRY_IDX_W:0] front_count_q;
   logic         front_event_valid_q;
   zf_addr_t     front_event_addr_q;
+  logic [ENTRY_IDX_W:0] front_repeat_q;
+  logic         front_event_free;
+  logic         front_move;
   logic         lookup_valid_q;
   zf_line_num_t lookup_line_q;
   logic         lookup_event_valid_q;
   zf_addr_t     lookup_event_addr_q;
+
+  // Offer a line's report once for each of its damaged entries, one a cycle,
+  // which the event collector takes at once for this source. The line stage
+  // holds the next report meanwhile, and a third report that comes while the
+  // line stage holds is lost.
+  assign front_event_free = !front_event_valid_q || front_repeat_q == (ENTRY_IDX_W + 1)'(1);
+  assign front_move = front_valid_q && front_event_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -651,16 +665,25 @@ module zf_mem_store_pipe
       lookup_valid_q <= 1'b0;
       lookup_event_valid_q <= 1'b0;
     end else begin
-      front_valid_q <= front_valid;
-      front_event_valid_q <= front_valid_q;
+      front_valid_q <= front_valid || (front_valid_q && !front_move);
+      if (front_move) front_event_valid_q <= 1'b1;
+      else if (front_event_free) front_event_valid_q <= 1'b0;
       lookup_valid_q <= lookup_valid;
       lookup_event_valid_q <= lookup_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (front_valid) front_line_q <= front_line;
-    if (front_valid_q) front_event_addr_q <= smt_base + ADDR_W'({front_line_q, 5'b0});
+    if (front_valid && (!front_valid_q || front_move)) begin
+      front_line_q  <= front_line;
+      front_count_q <= front_count;
+    end
+    if (front_move) begin
+      front_event_addr_q <= smt_base + ADDR_W'({front_line_q, 5'b0});
+      front_repeat_q <= front_count_q;
+    end else if (front_event_valid_q) begin
+      front_repeat_q <= front_repeat_q - 1'b1;
+    end
     if (lookup_valid) lookup_line_q <= lookup_line;
     if (lookup_valid_q) lookup_event_addr_q <= smt_base + ADDR_W'({lookup_line_q, 5'b0});
   end
@@ -680,7 +703,7 @@ module zf_mem_store_pipe
   assign count.corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md.result_corrected)
       || (d_done && d_corrected);
-  assign count.uncorrectable = 2'(lookup_valid) + 2'(front_valid);
+  assign count.uncorrectable = 3'(lookup_valid) + (front_valid ? 3'(front_count) : 3'(0));
 
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;

@@ -220,7 +220,7 @@ package zf_mem_store_pkg;
     logic hit;
     logic miss;
     logic corrected;
-    logic [1:0] uncorrectable;
+    logic [2:0] uncorrectable;
   } zf_md_count_t;
 
   // Damaged entries of a dropped line are marked invalid before it is written

@@ -923,6 +923,14 @@ class Test {
     mem[set * 4 + way] ^= 3ull;
   }
 
+  // Entries 0 and 1 of a cached line get two flipped data bits each. An entry
+  // is 72 bits wide, so entry 1 starts at bit 8 of column 1.
+  void damage_two_entries(unsigned set, unsigned way) {
+    auto* root = top_->rootp;
+    root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__u_data_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeram7_128x64__DOT__u_macro__DOT__u_model__DOT__mem[set * 4 + way] ^= 3ull;
+    root->zf_mem_store_lint_top__DOT__u_store__DOT__u_mdcache__DOT__u_data_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__1__KET____DOT__u_tile__DOT__g_fakeram7_128x64__DOT__u_macro__DOT__u_model__DOT__mem[set * 4 + way] ^= 3ull << 8;
+  }
+
   // Two flipped bits in the cached tag of every valid way of a metadata set
   void damage_tags(unsigned set) {
     auto* root = top_->rootp;
@@ -1290,6 +1298,35 @@ class Test {
                 damaged_failed, intact_bad, same_run, (unsigned long long)lost);
     result("damaged_entry_keeps_line", ok && damaged_failed == 1 && intact_bad == 0 && same_run &&
                                            (lost >> 63) == 1 && kind_count(11) >= 1);
+  }
+
+  // A clean cached line with two damaged entries is dropped once, and each
+  // entry makes a kind-11 entry and a count of its own
+  void case_two_damaged_entries() {
+    std::printf("mem_store: two damaged entries of one cached line\n");
+    bool ok = start(kHeapLimit);
+    Random local(93);
+    issue_write(56, sized_block(local, 3));
+    issue_write(57, sized_block(local, 2));
+    ok = drain() && ok && flush();
+    issue_read(56);
+    ok = drain() && ok && check_reads() == 0;
+    for (int i = 0; i < 16; ++i) step();
+    entries_.clear();
+    const uint64_t counted_before = uncorrectable_;
+    const unsigned set = (56 / 4) % 32;
+    for (unsigned way = 0; way < 4; ++way) damage_two_entries(set, way);
+    issue_read(57);
+    ok = drain() && ok && check_reads() == 0;
+    for (int i = 0; i < 100; ++i) step();
+    unsigned logged = 0;
+    for (const LogEntry& entry : entries_) {
+      if (entry.kind == 11 && entry.source == 7 && entry.addr == kSmtBase + 8 * 56 && entry.detail == 0) ++logged;
+    }
+    const uint64_t counted = uncorrectable_ - counted_before;
+    std::printf("  %u matching kind-11 entries of %zu logged, %llu uncorrectable errors counted (2 expected)\n",
+                logged, entries_.size(), (unsigned long long)counted);
+    result("two_damaged_entries_two_reports", ok && logged == 2 && entries_.size() == 2 && counted == 2);
   }
 
   // A fill through an invalid SMT entry is reported by the decision, and a
@@ -2086,6 +2123,7 @@ int main(int argc, char** argv) {
     if (name == "drop") test.case_drop_beside_victim();
     if (name == "damaged") test.case_damaged_entry();
     if (name == "tworeports") test.case_two_reports();
+    if (name == "twoentries") test.case_two_damaged_entries();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
       test.start(kHeapLimit);
@@ -2133,6 +2171,7 @@ int main(int argc, char** argv) {
   test.case_heap_waits();
   test.case_damaged_entry();
   test.case_two_reports();
+  test.case_two_damaged_entries();
   test.case_one_fetch_per_line();
   test.case_hit_under_miss();
   test.case_miss_under_miss();
