@@ -1338,8 +1338,11 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
        ``LEAKED_SEGMENTS`` grows by 4. The operation that found it replays.
    * - Segment pointer
      - 3
-     - The block is dropped, its undamaged pointers are released,
-       ``LEAKED_SEGMENTS`` grows by 1, and the request gets SLVERR.
+     - The block is dropped and its undamaged pointers are released. The
+       entry names the lowest damaged pointer, and ``LEAKED_SEGMENTS`` grows
+       by 1 for every damaged pointer. A read or write gets SLVERR. An
+       eviction, a replacement or a maintenance step that finds the damage
+       drops the block in the same way, without a write-back.
    * - Row header, or link {set, next}
      - 4
      - The chain is cut at the last good node: length is set to the nodes
@@ -1378,7 +1381,8 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
        block at the tail of pool 0.
    * - Metadata cache line (U)
      - 11
-     - A clean line is dropped and read again. A dirty line is written back
+     - Every damaged entry of the line makes one log entry with the line
+       address. A clean line is dropped and read again. A dirty line is written back
        with bit 63 set in each entry that has the error, and the other
        entries keep their values. Such entries are invalid, so a fill of
        those blocks gets SLVERR and logs kind 11 until the block is written
