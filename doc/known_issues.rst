@@ -53,7 +53,9 @@ Not built yet
 * Proofs: the replacement engine's membership proof and the upstream port's
   order proof are bounded at depth 8, which covers only short traces, and
   the upstream port's answer-time bound is not proved. Membership is not
-  proved with damaged RAM words, where the generation wrap below matters.
+  proved with damaged RAM words, so the sweep of lost members and a refill's
+  cut beside a removal are covered in simulation only (``generation_wrap_*``
+  and ``cut_beside_removal_*`` of ``make test-repl``).
   The miss engine's uniqueness proof assumes its tag-side half (an open
   that opens an MSHR follows a clean query of its block, with no other such
   open of the block since), which a simulator checker watches in every
@@ -340,17 +342,14 @@ Weaknesses
   path and the early hit found no path that clears an entry without logging
   it, and no case shows it.
 * Replacement engine: with one reference per miss, a tick, a replacement and
-  a reference take 3.58 cycles against the four of the miss rate, so the
-  margin is 0.42 of a cycle. When a refill reads the state word of a tag
+  a reference take 3.73 cycles against the four of the miss rate, so the
+  margin is 0.27 of a cycle. When a refill reads the state word of a tag
   whose reference is in flight, it takes the bit from the reference, and no
-  test covers that guard. A pool's 4-bit generation wraps after 16 cuts.
-  A removal of a member lost behind a cut 16 cuts earlier then finds its
-  stale link carrying the current generation, counts it as listed, lowers
-  the pool count and rewrites the links of the tags its stale links name,
-  which may be live members by then. This is a defect, found by reading the
-  removal path. It needs 16 damaged state words in one pool before the lost
-  member is removed, and no case runs it. A damaged state
-  word cuts every pool at its lookahead. The second-oldest queued operation
+  test covers that guard. After eight cuts of one pool since its last
+  sweep, the engine holds every operation while it reads the state and
+  previous words of all tag IDs, one per cycle (32,768 cycles at full
+  size). Damaged words found by the sweep are neither repaired nor counted.
+  A damaged state word cuts every pool at its lookahead. The second-oldest queued operation
   is fetched without a pending-table lookup, so a pending victim's eviction
   can cost up to three useless RAM reads. The random mixes of the unit test
   send one operation at a time; only the stream cases overlap them.

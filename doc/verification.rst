@@ -112,8 +112,8 @@ except the last five, and ``make <target>`` runs one.
        model without a state write queue past its depth (peak fill 9)
      - 79 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
-       replacement, 2.51 with the replacements in order, 3.58 with a
-       replacement and a reference, 1.08 cycles per reference)
+       replacement, 2.51 with the replacements in order, 3.73 with a
+       replacement and a reference, 1.14 cycles per reference)
    * - ``test-recomp``
      - Commits of sizes 0 to 4, skips, the skip of an offer whose tag ID now
        holds another block, aborts by a touch, by an uncorrectable

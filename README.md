@@ -75,7 +75,7 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Decompressor, last segment to first output beat | at most 4 cycles | | `make test-codec` |
 | Data array, command to response without conflict | 4 cycles | | `make test-data_array` |
 | Replacement engine, tick, insert and victim stream | 3.76 cycles per miss | one miss every 4 cycles | `make test-repl` (`stream_victims_rate`) |
-| Replacement engine, tick and set-local replacement per miss | 2.02 cycles, 3.58 with a reference | one miss every 4 cycles | `make test-repl` (`stream_replace_rate`, `stream_replace_refs_rate`) |
+| Replacement engine, tick and set-local replacement per miss | 2.02 cycles, 3.73 with a reference | one miss every 4 cycles | `make test-repl` (`stream_replace_rate`, `stream_replace_refs_rate`) |
 | Recompression on a full queue of compressible blocks | 7.87 cycles per block | 8 | `make test-recomp` |
 | Memory-side store, metadata hits | 2.75 cycles per block | 4 | `make test-mem_store` (`metadata_hit_rate`) |
 | Memory-side store, raw write-backs with metadata hits | 4.00 cycles per block | 4 | `make test-mem_store` (`metadata_write_rate`) |
