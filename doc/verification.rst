@@ -128,8 +128,9 @@ except the last five, and ``make <target>`` runs one.
      - Variants C and U: registers, counters, error log, interrupt, enable
        sequence, heap limit, maintenance by address (in variant U ending with
        the store's write fence) and whole slice, background pause and its
-       conditions
-     - 62 passed, 0 failed
+       conditions, and a unit's lost report, which makes no entry and sets
+       ``OVERFLOW``
+     - 66 passed, 0 failed
    * - ``test-mem_store``
      - Against a DRAM model that reorders responses: SMT clear at enable,
        4 KiB rule, run growth and shrink, random traffic, metadata write-back

@@ -23,6 +23,7 @@ bind zf_ctrl zf_ctrl_checker u_checker (
     .fifo_push       (u_errlog.pushed),
     .fifo_pop        (u_errlog.pop_ok),
     .fifo_drop       (u_errlog.drop),
+    .fifo_lost       (u_errlog.lost_q),
     .fifo_offer      (u_errlog.offered),
     .fifo_pop_request(errlog_pop_q),
     .fifo_head       (u_errlog.head)

@@ -26,6 +26,7 @@ module zf_ctrl_checker
     input logic             [          UNIT_W:0] fifo_push,
     input logic                                  fifo_pop,
     input logic                                  fifo_drop,
+    input logic                                  fifo_lost,
     input logic             [          UNIT_W:0] fifo_offer,
     input logic                                  fifo_pop_request,
     input zf_errlog_entry_t                      fifo_head
@@ -114,6 +115,11 @@ module zf_ctrl_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fifo_drop |=> fifo_overflow && irq_status[IRQ_ERRLOG_OVERFLOW])
   else $error("%m: dropped entry did not set the overflow flags");
+
+  fifo_lost_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_lost |=> fifo_overflow && irq_status[IRQ_ERRLOG_OVERFLOW])
+  else $error("%m: lost report did not set the overflow flags");
 
   fifo_empty_pop :
   assert property (@(posedge clk) disable iff (!rst_n)

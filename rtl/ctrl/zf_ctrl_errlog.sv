@@ -30,6 +30,7 @@ module zf_ctrl_errlog
   logic             [  ERRLOG_DEPTH-1:0] write_en;
   zf_errlog_entry_t                      write_entry [ERRLOG_DEPTH];
   logic                                  overflow_q;
+  logic                                  lost_q;
   logic                                  pop_ok;
   logic                                  drop;
   logic             [          UNIT_W:0] offered;
@@ -51,17 +52,22 @@ module zf_ctrl_errlog
       in_valid_q <= '0;
       offered_q  <= '0;
       in_cause_q <= '0;
+      lost_q     <= 1'b0;
       for (int unsigned u = 0; u < UNITS; u++) ahead_q[u] <= '0;
     end else begin
       logic [UNIT_W:0] ahead;
       logic [IRQ_BITS-1:0] in_cause;
-      in_valid_q <= valid;
+      logic [UNITS-1:0] logged;
+      logic lost;
       ahead = '0;
       in_cause = '0;
+      lost = 1'b0;
       for (int unsigned u = 0; u < UNITS; u++) begin
+        logged[u] = valid[u] && events[u].kind != ERR_ENTRY_LOST;
+        lost |= valid[u] && events[u].kind == ERR_ENTRY_LOST;
         ahead_q[u] <= ERRLOG_DEPTH'(1) << ahead;
-        ahead = ahead + (UNIT_W + 1)'(valid[u]);
-        if (valid[u]) begin
+        ahead = ahead + (UNIT_W + 1)'(logged[u]);
+        if (logged[u]) begin
           if (events[u].kind inside {ERR_DATA_UNCORRECTABLE, ERR_TAG_UNCORRECTABLE,
               ERR_POINTER_UNCORRECTABLE, ERR_LINK_UNCORRECTABLE, ERR_WRITE_BACK_DISCARDED,
               ERR_FREE_LIST_UNCORRECTABLE, ERR_REPL_LINK_UNCORRECTABLE,
@@ -74,8 +80,10 @@ module zf_ctrl_errlog
           if (events[u].kind == ERR_HEAP_EXHAUSTED) in_cause[IRQ_HEAP_EXHAUSTED] = 1'b1;
         end
       end
+      in_valid_q <= logged;
       offered_q  <= ahead;
       in_cause_q <= in_cause;
+      lost_q     <= lost;
     end
   end
 
@@ -156,7 +164,7 @@ module zf_ctrl_errlog
     end else begin
       count_q     <= count_next;
       count_hot_q <= (ERRLOG_DEPTH + 1)'(1) << count_next;
-      if (drop) overflow_q <= 1'b1;
+      if (drop || lost_q) overflow_q <= 1'b1;
       else if (pop_ok && count_next == '0) overflow_q <= 1'b0;
     end
   end
@@ -164,7 +172,7 @@ module zf_ctrl_errlog
   // Interrupt causes of the pushed and dropped entries
   always_comb begin
     cause = in_cause_q;
-    cause[IRQ_ERRLOG_OVERFLOW] = drop;
+    cause[IRQ_ERRLOG_OVERFLOW] = drop || lost_q;
   end
 
   // Read data of the head entry

@@ -300,7 +300,9 @@ package zf_pkg;
     ERR_WRITE_BACK_DISCARDED = 4'd8,
     ERR_FREE_LIST_UNCORRECTABLE = 4'd9,
     ERR_REPL_LINK_UNCORRECTABLE = 4'd10,
-    ERR_MDCACHE_UNCORRECTABLE = 4'd11
+    ERR_MDCACHE_UNCORRECTABLE = 4'd11,
+    // Never logged: a unit whose own report queue was full sets OVERFLOW
+    ERR_ENTRY_LOST = 4'd15
   } zf_err_kind_e;
 
   // Error-log source units, coded as in ERRLOG_INFO.SOURCE

@@ -951,6 +951,27 @@ module zf_ctrl_tb;
     end_case();
   endtask
 
+  // A lost report of a unit makes no entry and sets the overflow flags
+  task automatic case_errlog_lost_report();
+    logic [APB_DATA_W-1:0] info;
+    begin_case("errlog_lost_report");
+    reset_dut(1'b1);
+    err_queue[CU_REPL].push_back(make_event(10, UNIT_REPL, 16'd7, 48'h0));
+    err_queue[CU_MISS].push_back(make_event(15, UNIT_MISS, 16'd0, 48'h0));
+    wait_errlog_idle();
+    expect_read(REG_ERRLOG_STATUS, 32'h0000_0101, 1'b0, "one entry with overflow");
+    expect_read(REG_IRQ_STATUS, 32'h11, 1'b0, "overflow and uncorrectable causes");
+    read_value(REG_ERRLOG_INFO, info);
+    check(info == {8'h00, 16'd7, documented_source(UNIT_REPL), 4'd10}, $sformatf(
+          "entry info 0x%08x", info));
+    expect_write(REG_ERRLOG_POP, 32'h1, ALL_BYTES, 1'b0, "pop");
+    expect_read(REG_ERRLOG_STATUS, 32'h0, 1'b0, "overflow cleared by emptying pop");
+    err_queue[CU_MISS].push_back(make_event(15, UNIT_MISS, 16'd0, 48'h0));
+    wait_errlog_idle();
+    expect_read(REG_ERRLOG_STATUS, 32'h0000_0100, 1'b0, "lost report alone sets overflow");
+    end_case();
+  endtask
+
   // Every kind raises its cause whatever IRQ_ENABLE holds
   task automatic case_irq_causes();
     logic [APB_DATA_W-1:0] expected;
@@ -1484,6 +1505,7 @@ module zf_ctrl_tb;
     case_errlog_order();
     case_errlog_event_order();
     case_errlog_overflow();
+    case_errlog_lost_report();
     case_irq_causes();
     case_irq_same_cycle();
     case_enable_sequence();
