@@ -80,7 +80,12 @@ except the last five, and ``make <target>`` runs one.
        the bits of its tag ID's last insert. A dropped victim that is then
        referenced, evicted and replaced must leave the lists intact, and tag
        bits damaged by back door must go out with the victim and an offer and
-       be counted and logged once each, and single errors planted in the link
+       be counted and logged once each. Damaged tag bits of two offers and a
+       victim, found while the control unit takes no report, must make three
+       kind 10 entries with their own tag IDs once it takes again. Twelve
+       ticks that offer damaged tag bits meanwhile must count every damaged
+       offer and log at least five, with a lost report if any is not
+       logged. Single errors planted in the link
        and state words of every member must be counted once for every read.
        A double error in a link that a refill reads must end the pool at its
        last good member, and the members lost behind it must be evicted,
@@ -110,7 +115,7 @@ except the last five, and ``make <target>`` runs one.
        one bank, half of the references to pool heads, keep that bank's
        state reads busy while the references write. They must match the
        model without a state write queue past its depth (peak fill 9)
-     - 79 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+     - 81 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
        replacement, 2.51 with the replacements in order, 3.58 with a
        replacement and a reference, 1.08 cycles per reference)

@@ -15,6 +15,17 @@ module zf_repl
 
   localparam int unsigned STEP_MAX = 2 ** COUNT_STEP_W - 1;
   localparam int unsigned OWED_W = ERRORS_W + 2;
+  localparam int unsigned BATCHES = 4;
+  localparam int unsigned BATCH_W = $clog2(BATCHES + 1);
+
+  // Damaged words of one cycle: the tag store's with their own tag IDs, and a
+  // count of the lists' under one tag ID
+  typedef struct packed {
+    logic [2:0]          tag_words;
+    zf_tag_id_t [2:0]    tag_ids;
+    logic [ERRORS_W-1:0] list_words;
+    zf_tag_id_t          list_id;
+  } zf_repl_batch_t;
 
   logic                                            init_done_q;
   zf_count_steps_t                                 count_q;
@@ -40,7 +51,6 @@ module zf_repl
   logic                                            ref_applying;
   logic            [    ERRORS_W-1:0]              corrected;
   logic            [    ERRORS_W-1:0]              uncorrectable;
-  zf_tag_id_t                                      damaged_id;
 
   // RAM ports
   logic            [     CHANGES-1:0]              next_wr_valid;
@@ -110,7 +120,8 @@ module zf_repl
   zf_tag_t                                         victim_tag;
   logic            [    ERRORS_W-1:0]              tag_corrected;
   logic            [    ERRORS_W-1:0]              tag_uncorrectable;
-  zf_tag_id_t                                      tag_damaged_id;
+  logic            [             2:0]              tag_damaged_words;
+  zf_tag_id_t      [             2:0]              tag_damaged_ids;
   logic                                            tags_empty;
   logic            [    ERRORS_W-1:0]              list_corrected;
   logic            [    ERRORS_W-1:0]              list_uncorrectable;
@@ -127,6 +138,20 @@ module zf_repl
 
   logic                                            errlog_valid_q;
   zf_err_event_t                                   errlog_q;
+  zf_repl_batch_t                                  arrived_q;
+  logic                                            arrived_valid_q;
+  zf_repl_batch_t                                  batch_q         [BATCHES];
+  logic            [     BATCH_W-1:0]              batch_count_q;
+  logic                                            lost_q;
+  logic                                            report_load;
+  logic                                            report_word;
+  logic                                            report_tag;
+  logic            [             1:0]              report_slot;
+  zf_tag_id_t                                      report_id;
+  logic                                            batch_done;
+  logic                                            batch_push;
+  logic                                            batch_refused;
+  logic                                            reports_empty;
 
   assign clear  = ctrl.cmd.reinit;
   assign pause  = ctrl.cmd.pause;
@@ -298,7 +323,8 @@ module zf_repl
       .offer        (offer.offer),
       .corrected    (tag_corrected),
       .uncorrectable(tag_uncorrectable),
-      .damaged_id   (tag_damaged_id),
+      .damaged_words(tag_damaged_words),
+      .damaged_ids  (tag_damaged_ids),
       .empty        (tags_empty)
   );
 
@@ -309,7 +335,6 @@ module zf_repl
   // Merge the damaged words of the lists and the tag store
   assign corrected = list_corrected + tag_corrected;
   assign uncorrectable = list_uncorrectable + tag_uncorrectable;
-  assign damaged_id = tag_uncorrectable != '0 ? tag_damaged_id : list_damaged_id;
 
   // Link and state RAMs
   zf_repl_ram_group #(
@@ -376,21 +401,80 @@ module zf_repl
       .rsp_double(state_rsp_double)
   );
 
-  // Error log, one event waiting at a time
+  // Register the damaged words of a cycle, because they come late from the
+  // decoders
+  always_ff @(posedge clk) begin
+    if (!rst_n) arrived_valid_q <= 1'b0;
+    else arrived_valid_q <= tag_damaged_words != '0 || list_uncorrectable != '0;
+  end
+
+  always_ff @(posedge clk) begin
+    arrived_q.tag_words  <= tag_damaged_words;
+    arrived_q.tag_ids    <= tag_damaged_ids;
+    arrived_q.list_words <= list_uncorrectable;
+    arrived_q.list_id    <= list_damaged_id;
+  end
+
+  // Pick the head batch's next word, tag words first
+  always_comb begin
+    report_tag  = batch_q[0].tag_words != '0;
+    report_slot = 2'd2;
+    for (int slot = 1; slot >= 0; slot--) begin
+      if (batch_q[0].tag_words[slot]) report_slot = 2'(slot);
+    end
+    report_id = report_tag ? batch_q[0].tag_ids[report_slot] : batch_q[0].list_id;
+  end
+
+  // Send one word a cycle, and a lost report before the queued ones
+  assign report_load = !errlog_valid_q || ctrl.errlog_ready;
+  assign report_word = report_load && !lost_q && batch_count_q != '0;
+  assign batch_done = report_word && (report_tag ?
+      (batch_q[0].tag_words & ~(3'(1) << report_slot)) == '0 && batch_q[0].list_words == '0 :
+      batch_q[0].list_words == ERRORS_W'(1));
+  assign batch_push = arrived_valid_q && (batch_count_q != BATCH_W'(BATCHES) || batch_done);
+  assign batch_refused = arrived_valid_q && !batch_push;
+
+  // Queue the batches, and drop one that finds the queue full with a lost report
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      errlog_valid_q <= 1'b0;
+      batch_count_q <= '0;
+      lost_q <= 1'b0;
     end else begin
-      if (errlog_valid_q && ctrl.errlog_ready) errlog_valid_q <= 1'b0;
-      if (uncorrectable != '0 && !errlog_valid_q) errlog_valid_q <= 1'b1;
+      batch_count_q <= batch_count_q - BATCH_W'(batch_done) + BATCH_W'(batch_push);
+      if (batch_refused) lost_q <= 1'b1;
+      else if (report_load) lost_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (uncorrectable != '0 && !errlog_valid_q) begin
-      errlog_q.kind   <= ERR_REPL_LINK_UNCORRECTABLE;
+    for (int unsigned index = 0; index < BATCHES; index++) begin
+      logic [BATCH_W-1:0] place;
+      place = batch_count_q - BATCH_W'(batch_done);
+      if (batch_done && index + 1 < BATCHES) batch_q[index] <= batch_q[index+1];
+      if (index == 0 && report_word && !batch_done) begin
+        if (report_tag) batch_q[0].tag_words[report_slot] <= 1'b0;
+        else batch_q[0].list_words <= batch_q[0].list_words - 1'b1;
+      end
+      if (batch_push && BATCH_W'(index) == place) batch_q[index] <= arrived_q;
+    end
+  end
+
+  assign reports_empty = !arrived_valid_q && batch_count_q == '0 && !lost_q && !errlog_valid_q;
+
+  // Error log register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      errlog_valid_q <= 1'b0;
+    end else if (report_load) begin
+      errlog_valid_q <= lost_q || batch_count_q != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_load && (lost_q || batch_count_q != '0)) begin
+      errlog_q.kind   <= lost_q ? ERR_ENTRY_LOST : ERR_REPL_LINK_UNCORRECTABLE;
       errlog_q.source <= UNIT_REPL;
-      errlog_q.detail <= ERR_DETAIL_W'(damaged_id);
+      errlog_q.detail <= ERR_DETAIL_W'(report_id);
       errlog_q.addr   <= '0;
     end
   end
@@ -443,7 +527,8 @@ module zf_repl
   end
 
   assign engine_idle = seq_idle && !search_active && quiet && next_empty && prev_empty &&
-      state_empty && tags_empty && corrected_owed_q == '0 && uncorrectable_owed_q == '0;
+      state_empty && tags_empty && corrected_owed_q == '0 && uncorrectable_owed_q == '0 &&
+      reports_empty;
 
   // Acknowledge a pause once the tick and the search in flight have ended
   always_comb begin

@@ -33,7 +33,8 @@ module zf_repl_tags
     // Damaged words
     output logic          [ERRORS_W-1:0] corrected,
     output logic          [ERRORS_W-1:0] uncorrectable,
-    output zf_tag_id_t                   damaged_id,
+    output logic          [         2:0] damaged_words,
+    output zf_tag_id_t    [         2:0] damaged_ids,
     output logic                         empty
 );
 
@@ -181,22 +182,29 @@ module zf_repl_tags
   assign offer_valid = out_count_q != '0;
   assign offer = out_q[0];
 
-  // Report damaged words, the victim's first
+  // Count damaged words
   always_comb begin
     corrected = '0;
     uncorrectable = '0;
-    damaged_id = read_offer_q[0].tag_id;
     for (int slot = 1; slot >= 0; slot--) begin
       if (offer_read_q[slot]) begin
         corrected += ERRORS_W'(single[read_offer_q[slot].tag_id[0]]);
         uncorrectable += ERRORS_W'(double[read_offer_q[slot].tag_id[0]]);
-        if (double[read_offer_q[slot].tag_id[0]]) damaged_id = read_offer_q[slot].tag_id;
       end
     end
     if (victim_read_q) begin
       corrected += ERRORS_W'(single[victim_half_q]);
       uncorrectable += ERRORS_W'(double[victim_half_q]);
-      if (double[victim_half_q]) damaged_id = victim_id_q;
+    end
+  end
+
+  // Name every damaged word, the victim's first
+  always_comb begin
+    damaged_words[0] = victim_read_q && double[victim_half_q];
+    damaged_ids[0] = victim_id_q;
+    for (int slot = 0; slot < 2; slot++) begin
+      damaged_words[slot+1] = offer_read_q[slot] && double[read_offer_q[slot].tag_id[0]];
+      damaged_ids[slot+1] = read_offer_q[slot].tag_id;
     end
   end
 

@@ -172,6 +172,7 @@ class Bench {
     uncorrectable_ += counter(kUncorrectableCounter);
     if (dut_->errlog_valid && dut_->errlog_ready) {
       logged_.push_back(wide_bits(dut_->errlog, kErrAddrBits, 16));
+      logged_kinds_.push_back(unsigned(wide_bits(dut_->errlog, kErrAddrBits + 20, 4)));
     }
     dut_->clk = 1;
     dut_->eval();
@@ -499,6 +500,7 @@ class Bench {
   uint64_t damaged_reads_ = 0;
   unsigned damaged_peak_ = 0;
   uint64_t uncorrectable_ = 0;
+  std::vector<unsigned> logged_kinds_;
   std::vector<uint32_t> logged_;
   uint64_t cycles_ = 0;
 };
@@ -828,6 +830,142 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 4 && ok; ++i) ok = bench.tick(&why) && bench.compare(&why);
     if (!ok && why.empty()) why = "operation not finished";
     report("tag_bits_errors", ok, why);
+  }
+
+  // Two damaged offers and a damaged victim while the control unit takes no
+  // report: every word is logged with its own tag ID once the log takes again
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    for (uint32_t id = 0; id < 16 && ok; ++id) ok = bench.insert(id);
+    for (uint32_t id = 0; id < 4 && ok; ++id) {
+      bench.model_.set_referenced(id, true);
+      ok = bench.send(kReference, id);
+    }
+    if (!ok) why = "setup";
+    auto& low = bench.root()->ENGINE(
+        u_tags__DOT__g_half__BRA__0__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
+    auto& high = bench.root()->ENGINE(
+        u_tags__DOT__g_half__BRA__1__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
+    auto flip = [&](uint32_t id, uint64_t bits) {
+      auto& mem = (id & 1) ? high : low;
+      mem[id >> 1] ^= bits;
+    };
+    std::printf("repl: tag_bits_errors_held, double errors in tags 0, 1 and 4\n");
+    flip(0, 0x5);
+    flip(1, 0x18);
+    flip(2, 0x10);
+    flip(3, 0x400);
+    flip(4, 0x30);
+    std::vector<uint32_t> moved;
+    auto picked = bench.model_.pick_victim([](uint32_t) { return false; }, moved);
+    bench.offers_.clear();
+    bench.corrected_ = 0;
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    bench.dut_->errlog_ready = 0;
+    bench.dut_->reclaim_valid = 1;
+    bool ended = false;
+    for (unsigned i = 0; i < 200 && ok && !ended; ++i) {
+      bench.cycle();
+      ended = bench.reclaim_taken_;
+    }
+    bench.dut_->reclaim_valid = 0;
+    bench.cycle();
+    if (ok && (!ended || !picked || *picked != 4 || moved.size() != 4)) {
+      ok = false, why = "search did not pick tag 4 behind four promotions";
+    }
+    bench.dut_->victim_ready = 1;
+    bench.cycle();
+    bench.dut_->victim_ready = 0;
+    for (int i = 0; i < 16; ++i) bench.cycle();
+    bench.dut_->errlog_ready = 1;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    for (int i = 0; i < 8; ++i) bench.cycle();
+    if (ok && bench.offers_.size() != 4) ok = false, why = "four offers expected";
+    if (ok && (bench.corrected_ != 2 || bench.uncorrectable_ != 3)) {
+      ok = false, why = "counted " + std::to_string(bench.corrected_) + " corrected and " +
+                        std::to_string(bench.uncorrectable_) + " uncorrectable";
+    }
+    std::sort(bench.logged_.begin(), bench.logged_.end());
+    if (ok && bench.logged_ != std::vector<uint32_t>{0, 1, 4}) {
+      ok = false, why = "logged " + std::to_string(bench.logged_.size()) + " tag IDs";
+      for (uint32_t id : bench.logged_) why += " " + std::to_string(id);
+    }
+    if (ok) ok = bench.send(kDropped, 4) && bench.compare(&why);
+    if (ok) ok = bench.send(kRemove, 4) && bench.compare(&why);
+    flip(0, 0x5);
+    flip(1, 0x18);
+    flip(2, 0x10);
+    flip(3, 0x400);
+    for (int i = 0; i < 4 && ok; ++i) ok = bench.tick(&why) && bench.compare(&why);
+    if (!ok && why.empty()) why = "operation not finished";
+    report("tag_bits_errors_held", ok, why);
+  }
+
+  // Ticks that offer damaged tag bits while the control unit takes no report:
+  // every damaged word is counted, and the words past the engine's report
+  // queue leave with a lost report (kind 15) instead of an entry
+  {
+    Bench bench;
+    bench.reset();
+    std::string why;
+    bool ok = true;
+    for (uint32_t id = 0; id < 32 && ok; ++id) ok = bench.insert(id);
+    for (uint32_t id = 0; id < 32 && ok; ++id) {
+      bench.model_.set_referenced(id, true);
+      ok = bench.send(kReference, id);
+    }
+    if (!ok) why = "setup";
+    auto& low = bench.root()->ENGINE(
+        u_tags__DOT__g_half__BRA__0__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
+    auto& high = bench.root()->ENGINE(
+        u_tags__DOT__g_half__BRA__1__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
+    for (uint32_t id = 0; id < 32; ++id) ((id & 1) ? high : low)[id >> 1] ^= 0x3;
+    bench.uncorrectable_ = 0;
+    bench.logged_.clear();
+    bench.logged_kinds_.clear();
+    bench.dut_->errlog_ready = 0;
+    unsigned damaged = 0;
+    for (int i = 0; i < 12 && ok; ++i) {
+      std::vector<uint32_t> moved;
+      bench.model_.tick(moved);
+      bench.offers_.clear();
+      // The engine is not idle while its reports wait, so give each tick a
+      // fixed time instead
+      bench.dut_->op = bench.op_word(kTick, 0);
+      bench.dut_->op_valid = 1;
+      unsigned before = bench.ops_accepted_;
+      for (unsigned wait = 0; wait < 1000 && bench.ops_accepted_ == before; ++wait) bench.cycle();
+      bench.dut_->op_valid = 0;
+      for (int wait = 0; wait < 64; ++wait) bench.cycle();
+      ok = bench.ops_accepted_ != before && bench.offers_.size() == moved.size();
+      if (!ok) why = "tick not finished";
+      for (const auto& offer : bench.offers_) damaged += offer.tag != bench.tags_[offer.id];
+      if (ok) ok = bench.compare(&why);
+    }
+    for (int i = 0; i < 16; ++i) bench.cycle();
+    bench.dut_->errlog_ready = 1;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    for (int i = 0; i < 8; ++i) bench.cycle();
+    unsigned entries = 0;
+    unsigned lost = 0;
+    for (unsigned kind : bench.logged_kinds_) {
+      entries += kind == 10;
+      lost += kind == 15;
+    }
+    std::printf("repl: tag_bits_errors_lost, %u damaged offers, %llu counted, %u entries, %u lost "
+                "reports\n", damaged, (unsigned long long)bench.uncorrectable_, entries, lost);
+    if (ok && (damaged < 8 || bench.uncorrectable_ != damaged)) {
+      ok = false, why = "damaged offers not all counted";
+    }
+    if (ok && (entries + lost != bench.logged_kinds_.size() || entries < 5 ||
+               (entries < damaged && lost == 0) || entries > damaged)) {
+      ok = false, why = "damaged offers neither logged nor reported lost";
+    }
+    report("tag_bits_errors_lost", ok, why);
   }
 
   // Ticks and replacements back to back, as a miss stream with set-local
