@@ -730,6 +730,14 @@ engine, memory-side store, data array. A unit can report an error some cycles
 after it detects it, and that delay is not the same in every unit, so two
 errors found close together by different units can be logged in either order.
 
+A unit that finds errors faster than the control unit takes its reports holds
+them and reports one a cycle. The replacement engine holds the damaged words
+found in four cycles, and the memory-side store holds two reports of each kind
+of failure and one damaged line behind the line whose entries are being
+reported. A report beyond these is dropped and sets ``OVERFLOW`` and
+``IRQ_STATUS.ERRLOG_OVERFLOW`` as a full log does, and its error is still
+counted.
+
 ==== =============================== ======= ==================== =====================
 Kind Event                           Source  Address              Detail
 ==== =============================== ======= ==================== =====================

@@ -180,13 +180,16 @@ except the last five, and ``make <target>`` runs one.
        and not checked, because the top-level write-back case holds the
        target). The heap exhaustion cases
        check the capacity needed in the detail of kind 7 (4 and 2).
+       Two and then three failed block reads while the control unit takes no
+       report must make two kind 5 entries each, and the third read a lost
+       report (kind 15) that makes no entry.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The stand-in for the miss engine sends a
        write-back's data beats on their own channel after its request, so
        requests are taken while earlier beats arrive. The five rate cases run
        in processes of their own, so that the random answer order of the DRAM
        model in them does not depend on the other cases.
-     - 32 passed, 0 failed
+     - 33 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a

@@ -268,6 +268,7 @@ module zf_mem_store
   zf_mem_store_down_if down ();
   logic            tracked_any;
   zf_store_event_t front_event;
+  logic            front_lost;
   zf_store_event_t lookup_event;
   zf_store_event_t line_event;
   zf_store_event_t write_event;
@@ -291,6 +292,7 @@ module zf_mem_store
       .down       (down.pipe),
       .meta       (meta),
       .front_event(front_event),
+      .front_lost (front_lost),
       .lookup_event(lookup_event),
       .line_event (line_event),
       .write_event(write_event),
@@ -452,6 +454,7 @@ module zf_mem_store
       .clk              (clk),
       .rst_n            (rst_n),
       .front            (front_event),
+      .front_lost       (front_lost),
       .lookup           (lookup_event),
       .line             (line_event),
       .line_write       (write_event),

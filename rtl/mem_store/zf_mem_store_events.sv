@@ -7,6 +7,7 @@ module zf_mem_store_events
     input  logic            clk,
     input  logic            rst_n,
     input  zf_store_event_t front,
+    input  logic            front_lost,
     input  zf_store_event_t lookup,
     input  zf_store_event_t line,
     input  zf_store_event_t line_write,
@@ -48,8 +49,15 @@ module zf_mem_store_events
   logic          [SOURCES-1:0] source_valid;
   zf_err_event_t               source_event   [SOURCES];
   logic          [SOURCES-1:0] pending_q;
+  logic          [SOURCES-1:0] behind_q;
   zf_err_event_t               pending_event_q[SOURCES];
+  zf_err_event_t               behind_event_q [SOURCES];
   logic          [SOURCES-1:0] pop;
+  logic          [SOURCES-1:0] refused;
+  logic                        lost_q;
+  logic          [  SOURCES:0] pick;
+  logic          [  SOURCES:0] shown_q;
+  zf_err_event_t               lost_event;
 
   function automatic zf_err_event_t make_event(zf_err_kind_e kind, zf_addr_t addr,
                                                logic [ERR_DETAIL_W-1:0] detail);
@@ -89,29 +97,71 @@ module zf_mem_store_events
     source_event[SRC_LINE_WRITE] = make_event(line_write.kind, line_write.addr, line_write.detail);
   end
 
-  // The lowest pending source goes first
+  // Build the lost report
   always_comb begin
-    pop = '0;
-    errlog_valid = |pending_q;
-    errlog = pending_event_q[0];
-    for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (pending_q[source]) errlog = pending_event_q[source];
-    end
+    lost_event = '0;
+    lost_event.kind = ERR_ENTRY_LOST;
+    lost_event.source = UNIT_MEM_STORE;
+  end
+
+  // Pick a lost report first, then the lowest pending source. The report
+  // shown is kept until it is taken, so that a waiting payload never changes.
+  always_comb begin
+    pick = '0;
+    if (shown_q != '0) pick = shown_q;
+    else if (lost_q) pick[SOURCES] = 1'b1;
+    else pick[SOURCES-1:0] = pending_q & (~pending_q + SOURCES'(1));
+  end
+
+  always_comb begin
+    errlog_valid = pick != '0;
+    errlog = pick[SOURCES] ? lost_event : '0;
     for (int unsigned source = 0; source < SOURCES; source++) begin
-      if (pending_q[source] && (pending_q & ((SOURCES'(1) << source) - 1'b1)) == '0)
-        pop[source] = errlog_ready;
+      if (pick[source]) errlog = errlog | pending_event_q[source];
+      pop[source] = pick[source] && errlog_ready;
     end
   end
 
-  // An event that finds its source's register full is dropped
   always_ff @(posedge clk) begin
-    if (!rst_n) pending_q <= '0;
-    else begin
+    if (!rst_n) shown_q <= '0;
+    else shown_q <= errlog_ready ? '0 : pick;
+  end
+
+  // Hold two reports a source, and drop a third with a lost report
+  always_comb begin
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      refused[source] = source_valid[source] && behind_q[source] && !pop[source];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      behind_q <= '0;
+      lost_q <= 1'b0;
+    end else begin
       for (int unsigned source = 0; source < SOURCES; source++) begin
-        if (pop[source]) pending_q[source] <= 1'b0;
-        if (source_valid[source] && (!pending_q[source] || pop[source])) begin
+        if (pop[source]) begin
+          pending_q[source] <= behind_q[source] || source_valid[source];
+          behind_q[source] <= behind_q[source] && source_valid[source];
+        end else if (source_valid[source]) begin
           pending_q[source] <= 1'b1;
+          behind_q[source] <= pending_q[source];
+        end
+      end
+      if (refused != '0 || front_lost) lost_q <= 1'b1;
+      else if (pick[SOURCES] && errlog_ready) lost_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      if (pop[source] && behind_q[source]) pending_event_q[source] <= behind_event_q[source];
+      if (source_valid[source]) begin
+        if (pending_q[source] == pop[source] && !(pop[source] && behind_q[source])) begin
           pending_event_q[source] <= source_event[source];
+        end else if (!refused[source]) begin
+          behind_event_q[source] <= source_event[source];
         end
       end
     end

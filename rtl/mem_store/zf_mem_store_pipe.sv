@@ -26,6 +26,7 @@ module zf_mem_store_pipe
     input  zf_meta_rsp_t             meta,
     // Events
     output zf_store_event_t          front_event,
+    output logic                     front_lost,
     output zf_store_event_t          lookup_event,
     output zf_store_event_t          line_event,
     output zf_store_event_t          write_event,
@@ -646,6 +647,7 @@ module zf_mem_store_pipe
   logic [ENTRY_IDX_W:0] front_repeat_q;
   logic         front_event_free;
   logic         front_move;
+  logic         front_lost_q;
   logic         lookup_valid_q;
   zf_line_num_t lookup_line_q;
   logic         lookup_event_valid_q;
@@ -653,8 +655,8 @@ module zf_mem_store_pipe
 
   // Offer a line's report once for each of its damaged entries, one a cycle,
   // which the event collector takes at once for this source. The line stage
-  // holds the next report meanwhile, and a third report that comes while the
-  // line stage holds is lost.
+  // holds the next report meanwhile. A third report that comes while the line
+  // stage holds is dropped, and the collector is told so that OVERFLOW is set.
   assign front_event_free = !front_event_valid_q || front_repeat_q == (ENTRY_IDX_W + 1)'(1);
   assign front_move = front_valid_q && front_event_free;
 
@@ -662,10 +664,12 @@ module zf_mem_store_pipe
     if (!rst_n) begin
       front_valid_q <= 1'b0;
       front_event_valid_q <= 1'b0;
+      front_lost_q <= 1'b0;
       lookup_valid_q <= 1'b0;
       lookup_event_valid_q <= 1'b0;
     end else begin
       front_valid_q <= front_valid || (front_valid_q && !front_move);
+      front_lost_q <= front_valid && front_valid_q && !front_move;
       if (front_move) front_event_valid_q <= 1'b1;
       else if (front_event_free) front_event_valid_q <= 1'b0;
       lookup_valid_q <= lookup_valid;
@@ -689,6 +693,7 @@ module zf_mem_store_pipe
   end
 
   assign front_event.valid = front_event_valid_q;
+  assign front_lost = front_lost_q;
   assign front_event.kind = ERR_MDCACHE_UNCORRECTABLE;
   assign front_event.detail = '0;
   assign front_event.addr = front_event_addr_q;

@@ -1329,6 +1329,49 @@ class Test {
     result("two_damaged_entries_two_reports", ok && logged == 2 && entries_.size() == 2 && counted == 2);
   }
 
+  // Failed block reads while the control unit takes no report: a source holds
+  // two reports, and a third is dropped with a lost report that sets OVERFLOW
+  void case_held_reports() {
+    std::printf("mem_store: downstream read errors while the log takes no report\n");
+    bool ok = start(kHeapLimit);
+    Random local(97);
+    constexpr unsigned kDecErr = 3;
+    for (unsigned k = 0; k < 3; ++k) issue_write(24 + k, sized_block(local, 4));
+    ok = drain() && ok && flush();
+    DramErrorRule heap_rule;
+    heap_rule.base = kHeapBase;
+    heap_rule.bytes = kHeapLimit - kHeapBase;
+    heap_rule.writes = false;
+    heap_rule.resp = kDecErr;
+    bool held_ok = true;
+    for (unsigned reads : {2u, 3u}) {
+      for (int i = 0; i < 16; ++i) step();
+      entries_.clear();
+      failed_reads();
+      dram_->add_error(heap_rule);
+      top_->errlog_ready = 0;
+      for (unsigned k = 0; k < reads; ++k) issue_read(24 + k);
+      ok = drain() && ok;
+      for (int i = 0; i < 50; ++i) step();
+      const unsigned failed = failed_reads();
+      dram_->clear_errors();
+      top_->errlog_ready = 1;
+      for (int i = 0; i < 100; ++i) step();
+      unsigned read_entries = 0;
+      unsigned lost = 0;
+      for (const LogEntry& entry : entries_) {
+        if (entry.kind == 5 && entry.source == 7) ++read_entries;
+        if (entry.kind == 15 && entry.source == 7) ++lost;
+      }
+      const unsigned expected_lost = reads > 2 ? 1 : 0;
+      std::printf("  %u failed reads: %u kind-5 reports and %u lost reports (%u and %u expected)\n",
+                  failed, read_entries, lost, std::min(reads, 2u), expected_lost);
+      held_ok = held_ok && failed == reads && read_entries == std::min(reads, 2u) &&
+                lost == expected_lost && entries_.size() == read_entries + lost;
+    }
+    result("held_reports_kept_or_lost", ok && held_ok);
+  }
+
   // A fill through an invalid SMT entry is reported by the decision, and a
   // damaged cached tag by the lookup. The read of line 3, whose tag is
   // damaged, follows the read of block 44, whose entry is invalid, by 0 to
@@ -2124,6 +2167,7 @@ int main(int argc, char** argv) {
     if (name == "damaged") test.case_damaged_entry();
     if (name == "tworeports") test.case_two_reports();
     if (name == "twoentries") test.case_two_damaged_entries();
+    if (name == "held") test.case_held_reports();
     if (name == "victim") test.case_failed_read_after_victim();
     if (name == "rstall") {
       test.start(kHeapLimit);
@@ -2172,6 +2216,7 @@ int main(int argc, char** argv) {
   test.case_damaged_entry();
   test.case_two_reports();
   test.case_two_damaged_entries();
+  test.case_held_reports();
   test.case_one_fetch_per_line();
   test.case_hit_under_miss();
   test.case_miss_under_miss();
