@@ -80,7 +80,12 @@ except the last five, and ``make <target>`` runs one.
        the bits of its tag ID's last insert. A dropped victim that is then
        referenced, evicted and replaced must leave the lists intact, and tag
        bits damaged by back door must go out with the victim and an offer and
-       be counted and logged once each, and single errors planted in the link
+       be counted and logged once each. Damaged tag bits of two offers and a
+       victim, found while the control unit takes no report, must make three
+       kind 10 entries with their own tag IDs once it takes again. Twelve
+       ticks that offer damaged tag bits meanwhile must count every damaged
+       offer and log at least five, with a lost report if any is not
+       logged. Single errors planted in the link
        and state words of every member must be counted once for every read.
        A double error in a link that a refill reads must end the pool at its
        last good member, and the members lost behind it must be evicted,
@@ -110,7 +115,7 @@ except the last five, and ``make <target>`` runs one.
        one bank, half of the references to pool heads, keep that bank's
        state reads busy while the references write. They must match the
        model without a state write queue past its depth (peak fill 9)
-     - 79 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+     - 81 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
        replacement, 2.51 with the replacements in order, 3.73 with a
        replacement and a reference, 1.14 cycles per reference)
@@ -128,8 +133,9 @@ except the last five, and ``make <target>`` runs one.
      - Variants C and U: registers, counters, error log, interrupt, enable
        sequence, heap limit, maintenance by address (in variant U ending with
        the store's write fence) and whole slice, background pause and its
-       conditions
-     - 62 passed, 0 failed
+       conditions, and a unit's lost report, which makes no entry and sets
+       ``OVERFLOW``
+     - 66 passed, 0 failed
    * - ``test-mem_store``
      - Against a DRAM model that reorders responses: SMT clear at enable,
        4 KiB rule, run growth and shrink, random traffic, metadata write-back
@@ -174,13 +180,16 @@ except the last five, and ``make <target>`` runs one.
        and not checked, because the top-level write-back case holds the
        target). The heap exhaustion cases
        check the capacity needed in the detail of kind 7 (4 and 2).
+       Two and then three failed block reads while the control unit takes no
+       report must make two kind 5 entries each, and the third read a lost
+       report (kind 15) that makes no entry.
        Every case watches that no SMT line write describes a run whose data
        write has no response yet. The stand-in for the miss engine sends a
        write-back's data beats on their own channel after its request, so
        requests are taken while earlier beats arrive. The five rate cases run
        in processes of their own, so that the random answer order of the DRAM
        model in them does not depend on the other cases.
-     - 32 passed, 0 failed
+     - 33 passed, 0 failed
    * - ``test-miss``
      - Variants C and U: target order in miss and growth MSHRs, store-back
        with a replayed install that waits for its wake-up, miss behind a
