@@ -77,13 +77,21 @@ Failing tests
 Variant C (``test-top``):
 
 * ``c_writeback_bandwidth``: 24.48 bytes per cycle of write-backs against
-  32. Write-back slots spend 27.5 of their 32 cycles in the victim read on
-  port D, 16.6 of them queued, so port D bounds the rate. Port D commands
-  wait one cycle for a bank granted to port B in 13.7 % of cases (2,239 of
-  16,344 in the measured stream). Two other grant orders of the allocator
-  were built and measured: avoiding banks with a return in the last 8
-  cycles raised the waits to 30.4 % (22.79 bytes per cycle), and preferring
-  them to 40.2 % (22.15), so the allocator keeps its round-robin order.
+  32 on the suite's seed, and 24.49 over seeds 1 to 52, with a spread of
+  0.13 between seeds. The write port of the fill buffer bounds the case.
+  Every write miss takes four fill beats and one merge cycle that writes
+  both banks, and no fill beat is written during a merge, so the 16,384
+  beats and 4,096 merges of the measured stream fill 95.6 % of its cycles
+  and the case cannot exceed 25.6 bytes per cycle. A merge that shares its
+  cycle with fill beats, or fill beats skipped where the write covers the
+  whole sector, was not tried. Taking the R beats of variant C through
+  registers moved the suite's seed from 24.55 to 24.48, but the mean over
+  seeds 13 to 52 moved by less than 0.03, and no stall of the fill path,
+  port B or port D changed beyond 2 % (counted on seeds 1 to 52). Port D
+  commands wait one cycle for a bank granted to port B in 13.7 % of cases.
+  Two other grant orders of the allocator raised those waits and lowered
+  the rate (22.79 and 22.15 bytes per cycle), so the allocator keeps its
+  round-robin order.
 * ``c_chained_miss_bandwidth``: 29.53 bytes per cycle of fills into sets
   with full chains against 32. Of 2,019 installs in the miss stream, 519
   find the walker of their link bank taken at the compare stage, go round
@@ -149,15 +157,17 @@ Variant U (``test-top``):
   ``metadata_write_miss_rate``). At the top level each request also brings
   the fill of the written block, and which unit sets the 8.46 cycles per
   request was not measured.
-* ``u_chained_miss_bandwidth``: 24.77 bytes per cycle against 32 (25.25
-  and 19.72 in earlier runs). Besides the install time of variant C, the
-  fills take each tag's SMT lines in runs of eight, which the stream
-  prefetch does not catch in time, so a block read waits for its line reads:
-  128 cycles on average from block read request to last fill segment at a
-  DRAM latency of 58. A compressed fill is decompressed only once all its
-  segments have arrived, because the memory may interleave the read data of
-  different IDs, which cost the last 0.48 bytes per cycle. Passing a block
-  straight to the decompressor when nothing is queued was not tried.
+* ``u_chained_miss_bandwidth``: 24.77 bytes per cycle against 32 on the
+  suite's seed (24.91 to 25.08 on seeds 1 to 4). Besides the install time
+  of variant C, the fills take each tag's SMT lines in runs of eight, which
+  the stream prefetch does not catch in time, so a block read waits for its
+  line reads: 128 cycles on average from block read request to last fill
+  segment at a DRAM latency of 58. The 25.25 of an earlier run came before
+  the fill gather, which changed the cycle at which the case's storing phase
+  ends. Over seeds 1 to 4 the rate was 25.04 before the gather and 25.00
+  after. The measured fills are stored raw and do not pass the gather, and
+  streaming a compressed fill into the decompressor as its segments arrive
+  did not move the figure on any of these seeds.
 * ``u_tick_backlog``: 29.92 bytes per cycle against 32 (29.83 and 28.76 in
   earlier runs), near the bound of about 30.1 that SMT line reads set on the
   read data channel.
