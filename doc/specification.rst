@@ -996,6 +996,13 @@ are fewer than 128 (four for each MSHR). It asks the replacement engine for
 global victims, at most 8 pending at once. Recompression takes
 segments without a reservation and only while no reservation is waiting.
 
+Once no AR or AW handshake has been seen for 16 cycles, reclaim asks for a
+victim only while a waiting reservation needs more segments than the free
+lists hold. The refill of the reserve waits for the next request, because its
+victims are often dirty, and their write-backs read the data array and occupy
+the downstream write channel for up to four cycles each, long after background
+work has paused. A request already raised runs to its end.
+
 Recompression
 -------------
 

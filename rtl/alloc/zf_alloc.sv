@@ -68,6 +68,7 @@ module zf_alloc
 
   // Reservations and reclaim
   logic                               hold_waiting;
+  logic                               short_of_segs;
   logic         [         WAIT_W-1:0] waiting_segs;
   logic                               resv_idle;
   logic                               below_q;
@@ -226,8 +227,14 @@ module zf_alloc
       .count       (ctrl.count)
   );
 
+  // A waiting reservation that the free lists cannot cover
+  assign short_of_segs = hold_waiting && SUM_W'(free_total) < SUM_W'(waiting_segs);
+
   // Ask for victims below the low watermark, unless paused. A request stays
-  // valid until the engine ends its search.
+  // valid until the engine ends its search. Once the slice is quiet, only a
+  // reservation short of segments asks. A refill would evict dirty victims
+  // whose write-backs still run long after the pause, so it waits for the
+  // next request.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       below_q         <= 1'b0;
@@ -238,7 +245,8 @@ module zf_alloc
           < SUM_W'(LOW_WATERMARK) + SUM_W'(waiting_segs);
       if (reclaim_valid_q && reclaim.reclaim_ready) begin
         reclaim_valid_q <= 1'b0;
-      end else if (!reclaim_valid_q && below_q && !ctrl.cmd.pause) begin
+      end else if (!reclaim_valid_q && below_q && !ctrl.cmd.pause &&
+                   (short_of_segs || !ctrl.cmd.quiet)) begin
         reclaim_valid_q  <= 1'b1;
         reclaim_q.urgent <= hold_waiting;
       end

@@ -393,6 +393,7 @@ module zf_ctrl
     cfg.stack_base = stack_base;
     cmd.pause = paused || walking;
     cmd.defer = fills_unwritten_q || quiet;
+    cmd.quiet = quiet;
     cmd.drain = maint_whole;
     cmd.reinit = reinit;
   end

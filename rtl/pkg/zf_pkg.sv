@@ -738,7 +738,10 @@ package zf_pkg;
 
   // Requests from control, with reinit as a one-cycle pulse. Defer holds new
   // recompression starts while port B has fills to write or the slice goes quiet.
+  // Quiet holds the refill of the segment reserve once no request has arrived
+  // for 16 cycles.
   typedef struct packed {
+    logic quiet;
     logic defer;
     logic pause;
     logic drain;

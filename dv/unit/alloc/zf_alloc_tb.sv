@@ -474,6 +474,54 @@ module zf_alloc_tb;
     wait_idle();
   endtask
 
+  // Hold the refill while quiet, but ask for a waiting reservation
+  task automatic check_quiet(output zf_grant_t grant);
+    int unsigned rises_before;
+    int unsigned wait_cycle;
+    zf_grant_t waited;
+    wait_idle();
+    for (wait_cycle = 0; wait_cycle < 200 && u_reclaim.reclaim_valid; wait_cycle++) begin
+      @(posedge clk);
+    end
+    @(negedge clk);
+    u_ctrl.cmd.quiet = 1'b1;
+    rises_before = reclaim_rises;
+    while (free_segs >= WATERMARK - 32) reserve(0, 4, 1'b1, grant);
+    repeat (100) @(posedge clk);
+    if (reclaim_rises != rises_before || u_reclaim.reclaim_valid) begin
+      $display("alloc: %0d reclaim requests while quiet", reclaim_rises - rises_before);
+      error("quiet_refill");
+    end
+
+    // Take the rest, then make a reservation wait
+    while (free_segs >= 4) begin
+      reserve(0, 4, 1'b1, grant);
+      repeat (4) @(posedge clk);
+    end
+    fork
+      reserve(0, 4, 1'b1, waited);
+    join_none
+    for (wait_cycle = 0; wait_cycle < 32 && !u_reclaim.reclaim_valid; wait_cycle++) begin
+      @(posedge clk);
+    end
+    if (!u_reclaim.reclaim_valid || !u_reclaim.reclaim.urgent) error("quiet_urgent");
+    release_all();
+    wait fork;
+    if (!waited.granted) error("quiet_urgent");
+    release_all();
+
+    // The refill resumes once requests arrive again
+    while (free_segs >= WATERMARK - 32) reserve(0, 4, 1'b1, grant);
+    @(negedge clk);
+    u_ctrl.cmd.quiet = 1'b0;
+    for (wait_cycle = 0; wait_cycle < 16 && !u_reclaim.reclaim_valid; wait_cycle++) begin
+      @(posedge clk);
+    end
+    if (!u_reclaim.reclaim_valid) error("quiet_refill");
+    release_all();
+    wait_idle();
+  endtask
+
   // Random data-array reads
   always @(posedge clk) begin
     for (int unsigned port = 0; port < DATA_PORTS; port++) begin
@@ -611,8 +659,9 @@ module zf_alloc_tb;
       if (u_reclaim.reclaim_valid) begin
         quiet_cycles = 0;
         if (high_run > 12) error("watermark_quiet");
-      end else if (u_ctrl.cmd.pause) begin
-        // Requests are due only while not paused
+      end else if (u_ctrl.cmd.pause || (u_ctrl.cmd.quiet && !u_ctrl.status.reservation_waiting))
+          begin
+        // Requests are due only while not paused, and while quiet only for a waiting reservation
         quiet_cycles = 0;
       end else begin
         quiet_cycles++;
@@ -1047,6 +1096,12 @@ module zf_alloc_tb;
     check_pause(grant);
     finish_case("pause");
     finish_case("pause_acknowledge");
+
+    // No refill while quiet, but victims for a waiting reservation
+    $display("alloc: quiet");
+    check_quiet(grant);
+    finish_case("quiet_refill");
+    finish_case("quiet_urgent");
 
     // Reinitialization starts over from never-used rows
     u_ctrl.cmd.reinit <= 1'b1;

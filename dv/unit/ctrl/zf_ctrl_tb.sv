@@ -1406,7 +1406,8 @@ module zf_ctrl_tb;
     end_case();
   endtask
 
-  // Recompression starts are deferred while fills wait for port B and once the port is quiet
+  // Recompression starts are deferred while fills wait for port B and once the port is
+  // quiet, and the allocator sees the quiet port alone
   task automatic case_recompression_defer();
     int unsigned last_request;
     int unsigned defer_cycle;
@@ -1418,11 +1419,13 @@ module zf_ctrl_tb;
       base_status[CU_UP_PORT].request_seen = i % 8 == 0;
       step();
       if (i >= 3) check(!unit_cmd[CU_RECOMP].defer, "deferred with requests arriving");
+      if (i >= 3) check(!unit_cmd[CU_ALLOC].quiet, "quiet with requests arriving");
     end
     base_status[CU_MISS].fills_unwritten = 1'b1;
     step(3);
     check(unit_cmd[CU_RECOMP].defer && !unit_cmd[CU_RECOMP].pause,
           "no defer while a fill waits for port B");
+    check(!unit_cmd[CU_ALLOC].quiet, "quiet while a fill waits for port B");
     base_status[CU_MISS].fills_unwritten = 1'b0;
     step(3);
     check(!unit_cmd[CU_RECOMP].defer, "defer kept after the fills were written");
@@ -1435,12 +1438,15 @@ module zf_ctrl_tb;
     end
     check(defer_cycle > last_request + 16 && defer_cycle <= last_request + 19, $sformatf(
           "deferred at %0d, last request at %0d", defer_cycle, last_request));
+    check(unit_cmd[CU_ALLOC].quiet, "not quiet with the port quiet");
     step(20);
     check(unit_cmd[CU_RECOMP].defer && !unit_cmd[CU_RECOMP].pause,
           "defer withdrawn or paused while an MSHR is in use");
+    check(unit_cmd[CU_ALLOC].quiet, "quiet withdrawn while an MSHR is in use");
     pulse_request();
     step(2);
     check(!unit_cmd[CU_RECOMP].defer, "defer kept after a request");
+    check(!unit_cmd[CU_ALLOC].quiet, "quiet kept after a request");
     base_status[CU_MISS].mshrs_empty = 1'b1;
     end_case();
   endtask
