@@ -49,6 +49,8 @@ module zf_ctrl
   logic            [     UNITS-1:0] drained_q;
   logic                             heap_wait_q;
   logic                             request_seen_q;
+  logic                             request_offered_q;
+  logic             [UNOFFERED_W-1:0] unoffered_q;
   logic                             mshrs_empty_q;
   logic                             fills_unwritten_q;
   logic                             reservation_waiting_q;
@@ -196,6 +198,7 @@ module zf_ctrl
       drained_q <= '0;
       heap_wait_q <= 1'b0;
       request_seen_q <= 1'b0;
+      request_offered_q <= 1'b0;
       mshrs_empty_q <= 1'b0;
       fills_unwritten_q <= 1'b0;
       reservation_waiting_q <= 1'b0;
@@ -207,6 +210,7 @@ module zf_ctrl
       drained_q <= unit_drained;
       heap_wait_q <= |unit_heap_wait;
       request_seen_q <= up_port_ctrl.status.request_seen;
+      request_offered_q <= up_port_ctrl.status.request_offered;
       mshrs_empty_q <= miss_ctrl.status.mshrs_empty;
       fills_unwritten_q <= miss_ctrl.status.fills_unwritten;
       reservation_waiting_q <= alloc_ctrl.status.reservation_waiting;
@@ -381,6 +385,15 @@ module zf_ctrl
   assign maint_ctrl.maint_done_ready = 1'b1;
   assign store_maint_ctrl.maint_done_ready = 1'b1;
 
+  // Count the cycles without a request offered or taken. A full request table
+  // keeps requests waiting without a handshake, and a master may pause for
+  // tens of cycles within a stream, and the refill must go on in both.
+  always_ff @(posedge clk) begin
+    if (!rst_n) unoffered_q <= '0;
+    else if (request_seen_q || request_offered_q) unoffered_q <= '0;
+    else if (unoffered_q != UNOFFERED_W'(UNOFFERED_CYCLES)) unoffered_q <= unoffered_q + 1'b1;
+  end
+
   // Configuration and requests to the units
   always_comb begin
     cfg = '0;
@@ -393,7 +406,8 @@ module zf_ctrl
     cfg.stack_base = stack_base;
     cmd.pause = paused || walking;
     cmd.defer = fills_unwritten_q || quiet;
-    cmd.quiet = quiet;
+    cmd.quiet = unoffered_q == UNOFFERED_W'(UNOFFERED_CYCLES) && !request_seen_q &&
+        !request_offered_q;
     cmd.drain = maint_whole;
     cmd.reinit = reinit;
   end

@@ -64,6 +64,8 @@ package zf_ctrl_pkg;
   // Sequencing
   localparam int unsigned QUIET_CYCLES = 16;
   localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+  localparam int unsigned UNOFFERED_CYCLES = 32;
+  localparam int unsigned UNOFFERED_W = $clog2(UNOFFERED_CYCLES + 1);
   localparam int unsigned SMT_CLEAR_DELAY = 256;
   localparam int unsigned AGE_W = $clog2(SMT_CLEAR_DELAY + 1);
   localparam int unsigned DRAIN_HOLD = 8;

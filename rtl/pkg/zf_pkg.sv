@@ -738,8 +738,8 @@ package zf_pkg;
 
   // Requests from control, with reinit as a one-cycle pulse. Defer holds new
   // recompression starts while port B has fills to write or the slice goes quiet.
-  // Quiet holds the refill of the segment reserve once no request has arrived
-  // for 16 cycles.
+  // Quiet holds the refill of the segment reserve once no request has been
+  // offered or taken for 32 cycles.
   typedef struct packed {
     logic quiet;
     logic defer;
@@ -762,6 +762,7 @@ package zf_pkg;
     logic            drained;
     logic            heap_wait;            // memory-side store
     logic            request_seen;         // upstream port
+    logic            request_offered;      // upstream port, AR or AW valid
     logic            mshrs_empty;          // miss engine
     logic            fills_unwritten;      // miss engine, port B has fills to write
     logic            reservation_waiting;  // allocator, a hold request waits

@@ -143,6 +143,7 @@ module zf_up_port
   // Unit status and error report
   logic                             init_done_q;
   logic                             request_seen_q;
+  logic                             request_offered_q;
   logic                             damage_take;
   logic                             damage_hold;
   logic                             errlog_valid_q;
@@ -463,9 +464,11 @@ module zf_up_port
     if (!rst_n) begin
       init_done_q <= 1'b0;
       request_seen_q <= 1'b0;
+      request_offered_q <= 1'b0;
     end else begin
       init_done_q <= 1'b1;
       request_seen_q <= ar_fire || aw_fire;
+      request_offered_q <= s_axi_arvalid || s_axi_awvalid;
     end
   end
 
@@ -474,6 +477,7 @@ module zf_up_port
     ctrl.status.init_done = init_done_q;
     ctrl.status.drained = !(|entry_valid) && !writes_owed;
     ctrl.status.request_seen = request_seen_q;
+    ctrl.status.request_offered = request_offered_q;
   end
 
   // Log a damaged word of a raw hit beat. A second damaged beat waits while the

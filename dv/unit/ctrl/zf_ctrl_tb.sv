@@ -1407,7 +1407,7 @@ module zf_ctrl_tb;
   endtask
 
   // Recompression starts are deferred while fills wait for port B and once the port is
-  // quiet, and the allocator sees the quiet port alone
+  // quiet. The allocator is told when no request was offered or taken for 32 cycles.
   task automatic case_recompression_defer();
     int unsigned last_request;
     int unsigned defer_cycle;
@@ -1438,11 +1438,18 @@ module zf_ctrl_tb;
     end
     check(defer_cycle > last_request + 16 && defer_cycle <= last_request + 19, $sformatf(
           "deferred at %0d, last request at %0d", defer_cycle, last_request));
-    check(unit_cmd[CU_ALLOC].quiet, "not quiet with the port quiet");
+    check(!unit_cmd[CU_ALLOC].quiet, "quiet within 32 cycles of a request");
     step(20);
+    check(unit_cmd[CU_ALLOC].quiet, "not quiet 37 cycles after a request");
     check(unit_cmd[CU_RECOMP].defer && !unit_cmd[CU_RECOMP].pause,
           "defer withdrawn or paused while an MSHR is in use");
-    check(unit_cmd[CU_ALLOC].quiet, "quiet withdrawn while an MSHR is in use");
+    base_status[CU_UP_PORT].request_offered = 1'b1;
+    step(30);
+    check(!unit_cmd[CU_ALLOC].quiet, "quiet with a request offered and not taken");
+    check(unit_cmd[CU_RECOMP].defer, "defer withdrawn with a request offered and not taken");
+    base_status[CU_UP_PORT].request_offered = 1'b0;
+    step(40);
+    check(unit_cmd[CU_ALLOC].quiet, "not quiet once the offer was withdrawn");
     pulse_request();
     step(2);
     check(!unit_cmd[CU_RECOMP].defer, "defer kept after a request");
