@@ -1114,7 +1114,8 @@ unless their name starts with ``u_``, and every one is a case of
        and 128 into an empty slice, in address order on seed 1 and in an
        order drawn from the seed otherwise), 128 full-sector write misses, 128
        partial-strobe writes, read misses that evict dirty blocks from every
-       way (DRAM latencies of 150 to 250, 60 to 200 and 20 to 40 cycles), 4,000
+       way (over every set at DRAM latencies of 20 to 40 and 60 to 200
+       cycles, and over 8 sets at 150 to 250), 4,000
        random requests over 1 MiB, the last four responses held back for 300
        cycles by ``rready`` or ``bready``, one read miss and one write after
        5,000 quiet cycles, read and write hits after recompression,

@@ -255,8 +255,10 @@ void after_partial_writes(TestContext& context) {
   rig.finish();
 }
 
-// Dirty blocks in every way of every set, then read misses that evict them
-void after_dirty_evictions(TestContext& context, unsigned latency_min, unsigned latency_max) {
+// Dirty blocks in every way of every set, then read misses that evict them,
+// spread over the first sets given
+void after_dirty_evictions(TestContext& context, unsigned latency_min, unsigned latency_max,
+                           unsigned sets) {
   TopRig rig(context, idle_options(latency_min, latency_max));
   if (!rig.start()) return;
   Random random(context.seed);
@@ -272,7 +274,12 @@ void after_dirty_evictions(TestContext& context, unsigned latency_min, unsigned 
   if (!rig.drain()) return;
   const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
 
-  push_misses(rig, kStoreBase, 2 * kNumSets, false);
+  // Misses in address order within the sets
+  const unsigned misses = 2 * kNumSets;
+  for (unsigned i = 0; i < misses; ++i) {
+    const uint64_t block = i % sets + uint64_t(kNumSets) * (i / sets);
+    rig.master().push(UpRequest::read(uint8_t(i % kIdCount), kStoreBase + kBlockBytes * block));
+  }
   if (!rig.drain()) return;
   const uint64_t last_response = rig.bench().cycle();
   const unsigned outstanding = rig.dram().writes_outstanding();
@@ -478,12 +485,14 @@ void register_idle_after_tests(TestRegistry& registry) {
   misses(128, 20, false, 1);
   registry.add(variant_name("idle_after_write_misses"), after_write_misses);
   registry.add(variant_name("idle_after_partial_writes"), after_partial_writes);
+  // At the long latency the misses go to 8 sets, so that write-backs are
+  // still under way at the last R beat. Spread over every set, none is left.
   registry.add(variant_name("idle_after_dirty_evictions"),
-               [](TestContext& context) { after_dirty_evictions(context, 150, 250); });
+               [](TestContext& context) { after_dirty_evictions(context, 150, 250, 8); });
   registry.add(variant_name("idle_after_dirty_evictions_fast"),
-               [](TestContext& context) { after_dirty_evictions(context, 20, 40); }, 4);
+               [](TestContext& context) { after_dirty_evictions(context, 20, 40, kNumSets); }, 4);
   registry.add(variant_name("idle_after_dirty_evictions_rated"),
-               [](TestContext& context) { after_dirty_evictions(context, 60, 200); });
+               [](TestContext& context) { after_dirty_evictions(context, 60, 200, kNumSets); });
   registry.add(variant_name("idle_after_random_mix"), after_random_mix, 4);
   registry.add(variant_name("idle_after_rready_held"),
                [](TestContext& context) { after_held_responses(context, false); }, 4);
