@@ -68,8 +68,9 @@ except the last five, and ``make <target>`` runs one.
        watermarks and reclaim requests, node lists, stack errors, damage
        reports of two lists in one cycle, of one list again before its
        report left and of 16 lists at once (one entry and one count step
-       each), pause, reinitialization
-     - 24 passed, 0 failed
+       each), pause, the refill held while the slice is quiet,
+       reinitialization
+     - 26 passed, 0 failed
    * - ``test-repl``
      - The engine against the C++ pool model: mixed operations with idle and
        busy blocks, rotation and promotion bounds, empty search, the busy

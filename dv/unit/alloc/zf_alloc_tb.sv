@@ -94,6 +94,7 @@ module zf_alloc_tb;
   int unsigned rel_step;
   int unsigned low_run;
   int unsigned high_run;
+  int          model_free;
   int unsigned hold_wait_cycles;
   bit hold_pending;
   bit hold_pending_q;
@@ -651,10 +652,13 @@ module zf_alloc_tb;
         done_total[port] += int'(u_fence.read_done[port]);
       end
 
-      // Watermark requests
-      if (NUM_SEGS - leaked_sum - held_count < WATERMARK - 16) low_run++;
+      // Watermark requests. The forced damage reports count leaks that took no
+      // segment, so the difference can go below zero once nearly every segment
+      // is held.
+      model_free = int'(NUM_SEGS) - int'(leaked_sum) - int'(held_count);
+      if (model_free < int'(WATERMARK) - 16) low_run++;
       else low_run = 0;
-      if (NUM_SEGS - leaked_sum - held_count > WATERMARK + 32) high_run++;
+      if (model_free > int'(WATERMARK) + 32) high_run++;
       else high_run = 0;
       if (u_reclaim.reclaim_valid) begin
         quiet_cycles = 0;
