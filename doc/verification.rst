@@ -1117,15 +1117,15 @@ unless their name starts with ``u_``, and every one is a case of
        ``c_idle_installs_far``, ``u_idle_installs_far``
      - The case of ``c_idle_installs`` at a DRAM latency of 20 and of 300
        cycles
-   * - ``c_idle_after_*``, ``u_idle_after_*`` (22 workloads)
+   * - ``c_idle_after_*``, ``u_idle_after_*`` (25 workloads)
      - The checks of ``idle_installs`` after other workloads, without
        back-pressure: read misses back to back (64 and 128, at DRAM
        latencies of 20 and 300 cycles, after 64 referenced pointer blocks,
        and 128 into an empty slice, in address order on seed 1 and in an
        order drawn from the seed otherwise), 128 full-sector write misses, 128
        partial-strobe writes, read misses that evict dirty blocks from every
-       way (over every set at DRAM latencies of 20 to 40 and 60 to 200
-       cycles, and over 8 sets at 150 to 250), 4,000
+       way (over every set and over 8 sets, each at DRAM latencies of 20 to
+       40, 60 to 200 and 150 to 250 cycles), 4,000
        random requests over 1 MiB, the last four responses held back for 300
        cycles by ``rready`` or ``bready``, one read miss and one write after
        5,000 quiet cycles, read and write hits after recompression,

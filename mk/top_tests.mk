@@ -39,7 +39,8 @@ $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard d
 # every case runs on the coverage-free builds above and these are not built.
 TOP_TESTS_IDLE_AFTER := misses_64_lat20 misses_128_lat20 misses_64_lat300 misses_128_lat300 \
   cold_misses_128_lat20 write_misses partial_writes dirty_evictions dirty_evictions_fast \
-  dirty_evictions_rated random_mix rready_held bready_held single_read single_write maint_whole \
+  dirty_evictions_rated dirty_evictions_dense dirty_evictions_dense_fast \
+  dirty_evictions_dense_rated random_mix rready_held bready_held single_read single_write maint_whole \
   maint_block maint_on_misses comp_toggle recomp_full read_hits write_hits
 TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resume_ticks \
   u_pause_resume_ticks c_idle_installs u_idle_installs c_idle_installs_near \

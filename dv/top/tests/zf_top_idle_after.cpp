@@ -485,14 +485,20 @@ void register_idle_after_tests(TestRegistry& registry) {
   misses(128, 20, false, 1);
   registry.add(variant_name("idle_after_write_misses"), after_write_misses);
   registry.add(variant_name("idle_after_partial_writes"), after_partial_writes);
-  // At the long latency the misses go to 8 sets, so that write-backs are
-  // still under way at the last R beat. Spread over every set, none is left.
   registry.add(variant_name("idle_after_dirty_evictions"),
-               [](TestContext& context) { after_dirty_evictions(context, 150, 250, 8); });
+               [](TestContext& context) { after_dirty_evictions(context, 150, 250, kNumSets); });
   registry.add(variant_name("idle_after_dirty_evictions_fast"),
                [](TestContext& context) { after_dirty_evictions(context, 20, 40, kNumSets); }, 4);
   registry.add(variant_name("idle_after_dirty_evictions_rated"),
                [](TestContext& context) { after_dirty_evictions(context, 60, 200, kNumSets); });
+  // Misses into 8 sets keep the write-backs of their dirty victims close to
+  // the last R beat at every latency
+  registry.add(variant_name("idle_after_dirty_evictions_dense"),
+               [](TestContext& context) { after_dirty_evictions(context, 150, 250, 8); });
+  registry.add(variant_name("idle_after_dirty_evictions_dense_fast"),
+               [](TestContext& context) { after_dirty_evictions(context, 20, 40, 8); });
+  registry.add(variant_name("idle_after_dirty_evictions_dense_rated"),
+               [](TestContext& context) { after_dirty_evictions(context, 60, 200, 8); });
   registry.add(variant_name("idle_after_random_mix"), after_random_mix, 4);
   registry.add(variant_name("idle_after_rready_held"),
                [](TestContext& context) { after_held_responses(context, false); }, 4);
