@@ -229,6 +229,12 @@ package zf_tag_pipe_pkg;
 
   localparam int unsigned DTAG_W = $bits(zf_tp_dtag_t);
 
+  // Queued error report, logged once for every damaged pointer it holds
+  typedef struct packed {
+    zf_err_event_t             report;
+    logic [SEGS_PER_BLOCK-1:0] bad;
+  } zf_tp_err_t;
+
   // Helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
   // Row and node edits of one pass
@@ -310,14 +316,6 @@ package zf_tag_pipe_pkg;
     logic [SEGS_PER_BLOCK-1:0] mask;
     for (int unsigned i = 0; i < SEGS_PER_BLOCK; i++) mask[i] = zf_size_t'(i) < size;
     return mask;
-  endfunction
-
-  // Lowest damaged pointer, named in the error log
-  function automatic zf_seg_idx_t first_bad(logic [SEGS_PER_BLOCK-1:0] bad);
-    zf_seg_idx_t index;
-    index = '0;
-    for (int i = SEGS_PER_BLOCK - 1; i >= 0; i--) if (bad[i]) index = zf_seg_idx_t'(i);
-    return index;
   endfunction
 
   // Chained slots of the nodes on a chain of the given length

@@ -182,11 +182,17 @@ module zf_tag_pipe_queues
   logic                               node_fifo_valid;
   logic                               node_fifo_ready;
   zf_node_free_t                      node_fifo_head;
-  zf_seg_idx_t                        s4_bad_index;
   logic          [       SPACE_W-1:0] free_space;
   logic          [               2:0] err_push;
-  zf_err_event_t [               2:0] err_push_data;
+  zf_tp_err_t    [               2:0] err_push_data;
   logic          [       SPACE_W-1:0] err_space;
+  logic                               err_head_valid;
+  logic                               err_head_pop;
+  zf_tp_err_t                         err_head;
+  logic          [SEGS_PER_BLOCK-1:0] err_sent_q;
+  logic          [SEGS_PER_BLOCK-1:0] err_left;
+  logic          [SEGS_PER_BLOCK-1:0] err_next;
+  logic                               pointer_sent_q;
   logic          [               2:0] replay_push;
   zf_tp_op_t     [               2:0] replay_push_data;
   logic          [       SPACE_W-1:0] replay_space;
@@ -202,7 +208,6 @@ module zf_tag_pipe_queues
   zf_tp_job_t                         ctx_job_data;
   logic                               ctx_slot_free;
   logic                               growth_drop_q;
-  logic                               pointer_drop_q;
   logic                               comp_read_q;
   logic                               park_bad;
 
@@ -306,14 +311,6 @@ module zf_tag_pipe_queues
   end
 
   assign s4_bad = ptr_double & ptr_mask(p_entry.size);
-
-  // Name the first damaged pointer in the error log
-  always_comb begin
-    s4_bad_index = '0;
-    for (int i = SEGS_PER_BLOCK - 1; i >= 0; i--) begin
-      if (s4_bad[i]) s4_bad_index = zf_seg_idx_t'(i);
-    end
-  end
   assign s4_drop = p_hit && s4_bad != '0;
 
   // A victim or maintenance block whose pointers are damaged gets no write-back. The write stage
@@ -453,9 +450,9 @@ module zf_tag_pipe_queues
 
   // Count a miss or merge once its open is taken, so that a lookup replayed for want of an MSHR
   // counts once. A merge into a store-back or growth MSHR counts as a hit, and so does a write
-  // whose growth open is taken or whose pointers were found damaged. Every pointer error logged
-  // counts as uncorrectable, and every damaged pointer of a dropped block as leaked. A compressed
-  // read counts once its job leaves for the decompressor.
+  // whose growth open is taken or whose pointers were found damaged. Every kind-3 entry sent to
+  // the log counts as uncorrectable, and every damaged pointer of a dropped block as leaked. A
+  // compressed read counts once its job leaves for the decompressor.
   always_comb begin
     ctx_count = '0;
     if (ctx_pop && ctx_head.kind == CTX_LOOKUP && miss.open_resp.accepted) begin
@@ -468,8 +465,7 @@ module zf_tag_pipe_queues
     ctx_count[CNT_WRITE_HITS] = ctx_count[CNT_WRITE_HITS] +
         COUNT_STEP_W'(ctx_pop && ctx_head.kind == CTX_GROWTH && miss.open_resp.accepted) +
         COUNT_STEP_W'(growth_drop_q);
-    ctx_count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(pointer_drop_q) +
-        COUNT_STEP_W'(w_pointer_error_q);
+    ctx_count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(pointer_sent_q);
     ctx_count[CNT_LEAKED_SEGMENTS] = COUNT_STEP_W'($countones(w_leak_q));
     ctx_count[CNT_COMPRESSED_READ_HITS] = COUNT_STEP_W'(comp_read_q);
   end
@@ -530,13 +526,6 @@ module zf_tag_pipe_queues
   always_ff @(posedge clk) begin
     if (!rst_n) growth_drop_q <= 1'b0;
     else growth_drop_q <= s4_drop && p_job.kind == JOB_GROWTH;
-  end
-
-  // Flag a kind-3 report, counted a cycle later for the same reason. The drop it sends counts
-  // only the leaked segments.
-  always_ff @(posedge clk) begin
-    if (!rst_n) pointer_drop_q <= 1'b0;
-    else pointer_drop_q <= s4_drop;
   end
 
   // Flag a compressed read job sent on with clean pointers
@@ -701,19 +690,22 @@ module zf_tag_pipe_queues
   // Masked-write reports take only the room left over by the operations in flight
   assign write_err_ready = err_space > SPACE_W'(CREDITS) + SPACE_W'(w_err_q);
 
+  // Queue a pointer error with its damaged pointers, which leave one entry each
   always_comb begin
     err_push = {write_err_valid && write_err_ready, s4_drop, w_err_q};
-    err_push_data[0] = w_err_data_q;
+    err_push_data[0].report = w_err_data_q;
+    err_push_data[0].bad = w_pointer_error_q ? w_leak_q : '0;
     err_push_data[1] = '0;
-    err_push_data[1].kind = ERR_POINTER_UNCORRECTABLE;
-    err_push_data[1].source = UNIT_TAG_PIPE;
-    err_push_data[1].detail = ERR_DETAIL_W'(s4_bad_index);
-    err_push_data[1].addr = block_base(block_of(p_entry.tag, p_op.set));
-    err_push_data[2] = write_err;
+    err_push_data[1].report.kind = ERR_POINTER_UNCORRECTABLE;
+    err_push_data[1].report.source = UNIT_TAG_PIPE;
+    err_push_data[1].report.addr = block_base(block_of(p_entry.tag, p_op.set));
+    err_push_data[1].bad = s4_bad;
+    err_push_data[2].report = write_err;
+    err_push_data[2].bad = '0;
   end
 
   zf_tag_pipe_fifo #(
-      .T     (zf_err_event_t),
+      .T     (zf_tp_err_t),
       .DEPTH (2 * OUT_DEPTH),
       .PUSHES(3)
   ) u_err_fifo (
@@ -722,11 +714,39 @@ module zf_tag_pipe_queues
       .flush    (1'b0),
       .push     (err_push),
       .push_data(err_push_data),
-      .pop_valid(ctrl.errlog_valid),
-      .pop_ready(ctrl.errlog_ready),
-      .pop_data (ctrl.errlog),
+      .pop_valid(err_head_valid),
+      .pop_ready(err_head_pop),
+      .pop_data (err_head),
       .space    (err_space)
   );
+
+  // Send the lowest damaged pointer not yet logged, and pop after the last one
+  assign err_left = err_head.bad & ~err_sent_q;
+  assign err_next = err_left & (err_left - SEGS_PER_BLOCK'(1));
+  assign err_head_pop = ctrl.errlog_ready && err_next == '0;
+
+  always_comb begin
+    ctrl.errlog = err_head.report;
+    for (int i = SEGS_PER_BLOCK - 1; i >= 0; i--) begin
+      if (err_left[i]) ctrl.errlog.detail = ERR_DETAIL_W'(i);
+    end
+  end
+  assign ctrl.errlog_valid = err_head_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) err_sent_q <= '0;
+    else if (err_head_valid && ctrl.errlog_ready) begin
+      err_sent_q <= (err_next == '0) ? '0 : err_head.bad & ~err_next;
+    end
+  end
+
+  // Count every pointer entry as it leaves, one a cycle. Two blocks with four damaged pointers
+  // each can be found in one cycle, which a step of at most 7 cannot hold. The flop keeps the
+  // log's output off the counter adder.
+  always_ff @(posedge clk) begin
+    if (!rst_n) pointer_sent_q <= 1'b0;
+    else pointer_sent_q <= err_head_valid && ctrl.errlog_ready && err_left != '0;
+  end
 
   always_comb begin
     replay_push = {drop_valid && drop_ready, s4_drop, w_replay_q};

@@ -688,14 +688,14 @@ module zf_tag_pipe_write
     end
 
     // Report the damaged pointers of a block dropped here. A drop's own lookup has logged them
-    // already, so the drop only counts the leaked segments.
+    // already, so the drop only counts the leaked segments. The queues name each damaged pointer
+    // from the leak mask.
     if (dropped_bad != '0) begin
       leak = dropped_bad;
       if (op.kind != OPK_DROP) begin
         pointer_error = 1'b1;
         err_valid = 1'b1;
         err_data.kind = ERR_POINTER_UNCORRECTABLE;
-        err_data.detail = ERR_DETAIL_W'(first_bad(dropped_bad));
         err_data.addr = block_base(block_of(dropped_tag, op.set));
       end
     end

@@ -491,11 +491,25 @@ module zf_tag_pipe_tb;
     release u_dut.ptr_double;
   endtask
 
+  // One kind-3 entry of the tag pipeline for each damaged pointer, in ascending index order
+  function automatic bit pointers_logged(zf_block_addr_t block, logic [SEGS_PER_BLOCK-1:0] bad);
+    int n;
+    if (errors.size() != $countones(bad)) return 1'b0;
+    n = 0;
+    for (int k = 0; k < SEGS_PER_BLOCK; k++) begin
+      if (bad[k]) begin
+        if (errors[n].kind != ERR_POINTER_UNCORRECTABLE || errors[n].source != UNIT_TAG_PIPE ||
+            errors[n].addr != block_base(block) || errors[n].detail != ERR_DETAIL_W'(k))
+          return 1'b0;
+        n++;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // One kind-3 entry of the tag pipeline with the block and the pointer index
   function automatic bit pointer_logged(zf_block_addr_t block, int unsigned index);
-    if (errors.size() != 1) return 1'b0;
-    return errors[0].kind == ERR_POINTER_UNCORRECTABLE && errors[0].source == UNIT_TAG_PIPE &&
-        errors[0].addr == block_base(block) && errors[0].detail == ERR_DETAIL_W'(index);
+    return pointers_logged(block, SEGS_PER_BLOCK'(1) << index);
   endfunction
 
   // Pointers released for a block, each at most once, and none of the damaged ones
@@ -1325,7 +1339,7 @@ module zf_tag_pipe_tb;
       check(!resident, "pointer_error_block_dropped");
     end
 
-    // A read hit with two damaged pointers leaks both and logs the lower index
+    // A read hit with two damaged pointers leaks both and logs each of them
     $display("tag_pipe: read hit meets two damaged segment pointers");
     begin
       bit ok;
@@ -1346,10 +1360,10 @@ module zf_tag_pipe_tb;
       join
       repeat (40) @(posedge clk);
       check(got && c.req == 6'd30 && c.resp == RESP_SLVERR, "two_pointers_slverr");
-      ok = pointer_logged(blk(931, 60), 1);
+      ok = pointers_logged(blk(931, 60), 4'b1010);
       if (!ok) show_errors();
-      check(ok, "two_pointers_logged_once");
-      check(uncorrectable - uncorrectable_before == 1, "two_pointers_one_uncorrectable");
+      check(ok, "two_pointers_logged_each");
+      check(uncorrectable - uncorrectable_before == 2, "two_pointers_two_uncorrectable");
       $display("tag_pipe: two damaged pointers leaked %0d segments", leaked - leaked_before);
       check(leaked - leaked_before == 2, "two_pointers_two_segments_leaked");
       check(released_undamaged(ptrs, 4'b1010), "two_pointers_undamaged_released");
@@ -1379,15 +1393,98 @@ module zf_tag_pipe_tb;
         damage_pointers(4'b0101, 12);
       join
       repeat (40) @(posedge clk);
-      ok = pointer_logged(blk(932, 61), 0);
+      ok = pointers_logged(blk(932, 61), 4'b0101);
       if (!ok) show_errors();
-      check(ok, "evict_pointer_logged_with_index");
-      check(uncorrectable - uncorrectable_before == 1, "evict_pointer_counted");
+      check(ok, "evict_pointer_logged_with_indices");
+      check(uncorrectable - uncorrectable_before == 2, "evict_pointer_counted");
       check(leaked - leaked_before == 2, "evict_pointer_segments_leaked");
       check(released_undamaged(ptrs, 4'b0101), "evict_pointer_undamaged_released");
       check(has_repl_op(REPL_REMOVE, id), "evict_pointer_block_removed");
       is_resident(blk(932, 61), resident);
       check(!resident, "evict_pointer_block_gone");
+    end
+
+    // Four damaged pointers of an evicted block make four entries and four counts
+    $display("tag_pipe: eviction meets four damaged segment pointers");
+    begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_tag_id_t id;
+      zf_seg_ptrs_t ptrs;
+      do_install(blk(936, 67), r);
+      check(r.result == INSTALL_DONE, "evict_four_pointers_setup_install");
+      id = r.tag_id;
+      ptrs = block_ptrs[blk(936, 67)];
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        offer_victim(id, blk(936, 67));
+        damage_pointers(4'b1111, 12);
+      join
+      repeat (40) @(posedge clk);
+      ok = pointers_logged(blk(936, 67), 4'b1111);
+      if (!ok) show_errors();
+      check(ok, "evict_four_pointers_logged");
+      $display("tag_pipe: four damaged pointers counted %0d uncorrectable, %0d leaked",
+               uncorrectable - uncorrectable_before, leaked - leaked_before);
+      check(uncorrectable - uncorrectable_before == 4, "evict_four_pointers_uncorrectable");
+      check(leaked - leaked_before == 4, "evict_four_pointers_leaked");
+      check(released_undamaged(ptrs, 4'b1111), "evict_four_pointers_none_released");
+      is_resident(blk(936, 67), resident);
+      check(!resident, "evict_four_pointers_block_gone");
+    end
+
+    // A read hit with four damaged pointers, right behind a second one on another block, logs
+    // every pointer of both in order
+    $display("tag_pipe: two read hits meet four damaged segment pointers each");
+    begin
+      bit ok;
+      bit got_second;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_complete_t c_second;
+      do_install(blk(937, 68), r);
+      check(r.result == INSTALL_DONE, "read_four_pointers_setup_first");
+      do_install(blk(938, 69), r);
+      check(r.result == INSTALL_DONE, "read_four_pointers_setup_second");
+      repeat (8) @(posedge clk);
+      errors.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      completes.delete();
+      fork
+        begin
+          do_lookup(blk(937, 68), REQ_READ, 6'd36, 1'b1);
+          do_lookup(blk(938, 69), REQ_READ, 6'd37);
+          wait_complete(60, c, got);
+          wait_complete(60, c_second, got_second);
+        end
+        damage_pointers(4'b1111, 16);
+      join
+      repeat (60) @(posedge clk);
+      check(got && c.resp == RESP_SLVERR && got_second && c_second.resp == RESP_SLVERR &&
+            c.req != c_second.req, "read_four_pointers_slverr");
+      ok = errors.size() == 8;
+      for (int k = 0; k < 8 && ok; k++) begin
+        ok = errors[k].kind == ERR_POINTER_UNCORRECTABLE && errors[k].source == UNIT_TAG_PIPE &&
+            errors[k].detail == ERR_DETAIL_W'(k % 4) &&
+            errors[k].addr == errors[k - k % 4].addr;
+      end
+      ok = ok && (errors[0].addr == block_base(blk(937, 68)) &&
+                  errors[4].addr == block_base(blk(938, 69)) ||
+                  errors[0].addr == block_base(blk(938, 69)) &&
+                  errors[4].addr == block_base(blk(937, 68)));
+      if (!ok) show_errors();
+      check(ok, "read_four_pointers_logged");
+      $display("tag_pipe: two reads on four damaged pointers counted %0d uncorrectable, %0d leaked",
+               uncorrectable - uncorrectable_before, leaked - leaked_before);
+      check(uncorrectable - uncorrectable_before == 8, "read_four_pointers_uncorrectable");
+      check(leaked - leaked_before == 8, "read_four_pointers_leaked");
     end
 
     // A dirty eviction with a damaged pointer is dropped without a write-back
