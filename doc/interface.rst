@@ -756,7 +756,9 @@ write-back makes one entry of kind 8 and none of kind 1. The tag pipeline logs
 kind 1 for a masked write that leaves a damaged word in place, one entry for
 every segment that keeps such a word, and for a compressed block that it
 drops, with the first damaged segment (the block's first segment for a format
-error). "In place" means that the set index sits at address bits
+error). A block dropped with several damaged segment pointers makes one kind 3
+entry for each of them, in ascending pointer index, and each counts as one
+uncorrectable error. "In place" means that the set index sits at address bits
 [SET_W+6:7] and the other bits are zero.
 
 Source codes name the unit whose operation found the event: 1 upstream port

@@ -1338,11 +1338,12 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
        ``LEAKED_SEGMENTS`` grows by 4. The operation that found it replays.
    * - Segment pointer
      - 3
-     - The block is dropped and its undamaged pointers are released. The
-       entry names the lowest damaged pointer, and ``LEAKED_SEGMENTS`` grows
-       by 1 for every damaged pointer. A read or write gets SLVERR. An
-       eviction, a replacement or a maintenance step that finds the damage
-       drops the block in the same way, without a write-back.
+     - The block is dropped and its undamaged pointers are released. Every
+       damaged pointer is one uncorrectable error, with an entry of its own
+       that names its index, and grows ``LEAKED_SEGMENTS`` by 1. A read or
+       write gets SLVERR. An eviction, a replacement or a maintenance step
+       that finds the damage drops the block in the same way, without a
+       write-back.
    * - Row header, or link {set, next}
      - 4
      - The chain is cut at the last good node: length is set to the nodes

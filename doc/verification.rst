@@ -266,12 +266,14 @@ except the last five, and ``make <target>`` runs one.
        flagged on every beat and dropped, a read hit on a damaged segment
        pointer (SLVERR, kind 3 with the pointer index, one leaked segment,
        the three other pointers released once), two damaged pointers on a
-       read hit (two leaked segments, one entry with the lower index),
+       read hit (two leaked segments, two entries in index order),
        damaged pointers found by a clean and a dirty eviction, a clean and a
-       dirty set-local victim and a clean-invalidate (kind 3 with the block
-       address and the lowest damaged index, one ``UNCORRECTABLE_ERRORS``
-       step, one leaked segment per damaged pointer, the undamaged pointers
-       released once and no write-back), a compressed read hit dropped on a
+       dirty set-local victim and a clean-invalidate (one kind 3 entry with
+       the block address, one ``UNCORRECTABLE_ERRORS`` step and one leaked
+       segment per damaged pointer, the undamaged pointers released once and
+       no write-back), an eviction with all four pointers damaged, two read
+       hits in a row with four damaged pointers each (eight entries, four
+       per block in index order, eight steps), a compressed read hit dropped on a
        damaged pointer, which ``COMPRESSED_READ_HITS`` does not count, lookups to two sets of one
        bank in consecutive cycles, a walk sent round again because another
        set of its bank holds the walker, one tick per primary miss for a
@@ -280,7 +282,7 @@ except the last five, and ``make <target>`` runs one.
        no more than four cycles each. A bound checker asserts
        that every hit slot is freed within four cycles once no job of its
        own is left in the pointer stage, the queues or the data unit
-     - 207 passed, 0 failed
+     - 219 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
