@@ -77,21 +77,22 @@ module zf_mem_store
 
   // Heap limit in segments from the heap base. The register fields are
   // registered before the wide subtract, because the port budget leaves too
-  // little of the cycle for it.
+  // little of the cycle for it. The difference is registered again before
+  // the clamp, because synthesis builds the subtract as a ripple adder whose
+  // borrow would then drive every bit of the limit.
   zf_addr_t            heap_base_q;
   zf_addr_t            heap_limit_q;
   zf_run_t             limit_q;
-  logic     [ADDR_W:0] heap_span;
+  logic     [ADDR_W:0] heap_span_q;
 
   always_ff @(posedge clk) begin
     heap_base_q  <= ctrl.cfg.heap_base;
     heap_limit_q <= ctrl.cfg.heap_limit;
   end
 
-  assign heap_span = {1'b0, heap_limit_q} - {1'b0, heap_base_q};
-
   always_ff @(posedge clk) begin
-    limit_q <= heap_span[ADDR_W] ? '0 : heap_span[RUN_W+4:5];
+    heap_span_q <= {1'b0, heap_limit_q} - {1'b0, heap_base_q};
+    limit_q     <= heap_span_q[ADDR_W] ? '0 : heap_span_q[RUN_W+4:5];
   end
 
   // SMT lines covered, for the prefetch bound
