@@ -115,19 +115,17 @@ Variant C (``test-top``):
   directions (``c_fills_full_set`` and ``u_fills_full_set`` show the batch
   directly and pass). The case therefore cannot pass as written.
 
-* ``c_idle_after_dirty_evictions_fast``: after 768 read misses that evict
-  dirty blocks at a DRAM latency of 20 to 40 cycles, the pause is set by
-  idle cycle 64 on seeds 1 to 4, but macros are enabled and clock gates open
-  in idle cycles 65 to 128 while 3 to 7 write-backs are still outstanding
-  downstream (1,306 macro enables on seed 1, 260 on seed 4, the suite's
-  seed). The Slice specification, section Background work, lets only the
-  downstream port go on taking the write-backs already on their way. Not
-  traced further in variant C.
-* ``c_idle_after_dirty_evictions``: the same workload at a DRAM latency of
-  150 to 250 cycles passes the idle checks on seeds 1 to 4 (pause at idle
-  cycle 16 or 17), but on seed 1, the suite's seed, no write-back is under
-  way at the last R beat any more, so the case fails its own check that the
-  workload does what it is for.
+* ``c_idle_after_dirty_evictions`` and ``c_idle_after_dirty_evictions_rated``:
+  read misses over every set that evict dirty blocks, at DRAM latencies of
+  150 to 250 and 60 to 200 cycles. Both pass the idle checks on seeds 1 to
+  4 and the suite's seed (pause by idle cycle 17, no macro enable and no
+  open gate in idle cycles 65 to 128), but no write-back is under way at
+  the last R beat, so they fail their own check that the workload does what
+  it is for. The rated case passed that check before the allocator held the
+  reserve refill while the upstream port is quiet, which leaves no dirty
+  victim to write back after the stream. The same misses sent to 8 sets
+  (``c_idle_after_dirty_evictions_dense`` and ``_dense_rated``) leave up to
+  29 write-backs under way at the last R beat and pass on these seeds.
 
 Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
@@ -138,9 +136,13 @@ Variant C (``make test-top-long``, outside ``make ci`` for their length):
   ``c_fills_against_model`` with every pool movement matched against the
   model. It now passes request 32,768, where the design used to take a
   never-used link node ahead of released ones (mended, ``c_node_reuse``
-  and ``u_node_reuse`` pass). At request 44,584 (a read of 0x5eb00) the
-  design installs the miss into a chained slot (tag 2245) where the model
-  takes an invalid primary way (tag 1377). Not traced.
+  and ``u_node_reuse`` pass). On an earlier tree it stopped at request
+  44,584 (a read of 0x5eb00), where the design installs the miss into a
+  chained slot (tag 2245) and the model takes an invalid primary way (tag
+  1377). A run on the tree with the replacement engine's sweep, before the
+  error reporting changes, stopped at request 35,659, with the same run on
+  the tree without the sweep stopping at the same request. Neither was
+  traced, and it was not run on the final tree.
 
 Variant U (``test-top``):
 
@@ -174,31 +176,31 @@ Variant U (``test-top``):
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
-* ``u_idle_after_dirty_evictions`` and ``u_idle_after_dirty_evictions_fast``:
-  after read misses that evict dirty blocks the slice is not idle 64 cycles
-  after the last R beat. The pause comes at idle cycle 52 to 77 at a DRAM
-  latency of 150 to 250 and at 13 to 24 at 20 to 40 (seeds 1 to 4), and
-  macros are enabled and clock gates open past idle cycle 64 in both. The
-  installs of the last misses wait for segments, which come from dirty
-  global victims, and a dirty victim is evicted only into a free write-back
-  slot. In variant U a slot frees only when the memory-side store takes its
+* ``u_idle_after_dirty_evictions`` and its ``_fast``, ``_rated``, ``_dense``,
+  ``_dense_fast`` and ``_dense_rated`` forms: after read misses that evict
+  dirty blocks, over every set or over 8 sets, at DRAM latencies of 150 to
+  250, 20 to 40 and 60 to 200 cycles, the slice is not idle 64 cycles after
+  the last R beat. Over every set, 30 to 1,254 macro enables fall in idle
+  cycles 65 to 128 on seeds 1 to 4; over 8 sets, 0 to 312, and where no
+  macro is enabled the store's response gate still opens for the write
+  responses. The installs of the last misses wait for segments, which come
+  from dirty global victims, and a dirty victim is evicted only into a free
+  write-back slot. A slot frees only when the memory-side store takes its
   write-back, and nearly every write-back misses the store's metadata cache
   and reads its SMT line from DRAM, so the store takes about one every 14
   cycles. The store also passes a block that needs a new run through its
-  allocation queue one at a time, one block write every 9 cycles. Evictions,
-  port D reads, the write-back compressors, installs and the store's
-  metadata cache are what is active. Before the walker paced its answers
-  the pause came as late as idle cycle 439. Holding victim requests back
-  while every write-back slot is busy, and a faster allocation queue, were
-  not tried.
-* ``u_idle_after_read_hits`` and ``u_idle_after_write_hits``: on seed 1, the
-  suite's seed, the 22 recompressions that start after the miss stream all
-  end aborted (10 more are skipped and 96 offers dropped), so there is no
-  compressed block to hit and the case fails its own workload check. Seeds
-  2 to 4 pass with 4 to 10 commits. Whether the aborts are cancels for want
-  of segments in the full slice was not traced. Before recompression starts
-  were deferred during miss streams, seed 1 committed recompressions during
-  the stream.
+  allocation queue one at a time, one block write every 9 cycles.
+  Evictions, port D reads, the write-back compressors, installs and the
+  store's metadata cache are what is active. Two attempts were made. The
+  walker's answer pacing brought the pause from idle cycle 439 to 52 to 77.
+  Holding every read answer of a quiet slice while a write-back is in the
+  address table, until the store has issued every victim write, made the
+  slice idle at 20 to 250 cycles, but it held the last answers up to 660
+  cycles longer and made a lone miss after a quiet stretch wait for earlier
+  write-backs, so it was not taken. Holding the reserve refill while quiet,
+  as variant C does, stopped recompressions from committing in variant U
+  (``u_growth_empty_pool``), so variant U keeps the refill. A faster store
+  for write-backs (see ``u_write_stream_bandwidth``) was not tried.
 
 Targets
 =======
@@ -219,15 +221,16 @@ Targets
 * Miss bandwidth of variant U into empty sets, into sets with full chains,
   with ticks queued, and write-back bandwidth in both variants: see Failing
   tests.
-* Idle power after read misses that evict dirty blocks: write-back work
-  goes on past idle cycle 64 in both variants, and in variant U the pause
-  itself comes late (see ``c_idle_after_dirty_evictions_fast`` and
-  ``u_idle_after_dirty_evictions`` under Failing tests). After streams of
-  read misses without dirty victims the pause comes by idle cycle 32
-  in both variants (``c_idle_installs`` and the ``idle_after`` cases).
-* Clock: the full-size slice of variant U misses 575 MHz at the slow
-  corner by 77 ps by the layout estimate, in the memory-side store; variant
-  C meets it (see Timing).
+* Idle power after read misses that evict dirty blocks, variant U: write-back
+  work goes on past idle cycle 64 after the last response (see
+  ``u_idle_after_dirty_evictions`` under Failing tests). Variant C is idle
+  by then at DRAM latencies of 60 to 250 cycles on seeds 1 to 4. At 20 to
+  40 cycles it is idle with the misses spread over every set, but with the
+  misses in 8 sets seed 4 of ``c_idle_after_dirty_evictions_dense_fast``
+  pauses at idle cycle 65 and enables 36 macros (the suite's seed and seeds
+  1 to 3 pass), which was not traced. After streams of read misses without
+  dirty victims the pause comes by idle cycle 32 in both variants
+  (``c_idle_installs`` and the ``idle_after`` cases).
 
 Timing
 ======
@@ -242,28 +245,26 @@ the synthesis at the slow corner:
      - Worst slack
      - Worst path
    * - C
-     - +34 ps (met)
-     - tag pipeline, compare stage's operation register (``s3_op_q``) into
-       the write stage's found register (``s4_found_q``)
+     - +40 ps (met)
+     - allocator, a bank stack's free register (``free_q``) into the
+       segment use count (``used_q``)
    * - U
-     - -77 ps
-     - memory-side store, the operation queue's head pointer (``head_q`` in
-       ``zf_mem_store_ops``) through the pick of the next operation into the
-       read data register of the metadata cache's tag RAM; the next three
-       paths, -71 to -72 ps, end in the same register, and every other path
-       has at least +123 ps
+     - +34 ps (met)
+     - replacement engine, the victim search's pool register (``pool_q``)
+       into the list state (``list_q``)
 
-The tag pipeline path from ``s3_op_q`` to ``s4_found_q``, which missed by
-2 ps in variant U before, was restructured: the search and write stages
-keep their own copies of their bank's walk, and the set-local victim is
-found without a rotation. On the tag pipeline's changes alone variant U met
-the clock by 12 ps and variant C by 19 ps. With the miss engine's answer
-pacing and the recompression defer added, the memory-side store's path,
-whose logic did not change, came out at -77 ps in variant U, and variant C
-moved to +34 ps. Between synthesis runs on slightly different trees the
-worst slack has moved by up to 80 ps while the RTL of the worst path stayed
-the same. Two attempts were made on the tag pipeline's path and none on the
-store's, so the miss is listed here with its figure on the final tree.
+The memory-side store's path from the operation queue's head pointer into
+the read data register of the metadata cache's tag RAM, which missed by
+77 ps, was restructured: the queue keeps a flag for each held slot and picks
+the oldest waiting operation in plain slot order, so the pick no longer
+passes through the head arithmetic. The store's heap span is registered
+before its clamp, because the borrow of that wide subtract missed by 10 ps
+in between. The tag pipeline path from ``s3_op_q`` to ``s4_found_q`` keeps
+its own copies of each bank's walk and finds the set-local victim without a
+rotation. Between synthesis runs on slightly different trees the worst
+slack has moved by up to 80 ps while the RTL of the worst path stayed the
+same (variant U gave +44, +14 and +27 ps on the trees before the last
+changes), so the margin of either variant is not large.
 
 Before buffering, with ideal clocks and wires by fan-out alone, several
 paths across unit borders showed negative slack in variant C in an earlier
@@ -284,7 +285,7 @@ judge.
 Single units synthesized alone meet the clock by the layout estimate: the
 tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
 32 ps (and a 1,589 ps clock by 15 ps), the allocator by 58 ps, the
-memory-side store by 24 ps and the error log by 302 ps.
+memory-side store by 32 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
 (``make synth-hold``): worst -0.572 ps in C (total -2.426 ps) and +0.915 ps
@@ -300,8 +301,9 @@ Weaknesses
   block waits for its port B write or once the upstream port has been quiet
   for 16 cycles, so blocks installed during a long miss stream stay raw
   until traffic without such fills comes. In a full slice the jobs that
-  then start can all end aborted (``u_idle_after_read_hits``). The
-  full-size decompression share and the DRAM traffic figures did not move.
+  then start can all end aborted (seen on seed 1 of
+  ``u_idle_after_read_hits`` before the fill gather streamed compressed
+  fills, which changed its timing so that it now commits). The full-size decompression share and the DRAM traffic figures did not move.
   Installs and recompression still share a data bank whenever the
   allocator has only one bank open, because it fills the banks already in
   use first.
@@ -429,14 +431,23 @@ Weaknesses
   out after never-used ones that were already staged. Free lists in the
   Slice specification take released entries first. No case shows it; the
   segment model has no staging and does not check the order exactly.
-* Error counts: a segment pointer found damaged while its block is evicted
-  or replaced is kept off the free list, but no error is logged and neither
-  ``UNCORRECTABLE_ERRORS`` nor ``LEAKED_SEGMENTS`` steps. When more than one
-  pointer of a block is damaged, ``LEAKED_SEGMENTS`` counts 1 for the drop,
-  where the Interface specification counts 1 per pointer dropped. Two
-  kind-11 errors of the store found in one cycle log and count one.
-  ``COMPRESSED_READ_HITS`` counts a read that the pointer stage then drops
-  with SLVERR. These were found by reading and have no case.
+* Error reports: damaged segment pointers are not looked for when a
+  recompression starts on a block, nor when a store-back or growth install
+  goes stale, so such a block keeps its damaged pointers until a read or an
+  eviction finds them. A block whose read has already logged a damaged
+  pointer and that is evicted before its drop arrives logs the pointer a
+  second time. A clean or clean-invalidate by address of a dirty block with
+  damaged pointers drops the block, logs the pointers and completes with
+  OKAY. Under a burst of pointer errors the tag pipeline's error queue sends
+  one entry per damaged pointer, so it drains up to four cycles per queued
+  drop and its credits can hold the pipeline briefly. The replacement engine
+  logs every damaged link or state word found in one cycle under that
+  cycle's one tag ID, except the words of the tag store, which carry their
+  own. The memory-side store's decision holds one damaged line behind the
+  kind-11 entries of another, and a further line found meanwhile sets
+  OVERFLOW instead of making entries (its errors are still counted). No
+  case reaches that third line, and no top-level case sees a lost report.
+  These were found by reading.
 * Top-level suite: the miss bandwidth cases time their window by address
   handshakes, not by data beats, which moves the figure by a few cycles.
   Counter wrap has no case, because it needs over four billion events.
@@ -444,8 +455,8 @@ Weaknesses
   names, so renaming an instance makes those cases fail with the list of RAMs
   printed. The pointer RAM is 78 bits wide in the RTL against 76 in the
   Slice specification's RAM table, which may be tile padding.
-* Coverage: 53 cases (the two traffic cases, ``c_idle_power``, the two
-  pause and resume cases, the six ``idle_installs`` cases and the 42
+* Coverage: 61 cases (the two traffic cases, ``c_idle_power``, the two
+  pause and resume cases, the six ``idle_installs`` cases and the 50
   ``idle_after`` cases) run on builds without coverage, and the coverage
   figures leave out what only they reach. The cases that compare the whole
   model state are kept in a hand-written list (``TOP_TESTS_PLAIN_CASES``).
