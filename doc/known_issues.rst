@@ -132,17 +132,6 @@ Variant C (``make test-top-long``, outside ``make ci`` for their length):
 * ``c_fills_against_model`` (about 7 minutes): with one request at a time
   9 of 49,152 requests differ (27,145 fills against 27,148), for the same
   reason as ``c_fills_in_flight``.
-* ``c_fills_pool_lockstep`` (about 6 minutes): the requests of
-  ``c_fills_against_model`` with every pool movement matched against the
-  model. It now passes request 32,768, where the design used to take a
-  never-used link node ahead of released ones (mended, ``c_node_reuse``
-  and ``u_node_reuse`` pass). On an earlier tree it stopped at request
-  44,584 (a read of 0x5eb00), where the design installs the miss into a
-  chained slot (tag 2245) and the model takes an invalid primary way (tag
-  1377). A run on the tree with the replacement engine's sweep, before the
-  error reporting changes, stopped at request 35,659, with the same run on
-  the tree without the sweep stopping at the same request. Neither was
-  traced, and it was not run on the final tree.
 
 Variant U (``test-top``):
 
@@ -288,7 +277,7 @@ tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
 memory-side store by 32 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
-(``make synth-hold``): worst -0.572 ps in C (total -2.426 ps) and +0.915 ps
+(``make synth-hold``): worst -0.572 ps in C (total -1.316 ps) and +1.644 ps
 in U. The violators end at the write-back buffer macros of the miss engine,
 whose hold requirement is 50 ps, from the write-back decompressor's output
 flops. The layout repairs hold after the clock tree, and the layout of the
@@ -303,7 +292,8 @@ Weaknesses
   until traffic without such fills comes. In a full slice the jobs that
   then start can all end aborted (seen on seed 1 of
   ``u_idle_after_read_hits`` before the fill gather streamed compressed
-  fills, which changed its timing so that it now commits). The full-size decompression share and the DRAM traffic figures did not move.
+  fills, which changed its timing so that it now commits). The full-size
+  decompression share and the DRAM traffic figures did not move.
   Installs and recompression still share a data bank whenever the
   allocator has only one bank open, because it fills the banks already in
   use first.

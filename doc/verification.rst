@@ -1549,7 +1549,7 @@ victim now frees the slot that the install takes.
      - Pass, with the same ``EVICTIONS`` figures (85 against 82, 14 rounds,
        at most 6 ahead). It took 55 s
    * - ``c_fills_pool_lockstep``
-     - Fail (known failure). Every movement of the write pass (32,768
+     - Failed in that run. Every movement of the write pass (32,768
        writes, 61,287 movements) matched. The first read of the stream,
        request 32,768 at 0x156280, misses in set 69 and was installed in a
        new node from row 31 of link bank 1 (tag 2298) where the model took
@@ -1562,8 +1562,12 @@ victim now frees the slot that the install takes.
        spare node mended, the case passes request 32,768 and fails at
        request 44,584 (a read of 0x5eb00), where the design installs the
        miss into a chained slot (tag 2245) and the model into an invalid
-       primary way (tag 1377). That mismatch is not traced. The run took
-       378 s by name
+       primary way (tag 1377). That mismatch was not traced. On the tree
+       with the replacement engine's sweep of lost members and the error
+       report changes, the case passes all 49,152 requests with 93,001
+       movements matched (27,149 fills against 27,148 in the model, 480 s),
+       on a build whose variant C logic is that of the final tree. Which
+       change mended the mismatch was not traced.
 
 Runs on other seeds
 -------------------
