@@ -450,7 +450,7 @@ Weaknesses
   ``idle_after`` cases) run on builds without coverage, and the coverage
   figures leave out what only they reach. The cases that compare the whole
   model state are kept in a hand-written list (``TOP_TESTS_PLAIN_CASES``).
-  In the clean-clone run all 25 cover points of the checkers were hit,
+  In the clean-clone run all 26 cover points of the checkers were hit,
   ``fifo_full_seen`` of the control unit's checker among them (by
   ``c_errlog_overflow``).
 * CI: a step stopped by its limit loses the job slots its make was holding,

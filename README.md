@@ -54,13 +54,13 @@ this is not a release; all of it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 217 of 232 top-level cases pass in a clean-clone `make ci` (103 of 109 in C, 114 of 123 in U), the rest are known failures |
+| Top level `zf_slice`, variants C and U | 234 of 251 top-level cases pass in a clean-clone `make ci` (112 of 118 in C, 122 of 133 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests, 93,001 movements) passes, and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; both meet 575 MHz |
 | Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
 | Equivalence and gate-level checks | 8 of 10 unit proofs of variant C pass, `zf_alloc` and `zf_tag_pipe` have no answer yet, variant U is not proved; the gate-level reset and random checks pass in both variants, on the RTL before the last timing changes |
-| Coverage | counted in the suite's own run in `make ci`: 98.8 % of lines and 97.7 % of branches of the RTL, against at least 90 %, and all 25 cover points of the checkers hit |
+| Coverage | counted in the suite's own run in `make ci`: 98.5 % of lines and 97.4 % of branches of the RTL, against at least 90 %, and all 26 cover points of the checkers hit |
 | Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 17 that end within minutes, and all pass, among them the one-tag-per-block proofs, the miss engine's uniqueness proof and the bounded replacement membership and upstream order proofs; `make formal-slice` adds the allocator's bounded ownership proof and the cover runs |
 
 Everything not built, failing or not met is in the known-issues list
@@ -132,7 +132,7 @@ a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
 `make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last clean-clone run
-took 18 minutes (1,092 s) on 8 cores.
+took 19 minutes (1,158 s) on 8 cores.
 Its longest step was the full-size step, which builds both variants at
 1,024 sets and runs the three decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
