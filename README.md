@@ -36,10 +36,11 @@ Every unit is written, tested on its own, and runs at the top level
 `zf_slice` in both variants. Maintenance by address and for the whole slice,
 the error cases with planted single-bit and double-bit errors, the memory-side
 store's answers, per-ID ordering, one tick per primary miss, the read-hit
-latencies, the idle-power case on its stated workload, the idle cases
-after streams of read misses and, in variant C, after misses that evict
-dirty blocks pass at the top level, but in variant U write-back work goes on
-past the idle limit after misses that evict dirty blocks. Damaged segment
+latencies, the idle-power case on its stated workload and the idle cases
+after streams of read misses pass at the top level. After misses that evict
+dirty blocks, variant C meets the idle checks, though two of those cases no
+longer leave a write-back under way and fail their own workload check, and
+in variant U write-back work goes on past the idle limit. Damaged segment
 pointers found by evictions, replacements and maintenance are logged and
 counted one entry per pointer. Every datapath register group of the
 clock-gate table sits behind a clock gate. Both variants meet 575 MHz at
