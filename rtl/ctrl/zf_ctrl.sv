@@ -410,6 +410,7 @@ module zf_ctrl
         !request_offered_q;
     cmd.drain = maint_whole;
     cmd.reinit = reinit;
+    cmd.hold_answer = 1'b0;
   end
 
   // The upstream port sees READY as its enable, the store its SMT clear start

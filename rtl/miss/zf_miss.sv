@@ -141,6 +141,8 @@ module zf_miss
   logic                                                     slot_freed;
   logic                                                     write_back_sent;
   logic                                                     wb_busy;
+  logic                                                     wb_work_left;
+  logic            [           MSHRS-1:0]                   install_left;
 
   // Register each open and answer it one cycle later
   assign open_advance = open_q_valid && (!tag.open_resp_valid || tag.open_resp_ready);
@@ -247,6 +249,7 @@ module zf_miss
       .resv_granted      (resv_granted),
       .fill_failed       (fill_failed),
       .fill_unsealed     (fill_unsealed),
+      .install_left      (install_left),
       .walk_step         (walk_step),
       .walk_dirty        (walk_dirty),
       .free_valid        (free_valid),
@@ -478,7 +481,8 @@ module zf_miss
       .read_done_valid(wb_read_done_valid),
       .slot_freed     (slot_freed),
       .write_back_sent(write_back_sent),
-      .busy           (wb_busy)
+      .busy           (wb_busy),
+      .work_left      (wb_work_left)
   );
 
   // Transfer requests, fills and write-backs take turns. A request that waits
@@ -560,6 +564,7 @@ module zf_miss
     ctrl.status.mshrs_empty = !(|mshr_valid);
     ctrl.status.fills_unwritten = (|write_ready) || install_port.cmd_valid;
     ctrl.status.drained = !(|mshr_valid) && !wb_busy;
+    ctrl.status.work_left = (|install_left) || wb_work_left;
     ctrl.count = '0;
     ctrl.count[CNT_WRITE_BACKS] = COUNT_STEP_W'(write_back_sent);
     ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(wb_err_valid && wb_err_ready &&

@@ -75,6 +75,7 @@ module zf_miss_mshr
     output logic         [MSHRS-1:0]                   resv_granted,
     output logic         [MSHRS-1:0]                   fill_failed,
     output logic         [MSHRS-1:0]                   fill_unsealed,
+    output logic         [MSHRS-1:0]                   install_left,
     input  logic         [MSHRS-1:0]                   walk_step,
     input  logic         [MSHRS-1:0]                   walk_dirty,
     input  logic                                       free_valid,
@@ -224,6 +225,9 @@ module zf_miss_mshr
           !sealed_q[m];
     end
   end
+
+  // MSHRs whose install has not been answered, failed fills aside
+  assign install_left = mshr_valid & ~installed_q & ~error_q;
 
   // Next MSHR to finish, installed ones before failed ones
   assign finish_valid = |(answer_pending | error_pending);

@@ -55,7 +55,8 @@ module zf_miss_wb
     output logic read_done_valid,
     output logic slot_freed,
     output logic write_back_sent,
-    output logic busy
+    output logic busy,
+    output logic work_left
 );
 
   // Slots
@@ -670,6 +671,12 @@ module zf_miss_wb
 
   assign slot_freed = req_stage_free || data_pop || (|table_free);
   assign busy = (|slot_valid_q) || (|table_valid) || codec_busy;
+
+  // Victims still to be read through port D or compressed. In variant U every
+  // slot also counts until the memory-side store takes it, because the store
+  // then reads and writes metadata for it.
+  assign work_left = (wait_level_q != '0) || (read_level_q != '0) || (|lane_active_q) ||
+      codec_busy || (VARIANT == VARIANT_U && (|slot_valid_q));
 
   // Read responses carry no correction report here
   /* verilator lint_off UNUSEDSIGNAL */

@@ -741,8 +741,10 @@ package zf_pkg;
   // Requests from control, with reinit as a one-cycle pulse. Defer holds new
   // recompression starts while port B has fills to write or the slice goes quiet.
   // Quiet holds the refill of the segment reserve once no request has been
-  // offered or taken for 32 cycles.
+  // offered or taken for 32 cycles. Hold answer keeps back an upstream answer
+  // that would leave no request outstanding while work is left behind it.
   typedef struct packed {
+    logic hold_answer;
     logic quiet;
     logic defer;
     logic pause;
@@ -759,6 +761,9 @@ package zf_pkg;
   // raise paused while pause is requested and their work in flight has ended.
   // The store keeps the older SMT clear handshake (init_done low during the
   // clear) and may also raise smt_cleared once the first clear has finished.
+  // Work left is raised while a unit still has work that will enable a macro
+  // without a further request, apart from the answers themselves and the
+  // write-backs already on their way to memory.
   typedef struct packed {
     logic            init_done;
     logic            drained;
@@ -769,6 +774,7 @@ package zf_pkg;
     logic            fills_unwritten;      // miss engine, port B has fills to write
     logic            reservation_waiting;  // allocator, a hold request waits
     logic            paused;
+    logic            work_left;            // miss engine and store, see below
     logic            smt_cleared;          // memory-side store
     zf_seg_level_t   free_segs;            // allocator, on the free lists
     zf_seg_level_t   fenced_segs;          // allocator, in the release fence
