@@ -183,8 +183,8 @@ module zf_tag_pipe_queues
   logic                               node_fifo_ready;
   zf_node_free_t                      node_fifo_head;
   logic          [       SPACE_W-1:0] free_space;
-  logic          [               2:0] err_push;
-  zf_tp_err_t    [               2:0] err_push_data;
+  logic          [               1:0] err_push;
+  zf_tp_err_t    [               1:0] err_push_data;
   logic          [       SPACE_W-1:0] err_space;
   logic                               err_head_valid;
   logic                               err_head_pop;
@@ -690,24 +690,20 @@ module zf_tag_pipe_queues
   // Masked-write reports take only the room left over by the operations in flight
   assign write_err_ready = err_space > SPACE_W'(CREDITS) + SPACE_W'(w_err_q);
 
-  // Queue a pointer error with its damaged pointers, which leave one entry each
+  // Queue a pointer error with its damaged pointers, which leave one entry each. A hit that finds
+  // damaged pointers logs nothing here, because its drop reports them when it removes the block.
   always_comb begin
-    err_push = {write_err_valid && write_err_ready, s4_drop, w_err_q};
+    err_push = {write_err_valid && write_err_ready, w_err_q};
     err_push_data[0].report = w_err_data_q;
     err_push_data[0].bad = w_pointer_error_q ? w_leak_q : '0;
-    err_push_data[1] = '0;
-    err_push_data[1].report.kind = ERR_POINTER_UNCORRECTABLE;
-    err_push_data[1].report.source = UNIT_TAG_PIPE;
-    err_push_data[1].report.addr = block_base(block_of(p_entry.tag, p_op.set));
-    err_push_data[1].bad = s4_bad;
-    err_push_data[2].report = write_err;
-    err_push_data[2].bad = '0;
+    err_push_data[1].report = write_err;
+    err_push_data[1].bad = '0;
   end
 
   zf_tag_pipe_fifo #(
       .T     (zf_tp_err_t),
       .DEPTH (2 * OUT_DEPTH),
-      .PUSHES(3)
+      .PUSHES(2)
   ) u_err_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -740,9 +736,8 @@ module zf_tag_pipe_queues
     end
   end
 
-  // Count every pointer entry as it leaves, one a cycle. Two blocks with four damaged pointers
-  // each can be found in one cycle, which a step of at most 7 cannot hold. The flop keeps the
-  // log's output off the counter adder.
+  // Count every pointer entry as it leaves, one a cycle. The flop keeps the log's output off the
+  // counter adder.
   always_ff @(posedge clk) begin
     if (!rst_n) pointer_sent_q <= 1'b0;
     else pointer_sent_q <= err_head_valid && ctrl.errlog_ready && err_left != '0;

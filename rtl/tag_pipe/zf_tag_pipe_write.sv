@@ -126,6 +126,7 @@ module zf_tag_pipe_write
     zf_seg_ptrs_t replace_ptrs;
     logic [SEGS_PER_BLOCK-1:0] replace_bad;
     logic [SEGS_PER_BLOCK-1:0] victim_bad;
+    logic [SEGS_PER_BLOCK-1:0] id_bad;
     logic [SEGS_PER_BLOCK-1:0] dropped_bad;
     zf_tag_t dropped_tag;
 
@@ -205,6 +206,7 @@ module zf_tag_pipe_write
     replace_ptrs = op.victim_ptrs;
     replace_bad = op.victim_ptr_bad;
     victim_bad = ptr_mask(pos_entry[op.victim_pos].size) & op.victim_ptr_bad;
+    id_bad = ptr_mask(entry.size) & op.id_ptr_bad;
     dropped_bad = '0;
     dropped_tag = op.tag;
 
@@ -442,11 +444,11 @@ module zf_tag_pipe_write
           new_entry.valid = 1'b1;
           new_entry.dirty = op.dirty;
           new_entry.size  = SIZE_RAW;
-          // Store-back and growth keep the tag if it still holds the recorded pointers
+          // Store-back and growth keep the tag if its undamaged pointers are the recorded ones
           for (int unsigned k = 0; k < SEGS_PER_BLOCK; k++) begin
             if (ptr_mask(
                     entry.size
-                ) [k] && (op.id_ptrs[k] != op.old_ptrs[k] || op.id_ptr_bad[k])) begin
+                ) [k] && !op.id_ptr_bad[k] && op.id_ptrs[k] != op.old_ptrs[k]) begin
               ptrs_same = 1'b0;
             end
           end
@@ -458,9 +460,12 @@ module zf_tag_pipe_write
             row_write = 1'b1;
             ptr_write = 1'b1;
             ptr_id = op.tag_id;
-            free_valid = entry.size != '0;
-            free_data.mask = ptr_mask(entry.size);
+            // The old image is dropped with its damaged pointers, and the new block takes its place
+            free_valid = (ptr_mask(entry.size) & ~op.id_ptr_bad) != '0;
+            free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
             free_data.ptrs = op.old_ptrs;
+            dropped_bad = id_bad;
+            dropped_tag = entry.tag;
             install_data.tag_id = op.tag_id;
             if (op.install_kind == INSTALL_STORE_BACK) begin
               count[CNT_STORE_BACKS] = COUNT_STEP_W'(1);
@@ -642,7 +647,21 @@ module zf_tag_pipe_write
           start_valid = 1'b1;
           start_data.block = block_of(entry.tag, op.set);
           start_data.ptrs = op.id_ptrs;
-          if (found.id_found && !found.orphan && entry.valid && entry.tag == op.tag && entry.size == SIZE_RAW &&
+          if (found.id_found && !found.orphan && entry.valid && entry.tag == op.tag &&
+              !found.op_busy && !found.op_pending && id_bad != '0) begin
+            // Drop a block whose pointers are damaged, as an eviction would
+            start_data.status = START_DROPPED;
+            row_write = 1'b1;
+            edit = remove_entry(edit, walk, op.set, found.id_pos);
+            repl_valid = 1'b1;
+            repl_op.kind = REPL_REMOVE;
+            free_valid = (ptr_mask(entry.size) & ~op.id_ptr_bad) != '0;
+            free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
+            free_data.ptrs = op.id_ptrs;
+            dropped_bad = id_bad;
+            dropped_tag = entry.tag;
+            recomp_set_abort = recomp_match(recomp_active, recomp_id, op.tag_id);
+          end else if (found.id_found && !found.orphan && entry.valid && entry.tag == op.tag && entry.size == SIZE_RAW &&
               !entry.incompressible && !found.op_busy && !found.op_pending &&
               op.id_ptr_bad == '0 && recomp_match(recomp_active, recomp_id, op.tag_id) == '0) begin
             start_data.status = START_ACCEPTED;
@@ -664,6 +683,18 @@ module zf_tag_pipe_write
             free_valid = op.size < SIZE_RAW && op.size != '0;
             free_data.mask = ptr_mask(op.size);
             free_data.ptrs = op.ptrs;
+          end else if (op.size >= SIZE_RAW && id_bad != '0) begin
+            // An incompressible block would keep its damaged pointers, so it is dropped
+            commit_data.status = COMMIT_ABORTED;
+            row_write = 1'b1;
+            edit = remove_entry(edit, walk, op.set, found.id_pos);
+            repl_valid = 1'b1;
+            repl_op.kind = REPL_REMOVE;
+            free_valid = (ptr_mask(entry.size) & ~op.id_ptr_bad) != '0;
+            free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
+            free_data.ptrs = op.id_ptrs;
+            dropped_bad = id_bad;
+            dropped_tag = entry.tag;
           end else begin
             commit_data.status = COMMIT_DONE;
             new_entry = entry;
@@ -671,13 +702,16 @@ module zf_tag_pipe_write
             if (op.size >= SIZE_RAW) begin
               new_entry.incompressible = 1'b1;
             end else begin
+              // The compressed image replaces a raw one whose damaged pointers are dropped
               new_entry.size = op.size;
               ptr_write = 1'b1;
               ptr_id = op.tag_id;
               ptr_data = op.ptrs;
-              free_valid = 1'b1;
-              free_data.mask = ptr_mask(SIZE_RAW);
+              free_valid = (ptr_mask(SIZE_RAW) & ~op.id_ptr_bad) != '0;
+              free_data.mask = ptr_mask(SIZE_RAW) & ~op.id_ptr_bad;
               free_data.ptrs = op.old_ptrs;
+              dropped_bad = id_bad;
+              dropped_tag = entry.tag;
             end
             edit = put_entry(edit, walk, op.set, found.id_pos, new_entry);
           end
@@ -687,17 +721,15 @@ module zf_tag_pipe_write
       endcase
     end
 
-    // Report the damaged pointers of a block dropped here. A drop's own lookup has logged them
-    // already, so the drop only counts the leaked segments. The queues name each damaged pointer
-    // from the leak mask.
+    // Report the damaged pointers of a block dropped here. Only the operation that drops the
+    // block reports them, so a read that finds them leaves that to its drop. The queues name
+    // each damaged pointer from the leak mask.
     if (dropped_bad != '0) begin
       leak = dropped_bad;
-      if (op.kind != OPK_DROP) begin
-        pointer_error = 1'b1;
-        err_valid = 1'b1;
-        err_data.kind = ERR_POINTER_UNCORRECTABLE;
-        err_data.addr = block_base(block_of(dropped_tag, op.set));
-      end
+      pointer_error = 1'b1;
+      err_valid = 1'b1;
+      err_data.kind = ERR_POINTER_UNCORRECTABLE;
+      err_data.addr = block_base(block_of(dropped_tag, op.set));
     end
 
     if (park || walk_on) release_slot = 1'b0;

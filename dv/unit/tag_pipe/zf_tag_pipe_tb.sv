@@ -543,6 +543,83 @@ module zf_tag_pipe_tb;
     return 1'b0;
   endfunction
 
+  // Any insert or replacement sent to the replacement engine
+  function automatic bit tag_added();
+    foreach (repl_ops[i]) if (repl_ops[i].kind inside {REPL_INSERT, REPL_REPLACE}) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Send a recompression start and wait for its answer
+  task automatic send_start(input zf_block_addr_t block, input zf_tag_id_t tag_id, output bit got,
+                            output zf_recomp_started_t resp);
+    start_resps.delete();
+    start_cmd.slot <= '0;
+    start_cmd.tag_id <= tag_id;
+    start_cmd.tag <= block_tag(block);
+    start_valid <= 1'b1;
+    @(posedge clk);
+    while (!u_recomp.start_ready) @(posedge clk);
+    start_valid <= 1'b0;
+    for (int i = 0; i < 40 && start_resps.size() == 0; i++) @(posedge clk);
+    got = start_resps.size() == 1;
+    resp = got ? start_resps[0] : '0;
+  endtask
+
+  // Send a recompression commit of the given size and wait for its answer
+  task automatic send_commit(input zf_block_addr_t block, input zf_tag_id_t tag_id,
+                             input zf_size_t size, output bit got, output zf_recomp_done_t resp);
+    zf_recomp_commit_t cmd;
+    commit_resps.delete();
+    cmd = '0;
+    cmd.tag_id = tag_id;
+    cmd.tag = block_tag(block);
+    cmd.size = size;
+    if (size < SIZE_RAW) begin
+      cmd.ptrs[0].row = BANK_ROW_W'(next_row);
+      cmd.ptrs[0].bank = '0;
+      seg_mem[cmd.ptrs[0]] = '0;
+      next_row++;
+    end
+    cmd.old_ptrs = block_ptrs[block];
+    commit_cmd   <= cmd;
+    commit_valid <= 1'b1;
+    @(posedge clk);
+    while (!u_recomp.commit_ready) @(posedge clk);
+    commit_valid <= 1'b0;
+    for (int i = 0; i < 40 && commit_resps.size() == 0; i++) @(posedge clk);
+    got = commit_resps.size() == 1;
+    resp = got ? commit_resps[0] : '0;
+  endtask
+
+  // Send a store-back or growth install of new raw data for a resident block
+  task automatic send_raw_install(input zf_block_addr_t block, input zf_install_e kind,
+                                  input zf_tag_id_t tag_id, output zf_install_resp_t resp);
+    zf_install_t ins;
+    ins = '0;
+    ins.kind = kind;
+    ins.block = block;
+    ins.entry.valid = 1'b1;
+    ins.entry.size = SIZE_RAW;
+    ins.tag_id = tag_id;
+    ins.old_ptrs = block_ptrs[block];
+    for (int k = 0; k < SEGS_PER_BLOCK; k++) begin
+      ins.ptrs[k].row = BANK_ROW_W'(next_row);
+      ins.ptrs[k].bank = BANK_W'(k);
+      seg_mem[ins.ptrs[k]] = ~({8{block[31:0]}} ^ SEG_W'(k));
+    end
+    block_ptrs[block] = ins.ptrs;
+    next_row++;
+    install_resps.delete();
+    u_miss.install_valid <= 1'b1;
+    u_miss.install <= ins;
+    @(posedge clk);
+    while (!u_miss.install_ready) @(posedge clk);
+    u_miss.install_valid <= 1'b0;
+    for (int i = 0; i < 40 && install_resps.size() == 0; i++) @(posedge clk);
+    resp = install_resps.size() ? install_resps[0] : '0;
+    if (install_resps.size() == 0) resp.result = INSTALL_REPLAY;
+  endtask
+
   initial begin
     zf_complete_t c;
     zf_install_resp_t r;
@@ -1626,6 +1703,212 @@ module zf_tag_pipe_tb;
       check(released_undamaged(block_ptrs[blk(934, 65)], 4'b0001), "maint_pointer_undamaged_released");
       is_resident(blk(934, 65), resident);
       check(!resident, "maint_pointer_block_gone");
+    end
+
+    // A recompression start that finds damaged pointers drops the block as an eviction does
+    $display("tag_pipe: recompression start meets damaged segment pointers");
+    begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_tag_id_t id;
+      zf_recomp_started_t sr;
+      do_install(blk(940, 70), r);
+      check(r.result == INSTALL_DONE, "start_pointer_setup_install");
+      id = r.tag_id;
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        send_start(blk(940, 70), id, got, sr);
+        damage_pointers(4'b0110, 12);
+      join
+      repeat (40) @(posedge clk);
+      $display("tag_pipe: damaged start answered with status %0d", sr.status);
+      check(got && sr.status == START_DROPPED, "start_pointer_answered_dropped");
+      ok = pointers_logged(blk(940, 70), 4'b0110);
+      if (!ok) show_errors();
+      check(ok, "start_pointer_logged");
+      check(uncorrectable - uncorrectable_before == 2 && leaked - leaked_before == 2,
+            "start_pointer_counted");
+      check(released_undamaged(block_ptrs[blk(940, 70)], 4'b0110),
+            "start_pointer_undamaged_released");
+      check(has_repl_op(REPL_REMOVE, id), "start_pointer_block_removed");
+      is_resident(blk(940, 70), resident);
+      check(!resident, "start_pointer_block_gone");
+    end
+
+    // A store-back or growth install that finds damaged pointers in its tag drops the old image
+    // and puts the new block in its place, so the block stays in one tag
+    for (int round = 0; round < 2; round++) begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int uncorrectable_before;
+      string name;
+      string label;
+      zf_install_e kind;
+      zf_tag_id_t id;
+      zf_seg_ptrs_t old_ptrs;
+      zf_block_addr_t block;
+      kind = round == 0 ? INSTALL_STORE_BACK : INSTALL_GROWTH;
+      name = round == 0 ? "store_back_pointer" : "growth_pointer";
+      block = blk(941 + round, 71 + round);
+      label = round == 0 ? "store-back" : "growth";
+      $display("tag_pipe: %s install meets a damaged segment pointer", label);
+      do_install(block, r);
+      check(r.result == INSTALL_DONE, {name, "_setup_install"});
+      id = r.tag_id;
+      old_ptrs = block_ptrs[block];
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        send_raw_install(block, kind, id, r);
+        damage_pointers(4'b0010, 12);
+      join
+      repeat (40) @(posedge clk);
+      $display("tag_pipe: damaged %s install result %0d in tag ID %h (old %h)", name, r.result,
+               r.tag_id, id);
+      check(r.result == INSTALL_DONE && r.tag_id == id && !tag_added(), {name, "_in_place"});
+      ok = pointer_logged(block, 1);
+      if (!ok) show_errors();
+      check(ok, {name, "_logged"});
+      check(uncorrectable - uncorrectable_before == 1 && leaked - leaked_before == 1,
+            {name, "_counted"});
+      check(released_undamaged(old_ptrs, 4'b0010), {name, "_undamaged_released"});
+      read_check(block, 6'd36, ~fill_pattern(block, 0), ~fill_pattern(block, 1), ok);
+      check(ok, {name, "_new_data_read"});
+      repeat (12) @(posedge clk);
+      offer_victim(id, block);
+      repeat (30) @(posedge clk);
+      is_resident(block, resident);
+      check(!resident, {name, "_one_tag"});
+    end
+
+    // A commit whose pointer read finds damage installs the compressed image and drops the
+    // damaged pointers, and an incompressible result drops the block
+    $display("tag_pipe: recompression commits meet a damaged segment pointer");
+    for (int round = 0; round < 2; round++) begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int uncorrectable_before;
+      string name;
+      zf_tag_id_t id;
+      zf_block_addr_t block;
+      zf_recomp_started_t sr;
+      zf_recomp_done_t cr;
+      name = round == 0 ? "commit_pointer" : "commit_raw_pointer";
+      block = blk(943 + round, 73 + round);
+      do_install(block, r);
+      id = r.tag_id;
+      repeat (8) @(posedge clk);
+      send_start(block, id, got, sr);
+      check(r.result == INSTALL_DONE && got && sr.status == START_ACCEPTED, {name, "_setup"});
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        send_commit(block, id, round == 0 ? zf_size_t'(1) : SIZE_RAW, got, cr);
+        damage_pointers(4'b1000, 12);
+      join
+      repeat (40) @(posedge clk);
+      $display("tag_pipe: damaged %s answered with status %0d", name, cr.status);
+      check(got && cr.status == (round == 0 ? COMMIT_DONE : COMMIT_ABORTED), {name, "_answer"});
+      ok = pointer_logged(block, 3);
+      if (!ok) show_errors();
+      check(ok, {name, "_logged"});
+      check(uncorrectable - uncorrectable_before == 1 && leaked - leaked_before == 1,
+            {name, "_counted"});
+      check(released_undamaged(block_ptrs[block], 4'b1000), {name, "_undamaged_released"});
+      is_resident(block, resident);
+      check(resident == (round == 0), {name, round == 0 ? "_block_kept" : "_block_gone"});
+    end
+
+    // A damaged pointer found by a read and again by an eviction before the read's drop is
+    // logged and counted once
+    $display("tag_pipe: read and eviction meet the same damaged segment pointer");
+    begin
+      bit ok;
+      bit resident;
+      int leaked_before;
+      int uncorrectable_before;
+      zf_tag_id_t id;
+      do_install(blk(945, 75), r);
+      check(r.result == INSTALL_DONE, "read_evict_pointer_setup");
+      id = r.tag_id;
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      repl_ops.delete();
+      completes.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        begin
+          do_lookup(blk(945, 75), REQ_READ, 6'd37);
+          offer_victim(id, blk(945, 75));
+        end
+        damage_pointers(4'b0011, 16);
+      join
+      wait_complete(40, c, got);
+      repeat (40) @(posedge clk);
+      check(got && c.req == 6'd37 && c.resp == RESP_SLVERR, "read_evict_pointer_slverr");
+      ok = pointers_logged(blk(945, 75), 4'b0011);
+      if (!ok) show_errors();
+      check(ok, "read_evict_pointer_logged_once");
+      $display("tag_pipe: read and eviction counted %0d uncorrectable, %0d leaked",
+               uncorrectable - uncorrectable_before, leaked - leaked_before);
+      check(uncorrectable - uncorrectable_before == 2 && leaked - leaked_before == 2,
+            "read_evict_pointer_counted_once");
+      check(released_undamaged(block_ptrs[blk(945, 75)], 4'b0011),
+            "read_evict_pointer_undamaged_released");
+      is_resident(blk(945, 75), resident);
+      check(!resident, "read_evict_pointer_block_gone");
+    end
+
+    // Two reads that meet the same damaged pointer before the first drop log it once
+    $display("tag_pipe: two reads meet the same damaged segment pointer");
+    begin
+      bit ok;
+      int leaked_before;
+      int uncorrectable_before;
+      do_install(blk(946, 76), r);
+      check(r.result == INSTALL_DONE, "read_read_pointer_setup");
+      repeat (8) @(posedge clk);
+      frees.delete();
+      errors.delete();
+      completes.delete();
+      leaked_before = leaked;
+      uncorrectable_before = uncorrectable;
+      fork
+        begin
+          do_lookup(blk(946, 76), REQ_READ, 6'd38, 1'b1);
+          do_lookup(blk(946, 76), REQ_READ, 6'd39);
+        end
+        damage_pointers(4'b0100, 16);
+      join
+      repeat (60) @(posedge clk);
+      ok = completes.size() == 2;
+      foreach (completes[i]) if (completes[i].resp != RESP_SLVERR) ok = 1'b0;
+      check(ok, "read_read_pointer_both_slverr");
+      ok = pointer_logged(blk(946, 76), 2);
+      if (!ok) show_errors();
+      check(ok, "read_read_pointer_logged_once");
+      check(uncorrectable - uncorrectable_before == 1 && leaked - leaked_before == 1,
+            "read_read_pointer_counted_once");
+      check(released_undamaged(block_ptrs[blk(946, 76)], 4'b0100),
+            "read_read_pointer_undamaged_released");
     end
 
     // A compressed read hit counts as served through the decompressor only when its pointers are
