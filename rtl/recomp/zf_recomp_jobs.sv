@@ -366,7 +366,8 @@ module zf_recomp_jobs
 
   // Events
   assign started = start_accepted;
-  assign skipped = start_resp_fire && !start_accepted;
+  // A block dropped by its start for damaged pointers is no skip
+  assign skipped = start_resp_fire && start_answer_q.status == START_SKIPPED;
   assign committed = commit_resp_fire && !cancel_q[commit_resp_job] &&
       commit_answer_q.status == COMMIT_DONE;
   assign aborted = commit_resp_fire && (cancel_q[commit_resp_job] ||

@@ -802,7 +802,8 @@ module zf_recomp_tb;
     start_status_cfg = START_DROPPED;
     offer_block(zf_tag_id_t'(12));
     wait_idle(100);
-    expect_true(counters[CNT_RECOMP_SKIPPED] == prior[CNT_RECOMP_SKIPPED] + 2, "two skips counted");
+    expect_true(counters[CNT_RECOMP_SKIPPED] == prior[CNT_RECOMP_SKIPPED] + 1,
+                "one skip counted, none for the dropped block");
     expect_true(counters[CNT_RECOMP_STARTED] == prior[CNT_RECOMP_STARTED], "nothing started");
     expect_true(reads_seen == reads_before, "no reads");
     expect_true(commit_answers == answers_before, "no commit");
