@@ -766,8 +766,10 @@ every segment that keeps such a word, and for a compressed block that it
 drops, with the first damaged segment (the block's first segment for a format
 error). A block dropped with several damaged segment pointers makes one kind 3
 entry for each of them, in ascending pointer index, and each counts as one
-uncorrectable error. "In place" means that the set index sits at address bits
-[SET_W+6:7] and the other bits are zero.
+uncorrectable error. Only the operation that drops the block makes these
+entries, so a damaged pointer found by several operations makes one. "In
+place" means that the set index sits at address bits [SET_W+6:7] and the other
+bits are zero.
 
 Source codes name the unit whose operation found the event: 1 upstream port
 (hit data), 2 tag pipeline, 3 allocator, 4 replacement engine, 5 recompression

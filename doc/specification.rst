@@ -638,13 +638,13 @@ The MSHR records the pointers it read, reserves four segments and walks its
 targets in acceptance order on the fill buffer, as for a miss. It starts from
 the tag's dirty bit as read when it opens, and sets it when a write target
 merges. Its install goes through the tag pipeline and checks that the tag is
-still valid, holds the same block and holds the recorded pointers. If so it
-writes the four new pointers, size 4 and the MSHR's dirty bit, and releases
-exactly the recorded pointers. If not, the install writes nothing to the old
-tag and installs the fill buffer as a new block, as a miss install would. While
-the MSHR holds the block it is busy, so only a tag entry error can cause this.
-A growth or store-back MSHR does not tick the pools and leaves the tag at its
-place in its pool.
+still valid, holds the same block and holds the recorded pointers (damaged
+pointers aside, see Errors). If so it writes the four new pointers, size 4 and
+the MSHR's dirty bit, and releases exactly the recorded pointers. If not, the
+install writes nothing to the old tag and installs the fill buffer as a new
+block, as a miss install would. While the MSHR holds the block it is busy, so
+only a tag entry error can cause this. A growth or store-back MSHR does not
+tick the pools and leaves the tag at its place in its pool.
 
 Miss
 ----
@@ -1105,10 +1105,10 @@ set the abort flag, because it leaves the block's data as it is.
 
 The controller counts ``RECOMP_STARTED``, ``RECOMP_SKIPPED``,
 ``RECOMP_COMMITTED`` and ``RECOMP_ABORTED`` from the answers it takes, one
-event for each answer. A commit that the controller cancels itself (no
-segments, uncorrectable data) is answered like any other and counted as
-aborted, so once no job is in flight the started count equals the committed
-count plus the aborted count.
+event for each answer and none for a start answered as dropped. A commit that
+the controller cancels itself (no segments, uncorrectable data) is answered
+like any other and counted as aborted, so once no job is in flight the started
+count equals the committed count plus the aborted count.
 
 Eviction and write-back
 -----------------------
@@ -1352,10 +1352,17 @@ counted, logged with the kind below and raises ``IRQ_STATUS.UNCORRECTABLE``.
      - 3
      - The block is dropped and its undamaged pointers are released. Every
        damaged pointer is one uncorrectable error, with an entry of its own
-       that names its index, and grows ``LEAKED_SEGMENTS`` by 1. A read or
-       write gets SLVERR. An eviction, a replacement or a maintenance step
-       that finds the damage drops the block in the same way, without a
-       write-back.
+       that names its index, and grows ``LEAKED_SEGMENTS`` by 1. The
+       operation that removes the block makes these entries, so a pointer
+       that several operations find before the block is gone is reported
+       once. A read or write gets SLVERR, and a drop queued behind it
+       removes the block. An eviction, a replacement, a maintenance step or
+       a recompression start that finds the damage drops the block in the
+       same way, without a write-back. The start is answered as dropped.
+       A store-back or growth install, or a commit, that finds damaged
+       pointers in its tag drops them in the same way and writes its new
+       block in place of the old one. A commit of an incompressible result
+       drops the block and is answered as aborted.
    * - Row header, or link {set, next}
      - 4
      - The chain is cut at the last good node: length is set to the nodes
