@@ -513,7 +513,8 @@ package zf_pkg;
     INSTALL_GROWTH = 2'd2
   } zf_install_e;
 
-  // Tag install. A store-back or growth installs only if tag_id still holds old_ptrs.
+  // Tag install. A store-back or growth installs only if tag_id still holds old_ptrs,
+  // damaged pointers aside.
   typedef struct packed {
     zf_mshr_idx_t   mshr;
     zf_install_e    kind;
