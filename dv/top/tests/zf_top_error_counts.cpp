@@ -4,41 +4,12 @@
 #include <vector>
 
 #include "zf_top_backdoor.h"
+#include "zf_top_damage.h"
 #include "zf_top_rig.h"
 
 namespace zf::top {
 
 namespace {
-
-constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
-constexpr unsigned kPointerBits = kSetBits + 6;
-
-unsigned pointer_code_bits() { return kPointerBits + secded_check_bits(kPointerBits); }
-
-// Find the one RAM whose word at tag_id holds four coded pointers
-BackdoorRam* pointer_ram(Backdoor& backdoor, uint64_t tag_id) {
-  const unsigned code_bits = pointer_code_bits();
-  std::vector<BackdoorRam*> found;
-  for (BackdoorRam* ram : backdoor.find({})) {
-    // Macro tiles can pad the word by a few bits above the four pointers
-    if (ram->depth() != 32 * uint64_t(kNumSets) || ram->width() < 4 * code_bits ||
-        ram->width() >= 4 * code_bits + 8)
-      continue;
-    bool coded = true;
-    for (unsigned k = 0; k < 4; ++k) {
-      const uint64_t data = ram->field(tag_id, k * code_bits, kPointerBits);
-      const uint64_t check = ram->field(tag_id, k * code_bits + kPointerBits, code_bits - kPointerBits);
-      coded = coded && check == secded_check(data, kPointerBits);
-    }
-    if (coded) found.push_back(ram);
-  }
-  if (found.size() != 1) {
-    std::printf("  %zu pointer RAMs match word %llu\n", found.size(),
-                static_cast<unsigned long long>(tag_id));
-    return nullptr;
-  }
-  return found.front();
-}
 
 // A double error in segment pointer 2 of a dirty raw block, found by a read
 // of the block. It is logged once as kind 3 and counted once as uncorrectable.
@@ -59,25 +30,18 @@ void pointer_error_counts(TestContext& context) {
 
   // Find X's pointer word. X took way 0 of its empty set, so its tag ID is {0, set, 0}.
   const uint64_t tag_id = uint64_t(set) << 4;
-  BackdoorRam* pointers = pointer_ram(backdoor, tag_id);
-  context.require(pointers != nullptr, "the pointer RAM word of X found once");
+  BackdoorRam* pointers = pointer_ram(context, backdoor, tag_id);
   if (pointers == nullptr) return;
 
   // Start from an empty log, no interrupt and cleared counters
-  ErrlogEntry entry;
-  while (rig.regs().pop_errlog(&entry)) {
-  }
-  rig.regs().clear_irq(ZF_IRQ_ALL_MASK);
-  rig.regs().clear_counters();
+  clear_reports(rig);
   const uint32_t uncorrectable = rig.counter(ZF_CNT_UNCORRECTABLE_ERRORS);
   const uint32_t leaked = rig.counter(ZF_CNT_LEAKED_SEGMENTS);
   std::printf("  before: uncorrectable %u, leaked %u, IRQ_STATUS 0x%x\n", uncorrectable, leaked,
               rig.regs().irq_status());
 
   // Damage two bits of pointer 2
-  const unsigned code_bits = pointer_code_bits();
-  pointers->flip(tag_id, index * code_bits + 1);
-  pointers->flip(tag_id, index * code_bits + 4);
+  damage_pointer(*pointers, tag_id, index);
 
   // Read X, which gets SLVERR, then let the drop finish
   bool failing = true;
@@ -103,6 +67,7 @@ void pointer_error_counts(TestContext& context) {
                   strf("LEAKED_SEGMENTS +1 for one pointer, +%u seen", leaked_after - leaked));
 
   // Check the one log entry
+  ErrlogEntry entry;
   const bool logged = rig.regs().pop_errlog(&entry);
   std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind, entry.source,
               static_cast<unsigned long long>(entry.addr), entry.detail);

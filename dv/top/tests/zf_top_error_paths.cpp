@@ -9,66 +9,16 @@
 #include <vector>
 
 #include "zf_top_backdoor.h"
+#include "zf_top_damage.h"
 #include "zf_top_rig.h"
 
 namespace zf::top {
 
 namespace {
 
-constexpr unsigned kSetBits = __builtin_ctz(kNumSets);
-constexpr unsigned kPointerBits = kSetBits + 6;
 constexpr unsigned kChainedSlots = 16;
 constexpr uint64_t kExtraBase = uint64_t(1) << 20;
 constexpr unsigned kExtraBlocks = 1200;
-
-unsigned pointer_code_bits() { return kPointerBits + secded_check_bits(kPointerBits); }
-
-bool pointer_coded(const BackdoorRam& ram, uint64_t word, unsigned index) {
-  const unsigned code_bits = pointer_code_bits();
-  const uint64_t data = ram.field(word, index * code_bits, kPointerBits);
-  const uint64_t check = ram.field(word, index * code_bits + kPointerBits, code_bits - kPointerBits);
-  return check == secded_check(data, kPointerBits);
-}
-
-uint64_t pointer_value(const BackdoorRam& ram, uint64_t word, unsigned index) {
-  return ram.field(word, index * pointer_code_bits(), kPointerBits);
-}
-
-// Find the one RAM whose word at tag_id holds four coded pointers
-BackdoorRam* pointer_ram(TestContext& context, Backdoor& backdoor, uint64_t tag_id) {
-  const unsigned code_bits = pointer_code_bits();
-  std::vector<BackdoorRam*> found;
-  for (BackdoorRam* ram : backdoor.find({})) {
-    // Macro tiles can pad the word by a few bits above the four pointers
-    if (ram->depth() != 32 * uint64_t(kNumSets) || ram->width() < 4 * code_bits ||
-        ram->width() >= 4 * code_bits + 8)
-      continue;
-    bool coded = true;
-    for (unsigned k = 0; k < 4; ++k) coded = coded && pointer_coded(*ram, tag_id, k);
-    if (coded) found.push_back(ram);
-  }
-  if (found.size() != 1) backdoor.print();
-  context.require(found.size() == 1, strf("the pointer RAM word %llu found once (%zu)",
-                                          static_cast<unsigned long long>(tag_id), found.size()));
-  return found.size() == 1 ? found.front() : nullptr;
-}
-
-void print_pointers(const BackdoorRam& ram, uint64_t tag_id, const char* what) {
-  std::printf("  pointers of %s in %s word %llu:", what, ram.name.c_str(),
-              static_cast<unsigned long long>(tag_id));
-  for (unsigned k = 0; k < 4; ++k)
-    std::printf(" %llu", static_cast<unsigned long long>(pointer_value(ram, tag_id, k)));
-  std::printf("\n");
-}
-
-// Flips two bits of one pointer's code word, so that it is uncorrectable
-void damage_pointer(BackdoorRam& ram, uint64_t tag_id, unsigned index) {
-  const unsigned first = index * pointer_code_bits();
-  ram.flip(tag_id, first + 1);
-  ram.flip(tag_id, first + 4);
-  std::printf("  double error planted in pointer %u of word %llu\n", index,
-              static_cast<unsigned long long>(tag_id));
-}
 
 // Pointers that hold the value, in every word that an install wrote. An
 // install codes all four pointers, and a word never written rarely does.
@@ -81,26 +31,6 @@ unsigned pointer_uses(const BackdoorRam& ram, uint64_t value) {
     for (unsigned k = 0; k < 4; ++k) uses += pointer_value(ram, word, k) == value;
   }
   return uses;
-}
-
-std::vector<ErrlogEntry> pop_log(TopRig& rig) {
-  std::vector<ErrlogEntry> entries;
-  ErrlogEntry entry;
-  while (rig.regs().pop_errlog(&entry)) {
-    std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind,
-                entry.source, static_cast<unsigned long long>(entry.addr), entry.detail);
-    entries.push_back(entry);
-  }
-  return entries;
-}
-
-// Start the part under test from an empty log, no interrupt and cleared counters
-void clear_reports(TopRig& rig) {
-  ErrlogEntry entry;
-  while (rig.regs().pop_errlog(&entry)) {
-  }
-  rig.regs().clear_irq(ZF_IRQ_ALL_MASK);
-  rig.regs().clear_counters();
 }
 
 // Check the log holds exactly the kind-3 entries of the block, one per index

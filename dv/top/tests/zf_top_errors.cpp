@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "zf_top_backdoor.h"
+#include "zf_top_damage.h"
 #include "zf_top_rig.h"
 
 namespace zf::top {
@@ -150,18 +151,6 @@ unsigned pool_total(TopRig& rig) {
   for (unsigned pool = 0; pool < 4; ++pool)
     total += rig.counter(uint16_t(ZF_CNT_POOL_OCCUPANCY(pool)));
   return total;
-}
-
-// Empties the error log, printing every entry
-std::vector<ErrlogEntry> pop_log(TopRig& rig) {
-  std::vector<ErrlogEntry> entries;
-  ErrlogEntry entry;
-  while (rig.regs().pop_errlog(&entry)) {
-    std::printf("  logged: kind %u, source %u, address 0x%llx, detail %u\n", entry.kind,
-                entry.source, static_cast<unsigned long long>(entry.addr), entry.detail);
-    entries.push_back(entry);
-  }
-  return entries;
 }
 
 // Exactly one entry of the kind in the log, with its source, address and detail
