@@ -36,6 +36,7 @@ int main(int argc, char** argv) {
   zf::top::register_count_tests(registry);
   zf::top::register_error_count_tests(registry);
   zf::top::register_error_path_tests(registry);
+  zf::top::register_pointer_drop_tests(registry);
   zf::top::register_probe_tests(registry);
   zf::top::register_idle_install_tests(registry);
   zf::top::register_hit_latency_tests(registry);
