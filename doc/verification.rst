@@ -721,6 +721,45 @@ Directed
        2, then read: SLVERR, one kind-3 entry with pointer index 2,
        ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +1 each and no step
        of ``COMPRESSED_READ_HITS``
+   * - ``c_recomp_start_damaged_pointer``, ``u_recomp_start_damaged_pointer``,
+       ``c_recomp_start_damaged_pointers``, ``u_recomp_start_damaged_pointers``
+     - A compressible raw block, written first and referenced, gets a double
+       error in pointer 2 (or pointers 1 and 3), and the misses of three more
+       blocks then tick it into pool 1, so that a recompression start reads
+       the damage. One kind-3 entry for each damaged pointer with the block
+       address, ``UNCORRECTABLE_ERRORS`` and ``LEAKED_SEGMENTS`` +1 for each,
+       no step of ``RECOMP_SKIPPED``, no write-back and no tag left holding
+       the block. A later read of the block misses and returns the memory
+       copy, and every other block reads its data
+   * - ``c_store_back_damaged_pointer``, ``u_store_back_damaged_pointer``,
+       ``c_store_back_damaged_pointers``, ``u_store_back_damaged_pointers``
+     - A recompressed block of codec size 3 is read, and pointer 2 (or
+       pointers 0 and 2) is damaged at the first R beat, after the hit has
+       read the pointers and before its store-back installs. The case fails
+       if the pointer word has already changed by then. The same entries and
+       counts as above, no write-back, at most one tag holding the block
+       (the set and link RAMs are scanned through the back door), and the
+       block then reads the data of the store-back
+   * - ``c_read_then_clean_damaged_pointer``,
+       ``u_read_then_clean_damaged_pointer``,
+       ``c_read_then_invalidate_damaged_pointer``,
+       ``u_read_then_invalidate_damaged_pointer``
+     - A dirty raw block with a double error in pointer 2 is read (SLVERR),
+       and a clean or invalidate by address of the block is started 0 to 24
+       cycles after the read is queued, in 12 trials on 12 sets. Every trial
+       must give exactly one kind-3 entry, ``UNCORRECTABLE_ERRORS`` and
+       ``LEAKED_SEGMENTS`` +1, no write-back, no tag holding the block, and a
+       later read of the memory copy
+   * - ``c_read_then_evict_damaged_pointer``,
+       ``u_read_then_evict_damaged_pointer``
+     - The same block in way 0 of a full set, where a miss on a new block
+       replaces it. A first trial without the read measures the cycles from
+       the miss's acceptance to its install, and 14 more trials send the read
+       of the damaged block from 32 cycles before to 8 cycles after that
+       install. The same checks per trial, except that a read after the
+       eviction may install the block again from memory (at most one tag
+       then), the read taking SLVERR or the memory copy, and every block of
+       the set reading its data
    * - ``u_metadata_entries_damaged``
      - Double errors planted in the entries of blocks 2 and 3 of a clean
        cached SMT line, then a fill of block 0, which reads the line once:
