@@ -740,6 +740,12 @@ Directed
        counts as above, no write-back, at most one tag holding the block
        (the set and link RAMs are scanned through the back door), and the
        block then reads the data of the store-back
+   * - ``c_growth_damaged_pointer``, ``u_growth_damaged_pointer``,
+       ``c_growth_damaged_pointers``, ``u_growth_damaged_pointers``
+     - The store-back case with a full-sector write in place of the read,
+       which opens a growth. The damage is planted 18 cycles after the AW
+       handshake. The write must be answered OKAY, and the block then reads
+       the written data
    * - ``c_read_then_clean_damaged_pointer``,
        ``u_read_then_clean_damaged_pointer``,
        ``c_read_then_invalidate_damaged_pointer``,

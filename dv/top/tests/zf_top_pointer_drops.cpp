@@ -254,9 +254,12 @@ void recomp_start_damaged(TestContext& context, const std::vector<unsigned>& ind
 // A compressed block whose pointers are damaged after its read hit has read
 // them, so that the store-back install finds the damage. The damage is
 // planted at the first R beat of the read, which the decompressor sends
-// before the store-back can install. The raw neighbour is written after the
-// recompression, so that X alone is offered before it.
-void store_back_damaged(TestContext& context, const std::vector<unsigned>& indices) {
+// before the store-back can install. For growth, a full-sector write takes
+// the place of the read, and the damage is planted 18 cycles after its AW
+// handshake, two cycles later than the first R beat of the read. The raw
+// neighbour is written after the recompression, so that X alone is offered
+// before it.
+void store_back_damaged(TestContext& context, const std::vector<unsigned>& indices, bool growth) {
   TopRig rig(context, drop_options().steady());
   if (!rig.start()) return;
   Backdoor backdoor(*rig.verilated);
@@ -295,17 +298,29 @@ void store_back_damaged(TestContext& context, const std::vector<unsigned>& indic
   for (unsigned k = 0; k < 4; ++k) old_pointers.push_back(pointer_value(*pointers, tag_id, k));
   clear_reports(rig);
 
-  // Plant the damage at the first R beat of the read, if the pointer word
-  // still holds the compressed block's pointers then
-  const uint8_t read_id = 5;
+  // Plant the damage at the first R beat of the read, or 18 cycles after the
+  // AW handshake of the write, if the pointer word still holds the
+  // compressed block's pointers then
+  const uint8_t request_id = 5;
+  const uint64_t growth_delay = 18;
   bool planted = false;
   bool intact = false;
   uint64_t accept_cycle = 0;
   uint64_t plant_cycle = 0;
+  uint64_t install_cycle = 0;
+  int write_resp = -1;
   Watcher planter([&] {
-    if (bench.in_reset() || planted) return;
-    if (bench.pins.up.ar.fire() && bench.pins.up.ar.id == read_id) accept_cycle = bench.cycle();
-    if (!bench.pins.up.r.fire() || bench.pins.up.r.id != read_id) return;
+    if (bench.in_reset()) return;
+    if (bench.pins.up.b.fire() && bench.pins.up.b.id == request_id) write_resp = bench.pins.up.b.resp;
+    if (planted && install_cycle == 0 && pointer_coded(*pointers, tag_id, indices.front()))
+      install_cycle = bench.cycle();
+    if (planted) return;
+    if (!growth && bench.pins.up.ar.fire() && bench.pins.up.ar.id == request_id)
+      accept_cycle = bench.cycle();
+    if (growth && bench.pins.up.aw.fire() && bench.pins.up.aw.id == request_id)
+      accept_cycle = bench.cycle();
+    if (growth && (accept_cycle == 0 || bench.cycle() != accept_cycle + growth_delay)) return;
+    if (!growth && (!bench.pins.up.r.fire() || bench.pins.up.r.id != request_id)) return;
     planted = true;
     plant_cycle = bench.cycle();
     intact = true;
@@ -318,23 +333,31 @@ void store_back_damaged(TestContext& context, const std::vector<unsigned>& indic
   bench.attach(planter);
   BlockWrites writes_of_x(rig, x);
 
-  // Read X, which hits compressed and opens the store-back
-  rig.run_one(UpRequest::read(read_id, x));
+  // Read or write X, which hits compressed and opens the store-back or growth
+  if (growth)
+    rig.run_one(write_full(request_id, x, random_sector(random)));
+  else
+    rig.run_one(UpRequest::read(request_id, x));
   rig.wait_counter(ZF_CNT_LEAKED_SEGMENTS, unsigned(indices.size()), 20000);
   if (!rig.settle()) return;
-  std::printf("  read accepted at cycle %llu, first R beat at cycle %llu, pointer word %s then\n",
-              static_cast<unsigned long long>(accept_cycle),
+  std::printf("  %s accepted at cycle %llu, damage planted at cycle %llu, pointer word %s then, "
+              "damaged pointer coded again at %+lld\n",
+              growth ? "write" : "read", static_cast<unsigned long long>(accept_cycle),
               static_cast<unsigned long long>(plant_cycle),
-              planted ? (intact ? "unchanged" : "already rewritten") : "never seen");
+              planted ? (intact ? "unchanged" : "already rewritten") : "never seen",
+              install_cycle ? static_cast<long long>(install_cycle - plant_cycle) : -1LL);
+  if (growth) std::printf("  write response %d\n", write_resp);
   context.require(planted && intact,
                   "the damage planted while the pointer word held the compressed pointers");
   if (!planted || !intact) return;
-  print_pointers(*pointers, tag_id, "X's tag ID after the store-back");
+  print_pointers(*pointers, tag_id, "X's tag ID after the install");
 
   // Check the drop, its reports and the tags that hold X
   const uint32_t store_backs = rig.counter(ZF_CNT_STORE_BACKS);
+  const uint32_t growths = rig.counter(ZF_CNT_GROWTH_INSTALLS);
   const Reports reports = take_reports(rig, x);
-  std::printf("  store-backs %u, downstream writes at X %u\n", store_backs, writes_of_x.count);
+  std::printf("  store-backs %u, growth installs %u, downstream writes at X %u\n", store_backs,
+              growths, writes_of_x.count);
   expect_drop_reports(context, reports, x, indices);
   context.require(reports.write_backs == 0 && writes_of_x.count == 0,
                   strf("the old block of X dropped without a write-back (%u write-backs, %u "
@@ -344,7 +367,8 @@ void store_back_damaged(TestContext& context, const std::vector<unsigned>& indic
   std::printf("  tags holding X: %u\n", tags);
   context.require(tags <= 1, strf("X held by at most one tag (%u seen)", tags));
 
-  // X reads the data of the fill buffer, which the install places as a new block
+  // X reads the data of the fill buffer, which the install places as a new
+  // block, with the write merged for growth
   std::vector<uint64_t> blocks = {x, neighbour};
   blocks.insert(blocks.end(), tick_blocks.begin(), tick_blocks.end());
   read_back(context, rig, blocks);
@@ -545,10 +569,18 @@ void register_pointer_drop_tests(TestRegistry& registry) {
                backdoor_case([](TestContext& context) { recomp_start_damaged(context, {1, 3}); }),
                942);
   registry.add(variant_name("store_back_damaged_pointer"),
-               backdoor_case([](TestContext& context) { store_back_damaged(context, {2}); }), 943);
+               backdoor_case([](TestContext& context) { store_back_damaged(context, {2}, false); }),
+               943);
   registry.add(variant_name("store_back_damaged_pointers"),
-               backdoor_case([](TestContext& context) { store_back_damaged(context, {0, 2}); }),
+               backdoor_case(
+                   [](TestContext& context) { store_back_damaged(context, {0, 2}, false); }),
                944);
+  registry.add(variant_name("growth_damaged_pointer"),
+               backdoor_case([](TestContext& context) { store_back_damaged(context, {2}, true); }),
+               948);
+  registry.add(variant_name("growth_damaged_pointers"),
+               backdoor_case([](TestContext& context) { store_back_damaged(context, {0, 2}, true); }),
+               949);
   registry.add(variant_name("read_then_clean_damaged_pointer"),
                backdoor_case([](TestContext& context) { read_then_follow(context, Follow::kClean); }),
                945);
