@@ -224,9 +224,12 @@ void recomp_start_damaged(TestContext& context, const std::vector<unsigned>& ind
   const Reports reports = take_reports(rig, x);
   std::printf("  downstream writes at X %u\n", writes_of_x.count);
   expect_drop_reports(context, reports, x, indices);
-  context.require(reports.skipped == 0,
-                  strf("RECOMP_SKIPPED +0, because a damaged pointer is none of its reasons, "
-                       "+%u seen",
+  // The misses queue X twice. The first start drops it, and the second entry
+  // then finds X invalid, which is one of the counter's reasons. A start
+  // answered as skipped for the damage would make it two.
+  context.require(reports.skipped <= 1,
+                  strf("RECOMP_SKIPPED at most +1, for the entry behind the drop, because a "
+                       "damaged pointer is none of its reasons, +%u seen",
                        reports.skipped));
   context.require(reports.write_backs == 0 && writes_of_x.count == 0,
                   strf("X dropped without a write-back (%u write-backs, %u writes at X)",
