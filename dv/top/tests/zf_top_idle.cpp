@@ -1,0 +1,170 @@
+// Idle window checks
+
+#include "zf_top_idle.h"
+
+#include <cstdio>
+#include <string>
+#include <vector>
+
+namespace zf::top {
+
+namespace {
+
+constexpr unsigned kIdleLimit = 5000;
+
+// A state change within this many cycles of a valid on the downstream port
+// is put down to the write-backs already on their way, which the idle rule
+// lets the port take
+constexpr unsigned kDownstreamGrace = 4;
+
+bool downstream_busy(const AxiPins& down) {
+  return down.ar.valid || down.aw.valid || down.w.valid || down.r.valid || down.b.valid;
+}
+
+}  // namespace
+
+IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workload,
+                        bool status_at_64) {
+  Bench& bench = rig.bench();
+  TestContext& context = rig.context;
+  IdleOutcome outcome;
+  const unsigned entered = unsigned(bench.cycle() - last_response);
+  std::printf("  %s: idle from cycle %llu, %u downstream writes outstanding\n", workload,
+              static_cast<unsigned long long>(last_response), rig.dram().writes_outstanding());
+  context.require(entered < 64, strf("idle window entered by idle cycle 64 (%u)", entered));
+
+  // Step to idle cycle 64, noting the pause and the downstream traffic
+  unsigned cycle = entered;
+  unsigned since_busy = kIdleLimit;
+  auto step = [&] {
+    const bool busy = downstream_busy(bench.pins.down);
+    const bool paused = paused_in_next_cycle(bench);
+    since_busy = busy || downstream_busy(bench.pins.down) ? 0 : since_busy + 1;
+    return paused;
+  };
+  auto note = [&](bool paused) {
+    if (paused) {
+      if (!outcome.first_paused) outcome.first_paused = cycle;
+      if (!outcome.held_from) outcome.held_from = cycle;
+    } else {
+      outcome.held_from = 0;
+    }
+    return paused;
+  };
+
+  // With status_at_64, time a first STATUS read, so that the second can be
+  // queued to complete in idle cycle 64
+  ApbHandle timing_read;
+  ApbHandle status_read;
+  unsigned timing_queued = cycle;
+  unsigned lead = 0;
+  if (status_at_64) timing_read = rig.env->apb.read(ZF_REG_STATUS);
+  while (cycle < 64 && !bench.stopped()) {
+    if (lead && !status_read && cycle + lead >= 64)
+      status_read = rig.env->apb.read(ZF_REG_STATUS);
+    ++cycle;
+    note(step());
+    if (timing_read && timing_read->done && !lead) lead = cycle - timing_queued;
+    if (status_read && status_read->done && !outcome.status_cycle) {
+      outcome.status_cycle = cycle;
+      outcome.status = status_read->rdata;
+    }
+  }
+  if (status_at_64) {
+    context.require(status_read != nullptr, "STATUS read queued before idle cycle 64");
+    while (status_read && !status_read->done && cycle < 128 && !bench.stopped()) {
+      ++cycle;
+      note(step());
+    }
+    if (status_read && status_read->done && !outcome.status_cycle) outcome.status_cycle = cycle;
+    if (status_read) outcome.status = status_read->rdata;
+    std::printf("  STATUS read at idle cycle %u: 0x%08x, BACKGROUND_PAUSED %u\n",
+                outcome.status_cycle, outcome.status,
+                (outcome.status & ZF_STATUS_BACKGROUND_PAUSED_MASK) ? 1u : 0u);
+  }
+
+  // Watch idle cycles 65 to 128
+  const Activity before = activity();
+  std::vector<uint8_t> previous = design_state(*rig.top);
+  while (cycle < 128 && !bench.stopped()) {
+    ++cycle;
+    if (!note(step())) ++outcome.unpaused_cycles;
+    std::vector<uint8_t> now = design_state(*rig.top);
+    // The register block settles in the cycle after an early STATUS read, so
+    // the comparison starts one cycle later then
+    const bool settling = status_at_64 && cycle == outcome.status_cycle + 1;
+    if (now != previous && !settling) {
+      ++outcome.changed_cycles;
+      if (since_busy > kDownstreamGrace && ++outcome.quiet_changed_cycles <= 4) {
+        size_t offset = 0;
+        while (now[offset] == previous[offset]) ++offset;
+        if (since_busy >= cycle)
+          std::printf("  state change at idle cycle %u, no downstream traffic since the last "
+                      "response, first at byte %zu\n",
+                      cycle, offset);
+        else
+          std::printf("  state change at idle cycle %u, %u cycles after downstream traffic, "
+                      "first at byte %zu\n",
+                      cycle, since_busy, offset);
+      }
+    }
+    if (since_busy <= kDownstreamGrace) ++outcome.downstream_cycles;
+    previous.swap(now);
+  }
+  const Activity after = activity();
+  outcome.macro_enables = after.macro_enables - before.macro_enables;
+  outcome.gate_open_cycles = after.gate_open_cycles - before.gate_open_cycles;
+
+  // Follow a late pause
+  while (!outcome.held_from && cycle < kIdleLimit && !bench.stopped()) {
+    ++cycle;
+    note(paused_in_next_cycle(bench));
+  }
+
+  // Report
+  if (outcome.held_from)
+    std::printf("  BACKGROUND_PAUSED set from idle cycle %u (first seen at %u)\n",
+                outcome.held_from, outcome.first_paused);
+  else
+    std::printf("  BACKGROUND_PAUSED not set by idle cycle %u\n", kIdleLimit);
+  std::printf("  idle cycles 65 to 128: %llu macro enables, %llu gate-open cycles, %llu cycles "
+              "with a state change (%llu away from downstream traffic), %llu cycles near "
+              "downstream traffic, %llu cycles not paused\n",
+              static_cast<unsigned long long>(outcome.macro_enables),
+              static_cast<unsigned long long>(outcome.gate_open_cycles),
+              static_cast<unsigned long long>(outcome.changed_cycles),
+              static_cast<unsigned long long>(outcome.quiet_changed_cycles),
+              static_cast<unsigned long long>(outcome.downstream_cycles),
+              static_cast<unsigned long long>(outcome.unpaused_cycles));
+
+  // Checks
+  const std::string after_workload = std::string(" after ") + workload;
+  context.require(outcome.held_from != 0 && outcome.held_from <= 64,
+                  strf("BACKGROUND_PAUSED set by idle cycle 64%s (idle cycle %u)",
+                       after_workload.c_str(), outcome.held_from));
+  context.require(outcome.unpaused_cycles == 0, "BACKGROUND_PAUSED held to idle cycle 128" +
+                                                    after_workload);
+  context.require(outcome.macro_enables == 0, "no macro enabled while idle" + after_workload);
+  context.require(outcome.gate_open_cycles == 0, "no clock gate open while idle" + after_workload);
+  context.require(outcome.quiet_changed_cycles == 0, "no state change while idle" + after_workload);
+  if (status_at_64) {
+    context.require(outcome.status_cycle != 0 && outcome.status_cycle <= 64,
+                    strf("STATUS read by idle cycle 64 (idle cycle %u)", outcome.status_cycle));
+    context.require(outcome.status & ZF_STATUS_BACKGROUND_PAUSED_MASK,
+                    "STATUS.BACKGROUND_PAUSED reads 1 at idle cycle 64");
+  } else {
+    const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+    context.require(status & ZF_STATUS_BACKGROUND_PAUSED_MASK, "STATUS.BACKGROUND_PAUSED reads 1");
+  }
+  return outcome;
+}
+
+RigOptions idle_options(unsigned latency_min, unsigned latency_max) {
+  RigOptions options = RigOptions().steady().latency(latency_min, latency_max);
+  options.smt_size = uint64_t(2) << 20;
+  options.cycle_limit = 1000000;
+  options.watchdog = 20000;
+  return options;
+}
+
+}  // namespace zf::top
