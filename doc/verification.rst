@@ -1138,6 +1138,35 @@ unless their name starts with ``u_``, and every one is a case of
        counted from the fall of ``MAINT_BUSY``. A state change within 4
        cycles of a valid on the downstream port is allowed, because the
        downstream port may still take write-backs
+   * - ``c_idle_after_dirty_sets_full``
+     - Blocks 0 to 18,431 written dirty, both sectors, with pointer or
+       random data drawn per block, so that the array holds an eighth more
+       than it can keep raw. Then one sector is read from each of 768 new
+       blocks, 32 new tags in each of the 24 sets 3 + 32k taken in turn, at
+       most 8 outstanding, at DRAM latencies of 60 to 200 cycles with
+       answers in any order. The checks of ``idle_after`` hold, and the
+       STATUS read that completes in the 64th idle cycle after the last R
+       beat shows ``BACKGROUND_PAUSED``. No downstream read and no SMT line
+       or stack write starts after the 64th idle cycle. Every read must
+       miss, the write-backs must number at least the misses, and
+       write-backs must be outstanding at the last R beat. The case runs in
+       ``test-top-full`` and fails at any other set count
+   * - ``c_idle_after_dirty_sets_rated``, ``u_idle_after_dirty_sets_rated``,
+       ``c_idle_after_dirty_sets_fast``
+     - The case of ``c_idle_after_dirty_sets_full`` at 128 sets (blocks 0 to
+       2,303 and the sets 3 + 4k), at DRAM latencies of 60 to 200 cycles,
+       and in variant C also at 20 to 40 cycles
+   * - ``u_idle_after_dirty_consecutive``
+     - The checks of ``c_idle_after_dirty_sets_full`` after the same fill
+       with random data only and 768 reads of consecutive new blocks over
+       every set, at DRAM latencies of 150 to 250 cycles
+   * - ``c_idle_dirty_costs``, ``u_idle_dirty_costs``
+     - Figures of what the idle rule costs, at DRAM latencies of 60 to 200
+       cycles: the cycles from AR to last R beat of eight lone read misses
+       with dirty victims, each after 500 quiet cycles, and the read rate of
+       the ``idle_after_dirty_sets`` stream from its first AR to its last R
+       beat. The blocks read are stored first, and the case passes when the
+       run completes and every read returns the data written
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing

@@ -4,7 +4,7 @@ TOP_FULL_BUILD := $(BUILD)/top_full
 TOP_FULL_SETS := 1024
 TOP_FULL_C_BIN := $(TOP_FULL_BUILD)/c/zf_top_tests
 TOP_FULL_U_BIN := $(TOP_FULL_BUILD)/u/zf_top_tests
-TOP_FULL_CASES_C ?= c_decompression_share_full,c_decompression_share_skewed_full
+TOP_FULL_CASES_C ?= c_decompression_share_full,c_decompression_share_skewed_full,c_idle_after_dirty_sets_full
 TOP_FULL_CASES_U ?= u_decompression_share_skewed_full
 TOP_FULL_TIMEOUT ?= 3600
 

@@ -45,7 +45,9 @@ TOP_TESTS_IDLE_AFTER := misses_64_lat20 misses_128_lat20 misses_64_lat300 misses
 TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resume_ticks \
   u_pause_resume_ticks c_idle_installs u_idle_installs c_idle_installs_near \
   u_idle_installs_near c_idle_installs_far u_idle_installs_far \
-  $(foreach variant,c u,$(addprefix $(variant)_idle_after_,$(TOP_TESTS_IDLE_AFTER)))
+  $(foreach variant,c u,$(addprefix $(variant)_idle_after_,$(TOP_TESTS_IDLE_AFTER))) \
+  c_idle_after_dirty_sets_rated u_idle_after_dirty_sets_rated c_idle_after_dirty_sets_fast \
+  u_idle_after_dirty_consecutive
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
 TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests
@@ -98,7 +100,9 @@ TOP_TESTS_LIMITS ?= c_dram_traffic:1500 u_dram_traffic:1500
 # test-top-long
 TOP_TESTS_LONG := c_fills_against_model c_fills_pool_lockstep
 TOP_TESTS_LONG_TIMEOUT ?= 5400
-TOP_TESTS_SKIP ?= $(TOP_TESTS_LONG)
+# The full-size run takes the case that fails at any other set count
+TOP_TESTS_FULL_ONLY := c_idle_after_dirty_sets_full
+TOP_TESTS_SKIP ?= $(TOP_TESTS_LONG) $(TOP_TESTS_FULL_ONLY)
 TOP_TESTS_ORDER := $(addprefix -f ,$(TOP_TESTS_FIRST)) \
   $(addprefix -l ,$(TOP_TESTS_LIMITS)) $(addprefix -x ,$(TOP_TESTS_SKIP))
 TOP_TESTS_RUN := scripts/run_cases.sh

@@ -288,6 +288,7 @@ void register_down_order_tests(TestRegistry& registry);
 void register_error_count_tests(TestRegistry& registry);
 void register_error_path_tests(TestRegistry& registry);
 void register_idle_after_tests(TestRegistry& registry);
+void register_idle_dirty_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 

@@ -1,0 +1,360 @@
+// Idle state after misses that evict dirty blocks
+
+#include <array>
+#include <cstdio>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "zf_top_idle.h"
+#include "zf_top_rig.h"
+#include "zf_workload.h"
+
+namespace zf::top {
+
+namespace {
+
+using workload::IntegerForm;
+using workload::Kind;
+
+// The dirty fill takes every primary way and one link node per set, so that
+// the chained slots of all nodes are dirty as well
+constexpr unsigned kDirtyPerSet = 18;
+constexpr unsigned kStreamSets = 24;
+constexpr unsigned kTagsPerSet = 32;
+constexpr unsigned kStreamReads = kStreamSets * kTagsPerSet;
+constexpr unsigned kReadsInFlight = 8;
+constexpr unsigned kLoneMisses = 8;
+constexpr unsigned kQuietCycles = 500;
+
+enum class Region { Block, Smt, Stack };
+
+const char* region_name(Region region) {
+  switch (region) {
+    case Region::Smt: return "SMT line";
+    case Region::Stack: return "stack";
+    default: return "block";
+  }
+}
+
+// Handshakes on both ports: the first AR and last R beat upstream, and every
+// downstream AR and AW with the cycle of its last R beat or B
+class PortLog : public Agent {
+ public:
+  struct Transfer {
+    uint64_t cycle = 0;
+    uint64_t done = 0;
+    bool write = false;
+    Region region = Region::Block;
+    uint64_t addr = 0;
+  };
+
+  PortLog(Bench& bench, const ULayout* layout) : bench_(bench), layout_(layout) {}
+
+  uint64_t first_ar = 0;
+  uint64_t last_r = 0;
+  uint64_t read_bytes = 0;
+  std::vector<Transfer> down;
+
+  void restart() {
+    first_ar = last_r = read_bytes = 0;
+    down.clear();
+    for (auto& queue : reads_) queue.clear();
+    for (auto& queue : writes_) queue.clear();
+  }
+
+  void observe() override {
+    if (bench_.in_reset()) return;
+    const AxiPins& up = bench_.pins.up;
+    const AxiPins& port = bench_.pins.down;
+    const uint64_t cycle = bench_.cycle();
+    if (up.ar.fire() && !first_ar) first_ar = cycle;
+    if (up.r.fire()) {
+      read_bytes += kBeatBytes;
+      if (up.r.last) last_r = cycle;
+    }
+    if (port.r.fire() && port.r.last) close(reads_[port.r.id & (kIdCount - 1)], cycle);
+    if (port.b.fire()) close(writes_[port.b.id & (kIdCount - 1)], cycle);
+    if (port.ar.fire()) open(reads_[port.ar.id & (kIdCount - 1)], false, port.ar.addr, cycle);
+    if (port.aw.fire()) open(writes_[port.aw.id & (kIdCount - 1)], true, port.aw.addr, cycle);
+  }
+
+  void on_reset() override { restart(); }
+
+ private:
+  void open(std::deque<size_t>& queue, bool write, uint64_t addr, uint64_t cycle) {
+    Transfer transfer;
+    transfer.cycle = cycle;
+    transfer.write = write;
+    transfer.addr = addr;
+    if (layout_ && addr >= layout_->smt_base && addr < layout_->smt_base + layout_->smt_bytes())
+      transfer.region = Region::Smt;
+    else if (layout_ && addr >= layout_->stack_base &&
+             addr < layout_->stack_base + layout_->stack_bytes())
+      transfer.region = Region::Stack;
+    queue.push_back(down.size());
+    down.push_back(transfer);
+  }
+  void close(std::deque<size_t>& queue, uint64_t cycle) {
+    if (queue.empty()) return;
+    down[queue.front()].done = cycle;
+    queue.pop_front();
+  }
+
+  Bench& bench_;
+  const ULayout* layout_;
+  std::array<std::deque<size_t>, kIdCount> reads_{};
+  std::array<std::deque<size_t>, kIdCount> writes_{};
+};
+
+struct DirtyRig {
+  TopRig rig;
+  PortLog log;
+
+  DirtyRig(TestContext& context, unsigned latency_min, unsigned latency_max)
+      : rig(context, idle_options(latency_min, latency_max)),
+        log(rig.bench(), kVariantU ? &rig.layout : nullptr) {
+    rig.bench().attach(log);
+    std::printf("  DRAM latency %u to %u cycles, answers in any order\n", latency_min,
+                latency_max);
+  }
+};
+
+// Sets of the stream: set 3 and every 32nd set of 1,024 after it, scaled to
+// the build
+std::vector<unsigned> stream_sets() {
+  std::vector<unsigned> sets;
+  for (unsigned k = 0; k < kStreamSets; ++k) sets.push_back(3 + k * (kNumSets / 32));
+  return sets;
+}
+
+// Block of the stream's read i, round-robin over the sets
+uint64_t stream_block(const std::vector<unsigned>& sets, unsigned i) {
+  return block_in_set(kDirtyPerSet + i / kStreamSets, sets[i % kStreamSets]);
+}
+
+// Writes both sectors of every block of the dirty fill and takes every B.
+// Mixed data draws pointer blocks, which compress, or random ones.
+bool write_dirty(TopRig& rig, bool mixed) {
+  Random random(rig.context.seed);
+  const unsigned blocks = kDirtyPerSet * kNumSets;
+  unsigned compressible = 0;
+  for (unsigned i = 0; i < blocks; ++i) {
+    const uint64_t addr = uint64_t(kBlockBytes) * i;
+    const bool pointer = mixed && random.below(2);
+    compressible += pointer;
+    const workload::Block data =
+        workload::make_block(pointer ? Kind::Pointer : Kind::Random, IntegerForm::SmallRange,
+                             rig.context.seed, addr, 0);
+    for (unsigned sector = 0; sector < 2; ++sector)
+      rig.master().push(UpRequest::write_sector(uint8_t(i % kIdCount),
+                                                addr + sector * kSectorBytes,
+                                                data.data() + sector * kSectorBytes,
+                                                ~uint64_t(0)));
+  }
+  if (!rig.drain(40ull * blocks + 200000)) return false;
+  std::printf("  blocks 0 to %u written, %u of them compressible, last B at cycle %llu\n",
+              blocks - 1, compressible, static_cast<unsigned long long>(rig.bench().cycle()));
+  return true;
+}
+
+// Reads sector 0 of every block given, at most 8 outstanding
+bool read_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks) {
+  TopRig& rig = dirty.rig;
+  dirty.log.restart();
+  rig.master().config().max_outstanding = kReadsInFlight;
+  for (size_t i = 0; i < blocks.size(); ++i)
+    rig.master().push(UpRequest::read(uint8_t(i % kIdCount), blocks[i]));
+  const bool done = rig.drain(2000ull * blocks.size() + 200000);
+  rig.master().config().max_outstanding = 0;
+  return done;
+}
+
+struct Counts {
+  uint32_t misses = 0;
+  uint32_t evictions = 0;
+  uint32_t write_backs = 0;
+};
+
+Counts counts(TopRig& rig) {
+  return {rig.counter(ZF_CNT_READ_MISSES), rig.counter(ZF_CNT_EVICTIONS),
+          rig.counter(ZF_CNT_WRITE_BACKS)};
+}
+
+// Downstream transfers from the last R beat on, with their idle cycles, and
+// the check that only block writes start after idle cycle 64
+void report_downstream(TestContext& context, const PortLog& log) {
+  unsigned after[2][3] = {};
+  unsigned late[2][3] = {};
+  unsigned last[2][3] = {};
+  for (const PortLog::Transfer& transfer : log.down) {
+    if (transfer.cycle < log.last_r) continue;
+    const unsigned idle = unsigned(transfer.cycle - log.last_r);
+    const unsigned kind = unsigned(transfer.region);
+    ++after[transfer.write][kind];
+    if (idle > 64) ++late[transfer.write][kind];
+    last[transfer.write][kind] = idle;
+    std::printf("  idle cycle %u: %s %s at 0x%llx%s\n", idle, region_name(transfer.region),
+                transfer.write ? "write" : "read",
+                static_cast<unsigned long long>(transfer.addr),
+                transfer.done ? strf(", ends at idle cycle %llu",
+                                     static_cast<unsigned long long>(transfer.done - log.last_r))
+                                    .c_str()
+                              : ", still open");
+  }
+  for (unsigned write = 0; write < 2; ++write)
+    for (Region region : {Region::Block, Region::Smt, Region::Stack}) {
+      const unsigned kind = unsigned(region);
+      if (!after[write][kind]) continue;
+      std::printf("  after the last R beat: %u %s %ss, %u of them after idle cycle 64, the last "
+                  "at idle cycle %u\n",
+                  after[write][kind], region_name(region), write ? "write" : "read",
+                  late[write][kind], last[write][kind]);
+    }
+  if (!after[0][0] && !after[1][0] && !after[0][1] && !after[1][1] && !after[0][2] &&
+      !after[1][2])
+    std::printf("  after the last R beat: no downstream transfer\n");
+
+  // Only the write-backs already on their way may be taken after idle cycle 64
+  context.require(late[0][0] + late[0][1] + late[0][2] == 0,
+                  strf("no downstream read after idle cycle 64 (%u)",
+                       late[0][0] + late[0][1] + late[0][2]));
+  context.require(late[1][1] + late[1][2] == 0,
+                  strf("no SMT line or stack write after idle cycle 64 (%u)",
+                       late[1][1] + late[1][2]));
+}
+
+// The stream of read misses after the dirty fill, then the idle window. The
+// workload must have evicted a dirty block for every miss and left
+// write-backs under way at the last R beat.
+void after_dirty_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks,
+                        const char* workload) {
+  TopRig& rig = dirty.rig;
+  TestContext& context = rig.context;
+  const Counts before = counts(rig);
+  if (!read_stream(dirty, blocks)) return;
+  const PortLog& log = dirty.log;
+  const unsigned outstanding = rig.dram().writes_outstanding();
+  std::printf("  %zu reads from cycle %llu, last R beat at cycle %llu, %u downstream writes "
+              "outstanding\n",
+              blocks.size(), static_cast<unsigned long long>(log.first_ar),
+              static_cast<unsigned long long>(log.last_r), outstanding);
+  const IdleOutcome outcome = idle_window(rig, log.last_r + 1, workload, true);
+  std::printf("  pause from idle cycle %u, %llu macro enables in idle cycles 65 to 128\n",
+              outcome.held_from, static_cast<unsigned long long>(outcome.macro_enables));
+  report_downstream(context, log);
+
+  // Workload checks
+  const Counts now = counts(rig);
+  const uint32_t misses = now.misses - before.misses;
+  const uint32_t evictions = now.evictions - before.evictions;
+  const uint32_t write_backs = now.write_backs - before.write_backs;
+  std::printf("  %u read misses, %u evictions, %u of them dirty\n", misses, evictions,
+              write_backs);
+  context.require(misses == blocks.size(), strf("every read missed (%u)", misses));
+  context.require(write_backs >= misses,
+                  strf("every miss evicted a dirty block (%u write-backs)", write_backs));
+  context.require(outstanding > 0, "write-backs under way at the last R beat");
+  rig.finish();
+}
+
+// Case-1 pattern: 32 new tags in each of 24 sets after the mixed dirty fill
+void dirty_sets(TestContext& context, unsigned latency_min, unsigned latency_max) {
+  DirtyRig dirty(context, latency_min, latency_max);
+  if (!dirty.rig.start() || !write_dirty(dirty.rig, true)) return;
+  const std::vector<unsigned> sets = stream_sets();
+  std::vector<uint64_t> blocks;
+  for (unsigned i = 0; i < kStreamReads; ++i) blocks.push_back(stream_block(sets, i));
+  after_dirty_stream(dirty, blocks, strf("%u misses into %u sets", kStreamReads, kStreamSets).c_str());
+}
+
+// The full-size array only: at 128 sets the stream sets and the fill differ
+void dirty_sets_full(TestContext& context) {
+  if (kNumSets != 1024) {
+    context.errors.fail("test.set_count",
+                        strf("runs only at 1,024 sets (make top-full-c-bin), this build has %u",
+                             kNumSets));
+    return;
+  }
+  dirty_sets(context, 60, 200);
+}
+
+// Random data, then 768 consecutive new blocks over every set
+void dirty_consecutive(TestContext& context) {
+  DirtyRig dirty(context, 150, 250);
+  if (!dirty.rig.start() || !write_dirty(dirty.rig, false)) return;
+  std::vector<uint64_t> blocks;
+  for (unsigned i = 0; i < kStreamReads; ++i)
+    blocks.push_back(uint64_t(kBlockBytes) * (kDirtyPerSet * kNumSets + i));
+  after_dirty_stream(dirty, blocks, "768 misses on consecutive new blocks");
+}
+
+// Costs of the idle rule: a lone miss with a dirty victim after a quiet
+// stretch, and the rate of the case-1 stream. The blocks read are stored
+// first, so that every read returns data written in both variants.
+void idle_dirty_costs(TestContext& context) {
+  DirtyRig dirty(context, 60, 200);
+  TopRig& rig = dirty.rig;
+  if (!rig.start()) return;
+  const std::vector<unsigned> sets = stream_sets();
+  std::vector<uint64_t> stream;
+  for (unsigned i = 0; i < kStreamReads; ++i) stream.push_back(stream_block(sets, i));
+  std::vector<uint64_t> lone;
+  for (unsigned k = 0; k < kLoneMisses; ++k)
+    lone.push_back(block_in_set(kDirtyPerSet + kTagsPerSet + k, sets[k]));
+  std::vector<uint64_t> stored = stream;
+  stored.insert(stored.end(), lone.begin(), lone.end());
+  Random random(context.seed);
+  if (!rig.store_raw_blocks(random, stored, 400000) || !write_dirty(rig, true)) return;
+
+  // Lone misses
+  const uint32_t write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
+  uint64_t total = 0;
+  uint64_t overhead = 0;
+  for (unsigned k = 0; k < kLoneMisses && rig.ok(); ++k) {
+    rig.bench().run(kQuietCycles);
+    dirty.log.restart();
+    if (!rig.run_one(UpRequest::read(uint8_t(k), lone[k]))) return;
+    const uint64_t latency = dirty.log.last_r - dirty.log.first_ar;
+    total += latency;
+    uint64_t fill = 0;
+    for (const PortLog::Transfer& transfer : dirty.log.down)
+      if (!transfer.write && transfer.region == Region::Block && transfer.done)
+        fill = transfer.done - transfer.cycle;
+    overhead += latency - fill;
+    std::printf("  lone miss %u at 0x%llx: %llu cycles AR to last R beat, block read %llu cycles "
+                "downstream\n",
+                k, static_cast<unsigned long long>(lone[k]),
+                static_cast<unsigned long long>(latency), static_cast<unsigned long long>(fill));
+  }
+  const uint32_t lone_write_backs = rig.counter(ZF_CNT_WRITE_BACKS) - write_backs;
+  std::printf("figure: lone dirty-victim miss latency after %u quiet cycles = %.1f cycles mean, "
+              "%.1f of them beyond the block read (%u misses, %u write-backs)\n",
+              kQuietCycles, double(total) / kLoneMisses, double(overhead) / kLoneMisses,
+              kLoneMisses, lone_write_backs);
+
+  // Stream rate
+  if (!read_stream(dirty, stream)) return;
+  const uint64_t span = dirty.log.last_r - dirty.log.first_ar + 1;
+  std::printf("figure: dirty-eviction stream rate = %.3f bytes per cycle (%llu bytes in %llu "
+              "cycles)\n",
+              double(dirty.log.read_bytes) / double(span),
+              static_cast<unsigned long long>(dirty.log.read_bytes),
+              static_cast<unsigned long long>(span));
+  rig.finish();
+}
+
+}  // namespace
+
+void register_idle_dirty_tests(TestRegistry& registry) {
+  if (!kVariantU) registry.add_long(variant_name("idle_after_dirty_sets_full"), dirty_sets_full);
+  registry.add(variant_name("idle_after_dirty_sets_rated"),
+               [](TestContext& context) { dirty_sets(context, 60, 200); });
+  if (!kVariantU)
+    registry.add(variant_name("idle_after_dirty_sets_fast"),
+                 [](TestContext& context) { dirty_sets(context, 20, 40); });
+  if (kVariantU) registry.add(variant_name("idle_after_dirty_consecutive"), dirty_consecutive);
+  registry.add(variant_name("idle_dirty_costs"), idle_dirty_costs);
+}
+
+}  // namespace zf::top
