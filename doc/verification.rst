@@ -1146,8 +1146,9 @@ unless their name starts with ``u_``, and every one is a case of
        most 8 outstanding, at DRAM latencies of 60 to 200 cycles with
        answers in any order. The checks of ``idle_after`` hold, and the
        STATUS read that completes in the 64th idle cycle after the last R
-       beat shows ``BACKGROUND_PAUSED``. No downstream read and no SMT line
-       or stack write starts after the 64th idle cycle. Every read must
+       beat shows ``BACKGROUND_PAUSED``. By the 64th idle cycle every
+       downstream read and every SMT line or stack write has ended, so that
+       only block writes are left. Every read must
        miss, the write-backs must number at least the misses, and
        write-backs must be outstanding at the last R beat. The case runs in
        ``test-top-full`` and fails at any other set count

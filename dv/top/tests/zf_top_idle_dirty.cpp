@@ -181,47 +181,58 @@ Counts counts(TopRig& rig) {
           rig.counter(ZF_CNT_WRITE_BACKS)};
 }
 
-// Downstream transfers from the last R beat on, with their idle cycles, and
-// the check that only block writes start after idle cycle 64
-void report_downstream(TestContext& context, const PortLog& log) {
+// Downstream transfers open at the last R beat or started after it, with
+// their idle cycles. By idle cycle 64 every downstream read and every SMT line
+// or stack transfer must have ended, so that only block writes remain.
+void report_downstream(TestContext& context, const PortLog& log, uint64_t now) {
+  const long report_cycle = long(now - log.last_r);
   unsigned after[2][3] = {};
   unsigned late[2][3] = {};
-  unsigned last[2][3] = {};
+  long last[2][3] = {};
+  long first = -1;
+  unsigned open_reads = 0;
+  unsigned open_metadata = 0;
   for (const PortLog::Transfer& transfer : log.down) {
-    if (transfer.cycle < log.last_r) continue;
-    const unsigned idle = unsigned(transfer.cycle - log.last_r);
+    if (transfer.done && transfer.done <= log.last_r) continue;
+    const long idle = long(transfer.cycle) - long(log.last_r);
+    const long end = transfer.done ? long(transfer.done - log.last_r) : report_cycle;
     const unsigned kind = unsigned(transfer.region);
-    ++after[transfer.write][kind];
-    if (idle > 64) ++late[transfer.write][kind];
-    last[transfer.write][kind] = idle;
-    std::printf("  idle cycle %u: %s %s at 0x%llx%s\n", idle, region_name(transfer.region),
-                transfer.write ? "write" : "read",
+    if (idle >= 0) {
+      if (first < 0) first = idle;
+      ++after[transfer.write][kind];
+      late[transfer.write][kind] += idle > 64;
+      last[transfer.write][kind] = idle;
+    }
+    const bool open_after_64 = end > 64;
+    if (open_after_64 && !transfer.write) ++open_reads;
+    if (open_after_64 && transfer.write && transfer.region != Region::Block) ++open_metadata;
+    std::printf("  %s %ld: %s %s at 0x%llx, %s %ld\n",
+                idle >= 0 ? "idle cycle" : "open at the last R beat, from idle cycle", idle,
+                region_name(transfer.region), transfer.write ? "write" : "read",
                 static_cast<unsigned long long>(transfer.addr),
-                transfer.done ? strf(", ends at idle cycle %llu",
-                                     static_cast<unsigned long long>(transfer.done - log.last_r))
-                                    .c_str()
-                              : ", still open");
+                transfer.done ? "ends at idle cycle" : "still open at idle cycle", end);
   }
   for (unsigned write = 0; write < 2; ++write)
     for (Region region : {Region::Block, Region::Smt, Region::Stack}) {
       const unsigned kind = unsigned(region);
       if (!after[write][kind]) continue;
       std::printf("  after the last R beat: %u %s %ss, %u of them after idle cycle 64, the last "
-                  "at idle cycle %u\n",
+                  "at idle cycle %ld\n",
                   after[write][kind], region_name(region), write ? "write" : "read",
                   late[write][kind], last[write][kind]);
     }
-  if (!after[0][0] && !after[1][0] && !after[0][1] && !after[1][1] && !after[0][2] &&
-      !after[1][2])
-    std::printf("  after the last R beat: no downstream transfer\n");
+  if (first < 0)
+    std::printf("  after the last R beat: no downstream transfer started\n");
+  else
+    std::printf("  after the last R beat: first downstream transfer at idle cycle %ld\n", first);
 
   // Only the write-backs already on their way may be taken after idle cycle 64
-  context.require(late[0][0] + late[0][1] + late[0][2] == 0,
-                  strf("no downstream read after idle cycle 64 (%u)",
-                       late[0][0] + late[0][1] + late[0][2]));
-  context.require(late[1][1] + late[1][2] == 0,
-                  strf("no SMT line or stack write after idle cycle 64 (%u)",
-                       late[1][1] + late[1][2]));
+  context.require(open_reads == 0,
+                  strf("every downstream read ended by idle cycle 64 (%u open after it)",
+                       open_reads));
+  context.require(open_metadata == 0,
+                  strf("every SMT line and stack write ended by idle cycle 64 (%u open after it)",
+                       open_metadata));
 }
 
 // The stream of read misses after the dirty fill, then the idle window. The
@@ -234,15 +245,20 @@ void after_dirty_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks,
   const Counts before = counts(rig);
   if (!read_stream(dirty, blocks)) return;
   const PortLog& log = dirty.log;
-  const unsigned outstanding = rig.dram().writes_outstanding();
-  std::printf("  %zu reads from cycle %llu, last R beat at cycle %llu, %u downstream writes "
+  unsigned outstanding = 0;
+  for (const PortLog::Transfer& transfer : log.down) {
+    const bool open = !transfer.done || transfer.done > log.last_r;
+    outstanding += transfer.write && transfer.region == Region::Block &&
+                   transfer.cycle <= log.last_r && open;
+  }
+  std::printf("  %zu reads from cycle %llu, last R beat at cycle %llu, %u block writes "
               "outstanding\n",
               blocks.size(), static_cast<unsigned long long>(log.first_ar),
               static_cast<unsigned long long>(log.last_r), outstanding);
   const IdleOutcome outcome = idle_window(rig, log.last_r + 1, workload, true);
   std::printf("  pause from idle cycle %u, %llu macro enables in idle cycles 65 to 128\n",
               outcome.held_from, static_cast<unsigned long long>(outcome.macro_enables));
-  report_downstream(context, log);
+  report_downstream(context, log, rig.bench().cycle());
 
   // Workload checks
   const Counts now = counts(rig);
