@@ -56,11 +56,14 @@ class PortLog : public Agent {
   uint64_t read_bytes = 0;
   std::vector<Transfer> down;
 
+  // Transactions still open keep their place in the ID queues, so that their
+  // responses do not close a later transaction of the same ID
   void restart() {
     first_ar = last_r = read_bytes = 0;
     down.clear();
-    for (auto& queue : reads_) queue.clear();
-    for (auto& queue : writes_) queue.clear();
+    for (auto* queues : {&reads_, &writes_})
+      for (auto& queue : *queues)
+        for (size_t& index : queue) index = kUntracked;
   }
 
   void observe() override {
@@ -79,7 +82,11 @@ class PortLog : public Agent {
     if (port.aw.fire()) open(writes_[port.aw.id & (kIdCount - 1)], true, port.aw.addr, cycle);
   }
 
-  void on_reset() override { restart(); }
+  void on_reset() override {
+    restart();
+    for (auto& queue : reads_) queue.clear();
+    for (auto& queue : writes_) queue.clear();
+  }
 
  private:
   void open(std::deque<size_t>& queue, bool write, uint64_t addr, uint64_t cycle) {
@@ -97,9 +104,11 @@ class PortLog : public Agent {
   }
   void close(std::deque<size_t>& queue, uint64_t cycle) {
     if (queue.empty()) return;
-    down[queue.front()].done = cycle;
+    if (queue.front() != kUntracked) down[queue.front()].done = cycle;
     queue.pop_front();
   }
+
+  static constexpr size_t kUntracked = ~size_t(0);
 
   Bench& bench_;
   const ULayout* layout_;
