@@ -17,8 +17,8 @@ namespace {
 using workload::IntegerForm;
 using workload::Kind;
 
-// The dirty fill takes every primary way and one link node per set, so that
-// the chained slots of all nodes are dirty as well
+// Blocks of the dirty fill in every set: the primary ways and both slots of
+// one link node
 constexpr unsigned kDirtyPerSet = 18;
 constexpr unsigned kStreamSets = 24;
 constexpr unsigned kTagsPerSet = 32;
