@@ -1194,8 +1194,8 @@ unless their name starts with ``u_``, and every one is a case of
        beat shows ``BACKGROUND_PAUSED``. By the 64th idle cycle every
        downstream read and every SMT line or stack write has ended, so that
        only block writes are left. Every read must
-       miss, the write-backs must number at least the misses, and
-       write-backs must be outstanding at the last R beat. The case runs in
+       miss, the write-backs must number at least three quarters of the
+       misses, and write-backs must be outstanding at the last R beat. The case runs in
        ``test-top-full`` and fails at any other set count
    * - ``c_idle_after_dirty_sets_rated``, ``u_idle_after_dirty_sets_rated``,
        ``c_idle_after_dirty_sets_fast``

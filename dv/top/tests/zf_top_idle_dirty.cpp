@@ -245,8 +245,10 @@ void report_downstream(TestContext& context, const PortLog& log, uint64_t now) {
 }
 
 // The stream of read misses after the dirty fill, then the idle window. The
-// workload must have evicted a dirty block for every miss and left
-// write-backs under way at the last R beat.
+// workload must have evicted a dirty block for at least three misses in four
+// and left write-backs under way at the last R beat. Some victims are clean,
+// because a later miss into a set can evict a block that an earlier miss of
+// the stream brought in, so a write-back for every miss cannot be asked for.
 void after_dirty_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks,
                         const char* workload) {
   TopRig& rig = dirty.rig;
@@ -277,8 +279,9 @@ void after_dirty_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks,
   std::printf("  %u read misses, %u evictions, %u of them dirty\n", misses, evictions,
               write_backs);
   context.require(misses == blocks.size(), strf("every read missed (%u)", misses));
-  context.require(write_backs >= misses,
-                  strf("every miss evicted a dirty block (%u write-backs)", write_backs));
+  context.require(4 * write_backs >= 3 * misses,
+                  strf("three misses in four or more evicted a dirty block (%u write-backs)",
+                       write_backs));
   context.require(outstanding > 0, "write-backs under way at the last R beat");
   rig.finish();
 }
