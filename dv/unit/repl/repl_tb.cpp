@@ -458,6 +458,18 @@ class Bench {
 #undef ZF_TILE
   }
 
+  // Tag-bit RAM that holds a tag ID, split by the ID's low bit. Tag IDs
+  // below 256 sit in tile row 0 of both RAMs at 128 sets.
+  auto& tag_ram(uint32_t id) {
+    auto* r = root();
+#define ZF_TAG_TILE(half)                                                                    \
+  r->ENGINE(u_tags__DOT__g_half__BRA__##half##__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem)
+    return (id & 1) ? ZF_TAG_TILE(1) : ZF_TAG_TILE(0);
+#undef ZF_TAG_TILE
+  }
+
+  void flip_tag_bits(uint32_t id, uint64_t bits) { tag_ram(id)[id >> 1] ^= bits; }
+
   // Drop members from the model's pool as a cut list loses them
   void lose(const std::vector<uint32_t>& ids) {
     for (uint32_t id : ids) model_.remove(id);
@@ -764,20 +776,11 @@ int main(int argc, char** argv) {
       ok = bench.send(kReference, id);
     }
     if (!ok) why = "setup";
-    // Tag IDs 0 to 7 sit in row 0 of the two tag RAMs at 128 sets
-    auto& low = bench.root()->ENGINE(
-        u_tags__DOT__g_half__BRA__0__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
-    auto& high = bench.root()->ENGINE(
-        u_tags__DOT__g_half__BRA__1__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
-    auto flip = [&](uint32_t id, uint64_t bits) {
-      auto& mem = (id & 1) ? high : low;
-      mem[id >> 1] ^= bits;
-    };
-    flip(0, 0x5);
-    flip(1, 0x8);
-    flip(2, 0x10);
-    flip(3, 0x400);
-    flip(4, 0x30);
+    bench.flip_tag_bits(0, 0x5);
+    bench.flip_tag_bits(1, 0x8);
+    bench.flip_tag_bits(2, 0x10);
+    bench.flip_tag_bits(3, 0x400);
+    bench.flip_tag_bits(4, 0x30);
     std::vector<uint32_t> moved;
     auto picked = bench.model_.pick_victim([](uint32_t) { return false; }, moved);
     bench.offers_.clear();
@@ -823,10 +826,10 @@ int main(int argc, char** argv) {
     if (ok) ok = bench.send(kDropped, 4) && bench.compare(&why);
     if (ok) ok = bench.send(kRemove, 4) && bench.compare(&why);
     // Repair the words, so the ticks that follow offer intact bits
-    flip(0, 0x5);
-    flip(1, 0x8);
-    flip(2, 0x10);
-    flip(3, 0x400);
+    bench.flip_tag_bits(0, 0x5);
+    bench.flip_tag_bits(1, 0x8);
+    bench.flip_tag_bits(2, 0x10);
+    bench.flip_tag_bits(3, 0x400);
     for (int i = 0; i < 4 && ok; ++i) ok = bench.tick(&why) && bench.compare(&why);
     if (!ok && why.empty()) why = "operation not finished";
     report("tag_bits_errors", ok, why);
@@ -845,20 +848,12 @@ int main(int argc, char** argv) {
       ok = bench.send(kReference, id);
     }
     if (!ok) why = "setup";
-    auto& low = bench.root()->ENGINE(
-        u_tags__DOT__g_half__BRA__0__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
-    auto& high = bench.root()->ENGINE(
-        u_tags__DOT__g_half__BRA__1__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
-    auto flip = [&](uint32_t id, uint64_t bits) {
-      auto& mem = (id & 1) ? high : low;
-      mem[id >> 1] ^= bits;
-    };
     std::printf("repl: tag_bits_errors_held, double errors in tags 0, 1 and 4\n");
-    flip(0, 0x5);
-    flip(1, 0x18);
-    flip(2, 0x10);
-    flip(3, 0x400);
-    flip(4, 0x30);
+    bench.flip_tag_bits(0, 0x5);
+    bench.flip_tag_bits(1, 0x18);
+    bench.flip_tag_bits(2, 0x10);
+    bench.flip_tag_bits(3, 0x400);
+    bench.flip_tag_bits(4, 0x30);
     std::vector<uint32_t> moved;
     auto picked = bench.model_.pick_victim([](uint32_t) { return false; }, moved);
     bench.offers_.clear();
@@ -896,10 +891,10 @@ int main(int argc, char** argv) {
     }
     if (ok) ok = bench.send(kDropped, 4) && bench.compare(&why);
     if (ok) ok = bench.send(kRemove, 4) && bench.compare(&why);
-    flip(0, 0x5);
-    flip(1, 0x18);
-    flip(2, 0x10);
-    flip(3, 0x400);
+    bench.flip_tag_bits(0, 0x5);
+    bench.flip_tag_bits(1, 0x18);
+    bench.flip_tag_bits(2, 0x10);
+    bench.flip_tag_bits(3, 0x400);
     for (int i = 0; i < 4 && ok; ++i) ok = bench.tick(&why) && bench.compare(&why);
     if (!ok && why.empty()) why = "operation not finished";
     report("tag_bits_errors_held", ok, why);
@@ -919,11 +914,7 @@ int main(int argc, char** argv) {
       ok = bench.send(kReference, id);
     }
     if (!ok) why = "setup";
-    auto& low = bench.root()->ENGINE(
-        u_tags__DOT__g_half__BRA__0__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
-    auto& high = bench.root()->ENGINE(
-        u_tags__DOT__g_half__BRA__1__KET____DOT__u_ram__DOT__g_macros__DOT__g_row__BRA__0__KET____DOT__g_col__BRA__0__KET____DOT__u_tile__DOT__g_fakeregfile_128x64__DOT__u_macro__DOT__u_model__DOT__mem);
-    for (uint32_t id = 0; id < 32; ++id) ((id & 1) ? high : low)[id >> 1] ^= 0x3;
+    for (uint32_t id = 0; id < 32; ++id) bench.flip_tag_bits(id, 0x3);
     bench.uncorrectable_ = 0;
     bench.logged_.clear();
     bench.logged_kinds_.clear();
