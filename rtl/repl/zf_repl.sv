@@ -17,14 +17,14 @@ module zf_repl
   localparam int unsigned OWED_W = ERRORS_W + 2;
   localparam int unsigned BATCHES = 4;
   localparam int unsigned BATCH_W = $clog2(BATCHES + 1);
+  localparam int unsigned REPORT_WORDS = 3 + LIST_WORDS;
 
-  // Damaged words of one cycle: the tag store's with their own tag IDs, and a
-  // count of the lists' under one tag ID
+  // Damaged words of one cycle with their tag IDs, the tag store's first
   typedef struct packed {
-    logic [2:0]          tag_words;
-    zf_tag_id_t [2:0]    tag_ids;
-    logic [ERRORS_W-1:0] list_words;
-    zf_tag_id_t          list_id;
+    logic [LIST_WORDS-1:0]           list_words;
+    logic [2:0]                      tag_words;
+    zf_tag_id_t [LIST_IDS-1:0]       list_ids;
+    zf_tag_id_t [2:0]                tag_ids;
   } zf_repl_batch_t;
 
   logic                                            init_done_q;
@@ -131,7 +131,8 @@ module zf_repl
   logic            [      OWED_W-1:0]              uncorrectable_total;
   logic            [COUNT_STEP_W-1:0]              corrected_step;
   logic            [COUNT_STEP_W-1:0]              uncorrectable_step;
-  zf_tag_id_t                                      list_damaged_id;
+  logic            [  LIST_WORDS-1:0]              list_damaged_words;
+  zf_tag_id_t      [    LIST_IDS-1:0]              list_damaged_ids;
   logic                                            seq_idle;
   logic                                            ticking;
   logic                                            engine_idle;
@@ -145,8 +146,8 @@ module zf_repl
   logic                                            lost_q;
   logic                                            report_load;
   logic                                            report_word;
-  logic                                            report_tag;
-  logic            [             1:0]              report_slot;
+  logic            [REPORT_WORDS-1:0]              report_words;
+  logic            [REPORT_WORDS-1:0]              report_rest;
   zf_tag_id_t                                      report_id;
   logic                                            batch_done;
   logic                                            batch_push;
@@ -271,7 +272,8 @@ module zf_repl
       .sweeping        (sweeping),
       .corrected       (list_corrected),
       .uncorrectable   (list_uncorrectable),
-      .damaged_id      (list_damaged_id),
+      .damaged_words   (list_damaged_words),
+      .damaged_ids     (list_damaged_ids),
       .next_wr_valid   (next_wr_valid),
       .next_wr_id      (next_wr_id),
       .next_wr_data    (next_wr_data),
@@ -405,32 +407,36 @@ module zf_repl
   // decoders
   always_ff @(posedge clk) begin
     if (!rst_n) arrived_valid_q <= 1'b0;
-    else arrived_valid_q <= tag_damaged_words != '0 || list_uncorrectable != '0;
+    else arrived_valid_q <= tag_damaged_words != '0 || list_damaged_words != '0;
   end
 
   always_ff @(posedge clk) begin
+    arrived_q.list_words <= list_damaged_words;
     arrived_q.tag_words  <= tag_damaged_words;
+    arrived_q.list_ids   <= list_damaged_ids;
     arrived_q.tag_ids    <= tag_damaged_ids;
-    arrived_q.list_words <= list_uncorrectable;
-    arrived_q.list_id    <= list_damaged_id;
   end
 
-  // Pick the head batch's next word, tag words first
+  // Pick the head batch's lowest word. The slow operation's three words
+  // share the last list ID.
+  assign report_words = {batch_q[0].list_words, batch_q[0].tag_words};
+  assign report_rest  = report_words & (report_words - 1'b1);
+
   always_comb begin
-    report_tag  = batch_q[0].tag_words != '0;
-    report_slot = 2'd2;
-    for (int slot = 1; slot >= 0; slot--) begin
-      if (batch_q[0].tag_words[slot]) report_slot = 2'(slot);
+    report_id = '0;
+    for (int word = REPORT_WORDS - 1; word >= 0; word--) begin
+      if (report_words[word]) begin
+        if (word < 3) report_id = batch_q[0].tag_ids[word];
+        else if (word - 3 < LIST_IDS) report_id = batch_q[0].list_ids[word-3];
+        else report_id = batch_q[0].list_ids[LIST_IDS-1];
+      end
     end
-    report_id = report_tag ? batch_q[0].tag_ids[report_slot] : batch_q[0].list_id;
   end
 
   // Send one word a cycle, and a lost report before the queued ones
   assign report_load = !errlog_valid_q || ctrl.errlog_ready;
   assign report_word = report_load && !lost_q && batch_count_q != '0;
-  assign batch_done = report_word && (report_tag ?
-      (batch_q[0].tag_words & ~(3'(1) << report_slot)) == '0 && batch_q[0].list_words == '0 :
-      batch_q[0].list_words == ERRORS_W'(1));
+  assign batch_done = report_word && report_rest == '0;
   assign batch_push = arrived_valid_q && (batch_count_q != BATCH_W'(BATCHES) || batch_done);
   assign batch_refused = arrived_valid_q && !batch_push;
 
@@ -452,8 +458,7 @@ module zf_repl
       place = batch_count_q - BATCH_W'(batch_done);
       if (batch_done && index + 1 < BATCHES) batch_q[index] <= batch_q[index+1];
       if (index == 0 && report_word && !batch_done) begin
-        if (report_tag) batch_q[0].tag_words[report_slot] <= 1'b0;
-        else batch_q[0].list_words <= batch_q[0].list_words - 1'b1;
+        {batch_q[0].list_words, batch_q[0].tag_words} <= report_rest;
       end
       if (batch_push && BATCH_W'(index) == place) batch_q[index] <= arrived_q;
     end

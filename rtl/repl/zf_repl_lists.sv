@@ -30,7 +30,8 @@ module zf_repl_lists
     // Damaged words
     output logic            [  ERRORS_W-1:0]              corrected,
     output logic            [  ERRORS_W-1:0]              uncorrectable,
-    output zf_tag_id_t                                    damaged_id,
+    output logic            [LIST_WORDS-1:0]              damaged_words,
+    output zf_tag_id_t      [  LIST_IDS-1:0]              damaged_ids,
     // Next links
     output logic            [   CHANGES-1:0]              next_wr_valid,
     output zf_tag_id_t      [   CHANGES-1:0]              next_wr_id,
@@ -117,6 +118,10 @@ module zf_repl_lists
   zf_tag_id_t                                slow_last;
   logic                                      next_conflict;
   zf_tag_id_t                                slow_id;
+
+  // Tag IDs of the refill reads in flight
+  zf_tag_id_t      [   POOLS-1:0]            refill_next_id_q;
+  zf_tag_id_t      [   POOLS-1:0]            refill_state_id_q;
 
   // Reference pipe: two waiting for their state read, then the read in flight
   logic            [REF_WAIT-1:0]            ref_wait_q;
@@ -704,6 +709,22 @@ module zf_repl_lists
     end
   end
 
+  // Keep the tag ID of each refill read for its error report. The ID is
+  // taken from the lookahead while the read is in flight, where the changes
+  // of its grant cycle have moved it, so the late read IDs carry no extra
+  // load. The word returns in the second cycle and uses the first cycle's
+  // ID.
+  always_ff @(posedge clk) begin
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      if (list_q[pool].next_busy) begin
+        refill_next_id_q[pool] <= last_known(list_q[pool].ahead, list_q[pool].filled);
+      end
+      if (list_q[pool].state_busy) begin
+        refill_state_id_q[pool] <= entry_at(list_q[pool].ahead, list_q[pool].state_pos);
+      end
+    end
+  end
+
   // Fetch the words of the two oldest operations. A word whose RAM is written
   // for the tag from its read on is read again. The second operation's words
   // move to the first place when the oldest operation leaves.
@@ -1028,22 +1049,20 @@ module zf_repl_lists
     if (sweep_hold) sweep_flight_id_q <= {sweep_flight_id_q[0], sweep_id_q};
   end
 
-  // Count the corrected and uncorrectable words
+  // Name the damaged words of the cycle with their tag IDs, and count them
   always_comb begin
     corrected = '0;
-    uncorrectable = '0;
-    damaged_id = slow_id;
-    for (int unsigned port = 0; port < POOLS; port++) begin
-      corrected += ERRORS_W'(next_rsp_valid[port] && next_rsp_single[port]);
-      corrected += ERRORS_W'(state_rsp_valid[port] && state_rsp_single[port]);
-      uncorrectable += ERRORS_W'(next_rsp_valid[port] && next_rsp_double[port]);
-      uncorrectable += ERRORS_W'(state_rsp_valid[port] && state_rsp_double[port]);
+    damaged_words = '0;
+    for (int unsigned pool = 0; pool < POOLS; pool++) begin
+      corrected += ERRORS_W'(next_rsp_valid[pool] && next_rsp_single[pool]);
+      corrected += ERRORS_W'(state_rsp_valid[pool] && state_rsp_single[pool]);
+      damaged_words[DAMAGED_NEXT+pool] = next_rsp_valid[pool] && next_rsp_double[pool];
+      damaged_words[DAMAGED_STATE+pool] = state_rsp_valid[pool] && state_rsp_double[pool];
     end
 
     if (ref_flight_q[1]) begin
       corrected += ERRORS_W'(state_rsp_single[SLOW_PORT]);
-      uncorrectable += ERRORS_W'(state_rsp_double[SLOW_PORT]);
-      if (state_rsp_double[SLOW_PORT]) damaged_id = ref_apply_id;
+      damaged_words[DAMAGED_REF] = state_rsp_double[SLOW_PORT];
     end
 
     // Count the slow operation's words once it knows which it uses
@@ -1051,13 +1070,24 @@ module zf_repl_lists
       corrected += ERRORS_W'(state_single);
       corrected += ERRORS_W'(next_used && next_single);
       corrected += ERRORS_W'(prev_used && prev_single);
-      uncorrectable += ERRORS_W'(state_double);
-      uncorrectable += ERRORS_W'(next_used && next_double);
-      uncorrectable += ERRORS_W'(prev_used && prev_double);
+      damaged_words[DAMAGED_SLOW] = state_double;
+      damaged_words[DAMAGED_SLOW+1] = next_used && next_double;
+      damaged_words[DAMAGED_SLOW+2] = prev_used && prev_double;
     end
+
+    uncorrectable = '0;
+    for (int unsigned word = 0; word < LIST_WORDS; word++) begin
+      uncorrectable += ERRORS_W'(damaged_words[word]);
+    end
+  end
+
+  always_comb begin
     for (int unsigned pool = 0; pool < POOLS; pool++) begin
-      if (cut[pool]) damaged_id = a_list[pool].tail;
+      damaged_ids[DAMAGED_NEXT+pool]  = refill_next_id_q[pool];
+      damaged_ids[DAMAGED_STATE+pool] = refill_state_id_q[pool];
     end
+    damaged_ids[DAMAGED_REF]  = ref_apply_id;
+    damaged_ids[DAMAGED_SLOW] = slow_id;
   end
 
 endmodule

@@ -18,6 +18,16 @@ package zf_repl_pkg;
   // slow operation's three words and three tag-bit reads
   localparam int unsigned ERRORS_W = 4;
 
+  // Damaged words of the lists in one cycle, by place: the next and state
+  // refills of every pool, a reference, then the slow operation's state,
+  // next and previous words, which share its tag ID
+  localparam int unsigned DAMAGED_NEXT = 0;
+  localparam int unsigned DAMAGED_STATE = DAMAGED_NEXT + POOLS;
+  localparam int unsigned DAMAGED_REF = DAMAGED_STATE + POOLS;
+  localparam int unsigned DAMAGED_SLOW = DAMAGED_REF + 1;
+  localparam int unsigned LIST_WORDS = DAMAGED_SLOW + 3;
+  localparam int unsigned LIST_IDS = DAMAGED_SLOW + 1;
+
   // References in the pipe of the lists: two wait for their state read and
   // two reads are in flight. Their referenced-bit writes are not held back by
   // the room check, so the state RAM keeps room of its own for them.

@@ -126,14 +126,19 @@ class Bench {
 
   // Reads of words marked damaged in one RAM group; a write repairs the word
   template <typename Addr>
-  static unsigned count_damaged(uint8_t en, uint8_t we, Addr addr, std::vector<uint8_t>& damaged) {
+  static unsigned count_damaged(uint8_t en, uint8_t we, Addr addr, std::vector<uint8_t>& damaged,
+                                std::vector<uint32_t>& read_ids) {
     unsigned reads = 0;
     for (unsigned bank = 0; bank < 4; ++bank) {
       if (!(en >> bank & 1)) continue;
       uint32_t row = uint32_t(uint64_t(addr) >> (bank * kRowBits)) & ((1u << kRowBits) - 1);
       uint32_t id = (row << 2) | bank;
-      if (we >> bank & 1) damaged[id] = 0;
-      else reads += damaged[id];
+      if (we >> bank & 1) {
+        damaged[id] = 0;
+      } else if (damaged[id]) {
+        ++reads;
+        read_ids.push_back(id);
+      }
     }
     return reads;
   }
@@ -151,10 +156,11 @@ class Bench {
           r->ENGINE(u_prev__DOT__bank_addr), r->ENGINE(u_prev__DOT__bank_data), kPrevBits, prev_);
     snoop(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
           r->ENGINE(u_state__DOT__bank_addr), r->ENGINE(u_state__DOT__bank_data), 4, state_);
+    damaged_now_.clear();
     unsigned damaged = count_damaged(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
-                                     r->ENGINE(u_next__DOT__bank_addr), damaged_next_) +
+                                     r->ENGINE(u_next__DOT__bank_addr), damaged_next_, damaged_now_) +
                        count_damaged(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
-                                     r->ENGINE(u_state__DOT__bank_addr), damaged_state_);
+                                     r->ENGINE(u_state__DOT__bank_addr), damaged_state_, damaged_now_);
     damaged_reads_ += damaged;
     damaged_peak_ = std::max(damaged_peak_, damaged);
     if (dut_->offer_valid && dut_->offer_ready) {
@@ -509,6 +515,7 @@ class Bench {
   uint64_t corrected_ = 0;
   std::vector<uint8_t> damaged_next_ = std::vector<uint8_t>(kIds, 0);
   std::vector<uint8_t> damaged_state_ = std::vector<uint8_t>(kIds, 0);
+  std::vector<uint32_t> damaged_now_;
   uint64_t damaged_reads_ = 0;
   unsigned damaged_peak_ = 0;
   uint64_t uncorrectable_ = 0;
@@ -1225,6 +1232,154 @@ int main(int argc, char** argv) {
     }
     if (!ok && why.empty()) why = "operation not finished";
     report("damaged_removal", ok, why);
+  }
+
+  // Damaged words of different tags found in one cycle: the next links that
+  // the refills of pools 1 and 2 read after a tick, with the tag bits of the
+  // tick's offers, then the state words that the refills read next, found
+  // while the control unit takes no report. Every word makes a kind 10 entry
+  // with its own tag ID.
+  struct OwnIdsRun {
+    const char* test;
+    const char* name;
+    char group;
+    unsigned position;
+    bool tag_bits;
+    bool held;
+  };
+  const OwnIdsRun own_ids_runs[] = {
+      {"damaged_next_links_own_ids", "next links", 'n', 2, true, false},
+      {"damaged_state_words_own_ids", "state words", 's', 3, false, true}};
+  for (const OwnIdsRun& run : own_ids_runs) {
+    std::string why;
+    bool ok = true;
+    do {
+      Bench bench;
+      bench.reset();
+      auto& model = bench.model_;
+      for (uint32_t id = 0; id < 64 && ok; ++id) ok = bench.insert(id);
+      // Move tags up to pool 3 by referencing every head before each tick,
+      // then fill pools 1 and 2 from pools 0 and 3 by referencing the heads
+      // of pools 0 and 1 only, until the words that the refills of pools 1
+      // and 2 read together sit in two banks
+      auto spread = [&]() {
+        if (model.size(1) <= run.position || model.size(2) <= run.position) return false;
+        uint32_t first = model.contents(1)[run.position];
+        uint32_t second = model.contents(2)[run.position];
+        return (first & 3) != (second & 3);
+      };
+      for (int round = 0; ok && (round < 48 || !spread()) && round < 80; ++round) {
+        for (unsigned pool = 0; pool < (round < 40 ? 4u : 2u) && ok; ++pool) {
+          if (model.size(pool) == 0) continue;
+          uint32_t head = model.contents(pool).front();
+          model.set_referenced(head, true);
+          ok = bench.send(kReference, head);
+        }
+        if (ok) ok = bench.tick(&why);
+      }
+      if (ok) ok = bench.compare(&why);
+      if (ok && !spread()) {
+        ok = false, why = "no two banks, pools of";
+        for (unsigned pool = 0; pool < kPools; ++pool) why += " " + std::to_string(model.size(pool));
+        for (unsigned pool = 1; pool < 3; ++pool) {
+          why += " |";
+          for (uint32_t id : model.contents(pool)) why += " " + std::to_string(id);
+        }
+      }
+      if (!ok) {
+        why = "setup: " + why;
+        break;
+      }
+      std::vector<uint32_t> words = {model.contents(1)[run.position],
+                                     model.contents(2)[run.position]};
+      std::vector<uint32_t> want = words;
+      for (uint32_t id : words) {
+        bench.flip_word(run.group, id, 0x3);
+        (run.group == 'n' ? bench.damaged_next_ : bench.damaged_state_)[id] = 1;
+      }
+      std::string named = std::string(run.name) + " of tags " + std::to_string(words[0]) +
+                          " and " + std::to_string(words[1]);
+      if (run.tag_bits) {
+        for (unsigned pool = 1; pool < 3; ++pool) {
+          uint32_t head = model.contents(pool).front();
+          bench.flip_tag_bits(head, 0x3);
+          want.push_back(head);
+          named += ", tag bits of " + std::to_string(head);
+        }
+      }
+      std::printf("repl: %s, %s%s\n", run.test, named.c_str(),
+                  run.held ? ", reports held" : "");
+      bench.uncorrectable_ = 0;
+      bench.logged_.clear();
+      bench.logged_kinds_.clear();
+      bool together = false;
+      bench.observer_ = [&]() {
+        auto& now = bench.damaged_now_;
+        if (std::count(now.begin(), now.end(), words[0]) &&
+            std::count(now.begin(), now.end(), words[1])) {
+          together = true;
+        }
+      };
+      // The tick demotes the unreferenced heads of pools 1 and 2 in one
+      // cycle, so both pools refill together
+      std::vector<uint32_t> moved;
+      model.tick(moved);
+      bench.offers_.clear();
+      if (run.held) bench.dut_->errlog_ready = 0;
+      bench.dut_->op = bench.op_word(kTick, 0);
+      bench.dut_->op_valid = 1;
+      unsigned before = bench.ops_accepted_;
+      for (unsigned wait = 0; wait < 1000 && bench.ops_accepted_ == before; ++wait) bench.cycle();
+      bench.dut_->op_valid = 0;
+      for (int wait = 0; wait < 64; ++wait) bench.cycle();
+      bench.dut_->errlog_ready = 1;
+      if (bench.ops_accepted_ == before || !bench.wait_idle()) {
+        ok = false, why = "tick not finished";
+        break;
+      }
+      for (int wait = 0; wait < 8; ++wait) bench.cycle();
+      bench.observer_ = nullptr;
+      std::vector<uint32_t> offered;
+      for (const auto& offer : bench.offers_) offered.push_back(offer.id);
+      if (offered != moved) {
+        ok = false, why = "offers differ from the model's tick";
+        break;
+      }
+      if (!together) {
+        ok = false, why = "damaged words not read in one cycle";
+        break;
+      }
+      std::string logged;
+      for (size_t i = 0; i < bench.logged_.size(); ++i) {
+        logged += " " + std::to_string(bench.logged_kinds_[i]) + ":" +
+                  std::to_string(bench.logged_[i]);
+      }
+      std::printf("repl: %s, %llu counted, entries (kind:tag ID)%s\n", run.test,
+                  (unsigned long long)bench.uncorrectable_, logged.c_str());
+      std::sort(bench.logged_.begin(), bench.logged_.end());
+      std::sort(want.begin(), want.end());
+      if (bench.uncorrectable_ != want.size() ||
+          std::count(bench.logged_kinds_.begin(), bench.logged_kinds_.end(), 10u) !=
+              long(bench.logged_kinds_.size()) ||
+          bench.logged_ != want) {
+        ok = false, why = std::string(run.name) + ": counted " +
+                          std::to_string(bench.uncorrectable_) + " and logged" + logged;
+        break;
+      }
+      // Each pool ends at its last good member: behind a damaged next link,
+      // or before a damaged state word
+      for (unsigned pool = 1; pool < 3; ++pool) {
+        auto members = model.contents(pool);
+        auto at = std::find(members.begin(), members.end(), words[pool - 1]);
+        if (at == members.end()) {
+          ok = false, why = "damaged tag left its pool in the model";
+          break;
+        }
+        bench.lose(std::vector<uint32_t>(at + (run.group == 'n' ? 1 : 0), members.end()));
+      }
+      if (ok && !bench.compare(&why)) ok = false, why = std::string(run.name) + ": " + why;
+    } while (false);
+    report(run.test, ok, why);
   }
 
   // A member lost behind a cut keeps its previous link, and with it the
