@@ -115,8 +115,11 @@ except the last five, and ``make <target>`` runs one.
        rounds of a tick, a replacement and two references on the tags of
        one bank, half of the references to pool heads, keep that bank's
        state reads busy while the references write. They must match the
-       model without a state write queue past its depth (peak fill 9)
-     - 81 passed, 0 failed (3.76 cycles per pair with a victim per pair,
+       model without a state write queue past its depth (peak fill 9).
+       Damaged next links, or state words, that the refills of two pools
+       read in one cycle must make one kind 10 entry each with its own tag
+       ID, also while control takes no report
+     - 83 passed, 0 failed (3.76 cycles per pair with a victim per pair,
        2.85 with a victim every fourth pair, 2.02 cycles per tick with a
        replacement, 2.51 with the replacements in order, 3.73 with a
        replacement and a reference, 1.14 cycles per reference)
