@@ -292,10 +292,16 @@ except the last five, and ``make <target>`` runs one.
        set of its bank holds the walker, one tick per primary miss for a
        lookup sent round twice for want of an MSHR and one more for the next
        request on its index, and 64 fills into full chains of four sets at
-       no more than four cycles each. A bound checker asserts
+       no more than four cycles each. Damaged pointers met by a recompression
+       start, a store-back and a growth install, a compressed and an
+       incompressible commit, a read followed by an eviction of its block and
+       two reads of one block must each make exactly one kind 3 entry, one
+       ``UNCORRECTABLE_ERRORS`` step and one leaked segment per pointer,
+       leave the block in at most one tag and write nothing back. A bound
+       checker asserts
        that every hit slot is freed within four cycles once no job of its
        own is left in the pointer stage, the queues or the data unit
-     - 219 passed, 0 failed
+     - 263 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
