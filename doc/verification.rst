@@ -223,7 +223,12 @@ except the last five, and ``make <target>`` runs one.
        must win at least a third, and every target must be served. Sixteen
        sector read misses whose reservations are held, so that none can
        install, must get 4 or 5 answers, and every answer with the right
-       data once the grants are let go. Variant
+       data once the grants are let go. A failed fill granted after its
+       answer must keep work left raised until its segments are returned.
+       With every target answer held upstream, work left must fall once six
+       read misses, a write miss and a failed fill have installed or failed.
+       Over the whole run, work left must be raised in every cycle in which
+       a port D answer or a segment release is owed. Variant
        U also streams 192 raw write-backs of blocks
        that compress to every size through both write-back compressors:
        every image must equal the one made for the same data alone, the
@@ -237,7 +242,7 @@ except the last five, and ``make <target>`` runs one.
        slot lifetimes with the causes of refused opens. ``make
        miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
        the same probes, which then print at the end of every case.
-     - 236 passed, 0 failed (103 in C, 133 in U). Fill install rate
+     - 275 passed, 0 failed (116 in C, 159 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

@@ -226,8 +226,15 @@ module zf_miss_mshr
     end
   end
 
-  // MSHRs whose install has not been answered, failed fills aside
-  assign install_left = mshr_valid & ~installed_q & ~error_q;
+  // MSHRs not yet installed or released. A failed MSHR counts only once its
+  // targets are answered, because the release of its reservation then needs
+  // no answer, while its answers themselves may be held upstream.
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      install_left[m] = mshr_valid[m] && !installed_q[m] &&
+          (!error_q[m] || target_walked[m] == target_count[m]);
+    end
+  end
 
   // Next MSHR to finish, installed ones before failed ones
   assign finish_valid = |(answer_pending | error_pending);

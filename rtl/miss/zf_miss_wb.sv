@@ -672,11 +672,12 @@ module zf_miss_wb
   assign slot_freed = req_stage_free || data_pop || (|table_free);
   assign busy = (|slot_valid_q) || (|table_valid) || codec_busy;
 
-  // Victims still to be read through port D or compressed. In variant U every
-  // slot also counts until the memory-side store takes it, because the store
-  // then reads and writes metadata for it.
-  assign work_left = (wait_level_q != '0) || (read_level_q != '0) || (|lane_active_q) ||
-      codec_busy || (VARIANT == VARIANT_U && (|slot_valid_q));
+  // Victims still to be read through port D, compressed, released or
+  // discarded. In variant U every slot also counts until the memory-side store
+  // takes it, because the store then reads and writes metadata for it.
+  assign work_left = (wait_level_q != '0) || codec_busy ||
+      (|(slot_valid_q & (~slot_complete_q | slot_rel_pending_q | slot_damaged_q))) ||
+      (VARIANT == VARIANT_U && (|slot_valid_q));
 
   // Read responses carry no correction report here
   /* verilator lint_off UNUSEDSIGNAL */

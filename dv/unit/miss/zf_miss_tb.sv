@@ -675,6 +675,7 @@ module zf_miss_tb;
   bit done_seen[REQ_ENTRIES];
   zf_req_idx_t done_order[$];
   zf_wbuf_req_t wbuf_pending[$];
+  bit hold_answers = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -703,7 +704,18 @@ module zf_miss_tb;
       end
       up_wbuf_req_ready <= ready_roll();
       up_fill_ready <= ready_roll();
-      up_target_done_ready <= ready_roll();
+      up_target_done_ready <= ready_roll() && !hold_answers;
+    end
+  end
+
+  // Cycles in which a port D answer or a segment release is still owed while
+  // work left is low
+  int unsigned unreported_work = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !status.work_left &&
+        (d_queue_rsp.size() != 0 || d_rsp_valid || alloc_free_valid)) begin
+      unreported_work++;
     end
   end
 

@@ -308,6 +308,7 @@ task automatic case_fill_error_late_grant();
     check(resp.accepted && done_seen[43] && done_resp[43] == RESP_SLVERR && match.hit &&
           match.mshr == resp.mshr && frees.size() == frees_before,
           $sformatf("late_grant_mshr_held_%0d", round));
+    check(status.work_left, $sformatf("late_grant_work_left_%0d", round));
 
     // Release the grant and expect its segments back
     first_seg = next_seg;
@@ -321,6 +322,7 @@ task automatic case_fill_error_late_grant();
     check(!match.hit && frees.size() == frees_before + 1 && frees[frees_before].mask == 4'hf &&
           frees[frees_before].ptrs == fresh_ptrs(first_seg),
           $sformatf("late_grant_segments_returned_%0d", round));
+    check(!status.work_left, $sformatf("late_grant_work_left_ends_%0d", round));
     fail_block.delete(block);
   end
   fast_grants = 1'b0;
@@ -1302,6 +1304,63 @@ task automatic case_answer_pacing();
   check(status.mshrs_empty, "pacing_mshrs_freed");
 endtask
 
+// Read misses, a write miss and a failed fill with every answer held
+// upstream. Work left must fall once the installs and write-backs are done,
+// because the upstream port holds the last answer on it.
+task automatic case_work_left_answers_held();
+  localparam int unsigned MISSES = 6;
+  localparam zf_req_idx_t FIRST_REQ = 50;
+  localparam zf_req_idx_t WRITE_REQ = 58;
+  localparam zf_req_idx_t FAIL_REQ = 59;
+  zf_block_addr_t base = 41'h6600;
+  zf_mshr_open_resp_t resp;
+  int unsigned installed = 0;
+  int unsigned answered = 0;
+  int unsigned n = 0;
+  $display("miss: case work left with every answer held, %0d read misses", MISSES);
+  wait_idle(2000);
+  hold_answers = 1'b1;
+  for (int unsigned b = 0; b < MISSES; b++) begin
+    set_memory(base + b, random_block());
+    clear_done(FIRST_REQ + zf_req_idx_t'(b));
+    open_mshr(OPEN_MISS, '0, base + b, FIRST_REQ + zf_req_idx_t'(b), REQ_READ, 1'b0, '0, '0,
+              resp);
+  end
+  set_write(WRITE_REQ, 1'b1);
+  set_memory(base + MISSES, random_block());
+  clear_done(WRITE_REQ);
+  open_mshr(OPEN_MISS, '0, base + MISSES, WRITE_REQ, REQ_WRITE, 1'b1, '0, '0, resp);
+  fail_block[base+MISSES+1] = 1'b1;
+  clear_done(FAIL_REQ);
+  open_mshr(OPEN_MISS, '0, base + MISSES + 1, FAIL_REQ, REQ_READ, 1'b0, '0, '0, resp);
+
+  // Work left falls with every answer still held
+  while (status.work_left && n < latency + 2000) begin
+    @(posedge clk);
+    n++;
+  end
+  #0.1;
+  for (int unsigned b = 0; b <= MISSES; b++) installed += find_install(base + b) >= 0;
+  for (int unsigned b = 0; b < MISSES; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+  $display("miss: work left fell after %0d cycles, %0d installs, %0d answers", n, installed,
+           answered);
+  check(!status.work_left, "answers_held_work_left_falls");
+  check(installed == MISSES + 1, "answers_held_installs_done");
+
+  // Let the answers go
+  hold_answers = 1'b0;
+  for (int unsigned b = 0; b < MISSES; b++) wait_done(FIRST_REQ + zf_req_idx_t'(b), 4000);
+  wait_done(WRITE_REQ, 4000);
+  wait_done(FAIL_REQ, 4000);
+  wait_idle(4000);
+  answered = 0;
+  for (int unsigned b = 0; b < MISSES; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+  check(answered == MISSES && done_seen[WRITE_REQ] && done_seen[FAIL_REQ] &&
+        done_resp[FAIL_REQ] == RESP_SLVERR, "answers_held_all_answered");
+  check(status.mshrs_empty && !status.work_left, "answers_held_drained");
+  fail_block.delete(base + MISSES + 1);
+endtask
+
 // Blocks of a given number of random words among zeros, whose images take
 // the stated number of segments
 function automatic block_data_t sparse_block(input int unsigned words);
@@ -1486,6 +1545,7 @@ task automatic run_cases();
   case_write_back_wait();
   case_read_turn();
   case_answer_pacing();
+  case_work_left_answers_held();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
   if (VARIANT == VARIANT_U) case_fill_stream();
@@ -1495,4 +1555,7 @@ task automatic run_cases();
   case_write_back_rate();
   if (VARIANT == VARIANT_U) case_write_back_images();
   case_idle();
+  $display("miss: %0d cycles with a port D answer or a release owed and no work left",
+           unreported_work);
+  check(unreported_work == 0, "work_left_covers_owed_work");
 endtask
