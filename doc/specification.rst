@@ -723,28 +723,32 @@ still be answered while the install runs, and the MSHR frees only when the
 install is done and every target is answered.
 
 A sector read is answered in two beats, while its install writes four
-segments through port B, so the answers of a read miss stream run ahead of
-the installs. The walker therefore paces them: it does not start the first
-target of a read miss while 4 read misses have started their answers and
-not yet their port B writes. A read miss counts from the start of its first
-target (a read) until its port B write starts, unless its fill has failed.
-The count is registered, so one more MSHR can start in the cycle after it
-reaches 4, and at most 5 are counted. At the last answer, at most 5 blocks
-therefore wait for their port B writes of four cycles each, beside the
-blocks already in the port B writer and the tag pipeline. The limit is kept
-this low because the installs and the pause must fit well inside the 64
-idle cycles of Background work.
+segments through port B and then passes the tag pipeline, where an install
+that evicts a dirty victim waits for a free write-back slot. Slots free only
+as earlier write-backs leave for memory, so unpaced answers of a read miss
+stream would run far ahead of the installs. The walker therefore paces them.
+A read miss is counted from the start of its first target (a read) until its
+install is answered, unless its fill has failed. The first target of another
+read miss does not start while the count has reached the limit, which is the
+number of write-back slots that are free and not claimed by an eviction
+waiting for a slot, and at most 4. It also does not start while the miss
+waits for its reservation, or in the cycle after a read target starts,
+because the count and the free slots are registered. The count therefore
+never exceeds the limit. At the last answer, at most 4 read misses
+therefore wait for their installs. Each has its segments, and each was
+started only while a free slot was left for its victim. The limit is kept
+this low because these installs, the port D reads of their victims and the
+pause must fit well inside the 64 idle cycles of Background work.
 
-Only the count decides what is held, and everything it counts can finish
-without the held MSHRs, so the pacing never waits on itself. A held MSHR is
-released when its own port B write starts, so its answer normally ends
-before its install does and the MSHR frees as early as it would unpaced.
-Targets after the first go on, so a partly answered MSHR is
-never held. An MSHR whose first target is a write is neither held nor
-counted, because its port B write waits for that merge. Store-back and
-growth MSHRs and failed fills are not counted. A miss with reads of both
-sectors is answered in four beats, as fast as its install is written
-through port B.
+Only the count, the free slots and the reservation decide what is held, and
+everything that is counted can finish without the held MSHRs, so the pacing
+never waits on itself. A held MSHR is released when its own install is
+answered, so it is answered at once and frees as early as it would unpaced.
+Targets after the first go on, so a partly answered MSHR is never held. An
+MSHR whose first target is a write is neither held nor counted, because its
+install waits for that merge. Store-back and growth MSHRs and failed fills
+are not counted. A miss with reads of both sectors is answered in four
+beats, as fast as its install is written through port B.
 
 The port B writer reads a block as two sectors and writes it through port B at
 one segment per cycle. It starts the next block as soon as the last sector of

@@ -221,12 +221,16 @@ except the last five, and ``make <target>`` runs one.
        write targets, get their fills together. In the cycles in which a
        read and a write merge both want the fill buffer's read port, each
        must win at least a third, and every target must be served. Sixteen
-       sector read misses whose reservations are held, so that none can
-       install, must get 4 or 5 answers, and every answer with the right
-       data once the grants are let go. A failed fill granted after its
-       answer must keep work left raised until its segments are returned.
-       With every target answer held upstream, work left must fall once six
-       read misses, a write miss and a failed fill have installed or failed.
+       sector read misses whose reservations are held must get no answer,
+       and every answer with the right data once the grants are let go. Six
+       sector read misses whose installs replay while write-backs that
+       cannot send their data take 10 and then 6 of the slots and wait
+       queue must get 0 and 2 answers, then 4 once the write-backs leave,
+       and every answer and write-back once the installs go through. A
+       failed fill granted after its answer must keep work left raised
+       until its segments are returned. With every target answer held
+       upstream, work left must fall once six read
+       misses, a write miss and a failed fill have installed or failed.
        Over the whole run, work left must be raised in every cycle in which
        a port D answer or a segment release is owed. Variant
        U also streams 192 raw write-backs of blocks
@@ -242,7 +246,7 @@ except the last five, and ``make <target>`` runs one.
        slot lifetimes with the causes of refused opens. ``make
        miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
        the same probes, which then print at the end of every case.
-     - 275 passed, 0 failed (116 in C, 159 in U). Fill install rate
+     - 307 passed, 0 failed (132 in C, 175 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

@@ -23,7 +23,7 @@ module zf_miss
 
   localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
 
-  // Read misses that may be answered ahead of their port B writes
+  // Read misses that may be answered ahead of their installs
   localparam int unsigned PACE_LIMIT = 4;
 
   // Open stage
@@ -70,7 +70,8 @@ module zf_miss
   logic            [           MSHRS-1:0][     COUNT_W-1:0] target_walked;
   logic            [           MSHRS-1:0]                   resv_granted;
   logic            [           MSHRS-1:0]                   fill_failed;
-  logic            [           MSHRS-1:0]                   fill_unsealed;
+  logic            [           MSHRS-1:0]                   fill_uninstalled;
+  logic            [         WB_SLOT_W:0]                   slot_room;
   zf_resp_e        [           MSHRS-1:0]                   fill_resp_q;
   logic            [           MSHRS-1:0]                   crit_sector;
   logic            [           MSHRS-1:0]                   walk_step;
@@ -248,7 +249,7 @@ module zf_miss
       .target_walked     (target_walked),
       .resv_granted      (resv_granted),
       .fill_failed       (fill_failed),
-      .fill_unsealed     (fill_unsealed),
+      .fill_uninstalled  (fill_uninstalled),
       .install_left      (install_left),
       .walk_step         (walk_step),
       .walk_dirty        (walk_dirty),
@@ -268,7 +269,9 @@ module zf_miss
       .target_write   (target_write),
       .target_sector  (target_sector),
       .target_walked  (target_walked),
-      .fill_unsealed  (fill_unsealed),
+      .fill_uninstalled(fill_uninstalled),
+      .resv_granted   (resv_granted),
+      .slot_room      (slot_room),
       .walk_step      (read_step),
       .walk_dirty     (walk_dirty),
       .fb_rd_req      (walk_rd_req),
@@ -482,7 +485,8 @@ module zf_miss
       .slot_freed     (slot_freed),
       .write_back_sent(write_back_sent),
       .busy           (wb_busy),
-      .work_left      (wb_work_left)
+      .work_left      (wb_work_left),
+      .slot_room      (slot_room)
   );
 
   // Transfer requests, fills and write-backs take turns. A request that waits

@@ -5,7 +5,8 @@ module zf_miss_checker
 #(
     parameter int unsigned PACE_LIMIT = 4,
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
-    localparam int unsigned PACE_W = $clog2(MSHRS + 1)
+    localparam int unsigned PACE_W = $clog2(MSHRS + 1),
+    localparam int unsigned WAIT_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,8 +22,8 @@ module zf_miss_checker
     input zf_install_e    [MSHRS-1:0]                   mshr_kind,
     input logic           [MSHRS-1:0]                   mshr_error,
     input logic           [MSHRS-1:0]                   walk_in_flight,
-    input logic                                         write_start,
-    input zf_mshr_idx_t                                 write_start_mshr,
+    input logic           [MSHRS-1:0]                   mshr_installed,
+    input logic           [MSHRS-1:0]                   mshr_granted,
     input logic                                         fill_valid,
     input zf_req_idx_t                                  fill_req,
     input zf_mshr_idx_t                                 fill_mshr,
@@ -33,6 +34,8 @@ module zf_miss_checker
     input zf_mshr_idx_t                                 free_mshr,
 
     // Write-back table
+    input logic           [  WB_DATA_SLOTS-1:0] slot_valid,
+    input logic           [         WAIT_W-1:0] slot_waiting,
     input logic           [WB_ADDR_ENTRIES-1:0] table_valid,
     input zf_block_addr_t [WB_ADDR_ENTRIES-1:0] table_block,
     input logic           [WB_ADDR_ENTRIES-1:0] table_free,
@@ -48,9 +51,12 @@ module zf_miss_checker
 );
 
   logic [WB_ADDR_ENTRIES-1:0] resp_free;
-  logic [MSHRS-1:0] write_started_q;
   logic [MSHRS-1:0] paced;
   logic [PACE_W-1:0] paced_total;
+  logic [PACE_W-1:0] paced_total_q;
+  logic [PACE_W-1:0] room_now;
+  logic [PACE_W-1:0] limit_now;
+  logic [PACE_W-1:0] limit_q[3];
 
   // No two MSHRs hold one block
   always_ff @(posedge clk) begin
@@ -163,35 +169,44 @@ module zf_miss_checker
     end
   end
 
-  // Record the start of each MSHR's port B write for the life of the MSHR
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      write_started_q <= '0;
-    end else begin
-      for (int unsigned m = 0; m < MSHRS; m++) begin
-        if (!mshr_valid[m]) begin
-          write_started_q[m] <= 1'b0;
-        end else if (write_start && write_start_mshr == zf_mshr_idx_t'(m)) begin
-          write_started_q[m] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // Count the read misses whose answers have started before their port B
-  // write
+  // Count the read misses whose answers have started before their install
+  // was answered, and the free write-back slots that no waiting open claims
   always_comb begin
     paced_total = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
       paced[m] = mshr_valid[m] && mshr_kind[m] == INSTALL_FILL && !mshr_error[m] &&
-          !write_started_q[m] && !target_write[m][0] &&
+          !mshr_installed[m] && !target_write[m][0] &&
           (walk_in_flight[m] || target_walked[m] != '0);
       paced_total = paced_total + PACE_W'(paced[m]);
     end
+    room_now = '0;
+    for (int unsigned s = 0; s < WB_DATA_SLOTS; s++) room_now = room_now + PACE_W'(!slot_valid[s]);
+    room_now  = (room_now > PACE_W'(slot_waiting)) ? room_now - PACE_W'(slot_waiting) : '0;
+    limit_now = (room_now < PACE_W'(PACE_LIMIT)) ? room_now : PACE_W'(PACE_LIMIT);
   end
 
-  // The walker's registered limit lets one more read miss start
-  assert property (@(posedge clk) disable iff (!rst_n) paced_total <= PACE_W'(PACE_LIMIT + 1))
-  else $error("%0d read misses answered ahead of their port B writes", paced_total);
+  always_ff @(posedge clk) begin
+    paced_total_q <= paced_total;
+    limit_q[0] <= limit_now;
+    limit_q[1] <= limit_q[0];
+    limit_q[2] <= limit_q[1];
+  end
+
+  // A read miss starts ahead of its install only with its reservation granted
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert ((paced & ~mshr_granted) == '0)
+      else $error("read miss answered ahead of its install without a reservation");
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) paced_total <= PACE_W'(PACE_LIMIT))
+  else $error("%0d read misses answered ahead of their installs", paced_total);
+
+  // The walker decides on the slots of three cycles before the count rises
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 3) && paced_total > paced_total_q |-> paced_total <= limit_q[2])
+  else $error("%0d read misses answered ahead of their installs with room for %0d",
+              paced_total, limit_q[2]);
 
 endmodule

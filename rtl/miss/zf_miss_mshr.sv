@@ -74,7 +74,7 @@ module zf_miss_mshr
     output logic         [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     output logic         [MSHRS-1:0]                   resv_granted,
     output logic         [MSHRS-1:0]                   fill_failed,
-    output logic         [MSHRS-1:0]                   fill_unsealed,
+    output logic         [MSHRS-1:0]                   fill_uninstalled,
     output logic         [MSHRS-1:0]                   install_left,
     input  logic         [MSHRS-1:0]                   walk_step,
     input  logic         [MSHRS-1:0]                   walk_dirty,
@@ -218,11 +218,11 @@ module zf_miss_mshr
     end
   end
 
-  // Fills whose port B write has not started
+  // Fills whose install has not been answered
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      fill_unsealed[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
-          !sealed_q[m];
+      fill_uninstalled[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
+          !installed_q[m];
     end
   end
 

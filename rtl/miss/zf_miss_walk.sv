@@ -11,7 +11,8 @@ module zf_miss_walk
     localparam int unsigned ANSWER_W = $clog2(ANSWER_DEPTH),
     localparam int unsigned MERGE_DEPTH = 4,
     localparam int unsigned MERGE_W = $clog2(MERGE_DEPTH),
-    localparam int unsigned PACE_W = $clog2(MSHRS + 1)
+    localparam int unsigned PACE_W = $clog2(MSHRS + 1),
+    localparam int unsigned ROOM_W = WB_SLOT_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,11 @@ module zf_miss_walk
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_sector,
     input logic        [MSHRS-1:0][     COUNT_W-1:0] target_walked,
-    input logic        [MSHRS-1:0]                   fill_unsealed,
+    input logic        [MSHRS-1:0]                   fill_uninstalled,
+    input logic        [MSHRS-1:0]                   resv_granted,
+
+    // Write-back slots free for evictions
+    input logic [ROOM_W-1:0] slot_room,
 
     // MSHR updates
     output logic [MSHRS-1:0] walk_step,
@@ -88,6 +93,7 @@ module zf_miss_walk
   logic         [       MSHRS-1:0] paced;
   logic         [       MSHRS-1:0] held;
   logic         [      PACE_W-1:0] paced_count;
+  logic         [      PACE_W-1:0] pace_limit;
   logic                            pace_hold_q;
 
   // Read pipeline
@@ -155,25 +161,32 @@ module zf_miss_walk
     end
   end
 
-  // Count the read misses answered or being answered whose port B write has
-  // not started, and hold the first read of every other such MSHR at the
-  // limit. The count is registered, so one more MSHR can start after it is
-  // reached.
+  // Count the read misses answered or being answered whose install has not
+  // been answered. Hold the first read of every other such MSHR at the limit,
+  // and in the cycle after a read starts, because the count is registered.
+  // An MSHR is held until its own install is answered, and while it waits for
+  // its reservation.
   always_comb begin
     paced_count = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      paced[m] = fill_unsealed[m] && !target_write[m][0] &&
+      paced[m] = fill_uninstalled[m] && !target_write[m][0] &&
           (in_flight_q[m] || target_walked[m] != '0);
-      held[m] = pace_hold_q && fill_unsealed[m] && target_walked[m] == '0;
+      held[m] = fill_uninstalled[m] && target_walked[m] == '0 &&
+          (pace_hold_q || !resv_granted[m]);
       paced_count = paced_count + PACE_W'(paced[m]);
     end
   end
+
+  // Limit the misses ahead of their installs to the free write-back slots,
+  // so that none of their evictions waits for memory
+  assign pace_limit = (PACE_W'(slot_room) < PACE_W'(PACE_LIMIT)) ? PACE_W'(slot_room) :
+      PACE_W'(PACE_LIMIT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pace_hold_q <= 1'b0;
     end else begin
-      pace_hold_q <= paced_count >= PACE_W'(PACE_LIMIT);
+      pace_hold_q <= (paced_count >= pace_limit) || (issue && fb_rd_grant);
     end
   end
 

@@ -8,6 +8,7 @@ module zf_miss_wb
     localparam int unsigned LANE_W = (READ_LANES > 1) ? $clog2(READ_LANES) : 1,
     localparam int unsigned WAIT_DEPTH = 4,
     localparam int unsigned WAIT_W = $clog2(WAIT_DEPTH),
+    localparam int unsigned ROOM_W = ((WB_SLOT_W > WAIT_W) ? WB_SLOT_W : WAIT_W) + 1,
     localparam logic [1:0] CLASS_BLOCK_DATA = 2'd0
 ) (
     input logic clk,
@@ -56,7 +57,8 @@ module zf_miss_wb
     output logic slot_freed,
     output logic write_back_sent,
     output logic busy,
-    output logic work_left
+    output logic work_left,
+    output logic [WB_SLOT_W:0] slot_room
 );
 
   // Slots
@@ -101,6 +103,8 @@ module zf_miss_wb
   logic                                 wait_pop;
   logic                                 slot_load;
   wait_open_t                           load_record;
+  logic           [        WB_SLOT_W:0] free_count;
+  logic           [        WB_SLOT_W:0] slot_room_q;
 
   // Port D reads in open order, spread over the read lanes
   zf_wb_slot_t    [  WB_DATA_SLOTS-1:0] read_fifo_q;
@@ -678,6 +682,26 @@ module zf_miss_wb
   assign work_left = (wait_level_q != '0) || codec_busy ||
       (|(slot_valid_q & (~slot_complete_q | slot_rel_pending_q | slot_damaged_q))) ||
       (VARIANT == VARIANT_U && (|slot_valid_q));
+
+  // Count the slots that evictions can take without waiting for a write-back
+  // to leave
+  always_comb begin
+    free_count = '0;
+    for (int unsigned s = 0; s < WB_DATA_SLOTS; s++) begin
+      free_count = free_count + (WB_SLOT_W + 1)'(!slot_valid_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_room_q <= '0;
+    end else begin
+      slot_room_q <= (ROOM_W'(free_count) > ROOM_W'(wait_level_q)) ?
+          (WB_SLOT_W + 1)'(ROOM_W'(free_count) - ROOM_W'(wait_level_q)) : '0;
+    end
+  end
+
+  assign slot_room = slot_room_q;
 
   // Read responses carry no correction report here
   /* verilator lint_off UNUSEDSIGNAL */

@@ -164,6 +164,7 @@ module zf_miss_tb;
   bit fail_write[zf_block_addr_t];
   bit hold_b = 1'b0;
   bit hold_req = 1'b0;
+  bit hold_w = 1'b0;
   int unsigned latency = LATENCY;
   int unsigned reads_seen[zf_block_addr_t];
   int unsigned writes_seen[zf_block_addr_t];
@@ -271,7 +272,7 @@ module zf_miss_tb;
       end
       m_axi_arready <= ready_roll() && !hold_req;
       m_axi_awready <= ready_roll() && !hold_req;
-      m_axi_wready  <= ready_roll();
+      m_axi_wready  <= ready_roll() && !hold_w;
     end
   end
 
@@ -417,7 +418,7 @@ module zf_miss_tb;
           xfer_wresp_valid <= 1'b0;
         end
         xfer_req_ready   <= ready_roll() && !hold_req;
-        xfer_wdata_ready <= ready_roll();
+        xfer_wdata_ready <= ready_roll() && !hold_w;
       end
     end
   end
@@ -636,6 +637,7 @@ module zf_miss_tb;
   // Tag pipeline install answers
   zf_install_t installs[$];
   bit replay_next = 1'b0;
+  bit replay_all = 1'b0;
   int unsigned install_attempts = 0;
   zf_install_resp_t install_answers[$];
 
@@ -651,7 +653,7 @@ module zf_miss_tb;
         install_attempts++;
         answer.mshr   = tag_install.mshr;
         answer.tag_id = tag_install.tag_id;
-        if (replay_next) begin
+        if (replay_next || replay_all) begin
           answer.result = INSTALL_REPLAY;
           replay_next   = 1'b0;
         end else begin

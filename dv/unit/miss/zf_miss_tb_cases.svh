@@ -1256,9 +1256,7 @@ function automatic logic [8191:0] idle_state();
 endfunction
 
 // Sector read misses whose grants are held cannot start their port B
-// writes, so the walker answers 4 of them, or 5 when one more starts before
-// the registered count holds it, and the others only after the grants are
-// let go
+// writes, so the walker answers none of them until the grants are let go
 task automatic case_answer_pacing();
   localparam int unsigned BLOCKS = 16;
   localparam zf_req_idx_t FIRST_REQ = 20;
@@ -1287,7 +1285,7 @@ task automatic case_answer_pacing();
   for (int unsigned b = 0; b < BLOCKS; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
   $display("miss: %0d of %0d read misses answered while no install can run", answered, BLOCKS);
   check(refused == 0, "pacing_all_opened");
-  check(answered >= 4 && answered <= 5, "pacing_answers_held_at_limit");
+  check(answered == 0, "pacing_answers_held_for_grants");
 
   // Release the grants, then every miss is answered and installed
   hold_grants = 1'b0;
@@ -1302,6 +1300,95 @@ task automatic case_answer_pacing();
   check(answered == BLOCKS, "pacing_all_answered_after_grants");
   check(bad_reads == 0, "pacing_read_data");
   check(status.mshrs_empty, "pacing_mshrs_freed");
+endtask
+
+// Sector read misses whose installs replay while write-backs that cannot
+// send their data hold some or all of the slots. Only as many misses as
+// there are free slots beyond the waiting opens are answered ahead of their
+// installs, and 4 once the slots drain.
+task automatic case_answer_slots(input int unsigned taken);
+  localparam int unsigned MISSES = 6;
+  localparam int unsigned AHEAD = 4;
+  localparam zf_req_idx_t FIRST_REQ = 40;
+  zf_block_addr_t wb_base = 41'h6100 + 41'(taken) * 41'h40;
+  zf_block_addr_t base = wb_base + 41'h20;
+  block_data_t data[MISSES];
+  block_data_t victim[WB_DATA_SLOTS + 4];
+  zf_seg_ptrs_t ptrs[WB_DATA_SLOTS + 4];
+  zf_mshr_open_resp_t resp;
+  int unsigned room;
+  int unsigned refused = 0;
+  int unsigned answered = 0;
+  int unsigned bad_reads = 0;
+  int unsigned bad_victims = 0;
+  bit same;
+  room = (taken < WB_DATA_SLOTS) ? WB_DATA_SLOTS - taken : 0;
+  if (room > AHEAD) room = AHEAD;
+  $display("miss: case answers paced to free slots, %0d write-backs held, %0d read misses",
+           taken, MISSES);
+  wait_idle(2000);
+  hold_w = 1'b1;
+  replay_all = 1'b1;
+
+  // Take the slots with write-backs whose data cannot leave
+  for (int unsigned k = 0; k < taken; k++) begin
+    ptrs[k] = fresh_ptrs(9000 + 8 * k);
+    victim[k] = random_block();
+    place_block(ptrs[k], victim[k]);
+    set_memory(wb_base + k, random_block());
+    open_mshr(OPEN_WRITE_BACK, '0, wb_base + k, 0, REQ_READ, 1'b0,
+              entry_of(wb_base + k, SIZE_RAW, 1'b1), ptrs[k], resp);
+    if (!resp.accepted) refused++;
+    wait_cycles(20);
+  end
+  wait_cycles(100);
+
+  // Open the misses, sector 0 only, and let every fill arrive
+  for (int unsigned b = 0; b < MISSES; b++) begin
+    data[b] = random_block();
+    set_memory(base + b, data[b]);
+    clear_done(FIRST_REQ + zf_req_idx_t'(b));
+    open_mshr(OPEN_MISS, '0, base + b, FIRST_REQ + zf_req_idx_t'(b), REQ_READ, 1'b0, '0, '0,
+              resp);
+    if (!resp.accepted) refused++;
+  end
+  wait_cycles(latency + 400);
+  for (int unsigned b = 0; b < MISSES; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+  $display("miss: %0d of %0d read misses answered ahead of their installs, %0d expected",
+           answered, MISSES, room);
+  check(refused == 0, $sformatf("slots_%0d_all_opened", taken));
+  check(answered == room, $sformatf("slots_%0d_answers_held_to_room", taken));
+  check(status.work_left, $sformatf("slots_%0d_work_left", taken));
+
+  // Let the write-backs leave while the installs still replay
+  hold_w = 1'b0;
+  wait_cycles(latency + 400);
+  answered = 0;
+  for (int unsigned b = 0; b < MISSES; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+  $display("miss: %0d read misses answered ahead once the slots drained", answered);
+  check(answered == AHEAD, $sformatf("slots_%0d_answers_at_limit", taken));
+
+  // Let the installs through, with one retry event to resend them
+  replay_all = 1'b0;
+  install_wake = 1'b1;
+  wait_cycles(1);
+  install_wake = 1'b0;
+  for (int unsigned b = 0; b < MISSES; b++) wait_done(FIRST_REQ + zf_req_idx_t'(b), 4000);
+  wait_idle(4000);
+  answered = 0;
+  for (int unsigned b = 0; b < MISSES; b++) begin
+    zf_req_idx_t req = FIRST_REQ + zf_req_idx_t'(b);
+    answered += done_seen[req] && done_resp[req] == RESP_OKAY;
+    if ({read_result[req][1], read_result[req][0]} != sector_of(data[b], 1'b0)) bad_reads++;
+  end
+  for (int unsigned k = 0; k < taken; k++) begin
+    memory_holds(wb_base + k, victim[k], same);
+    if (!same) bad_victims++;
+  end
+  check(answered == MISSES, $sformatf("slots_%0d_all_answered", taken));
+  check(bad_reads == 0, $sformatf("slots_%0d_read_data", taken));
+  check(bad_victims == 0, $sformatf("slots_%0d_write_backs_in_memory", taken));
+  check(status.mshrs_empty && !status.work_left, $sformatf("slots_%0d_drained", taken));
 endtask
 
 // Read misses, a write miss and a failed fill with every answer held
@@ -1545,6 +1632,8 @@ task automatic run_cases();
   case_write_back_wait();
   case_read_turn();
   case_answer_pacing();
+  case_answer_slots(WB_DATA_SLOTS + 2);
+  case_answer_slots(WB_DATA_SLOTS - 2);
   case_work_left_answers_held();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
