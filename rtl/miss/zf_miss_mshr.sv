@@ -74,7 +74,7 @@ module zf_miss_mshr
     output logic         [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     output logic         [MSHRS-1:0]                   resv_granted,
     output logic         [MSHRS-1:0]                   fill_failed,
-    output logic         [MSHRS-1:0]                   fill_unsealed,
+    output logic         [MSHRS-1:0]                   fill_uninstalled,
     output logic         [MSHRS-1:0]                   install_left,
     input  logic         [MSHRS-1:0]                   walk_step,
     input  logic         [MSHRS-1:0]                   walk_dirty,
@@ -218,16 +218,23 @@ module zf_miss_mshr
     end
   end
 
-  // Fills whose port B write has not started
+  // Fills whose install has not been answered
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      fill_unsealed[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
-          !sealed_q[m];
+      fill_uninstalled[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
+          !installed_q[m];
     end
   end
 
-  // MSHRs whose install has not been answered, failed fills aside
-  assign install_left = mshr_valid & ~installed_q & ~error_q;
+  // MSHRs not yet installed or released. A failed MSHR counts only once its
+  // targets are answered, because the release of its reservation then needs
+  // no answer, while its answers themselves may be held upstream.
+  always_comb begin
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      install_left[m] = mshr_valid[m] && !installed_q[m] &&
+          (!error_q[m] || target_walked[m] == target_count[m]);
+    end
+  end
 
   // Next MSHR to finish, installed ones before failed ones
   assign finish_valid = |(answer_pending | error_pending);

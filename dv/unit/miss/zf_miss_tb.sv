@@ -164,6 +164,7 @@ module zf_miss_tb;
   bit fail_write[zf_block_addr_t];
   bit hold_b = 1'b0;
   bit hold_req = 1'b0;
+  bit hold_w = 1'b0;
   int unsigned latency = LATENCY;
   int unsigned reads_seen[zf_block_addr_t];
   int unsigned writes_seen[zf_block_addr_t];
@@ -271,7 +272,7 @@ module zf_miss_tb;
       end
       m_axi_arready <= ready_roll() && !hold_req;
       m_axi_awready <= ready_roll() && !hold_req;
-      m_axi_wready  <= ready_roll();
+      m_axi_wready  <= ready_roll() && !hold_w;
     end
   end
 
@@ -417,7 +418,7 @@ module zf_miss_tb;
           xfer_wresp_valid <= 1'b0;
         end
         xfer_req_ready   <= ready_roll() && !hold_req;
-        xfer_wdata_ready <= ready_roll();
+        xfer_wdata_ready <= ready_roll() && !hold_w;
       end
     end
   end
@@ -636,6 +637,7 @@ module zf_miss_tb;
   // Tag pipeline install answers
   zf_install_t installs[$];
   bit replay_next = 1'b0;
+  bit replay_all = 1'b0;
   int unsigned install_attempts = 0;
   zf_install_resp_t install_answers[$];
 
@@ -651,7 +653,7 @@ module zf_miss_tb;
         install_attempts++;
         answer.mshr   = tag_install.mshr;
         answer.tag_id = tag_install.tag_id;
-        if (replay_next) begin
+        if (replay_next || replay_all) begin
           answer.result = INSTALL_REPLAY;
           replay_next   = 1'b0;
         end else begin
@@ -675,6 +677,7 @@ module zf_miss_tb;
   bit done_seen[REQ_ENTRIES];
   zf_req_idx_t done_order[$];
   zf_wbuf_req_t wbuf_pending[$];
+  bit hold_answers = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -703,7 +706,18 @@ module zf_miss_tb;
       end
       up_wbuf_req_ready <= ready_roll();
       up_fill_ready <= ready_roll();
-      up_target_done_ready <= ready_roll();
+      up_target_done_ready <= ready_roll() && !hold_answers;
+    end
+  end
+
+  // Cycles in which a port D answer or a segment release is still owed while
+  // work left is low
+  int unsigned unreported_work = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && !status.work_left &&
+        (d_queue_rsp.size() != 0 || d_rsp_valid || alloc_free_valid)) begin
+      unreported_work++;
     end
   end
 
