@@ -54,9 +54,11 @@ module zf_ctrl
   logic                             mshrs_empty_q;
   logic                             fills_unwritten_q;
   logic                             reservation_waiting_q;
+  logic                             work_left_q;
   logic                             paused_ack_q;
   logic                             store_smt_cleared_q;
   logic                             store_smt_cleared;
+  logic                             store_work_left;
   zf_pool_counts_t                  pool_count_q;
 
   // Register access
@@ -180,6 +182,7 @@ module zf_ctrl
     assign unit_count[CU_STORE] = store_ctrl.count;
     assign store_ctrl.errlog_ready = unit_errlog_ready[CU_STORE];
     assign store_smt_cleared = store_ctrl.status.smt_cleared;
+    assign store_work_left = store_ctrl.status.work_left;
   end else begin : g_no_store
     assign unit_init_done[CU_STORE] = 1'b1;
     assign unit_drained[CU_STORE] = 1'b1;
@@ -189,6 +192,7 @@ module zf_ctrl
     assign unit_count[CU_STORE] = '0;
     assign store_ctrl.errlog_ready = 1'b0;
     assign store_smt_cleared = 1'b0;
+    assign store_work_left = 1'b0;
   end
 
   // Register the unit levels
@@ -202,6 +206,7 @@ module zf_ctrl
       mshrs_empty_q <= 1'b0;
       fills_unwritten_q <= 1'b0;
       reservation_waiting_q <= 1'b0;
+      work_left_q <= 1'b0;
       paused_ack_q <= 1'b0;
       store_smt_cleared_q <= 1'b0;
       pool_count_q <= '0;
@@ -214,6 +219,7 @@ module zf_ctrl
       mshrs_empty_q <= miss_ctrl.status.mshrs_empty;
       fills_unwritten_q <= miss_ctrl.status.fills_unwritten;
       reservation_waiting_q <= alloc_ctrl.status.reservation_waiting;
+      work_left_q <= miss_ctrl.status.work_left || store_work_left;
       paused_ack_q <= repl_ctrl.status.paused && recomp_ctrl.status.paused &&
           alloc_ctrl.status.paused;
       store_smt_cleared_q <= store_smt_cleared;
@@ -410,7 +416,12 @@ module zf_ctrl
         !request_offered_q;
     cmd.drain = maint_whole;
     cmd.reinit = reinit;
-    cmd.hold_answer = 1'b0;
+    // Hold the last upstream answer while the miss engine or the store has work
+    // left that waits on memory. No term may wait on an upstream answer, because
+    // the answer waits on this one, so the MSHRs are left out. The tag pipeline
+    // and the data array are left out as well: their ops in flight end within a
+    // few cycles, and waiting for them would add two cycles to every lone hit.
+    cmd.hold_answer = work_left_q;
   end
 
   // The upstream port sees READY as its enable, the store its SMT clear start

@@ -134,6 +134,30 @@ module zf_up_port
   logic                             burst_active;
   zf_req_idx_t                      burst_entry;
   logic                             writes_owed;
+  logic           [REQ_ENTRIES-1:0] entry_b_sent;
+  logic           [REQ_ENTRIES-1:0] entry_sending;
+  logic                             b_waiting;
+  logic                             b_sent;
+  logic                             r_started;
+
+  // Answer hold
+  logic           [REQ_ENTRIES-1:0] open_read;
+  logic           [REQ_ENTRIES-1:0] open_write;
+  logic           [REQ_ENTRIES-1:0] open_maint;
+  logic                             hold_q;
+  logic           [            1:0] reads_open_q;
+  logic           [            1:0] writes_open_q;
+  logic           [            1:0] maint_open_q;
+  logic                             r_started_q;
+  logic                             b_sent_q;
+  logic                             m_free_q;
+  logic                             reads_single;
+  logic                             reads_none;
+  logic                             writes_single;
+  logic                             writes_none;
+  logic                             maint_none;
+  logic                             start_hold;
+  logic                             b_hold;
 
   // Channel outputs before the reset gate
   logic                             wready;
@@ -178,6 +202,20 @@ module zf_up_port
       end
     end
     return index[0];
+  endfunction
+
+  // Set bits counted up to 3, as a balanced tree
+  function automatic logic [1:0] count_to_three(logic [REQ_ENTRIES-1:0] bits);
+    logic [REQ_ENTRIES-1:0][1:0] count;
+    logic [2:0] sum;
+    for (int node = 0; node < REQ_ENTRIES; node++) count[node] = {1'b0, bits[node]};
+    for (int level = 0; level < REQ_W; level++) begin
+      for (int node = 0; node < (REQ_ENTRIES >> (level + 1)); node++) begin
+        sum = {1'b0, count[2*node]} + {1'b0, count[2*node+1]};
+        count[node] = sum[2] ? 2'd3 : sum[1:0];
+      end
+    end
+    return count[0];
   endfunction
 
   // Supported form: two 32-byte beats, INCR at 64 bytes or WRAP at 32 bytes
@@ -355,6 +393,7 @@ module zf_up_port
       .wake             (miss.wake),
       .r_free_valid     (r_free_valid),
       .r_free_entry     (r_free_entry),
+      .b_hold           (b_hold),
       .bvalid           (bvalid),
       .bready           (s_axi_bready),
       .bid              (s_axi_bid),
@@ -378,6 +417,9 @@ module zf_up_port
       .entry_stage      (entry_stage),
       .entry_kind       (entry_kind),
       .entry_block      (entry_block),
+      .entry_b_sent     (entry_b_sent),
+      .b_waiting        (b_waiting),
+      .b_sent           (b_sent),
       .b_free_valid     (b_free_valid),
       .b_free_entry     (b_free_entry),
       .m_free_valid     (m_free_valid),
@@ -444,12 +486,15 @@ module zf_up_port
       .fill_valid       (miss.fill_valid),
       .fill_ready       (miss.fill_ready),
       .fill             (miss.fill),
+      .start_hold       (start_hold),
       .rvalid           (rvalid),
       .rready           (s_axi_rready),
       .rid              (s_axi_rid),
       .rdata            (s_axi_rdata),
       .rresp            (s_axi_rresp),
       .rlast            (s_axi_rlast),
+      .entry_sending    (entry_sending),
+      .started          (r_started),
       .r_free_valid     (r_free_valid),
       .r_free_entry     (r_free_entry),
       .burst_active     (burst_active),
@@ -458,6 +503,53 @@ module zf_up_port
 
   assign s_axi_rvalid = rvalid && rst_n;
   assign s_axi_bvalid = bvalid && rst_n;
+
+  // Requests not yet answered: no R beat sent, no B loaded, maintenance not done
+  always_comb begin
+    for (int unsigned e = 0; e < REQ_ENTRIES; e++) begin
+      open_read[e] = entry_read[e] && !entry_sending[e];
+      open_write[e] = entry_valid[e] && entry_kind[e] == REQ_WRITE && !entry_b_sent[e];
+      open_maint[e] = entry_valid[e] && entry_kind[e][2];
+    end
+  end
+
+  // Hold back the answer that would leave no request open while control asks for
+  // it and no AR, AW or maintenance step is offered. The counts are taken one
+  // cycle early and corrected by that cycle's answer starts, so that the hold
+  // reaches the R start and the B load from registers. A request offered in
+  // that cycle drops hold_q, and every insertion comes from an offer, so no
+  // insertion has to be counted.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      reads_open_q <= '0;
+      writes_open_q <= '0;
+      maint_open_q <= '0;
+      r_started_q <= 1'b0;
+      b_sent_q <= 1'b0;
+      m_free_q <= 1'b0;
+    end else begin
+      hold_q <= ctrl.cmd.hold_answer && !s_axi_arvalid && !s_axi_awvalid && !maint.maint_valid;
+      reads_open_q <= count_to_three(open_read);
+      writes_open_q <= count_to_three(open_write);
+      maint_open_q <= count_to_three(open_maint);
+      r_started_q <= r_started;
+      b_sent_q <= b_sent;
+      m_free_q <= m_free_valid;
+    end
+  end
+
+  assign reads_single = reads_open_q <= 2'd1 || (reads_open_q == 2'd2 && r_started_q);
+  assign reads_none = reads_open_q == 2'd0 || (reads_open_q == 2'd1 && r_started_q);
+  assign writes_single = writes_open_q <= 2'd1 || (writes_open_q == 2'd2 && b_sent_q);
+  assign writes_none = writes_open_q == 2'd0 || (writes_open_q == 2'd1 && b_sent_q);
+  assign maint_none = maint_open_q == 2'd0 || (maint_open_q == 2'd1 && m_free_q);
+
+  // An open read and an open write that can both be answered in one cycle would
+  // leave nothing open together. The B then goes, and the R is held.
+  assign start_hold = hold_q && maint_none && reads_single &&
+      (writes_none || (writes_single && b_waiting));
+  assign b_hold = hold_q && maint_none && writes_single && reads_none;
 
   // Unit status: the port needs no initialization
   always_ff @(posedge clk) begin

@@ -26,6 +26,8 @@ module zf_up_port_rdata
     input  logic                            fill_valid,
     output logic                            fill_ready,
     input  zf_rbuf_beat_t                   fill,
+    // No new burst starts while start_hold is set
+    input  logic                            start_hold,
     // R channel
     output logic                            rvalid,
     input  logic                            rready,
@@ -33,6 +35,9 @@ module zf_up_port_rdata
     output logic          [ AXI_DATA_W-1:0] rdata,
     output logic          [            1:0] rresp,
     output logic                            rlast,
+    // Entries whose burst has started, and a start in this cycle
+    output logic          [REQ_ENTRIES-1:0] entry_sending,
+    output logic                            started,
     // Last beat taken
     output logic                            r_free_valid,
     output zf_req_idx_t                     r_free_entry,
@@ -131,8 +136,9 @@ module zf_up_port_rdata
     for (int unsigned e = 0; e < N; e++) begin
       available_first[e] = entry_done[e] && ((entry_critical[e] ? have_q[1][e] : have_q[0][e]) ||
           entry_done_error[e]);
-      start_vec[e] = entry_read[e] && !entry_id_pred[e] && available_first[e] &&
-          !(burst_q && burst_entry_q == REQ_W'(e)) && !(rvalid_q && r_entry_q == REQ_W'(e));
+      entry_sending[e] = (burst_q && burst_entry_q == REQ_W'(e)) ||
+          (rvalid_q && r_entry_q == REQ_W'(e));
+      start_vec[e] = entry_read[e] && !entry_id_pred[e] && available_first[e] && !entry_sending[e];
     end
   end
 
@@ -160,7 +166,8 @@ module zf_up_port_rdata
       !(cur_half ? have_q[1][cur_entry] : have_q[0][cur_entry]);
 
   assign slot_free = !rvalid_q || rready;
-  assign send = slot_free && (burst_q ? cur_available : start_any);
+  assign send = slot_free && (burst_q ? cur_available : start_any && !start_hold);
+  assign started = send && !burst_q;
   assign buf_rd_en = send && !cur_zero;
   assign buf_rd_addr = {cur_entry, cur_half};
 

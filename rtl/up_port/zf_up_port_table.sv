@@ -36,7 +36,8 @@ module zf_up_port_table
     // Last R beat handshaked
     input  logic                              r_free_valid,
     input  zf_req_idx_t                       r_free_entry,
-    // Write responses
+    // Write responses, held back while b_hold is set
+    input  logic                              b_hold,
     output logic                              bvalid,
     input  logic                              bready,
     output logic            [    UP_ID_W-1:0] bid,
@@ -62,6 +63,9 @@ module zf_up_port_table
     output zf_up_stage_e                      entry_stage      [REQ_ENTRIES],
     output zf_req_kind_e                      entry_kind       [REQ_ENTRIES],
     output zf_block_addr_t                    entry_block      [REQ_ENTRIES],
+    output logic            [REQ_ENTRIES-1:0] entry_b_sent,
+    output logic                              b_waiting,
+    output logic                              b_sent,
     output logic                              b_free_valid,
     output zf_req_idx_t                       b_free_entry,
     output logic                              m_free_valid,
@@ -558,7 +562,9 @@ module zf_up_port_table
       .grant      (b_pick)
   );
 
-  assign b_load = b_any && (!bvalid_q || bready);
+  assign b_load = b_any && (!bvalid_q || bready) && !b_hold;
+  assign b_waiting = b_any;
+  assign b_sent = b_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) bvalid_q <= 1'b0;
@@ -618,6 +624,7 @@ module zf_up_port_table
       entry_done_error[e] = stage_q[e] == ST_DONE && error_q[e];
       entry_held[e] = held_q[e];
       entry_wdata_done[e] = wdata_done_q[e];
+      entry_b_sent[e] = b_sent_q[e];
       entry_wake_wait[e] = wake_wait_q[e];
       entry_whole[e] = whole_q[e];
       entry_id[e] = id_q[e];

@@ -1479,6 +1479,71 @@ module zf_ctrl_tb;
     end_case();
   endtask
 
+  // The answer hold follows, one cycle later, the work left of the miss engine and
+  // the store, and no status that waits on an upstream answer, on background work
+  // or on the short ops of the tag pipeline and data array
+  task automatic hold_term(input int unsigned unit, input string field, input bit expected);
+    zf_unit_status_t saved;
+    bit seen_early;
+    saved = base_status[unit];
+    unique case (field)
+      "work_left": base_status[unit].work_left = 1'b1;
+      "drained": base_status[unit].drained = 1'b0;
+      "mshrs_empty": base_status[unit].mshrs_empty = 1'b0;
+      "reservation_waiting": base_status[unit].reservation_waiting = 1'b1;
+      "fills_unwritten": base_status[unit].fills_unwritten = 1'b1;
+      default: check(1'b0, {"unknown field ", field});
+    endcase
+    #1;
+    seen_early = unit_cmd[CU_UP_PORT].hold_answer;
+    step();
+    check(!seen_early, $sformatf("hold from unit %0d %s before a register", unit, field));
+    check(unit_cmd[CU_UP_PORT].hold_answer == expected, $sformatf(
+          "hold %0d one cycle after unit %0d %s", unit_cmd[CU_UP_PORT].hold_answer, unit, field));
+    step(30);
+    check(unit_cmd[CU_UP_PORT].hold_answer == expected, $sformatf(
+          "hold %0d with unit %0d %s kept", unit_cmd[CU_UP_PORT].hold_answer, unit, field));
+    base_status[unit] = saved;
+    step();
+    check(!unit_cmd[CU_UP_PORT].hold_answer, $sformatf(
+          "hold kept one cycle after unit %0d %s ended", unit, field));
+    step(2);
+  endtask
+
+  task automatic case_answer_hold();
+    begin_case("answer_hold");
+    reset_dut(1'b1);
+    bring_up();
+    step(40);
+    check(!unit_cmd[CU_UP_PORT].hold_answer, "hold with every unit idle");
+    check(unit_cmd[CU_REPL].pause, "not paused before the terms");
+    hold_term(CU_MISS, "work_left", 1'b1);
+    hold_term(CU_STORE, "work_left", VARIANT == VARIANT_U);
+    hold_term(CU_TAG_PIPE, "drained", 1'b0);
+    hold_term(CU_DATA, "drained", 1'b0);
+    hold_term(CU_MISS, "mshrs_empty", 1'b0);
+    hold_term(CU_MISS, "drained", 1'b0);
+    hold_term(CU_MISS, "fills_unwritten", 1'b0);
+    hold_term(CU_UP_PORT, "drained", 1'b0);
+    hold_term(CU_ALLOC, "drained", 1'b0);
+    hold_term(CU_ALLOC, "reservation_waiting", 1'b0);
+    hold_term(CU_REPL, "drained", 1'b0);
+    hold_term(CU_RECOMP, "drained", 1'b0);
+    hold_term(CU_STORE, "drained", 1'b0);
+    foreach (unit_cmd[u]) begin
+      check(unit_cmd[u].hold_answer == unit_cmd[CU_UP_PORT].hold_answer, $sformatf(
+            "unit %0d sees another hold", u));
+    end
+    // The pause goes on under the hold, which only the upstream port acts on
+    base_status[CU_MISS].work_left = 1'b1;
+    step(40);
+    check(unit_cmd[CU_UP_PORT].hold_answer && unit_cmd[CU_REPL].pause,
+          "pause withdrawn under the hold of an idle slice");
+    base_status[CU_MISS].work_left = 1'b0;
+    step(2);
+    end_case();
+  endtask
+
   // Variant U: a store that raises smt_cleared and keeps INIT_DONE opens READY as well
   task automatic case_smt_cleared_level();
     begin_case("smt_cleared_level");
@@ -1531,6 +1596,7 @@ module zf_ctrl_tb;
     case_background_pause();
     case_recompression_defer();
     case_smt_cleared_level();
+    case_answer_hold();
 
     begin_case("apb_wait_states");
     check(wait_violations == 0, $sformatf("%0d transfers over the wait bound", wait_violations));

@@ -206,6 +206,9 @@ class Bench {
   std::vector<std::string> errors;
   bool enable = false;
   bool hold_responses = false;
+  bool hold_answer = false;
+  bool check_hold = false;  // report a last answer started under the hold
+  std::vector<uint64_t> answer_cycles;  // last R beats and Bs taken, in order
   unsigned lookups_seen = 0;
   unsigned lookups_write = 0;
   unsigned maint_lookups = 0;
@@ -271,6 +274,12 @@ class Bench {
     b_expect_.clear();
     r_current_.reset();
     r_beat_ = 0;
+    r_shown_ = false;
+    b_shown_ = false;
+    taken_hist_.clear();
+    started_hist_.clear();
+    hold_hist_.clear();
+    offered_hist_.clear();
     ops_.clear();
     mshrs_.clear();
     write_ops_.clear();
@@ -332,6 +341,7 @@ class Bench {
     d.wake = 0;
     d.cfg_enable = 0;
     d.cfg_smt_size = 0;
+    d.cmd_hold_answer = 0;
     d.maint_valid = 0;
     d.maint_done_ready = 1;
     d.errlog_ready = 1;
@@ -363,6 +373,7 @@ class Bench {
     d.rst_n = 1;
     d.cfg_enable = enable;
     d.cfg_smt_size = smt_size;
+    d.cmd_hold_answer = hold_answer;
 
     // Master address channels
     ar_.gap = config.request_gap;
@@ -504,9 +515,42 @@ class Bench {
         w_beat_ = 0;
       }
     }
+    watch_hold();
     check_r();
     check_b();
     sample_backend();
+  }
+
+  // The port registers the hold and the offers of a cycle, and an answer it starts
+  // shows one cycle later. An answer that shows in cycle c was therefore started
+  // in c - 1 under the hold and offers of c - 2, with the requests taken up to
+  // c - 2 in the table and the answers shown up to c - 1 already started.
+  void watch_hold() {
+    auto& d = *dut_;
+    if (rst_) return;
+    bool r_new = d.s_axi_rvalid && !r_shown_;
+    bool b_new = d.s_axi_bvalid && !b_shown_;
+    unsigned taken_now = (d.s_axi_arvalid && d.s_axi_arready) + (d.s_axi_awvalid && d.s_axi_awready);
+    size_t n = taken_hist_.size();
+    if (check_hold && (r_new || b_new) && n >= 2) {
+      bool held = hold_hist_[n - 2] && !offered_hist_[n - 2];
+      uint64_t open = taken_hist_[n - 2] - started_hist_[n - 1];
+      if (held && open == unsigned(r_new) + unsigned(b_new)) {
+        error(std::string("last answer started under the hold (") + (r_new ? "R" : "") +
+              (b_new ? "B" : "") + ")");
+      }
+    }
+    uint64_t taken = (n ? taken_hist_[n - 1] : 0) + taken_now;
+    uint64_t started = (n ? started_hist_[n - 1] : 0) + r_new + b_new;
+    taken_hist_.push_back(taken);
+    started_hist_.push_back(started);
+    hold_hist_.push_back(d.cmd_hold_answer);
+    offered_hist_.push_back(d.s_axi_arvalid || d.s_axi_awvalid || d.maint_valid);
+    if (d.s_axi_rvalid && d.s_axi_rready && d.s_axi_rlast) r_shown_ = false;
+    else if (d.s_axi_rvalid) r_shown_ = true;
+    b_shown_ = d.s_axi_bvalid && !d.s_axi_bready;
+    if (d.s_axi_rvalid && d.s_axi_rready && d.s_axi_rlast) answer_cycles.push_back(cycle_);
+    if (d.s_axi_bvalid && d.s_axi_bready) answer_cycles.push_back(cycle_);
   }
 
   void trace() {
@@ -794,6 +838,12 @@ class Bench {
   std::map<unsigned, std::deque<Expected>> b_expect_;
   std::unique_ptr<Expected> r_current_;
   unsigned r_beat_ = 0;
+  bool r_shown_ = false;
+  bool b_shown_ = false;
+  std::vector<uint64_t> taken_hist_;
+  std::vector<uint64_t> started_hist_;
+  std::vector<bool> hold_hist_;
+  std::vector<bool> offered_hist_;
   unsigned hit_error_expected_ = 0;
   unsigned hit_errors_seen_ = 0;
   Memory reference_;
@@ -1205,6 +1255,140 @@ int main(int argc, char** argv) {
     b.enable = true;
     random_traffic(b, rng, 1000, 8, 4);
     b.run_until_idle(100000);
+  });
+
+  // The answer hold keeps back a lone answer until it drops, and then it leaves within three cycles
+  for (bool write : {false, true}) {
+    runner.run(std::string("hold_lone_") + (write ? "write" : "read"), [&](Bench& b) {
+      b.enable = true;
+      b.check_hold = true;
+      b.hold_answer = true;
+      b.config.park_rate = 0.5;
+      b.config.retry_rate = 0;
+      b.config.replay_rate = 0;
+      b.config.rready = 1;
+      b.config.bready = 1;
+      for (unsigned i = 0; i < 6; ++i) {
+        if (write) b.push(make_write(rng, uint8_t(i), 0x62000 + i * 0x80));
+        else b.push(make_read(uint8_t(i), 0x62000 + i * 0x80));
+        for (unsigned k = 0; k < 300; ++k) b.step();
+        if (b.outstanding() != 1) b.error("the lone answer was not held");
+        b.hold_answer = false;
+        uint64_t dropped = b.cycle();
+        while (b.outstanding() != 0 && b.cycle() < dropped + 20) b.step();
+        std::printf("  answer %u taken %llu cycles after the hold dropped\n", i,
+                    (unsigned long long)(b.answer_cycles.back() - dropped));
+        if (b.answer_cycles.size() != i + 1 || b.answer_cycles.back() > dropped + 3) {
+          b.error("the held answer did not leave within three cycles of the hold dropping");
+        }
+        b.hold_answer = true;
+      }
+      b.hold_answer = false;
+      b.run_until_idle(2000);
+    });
+  }
+
+  // A request offered under the hold releases the held answer, and the new one is held in turn
+  runner.run("hold_released_by_offer", [&](Bench& b) {
+    b.enable = true;
+    b.check_hold = true;
+    b.hold_answer = true;
+    b.config.retry_rate = 0;
+    b.config.replay_rate = 0;
+    b.config.request_gap = 0;
+    b.config.rready = 1;
+    b.config.bready = 1;
+    uint64_t offered = 0;
+    b.on_cycle = [&]() {
+      if (offered == 0 && (b.dut().s_axi_arvalid || b.dut().s_axi_awvalid)) offered = b.cycle();
+    };
+    b.push(make_read(1, 0x64000));
+    for (unsigned k = 0; k < 200; ++k) b.step();
+    for (unsigned i = 0; i < 8; ++i) {
+      size_t answers = b.answer_cycles.size();
+      offered = 0;
+      if (i % 2) b.push(make_write(rng, uint8_t(i), 0x64000 + i * 0x80));
+      else b.push(make_read(uint8_t(i), 0x64000 + i * 0x80));
+      for (unsigned k = 0; k < 200; ++k) b.step();
+      if (b.answer_cycles.size() != answers + 1) {
+        b.error("an offer did not release exactly the held answer");
+      } else {
+        std::printf("  held answer taken %llu cycles after the offer\n",
+                    (unsigned long long)(b.answer_cycles[answers] - offered));
+        if (b.answer_cycles[answers] > offered + 3) b.error("the held answer left late after the offer");
+      }
+      if (b.outstanding() != 1) b.error("the new lone answer was not held");
+    }
+    b.hold_answer = false;
+    b.run_until_idle(2000);
+  });
+
+  // Answers that leave other requests open are never held: under a constant hold a stream
+  // answers exactly as without it, but for its last two answers. A B that leaves only an R
+  // burst in flight is a last answer, so the two can swap.
+  runner.run("hold_stream_keeps_rate", [&](Bench& b) {
+    std::vector<uint64_t> cycles[2];
+    for (unsigned pass = 0; pass < 2; ++pass) {
+      Bench run(seed * 7 + 3);
+      run.reset();
+      run.enable = true;
+      run.check_hold = true;
+      run.hold_answer = pass == 1;
+      run.config.request_gap = 0;
+      run.config.rready = 0.7;
+      run.config.bready = 0.7;
+      std::mt19937_64 traffic(seed * 11 + 5);
+      random_traffic(run, traffic, 400, 24, 8);
+      for (unsigned k = 0; k < 20000 && !(run.accepted() == 400 && run.outstanding() <= 1); ++k) run.step();
+      for (unsigned k = 0; k < 300; ++k) run.step();
+      if (pass == 1 && run.outstanding() != 1) b.error("the last answer of the stream was not held");
+      run.hold_answer = false;
+      run.run_until_idle(20000);
+      for (auto& e : run.errors) b.error(e);
+      if (run.assertions_failed()) b.error("assertion failed in the RTL checkers");
+      cycles[pass] = run.answer_cycles;
+    }
+    std::printf("  %zu answers without the hold, %zu with it\n", cycles[0].size(), cycles[1].size());
+    if (cycles[0].size() != 400 || cycles[1].size() != 400) {
+      b.error("not every request answered");
+    } else {
+      for (size_t i = 0; i + 2 < 400; ++i) {
+        if (cycles[0][i] != cycles[1][i]) {
+          b.error("answer " + std::to_string(i) + " moved under the hold");
+          break;
+        }
+      }
+      std::printf("  last answer at cycle %llu without the hold, %llu with it\n",
+                  (unsigned long long)cycles[0][399], (unsigned long long)cycles[1][399]);
+    }
+  });
+
+  // Random traffic in short groups, with reads and writes answered together, R and B held
+  // low by the master and the hold switching: no last answer starts under the hold
+  runner.run("hold_random_groups", [&](Bench& b) {
+    b.enable = true;
+    b.check_hold = true;
+    b.config.rready = 0.5;
+    b.config.bready = 0.5;
+    b.config.request_gap = 0.2;
+    b.config.max_latency = 3;
+    b.config.fill_delay = 2;
+    b.on_cycle = [&]() {
+      if (b.uniform() < 0.02) b.hold_answer = !b.hold_answer;
+    };
+    for (unsigned group = 0; group < 150; ++group) {
+      unsigned count = 1 + b.below(3);
+      for (unsigned i = 0; i < count; ++i) {
+        uint64_t addr = 0x66000 + b.below(10) * 0x80 + b.below(2) * 64;
+        uint8_t id = uint8_t(b.below(4));
+        if (b.below(2)) b.push(make_write(rng, id, addr, 1, true));
+        else b.push(make_read(id, addr));
+      }
+      for (unsigned k = 0, end = 40 + b.below(120); k < end; ++k) b.step();
+    }
+    b.on_cycle = nullptr;
+    b.hold_answer = false;
+    b.run_until_idle(20000);
   });
 
   std::printf("up_port variant %s: %u passed, %u failed\n", kVariantU ? "U" : "C", runner.passed,

@@ -104,6 +104,7 @@ module zf_up_port_lint_top
     // Control
     input  logic                    cfg_enable,
     input  logic [      ADDR_W-1:0] cfg_smt_size,
+    input  logic                    cmd_hold_answer,
     output logic                    status_init_done,
     output logic                    status_drained,
     output logic                    status_request_seen,
@@ -221,7 +222,11 @@ module zf_up_port_lint_top
     u_ctrl.cfg.smt_size = cfg_smt_size;
   end
 
-  assign u_ctrl.cmd = '0;
+  always_comb begin
+    u_ctrl.cmd = '0;
+    u_ctrl.cmd.hold_answer = cmd_hold_answer;
+  end
+
   assign u_ctrl.errlog_ready = errlog_ready;
   assign status_init_done = u_ctrl.status.init_done;
   assign status_drained = u_ctrl.status.drained;
