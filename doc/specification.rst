@@ -1225,17 +1225,19 @@ a B is offered, or an entry freed in the cycle before is not yet free for a
 new request.
 
 An R burst starts when its entry has been answered (its pipeline pass is done,
-or its MSHR has answered it) and its critical beat is in the read buffer. The
-port itself adds three cycles to a read that finds the table empty. The lookup
-goes to the tag pipeline in the cycle after the AR handshake, and the first R
-beat is offered two cycles after the later of the answer and the critical
-beat, because the beat is read from the buffer into the R register. The raw
-hit latency given under Raw read hit includes these cycles. The port's share
-is checked by the ``test-up_port`` case ``hit_latency`` and the whole by
-``c_read_hit_latency``. Downstream, every read has its buffer space reserved
-before it is issued, and R beats and B responses enter through an output
-register and a skid register, so both readies come from registers. The
-Interface specification (Downstream transactions) gives when each can be low.
+or its MSHR has answered it) and its critical beat is in the read buffer. A
+burst or B that would leave no request open can wait longer, as described under
+Background work. The port itself adds three cycles to a read that finds the
+table empty. The lookup goes to the tag pipeline in the cycle after the AR
+handshake, and the first R beat is offered two cycles after the later of the
+answer and the critical beat, because the beat is read from the buffer into the
+R register. The raw hit latency given under Raw read hit includes these cycles.
+The port's share is checked by the ``test-up_port`` case ``hit_latency`` and
+the whole by ``c_read_hit_latency``. Downstream, every read has its buffer
+space reserved before it is issued, and R beats and B responses enter through
+an output register and a skid register, so both readies come from registers.
+The Interface specification (Downstream transactions) gives when each can be
+low.
 
 Inside the slice no unit waits in a shared stage. An operation that cannot go
 on leaves the tag pipeline and waits for its wake-up event.
@@ -1470,6 +1472,32 @@ with no upstream request outstanding or offered, no datapath flop toggles and
 no SRAM macro is enabled until the next request. This holds while the
 downstream port takes the write-backs already on their way.
 
+Foreground work can outlast the last answer by more than 64 cycles, because a
+victim waits for a write-back slot and the memory-side store reads SMT lines at
+the memory's latency. The upstream port therefore holds back the answer that
+would leave no request open while control reports work left, and the idle count
+starts only after that work has ended. A request is open until its first R beat
+or its B is offered, and the hold acts at exactly these two points, never
+within a burst. Control raises the hold one cycle after either of these:
+
+* the miss engine has an install not yet done, store-backs and growth included,
+  or a victim still to be read from the data array (in variant U, also a victim
+  not yet taken by the store);
+* in variant U, the memory-side store is not drained, which includes block
+  writes waiting for their write responses.
+
+The hold never waits on an upstream answer, so an open MSHR does not count, and
+background work ends through the pause above instead. The operations in flight
+in the tag pipeline and the data array end within a few cycles and are not
+waited for, so a lone raw hit keeps its latency. A lone compressed hit waits
+for the install of its store-back. Answers that leave another request open are
+never held, so a stream keeps its rate and only its last answer can wait. An
+AR, AW or maintenance step offered in cycle ``t`` releases the held answer,
+which is then offered in cycle ``t + 2``. If a read and a write could both be
+answered in one cycle and would together leave nothing open, the B goes and the
+R burst waits. Once the work has ended, the held answer is offered three cycles
+later.
+
 
 Timing and idle power
 =====================
@@ -1504,6 +1532,13 @@ were too deep for this period are cut by registers at these places:
        at once. Whether a new request has such a predecessor is decided
        from the ID on its channel before the handshake, so the acceptance
        logic only selects the entry.
+   * - Upstream port, answer hold
+     - The hold, the offers and the counts of open reads, writes and
+       maintenance steps (up to three) are registered a cycle ahead, and
+       that cycle's R start, B load and maintenance answer correct the
+       counts. The hold reaches the R start and the B load as the last gate,
+       so the read buffer's pop and the R and B registers keep their paths.
+       A held answer leaves one cycle later than without the register.
    * - Control unit, maintenance steps
      - The step's valid comes from a flop, so the upstream port closes AR
        from registers in the cycles in which a step is shown.
