@@ -275,6 +275,7 @@ module zf_mem_store
   zf_store_event_t write_event;
   zf_md_count_t    count;
   logic            pipe_idle;
+  logic            pipe_work_left;
 
   zf_mem_store_pipe u_pipe (
       .clk        (clk),
@@ -298,7 +299,8 @@ module zf_mem_store
       .line_event (line_event),
       .write_event(write_event),
       .count      (count),
-      .idle       (pipe_idle)
+      .idle       (pipe_idle),
+      .work_left  (pipe_work_left)
   );
 
   // Downstream command sources: stack beats while the allocator runs, the
@@ -513,6 +515,10 @@ module zf_mem_store
         && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid;
     ctrl.status.heap_wait = heap_wait;
     ctrl.status.smt_cleared = cleared_q && !clear_busy;
+
+    // Block writes already issued, with their data and responses, are
+    // write-backs on their way and are left out
+    ctrl.status.work_left = pipe_work_left || !heap_empty || runs_busy || clear_busy || clear_start;
   end
 
 endmodule

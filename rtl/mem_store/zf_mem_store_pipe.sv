@@ -31,7 +31,8 @@ module zf_mem_store_pipe
     output zf_store_event_t          line_event,
     output zf_store_event_t          write_event,
     output zf_md_count_t             count,
-    output logic                     idle
+    output logic                     idle,
+    output logic                     work_left
 );
 
 
@@ -117,6 +118,7 @@ module zf_mem_store_pipe
   logic                          flushing;
   logic                          flush_error;
   logic                          lines_idle;
+  logic                          lines_unsent;
   logic                          miss_quiet;
   logic                          line_pending;
   zf_miss_idx_t                  line_entry;
@@ -579,7 +581,8 @@ module zf_mem_store_pipe
       .event_valid         (write_event.valid),
       .event_addr          (write_event.addr),
       .event_detail        (write_event.detail),
-      .idle                (lines_idle)
+      .idle                (lines_idle),
+      .unsent              (lines_unsent)
   );
 
   // Metadata cache commands
@@ -712,6 +715,10 @@ module zf_mem_store_pipe
 
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
+
+  // Work that will still reach the metadata cache or move an SMT line
+  assign work_left = !ops_empty || !lookup_empty || !back_empty || !miss_quiet || lines_unsent
+      || prefetch_valid;
 
   // The victim is read back from the dirty flags, so the lookup copies are
   // unused, a prefetch never reaches the decision, and a step is told apart

@@ -29,9 +29,13 @@ namespace {
 // Cycles with each clock gate open, by the probe's instance name
 std::map<std::string, uint64_t> gate_open_cycles;
 
+// Cycles with a metadata RAM macro enabled
+uint64_t macro_enable_cycles = 0;
+
 }  // namespace
 
 extern "C" void zf_mem_store_probe_gate(const char* name) { ++gate_open_cycles[name]; }
+extern "C" void zf_mem_store_probe_macro() { ++macro_enable_cycles; }
 
 namespace {
 
@@ -1033,6 +1037,87 @@ class Test {
                 (unsigned long long)early);
     config = saved;
     result("line_after_block_data", ok && lines >= 4 && early == 0);
+  }
+
+  // Work left. Every metadata RAM enable and every SMT line or stack transfer
+  // must come while work left is raised, or in the cycle after it falls.
+  // Each round rewrites blocks of four lines of one metadata set and then
+  // misses in four other lines of the set, which evicts the dirty lines. Once
+  // the last answer is given and work left has fallen, nothing of that kind
+  // may start, and work left must fall while block writes are still open.
+  void case_work_left() {
+    std::printf("mem_store: work left after the last answer\n");
+    DramConfig& config = dram_->config();
+    DramConfig saved = config;
+    config.latency_min = 20;
+    config.latency_max = 600;
+    bool ok = start(kHeapLimit);
+    Random local(71);
+    const AxiPins& down = bench_.pins.down;
+    auto metadata_addr = [](uint64_t addr) {
+      return (addr >= kSmtBase && addr < kSmtBase + kSmtSize / 16) ||
+             (addr >= kStackBase && addr < kStackBase + kSmtSize / 4);
+    };
+
+    // Watch every cycle: metadata work with work left low
+    uint64_t unflagged = 0;
+    uint64_t late = 0;
+    bool answered = false;
+    bool ar_before = false;
+    bool aw_before = false;
+    bool left_before = false;
+    auto watch = [&] {
+      const bool left = top_->status_work_left;
+      const uint64_t enables = macro_enable_cycles;
+      step();
+      bool started = macro_enable_cycles != enables;
+      started |= down.ar.valid && !ar_before && metadata_addr(down.ar.addr);
+      started |= down.aw.valid && !aw_before && metadata_addr(down.aw.addr);
+      ar_before = down.ar.valid && !down.ar.ready;
+      aw_before = down.aw.valid && !down.aw.ready;
+      if (started && !left && !left_before) {
+        if (unflagged++ < 4)
+          std::printf("  metadata work at cycle %llu with work left low\n",
+                      (unsigned long long)bench_.cycle());
+        late += answered;
+      }
+      left_before = left;
+    };
+
+    unsigned rounds_open = 0;
+    const unsigned rounds = 32;
+    for (unsigned round = 0; round < rounds && ok; ++round) {
+      const unsigned set = round % 32;
+      for (unsigned j = 0; j < 4; ++j)
+        issue_write(4 * (set + 32 * j) + local.below(4), make_block(local, 4));
+      for (unsigned j = 4; j < 8; ++j)
+        issue_write(4 * (set + 32 * j) + local.below(4), make_block(local, 1 + unsigned(local.below(4))));
+      answered = false;
+      uint64_t cycles = 0;
+      while (!driver_.idle() && cycles++ < 200000) watch();
+      ok = driver_.idle() && ok;
+
+      // After the last answer: work left falls, then only block write beats
+      // and responses until drained, and 64 cycles after that
+      answered = true;
+      cycles = 0;
+      while (top_->status_work_left && cycles++ < 20000) watch();
+      ok = !top_->status_work_left && ok;
+      rounds_open += monitor_.writes_open() > 0;
+      unsigned quiet = 0;
+      for (cycles = 0; cycles < 20000 && quiet < 64; ++cycles) {
+        watch();
+        ok = !top_->status_work_left && ok;
+        quiet = top_->status_drained ? quiet + 1 : 0;
+      }
+      ok = quiet == 64 && ok;
+    }
+    ok = check_reads() == 0 && ok;
+    std::printf("  %u of %u rounds with block writes open as work left fell; %llu starts of "
+                "metadata work with work left low, %llu of them after the last answer\n",
+                rounds_open, rounds, (unsigned long long)unflagged, (unsigned long long)late);
+    config = saved;
+    result("work_left", ok && rounds_open > 0 && unflagged == 0);
   }
 
   void case_errors() {
@@ -2151,6 +2236,7 @@ int main(int argc, char** argv) {
   if (only && *only && std::string(only) != "functional") {
     std::string name = only;
     if (name == "errors") test.case_errors();
+    if (name == "workleft") test.case_work_left();
     if (name == "log") test.case_log_entries();
     if (name == "line") test.case_line_after_data();
     if (name == "heap") test.case_heap_waits();
@@ -2210,6 +2296,7 @@ int main(int argc, char** argv) {
   test.case_write_back_and_decode();
   test.case_exhaustion();
   test.case_line_after_data();
+  test.case_work_left();
   test.case_errors();
   test.case_log_entries();
   test.case_heap_waits();

@@ -18,3 +18,22 @@ bind zf_clock_gate zf_mem_store_gate_probe u_unit_probe (
     .clk (clk_i),
     .open(enable_i | test_enable_i)
 );
+
+module zf_mem_store_macro_probe (
+    input logic clk,
+    input logic enable
+);
+
+  import "DPI-C" function void zf_mem_store_probe_macro();
+
+  // Report each cycle with the macro enabled
+  always @(posedge clk) begin
+    if (enable) zf_mem_store_probe_macro();
+  end
+
+endmodule
+
+bind zf_sim_fakeram zf_mem_store_macro_probe u_unit_probe (
+    .clk   (clk),
+    .enable(ce_in)
+);

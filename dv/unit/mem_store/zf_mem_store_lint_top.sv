@@ -31,6 +31,7 @@ module zf_mem_store_lint_top
     output logic                             status_heap_wait,
     output logic                             status_smt_cleared,
     output logic                             status_drained,
+    output logic                             status_work_left,
     output zf_count_steps_t                  count,
     output logic            [           2:0] count_mdcache_hits,
     output logic            [           2:0] count_mdcache_misses,
@@ -131,6 +132,7 @@ module zf_mem_store_lint_top
   assign status_heap_wait = u_ctrl.status.heap_wait;
   assign status_smt_cleared = u_ctrl.status.smt_cleared;
   assign status_drained = u_ctrl.status.drained;
+  assign status_work_left = u_ctrl.status.work_left;
   assign count_mdcache_hits = u_ctrl.count[CNT_MDCACHE_HITS];
   assign count_mdcache_misses = u_ctrl.count[CNT_MDCACHE_MISSES];
   assign count_heap_exhaustion = u_ctrl.count[CNT_HEAP_EXHAUSTION];
