@@ -513,7 +513,6 @@ module zf_mem_store
     ctrl.status.init_done = md_init_done && !clear_busy && !clear_start;
     ctrl.status.drained = pipe_idle && slots_idle && heap_empty && !runs_busy && !tracked_any && !clear_busy
         && !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid;
-    ctrl.status.work_left = !ctrl.status.drained;
     ctrl.status.heap_wait = heap_wait;
     ctrl.status.smt_cleared = cleared_q && !clear_busy;
 
