@@ -1000,17 +1000,17 @@ are fewer than 128 (four for each MSHR). It asks the replacement engine for
 global victims, at most 8 pending at once. Recompression takes
 segments without a reservation and only while no reservation is waiting.
 
-Once no request has been offered or taken on the upstream port
+In variant C, once no request has been offered or taken on the upstream port
 for 32 cycles, reclaim asks for a victim only while a waiting reservation
 needs more segments than the free lists hold. The refill of the reserve waits for the
 next request, because its victims are often dirty, and their write-backs read
 the data array and occupy the downstream write channel for up to four cycles
-each (in variant U also the memory-side store's SMT line transfers), long
-after background work has paused. A request already raised runs to
+each, long after background work has paused. A request already raised runs to
 its end. The count includes offers, because a full request table holds
 requests back without a handshake, and it is longer than the 16 cycles of the
 pause, because a master that waits for its own responses can leave gaps of
-that length within a stream.
+that length within a stream. Variant U refills the reserve while quiet as
+well.
 
 Recompression
 -------------

@@ -231,10 +231,14 @@ module zf_alloc
   assign short_of_segs = hold_waiting && SUM_W'(free_total) < SUM_W'(waiting_segs);
 
   // Ask for victims below the low watermark, unless paused. A request stays
-  // valid until the engine ends its search. Once the slice is quiet, only a
-  // reservation short of segments asks. A refill would evict dirty victims
-  // whose write-backs still run long after the pause, so it waits for the
-  // next request.
+  // valid until the engine ends its search. Once a slice of variant C is
+  // quiet, only a reservation short of segments asks. A refill would evict
+  // dirty victims whose write-backs still run long after the pause, so it
+  // waits for the next request. Variant U refills while quiet, because with
+  // the refill held its recompressions stopped committing in write streams
+  // with quiet gaps.
+  localparam logic QUIET_HOLDS_REFILL = VARIANT == VARIANT_C;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       below_q         <= 1'b0;
@@ -246,7 +250,7 @@ module zf_alloc
       if (reclaim_valid_q && reclaim.reclaim_ready) begin
         reclaim_valid_q <= 1'b0;
       end else if (!reclaim_valid_q && below_q && !ctrl.cmd.pause &&
-                   (short_of_segs || !ctrl.cmd.quiet)) begin
+                   (short_of_segs || !(QUIET_HOLDS_REFILL && ctrl.cmd.quiet))) begin
         reclaim_valid_q  <= 1'b1;
         reclaim_q.urgent <= hold_waiting;
       end
