@@ -226,12 +226,15 @@ module zf_miss_mshr
     end
   end
 
-  // MSHRs not yet installed or released. A failed MSHR counts only once its
-  // targets are answered, because the release of its reservation then needs
-  // no answer, while its answers themselves may be held upstream.
+  // Fill MSHRs not yet installed or released. A failed MSHR counts only once
+  // its targets are answered, because the release of its reservation then
+  // needs no answer, while its answers themselves may be held upstream.
+  // Store-back and growth MSHRs are left out: counted, a store-back would hold
+  // the answer of the compressed hit that opened it for its whole install,
+  // and a growth answers its write only after its install anyway.
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      install_left[m] = mshr_valid[m] && !installed_q[m] &&
+      install_left[m] = mshr_valid[m] && !installed_q[m] && kind_q[m] == INSTALL_FILL &&
           (!error_q[m] || target_walked[m] == target_count[m]);
     end
   end
