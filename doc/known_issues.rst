@@ -421,23 +421,21 @@ Weaknesses
   out after never-used ones that were already staged. Free lists in the
   Slice specification take released entries first. No case shows it; the
   segment model has no staging and does not check the order exactly.
-* Error reports: damaged segment pointers are not looked for when a
-  recompression starts on a block, nor when a store-back or growth install
-  goes stale, so such a block keeps its damaged pointers until a read or an
-  eviction finds them. A block whose read has already logged a damaged
-  pointer and that is evicted before its drop arrives logs the pointer a
-  second time. A clean or clean-invalidate by address of a dirty block with
-  damaged pointers drops the block, logs the pointers and completes with
-  OKAY. Under a burst of pointer errors the tag pipeline's error queue sends
-  one entry per damaged pointer, so it drains up to four cycles per queued
-  drop and its credits can hold the pipeline briefly. The replacement engine
-  logs every damaged link or state word found in one cycle under that
-  cycle's one tag ID, except the words of the tag store, which carry their
-  own. The memory-side store's decision holds one damaged line behind the
-  kind-11 entries of another, and a further line found meanwhile sets
-  OVERFLOW instead of making entries (its errors are still counted). No
-  case reaches that third line, and no top-level case sees a lost report.
-  These were found by reading.
+* Error reports: a read that finds damaged segment pointers leaves their
+  entries to the drop queued behind it. If a tag entry error clears the tag
+  first, only its kind 2 entry is made, and if a chain cut makes the tag an
+  orphan first, the pointers are logged when an eviction finds the orphan.
+  A start or install that reads damaged pointers of another block in the same
+  tag ID leaves them to that block's own read or eviction. A clean or
+  clean-invalidate by address of a dirty block with damaged pointers drops
+  the block, logs the pointers and completes with OKAY. Under a burst of
+  pointer errors the tag pipeline's error queue sends one entry per damaged
+  pointer, so it drains up to four cycles per queued drop and its credits can
+  hold the pipeline briefly. The memory-side store's decision holds one
+  damaged line behind the kind-11 entries of another, and a further line
+  found meanwhile sets OVERFLOW instead of making entries (its errors are
+  still counted). No case reaches that third line, and no top-level case sees
+  a lost report. These were found by reading.
 * Top-level suite: the miss bandwidth cases time their window by address
   handshakes, not by data beats, which moves the figure by a few cycles.
   Counter wrap has no case, because it needs over four billion events.
