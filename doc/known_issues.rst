@@ -115,17 +115,18 @@ Variant C (``test-top``):
   directions (``c_fills_full_set`` and ``u_fills_full_set`` show the batch
   directly and pass). The case therefore cannot pass as written.
 
-* ``c_idle_after_dirty_evictions`` and ``c_idle_after_dirty_evictions_rated``:
-  read misses over every set that evict dirty blocks, at DRAM latencies of
-  150 to 250 and 60 to 200 cycles. Both pass the idle checks on seeds 1 to
-  4 and the suite's seed (pause by idle cycle 17, no macro enable and no
-  open gate in idle cycles 65 to 128), but no write-back is under way at
-  the last R beat, so they fail their own check that the workload does what
-  it is for. The rated case passed that check before the allocator held the
-  reserve refill while the upstream port is quiet, which leaves no dirty
-  victim to write back after the stream. The same misses sent to 8 sets
-  (``c_idle_after_dirty_evictions_dense`` and ``_dense_rated``) leave up to
-  29 write-backs under way at the last R beat and pass on these seeds.
+* ``c_idle_after_dirty_evictions``, ``_rated`` and ``_fast``: read misses
+  over every set that evict dirty blocks, at DRAM latencies of 150 to 250,
+  60 to 200 and 20 to 40 cycles. The idle checks pass (pause by idle cycle 4,
+  no macro enable and no open gate in idle cycles 65 to 128), but the last
+  answer is held until the work behind it has ended, so no write-back is
+  under way at the last R beat and the cases fail their own check that the
+  workload does what it is for. The 8-set cases and the 24-set cases of
+  ``c_idle_after_dirty_sets_rated`` and ``_fast`` pass.
+* ``c_idle_after_dirty_sets_full`` (``test-top-full``): listed because it was
+  not run on the design with the answer hold before the clean-clone run. On
+  the design before it, it failed only its count of dirty evictions, which
+  asked for one per miss and now asks for three in four.
 
 Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
@@ -165,31 +166,15 @@ Variant U (``test-top``):
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
-* ``u_idle_after_dirty_evictions`` and its ``_fast``, ``_rated``, ``_dense``,
-  ``_dense_fast`` and ``_dense_rated`` forms: after read misses that evict
-  dirty blocks, over every set or over 8 sets, at DRAM latencies of 150 to
-  250, 20 to 40 and 60 to 200 cycles, the slice is not idle 64 cycles after
-  the last R beat. Over every set, 30 to 1,254 macro enables fall in idle
-  cycles 65 to 128 on seeds 1 to 4; over 8 sets, 0 to 312, and where no
-  macro is enabled the store's response gate still opens for the write
-  responses. The installs of the last misses wait for segments, which come
-  from dirty global victims, and a dirty victim is evicted only into a free
-  write-back slot. A slot frees only when the memory-side store takes its
-  write-back, and nearly every write-back misses the store's metadata cache
-  and reads its SMT line from DRAM, so the store takes about one every 14
-  cycles. The store also passes a block that needs a new run through its
-  allocation queue one at a time, one block write every 9 cycles.
-  Evictions, port D reads, the write-back compressors, installs and the
-  store's metadata cache are what is active. Two attempts were made. The
-  walker's answer pacing brought the pause from idle cycle 439 to 52 to 77.
-  Holding every read answer of a quiet slice while a write-back is in the
-  address table, until the store has issued every victim write, made the
-  slice idle at 20 to 250 cycles, but it held the last answers up to 660
-  cycles longer and made a lone miss after a quiet stretch wait for earlier
-  write-backs, so it was not taken. Holding the reserve refill while quiet,
-  as variant C does, stopped recompressions from committing in variant U
-  (``u_growth_empty_pool``), so variant U keeps the refill. A faster store
-  for write-backs (see ``u_write_stream_bandwidth``) was not tried.
+* ``u_idle_after_dirty_evictions``, ``_rated``,
+  ``u_idle_after_dirty_sets_rated`` and ``u_idle_after_dirty_consecutive``:
+  after read misses that evict dirty blocks the slice pauses by idle cycle 4
+  and enables no macro in idle cycles 65 to 128, but the memory-side store's
+  response gate opens for one to four cycles in that window for the write
+  responses of block writes still on their way. The cases count every open
+  gate, while Background work allows the downstream port to take those
+  write-backs. Whether these openings must go too was not settled. The
+  ``_fast`` and 8-set cases pass.
 
 Targets
 =======
@@ -210,16 +195,16 @@ Targets
 * Miss bandwidth of variant U into empty sets, into sets with full chains,
   with ticks queued, and write-back bandwidth in both variants: see Failing
   tests.
-* Idle power after read misses that evict dirty blocks, variant U: write-back
-  work goes on past idle cycle 64 after the last response (see
-  ``u_idle_after_dirty_evictions`` under Failing tests). Variant C is idle
-  by then at DRAM latencies of 60 to 250 cycles on seeds 1 to 4. At 20 to
-  40 cycles it is idle with the misses spread over every set, but with the
-  misses in 8 sets seed 4 of ``c_idle_after_dirty_evictions_dense_fast``
-  pauses at idle cycle 65 and enables 36 macros (the suite's seed and seeds
-  1 to 3 pass), which was not traced. After streams of read misses without
-  dirty victims the pause comes by idle cycle 32 in both variants
-  (``c_idle_installs`` and the ``idle_after`` cases).
+* Idle power after read misses that evict dirty blocks: the upstream port
+  holds the answer that would leave no request outstanding while the miss
+  engine or the memory-side store has work left, and the walker answers a
+  read miss ahead of its install only with its reservation granted and while
+  fewer than 4 such misses, and fewer than the free write-back slots beyond
+  the waiting evictions, are answered ahead. Both variants pause by idle
+  cycle 4 with no macro enable in idle cycles 65 to 128 at DRAM latencies of
+  20 to 250 cycles on the suite's seeds (``make test-top``). In variant U the
+  store's response gate still opens for write responses of block writes on
+  their way (see Failing tests).
 
 Timing
 ======
@@ -286,6 +271,18 @@ miss engine was not run on this tree.
 Weaknesses
 ==========
 
+* Answer hold: store-back and growth MSHRs do not count as work left, so
+  that a compressed hit is not held for its own store-back. A store-back
+  whose reservation waits for segments after the last answer can therefore
+  run past idle cycle 64 (found by reading, no case). What the hold and the
+  new pacing cost a lone read miss with a dirty victim was measured only on
+  the design before them (``c_idle_dirty_costs`` and ``u_idle_dirty_costs``
+  print it), and a helper's scratch run with the store's stand-in status
+  gave 250 instead of 106 cycles to the first R beat in variant U behind a
+  batch of 12 dirty evictions at 60 cycles.
+* ``c_fills_pool_lockstep`` (``make test-top-long``, outside CI) was reported
+  failing at request 45,727 on the design before this round's mends, and was
+  not run again.
 * Recompression and installs: no recompression job starts while a filled
   block waits for its port B write or once the upstream port has been quiet
   for 16 cycles, so blocks installed during a long miss stream stay raw
