@@ -38,13 +38,17 @@ the error cases with planted single-bit and double-bit errors, the memory-side
 store's answers, per-ID ordering, one tick per primary miss, the read-hit
 latencies, the idle-power case on its stated workload and the idle cases
 after streams of read misses pass at the top level. After misses that evict
-dirty blocks, variant C meets the idle checks, though two of those cases no
-longer leave a write-back under way and fail their own workload check, and
-in variant U write-back work goes on past the idle limit. Damaged segment
-pointers found by evictions, replacements and maintenance are logged and
-counted one entry per pointer. Every datapath register group of the
-clock-gate table sits behind a clock gate. Both variants meet 575 MHz at
-full size by the synthesis's layout estimate.
+dirty blocks, the last answer waits for the work behind it, and both
+variants pause by idle cycle 4 with no macro enable past idle cycle 64,
+though some of those cases no longer leave a write-back under way and fail
+their own workload check, and in variant U the memory-side store's response
+gate still opens for write responses of block writes on their way. Damaged
+segment pointers are logged and counted one entry per pointer by whichever
+operation drops the block, recompression starts and store-back and growth
+installs among them. Every datapath register group of the clock-gate table
+sits behind a clock gate. Both variants met 575 MHz at full size by the
+synthesis's layout estimate on the RTL before this round's idle and error
+changes, and the final RTL was not synthesized as a whole.
 The slice still misses several rate targets and the DRAM traffic target of
 variant U, and its layout and equivalence sign-off are not complete, so
 this is not a release; all of it is in the known-issues list.
@@ -56,7 +60,7 @@ this is not a release; all of it is in the known-issues list.
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
 | Top level `zf_slice`, variants C and U | 234 of 251 top-level cases pass in a clean-clone `make ci` (112 of 118 in C, 122 of 133 in U), the rest are known failures |
-| C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests, 93,001 movements) passes, and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
+| C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests) was reported failing at request 45,727 and was not run again, and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; both meet 575 MHz |
 | Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
@@ -98,18 +102,18 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Write-back bandwidth at the top level | 24.48 (C), 14.0 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
 | Idle after 64 read misses answered back to back, pause by idle cycle | 16 (C and U, seeds 1 to 8, DRAM latency 100), 32 (C, worst of seeds 1 to 4 at DRAM latency 20), 16 (C and U, DRAM latency 300) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
-| Idle after read misses that evict dirty blocks | C: idle by idle cycle 64 at DRAM latencies of 20 to 250 on seeds 1 to 4, except seed 4 of the 8-set case at 20 to 40; U: 30 to 1,254 macro enables in idle cycles 65 to 128 over every set, 0 to 312 over 8 sets (seeds 1 to 4) | 64 | `make test-top` (`c_idle_after_dirty_evictions_fast`, `_dense`, `_dense_rated`, `_dense_fast`, `u_idle_after_dirty_evictions*`) |
+| Idle after read misses that evict dirty blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128; in U one to four open-gate cycles for write responses | 64 | `make test-top` (`*_idle_after_dirty_evictions*`, `*_idle_after_dirty_sets_*`, `u_idle_after_dirty_consecutive`) |
 | DRAM read bytes per upstream read | 121.0 (C without compression), 115.5 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
 | DRAM traffic of variant U over variant C without compression | 0.955 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
-| Worst slack at 575 MHz, slow corner, layout estimate | +40 ps (C), +34 ps (U), full size | 0 | `make synth` |
-| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +1.644 ps (U) | reported only, repaired in layout | `make synth` (`make synth-hold`) |
+| Worst slack at 575 MHz, slow corner, layout estimate | +40 ps (C), +34 ps (U), full size, on the RTL before this round's changes; each change alone gave +12 to +52 ps in C and +22 to +27 ps in U, the merged RTL was not run | 0 | `make synth` |
+| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +1.644 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
-bandwidth, the DRAM traffic of variant U, the idle state of variant U
-after misses that evict dirty blocks, and the layout of the 128-set build.
+bandwidth, the DRAM traffic of variant U, and the layout of the 128-set
+build.
 
 ## Use
 
