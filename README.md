@@ -112,8 +112,9 @@ Unit and top-level tests run at 128 sets unless the size is given.
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
-bandwidth, the DRAM traffic of variant U, and the layout of the 128-set
-build.
+bandwidth, the DRAM traffic of variant U, the idle state of variant U
+after misses that evict dirty blocks as its cases count it (open gates for
+write responses), and the layout of the 128-set build.
 
 ## Use
 
