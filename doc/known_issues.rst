@@ -123,11 +123,6 @@ Variant C (``test-top``):
   under way at the last R beat and the cases fail their own check that the
   workload does what it is for. The 8-set cases and the 24-set cases of
   ``c_idle_after_dirty_sets_rated`` and ``_fast`` pass.
-* ``c_idle_after_dirty_sets_full`` (``test-top-full``): listed because it was
-  not run on the design with the answer hold before the clean-clone run. On
-  the design before it, it failed only its count of dirty evictions, which
-  asked for one per miss and now asks for three in four.
-
 Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
 * ``c_fills_against_model`` (about 7 minutes): with one request at a time
