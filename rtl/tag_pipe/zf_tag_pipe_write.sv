@@ -127,6 +127,7 @@ module zf_tag_pipe_write
     logic [SEGS_PER_BLOCK-1:0] replace_bad;
     logic [SEGS_PER_BLOCK-1:0] victim_bad;
     logic [SEGS_PER_BLOCK-1:0] id_bad;
+    logic drop_damaged;
     logic [SEGS_PER_BLOCK-1:0] dropped_bad;
     zf_tag_t dropped_tag;
 
@@ -207,6 +208,7 @@ module zf_tag_pipe_write
     replace_bad = op.victim_ptr_bad;
     victim_bad = ptr_mask(pos_entry[op.victim_pos].size) & op.victim_ptr_bad;
     id_bad = ptr_mask(entry.size) & op.id_ptr_bad;
+    drop_damaged = 1'b0;
     dropped_bad = '0;
     dropped_tag = op.tag;
 
@@ -649,17 +651,8 @@ module zf_tag_pipe_write
           start_data.ptrs = op.id_ptrs;
           if (found.id_found && !found.orphan && entry.valid && entry.tag == op.tag &&
               !found.op_busy && !found.op_pending && id_bad != '0) begin
-            // Drop a block whose pointers are damaged, as an eviction would
             start_data.status = START_DROPPED;
-            row_write = 1'b1;
-            edit = remove_entry(edit, walk, op.set, found.id_pos);
-            repl_valid = 1'b1;
-            repl_op.kind = REPL_REMOVE;
-            free_valid = (ptr_mask(entry.size) & ~op.id_ptr_bad) != '0;
-            free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
-            free_data.ptrs = op.id_ptrs;
-            dropped_bad = id_bad;
-            dropped_tag = entry.tag;
+            drop_damaged = 1'b1;
             recomp_set_abort = recomp_match(recomp_active, recomp_id, op.tag_id);
           end else if (found.id_found && !found.orphan && entry.valid && entry.tag == op.tag && entry.size == SIZE_RAW &&
               !entry.incompressible && !found.op_busy && !found.op_pending &&
@@ -686,15 +679,7 @@ module zf_tag_pipe_write
           end else if (op.size >= SIZE_RAW && id_bad != '0) begin
             // An incompressible block would keep its damaged pointers, so it is dropped
             commit_data.status = COMMIT_ABORTED;
-            row_write = 1'b1;
-            edit = remove_entry(edit, walk, op.set, found.id_pos);
-            repl_valid = 1'b1;
-            repl_op.kind = REPL_REMOVE;
-            free_valid = (ptr_mask(entry.size) & ~op.id_ptr_bad) != '0;
-            free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
-            free_data.ptrs = op.id_ptrs;
-            dropped_bad = id_bad;
-            dropped_tag = entry.tag;
+            drop_damaged = 1'b1;
           end else begin
             commit_data.status = COMMIT_DONE;
             new_entry = entry;
@@ -719,6 +704,19 @@ module zf_tag_pipe_write
 
         default: ;
       endcase
+    end
+
+    // Drop a block whose damaged pointers a start or commit found, as an eviction would
+    if (drop_damaged) begin
+      row_write = 1'b1;
+      edit = remove_entry(edit, walk, op.set, found.id_pos);
+      repl_valid = 1'b1;
+      repl_op.kind = REPL_REMOVE;
+      free_valid = (ptr_mask(entry.size) & ~op.id_ptr_bad) != '0;
+      free_data.mask = ptr_mask(entry.size) & ~op.id_ptr_bad;
+      free_data.ptrs = op.id_ptrs;
+      dropped_bad = id_bad;
+      dropped_tag = entry.tag;
     end
 
     // Report the damaged pointers of a block dropped here. Only the operation that drops the
