@@ -83,4 +83,19 @@ void clear_reports(TopRig& rig) {
   rig.regs().clear_counters();
 }
 
+TestFunction backdoor_case(TestFunction function) {
+  // Print more errors than usual, because the design's own checkers can
+  // use up the first eight before the case's checks are reached
+  if (ZF_TOP_BACKDOOR)
+    return [function](TestContext& context) {
+      context.errors.set_print_limit(40);
+      function(context);
+    };
+
+  // Fail rather than skip when the build has no scope table for the back door
+  return [](TestContext& context) {
+    context.errors.fail("top.backdoor", "this build has no scope table for the back door");
+  };
+}
+
 }  // namespace zf::top

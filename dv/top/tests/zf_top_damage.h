@@ -29,6 +29,10 @@ std::vector<ErrlogEntry> pop_log(TopRig& rig);
 // Empties the log quietly, clears the interrupts and the counters
 void clear_reports(TopRig& rig);
 
+// A back-door case with a raised error print limit, or a failure in a build
+// without the back door's scope table
+TestFunction backdoor_case(TestFunction function);
+
 }  // namespace zf::top
 
 #endif

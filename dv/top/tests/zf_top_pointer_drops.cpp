@@ -552,20 +552,6 @@ void read_then_follow(TestContext& context, Follow follow) {
 }  // namespace
 
 void register_pointer_drop_tests(TestRegistry& registry) {
-  const auto backdoor_case = [](TestFunction function) -> TestFunction {
-    // Print more errors than usual, because the design's own checkers can
-    // use up the first eight before the case's checks are reached
-    if (ZF_TOP_BACKDOOR)
-      return [function](TestContext& context) {
-        context.errors.set_print_limit(40);
-        function(context);
-      };
-
-    // Fail rather than skip when the build has no scope table for the back door
-    return [](TestContext& context) {
-      context.errors.fail("top.backdoor", "this build has no scope table for the back door");
-    };
-  };
   registry.add(variant_name("recomp_start_damaged_pointer"),
                backdoor_case([](TestContext& context) { recomp_start_damaged(context, {2}); }), 941);
   registry.add(variant_name("recomp_start_damaged_pointers"),
