@@ -86,9 +86,27 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
   // Watch idle cycles 65 to 128
   const Activity before = activity();
   std::vector<uint8_t> previous = design_state(*rig.top);
+  std::vector<uint64_t> gates_before = gate_open_counts();
+  unsigned gate_reports = 0;
   while (cycle < 128 && !bench.stopped()) {
     ++cycle;
     if (!note(step())) ++outcome.unpaused_cycles;
+
+    // Open gates, the port's response gate apart near downstream traffic
+    const std::vector<uint64_t>& gates = gate_open_counts();
+    for (size_t gate = 0; gate < gates.size(); ++gate) {
+      const uint64_t opened = gates[gate] - gates_before[gate];
+      if (!opened) continue;
+      if (since_busy <= kDownstreamGrace && downstream_response_gate(gate)) {
+        outcome.response_gate_cycles += opened;
+        continue;
+      }
+      outcome.gate_open_cycles += opened;
+      if (++gate_reports <= 4)
+        std::printf("  clock gate open at idle cycle %u: %s\n", cycle, gate_name(gate).c_str());
+    }
+    gates_before = gates;
+
     std::vector<uint8_t> now = design_state(*rig.top);
     // The register block settles in the cycle after an early STATUS read, so
     // the comparison starts one cycle later then
@@ -113,7 +131,9 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
   }
   const Activity after = activity();
   outcome.macro_enables = after.macro_enables - before.macro_enables;
-  outcome.gate_open_cycles = after.gate_open_cycles - before.gate_open_cycles;
+  context.require(outcome.gate_open_cycles + outcome.response_gate_cycles ==
+                      after.gate_open_cycles - before.gate_open_cycles,
+                  "every gate-open cycle of the window named");
 
   // Follow a late pause
   while (!outcome.held_from && cycle < kIdleLimit && !bench.stopped()) {
@@ -127,11 +147,13 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
                 outcome.held_from, outcome.first_paused);
   else
     std::printf("  BACKGROUND_PAUSED not set by idle cycle %u\n", kIdleLimit);
-  std::printf("  idle cycles 65 to 128: %llu macro enables, %llu gate-open cycles, %llu cycles "
+  std::printf("  idle cycles 65 to 128: %llu macro enables, %llu gate-open cycles (and %llu of "
+              "the downstream response gate near downstream traffic), %llu cycles "
               "with a state change (%llu away from downstream traffic), %llu cycles near "
               "downstream traffic, %llu cycles not paused\n",
               static_cast<unsigned long long>(outcome.macro_enables),
               static_cast<unsigned long long>(outcome.gate_open_cycles),
+              static_cast<unsigned long long>(outcome.response_gate_cycles),
               static_cast<unsigned long long>(outcome.changed_cycles),
               static_cast<unsigned long long>(outcome.quiet_changed_cycles),
               static_cast<unsigned long long>(outcome.downstream_cycles),

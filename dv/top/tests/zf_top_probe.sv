@@ -19,11 +19,16 @@ module zf_top_gate_probe (
     input logic open
 );
 
-  import "DPI-C" function void zf_top_probe_gate();
+  import "DPI-C" function int zf_top_probe_gate_id(input string path);
+  import "DPI-C" function void zf_top_probe_gate(input int id);
 
-  // Count each cycle with the gate open
+  int id;
+
+  // Name the gate once, then count each cycle with it open
+  initial id = zf_top_probe_gate_id($sformatf("%m"));
+
   always @(posedge clk) begin
-    if (open) zf_top_probe_gate();
+    if (open) zf_top_probe_gate(id);
   end
 
 endmodule

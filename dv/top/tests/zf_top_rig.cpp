@@ -12,17 +12,43 @@
 namespace {
 
 zf::top::Activity probe_counts;
+std::vector<std::string> gate_names;
+std::vector<uint64_t> gate_counts;
 
 }  // namespace
 
 // Activity probes, called from the bound probe modules
 extern "C" void zf_top_probe_macro() { ++probe_counts.macro_enables; }
-extern "C" void zf_top_probe_gate() { ++probe_counts.gate_open_cycles; }
+extern "C" int zf_top_probe_gate_id(const char* path) {
+  gate_names.emplace_back(path);
+  gate_counts.push_back(0);
+  return int(gate_names.size() - 1);
+}
+extern "C" void zf_top_probe_gate(int id) {
+  ++probe_counts.gate_open_cycles;
+  ++gate_counts[size_t(id)];
+}
 extern "C" void zf_top_probe_paused() { ++probe_counts.paused_cycles; }
 
 namespace zf::top {
 
 Activity activity() { return probe_counts; }
+
+const std::vector<uint64_t>& gate_open_counts() { return gate_counts; }
+
+std::string gate_name(size_t gate) {
+  std::string name = gate_names.at(gate);
+  const size_t probe = name.rfind(".u_top_probe");
+  if (probe != std::string::npos) name.erase(probe);
+  return name;
+}
+
+bool downstream_response_gate(size_t gate) {
+  static const std::string kResponseGate = ".u_mem_store.u_axi.u_response_gate";
+  const std::string name = gate_name(gate);
+  return name.size() >= kResponseGate.size() &&
+         name.compare(name.size() - kResponseGate.size(), kResponseGate.size(), kResponseGate) == 0;
+}
 
 bool paused_in_next_cycle(Bench& bench) {
   const uint64_t before = probe_counts.paused_cycles;

@@ -168,6 +168,14 @@ struct Activity {
 };
 Activity activity();
 
+// Open cycles of each clock gate, indexed in the order the gates were named
+const std::vector<uint64_t>& gate_open_counts();
+std::string gate_name(size_t gate);
+
+// The downstream port's response registers of variant U, whose gate opens to
+// take the responses of transfers already on their way
+bool downstream_response_gate(size_t gate);
+
 // Steps the bench one cycle and tells whether BACKGROUND_PAUSED was set in it
 bool paused_in_next_cycle(Bench& bench);
 
