@@ -118,11 +118,16 @@ Variant C (``test-top``):
 * ``c_idle_after_dirty_evictions``, ``_rated`` and ``_fast``: read misses
   over every set that evict dirty blocks, at DRAM latencies of 150 to 250,
   60 to 200 and 20 to 40 cycles. The idle checks pass (pause by idle cycle 4,
-  no macro enable and no open gate in idle cycles 65 to 128), but the last
-  answer is held until the work behind it has ended, so no write-back is
-  under way at the last R beat and the cases fail their own check that the
-  workload does what it is for. The 8-set cases and the 24-set cases of
-  ``c_idle_after_dirty_sets_rated`` and ``_fast`` pass.
+  no macro enable and no open gate in idle cycles 65 to 128), but the cases
+  fail their own check that a write-back is under way at the last R beat.
+  The second miss into a set often evicts the block that the first one
+  brought in, which is clean, and the misses run in set order, so the last
+  misses of the workload evict clean blocks (221 write-backs for 256 misses
+  on seed 1, the last block write issued 461 cycles and answered 218 cycles
+  before the last R beat). The last answer is held until the work behind it
+  has ended, so nothing is left under way. The 8-set cases and
+  ``c_idle_after_dirty_sets_rated`` and ``_fast``, whose last misses evict
+  dirty blocks, pass.
 Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
 * ``c_fills_against_model`` (about 7 minutes): with one request at a time
@@ -161,15 +166,6 @@ Variant U (``test-top``):
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
-* ``u_idle_after_dirty_evictions``, ``_rated``,
-  ``u_idle_after_dirty_sets_rated`` and ``u_idle_after_dirty_consecutive``:
-  after read misses that evict dirty blocks the slice pauses by idle cycle 4
-  and enables no macro in idle cycles 65 to 128, but the memory-side store's
-  response gate opens for one to four cycles in that window for the write
-  responses of block writes still on their way. The cases count every open
-  gate, while Background work allows the downstream port to take those
-  write-backs. Whether these openings must go too was not settled. The
-  ``_fast`` and 8-set cases pass.
 
 Targets
 =======
@@ -198,8 +194,9 @@ Targets
   the waiting evictions, are answered ahead. Both variants pause by idle
   cycle 4 with no macro enable in idle cycles 65 to 128 at DRAM latencies of
   20 to 250 cycles on the suite's seeds (``make test-top``). In variant U the
-  store's response gate still opens for write responses of block writes on
-  their way (see Failing tests).
+  store's response gate opens in that window only within four cycles of the
+  B of a block write already on its way, which the cases count as the
+  downstream port taking that write-back.
 
 Timing
 ======
