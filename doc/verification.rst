@@ -1200,7 +1200,10 @@ unless their name starts with ``u_``, and every one is a case of
        started at the last R beat of a miss stream) the idle cycles are
        counted from the fall of ``MAINT_BUSY``. A state change within 4
        cycles of a valid on the downstream port is allowed, because the
-       downstream port may still take write-backs
+       downstream port may still take write-backs. For the same reason the
+       response gate of variant U's downstream port (in the memory-side
+       store) may open within 4 cycles of such a valid. Every other open
+       clock gate fails the case and is named in its log
    * - ``c_idle_after_dirty_sets_full``
      - Blocks 0 to 18,431 written dirty, both sectors, with pointer or
        random data drawn per block, so that the array holds an eighth more
