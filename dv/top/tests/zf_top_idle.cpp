@@ -23,6 +23,117 @@ bool downstream_busy(const AxiPins& down) {
 
 }  // namespace
 
+const char* region_name(Region region) {
+  switch (region) {
+    case Region::Smt: return "SMT line";
+    case Region::Stack: return "stack";
+    default: return "block";
+  }
+}
+
+void PortLog::restart() {
+  first_ar = last_r = last_b = read_bytes = 0;
+  down.clear();
+  for (auto* queues : {&reads_, &writes_})
+    for (auto& queue : *queues)
+      for (size_t& index : queue) index = kUntracked;
+}
+
+void PortLog::observe() {
+  if (bench_.in_reset()) return;
+  const AxiPins& up = bench_.pins.up;
+  const AxiPins& port = bench_.pins.down;
+  const uint64_t cycle = bench_.cycle();
+  if (up.ar.fire() && !first_ar) first_ar = cycle;
+  if (up.r.fire()) {
+    read_bytes += kBeatBytes;
+    if (up.r.last) last_r = cycle;
+  }
+  if (up.b.fire()) last_b = cycle;
+  if (port.r.fire() && port.r.last) close(reads_[port.r.id & (kIdCount - 1)], cycle);
+  if (port.b.fire()) close(writes_[port.b.id & (kIdCount - 1)], cycle);
+  if (port.ar.fire()) open(reads_[port.ar.id & (kIdCount - 1)], false, port.ar.addr, cycle);
+  if (port.aw.fire()) open(writes_[port.aw.id & (kIdCount - 1)], true, port.aw.addr, cycle);
+}
+
+void PortLog::on_reset() {
+  restart();
+  for (auto& queue : reads_) queue.clear();
+  for (auto& queue : writes_) queue.clear();
+}
+
+void PortLog::open(std::deque<size_t>& queue, bool write, uint64_t addr, uint64_t cycle) {
+  Transfer transfer;
+  transfer.cycle = cycle;
+  transfer.write = write;
+  transfer.addr = addr;
+  if (layout_ && addr >= layout_->smt_base && addr < layout_->smt_base + layout_->smt_bytes())
+    transfer.region = Region::Smt;
+  else if (layout_ && addr >= layout_->stack_base &&
+           addr < layout_->stack_base + layout_->stack_bytes())
+    transfer.region = Region::Stack;
+  queue.push_back(down.size());
+  down.push_back(transfer);
+}
+
+void PortLog::close(std::deque<size_t>& queue, uint64_t cycle) {
+  if (queue.empty()) return;
+  if (queue.front() != kUntracked) down[queue.front()].done = cycle;
+  queue.pop_front();
+}
+
+void report_downstream(TestContext& context, const PortLog& log, uint64_t last_response,
+                       uint64_t now) {
+  const long report_cycle = long(now - last_response);
+  unsigned after[2][3] = {};
+  unsigned late[2][3] = {};
+  long last[2][3] = {};
+  long first = -1;
+  unsigned open_reads = 0;
+  unsigned open_metadata = 0;
+  for (const PortLog::Transfer& transfer : log.down) {
+    if (transfer.done && transfer.done <= last_response) continue;
+    const long idle = long(transfer.cycle) - long(last_response);
+    const long end = transfer.done ? long(transfer.done - last_response) : report_cycle;
+    const unsigned kind = unsigned(transfer.region);
+    if (idle >= 0) {
+      if (first < 0) first = idle;
+      ++after[transfer.write][kind];
+      late[transfer.write][kind] += idle > 64;
+      last[transfer.write][kind] = idle;
+    }
+    const bool open_after_64 = end > 64;
+    if (open_after_64 && !transfer.write) ++open_reads;
+    if (open_after_64 && transfer.write && transfer.region != Region::Block) ++open_metadata;
+    std::printf("  %s %ld: %s %s at 0x%llx, %s %ld\n",
+                idle >= 0 ? "idle cycle" : "open at the last answer, from idle cycle", idle,
+                region_name(transfer.region), transfer.write ? "write" : "read",
+                static_cast<unsigned long long>(transfer.addr),
+                transfer.done ? "ends at idle cycle" : "still open at idle cycle", end);
+  }
+  for (unsigned write = 0; write < 2; ++write)
+    for (Region region : {Region::Block, Region::Smt, Region::Stack}) {
+      const unsigned kind = unsigned(region);
+      if (!after[write][kind]) continue;
+      std::printf("  after the last answer: %u %s %ss, %u of them after idle cycle 64, the last "
+                  "at idle cycle %ld\n",
+                  after[write][kind], region_name(region), write ? "write" : "read",
+                  late[write][kind], last[write][kind]);
+    }
+  if (first < 0)
+    std::printf("  after the last answer: no downstream transfer started\n");
+  else
+    std::printf("  after the last answer: first downstream transfer at idle cycle %ld\n", first);
+
+  // Only the write-backs already on their way may be taken after idle cycle 64
+  context.require(open_reads == 0,
+                  strf("every downstream read ended by idle cycle 64 (%u open after it)",
+                       open_reads));
+  context.require(open_metadata == 0,
+                  strf("every SMT line and stack write ended by idle cycle 64 (%u open after it)",
+                       open_metadata));
+}
+
 IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workload,
                         bool status_at_64) {
   Bench& bench = rig.bench();
