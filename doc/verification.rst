@@ -1231,6 +1231,29 @@ unless their name starts with ``u_``, and every one is a case of
        the ``idle_after_dirty_sets`` stream from its first AR to its last R
        beat. The blocks read are stored first, and the case passes when the
        run completes and every read returns the data written
+   * - ``c_idle_background_*``, ``u_idle_background_*`` (4 workloads, each at
+       DRAM latencies of 60 to 200, 20 to 40 and 150 to 250 cycles)
+     - The checks of ``c_idle_after_dirty_sets_full``, without the counts of
+       its stream, after workloads that leave background work behind the
+       last answer. 128 blocks that compress to one segment are written, read
+       once and offered for recompression by rounds of 8 read misses, each
+       round followed by 32 hits on a block of random data, until three
+       quarters of them are committed or 32 rounds have run. Then every
+       block is read (``store_backs``) or written with every other byte
+       strobe (``growth``) once, in address order on seed 1 and in an order
+       drawn from the seed otherwise, and the last 16 requests must raise
+       ``COMPRESSED_READ_HITS`` and ``STORE_BACKS``, or ``GROWTH_INSTALLS``.
+       In ``recomp`` the blocks are only written and read once, 64 read
+       misses of stored blocks tick the pools, and 4 raw read hits follow the
+       last miss answer. ``RECOMP_STARTED`` must rise from the eighth-last
+       miss answer on, and it must exceed ``RECOMP_COMMITTED`` plus
+       ``RECOMP_ABORTED`` when read right after the last answer. In ``mix``
+       the packing is followed by 32 dirty blocks of random data in each of
+       8 sets, then by 64 read misses of stored blocks into those sets,
+       taken in turn with read hits and writes on the packed blocks, and 16
+       more hits and writes once all but four of these are answered. Three
+       misses in four must evict a dirty block, and the last 16 requests must
+       raise ``STORE_BACKS`` and ``GROWTH_INSTALLS``
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing
@@ -1738,11 +1761,11 @@ Measuring coverage
 
 The builds of the top-level suite count Verilator's line and branch coverage
 and the checkers' cover points, so one run of the suite gives both the test
-results and the coverage. Seven cases and the ``idle_after`` cases are the
-exception and run on builds without coverage (``build/top_tests_plain``). Counting doubles the CPU time
+results and the coverage. Seven cases and the ``idle_after`` and
+``idle_background`` cases are the exception and run on builds without coverage (``build/top_tests_plain``). Counting doubles the CPU time
 of the two DRAM traffic cases and pushed ``u_dram_traffic`` past its limit
 (see the table below). ``c_idle_power`` and both ``pause_resume_ticks``,
-``idle_installs`` and ``idle_after`` cases compare the whole state of the model between idle
+``idle_installs``, ``idle_after`` and ``idle_background`` cases compare the whole state of the model between idle
 cycles, and the coverage counters are part of that state, so on a coverage
 build they fail with every idle cycle changed. Each model writes its counts from a ``final`` block
 bound into the slice, into ``build/top_tests/coverage``, and the case names
