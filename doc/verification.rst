@@ -1231,7 +1231,7 @@ unless their name starts with ``u_``, and every one is a case of
        the ``idle_after_dirty_sets`` stream from its first AR to its last R
        beat. The blocks read are stored first, and the case passes when the
        run completes and every read returns the data written
-   * - ``c_idle_background_*``, ``u_idle_background_*`` (4 workloads, each at
+   * - ``c_idle_background_*``, ``u_idle_background_*`` (5 workloads, each at
        DRAM latencies of 60 to 200, 20 to 40 and 150 to 250 cycles)
      - The checks of ``c_idle_after_dirty_sets_full``, without the counts of
        its stream, after workloads that leave background work behind the
@@ -1244,8 +1244,8 @@ unless their name starts with ``u_``, and every one is a case of
        drawn from the seed otherwise, and the last 16 requests must raise
        ``COMPRESSED_READ_HITS`` and ``STORE_BACKS``, or ``GROWTH_INSTALLS``.
        In ``recomp`` the blocks are only written and read once, 64 read
-       misses of stored blocks tick the pools, and 4 raw read hits follow the
-       last miss answer. ``RECOMP_STARTED`` must rise from the eighth-last
+       misses of stored blocks tick the pools, and 4 raw read hits
+       (``recomp``) or one (``recomp_last_hit``) follow the last miss answer. ``RECOMP_STARTED`` must rise from the eighth-last
        miss answer on, and it must exceed ``RECOMP_COMMITTED`` plus
        ``RECOMP_ABORTED`` when read right after the last answer. In ``mix``
        the packing is followed by 32 dirty blocks of random data in each of

@@ -48,8 +48,8 @@ TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resu
   $(foreach variant,c u,$(addprefix $(variant)_idle_after_,$(TOP_TESTS_IDLE_AFTER))) \
   c_idle_after_dirty_sets_rated u_idle_after_dirty_sets_rated c_idle_after_dirty_sets_fast \
   u_idle_after_dirty_consecutive \
-  $(foreach variant,c u,$(foreach workload,store_backs growth recomp mix,$(foreach range,rated \
-    fast slow,$(variant)_idle_background_$(workload)_$(range))))
+  $(foreach variant,c u,$(foreach workload,store_backs growth recomp recomp_last_hit mix, \
+    $(foreach range,rated fast slow,$(variant)_idle_background_$(workload)_$(range))))
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
 TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests

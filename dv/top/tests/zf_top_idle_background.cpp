@@ -23,7 +23,6 @@ constexpr unsigned kBusyHits = 32;
 constexpr unsigned kOfferMisses = 64;
 constexpr uint64_t kMissBase = uint64_t(1) << 20;
 constexpr unsigned kLastPart = 16;
-constexpr unsigned kRecompHits = 4;
 constexpr unsigned kLastMisses = 8;
 constexpr unsigned kMixGroups = 32;
 
@@ -234,8 +233,8 @@ void after_compressed(TestContext& context, const Latency& latency, bool writes)
 }
 
 // Misses whose ticks offer the referenced blocks for recompression, then a
-// short run of raw hits, so that jobs start up to the last answer
-void after_recomp_offers(TestContext& context, const Latency& latency) {
+// few raw hits, so that jobs start up to the last answer
+void after_recomp_offers(TestContext& context, const Latency& latency, unsigned hits) {
   BackgroundRig background(context, latency);
   TopRig& rig = background.rig;
   std::vector<uint64_t> miss_blocks;
@@ -254,7 +253,7 @@ void after_recomp_offers(TestContext& context, const Latency& latency) {
   if (!background.reach(first + kOfferMisses - kLastMisses)) return;
   const uint32_t part_started = rig.counter(ZF_CNT_RECOMP_STARTED);
   if (!background.reach(first + kOfferMisses)) return;
-  for (unsigned i = 0; i < kRecompHits; ++i)
+  for (unsigned i = 0; i < hits; ++i)
     rig.master().push(UpRequest::read(uint8_t(i % kIdCount), hit_block + kSectorBytes * (i % 2)));
   if (!rig.drain()) return;
 
@@ -268,7 +267,7 @@ void after_recomp_offers(TestContext& context, const Latency& latency) {
               started - before.started, committed - before.committed, aborted - before.aborted,
               in_flight);
 
-  idle_after(background, strf("%u tick misses and %u raw hits", kOfferMisses, kRecompHits).c_str());
+  idle_after(background, strf("%u tick misses and %u raw hits", kOfferMisses, hits).c_str());
 
   // Workload checks
   const Tally now = tally(rig);
@@ -381,7 +380,9 @@ void register_idle_background_tests(TestRegistry& registry) {
     registry.add(variant_name(strf("idle_background_growth_%s", range.name).c_str()),
                  [range](TestContext& context) { after_compressed(context, range, true); });
     registry.add(variant_name(strf("idle_background_recomp_%s", range.name).c_str()),
-                 [range](TestContext& context) { after_recomp_offers(context, range); });
+                 [range](TestContext& context) { after_recomp_offers(context, range, 4); });
+    registry.add(variant_name(strf("idle_background_recomp_last_hit_%s", range.name).c_str()),
+                 [range](TestContext& context) { after_recomp_offers(context, range, 1); });
     registry.add(variant_name(strf("idle_background_mix_%s", range.name).c_str()),
                  [range](TestContext& context) { after_mix(context, range); });
   }
