@@ -25,6 +25,8 @@ constexpr unsigned kTagsPerSet = 32;
 constexpr unsigned kStreamReads = kStreamSets * kTagsPerSet;
 constexpr unsigned kReadsInFlight = 8;
 constexpr unsigned kLoneMisses = 8;
+constexpr unsigned kBatches = 4;
+constexpr unsigned kBatchMisses = 12;
 constexpr unsigned kQuietCycles = 500;
 
 enum class Region { Block, Smt, Stack };
@@ -52,6 +54,7 @@ class PortLog : public Agent {
   PortLog(Bench& bench, const ULayout* layout) : bench_(bench), layout_(layout) {}
 
   uint64_t first_ar = 0;
+  uint64_t last_ar = 0;
   uint64_t last_r = 0;
   uint64_t read_bytes = 0;
   std::vector<Transfer> down;
@@ -59,7 +62,7 @@ class PortLog : public Agent {
   // Transactions still open keep their place in the ID queues, so that their
   // responses do not close a later transaction of the same ID
   void restart() {
-    first_ar = last_r = read_bytes = 0;
+    first_ar = last_ar = last_r = read_bytes = 0;
     down.clear();
     for (auto* queues : {&reads_, &writes_})
       for (auto& queue : *queues)
@@ -72,6 +75,7 @@ class PortLog : public Agent {
     const AxiPins& port = bench_.pins.down;
     const uint64_t cycle = bench_.cycle();
     if (up.ar.fire() && !first_ar) first_ar = cycle;
+    if (up.ar.fire()) last_ar = cycle;
     if (up.r.fire()) {
       read_bytes += kBeatBytes;
       if (up.r.last) last_r = cycle;
@@ -318,8 +322,9 @@ void dirty_consecutive(TestContext& context) {
 }
 
 // Costs of the idle rule: a lone miss with a dirty victim after a quiet
-// stretch, and the rate of the case-1 stream. The blocks read are stored
-// first, so that every read returns data written in both variants.
+// stretch, a read that comes right behind a batch of such misses, and the
+// rate of the case-1 stream. The blocks read are stored first, so that every
+// read returns data written in both variants.
 void idle_dirty_costs(TestContext& context) {
   DirtyRig dirty(context, 60, 200);
   TopRig& rig = dirty.rig;
@@ -330,8 +335,15 @@ void idle_dirty_costs(TestContext& context) {
   std::vector<uint64_t> lone;
   for (unsigned k = 0; k < kLoneMisses; ++k)
     lone.push_back(block_in_set(kDirtyPerSet + kTagsPerSet + k, sets[k]));
+  std::vector<std::vector<uint64_t>> batches(kBatches);
+  for (unsigned b = 0; b < kBatches; ++b)
+    for (unsigned k = 0; k <= kBatchMisses; ++k)
+      batches[b].push_back(block_in_set(kDirtyPerSet + kTagsPerSet + kLoneMisses + b,
+                                        sets[k < kBatchMisses ? k : kBatchMisses + b]));
   std::vector<uint64_t> stored = stream;
   stored.insert(stored.end(), lone.begin(), lone.end());
+  for (const std::vector<uint64_t>& batch : batches)
+    stored.insert(stored.end(), batch.begin(), batch.end());
   Random random(context.seed);
   if (!rig.store_raw_blocks(random, stored, 400000) || !write_dirty(rig, true)) return;
 
@@ -360,6 +372,27 @@ void idle_dirty_costs(TestContext& context) {
               "%.1f of them beyond the block read (%u misses, %u write-backs)\n",
               kQuietCycles, double(total) / kLoneMisses, double(overhead) / kLoneMisses,
               kLoneMisses, lone_write_backs);
+
+  // Batches of misses with a read right behind them. The last answer of
+  // each batch is the one that may be held for the work its evictions left.
+  const uint32_t batch_write_backs = rig.counter(ZF_CNT_WRITE_BACKS);
+  uint64_t batch_total = 0;
+  for (unsigned b = 0; b < kBatches && rig.ok(); ++b) {
+    rig.bench().run(kQuietCycles);
+    dirty.log.restart();
+    for (unsigned k = 0; k <= kBatchMisses; ++k)
+      rig.master().push(UpRequest::read(uint8_t(k), batches[b][k]));
+    if (!rig.drain(100000)) return;
+    const uint64_t latency = dirty.log.last_r - dirty.log.last_ar;
+    batch_total += latency;
+    std::printf("  batch %u: %u misses and one more read, %llu cycles from the last AR to the last "
+                "R beat\n",
+                b, kBatchMisses, static_cast<unsigned long long>(latency));
+  }
+  std::printf("figure: read behind %u dirty-victim misses after %u quiet cycles = %.1f cycles mean "
+              "from its AR to the batch's last R beat (%u batches, %u write-backs)\n",
+              kBatchMisses, kQuietCycles, double(batch_total) / kBatches, kBatches,
+              rig.counter(ZF_CNT_WRITE_BACKS) - batch_write_backs);
 
   // Stream rate
   if (!read_stream(dirty, stream)) return;
