@@ -32,7 +32,7 @@ const char* region_name(Region region) {
 }
 
 void PortLog::restart() {
-  first_ar = last_r = last_b = read_bytes = 0;
+  first_ar = last_ar = last_r = last_b = read_bytes = 0;
   down.clear();
   for (auto* queues : {&reads_, &writes_})
     for (auto& queue : *queues)
@@ -45,6 +45,7 @@ void PortLog::observe() {
   const AxiPins& port = bench_.pins.down;
   const uint64_t cycle = bench_.cycle();
   if (up.ar.fire() && !first_ar) first_ar = cycle;
+  if (up.ar.fire()) last_ar = cycle;
   if (up.r.fire()) {
     read_bytes += kBeatBytes;
     if (up.r.last) last_r = cycle;

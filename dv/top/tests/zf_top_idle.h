@@ -31,6 +31,7 @@ class PortLog : public Agent {
   PortLog(Bench& bench, const ULayout* layout) : bench_(bench), layout_(layout) {}
 
   uint64_t first_ar = 0;
+  uint64_t last_ar = 0;
   uint64_t last_r = 0;
   uint64_t last_b = 0;
   uint64_t read_bytes = 0;
