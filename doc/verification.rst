@@ -1689,6 +1689,47 @@ other variant U cases on a build with the stack, heap and stream cases, and
 ``u_pool_lockstep`` on a build with every new case. The RTL was the same in
 all of them.
 
+The idle cases after dirty evictions were run on more seeds with
+``scripts/sweep_seeds.sh``, which runs a list of cases on a range of seeds,
+two at a time, prints one line per run and a count per case, and exits
+non-zero when a run fails (for example ``scripts/sweep_seeds.sh
+build/top_tests/u/zf_top_tests u_idle_after_dirty_consecutive 1 400``). The
+runs used 128-set builds without coverage and the 1,024-set variant C build
+of one tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Seeds
+     - Result
+   * - ``u_idle_after_dirty_consecutive``
+     - 1 to 400
+     - 395 passed. With seeds 74 and 186 an SMT line write that was open at
+       the last R beat ended at idle cycle 78 and 71, after its AW 172 and
+       160 cycles before that beat. With seeds 35, 243 and 381 no write-back
+       was under way at the last R beat, and the idle checks passed
+   * - ``u_idle_after_dirty_sets_rated``, ``u_idle_after_dirty_evictions``
+       with ``_rated``, ``_fast``, ``_dense``, ``_dense_rated`` and
+       ``_dense_fast``
+     - 1 to 16
+     - All 112 passed
+   * - ``c_idle_after_dirty_sets_rated``, ``c_idle_after_dirty_sets_fast``,
+       ``c_idle_after_dirty_evictions_dense`` with ``_rated`` and ``_fast``
+     - 1 to 16
+     - All 80 passed
+   * - ``c_idle_after_dirty_sets_full``
+     - 1 to 32
+     - All 32 passed
+   * - ``c_idle_after_dirty_evictions`` with ``_rated`` and ``_fast``
+     - 1 to 16
+     - 6 of 48 passed. Every run was paused from idle cycle 4 with no macro
+       enable, gate or state change in idle cycles 65 to 128. The other 42
+       had no write-back under way at the last R beat
+   * - ``c_idle_dirty_costs``, ``u_idle_dirty_costs``
+     - 1 to 4
+     - All 8 passed
+
 Cover points
 ============
 
