@@ -45,6 +45,8 @@ bind zf_mem_store zf_mem_store_pipe_checker u_pipe_checker (
     .data_valid     (md.data_valid),
     .line_push      (u_pipe.u_lineq.push),
     .line_tail_busy (u_pipe.u_lineq.lq_valid_q[u_pipe.u_lineq.lq_tail_q]),
+    .line_head_valid(u_pipe.u_lineq.head_valid),
+    .line_head_same (u_pipe.u_lineq.head_ref_q == u_pipe.u_lineq.lq_ref_q[u_pipe.u_lineq.lq_head_q]),
     .heap_push      (hq.push),
     .heap_tail_busy (u_heapq.valid_q[u_heapq.tail_q]),
     .line_write     (down.wr_valid && down.wr_ready && down.wr_line),

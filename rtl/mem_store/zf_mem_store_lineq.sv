@@ -84,7 +84,10 @@ module zf_mem_store_lineq
   assign wait_read = wait_valid_q && !ram_taken && !squash_all;
   assign hit_read = hit_go && !wait_valid_q && !ram_taken;
 
-  assign read_loc = wait_read ?
+  // Select the location by the wait register alone. A waiting op blocks the
+  // hit's read, so the result is the same whenever a read starts, and the
+  // data RAM's other users stay off the address path.
+  assign read_loc = wait_valid_q ?
       '{set: wait_line_q[MD_SET_W-1:0], way: wait_way_q}
       : '{set: hit_line[MD_SET_W-1:0], way: hit_way};
 
@@ -217,8 +220,24 @@ module zf_mem_store_lineq
     end
   end
 
+  // Keep a copy of the head's op reference, loaded as the head moves or its
+  // entry is pushed. The decision indexes the operation queue with it, and a
+  // read through the head pointer made that the longest path of the store.
+  zf_op_ref_t head_ref_q;
+  zf_op_ref_t stay_ref;
+  zf_op_ref_t next_ref;
+  logic [LQ_W-1:0] head_after;
+
+  assign head_after = lq_head_q + 1'b1;
+  assign stay_ref = push && lq_tail_q == lq_head_q ? rd_ref_q[READ_STAGES] : lq_ref_q[lq_head_q];
+  assign next_ref = push && lq_tail_q == head_after ? rd_ref_q[READ_STAGES] : lq_ref_q[head_after];
+
+  always_ff @(posedge clk) begin
+    if (push || head_done) head_ref_q <= head_done ? next_ref : stay_ref;
+  end
+
   assign head_valid     = lq_valid_q[lq_head_q];
-  assign head_ref       = lq_ref_q[lq_head_q];
+  assign head_ref       = head_ref_q;
   assign head_line_num  = lq_line_num_q[lq_head_q];
   assign head_way       = lq_way_q[lq_head_q];
   assign head_line      = lq_data_q[lq_head_q];

@@ -17,6 +17,8 @@ module zf_mem_store_pipe_checker
     // Queues
     input logic                line_push,
     input logic                line_tail_busy,
+    input logic                line_head_valid,
+    input logic                line_head_same,
     input logic                heap_push,
     input logic                heap_tail_busy,
     // SMT line writes
@@ -63,6 +65,10 @@ module zf_mem_store_pipe_checker
   line_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) line_push |-> !line_tail_busy)
   else $error("%m: line queue overflow");
+
+  line_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) line_head_valid |-> line_head_same)
+  else $error("%m: head copy of the line queue differs from its head entry");
 
   heap_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) heap_push |-> !heap_tail_busy)
