@@ -58,8 +58,7 @@ module zf_mem_store_lines
     output logic                                event_valid,
     output zf_addr_t                            event_addr,
     output logic         [    ERR_DETAIL_W-1:0] event_detail,
-    output logic                                idle,
-    output logic                                unsent
+    output logic                                idle
 );
 
   typedef enum logic [1:0] {
@@ -307,9 +306,5 @@ module zf_mem_store_lines
   assign md_clean_loc = '{set: flush_set_q, way: flush_way_q};
 
   assign idle = writer_empty && sent_valid_q == '0 && flush_q == FL_IDLE;
-
-  // Line writes still to be read or sent. A sent write only waits for its
-  // response, which retires a slot without a RAM access.
-  assign unsent = !writer_empty || flush_q != FL_IDLE;
 
 endmodule

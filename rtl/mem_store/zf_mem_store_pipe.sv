@@ -118,7 +118,6 @@ module zf_mem_store_pipe
   logic                          flushing;
   logic                          flush_error;
   logic                          lines_idle;
-  logic                          lines_unsent;
   logic                          miss_quiet;
   logic                          line_pending;
   zf_miss_idx_t                  line_entry;
@@ -581,8 +580,7 @@ module zf_mem_store_pipe
       .event_valid         (write_event.valid),
       .event_addr          (write_event.addr),
       .event_detail        (write_event.detail),
-      .idle                (lines_idle),
-      .unsent              (lines_unsent)
+      .idle                (lines_idle)
   );
 
   // Metadata cache commands
@@ -716,8 +714,10 @@ module zf_mem_store_pipe
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
 
-  // Work that will still reach the metadata cache or move an SMT line
-  assign work_left = !ops_empty || !lookup_empty || !back_empty || !miss_quiet || lines_unsent
+  // Work that will still reach the metadata cache or move an SMT line. A sent
+  // line write counts until its response, because the response can log an
+  // error and the line transfer must end before the idle pause.
+  assign work_left = !ops_empty || !lookup_empty || !back_empty || !miss_quiet || !lines_idle
       || prefetch_valid;
 
   // The victim is read back from the dirty flags, so the lookup copies are
