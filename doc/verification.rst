@@ -1227,6 +1227,10 @@ unless their name starts with ``u_``, and every one is a case of
      - The checks of ``c_idle_after_dirty_sets_full`` after the same fill
        with random data only and 768 reads of consecutive new blocks over
        every set, at DRAM latencies of 150 to 250 cycles
+   * - ``u_idle_after_dirty_consecutive_line_write``
+     - The case of ``u_idle_after_dirty_consecutive`` on seed 74, which
+       leaves an SMT line write open at the last R beat, so the held answer
+       must wait for the line write's response
    * - ``c_idle_dirty_costs``, ``u_idle_dirty_costs``
      - Figures of what the idle rule costs, at DRAM latencies of 60 to 200
        cycles: the cycles from AR to last R beat of eight lone read misses
@@ -1733,8 +1737,10 @@ of one tree.
      - 1 to 400
      - 395 passed. With seeds 74 and 186 an SMT line write that was open at
        the last R beat ended at idle cycle 78 and 71, after its AW 172 and
-       160 cycles before that beat. With seeds 35, 243 and 381 no write-back
-       was under way at the last R beat, and the idle checks passed
+       160 cycles before that beat. The store now counts a sent line write
+       as work left until its response, and both seeds pass. With seeds 35,
+       243 and 381 no write-back was under way at the last R beat, and the
+       idle checks passed
    * - ``u_idle_after_dirty_sets_rated``, ``u_idle_after_dirty_evictions``
        with ``_rated``, ``_fast``, ``_dense``, ``_dense_rated`` and
        ``_dense_fast``

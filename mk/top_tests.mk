@@ -47,7 +47,7 @@ TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resu
   u_idle_installs_near c_idle_installs_far u_idle_installs_far \
   $(foreach variant,c u,$(addprefix $(variant)_idle_after_,$(TOP_TESTS_IDLE_AFTER))) \
   c_idle_after_dirty_sets_rated u_idle_after_dirty_sets_rated c_idle_after_dirty_sets_fast \
-  u_idle_after_dirty_consecutive \
+  u_idle_after_dirty_consecutive u_idle_after_dirty_consecutive_line_write \
   $(foreach variant,c u,$(foreach workload,store_backs growth recomp recomp_last_hit mix, \
     $(foreach range,rated fast slow,$(variant)_idle_background_$(workload)_$(range))))
 comma := ,

@@ -267,7 +267,12 @@ void register_idle_dirty_tests(TestRegistry& registry) {
   if (!kVariantU)
     registry.add(variant_name("idle_after_dirty_sets_fast"),
                  [](TestContext& context) { dirty_sets(context, 20, 40); });
-  if (kVariantU) registry.add(variant_name("idle_after_dirty_consecutive"), dirty_consecutive);
+  if (kVariantU) {
+    registry.add(variant_name("idle_after_dirty_consecutive"), dirty_consecutive);
+    // Seed 74 leaves an SMT line write open at the last R beat, answered at
+    // DRAM latencies near 250 cycles
+    registry.add(variant_name("idle_after_dirty_consecutive_line_write"), dirty_consecutive, 74);
+  }
   registry.add(variant_name("idle_dirty_costs"), idle_dirty_costs);
 }
 
