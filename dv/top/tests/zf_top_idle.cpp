@@ -6,6 +6,8 @@
 #include <string>
 #include <vector>
 
+#include "zf_workload.h"
+
 namespace zf::top {
 
 namespace {
@@ -179,6 +181,148 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
     context.require(status & ZF_STATUS_BACKGROUND_PAUSED_MASK, "STATUS.BACKGROUND_PAUSED reads 1");
   }
   return outcome;
+}
+
+bool write_dirty(TopRig& rig, bool mixed) {
+  Random random(rig.context.seed);
+  const unsigned blocks = kDirtyPerSet * kNumSets;
+  unsigned compressible = 0;
+  for (unsigned i = 0; i < blocks; ++i) {
+    const uint64_t addr = uint64_t(kBlockBytes) * i;
+    const bool pointer = mixed && random.below(2);
+    compressible += pointer;
+    const workload::Kind kind = pointer ? workload::Kind::Pointer : workload::Kind::Random;
+    const workload::Block data = workload::make_block(kind, workload::IntegerForm::SmallRange,
+                                                      rig.context.seed, addr, 0);
+    for (unsigned sector = 0; sector < 2; ++sector)
+      rig.master().push(UpRequest::write_sector(uint8_t(i % kIdCount),
+                                                addr + sector * kSectorBytes,
+                                                data.data() + sector * kSectorBytes,
+                                                ~uint64_t(0)));
+  }
+  if (!rig.drain(40ull * blocks + 200000)) return false;
+  std::printf("  blocks 0 to %u written, %u of them compressible, last B at cycle %llu\n",
+              blocks - 1, compressible, static_cast<unsigned long long>(rig.bench().cycle()));
+  return true;
+}
+
+const char* region_name(Region region) {
+  switch (region) {
+    case Region::Smt: return "SMT line";
+    case Region::Stack: return "stack";
+    default: return "block";
+  }
+}
+
+// Transactions still open keep their place in the ID queues, so that their
+// responses do not close a later transaction of the same ID
+void PortLog::restart() {
+  first_ar = last_r = last_b = last_request = irq_rise = read_bytes = 0;
+  down.clear();
+  for (auto* queues : {&reads_, &writes_})
+    for (auto& queue : *queues)
+      for (size_t& index : queue) index = kUntracked;
+}
+
+void PortLog::observe() {
+  if (bench_.in_reset()) return;
+  const AxiPins& up = bench_.pins.up;
+  const AxiPins& port = bench_.pins.down;
+  const uint64_t cycle = bench_.cycle();
+  if (up.ar.fire() && !first_ar) first_ar = cycle;
+  if (up.ar.fire() || up.aw.fire()) last_request = cycle;
+  if (up.r.fire()) {
+    read_bytes += kBeatBytes;
+    if (up.r.last) last_r = cycle;
+  }
+  if (up.b.fire()) last_b = cycle;
+  if (bench_.pins.irq && !irq_level_ && !irq_rise) irq_rise = cycle;
+  irq_level_ = bench_.pins.irq;
+  if (port.r.fire() && port.r.last) close(reads_[port.r.id & (kIdCount - 1)], cycle);
+  if (port.b.fire()) close(writes_[port.b.id & (kIdCount - 1)], cycle);
+  if (port.ar.fire()) open(reads_[port.ar.id & (kIdCount - 1)], false, port.ar.addr, cycle);
+  if (port.aw.fire()) open(writes_[port.aw.id & (kIdCount - 1)], true, port.aw.addr, cycle);
+}
+
+void PortLog::on_reset() {
+  restart();
+  irq_level_ = false;
+  for (auto& queue : reads_) queue.clear();
+  for (auto& queue : writes_) queue.clear();
+}
+
+void PortLog::open(std::deque<size_t>& queue, bool write, uint64_t addr, uint64_t cycle) {
+  Transfer transfer;
+  transfer.cycle = cycle;
+  transfer.write = write;
+  transfer.addr = addr;
+  if (layout_ && addr >= layout_->smt_base && addr < layout_->smt_base + layout_->smt_bytes())
+    transfer.region = Region::Smt;
+  else if (layout_ && addr >= layout_->stack_base &&
+           addr < layout_->stack_base + layout_->stack_bytes())
+    transfer.region = Region::Stack;
+  queue.push_back(down.size());
+  down.push_back(transfer);
+}
+
+void PortLog::close(std::deque<size_t>& queue, uint64_t cycle) {
+  if (queue.empty()) return;
+  if (queue.front() != kUntracked) down[queue.front()].done = cycle;
+  queue.pop_front();
+}
+
+void report_downstream(TestContext& context, const PortLog& log, uint64_t now,
+                       uint64_t reference, const char* reference_name) {
+  const long report_cycle = long(now - reference);
+  unsigned after[2][3] = {};
+  unsigned late[2][3] = {};
+  long last[2][3] = {};
+  long first = -1;
+  unsigned open_reads = 0;
+  unsigned open_metadata = 0;
+  for (const PortLog::Transfer& transfer : log.down) {
+    if (transfer.done && transfer.done <= reference) continue;
+    const long idle = long(transfer.cycle) - long(reference);
+    const long end = transfer.done ? long(transfer.done - reference) : report_cycle;
+    const unsigned kind = unsigned(transfer.region);
+    if (idle >= 0) {
+      if (first < 0) first = idle;
+      ++after[transfer.write][kind];
+      late[transfer.write][kind] += idle > 64;
+      last[transfer.write][kind] = idle;
+    }
+    const bool open_after_64 = end > 64;
+    if (open_after_64 && !transfer.write) ++open_reads;
+    if (open_after_64 && transfer.write && transfer.region != Region::Block) ++open_metadata;
+    std::printf("  %s%s%s %ld: %s %s at 0x%llx, %s %ld\n",
+                idle >= 0 ? "" : "open at ", idle >= 0 ? "" : reference_name,
+                idle >= 0 ? "idle cycle" : ", from idle cycle", idle,
+                region_name(transfer.region), transfer.write ? "write" : "read",
+                static_cast<unsigned long long>(transfer.addr),
+                transfer.done ? "ends at idle cycle" : "still open at idle cycle", end);
+  }
+  for (unsigned write = 0; write < 2; ++write)
+    for (Region region : {Region::Block, Region::Smt, Region::Stack}) {
+      const unsigned kind = unsigned(region);
+      if (!after[write][kind]) continue;
+      std::printf("  after %s: %u %s %ss, %u of them after idle cycle 64, the last at idle "
+                  "cycle %ld\n",
+                  reference_name, after[write][kind], region_name(region), write ? "write" : "read",
+                  late[write][kind], last[write][kind]);
+    }
+  if (first < 0)
+    std::printf("  after %s: no downstream transfer started\n", reference_name);
+  else
+    std::printf("  after %s: first downstream transfer at idle cycle %ld\n", reference_name,
+                first);
+
+  // Only the write-backs already on their way may be taken after idle cycle 64
+  context.require(open_reads == 0,
+                  strf("every downstream read ended by idle cycle 64 (%u open after it)",
+                       open_reads));
+  context.require(open_metadata == 0,
+                  strf("every SMT line and stack write ended by idle cycle 64 (%u open after it)",
+                       open_metadata));
 }
 
 RigOptions idle_options(unsigned latency_min, unsigned latency_max) {

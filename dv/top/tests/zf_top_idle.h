@@ -3,7 +3,10 @@
 #ifndef ZF_TOP_IDLE_H
 #define ZF_TOP_IDLE_H
 
+#include <array>
 #include <cstdint>
+#include <deque>
+#include <vector>
 
 #include "zf_top_rig.h"
 
@@ -38,6 +41,64 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
 
 // Steady ports, fixed or random DRAM latency, an SMT of 2 MiB
 RigOptions idle_options(unsigned latency_min, unsigned latency_max);
+
+// Blocks of the dirty fill in every set: the primary ways and both slots of
+// one link node
+constexpr unsigned kDirtyPerSet = 18;
+
+// Writes both sectors of blocks 0 to kDirtyPerSet x sets - 1 and takes every
+// B. Mixed data draws pointer blocks, which compress, or random ones.
+bool write_dirty(TopRig& rig, bool mixed);
+
+enum class Region { Block, Smt, Stack };
+const char* region_name(Region region);
+
+// Handshakes on both ports: the first AR, the last R beat and B and the last
+// AR or AW upstream, the first cycle of irq, and every downstream AR and AW
+// with the cycle of its last R beat or B
+class PortLog : public Agent {
+ public:
+  struct Transfer {
+    uint64_t cycle = 0;
+    uint64_t done = 0;
+    bool write = false;
+    Region region = Region::Block;
+    uint64_t addr = 0;
+  };
+
+  PortLog(Bench& bench, const ULayout* layout) : bench_(bench), layout_(layout) {}
+
+  uint64_t first_ar = 0;
+  uint64_t last_r = 0;
+  uint64_t last_b = 0;
+  uint64_t last_request = 0;
+  uint64_t irq_rise = 0;
+  uint64_t read_bytes = 0;
+  std::vector<Transfer> down;
+
+  void restart();
+  void observe() override;
+  void on_reset() override;
+
+ private:
+  void open(std::deque<size_t>& queue, bool write, uint64_t addr, uint64_t cycle);
+  void close(std::deque<size_t>& queue, uint64_t cycle);
+
+  static constexpr size_t kUntracked = ~size_t(0);
+
+  Bench& bench_;
+  const ULayout* layout_;
+  std::array<std::deque<size_t>, kIdCount> reads_{};
+  std::array<std::deque<size_t>, kIdCount> writes_{};
+  bool irq_level_ = false;
+};
+
+// Downstream transfers open at cycle reference (the last response, named by
+// reference_name) or started after it, with their idle cycles. By idle cycle
+// 64 every downstream read and every SMT line or stack write must have ended,
+// so that only block writes remain.
+void report_downstream(TestContext& context, const PortLog& log, uint64_t now,
+                       uint64_t reference, const char* reference_name);
 
 }  // namespace zf::top
 

@@ -1,120 +1,22 @@
 // Idle state after misses that evict dirty blocks
 
-#include <array>
 #include <cstdio>
-#include <deque>
 #include <string>
 #include <vector>
 
 #include "zf_top_idle.h"
 #include "zf_top_rig.h"
-#include "zf_workload.h"
 
 namespace zf::top {
 
 namespace {
 
-using workload::IntegerForm;
-using workload::Kind;
-
-// Blocks of the dirty fill in every set: the primary ways and both slots of
-// one link node
-constexpr unsigned kDirtyPerSet = 18;
 constexpr unsigned kStreamSets = 24;
 constexpr unsigned kTagsPerSet = 32;
 constexpr unsigned kStreamReads = kStreamSets * kTagsPerSet;
 constexpr unsigned kReadsInFlight = 8;
 constexpr unsigned kLoneMisses = 8;
 constexpr unsigned kQuietCycles = 500;
-
-enum class Region { Block, Smt, Stack };
-
-const char* region_name(Region region) {
-  switch (region) {
-    case Region::Smt: return "SMT line";
-    case Region::Stack: return "stack";
-    default: return "block";
-  }
-}
-
-// Handshakes on both ports: the first AR and last R beat upstream, and every
-// downstream AR and AW with the cycle of its last R beat or B
-class PortLog : public Agent {
- public:
-  struct Transfer {
-    uint64_t cycle = 0;
-    uint64_t done = 0;
-    bool write = false;
-    Region region = Region::Block;
-    uint64_t addr = 0;
-  };
-
-  PortLog(Bench& bench, const ULayout* layout) : bench_(bench), layout_(layout) {}
-
-  uint64_t first_ar = 0;
-  uint64_t last_r = 0;
-  uint64_t read_bytes = 0;
-  std::vector<Transfer> down;
-
-  // Transactions still open keep their place in the ID queues, so that their
-  // responses do not close a later transaction of the same ID
-  void restart() {
-    first_ar = last_r = read_bytes = 0;
-    down.clear();
-    for (auto* queues : {&reads_, &writes_})
-      for (auto& queue : *queues)
-        for (size_t& index : queue) index = kUntracked;
-  }
-
-  void observe() override {
-    if (bench_.in_reset()) return;
-    const AxiPins& up = bench_.pins.up;
-    const AxiPins& port = bench_.pins.down;
-    const uint64_t cycle = bench_.cycle();
-    if (up.ar.fire() && !first_ar) first_ar = cycle;
-    if (up.r.fire()) {
-      read_bytes += kBeatBytes;
-      if (up.r.last) last_r = cycle;
-    }
-    if (port.r.fire() && port.r.last) close(reads_[port.r.id & (kIdCount - 1)], cycle);
-    if (port.b.fire()) close(writes_[port.b.id & (kIdCount - 1)], cycle);
-    if (port.ar.fire()) open(reads_[port.ar.id & (kIdCount - 1)], false, port.ar.addr, cycle);
-    if (port.aw.fire()) open(writes_[port.aw.id & (kIdCount - 1)], true, port.aw.addr, cycle);
-  }
-
-  void on_reset() override {
-    restart();
-    for (auto& queue : reads_) queue.clear();
-    for (auto& queue : writes_) queue.clear();
-  }
-
- private:
-  void open(std::deque<size_t>& queue, bool write, uint64_t addr, uint64_t cycle) {
-    Transfer transfer;
-    transfer.cycle = cycle;
-    transfer.write = write;
-    transfer.addr = addr;
-    if (layout_ && addr >= layout_->smt_base && addr < layout_->smt_base + layout_->smt_bytes())
-      transfer.region = Region::Smt;
-    else if (layout_ && addr >= layout_->stack_base &&
-             addr < layout_->stack_base + layout_->stack_bytes())
-      transfer.region = Region::Stack;
-    queue.push_back(down.size());
-    down.push_back(transfer);
-  }
-  void close(std::deque<size_t>& queue, uint64_t cycle) {
-    if (queue.empty()) return;
-    if (queue.front() != kUntracked) down[queue.front()].done = cycle;
-    queue.pop_front();
-  }
-
-  static constexpr size_t kUntracked = ~size_t(0);
-
-  Bench& bench_;
-  const ULayout* layout_;
-  std::array<std::deque<size_t>, kIdCount> reads_{};
-  std::array<std::deque<size_t>, kIdCount> writes_{};
-};
 
 struct DirtyRig {
   TopRig rig;
@@ -142,31 +44,6 @@ uint64_t stream_block(const std::vector<unsigned>& sets, unsigned i) {
   return block_in_set(kDirtyPerSet + i / kStreamSets, sets[i % kStreamSets]);
 }
 
-// Writes both sectors of every block of the dirty fill and takes every B.
-// Mixed data draws pointer blocks, which compress, or random ones.
-bool write_dirty(TopRig& rig, bool mixed) {
-  Random random(rig.context.seed);
-  const unsigned blocks = kDirtyPerSet * kNumSets;
-  unsigned compressible = 0;
-  for (unsigned i = 0; i < blocks; ++i) {
-    const uint64_t addr = uint64_t(kBlockBytes) * i;
-    const bool pointer = mixed && random.below(2);
-    compressible += pointer;
-    const workload::Block data =
-        workload::make_block(pointer ? Kind::Pointer : Kind::Random, IntegerForm::SmallRange,
-                             rig.context.seed, addr, 0);
-    for (unsigned sector = 0; sector < 2; ++sector)
-      rig.master().push(UpRequest::write_sector(uint8_t(i % kIdCount),
-                                                addr + sector * kSectorBytes,
-                                                data.data() + sector * kSectorBytes,
-                                                ~uint64_t(0)));
-  }
-  if (!rig.drain(40ull * blocks + 200000)) return false;
-  std::printf("  blocks 0 to %u written, %u of them compressible, last B at cycle %llu\n",
-              blocks - 1, compressible, static_cast<unsigned long long>(rig.bench().cycle()));
-  return true;
-}
-
 // Reads sector 0 of every block given, at most 8 outstanding
 bool read_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks) {
   TopRig& rig = dirty.rig;
@@ -188,60 +65,6 @@ struct Counts {
 Counts counts(TopRig& rig) {
   return {rig.counter(ZF_CNT_READ_MISSES), rig.counter(ZF_CNT_EVICTIONS),
           rig.counter(ZF_CNT_WRITE_BACKS)};
-}
-
-// Downstream transfers open at the last R beat or started after it, with
-// their idle cycles. By idle cycle 64 every downstream read and every SMT line
-// or stack transfer must have ended, so that only block writes remain.
-void report_downstream(TestContext& context, const PortLog& log, uint64_t now) {
-  const long report_cycle = long(now - log.last_r);
-  unsigned after[2][3] = {};
-  unsigned late[2][3] = {};
-  long last[2][3] = {};
-  long first = -1;
-  unsigned open_reads = 0;
-  unsigned open_metadata = 0;
-  for (const PortLog::Transfer& transfer : log.down) {
-    if (transfer.done && transfer.done <= log.last_r) continue;
-    const long idle = long(transfer.cycle) - long(log.last_r);
-    const long end = transfer.done ? long(transfer.done - log.last_r) : report_cycle;
-    const unsigned kind = unsigned(transfer.region);
-    if (idle >= 0) {
-      if (first < 0) first = idle;
-      ++after[transfer.write][kind];
-      late[transfer.write][kind] += idle > 64;
-      last[transfer.write][kind] = idle;
-    }
-    const bool open_after_64 = end > 64;
-    if (open_after_64 && !transfer.write) ++open_reads;
-    if (open_after_64 && transfer.write && transfer.region != Region::Block) ++open_metadata;
-    std::printf("  %s %ld: %s %s at 0x%llx, %s %ld\n",
-                idle >= 0 ? "idle cycle" : "open at the last R beat, from idle cycle", idle,
-                region_name(transfer.region), transfer.write ? "write" : "read",
-                static_cast<unsigned long long>(transfer.addr),
-                transfer.done ? "ends at idle cycle" : "still open at idle cycle", end);
-  }
-  for (unsigned write = 0; write < 2; ++write)
-    for (Region region : {Region::Block, Region::Smt, Region::Stack}) {
-      const unsigned kind = unsigned(region);
-      if (!after[write][kind]) continue;
-      std::printf("  after the last R beat: %u %s %ss, %u of them after idle cycle 64, the last "
-                  "at idle cycle %ld\n",
-                  after[write][kind], region_name(region), write ? "write" : "read",
-                  late[write][kind], last[write][kind]);
-    }
-  if (first < 0)
-    std::printf("  after the last R beat: no downstream transfer started\n");
-  else
-    std::printf("  after the last R beat: first downstream transfer at idle cycle %ld\n", first);
-
-  // Only the write-backs already on their way may be taken after idle cycle 64
-  context.require(open_reads == 0,
-                  strf("every downstream read ended by idle cycle 64 (%u open after it)",
-                       open_reads));
-  context.require(open_metadata == 0,
-                  strf("every SMT line and stack write ended by idle cycle 64 (%u open after it)",
-                       open_metadata));
 }
 
 // The stream of read misses after the dirty fill, then the idle window. The
@@ -269,7 +92,7 @@ void after_dirty_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks,
   const IdleOutcome outcome = idle_window(rig, log.last_r + 1, workload, true);
   std::printf("  pause from idle cycle %u, %llu macro enables in idle cycles 65 to 128\n",
               outcome.held_from, static_cast<unsigned long long>(outcome.macro_enables));
-  report_downstream(context, log, rig.bench().cycle());
+  report_downstream(context, log, rig.bench().cycle(), log.last_r, "the last R beat");
 
   // Workload checks
   const Counts now = counts(rig);
