@@ -1231,6 +1231,31 @@ unless their name starts with ``u_``, and every one is a case of
        the ``idle_after_dirty_sets`` stream from its first AR to its last R
        beat. The blocks read are stored first, and the case passes when the
        run completes and every read returns the data written
+   * - ``c_idle_writes_*``, ``u_idle_writes_*`` (10 workloads in C, 12 in U)
+     - The checks of ``c_idle_after_dirty_sets_full`` after write-side work,
+       at DRAM latencies of 60 to 200 cycles (``_rated``) and 150 to 250
+       cycles (``_slow``), with blocks 0 to 2,303 first written dirty with
+       random data. In ``full`` and ``partial`` one sector of each of 256
+       stored raw blocks, two new tags in every set, is written with every
+       strobe or with random strobes. In ``mix`` 1,024 random reads and
+       writes over the dirty blocks and 512 stored raw blocks are followed,
+       once every read is answered, by 16 write misses, and a B must be the
+       last response. Every final write must miss, evictions must number at
+       least three quarters of the final writes and dirty ones at least
+       three quarters of the evictions, and a downstream block write must
+       start after the last upstream request. ``clean`` and
+       ``clean_invalidate`` run the whole-slice operation with
+       ``IRQ_ENABLE.MAINT_DONE`` set, and the idle cycles count from the fall
+       of ``MAINT_BUSY``, one cycle before ``irq`` rises. The operation must
+       write back at least 1,536 blocks, its last downstream write must end
+       within 64 cycles before the fall, and in variant U it must write SMT
+       lines. ``u_idle_writes_compressed_*`` stores 2,560 pointer blocks
+       through the SMT, at least three quarters of them compressed, rewrites
+       blocks 0 to 2,303 with random data and then writes one sector of each
+       of the other 256, so that the victims grow out of their compressed
+       runs. Besides the checks of ``full``, SMT lines must move after the last
+       upstream request, every fill and write-back must look up its SMT
+       entry, and at least 128 runs must grow
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing

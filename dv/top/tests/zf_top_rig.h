@@ -298,6 +298,7 @@ void register_error_path_tests(TestRegistry& registry);
 void register_pointer_drop_tests(TestRegistry& registry);
 void register_idle_after_tests(TestRegistry& registry);
 void register_idle_dirty_tests(TestRegistry& registry);
+void register_idle_write_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
