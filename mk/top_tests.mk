@@ -49,7 +49,10 @@ TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resu
   c_idle_after_dirty_sets_rated u_idle_after_dirty_sets_rated c_idle_after_dirty_sets_fast \
   u_idle_after_dirty_consecutive u_idle_after_dirty_consecutive_line_write \
   $(foreach variant,c u,$(foreach workload,store_backs growth recomp recomp_last_hit mix, \
-    $(foreach range,rated fast slow,$(variant)_idle_background_$(workload)_$(range))))
+    $(foreach range,rated fast slow,$(variant)_idle_background_$(workload)_$(range)))) \
+  $(foreach variant,c u,$(foreach workload,full partial mix clean clean_invalidate, \
+    $(foreach range,rated slow,$(variant)_idle_writes_$(workload)_$(range)))) \
+  u_idle_writes_compressed_rated u_idle_writes_compressed_slow
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
 TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests

@@ -165,7 +165,7 @@ IdleOutcome idle_after(BackgroundRig& background, const char* workload) {
   const IdleOutcome outcome = idle_window(rig, last_response, workload, true);
   std::printf("  pause from idle cycle %u, %llu macro enables in idle cycles 65 to 128\n",
               outcome.held_from, static_cast<unsigned long long>(outcome.macro_enables));
-  report_downstream(rig.context, background.log, last_response, rig.bench().cycle());
+  report_downstream(rig.context, background.log, rig.bench().cycle(), last_response, "the last answer");
   return outcome;
 }
 

@@ -6,18 +6,11 @@
 
 #include "zf_top_idle.h"
 #include "zf_top_rig.h"
-#include "zf_workload.h"
 
 namespace zf::top {
 
 namespace {
 
-using workload::IntegerForm;
-using workload::Kind;
-
-// Blocks of the dirty fill in every set: the primary ways and both slots of
-// one link node
-constexpr unsigned kDirtyPerSet = 18;
 constexpr unsigned kStreamSets = 24;
 constexpr unsigned kTagsPerSet = 32;
 constexpr unsigned kStreamReads = kStreamSets * kTagsPerSet;
@@ -51,31 +44,6 @@ std::vector<unsigned> stream_sets() {
 // Block of the stream's read i, round-robin over the sets
 uint64_t stream_block(const std::vector<unsigned>& sets, unsigned i) {
   return block_in_set(kDirtyPerSet + i / kStreamSets, sets[i % kStreamSets]);
-}
-
-// Writes both sectors of every block of the dirty fill and takes every B.
-// Mixed data draws pointer blocks, which compress, or random ones.
-bool write_dirty(TopRig& rig, bool mixed) {
-  Random random(rig.context.seed);
-  const unsigned blocks = kDirtyPerSet * kNumSets;
-  unsigned compressible = 0;
-  for (unsigned i = 0; i < blocks; ++i) {
-    const uint64_t addr = uint64_t(kBlockBytes) * i;
-    const bool pointer = mixed && random.below(2);
-    compressible += pointer;
-    const workload::Block data =
-        workload::make_block(pointer ? Kind::Pointer : Kind::Random, IntegerForm::SmallRange,
-                             rig.context.seed, addr, 0);
-    for (unsigned sector = 0; sector < 2; ++sector)
-      rig.master().push(UpRequest::write_sector(uint8_t(i % kIdCount),
-                                                addr + sector * kSectorBytes,
-                                                data.data() + sector * kSectorBytes,
-                                                ~uint64_t(0)));
-  }
-  if (!rig.drain(40ull * blocks + 200000)) return false;
-  std::printf("  blocks 0 to %u written, %u of them compressible, last B at cycle %llu\n",
-              blocks - 1, compressible, static_cast<unsigned long long>(rig.bench().cycle()));
-  return true;
 }
 
 // Reads sector 0 of every block given, at most 8 outstanding
@@ -126,7 +94,7 @@ void after_dirty_stream(DirtyRig& dirty, const std::vector<uint64_t>& blocks,
   const IdleOutcome outcome = idle_window(rig, log.last_r + 1, workload, true);
   std::printf("  pause from idle cycle %u, %llu macro enables in idle cycles 65 to 128\n",
               outcome.held_from, static_cast<unsigned long long>(outcome.macro_enables));
-  report_downstream(context, log, log.last_r, rig.bench().cycle());
+  report_downstream(context, log, rig.bench().cycle(), log.last_r, "the last R beat");
 
   // Workload checks
   const Counts now = counts(rig);
