@@ -954,9 +954,9 @@ Write to a compressed block     The write waits until the block is decompressed 
                                 for free segments. Its B follows the install. Later
                                 requests to the block merge and see the write.
 Read hit on a compressed block  The read is served at once through the decompressor.
-                                The block is stored back
-                                raw when an MSHR is free, and later requests merge into
-                                that MSHR until the store-back installs.
+                                The block is stored back raw when an MSHR and four
+                                free segments are at hand, and later requests merge
+                                into that MSHR until the store-back installs.
 =============================== =======================================================
 
 Maintenance

@@ -600,8 +600,9 @@ hit on the same tag.
 
 If an MSHR is free, the hit also opens a store-back MSHR for the block. The decompressor then writes the whole block into that MSHR's
 fill buffer as well, and the miss engine installs the block raw (see
-Store-back and growth). If no MSHR is free, the block stays compressed and the
-read is still answered.
+Store-back and growth). If no MSHR is free, or the allocator cannot give the
+store-back four segments at once, the block stays compressed and the read is
+still answered.
 
 The segment reads do not wait for the miss engine's answer to the open. The
 decompressor command and the first segment read leave together in the cycle
@@ -645,6 +646,15 @@ install writes nothing to the old tag and installs the fill buffer as a new
 block, as a miss install would. While the MSHR holds the block it is busy, so
 only a tag entry error can cause this. A growth or store-back MSHR does not
 tick the pools and leaves the tag at its place in its pool.
+
+A store-back asks for its segments without a hold, because it would
+otherwise wait for reclaim long after the hit has been answered. If the
+allocator refuses it, the MSHR gives up its install, answers the reads that
+merged into it from the fill buffer and frees once the whole block has
+arrived. The block stays compressed. Requests that arrive after the refusal
+do not merge and are looked up again when the MSHR frees. A write that merged
+before the refusal needs the install, so the MSHR then asks again with a hold,
+as a growth does, and the write is answered after the install.
 
 Miss
 ----
@@ -983,9 +993,10 @@ bank with none is opened only when those banks have no free row.
 
 The allocator has two kinds of client. The miss engine and the recompression
 controller reserve and release through ``zf_alloc_if``. The miss engine asks
-for four segments with a hold for every miss, store-back and growth MSHR, and
-the recompression controller asks for the size of its result without a hold,
-so that it is refused rather than kept waiting. The tag pipeline never
+for four segments with a hold for every miss and growth MSHR and without one
+for a store-back (see Store-back and growth). The recompression controller
+asks for the size of its result without a hold, so that it is refused rather
+than kept waiting. The tag pipeline never
 reserves, because installs and growth bring segments that the miss engine has
 already reserved. It only releases the segments of the blocks that it removes
 or shrinks, through the release-only interface ``zf_release_if``.
@@ -1491,17 +1502,20 @@ starts only after that work has ended. A request is open until its first R beat
 or its B is offered, and the hold acts at exactly these two points, never
 within a burst. Control raises the hold one cycle after either of these:
 
-* the miss engine has an install not yet done, store-backs and growth included,
-  or a victim still to be read from the data array (in variant U, also a victim
-  not yet taken by the store);
+* the miss engine has a fill that has neither installed nor failed, a failed
+  MSHR whose targets are answered but whose segments are not yet returned, or
+  a victim still to be read from the data array (in variant U, also a victim not yet taken by
+  the store);
 * in variant U, the memory-side store is not drained, which includes block
   writes waiting for their write responses.
 
 The hold never waits on an upstream answer, so an open MSHR does not count, and
 background work ends through the pause above instead. The operations in flight
 in the tag pipeline and the data array end within a few cycles and are not
-waited for, so a lone raw hit keeps its latency. A lone compressed hit waits
-for the install of its store-back. Answers that leave another request open are
+waited for, so a lone raw hit keeps its latency. A store-back is not counted,
+so a lone compressed hit keeps its latency too. The store-back never waits for
+segments, so its install ends soon after the answer. A growth answers its
+write only after its install. Answers that leave another request open are
 never held, so a stream keeps its rate and only its last answer can wait. An
 AR, AW or maintenance step offered in cycle ``t`` releases the held answer,
 which is then offered in cycle ``t + 2``. If a read and a write could both be

@@ -107,6 +107,9 @@ module zf_miss_mshr
   logic [MSHRS-1:0][SEG_IDX_W:0] block_beats_q;
   logic [MSHRS-1:0] error_pending;
   logic [MSHRS-1:0] answer_pending;
+  logic [MSHRS-1:0] resv_hold_q;
+  logic [MSHRS-1:0] abandoned_q;
+  logic [MSHRS-1:0] write_target;
 
   // Open evaluation
   logic [MSHRS-1:0] free_vec;
@@ -126,6 +129,10 @@ module zf_miss_mshr
   logic resv_push;
   logic resv_pop;
   logic resv_waiting_q;
+  zf_mshr_idx_t resv_head;
+  logic resv_refused;
+  logic resv_again;
+  logic merge_write;
 
   // Fill and install request selection
   logic [MSHRS-1:0] fill_candidates;
@@ -168,9 +175,10 @@ module zf_miss_mshr
     end
   end
 
-  // A merge is refused once the block is sealed for its install
+  // A merge is refused once the block is sealed for its install, or once a
+  // store-back has given up its install
   assign merge_ok = mshr_valid[merge_index] && (mshr_block[merge_index] == open_q.block) &&
-      !sealed_q[merge_index] && !error_q[merge_index] &&
+      !sealed_q[merge_index] && !error_q[merge_index] && !abandoned_q[merge_index] &&
       (target_count[merge_index] < COUNT_W'(MSHR_TARGETS)) &&
       !(free_valid && (free_mshr == merge_index));
 
@@ -192,10 +200,12 @@ module zf_miss_mshr
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
       unwalked_write[m] = 1'b0;
+      write_target[m] = 1'b0;
       for (int unsigned t = 0; t < MSHR_TARGETS; t++) begin
         if (target_write[m][t] && COUNT_W'(t) >= target_walked[m] && COUNT_W'(t) < target_count[m]) begin
           unwalked_write[m] = 1'b1;
         end
+        if (target_write[m][t] && COUNT_W'(t) < target_count[m]) write_target[m] = 1'b1;
       end
     end
   end
@@ -210,7 +220,8 @@ module zf_miss_mshr
           (target_walked[m] < target_count[m]);
       error_pending[m] = mshr_valid[m] && data_ready_q[m] && error_q[m] &&
           ((target_walked[m] < target_count[m]) || !resv_pending_q[m]);
-      answer_pending[m] = mshr_valid[m] && installed_q[m] && (target_walked[m] == target_count[m]);
+      answer_pending[m] = mshr_valid[m] && (target_walked[m] == target_count[m]) &&
+          (installed_q[m] || (abandoned_q[m] && data_ready_q[m]));
       fill_candidates[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !fill_sent_q[m] &&
           !wait_table_q[m];
       install_candidates[m] = mshr_valid[m] && written_q[m] && !install_sent_q[m] &&
@@ -226,15 +237,18 @@ module zf_miss_mshr
     end
   end
 
-  // Fill MSHRs not yet installed or released. A failed MSHR counts only once
-  // its targets are answered, because the release of its reservation then
-  // needs no answer, while its answers themselves may be held upstream.
-  // Store-back and growth MSHRs are left out: counted, a store-back would hold
-  // the answer of the compressed hit that opened it for its whole install,
-  // and a growth answers its write only after its install anyway.
+  // Fill MSHRs not yet installed or released. A failed MSHR of any kind counts
+  // only once its targets are answered, because the release of its
+  // reservation then needs no answer, while its answers themselves may be
+  // held upstream. Store-back and growth MSHRs that have not failed are left
+  // out. Counted, a store-back would hold the answer of the compressed hit
+  // that opened it for its whole install, and it never waits for segments
+  // (see the reservations below). A growth answers its write only after its
+  // install anyway.
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      install_left[m] = mshr_valid[m] && !installed_q[m] && kind_q[m] == INSTALL_FILL &&
+      install_left[m] = mshr_valid[m] && !installed_q[m] &&
+          (kind_q[m] == INSTALL_FILL || error_q[m]) &&
           (!error_q[m] || target_walked[m] == target_count[m]);
     end
   end
@@ -264,6 +278,8 @@ module zf_miss_mshr
       installed_q <= '0;
       install_wait_q <= '0;
       retry_seen_q <= '0;
+      resv_hold_q <= '0;
+      abandoned_q <= '0;
       fill_failed <= '0;
       dirty_q <= '0;
       target_count <= '0;
@@ -285,6 +301,8 @@ module zf_miss_mshr
         installed_q[free_index] <= 1'b0;
         install_wait_q[free_index] <= 1'b0;
         fill_failed[free_index] <= 1'b0;
+        resv_hold_q[free_index] <= open_q.kind != OPEN_STORE_BACK;
+        abandoned_q[free_index] <= 1'b0;
         dirty_q[free_index] <= (open_q.kind != OPEN_MISS) && open_q.entry.dirty;
         target_count[free_index] <= (open_q.kind == OPEN_STORE_BACK) ? '0 : COUNT_W'(1);
         target_walked[free_index] <= '0;
@@ -324,11 +342,13 @@ module zf_miss_mshr
         end
       end
 
-      // Reservation granted
+      // Reservation granted, or refused to a store-back
       if (grant_valid && grant_ready && grant.granted) begin
-        resv_pending_q[resv_fifo_q[resv_head_q]] <= 1'b0;
-        resv_granted[resv_fifo_q[resv_head_q]]   <= 1'b1;
+        resv_pending_q[resv_head] <= 1'b0;
+        resv_granted[resv_head]   <= 1'b1;
       end
+      if (resv_again) resv_hold_q[resv_head] <= 1'b1;
+      if (resv_refused && !resv_again) abandoned_q[resv_head] <= 1'b1;
 
       // Walker progress
       for (int unsigned m = 0; m < MSHRS; m++) begin
@@ -387,15 +407,25 @@ module zf_miss_mshr
       target_sector[merge_index][target_count[merge_index][TARGET_W-1:0]] <= open_q.sector;
     end
     if (grant_valid && grant_ready && grant.granted) begin
-      new_ptrs[resv_fifo_q[resv_head_q]] <= grant.ptrs;
+      new_ptrs[resv_head] <= grant.ptrs;
     end
   end
 
-  // Reservations in open order, one outstanding
-  assign resv_pop = grant_valid && grant_ready && grant.granted;
+  // Reservations in open order, one outstanding. A store-back asks without a
+  // hold, so that it never waits for segments after the hit's answer has
+  // left. Refused, it gives up its install and frees once its block is in
+  // and its reads are answered, and the block stays compressed. A write that
+  // merged before the refusal needs the install, so the MSHR then asks again
+  // at the tail with a hold, as a growth does, and the write stays open.
+  assign resv_head = resv_fifo_q[resv_head_q];
+  assign resv_pop = grant_valid && grant_ready;
+  assign resv_refused = grant_valid && grant_ready && !grant.granted;
+  assign merge_write = open_apply && open_accept && open_merge && open_q.req_kind == REQ_WRITE;
+  assign resv_again = resv_refused &&
+      (write_target[resv_head] || (merge_write && merge_index == resv_head));
   assign reserve_valid = (resv_level_q != '0) && !resv_waiting_q;
   assign reserve.count = SEG_COUNT_W'(SEGS_PER_BLOCK);
-  assign reserve.hold = 1'b1;
+  assign reserve.hold = resv_hold_q[resv_head];
   assign grant_ready = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -405,9 +435,10 @@ module zf_miss_mshr
       resv_level_q <= '0;
       resv_waiting_q <= 1'b0;
     end else begin
-      if (resv_push) resv_tail_q <= resv_tail_q + 1'b1;
+      resv_tail_q <= resv_tail_q + MSHR_W'(resv_push) + MSHR_W'(resv_again);
       if (resv_pop) resv_head_q <= resv_head_q + 1'b1;
-      resv_level_q <= resv_level_q + (MSHR_W + 1)'(resv_push) - (MSHR_W + 1)'(resv_pop);
+      resv_level_q <= resv_level_q + (MSHR_W + 1)'(resv_push) + (MSHR_W + 1)'(resv_again) -
+          (MSHR_W + 1)'(resv_pop);
       if (reserve_valid && reserve_ready) begin
         resv_waiting_q <= 1'b1;
       end else if (grant_valid && grant_ready) begin
@@ -418,6 +449,7 @@ module zf_miss_mshr
 
   always_ff @(posedge clk) begin
     if (resv_push) resv_fifo_q[resv_tail_q] <= free_index;
+    if (resv_again) resv_fifo_q[resv_tail_q+MSHR_W'(resv_push)] <= resv_head;
   end
 
   // Fill requests, held stable until taken. A pick marks its MSHR sent, so
