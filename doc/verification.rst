@@ -231,7 +231,18 @@ except the last five, and ``make <target>`` runs one.
        queue must get 0 and 2 answers, then 4 once the write-backs leave,
        and every answer and write-back once the installs go through. A
        failed fill granted after its answer must keep work left raised
-       until its segments are returned. With every target answer held
+       until its segments are returned. A store-back with segments at hand
+       must install and free less than 64 cycles after its block without
+       raising work left. With no free segments, which the stand-in
+       allocator gives by waiting on a request with a hold and refusing one
+       without, a store-back must ask without a hold, answer its merged read
+       from the fill buffer, turn away a later merge, install and release
+       nothing, and free less than 64 cycles after its block. A store-back
+       with a write merged before its refusal must ask again with a hold,
+       keep the write open until segments come, and then install the
+       merged block. A failed growth must keep work left raised after its
+       SLVERR answer until its segments are returned, and a failed
+       store-back must free less than 64 cycles after its block. With every target answer held
        upstream, work left must fall once six read
        misses, a write miss and a failed fill have installed or failed.
        Over the whole run, work left must be raised in every cycle in which
@@ -249,7 +260,7 @@ except the last five, and ``make <target>`` runs one.
        slot lifetimes with the causes of refused opens. ``make
        miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
        the same probes, which then print at the end of every case.
-     - 307 passed, 0 failed (132 in C, 175 in U). Fill install rate
+     - 359 passed, 0 failed (158 in C, 201 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

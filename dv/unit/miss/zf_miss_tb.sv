@@ -587,12 +587,18 @@ module zf_miss_tb;
   end
 
   // Allocator: grants four fresh segments after a short delay, or in the
-  // three-cycle round trip of the real allocator when fast_grants is set
+  // three-cycle round trip of the real allocator when fast_grants is set.
+  // While no_segments is set it has none to give, as the real allocator
+  // when reclaim lags: a request with a hold waits, one without is refused.
   int unsigned next_seg = 16;
   int unsigned grant_delay = 0;
   bit resv_open = 1'b0;
+  bit resv_hold = 1'b0;
   bit hold_grants = 1'b0;
   bit fast_grants = 1'b0;
+  bit no_segments = 1'b0;
+  int unsigned refusals = 0;
+  int unsigned no_hold_asks = 0;
   zf_seg_free_t frees[$];
 
   always @(posedge clk) begin
@@ -610,10 +616,19 @@ module zf_miss_tb;
       end
       if (alloc_reserve_valid && alloc_reserve_ready) begin
         resv_open   = 1'b1;
+        resv_hold   = alloc_reserve.hold;
         grant_delay = fast_grants ? 1 : 3 + $urandom_range(4);
-      end else if (resv_open && !alloc_grant_valid && grant_delay != 0 && !hold_grants) begin
+        if (!alloc_reserve.hold) no_hold_asks++;
+      end else if (resv_open && !alloc_grant_valid && grant_delay != 0 && !hold_grants &&
+                   !(no_segments && resv_hold)) begin
         grant_delay--;
-        if (grant_delay == 0) begin
+        if (grant_delay == 0 && no_segments) begin
+          alloc_grant_valid   <= 1'b1;
+          alloc_grant.granted <= 1'b0;
+          alloc_grant.count   <= '0;
+          alloc_grant.ptrs    <= '0;
+          refusals++;
+        end else if (grant_delay == 0) begin
           alloc_grant_valid   <= 1'b1;
           alloc_grant.granted <= 1'b1;
           alloc_grant.count   <= alloc_reserve.count;

@@ -177,6 +177,196 @@ task automatic case_store_back();
   wait_idle(500);
 endtask
 
+// Work left seen high while a case runs
+bit work_left_seen = 1'b0;
+
+always @(posedge clk) if (rst_n && status.work_left) work_left_seen = 1'b1;
+
+// Cycles until the MSHRs are empty, up to a limit
+task automatic cycles_to_empty(input int unsigned limit, output int unsigned n);
+  n = 0;
+  while (!status.mshrs_empty && n < limit) begin
+    @(posedge clk);
+    n++;
+  end
+  #0.1;
+endtask
+
+// Store-back with segments at hand: it installs soon after its block is in,
+// and never counts as work left, so the hit's answer is never held for it
+task automatic case_store_back_bound();
+  zf_block_addr_t block = 41'h312;
+  block_data_t old_data = random_block();
+  zf_mshr_open_resp_t resp;
+  int unsigned n;
+  int index;
+  $display("miss: case store-back install time with segments at hand");
+  wait_idle(500);
+  fast_grants = 1'b1;
+  work_left_seen = 1'b0;
+  open_mshr(OPEN_STORE_BACK, '0, block, 20, REQ_READ, 1'b0, entry_of(block, 3'd2, 1'b0),
+            fresh_ptrs(4150), resp);
+  check(resp.accepted, "store_back_bound_open");
+  send_block(resp.mshr, old_data, 1'b0);
+  cycles_to_empty(300, n);
+  $display("miss: store-back freed %0d cycles after its last block beat", n);
+  wait_install(block, 10, index);
+  check(index >= 0 && installs[index].kind == INSTALL_STORE_BACK &&
+        seg_block(installs[index].ptrs) == old_data, "store_back_bound_installs");
+  check(n < 64, "store_back_bound_within_idle_limit");
+  check(!work_left_seen, "store_back_bound_no_work_left");
+  fast_grants = 1'b0;
+endtask
+
+// Store-back refused its segments. It asks without a hold, gives up its
+// install and frees once its block is in and its read is answered. A merge
+// after the refusal is turned away. With a hold, the reservation would wait
+// for reclaim, past the hit's answer and past the idle limit.
+task automatic case_store_back_no_segments();
+  zf_block_addr_t block = 41'h313;
+  block_data_t old_data = random_block();
+  zf_mshr_open_resp_t resp;
+  zf_mshr_open_resp_t late;
+  zf_mshr_match_t match;
+  int unsigned refusals_before;
+  int unsigned asks_before;
+  int unsigned frees_before;
+  int unsigned n;
+  $display("miss: case store-back with no free segments");
+  wait_idle(500);
+  refusals_before = refusals;
+  asks_before = no_hold_asks;
+  frees_before = frees.size();
+  set_write(22, 1'b1);
+  clear_done(21);
+  clear_done(22);
+  work_left_seen = 1'b0;
+
+  // Open with a read merged before the allocator decides
+  no_segments = 1'b1;
+  hold_grants = 1'b1;
+  open_mshr(OPEN_STORE_BACK, '0, block, 20, REQ_READ, 1'b0, entry_of(block, 3'd1, 1'b1),
+            fresh_ptrs(4160), resp);
+  check(resp.accepted, "no_segments_store_back_open");
+  open_mshr(OPEN_MERGE, resp.mshr, block, 21, REQ_READ, 1'b1, '0, '0, late);
+  check(late.accepted, "no_segments_read_merged");
+  hold_grants = 1'b0;
+  wait_cycles(20);
+  check(refusals == refusals_before + 1 && no_hold_asks == asks_before + 1,
+        "no_segments_store_back_refused");
+
+  // A write arriving after the refusal does not merge
+  open_mshr(OPEN_MERGE, resp.mshr, block, 22, REQ_WRITE, 1'b0, '0, '0, late);
+  check(!late.accepted && late.retry == RETRY_TARGETS_FULL, "no_segments_late_merge_refused");
+  query_block(block, match);
+  check(match.hit, "no_segments_held_until_block_in");
+
+  // The MSHR frees once the block is in and the read is answered
+  send_block(resp.mshr, old_data, 1'b0);
+  cycles_to_empty(300, n);
+  $display("miss: refused store-back freed %0d cycles after its last block beat", n);
+  check(n < 64, "no_segments_store_back_frees");
+  check(done_seen[21] && done_resp[21] == RESP_OKAY &&
+        {read_result[21][1], read_result[21][0]} == sector_of(old_data, 1'b1),
+        "no_segments_read_answered");
+  check(find_install(block) < 0 && frees.size() == frees_before, "no_segments_nothing_installed");
+  check(!work_left_seen, "no_segments_no_work_left");
+
+  // Let a reservation left waiting by a store-back go, so later cases run
+  no_segments = 1'b0;
+  wait_idle(2000);
+  check(status.mshrs_empty, "no_segments_drained");
+endtask
+
+// Store-back with a write merged before its refusal. The write needs the
+// install, so the MSHR asks again with a hold and the write stays open
+// until segments come.
+task automatic case_store_back_write_no_segments();
+  zf_block_addr_t block = 41'h314;
+  block_data_t old_data = random_block();
+  block_data_t merged;
+  zf_mshr_open_resp_t resp;
+  zf_mshr_open_resp_t late;
+  int unsigned refusals_before;
+  int index;
+  $display("miss: case store-back with a merged write and no free segments");
+  wait_idle(500);
+  refusals_before = refusals;
+  set_write(23, 1'b1);
+  clear_done(23);
+
+  no_segments = 1'b1;
+  hold_grants = 1'b1;
+  open_mshr(OPEN_STORE_BACK, '0, block, 20, REQ_READ, 1'b0, entry_of(block, 3'd3, 1'b0),
+            fresh_ptrs(4170), resp);
+  open_mshr(OPEN_MERGE, resp.mshr, block, 23, REQ_WRITE, 1'b0, '0, '0, late);
+  check(resp.accepted && late.accepted, "write_no_segments_merged");
+  hold_grants = 1'b0;
+  send_block(resp.mshr, old_data, 1'b0);
+  wait_cycles(200);
+  check(refusals == refusals_before + 1 && resv_open && resv_hold,
+        "write_no_segments_asks_again_with_hold");
+  check(!done_seen[23] && find_install(block) < 0 && !status.mshrs_empty,
+        "write_no_segments_write_open");
+
+  // Segments come back, the block installs with the write and the write is answered
+  no_segments = 1'b0;
+  wait_done(23, 2000);
+  wait_install(block, 200, index);
+  merged = merge_write(old_data, 23, 1'b0);
+  check(done_seen[23] && done_resp[23] == RESP_OKAY, "write_no_segments_answered");
+  check(index >= 0 && installs[index].kind == INSTALL_STORE_BACK && installs[index].entry.dirty &&
+        seg_block(installs[index].ptrs) == merged, "write_no_segments_installs_write");
+  wait_idle(500);
+  check(status.mshrs_empty, "write_no_segments_drained");
+endtask
+
+// Failed growth and store-back with no free segments. The growth's write
+// is answered with SLVERR, and its reservation then waits with a hold, so
+// the MSHR counts as work left until it has returned its segments. The
+// failed store-back is refused and frees at once.
+task automatic case_failed_no_segments();
+  zf_block_addr_t block = 41'h315;
+  zf_block_addr_t other = 41'h316;
+  zf_mshr_open_resp_t resp;
+  int unsigned frees_before;
+  int unsigned n;
+  $display("miss: case failed growth and store-back with no free segments");
+  wait_idle(500);
+  frees_before = frees.size();
+  set_write(24, 1'b1);
+  clear_done(24);
+
+  no_segments = 1'b1;
+  open_mshr(OPEN_GROWTH, '0, block, 24, REQ_WRITE, 1'b1, entry_of(block, 3'd2, 1'b1),
+            fresh_ptrs(4180), resp);
+  check(resp.accepted, "failed_growth_open");
+  send_block(resp.mshr, random_block(), 1'b1);
+  wait_done(24, 2000);
+  wait_cycles(100);
+  check(done_seen[24] && done_resp[24] == RESP_SLVERR && !status.mshrs_empty,
+        "failed_growth_waits_for_segments");
+  check(status.work_left, "failed_growth_work_left");
+  no_segments = 1'b0;
+  cycles_to_empty(200, n);
+  check(status.mshrs_empty && !status.work_left && frees.size() == frees_before + 1 &&
+        frees[frees_before].mask == 4'hf, "failed_growth_segments_returned");
+
+  // A failed store-back needs no segments
+  no_segments = 1'b1;
+  frees_before = frees.size();
+  open_mshr(OPEN_STORE_BACK, '0, other, 25, REQ_READ, 1'b0, entry_of(other, 3'd1, 1'b0),
+            fresh_ptrs(4190), resp);
+  send_block(resp.mshr, random_block(), 1'b1);
+  cycles_to_empty(300, n);
+  $display("miss: failed store-back freed %0d cycles after its last block beat", n);
+  check(n < 64 && frees.size() == frees_before && find_install(other) < 0,
+        "failed_store_back_frees");
+  no_segments = 1'b0;
+  wait_idle(2000);
+  check(status.mshrs_empty, "failed_no_segments_drained");
+endtask
+
 // A miss waits for the write response of its block
 task automatic case_table_wait();
   zf_block_addr_t block = 41'h403;
@@ -1619,6 +1809,10 @@ task automatic run_cases();
   case_miss_rwr();
   case_growth_wrw();
   case_store_back();
+  case_store_back_bound();
+  case_store_back_no_segments();
+  case_store_back_write_no_segments();
+  case_failed_no_segments();
   case_table_wait();
   case_second_write_back();
   case_fill_error();
