@@ -656,6 +656,12 @@ do not merge and are looked up again when the MSHR frees. A write that merged
 before the refusal needs the install, so the MSHR then asks again with a hold,
 as a growth does, and the write is answered after the install.
 
+The tag pipeline keeps the block busy for a store-back or growth MSHR until
+its install passes the write stage. An MSHR that frees without an install,
+refused or failed, ends this hold through ``mshr_free_valid``, which the miss
+engine raises for one cycle in the cycle after every MSHR free. An open of the
+same MSHR sets its hold later than that.
+
 Miss
 ----
 

@@ -37,6 +37,11 @@ interface zf_tag_miss_if (
   // Pulse when something that a replayed install waits for has freed
   logic               install_wake;
 
+  // Pulse one cycle after an MSHR frees, which ends the hold of a store-back
+  // or growth MSHR that freed without an install. No ready.
+  logic               mshr_free_valid;
+  zf_mshr_idx_t       mshr_free;
+
   modport tag_pipe(
       output query_valid,
       output query,
@@ -57,7 +62,9 @@ interface zf_tag_miss_if (
       output install_resp_valid,
       input install_resp_ready,
       output install_resp,
-      output install_wake
+      output install_wake,
+      input mshr_free_valid,
+      input mshr_free
   );
 
   modport miss(
@@ -80,7 +87,9 @@ interface zf_tag_miss_if (
       input install_resp_valid,
       output install_resp_ready,
       input install_resp,
-      input install_wake
+      input install_wake,
+      output mshr_free_valid,
+      output mshr_free
   );
 
   modport monitor(
@@ -105,7 +114,9 @@ interface zf_tag_miss_if (
       input install_resp_valid,
       input install_resp_ready,
       input install_resp,
-      input install_wake
+      input install_wake,
+      input mshr_free_valid,
+      input mshr_free
   );
 
 endinterface

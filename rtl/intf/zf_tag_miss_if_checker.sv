@@ -41,6 +41,11 @@ module zf_tag_miss_if_checker
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(bus.install_wake))
   else $error("%m: install wake-up unknown");
 
+  mshr_free_known :
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(bus.mshr_free_valid) &&
+      (!bus.mshr_free_valid || !$isunknown(bus.mshr_free)))
+  else $error("%m: MSHR free strobe unknown");
+
   query_resp_seen :
   cover property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.query_resp_valid);
 

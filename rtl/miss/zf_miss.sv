@@ -532,6 +532,17 @@ module zf_miss
   assign walk_err_ready = ctrl.errlog_ready;
   assign wb_err_ready = ctrl.errlog_ready && !walk_err_valid;
 
+  // Tell the tag pipeline which MSHR freed, a cycle later, so that the hold of
+  // a store-back or growth that freed without an install ends
+  always_ff @(posedge clk) begin
+    if (!rst_n) tag.mshr_free_valid <= 1'b0;
+    else tag.mshr_free_valid <= free_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_valid) tag.mshr_free <= free_mshr;
+  end
+
   // Wake-ups
   always_comb begin
     up.wake = '0;

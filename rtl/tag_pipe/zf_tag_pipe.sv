@@ -982,6 +982,9 @@ module zf_tag_pipe
       end
       if (ptr_slot_free) slot_valid_q[ptr_slot_index] <= 1'b0;
       if (open_slot_free) slot_valid_q[open_slot_index] <= 1'b0;
+      // End a hold whose MSHR freed without an install. The strobe comes a
+      // cycle after the free, so an open of the same MSHR sets its hold later.
+      if (miss.mshr_free_valid) hold_valid_q[miss.mshr_free] <= 1'b0;
       if (hold_set) hold_valid_q[hold_mshr] <= 1'b1;
       if (s4_valid_q && w_hold_clear) hold_valid_q[s4_op_q.mshr] <= 1'b0;
       if (s4_valid_q && w_recomp_abort != '0) recomp_abort_q <= recomp_abort_q | w_recomp_abort;

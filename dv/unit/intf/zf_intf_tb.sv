@@ -152,6 +152,8 @@ module zf_intf_tb;
   `ZF_TB_CHANNEL(0, u_lookup_if, lookup, zf_lookup_t)
   // Hold the install wake-up, a strobe without a handshake
   assign u_tag_miss_if.install_wake = 1'b0;
+  assign u_tag_miss_if.mshr_free_valid = 1'b0;
+  assign u_tag_miss_if.mshr_free = '0;
 
   // Hold the lookup side fields, which have no handshake of their own
   assign u_lookup_if.lookup_whole = 1'b0;

@@ -67,6 +67,8 @@ module zf_miss_lint_top
     input logic errlog_ready,
     output zf_err_event_t errlog,
     input logic install_wake,
+    output logic mshr_free_valid,
+    output zf_mshr_idx_t mshr_free,
 
     // Variant C downstream port
     output logic [DOWN_ID_W-1:0] m_axi_awid,
@@ -130,6 +132,8 @@ module zf_miss_lint_top
 
   // Wake-up strobe of the tag pipeline, also seen by the interface checker
   assign u_tag.install_wake = install_wake;
+  assign mshr_free_valid = u_tag.mshr_free_valid;
+  assign mshr_free = u_tag.mshr_free;
 
   zf_up_miss_if u_up (
       .clk  (clk),

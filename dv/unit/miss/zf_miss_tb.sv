@@ -81,6 +81,8 @@ module zf_miss_tb;
   logic errlog_ready;
   zf_err_event_t errlog;
   logic install_wake;
+  logic mshr_free_valid;
+  zf_mshr_idx_t mshr_free;
 
   // Downstream AXI
   logic [DOWN_ID_W-1:0] m_axi_awid;

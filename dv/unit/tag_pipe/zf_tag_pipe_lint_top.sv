@@ -45,6 +45,8 @@ module zf_tag_pipe_lint_top
     input  logic               install_resp_ready,
     output zf_install_resp_t   install_resp,
     output logic               install_wake,
+    input  logic               mshr_free_valid,
+    input  zf_mshr_idx_t       mshr_free,
 
     output logic         free_valid,
     input  logic         free_ready,
@@ -187,6 +189,8 @@ module zf_tag_pipe_lint_top
   assign u_miss.install_resp_ready = install_resp_ready;
   assign install_resp = u_miss.install_resp;
   assign install_wake = u_miss.install_wake;
+  assign u_miss.mshr_free_valid = mshr_free_valid;
+  assign u_miss.mshr_free = mshr_free;
 
   // Allocator
   assign free_valid = u_alloc.free_valid;

@@ -110,6 +110,12 @@ module zf_tag_pipe_tb;
   end
   assign u_miss.open_resp_valid = open_resp_q;
   assign u_miss.block_data_ready = 1'b1;
+
+  // MSHR free strobe, pulsed by the cases that free a stand-in MSHR
+  logic free_strobe = 1'b0;
+  zf_mshr_idx_t free_index = '0;
+  assign u_miss.mshr_free_valid = free_strobe;
+  assign u_miss.mshr_free = free_index;
   zf_fill_beat_t fill_beats[$];
   always @(posedge clk)
     if (rst_n && u_miss.block_data_valid) fill_beats.push_back(u_miss.block_data);
@@ -2038,6 +2044,22 @@ module zf_tag_pipe_tb;
                    opens.size(), beats.size(), fill_beats.size());
         end
         check(ok, $sformatf("comp_hit_store_back_round_%0d", round));
+
+        // Free the MSHR without an install, as a store-back refused its
+        // segments does. Its hold must end, or the block stays busy.
+        if (round != 2) begin
+          bit held;
+          held = u_dut.hold_valid_q[mshr];
+          @(negedge clk);
+          free_strobe = 1'b1;
+          free_index = mshr;
+          @(negedge clk);
+          free_strobe = 1'b0;
+          @(posedge clk);
+          #0.1;
+          check(held && !u_dut.hold_valid_q[mshr],
+                $sformatf("comp_hit_store_back_hold_ends_%0d", round));
+        end
       end
       accept_opens = 1'b1;
     end
