@@ -320,8 +320,10 @@ except the last five, and ``make <target>`` runs one.
        leave the block in at most one tag and write nothing back. A bound
        checker asserts
        that every hit slot is freed within four cycles once no job of its
-       own is left in the pointer stage, the queues or the data unit
-     - 263 passed, 0 failed
+       own is left in the pointer stage, the queues or the data unit. Two
+       store-back MSHRs freed without an install must each end their hold
+       on the miss engine's free strobe
+     - 265 passed, 0 failed
    * - ``test-top-smoke``
      - Variant C at 128 sets: registers after reset, enable, a write miss and
        two reads with the scoreboard
