@@ -1510,10 +1510,16 @@ within a burst. Control raises the hold one cycle after either of these:
 
 * the miss engine has a fill that has neither installed nor failed, a failed
   MSHR whose targets are answered but whose segments are not yet returned, or
-  a victim still to be read from the data array (in variant U, also a victim not yet taken by
-  the store);
-* in variant U, the memory-side store is not drained, which includes block
-  writes waiting for their write responses.
+  a victim still to be read from the data array (in variant U, also a victim
+  not yet taken by the store);
+* in variant U, the memory-side store has an operation that will still reach
+  the metadata cache, an SMT line read not yet answered, an SMT line write
+  not yet sent or not yet answered by its write response, heap or run work,
+  or an SMT clear.
+
+Block writes that wait only for their write responses are not counted. They
+are the write-backs already on their way, which the downstream port takes
+while the slice is idle.
 
 The hold never waits on an upstream answer, so an open MSHR does not count, and
 background work ends through the pause above instead. The operations in flight
