@@ -263,15 +263,24 @@ miss engine was not run on this tree.
 Weaknesses
 ==========
 
-* Answer hold: store-back and growth MSHRs do not count as work left, so
-  that a compressed hit is not held for its own store-back. A store-back
-  whose reservation waits for segments after the last answer can therefore
-  run past idle cycle 64 (found by reading, no case). What the hold and the
-  new pacing cost a lone read miss with a dirty victim was measured only on
-  the design before them (``c_idle_dirty_costs`` and ``u_idle_dirty_costs``
-  print it), and a helper's scratch run with the store's stand-in status
-  gave 250 instead of 106 cycles to the first R beat in variant U behind a
-  batch of 12 dirty evictions at 60 cycles.
+* Answer hold: a store-back asks for its segments without a hold and gives
+  up its install when refused, and a failed store-back or growth counts as
+  work left until its segments are returned. A store-back or growth whose
+  tag was cleared by a tag entry error installs as a new block and can still
+  wait for a victim's write-back slot after the last answer (found by
+  reading, no case). Under a shortage of segments store-backs are now
+  skipped where they waited before. The C++ slice model always stores back,
+  and the suite showed no difference from it.
+* What the answer hold costs (``c_idle_dirty_costs`` and
+  ``u_idle_dirty_costs``, DRAM latency 60 to 200, seeds 1 to 4, against a
+  scratch build with the hold tied low): a lone read miss gains about 15
+  cycles in both variants, the read behind a batch of 12 read misses with
+  dirty victims 15 cycles in variant C and 9 to 78 in variant U, and the
+  dirty-eviction stream rate about 2 % in variant U and nothing in variant
+  C. In variant U the held time is mostly SMT line reads and metadata
+  updates that must end before the pause. In 5 of 8 of those runs the
+  "lone dirty-victim" misses made no write-back, so that figure is mostly
+  for clean victims, and the case does not check it.
 * ``c_fills_pool_lockstep`` (``make test-top-long``, outside CI) was reported
   failing at request 45,727 on the design before this round's mends, and was
   not run again.
