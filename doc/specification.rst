@@ -1041,6 +1041,13 @@ banks already in use, and a job would take every other cycle of that bank
 from the installs that keep the MSHRs open. Jobs already started go on, and
 the queue keeps its entries.
 
+Once background work pauses, a started job ends early unless its result has
+already been granted segments. A job whose segment reads have not begun is
+passed over at the read step, and a result that would need segments is dropped
+without a reservation. Both jobs send a cancelled commit (``RECOMP_ABORTED``)
+and their blocks stay raw. Jobs past the reservation write their image and
+commit as usual.
+
 The tag bits make the start skip an entry whose block was evicted after the
 offer and whose tag ID now holds another block. The controller reads the
 pointers and the address given in the answer, the commit carries that block's
@@ -1464,18 +1471,17 @@ all of these hold:
 * no reservation is waiting;
 * no maintenance operation is active.
 
-Pausing finishes the operations in flight (a tick, the started recompressions,
-the eviction of a picked victim) and keeps the backlog in place. An entry that
-has already left the recompression queue for its start is finished as well. A
-victim search in flight stops at its next head step without a victim.
+Pausing finishes the operations in flight (a tick, the eviction of a picked
+victim) and keeps the backlog in place. Started recompressions end as described
+in Recompression. A victim search in flight stops at its next head step without
+a victim.
 ``STATUS.BACKGROUND_PAUSED`` is set once the replacement engine, the
 recompression controller and the allocator have each reported that their work
 in flight has ended. Work resumes at the next AR or AW
 handshake or when any condition above stops holding. A slice that waits for
 segments, for MSHRs or for a maintenance drain therefore never pauses the tick
 processing and reclaim that free them. Recompression starts are held back as
-described in Recompression, also while a reservation waits for segments, and
-the jobs already started go on.
+described in Recompression, also while a reservation waits for segments.
 
 Together with clock gates on every datapath register group and bank enables
 only on access, the pause makes the slice idle: once 64 cycles have passed

@@ -27,6 +27,7 @@ module zf_recomp
   logic                                pop;
   logic                                start_load;
   logic                                hold;
+  logic                                cancel;
 
   // Job steps
   logic                                jobs_idle;
@@ -37,6 +38,7 @@ module zf_recomp
   zf_recomp_slot_t                     read_job;
   zf_seg_ptrs_t                        read_ptrs;
   logic                                read_taken;
+  logic                                read_skipped;
   logic                                damage_valid;
   zf_recomp_slot_t                     damage_job;
   zf_seg_idx_t                         damage_seg;
@@ -89,6 +91,10 @@ module zf_recomp
   assign queue_flush = ctrl.cmd.drain || ctrl.cmd.reinit;
   assign hold = ctrl.cmd.pause || ctrl.cmd.defer || ctrl.cmd.drain || ctrl.cmd.reinit;
 
+  // Cancel the jobs that have not yet reserved segments once the slice pauses. The raw
+  // block stays valid, and a job left to run can take past the idle window.
+  assign cancel = ctrl.cmd.pause;
+
   zf_recomp_queue u_queue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -122,6 +128,7 @@ module zf_recomp
       .read_job          (read_job),
       .read_ptrs         (read_ptrs),
       .read_taken        (read_taken),
+      .read_skipped      (read_skipped),
       .damage_valid      (damage_valid),
       .damage_job        (damage_job),
       .damage_seg        (damage_seg),
@@ -150,6 +157,8 @@ module zf_recomp
       .read_job      (read_job),
       .read_ptrs     (read_ptrs),
       .read_taken    (read_taken),
+      .read_skipped  (read_skipped),
+      .read_cancel   (cancel),
       .write_valid   (write_valid),
       .write_job     (result_job),
       .write_seg     (write_seg),
@@ -206,6 +215,7 @@ module zf_recomp
       .write_ptr     (write_ptr),
       .write_data    (write_data),
       .write_fire    (write_fire),
+      .cancel        (cancel),
       .damaged       (damaged),
       .damage_busy   (errlog_valid_q),
       .idle          (result_idle)

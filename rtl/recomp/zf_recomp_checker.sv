@@ -26,6 +26,7 @@ module zf_recomp_checker
     input logic               hold,
     input logic               drained,
     input logic               paused,
+    input logic               cancel,
 
     // Tag pipeline
     input logic             start_valid,
@@ -42,6 +43,8 @@ module zf_recomp_checker
     input logic             commit_cancel,
     input zf_size_t         commit_size,
     input zf_seg_ptrs_t     commit_ptrs,
+    input logic             read_skipped,
+    input zf_recomp_slot_t  read_job,
     input logic             commit_resp_valid,
     input logic             commit_resp_ready,
     input zf_recomp_slot_t  commit_resp_slot,
@@ -94,6 +97,7 @@ module zf_recomp_checker
   logic            [  JOBS-1:0]                 result_q;
   logic            [  JOBS-1:0]                 granted_q;
   logic            [  JOBS-1:0]                 commit_sent_q;
+  logic            [  JOBS-1:0]                 skipped_q;
   zf_size_t        [  JOBS-1:0]                 result_size_q;
   zf_size_t        [  JOBS-1:0]                 granted_size_q;
   zf_seg_ptrs_t    [  JOBS-1:0]                 granted_ptrs_q;
@@ -146,6 +150,7 @@ module zf_recomp_checker
       result_q <= '0;
       granted_q <= '0;
       commit_sent_q <= '0;
+      skipped_q <= '0;
       beats_q <= '0;
       writes_q <= '0;
       reads_q <= '0;
@@ -156,6 +161,7 @@ module zf_recomp_checker
         result_q[start_slot] <= 1'b0;
         granted_q[start_slot] <= 1'b0;
         commit_sent_q[start_slot] <= 1'b0;
+        skipped_q[start_slot] <= 1'b0;
         beats_q[start_slot] <= '0;
       end
       if (start_resp_fire) begin
@@ -167,6 +173,7 @@ module zf_recomp_checker
         result_q[out_job] <= 1'b1;
         result_size_q[out_job] <= comp_out_size;
       end
+      if (read_skipped) skipped_q[read_job] <= 1'b1;
       if (grant_fire && grant_granted) begin
         granted_q[result_job] <= 1'b1;
         granted_size_q[result_job] <= zf_size_t'(grant_count);
@@ -245,7 +252,8 @@ module zf_recomp_checker
 
   commit_ready_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid |-> accepted_q[commit_slot] && result_q[commit_slot] &&
+      commit_valid |-> accepted_q[commit_slot] &&
+      (result_q[commit_slot] || skipped_q[commit_slot]) &&
       !commit_sent_q[commit_slot] && writes_q[commit_slot] == '0 && reads_q[commit_slot] == '0)
   else $error("%m: commit of job %0d before its result and writes", commit_slot);
 
@@ -303,6 +311,30 @@ module zf_recomp_checker
       cmd_valid && cmd_write |-> granted_q[cmd_port_id.job] &&
       cmd_port_id.seg < SEG_IDX_W'(granted_size_q[cmd_port_id.job]))
   else $error("%m: image write of job %0d without its granted segment", cmd_port_id.job);
+
+  // Jobs passed over in a pause
+  skip_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_skipped |-> cancel && accepted_q[read_job] && !skipped_q[read_job] &&
+      reads_q[read_job] == '0 && beats_q[read_job] == '0 && !result_q[read_job])
+  else $error("%m: job %0d passed over after its reads began", read_job);
+
+  skip_read_not_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_skipped |-> !(cmd_valid && !cmd_write && cmd_port_id.job == read_job))
+  else $error("%m: read of job %0d sent as it was passed over", read_job);
+
+  skip_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && skipped_q[commit_slot] |-> commit_cancel)
+  else $error("%m: job %0d passed over but committed", commit_slot);
+
+  no_reserve_in_pause :
+  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !cancel)
+  else $error("%m: reservation during a pause");
+
+  skip_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) read_skipped);
 
   // Segments
   reserve_form :

@@ -15,6 +15,8 @@ module zf_recomp_feed
     input  zf_recomp_slot_t read_job,
     input  zf_seg_ptrs_t    read_ptrs,
     output logic            read_taken,
+    output logic            read_skipped,
+    input  logic            read_cancel,
 
     // Image segment to write
     input  logic            write_valid,
@@ -52,6 +54,7 @@ module zf_recomp_feed
   logic            [   CREDIT_W-1:0] credits_used_q;
   logic                              read_want;
   logic                              read_fire;
+  logic                              read_skip;
 
   // Command owner while a command waits
   logic                              owner_held_q;
@@ -73,15 +76,21 @@ module zf_recomp_feed
   read_id_t                          rsp_id;
   logic                              buffer_clk;
 
+  // Pass over a job whose reads have not begun while the slice pauses. A read that waits
+  // for the port stays, because a command may not be withdrawn.
+  assign read_skip = read_valid && read_cancel && read_seg_q == '0 &&
+      !(owner_held_q && !owner_write_q);
+
   // Issue a read only with room in the buffer, so read answers never wait
-  assign read_want  = read_valid && credits_used_q < CREDIT_W'(BUFFER_SEGS);
+  assign read_want  = read_valid && !read_skip && credits_used_q < CREDIT_W'(BUFFER_SEGS);
 
   // Give raw reads the port first, and keep the owner of a waiting command
   assign pick_write = owner_held_q ? owner_write_q : write_valid && !read_want;
   assign cmd_fire   = data.cmd_valid && data.cmd_ready;
   assign read_fire  = cmd_fire && !pick_write;
   assign write_fire = cmd_fire && pick_write;
-  assign read_taken = read_fire && read_seg_q == SEG_IDX_W'(SEGS_PER_BLOCK - 1);
+  assign read_taken = read_skip || read_fire && read_seg_q == SEG_IDX_W'(SEGS_PER_BLOCK - 1);
+  assign read_skipped = read_skip;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

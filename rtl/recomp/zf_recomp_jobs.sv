@@ -28,6 +28,7 @@ module zf_recomp_jobs
     output zf_recomp_slot_t read_job,
     output zf_seg_ptrs_t    read_ptrs,
     input  logic            read_taken,
+    input  logic            read_skipped,
 
     // Damaged raw segment
     input logic            damage_valid,
@@ -275,8 +276,10 @@ module zf_recomp_jobs
               state_q[job] <= start_accepted ? JOB_READ : JOB_FREE;
             end
           end
-          JOB_READ:
-          if (result_close && result_job == RECOMP_SLOT_W'(job)) state_q[job] <= JOB_WRITE;
+          JOB_READ: begin
+            if (read_skipped && read_job == RECOMP_SLOT_W'(job)) state_q[job] <= JOB_COMMIT;
+            else if (result_close && result_job == RECOMP_SLOT_W'(job)) state_q[job] <= JOB_WRITE;
+          end
           JOB_WRITE: if (writes_left_q[job] == '0) state_q[job] <= JOB_COMMIT;
           JOB_COMMIT:
           if (commit_load && ready_pick == RECOMP_SLOT_W'(job)) state_q[job] <= JOB_CLOSE;
@@ -295,7 +298,8 @@ module zf_recomp_jobs
   // handshakes behind the result's loads.
   zf_clock_gate u_record_gate (
       .clk_i        (clk),
-      .enable_i     (start_load || start_answer_valid_q || damage_valid || result_active),
+      .enable_i     (start_load || start_answer_valid_q || damage_valid || result_active ||
+                     read_skipped),
       .test_enable_i(1'b0),
       .clk_o        (record_clk)
   );
@@ -317,6 +321,10 @@ module zf_recomp_jobs
       if (result_close && result_job == RECOMP_SLOT_W'(job)) begin
         size_q[job]   <= result_size;
         cancel_q[job] <= result_cancel;
+      end
+      if (read_skipped && read_job == RECOMP_SLOT_W'(job)) begin
+        size_q[job]   <= '0;
+        cancel_q[job] <= 1'b1;
       end
     end
   end

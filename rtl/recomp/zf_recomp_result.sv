@@ -31,6 +31,9 @@ module zf_recomp_result
     output zf_seg_data_t write_data,
     input  logic         write_fire,
 
+    // Pause, which drops a result that would need segments
+    input logic cancel,
+
     // Damage report
     output logic damaged,
     input  logic damage_busy,
@@ -126,7 +129,8 @@ module zf_recomp_result
   end
 
   // Reserve segments at once for a compressed image, and never wait for them
-  assign alloc.reserve_valid = state_q == R_IDLE && held_q && !result_damaged && wants_segs;
+  assign alloc.reserve_valid = state_q == R_IDLE && held_q && !result_damaged && wants_segs &&
+      !cancel;
   assign alloc.reserve.count = SEG_COUNT_W'(size_q);
   assign alloc.reserve.hold = 1'b0;
   assign alloc.grant_ready = state_q == R_GRANT;
@@ -157,6 +161,9 @@ module zf_recomp_result
           result_cancel = 1'b1;
         end else if (held_q && !wants_segs) begin
           result_close = 1'b1;
+        end else if (held_q && cancel) begin
+          result_close  = 1'b1;
+          result_cancel = 1'b1;
         end
       end
       R_GRANT: begin

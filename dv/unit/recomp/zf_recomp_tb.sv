@@ -951,7 +951,7 @@ module zf_recomp_tb;
     u_ctrl.cfg.comp_enable = 1'b1;
     end_case("comp_enable_off");
 
-    // Pause holds the queue and lets the job in flight finish
+    // Pause holds the queue and cancels the job in flight before its reads
     begin_case("pause");
     prior = counters;
     start_status_cfg = START_ACCEPTED;
@@ -959,21 +959,27 @@ module zf_recomp_tb;
     place_block(words, zf_tag_t'(3));
     answers_before = commit_answers;
     starts_before  = starts_seen;
+    reads_before   = reads_seen;
     offer_block(zf_tag_id_t'(41));
     wait (starts_seen == starts_before + 1);
     @(negedge clk);
     u_ctrl.cmd.pause = 1'b1;
     offer_block(zf_tag_id_t'(42));
     repeat (150) @(posedge clk);
-    expect_true(commit_answers == answers_before + 1, "job in flight finished");
+    expect_true(commit_answers == answers_before + 1, "job in flight ended");
+    expect_true(last_commit.tag_id == zf_tag_id_t'(41) && last_commit.cancel,
+                "job in flight cancelled");
+    expect_true(reads_seen == reads_before, "no segment read for the cancelled job");
     expect_true(starts_seen == starts_before + 1, "second entry held");
+    expect_true(u_ctrl.status.paused, "paused reported");
     expect_true(!u_ctrl.status.drained, "queue kept");
     @(negedge clk);
     u_ctrl.cmd.pause = 1'b0;
     wait_answers(answers_before + 2, timed_out);
     expect_true(!timed_out, "second entry served after the pause");
     expect_true(last_start.tag_id == zf_tag_id_t'(42), "second entry started");
-    expect_true(counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + 2, "two commits");
+    expect_true(counters[CNT_RECOMP_COMMITTED] == prior[CNT_RECOMP_COMMITTED] + 1, "one commit");
+    expect_true(counters[CNT_RECOMP_ABORTED] == prior[CNT_RECOMP_ABORTED] + 1, "one abort");
     end_case("pause");
 
     // Queued starts leave one per cycle while the tag pipeline takes them
@@ -1233,28 +1239,44 @@ module zf_recomp_tb;
     begin
       automatic zf_tag_id_t ids[$];
       int unsigned in_flight;
+      int unsigned log_before;
+      bit started_early[zf_tag_id_t];
       prior = counters;
       for (int index = 0; index < 12; index++) ids.push_back(zf_tag_id_t'(1500 + index));
       place_batch(ids, 1'b0);
       answers_before = commit_answers;
       starts_before  = starts_seen;
+      log_before     = start_log.size();
       offer_batch(ids);
       while (active_count < 3) @(negedge clk);
       u_ctrl.cmd.pause = 1'b1;
       @(negedge clk);
       while (u_recomp.start_valid) @(negedge clk);
       in_flight = starts_seen - starts_before;
+      for (int index = log_before; index < start_log.size(); index++) begin
+        started_early[start_log[index]] = 1'b1;
+      end
       $display("recomp: paused with %0d starts out", in_flight);
       repeat (300) @(posedge clk);
       expect_true(u_ctrl.status.paused, "paused reported");
       expect_true(starts_seen == starts_before + in_flight, "no start while paused");
-      expect_true(commit_answers == answers_before + in_flight, "jobs in flight finished");
+      expect_true(commit_answers == answers_before + in_flight, "jobs in flight ended");
       expect_true(!u_ctrl.status.drained, "queue kept");
       @(negedge clk);
       u_ctrl.cmd.pause = 1'b0;
       wait_answers(answers_before + 12, timed_out);
       expect_true(!timed_out, "queue served after the pause");
-      foreach (ids[index]) check_commit(ids[index], COMMIT_DONE);
+      foreach (ids[index]) begin
+        int found;
+        found = -1;
+        foreach (commit_log[entry]) if (commit_log[entry].commit.tag_id == ids[index]) found = entry;
+        if (started_early.exists(ids[index]) && found >= 0 &&
+            commit_log[found].status == COMMIT_CANCELLED) begin
+          check_commit(ids[index], COMMIT_CANCELLED);
+        end else begin
+          check_commit(ids[index], COMMIT_DONE);
+        end
+      end
     end
     end_case("pause_in_flight");
 
