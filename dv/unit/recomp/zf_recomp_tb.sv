@@ -6,6 +6,7 @@ module zf_recomp_tb;
   localparam int unsigned TAG_LATENCY = 3;
   localparam int unsigned DATA_LATENCY = 3;
   localparam int unsigned JOB_TIMEOUT = 400;
+  localparam int unsigned PAUSE_LIMIT = 32;
 
   typedef logic [31:0] word_t;
   typedef word_t block_t[BLOCK_WORDS];
@@ -1279,6 +1280,49 @@ module zf_recomp_tb;
       end
     end
     end_case("pause_in_flight");
+
+    // Pause with every job busy ends them all within the idle window
+    begin_case("pause_ends_jobs");
+    begin
+      automatic zf_tag_id_t ids[$];
+      int unsigned in_flight;
+      int unsigned waited;
+      prior = counters;
+      for (int index = 0; index < 12; index++) ids.push_back(zf_tag_id_t'(1700 + index));
+      place_batch(ids, 1'b1);
+      free_count = 64;
+      answers_before = commit_answers;
+      starts_before  = starts_seen;
+      offer_batch(ids);
+      while (active_count < RECOMP_JOBS - 2) @(negedge clk);
+      u_ctrl.cmd.pause = 1'b1;
+      reserves_before = reserves_seen;
+      waited = 0;
+      while (!u_ctrl.status.paused && waited < 400) begin
+        @(negedge clk);
+        waited++;
+      end
+      in_flight = starts_seen - starts_before;
+      $display("recomp: paused %0d cycles after the request, with %0d starts out", waited,
+               in_flight);
+      expect_true(u_ctrl.status.paused, "paused reported");
+      expect_true(waited <= PAUSE_LIMIT, $sformatf(
+                  "paused after %0d cycles, limit %0d", waited, PAUSE_LIMIT));
+      expect_true(commit_answers == answers_before + in_flight, "every started job answered");
+      expect_true(reserves_seen == reserves_before, "no reservation while paused");
+      repeat (3) @(posedge clk);
+      expect_true(counters[CNT_RECOMP_COMMITTED] + counters[CNT_RECOMP_ABORTED] ==
+                  prior[CNT_RECOMP_COMMITTED] + prior[CNT_RECOMP_ABORTED] +
+                  counters[CNT_RECOMP_STARTED] - prior[CNT_RECOMP_STARTED],
+                  "every accepted job counted once");
+      expect_true(counters[CNT_RECOMP_ABORTED] > prior[CNT_RECOMP_ABORTED],
+                  "jobs cancelled by the pause");
+      @(negedge clk);
+      u_ctrl.cmd.pause = 1'b0;
+      wait_answers(answers_before + 12, timed_out);
+      expect_true(!timed_out, "queue served after the pause");
+    end
+    end_case("pause_ends_jobs");
 
     // Whole-slice drain with jobs in flight empties the queue and lets them end
     begin_case("drain_in_flight");
