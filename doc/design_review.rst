@@ -221,8 +221,10 @@ later fill, because a block that was never written moves no data.
      - Background work pauses after 16 cycles without an upstream request,
        finishes the operation in flight and resumes with the next request.
      - Part: ``test-ctrl`` case ``background_pause`` (pause 17 to 20 cycles
-       after the last request) and ``test-recomp`` case ``pause`` (the job in
-       flight finishes). Top level: ``c_idle_power``
+       after the last request) and ``test-recomp`` cases ``pause`` (the job in
+       flight ends with a cancelled commit) and ``pause_ends_jobs`` (paused
+       within 32 cycles with the job table nearly full). Top level:
+       ``c_idle_power``
    * - 17
      - In variant U a 3-segment run bump-allocated at heap bytes 4032 to 4127
        crosses a 4 KiB boundary, so its burst breaks the AXI rule.

@@ -1038,8 +1038,8 @@ No job starts while the miss engine has a filled block waiting for its port B
 write, or once no AR or AW handshake has been seen for 16 cycles. Installs and
 recompression often share a data bank, because segments are taken from the
 banks already in use, and a job would take every other cycle of that bank
-from the installs that keep the MSHRs open. Jobs already started go on, and
-the queue keeps its entries.
+from the installs that keep the MSHRs open. Jobs already started go on until
+background work pauses, and the queue keeps its entries.
 
 Once background work pauses, a started job ends early unless its result has
 already been granted segments. A job whose segment reads have not begun is
