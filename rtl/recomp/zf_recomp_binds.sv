@@ -44,6 +44,7 @@ bind zf_recomp zf_recomp_checker u_checker (
     .rsp_write        (data.rsp.write),
     .rsp_id           (data.rsp.id),
     .reserve_valid    (alloc.reserve_valid),
+    .reserve_ready    (alloc.reserve_ready),
     .reserve          (alloc.reserve),
     .grant_valid      (alloc.grant_valid),
     .grant_ready      (alloc.grant_ready),

@@ -59,6 +59,7 @@ module zf_recomp_checker
     input logic                           rsp_write,
     input zf_data_id_t                    rsp_id,
     input logic                           reserve_valid,
+    input logic                           reserve_ready,
     input zf_reserve_t                    reserve,
     input logic                           grant_valid,
     input logic                           grant_ready,
@@ -330,8 +331,9 @@ module zf_recomp_checker
   else $error("%m: job %0d passed over but committed", commit_slot);
 
   no_reserve_in_pause :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid |-> !cancel)
-  else $error("%m: reservation during a pause");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_valid && cancel |-> $past(reserve_valid && !reserve_ready))
+  else $error("%m: reservation offered during a pause");
 
   skip_seen :
   cover property (@(posedge clk) disable iff (!rst_n) read_skipped);

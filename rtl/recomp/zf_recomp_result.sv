@@ -128,9 +128,18 @@ module zf_recomp_result
     else if (write_fire) seg_q <= seg_q + 1'b1;
   end
 
-  // Reserve segments at once for a compressed image, and never wait for them
+  // Reserve segments at once for a compressed image, and never wait for them.
+  // A pause cancels only a request not yet offered, because an offered request
+  // must stay until the allocator takes it.
+  logic offered_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) offered_q <= 1'b0;
+    else offered_q <= alloc.reserve_valid && !alloc.reserve_ready;
+  end
+
   assign alloc.reserve_valid = state_q == R_IDLE && held_q && !result_damaged && wants_segs &&
-      !cancel;
+      (!cancel || offered_q);
   assign alloc.reserve.count = SEG_COUNT_W'(size_q);
   assign alloc.reserve.hold = 1'b0;
   assign alloc.grant_ready = state_q == R_GRANT;
@@ -161,7 +170,7 @@ module zf_recomp_result
           result_cancel = 1'b1;
         end else if (held_q && !wants_segs) begin
           result_close = 1'b1;
-        end else if (held_q && cancel) begin
+        end else if (held_q && cancel && !offered_q) begin
           result_close  = 1'b1;
           result_cancel = 1'b1;
         end
