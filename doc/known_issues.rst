@@ -441,9 +441,11 @@ Weaknesses
   names, so renaming an instance makes those cases fail with the list of RAMs
   printed. The pointer RAM is 78 bits wide in the RTL against 76 in the
   Slice specification's RAM table, which may be tile padding.
-* Coverage: 61 cases (the two traffic cases, ``c_idle_power``, the two
-  pause and resume cases, the six ``idle_installs`` cases and the 50
-  ``idle_after`` cases) run on builds without coverage, and the coverage
+* Coverage: 118 cases (the two traffic cases, ``c_idle_power``, the two
+  pause and resume cases, the six ``idle_installs`` cases, the 50
+  ``idle_after`` cases, the five ``idle_after_dirty_sets`` and
+  ``_consecutive`` cases, the 30 ``idle_background`` cases and the 22
+  ``idle_writes`` cases) run on builds without coverage, and the coverage
   figures leave out what only they reach. The cases that compare the whole
   model state are kept in a hand-written list (``TOP_TESTS_PLAIN_CASES``).
   In the clean-clone run all 26 cover points of the checkers were hit,
