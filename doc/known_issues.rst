@@ -281,6 +281,12 @@ Weaknesses
   updates that must end before the pause. In 5 of 8 of those runs the
   "lone dirty-victim" misses made no write-back, so that figure is mostly
   for clean victims, and the case does not check it.
+* Recompression in a pause: a job that has not been granted segments when
+  background work pauses is cancelled (counted as aborted) and its block
+  stays raw until it is offered again. The pause is also raised during a
+  maintenance walk, so jobs are cancelled there too. That the jobs left end
+  by idle cycle 64 was measured (the latest pause in the
+  ``idle_background`` cases came at idle cycle 34), not proved.
 * ``c_fills_pool_lockstep`` (``make test-top-long``, outside CI) was reported
   failing at request 45,727 on the design before this round's mends, and was
   not run again.
