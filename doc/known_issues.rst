@@ -186,17 +186,6 @@ Targets
 * Miss bandwidth of variant U into empty sets, into sets with full chains,
   with ticks queued, and write-back bandwidth in both variants: see Failing
   tests.
-* Idle power after read misses that evict dirty blocks: the upstream port
-  holds the answer that would leave no request outstanding while the miss
-  engine or the memory-side store has work left, and the walker answers a
-  read miss ahead of its install only with its reservation granted and while
-  fewer than 4 such misses, and fewer than the free write-back slots beyond
-  the waiting evictions, are answered ahead. Both variants pause by idle
-  cycle 4 with no macro enable in idle cycles 65 to 128 at DRAM latencies of
-  20 to 250 cycles on the suite's seeds (``make test-top``). In variant U the
-  store's response gate opens in that window only within four cycles of the
-  B of a block write already on its way, which the cases count as the
-  downstream port taking that write-back.
 
 Timing
 ======
@@ -211,13 +200,23 @@ the synthesis at the slow corner:
      - Worst slack
      - Worst path
    * - C
-     - +40 ps (met)
-     - allocator, a bank stack's free register (``free_q``) into the
-       segment use count (``used_q``)
+     - +53.1 ps (met)
+     - replacement engine, a tag RAM read row register (``read_row_q``)
+       into the corrected-write count (``corrected_owed_q``)
    * - U
-     - +34 ps (met)
-     - replacement engine, the victim search's pool register (``pool_q``)
-       into the list state (``list_q``)
+     - +0.6 ps (met)
+     - memory-side store, the heap queue's head pointer (``head_q``) into
+       the write data of the metadata cache's data RAM
+
+On the tree before the last merge, variant U missed by 101 ps from the
+store's line queue head pointer through the operation queue read and the
+decision into the PLRU state of the metadata cache. The line queue now keeps
+a registered copy of its head entry's operation reference, and the read
+location of the data RAM is chosen by the waiting state rather than by the
+decision, which gave +40.8 ps on that branch alone. With the other changes
+merged the worst path moved to the heap queue's head pointer, at +0.6 ps
+(the next at +13.7 ps, into the decision's end register), so the margin of
+variant U is small.
 
 The memory-side store's path from the operation queue's head pointer into
 the read data register of the metadata cache's tag RAM, which missed by
@@ -254,7 +253,7 @@ tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
 memory-side store by 32 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
-(``make synth-hold``): worst -0.572 ps in C (total -1.316 ps) and +1.644 ps
+(``make synth-hold``): worst -0.572 ps in C (total -2.861 ps) and +2.785 ps
 in U. The violators end at the write-back buffer macros of the miss engine,
 whose hold requirement is 50 ps, from the write-back decompressor's output
 flops. The layout repairs hold after the clock tree, and the layout of the

@@ -37,18 +37,18 @@ Every unit is written, tested on its own, and runs at the top level
 the error cases with planted single-bit and double-bit errors, the memory-side
 store's answers, per-ID ordering, one tick per primary miss, the read-hit
 latencies, the idle-power case on its stated workload and the idle cases
-after streams of read misses pass at the top level. After misses that evict
-dirty blocks, the last answer waits for the work behind it, and both
-variants pause by idle cycle 4 with no macro enable past idle cycle 64,
-though some of those cases no longer leave a write-back under way and fail
-their own workload check, and in variant U the memory-side store's response
-gate still opens for write responses of block writes on their way. Damaged
+after streams of read misses pass at the top level. The idle rule holds at
+the top level after read misses that evict dirty blocks, write misses,
+whole-slice cleans, store-backs, growth and recompression, at DRAM latencies
+of 20 to 250 cycles: the last answer waits for the work behind it, a
+recompression job without segments is cancelled by the pause, and both
+variants pause by idle cycle 34 at the latest with no macro enable past idle
+cycle 64. Damaged
 segment pointers are logged and counted one entry per pointer by whichever
 operation drops the block, recompression starts and store-back and growth
 installs among them. Every datapath register group of the clock-gate table
-sits behind a clock gate. Both variants met 575 MHz at full size by the
-synthesis's layout estimate on the RTL before this round's idle and error
-changes, and the final RTL was not synthesized as a whole.
+sits behind a clock gate. Both variants meet 575 MHz at full size by the
+synthesis's layout estimate, variant U by 0.6 ps.
 The slice still misses several rate targets and the DRAM traffic target of
 variant U, and its layout and equivalence sign-off are not complete, so
 this is not a release; all of it is in the known-issues list.
@@ -102,19 +102,20 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Write-back bandwidth at the top level | 24.48 (C), 14.0 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
 | Idle after 64 read misses answered back to back, pause by idle cycle | 16 (C and U, seeds 1 to 8, DRAM latency 100), 32 (C, worst of seeds 1 to 4 at DRAM latency 20), 16 (C and U, DRAM latency 300) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
-| Idle after read misses that evict dirty blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128; in U one to four open-gate cycles for write responses | 64 | `make test-top` (`*_idle_after_dirty_evictions*`, `*_idle_after_dirty_sets_*`, `u_idle_after_dirty_consecutive`) |
+| Idle after read misses that evict dirty blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_after_dirty_evictions*`, `*_idle_after_dirty_sets_*`, `u_idle_after_dirty_consecutive*`) |
+| Idle after write misses, a read and write mix ending in a B, whole-slice cleans and (U) rewrites of compressed blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 60 to 200 and 150 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_writes_*`) |
+| Idle after store-backs, growth and recompression, pause by idle cycle | 34 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_background_*`) |
 | DRAM read bytes per upstream read | 121.0 (C without compression), 115.5 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
 | DRAM traffic of variant U over variant C without compression | 0.955 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
-| Worst slack at 575 MHz, slow corner, layout estimate | +40 ps (C), +34 ps (U), full size, on the RTL before this round's changes; each change alone gave +12 to +52 ps in C and +22 to +27 ps in U, the merged RTL was not run | 0 | `make synth` |
-| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +1.644 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
+| Worst slack at 575 MHz, slow corner, layout estimate | +53.1 ps (C), +0.6 ps (U), full size | 0 | `make synth` |
+| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +2.785 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
-bandwidth, the DRAM traffic of variant U, the idle state of variant U
-after misses that evict dirty blocks as its cases count it (open gates for
-write responses), and the layout of the 128-set build.
+bandwidth, the DRAM traffic of variant U, and the layout of the 128-set
+build.
 
 ## Use
 
