@@ -76,7 +76,7 @@ Failing tests
 
 Variant C (``test-top``):
 
-* ``c_writeback_bandwidth``: 24.48 bytes per cycle of write-backs against
+* ``c_writeback_bandwidth``: 24.32 bytes per cycle (24.48 in the clean-clone run before the last merge) of write-backs against
   32 on the suite's seed, and 24.49 over seeds 1 to 52, with a spread of
   0.13 between seeds. The write port of the fill buffer bounds the case.
   Every write miss takes four fill beats and one merge cycle that writes
@@ -92,7 +92,7 @@ Variant C (``test-top``):
   Two other grant orders of the allocator raised those waits and lowered
   the rate (22.79 and 22.15 bytes per cycle), so the allocator keeps its
   round-robin order.
-* ``c_chained_miss_bandwidth``: 29.53 bytes per cycle of fills into sets
+* ``c_chained_miss_bandwidth``: 28.95 bytes per cycle (29.53 before the last merge) of fills into sets
   with full chains against 32. Of 2,019 installs in the miss stream, 519
   find the walker of their link bank taken at the compare stage, go round
   the replay queue, wait 24 cycles on average for the walker and take 43 to
@@ -102,7 +102,7 @@ Variant C (``test-top``):
   22.42, because one waiting install blocks those behind it. The case
   counts from the first request to the end of the drain, so start and end
   latency alone cap it near 31.7.
-* ``c_tick_backlog``: 31.74 bytes per cycle of fills against 32 with ticks
+* ``c_tick_backlog``: 31.72 bytes per cycle of fills against 32 with ticks
   queued, for the same reasons; its window caps it near 31.9.
 * ``c_fills_in_flight``: with 64 requests in flight on the DRAM traffic
   workload, the design makes 11,693 fills and the transaction model, fed in
@@ -136,11 +136,11 @@ Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
 Variant U (``test-top``):
 
-* ``u_miss_bandwidth_58``: 30.13 bytes per cycle against 32. The case's
+* ``u_miss_bandwidth_58``: 29.98 bytes per cycle against 32. The case's
   256 SMT lines do not fit the 128-line metadata cache, so every line is
   read once from DRAM, and the SMT line reads take one downstream read beat
   in every 17. That bounds the block data to about 30.1 bytes per cycle,
-  which the case reaches.
+  which the case nearly reaches.
 * ``u_write_stream_bandwidth``: 14.0 bytes per cycle of write-backs
   against 32 (8.62 before the store took 32 operations, 16 write data slots
   and 16 line reads and writes in flight). Nearly every write-back misses
@@ -149,7 +149,7 @@ Variant U (``test-top``):
   ``metadata_write_miss_rate``). At the top level each request also brings
   the fill of the written block, and which unit sets the 8.46 cycles per
   request was not measured.
-* ``u_chained_miss_bandwidth``: 24.77 bytes per cycle against 32 on the
+* ``u_chained_miss_bandwidth``: 25.32 bytes per cycle (24.77 before the last merge) against 32 on the
   suite's seed (24.91 to 25.08 on seeds 1 to 4). Besides the install time
   of variant C, the fills take each tag's SMT lines in runs of eight, which
   the stream prefetch does not catch in time, so a block read waits for its
@@ -160,7 +160,7 @@ Variant U (``test-top``):
   after. The measured fills are stored raw and do not pass the gather, and
   streaming a compressed fill into the decompressor as its segments arrive
   did not move the figure on any of these seeds.
-* ``u_tick_backlog``: 29.92 bytes per cycle against 32 (29.83 and 28.76 in
+* ``u_tick_backlog``: 29.83 bytes per cycle against 32 (29.92, 29.83 and 28.76 in
   earlier runs), near the bound of about 30.1 that SMT line reads set on the
   read data channel.
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
@@ -170,9 +170,9 @@ Variant U (``test-top``):
 Targets
 =======
 
-* DRAM traffic of variant U: 0.9545 of variant C without compression
+* DRAM traffic of variant U: 0.9555 of variant C without compression
   against at most 0.7 (``make test-top``, ``c_dram_traffic`` and
-  ``u_dram_traffic``, 128 sets; 121.0 and 115.5 DRAM read bytes per
+  ``u_dram_traffic``, 128 sets; 121.0 and 115.6 DRAM read bytes per
   upstream read in the clean-clone run). Two attempts were made: the SMT line
   prefetch and overlapped metadata misses, and then a study of the metadata
   cache on the transaction model's lookups. A layout of eight 32-bit entries
@@ -453,7 +453,7 @@ Weaknesses
   ``idle_writes`` cases) run on builds without coverage, and the coverage
   figures leave out what only they reach. The cases that compare the whole
   model state are kept in a hand-written list (``TOP_TESTS_PLAIN_CASES``).
-  In the clean-clone run all 26 cover points of the checkers were hit,
+  In the clean-clone run all 27 cover points of the checkers were hit,
   ``fifo_full_seen`` of the control unit's checker among them (by
   ``c_errlog_overflow``).
 * CI: a step stopped by its limit loses the job slots its make was holding,

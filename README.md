@@ -59,13 +59,13 @@ this is not a release; all of it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 234 of 251 top-level cases pass in a clean-clone `make ci` (112 of 118 in C, 122 of 133 in U), the rest are known failures |
+| Top level `zf_slice`, variants C and U | 316 of 328 top-level cases pass in a clean-clone `make ci` (148 of 155 in C, 168 of 173 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests) was reported failing at request 45,727 and was not run again, and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; both meet 575 MHz |
 | Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
 | Equivalence and gate-level checks | 8 of 10 unit proofs of variant C pass, `zf_alloc` and `zf_tag_pipe` have no answer yet, variant U is not proved; the gate-level reset and random checks pass in both variants, on the RTL before the last timing changes |
-| Coverage | counted in the suite's own run in `make ci`: 98.5 % of lines and 97.4 % of branches of the RTL, against at least 90 %, and all 26 cover points of the checkers hit |
+| Coverage | counted in the suite's own run in `make ci`: 98.4 % of lines and 97.4 % of branches of the RTL, against at least 90 %, and all 27 cover points of the checkers hit |
 | Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 17 that end within minutes, and all pass, among them the one-tag-per-block proofs, the miss engine's uniqueness proof and the bounded replacement membership and upstream order proofs; `make formal-slice` adds the allocator's bounded ownership proof and the cover runs |
 
 Everything not built, failing or not met is in the known-issues list
@@ -95,18 +95,18 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Raw read hit, AR handshake to first R beat | 11 cycles without a chain, 12 to 19 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, `c_hit_latency_by_size`, `u_hit_latency_by_size`) |
 | Compressed read hit, worst codec size | 17 cycles at size 3 against a raw hit of 11 on the same tag (size 0: 12, size 1: 15, size 2: 16), variants C and U | raw hit on the same tag + 6 | `make test-top` (`c_hit_latency_by_size`, `u_hit_latency_by_size`) |
 | Ticks per primary miss, 1,024 misses into full chains on 64 IDs | 1 (C and U) | 1 | `make test-top` (`c_ticks_per_primary_miss`, `u_ticks_per_primary_miss`) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 30.13 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 29.98 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
 | Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
-| Miss bandwidth into sets with full chains | 29.53 (C), 24.77 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
-| Fill bandwidth with ticks queued | 31.74 (C), 29.92 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
-| Write-back bandwidth at the top level | 24.48 (C), 14.0 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
+| Miss bandwidth into sets with full chains | 28.95 (C), 25.32 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
+| Fill bandwidth with ticks queued | 31.72 (C), 29.83 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Write-back bandwidth at the top level | 24.32 (C), 14.02 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
 | Idle after 64 read misses answered back to back, pause by idle cycle | 16 (C and U, seeds 1 to 8, DRAM latency 100), 32 (C, worst of seeds 1 to 4 at DRAM latency 20), 16 (C and U, DRAM latency 300) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
 | Idle after read misses that evict dirty blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_after_dirty_evictions*`, `*_idle_after_dirty_sets_*`, `u_idle_after_dirty_consecutive*`) |
 | Idle after write misses, a read and write mix ending in a B, whole-slice cleans and (U) rewrites of compressed blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 60 to 200 and 150 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_writes_*`) |
 | Idle after store-backs, growth and recompression, pause by idle cycle | 34 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_background_*`) |
-| DRAM read bytes per upstream read | 121.0 (C without compression), 115.5 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
-| DRAM traffic of variant U over variant C without compression | 0.955 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
+| DRAM read bytes per upstream read | 121.0 (C without compression), 115.6 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM traffic of variant U over variant C without compression | 0.9555 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
 | Worst slack at 575 MHz, slow corner, layout estimate | +53.1 ps (C), +0.6 ps (U), full size | 0 | `make synth` |
