@@ -128,6 +128,7 @@ Variant C (``test-top``):
   has ended, so nothing is left under way. The 8-set cases and
   ``c_idle_after_dirty_sets_rated`` and ``_fast``, whose last misses evict
   dirty blocks, pass.
+
 Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
 * ``c_fills_against_model`` (about 7 minutes): with one request at a time
