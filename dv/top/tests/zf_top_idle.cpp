@@ -3,7 +3,9 @@
 #include "zf_top_idle.h"
 
 #include <cstdio>
+#include <numeric>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "zf_workload.h"
@@ -324,6 +326,23 @@ void report_downstream(TestContext& context, const PortLog& log, uint64_t now,
   context.require(open_metadata == 0,
                   strf("every SMT line and stack write ended by idle cycle 64 (%u open after it)",
                        open_metadata));
+}
+
+LoggedRig::LoggedRig(TestContext& context, const RigOptions& options)
+    : rig(context, options), log(rig.bench(), kVariantU ? &rig.layout : nullptr) {
+  rig.bench().attach(log);
+  std::printf("  DRAM latency %u to %u cycles, answers in any order\n", options.dram_min,
+              options.dram_max);
+}
+
+std::vector<unsigned> block_order(uint64_t seed, unsigned count) {
+  std::vector<unsigned> order(count);
+  std::iota(order.begin(), order.end(), 0u);
+  if (seed != 1) {
+    Random random(seed);
+    for (unsigned i = count - 1; i > 0; --i) std::swap(order[i], order[random.below(i + 1)]);
+  }
+  return order;
 }
 
 RigOptions idle_options(unsigned latency_min, unsigned latency_max) {

@@ -42,6 +42,9 @@ IdleOutcome idle_window(TopRig& rig, uint64_t last_response, const char* workloa
 // Steady ports, fixed or random DRAM latency, an SMT of 2 MiB
 RigOptions idle_options(unsigned latency_min, unsigned latency_max);
 
+// Block order drawn from the seed, address order on seed 1
+std::vector<unsigned> block_order(uint64_t seed, unsigned count);
+
 // Blocks of the dirty fill in every set: the primary ways and both slots of
 // one link node
 constexpr unsigned kDirtyPerSet = 18;
@@ -94,6 +97,14 @@ class PortLog : public Agent {
   std::array<std::deque<size_t>, kIdCount> reads_{};
   std::array<std::deque<size_t>, kIdCount> writes_{};
   bool irq_level_ = false;
+};
+
+// A test rig with a port log attached
+struct LoggedRig {
+  TopRig rig;
+  PortLog log;
+
+  LoggedRig(TestContext& context, const RigOptions& options);
 };
 
 // Downstream transfers open at cycle reference (the last response, named by

@@ -2,9 +2,7 @@
 
 #include <cstdio>
 #include <cstring>
-#include <numeric>
 #include <string>
-#include <utility>
 #include <vector>
 
 #include "zf_top_idle.h"
@@ -71,12 +69,7 @@ bool warm_referenced(TopRig& rig, unsigned count) {
 // Seed 1 takes the blocks in address order, other seeds in an order drawn
 // from the seed when asked
 void push_misses(TopRig& rig, uint64_t base, unsigned count, bool shuffle = true) {
-  std::vector<unsigned> order(count);
-  std::iota(order.begin(), order.end(), 0u);
-  if (shuffle && rig.context.seed != 1) {
-    Random random(rig.context.seed);
-    for (unsigned i = count - 1; i > 0; --i) std::swap(order[i], order[random.below(i + 1)]);
-  }
+  const std::vector<unsigned> order = block_order(shuffle ? rig.context.seed : 1, count);
   for (unsigned i = 0; i < count; ++i)
     rig.master().push(UpRequest::read(uint8_t(i % kIdCount), base + kBlockBytes * order[i]));
 }

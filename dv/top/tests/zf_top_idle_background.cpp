@@ -1,9 +1,7 @@
 // Idle state after background work
 
 #include <cstdio>
-#include <numeric>
 #include <string>
-#include <utility>
 #include <vector>
 
 #include "zf_top_idle.h"
@@ -68,17 +66,9 @@ Tally tally(TopRig& rig) {
   return t;
 }
 
-struct BackgroundRig {
-  TopRig rig;
-  PortLog log;
-
+struct BackgroundRig : LoggedRig {
   BackgroundRig(TestContext& context, const Latency& latency)
-      : rig(context, idle_options(latency.min, latency.max)),
-        log(rig.bench(), kVariantU ? &rig.layout : nullptr) {
-    rig.bench().attach(log);
-    std::printf("  DRAM latency %u to %u cycles, answers in any order\n", latency.min,
-                latency.max);
-  }
+      : LoggedRig(context, idle_options(latency.min, latency.max)) {}
 
   uint64_t answered() { return rig.master().reads_done() + rig.master().writes_done(); }
 
@@ -90,17 +80,6 @@ struct BackgroundRig {
 };
 
 uint64_t packed_block(unsigned i) { return kPackBase + uint64_t(kBlockBytes) * i; }
-
-// Block order drawn from the seed, address order on seed 1
-std::vector<unsigned> block_order(uint64_t seed, unsigned count) {
-  std::vector<unsigned> order(count);
-  std::iota(order.begin(), order.end(), 0u);
-  if (seed != 1) {
-    Random random(seed);
-    for (unsigned i = count - 1; i > 0; --i) std::swap(order[i], order[random.below(i + 1)]);
-  }
-  return order;
-}
 
 // Writes the compressible blocks and reads each once, so that the ticks of
 // later misses move them and offer them for recompression

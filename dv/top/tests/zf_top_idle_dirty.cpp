@@ -20,17 +20,9 @@ constexpr unsigned kBatches = 4;
 constexpr unsigned kBatchMisses = 12;
 constexpr unsigned kQuietCycles = 500;
 
-struct DirtyRig {
-  TopRig rig;
-  PortLog log;
-
+struct DirtyRig : LoggedRig {
   DirtyRig(TestContext& context, unsigned latency_min, unsigned latency_max)
-      : rig(context, idle_options(latency_min, latency_max)),
-        log(rig.bench(), kVariantU ? &rig.layout : nullptr) {
-    rig.bench().attach(log);
-    std::printf("  DRAM latency %u to %u cycles, answers in any order\n", latency_min,
-                latency_max);
-  }
+      : LoggedRig(context, idle_options(latency_min, latency_max)) {}
 };
 
 // Sets of the stream: set 3 and every 32nd set of 1,024 after it, scaled to

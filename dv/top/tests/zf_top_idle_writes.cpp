@@ -34,17 +34,9 @@ RigOptions write_options(const Latency& latency) {
   return options;
 }
 
-struct WriteRig {
-  TopRig rig;
-  PortLog log;
-
+struct WriteRig : LoggedRig {
   WriteRig(TestContext& context, const Latency& latency)
-      : rig(context, write_options(latency)),
-        log(rig.bench(), kVariantU ? &rig.layout : nullptr) {
-    rig.bench().attach(log);
-    std::printf("  DRAM latency %u to %u cycles, answers in any order\n", latency.min,
-                latency.max);
-  }
+      : LoggedRig(context, write_options(latency)) {}
 };
 
 struct Counts {
