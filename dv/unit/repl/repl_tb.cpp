@@ -160,9 +160,18 @@ class Bench {
     unsigned damaged = count_damaged(r->ENGINE(u_next__DOT__bank_en), r->ENGINE(u_next__DOT__bank_we),
                                      r->ENGINE(u_next__DOT__bank_addr), damaged_next_, damaged_now_) +
                        count_damaged(r->ENGINE(u_state__DOT__bank_en), r->ENGINE(u_state__DOT__bank_we),
-                                     r->ENGINE(u_state__DOT__bank_addr), damaged_state_, damaged_now_);
+                                     r->ENGINE(u_state__DOT__bank_addr), damaged_state_, damaged_now_) +
+                       count_damaged(r->ENGINE(u_prev__DOT__bank_en), r->ENGINE(u_prev__DOT__bank_we),
+                                     r->ENGINE(u_prev__DOT__bank_addr), damaged_prev_, damaged_now_);
     damaged_reads_ += damaged;
     damaged_peak_ = std::max(damaged_peak_, damaged);
+    // Tag-bit reads of damaged words, one RAM per low ID bit; a write repairs the word
+    uint32_t tag_addr = r->ENGINE(u_tags__DOT__read_addr);
+    for (unsigned half = 0; half < 2; ++half) {
+      uint32_t id = (tag_addr >> (half * (kIdBits - 1)) & ((1u << (kIdBits - 1)) - 1)) << 1 | half;
+      if ((r->ENGINE(u_tags__DOT__read_en) >> half & 1) && damaged_tags_[id]) ++damaged_tag_reads_;
+    }
+    if (r->ENGINE(u_tags__DOT__write_half)) damaged_tags_[r->ENGINE(u_tags__DOT__write_id)] = 0;
     if (dut_->offer_valid && dut_->offer_ready) {
       uint64_t offer = dut_->offer;
       offers_.push_back({uint32_t(offer >> (kTagBits + 2)) & kIdMask, (offer >> 2) & kTagMask,
@@ -515,8 +524,11 @@ class Bench {
   uint64_t corrected_ = 0;
   std::vector<uint8_t> damaged_next_ = std::vector<uint8_t>(kIds, 0);
   std::vector<uint8_t> damaged_state_ = std::vector<uint8_t>(kIds, 0);
+  std::vector<uint8_t> damaged_prev_ = std::vector<uint8_t>(kIds, 0);
+  std::vector<uint8_t> damaged_tags_ = std::vector<uint8_t>(kIds, 0);
   std::vector<uint32_t> damaged_now_;
   uint64_t damaged_reads_ = 0;
+  uint64_t damaged_tag_reads_ = 0;
   unsigned damaged_peak_ = 0;
   uint64_t uncorrectable_ = 0;
   std::vector<unsigned> logged_kinds_;
@@ -1146,6 +1158,230 @@ int main(int argc, char** argv) {
     }
     if (ok) ok = bench.compare(&why);
     report("damaged_links_counted", ok, why);
+  }
+
+  // More damaged words of one kind in one cycle than a counter step holds
+  // (seven), so the engine must carry the rest into later steps. Three ticks
+  // and two removals go back to back: a removal's three words reach the
+  // counters beside the refills of two pools and an offer's tag bits, and
+  // later the refills of all four pools come back together. The first run
+  // damages one bit of every word of the members and notes the refill and
+  // tag-bit reads of each cycle. The second run sends the same operations and
+  // damages two bits only in the words that reach the counters in its
+  // busiest cycle, because every double error cuts its pool and would change
+  // the reads that follow. Seed 191 gives nine corrected and eight
+  // uncorrectable words in one cycle.
+  struct CarryRun {
+    const char* test;
+    bool doubles;
+  };
+  const CarryRun carry_runs[] = {{"damaged_words_carried_corrected", false},
+                                 {"damaged_words_carried_uncorrectable", true}};
+  std::vector<unsigned> refill_reads;
+  std::vector<unsigned> tag_reads;
+  for (const CarryRun& run : carry_runs) {
+    constexpr unsigned kTicks = 3;
+    Bench bench;
+    bench.reset();
+    std::mt19937 rng(191);
+    std::string why;
+    bool ok = true;
+    auto& model = bench.model_;
+    // Take members below 256, whose tag bits sit in tile row 0
+    std::vector<uint32_t> members;
+    std::set<uint32_t> taken;
+    while (members.size() < 80) {
+      uint32_t id = rng() % 256;
+      if (taken.insert(id).second) members.push_back(id);
+    }
+    for (uint32_t id : members) {
+      if (ok) ok = bench.insert(id);
+    }
+    // Fill pool 3, then pool 1, then pool 2
+    for (unsigned round = 0; round < 54 && ok; ++round) {
+      unsigned pools = round < 20 ? 0xf : round < 37 ? 0xb : 0x7;
+      for (unsigned pool = 0; pool < kPools && ok; ++pool) {
+        if (!(pools >> pool & 1) || model.size(pool) == 0) continue;
+        uint32_t head = model.contents(pool).front();
+        if (model.referenced(head)) continue;
+        model.set_referenced(head, true);
+        ok = bench.send(kReference, head);
+      }
+      if (ok) ok = bench.tick(&why);
+    }
+    // Reference the heads that the ticks will meet, all of pool 0's
+    for (unsigned pool = 0; pool < kPools && ok; ++pool) {
+      auto contents = model.contents(pool);
+      for (unsigned position = 0; position <= kTicks && position < contents.size() && ok;
+           ++position) {
+        uint32_t id = contents[position];
+        if ((pool != 0 && rng() % 2) || model.referenced(id)) continue;
+        model.set_referenced(id, true);
+        ok = bench.send(kReference, id);
+      }
+    }
+    if (ok) ok = bench.compare(&why);
+    if (!ok) {
+      report(run.test, false, "setup: " + why);
+      continue;
+    }
+    // Remove a member deep inside each of two pools, so both links are used
+    std::vector<uint32_t> removed;
+    const unsigned first_pool = unsigned(rng() % kPools);
+    const unsigned second_pool = unsigned(first_pool + 1 + rng() % (kPools - 1)) % kPools;
+    for (unsigned pool : {first_pool, second_pool}) {
+      auto contents = model.contents(pool);
+      if (contents.size() > 8) removed.push_back(contents[5 + rng() % (contents.size() - 7)]);
+    }
+    std::printf("repl: %s with pools of %u, %u, %u, %u tags, %u ticks, then removing", run.test,
+                model.size(0), model.size(1), model.size(2), model.size(3), kTicks);
+    for (uint32_t id : removed) std::printf(" %u", id);
+    std::printf("\n");
+    if (!run.doubles) {
+      for (uint32_t id : members) {
+        for (char group : {'n', 'p', 's'}) bench.flip_word(group, id, 0x1);
+        bench.flip_tag_bits(id, 0x1);
+        bench.damaged_next_[id] = 1;
+        bench.damaged_prev_[id] = 1;
+        bench.damaged_state_[id] = 1;
+        bench.damaged_tags_[id] = 1;
+      }
+    }
+    bench.corrected_ = 0;
+    bench.uncorrectable_ = 0;
+    bench.damaged_reads_ = 0;
+    bench.damaged_tag_reads_ = 0;
+    // Pick the busiest cycle of the first run
+    size_t busiest = 0;
+    for (size_t index = 0; index + 1 < refill_reads.size(); ++index) {
+      if (refill_reads[index] + tag_reads[index + 1] >
+          refill_reads[busiest] + tag_reads[busiest + 1]) {
+        busiest = index;
+      }
+    }
+    // Watch the damaged words that reach the counters in each cycle
+    auto* r = bench.root();
+    const uint64_t start = bench.cycles_;
+    unsigned peak = 0;
+    unsigned injected = 0;
+    bench.observer_ = [&]() {
+      unsigned found = run.doubles ? r->ENGINE(uncorrectable) : r->ENGINE(corrected);
+      peak = std::max(peak, found);
+      const uint64_t now = bench.cycles_ - start;
+      uint32_t next_grants = r->ENGINE(next_rd_grant) & 0xf;
+      uint32_t state_grants = r->ENGINE(state_rd_grant) & 0xf;
+      uint32_t tag_en = r->ENGINE(u_tags__DOT__read_en);
+      uint32_t tag_addr = r->ENGINE(u_tags__DOT__read_addr);
+      if (!run.doubles) {
+        refill_reads.push_back(unsigned(__builtin_popcount(next_grants) +
+                                        __builtin_popcount(state_grants)));
+        tag_reads.push_back(unsigned(__builtin_popcount(tag_en)));
+      } else if (now == busiest) {
+        for (unsigned pool = 0; pool < kPools; ++pool) {
+          uint32_t next_id = uint32_t(r->ENGINE(next_rd_id) >> (pool * kIdBits)) & kIdMask;
+          uint32_t state_id = uint32_t(r->ENGINE(state_rd_id) >> (pool * kIdBits)) & kIdMask;
+          if (next_grants >> pool & 1) {
+            bench.flip_word('n', next_id, 0x3);
+            bench.damaged_next_[next_id] = 1;
+            ++injected;
+          }
+          if (state_grants >> pool & 1) {
+            bench.flip_word('s', state_id, 0x3);
+            bench.damaged_state_[state_id] = 1;
+            ++injected;
+          }
+        }
+      } else if (now == busiest + 1) {
+        // Tag bits read one cycle after the refills reach the counters with them
+        for (unsigned half = 0; half < 2; ++half) {
+          if (!(tag_en >> half & 1)) continue;
+          uint32_t id = (tag_addr >> (half * (kIdBits - 1)) & ((1u << (kIdBits - 1)) - 1)) << 1 | half;
+          bench.flip_tag_bits(id, 0x3);
+          bench.damaged_tags_[id] = 1;
+          ++injected;
+        }
+      }
+    };
+    // Send the ticks and removals back to back
+    for (unsigned index = 0; index < kTicks + removed.size() && ok; ++index) {
+      bool tick = index < kTicks;
+      if (tick) {
+        std::vector<uint32_t> moved;
+        model.tick(moved);
+      } else {
+        model.remove(removed[index - kTicks]);
+      }
+      bench.dut_->op = bench.op_word(tick ? kTick : kRemove, tick ? 0 : removed[index - kTicks]);
+      bench.dut_->op_valid = 1;
+      unsigned before = bench.ops_accepted_;
+      for (unsigned wait = 0; wait < 100 && bench.ops_accepted_ == before; ++wait) bench.cycle();
+      if (bench.ops_accepted_ == before) ok = false, why = "operation not taken";
+    }
+    bench.dut_->op_valid = 0;
+    if (ok && !bench.wait_idle()) ok = false, why = "engine not idle";
+    for (int i = 0; i < 8; ++i) bench.cycle();
+    bench.observer_ = nullptr;
+    uint64_t read = bench.damaged_reads_ + bench.damaged_tag_reads_ + injected;
+    uint64_t counted = run.doubles ? bench.uncorrectable_ : bench.corrected_;
+    uint64_t other = run.doubles ? bench.corrected_ : bench.uncorrectable_;
+    if (run.doubles) {
+      std::printf("repl: %s, two bits damaged in %u words read around cycle %zu\n", run.test,
+                  injected, busiest);
+    }
+    std::printf("repl: %s, %llu damaged words read, at most %u in one cycle, %llu counted\n",
+                run.test, (unsigned long long)read, peak, (unsigned long long)counted);
+    if (ok && peak <= 7) {
+      ok = false, why = "at most " + std::to_string(peak) + " damaged words in one cycle";
+    }
+    if (ok && (counted != read || other != 0)) {
+      ok = false, why = "counted " + std::to_string(counted) + " of " + std::to_string(read) +
+                        " damaged words and " + std::to_string(other) + " of the other kind";
+    }
+    if (ok && !run.doubles) ok = bench.compare(&why);
+    report(run.test, ok, why);
+  }
+
+  // Power-up values of the carry registers never reach the counters: after
+  // the four cycles of reset, with no damaged word read, no counter may step.
+  // The first bench starts both registers at 40, which a reset that failed
+  // to clear them could not drain in four cycles of at most seven, whatever
+  // the random sums of the first cycle add. The second bench keeps the
+  // random power-up values, which are the same in every bench of one run.
+  {
+    std::string why;
+    bool ok = true;
+    for (unsigned start = 0; start < 2; ++start) {
+      Bench bench;
+      auto* r = bench.root();
+      if (start == 0) {
+        r->ENGINE(corrected_owed_q) = 40;
+        r->ENGINE(uncorrectable_owed_q) = 40;
+      }
+      std::printf("repl: carry_reset, carry registers %u and %u before the reset\n",
+                  unsigned(r->ENGINE(corrected_owed_q)), unsigned(r->ENGINE(uncorrectable_owed_q)));
+      uint64_t corrected = 0;
+      uint64_t uncorrectable = 0;
+      bench.observer_ = [&]() {
+        if (!bench.dut_->rst_n) return;
+        corrected += bench.counter(kCorrectedCounter);
+        uncorrectable += bench.counter(kUncorrectableCounter);
+      };
+      bench.reset();
+      for (int i = 0; i < 16; ++i) bench.cycle();
+      bench.observer_ = nullptr;
+      std::string bench_why;
+      if (corrected != 0 || uncorrectable != 0) {
+        bench_why = "bench " + std::to_string(start) + " counted " + std::to_string(corrected) +
+                    " corrected and " + std::to_string(uncorrectable) + " uncorrectable words";
+      } else if (!bench.idle()) {
+        bench_why = "bench " + std::to_string(start) + " not idle";
+      }
+      if (!bench_why.empty()) {
+        why += (ok ? "" : ", ") + bench_why;
+        ok = false;
+      }
+    }
+    report("carry_reset", ok, why);
   }
 
   // A double error in a next link that a refill reads ends the pool at its
