@@ -35,8 +35,10 @@ $(TOP_TESTS_U_BIN): rtl/zf_slice_u.f $(TOP_RTL_C) $(TOP_TESTS_DEPS) $(wildcard d
 # loaded machine. c_idle_power and both pause_resume_ticks and idle_installs
 # cases run there as well, because they compare the whole state of the model
 # between idle cycles, and the coverage counters are part of that state. The
-# idle_after cases of both variants do the same. With coverage off
-# every case runs on the coverage-free builds above and these are not built.
+# idle_after cases of both variants do the same. Both minimum_reset_power_ups
+# cases run there too, because every one of their power-ups would write a
+# coverage file of its own. With coverage off every case runs on the
+# coverage-free builds above and these are not built.
 TOP_TESTS_IDLE_AFTER := misses_64_lat20 misses_128_lat20 misses_64_lat300 misses_128_lat300 \
   cold_misses_128_lat20 write_misses partial_writes dirty_evictions dirty_evictions_fast \
   dirty_evictions_rated dirty_evictions_dense dirty_evictions_dense_fast \
@@ -52,7 +54,8 @@ TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resu
     $(foreach range,rated fast slow,$(variant)_idle_background_$(workload)_$(range)))) \
   $(foreach variant,c u,$(foreach workload,full partial mix clean clean_invalidate, \
     $(foreach range,rated slow,$(variant)_idle_writes_$(workload)_$(range)))) \
-  u_idle_writes_compressed_rated u_idle_writes_compressed_slow
+  u_idle_writes_compressed_rated u_idle_writes_compressed_slow \
+  c_minimum_reset_power_ups u_minimum_reset_power_ups
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain
 TOP_TESTS_PLAIN_C_BIN := $(TOP_TESTS_PLAIN_BUILD)/c/zf_top_tests

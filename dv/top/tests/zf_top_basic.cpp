@@ -2,6 +2,8 @@
 
 #include <cstdio>
 #include <functional>
+#include <map>
+#include <string>
 #include <vector>
 
 #include "zf_top_rig.h"
@@ -30,6 +32,27 @@ void check_reg(TopRig& rig, uint16_t offset, uint32_t value, bool slverr = false
                                             offset, read, int(error), value, int(slverr)));
 }
 
+// Every register's reset value, read from the first cycle after reset on
+void check_reset_values(TopRig& rig) {
+  const uint32_t config = (kVariantU ? ZF_VARIANT_U : ZF_VARIANT_C) |
+                          ((sets_log2() - ZF_CONFIG_SETS_LOG2_BIAS) << ZF_CONFIG_SETS_LOG2_SHIFT) |
+                          (32u << ZF_CONFIG_MSHRS_SHIFT) | (16u << ZF_CONFIG_REQ_ENTRIES_SHIFT);
+  check_reg(rig, ZF_REG_ID, ZF_ID_VALUE);
+  check_reg(rig, ZF_REG_CONFIG, config);
+  check_reg(rig, ZF_REG_CTRL, ZF_CTRL_RESET);
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  rig.context.require((status & ~ZF_STATUS_INIT_DONE_MASK) == 0,
+                      strf("STATUS after reset 0x%08x has only INIT_DONE free", status));
+  for (uint16_t offset : {ZF_REG_IRQ_STATUS, ZF_REG_IRQ_ENABLE, ZF_REG_MAINT_CTRL,
+                          ZF_REG_MAINT_ADDR_LO, ZF_REG_MAINT_ADDR_HI, ZF_REG_ERRLOG_STATUS,
+                          ZF_REG_ERRLOG_INFO, ZF_REG_ERRLOG_ADDR_LO, ZF_REG_ERRLOG_ADDR_HI,
+                          ZF_REG_ERRLOG_POP})
+    check_reg(rig, offset, 0);
+  for (unsigned i = 0; i < ZF_CNT_COUNT; ++i) check_reg(rig, uint16_t(ZF_CNT_BASE + 4 * i), 0);
+  for (uint16_t offset = ZF_REG_SMT_BASE_LO; offset <= ZF_REG_STACK_BASE_HI; offset += 4)
+    check_reg(rig, offset, 0, !kVariantU);
+}
+
 // Register reset values, the enable sequence and its bounds
 void enable_and_reset_values(TestContext& context) {
   TopRig rig(context);
@@ -42,23 +65,7 @@ void enable_and_reset_values(TestContext& context) {
   rig.master().push(UpRequest::read(3, 0x4000));
 
   // Reset values, read from the first cycle on
-  const uint32_t config = (kVariantU ? ZF_VARIANT_U : ZF_VARIANT_C) |
-                          ((sets_log2() - ZF_CONFIG_SETS_LOG2_BIAS) << ZF_CONFIG_SETS_LOG2_SHIFT) |
-                          (32u << ZF_CONFIG_MSHRS_SHIFT) | (16u << ZF_CONFIG_REQ_ENTRIES_SHIFT);
-  check_reg(rig, ZF_REG_ID, ZF_ID_VALUE);
-  check_reg(rig, ZF_REG_CONFIG, config);
-  check_reg(rig, ZF_REG_CTRL, ZF_CTRL_RESET);
-  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
-  context.require((status & ~ZF_STATUS_INIT_DONE_MASK) == 0,
-                  strf("STATUS after reset 0x%08x has only INIT_DONE free", status));
-  for (uint16_t offset : {ZF_REG_IRQ_STATUS, ZF_REG_IRQ_ENABLE, ZF_REG_MAINT_CTRL,
-                          ZF_REG_MAINT_ADDR_LO, ZF_REG_MAINT_ADDR_HI, ZF_REG_ERRLOG_STATUS,
-                          ZF_REG_ERRLOG_INFO, ZF_REG_ERRLOG_ADDR_LO, ZF_REG_ERRLOG_ADDR_HI,
-                          ZF_REG_ERRLOG_POP})
-    check_reg(rig, offset, 0);
-  for (unsigned i = 0; i < ZF_CNT_COUNT; ++i) check_reg(rig, uint16_t(ZF_CNT_BASE + 4 * i), 0);
-  for (uint16_t offset = ZF_REG_SMT_BASE_LO; offset <= ZF_REG_STACK_BASE_HI; offset += 4)
-    check_reg(rig, offset, 0, !kVariantU);
+  check_reset_values(rig);
 
   // Offsets without a register and read-only registers refuse writes
   for (uint16_t offset : {0x018, 0x030, 0x0A0, 0x200, 0xFFC}) check_reg(rig, offset, 0, true);
@@ -162,6 +169,97 @@ void enable_and_reset_values(TestContext& context) {
   check_reg(rig, ZF_CNT_READ_MISSES, 0);
   if (!kVariantU) check_reg(rig, ZF_REG_HEAP_LIMIT_LO, 0, true);
   rig.finish();
+}
+
+// Counters, error log and IRQ_STATUS of a slice that has seen no request;
+// returns how many read non-zero
+unsigned check_quiet(TopRig& rig, const char* when) {
+  unsigned moved = 0;
+  auto expect_zero = [&](uint16_t offset, const char* key) {
+    const uint32_t value = rig.regs().read(offset);
+    if (value == 0) return;
+    ++moved;
+    std::printf("    0x%03x reads 0x%08x %s\n", offset, value, when);
+    rig.context.errors.fail(key, strf("offset 0x%03x reads 0x%08x %s with no request, expected 0",
+                                      offset, value, when));
+  };
+
+  // Expect empty pools as well, because no block was installed
+  for (unsigned i = 0; i < ZF_CNT_COUNT; ++i)
+    expect_zero(uint16_t(ZF_CNT_BASE + 4 * i), "top.quiet_counter");
+  for (uint16_t offset : {ZF_REG_ERRLOG_STATUS, ZF_REG_ERRLOG_INFO, ZF_REG_ERRLOG_ADDR_LO,
+                          ZF_REG_ERRLOG_ADDR_HI})
+    expect_zero(offset, "top.quiet_errlog");
+  expect_zero(ZF_REG_IRQ_STATUS, "top.quiet_irq");
+  return moved;
+}
+
+// One power-up from random flop and RAM values with the shortest reset
+void minimum_reset_power_up(TestContext& context, uint64_t seed) {
+  constexpr unsigned kMinimumReset = 4;
+  // Cover one array only, so that the variant U SMT clear stays short
+  TopRig rig(context, RigOptions().power_up(seed).arrays(1));
+  Bench& bench = rig.bench();
+
+  // Read every reset value from the first cycle after the minimum reset
+  bench.reset(kMinimumReset);
+  check_reset_values(rig);
+
+  // Idle past the INIT_DONE bound with ENABLE at 0
+  bench.run(4 * kNumSets + 256);
+  const uint32_t status = rig.regs().read(ZF_REG_STATUS);
+  const uint32_t idle_free = ZF_STATUS_BACKGROUND_PAUSED_MASK;
+  context.require((status & ~idle_free) == ZF_STATUS_INIT_DONE_MASK,
+                  strf("STATUS 0x%08x before ENABLE has INIT_DONE and no other bit but "
+                       "BACKGROUND_PAUSED", status));
+  unsigned moved = check_quiet(rig, "before ENABLE");
+
+  // Bring the slice up, then idle again
+  if (rig.enable()) {
+    bench.run(1000);
+    const uint32_t ready = rig.regs().read(ZF_REG_STATUS);
+    context.require((ready & ~idle_free) == (ZF_STATUS_INIT_DONE_MASK | ZF_STATUS_READY_MASK),
+                    strf("STATUS 0x%08x after READY has INIT_DONE, READY and no other bit but "
+                         "BACKGROUND_PAUSED", ready));
+    moved += check_quiet(rig, "after READY");
+  }
+  context.require(rig.env->irq.rises() == 0, "irq stays low with IRQ_ENABLE at 0");
+  rig.finish();
+  std::printf("  power-up seed %llu: %u registers non-zero while idle\n",
+              static_cast<unsigned long long>(seed), moved);
+}
+
+// Power-ups from several random initial states, each held in reset for exactly
+// the 4 cycles that the interface asks for
+void minimum_reset_power_ups(TestContext& context) {
+  constexpr unsigned kPowerUps = 16;
+  std::map<std::string, unsigned> power_ups_by_key;
+  unsigned failing = 0;
+  for (unsigned index = 0; index < kPowerUps; ++index) {
+    const uint64_t seed = context.seed * 1000 + index;
+    std::printf("  power-up %u of %u\n", index + 1, kPowerUps);
+    const std::map<std::string, unsigned> before = context.errors.by_key();
+    minimum_reset_power_up(context, seed);
+
+    // Note the checks that fired in this power-up
+    std::string fired;
+    for (const auto& [key, count] : context.errors.by_key()) {
+      const auto earlier = before.find(key);
+      const unsigned added = count - (earlier == before.end() ? 0 : earlier->second);
+      if (!added) continue;
+      ++power_ups_by_key[key];
+      fired += strf(" %s x%u", key.c_str(), added);
+    }
+    if (!fired.empty()) {
+      ++failing;
+      std::printf("  power-up seed %llu failed:%s\n", static_cast<unsigned long long>(seed),
+                  fired.c_str());
+    }
+  }
+
+  std::printf("  %u of %u power-ups failed\n", failing, kPowerUps);
+  for (const auto& [key, count] : power_ups_by_key)
+    std::printf("  %s fired in %u of %u power-ups\n", key.c_str(), count, kPowerUps);
 }
 
 // Every strobe pattern class on write misses and raw write hits
@@ -435,6 +533,7 @@ void register_basic_tests(TestRegistry& registry) {
   registry.add(variant_name("sixty_four_in_flight"), sixty_four_in_flight, 105);
   registry.add(variant_name("unsupported_bursts"), unsupported_bursts, 106);
   registry.add(variant_name("miss_counts"), miss_counts, 107);
+  registry.add(variant_name("minimum_reset_power_ups"), minimum_reset_power_ups, 108);
 }
 
 }  // namespace zf::top

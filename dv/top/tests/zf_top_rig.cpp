@@ -159,7 +159,7 @@ TopRig::TopRig(TestContext& test_context, const RigOptions& rig_options)
   // ZF_TOP_RAND_RESET=0 starts from zeros instead, to tell initial-value faults apart
   const char* rand_reset = std::getenv("ZF_TOP_RAND_RESET");
   verilated->randReset(rand_reset ? std::atoi(rand_reset) : 2);
-  verilated->randSeed(int(mix64(context.seed) & 0x7FFFFFFF));
+  verilated->randSeed(int(mix64(options.power_up_seed.value_or(context.seed)) & 0x7FFFFFFF));
   top = std::make_unique<Vzf_slice>(verilated.get());
   dut = std::make_unique<CheckedSlice>(*verilated, *top, context.errors);
 
@@ -193,12 +193,22 @@ TopRig::TopRig(TestContext& test_context, const RigOptions& rig_options)
   }
   std::printf("  seed %llu, %s, %u sets\n", static_cast<unsigned long long>(context.seed),
               kVariantU ? "variant U" : "variant C", kNumSets);
+  if (options.power_up_seed)
+    std::printf("  power-up seed %llu\n", static_cast<unsigned long long>(*options.power_up_seed));
 }
 
-TopRig::~TopRig() { top->final(); }
+TopRig::~TopRig() {
+  top->final();
+  // Clear the bench's clock from the errors, which outlive the rig when a case runs several
+  context.errors.set_clock(nullptr);
+}
 
 bool TopRig::start(bool comp_enable) {
   bench().reset(8);
+  return enable(comp_enable);
+}
+
+bool TopRig::enable(bool comp_enable) {
   // Initialization bound plus margin; variant U adds the SMT clear
   const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (layout.smt_size / 512) : 0);
   const bool up = regs().bring_up(kVariantU ? &layout : nullptr, limit, comp_enable);

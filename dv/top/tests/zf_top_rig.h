@@ -8,6 +8,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <optional>
 #include <string>
 #include <vector>
 
@@ -51,6 +52,8 @@ struct RigOptions {
   // Upper bound of the whole test in cycles
   uint64_t cycle_limit = 400000;
   bool comp_enable = true;
+  // Seed of the random flop and RAM values at power-up, the case's seed if unset
+  std::optional<uint64_t> power_up_seed;
 
   // Set-up in one expression, for example RigOptions().latency(100, 200).arrays(16)
   RigOptions& latency(unsigned min, unsigned max) {
@@ -69,6 +72,10 @@ struct RigOptions {
   RigOptions& limits(uint64_t cycles, uint64_t watchdog_cycles = 5000) {
     cycle_limit = cycles;
     watchdog = watchdog_cycles;
+    return *this;
+  }
+  RigOptions& power_up(uint64_t seed) {
+    power_up_seed = seed;
     return *this;
   }
 };
@@ -211,6 +218,8 @@ class TopRig {
 
   // Reset and the enable sequence
   bool start(bool comp_enable = true);
+  // Enable sequence alone, after a reset that the case drove
+  bool enable(bool comp_enable = true);
   // Runs until every request is answered
   bool drain(uint64_t limit = 200000);
   // Pushes one request and waits for its response
