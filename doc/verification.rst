@@ -1096,6 +1096,14 @@ Reset
    * - ``u_reset_write_read_back``
      - Reset under traffic after a region was written back, then new blocks
        written over the old heap, read back and decoded through the SMT
+   * - ``c_minimum_reset_power_ups``, ``u_minimum_reset_power_ups``
+     - 16 power-ups, each from flop and RAM values drawn from a seed of its
+       own, with ``rst_n`` held low for the minimum of 4 cycles. Every
+       register reads its reset value from the first cycle after reset. The
+       slice then stays idle past the ``INIT_DONE`` bound and for 1,000
+       cycles after ``READY``, and at both points the counters, the error log
+       and ``IRQ_STATUS`` still read 0, ``STATUS`` shows only the expected
+       bits and ``irq`` stays low
 
 The slice has one clock domain and one reset, so these tests cover every
 reset.
