@@ -359,6 +359,16 @@ Weaknesses
   is fetched without a pending-table lookup, so a pending victim's eviction
   can cost up to three useless RAM reads. The random mixes of the unit test
   send one operation at a time; only the stream cases overlap them.
+* Replacement engine: the damaged-word counts of one cycle above one counter
+  step (seven) are carried into later steps. ``damaged_words_carried_corrected``
+  and ``damaged_words_carried_uncorrectable`` of ``make test-repl`` reach nine
+  and eight words in one cycle with a fixed stimulus (seed 191), and fail if
+  a timing change brings the peak to seven or below, so the stimulus would
+  then need a new seed. The comment on ``ERRORS_W`` in the replacement package
+  counts three tag-bit reads per cycle, while the tag store makes at most
+  two. Of the top-level cases, only ``minimum_reset_power_ups`` fails with a
+  reset fault planted in the carry registers, and it sees the fault through
+  the power-up values, not through the carry.
 * Miss engine: the image buffer of variant U has 32 rows of 256 bits, of
   which 24 are used. A write-back lane reads at most every other cycle, so
   already-compressed blocks are read at half rate per lane. The write merge
@@ -447,13 +457,15 @@ Weaknesses
   names, so renaming an instance makes those cases fail with the list of RAMs
   printed. The pointer RAM is 78 bits wide in the RTL against 76 in the
   Slice specification's RAM table, which may be tile padding.
-* Coverage: 118 cases (the two traffic cases, ``c_idle_power``, the two
+* Coverage: 120 cases (the two traffic cases, ``c_idle_power``, the two
   pause and resume cases, the six ``idle_installs`` cases, the 50
   ``idle_after`` cases, the five ``idle_after_dirty_sets`` and
-  ``_consecutive`` cases, the 30 ``idle_background`` cases and the 22
-  ``idle_writes`` cases) run on builds without coverage, and the coverage
-  figures leave out what only they reach. The cases that compare the whole
-  model state are kept in a hand-written list (``TOP_TESTS_PLAIN_CASES``).
+  ``_consecutive`` cases, the 30 ``idle_background`` cases, the 22
+  ``idle_writes`` cases and the two ``minimum_reset_power_ups`` cases) run
+  on builds without coverage, and the coverage figures leave out what only
+  they reach. They are kept in a hand-written list
+  (``TOP_TESTS_PLAIN_CASES``), because they compare the whole model state or,
+  in the power-up cases, would write one coverage file per power-up.
   In the clean-clone run all 27 cover points of the checkers were hit,
   ``fifo_full_seen`` of the control unit's checker among them (by
   ``c_errlog_overflow``).
