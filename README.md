@@ -59,7 +59,7 @@ this is not a release; all of it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 316 of 328 top-level cases pass in a clean-clone `make ci` (148 of 155 in C, 168 of 173 in U), the rest are known failures |
+| Top level `zf_slice`, variants C and U | 318 of 330 top-level cases pass in a clean-clone `make ci` (149 of 156 in C, 169 of 174 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests) was reported failing at request 45,727 and was not run again, and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; both meet 575 MHz |
@@ -139,7 +139,8 @@ a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
 `make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last clean-clone run
-took 19 minutes (1,158 s) on 8 cores.
+took 41 minutes (2,440 s) on 8 cores, with other builds sharing the machine
+during its first quarter hour.
 Its longest step was the full-size step, which builds both variants at
 1,024 sets and runs the three decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
