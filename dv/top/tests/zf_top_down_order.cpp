@@ -101,10 +101,7 @@ void down_reset_drain(TestContext& context) {
   bench.run(4);
   rig.env->reset_expected();
   bench.release_reset();
-  const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (rig.layout.smt_size / 512) : 0);
-  const bool up = rig.regs().bring_up(kVariantU ? &rig.layout : nullptr, limit);
-  context.require(up, "enable sequence completes after the reset");
-  if (!up) return;
+  if (!rig.enable()) return;
   if (!bench.run_until([&] { return bench.cycles_out_of_reset() >= 256; }, 1000,
                        "256 cycles after the reset"))
     return;

@@ -315,11 +315,7 @@ void register_rules(TestContext& context) {
   context.require(!(early_status & ZF_STATUS_INIT_DONE_MASK), "INIT_DONE still 0 early after reset");
   context.require(refused, "START refused while INIT_DONE is 0");
   context.require(!(early_status & ZF_STATUS_MAINT_BUSY_MASK), "no operation started before INIT_DONE");
-  const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (rig.layout.smt_size / 512) : 0);
-  if (!rig.regs().bring_up(kVariantU ? &rig.layout : nullptr, limit)) {
-    context.require(false, "enable sequence completes");
-    return;
-  }
+  if (!rig.enable()) return;
   Random random(context.seed);
 
   // Address bits [1:0] are ignored
@@ -617,8 +613,7 @@ void reset_clears_state(TestContext& context) {
   std::printf("  %zu registers read after the reset, %u wrong\n", expected.size() + 1, wrong);
 
   // Up again: the first requests miss and read the memory copy
-  const uint64_t limit = 4 * kNumSets + 2000 + (kVariantU ? 40 * (rig.layout.smt_size / 512) : 0);
-  context.require(rig.regs().bring_up(kVariantU ? &rig.layout : nullptr, limit), "enable again");
+  rig.enable();
   for (unsigned i = 0; i < 16; ++i) rig.master().push(UpRequest::read(uint8_t(i), kBlockBytes * i));
   rig.drain();
   context.require(rig.counter(ZF_CNT_READ_HITS) == 0 && rig.counter(ZF_CNT_READ_MISSES) == 16,
