@@ -92,6 +92,8 @@ module zf_miss_walk
   // Answer pacing
   logic         [       MSHRS-1:0] paced;
   logic         [       MSHRS-1:0] held;
+  logic         [       MSHRS-1:0] first_read;
+  logic                            pace_start;
   logic         [      PACE_W-1:0] paced_count;
   logic         [      PACE_W-1:0] pace_limit;
   logic                            pace_hold_q;
@@ -163,16 +165,15 @@ module zf_miss_walk
 
   // Count the read misses answered or being answered whose install has not
   // been answered. Hold the first read of every other such MSHR at the limit,
-  // and in the cycle after a read starts, because the count is registered.
-  // An MSHR is held until its own install is answered, and while it waits for
-  // its reservation.
+  // and while it waits for its reservation. An MSHR is held until its own
+  // install is answered.
   always_comb begin
     paced_count = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
+      first_read[m] = fill_uninstalled[m] && target_walked[m] == '0;
       paced[m] = fill_uninstalled[m] && !target_write[m][0] &&
           (in_flight_q[m] || target_walked[m] != '0);
-      held[m] = fill_uninstalled[m] && target_walked[m] == '0 &&
-          (pace_hold_q || !resv_granted[m]);
+      held[m] = first_read[m] && (pace_hold_q || !resv_granted[m]);
       paced_count = paced_count + PACE_W'(paced[m]);
     end
   end
@@ -182,11 +183,16 @@ module zf_miss_walk
   assign pace_limit = (PACE_W'(slot_room) < PACE_W'(PACE_LIMIT)) ? PACE_W'(slot_room) :
       PACE_W'(PACE_LIMIT);
 
+  // Count a first read that starts now towards the next cycle's hold, because
+  // the hold is registered and the count sees the read only one cycle later
+  assign pace_start = issue && fb_rd_grant && first_read[read_pick];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pace_hold_q <= 1'b0;
     end else begin
-      pace_hold_q <= (paced_count >= pace_limit) || (issue && fb_rd_grant);
+      pace_hold_q <= (paced_count >= pace_limit) ||
+          (pace_start && (paced_count + PACE_W'(1) >= pace_limit));
     end
   end
 
