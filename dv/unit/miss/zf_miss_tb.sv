@@ -450,6 +450,25 @@ module zf_miss_tb;
     end
   end
 
+  // First reads of uninstalled fills started by the walker, stamped with
+  // their MSHR, and cycles with more misses paced than the limit allows
+  bit watch_first_reads = 1'b0;
+  longint first_read_stamps[$];
+  zf_mshr_idx_t first_read_mshrs[$];
+  int unsigned pace_overruns = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_first_reads) begin
+      if (u_dut.u_miss.u_walk.issue && u_dut.u_miss.u_walk.fb_rd_grant &&
+          u_dut.u_miss.u_walk.target_walked[u_dut.u_miss.u_walk.read_pick] == '0 &&
+          u_dut.u_miss.u_walk.fill_uninstalled[u_dut.u_miss.u_walk.read_pick]) begin
+        first_read_stamps.push_back(cycle);
+        first_read_mshrs.push_back(u_dut.u_miss.u_walk.read_pick);
+      end
+      if (u_dut.u_miss.u_walk.paced_count > u_dut.u_miss.u_walk.pace_limit) pace_overruns++;
+    end
+  end
+
   // Gated clock edges and image buffer enables, counted while the idle case
   // watches
   bit watch_idle = 1'b0;
@@ -651,10 +670,11 @@ module zf_miss_tb;
     else alloc_free_ready <= $urandom_range(99) >= free_pressure;
   end
 
-  // Tag pipeline install answers
+  // Tag pipeline install answers, queued while hold_install_answers is set
   zf_install_t installs[$];
   bit replay_next = 1'b0;
   bit replay_all = 1'b0;
+  bit hold_install_answers = 1'b0;
   int unsigned install_attempts = 0;
   zf_install_resp_t install_answers[$];
 
@@ -680,7 +700,7 @@ module zf_miss_tb;
         install_answers.push_back(answer);
       end
       if (tag_install_resp_valid && tag_install_resp_ready) void'(install_answers.pop_front());
-      tag_install_resp_valid <= install_answers.size() != 0;
+      tag_install_resp_valid <= install_answers.size() != 0 && !hold_install_answers;
       if (install_answers.size() != 0) tag_install_resp <= install_answers[0];
       tag_install_ready <= ready_roll();
     end

@@ -1581,6 +1581,120 @@ task automatic case_answer_slots(input int unsigned taken);
   check(status.mshrs_empty && !status.work_left, $sformatf("slots_%0d_drained", taken));
 endtask
 
+// Read misses answered up to the pace limit keep their install answers held
+// while three more fills wait with their grants. The held answers then come
+// in consecutive cycles, so the count falls two below the limit, and the
+// waiting misses must start their first reads in consecutive cycles.
+task automatic case_answer_back_to_back();
+  localparam int unsigned AHEAD = 4;
+  localparam int unsigned WAITING = 3;
+  localparam zf_req_idx_t FIRST_REQ = 30;
+  zf_block_addr_t base = 41'h6e00;
+  block_data_t data[AHEAD + WAITING];
+  zf_mshr_idx_t waiting_mshr[WAITING];
+  bit waiting[zf_mshr_idx_t];
+  zf_mshr_open_resp_t resp;
+  int unsigned refused = 0;
+  int unsigned answered = 0;
+  int unsigned early = 0;
+  int unsigned ready = 0;
+  int unsigned starts = 0;
+  int unsigned back_to_back = 0;
+  int unsigned bad_reads = 0;
+  int unsigned bad_installs = 0;
+  longint release_cycle;
+  longint previous = -2;
+  zf_mshr_idx_t previous_mshr = '0;
+  string offsets = "";
+
+  $display("miss: case first reads back to back, %0d misses answered ahead, %0d waiting", AHEAD,
+           WAITING);
+  wait_idle(2000);
+  for (int unsigned b = 0; b < AHEAD + WAITING; b++) begin
+    data[b] = random_block();
+    set_memory(base + b, data[b]);
+    clear_done(FIRST_REQ + zf_req_idx_t'(b));
+  end
+  first_read_stamps.delete();
+  first_read_mshrs.delete();
+  pace_overruns = 0;
+  watch_first_reads = 1'b1;
+  hold_install_answers = 1'b1;
+
+  // Answer misses up to the limit
+  for (int unsigned b = 0; b < AHEAD; b++) begin
+    open_mshr(OPEN_MISS, '0, base + b, FIRST_REQ + zf_req_idx_t'(b), REQ_READ, 1'b0, '0, '0,
+              resp);
+    if (!resp.accepted) refused++;
+  end
+  wait_cycles(latency + 400);
+
+  // Open the waiting misses and let their fills and grants arrive
+  for (int unsigned w = 0; w < WAITING; w++) begin
+    open_mshr(OPEN_MISS, '0, base + AHEAD + w, FIRST_REQ + zf_req_idx_t'(AHEAD + w), REQ_READ,
+              1'b0, '0, '0, resp);
+    if (!resp.accepted) refused++;
+    waiting_mshr[w] = resp.mshr;
+    waiting[resp.mshr] = 1'b1;
+  end
+  wait_cycles(latency + 400);
+
+  // Check the hold at the limit and the waiting misses
+  for (int unsigned b = 0; b < AHEAD; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+  for (int unsigned w = 0; w < WAITING; w++) begin
+    zf_mshr_idx_t m = waiting_mshr[w];
+    early += done_seen[FIRST_REQ+zf_req_idx_t'(AHEAD+w)];
+    ready += u_dut.u_miss.walk_pending[m] && u_dut.u_miss.resv_granted[m] &&
+        u_dut.u_miss.fill_uninstalled[m];
+  end
+  foreach (first_read_mshrs[i]) if (waiting.exists(first_read_mshrs[i])) early++;
+  $display("miss: %0d misses answered ahead, %0d of %0d waiting filled and granted, room %0d",
+           answered, ready, WAITING, u_dut.u_miss.slot_room);
+  check(refused == 0, "back_to_back_all_opened");
+  check(answered == AHEAD && early == 0, "back_to_back_held_at_limit");
+  check(ready == WAITING && u_dut.u_miss.slot_room >= AHEAD, "back_to_back_waiting_ready");
+
+  // Let the held install answers through, one per cycle
+  release_cycle = cycle;
+  hold_install_answers = 1'b0;
+  for (int unsigned b = 0; b < AHEAD + WAITING; b++) begin
+    wait_done(FIRST_REQ + zf_req_idx_t'(b), 4000);
+  end
+  wait_idle(4000);
+  watch_first_reads = 1'b0;
+
+  // Find first reads of two waiting misses in consecutive cycles
+  foreach (first_read_stamps[i]) begin
+    if (waiting.exists(first_read_mshrs[i])) begin
+      starts++;
+      offsets = $sformatf("%s %0d", offsets, first_read_stamps[i] - release_cycle);
+      if (first_read_stamps[i] == previous + 1 && first_read_mshrs[i] != previous_mshr) begin
+        back_to_back++;
+      end
+      previous = first_read_stamps[i];
+      previous_mshr = first_read_mshrs[i];
+    end
+  end
+  $display("miss: waiting first reads started at cycles%s after the release, %0d back to back",
+           offsets, back_to_back);
+
+  for (int unsigned b = 0; b < AHEAD + WAITING; b++) begin
+    zf_req_idx_t req = FIRST_REQ + zf_req_idx_t'(b);
+    int index = find_install(base + b);
+    if (!done_seen[req] || done_resp[req] != RESP_OKAY ||
+        {read_result[req][1], read_result[req][0]} != sector_of(data[b], 1'b0)) begin
+      bad_reads++;
+    end
+    if (index < 0 || seg_block(installs[index].ptrs) != data[b]) bad_installs++;
+  end
+  check(starts == WAITING, "back_to_back_all_started");
+  check(back_to_back >= 1, "back_to_back_first_reads");
+  check(pace_overruns == 0, "back_to_back_count_within_limit");
+  check(bad_reads == 0, "back_to_back_read_data");
+  check(bad_installs == 0, "back_to_back_install_data");
+  check(status.mshrs_empty && !status.work_left, "back_to_back_drained");
+endtask
+
 // Read misses, a write miss and a failed fill with every answer held
 // upstream. Work left must fall once the installs and write-backs are done,
 // because the upstream port holds the last answer on it.
@@ -1828,6 +1942,7 @@ task automatic run_cases();
   case_answer_pacing();
   case_answer_slots(WB_DATA_SLOTS + 2);
   case_answer_slots(WB_DATA_SLOTS - 2);
+  case_answer_back_to_back();
   case_work_left_answers_held();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
