@@ -747,14 +747,18 @@ A read miss is counted from the start of its first target (a read) until its
 install is answered, unless its fill has failed. The first target of another
 read miss does not start while the count has reached the limit, which is the
 number of write-back slots that are free and not claimed by an eviction
-waiting for a slot, and at most 4. It also does not start while the miss
-waits for its reservation, or in the cycle after a read target starts,
-because the count and the free slots are registered. The count therefore
-never exceeds the limit. At the last answer, at most 4 read misses
-therefore wait for their installs. Each has its segments, and each was
-started only while a free slot was left for its victim. The limit is kept
-this low because these installs, the port D reads of their victims and the
-pause must fit well inside the 64 idle cycles of Background work.
+waiting for a slot, and at most 5. It also does not start while the miss
+waits for its reservation. The hold is registered, so a first target that
+starts counts towards the hold of the next cycle, and first targets of two
+misses start in consecutive cycles whenever the second still fits under the
+limit. The count therefore never exceeds the limit. At the last answer, at
+most 5 read misses wait for their installs. Each has its segments, and each
+was started only while a free slot was left for its victim. A stream of raw
+read misses at the DRAM rate keeps about four misses answered ahead of their
+installs, so a limit of 4 would hold its first targets, and 5 does not. The
+limit is kept this low because these installs, the port D reads of their
+victims and the pause must fit well inside the 64 idle cycles of Background
+work.
 
 Only the count, the free slots and the reservation decide what is held, and
 everything that is counted can finish without the held MSHRs, so the pacing

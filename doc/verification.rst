@@ -225,11 +225,16 @@ except the last five, and ``make <target>`` runs one.
        read and a write merge both want the fill buffer's read port, each
        must win at least a third, and every target must be served. Sixteen
        sector read misses whose reservations are held must get no answer,
-       and every answer with the right data once the grants are let go. Six
+       and every answer with the right data once the grants are let go. Seven
        sector read misses whose installs replay while write-backs that
        cannot send their data take 10 and then 6 of the slots and wait
-       queue must get 0 and 2 answers, then 4 once the write-backs leave,
-       and every answer and write-back once the installs go through. A
+       queue must get 0 and 2 answers, then 5 (the pace limit) once the
+       write-backs leave, and every answer and write-back once the installs
+       go through. With 5 read misses answered and their install answers
+       held, three more filled and granted misses must not start; once the
+       install answers return one per cycle, two of them must start their
+       first reads in consecutive cycles, and the count must never pass the
+       limit. A
        failed fill granted after its answer must keep work left raised
        until its segments are returned. A store-back with segments at hand
        must install and free less than 64 cycles after its block without
@@ -260,7 +265,7 @@ except the last five, and ``make <target>`` runs one.
        slot lifetimes with the causes of refused opens. ``make
        miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
        the same probes, which then print at the end of every case.
-     - 359 passed, 0 failed (158 in C, 201 in U). Fill install rate
+     - 379 passed, 0 failed (168 in C, 211 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the

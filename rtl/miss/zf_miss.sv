@@ -23,8 +23,10 @@ module zf_miss
 
   localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1);
 
-  // Read misses that may be answered ahead of their installs
-  localparam int unsigned PACE_LIMIT = 4;
+  // Read misses that may be answered ahead of their installs. A raw miss
+  // stream at the DRAM rate keeps four ahead on average, so one more is
+  // allowed to keep it unheld.
+  localparam int unsigned PACE_LIMIT = 5;
 
   // Open stage
   logic                                                     open_q_valid;

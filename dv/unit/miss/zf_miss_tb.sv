@@ -450,6 +450,9 @@ module zf_miss_tb;
     end
   end
 
+  // Read misses answered ahead of their installs at most, as in the walker
+  localparam int unsigned PACE_LIMIT = 5;
+
   // First reads of uninstalled fills started by the walker, stamped with
   // their MSHR, and cycles with more misses paced than the limit allows
   bit watch_first_reads = 1'b0;

@@ -1495,10 +1495,10 @@ endtask
 // Sector read misses whose installs replay while write-backs that cannot
 // send their data hold some or all of the slots. Only as many misses as
 // there are free slots beyond the waiting opens are answered ahead of their
-// installs, and 4 once the slots drain.
+// installs, and the pace limit once the slots drain.
 task automatic case_answer_slots(input int unsigned taken);
-  localparam int unsigned MISSES = 6;
-  localparam int unsigned AHEAD = 4;
+  localparam int unsigned MISSES = PACE_LIMIT + 2;
+  localparam int unsigned AHEAD = PACE_LIMIT;
   localparam zf_req_idx_t FIRST_REQ = 40;
   zf_block_addr_t wb_base = 41'h6100 + 41'(taken) * 41'h40;
   zf_block_addr_t base = wb_base + 41'h20;
@@ -1586,7 +1586,7 @@ endtask
 // in consecutive cycles, so the count falls two below the limit, and the
 // waiting misses must start their first reads in consecutive cycles.
 task automatic case_answer_back_to_back();
-  localparam int unsigned AHEAD = 4;
+  localparam int unsigned AHEAD = PACE_LIMIT;
   localparam int unsigned WAITING = 3;
   localparam zf_req_idx_t FIRST_REQ = 30;
   zf_block_addr_t base = 41'h6e00;
@@ -1920,6 +1920,7 @@ task automatic case_fill_interleaved();
 endtask
 
 task automatic run_cases();
+  check(u_dut.u_miss.PACE_LIMIT == PACE_LIMIT, "pace_limit_as_in_walker");
   case_miss_rwr();
   case_growth_wrw();
   case_store_back();
