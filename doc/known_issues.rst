@@ -76,7 +76,7 @@ Failing tests
 
 Variant C (``test-top``):
 
-* ``c_writeback_bandwidth``: 24.32 bytes per cycle (24.48 in the clean-clone run before the last merge) of write-backs against
+* ``c_writeback_bandwidth``: 24.32 bytes per cycle of write-backs against
   32 on the suite's seed, and 24.49 over seeds 1 to 52, with a spread of
   0.13 between seeds. The write port of the fill buffer bounds the case.
   Every write miss takes four fill beats and one merge cycle that writes
@@ -92,8 +92,9 @@ Variant C (``test-top``):
   Two other grant orders of the allocator raised those waits and lowered
   the rate (22.79 and 22.15 bytes per cycle), so the allocator keeps its
   round-robin order.
-* ``c_chained_miss_bandwidth``: 28.95 bytes per cycle (29.53 before the last merge) of fills into sets
-  with full chains against 32. Of 2,019 installs in the miss stream, 519
+* ``c_chained_miss_bandwidth``: 29.14 bytes per cycle of fills into sets
+  with full chains against 32 on the suite's seed, and 29.00 on average
+  over seeds 1 to 32. Of 2,019 installs in the miss stream, 519
   find the walker of their link bank taken at the compare stage, go round
   the replay queue, wait 24 cycles on average for the walker and take 43 to
   45 cycles to their answer, which is 64 % of all install cycles (a victim
@@ -101,9 +102,27 @@ Variant C (``test-top``):
   fills wait at issue for their walker was built and lowered the rate to
   22.42, because one waiting install blocks those behind it. The case
   counts from the first request to the end of the drain, so start and end
-  latency alone cap it near 31.7.
+  latency alone cap it near 31.7. Two rules of the idle state cost the case
+  further cycles, as traced on the suite's seed with a pace limit of 4 in
+  place of 5. The answer pacing counts a read miss until its install is
+  answered, and with the replays above a counted miss waits 21.3 cycles on
+  average from its first read to that answer (more than 30 for 14 % of
+  them), so the count is often at its limit. About a quarter of the misses
+  then have their install answered before their first read starts, and
+  such an MSHR frees 7.0 cycles after its install in place of 1.4, while
+  the stream is bound by the 32 MSHRs. The last answer also waits until
+  the installs behind it are answered, which adds about 16 cycles at the
+  end of the stream. With a pace limit of 4, ending the count at the port B
+  write start gave 29.04 on the suite's seed (29.17 over seeds 1 to 32),
+  and also releasing the last answer at once gave 29.25 (29.31), but then
+  the pause came at idle cycles 16 to 55, and in
+  ``c_idle_after_dirty_sets_fast`` at 99 to 159 with macro enables past
+  idle cycle 64. Neither was kept.
 * ``c_tick_backlog``: 31.72 bytes per cycle of fills against 32 with ticks
-  queued, for the same reasons; its window caps it near 31.9.
+  queued on the suite's seed and on seeds 1 to 32. Its window caps it near
+  31.9. The last answer waits until the last installs are answered, one
+  every 4 cycles, which adds about 10 cycles at the end of the stream, and
+  the pacing about 5 more (traced with a pace limit of 4).
 * ``c_fills_in_flight``: with 64 requests in flight on the DRAM traffic
   workload, the design makes 11,693 fills and the transaction model, fed in
   the design's handshake order, 11,749. The case asks for equality. The
@@ -137,11 +156,11 @@ Variant C (``make test-top-long``, outside ``make ci`` for their length):
 
 Variant U (``test-top``):
 
-* ``u_miss_bandwidth_58``: 29.98 bytes per cycle against 32. The case's
-  256 SMT lines do not fit the 128-line metadata cache, so every line is
-  read once from DRAM, and the SMT line reads take one downstream read beat
-  in every 17. That bounds the block data to about 30.1 bytes per cycle,
-  which the case nearly reaches.
+* ``u_miss_bandwidth_58``: 30.13 bytes per cycle against 32 on the suite's
+  seed and on seeds 1 to 8. The case's 256 SMT lines do not fit the
+  128-line metadata cache, so every line is read once from DRAM, and the
+  SMT line reads take one downstream read beat in every 17. That bounds
+  the block data to about 30.1 bytes per cycle, which the case reaches.
 * ``u_write_stream_bandwidth``: 14.0 bytes per cycle of write-backs
   against 32 (8.62 before the store took 32 operations, 16 write data slots
   and 16 line reads and writes in flight). Nearly every write-back misses
@@ -150,20 +169,18 @@ Variant U (``test-top``):
   ``metadata_write_miss_rate``). At the top level each request also brings
   the fill of the written block, and which unit sets the 8.46 cycles per
   request was not measured.
-* ``u_chained_miss_bandwidth``: 25.32 bytes per cycle (24.77 before the last merge) against 32 on the
-  suite's seed (24.91 to 25.08 on seeds 1 to 4). Besides the install time
-  of variant C, the fills take each tag's SMT lines in runs of eight, which
-  the stream prefetch does not catch in time, so a block read waits for its
-  line reads: 128 cycles on average from block read request to last fill
-  segment at a DRAM latency of 58. The 25.25 of an earlier run came before
-  the fill gather, which changed the cycle at which the case's storing phase
-  ends. Over seeds 1 to 4 the rate was 25.04 before the gather and 25.00
-  after. The measured fills are stored raw and do not pass the gather, and
+* ``u_chained_miss_bandwidth``: 24.99 bytes per cycle against 32 on the
+  suite's seed, and 25.06 on average over seeds 1 to 32 (24.55 to 25.49).
+  Besides the install time of variant C, the fills take each tag's SMT
+  lines in runs of eight, which the stream prefetch does not catch in time,
+  so a block read waits for its line reads: 128 cycles on average from
+  block read request to last fill segment at a DRAM latency of 58. The
+  measured fills are stored raw and do not pass the fill gather, and
   streaming a compressed fill into the decompressor as its segments arrive
-  did not move the figure on any of these seeds.
-* ``u_tick_backlog``: 29.83 bytes per cycle against 32 (29.92, 29.83 and 28.76 in
-  earlier runs), near the bound of about 30.1 that SMT line reads set on the
-  read data channel.
+  did not move the figure.
+* ``u_tick_backlog``: 29.82 bytes per cycle against 32 on the suite's seed
+  (29.84 on average over seeds 1 to 8, 29.75 to 29.95), near the bound of
+  about 30.1 that SMT line reads set on the read data channel.
 * ``u_dram_traffic``: the DRAM traffic target is missed (see Targets). The
   case runs to its end, the closing whole-slice clean completes and every
   block decodes through the SMT.
@@ -201,23 +218,19 @@ the synthesis at the slow corner:
      - Worst slack
      - Worst path
    * - C
-     - +53.1 ps (met)
-     - replacement engine, a tag RAM read row register (``read_row_q``)
-       into the corrected-write count (``corrected_owed_q``)
+     - +28.6 ps (met)
+     - replacement engine, the search's pool register (``pool_q``) into
+       the pool lists (``list_q``)
    * - U
-     - +0.6 ps (met)
-     - memory-side store, the heap queue's head pointer (``head_q``) into
-       the write data of the metadata cache's data RAM
+     - +52.2 ps (met)
+     - the same path as in variant C
 
-On the tree before the last merge, variant U missed by 101 ps from the
-store's line queue head pointer through the operation queue read and the
-decision into the PLRU state of the metadata cache. The line queue now keeps
-a registered copy of its head entry's operation reference, and the read
-location of the data RAM is chosen by the waiting state rather than by the
-decision, which gave +40.8 ps on that branch alone. With the other changes
-merged the worst path moved to the heap queue's head pointer, at +0.6 ps
-(the next at +13.7 ps, into the decision's end register), so the margin of
-variant U is small.
+In variant C the next paths end in the replacement engine's damaged-word
+counts (``corrected_owed_q`` and ``uncorrectable_owed_q``, +39.2 and
++40.5 ps), in variant U in the memory-side store's operation state
+(+58.8 ps). The memory-side store's line queue keeps a registered copy of
+its head entry's operation reference, and the read location of its data
+RAM is chosen by the waiting state rather than by the decision.
 
 The memory-side store's path from the operation queue's head pointer into
 the read data register of the metadata cache's tag RAM, which missed by
@@ -302,10 +315,12 @@ Weaknesses
   allocator has only one bank open, because it fills the banks already in
   use first.
 * Answer pacing: the walker holds the first read of a filled miss while
-  four read misses are answered ahead of their port B writes (five from
-  the registered count), so a burst of sector misses into a slice whose
-  installs lag sees its answers wait for port B. The rate cases gave the
-  same figures with and without it.
+  five read misses are answered ahead of their installs, or as many as
+  there are free write-back slots where that is fewer, so a burst of
+  sector misses into a slice whose installs lag sees its answers wait for
+  the installs. ``c_chained_miss_bandwidth`` and ``c_tick_backlog`` lose
+  cycles to it, as their entries say. In ``u_miss_bandwidth_58`` the limit
+  of 5 holds a first read in 4 cycles of the stream.
 * Tag pipeline walk copies: the search and write stages' copies of their
   bank's walk (932 bits each at full size) load in every cycle, with
   neither a clock gate nor a load enable. In idle cycles their inputs hold,

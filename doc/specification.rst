@@ -2067,8 +2067,8 @@ read data port, which is 30.1 bytes of block data per cycle. The top-level
 miss bandwidth case ``u_miss_bandwidth_58`` (``make test-top``) reaches 30.13
 bytes per cycle against the target of 32, which is the bound. The case times
 its window by address handshakes, so its figure can pass the bound by a few
-cycles' worth, as an earlier 30.31 did. The top-level case
-``u_tick_backlog``, a stream of fills of consecutive blocks, reaches 29.83
+cycles' worth. The top-level case
+``u_tick_backlog``, a stream of fills of consecutive blocks, reaches 29.82
 bytes per cycle of block data beside 1.87 of SMT lines, which is close to
 the same bound.
 

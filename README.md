@@ -48,7 +48,7 @@ segment pointers are logged and counted one entry per pointer by whichever
 operation drops the block, recompression starts and store-back and growth
 installs among them. Every datapath register group of the clock-gate table
 sits behind a clock gate. Both variants meet 575 MHz at full size by the
-synthesis's layout estimate, variant U by 0.6 ps.
+synthesis's layout estimate, variant C by 28.6 ps and variant U by 52.2 ps.
 The slice still misses several rate targets and the DRAM traffic target of
 variant U, and its layout and equivalence sign-off are not complete, so
 this is not a release; all of it is in the known-issues list.
@@ -95,10 +95,10 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Raw read hit, AR handshake to first R beat | 11 cycles without a chain, 12 to 19 for 1 to 8 links | 12, +1 per link | `make test-top` (`c_read_hit_latency`, `c_hit_latency_by_size`, `u_hit_latency_by_size`) |
 | Compressed read hit, worst codec size | 17 cycles at size 3 against a raw hit of 11 on the same tag (size 0: 12, size 1: 15, size 2: 16), variants C and U | raw hit on the same tag + 6 | `make test-top` (`c_hit_latency_by_size`, `u_hit_latency_by_size`) |
 | Ticks per primary miss, 1,024 misses into full chains on 64 IDs | 1 (C and U) | 1 | `make test-top` (`c_ticks_per_primary_miss`, `u_ticks_per_primary_miss`) |
-| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 29.98 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
-| Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
-| Miss bandwidth into sets with full chains | 28.95 (C), 25.32 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
-| Fill bandwidth with ticks queued | 31.72 (C), 29.83 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 30.13 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
+| Miss bandwidth, as above, DRAM 200 cycles | 17.95 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
+| Miss bandwidth into sets with full chains | 29.14 (C), 24.99 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
+| Fill bandwidth with ticks queued | 31.72 (C), 29.82 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
 | Write-back bandwidth at the top level | 24.32 (C), 14.02 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
 | Idle after 64 read misses answered back to back, pause by idle cycle | 16 (C and U, seeds 1 to 8, DRAM latency 100), 32 (C, worst of seeds 1 to 4 at DRAM latency 20), 16 (C and U, DRAM latency 300) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
@@ -109,7 +109,7 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | DRAM traffic of variant U over variant C without compression | 0.9555 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
-| Worst slack at 575 MHz, slow corner, layout estimate | +53.1 ps (C), +0.6 ps (U), full size | 0 | `make synth` |
+| Worst slack at 575 MHz, slow corner, layout estimate | +28.6 ps (C), +52.2 ps (U), full size | 0 | `make synth` |
 | Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +2.785 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
