@@ -3,7 +3,7 @@
 module zf_miss_checker
   import zf_pkg::*;
 #(
-    parameter int unsigned PACE_LIMIT = 4,
+    parameter int unsigned PACE_LIMIT = 5,
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
     localparam int unsigned PACE_W = $clog2(MSHRS + 1),
     localparam int unsigned WAIT_W = 3

@@ -3,7 +3,7 @@
 module zf_miss_walk
   import zf_pkg::*;
 #(
-    parameter int unsigned PACE_LIMIT = 4,
+    parameter int unsigned PACE_LIMIT = 5,
     localparam int unsigned COUNT_W = $clog2(MSHR_TARGETS + 1),
     localparam int unsigned ROW_W = MSHR_W + 1,
     localparam int unsigned SECTOR_W = SECTOR_SEGS * SEG_W,
