@@ -3,8 +3,14 @@
 # The cell library gives times in picoseconds, so every value here is in ps
 # (575 MHz is a period of 1739 ps).
 set clock_period 1739
-set clock_port [get_ports clk]
-create_clock -name clk -period $clock_period $clock_port
+set clock_port [get_ports -quiet clk]
+if {[llength $clock_port] > 0} {
+  create_clock -name clk -period $clock_period $clock_port
+} else {
+  # A block laid out alone without registers is timed port to port against
+  # the slice clock
+  create_clock -name clk -period $clock_period
+}
 
 # Port budgets as shares of the period
 set input_max [expr {0.20 * $clock_period}]
@@ -22,4 +28,7 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 # raw fan-out of one port. It is cut for synthesis and placement, and the
 # layout takes the cut back before the clock tree is built, so that the
 # routed reset paths are timed and repaired like any other input.
-set_false_path -from [get_ports rst_n]
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set_false_path -from $reset_port
+}

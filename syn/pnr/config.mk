@@ -30,8 +30,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement
+# Floorplan and placement. A block whose ports need more die edge than its
+# cells give gets a square die of ZF_DIE_SIDE um, which the make target
+# reads from the block plan.
+ifneq ($(ZF_DIE_SIDE),)
+export DIE_AREA = 0 0 $(ZF_DIE_SIDE) $(ZF_DIE_SIDE)
+export CORE_AREA = 2 2 $(shell expr $(ZF_DIE_SIDE) - 2) $(shell expr $(ZF_DIE_SIDE) - 2)
+else
 export CORE_UTILIZATION ?= 40
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
