@@ -173,19 +173,35 @@ pnr_results = $(PNR_BUILD)/$(1)/flow/results/asap7/zf_slice_$(1)/base
 pnr_reports = $(PNR_BUILD)/$(1)/flow/reports/asap7/zf_slice_$(1)/base
 pnr_logs = $(PNR_BUILD)/$(1)/flow/logs/asap7/zf_slice_$(1)/base
 
-.PHONY: pnr
+.PHONY: pnr pnr-whole
 
-# Each variant runs to its figures, and any failed step fails the target
+# The slice at 128 sets is far past the 40,000 cells up to which a block is
+# laid out whole, so each variant is laid out block by block: synthesis with
+# the units kept, the block plan, then every block of the plan. Any failed
+# step or block fails the target.
 pnr:
 	@passed=0; failed=0; \
 	for variant in $(PNR_VARIANTS); do \
-	  if $(MAKE) --no-print-directory pnr-synth-$$variant pnr-flow-$$variant pnr-report-$$variant; then \
+	  if $(MAKE) --no-print-directory pnr-units-synth-$$variant pnr-plan-$$variant pnr-blocks-$$variant; then \
 	    passed=$$((passed + 1)); \
 	  else \
 	    echo "FAIL: pnr_$$variant"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	echo "pnr: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# The whole slice in one layout, from the flat netlist
+pnr-whole:
+	@passed=0; failed=0; \
+	for variant in $(PNR_VARIANTS); do \
+	  if $(MAKE) --no-print-directory pnr-synth-$$variant pnr-flow-$$variant pnr-report-$$variant; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    echo "FAIL: pnr_whole_$$variant"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "pnr_whole: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 pnr-synth-%:
@@ -218,33 +234,34 @@ pnr-flow-%:
 pnr-report-%:
 	@scripts/pnr_report.py pnr_$* $(call pnr_reports,$*) $(call pnr_logs,$*)
 
-# Layout unit by unit, for a slice past the flow's reach in one piece.
-# pnr-units-synth-<variant> synthesizes the slice once with every unit of
-# PNR_UNITS and every sub-unit of PNR_SUBUNITS kept in place as a module of
-# its own; its ports are those of the text, with each interface port as one
-# port per signal. It then counts the cells of each kept module.
-# pnr-units-<variant> lays out each block of PNR_LAYOUT_UNITS alone with the
-# same configuration and constraints, and reads its figures.
+# Block by block. pnr-units-synth-<variant> synthesizes the slice once with
+# every module of PNR_UNITS and PNR_SUBUNITS kept in place as a module of its
+# own, with the ports of its text; an interface port becomes one port per
+# signal, named \lookup.req_valid and so on. pnr-plan-<variant> splits the
+# slice into blocks: a kept module of up to PNR_LIMIT cells is one block,
+# and a larger one is split into its kept children and its glue, the module
+# without them, whose ports include the children's pins. A block with the
+# same netlist as one already planned is laid out once. pnr-blocks-<variant>
+# lays out every planned block alone with the same configuration and
+# constraints, PNR_JOBS at a time, and reads its figures.
 PNR_UNITS ?= zf_ctrl zf_recomp zf_alloc zf_repl zf_miss zf_slice_down zf_data_array zf_tag_pipe \
   zf_up_port
 PNR_SUBUNITS ?= zf_up_port_table zf_up_port_wdata zf_up_port_rdata \
   zf_tag_pipe_issue zf_tag_pipe_set_ram zf_tag_pipe_ptr_ram zf_tag_pipe_walker zf_tag_pipe_search \
-  zf_tag_pipe_write zf_tag_pipe_queues zf_tag_pipe_data \
-  zf_alloc_resv zf_alloc_fence zf_alloc_segs zf_alloc_nodes \
+  zf_tag_pipe_write zf_tag_pipe_queues zf_tag_pipe_data zf_tag_pipe_fifo zf_tag_pipe_link_ram \
+  zf_alloc_resv zf_alloc_fence zf_alloc_segs zf_alloc_nodes zf_alloc_stack zf_alloc_errlog \
   zf_miss_cam zf_miss_mshr zf_miss_walk zf_miss_finish zf_miss_install zf_miss_fill zf_miss_wb \
+  zf_miss_wb_codec \
   zf_data_array_lane zf_data_array_bank \
   zf_repl_seq zf_repl_search zf_repl_pending zf_repl_lists zf_repl_tags
-# Units of up to 40,000 cells whole, and the clocked sub-units of the larger
-# ones. zf_tag_pipe_queues and zf_alloc_nodes are past 40,000 cells
-# themselves and are left out, and of a sub-unit with several copies only
-# the first is laid out.
-PNR_LAYOUT_UNITS ?= zf_ctrl zf_recomp zf_repl zf_slice_down \
-  zf_up_port_table zf_up_port_wdata zf_up_port_rdata \
-  zf_tag_pipe_issue zf_tag_pipe_set_ram zf_tag_pipe_ptr_ram zf_tag_pipe_walker zf_tag_pipe_data \
-  zf_alloc_resv zf_alloc_fence zf_alloc_segs \
-  zf_miss_cam zf_miss_mshr zf_miss_walk zf_miss_finish zf_miss_install zf_miss_fill zf_miss_wb \
-  zf_data_array_lane zf_data_array_bank
+PNR_SUBUNITS_c ?= zf_miss_down_c
+PNR_SUBUNITS_u ?= zf_mem_store zf_mem_store_axi zf_mem_store_clear zf_mem_store_events \
+  zf_mem_store_heapq zf_mem_store_mdcache zf_mem_store_pipe zf_mem_store_runs zf_mem_store_slots
+PNR_LIMIT ?= 40000
+PNR_WHOLE ?= zf_data_array zf_tag_pipe zf_miss zf_up_port
+PNR_JOBS ?= 2
 pnr_unit_dir = $(PNR_BUILD)/$(1)/units
+pnr_block_dir = $(PNR_BUILD)/$(1)/units/blocks
 
 pnr-units-synth-%:
 	@command -v $(GATESYN) >/dev/null || { echo "pnr: $(GATESYN) not found"; exit 1; }
@@ -252,57 +269,70 @@ pnr-units-synth-%:
 	@printf '+define+ZF_NUM_SETS=$(PNR_SETS)\n-f rtl/zf_slice_$*.f\n' > $(call pnr_unit_dir,$*)/files.f
 	@echo "pnr: synthesizing variant $* at $(PNR_SETS) sets with the units kept"
 	@start=$$(date +%s); \
-	SYNTH_STAGES_DIR=$(call pnr_unit_dir,$*)/synth/stages SYNTH_KEEP_MODULES="$(PNR_UNITS) $(PNR_SUBUNITS)" \
+	SYNTH_STAGES_DIR=$(call pnr_unit_dir,$*)/synth/stages SYNTH_KEEP_MODULES="$(PNR_UNITS) $(PNR_SUBUNITS) $(PNR_SUBUNITS_$*)" \
 	  $(GATESYN) tools/synth.tcl zf_slice $(call pnr_unit_dir,$*)/files.f $(SYNTH_SDC) $(call pnr_unit_dir,$*)/synth \
 	  $(PNR_THREADS) $(SYNTH_MEMORY_MAX_BITS) $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) \
 	  > $(call pnr_unit_dir,$*)/synth/synth.log 2>&1 || { tail -20 $(call pnr_unit_dir,$*)/synth/synth.log; exit 1; }; \
 	echo "pnr: synthesis took $$(( $$(date +%s) - start )) s"; \
 	sed -n 's/^\(cells\|registers\|area\|worst slack\) /pnr: synthesized \1 /p' $(call pnr_unit_dir,$*)/synth/zf_slice.results.rpt
-	@$(MAKE) --no-print-directory pnr-units-counts-$*
 
-# Count the cells and macros of each kept module, sub-units included
-pnr-units-counts-%:
+pnr-plan-%:
 	@[ -f $(call pnr_unit_dir,$*)/synth/zf_slice.v ] || { echo "pnr: no netlist, run make pnr-units-synth-$* first"; exit 1; }
-	@synth=$(call pnr_unit_dir,$*)/synth; : > $$synth/counts.txt; \
-	for module in $(PNR_UNITS) $(PNR_SUBUNITS); do \
-	  $(GATESYN) counts $(addprefix --lib ,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)) --top $$module \
-	    $$synth/zf_slice.v > $$synth/counts_$$module.rpt 2>&1 || { tail -5 $$synth/counts_$$module.rpt; exit 1; }; \
-	  cells=$$(awk '/ cells$$/ { print $$1; exit }' $$synth/counts_$$module.rpt); \
-	  macros=$$(awk '$$3 ~ /^fake(ram|regfile)/ { sum += $$1 } END { print sum + 0 }' $$synth/counts_$$module.rpt); \
-	  [ -n "$$cells" ] || { echo "pnr: no cell count for $$module"; exit 1; }; \
-	  echo "$$module $$cells $$macros" | tee -a $$synth/counts.txt | sed 's/^/pnr: cells and macros of /'; \
-	done
+	@rm -rf $(call pnr_block_dir,$*); mkdir -p $(call pnr_block_dir,$*)
+	@scripts/pnr_blocks.py $(call pnr_unit_dir,$*)/synth/zf_slice.v zf_slice $(call pnr_block_dir,$*) \
+	  --limit $(PNR_LIMIT) $(addprefix --lib ,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)) --whole $(PNR_WHOLE) \
+	  | tee $(call pnr_block_dir,$*)/plan.log; exit $${PIPESTATUS[0]}
 
-pnr-units-%:
-	@[ -f $(call pnr_unit_dir,$*)/synth/zf_slice.v ] || { echo "pnr: no netlist, run make pnr-units-synth-$* first"; exit 1; }
-	@passed=0; failed=0; \
-	for unit in $(PNR_LAYOUT_UNITS); do \
-	  if $(MAKE) --no-print-directory pnr-unit-flow-$* pnr-unit-report-$* PNR_UNIT=$$unit; then \
+# Lay out the blocks of the plan, largest first and PNR_JOBS at a time
+# (PNR_BLOCKS names a subset). A copy passes with the layout of the block
+# that it copies.
+pnr-blocks-%:
+	@plan=$(call pnr_block_dir,$*)/plan.tsv; \
+	[ -f $$plan ] || { echo "pnr: no block plan, run make pnr-plan-$* first"; exit 1; }; \
+	blocks=$$(awk -F'\t' 'NR > 1 && ($$2 == "whole" || $$2 == "glue") { print $$4, $$1 }' $$plan | sort -nr | cut -d' ' -f2); \
+	[ -z "$(PNR_BLOCKS)" ] || blocks="$(PNR_BLOCKS)"; \
+	echo "pnr: laying out $$(echo $$blocks | wc -w) blocks of variant $*, $(PNR_JOBS) at a time"; \
+	printf '%s\n' $$blocks | xargs -P $(PNR_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory pnr-block-$* PNR_BLOCK={} > $(call pnr_block_dir,$*)/{}.log 2>&1; \
+	   echo "pnr: {} exit code $$?"; grep -E "^pnr_$*_{}: (PASS|FAIL)" $(call pnr_block_dir,$*)/{}.log'; \
+	passed=0; failed=0; \
+	while IFS='	' read -r block kind module cells macros pins area side same instances; do \
+	  [ "$$block" = block ] && continue; \
+	  [ -z "$(PNR_BLOCKS)" ] || case " $(PNR_BLOCKS) " in *" $$block "*) ;; *) continue;; esac; \
+	  case $$kind in \
+	    whole|glue) log=$(call pnr_block_dir,$*)/$$block.log ;; \
+	    copy) log=$(call pnr_block_dir,$*)/$$same.log ;; \
+	    *) log= ;; \
+	  esac; \
+	  if [ -n "$$log" ] && grep -qE "^pnr_$*_[A-Za-z0-9_]+: PASS$$" $$log 2>/dev/null; then \
 	    passed=$$((passed + 1)); \
 	  else \
-	    echo "FAIL: pnr_$*_$$unit"; failed=$$((failed + 1)); \
+	    echo "FAIL: pnr_$*_$$block ($$kind)"; failed=$$((failed + 1)); \
 	  fi; \
-	done; \
-	echo "pnr_units_$*: $$passed passed, $$failed failed"; \
+	done < $$plan; \
+	echo "pnr_blocks_$*: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-pnr-unit-report-%:
-	@[ -n "$(PNR_UNIT)" ] || { echo "pnr: name the unit with PNR_UNIT"; exit 1; }
-	@scripts/pnr_report.py pnr_$*_$(PNR_UNIT) $(call pnr_unit_dir,$*)/$(PNR_UNIT)/reports/asap7/$(PNR_UNIT)_$*/base \
-	  $(call pnr_unit_dir,$*)/$(PNR_UNIT)/logs/asap7/$(PNR_UNIT)_$*/base
-
-pnr-unit-flow-%:
+# One block of the plan: its flow in a clean folder, then its figures
+pnr-block-%:
+	@[ -n "$(PNR_BLOCK)" ] || { echo "pnr: name the block with PNR_BLOCK"; exit 1; }
 	@command -v $(LAYPNR) >/dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
-	@[ -n "$(PNR_UNIT)" ] || { echo "pnr: name the unit with PNR_UNIT"; exit 1; }
-	@rm -rf $(call pnr_unit_dir,$*)/$(PNR_UNIT); mkdir -p $(call pnr_unit_dir,$*)/$(PNR_UNIT)
-	@echo "pnr: laying out $(PNR_UNIT) of variant $* in $(call pnr_unit_dir,$*)/$(PNR_UNIT)"
-	@start=$$(date +%s); \
-	cd $(call pnr_unit_dir,$*)/$(PNR_UNIT) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
+	@dir=$(call pnr_block_dir,$*); \
+	row=$$(awk -F'\t' -v block=$(PNR_BLOCK) '$$1 == block && ($$2 == "whole" || $$2 == "glue")' $$dir/plan.tsv); \
+	[ -n "$$row" ] || { echo "pnr: $(PNR_BLOCK) is no block to lay out in $$dir/plan.tsv"; exit 1; }; \
+	side=$$(echo "$$row" | cut -f8); [ "$$side" != "-" ] || side=; \
+	rm -rf $$dir/$(PNR_BLOCK); mkdir -p $$dir/$(PNR_BLOCK); \
+	echo "pnr: laying out $(PNR_BLOCK) of variant $* in $$dir/$(PNR_BLOCK)$${side:+, die $$side um}"; \
+	start=$$(date +%s); \
+	( cd $$dir/$(PNR_BLOCK) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u MAKEOVERRIDES \
 	  make -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  ZF_VARIANT=$* ZF_TOP=$(PNR_UNIT) SYNTH_NETLIST_FILES=$(abspath $(call pnr_unit_dir,$*)/synth/zf_slice.v) \
-	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1; \
-	rc=$$?; echo "pnr: $(PNR_UNIT) flow took $$(( $$(date +%s) - start )) s, exit code $$rc"; \
-	[ $$rc -eq 0 ] || { tail -20 flow.log; exit 1; }
+	  ZF_VARIANT=$* ZF_TOP=$(PNR_BLOCK) ZF_DIE_SIDE=$$side \
+	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_block_dir,$*))/netlists/$(PNR_BLOCK).v \
+	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1 ); \
+	rc=$$?; echo "pnr: $(PNR_BLOCK) flow took $$(( $$(date +%s) - start )) s, exit code $$rc"; \
+	[ $$rc -eq 0 ] || tail -20 $$dir/$(PNR_BLOCK)/flow.log; \
+	scripts/pnr_report.py pnr_$*_$(PNR_BLOCK) $$dir/$(PNR_BLOCK)/reports/asap7/$(PNR_BLOCK)_$*/base \
+	  $$dir/$(PNR_BLOCK)/logs/asap7/$(PNR_BLOCK)_$*/base && [ $$rc -eq 0 ]
 
 # Equivalence of the whole routed netlist (EQUIV_NETLIST=routed) or the
 # synthesized one (synth, units) with the RTL. The checker takes no input in
@@ -503,11 +533,11 @@ equiv-unit-%:
 	@command -v $(EQCHECK) >/dev/null || { echo "eqcheck: $(EQCHECK) not found"; exit 1; }
 	@[ -n "$(PNR_UNIT)" ] || { echo "eqcheck: name the unit with PNR_UNIT"; exit 1; }
 	@dir=$$(realpath $(call pnr_unit_dir,$*)); \
-	routed=$(PNR_UNIT)/results/asap7/$(PNR_UNIT)_$*/base/6_final.v; \
+	routed=blocks/$(PNR_UNIT)/results/asap7/$(PNR_UNIT)_$*/base/6_final.v; \
 	[ -f $$dir/$$routed ] || { echo "eqcheck: $$dir/$$routed missing"; exit 1; }; \
 	rm -rf $$dir/eqcheck_$(PNR_UNIT); mkdir -p $$dir/eqcheck_$(PNR_UNIT); \
 	{ \
-	  echo "input_paths: ['synth/zf_slice.v', '$$routed']"; \
+	  echo "input_paths: ['blocks/netlists/$(PNR_UNIT).v', '$$routed']"; \
 	  echo "verilog_design1_top: '$(PNR_UNIT)'"; \
 	  echo "verilog_design2_top: '$(PNR_UNIT)'"; \
 	  echo "liberty_files: [$$(printf "'%s', " $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS) | sed 's/, $$//')]"; \
