@@ -313,7 +313,9 @@ pnr-blocks-%:
 	echo "pnr_blocks_$*: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-# One block of the plan: its flow in a clean folder, then its figures
+# One block of the plan: its flow in a clean folder, then its figures. The
+# databases of the stages before the last are deleted afterwards, because
+# every block keeps several gigabytes of them, unless PNR_KEEP_STAGES is set.
 pnr-block-%:
 	@[ -n "$(PNR_BLOCK)" ] || { echo "pnr: name the block with PNR_BLOCK"; exit 1; }
 	@command -v $(LAYPNR) >/dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
@@ -332,7 +334,10 @@ pnr-block-%:
 	rc=$$?; echo "pnr: $(PNR_BLOCK) flow took $$(( $$(date +%s) - start )) s, exit code $$rc"; \
 	[ $$rc -eq 0 ] || tail -20 $$dir/$(PNR_BLOCK)/flow.log; \
 	scripts/pnr_report.py pnr_$*_$(PNR_BLOCK) $$dir/$(PNR_BLOCK)/reports/asap7/$(PNR_BLOCK)_$*/base \
-	  $$dir/$(PNR_BLOCK)/logs/asap7/$(PNR_BLOCK)_$*/base && [ $$rc -eq 0 ]
+	  $$dir/$(PNR_BLOCK)/logs/asap7/$(PNR_BLOCK)_$*/base; report=$$?; \
+	[ -n "$(PNR_KEEP_STAGES)" ] || find $$dir/$(PNR_BLOCK)/results \( -name '[1-5]_*.odb' -o -name 6_1_fill.odb \
+	  -o -name route.guide \) -delete; \
+	[ $$report -eq 0 ] && [ $$rc -eq 0 ]
 
 # Equivalence of the whole routed netlist (EQUIV_NETLIST=routed) or the
 # synthesized one (synth, units) with the RTL. The checker takes no input in
