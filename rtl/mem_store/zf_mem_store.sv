@@ -484,27 +484,22 @@ module zf_mem_store
       .errlog           (ctrl.errlog)
   );
 
-  // Counter steps, registered because a hit is counted at the decision
-  zf_md_count_t count_q;
-  logic         exhausted_q;
+  // Counter steps. The pipeline registers its own steps, and the heap
+  // exhaustion step is registered here to stay in the same cycle.
+  logic exhausted_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_q <= '0;
-      exhausted_q <= 1'b0;
-    end else begin
-      count_q <= count;
-      exhausted_q <= heap_exhausted;
-    end
+    if (!rst_n) exhausted_q <= 1'b0;
+    else exhausted_q <= heap_exhausted;
   end
 
   always_comb begin
     ctrl.count = '0;
-    ctrl.count[CNT_MDCACHE_HITS] = COUNT_STEP_W'(count_q.hit);
-    ctrl.count[CNT_MDCACHE_MISSES] = COUNT_STEP_W'(count_q.miss);
+    ctrl.count[CNT_MDCACHE_HITS] = COUNT_STEP_W'(count.hit);
+    ctrl.count[CNT_MDCACHE_MISSES] = COUNT_STEP_W'(count.miss);
     ctrl.count[CNT_HEAP_EXHAUSTION] = COUNT_STEP_W'(exhausted_q);
-    ctrl.count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(count_q.corrected);
-    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(count_q.uncorrectable);
+    ctrl.count[CNT_CORRECTED_ERRORS] = COUNT_STEP_W'(count.corrected);
+    ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(count.uncorrectable);
   end
 
   // Status

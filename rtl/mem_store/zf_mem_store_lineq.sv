@@ -26,6 +26,8 @@ module zf_mem_store_lineq
     // Oldest op with its line
     output logic                                head_valid,
     output zf_op_ref_t                          head_ref,
+    output logic                                head_ref_load,
+    output logic         [            OP_W-1:0] head_next_pos,
     output zf_line_num_t                        head_line_num,
     output zf_md_way_t                          head_way,
     output zf_smt_line_t                        head_line,
@@ -232,8 +234,11 @@ module zf_mem_store_lineq
   assign stay_ref = push && lq_tail_q == lq_head_q ? rd_ref_q[READ_STAGES] : lq_ref_q[lq_head_q];
   assign next_ref = push && lq_tail_q == head_after ? rd_ref_q[READ_STAGES] : lq_ref_q[head_after];
 
+  assign head_ref_load = push || head_done;
+  assign head_next_pos = head_done ? next_ref.pos[OP_W-1:0] : stay_ref.pos[OP_W-1:0];
+
   always_ff @(posedge clk) begin
-    if (push || head_done) head_ref_q <= head_done ? next_ref : stay_ref;
+    if (head_ref_load) head_ref_q <= head_done ? next_ref : stay_ref;
   end
 
   assign head_valid     = lq_valid_q[lq_head_q];

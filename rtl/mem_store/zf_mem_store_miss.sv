@@ -141,33 +141,60 @@ module zf_mem_store_miss
 
   assign spare = free_count > (MISS_W + 1)'(PREFETCH_SPARE);
 
-  // Victim capture, lowest entry first
+  // Pick the lowest set bit, or entry 0 when none is set
+  function automatic logic [MD_MISSES-1:0] lowest_entry(input logic [MD_MISSES-1:0] bits);
+    logic [MD_MISSES-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < MD_MISSES; span *= 2) below |= below << span;
+    lowest_entry = bits & ~below;
+    lowest_entry[0] = bits[0] || bits == '0;
+  endfunction
+
+  // Victim capture, lowest entry first. The dirty flags come late from the
+  // metadata cache, so each entry reads its flag through a decoded select
+  // and the pick selects the location straight from its one-hot bits.
   logic         [MD_MISSES-1:0] wants_victim;
+  logic         [MD_MISSES-1:0] victim_pick;
   zf_miss_idx_t                 victim_entry;
 
   always_comb begin
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      wants_victim[entry] = state_q[entry] == F_PROBE
+          && (dirty_ways & (MD_LINES'(1) << entry_loc[entry])) != '0;
+    end
+  end
+
+  assign victim_pick = lowest_entry(wants_victim);
+
+  always_comb begin
     victim_entry = '0;
-    for (int entry = MD_MISSES - 1; entry >= 0; entry--) begin
-      wants_victim[entry] = state_q[entry] == F_PROBE && dirty_ways[entry_loc[entry]];
-      if (wants_victim[entry]) victim_entry = zf_miss_idx_t'(entry);
+    victim_loc   = '0;
+    victim_line  = '0;
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      if (victim_pick[entry]) begin
+        victim_entry |= zf_miss_idx_t'(entry);
+        victim_loc   |= entry_loc[entry];
+        victim_line  |= {victim_tag_q[entry], line_q[entry][MD_SET_W-1:0]};
+      end
     end
   end
 
   assign victim_valid = |wants_victim && !hold;
-  assign victim_loc   = entry_loc[victim_entry];
-  assign victim_line  = {victim_tag_q[victim_entry], line_q[victim_entry][MD_SET_W-1:0]};
 
-  // Line reads, lowest entry first
+  // Line reads, lowest entry first, with the address selected straight
+  // from the one-hot pick
   logic         [MD_MISSES-1:0] wants_read;
+  logic         [MD_MISSES-1:0] read_pick;
   zf_miss_idx_t                 read_entry;
+  zf_addr_t                     read_addr;
 
   always_comb begin
-    read_entry = '0;
-    for (int entry = MD_MISSES - 1; entry >= 0; entry--) begin
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
       wants_read[entry] = state_q[entry] == F_FETCH && !fetch_blocked[entry];
-      if (wants_read[entry]) read_entry = zf_miss_idx_t'(entry);
     end
   end
+
+  assign read_pick = lowest_entry(wants_read);
 
   // Line addresses, added in the cycle after an entry is taken, which is
   // ahead of its first read, so that no read or log entry waits for the add
@@ -189,8 +216,19 @@ module zf_mem_store_miss
     if (alloc_q) addr_q[alloc_entry_q] <= smt_base + ADDR_W'({alloc_line_q, 5'b0});
   end
 
+  always_comb begin
+    read_entry = '0;
+    read_addr  = '0;
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      if (read_pick[entry]) begin
+        read_entry |= zf_miss_idx_t'(entry);
+        read_addr  |= addr_q[entry];
+      end
+    end
+  end
+
   assign line_rd_valid = |wants_read;
-  assign line_rd_cmd   = meta_cmd(ID_LINE_READ | DOWN_ID_W'(read_entry), addr_q[read_entry]);
+  assign line_rd_cmd   = meta_cmd(ID_LINE_READ | DOWN_ID_W'(read_entry), read_addr);
 
   // Fetched line, installed in the next cycle
   logic         arrived;
@@ -225,20 +263,49 @@ module zf_mem_store_miss
   // Failed line reads answer their op, lowest entry first. A failed
   // prefetch answers nobody and only ends; its parked ops then miss again.
   logic                         fail_valid;
-  logic         [MD_MISSES-1:0] failing;
   zf_miss_idx_t                 fail_entry;
   logic                         fail_end;
 
+  // Keep the pick and its op reference in registers, loaded from the
+  // entries that fail in the next cycle. The answer then starts from a
+  // register, because the pick and the reference read ahead of the slot
+  // checks made the longest path of the store.
+  logic         [MD_MISSES-1:0] failing_next;
+  zf_miss_idx_t                 fail_entry_next;
+  logic                         fail_valid_q;
+  zf_miss_idx_t                 fail_entry_q;
+  zf_op_ref_t                   fail_ref_q;
+
   always_comb begin
-    fail_entry = '0;
+    fail_entry_next = '0;
     for (int entry = MD_MISSES - 1; entry >= 0; entry--) begin
-      failing[entry] = state_q[entry] == F_ERROR;
-      if (failing[entry]) fail_entry = zf_miss_idx_t'(entry);
+      failing_next[entry] = state_q[entry] == F_ERROR
+          ? !(fail_end && fail_entry == zf_miss_idx_t'(entry))
+          : state_q[entry] == F_WAIT && fetched_q && fetched_error_q
+            && fetched_entry_q == zf_miss_idx_t'(entry);
+      if (failing_next[entry]) fail_entry_next = zf_miss_idx_t'(entry);
     end
   end
 
-  assign fail_valid = |failing;
-  assign fail_ref = ref_q[fail_entry];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_valid_q <= 1'b0;
+      fail_entry_q <= '0;
+    end else begin
+      fail_valid_q <= |failing_next;
+      fail_entry_q <= fail_entry_next;
+    end
+  end
+
+  // Read the reference as it will stand, since an entry taken in this cycle
+  // can be the default pick
+  always_ff @(posedge clk) begin
+    fail_ref_q <= alloc && free_entry == fail_entry_next ? alloc_ref : ref_q[fail_entry_next];
+  end
+
+  assign fail_valid = fail_valid_q;
+  assign fail_entry = fail_entry_q;
+  assign fail_ref = fail_ref_q;
   assign fail_fire = fail_valid && !fail_ref.prefetch
       && (fail_req.write ? answer_ready_b && (fail_req.size == '0 || slot_filled[fail_slot])
           : answer_ready_r);

@@ -40,6 +40,10 @@ module zf_mem_store_ops
     input  logic          [     OP_W-1:0] decide_pos,
     input  logic                          fail,
     input  logic          [     OP_W-1:0] fail_pos,
+    // Request of the line queue head, loaded with the head's reference
+    input  logic                          head_load,
+    input  logic          [     OP_W-1:0] head_pos,
+    output zf_xfer_req_t                  head_req,
     // Requests read back
     input  logic          [     OP_W-1:0] read_pos     [3],
     output zf_xfer_req_t                  read_req     [3],
@@ -86,30 +90,49 @@ module zf_mem_store_ops
   // than those that wrapped below it.
   logic         [OP_SLOTS-1:0] waiting;
   logic         [OP_SLOTS-1:0] upper;
-  logic         [OP_SLOTS-1:0] pick;
+  logic         [OP_SLOTS-1:0] upper_pick;
+  logic         [OP_SLOTS-1:0] lower_pick;
+  logic         [    OP_W-1:0] upper_pos;
+  logic         [    OP_W-1:0] lower_pos;
+  zf_line_num_t                upper_line;
+  zf_line_num_t                lower_line;
   logic         [    OP_W-1:0] pick_pos;
   zf_line_num_t                pick_line;
+
+  // Flag the slots at or above the head index, updated with the head
+  logic         [OP_SLOTS-1:0] from_head_q;
 
   always_comb begin
     for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
       waiting[slot] = live_q[slot] && state_q[slot] == OP_WAIT;
-      upper[slot]   = waiting[slot] && OP_W'(slot) >= head_q[OP_W-1:0];
+      upper[slot]   = waiting[slot] && from_head_q[slot];
     end
   end
 
-  assign pick = |upper ? first_set(upper) : first_set(waiting);
+  assign upper_pick = first_set(upper);
+  assign lower_pick = first_set(waiting);
 
-  // Select position and line straight from the one-hot pick
+  // Select position and line straight from both one-hot picks, then choose
+  // between them
   always_comb begin
-    pick_pos  = '0;
-    pick_line = '0;
+    upper_pos  = '0;
+    lower_pos  = '0;
+    upper_line = '0;
+    lower_line = '0;
     for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
-      if (pick[slot]) begin
-        pick_pos  |= OP_W'(slot);
-        pick_line |= req_q[slot].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+      if (upper_pick[slot]) begin
+        upper_pos  |= OP_W'(slot);
+        upper_line |= req_q[slot].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
+      end
+      if (lower_pick[slot]) begin
+        lower_pos  |= OP_W'(slot);
+        lower_line |= req_q[slot].block[BLOCK_ADDR_W-1:ENTRY_IDX_W];
       end
     end
   end
+
+  assign pick_pos  = |upper ? upper_pos : lower_pos;
+  assign pick_line = |upper ? upper_line : lower_line;
 
   assign cand_valid = |waiting;
   assign cand_pos   = cand_valid ? pick_pos : head_q[OP_W-1:0];
@@ -148,6 +171,17 @@ module zf_mem_store_ops
     assign read_missed[port] = missed_q[read_pos[port]];
   end
 
+  // Copy the request of the line queue head as its reference loads, so
+  // that the decision starts from a register. The op stays live while it
+  // heads the line queue, so its request cannot change under the copy.
+  zf_xfer_req_t head_req_q;
+
+  always_ff @(posedge clk) begin
+    if (head_load) head_req_q <= req_q[head_pos];
+  end
+
+  assign head_req = head_req_q;
+
   // Retire done ops from the head, up to two a cycle, one of them possibly
   // finishing in this cycle
   logic [OP_SLOTS-1:0] finished;
@@ -166,15 +200,26 @@ module zf_mem_store_ops
   assign pop_first  = !empty && finished[head_q[OP_W-1:0]];
   assign pop_second = pop_first && count > (OP_W + 1)'(1) && finished[head_next];
 
+  logic [OP_W:0] head_move;
+
+  always_comb begin
+    head_move = head_q;
+    if (pop_second) head_move = head_q + (OP_W + 1)'(2);
+    else if (pop_first) head_move = head_q + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_q <= '0;
       tail_q <= '0;
       live_q <= '0;
+      from_head_q <= '1;
     end else begin
       if (accept) tail_q <= tail_q + 1'b1;
-      if (pop_second) head_q <= head_q + (OP_W + 1)'(2);
-      else if (pop_first) head_q <= head_q + 1'b1;
+      head_q <= head_move;
+      for (int unsigned slot = 0; slot < OP_SLOTS; slot++) begin
+        from_head_q[slot] <= OP_W'(slot) >= head_move[OP_W-1:0];
+      end
       if (pop_first) live_q[head_q[OP_W-1:0]] <= 1'b0;
       if (pop_second) live_q[head_next] <= 1'b0;
       if (accept) live_q[tail_q[OP_W-1:0]] <= 1'b1;

@@ -62,6 +62,9 @@ module zf_mem_store_pipe
   zf_data_slot_t                 read_slot      [3];
   logic                          read_missed    [3];
   logic                          miss_queued;
+  logic                          head_ref_load;
+  logic          [     OP_W-1:0] head_next_pos;
+  zf_xfer_req_t                  head_req;
 
   // Maintenance steps: the metadata write-back of a whole-slice clean, and
   // the write fence that ends a clean by address
@@ -186,6 +189,9 @@ module zf_mem_store_pipe
       .squash_all   (squash_all),
       .squash_lookup(squash_lookup),
       .wake         (wake),
+      .head_load    (head_ref_load),
+      .head_pos     (head_next_pos),
+      .head_req     (head_req),
       .decide       (decide_queued),
       .decide_pos   (read_pos[0]),
       .fail         (fail_queued),
@@ -371,6 +377,8 @@ module zf_mem_store_pipe
       .data_damaged  (md.data_damaged_entries),
       .head_valid    (d_valid),
       .head_ref      (d_ref),
+      .head_ref_load (head_ref_load),
+      .head_next_pos (head_next_pos),
       .head_line_num (d_line_num),
       .head_way      (d_way),
       .head_line     (d_line),
@@ -393,7 +401,7 @@ module zf_mem_store_pipe
       .heap_base        (heap_base),
       .d_valid          (d_valid),
       .d_replay         (d_ref.replay),
-      .op_req           (read_req[0]),
+      .op_req           (head_req),
       .op_slot          (read_slot[0]),
       .d_line           (d_line),
       .d_loc            ('{set: d_line_num[MD_SET_W-1:0], way: d_way}),
@@ -704,12 +712,21 @@ module zf_mem_store_pipe
   assign lookup_event.detail = '0;
   assign lookup_event.addr = lookup_event_addr_q;
 
-  assign count.hit = d_done && !(d_ref.replay ? replay_missed_q : read_missed[0]);
-  assign count.miss = l3_counts_miss && !l3_missed;
-  assign count.corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
+  // Register the counter steps here, next to the decision and the lookup
+  // end that make them, so that no step runs through a port
+  zf_md_count_t count_next;
+
+  assign count_next.hit = d_done && !(d_ref.replay ? replay_missed_q : read_missed[0]);
+  assign count_next.miss = l3_counts_miss && !l3_missed;
+  assign count_next.corrected = (l3_live && (resolve_state != OP_WAIT || l3_ref.prefetch)
       && md.result_corrected)
       || (d_done && d_corrected);
-  assign count.uncorrectable = 3'(lookup_valid) + (front_valid ? 3'(front_count) : 3'(0));
+  assign count_next.uncorrectable = 3'(lookup_valid) + (front_valid ? 3'(front_count) : 3'(0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) count <= '0;
+    else count <= count_next;
+  end
 
   assign idle = ops_empty && lookup_empty && back_empty && miss_quiet && lines_idle
       && !prefetch_valid;
