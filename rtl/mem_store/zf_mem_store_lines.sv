@@ -42,6 +42,8 @@ module zf_mem_store_lines
     output zf_md_loc_t                          md_clean_loc,
     // Line reads wait for earlier writes of their line
     input  zf_line_num_t                        fetch_line          [MD_MISSES],
+    input  logic         [       MD_MISSES-1:0] fetch_load,
+    input  zf_line_num_t                        fetch_load_line,
     output logic         [       MD_MISSES-1:0] fetch_blocked,
     // Downstream line writes
     output logic                                line_wr_valid,
@@ -231,16 +233,56 @@ module zf_mem_store_lines
     end
   end
 
-  // A line read waits while its line is held or written
+  // A line read waits while its line is held or written. Whether each
+  // fetched line equals the line of the writer, of the issue register and
+  // of each sent write is kept in flags, updated as either side loads. A
+  // compare of every pair in the cycle of the read made the longest path
+  // to the downstream command.
+  logic                            writer_load;
+  zf_line_num_t                    writer_line_next;
+  zf_line_num_t                    out_line_next;
+  logic         [   MD_MISSES-1:0] writer_same_q;
+  logic         [   MD_MISSES-1:0] out_same_q;
+  logic         [LINE_WRITES-1:0]  sent_same_q   [MD_MISSES];
+
+  assign writer_load = state_q == W_IDLE && (victim_taken || flush_read || drop_valid);
+
   always_comb begin
+    writer_line_next = line_q;
+    if (state_q == W_IDLE) begin
+      if (victim_taken) writer_line_next = victim_line;
+      else if (flush_read) writer_line_next = {flush_row_q[flush_way_q], flush_set_q};
+      else if (drop_valid) writer_line_next = drop_line;
+    end
+  end
+
+  assign out_line_next = hand_over ? line_q : out_line_q;
+
+  always_ff @(posedge clk) begin
     for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
-      fetch_blocked[entry] = (state_q != W_IDLE && line_q == fetch_line[entry])
-          || (out_valid_q && out_line_q == fetch_line[entry]);
+      if (fetch_load[entry]) begin
+        writer_same_q[entry] <= writer_line_next == fetch_load_line;
+        out_same_q[entry] <= out_line_next == fetch_load_line;
+      end else begin
+        if (writer_load) writer_same_q[entry] <= writer_line_next == fetch_line[entry];
+        if (hand_over) out_same_q[entry] <= writer_same_q[entry];
+      end
       for (int unsigned write = 0; write < LINE_WRITES; write++) begin
-        if (sent_valid_q[write] && sent_line_q[write] == fetch_line[entry]) begin
-          fetch_blocked[entry] = 1'b1;
+        if (fetch_load[entry]) begin
+          sent_same_q[entry][write] <= (line_sent && sent_free == WRITE_W'(write)
+              ? out_line_q : sent_line_q[write]) == fetch_load_line;
+        end else if (line_sent && sent_free == WRITE_W'(write)) begin
+          sent_same_q[entry][write] <= out_same_q[entry];
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      fetch_blocked[entry] = (state_q != W_IDLE && writer_same_q[entry])
+          || (out_valid_q && out_same_q[entry])
+          || (sent_valid_q & sent_same_q[entry]) != '0;
     end
   end
 

@@ -574,6 +574,8 @@ module zf_mem_store_pipe
       .md_clean            (flush_clean),
       .md_clean_loc        (flush_clean_loc),
       .fetch_line          (fetch_line),
+      .fetch_load          (miss_alloc ? MD_MISSES'(1) << miss_free_entry : '0),
+      .fetch_load_line     (l3_line),
       .fetch_blocked       (fetch_blocked),
       .line_wr_valid       (line_wr_valid),
       .wr_ready            (down.wr_ready),
