@@ -27,6 +27,7 @@ module zf_mem_store_lookup
     // Older ops of the same line, found one stage ahead
     output logic         [    OP_W-1:0] order_pos,
     output zf_line_num_t                order_line,
+    output logic                        order_valid,
     input  logic         [OP_SLOTS-1:0] order_older,
     output logic         [OP_SLOTS-1:0] older,
     // End of the lookup
@@ -107,6 +108,7 @@ module zf_mem_store_lookup
   // are checked at the end of the lookup
   assign order_pos  = lk_ref_q[LOOKUP_STAGES-1].pos[OP_W-1:0];
   assign order_line = lk_line_q[LOOKUP_STAGES-1];
+  assign order_valid = lk_valid_q[LOOKUP_STAGES-1];
 
   always_ff @(posedge data_clk) begin
     if (lk_valid_q[LOOKUP_STAGES-1]) begin

@@ -7,8 +7,10 @@ module zf_mem_store_miss
     input  logic                             clk,
     input  logic                             rst_n,
     input  zf_addr_t                         smt_base,
-    // Queries at the end of the lookup
+    // Queries at the end of the lookup, and the line one stage ahead
     input  zf_line_num_t                     query_line,
+    input  logic                             query_next_valid,
+    input  zf_line_num_t                     query_next_line,
     input  zf_md_way_t                       query_way,
     output logic                             line_pending,
     output zf_miss_idx_t                     line_entry,
@@ -99,6 +101,35 @@ module zf_mem_store_miss
     assign fetch_line[entry] = line_q[entry];
   end
 
+  // Flag the entries whose line or set is the one at the end of the
+  // lookup. The flags load as the line moves into the last stage, compared
+  // one stage ahead, and an entry taken for the line matches it at once.
+  // This keeps the line compares off the path of the lookup outcome.
+  logic [MD_MISSES-1:0] line_same_q;
+  logic [MD_MISSES-1:0] set_same_q;
+  logic                 query_line_same;
+  logic                 query_set_same;
+
+  assign query_line_same = query_line == query_next_line;
+  assign query_set_same  = query_line[MD_SET_W-1:0] == query_next_line[MD_SET_W-1:0];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < MD_MISSES; entry++) begin
+      if (query_next_valid) begin
+        if (alloc && free_entry == zf_miss_idx_t'(entry)) begin
+          line_same_q[entry] <= query_line_same;
+          set_same_q[entry]  <= query_set_same;
+        end else begin
+          line_same_q[entry] <= line_q[entry] == query_next_line;
+          set_same_q[entry]  <= line_q[entry][MD_SET_W-1:0] == query_next_line[MD_SET_W-1:0];
+        end
+      end else if (alloc && free_entry == zf_miss_idx_t'(entry)) begin
+        line_same_q[entry] <= 1'b1;
+        set_same_q[entry]  <= 1'b1;
+      end
+    end
+  end
+
   // Queries
   always_comb begin
     line_pending = 1'b0;
@@ -110,11 +141,11 @@ module zf_mem_store_miss
     free_found   = 1'b0;
     free_entry   = '0;
     for (int entry = MD_MISSES - 1; entry >= 0; entry--) begin
-      if (busy[entry] && line_q[entry] == query_line) begin
+      if (busy[entry] && line_same_q[entry]) begin
         line_pending = 1'b1;
         line_entry   = zf_miss_idx_t'(entry);
       end
-      if (busy[entry] && line_q[entry][MD_SET_W-1:0] == query_line[MD_SET_W-1:0]) begin
+      if (busy[entry] && set_same_q[entry]) begin
         set_busy  = 1'b1;
         set_entry = zf_miss_idx_t'(entry);
         if (way_q[entry] == query_way) begin

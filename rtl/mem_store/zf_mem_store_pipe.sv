@@ -45,6 +45,7 @@ module zf_mem_store_pipe
   logic                          issue_queued;
   logic          [     OP_W-1:0] order_pos;
   zf_line_num_t                  order_line;
+  logic                          order_valid;
   logic          [ OP_SLOTS-1:0] order_older;
   logic                          order_wait;
   logic                          order_park;
@@ -247,6 +248,7 @@ module zf_mem_store_pipe
       .issue_line        (cand_line),
       .order_pos         (order_pos),
       .order_line        (order_line),
+      .order_valid       (order_valid),
       .order_older       (order_older),
       .older             (lk_older_q),
       .end_valid         (l3_valid),
@@ -481,6 +483,8 @@ module zf_mem_store_pipe
       .rst_n           (rst_n),
       .smt_base        (smt_base),
       .query_line      (l3_line),
+      .query_next_valid(order_valid),
+      .query_next_line (order_line),
       .query_way       (md.result_way),
       .line_pending    (line_pending),
       .line_entry      (line_entry),
