@@ -52,6 +52,14 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 # Repair every failing end, not only the worst share
 export TNS_END_PERCENT = 100
 
+# Keep 100 ps of setup slack through the repairs of the tag pipeline. Its
+# data port inputs need long hold buffer chains, and without a margin the hold
+# repair puts them on input nets that the decompressor's long paths share, so
+# detailed routing later pushes those paths past the period.
+ifeq ($(ZF_TOP),zf_tag_pipe)
+export SETUP_SLACK_MARGIN = 100
+endif
+
 # Time the reset once placement has buffered it
 export PRE_CTS_TCL = $(ZF_ROOT)/syn/pnr/time_reset.tcl
 
