@@ -79,9 +79,17 @@ module zf_miss_walk
   logic         [       MSHRS-1:0] write_next;
   logic         [       MSHRS-1:0] read_cand;
   logic         [       MSHRS-1:0] write_cand;
+  logic         [       MSHRS-1:0] rotate_upper;
+  logic         [       MSHRS-1:0] read_grant;
+  logic         [       MSHRS-1:0] write_grant;
   zf_mshr_idx_t                    read_pick;
-  logic         [    TARGET_W-1:0] read_target;
   zf_mshr_idx_t                    write_pick;
+  logic         [       MSHRS-1:0] next_sector;
+  zf_req_idx_t  [       MSHRS-1:0] next_req;
+  logic                            read_sector;
+  zf_req_idx_t                     read_req;
+  logic                            write_sector;
+  zf_req_idx_t                     write_req;
   zf_mshr_idx_t                    rotate_q;
   logic                            write_want;
   logic                            read_want;
@@ -136,20 +144,34 @@ module zf_miss_walk
   merge_t                          head_entry;
   merge_t                          request_entry;
 
-  // Pick the lowest candidate at or above the rotating start
-  function automatic zf_mshr_idx_t rotate_pick(input logic [MSHRS-1:0] vec,
-                                               input zf_mshr_idx_t start);
-    logic [MSHRS-1:0] upper;
-    zf_mshr_idx_t index;
-    upper = vec & ~((MSHRS'(1) << start) - MSHRS'(1));
-    index = '0;
-    for (int m = MSHRS - 1; m >= 0; m--) begin
-      if (vec[m]) index = zf_mshr_idx_t'(m);
+  // Keep the lowest set bit, with a prefix OR of log depth
+  function automatic logic [MSHRS-1:0] lowest_bit(input logic [MSHRS-1:0] vec);
+    logic [MSHRS-1:0] below;
+    below = vec << 1;
+    for (int unsigned span = 1; span < MSHRS; span = span * 2) begin
+      below = below | (below << span);
     end
-    if (upper != '0) begin
-      for (int m = MSHRS - 1; m >= 0; m--) begin
-        if (upper[m]) index = zf_mshr_idx_t'(m);
-      end
+    return vec & ~below;
+  endfunction
+
+  // Grant the lowest candidate at or above the rotating start, else the
+  // lowest of all. With no candidate, grant MSHR 0 so that the read row
+  // still follows an index of zero.
+  function automatic logic [MSHRS-1:0] rotate_grant(input logic [MSHRS-1:0] vec,
+                                                    input logic [MSHRS-1:0] upper_mask);
+    logic [MSHRS-1:0] upper;
+    logic [MSHRS-1:0] grant;
+    upper = vec & upper_mask;
+    grant = (upper != '0) ? lowest_bit(upper) : lowest_bit(vec);
+    grant[0] = grant[0] | (vec == '0);
+    return grant;
+  endfunction
+
+  function automatic zf_mshr_idx_t encode(input logic [MSHRS-1:0] onehot);
+    zf_mshr_idx_t index;
+    index = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      if (onehot[m]) index = index | zf_mshr_idx_t'(m);
     end
     return index;
   endfunction
@@ -158,8 +180,10 @@ module zf_miss_walk
   // Classify the next target of every MSHR
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      write_next[m] = target_write[m][target_walked[m][TARGET_W-1:0]];
-      read_next[m]  = !write_next[m];
+      write_next[m]  = target_write[m][target_walked[m][TARGET_W-1:0]];
+      read_next[m]   = !write_next[m];
+      next_sector[m] = target_sector[m][target_walked[m][TARGET_W-1:0]];
+      next_req[m]    = target_req[m][target_walked[m][TARGET_W-1:0]];
     end
   end
 
@@ -185,7 +209,7 @@ module zf_miss_walk
 
   // Count a first read that starts now towards the next cycle's hold, because
   // the hold is registered and the count sees the read only one cycle later
-  assign pace_start = issue && fb_rd_grant && first_read[read_pick];
+  assign pace_start = issue && fb_rd_grant && |(read_grant & first_read);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,11 +220,28 @@ module zf_miss_walk
     end
   end
 
+  // Select the sector and request of each pick by its one-hot grant, not by
+  // the encoded index, to keep the fill buffer's read address path short
   assign read_cand = walk_pending & ~in_flight_q & read_next & ~held;
   assign write_cand = walk_pending & ~in_flight_q & write_next;
-  assign read_pick = rotate_pick(read_cand, rotate_q);
-  assign read_target = target_walked[read_pick][TARGET_W-1:0];
-  assign write_pick = rotate_pick(write_cand, rotate_q);
+  assign rotate_upper = ~((MSHRS'(1) << rotate_q) - MSHRS'(1));
+  assign read_grant = rotate_grant(read_cand, rotate_upper);
+  assign write_grant = rotate_grant(write_cand, rotate_upper);
+  assign read_pick = encode(read_grant);
+  assign write_pick = encode(write_grant);
+
+  always_comb begin
+    read_sector = 1'b0;
+    read_req = '0;
+    write_sector = 1'b0;
+    write_req = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) begin
+      read_sector = read_sector | (read_grant[m] & next_sector[m]);
+      read_req = read_req | (next_req[m] & {$bits(zf_req_idx_t){read_grant[m]}});
+      write_sector = write_sector | (write_grant[m] & next_sector[m]);
+      write_req = write_req | (next_req[m] & {$bits(zf_req_idx_t){write_grant[m]}});
+    end
+  end
 
   // Start a write merge when its queue has room and issue a read when the
   // answer queue has room. When both want the read port they take turns, so
@@ -212,13 +253,12 @@ module zf_miss_walk
       ((ANSWER_W + 1)'(answer_level_q) + (ANSWER_W + 1)'(issue_q) < (ANSWER_W + 1)'(ANSWER_DEPTH));
   assign merge_start = write_want && !(read_want && read_turn_q);
   assign start_entry.mshr = write_pick;
-  assign start_entry.req = target_req[write_pick][target_walked[write_pick][TARGET_W-1:0]];
-  assign start_entry.sector = target_sector[write_pick][target_walked[write_pick][TARGET_W-1:0]];
+  assign start_entry.req = write_req;
+  assign start_entry.sector = write_sector;
   assign issue = read_want && !merge_start;
 
   assign fb_rd_req = merge_start || issue;
-  assign fb_rd_row = merge_start ? {write_pick, start_entry.sector} :
-      {read_pick, target_sector[read_pick][read_target]};
+  assign fb_rd_row = merge_start ? {write_pick, start_entry.sector} : {read_pick, read_sector};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,7 +283,7 @@ module zf_miss_walk
   always_ff @(posedge answer_clk) begin
     if (issue && fb_rd_grant) begin
       issue_mshr_q <= read_pick;
-      issue_req_q  <= target_req[read_pick][read_target];
+      issue_req_q  <= read_req;
     end
   end
 
@@ -395,8 +435,8 @@ module zf_miss_walk
       in_flight_q <= '0;
     end else begin
       in_flight_q <= (in_flight_q & ~walk_step) |
-          ({MSHRS{issue && fb_rd_grant}} & (MSHRS'(1) << read_pick)) |
-          ({MSHRS{merge_start && fb_rd_grant}} & (MSHRS'(1) << write_pick));
+          ({MSHRS{issue && fb_rd_grant}} & read_grant) |
+          ({MSHRS{merge_start && fb_rd_grant}} & write_grant);
     end
   end
 

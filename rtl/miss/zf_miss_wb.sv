@@ -124,6 +124,8 @@ module zf_miss_wb
   logic           [     READ_LANES-1:0] lane_free;
   zf_wb_slot_t                          read_slot;
   zf_seg_idx_t                          read_seg;
+  zf_seg_ptr_t    [     READ_LANES-1:0] lane_ptr;
+  zf_seg_ptr_t                          read_ptr;
   logic                                 read_fire;
   logic                                 read_last;
   logic                                 read_pop;
@@ -277,14 +279,24 @@ module zf_miss_wb
     if (issue_wait_q) issue_lane = issue_wait_lane_q;
   end
 
-  // Select the issuing lane's slot and segment
+  // Look up every lane's pointer before the lane is chosen. The port D bank
+  // feeds the port B order in the install path, which is short of time.
+  always_comb begin
+    for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
+      lane_ptr[lane] = slot_ptrs_q[lane_slot_q[lane]][lane_seg_q[lane]];
+    end
+  end
+
+  // Select the issuing lane's slot, segment and pointer
   always_comb begin
     read_slot = '0;
     read_seg  = '0;
+    read_ptr  = slot_ptrs_q[0][0];
     for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
       if (issue_lane == LANE_W'(lane)) begin
         read_slot = lane_slot_q[lane];
         read_seg  = lane_seg_q[lane];
+        read_ptr  = lane_ptr[lane];
       end
     end
   end
@@ -302,7 +314,7 @@ module zf_miss_wb
   assign read_zero = slot_src_size_q[read_fifo_q[read_head_q]] == '0;
   assign cmd_valid = |lane_ready;
   assign cmd.write = 1'b0;
-  assign cmd.ptr = slot_ptrs_q[read_slot][read_seg];
+  assign cmd.ptr = read_ptr;
   assign cmd.mask = '0;
   assign cmd.poison = '0;
   assign cmd.data = '0;
