@@ -49,6 +49,15 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 
+# Bound the clock skew of the blocks listed. Left free, the tree builder
+# clocked the miss engine's RAM macros about 270 ps ahead of its registers,
+# which it reached only about 480 ps after the clock port. That cost setup
+# into the macros, at the outputs, and at the inputs through hold buffers.
+ZF_BOUNDED_SKEW_BLOCKS ?= zf_miss
+ifneq ($(filter $(ZF_TOP),$(ZF_BOUNDED_SKEW_BLOCKS)),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 70
+endif
+
 # Repair every failing end, not only the worst share
 export TNS_END_PERCENT = 100
 
