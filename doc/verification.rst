@@ -3174,6 +3174,17 @@ slow (WC) and fast (BC), read the macro models as well. The clock is the
 constraints' 575 MHz (1,739 ps), and every input and output has a minimum
 and a maximum delay.
 
+The signal pins of the macros are short M4 stubs at one side edge, 24 nm in
+front of the macro's own M4 supply rails, and each is reached by a via from
+an M5 track. Two hooks keep these vias clear of the rails. After macro
+placement, ``syn/pnr/macro_tracks.tcl`` shifts each macro by less than half
+a track pitch, so that an M5 track lies just outside its pin edge and its
+via overlaps the pins by 4 nm. Before detailed routing,
+``syn/pnr/macro_pin_keepout.tcl`` puts an M5 obstruction of one wire width
+on the next track inward, over the height of the macro. A via on that track
+always breaks the spacing rules against the rails, and the router would
+still take it in a crowded pin column.
+
 At 128 sets the slice is far past the 40,000 cells up to which the
 requirements take a block whole, so it is laid out block by block. ``make
 pnr`` still lays out the whole slice. ``make pnr-units-c`` (or ``-u``)

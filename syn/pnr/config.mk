@@ -44,6 +44,9 @@ export MACRO_PLACE_HALO = 2 2
 # Shift each placed macro by less than half a track pitch so that the via
 # into each of its pins lands clear of the macro's own supply rails
 export POST_MACRO_PLACE_TCL = $(ZF_ROOT)/syn/pnr/macro_tracks.tcl
+# Block the track just inside each pin column, whose vias would hit the
+# macro's rails, before the detailed router runs
+export PRE_DETAIL_ROUTE_TCL = $(ZF_ROOT)/syn/pnr/macro_pin_keepout.tcl
 
 # Pins on two layers each way, because a unit laid out alone has thousands
 # of ports on a small die. Keep a free track between pins to leave the router

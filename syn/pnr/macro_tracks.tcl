@@ -15,7 +15,8 @@
 # track pitch so that a track lies just outside its pin edge, with the via's
 # landing overlapping the pin by MACRO_PIN_TRACK_OVERLAP (4 nm). The via
 # then keeps off the macro's rails by the pin width less that overlap, and
-# the next track inward would hit the rail, so the router does not take it.
+# the next track inward would hit the rail. The router can still take that
+# track in a crowded pin column, so macro_pin_keepout.tcl blocks it.
 # Pins in step with the horizontal tracks are left as they are; macros with
 # pins on both side edges, or with no pins on a side edge, are not moved.
 
