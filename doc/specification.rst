@@ -1610,6 +1610,13 @@ were too deep for this period are cut by registers at these places:
        segment unencoded, and the SECDED encoder sits between this register
        and the RAM. The encoder is off the arbitration path, at no cost in
        cycles.
+   * - Data array, command ready
+     - Each lane keeps a flag beside its credit count that is set while an
+       entry is left, so a request is the AND of the valid and a flop. A
+       bank decodes from its priority register which ports rank ahead of
+       each port and grants the eligible port with no eligible port ahead
+       of it, so no priority chain lies between a request and the ready.
+       No cycle is added.
    * - Allocator, free stacks
      - A row spilled from the flop cache is written to the stack RAM one
        cycle later, from a register. A read-back word is registered before

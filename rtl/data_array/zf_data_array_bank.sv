@@ -34,40 +34,45 @@ module zf_data_array_bank
 
   localparam logic [CODE_W-1:0] POISON_MASK = CODE_W'(2'b11) << ECC_WORD_W;
 
-  logic                           access_clk;
-  logic                           locked_q;
-  logic          [    PORT_W-1:0] lock_port_q;
-  logic          [    PORT_W-1:0] priority_q;
-  logic                           access_q;
-  logic                           write_q;
-  logic          [     ROW_W-1:0] row_q;
-  zf_seg_data_t                   wdata_q;
-  zf_ecc_flags_t                  poison_q;
-  logic          [CODE_ROW_W-1:0] wcode;
+  logic                                           access_clk;
+  logic                                           locked_q;
+  logic          [    PORT_W-1:0]                 lock_port_q;
+  logic          [    PORT_W-1:0]                 priority_q;
+  logic                                           access_q;
+  logic                                           write_q;
+  logic          [     ROW_W-1:0]                 row_q;
+  zf_seg_data_t                                   wdata_q;
+  zf_ecc_flags_t                                  poison_q;
+  logic          [CODE_ROW_W-1:0]                 wcode;
 
-  logic          [DATA_PORTS-1:0] eligible;
-  logic                           granted;
-  logic          [    PORT_W-1:0] grant_port;
-  logic                           grant_write;
-  logic                           grant_merge;
-  logic          [     ROW_W-1:0] grant_row;
-  zf_seg_data_t                   grant_data;
-  zf_ecc_flags_t                  grant_poison;
+  logic          [DATA_PORTS-1:0]                 eligible;
+  logic                                           granted;
+  logic          [    PORT_W-1:0]                 grant_port;
+  logic                                           grant_write;
+  logic                                           grant_merge;
+  logic          [     ROW_W-1:0]                 grant_row;
+  zf_seg_data_t                                   grant_data;
+  zf_ecc_flags_t                                  grant_poison;
+  logic          [DATA_PORTS-1:0][DATA_PORTS-1:0] ahead;
 
   // Hold off every port while a masked write waits for its write-back
   assign eligible = request & {DATA_PORTS{!locked_q}};
 
-  // Grant the first eligible port at or after the rotating priority
+  // Rank the ports from the rotating priority
   always_comb begin
-    grant = '0;
-    grant_port = '0;
-    for (int unsigned offset = 0; offset < DATA_PORTS; offset++) begin
-      logic [PORT_W-1:0] port;
-      port = priority_q + PORT_W'(offset);
-      if (eligible[port] && grant == '0) begin
-        grant[port] = 1'b1;
-        grant_port  = port;
+    for (int unsigned port = 0; port < DATA_PORTS; port++) begin
+      for (int unsigned other = 0; other < DATA_PORTS; other++) begin
+        ahead[port][other] = PORT_W'(other - priority_q) < PORT_W'(port - priority_q);
       end
+    end
+  end
+
+  // Grant the eligible port with no eligible port ahead of it. The ranks come
+  // from the priority register alone, so a request reaches its grant through
+  // two gate levels and not through a priority chain.
+  always_comb begin
+    for (int unsigned port = 0; port < DATA_PORTS; port++) begin
+      grant[port] = eligible[port] && (eligible & ahead[port]) == '0;
     end
   end
 
@@ -75,12 +80,14 @@ module zf_data_array_bank
 
   // Select the granted command
   always_comb begin
+    grant_port = '0;
     grant_write = 1'b0;
     grant_merge = 1'b0;
     grant_row = '0;
     grant_data = '0;
     grant_poison = '0;
     for (int unsigned port = 0; port < DATA_PORTS; port++) begin
+      grant_port |= PORT_W'(port) & {PORT_W{grant[port]}};
       grant_write |= grant[port] & request_write[port];
       grant_merge |= grant[port] & request_merge[port];
       grant_row |= request_row[port] & {ROW_W{grant[port]}};

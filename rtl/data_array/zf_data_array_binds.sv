@@ -64,5 +64,6 @@ bind zf_data_array_lane zf_data_array_lane_checker #(
     .wb_q             ({wb_bank_q, wb_poison_q, wb_data_q}),
     .corrected_count_q(corrected_count_q),
     .credit_q         (credit_q),
+    .has_credit_q     (has_credit_q),
     .fifo_count       (fifo_count)
 );

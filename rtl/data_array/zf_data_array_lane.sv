@@ -76,6 +76,7 @@ module zf_data_array_lane
   zf_seg_data_t                   wb_data_q;
 
   logic          [   COUNT_W-1:0] credit_q;
+  logic                           has_credit_q;
   logic                           read_issued_q;
   logic                           read_done_q;
   logic                           corrected_valid_q;
@@ -102,7 +103,7 @@ module zf_data_array_lane
 
   // Classify the command
   assign full_write = cmd.write && (&cmd.mask);
-  assign request = rst_n && cmd_valid && (credit_q != '0);
+  assign request = rst_n && cmd_valid && has_credit_q;
   assign request_write = cmd.write;
   assign request_merge = cmd.write && !full_write;
 
@@ -271,16 +272,23 @@ module zf_data_array_lane
     end
   end
 
-  // Reserve a FIFO entry for every command in flight
+  // Reserve a FIFO entry for every command in flight. A flag beside the count
+  // tells whether an entry is left, so the request does not wait for a compare.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_q          <= COUNT_W'(RSP_DEPTH);
+      has_credit_q      <= 1'b1;
       read_issued_q     <= 1'b0;
       read_done_q       <= 1'b0;
       corrected_valid_q <= 1'b0;
     end else begin
-      if (accepted && !pop) credit_q <= credit_q - COUNT_W'(1);
-      else if (pop && !accepted) credit_q <= credit_q + COUNT_W'(1);
+      if (accepted && !pop) begin
+        credit_q     <= credit_q - COUNT_W'(1);
+        has_credit_q <= credit_q != COUNT_W'(1);
+      end else if (pop && !accepted) begin
+        credit_q     <= credit_q + COUNT_W'(1);
+        has_credit_q <= 1'b1;
+      end
       read_issued_q     <= accepted && !cmd.write;
       read_done_q       <= pop && !rsp.write;
       corrected_valid_q <= chk_valid_q && (corrected != '0);

@@ -30,6 +30,7 @@ module zf_data_array_lane_checker #(
     input logic [  SUM_W-1:0] corrected_count_q,
 
     input logic [COUNT_W-1:0] credit_q,
+    input logic               has_credit_q,
     input logic [COUNT_W-1:0] fifo_count
 );
 
@@ -39,6 +40,11 @@ module zf_data_array_lane_checker #(
       32'(credit_q) + 32'(acc_valid_q) + 32'(rd_valid_q) + 32'(chk_valid_q) + 32'(fifo_count)
       == RSP_DEPTH)
   else $error("%m: credits %0d do not match the commands in flight", credit_q);
+
+  // Keep the credit flag equal to a nonzero count
+  credit_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) has_credit_q == (credit_q != '0))
+  else $error("%m: credit flag %0d with %0d credits", has_credit_q, credit_q);
 
   // Load each register group only for a command that uses it
   access_stage_stable :
