@@ -1617,6 +1617,11 @@ were too deep for this period are cut by registers at these places:
        each port and grants the eligible port with no eligible port ahead
        of it, so no priority chain lies between a request and the ready.
        No cycle is added.
+   * - Data array, responses
+     - Each response FIFO keeps a copy of its head entry in a register. A
+       pop loads it with the next entry, and a push loads it when the new
+       entry becomes the head. The response leaves from this register and
+       not through the head multiplexer. No cycle is added.
    * - Allocator, free stacks
      - A row spilled from the flop cache is written to the stack RAM one
        cycle later, from a register. A read-back word is registered before
@@ -1723,6 +1728,9 @@ Background work.
      - Read, check and merged-row registers of each port, and the entries
        of its response FIFO
      - the stage takes a command, or a response is pushed
+   * - Data array
+     - Head copy of each response FIFO
+     - a response is pushed or popped
    * - Compressor
      - Capture, compare, classify, pack and result registers
      - the stage takes a beat or a block

@@ -21,11 +21,14 @@ module zf_data_array_rsp_fifo
 );
 
   zf_data_rsp_t entry_q[DEPTH];
+  zf_data_rsp_t head_rsp_q;
+  zf_data_rsp_t next_rsp;
   logic [INDEX_W-1:0] head_q;
   logic [INDEX_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
   logic pop;
   logic push_clk;
+  logic head_clk;
 
   assign rsp_valid = count_q != '0;
   assign pop = rsp_valid && rsp_ready;
@@ -65,12 +68,30 @@ module zf_data_array_rsp_fifo
     end
   end
 
-  // Select the head entry
+  // Select the entry behind the head
   always_comb begin
-    rsp = '0;
+    next_rsp = '0;
     for (int unsigned index = 0; index < DEPTH; index++) begin
-      if (32'(head_q) == index) rsp = entry_q[index];
+      if (32'(next_index(head_q)) == index) next_rsp = entry_q[index];
     end
   end
+
+  // Gate the head copy
+  zf_clock_gate u_head_gate (
+      .clk_i        (clk),
+      .enable_i     (push || pop),
+      .test_enable_i(1'b0),
+      .clk_o        (head_clk)
+  );
+
+  // Keep a copy of the head entry, so that the response leaves from a register
+  // and not through the head multiplexer. A pop loads the next entry, and a
+  // push loads itself when it becomes the head.
+  always_ff @(posedge head_clk) begin
+    if (pop && count_q > COUNT_W'(1)) head_rsp_q <= next_rsp;
+    else if (push && (count_q == '0 || pop)) head_rsp_q <= push_rsp;
+  end
+
+  assign rsp = head_rsp_q;
 
 endmodule
