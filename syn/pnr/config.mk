@@ -59,7 +59,9 @@ export PLACE_PINS_ARGS = -min_distance 2 -min_distance_in_tracks
 # clocked the miss engine's RAM macros about 270 ps ahead of its registers,
 # which it reached only about 480 ps after the clock port. That cost setup
 # into the macros, at the outputs, and at the inputs through hold buffers.
-ZF_BOUNDED_SKEW_BLOCKS ?= zf_miss
+# The data array's tree of 14 levels reached its registers 520 to 560 ps
+# after the clock port, with the same cost at its ports.
+ZF_BOUNDED_SKEW_BLOCKS ?= zf_miss zf_data_array
 ifneq ($(filter $(ZF_TOP),$(ZF_BOUNDED_SKEW_BLOCKS)),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 70
 endif
