@@ -14,29 +14,38 @@ lists them apart.
 Not built yet
 =============
 
-* Layout: at 128 sets the slice has 574,571 cells in variant C and 767,123
-  in variant U, far past the 40,000 cells up to which the requirements ask
-  for a whole-block layout, and it was not laid out whole on the RTL as it
-  stands (an earlier whole-slice run of variant C was stopped by the
-  machine's memory in global placement). Units past 40,000 cells are laid
-  out by their clocked sub-units (``make pnr-units-c``, from the same
-  configuration and constraints). ``zf_up_port_table``, ``zf_alloc_resv``,
-  ``zf_alloc_fence``, ``zf_alloc_segs``, ``zf_miss_cam``, ``zf_miss_mshr``,
-  ``zf_miss_install``, ``zf_tag_pipe_data``, ``zf_tag_pipe_ptr_ram`` and
-  the first copy of ``zf_data_array_bank`` pass every sign-off check at
-  both corners. ``zf_miss_walk`` misses 575 MHz at the slow corner by
-  293 ps (a clock-gate latch into a gating check). ``zf_up_port_rdata`` and
-  ``zf_up_port_wdata`` keep 407 and 638 router violations between their
-  macros and the die edge. ``zf_data_array_lane``, ``zf_tag_pipe_walker``,
-  ``zf_tag_pipe_issue``, ``zf_miss_finish`` and ``zf_miss_fill`` stop in pin
-  placement, because the die is sized by cells alone and these blocks have
-  more pins than its edge holds. ``zf_tag_pipe_queues`` (86,654 cells) and
-  ``zf_alloc_nodes`` (51,236 cells) are past 40,000 cells on their own, the
-  write and search stages of the tag pipeline have no register and cannot
-  be timed alone, and ``zf_miss_wb``, ``zf_tag_pipe_set_ram``, the glue of
-  each large unit and every block of variant U were not laid out. This was
-  the second attempt at the layout; the figures are in the test plan
-  (Layout, equivalence and gate-level checks).
+* Layout: ``make pnr`` lays out the 128-set build block by block (47
+  blocks, see the verification plan, section Layout) and fails on three of
+  them, so the layout sign-off is not met. Every block of both variants
+  routes with no unrouted net and no router DRC violation. 44 blocks meet
+  setup and hold at both corners. These miss, in the run of ``make pnr`` on
+  this version:
+
+  - ``zf_data_array`` of variant C: WC setup -68.0 ps with 27 failing ends
+    and BC hold -2.1 ps with 2 failing ends. The setup misses are input
+    paths from the recompression port's command into the lanes' merge
+    registers and the banks' write registers, through the mask reduction
+    and a load enable of some 260 flops, with long hold buffer chains on
+    the inputs because the clock tree reaches the registers 500 ps or more
+    after the clock port. The best figure was -2.9 ps WC setup (1 end)
+    with -10.0 ps BC hold (12 ends), on the same RTL in an earlier run
+    without the skew bound that this version sets for the block. Two
+    attempts after the command ready and response paths were mended did
+    not close it.
+  - ``zf_data_array`` of variant U: WC setup -30.0 ps with 45 failing ends,
+    the same input paths into the banks' row and write registers.
+  - ``zf_tag_pipe`` of variant C: WC setup -15.6 ps with 5 failing ends,
+    from the data array's response (``data.rsp``) into the decompressor's
+    hold registers. With the setup margin of its repairs it passed once at
+    +32.5 ps on an earlier synthesis of the same RTL, and variant U passes
+    in this run. Synthesis with the units kept is not repeatable to the
+    cell (the upstream port gave 56,415 and 57,581 cells in two runs of the
+    same RTL), so the margin of this block depends on the run.
+
+  ``make pnr-whole`` (the whole slice in one layout) is not a release check
+  and was not run on this version. The units of ``PNR_WHOLE`` are laid out
+  whole past 40,000 cells, and a path from one block to another is timed
+  only in two parts against the port budgets.
 * Equivalence: ``make equiv`` proves each kept unit of the 128-set netlist
   against its own RTL module and the top as glue. In variant C, ``zf_ctrl``,
   ``zf_recomp``, ``zf_repl``, ``zf_slice_down``, ``zf_up_port``,
@@ -218,17 +227,18 @@ the synthesis at the slow corner:
      - Worst slack
      - Worst path
    * - C
-     - +28.6 ps (met)
-     - replacement engine, the search's pool register (``pool_q``) into
-       the pool lists (``list_q``)
+     - +47 ps (met)
+     - tag pipeline, the stage 4 match register (``s4_found_q``) into the
+       node data register (``node_data_q``)
    * - U
-     - +52.2 ps (met)
-     - the same path as in variant C
+     - +20 ps (met)
+     - replacement engine, the read row of a tag RAM into the damaged-word
+       count (``corrected_owed_q``)
 
-In variant C the next paths end in the replacement engine's damaged-word
-counts (``corrected_owed_q`` and ``uncorrectable_owed_q``, +39.2 and
-+40.5 ps), in variant U in the memory-side store's operation state
-(+58.8 ps). The memory-side store's line queue keeps a registered copy of
+The next paths of the earlier synthesis runs (+28.6 ps in C, +52.2 ps in U,
+before the last timing changes of the data array, the miss engine and the
+memory-side store) ended in the replacement engine's damaged-word counts
+and the memory-side store's operation state. The memory-side store's line queue keeps a registered copy of
 its head entry's operation reference, and the read location of its data
 RAM is chosen by the waiting state rather than by the decision.
 
@@ -267,11 +277,11 @@ tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
 memory-side store by 32 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
-(``make synth-hold``): worst -0.572 ps in C (total -2.861 ps) and +2.785 ps
+(``make synth-hold``): worst -0.406 ps in C (total -0.406 ps) and +1.576 ps
 in U. The violators end at the write-back buffer macros of the miss engine,
 whose hold requirement is 50 ps, from the write-back decompressor's output
-flops. The layout repairs hold after the clock tree, and the layout of the
-miss engine was not run on this tree.
+flops. The layout repairs hold after the clock tree, and the miss engine meets
+hold at both corners in ``make pnr``.
 
 Weaknesses
 ==========

@@ -2882,7 +2882,7 @@ a second run of the three killed them.
    * - M11
      - data_array
      - control
-     - ``zf_data_array_bank.sv:75``
+     - ``zf_data_array_bank.sv:92``
      - bitand_to_bitor
      - killed
      -
@@ -2987,7 +2987,7 @@ a second run of the three killed them.
    * - M26
      - data_array
      - data
-     - ``zf_data_array_bank.sv:89``
+     - ``zf_data_array_bank.sv:107``
      - zero_to_one
      - killed
      -
@@ -3141,14 +3141,15 @@ tools, Steps.
    * - Target
      - What it does
    * - ``make pnr``
-     - synthesizes each variant at 128 sets, lays it out whole with the
-       stock OpenROAD flow on ASAP7 and reads the sign-off figures. The
-       target fails if a step fails or a figure misses.
-   * - ``make pnr-units-c``
-     - lays out variant C block by block from one netlist (see Layout).
-       ``pnr-units-synth-c`` writes that netlist and the cell count of each
-       block, and ``pnr-unit-flow-c pnr-unit-report-c PNR_UNIT=<block>``
-       lays out and reports one block.
+     - lays out each variant at 128 sets block by block (see Layout) and
+       reads the sign-off figures of every block. The target fails if a
+       step fails, the block plan does not hold every cell, or a figure of
+       any block misses. ``pnr-units-synth-c``, ``pnr-plan-c`` and
+       ``pnr-blocks-c`` are its steps for variant C, and ``pnr-block-c
+       PNR_BLOCK=<block>`` lays out and checks one block of the plan.
+   * - ``make pnr-whole``
+     - synthesizes each variant at 128 sets and lays it out in one piece,
+       past the size that the flow handles here (see Layout).
    * - ``make equiv``
      - proves each unit of the 128-set netlist with the units kept equal to
        its RTL module, and the top as glue, one proof per unit
@@ -3185,31 +3186,69 @@ on the next track inward, over the height of the macro. A via on that track
 always breaks the spacing rules against the rails, and the router would
 still take it in a crowded pin column.
 
-At 128 sets the slice is far past the 40,000 cells up to which the
-requirements take a block whole, so it is laid out block by block. ``make
-pnr`` still lays out the whole slice. ``make pnr-units-c`` (or ``-u``)
-synthesizes the slice once with each unit of ``PNR_UNITS`` and each
-sub-unit of ``PNR_SUBUNITS`` kept as a module with the ports of its text.
-It then runs the flow on each block of ``PNR_LAYOUT_UNITS`` alone with the
-same configuration and constraints. A unit of up to 40,000 cells is laid
-out whole. A unit past 40,000 cells is split into the sub-units that its
-own text instantiates, and no reduced size is used. The constraints name
-only ``clk``, ``rst_n`` and the sets of all inputs and outputs, which every
-block has, so a block's ports get the same budgets as the slice's: 20 % of
-the period as the maximum and 5 % as the minimum delay. Note that a path
-from one block to another is then timed in two parts, each against its own
-budget, and the wires between blocks are not laid out, so the block figures
-do not time such a path as a whole. Two sub-units of the tag pipeline
-(``zf_tag_pipe_search`` and ``zf_tag_pipe_write``) are combinational, have
-no clock and cannot be timed alone. The logic of a unit outside its
-sub-units is laid out only with the whole unit.
+At 128 sets the slice has some 640,000 cells in variant C and 920,000 in
+variant U, far past the 40,000 cells up to which the requirements take a
+block whole, so ``make pnr`` lays it out block by block. For each variant
+it runs three steps:
 
-A block laid out alone has thousands of ports on a small die. The
-configuration places the pins on M4 to M7 with one free track between
-pins, and the die is sized by the cells alone. A block whose ports need
-more places than its die edge offers therefore stops in pin placement, as
-several small sub-units do. Such a block needs a die sized by its ports as
-well, which the configuration does not yet give.
+#. ``pnr-units-synth-<variant>`` synthesizes the slice once, with every
+   module of ``PNR_UNITS``, ``PNR_SUBUNITS`` and ``PNR_SUBUNITS_<variant>``
+   kept in place as a module with the ports of its text.
+#. ``pnr-plan-<variant>`` (``scripts/pnr_blocks.py``) splits that netlist
+   into blocks, starting at ``zf_slice``. A kept module of up to
+   ``PNR_LIMIT`` cells (40,000) is one block. A larger one is split into
+   its kept children and its glue, the module without them, unless it is
+   named in ``PNR_WHOLE`` or has no kept child, in which case it is laid
+   out whole. The glue is written by Yosys (``expose -evert``): each pin of
+   a child becomes a port of the glue, except the children's clock pins,
+   which the clock tree of the whole would drive. A block whose netlist is
+   the same as that of a block already planned is laid out once. The plan
+   fails unless its blocks hold every cell of the slice.
+#. ``pnr-blocks-<variant>`` lays out every block of the plan alone with the
+   same configuration and constraints, largest first and ``PNR_JOBS`` at a
+   time, and checks its figures.
+
+The units of ``PNR_WHOLE`` (``zf_data_array``, ``zf_tag_pipe``, ``zf_miss``
+and ``zf_up_port``) are laid out whole although they are past 40,000 cells,
+because their glue would have tens of thousands of ports (the glue of the
+data array 64,697, that of the tag pipeline 46,922), which no die edge of
+a sensible size holds. Whole, they need no port between their sub-units,
+and every path inside them is timed as one. Past 40,000 cells the
+requirements allow a block to be split, so laying such a unit out whole is
+the stricter choice. The top, the allocator, the replacement engine and in
+variant U the downstream side and the memory-side store are split or laid
+out whole by the limit. No reduced size is used.
+
+``make pnr-whole`` lays out each variant in one piece from the flat
+netlist. It is not a release check. A run of it from a clean checkout, on
+8 cores, stopped in detailed routing of variant U with unrouted nets and
+failed for variant C as well, and it was not run again on this version.
+
+The constraints name ``clk``, ``rst_n`` and the sets of all inputs and
+outputs, so a block's ports get the same budgets as the slice's: 20 % of
+the period as the maximum and 5 % as the minimum delay. A block without a
+clock port (a glue without registers) is timed port to port against a clock
+of the same period, and a block without ``rst_n`` has no reset cut. Note
+that a path from one block to another is timed in two parts, each against
+its own budget, and the wires between blocks are not laid out, so the block
+figures do not time such a path as a whole.
+
+A block laid out alone can have thousands of ports on a small die. The
+configuration places the pins on M4 to M7 with one free track between pins.
+Where a block's ports need more die edge than its cells give at 40 %
+utilization, the plan sizes a square die by the ports (``ZF_DIE_SIDE``),
+so that they fill at most 60 % of the places on the edge.
+
+Three settings of the configuration apply to named blocks only. The clock
+trees of ``zf_miss`` and ``zf_data_array`` are built with a skew bound of
+70 ps (``ZF_BOUNDED_SKEW_BLOCKS``). Left free, the tree builder clocked
+their RAM macros far ahead of their registers and reached the registers
+only some 500 ps after the clock port, which cost the setup of every path
+into a macro and of every output, and put long hold buffer chains on the
+inputs. The repairs of ``zf_tag_pipe`` keep a setup margin of 100 ps
+(``SETUP_SLACK_MARGIN``), so that the hold repair of its data port inputs
+does not buffer the input nets that the decompressor's long paths share.
+Both make the repair stricter, and neither changes a constraint.
 
 The constraints cut the paths from ``rst_n`` for synthesis and placement,
 because the reset has no buffer tree before placement builds one. A hook
@@ -3279,245 +3318,525 @@ read or write misses, write-backs and checked reads and writes.
 Last runs
 ---------
 
-The runs below were made on the RTL of this version, on a shared machine of
-8 cores that carried some 20 processes at once, so their times are long and
-vary with its load. Synthesis ran on 2 threads for the flat netlists and 3
-for the netlist with the units kept, the flow on 1 or 2 cores for each block
-(``PNR_CORES``), and the equivalence checker on 1 thread.
+The layout runs below were made with ``make pnr`` on the RTL and
+configuration of this version, both variants at once (``PNR_VARIANTS=c``
+and ``PNR_VARIANTS=u`` in two make calls, each with ``PNR_JOBS=2``,
+``PNR_CORES=2`` and ``PNR_THREADS=3``) on a machine of 8 cores. Variant C
+took 66 minutes and variant U 71. Synthesis with the units kept gave
+640,500 cells (123,123 registers) in variant C and 911,239 cells (181,272
+registers) in variant U.
 
-.. list-table:: Synthesis at 128 sets
+Every block of both variants routed with no unrouted net, no router DRC
+violation and no constraint warning. A worst setup slack of +0.0 ps at WC is
+the input of a clock-gate latch that borrows time, which meets; those blocks
+have no failing end. Three blocks miss setup, and one of them hold: the
+data array in both variants and the tag pipeline in variant C, so ``make
+pnr`` fails (44 of 47 blocks pass). Their causes are in the known-issues
+list. A block's cells are those of the plan, and its ports are port bits.
+
+.. list-table:: Blocks of variant C at 128 sets (make pnr)
    :header-rows: 1
-   :widths: 30 14 14 14 14 14
-
-   * - Build
-     - Cells
-     - Registers
-     - Macros
-     - Estimated slack
-     - Wall time
-   * - Variant C, flat (``pnr-synth-c``)
-     - 574,571
-     - 109,490
-     - 395
-     - -279 ps
-     - 19.7 min
-   * - Variant U, flat (``pnr-synth-u``)
-     - 767,123
-     - 152,661
-     - 406
-     - -436 ps
-     - 25.4 min
-   * - Variant C, units and sub-units kept (``pnr-units-synth-c``)
-     - 621,775
-     - 118,162
-     - 395
-     - -437 ps
-     - 15.5 min
-
-The estimated slack is the synthesis tool's estimate of the layout at the
-slow corner. The worst estimated path of each build runs in the replacement
-engine into the pool lists (``u_lists.list_q``).
-
-The whole slice was not laid out on this RTL. The units and sub-units of
-variant C have these sizes in the netlist with the units kept
-(``pnr-units-counts-c``):
-
-.. list-table:: Blocks of variant C at 128 sets
-   :header-rows: 1
-   :widths: 26 12 9 53
+   :widths: 30 8 10 7 8 9 10 8 10 8
 
    * - Block
+     - Kind
      - Cells
      - Macros
-     - Layout (``pnr-unit-flow-c pnr-unit-report-c``)
-   * - ``zf_ctrl``
-     - 12,735
+     - Ports
+     - Result
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``zf_slice_glue``
+     - glue
+     - 11,501
      - 0
-     - not laid out on this RTL (passed on the RTL before the last
-       pipelining changes)
-   * - ``zf_recomp``
-     - 35,106
+     - 22,989
+     - passes
+     - +632.2
+     - +173.9
+     - +741.0
+     - +173.9
+   * - ``zf_alloc_glue``
+     - glue
+     - 736
      - 0
-     - not laid out on this RTL (passed on the RTL before the last
-       pipelining changes)
-   * - ``zf_repl``
-     - 37,479
-     - 88
-     - not laid out on this RTL (failed on the RTL before the last
-       pipelining changes: -720 ps setup slack after the clock tree and
-       2,136 routing violations when stopped)
-   * - ``zf_slice_down``
-     - 1,568
+     - 1,494
+     - passes
+     - +643.5
+     - +74.5
+     - +843.2
+     - +45.3
+   * - ``zf_alloc_errlog``
+     - whole
+     - 854
      - 0
-     - not laid out on this RTL (passed on the RTL before the last
-       pipelining changes)
-   * - ``zf_up_port``
-     - 55,363
-     - 9
-     - past 40,000 cells, laid out by sub-units
-   * - ``zf_up_port_table``
-     - 39,826
-     - 0
-     - passes: 112,356 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack +57.579 ps (WC) and +428.720 ps (BC), hold
-       slack +48.266 ps (WC) and +37.443 ps (BC), 19.1 minutes of flow on
-       2 cores
-   * - ``zf_up_port_wdata``
-     - 8,717
-     - 5
-     - fails: the router left 638 violations and the final report stopped
-       on the faults of the layout, so no timing figures were written (4
-       minutes on 2 cores)
-   * - ``zf_up_port_rdata``
-     - 3,692
-     - 4
-     - fails: the router left 407 violations and the final report stopped
-       on the faults of the layout, so no timing figures were written (6
-       minutes on 1 core). With a pin on every track it had left 403,
-       most of them in the channel between the die edge and a
-       register-file macro placed 2 um from it
-   * - ``zf_alloc``
-     - 70,840
-     - 32
-     - past 40,000 cells, laid out by sub-units
-   * - ``zf_alloc_resv``
-     - 491
-     - 0
-     - passes: 1,553 instances, 0 unrouted nets, 0 router DRC violations,
-       setup slack +737.181 ps (WC) and +899.233 ps (BC), hold slack
-       +50.390 ps (WC) and +42.416 ps (BC), 2.7 minutes of flow on 1 core
+     - 194
+     - passes
+     - +463.6
+     - +50.5
+     - +520.6
+     - +35.9
    * - ``zf_alloc_fence``
-     - 6,023
+     - whole
+     - 6,049
      - 0
-     - passes: 15,627 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack +430.477 ps (WC) and +561.099 ps (BC),
-       hold slack +7.707 ps (WC) and +39.957 ps (BC), 4.8 minutes of flow
-       on 1 core
-   * - ``zf_alloc_segs``
-     - 12,542
-     - 32
-     - passes: 48,952 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack 0.000 ps (WC, at the latch of a clock gate
-       that borrows time) and +395.612 ps (BC), hold slack +54.386 ps
-       (WC) and +11.892 ps (BC), 2.6 minutes of flow on 1 core
-   * - ``zf_alloc_nodes``
-     - 51,236
-     - 0
-     - past 40,000 cells, not laid out
-   * - ``zf_miss``
-     - 101,971
-     - 14
-     - past 40,000 cells, laid out by sub-units
-   * - ``zf_miss_cam``
-     - 3,957
-     - 0
-     - passes: 14,295 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack +1,080.273 ps (WC) and +1,248.516 ps (BC),
-       hold slack +55.042 ps (WC) and +35.672 ps (BC), 2.6 minutes of
-       flow on 1 core
-   * - ``zf_miss_mshr``
-     - 32,483
-     - 0
-     - passes: 93,558 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack +327.651 ps (WC) and +682.558 ps (BC),
-       hold slack +45.159 ps (WC) and +36.595 ps (BC), 14.6 minutes of
-       flow on 2 cores
-   * - ``zf_miss_walk``
-     - 17,667
-     - 0
-     - fails: 51,086 instances, 0 unrouted nets, 0 router DRC violations,
-       setup slack -293.015 ps with 13 failing ends (WC, worst from the
-       latch of a clock gate, u_merge_gate, to a gating check) and
-       +244.360 ps (BC), hold slack +50.882 ps (WC) and +34.038 ps (BC),
-       7.3 minutes of flow on 2 cores
-   * - ``zf_miss_finish``
-     - 2,363
-     - 0
-     - fails: the pin placer stopped at PPL-0024, 4,381 pins for 2,088
-       places on a die perimeter of 121.1 um
-   * - ``zf_miss_install``
-     - 5,617
-     - 0
-     - passes: 17,037 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack +362.384 ps (WC) and +450.806 ps (BC),
-       hold slack +25.748 ps (WC) and +34.797 ps (BC), 3.7 minutes of
-       flow on 1 core
-   * - ``zf_miss_fill``
-     - 280
-     - 0
-     - fails: the pin placer stopped at PPL-0024, 584 pins for 548 places
-       on a die perimeter of 36.6 um
-   * - ``zf_miss_wb``
-     - 37,259
-     - 6
-     - not run
-   * - ``zf_data_array``
-     - 94,293
-     - 160
-     - past 40,000 cells, laid out by sub-units
-   * - ``zf_data_array_lane``
-     - 12,206
-     - 0
-     - fails: the pin placer stopped at PPL-0024, 5,743 pins for 5,052
-       places on a die perimeter of 283.7 um, so the block was not placed
-   * - ``zf_data_array_bank``
-     - 2,746
-     - 10
-     - passes: 42,267 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack +354.361 ps (WC) and +451.223 ps (BC),
-       hold slack +56.521 ps (WC) and +12.266 ps (BC), 3.0 minutes of
-       flow on 1 core
-   * - ``zf_tag_pipe``
-     - 212,416
      - 92
-     - past 40,000 cells, laid out by sub-units
-   * - ``zf_tag_pipe_issue``
-     - 1,804
+     - passes
+     - +464.6
+     - +8.0
+     - +548.7
+     - +40.3
+   * - ``zf_alloc_nodes_glue``
+     - glue
+     - 126
      - 0
-     - fails: the pin placer stopped at PPL-0024, 3,996 pins for 1,764
-       places on a die perimeter of 103.3 um
-   * - ``zf_tag_pipe_set_ram``
-     - 8,404
-     - 84
-     - not run
-   * - ``zf_tag_pipe_ptr_ram``
-     - 551
-     - 4
-     - passes: 64,769 instances (fill and tap cells included), 0 unrouted
-       nets, 0 router DRC violations, setup slack +319.829 ps (WC) and
-       +779.079 ps (BC), hold slack +72.579 ps (WC) and +40.200 ps (BC),
-       0.8 minutes of flow on 1 core. The first run stopped in the hook
-       before the clock tree, which then assumed a reset port
-   * - ``zf_tag_pipe_walker``
-     - 6,970
+     - 171
+     - passes
+     - +386.8
+     - +58.7
+     - +456.0
+     - +35.1
+   * - ``zf_alloc_stack__0fb36f2e``
+     - whole
+     - 12,771
      - 0
-     - fails: the pin placer stopped at PPL-0024, 4,666 pins for 3,816
-       places on a die perimeter of 215.7 um, so the block was not placed
-   * - ``zf_tag_pipe_search``
-     - 11,205
+     - 33
+     - passes
+     - +155.7
+     - +65.7
+     - +508.5
+     - +33.8
+   * - ``zf_alloc_stack__0fb36f2e_1``
+     - whole
+     - 12,862
      - 0
-     - combinational, cannot be timed alone
-   * - ``zf_tag_pipe_write``
-     - 14,122
+     - 33
+     - passes
+     - +204.5
+     - +66.1
+     - +514.5
+     - +34.3
+   * - ``zf_alloc_stack__0fb36f2e_2``
+     - whole
+     - 12,752
      - 0
-     - combinational, cannot be timed alone
-   * - ``zf_tag_pipe_queues``
-     - 86,654
+     - 33
+     - passes
+     - +107.1
+     - +65.5
+     - +500.8
+     - +33.8
+   * - ``zf_alloc_stack__0fb36f2e_3``
+     - whole
+     - 12,798
      - 0
-     - past 40,000 cells, not laid out
-   * - ``zf_tag_pipe_data``
-     - 31,288
+     - 33
+     - passes
+     - +185.1
+     - +48.8
+     - +519.1
+     - +34.4
+   * - ``zf_alloc_resv``
+     - whole
+     - 494
      - 0
-     - passes: 82,550 instances, 0 unrouted nets, 0 router DRC
-       violations, setup slack +171.941 ps (WC) and +391.595 ps (BC),
-       hold slack +52.838 ps (WC) and +26.711 ps (BC), 11.4 minutes of
-       flow on 2 cores
+     - 209
+     - passes
+     - +701.4
+     - +41.9
+     - +874.9
+     - +41.9
+   * - ``zf_alloc_segs``
+     - whole
+     - 14,228
+     - 32
+     - 123
+     - passes
+     - +97.9
+     - +51.1
+     - +412.9
+     - +15.6
+   * - ``zf_ctrl``
+     - whole
+     - 12,917
+     - 0
+     - 4,133
+     - passes
+     - +164.4
+     - +27.2
+     - +374.9
+     - +34.0
+   * - ``zf_data_array``
+     - whole
+     - 93,898
+     - 160
+     - 2,881
+     - fails
+     - -68.0 (27 failing)
+     - +32.1
+     - +326.3
+     - -2.1 (2 failing)
+   * - ``zf_miss``
+     - whole
+     - 102,440
+     - 14
+     - 3,727
+     - passes
+     - +0.0
+     - +60.2
+     - +260.3
+     - +26.7
+   * - ``zf_recomp``
+     - whole
+     - 35,361
+     - 0
+     - 1,577
+     - passes
+     - +389.8
+     - +51.6
+     - +476.2
+     - +22.6
+   * - ``zf_repl``
+     - whole
+     - 36,702
+     - 88
+     - 770
+     - passes
+     - +0.0
+     - +55.2
+     - +66.1
+     - +16.7
+   * - ``zf_slice_down``
+     - whole
+     - 3,275
+     - 0
+     - 1,872
+     - passes
+     - +633.9
+     - +22.6
+     - +841.7
+     - +33.7
+   * - ``zf_tag_pipe``
+     - whole
+     - 229,369
+     - 92
+     - 3,109
+     - fails
+     - -15.6 (5 failing)
+     - +42.4
+     - +345.1
+     - +13.6
+   * - ``zf_up_port``
+     - whole
+     - 56,435
+     - 9
+     - 2,540
+     - passes
+     - +0.0
+     - +50.3
+     - +262.6
+     - +25.2
 
+.. list-table:: Blocks of variant U at 128 sets (make pnr)
+   :header-rows: 1
+   :widths: 30 8 10 7 8 9 10 8 10 8
 
-A block with several copies (``zf_data_array_bank``, ``zf_data_array_lane``
-and ``zf_tag_pipe_walker``) is written once for each copy, and only the
-first copy was laid out. The logic of a unit outside its sub-units was not
-laid out.
+   * - Block
+     - Kind
+     - Cells
+     - Macros
+     - Ports
+     - Result
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``zf_slice_glue``
+     - glue
+     - 11,500
+     - 0
+     - 22,989
+     - passes
+     - +618.2
+     - +173.9
+     - +797.7
+     - +173.9
+   * - ``zf_alloc_glue``
+     - glue
+     - 733
+     - 0
+     - 1,494
+     - passes
+     - +622.1
+     - +70.9
+     - +836.6
+     - +47.0
+   * - ``zf_alloc_errlog``
+     - whole
+     - 849
+     - 0
+     - 194
+     - passes
+     - +430.6
+     - +52.6
+     - +526.4
+     - +36.0
+   * - ``zf_alloc_fence``
+     - whole
+     - 6,081
+     - 0
+     - 92
+     - passes
+     - +487.2
+     - +9.0
+     - +542.9
+     - +35.1
+   * - ``zf_alloc_nodes_glue``
+     - glue
+     - 125
+     - 0
+     - 171
+     - passes
+     - +385.9
+     - +58.7
+     - +454.2
+     - +34.7
+   * - ``zf_alloc_stack__0fb36f2e``
+     - whole
+     - 12,787
+     - 0
+     - 33
+     - passes
+     - +111.6
+     - +64.7
+     - +505.9
+     - +34.0
+   * - ``zf_alloc_stack__0fb36f2e_1``
+     - whole
+     - 12,845
+     - 0
+     - 33
+     - passes
+     - +90.9
+     - +59.1
+     - +495.5
+     - +33.9
+   * - ``zf_alloc_stack__0fb36f2e_2``
+     - whole
+     - 12,828
+     - 0
+     - 33
+     - passes
+     - +187.4
+     - +56.0
+     - +509.5
+     - +33.7
+   * - ``zf_alloc_stack__0fb36f2e_3``
+     - whole
+     - 12,830
+     - 0
+     - 33
+     - passes
+     - +59.3
+     - +53.4
+     - +478.9
+     - +34.2
+   * - ``zf_alloc_resv``
+     - whole
+     - 496
+     - 0
+     - 209
+     - passes
+     - +757.8
+     - +39.9
+     - +906.7
+     - +41.7
+   * - ``zf_alloc_segs``
+     - whole
+     - 14,065
+     - 32
+     - 123
+     - passes
+     - +104.1
+     - +58.8
+     - +392.1
+     - +14.3
+   * - ``zf_ctrl``
+     - whole
+     - 14,432
+     - 0
+     - 4,133
+     - passes
+     - +185.2
+     - +25.8
+     - +369.2
+     - +32.6
+   * - ``zf_data_array``
+     - whole
+     - 92,946
+     - 160
+     - 2,881
+     - fails
+     - -30.0 (45 failing)
+     - +52.7
+     - +304.7
+     - +14.6
+   * - ``zf_miss``
+     - whole
+     - 147,318
+     - 24
+     - 3,727
+     - passes
+     - +0.0
+     - +52.0
+     - +311.2
+     - +20.0
+   * - ``zf_recomp``
+     - whole
+     - 35,261
+     - 0
+     - 1,577
+     - passes
+     - +365.1
+     - +45.7
+     - +466.2
+     - +29.0
+   * - ``zf_repl``
+     - whole
+     - 37,059
+     - 88
+     - 770
+     - passes
+     - +0.0
+     - +46.5
+     - +51.3
+     - +17.4
+   * - ``zf_slice_down_glue``
+     - glue
+     - 1,918
+     - 0
+     - 3,742
+     - passes
+     - +935.8
+     - +83.3
+     - +989.0
+     - +47.5
+   * - ``zf_mem_store_glue``
+     - glue
+     - 8,468
+     - 0
+     - 13,388
+     - passes
+     - +245.4
+     - +35.9
+     - +738.3
+     - +31.1
+   * - ``zf_mem_store_axi``
+     - whole
+     - 38,262
+     - 0
+     - 3,175
+     - passes
+     - +117.7
+     - +15.1
+     - +423.5
+     - +26.5
+   * - ``zf_mem_store_clear``
+     - whole
+     - 3,357
+     - 0
+     - 213
+     - passes
+     - +547.0
+     - +37.0
+     - +807.1
+     - +36.1
+   * - ``zf_mem_store_events``
+     - whole
+     - 4,298
+     - 0
+     - 655
+     - passes
+     - +720.7
+     - +18.4
+     - +1047.5
+     - +31.1
+   * - ``zf_mem_store_heapq``
+     - whole
+     - 17,088
+     - 0
+     - 432
+     - passes
+     - +88.4
+     - +16.4
+     - +573.3
+     - +31.4
+   * - ``zf_mem_store_mdcache``
+     - whole
+     - 26,843
+     - 5
+     - 1,180
+     - passes
+     - +561.8
+     - +36.8
+     - +999.7
+     - +19.5
+   * - ``zf_mem_store_pipe``
+     - whole
+     - 52,846
+     - 0
+     - 3,047
+     - passes
+     - +0.0
+     - +41.6
+     - +132.4
+     - +24.9
+   * - ``zf_mem_store_runs``
+     - whole
+     - 15,924
+     - 0
+     - 1,201
+     - passes
+     - +261.1
+     - +35.9
+     - +801.4
+     - +27.3
+   * - ``zf_mem_store_slots``
+     - whole
+     - 62,601
+     - 0
+     - 1,622
+     - passes
+     - +485.2
+     - +32.3
+     - +925.1
+     - +27.6
+   * - ``zf_tag_pipe``
+     - whole
+     - 226,953
+     - 92
+     - 3,109
+     - passes
+     - +0.0
+     - +50.5
+     - +349.3
+     - +21.1
+   * - ``zf_up_port``
+     - whole
+     - 56,900
+     - 9
+     - 2,540
+     - passes
+     - +36.2
+     - +33.2
+     - +380.5
+     - +24.1
+
+The equivalence runs below were made on an earlier netlist with the units
+kept, before the last timing changes, and were not run again on this
+version.
 
 .. list-table:: Equivalence of variant C unit by unit (``equiv-units-c``)
    :header-rows: 1
@@ -3560,8 +3879,10 @@ laid out.
      - proved
      - 42 s, the top as glue with the nine units as black boxes
 
-Variant U was not synthesized with the units kept, so
-``equiv-units-u`` fails with no netlist and no unit of variant U is proved.
+``equiv-units-u`` was not run, so no unit of variant U is proved.
+
+The gate-level runs below were made on the flat 128-set netlists of an
+earlier version, before the last timing changes, and were not run again.
 
 .. list-table:: Gate-level runs on the synthesized 128-set netlists
    :header-rows: 1

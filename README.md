@@ -48,7 +48,7 @@ segment pointers are logged and counted one entry per pointer by whichever
 operation drops the block, recompression starts and store-back and growth
 installs among them. Every datapath register group of the clock-gate table
 sits behind a clock gate. Both variants meet 575 MHz at full size by the
-synthesis's layout estimate, variant C by 28.6 ps and variant U by 52.2 ps.
+synthesis's layout estimate, variant C by 47 ps and variant U by 20 ps.
 The slice still misses several rate targets and the DRAM traffic target of
 variant U, and its layout and equivalence sign-off are not complete, so
 this is not a release; all of it is in the known-issues list.
@@ -63,7 +63,7 @@ this is not a release; all of it is in the known-issues list.
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests) was reported failing at request 45,727 and was not run again, and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; both meet 575 MHz |
-| Layout at 128 sets (`make pnr`) | written; the slice is laid out by units and their sub-units, 10 sub-units pass at both corners and the rest fail or were not run (see the known-issues list) |
+| Layout at 128 sets (`make pnr`) | every block of both variants laid out and routed clean; 44 of 47 blocks meet timing at both corners, the data array (both variants) and the tag pipeline (variant C) miss setup by 16 to 68 ps, so `make pnr` fails (see the known-issues list) |
 | Equivalence and gate-level checks | 8 of 10 unit proofs of variant C pass, `zf_alloc` and `zf_tag_pipe` have no answer yet, variant U is not proved; the gate-level reset and random checks pass in both variants, on the RTL before the last timing changes |
 | Coverage | counted in the suite's own run in `make ci`: 98.4 % of lines and 97.4 % of branches of the RTL, against at least 90 %, and all 27 cover points of the checkers hit |
 | Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 17 that end within minutes, and all pass, among them the one-tag-per-block proofs, the miss engine's uniqueness proof and the bounded replacement membership and upstream order proofs; `make formal-slice` adds the allocator's bounded ownership proof and the cover runs |
@@ -109,8 +109,9 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | DRAM traffic of variant U over variant C without compression | 0.9555 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
-| Worst slack at 575 MHz, slow corner, layout estimate | +28.6 ps (C), +52.2 ps (U), full size | 0 | `make synth` |
-| Worst hold slack, fast corner, ideal clock before layout | -0.572 ps (C), +2.785 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
+| Worst slack at 575 MHz, slow corner, layout estimate | +47 ps (C), +20 ps (U), full size | 0 | `make synth` |
+| Layout at 128 sets, blocks meeting setup and hold at WC and BC with every net routed and no router violation | 44 of 47 (17 of 19 in C, 27 of 28 in U) | all | `make pnr` |
+| Worst hold slack, fast corner, ideal clock before layout | -0.406 ps (C), +1.576 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
@@ -157,9 +158,14 @@ models.
 `make pnr` runs at 256 KiB with 128 sets, from the same configuration
 (`syn/pnr/config.mk`) and constraints (`syn/zf_slice.sdc`) as `make synth` at
 full size, through OpenROAD-flow-scripts on ASAP7 at the WC and BC corners.
-At 128 sets the slice is past 40,000 cells, so `make pnr-units-c` and `make
-pnr-units-u` lay it out unit by unit from that configuration and those
-constraints. `make equiv` checks the netlists against the RTL, and `make
+At 128 sets the slice is past 40,000 cells, so `make pnr` lays it out block
+by block: it synthesizes each variant once with the units kept, plans the
+blocks (each unit of up to 40,000 cells whole, the larger ones split into
+their sub-units and the logic between them, except the data array, the tag
+pipeline, the miss engine and the upstream port, which are laid out whole),
+and lays out and checks every block. The verification plan, section Layout, says how. On 8
+cores the whole run takes about an hour per variant (`PNR_JOBS` sets how
+many blocks run at once). `make equiv` checks the netlists against the RTL, and `make
 gate` runs the synthesized 128-set netlist from an unknown state through
 reset and one short random top-level case. Synthesis, layout, equivalence,
 the gate-level checks, the long proofs and the ordering models are not part
