@@ -140,7 +140,7 @@ a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
 `make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last clean-clone run
-took 37 minutes (2,249 s) on 8 cores.
+took 27 minutes (1,641 s) on 8 cores.
 Its longest step was the full-size step, which builds both variants at
 1,024 sets and runs the three decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
