@@ -25,33 +25,7 @@ if { [info exists ::env(MACRO_PIN_TRACK_OVERLAP)] && $::env(MACRO_PIN_TRACK_OVER
   set mpt_overlap_um $::env(MACRO_PIN_TRACK_OVERLAP)
 }
 
-proc mpt_upper_routing_layer { layer } {
-  set upper [$layer getUpperLayer]
-  while { $upper ne "NULL" && $upper ne "" && [$upper getType] ne "ROUTING" } {
-    set upper [$upper getUpperLayer]
-  }
-  return $upper
-}
-
-# Half width, along x, of the landing on the pin layer of a via from it
-# to the layer above, the widest of the technology's vias between them
-proc mpt_via_landing { tech pin_layer upper } {
-  set half 0
-  foreach via [$tech getVias] {
-    if { [$via getBottomLayer] ne $pin_layer || [$via getTopLayer] ne $upper } {
-      continue
-    }
-    foreach box [$via getBoxes] {
-      if { [$box getTechLayer] eq $pin_layer } {
-        set half [expr { max($half, max(-[$box xMin], [$box xMax])) }]
-      }
-    }
-  }
-  if { $half == 0 } {
-    set half [expr { [$upper getWidth] / 2 }]
-  }
-  return $half
-}
+source [file join [file dirname [info script]] macro_pins.tcl]
 
 proc mpt_align_macros { overlap_um } {
   set block [ord::get_db_block]
@@ -65,63 +39,17 @@ proc mpt_align_macros { overlap_um } {
       continue
     }
     set ibox [$inst getBBox]
-    set left 0
-    set right 0
-    set pin_layer ""
-    set xmin ""
-    set xmax ""
-    foreach iterm [$inst getITerms] {
-      if { [$iterm getSigType] ne "SIGNAL" } {
-        continue
-      }
-      set mterm [$iterm getMTerm]
-      set layer ""
-      foreach mpin [$mterm getMPins] {
-        foreach geom [$mpin getGeometry] {
-          set layer [$geom getTechLayer]
-        }
-      }
-      if { $layer eq "" || [$layer getDirection] ne "HORIZONTAL" } {
-        continue
-      }
-      set box [$iterm getBBox]
-      if { [$box xMin] == [$ibox xMin] } {
-        incr left
-        set xmin [$box xMin]
-      } elseif { [$box xMax] == [$ibox xMax] } {
-        incr right
-        set xmax [$box xMax]
-      } else {
-        continue
-      }
-      if { $pin_layer eq "" } {
-        set pin_layer $layer
-      } elseif { $pin_layer ne $layer } {
-        set pin_layer "mixed"
-      }
-    }
-    if { ($left > 0) == ($right > 0) || $pin_layer eq "" || $pin_layer eq "mixed" } {
+    set column [macro_pin_column $block $tech $inst]
+    if { $column eq "" } {
       incr kept
       continue
     }
-    set upper [mpt_upper_routing_layer $pin_layer]
-    if { $upper eq "NULL" || $upper eq "" || [$upper getDirection] ne "VERTICAL" } {
-      incr kept
-      continue
-    }
-    set grid [$block findTrackGrid $upper]
-    if { $grid eq "NULL" || $grid eq "" || [$grid getNumGridPatternsX] < 1 } {
-      incr kept
-      continue
-    }
-    lassign [$grid getGridPatternX 0] origin count pitch
-    set landing [mpt_via_landing $tech $pin_layer $upper]
+    dict with column {}
+
     # Track just outside the pin edge, its via landing overlapping the pin
-    if { $left > 0 } {
-      set edge $xmin
+    if { $side eq "left" } {
       set offset [expr { $landing - $overlap }]
     } else {
-      set edge $xmax
       set offset [expr { $overlap - $landing }]
     }
     set want [expr { ($origin + $offset) % $pitch }]
