@@ -1312,6 +1312,31 @@ unless their name starts with ``u_``, and every one is a case of
        runs. Besides the checks of ``full``, SMT lines must move after the last
        upstream request, every fill and write-back must look up its SMT
        entry, and at least 128 runs must grow
+   * - ``c_lone_miss_unheld``, ``u_lone_miss_unheld``
+     - One read miss into an empty set after 500 quiet cycles, at a DRAM
+       latency of 60 cycles, with the blocks read stored first. The cycles
+       from the last beat of its fill on the downstream port to its first R
+       beat must be within one cycle of the same figure for a miss that
+       leaves another read open. That figure is taken first in the case, on
+       a miss issued behind a read whose DRAM reads take 400 cycles, and
+       the read must still be open when the measured answer leaves. Then the
+       checks of ``idle_after`` hold from the last R beat, and every
+       downstream read has ended by the 64th idle cycle. Over the measured
+       reads ``READ_MISSES`` must rise by their number and ``EVICTIONS``
+       must not change
+   * - ``c_short_burst_unheld``, ``u_short_burst_unheld``
+     - Eight read misses into empty sets, back to back on IDs 8 to 15, at a
+       DRAM latency of 58 cycles. The last answer's cycles from fill to
+       first R beat may exceed the largest figure of the other seven by one
+       cycle at most, and the figure with a read left open is printed
+       beside them. The idle checks of ``c_lone_miss_unheld`` follow. Both
+       cases fail on this version, because the upstream port holds the
+       answer that leaves no request open until the installs behind it are
+       answered (see the Slice specification, Background work). On seeds 1
+       to 12 the last answer comes 15 cycles after the figure with a read
+       left open in both cases and variants (22 against 7 cycles in variant
+       C, 23 against 8 in variant U), and the idle checks pass with the
+       pause set from idle cycle 5
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing
@@ -1862,11 +1887,11 @@ Measuring coverage
 
 The builds of the top-level suite count Verilator's line and branch coverage
 and the checkers' cover points, so one run of the suite gives both the test
-results and the coverage. Seven cases and the ``idle_after`` and
-``idle_background`` cases are the exception and run on builds without coverage (``build/top_tests_plain``). Counting doubles the CPU time
+results and the coverage. Seven cases and the ``idle_after``,
+``idle_background`` and ``unheld`` cases are the exception and run on builds without coverage (``build/top_tests_plain``). Counting doubles the CPU time
 of the two DRAM traffic cases and pushed ``u_dram_traffic`` past its limit
 (see the table below). ``c_idle_power`` and both ``pause_resume_ticks``,
-``idle_installs``, ``idle_after`` and ``idle_background`` cases compare the whole state of the model between idle
+``idle_installs``, ``idle_after``, ``idle_background`` and ``unheld`` cases compare the whole state of the model between idle
 cycles, and the coverage counters are part of that state, so on a coverage
 build they fail with every idle cycle changed. Each model writes its counts from a ``final`` block
 bound into the slice, into ``build/top_tests/coverage``, and the case names
