@@ -1337,6 +1337,27 @@ unless their name starts with ``u_``, and every one is a case of
        left open in both cases and variants (22 against 7 cycles in variant
        C, 23 against 8 in variant U), and the idle checks pass with the
        pause set from idle cycle 5
+   * - ``c_idle_after_chained_misses``, ``u_idle_after_chained_misses``
+     - The workload of ``c_chained_miss_bandwidth`` with its rig options and,
+       in variant U, its stored blocks: 1,024 reads that fill 32 sets with
+       full chains, then 2,048 read misses into those sets whose tags share
+       no partial tag with the resident ones. The idle checks of
+       ``c_lone_miss_unheld`` then hold from the last R beat of the miss
+       stream, and every read of both streams must raise ``READ_MISSES``.
+       The case is registered on the seed of the rate case (707), so a run
+       on its own seed repeats the rate case's stream and prints the same
+       fill figure
+   * - ``c_idle_after_tick_backlog``, ``u_idle_after_tick_backlog``
+     - The full stream of ``c_tick_backlog`` (8,192 read misses of
+       consecutive blocks over four arrays, counters cleared first) with its
+       rig options and stored blocks, followed by the idle checks of
+       ``c_lone_miss_unheld`` from its last R beat. ``READ_MISSES`` must
+       equal the number of reads and ``TICK_BACKLOG`` must be above zero.
+       It is registered on seed 708, as the rate case. Both pairs pass on
+       this version on seeds 1 to 8 and on their own seeds, because the last
+       answer is held until the work behind it has ended. ``BACKGROUND_PAUSED`` is set from
+       idle cycle 5 in every run, and no downstream transfer starts after the
+       last R beat
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing

@@ -56,6 +56,7 @@ TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resu
     $(foreach range,rated slow,$(variant)_idle_writes_$(workload)_$(range)))) \
   u_idle_writes_compressed_rated u_idle_writes_compressed_slow \
   $(foreach variant,c u,$(variant)_lone_miss_unheld $(variant)_short_burst_unheld) \
+  $(foreach variant,c u,$(variant)_idle_after_chained_misses $(variant)_idle_after_tick_backlog) \
   c_minimum_reset_power_ups u_minimum_reset_power_ups
 comma := ,
 TOP_TESTS_PLAIN_BUILD := $(BUILD)/top_tests_plain

@@ -47,5 +47,6 @@ int main(int argc, char** argv) {
   zf::top::register_idle_background_tests(registry);
   zf::top::register_idle_write_tests(registry);
   zf::top::register_idle_unheld_tests(registry);
+  zf::top::register_idle_stream_tests(registry);
   return registry.run(zf::top::kVariantU ? "top_u" : "top_c", argc, argv);
 }

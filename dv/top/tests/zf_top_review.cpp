@@ -9,6 +9,7 @@
 #include "zf_codec.h"
 #include "zf_top_miss_monitor.h"
 #include "zf_top_rig.h"
+#include "zf_top_streams.h"
 #include "zf_workload.h"
 
 namespace zf::top {
@@ -17,8 +18,6 @@ namespace {
 
 // Memory bandwidth the MSHRs are sized for: 18.4 GB/s at 575 MHz
 constexpr double kNeededBytesPerCycle = 32.0;
-// 100 ns at 575 MHz
-constexpr unsigned kDram100ns = 58;
 
 UpRequest write_block_half(uint8_t id, uint64_t addr, const codec::Block& block, unsigned sector) {
   return UpRequest::write_sector(id, addr + kSectorBytes * sector, &block[kSectorBytes * sector],
@@ -42,36 +41,6 @@ bool compress_block(TopRig& rig, uint64_t block, uint64_t tick_block, bool empty
 // Range a checkpoint compares: the covered memory, or the low region in variant C
 uint64_t compared_bytes(const TopRig& rig) { return kVariantU ? rig.layout.smt_size : 0x100000; }
 
-struct StreamRate {
-  uint64_t cycles = 0;
-  double read_per_cycle = 0;
-  // Block data of fills, without the SMT lines and stack beats of variant U
-  double fill_per_cycle = 0;
-  double write_per_cycle = 0;
-};
-
-// Pushes a request stream and measures downstream bytes per cycle until it drains
-StreamRate measure_stream(TopRig& rig, const std::vector<UpRequest>& requests) {
-  StreamRate rate;
-  rig.downstream->clear();
-  const uint64_t start = rig.bench().cycle();
-  for (const UpRequest& request : requests) rig.master().push(request);
-  if (!rig.drain(4000000)) return rate;
-  rate.cycles = rig.bench().cycle() - start;
-  const DownstreamMeter& down = *rig.downstream;
-  rate.read_per_cycle = double(down.read_bytes) / double(rate.cycles);
-  rate.fill_per_cycle = double(down.data_read_bytes) / double(rate.cycles);
-  rate.write_per_cycle = double(down.write_bytes) / double(rate.cycles);
-  std::printf("  %zu requests in %llu cycles: DRAM reads %.2f, writes %.2f bytes per cycle\n",
-              requests.size(), static_cast<unsigned long long>(rate.cycles), rate.read_per_cycle,
-              rate.write_per_cycle);
-  if (kVariantU)
-    std::printf("  reads by region: block data %.2f, SMT lines %.2f, stacks %.2f bytes per cycle\n",
-                rate.fill_per_cycle, double(down.smt_read_bytes) / double(rate.cycles),
-                double(down.stack_read_bytes) / double(rate.cycles));
-  return rate;
-}
-
 // One sector write to every block of a range, which misses on each
 std::vector<UpRequest> write_stream(Random& random, uint64_t base, uint64_t blocks) {
   std::vector<UpRequest> requests;
@@ -79,10 +48,6 @@ std::vector<UpRequest> write_stream(Random& random, uint64_t base, uint64_t bloc
     requests.push_back(write_full(uint8_t(i % kIdCount), base + kBlockBytes * i,
                                   random_sector(random)));
   return requests;
-}
-
-RigOptions bandwidth_options() {
-  return RigOptions().steady().latency(kDram100ns, kDram100ns).arrays(32).limits(6000000);
 }
 
 // Row 1: two reads of a compressed block, a write and a read back to back
@@ -249,31 +214,15 @@ void writeback_bandwidth(TestContext& context) {
 void chained_miss_bandwidth(TestContext& context) {
   TopRig rig(context, bandwidth_options());
   if (!rig.start()) return;
-  const unsigned sets = 32;
 
   // Variant U fills only blocks that were written
-  if (kVariantU) {
-    Random random(context.seed);
-    std::vector<uint64_t> blocks;
-    for (unsigned t = 1; t <= 32; ++t)
-      for (unsigned set = 0; set < sets; ++set) blocks.push_back(block_in_set(t, set));
-    for (unsigned t = 100; t < 164; ++t)
-      for (unsigned set = 0; set < sets; ++set) blocks.push_back(block_in_set(t, set));
-    if (!rig.store_raw_blocks(random, blocks, 2000000)) return;
-  }
+  if (!store_chained_blocks(rig)) return;
 
   // 32 blocks in each of the first sets: 16 ways and 8 full nodes
-  std::vector<UpRequest> fill;
-  for (unsigned t = 1; t <= 32; ++t)
-    for (unsigned set = 0; set < sets; ++set)
-      fill.push_back(UpRequest::read(uint8_t(set), block_in_set(t, set)));
-  measure_stream(rig, fill);
+  measure_stream(rig, chained_fill_stream());
 
   // Tags 100 and up share no partial tag with tags 1 to 32
-  std::vector<UpRequest> misses;
-  for (unsigned t = 100; t < 164; ++t)
-    for (unsigned set = 0; set < sets; ++set)
-      misses.push_back(UpRequest::read(uint8_t(set + 32 * (t % 2)), block_in_set(t, set)));
+  const std::vector<UpRequest> misses = chained_miss_stream();
   MissMonitor monitor(rig.bench());
   const StreamRate rate = measure_stream(rig, misses);
   monitor.print("in the miss stream");
@@ -290,20 +239,12 @@ void chained_miss_bandwidth(TestContext& context) {
 void tick_backlog(TestContext& context) {
   TopRig rig(context, bandwidth_options());
   if (!rig.start()) return;
-  const uint64_t blocks = 4 * kArrayBytes / kBlockBytes;
 
   // Variant U fills only blocks that were written
-  if (kVariantU) {
-    Random random(context.seed);
-    std::vector<uint64_t> stored;
-    for (uint64_t i = 0; i < blocks; ++i) stored.push_back(kBlockBytes * i);
-    if (!rig.store_raw_blocks(random, stored, 2000000)) return;
-  }
+  if (!store_tick_blocks(rig, kTickBacklogBlocks)) return;
 
   // Reads of sector 0 of consecutive blocks: every one a miss that ticks the pools
-  std::vector<UpRequest> misses;
-  for (uint64_t i = 0; i < blocks; ++i)
-    misses.push_back(UpRequest::read(uint8_t(i % kIdCount), kBlockBytes * i));
+  const std::vector<UpRequest> misses = tick_miss_stream(kTickBacklogBlocks);
   rig.regs().clear_counters();
   MissMonitor monitor(rig.bench());
   const StreamRate rate = measure_stream(rig, misses);

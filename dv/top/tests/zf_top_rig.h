@@ -310,6 +310,7 @@ void register_idle_dirty_tests(TestRegistry& registry);
 void register_idle_background_tests(TestRegistry& registry);
 void register_idle_write_tests(TestRegistry& registry);
 void register_idle_unheld_tests(TestRegistry& registry);
+void register_idle_stream_tests(TestRegistry& registry);
 
 }  // namespace zf::top
 
