@@ -28,6 +28,13 @@ module zf_miss
   // allowed to keep it unheld.
   localparam int unsigned PACE_LIMIT = 5;
 
+  // Fill installs that may be left behind the last answer. Four end within
+  // the idle window even when each walks a full chain for its victim. In
+  // variant U any install may evict a dirty block whose metadata the store
+  // then reads at the memory's latency, so none may be left.
+  localparam int unsigned INSTALL_WINDOW = (VARIANT == VARIANT_C) ? 4 : 0;
+  localparam int unsigned LEFT_W = $clog2(MSHRS + 1);
+
   // Open stage
   logic                                                     open_q_valid;
   zf_mshr_open_t                                            open_q;
@@ -72,7 +79,7 @@ module zf_miss
   logic            [           MSHRS-1:0][     COUNT_W-1:0] target_walked;
   logic            [           MSHRS-1:0]                   resv_granted;
   logic            [           MSHRS-1:0]                   fill_failed;
-  logic            [           MSHRS-1:0]                   fill_uninstalled;
+  logic            [           MSHRS-1:0]                   fill_counted;
   logic            [         WB_SLOT_W:0]                   slot_room;
   zf_resp_e        [           MSHRS-1:0]                   fill_resp_q;
   logic            [           MSHRS-1:0]                   crit_sector;
@@ -146,6 +153,9 @@ module zf_miss
   logic                                                     wb_busy;
   logic                                                     wb_work_left;
   logic            [           MSHRS-1:0]                   install_left;
+  logic            [           MSHRS-1:0]                   release_left;
+  logic            [          LEFT_W-1:0]                   installs_left;
+  logic            [          LEFT_W-1:0]                   install_room;
 
   // Register each open and answer it one cycle later
   assign open_advance = open_q_valid && (!tag.open_resp_valid || tag.open_resp_ready);
@@ -251,8 +261,9 @@ module zf_miss
       .target_walked     (target_walked),
       .resv_granted      (resv_granted),
       .fill_failed       (fill_failed),
-      .fill_uninstalled  (fill_uninstalled),
+      .fill_counted      (fill_counted),
       .install_left      (install_left),
+      .release_left      (release_left),
       .walk_step         (walk_step),
       .walk_dirty        (walk_dirty),
       .free_valid        (free_valid),
@@ -271,7 +282,7 @@ module zf_miss
       .target_write   (target_write),
       .target_sector  (target_sector),
       .target_walked  (target_walked),
-      .fill_uninstalled(fill_uninstalled),
+      .fill_counted   (fill_counted),
       .resv_granted   (resv_granted),
       .slot_room      (slot_room),
       .walk_step      (read_step),
@@ -574,6 +585,16 @@ module zf_miss
     end
   end
 
+  // Installs left behind the last answer, within the free write-back slots so
+  // that no victim of theirs waits for memory
+  always_comb begin
+    installs_left = '0;
+    for (int unsigned m = 0; m < MSHRS; m++) installs_left = installs_left + LEFT_W'(install_left[m]);
+  end
+
+  assign install_room = (LEFT_W'(slot_room) < LEFT_W'(INSTALL_WINDOW)) ? LEFT_W'(slot_room) :
+      LEFT_W'(INSTALL_WINDOW);
+
   // Status and counters
   always_comb begin
     ctrl.status = '0;
@@ -581,7 +602,7 @@ module zf_miss
     ctrl.status.mshrs_empty = !(|mshr_valid);
     ctrl.status.fills_unwritten = (|write_ready) || install_port.cmd_valid;
     ctrl.status.drained = !(|mshr_valid) && !wb_busy;
-    ctrl.status.work_left = (|install_left) || wb_work_left;
+    ctrl.status.work_left = (installs_left > install_room) || (|release_left) || wb_work_left;
     ctrl.count = '0;
     ctrl.count[CNT_WRITE_BACKS] = COUNT_STEP_W'(write_back_sent);
     ctrl.count[CNT_UNCORRECTABLE_ERRORS] = COUNT_STEP_W'(wb_err_valid && wb_err_ready &&

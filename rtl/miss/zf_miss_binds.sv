@@ -16,6 +16,7 @@ bind zf_miss zf_miss_checker #(
     .mshr_error      (u_mshr.error_q),
     .walk_in_flight  (u_walk.in_flight_q),
     .mshr_installed  (u_mshr.installed_q),
+    .mshr_sealed     (u_mshr.sealed_q),
     .mshr_granted    (resv_granted),
     .fill_valid      (up.fill_valid),
     .fill_req        (up.fill.req),

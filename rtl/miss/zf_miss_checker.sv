@@ -23,6 +23,7 @@ module zf_miss_checker
     input logic           [MSHRS-1:0]                   mshr_error,
     input logic           [MSHRS-1:0]                   walk_in_flight,
     input logic           [MSHRS-1:0]                   mshr_installed,
+    input logic           [MSHRS-1:0]                   mshr_sealed,
     input logic           [MSHRS-1:0]                   mshr_granted,
     input logic                                         fill_valid,
     input zf_req_idx_t                                  fill_req,
@@ -169,14 +170,16 @@ module zf_miss_checker
     end
   end
 
-  // Count the read misses whose answers have started before their install
-  // was answered, and the free write-back slots that no waiting open claims
+  // Count the read misses whose answers have started while their fill still
+  // counts, until the port B write starts in variant C and until the install
+  // is answered in variant U, and the free write-back slots that no waiting
+  // open claims
   always_comb begin
     paced_total = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
       paced[m] = mshr_valid[m] && mshr_kind[m] == INSTALL_FILL && !mshr_error[m] &&
-          !mshr_installed[m] && !target_write[m][0] &&
-          (walk_in_flight[m] || target_walked[m] != '0);
+          !mshr_installed[m] && !(VARIANT == VARIANT_C && mshr_sealed[m]) &&
+          !target_write[m][0] && (walk_in_flight[m] || target_walked[m] != '0);
       paced_total = paced_total + PACE_W'(paced[m]);
     end
     room_now = '0;

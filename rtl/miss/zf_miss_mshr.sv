@@ -74,8 +74,9 @@ module zf_miss_mshr
     output logic         [MSHRS-1:0][     COUNT_W-1:0] target_walked,
     output logic         [MSHRS-1:0]                   resv_granted,
     output logic         [MSHRS-1:0]                   fill_failed,
-    output logic         [MSHRS-1:0]                   fill_uninstalled,
+    output logic         [MSHRS-1:0]                   fill_counted,
     output logic         [MSHRS-1:0]                   install_left,
+    output logic         [MSHRS-1:0]                   release_left,
     input  logic         [MSHRS-1:0]                   walk_step,
     input  logic         [MSHRS-1:0]                   walk_dirty,
     input  logic                                       free_valid,
@@ -229,27 +230,31 @@ module zf_miss_mshr
     end
   end
 
-  // Fills whose install has not been answered
+  // Fills that an answer ahead of the install counts against the pace limit.
+  // In variant C the count ends at the port B write start, because the rest
+  // of the install ends within the idle window or keeps the last answer held.
+  // In variant U a dirty victim starts metadata work in the store at the
+  // memory's latency, so the count runs until the install is answered.
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      fill_uninstalled[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
-          !installed_q[m];
+      fill_counted[m] = mshr_valid[m] && (kind_q[m] == INSTALL_FILL) && !error_q[m] &&
+          !installed_q[m] && !(VARIANT == VARIANT_C && sealed_q[m]);
     end
   end
 
-  // Fill MSHRs not yet installed or released. A failed MSHR of any kind counts
-  // only once its targets are answered, because the release of its
-  // reservation then needs no answer, while its answers themselves may be
-  // held upstream. Store-back and growth MSHRs that have not failed are left
-  // out. Counted, a store-back would hold the answer of the compressed hit
-  // that opened it for its whole install, and it never waits for segments
-  // (see the reservations below). A growth answers its write only after its
-  // install anyway.
+  // Fills not yet installed, and failed MSHRs whose targets are answered but
+  // whose reservations are not yet released. A failed MSHR counts only then,
+  // because its answers may themselves be held. Store-back and growth MSHRs that
+  // have not failed are left out. Counted, a store-back would hold the answer
+  // of the compressed hit that opened it for its whole install, and it never
+  // waits for segments (see the reservations below). A growth answers its
+  // write only after its install anyway.
   always_comb begin
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      install_left[m] = mshr_valid[m] && !installed_q[m] &&
-          (kind_q[m] == INSTALL_FILL || error_q[m]) &&
-          (!error_q[m] || target_walked[m] == target_count[m]);
+      install_left[m] = mshr_valid[m] && !installed_q[m] && kind_q[m] == INSTALL_FILL &&
+          !error_q[m];
+      release_left[m] = mshr_valid[m] && !installed_q[m] && error_q[m] &&
+          target_walked[m] == target_count[m];
     end
   end
 

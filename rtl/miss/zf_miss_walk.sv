@@ -23,7 +23,7 @@ module zf_miss_walk
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_write,
     input logic        [MSHRS-1:0][MSHR_TARGETS-1:0] target_sector,
     input logic        [MSHRS-1:0][     COUNT_W-1:0] target_walked,
-    input logic        [MSHRS-1:0]                   fill_uninstalled,
+    input logic        [MSHRS-1:0]                   fill_counted,
     input logic        [MSHRS-1:0]                   resv_granted,
 
     // Write-back slots free for evictions
@@ -187,15 +187,15 @@ module zf_miss_walk
     end
   end
 
-  // Count the read misses answered or being answered whose install has not
-  // been answered. Hold the first read of every other such MSHR at the limit,
-  // and while it waits for its reservation. An MSHR is held until its own
-  // install is answered.
+  // Count the read misses answered or being answered whose fill still counts.
+  // Hold the first read of every other such MSHR at the limit, and while it
+  // waits for its reservation. A held MSHR is released when its own count
+  // ends.
   always_comb begin
     paced_count = '0;
     for (int unsigned m = 0; m < MSHRS; m++) begin
-      first_read[m] = fill_uninstalled[m] && target_walked[m] == '0;
-      paced[m] = fill_uninstalled[m] && !target_write[m][0] &&
+      first_read[m] = fill_counted[m] && target_walked[m] == '0;
+      paced[m] = fill_counted[m] && !target_write[m][0] &&
           (in_flight_q[m] || target_walked[m] != '0);
       held[m] = first_read[m] && (pace_hold_q || !resv_granted[m]);
       paced_count = paced_count + PACE_W'(paced[m]);

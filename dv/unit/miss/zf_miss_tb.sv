@@ -453,6 +453,9 @@ module zf_miss_tb;
   // Read misses answered ahead of their installs at most, as in the walker
   localparam int unsigned PACE_LIMIT = 5;
 
+  // Fill installs that may be left behind the last answer, as in the engine
+  localparam int unsigned INSTALL_WINDOW = (VARIANT == VARIANT_C) ? 4 : 0;
+
   // First reads of uninstalled fills started by the walker, stamped with
   // their MSHR, and cycles with more misses paced than the limit allows
   bit watch_first_reads = 1'b0;
@@ -464,7 +467,7 @@ module zf_miss_tb;
     if (rst_n && watch_first_reads) begin
       if (u_dut.u_miss.u_walk.issue && u_dut.u_miss.u_walk.fb_rd_grant &&
           u_dut.u_miss.u_walk.target_walked[u_dut.u_miss.u_walk.read_pick] == '0 &&
-          u_dut.u_miss.u_walk.fill_uninstalled[u_dut.u_miss.u_walk.read_pick]) begin
+          u_dut.u_miss.u_walk.fill_counted[u_dut.u_miss.u_walk.read_pick]) begin
         first_read_stamps.push_back(cycle);
         first_read_mshrs.push_back(u_dut.u_miss.u_walk.read_pick);
       end
@@ -568,6 +571,7 @@ module zf_miss_tb;
   zf_data_rsp_t b_queue_rsp[$];
   zf_data_rsp_t d_queue_rsp[$];
   int unsigned b_writes = 0;
+  bit hold_port_b = 1'b0;
   bit stamp_b = 1'b0;
   longint b_stamps[$];
 
@@ -605,7 +609,7 @@ module zf_miss_tb;
       if (b_queue_rsp.size() != 0) b_rsp <= b_queue_rsp[0];
       d_rsp_valid <= d_queue_rsp.size() != 0;
       if (d_queue_rsp.size() != 0) d_rsp <= d_queue_rsp[0];
-      b_cmd_ready <= ready_roll();
+      b_cmd_ready <= ready_roll() && !hold_port_b;
       d_cmd_ready <= ready_roll();
     end
   end

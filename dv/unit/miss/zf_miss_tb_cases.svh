@@ -1492,6 +1492,17 @@ task automatic case_answer_pacing();
   check(status.mshrs_empty, "pacing_mshrs_freed");
 endtask
 
+// Fill MSHRs whose port B write has started but whose install is not yet
+// answered. In variant C they no longer count against the pace limit.
+function automatic int unsigned sealed_fills();
+  int unsigned sealed = 0;
+  for (int unsigned m = 0; m < MSHRS; m++) begin
+    sealed += u_dut.u_miss.u_mshr.mshr_valid[m] && u_dut.u_miss.u_mshr.sealed_q[m] &&
+        !u_dut.u_miss.u_mshr.installed_q[m] && !u_dut.u_miss.u_mshr.error_q[m];
+  end
+  return sealed;
+endfunction
+
 // Sector read misses whose installs replay while write-backs that cannot
 // send their data hold some or all of the slots. Only as many misses as
 // there are free slots beyond the waiting opens are answered ahead of their
@@ -1511,6 +1522,8 @@ task automatic case_answer_slots(input int unsigned taken);
   int unsigned answered = 0;
   int unsigned bad_reads = 0;
   int unsigned bad_victims = 0;
+  int unsigned sealed;
+  int unsigned expected;
   bit same;
   room = (taken < WB_DATA_SLOTS) ? WB_DATA_SLOTS - taken : 0;
   if (room > AHEAD) room = AHEAD;
@@ -1519,6 +1532,10 @@ task automatic case_answer_slots(input int unsigned taken);
   wait_idle(2000);
   hold_w = 1'b1;
   replay_all = 1'b1;
+
+  // Variant C counts a miss only until its port B write starts, so port B is
+  // held to keep the count
+  hold_port_b = VARIANT == VARIANT_C;
 
   // Take the slots with write-backs whose data cannot leave
   for (int unsigned k = 0; k < taken; k++) begin
@@ -1543,20 +1560,37 @@ task automatic case_answer_slots(input int unsigned taken);
     if (!resp.accepted) refused++;
   end
   wait_cycles(latency + 400);
+  sealed = (VARIANT == VARIANT_C) ? sealed_fills() : 0;
+  expected = (room + sealed < MISSES) ? room + sealed : MISSES;
   for (int unsigned b = 0; b < MISSES; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
   $display("miss: %0d of %0d read misses answered ahead of their installs, %0d expected",
-           answered, MISSES, room);
+           answered, MISSES, expected);
   check(refused == 0, $sformatf("slots_%0d_all_opened", taken));
-  check(answered == room, $sformatf("slots_%0d_answers_held_to_room", taken));
+  check(VARIANT == VARIANT_U || sealed != 0, $sformatf("slots_%0d_port_b_started", taken));
+  check(answered == expected, $sformatf("slots_%0d_answers_held_to_room", taken));
   check(status.work_left, $sformatf("slots_%0d_work_left", taken));
 
   // Let the write-backs leave while the installs still replay
   hold_w = 1'b0;
   wait_cycles(latency + 400);
+  sealed = (VARIANT == VARIANT_C) ? sealed_fills() : 0;
+  expected = (AHEAD + sealed < MISSES) ? AHEAD + sealed : MISSES;
   answered = 0;
   for (int unsigned b = 0; b < MISSES; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
-  $display("miss: %0d read misses answered ahead once the slots drained", answered);
-  check(answered == AHEAD, $sformatf("slots_%0d_answers_at_limit", taken));
+  $display("miss: %0d read misses answered ahead once the slots drained, %0d expected", answered,
+           expected);
+  check(answered == expected, $sformatf("slots_%0d_answers_at_limit", taken));
+
+  // Variant C: once port B runs, every miss is answered ahead of its install
+  if (VARIANT == VARIANT_C) begin
+    hold_port_b = 1'b0;
+    wait_cycles(200);
+    answered = 0;
+    for (int unsigned b = 0; b < MISSES; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+    $display("miss: %0d read misses answered once their port B writes ran", answered);
+    check(answered == MISSES, $sformatf("slots_%0d_answers_after_port_b", taken));
+    check(status.work_left, $sformatf("slots_%0d_replayed_installs_work_left", taken));
+  end
 
   // Let the installs through, with one retry event to resend them
   replay_all = 1'b0;
@@ -1588,9 +1622,10 @@ endtask
 task automatic case_answer_back_to_back();
   localparam int unsigned AHEAD = PACE_LIMIT;
   localparam int unsigned WAITING = 3;
+  localparam int unsigned EXTRA_MAX = 4;
   localparam zf_req_idx_t FIRST_REQ = 30;
   zf_block_addr_t base = 41'h6e00;
-  block_data_t data[AHEAD + WAITING];
+  block_data_t data[AHEAD + EXTRA_MAX + WAITING];
   zf_mshr_idx_t waiting_mshr[WAITING];
   bit waiting[zf_mshr_idx_t];
   zf_mshr_open_resp_t resp;
@@ -1606,11 +1641,13 @@ task automatic case_answer_back_to_back();
   longint previous = -2;
   zf_mshr_idx_t previous_mshr = '0;
   string offsets = "";
+  int unsigned extra = 0;
+  int unsigned ahead;
 
   $display("miss: case first reads back to back, %0d misses answered ahead, %0d waiting", AHEAD,
            WAITING);
   wait_idle(2000);
-  for (int unsigned b = 0; b < AHEAD + WAITING; b++) begin
+  for (int unsigned b = 0; b < AHEAD + EXTRA_MAX + WAITING; b++) begin
     data[b] = random_block();
     set_memory(base + b, data[b]);
     clear_done(FIRST_REQ + zf_req_idx_t'(b));
@@ -1621,6 +1658,11 @@ task automatic case_answer_back_to_back();
   watch_first_reads = 1'b1;
   hold_install_answers = 1'b1;
 
+  // Variant C counts a miss only until its port B write starts, so port B is
+  // held, and as many misses as started their writes before it stalled are
+  // opened on top
+  hold_port_b = VARIANT == VARIANT_C;
+
   // Answer misses up to the limit
   for (int unsigned b = 0; b < AHEAD; b++) begin
     open_mshr(OPEN_MISS, '0, base + b, FIRST_REQ + zf_req_idx_t'(b), REQ_READ, 1'b0, '0, '0,
@@ -1628,10 +1670,20 @@ task automatic case_answer_back_to_back();
     if (!resp.accepted) refused++;
   end
   wait_cycles(latency + 400);
+  if (VARIANT == VARIANT_C) extra = sealed_fills();
+  check(extra <= EXTRA_MAX, "back_to_back_port_b_stalled");
+  if (extra > EXTRA_MAX) extra = EXTRA_MAX;
+  for (int unsigned b = AHEAD; b < AHEAD + extra; b++) begin
+    open_mshr(OPEN_MISS, '0, base + b, FIRST_REQ + zf_req_idx_t'(b), REQ_READ, 1'b0, '0, '0,
+              resp);
+    if (!resp.accepted) refused++;
+  end
+  wait_cycles(latency + 400);
+  ahead = AHEAD + extra;
 
   // Open the waiting misses and let their fills and grants arrive
   for (int unsigned w = 0; w < WAITING; w++) begin
-    open_mshr(OPEN_MISS, '0, base + AHEAD + w, FIRST_REQ + zf_req_idx_t'(AHEAD + w), REQ_READ,
+    open_mshr(OPEN_MISS, '0, base + ahead + w, FIRST_REQ + zf_req_idx_t'(ahead + w), REQ_READ,
               1'b0, '0, '0, resp);
     if (!resp.accepted) refused++;
     waiting_mshr[w] = resp.mshr;
@@ -1640,24 +1692,25 @@ task automatic case_answer_back_to_back();
   wait_cycles(latency + 400);
 
   // Check the hold at the limit and the waiting misses
-  for (int unsigned b = 0; b < AHEAD; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
+  for (int unsigned b = 0; b < ahead; b++) answered += done_seen[FIRST_REQ+zf_req_idx_t'(b)];
   for (int unsigned w = 0; w < WAITING; w++) begin
     zf_mshr_idx_t m = waiting_mshr[w];
-    early += done_seen[FIRST_REQ+zf_req_idx_t'(AHEAD+w)];
+    early += done_seen[FIRST_REQ+zf_req_idx_t'(ahead+w)];
     ready += u_dut.u_miss.walk_pending[m] && u_dut.u_miss.resv_granted[m] &&
-        u_dut.u_miss.fill_uninstalled[m];
+        u_dut.u_miss.fill_counted[m];
   end
   foreach (first_read_mshrs[i]) if (waiting.exists(first_read_mshrs[i])) early++;
-  $display("miss: %0d misses answered ahead, %0d of %0d waiting filled and granted, room %0d",
-           answered, ready, WAITING, u_dut.u_miss.slot_room);
+  $display("miss: %0d misses answered ahead (%0d past their port B write start), %0d of %0d waiting filled and granted, room %0d",
+           answered, extra, ready, WAITING, u_dut.u_miss.slot_room);
   check(refused == 0, "back_to_back_all_opened");
-  check(answered == AHEAD && early == 0, "back_to_back_held_at_limit");
+  check(answered == ahead && early == 0, "back_to_back_held_at_limit");
   check(ready == WAITING && u_dut.u_miss.slot_room >= AHEAD, "back_to_back_waiting_ready");
 
   // Let the held install answers through, one per cycle
   release_cycle = cycle;
   hold_install_answers = 1'b0;
-  for (int unsigned b = 0; b < AHEAD + WAITING; b++) begin
+  hold_port_b = 1'b0;
+  for (int unsigned b = 0; b < ahead + WAITING; b++) begin
     wait_done(FIRST_REQ + zf_req_idx_t'(b), 4000);
   end
   wait_idle(4000);
@@ -1678,7 +1731,7 @@ task automatic case_answer_back_to_back();
   $display("miss: waiting first reads started at cycles%s after the release, %0d back to back",
            offsets, back_to_back);
 
-  for (int unsigned b = 0; b < AHEAD + WAITING; b++) begin
+  for (int unsigned b = 0; b < ahead + WAITING; b++) begin
     zf_req_idx_t req = FIRST_REQ + zf_req_idx_t'(b);
     int index = find_install(base + b);
     if (!done_seen[req] || done_resp[req] != RESP_OKAY ||
@@ -1688,11 +1741,61 @@ task automatic case_answer_back_to_back();
     if (index < 0 || seg_block(installs[index].ptrs) != data[b]) bad_installs++;
   end
   check(starts == WAITING, "back_to_back_all_started");
-  check(back_to_back >= 1, "back_to_back_first_reads");
+  // In variant C the counts end at port B write starts, which come a block's
+  // four segment writes apart, so two counts never end in consecutive cycles
+  check(VARIANT == VARIANT_C || back_to_back >= 1, "back_to_back_first_reads");
   check(pace_overruns == 0, "back_to_back_count_within_limit");
   check(bad_reads == 0, "back_to_back_read_data");
   check(bad_installs == 0, "back_to_back_install_data");
   check(status.mshrs_empty && !status.work_left, "back_to_back_drained");
+endtask
+
+// Read misses answered ahead of installs whose answers are held. Up to the
+// installs that may be left behind the last answer, work left stays low,
+// and one more raises it.
+task automatic case_work_left_installs();
+  localparam zf_req_idx_t FIRST_REQ = 60;
+  zf_block_addr_t base = 41'h6700;
+  zf_mshr_open_resp_t resp;
+  int unsigned refused = 0;
+  int unsigned left;
+  bit low_at_window;
+  $display("miss: case work left with %0d installs left behind, then one more", INSTALL_WINDOW);
+  wait_idle(2000);
+  hold_install_answers = 1'b1;
+  for (int unsigned b = 0; b <= INSTALL_WINDOW; b++) begin
+    set_memory(base + b, random_block());
+    clear_done(FIRST_REQ + zf_req_idx_t'(b));
+  end
+
+  // Installs up to the window, all sent and unanswered
+  for (int unsigned b = 0; b < INSTALL_WINDOW; b++) begin
+    open_mshr(OPEN_MISS, '0, base + b, FIRST_REQ + zf_req_idx_t'(b), REQ_READ, 1'b0, '0, '0,
+              resp);
+    if (!resp.accepted) refused++;
+  end
+  wait_cycles(latency + 400);
+  left = $countones(u_dut.u_miss.install_left);
+  low_at_window = !status.work_left;
+  $display("miss: %0d installs left, work left %0d", left, status.work_left);
+  check(left == INSTALL_WINDOW, "installs_window_left");
+  check(low_at_window, "installs_window_work_left_low");
+
+  // One more install left raises work left
+  open_mshr(OPEN_MISS, '0, base + INSTALL_WINDOW, FIRST_REQ + zf_req_idx_t'(INSTALL_WINDOW),
+            REQ_READ, 1'b0, '0, '0, resp);
+  if (!resp.accepted) refused++;
+  wait_cycles(latency + 400);
+  left = $countones(u_dut.u_miss.install_left);
+  $display("miss: %0d installs left, work left %0d", left, status.work_left);
+  check(left == INSTALL_WINDOW + 1 && status.work_left, "installs_window_passed_work_left");
+  check(refused == 0, "installs_window_all_opened");
+
+  // Let the installs through
+  hold_install_answers = 1'b0;
+  for (int unsigned b = 0; b <= INSTALL_WINDOW; b++) wait_done(FIRST_REQ + zf_req_idx_t'(b), 4000);
+  wait_idle(4000);
+  check(status.mshrs_empty && !status.work_left, "installs_window_drained");
 endtask
 
 // Read misses, a write miss and a failed fill with every answer held
@@ -1736,7 +1839,7 @@ task automatic case_work_left_answers_held();
   $display("miss: work left fell after %0d cycles, %0d installs, %0d answers", n, installed,
            answered);
   check(!status.work_left, "answers_held_work_left_falls");
-  check(installed == MISSES + 1, "answers_held_installs_done");
+  check(installed + INSTALL_WINDOW >= MISSES + 1, "answers_held_installs_done");
 
   // Let the answers go
   hold_answers = 1'b0;
@@ -1921,6 +2024,7 @@ endtask
 
 task automatic run_cases();
   check(u_dut.u_miss.PACE_LIMIT == PACE_LIMIT, "pace_limit_as_in_walker");
+  check(u_dut.u_miss.INSTALL_WINDOW == INSTALL_WINDOW, "install_window_as_in_engine");
   case_miss_rwr();
   case_growth_wrw();
   case_store_back();
@@ -1945,6 +2049,7 @@ task automatic run_cases();
   case_answer_slots(WB_DATA_SLOTS - 2);
   case_answer_back_to_back();
   case_work_left_answers_held();
+  case_work_left_installs();
   if (VARIANT == VARIANT_U) case_store_images();
   if (VARIANT == VARIANT_U) case_fill_commands();
   if (VARIANT == VARIANT_U) case_fill_stream();
