@@ -55,7 +55,7 @@ TOP_TESTS_PLAIN_CASES := c_dram_traffic u_dram_traffic c_idle_power c_pause_resu
   $(foreach variant,c u,$(foreach workload,full partial mix clean clean_invalidate, \
     $(foreach range,rated slow,$(variant)_idle_writes_$(workload)_$(range)))) \
   u_idle_writes_compressed_rated u_idle_writes_compressed_slow \
-  $(foreach variant,c u,$(variant)_lone_miss_unheld $(variant)_short_burst_unheld) \
+  c_lone_miss_unheld c_short_burst_unheld \
   $(foreach variant,c u,$(variant)_idle_after_chained_misses $(variant)_idle_after_tick_backlog) \
   c_minimum_reset_power_ups u_minimum_reset_power_ups
 comma := ,

@@ -270,7 +270,10 @@ void short_burst_unheld(TestContext& context) {
 
 }  // namespace
 
+// Variant U holds the last answer until every install is answered, so the
+// cases run in variant C only
 void register_idle_unheld_tests(TestRegistry& registry) {
+  if (kVariantU) return;
   registry.add(variant_name("lone_miss_unheld"), lone_miss_unheld, 1);
   registry.add(variant_name("short_burst_unheld"), short_burst_unheld, 1);
 }
