@@ -133,15 +133,16 @@ Variant C (``test-top``):
   every 4 cycles, which adds about 10 cycles at the end of the stream, and
   the pacing about 5 more (traced with a pace limit of 4).
 * ``c_fills_in_flight``: with 64 requests in flight on the DRAM traffic
-  workload, the design makes 11,693 fills and the transaction model, fed in
-  the design's handshake order, 11,749. The case asks for equality. The
-  design takes up to 8 victims in one reclaim round (six are seen) where the
-  model takes one victim after each request, and the Slice specification
-  bounds the victims pending at once, not the size of a round. A hit on a
-  pool head between the design's round and the model's later victim makes
-  the two evict different blocks, which gives differences in both
-  directions (``c_fills_full_set`` and ``u_fills_full_set`` show the batch
-  directly and pass). The case therefore cannot pass as written.
+  workload, the design makes 11,692 fills and the transaction model, fed in
+  the design's handshake order, 11,746 (``make test-top``, suite's seed).
+  The case asks for equality. The design takes up to 8 victims in one
+  reclaim round (six are seen) where the model takes one victim after each
+  request, and the Slice specification bounds the victims pending at once,
+  not the size of a round. A hit on a pool head between the design's round
+  and the model's later victim makes the two evict different blocks, which
+  gives differences in both directions (``c_fills_full_set`` and
+  ``u_fills_full_set`` show the batch directly and pass). The case
+  therefore cannot pass as written.
 
 * ``c_idle_after_dirty_evictions``, ``_rated`` and ``_fast``: read misses
   over every set that evict dirty blocks, at DRAM latencies of 150 to 250,
@@ -197,12 +198,11 @@ Variant U (``test-top``):
 Targets
 =======
 
-* DRAM traffic of variant U: 0.9555 of variant C without compression
-  against at most 0.7 (``make test-top``, ``c_dram_traffic`` and
-  ``u_dram_traffic``, 128 sets; 121.0 and 115.6 DRAM read bytes per
-  upstream read in the clean-clone run). Two attempts were made: the SMT line
-  prefetch and overlapped metadata misses, and then a study of the metadata
-  cache on the transaction model's lookups. A layout of eight 32-bit entries
+* DRAM traffic of variant U: the ratio to variant C without compression is
+  above its target of at most 0.7 (figures in the README, Results). Two
+  attempts were made: the SMT line prefetch and overlapped metadata misses,
+  and then a study of the metadata cache on the transaction model's
+  lookups. A layout of eight 32-bit entries
   per line would cut line reads by about 8 % (about 0.936), a cache of 1,024
   entries by 8 to 11 %, and a directory of all-zero lines by 13.7 % at 128
   sets but 0.4 % at full size. Block data alone is 0.700 to 0.705 of the
@@ -407,8 +407,9 @@ Weaknesses
   the cut beat). The ready runs keep up to 14 segments off the stacks, so near
   exhaustion a write-back can wait beside an unused ready run of another
   capacity. The stream detector compares 16-bit line offsets, so two
-  streams 65,536 lines apart start needless prefetches (6 of 70 line reads
-  in ``u_stream_alias_lines``, which passes).
+  streams 65,536 lines apart start needless prefetches.
+  ``u_stream_alias_lines`` passes and reads 67 SMT lines, 3 of them not
+  needed (``make test-top``, suite's seed).
 * Memory-side store: one dirty victim metadata line is held at a time for
   write-back, and at most one line miss is open per metadata set. Both were
   built, measured and taken back, because each lowered
@@ -434,14 +435,14 @@ Weaknesses
   C, synthesis warns that the store's error-log input registers have no
   load; those entries are never valid there.
 * Top-level suite: the read hit rates of ``c_dram_traffic`` and
-  ``u_dram_traffic`` (about 0.25 and 0.18) are below the transaction
-  model's. Reads and writes accepted while a fill of their block is open
-  count as misses, as the Interface specification says. The RTL also makes
-  about 8.5 % more fills than the model fed in push order (93,102 against
-  85,796), because the harness lets writes be accepted far ahead of earlier
-  reads, which splits sector pairs (see ``c_fills_in_flight``); these two
-  cases were not run again with the model in handshake order. The ratio of
-  the two variants is not affected (0.953 on the RTL, 0.956 in the model).
+  ``u_dram_traffic`` are below the transaction model's, and variant C makes
+  more fills than the model fed in push order (figures in Target workloads,
+  Measured figures). Reads and writes accepted while a fill of their block
+  is open count as misses, as the Interface specification says. The extra
+  fills come from the harness, which lets writes be accepted far ahead of
+  earlier reads and so splits sector pairs (see ``c_fills_in_flight``).
+  These two cases do not run the model in handshake order. The ratio of the
+  two variants agrees with the model's all the same.
 * Top-level suite: the transaction model reserves an install's segments at the
   install where the Slice specification reserves them at the miss, so a miss
   into a full set takes one global victim fewer in the model; moving the

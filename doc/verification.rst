@@ -1565,8 +1565,8 @@ bound on opens refused while an MSHR was free.
        ``HEAP_WAIT``, ``HEAP_EXHAUSTED``, the event count and the log stayed
        clear, and the 512 blocks decoded and read back
    * - ``u_stream_alias_lines``
-     - Pass. 70 SMT lines were read for the 64 lines filled, 6 of them not
-       needed and none past the SMT end
+     - Pass. No SMT line past the SMT end was read (line counts in Known
+       issues, Weaknesses)
 
 A check that passed was also seen to fail: the check of
 ``c_clean_after_write_responses`` is the one that reports the clean by
@@ -1633,10 +1633,10 @@ opened again only 8.4 cycles after its free condition on average. Either the
 engine refuses opens while an MSHR is free, or it raises the wake-up before
 the MSHR can be opened again.
 
-The DRAM traffic case of variant C made about 8.5 % more fills than the
-transaction model fed in push order. Two cases compare the fills of that
-workload (write pass and 16,384 requests of the stream, 128
-sets, ``COMP_ENABLE`` clear) with the model:
+The DRAM traffic case of variant C makes more fills than the transaction
+model fed in push order (Target workloads, Measured figures). Two cases
+compare the fills of that workload (write pass and 16,384 requests of the
+stream, 128 sets, ``COMP_ENABLE`` clear) with the model:
 
 .. list-table::
    :header-rows: 1
@@ -1653,13 +1653,13 @@ sets, ``COMP_ENABLE`` clear) with the model:
        fill only in the design. The case fails on these 9 requests. It took
        420 s under ``test-top-long``
    * - ``c_fills_in_flight``
-     - The same requests with up to 64 in flight on random IDs, as in
-       ``c_dram_traffic``. The model serves them in the order of their
-       address handshakes at the slice. Over the stream the design made
-       11,695 fills against 11,749 in the model (0.9954), and against
-       10,764 when the model serves them in push order (1.0865). The
-       replacement engine took 11,695 ticks for the 11,695 primary misses. The case
-       fails on the remaining 54 fills. It took 65 s
+     - Fail (known failure). The same requests with up to 64 in flight on
+       random IDs, as in ``c_dram_traffic``. The model serves them in the
+       order of their address handshakes at the slice. The two fill counts
+       differ by about 0.5 % (counts in Known issues, Failing tests), and
+       the case fails on that difference. The design makes 8.6 % more fills
+       than the model in push order (10,764). The replacement engine takes
+       one tick per primary miss
 
 The excess in push order comes from the order of the requests, not from the
 replacement. The upstream master keeps its AR and AW queues apart and sets no
@@ -2069,12 +2069,10 @@ issues list.
      - zero enabled macros and zero open datapath clock gates from the 64th
        idle cycle on
 
-The DRAM traffic cases were run on the merged design, one after the other:
-``c_dram_traffic`` gives 121.30 DRAM read bytes per upstream read and
-``u_dram_traffic`` 115.71 (block data 84.93, SMT lines 30.78, stack beats
-0), a ratio of 0.954 against at most 0.7. The Target workloads document
-compares these figures with the transaction model at 128 sets. Every read
-byte at the downstream pins is counted, fills caused by write misses
+The README gives the DRAM read bytes per upstream read of both cases and
+their ratio under Results, and the Target workloads document compares them
+with the transaction model at 128 sets (section Measured figures). Every
+read byte at the downstream pins is counted, fills caused by write misses
 included, and each byte is put in a region by its address (the SMT and stack
 regions of the layout, the rest as block data).
 

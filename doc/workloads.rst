@@ -726,7 +726,7 @@ and fails when its figure misses the target or cannot be measured.
      - ``test-top-full``
      - 1,024 sets, the stated workload
    * - DRAM traffic ratio, variant U over variant C without compression
-     - 0.954 (115.71 against 121.30 DRAM read bytes per upstream read)
+     - above the target (figures in the README, Results)
      - at most 0.7
      - ``test-top``
      - 128 sets, footprint of eight arrays (2 MiB)
@@ -744,85 +744,83 @@ decompressor, so the figure measures the recompression policy. The runs
 time on a machine with a load average between 30 and 47.
 
 The DRAM traffic ratio misses its target on the RTL by about as much as the
-transaction model expects. The figures come from ``c_dram_traffic`` and
-``u_dram_traffic`` run one after the other on the same tree. For the model's
-column you run ``build/model_cpp/traffic_estimate 128`` after ``make
-traffic-estimate``. Given a set count, the program runs the same requests at
-that size, one at a time.
+transaction model expects. The RTL figures come from ``c_dram_traffic`` and
+``u_dram_traffic`` (``make test-top``, suite's seeds, 128 sets), and the
+README gives their DRAM read bytes per upstream read and the ratio under
+Results. For the model's figures you run
+``build/model_cpp/traffic_estimate 128`` after ``make traffic-estimate``.
+Given a set count, the program runs the same requests at that size, one at
+a time. Over the 98,221 measured reads the model gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Model, 128 sets
+     - Bytes per upstream read
+   * - Variant C without compression, block data
+     - 111.81
+   * - Variant U, block data
+     - 78.93
+   * - Variant U, SMT lines
+     - 27.95
+   * - Variant U, free-run stack beats
+     - 0.00
+   * - Ratio
+     - 0.956
+
+Block data alone gives a ratio of 0.700 on the RTL, so the SMT line reads
+decide the miss, as in the model. In ``u_dram_traffic`` the metadata cache
+hits 14,025 of 120,014 SMT lookups. After the run a whole-slice clean
+leaves every block readable through the SMT with the sizes of the codec.
+
+The read hit rates of the RTL are below the model's:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20
 
-   * - Bytes per upstream read (98,221 reads)
+   * - Read hit rate
      - RTL
      - Model, 128 sets
-   * - Variant C without compression, block data
-     - 121.30
-     - 111.81
-   * - Variant U, block data
-     - 84.93
-     - 78.93
-   * - Variant U, SMT lines
-     - 30.78
-     - 27.95
-   * - Variant U, free-run stack beats
-     - 0.00
-     - 0.00
-   * - Ratio
-     - 0.954
-     - 0.956
-   * - Read hit rate, variant C
-     - 0.246
+   * - Variant C without compression
+     - 0.1675
      - 0.346
-   * - Read hit rate, variant U
-     - 0.179
+   * - Variant U
+     - 0.1803
      - 0.354
 
-Block data alone gives a ratio of 0.700 on the RTL, so the SMT line reads
-decide the miss, as in the model. The metadata cache hit 13,798 of 120,195
-SMT lookups. After the run a whole-slice clean leaves every block readable
-through the SMT with the sizes of the codec.
-
-Both RTL hit rates are below the model's, for two reasons that
-``c_dram_traffic`` and ``traffic_estimate`` now count. The figures below come
-from one run of ``c_dram_traffic`` (121.33 bytes per read, hit rate 0.2485)
-and from ``traffic_estimate 128``.
+``c_dram_traffic`` and ``traffic_estimate`` count the two reasons for this
+in variant C.
 
 * The model serves one request at a time, so the second sector of a block in
   a sequential run hits the block that the first sector has just filled. In
   variant C, 21,551 of its 33,953 read hits (0.219 of the reads) come within
   64 requests of a miss of their block, nearly all from the very next
-  request. The RTL case keeps up to 64 requests in flight, and 16,328 of its
-  reads (0.166) and 1,904 of its writes were accepted while a fill of their
-  block was on its way. The counters show 8,465 misses beyond the fills,
-  which are the requests that merged into an open MSHR and were counted as
-  misses, as the Interface specification states for
-  ``READ_MISSES`` and ``WRITE_MISSES`` (``c_merge_counts`` checks it). The
-  others were counted as hits. A request that finds the MSHR after its port
-  B write has started is retried after the install and hits (Slice
-  specification, Miss), which is the likely path but was not traced. Merges
-  move no DRAM bytes.
-* Variant C made 93,102 fills in the RTL against 85,796 in the model, 8.5 %
-  more, which is the difference between 121.33 and 111.81 bytes per read.
-  No fill followed a fill of the same block within 64 requests, and 2,014 of
-  the 2,048 raw blocks that fit the array were resident at the end, so
+  request. The RTL case keeps up to 64 requests in flight, and 16,348 of its
+  reads and 1,888 of its writes are accepted behind a miss of their block,
+  while an earlier request to the block is still unanswered. Counted as
+  hits, those reads would give a read hit rate of 0.3340. The counters
+  show 17,593 misses beyond the fills, which are the requests that merged
+  into an open MSHR and were counted as misses, as the Interface
+  specification states for ``READ_MISSES`` and ``WRITE_MISSES``
+  (``c_merge_counts`` checks it). The others were counted as hits. A request
+  that finds the MSHR after its port B write has started is retried after
+  the install and hits (Slice specification, Miss), which is the likely path
+  but was not traced. Merges move no DRAM bytes.
+* Variant C makes 92,885 fills in the RTL against 85,796 in the model, 8.3 %
+  more, the same excess as in its block data bytes per read. No fill
+  followed a fill of the same block within 64 requests, and 2,024 of
+  the 2,048 raw blocks that fit the array are resident at the end, so
   neither quick re-fetches nor a smaller cache account for them. With one
-  request at a time the design and the model fetch the same blocks (see the
-  test plan, Ticks, MSHR lifetimes and store answers), so the excess comes
-  from requests in flight together. On a shorter run of the same workload
-  the same section traces the excess to the order in which the slice
-  accepts reads and writes, which the model in push order does not follow.
-  This case itself was not run again with the model in handshake order.
+  request at a time the design and the model fetch the same blocks (see
+  Verification plan, Ticks, MSHR lifetimes and store answers), so the excess
+  comes from requests in flight together. On a shorter run of the same
+  workload the same section traces the excess to the order in which the
+  slice accepts reads and writes, which the model in push order does not
+  follow. ``c_dram_traffic`` does not run the model in handshake order.
 
-In one run of ``u_dram_traffic`` on the same tree (ratio 0.953) the read hit
-rate was 0.1806, and 18,311 reads (0.186) were accepted behind an unanswered
-request to their block. Its fills cannot be told apart at the pins, because
-a fill of a size-0 block reads only its SMT line.
-
-The ratio agrees all the same (0.954 on the RTL, 0.956 in the model). The
-two cases took 305 s
-and 952 s of wall-clock time on a loaded machine, so ``u_dram_traffic`` can
-run past the suite's limit of 600 s. A second run on a later merge (main at
-ecee5dc) gave 115.73 against 121.25 bytes per read, the same ratio of 0.954,
-in 241 s and 531 s.
+In ``u_dram_traffic``, 18,507 reads (0.1884) are accepted behind an
+unanswered request to their block. Its fills cannot be told apart at the
+pins, because a fill of a size-0 block reads only its SMT line. The ratio of
+the two variants agrees with the model's all the same.

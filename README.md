@@ -101,12 +101,12 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Fill bandwidth with ticks queued | 31.72 (C), 29.82 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
 | Write-back bandwidth at the top level | 24.32 (C), 14.02 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
-| Idle after 64 read misses answered back to back, pause by idle cycle | 16 (C and U, seeds 1 to 8, DRAM latency 100), 32 (C, worst of seeds 1 to 4 at DRAM latency 20), 16 (C and U, DRAM latency 300) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
+| Idle after 64 read misses answered back to back, pause by idle cycle | 4 (C and U, seeds 1 to 8, DRAM latencies of 20, 100 and 300 cycles) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
 | Idle after read misses that evict dirty blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_after_dirty_evictions*`, `*_idle_after_dirty_sets_*`, `u_idle_after_dirty_consecutive*`) |
 | Idle after write misses, a read and write mix ending in a B, whole-slice cleans and (U) rewrites of compressed blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 60 to 200 and 150 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_writes_*`) |
 | Idle after store-backs, growth and recompression, pause by idle cycle | 34 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_background_*`) |
-| DRAM read bytes per upstream read | 121.0 (C without compression), 115.6 (U) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
-| DRAM traffic of variant U over variant C without compression | 0.9555 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
+| DRAM read bytes per upstream read, mixed workload on the suite's seeds | 121.05 (C without compression), 115.5 (U, of which 84.80 block data and 30.66 SMT lines) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM traffic of variant U over variant C without compression | 0.9538 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
 | Worst slack at 575 MHz, slow corner, layout estimate | +47 ps (C), +20 ps (U), full size | 0 | `make synth` |
