@@ -744,31 +744,32 @@ that evicts a dirty victim waits for a free write-back slot. Slots free only
 as earlier write-backs leave for memory, so unpaced answers of a read miss
 stream would run far ahead of the installs. The walker therefore paces them.
 A read miss is counted from the start of its first target (a read) until its
-install is answered, unless its fill has failed. The first target of another
-read miss does not start while the count has reached the limit, which is the
-number of write-back slots that are free and not claimed by an eviction
-waiting for a slot, and at most 5. It also does not start while the miss
-waits for its reservation. The hold is registered, so a first target that
-starts counts towards the hold of the next cycle, and first targets of two
-misses start in consecutive cycles whenever the second still fits under the
-limit. The count therefore never exceeds the limit. At the last answer, at
-most 5 read misses wait for their installs. Each has its segments, and each
-was started only while a free slot was left for its victim. A stream of raw
-read misses at the DRAM rate keeps about four misses answered ahead of their
-installs, so a limit of 4 would hold its first targets, and 5 does not. The
-limit is kept this low because these installs, the port D reads of their
-victims and the pause must fit well inside the 64 idle cycles of Background
-work.
+port B write starts in variant C, and until its install is answered in
+variant U, unless its fill has failed. In variant C the rest of the install
+either ends within the idle window or keeps the last answer held (see
+Background work). In variant U a dirty victim makes the memory-side store
+look up its metadata, which can take an SMT line read at the memory's
+latency, so the count runs until the install is answered. The first target
+of another read miss does not start while the count has reached the limit,
+which is the number of write-back slots that are free and not claimed by an
+eviction waiting for a slot, and at most 5. It also does not start while the
+miss waits for its reservation. The hold is registered, so a first target
+that starts counts towards the hold of the next cycle, and first targets of
+two misses start in consecutive cycles whenever the second still fits under
+the limit. The count therefore never exceeds the limit. A stream of raw read
+misses at the DRAM rate keeps about four misses answered ahead of their
+installs in variant U, so a limit of 4 would hold its first targets, and 5
+does not.
 
 Only the count, the free slots and the reservation decide what is held, and
 everything that is counted can finish without the held MSHRs, so the pacing
-never waits on itself. A held MSHR is released when its own install is
-answered, so it is answered at once and frees as early as it would unpaced.
-Targets after the first go on, so a partly answered MSHR is never held. An
-MSHR whose first target is a write is neither held nor counted, because its
-install waits for that merge. Store-back and growth MSHRs and failed fills
-are not counted. A miss with reads of both sectors is answered in four
-beats, as fast as its install is written through port B.
+never waits on itself. A held MSHR is released when its own count ends, so it
+is answered at once and frees as early as it would unpaced. Targets after the
+first go on, so a partly answered MSHR is never held. An MSHR whose first
+target is a write is neither held nor counted, because its install waits for
+that merge. Store-back and growth MSHRs and failed fills are not counted. A
+miss with reads of both sectors is answered in four beats, as fast as its
+install is written through port B.
 
 The port B writer reads a block as two sectors and writes it through port B at
 one segment per cycle. It starts the next block as soon as the last sector of
@@ -1513,19 +1514,29 @@ downstream port takes the write-backs already on their way.
 Foreground work can outlast the last answer by more than 64 cycles, because a
 victim waits for a write-back slot and the memory-side store reads SMT lines at
 the memory's latency. The upstream port therefore holds back the answer that
-would leave no request open while control reports work left, and the idle count
-starts only after that work has ended. A request is open until its first R beat
-or its B is offered, and the hold acts at exactly these two points, never
-within a burst. Control raises the hold one cycle after either of these:
+would leave no request open while control reports work left that could not
+end within the idle window, and the idle count starts only once the rest can.
+A request is open until its first R beat or its B is offered, and the hold
+acts at exactly these two points, never within a burst. Control raises the
+hold one cycle after either of these:
 
-* the miss engine has a fill that has neither installed nor failed, a failed
-  MSHR whose targets are answered but whose segments are not yet returned, or
-  a victim still to be read from the data array (in variant U, also a victim
-  not yet taken by the store);
+* the miss engine has more fills that have neither installed nor failed than
+  it may leave behind, a failed MSHR whose targets are answered but whose
+  segments are not yet returned, or a victim still to be read from the data
+  array or waiting for a write-back slot (in variant U, also a victim not yet
+  taken by the store);
 * in variant U, the memory-side store has an operation that will still reach
   the metadata cache, an SMT line read not yet answered, an SMT line write
   not yet sent or not yet answered by its write response, heap or run work,
   or an SMT clear.
+
+In variant C the miss engine may leave up to four installs behind, and no
+more than there are write-back slots free and not claimed, so that each can
+evict a dirty victim without waiting for memory. Four installs end within the
+idle window even when each walks a full chain for its victim in the tag
+pipeline. In variant U it leaves none, because a dirty victim of an install
+left behind makes the store look up its metadata, which can take an SMT line
+read at the memory's latency.
 
 Block writes that wait only for their write responses are not counted. They
 are the write-backs already on their way, which the downstream port takes
@@ -1534,7 +1545,9 @@ while the slice is idle.
 The hold never waits on an upstream answer, so an open MSHR does not count, and
 background work ends through the pause above instead. The operations in flight
 in the tag pipeline and the data array end within a few cycles and are not
-waited for, so a lone raw hit keeps its latency. A store-back is not counted,
+waited for, so a lone raw hit keeps its latency. In variant C a lone read miss
+keeps its latency as well, because its install may be left behind. A
+store-back is not counted,
 so a lone compressed hit keeps its latency too. The store-back never waits for
 segments, so its install ends soon after the answer. A growth answers its
 write only after its install. Answers that leave another request open are
@@ -1542,8 +1555,8 @@ never held, so a stream keeps its rate and only its last answer can wait. An
 AR, AW or maintenance step offered in cycle ``t`` releases the held answer,
 which is then offered in cycle ``t + 2``. If a read and a write could both be
 answered in one cycle and would together leave nothing open, the B goes and the
-R burst waits. Once the work has ended, the held answer is offered three cycles
-later.
+R burst waits. Once the work left can end within the window, the held answer
+is offered three cycles later.
 
 
 Timing and idle power
