@@ -102,39 +102,30 @@ Variant C (``test-top``):
   the rate (22.79 and 22.15 bytes per cycle), so the allocator keeps its
   round-robin order.
 * ``c_chained_miss_bandwidth``: 29.14 bytes per cycle of fills into sets
-  with full chains against 32 on the suite's seed, and 29.00 on average
-  over seeds 1 to 32. Of 2,019 installs in the miss stream, 519
-  find the walker of their link bank taken at the compare stage, go round
-  the replay queue, wait 24 cycles on average for the walker and take 43 to
-  45 cycles to their answer, which is 64 % of all install cycles (a victim
-  among the ways takes 5.3 cycles, a walked chained victim 11.5). Making
-  fills wait at issue for their walker was built and lowered the rate to
-  22.42, because one waiting install blocks those behind it. The case
-  counts from the first request to the end of the drain, so start and end
-  latency alone cap it near 31.7. Two rules of the idle state cost the case
-  further cycles, as traced on the suite's seed with a pace limit of 4 in
-  place of 5. The answer pacing counts a read miss until its install is
-  answered, and with the replays above a counted miss waits 21.3 cycles on
-  average from its first read to that answer (more than 30 for 14 % of
-  them), so the count is often at its limit. About a quarter of the misses
-  then have their install answered before their first read starts, and
-  such an MSHR frees 7.0 cycles after its install in place of 1.4, while
-  the stream is bound by the 32 MSHRs. The last answer also waits until
-  the installs behind it are answered, which adds about 16 cycles at the
-  end of the stream. With a pace limit of 4, ending the count at the port B
-  write start gave 29.04 on the suite's seed (29.17 over seeds 1 to 32),
-  and also releasing the last answer at once gave 29.25 (29.31), but then
-  the pause came at idle cycles 16 to 55, and in
-  ``c_idle_after_dirty_sets_fast`` at 99 to 159 with macro enables past
-  idle cycle 64. Neither was kept.
-* ``c_tick_backlog``: 31.72 bytes per cycle of fills against 32 with ticks
-  queued on the suite's seed and on seeds 1 to 32. Its window caps it near
-  31.9. The last answer waits until the last installs are answered, one
-  every 4 cycles, which adds about 10 cycles at the end of the stream, and
-  the pacing about 5 more (traced with a pace limit of 4).
+  with full chains against 32 on the suite's seed, and 29.18 on average
+  over seeds 1 to 32 (28.47 to 29.79). Of 2,019 installs in the miss
+  stream, 519 find the walker of their link bank taken at the compare
+  stage, go round the replay queue, wait 24 cycles on average for the
+  walker and take 43 to 45 cycles to their answer, which is 64 % of all
+  install cycles (a victim among the ways takes 5.3 cycles, a walked
+  chained victim 11.5). Making fills wait at issue for their walker was
+  built and lowered the rate to 22.42, because one waiting install blocks
+  those behind it. The stream is bound by the 32 MSHRs, and a freed MSHR
+  is opened again 12 cycles later on average. The case counts from the first request to the
+  end of the drain, so start and end latency alone cap it near 31.7. The
+  answer pacing does not hold this stream, because a read miss counts only
+  until its port B write starts. The last answer waits until at most four
+  installs are left behind it, because the installs lag their answers here
+  and the idle window needs the wait: a scratch build whose last answer
+  waited for no install paused at idle cycle 68 on the suite's seed.
+  ``c_idle_after_chained_misses`` pauses at idle cycles 23 to 36 on seeds
+  1 to 8.
+* ``c_tick_backlog``: 31.74 bytes per cycle of fills against 32 with ticks
+  queued on the suite's seed. Its window caps it near 31.9, and the last
+  answer waits until at most four installs are left behind it.
 * ``c_fills_in_flight``: with 64 requests in flight on the DRAM traffic
-  workload, the design makes 11,692 fills and the transaction model, fed in
-  the design's handshake order, 11,746 (``make test-top``, suite's seed).
+  workload, the design makes 11,691 fills and the transaction model, fed in
+  the design's handshake order, 11,750 (``make test-top``, suite's seed).
   The case asks for equality. The design takes up to 8 victims in one
   reclaim round (six are seen) where the model takes one victim after each
   request, and the Slice specification bounds the victims pending at once,
@@ -144,17 +135,17 @@ Variant C (``test-top``):
   ``u_fills_full_set`` show the batch directly and pass). The case
   therefore cannot pass as written.
 
-* ``c_idle_after_dirty_evictions``, ``_rated`` and ``_fast``: read misses
-  over every set that evict dirty blocks, at DRAM latencies of 150 to 250,
-  60 to 200 and 20 to 40 cycles. The idle checks pass (pause by idle cycle 4,
-  no macro enable and no open gate in idle cycles 65 to 128), but the cases
-  fail their own check that a write-back is under way at the last R beat.
-  The second miss into a set often evicts the block that the first one
-  brought in, which is clean, and the misses run in set order, so the last
-  misses of the workload evict clean blocks (221 write-backs for 256 misses
-  on seed 1, the last block write issued 461 cycles and answered 218 cycles
-  before the last R beat). The last answer is held until the work behind it
-  has ended, so nothing is left under way. The 8-set cases and
+* ``c_idle_after_dirty_evictions`` and ``_rated``: read misses over every
+  set that evict dirty blocks, at DRAM latencies of 150 to 250 and 60 to
+  200 cycles. The idle checks pass (pause by idle cycle 14 and 17, no macro
+  enable and no open gate in idle cycles 65 to 128), but the cases fail
+  their own check that a write-back is under way at the last R beat. The
+  second miss into a set often evicts the block that the first one brought
+  in, which is clean, and the misses run in set order, so the last misses
+  of the workload evict clean blocks (222 write-backs for 256 misses on
+  seed 1), and their write-backs have all left by the last R beat. The
+  ``_fast`` form at 20 to 40 cycles passes on its seed and on 14 of seeds
+  1 to 16. The 8-set cases and
   ``c_idle_after_dirty_sets_rated`` and ``_fast``, whose last misses evict
   dirty blocks, pass.
 
@@ -309,7 +300,7 @@ Weaknesses
   stays raw until it is offered again. The pause is also raised during a
   maintenance walk, so jobs are cancelled there too. That the jobs left end
   by idle cycle 64 was measured (the latest pause in the
-  ``idle_background`` cases came at idle cycle 34), not proved.
+  ``idle_background`` cases came at idle cycle 37), not proved.
 * ``c_fills_pool_lockstep`` (``make test-top-long``, outside CI) was reported
   failing at request 45,727 on the design before this round's mends, and was
   not run again.
@@ -325,12 +316,18 @@ Weaknesses
   allocator has only one bank open, because it fills the banks already in
   use first.
 * Answer pacing: the walker holds the first read of a filled miss while
-  five read misses are answered ahead of their installs, or as many as
-  there are free write-back slots where that is fewer, so a burst of
-  sector misses into a slice whose installs lag sees its answers wait for
-  the installs. ``c_chained_miss_bandwidth`` and ``c_tick_backlog`` lose
-  cycles to it, as their entries say. In ``u_miss_bandwidth_58`` the limit
-  of 5 holds a first read in 4 cycles of the stream.
+  five read misses are answered ahead of their installs (in variant C, of
+  their port B writes), or as many as there are free write-back slots where
+  that is fewer. In variant U a burst of sector misses into a slice whose
+  installs lag therefore sees its answers wait for the installs. In
+  ``u_miss_bandwidth_58`` the limit of 5 holds a first read in 4 cycles of
+  the stream.
+* Answer hold in variant U: the last answer waits until every fill install
+  behind it is answered, because a dirty victim of an install left behind
+  would make the memory-side store read its metadata at the memory's
+  latency. A lone read miss into an empty set therefore answers 15 cycles
+  later than a miss that leaves another request open. Knowing before the
+  install that its victim is clean would lift this, and was not built.
 * Tag pipeline walk copies: the search and write stages' copies of their
   bank's walk (932 bits each at full size) load in every cycle, with
   neither a clock gate nor a load enable. In idle cycles their inputs hold,

@@ -230,11 +230,17 @@ except the last five, and ``make <target>`` runs one.
        cannot send their data take 10 and then 6 of the slots and wait
        queue must get 0 and 2 answers, then 5 (the pace limit) once the
        write-backs leave, and every answer and write-back once the installs
-       go through. With 5 read misses answered and their install answers
-       held, three more filled and granted misses must not start; once the
-       install answers return one per cycle, two of them must start their
-       first reads in consecutive cycles, and the count must never pass the
-       limit. A
+       go through. In variant C, where a miss counts only until its port B
+       write starts, port B is held for these cases, the misses whose writes
+       started before it stalled are answered on top of the count, and every
+       miss must be answered once port B runs. With 5 read misses answered
+       and their install answers held (and port B in variant C), three more
+       filled and granted misses must not start. Once the install answers
+       return one per cycle, two of them must start their first reads in
+       consecutive cycles in variant U. In variant C, once port B runs, all
+       three must start, and in both the count must never pass the limit.
+       With four installs in variant C (none in U) sent and their answers
+       held, work left must stay low, and one more install must raise it. A
        failed fill granted after its answer must keep work left raised
        until its segments are returned. A store-back with segments at hand
        must install and free less than 64 cycles after its block without
@@ -249,7 +255,8 @@ except the last five, and ``make <target>`` runs one.
        SLVERR answer until its segments are returned, and a failed
        store-back must free less than 64 cycles after its block. With every target answer held
        upstream, work left must fall once six read
-       misses, a write miss and a failed fill have installed or failed.
+       misses, a write miss and a failed fill have installed or failed, with
+       at most four installs left in variant C.
        Over the whole run, work left must be raised in every cycle in which
        a port D answer or a segment release is owed. Variant
        U also streams 192 raw write-backs of blocks
@@ -265,7 +272,7 @@ except the last five, and ``make <target>`` runs one.
        slot lifetimes with the causes of refused opens. ``make
        miss-profile-c-bin`` (or ``-u-bin``) builds the top-level cases with
        the same probes, which then print at the end of every case.
-     - 379 passed, 0 failed (168 in C, 211 in U). Fill install rate
+     - 401 passed, 0 failed (181 in C, 220 in U). Fill install rate
        32.00 bytes per cycle in both variants, and 32.00 for compressed
        fills in variant U. Write-back rate 32.00 bytes per cycle in both
        variants, and 32.00 bytes per cycle of raw blocks taken for the
@@ -1312,7 +1319,7 @@ unless their name starts with ``u_``, and every one is a case of
        runs. Besides the checks of ``full``, SMT lines must move after the last
        upstream request, every fill and write-back must look up its SMT
        entry, and at least 128 runs must grow
-   * - ``c_lone_miss_unheld``, ``u_lone_miss_unheld``
+   * - ``c_lone_miss_unheld``
      - One read miss into an empty set after 500 quiet cycles, at a DRAM
        latency of 60 cycles, with the blocks read stored first. The cycles
        from the last beat of its fill on the downstream port to its first R
@@ -1323,20 +1330,18 @@ unless their name starts with ``u_``, and every one is a case of
        checks of ``idle_after`` hold from the last R beat, and every
        downstream read has ended by the 64th idle cycle. Over the measured
        reads ``READ_MISSES`` must rise by their number and ``EVICTIONS``
-       must not change
-   * - ``c_short_burst_unheld``, ``u_short_burst_unheld``
+       must not change. Variant U has no such case, because it holds the
+       last answer until every install is answered (Slice specification,
+       Background work)
+   * - ``c_short_burst_unheld``
      - Eight read misses into empty sets, back to back on IDs 8 to 15, at a
        DRAM latency of 58 cycles. The last answer's cycles from fill to
        first R beat may exceed the largest figure of the other seven by one
        cycle at most, and the figure with a read left open is printed
-       beside them. The idle checks of ``c_lone_miss_unheld`` follow. Both
-       cases fail on this version, because the upstream port holds the
-       answer that leaves no request open until the installs behind it are
-       answered (see the Slice specification, Background work). On seeds 1
-       to 12 the last answer comes 15 cycles after the figure with a read
-       left open in both cases and variants (22 against 7 cycles in variant
-       C, 23 against 8 in variant U), and the idle checks pass with the
-       pause set from idle cycle 5
+       beside them. The idle checks of ``c_lone_miss_unheld`` follow. On
+       seeds 1 to 8 both cases pass: the lone answer leaves 0 cycles after
+       the figure with a read left open, every answer of the burst 7 cycles
+       after its fill, and the pause is set from idle cycle 17
    * - ``c_idle_after_chained_misses``, ``u_idle_after_chained_misses``
      - The workload of ``c_chained_miss_bandwidth`` with its rig options and,
        in variant U, its stored blocks: 1,024 reads that fill 32 sets with
@@ -1354,10 +1359,10 @@ unless their name starts with ``u_``, and every one is a case of
        ``c_lone_miss_unheld`` from its last R beat. ``READ_MISSES`` must
        equal the number of reads and ``TICK_BACKLOG`` must be above zero.
        It is registered on seed 708, as the rate case. Both pairs pass on
-       this version on seeds 1 to 8 and on their own seeds, because the last
-       answer is held until the work behind it has ended. ``BACKGROUND_PAUSED`` is set from
-       idle cycle 5 in every run, and no downstream transfer starts after the
-       last R beat
+       seeds 1 to 8 and on their own seeds, and no downstream transfer
+       starts after the last R beat. In variant C the pause is set from idle
+       cycles 23 to 36 after the chained stream (33 on seed 707) and 14 to
+       17 after the tick stream, in variant U from idle cycle 5
    * - ``c_register_rules``, ``u_register_rules``
      - START refused before ``INIT_DONE``, address bits [1:0] ignored,
        ``COUNTER_CLEAR`` only with the strobe of its byte and never clearing
@@ -1822,7 +1827,10 @@ two at a time, prints one line per run and a count per case, and exits
 non-zero when a run fails (for example ``scripts/sweep_seeds.sh
 build/top_tests/u/zf_top_tests u_idle_after_dirty_consecutive 1 400``). The
 runs used 128-set builds without coverage and the 1,024-set variant C build
-of one tree.
+of one tree. The variant C rows at 128 sets were run again on the present
+miss engine, which leaves up to four installs behind the last answer, and
+give the figures below. The variant U rows and ``c_idle_after_dirty_sets_full``
+were not run again. Variant U's answer hold and pacing did not change.
 
 .. list-table::
    :header-rows: 1
@@ -1846,15 +1854,15 @@ of one tree.
    * - ``c_idle_after_dirty_sets_rated``, ``c_idle_after_dirty_sets_fast``,
        ``c_idle_after_dirty_evictions_dense`` with ``_rated`` and ``_fast``
      - 1 to 16
-     - All 80 passed
+     - All 80 passed, the latest pause at idle cycle 50
    * - ``c_idle_after_dirty_sets_full``
      - 1 to 32
      - All 32 passed
    * - ``c_idle_after_dirty_evictions`` with ``_rated`` and ``_fast``
      - 1 to 16
-     - 6 of 48 passed. Every run was paused from idle cycle 4 with no macro
-       enable, gate or state change in idle cycles 65 to 128. The other 42
-       had no write-back under way at the last R beat
+     - 15 of 48 passed (0, 1 and 14 of 16). Every run was paused by idle
+       cycle 18 with no macro enable, gate or state change in idle cycles 65
+       to 128. The other 33 had no write-back under way at the last R beat
    * - ``c_idle_dirty_costs``, ``u_idle_dirty_costs``
      - 1 to 4
      - All 8 passed

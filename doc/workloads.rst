@@ -784,7 +784,7 @@ The read hit rates of the RTL are below the model's:
      - RTL
      - Model, 128 sets
    * - Variant C without compression
-     - 0.1675
+     - 0.1673
      - 0.346
    * - Variant U
      - 0.1803
@@ -797,20 +797,20 @@ in variant C.
   a sequential run hits the block that the first sector has just filled. In
   variant C, 21,551 of its 33,953 read hits (0.219 of the reads) come within
   64 requests of a miss of their block, nearly all from the very next
-  request. The RTL case keeps up to 64 requests in flight, and 16,348 of its
-  reads and 1,888 of its writes are accepted behind a miss of their block,
+  request. The RTL case keeps up to 64 requests in flight, and 16,370 of its
+  reads and 1,891 of its writes are accepted behind a miss of their block,
   while an earlier request to the block is still unanswered. Counted as
-  hits, those reads would give a read hit rate of 0.3340. The counters
-  show 17,593 misses beyond the fills, which are the requests that merged
+  hits, those reads would give a read hit rate of 0.3339. The counters
+  show 17,642 misses beyond the fills, which are the requests that merged
   into an open MSHR and were counted as misses, as the Interface
   specification states for ``READ_MISSES`` and ``WRITE_MISSES``
   (``c_merge_counts`` checks it). The others were counted as hits. A request
   that finds the MSHR after its port B write has started is retried after
   the install and hits (Slice specification, Miss), which is the likely path
   but was not traced. Merges move no DRAM bytes.
-* Variant C makes 92,885 fills in the RTL against 85,796 in the model, 8.3 %
+* Variant C makes 92,869 fills in the RTL against 85,796 in the model, 8.2 %
   more, the same excess as in its block data bytes per read. No fill
-  followed a fill of the same block within 64 requests, and 2,024 of
+  followed a fill of the same block within 64 requests, and 2,021 of
   the 2,048 raw blocks that fit the array are resident at the end, so
   neither quick re-fetches nor a smaller cache account for them. With one
   request at a time the design and the model fetch the same blocks (see

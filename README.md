@@ -40,10 +40,10 @@ latencies, the idle-power case on its stated workload and the idle cases
 after streams of read misses pass at the top level. The idle rule holds at
 the top level after read misses that evict dirty blocks, write misses,
 whole-slice cleans, store-backs, growth and recompression, at DRAM latencies
-of 20 to 250 cycles: the last answer waits for the work behind it, a
-recompression job without segments is cancelled by the pause, and both
-variants pause by idle cycle 34 at the latest with no macro enable past idle
-cycle 64. Damaged
+of 20 to 250 cycles: the last answer waits for the work behind it that could
+not end within the idle window, a recompression job without segments is
+cancelled by the pause, and both variants pause by idle cycle 47 at the latest
+with no macro enable past idle cycle 64. Damaged
 segment pointers are logged and counted one entry per pointer by whichever
 operation drops the block, recompression starts and store-back and growth
 installs among them. Every datapath register group of the clock-gate table
@@ -96,17 +96,17 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | Compressed read hit, worst codec size | 17 cycles at size 3 against a raw hit of 11 on the same tag (size 0: 12, size 1: 15, size 2: 16), variants C and U | raw hit on the same tag + 6 | `make test-top` (`c_hit_latency_by_size`, `u_hit_latency_by_size`) |
 | Ticks per primary miss, 1,024 misses into full chains on 64 IDs | 1 (C and U) | 1 | `make test-top` (`c_ticks_per_primary_miss`, `u_ticks_per_primary_miss`) |
 | Miss bandwidth, distinct blocks into empty sets, DRAM 58 cycles | 32.0 (C), 30.13 (U) bytes per cycle | at least 32 | `make test-top` (`c_miss_bandwidth_58`, `u_miss_bandwidth_58`) |
-| Miss bandwidth, as above, DRAM 200 cycles | 17.95 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
+| Miss bandwidth, as above, DRAM 200 cycles | 17.88 (C), 16.13 (U) bytes per cycle | reported only | `make test-top` (`c_miss_bandwidth_200`, `u_miss_bandwidth_200`) |
 | Miss bandwidth into sets with full chains | 29.14 (C), 24.99 (U) bytes per cycle | at least 32 | `make test-top` (`c_chained_miss_bandwidth`, `u_chained_miss_bandwidth`) |
-| Fill bandwidth with ticks queued | 31.72 (C), 29.82 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
+| Fill bandwidth with ticks queued | 31.74 (C), 29.82 (U) bytes per cycle | at least 32 | `make test-top` (`c_tick_backlog`, `u_tick_backlog`) |
 | Write-back bandwidth at the top level | 24.32 (C), 14.02 (U) bytes per cycle | at least 32 | `make test-top` (`c_writeback_bandwidth`, `u_write_stream_bandwidth`) |
 | Idle power, idle cycles 64 to 128 | no state change, no macro enable, no open clock gate | none | `make test-top` (`c_idle_power`; `u_pause_resume_ticks` in variant U) |
-| Idle after 64 read misses answered back to back, pause by idle cycle | 4 (C and U, seeds 1 to 8, DRAM latencies of 20, 100 and 300 cycles) | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
-| Idle after read misses that evict dirty blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_after_dirty_evictions*`, `*_idle_after_dirty_sets_*`, `u_idle_after_dirty_consecutive*`) |
+| Idle after 64 read misses answered back to back, pause by idle cycle | 16 to 17 (C, suite's seed), 4 (U, seeds 1 to 8), DRAM latencies of 20, 100 and 300 cycles | 64 | `make test-top` (`c_idle_installs`, `u_idle_installs`, `*_idle_installs_near`, `*_idle_installs_far`) |
+| Idle after read misses that evict dirty blocks, pause by idle cycle | 47 (C), 4 (U), DRAM latencies of 20 to 250, suite's seeds, no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_after_dirty_evictions*`, `*_idle_after_dirty_sets_*`, `u_idle_after_dirty_consecutive*`) |
 | Idle after write misses, a read and write mix ending in a B, whole-slice cleans and (U) rewrites of compressed blocks, pause by idle cycle | 4 (C and U, DRAM latencies of 60 to 200 and 150 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_writes_*`) |
-| Idle after store-backs, growth and recompression, pause by idle cycle | 34 (C and U, DRAM latencies of 20 to 250, suite's seeds), no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_background_*`) |
-| DRAM read bytes per upstream read, mixed workload on the suite's seeds | 121.05 (C without compression), 115.5 (U, of which 84.80 block data and 30.66 SMT lines) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
-| DRAM traffic of variant U over variant C without compression | 0.9538 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
+| Idle after store-backs, growth and recompression, pause by idle cycle | 37 (C), 34 (U), DRAM latencies of 20 to 250, suite's seeds, no macro enable in idle cycles 65 to 128 | 64 | `make test-top` (`*_idle_background_*`) |
+| DRAM read bytes per upstream read, mixed workload on the suite's seeds | 121.03 (C without compression), 115.5 (U, of which 84.80 block data and 30.66 SMT lines) | | `make test-top` (`c_dram_traffic`, `u_dram_traffic`) |
+| DRAM traffic of variant U over variant C without compression | 0.9540 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
 | Worst slack at 575 MHz, slow corner, layout estimate | +47 ps (C), +20 ps (U), full size | 0 | `make synth` |
