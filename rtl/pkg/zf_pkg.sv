@@ -763,8 +763,9 @@ package zf_pkg;
   // The store keeps the older SMT clear handshake (init_done low during the
   // clear) and may also raise smt_cleared once the first clear has finished.
   // Work left is raised while a unit still has work that will enable a macro
-  // without a further request, apart from the answers themselves and the
-  // write-backs already on their way to memory.
+  // without a further request and could not end within the idle window,
+  // apart from the answers themselves and the write-backs already on their
+  // way to memory.
   typedef struct packed {
     logic            init_done;
     logic            drained;
