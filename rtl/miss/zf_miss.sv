@@ -592,8 +592,11 @@ module zf_miss
     for (int unsigned m = 0; m < MSHRS; m++) installs_left = installs_left + LEFT_W'(install_left[m]);
   end
 
+  // In variant U the window is zero, so the compare is constant there
+  /* verilator lint_off UNSIGNED */
   assign install_room = (LEFT_W'(slot_room) < LEFT_W'(INSTALL_WINDOW)) ? LEFT_W'(slot_room) :
       LEFT_W'(INSTALL_WINDOW);
+  /* verilator lint_on UNSIGNED */
 
   // Status and counters
   always_comb begin
