@@ -218,18 +218,16 @@ the synthesis at the slow corner:
      - Worst slack
      - Worst path
    * - C
-     - +47 ps (met)
-     - tag pipeline, the stage 4 match register (``s4_found_q``) into the
-       node data register (``node_data_q``)
+     - +56 ps (met)
+     - tag pipeline, the stage 3 operation register (``s3_op_q``) into the
+       stage 4 match register (``s4_found_q``)
    * - U
-     - +20 ps (met)
-     - replacement engine, the read row of a tag RAM into the damaged-word
-       count (``corrected_owed_q``)
+     - +35 ps (met)
+     - memory-side store, the heap queue's head (``head_q``) into the head
+       request of the operation queue (``head_req_q``)
 
-The next paths of the earlier synthesis runs (+28.6 ps in C, +52.2 ps in U,
-before the last timing changes of the data array, the miss engine and the
-memory-side store) ended in the replacement engine's damaged-word counts
-and the memory-side store's operation state. The memory-side store's line queue keeps a registered copy of
+In variant U the replacement engine's path from the read row of a tag RAM
+into the damaged-word count (``corrected_owed_q``) comes next, at +42.3 ps. The memory-side store's line queue keeps a registered copy of
 its head entry's operation reference, and the read location of its data
 RAM is chosen by the waiting state rather than by the decision.
 
@@ -268,10 +266,11 @@ tag pipeline by 20 ps (it missed by 3 ps before), the replacement engine by
 memory-side store by 32 ps and the error log by 302 ps.
 
 Hold is timed on the same netlists at the fast corner with an ideal clock
-(``make synth-hold``): worst -0.406 ps in C (total -0.406 ps) and +1.576 ps
-in U. The violators end at the write-back buffer macros of the miss engine,
-whose hold requirement is 50 ps, from the write-back decompressor's output
-flops. The layout repairs hold after the clock tree, and the miss engine meets
+(``make synth-hold``): worst +11.359 ps in C and +0.307 ps in U, with no
+negative slack. The worst paths end at the write-back buffer macros of the
+miss engine, whose hold requirement is 50 ps, from the write-back
+decompressor's output flops in C and from a data array lane's response
+register in U. The layout repairs hold after the clock tree, and the miss engine meets
 hold at both corners in ``make pnr``.
 
 Weaknesses

@@ -383,7 +383,7 @@ except the last five, and ``make <target>`` runs one.
    * - ``coverage-report``
      - Line and branch coverage of the RTL from the counts of the last
        ``test-top`` run, against 90 % of the slice (see Measuring coverage)
-     - 2 passed, 0 failed (98.6 % of lines, 97.5 % of branches, clean-clone
+     - 2 passed, 0 failed (98.5 % of lines, 97.4 % of branches, clean-clone
        CI run)
    * - ``formal-codec``
      - Bounded proofs of the codec: sizes over every block (depth 20), and
@@ -3370,13 +3370,20 @@ read or write misses, write-backs and checked reads and writes.
 Last runs
 ---------
 
-The layout runs below were made with ``make pnr`` on the RTL and
-configuration of this version, both variants at once (``PNR_VARIANTS=c``
-and ``PNR_VARIANTS=u`` in two make calls, each with ``PNR_JOBS=2``,
+The layout runs below were made with ``make pnr`` on the configuration of
+this version, both variants at once (``PNR_VARIANTS=c`` and
+``PNR_VARIANTS=u`` in two make calls, each with ``PNR_JOBS=2``,
 ``PNR_CORES=2`` and ``PNR_THREADS=3``) on a machine of 8 cores. Variant C
 took 66 minutes and variant U 71. Synthesis with the units kept gave
 640,500 cells (123,123 registers) in variant C and 911,239 cells (181,272
-registers) in variant U.
+registers) in variant U. The RTL of that run differs from this version only
+in the miss engine, so ``zf_miss`` alone was laid out again in both
+variants on this RTL, after the units were synthesized again and the blocks
+planned again (``make pnr-units-synth-<variant> pnr-plan-<variant>`` and
+``make pnr-blocks-<variant> PNR_BLOCKS=zf_miss``, 7.8 minutes in variant C
+and 13.3 in variant U on 2 cores). Its rows below are from that run. The
+other blocks were not laid out again, and their rows are from the earlier
+synthesis of the unchanged units, which is not repeatable to the cell.
 
 Every block of both variants routed with no unrouted net, no router DRC
 violation and no constraint warning. A worst setup slack of +0.0 ps at WC is
@@ -3530,16 +3537,16 @@ list. A block's cells are those of the plan, and its ports are port bits.
      - +32.1
      - +326.3
      - -2.1 (2 failing)
-   * - ``zf_miss``
+   * - ``zf_miss`` (laid out again)
      - whole
-     - 102,440
+     - 102,883
      - 14
      - 3,727
      - passes
      - +0.0
-     - +60.2
-     - +260.3
-     - +26.7
+     - +61.0
+     - +302.7
+     - +25.1
    * - ``zf_recomp``
      - whole
      - 35,361
@@ -3735,16 +3742,16 @@ list. A block's cells are those of the plan, and its ports are port bits.
      - +52.7
      - +304.7
      - +14.6
-   * - ``zf_miss``
+   * - ``zf_miss`` (laid out again)
      - whole
-     - 147,318
+     - 146,371
      - 24
      - 3,727
      - passes
      - +0.0
-     - +52.0
-     - +311.2
-     - +20.0
+     - +68.2
+     - +264.1
+     - +29.6
    * - ``zf_recomp``
      - whole
      - 35,261

@@ -48,7 +48,7 @@ segment pointers are logged and counted one entry per pointer by whichever
 operation drops the block, recompression starts and store-back and growth
 installs among them. Every datapath register group of the clock-gate table
 sits behind a clock gate. Both variants meet 575 MHz at full size by the
-synthesis's layout estimate, variant C by 47 ps and variant U by 20 ps.
+synthesis's layout estimate, variant C by 56 ps and variant U by 35 ps.
 The slice still misses several rate targets and the DRAM traffic target of
 variant U, and its layout and equivalence sign-off are not complete, so
 this is not a release; all of it is in the known-issues list.
@@ -59,13 +59,13 @@ this is not a release; all of it is in the known-issues list.
 | Shared package, unit interfaces, SECDED, RAM and clock-gate wrappers | RTL with unit tests |
 | Compressor and decompressor | RTL with a unit testbench against the C++ codec and bounded proofs |
 | Every cache unit and the memory-side store | RTL with unit tests |
-| Top level `zf_slice`, variants C and U | 318 of 330 top-level cases pass in a clean-clone `make ci` (149 of 156 in C, 169 of 174 in U), the rest are known failures |
+| Top level `zf_slice`, variants C and U | 325 of 336 top-level cases pass in a clean-clone `make ci` (154 of 160 in C, 171 of 176 in U), the rest are known failures |
 | C++ harness, C++ codec, transaction model | with self-tests; pool movements are compared with the model under single-outstanding traffic. `c_pool_lockstep` and `u_pool_lockstep` (4,000 requests each) pass. `c_fills_pool_lockstep` (`make test-top-long`, 49,152 requests) was reported failing at request 45,727 and was not run again, and `c_fills_against_model` differs in 9 of 49,152 requests, because the model takes the victims of a reclaim round one at a time |
 | Planted faults | 30 active rows in `dv/mutants/table.tsv`, run in `make ci`: 29 killed, M12 waived with its reason |
 | Full-size synthesis | both variants at the default limits, with hold at the fast corner; both meet 575 MHz |
-| Layout at 128 sets (`make pnr`) | every block of both variants laid out and routed clean; 44 of 47 blocks meet timing at both corners, the data array (both variants) and the tag pipeline (variant C) miss setup by 16 to 68 ps, so `make pnr` fails (see the known-issues list) |
+| Layout at 128 sets (`make pnr`) | every block of both variants laid out and routed clean; 44 of 47 blocks meet timing at both corners, the data array (both variants) and the tag pipeline (variant C) miss setup by 16 to 68 ps, so `make pnr` fails (see the known-issues list). The miss engine, the only block whose RTL changed since, was laid out again on this RTL in both variants and passes; the other 45 blocks were not laid out again |
 | Equivalence and gate-level checks | 8 of 10 unit proofs of variant C pass, `zf_alloc` and `zf_tag_pipe` have no answer yet, variant U is not proved; the gate-level reset and random checks pass in both variants, on the RTL before the last timing changes |
-| Coverage | counted in the suite's own run in `make ci`: 98.4 % of lines and 97.4 % of branches of the RTL, against at least 90 %, and all 27 cover points of the checkers hit |
+| Coverage | counted in the suite's own run in `make ci`: 98.5 % of lines and 97.4 % of branches of the RTL, against at least 90 %, and all 27 cover points of the checkers hit |
 | Slice invariant proofs | at the proof size of the shared package; `make ci` runs the 17 that end within minutes, and all pass, among them the one-tag-per-block proofs, the miss engine's uniqueness proof and the bounded replacement membership and upstream order proofs; `make formal-slice` adds the allocator's bounded ownership proof and the cover runs |
 
 Everything not built, failing or not met is in the known-issues list
@@ -109,9 +109,9 @@ Unit and top-level tests run at 128 sets unless the size is given.
 | DRAM traffic of variant U over variant C without compression | 0.9540 | at most 0.7 | `make test-top` (`u_dram_traffic`) |
 | Decompressed share of read hits, 1 MiB working set at 1,024 sets | 0 (no miss in the window, so nothing is recompressed) | at most 5% | `make test-top-full` (`c_decompression_share_full`, windows an eighth of the stated length) |
 | Decompressed share of read hits, 1 MiB working set with skewed reuse and cold misses at 1,024 sets | 0.0466 (C and U), with 3,889 recompressions committed in the window | at most 5% | `make test-top-full` (`c_decompression_share_skewed_full`, `u_decompression_share_skewed_full`) |
-| Worst slack at 575 MHz, slow corner, layout estimate | +47 ps (C), +20 ps (U), full size | 0 | `make synth` |
-| Layout at 128 sets, blocks meeting setup and hold at WC and BC with every net routed and no router violation | 44 of 47 (17 of 19 in C, 27 of 28 in U) | all | `make pnr` |
-| Worst hold slack, fast corner, ideal clock before layout | -0.406 ps (C), +1.576 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
+| Worst slack at 575 MHz, slow corner, layout estimate | +56 ps (C), +35 ps (U), full size | 0 | `make synth` |
+| Layout at 128 sets, blocks meeting setup and hold at WC and BC with every net routed and no router violation | 44 of 47 (17 of 19 in C, 27 of 28 in U), `zf_miss` of both variants from a layout on this RTL | all | `make pnr` (`PNR_BLOCKS=zf_miss` for the miss engine) |
+| Worst hold slack, fast corner, ideal clock before layout | +11.359 ps (C), +0.307 ps (U), same RTL as the slack | reported only, repaired in layout | `make synth` (`make synth-hold`) |
 
 Not met, each with its reason in the known-issues list: miss bandwidth in
 variant U, into sets with full chains and with ticks queued, write-back
@@ -140,7 +140,7 @@ a wall-clock limit and fails as timed out when it reaches it, and `make ci`
 stops at 80 minutes. Logs are in `build/ci`, and the run ends with a line
 `total: N passed, M failed`. You can run a subset, for example
 `make ci CI_BUILDS= CI_TARGETS="test-regs test-model"`. The last clean-clone run
-took 27 minutes (1,641 s) on 8 cores.
+took 32 minutes (1,913 s) on 8 cores.
 Its longest step was the full-size step, which builds both variants at
 1,024 sets and runs the three decompression share cases. Test cases
 that fail on the design as it stands are named in `dv/known_failures.txt` and
