@@ -3381,7 +3381,8 @@ in the miss engine, so ``zf_miss`` alone was laid out again in both
 variants on this RTL, after the units were synthesized again and the blocks
 planned again (``make pnr-units-synth-<variant> pnr-plan-<variant>`` and
 ``make pnr-blocks-<variant> PNR_BLOCKS=zf_miss``, 7.8 minutes in variant C
-and 13.3 in variant U on 2 cores). Its rows below are from that run. The
+and 13.3 in variant U on 2 cores). Its rows below are from that run, whose
+RTL differs from this version only by a lint pragma and a comment. The
 other blocks were not laid out again, and their rows are from the earlier
 synthesis of the unchanged units, which is not repeatable to the cell.
 
